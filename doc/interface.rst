@@ -1,0 +1,378 @@
+Interface specification
+=======================
+
+Lodestone-CPR takes one beat of LANES symbols per polarization per clock from the polarization-demultiplexing equalizer and delivers, for every input symbol of every superframe it processes, one output slot of six LLRs with a pilot flag and an erasure flag. The block runs on one clock (``clk``) with one asynchronous active-low reset (``rst_n``). LANES is 128 in the product, so one beat is 5,120 input bits. The layout build uses LANES = 8 and the transposer proof LANES = 4. Every property below is stated for a general LANES, and S_MAX is 512 in every shipped build.
+
+The arithmetic of each unit is specified in the unit chapters under ``doc/units``. This chapter fixes everything that is seen at the ports and registers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 14 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 400 MHz nominal.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous assert, active low. Deassertion must be synchronous to ``clk`` and is synchronized by the integrator.
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Input beat valid. Gaps of any length are allowed. There is no ``tready``.
+   * - ``s_axis_tdata``
+     - in
+     - 2 x LANES x 20
+     - Input beat, packed as below.
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Output beat valid. There is no ``tready``, and the sink must take every beat.
+   * - ``m_axis_tdata``
+     - out
+     - 2 x LANES x 36
+     - Six 6-bit LLRs per slot, packed as below.
+   * - ``m_axis_tuser``
+     - out
+     - 2 x LANES x 2
+     - Pilot and erasure flag per slot.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a superframe.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - Byte strobes. A byte whose strobe is low keeps its old value.
+   * - ``pprot``
+     - in
+     - 3
+     - Accepted and ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase.
+   * - ``pready``
+     - out
+     - 1
+     - High in every access phase outside reset, so every transfer has zero wait states.
+   * - ``pslverr``
+     - out
+     - 1
+     - Error response, valid with ``pready``.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled sticky status bits.
+
+Beat packing
+~~~~~~~~~~~~
+
+Polarization X sits in the low half of each bus and Y in the high half. Within a polarization, slot i occupies the i-th field from the least significant end, and slot i carries symbol i of the beat in natural order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bus
+     - Field of polarization ``pol`` (0 = X, 1 = Y) and slot ``i``
+   * - ``s_axis_tdata``
+     - I at bit ``20 (pol LANES + i)``, Q 10 bits higher, both two's complement.
+   * - ``m_axis_tdata``
+     - LLR ``b`` (0 to 5) at bit ``36 (pol LANES + i) + 6 b``, two's complement.
+   * - ``m_axis_tuser``
+     - Pilot flag at bit ``2 (pol LANES + i)``, erasure flag one bit higher.
+
+Signal scale
+~~~~~~~~~~~~
+
+The upstream equalizer delivers each format on its own fixed grid. The odd-integer constellation unit is 2^g least significant bits of the input, with g = 6 for QPSK, 5 for 16-QAM and 4 for 64-QAM. A 16-QAM point (3, -1) therefore arrives as (96, -32). Inputs outside the 10-bit range are the upstream block's clipping and are processed as they arrive.
+
+Framing
+-------
+
+A superframe holds LANES sub-blocks of S symbols, so it is exactly S beats long, and S is S_MAX or S_MAX/2 (512 or 256). Sub-block k occupies beats k S/LANES to (k+1) S/LANES - 1 of its superframe. Symbol n of a sub-block is a pilot when n is 0, 1, 2 or 3 (the head) or a nonzero multiple of P, with P = 32, 64 or 128. Both polarizations carry pilots at the same positions.
+
+A pilot is a QPSK symbol at the outer-ring amplitude o of the active format (o = 1, 3 and 7 in grid units for QPSK, 16-QAM and 64-QAM). Its bits come from the LFSR of polynomial x^15 + x^14 + 1. The state s (15 bits) steps as ``s = {s[13:0], s[14] ^ s[13]}``, and each step yields its new bit 0. The LFSR is loaded from SEED at every superframe start and steps four times at every pilot position, in natural symbol order: the first two bits are the I and Q bits of X, the next two those of Y. Bit value 1 gives +o and 0 gives -o. The LFSR state at the start of sub-block k is the state before its first head pilot.
+
+Symbol mapping
+~~~~~~~~~~~~~~
+
+Data symbols use the square constellations with the same Gray labelling on I and Q. A component with m bits (m = 1, 2 or 3) takes the level 2l - 2^m + 1, with l from 0 to 2^m - 1, and carries the Gray code ``l ^ (l >> 1)``, most significant bit first. The I bits come first in a symbol's label, then the Q bits. For 16-QAM the label ``b0 b1 b2 b3`` places I at level index l with ``b0 b1 = gray(l)``.
+
+Output slots
+------------
+
+Each input symbol of a processed superframe yields exactly one output slot, in natural order, S beats per superframe, with ``m_axis_tlast`` on the last beat. Superframes leave in the order they entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - LLRs
+     - Pilot flag
+     - Erasure flag
+   * - data, not erased
+     - max-log LLRs of the symbol label in fields 0 to 2m - 1, zero above
+     - 0
+     - 0
+   * - data, erased
+     - all zero
+     - 0
+     - 1
+   * - pilot
+     - all zero
+     - 1
+     - as the segment it opens
+
+An LLR is positive when bit 0 is the more likely value, and is clipped to the symmetric range -31 to +31. The arithmetic is given in the demapper chapter.
+
+Erasure
+~~~~~~~
+
+A slot is erased when any of these holds for its sub-block k and polarization:
+
+- the fsync check of the head of sub-block k missed;
+- k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
+- lds_slip erased its segment (a failed opening or closing pilot, or an unconfirmed turn in the last segment, see the slip chapter).
+
+A symbol shift inside sub-block LANES - 1 that leaves its own pilots matching the data by chance is not detected. This residual is the only case in which a wrong slot can leave without the erasure flag, and it concerns the segment after the last pilot of a sub-block with a passing head check of the next sub-block, or the last sub-block of a superframe.
+
+Which superframes are output
+----------------------------
+
+The block outputs a superframe when fsync is locked at its start, the input transposer accepts it and the lock is kept until its last beat has entered. Everything else is counted, never output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+     - Counter
+   * - Superframe starts while no input buffer is free
+     - dropped whole
+     - ``SF_DROPPED``
+   * - First superframe carrying a committed S or M that differs from its predecessor's
+     - dropped whole
+     - ``SF_DROPPED``
+   * - Second superframe after a commit that halves S
+     - dropped whole
+     - ``SF_DROPPED``
+   * - Lock lost before the last beat of a superframe entered
+     - abandoned, nothing of it is output
+     - ``SF_ABANDONED``
+
+With a fixed S and M, full-rate input without gaps drops nothing. The two commit rules exist because a shorter S or a different BPS window would otherwise make the next superframe's lane results or window reads overlap those of the previous one.
+
+Configuration
+-------------
+
+Every run-time mode sits in a shadow bank of registers. Writing COMMIT makes the whole shadow bank pending. The pending bank is copied to the active bank in one cycle, either at the next superframe start that fsync makes while locked, or in the cycle after the COMMIT write while fsync is not locked. A superframe carries a copy of the active configuration from its start to its last output beat, and every unit applies the configuration of the superframe it is working on, so a mode change takes effect at exactly one superframe boundary at every unit.
+
+The two load requests of COMMIT (``LOAD_C`` and ``LOAD_SKEW``) travel with the first superframe that starts after the commit is applied. The IQ estimator loads the programmed C before the first symbol of that superframe in the lanes, and the skew equalizer loads the programmed taps before its first beat.
+
+Freeze bits are configuration. A frozen estimator keeps its value and ignores its updates for every superframe that carries the bit.
+
+Register map
+------------
+
+All registers are 32 bits wide. Reserved bits read as zero and ignore writes. An access to an address outside the map returns PSLVERR with no effect. A write to a read-only register returns PSLVERR with no effect.
+
+Shadow bank
+~~~~~~~~~~~
+
+Each shadow register reads back its shadow value. Its active value reads at the same offset plus 0x200. A write while a commit is pending returns PSLVERR and has no effect, and so does a write whose value is out of range for a field, as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 40 16 20
+
+   * - Offset
+     - Name
+     - Fields
+     - Reset
+     - Refused values
+   * - 0x010
+     - FRAME
+     - [1:0] FMT (0 QPSK, 1 16-QAM, 2 64-QAM), [4] S_HALF, [9:8] P_SEL (0 P = 32, 1 P = 64, 2 P = 128)
+     - FMT 1, S_HALF 0, P_SEL 1
+     - FMT 3, P_SEL 3
+   * - 0x014
+     - SEED
+     - [14:0] SEED
+     - 0x7FFF
+     - 0
+   * - 0x018
+     - SYNC
+     - [3:0] K, [7:4] L, [15:8] HUNT_THR, [23:16] CHECK_THR
+     - K 3, L 8, HUNT_THR 96, CHECK_THR 64
+     - K 0, L 0
+   * - 0x01C
+     - FOE
+     - [0] TRACK, [7:4] SHIFT
+     - TRACK 1, SHIFT 4
+     -
+   * - 0x020
+     - PLL
+     - [3:0] KP, [11:8] KI, [16] JOINT
+     - KP 4, KI 10, JOINT 0
+     -
+   * - 0x024
+     - BPS
+     - [5:0] M, [8] B16, [9] NARROW
+     - M 32, B16 0, NARROW 0
+     - odd M, M below 16 or above 48
+   * - 0x028
+     - IQ
+     - [3:0] MU, [8] FREEZE_X, [9] FREEZE_Y
+     - MU 8, freezes 0
+     -
+   * - 0x030
+     - C_X0
+     - [15:0] c00, [31:16] c01 of polarization X
+     - 0x0000_4000
+     -
+   * - 0x034
+     - C_X1
+     - [15:0] c10, [31:16] c11 of X
+     - 0x4000_0000
+     -
+   * - 0x038
+     - C_Y0
+     - as C_X0 for Y
+     - 0x0000_4000
+     -
+   * - 0x03C
+     - C_Y1
+     - as C_X1 for Y
+     - 0x4000_0000
+     -
+   * - 0x040
+     - SKEW
+     - [3:0] MU, [8] FREEZE
+     - MU 10, FREEZE 0
+     -
+   * - 0x044
+     - DEMAP
+     - [7:0] LLR_SCALE, [31:16] NOISE_DEFAULT
+     - LLR_SCALE 64, NOISE_DEFAULT 0x0400
+     -
+   * - 0x080 to 0x0B4
+     - SKEW_TAP
+     - Tap t = 14 pol + 7 dim + n (dim 0 = I, 1 = Q, n = 0 to 6) sits at 0x080 + 4 (t div 2), bits [11:0] for even t and [27:16] for odd t
+     - 1024 for n = 3, zero otherwise
+     -
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C44_5331
+   * - 0x004
+     - BUILD
+     - RO
+     - [15:0] LANES, [31:16] S_MAX
+   * - 0x100
+     - COMMIT
+     - RW
+     - Write [0] COMMIT, [1] LOAD_C, [2] LOAD_SKEW. Read [0] pending. A write with COMMIT set while pending returns PSLVERR. A write with COMMIT clear has no effect.
+   * - 0x104
+     - STATUS
+     - RO
+     - [1:0] sync state (0 hunt, 1 verify, 2 lock), [2] commit pending, [3] FOE out of range
+   * - 0x108
+     - IRQ_STATUS
+     - W1C
+     - Sticky bits: [0] lock gained, [1] lock lost, [2] superframe dropped, [3] superframe abandoned, [4] slip corrected, [5] pilot failed, [6] FOE out of range, [7] C saturated, [8] skew tap saturated, [9] LLR clipped, [10] commit applied
+   * - 0x10C
+     - IRQ_ENABLE
+     - RW
+     - One enable per IRQ_STATUS bit. Not shadowed, acts at once. Reset 0.
+   * - 0x110
+     - SNAPSHOT
+     - WO
+     - Writing [0] copies every counter into its snapshot register and clears the live counter, in one cycle.
+   * - 0x114
+     - FOE_WORD
+     - RO
+     - [17:0] current FOE frequency word, two's complement, in units of 2^-20 turns per symbol
+   * - 0x120 to 0x12C
+     - C_READ
+     - RO
+     - Current C, in the layout of C_X0 to C_Y1
+   * - 0x140 to 0x174
+     - TAP_READ
+     - RO
+     - Current skew taps, in the layout of SKEW_TAP
+   * - 0x180 to 0x1FC
+     - counters
+     - RO
+     - Snapshot registers, listed in the monitor chapter
+   * - 0x210 to 0x2B4
+     - active bank
+     - RO
+     - Active value of the shadow register at the offset minus 0x200
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in the same cycle
+     - Outcome
+   * - Shadow write and the commit taking effect
+     - The write is refused with PSLVERR, because the commit is pending in that cycle.
+   * - COMMIT write and a superframe start
+     - The commit becomes pending and takes effect at the next superframe start, or in the next cycle while fsync is not locked.
+   * - W1C of a status bit and an event that sets it
+     - The bit stays set.
+   * - SNAPSHOT write and a counting event
+     - The snapshot holds the count before the event, and the live counter restarts at the event's increment.
+   * - IRQ_ENABLE write and a set
+     - The level of ``irq`` follows the new enable from the next cycle.
+
+Counters saturate at their maximum and never wrap.
+
+Reset
+-----
+
+There is one clock domain and one reset. While ``rst_n`` is low every flop of control state is cleared, ``pready``, ``pslverr``, ``m_axis_tvalid``, ``m_axis_tlast`` and ``irq`` are low, input beats are ignored and the registers hold their reset values. RAM contents are not cleared and are never read before they are written.
+
+In the first cycle with ``rst_n`` high the block accepts an input beat, which fsync takes as the first beat of its hunt, and an APB transfer may start its setup phase. The access phase of that transfer completes with zero wait states.
+
+A reset in mid-traffic loses every superframe in flight without output. Reacquisition then starts from the first beat after reset.
+
+Latency
+-------
+
+The end-to-end latency, from the first beat of a superframe at ``s_axis`` to its first beat at ``m_axis``, is fixed for a given S and is at most 2S + 160 cycles when the superframe's beats arrive without gaps.

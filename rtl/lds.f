@@ -1,0 +1,9 @@
+rtl/lds_pkg.sv
+rtl/lib/lds_sincos.sv
+-f rtl/xpose.f
+-f rtl/front.f
+-f rtl/regs.f
+-f rtl/pll.f
+-f rtl/bps.f
+-f rtl/back.f
+rtl/lds_top.sv
