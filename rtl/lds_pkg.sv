@@ -146,6 +146,18 @@ package lds_pkg;
     beat_t data;
   } nat_t;
 
+  // raw head pilots and de-rotation phase, tapped at the foe input for the head-phase estimator
+  typedef struct packed {
+    logic valid;
+    logic sof;
+    logic sb_first;
+    logic [BEAT_W-1:0] beat;
+    logic [PHASE_W-1:0] phase;
+    logic signed [FREQ_W-1:0] freq;
+    iq_t [POLS-1:0][HEAD_PILOTS-1:0] head;
+    logic [LFSR_W-1:0] sb_lfsr;
+  } head_tap_t;
+
   // superframe tag held with each transposer buffer
   typedef struct packed {
     sf_hdr_t hdr;
@@ -165,7 +177,6 @@ package lds_pkg;
   // side table write from lds_slip
   typedef struct packed {
     logic valid;
-    logic buf_id;
     logic [SEG_W-1:0] seg;
     logic [POLS-1:0][LANES-1:0][1:0] turn;
     logic [POLS-1:0][LANES-1:0] erase;
