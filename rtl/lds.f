@@ -1,4 +1,5 @@
 rtl/lds_pkg.sv
+rtl/lib/lds_sincos_table_pkg.sv
 rtl/lib/lds_sincos.sv
 -f rtl/xpose.f
 -f rtl/front.f
