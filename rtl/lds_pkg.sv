@@ -250,12 +250,12 @@ package lds_pkg;
   } demap_stat_t;
 
   // framing helpers
-  function automatic int unsigned s_len(input cfg_t cfg);
-    return cfg.s_half ? S_MAX / 2 : S_MAX;
+  function automatic int unsigned s_len(input logic s_half);
+    return s_half ? S_MAX / 2 : S_MAX;
   endfunction
 
-  function automatic int unsigned p_len(input cfg_t cfg);
-    case (cfg.p_sel)
+  function automatic int unsigned p_len(input p_sel_e p_sel);
+    case (p_sel)
       PSEL_64: return 64;
       PSEL_128: return 128;
       default: return 32;
