@@ -1,23 +1,9 @@
 #!/usr/bin/env bash
-# run test folders and close with the pass and fail count; known issues do not fail the run
+# run test folders one after another; prints one PASS or FAIL line per case
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${BUILD:-build}
-known="$root/dv/known_issues.txt"
-results=$(mktemp)
+status=0
 for dir in "$@"; do
-  "$root/dv/run_test.sh" "$dir" "$build" | tee -a "$results"
+  "$root/dv/run_test.sh" "$dir" "${BUILD:-build}" || status=1
 done
-passed=$(grep -c '^PASS' "$results")
-failed=$(grep -c '^FAIL' "$results")
-unexpected=0
-while read -r _ id _; do
-  if [ -f "$known" ] && grep -q "^${id%% *} " "$known"; then
-    echo "known issue: $id"
-  else
-    unexpected=$((unexpected + 1))
-  fi
-done < <(grep '^FAIL' "$results")
-rm -f "$results"
-echo "$passed passed, $failed failed"
-[ "$unexpected" -eq 0 ]
+exit $status

@@ -1,0 +1,27 @@
+BUILD ?= build
+export BUILD
+
+.PHONY: all lint test elab formal synth pnr clean
+
+all: lint elab test
+
+lint:
+	@scripts/lint.sh | scripts/tally.sh
+
+elab:
+	@scripts/elab.sh | scripts/tally.sh
+
+test:
+	@scripts/test.sh | scripts/tally.sh
+
+formal:
+	@scripts/formal.sh | scripts/tally.sh
+
+synth:
+	@syn/run_synth.sh
+
+pnr:
+	@syn/run_pnr.sh
+
+clean:
+	rm -rf $(BUILD)

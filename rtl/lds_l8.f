@@ -1,0 +1,2 @@
++define+LDS_LANES=8
+-f rtl/lds.f

@@ -1,0 +1,228 @@
+module lds_top
+  import lds_pkg::*;
+(
+  input  logic                            clk,
+  input  logic                            rst_n,
+
+  input  logic                            s_axis_tvalid,
+  input  logic [2*LANES*2*IQ_W-1:0]       s_axis_tdata,
+
+  output logic                            m_axis_tvalid,
+  output logic [2*LANES*LLR_N*LLR_W-1:0]  m_axis_tdata,
+  output logic [2*LANES*2-1:0]            m_axis_tuser,
+  output logic                            m_axis_tlast,
+
+  input  logic                            psel,
+  input  logic                            penable,
+  input  logic                            pwrite,
+  input  logic [11:0]                     paddr,
+  input  logic [31:0]                     pwdata,
+  input  logic [3:0]                      pstrb,
+  input  logic [2:0]                      pprot,
+  output logic [31:0]                     prdata,
+  output logic                            pready,
+  output logic                            pslverr,
+
+  output logic                            irq
+);
+
+  // configuration
+  cfg_t        regs_fsync_cfg_active;
+  cfg_t        regs_fsync_cfg_stamp;
+  logic        fsync_regs_sf_start;
+  logic        fsync_regs_locked;
+
+  // natural order, front end
+  nat_t        fsync_foe_nat;
+  sf_hdr_t     fsync_foe_hdr;
+  logic        fsync_foe_abandon;
+  logic        fsync_foe_hit;
+  logic        fsync_foe_locked;
+  nat_t        foe_xin_nat;
+  sf_hdr_t     foe_xin_hdr;
+  logic        foe_xin_abandon;
+  head_tap_t   foe_pll_tap;
+
+  // lane order
+  logic        xin_pll_next_buf;
+  logic        xin_pll_accept;
+  lane_ctl_t   xin_pll_ctl;
+  beat_t       xin_pll_data;
+  sf_tag_t     xin_pll_tag;
+  lane_ctl_t   pll_bps_ctl;
+  lanes_pq_t   pll_bps_pq;
+  sf_tag_t     pll_bps_tag;
+  lane_ctl_t   bps_slip_ctl;
+  lanes_pq_t   bps_slip_pq;
+  sf_tag_t     bps_slip_tag;
+  lane_ctl_t   slip_xout_ctl;
+  lanes_pq_t   slip_xout_pq;
+  sf_tag_t     slip_xout_tag;
+  side_wr_t    slip_xout_side;
+
+  // natural order, back end
+  out_t        xout_skew_out;
+  sf_hdr_t     xout_skew_hdr;
+  out_t        skew_demap_out;
+  sf_hdr_t     skew_demap_hdr;
+
+  // monitor
+  fsync_stat_t fsync_mon_stat;
+  foe_stat_t   foe_mon_stat;
+  xin_stat_t   xin_mon_stat;
+  pll_stat_t   pll_mon_stat;
+  iq_stat_t    iq_mon_stat;
+  slip_stat_t  slip_mon_stat;
+  skew_stat_t  skew_mon_stat;
+  demap_stat_t demap_mon_stat;
+  logic        demap_mon_sf_out;
+
+  beat_t       s_axis_beat;
+
+  assign s_axis_beat = beat_t'(s_axis_tdata);
+
+  // registers and monitor
+  lds_regs u_regs (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .psel                  (psel),
+    .penable               (penable),
+    .pwrite                (pwrite),
+    .paddr                 (paddr),
+    .pwdata                (pwdata),
+    .pstrb                 (pstrb),
+    .pprot                 (pprot),
+    .prdata                (prdata),
+    .pready                (pready),
+    .pslverr               (pslverr),
+    .regs_fsync_cfg_active (regs_fsync_cfg_active),
+    .regs_fsync_cfg_stamp  (regs_fsync_cfg_stamp),
+    .fsync_regs_sf_start   (fsync_regs_sf_start),
+    .fsync_regs_locked     (fsync_regs_locked),
+    .irq                   (irq)
+  );
+
+  // front end
+  lds_fsync u_fsync (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .s_axis_tvalid         (s_axis_tvalid),
+    .s_axis_tdata          (s_axis_beat),
+    .regs_fsync_cfg_active (regs_fsync_cfg_active),
+    .regs_fsync_cfg_stamp  (regs_fsync_cfg_stamp),
+    .fsync_regs_sf_start   (fsync_regs_sf_start),
+    .fsync_regs_locked     (fsync_regs_locked),
+    .fsync_foe_nat         (fsync_foe_nat),
+    .fsync_foe_hdr         (fsync_foe_hdr),
+    .fsync_foe_abandon     (fsync_foe_abandon),
+    .fsync_foe_hit         (fsync_foe_hit),
+    .fsync_foe_locked      (fsync_foe_locked),
+    .fsync_mon_stat        (fsync_mon_stat)
+  );
+
+  lds_foe u_foe (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fsync_foe_nat     (fsync_foe_nat),
+    .fsync_foe_hdr     (fsync_foe_hdr),
+    .fsync_foe_abandon (fsync_foe_abandon),
+    .fsync_foe_hit     (fsync_foe_hit),
+    .fsync_foe_locked  (fsync_foe_locked),
+    .foe_xin_nat       (foe_xin_nat),
+    .foe_xin_hdr       (foe_xin_hdr),
+    .foe_xin_abandon   (foe_xin_abandon),
+    .foe_pll_tap       (foe_pll_tap),
+    .foe_mon_stat      (foe_mon_stat)
+  );
+
+  lds_xpose_in u_xpose_in (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .foe_xin_nat      (foe_xin_nat),
+    .foe_xin_hdr      (foe_xin_hdr),
+    .foe_xin_abandon  (foe_xin_abandon),
+    .xin_pll_next_buf (xin_pll_next_buf),
+    .xin_pll_accept   (xin_pll_accept),
+    .xin_pll_ctl      (xin_pll_ctl),
+    .xin_pll_data     (xin_pll_data),
+    .xin_pll_tag      (xin_pll_tag),
+    .xin_mon_stat     (xin_mon_stat)
+  );
+
+  // lanes
+  lds_pll u_pll (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .foe_pll_tap      (foe_pll_tap),
+    .xin_pll_next_buf (xin_pll_next_buf),
+    .xin_pll_accept   (xin_pll_accept),
+    .xin_pll_ctl      (xin_pll_ctl),
+    .xin_pll_data     (xin_pll_data),
+    .xin_pll_tag      (xin_pll_tag),
+    .pll_bps_ctl      (pll_bps_ctl),
+    .pll_bps_pq       (pll_bps_pq),
+    .pll_bps_tag      (pll_bps_tag),
+    .pll_mon_stat     (pll_mon_stat),
+    .iq_mon_stat      (iq_mon_stat)
+  );
+
+  lds_bps u_bps (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pll_bps_ctl  (pll_bps_ctl),
+    .pll_bps_pq   (pll_bps_pq),
+    .pll_bps_tag  (pll_bps_tag),
+    .bps_slip_ctl (bps_slip_ctl),
+    .bps_slip_pq  (bps_slip_pq),
+    .bps_slip_tag (bps_slip_tag)
+  );
+
+  lds_slip u_slip (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bps_slip_ctl   (bps_slip_ctl),
+    .bps_slip_pq    (bps_slip_pq),
+    .bps_slip_tag   (bps_slip_tag),
+    .slip_xout_ctl  (slip_xout_ctl),
+    .slip_xout_pq   (slip_xout_pq),
+    .slip_xout_tag  (slip_xout_tag),
+    .slip_xout_side (slip_xout_side),
+    .slip_mon_stat  (slip_mon_stat)
+  );
+
+  // back end
+  lds_xpose_out u_xpose_out (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slip_xout_ctl  (slip_xout_ctl),
+    .slip_xout_pq   (slip_xout_pq),
+    .slip_xout_tag  (slip_xout_tag),
+    .slip_xout_side (slip_xout_side),
+    .xout_skew_out  (xout_skew_out),
+    .xout_skew_hdr  (xout_skew_hdr)
+  );
+
+  lds_skew u_skew (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .xout_skew_out  (xout_skew_out),
+    .xout_skew_hdr  (xout_skew_hdr),
+    .skew_demap_out (skew_demap_out),
+    .skew_demap_hdr (skew_demap_hdr),
+    .skew_mon_stat  (skew_mon_stat)
+  );
+
+  lds_demap u_demap (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .skew_demap_out   (skew_demap_out),
+    .skew_demap_hdr   (skew_demap_hdr),
+    .m_axis_tvalid    (m_axis_tvalid),
+    .m_axis_tdata     (m_axis_tdata),
+    .m_axis_tuser     (m_axis_tuser),
+    .m_axis_tlast     (m_axis_tlast),
+    .demap_mon_stat   (demap_mon_stat),
+    .demap_mon_sf_out (demap_mon_sf_out)
+  );
+
+endmodule
