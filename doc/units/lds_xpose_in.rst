@@ -1,0 +1,151 @@
+lds_xpose_in
+============
+
+The input transposer turns the natural-order stream from lds_foe into lane order, so that lane k receives symbol j of sub-block k in the clock of lane index j. It holds two buffers. One is written while the lanes read the other, and the roles swap at every superframe.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 16 54
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``foe_xin_nat``
+     - in
+     - ``nat_t``
+     - De-rotated natural-order beats.
+   * - ``foe_xin_hdr``
+     - in
+     - ``sf_hdr_t``
+     - Header, valid with the sof beat.
+   * - ``foe_xin_abandon``
+     - in
+     - ``logic``
+     - Lock lost before the eof of the superframe in progress.
+   * - ``xin_pll_next_buf``
+     - out
+     - ``logic``
+     - The buffer that a sof accepted in this cycle is written to.
+   * - ``xin_pll_accept``
+     - out
+     - ``logic``
+     - Pulse in the cycle of an accepted sof beat.
+   * - ``xin_pll_ctl``
+     - out
+     - ``lane_ctl_t``
+     - Lane-order control, ``buf_id`` is the buffer being read.
+   * - ``xin_pll_data``
+     - out
+     - ``beat_t``
+     - Element k of each polarization is lane k.
+   * - ``xin_pll_tag``
+     - out
+     - ``sf_tag_t``
+     - Tag of the superframe in the lanes, valid from ``ctl.first`` until the next ``ctl.first``.
+   * - ``xin_mon_stat``
+     - out
+     - ``xin_stat_t``
+     - One-cycle event pulses for the monitor.
+
+Buffer layout
+-------------
+
+Each buffer is LANES banks, and every bank is a single-port RAM of S_MAX words of 40 bits that holds both polarizations of one symbol (X in bits 19:0, Y in bits 39:20, each as Q above I). With B = S/LANES beats per sub-block, symbol j of sub-block k is placed in bank (j + k) mod LANES at address k B + j div LANES.
+
+A natural-order beat b carries symbols (b mod B) LANES + i of sub-block k = b div B, for i = 0 to LANES - 1. All of them sit at address b, and slot i goes to bank (i + k) mod LANES. The beat is therefore rotated by k and written at address b of every bank.
+
+In lane cycle j, lane k needs bank (j + k) mod LANES at address k B + j div LANES. Every bank is read once at its own address, and the read word of bank (k + j) mod LANES is rotated back to lane k.
+
+Schedule
+--------
+
+Cycle numbers below count from the input cycle t of a beat at ``foe_xin_nat``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Write of beat b
+     - Lane read, eof beat at t
+   * - t
+     - accept decision, sub-block index
+     -
+   * - t + 1
+     - rotation by k
+     -
+   * - t + 2
+     - write lands at address b
+     - lane index j = 0 addressed
+   * - t + 3
+     -
+     - RAM read of j = 0
+   * - t + 6
+     -
+     - ``xin_pll_ctl`` with ``first`` and j = 0
+
+The lanes read a buffer from the cycle after its last write lands and run S cycles without a bubble, with ``ctl.valid`` high, j = 0 to S - 1, ``first`` on j = 0 and ``last`` on j = S - 1. ``ctl.first`` therefore appears exactly 6 cycles after the input cycle of the eof beat, and S + 5 cycles after the sof beat when the superframe arrives without gaps. Gaps in the input delay the read by the same number of cycles.
+
+The accept rules below make sure that the lanes have always finished the previous superframe by then, so the read never waits. At full rate with a fixed S, the first write of superframe n + 2 lands in the cycle after the lanes issued the last read of superframe n from the same buffer.
+
+Accepting a superframe
+----------------------
+
+Writing starts only at a sof beat. A sof beat in cycle t is accepted unless one of these holds, in which case the whole superframe is dropped:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition at the sof beat
+     - Reason
+   * - ``s_half`` or ``bps_m`` of its header differs from that of the previous sof beat seen since reset
+     - first superframe after a commit of S or M
+   * - the previous sof beat was dropped by the row above and had S halved (``s_half`` 1 after 0)
+     - second superframe after a commit that halves S
+   * - its S is S_MAX/2, the last completely written superframe had S = S_MAX, and fewer than S_MAX cycles have passed since the cycle after that superframe's eof beat
+     - no input buffer is free
+
+The reference for the first two rows is the previous sof beat whether it was accepted, dropped or abandoned, so a commit drops one superframe (two when S halves) and not every later one. The first sof after reset has no predecessor and only the third row applies to it.
+
+The third row is the condition for a free buffer. At full rate a halving commit drops exactly two superframes of S_MAX/2, and the third superframe starts exactly S_MAX cycles after the cycle following the last long eof, so the row then drops nothing extra. It only drops when superframes after the commit were abandoned early, and it keeps the lanes and the output transposer from overlapping in that case. Without a halving, a buffer is always free at a sof because the lanes read every buffer on the fixed schedule.
+
+``xin_pll_accept`` is high in the cycle of an accepted sof beat, and ``xin_mon_stat.sf_dropped`` in the cycle of a dropped one. Beats of a dropped superframe are ignored.
+
+Abandon and completion
+----------------------
+
+The superframe being written completes with its eof beat, which pulses ``xin_mon_stat.sf_written`` in its input cycle, and is then read on the schedule above.
+
+``foe_xin_abandon`` while a superframe is being written releases its buffer, and the superframe is never read. ``xin_mon_stat.sf_abandoned`` pulses in that cycle. The beat of that cycle is not written, and a sof beat in the same cycle is judged as a new superframe. An abandon while nothing is being written has no effect, so a dropped superframe is never counted twice. A sof beat that arrives while a superframe is still being written abandons the old one in the same way.
+
+Buffer selection
+----------------
+
+After reset the next buffer is 0. It toggles at every accepted sof and returns to the released buffer on an abandon, so a released buffer is reused by the next accepted superframe and buffers complete and are read in strict alternation. ``xin_pll_next_buf`` shows the buffer that a sof accepted in the same cycle is written to, including the released one in an abandon cycle.
+
+Tag
+---
+
+Each buffer holds the ``sf_tag_t`` of its superframe. ``hdr`` is taken from ``foe_xin_hdr`` at the sof beat, and ``sb_miss[k]`` and ``sb_lfsr[k]`` from the first beat of sub-block k (``sb_first``). The tag is copied to ``xin_pll_tag`` in the cycle ``ctl.first`` appears and held until the next ``ctl.first``.
+
+Memories
+--------
+
+The RAM wrappers ``lds_ram_sp`` and ``lds_ram_1r1w`` take the parameters DEPTH and WIDTH. A read returns its word in the cycle after the address is presented. The single-port wrapper reads when ``ce`` is high and ``we`` is low, and its read data is undefined after a write or an idle cycle. The 1R1W wrapper returns the old word when the read address is written in the same cycle.
+
+An array of at most 4,096 bits, or any array when ``LDS_RAM_BEHAVIOURAL`` is defined, is a behavioural array. A larger one is built from ASAP7 macros when ``LDS_ASAP7_MACROS`` is defined, and is behavioural otherwise. The wrapper tiles the macro that needs the fewest instances, and on a tie the smallest area, across depth and width. Unused high bits of the last tile are tied low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macros considered
+   * - ``lds_ram_sp``
+     - fakeram7_256x32, fakeram7_2048x39, fakeram7_64x256, fakeram7_256x256, fakeram_256x64, fakeram_256x128, fakeram_512x8
+   * - ``lds_ram_1r1w``
+     - fakeregfile_32x46, fakeregfile_64x64, fakeregfile_128x64
+
+A bank of 512 x 40 bits becomes two fakeram_256x64, and the output transposer's 512 x 96 bits two fakeram_256x128. Behavioural models of these macros are kept under ``rtl/lib/asap7`` for simulation and are not part of the synthesis list.
