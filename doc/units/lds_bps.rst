@@ -1,0 +1,180 @@
+lds_bps
+=======
+
+lds_bps holds 2 x LANES blind phase search lanes, one per lane and polarization. Each lane takes the pair p' = C y and q' = C J y from its PLL lane, tests B constant phases on it, averages the distances to the slicer decisions over a window of M symbols centered on the output symbol, and turns the delayed pair by the winning phase and by the unwrap count. Every lane sees the same control word (``pll_bps_ctl``), so the window control, the bank selection and the configuration pipeline are placed once in ``lds_bps`` and broadcast to the lanes (``lds_bps_lane``). A lane runs sub-block k of every superframe, one symbol per clock, and consecutive sub-blocks of a lane may follow back to back.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 16 54
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - Clock and asynchronous active-low reset.
+   * - ``pll_bps_ctl``
+     - in
+     - lane_ctl_t
+     - Lane control, common to every lane.
+   * - ``pll_bps_pq``
+     - in
+     - lanes_pq_t
+     - p' and q' per lane and polarization, valid with ``pll_bps_ctl.valid``.
+   * - ``pll_bps_tag``
+     - in
+     - sf_tag_t
+     - Superframe tag, valid from ``pll_bps_ctl.first``.
+   * - ``bps_slip_ctl``
+     - out
+     - lane_ctl_t
+     - ``pll_bps_ctl`` delayed by the lane latency.
+   * - ``bps_slip_pq``
+     - out
+     - lanes_pq_t
+     - p'' and q'' per lane and polarization.
+   * - ``bps_slip_tag``
+     - out
+     - sf_tag_t
+     - The input tag, loaded when ``bps_slip_ctl.first`` is asserted and held until the next one.
+
+The configuration of a superframe (``bps_m``, ``bps_b16``, ``bps_narrow`` and ``fmt``) is taken from ``pll_bps_tag.hdr.cfg`` in the cycle of ``pll_bps_ctl.first`` and applies to every symbol of that superframe.
+
+Test phases
+-----------
+
+Phases are counted in units of pi/256. Test phase b (b = 0 to B - 1) is ``phi_b = k_b pi/256`` with
+
+``k_b = (2 b - B + 1) 2^h``,
+
+where B = 16 when ``bps_b16`` is set and 32 otherwise, and h is 0 for B = 32 with ``bps_narrow`` set, 1 for B = 32 with ``bps_narrow`` clear, 1 for B = 16 with ``bps_narrow`` set and 2 for B = 16 with ``bps_narrow`` clear. This is ``phi_b = (2 b - B + 1) W / B`` with W = pi/8 (narrow) or pi/4.
+
+The rotation coefficients are ``COS(k) = round(1024 cos(k pi/256))`` and ``SIN(k) = round(1024 sin(k pi/256))`` for k >= 0, with ``COS(-k) = COS(k)`` and ``SIN(-k) = -SIN(k)``. The 40 magnitudes that occur are:
+
+====  ====  ===  ====  ====  ===  ====  ====  ===  ====  ====  ===
+ k    COS   SIN   k    COS   SIN   k    COS   SIN   k    COS   SIN
+====  ====  ===  ====  ====  ===  ====  ====  ===  ====  ====  ===
+  1   1024   13   12   1013  150   23    983  285   38    915  460
+  2   1024   25   13   1011  163   25    976  309   42    891  505
+  3   1023   38   14   1009  175   26    972  321   44    878  526
+  4   1023   50   15   1007  187   27    968  333   46    865  548
+  5   1022   63   17   1002  212   28    964  345   50    837  590
+  6   1021   75   18    999  224   29    960  357   52    822  610
+  7   1020   88   19    996  237   30    955  369   54    807  630
+  9   1018  113   20    993  249   31    951  380   58    775  669
+ 10   1016  125   21    990  261   34    936  415   60    759  688
+ 11   1015  138   22    987  273   36    926  438   62    742  706
+====  ====  ===  ====  ====  ===  ====  ====  ===  ====  ====  ===
+
+The lane evaluates 32 test rotations in every mode. Rotations b and B - 1 - b share the products ``COS(k) p'`` and ``SIN(k) q'`` and differ only in the sign of the second term. With B = 16 only the 16 centre rotations take part in the decision.
+
+Test rotation and distance
+--------------------------
+
+For one symbol with p' = (p_I, p_Q) and q' = (q_I, q_Q), test phase b with k = k_b gives
+
+``z_I = rnd(COS(k) p_I + SIN(k) q_I, 10)`` and ``z_Q = rnd(COS(k) p_Q + SIN(k) q_Q, 10)``,
+
+computed without saturation. Each component is sliced as in the datapath chapter with the grid shift g and the bits per component of the superframe's format, giving d_I and d_Q. The error magnitude is quantized to a sixteenth of the grid unit and clipped,
+
+``a_I = min(31, rnd(|z_I - d_I|, g - 4))``, and likewise a_Q,
+
+and the distance is
+
+``D_b = min(31, rnd(a_I^2 + a_Q^2, 4))``,
+
+a 5-bit number in units of 1/16 of the squared grid unit. For 64-QAM (g = 4) the first rounding is the identity.
+
+Window and decision
+-------------------
+
+For output symbol j of a sub-block of S symbols the window sum of test phase b is
+
+``T_b(j) = sum of D_b(i) for i = max(0, j - M/2) to min(S - 1, j + M/2 - 1)``,
+
+so the window holds M symbols in the middle of the sub-block and fewer near its edges, and it never reaches into another sub-block. The sums are exact (at most 31 x 48 = 1488, 11 bits).
+
+The winning index b*(j) is the b in 0 to B - 1 with the smallest ``T_b(j)``. Among equal sums the lowest b wins.
+
+Unwrap
+------
+
+The unwrap count m(j) is a number of quarter turns modulo 4. It is 0 at j = 0 of every sub-block and stays 0 with ``bps_narrow`` set. With ``bps_narrow`` clear, for j >= 1, let ``delta = b*(j) - b*(j - 1)``:
+
+- ``m(j) = m(j - 1) - 1`` when delta > B/2,
+- ``m(j) = m(j - 1) + 1`` when delta < -B/2,
+- ``m(j) = m(j - 1)`` otherwise.
+
+Output pair
+-----------
+
+With ``k* = k_{b*(j)}``, the pair of symbol j is first turned by the winning phase,
+
+``u = sat(rnd(COS(k*) p' + SIN(k*) q', 10), 12)`` and ``v = sat(rnd(COS(k*) q' - SIN(k*) p', 10), 12)``,
+
+per component, so u = C R(phi*) y and v = C J R(phi*) y. It is then turned by m(j) quarter turns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - m(j)
+     - p''
+     - q''
+   * - 0
+     - u
+     - v
+   * - 1
+     - v
+     - -u
+   * - 2
+     - -u
+     - -v
+   * - 3
+     - -v
+     - u
+
+Negation saturates, so -(-2048) is 2047.
+
+Timing
+------
+
+Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was presented on ``pll_bps_pq``, and ``bps_slip_ctl`` is ``pll_bps_ctl`` delayed by the same 35 cycles. The latency does not depend on M, B, the range or the format. It is made of M_MAX/2 = 24 cycles for the centered window and 11 pipeline stages. The pipeline never stalls and runs whether or not symbols arrive, so the tail of a sub-block leaves on time when no further input follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after input
+     - Step
+   * - 1
+     - input register
+   * - 2
+     - 32 test rotations
+   * - 3
+     - slicer and quantized error
+   * - 4
+     - distance, written to the window RAM
+   * - j + M/2 + 4
+     - window sums of symbol j complete
+   * - + 3
+     - argmin over the selected bank
+   * - 24 - M/2
+     - delay of the winning index, so that every M reaches cycle 31
+   * - 32 to 35
+     - unwrap, coefficients, output rotation, quarter turn and output register
+
+Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. The drop is read two cycles before it is used. Because that read lies at least M - 2 rows behind the write, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane, written at a free-running pointer and read 30 cycles later.
+
+Configuration changes
+---------------------
+
+B, the range and the format may change at any superframe start, also when the superframes follow back to back, because each bank and each pipeline stage carries the configuration of its own symbols. M must not change while symbols are in flight. A superframe with a new M is dropped by the input transposer, so the lanes are idle for at least S_MAX/2 cycles before the first superframe with the new M enters. The design needs 35 idle cycles, and a checker asserts that every first symbol whose M differs from the previous superframe's follows at least S_MAX/2 cycles without an input symbol.
+
+Checks
+------
+
+The bound checker ``lds_bps_chk`` asserts the fixed latency of ``bps_slip_ctl`` against ``pll_bps_ctl``, that no window RAM is read and written at the same row in one cycle, that the two banks never produce an output in the same cycle, that a change of M follows the idle gap above, and that the tag at the output is loaded only at ``bps_slip_ctl.first``.
