@@ -1,0 +1,96 @@
+lds_iqest
+=========
+
+lds_iqest estimates the 2x2 real matrix C of each polarization by LMS from one decimated PLL lane sample per clock, and supplies C to every lane of lds_pll. It sits inside lds_pll. Its current C, update pulses and saturation pulses leave lds_pll as ``iq_mon_stat``.
+
+The PLL slicer cannot see a rotation of C, because replacing C by C R(a) and the lane phase by theta + a leaves z unchanged. The estimator therefore keeps the off-diagonal elements moving together. c01 and c10 are updated with the mean of their two gradients, so a symmetric C stays symmetric and the rotation part is left to the PLL.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 16 54
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - Clock and asynchronous active-low reset.
+   * - ``pll_iq_start``
+     - in
+     - logic
+     - A symbol with j mod 16 = 0 is on ``xin_pll_ctl``.
+   * - ``pll_iq_first``
+     - in
+     - logic
+     - That symbol is j = 0 of a superframe.
+   * - ``pll_iq_cfg``
+     - in
+     - cfg_t
+     - Configuration of the superframe of that symbol.
+   * - ``pll_iq_sample``
+     - in
+     - lds_pll_pkg::iq_sample_t [POLS-1:0]
+     - Decimated sample per polarization, with its block parity and configuration.
+   * - ``iq_pll_c``
+     - out
+     - cmat_t [POLS-1:0]
+     - C of each polarization, used by the lanes from the next cycle.
+   * - ``iq_mon_stat``
+     - out
+     - iq_stat_t
+     - Current C, one-cycle ``update`` and ``sat`` pulses.
+
+Gradient
+--------
+
+For symbol j of a superframe the sample of polarization P is taken from lane j mod LANES. With its input r, the table values c and s of its phase, its loop output z and its decision d (the slicer of the lds_pll chapter),
+
+- ``e_I = d_I - z_I`` and ``e_Q = d_Q - z_Q`` (13 bits),
+- ``y_I = sat(rnd(c r_I + s r_Q, 6), 16)`` and ``y_Q = sat(rnd(c r_Q - s r_I, 6), 16)``,
+
+so y = R(-theta) r with 5 fraction bits. The gradient of the sample is G = e y^T, that is ``G00 = e_I y_I``, ``G01 = e_I y_Q``, ``G10 = e_Q y_I`` and ``G11 = e_Q y_Q``.
+
+Update blocks
+-------------
+
+Lane clocks are grouped into blocks of 16 consecutive symbols, j = 16 b to 16 b + 15 of a superframe, and blocks are numbered n = 0, 1, 2 and so on over the whole lane stream since reset. Because S is a multiple of 16, no block straddles two superframes. The step of block n is
+
+- ``D00 = rnd(sum G00, MU + 4)``, ``D11 = rnd(sum G11, MU + 4)``,
+- ``D01 = D10 = rnd(sum G01 + sum G10, MU + 5)``,
+
+with the sums over the 16 samples of the block and MU the ``iq_mu`` field of its superframe. A block of a superframe whose ``iq_freeze`` bit of P is set yields no step.
+
+At the start of block n, that is with its first symbol on ``xin_pll_ctl``, C of polarization P changes as follows, and the lanes use the new C from that symbol on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, in order
+     - C
+   * - block n is block 0 of a superframe carrying ``iq_load``
+     - ``iq_c`` of P from that superframe's configuration
+   * - block n is block 1 of a superframe carrying ``iq_load``
+     - unchanged
+   * - the superframe of block n has ``iq_freeze`` of P set
+     - unchanged
+   * - block n - 2 yielded a step
+     - every element ``c = sat(c + D, 16)``
+   * - otherwise
+     - unchanged
+
+The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
+
+Status
+------
+
+``iq_mon_stat.c`` is the current C. ``update`` of P pulses in the cycle after a step is applied, and ``sat`` of P pulses with it when at least one element saturated. A load pulses neither.
+
+Timing
+------
+
+The sample of symbol j reaches lds_iqest 6 cycles after the symbol was on ``xin_pll_ctl``. The sum of block n is complete 3 cycles later and its step is ready 4 cycles later, 9 cycles after the last symbol of block n was on ``xin_pll_ctl``. Blocks hold 16 clocks without a gap, so the step of block n is always ready before block n + 2 starts. Two step registers, chosen by the parity of n, hold the step of block n - 1 while block n + 1 starts after a gap.

@@ -1,0 +1,215 @@
+lds_pll
+=======
+
+lds_pll holds 2 x LANES decision-directed PLL lanes (``lds_pll_lane``), one per lane and polarization, the head-phase estimator (``lds_headphase``), the integrator seed, and the IQ estimator (``lds_iqest``, described in its own chapter). Lane k runs sub-block k of every superframe at one symbol per clock. Every lane sees the same control word, so the control pipeline, the configuration and the seed are kept once and broadcast.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 16 54
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - Clock and asynchronous active-low reset.
+   * - ``foe_pll_tap``
+     - in
+     - head_tap_t
+     - Raw head pilots of every sub-block first beat, with the de-rotation phase of lane 0 and the frequency word.
+   * - ``xin_pll_next_buf``
+     - in
+     - logic
+     - Buffer that a sof accepted in this cycle is written to.
+   * - ``xin_pll_accept``
+     - in
+     - logic
+     - A sof beat is accepted by the input transposer in this cycle.
+   * - ``xin_pll_ctl``
+     - in
+     - lane_ctl_t
+     - Lane control.
+   * - ``xin_pll_data``
+     - in
+     - beat_t
+     - Element k of each polarization is the input r of lane k.
+   * - ``xin_pll_tag``
+     - in
+     - sf_tag_t
+     - Tag of the superframe in the lanes, valid from ``ctl.first``.
+   * - ``pll_bps_ctl``
+     - out
+     - lane_ctl_t
+     - ``xin_pll_ctl`` delayed by 5 cycles.
+   * - ``pll_bps_pq``
+     - out
+     - lanes_pq_t
+     - p' and q' per lane and polarization.
+   * - ``pll_bps_tag``
+     - out
+     - sf_tag_t
+     - ``xin_pll_tag``, loaded in the cycle ``pll_bps_ctl.first`` is asserted and held until the next one.
+   * - ``pll_mon_stat``
+     - out
+     - pll_stat_t
+     - Phase-error sums, one pulse per superframe.
+   * - ``iq_mon_stat``
+     - out
+     - iq_stat_t
+     - Current C, update and saturation pulses of lds_iqest.
+
+The configuration of a superframe (``fmt``, ``pll_kp``, ``pll_ki``, ``pll_joint``, ``s_half`` and the IQ fields) is taken from ``xin_pll_tag.hdr.cfg`` with ``ctl.first`` and applies to every symbol of that superframe. Below, j is the lane index of a symbol within its superframe (``ctl.j``), S the superframe's sub-block length, g its grid shift and m its bits per component.
+
+Lane arithmetic
+---------------
+
+Symbol j of lane k and polarization P has the input r = (r_I, r_Q), the 10-bit element k of polarization P of ``xin_pll_data``. With C = (c00, c01, c10, c11) the matrix of polarization P that lds_iqest supplies for symbol j, the lane first forms p = C r and q = C J r:
+
+- ``p_I = sat(rnd(c00 r_I + c01 r_Q, 14), 12)``
+- ``p_Q = sat(rnd(c10 r_I + c11 r_Q, 14), 12)``
+- ``q_I = sat(rnd(c01 r_I - c00 r_Q, 14), 12)``
+- ``q_Q = sat(rnd(c11 r_I - c10 r_Q, 14), 12)``
+
+With theta_j the lane phase of symbol j and ``(c, s)`` the lds_sincos values (``cos_t``, ``sin_t``) of theta_j, the loop output and the second output are
+
+- ``z_I = sat(rnd(c p_I - s q_I, 11), 12)`` and ``z_Q = sat(rnd(c p_Q - s q_Q, 11), 12)``
+- ``w_I = sat(rnd(c q_I + s p_I, 11), 12)`` and ``w_Q = sat(rnd(c q_Q + s p_Q, 11), 12)``
+
+The lane hands the BPS p' = z and q' = w.
+
+Slicer and phase detector
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each component of z is sliced to an odd level, ``a = 2 (z_I >>> (g + 1)) + 1`` clamped to plus or minus (2^m - 1), and likewise b from z_Q, so the decision is d = 2^g (a, b). The detector uses the table
+
+``t(a, b) = round(4096 a / (2 pi (a^2 + b^2)))``,
+
+which is odd in a and even in b. Its magnitudes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - \|a\|
+     - \|b\| = 1
+     - 3
+     - 5
+     - 7
+   * - 1
+     - 326
+     - 65
+     - 25
+     - 13
+   * - 3
+     - 196
+     - 109
+     - 58
+     - 34
+   * - 5
+     - 125
+     - 96
+     - 65
+     - 44
+   * - 7
+     - 91
+     - 79
+     - 62
+     - 47
+
+With ``u = t(a, b)`` and ``v = t(b, a)`` the phase error of the symbol, in phase units, is
+
+``e = sat((z_Q u - z_I v) 2^(8 - g), 18)``.
+
+This is Im(z d*) / \|d\|^2 in turns, scaled to 2^20 per turn, and it has the same gain at every constellation point of all three formats.
+
+Loop filter
+~~~~~~~~~~~
+
+The lane holds the phase theta (20 bits, modulo 2^20) and the integrator f (26 bits, two's complement, in units of 2^-28 turn per symbol). The filter input of symbol n is
+
+- ``E_n = 2 e_n`` with ``pll_joint`` clear,
+- ``E_n = e_n(X) + e_n(Y)`` with ``pll_joint`` set, the errors of both polarizations of the same lane and symbol,
+
+so each polarization keeps its own phase and integrator while both follow the mean error in joint mode. For every symbol j of a superframe,
+
+- ``theta_{j+1} = (theta_j + (f_j >>> 8) + (E_{j-4} >>> (KP + 1))) mod 2^20``
+- ``f_{j+1} = sat(f_j + E_{j-4} 2^(7 - KI), 26)``
+
+where ``E_{j-4}`` is taken as 0 for j < 4, KP and KI are the register fields of the superframe, and ``E 2^(7 - KI)`` means ``E >>> (KI - 7)`` when KI > 7. The error of symbol n therefore first acts on symbol n + 5, and the errors of one superframe never reach the next. A lane starts every superframe with ``theta_0 = h`` from the head-phase table and ``f_0`` from the seed.
+
+Head phase
+----------
+
+Each sub-block head yields one phase per polarization. For a tap with ``sb_first`` set, the 15-bit state ``sb_lfsr`` steps 16 times as in the interface chapter, yielding bits b_1 to b_16. Pilot i (i = 0 to 3) of X uses b_(4i+1) for I and b_(4i+2) for Q, and pilot i of Y uses b_(4i+3) and b_(4i+4). A bit value of 1 gives the sign s = +1 and 0 gives -1. With ``(x_i, y_i)`` the raw head sample ``head[P][i]`` and ``(sI_i, sQ_i)`` the signs of pilot i of polarization P,
+
+``X = sum over i of (sI_i x_i + sQ_i y_i)`` and ``Y = sum over i of (sI_i y_i - sQ_i x_i)``,
+
+which is the sum of r_i a_i* in units of the pilot amplitude (13 bits). The angle A is the lds_cordic output for in_x = X and in_y = Y with the parameters of its chapter. The head phase is
+
+``h = (A - phase - ((3 freq + 1) >>> 1)) mod 2^20``,
+
+with ``phase`` and ``freq`` the fields of the same tap. This removes the de-rotation of lane 0 and the mean advance of 1.5 words over the four pilots, which leaves the phase of the de-rotated stream at the head.
+
+Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes.
+
+The head of sub-block k is in the table 9 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 2 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. The bound checker asserts that every entry read at ``ctl.first`` was written after the ``sof`` of its table.
+
+Integrator seed
+---------------
+
+In every superframe the lanes sample their integrators at j = S - 16, that is ``f_{S-16}``. The mean of polarization P is
+
+``F = (sum over the LANES lanes of f_{S-16}) >>> log2(LANES)``,
+
+formed by a pipelined adder tree and held until the next sample. The mean is 0 after reset. A superframe starts every lane of polarization P with
+
+- ``f_0 = 0`` when ``hdr.first_after_lock`` is set,
+- ``f_0 = sat(F - 256 foe_delta, 26)`` otherwise,
+
+where F belongs to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. A superframe dropped at the input transposer is not seen by the lanes, so a word change made at its start is not applied to the seed. The PLL tracks that residual.
+
+Timing
+------
+
+The pipeline never stalls and has the same latency in every mode. Cycle t is the cycle in which symbol j is on ``xin_pll_ctl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - input register
+   * - t + 1
+     - C r products; in the cycle of ``first``, theta_0 and f_0 are loaded
+   * - t + 2
+     - p and q; sine and cosine table of theta_j; theta_{j+1} and f_{j+1} are written from E_{j-4}
+   * - t + 3
+     - products with the table values
+   * - t + 4
+     - z and w, slicer, u and v
+   * - t + 5
+     - output on ``pll_bps_ctl`` and ``pll_bps_pq``; phase error e_j
+   * - t + 6
+     - theta_{j+5} and f_{j+5} written from E_j
+
+The latency from ``xin_pll_ctl`` to ``pll_bps_ctl`` is 5 cycles.
+
+Decimated samples
+-----------------
+
+In the cycle of symbol j the unit samples lane ``k = j mod LANES`` of each polarization. lds_iqest receives r, c, s and z of that lane and symbol. The same lane supplies e for the statistics.
+
+Statistics
+----------
+
+For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled lane over the S symbols of a superframe, and ``count`` is S. In joint mode e is the error of the polarization itself, before averaging. ``valid`` is asserted for one cycle, 9 cycles after the cycle of the superframe's last symbol on ``xin_pll_ctl``, and the fields hold until the next pulse.
+
+Checks
+------
+
+The bound checker ``lds_pll_chk`` asserts that the filter uses the error of the symbol four places before the one at the table and never one of the previous superframe, that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that lane 0 starts every superframe from its head-table entry, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that the buffer bound at an accept belongs to a ``sof`` no more than S_MAX cycles old, and that no element of C wraps.
