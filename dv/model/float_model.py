@@ -1,0 +1,396 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+import scipy.linalg
+
+import channel
+import tx
+
+SKEW_TAPS = 7
+SKEW_CENTER = 3
+
+
+@dataclass
+class Settings:
+    kp: float = 2.0**-4
+    ki: float = 2.0**-10
+    joint: bool = False
+    loop_delay: int = 5
+    b: int = 32
+    narrow: bool = False
+    m: int = 48
+    iq_mu: float = 2.0**-4
+    iq_period: int = 16
+    iq_freeze: bool = False
+    c_init: np.ndarray | None = None
+    skew_mu_shift: int = 10
+    skew_freeze: bool = False
+    foe_track: bool = True
+    foe_shift: int = 4
+    noise_default: float | None = None
+    genie: frozenset = field(default_factory=frozenset)
+
+
+@dataclass
+class Result:
+    bits: np.ndarray
+    llr: np.ndarray
+    erased: np.ndarray
+    data: np.ndarray
+    errors: int
+    counted: int
+    c_history: np.ndarray
+    c_final: np.ndarray
+    taps: np.ndarray
+    turns: list
+    output: np.ndarray
+
+    @property
+    def ber(self):
+        return self.errors / max(self.counted, 1)
+
+
+def slice_grid(z, m):
+    limit = 2**m - 1
+    in_phase = np.clip(2 * np.floor(z.real / 2) + 1, -limit, limit)
+    quadrature = np.clip(2 * np.floor(z.imag / 2) + 1, -limit, limit)
+    return in_phase + 1j * quadrature
+
+
+def apply_c(c, y):
+    # c has shape (..., 2, 2) and broadcasts against the complex y
+    in_phase = c[..., 0, 0] * y.real + c[..., 0, 1] * y.imag
+    quadrature = c[..., 1, 0] * y.real + c[..., 1, 1] * y.imag
+    return in_phase + 1j * quadrature
+
+
+def turn(p, q, k):
+    k = np.asarray(k) % 4
+    return np.select([k == 0, k == 1, k == 2], [p, q, -p], -q)
+
+
+def symmetric_target(w0):
+    rotation, symmetric = scipy.linalg.polar(np.linalg.inv(w0), side="left")
+    return symmetric, np.arctan2(rotation[1, 0], rotation[0, 0])
+
+
+def effective_matrices(received):
+    skews = channel.per_pol(received.case.skew)
+    matrices = []
+    for pol in range(2):
+        taps_i, taps_q = channel.skew_taps(skews[pol])
+        matrices.append(received.matrices[pol] @ np.diag([taps_i[channel.SKEW_SPAN], taps_q[channel.SKEW_SPAN]]))
+    return np.stack(matrices)
+
+
+def skew_inverse(tau):
+    # least-squares 7-tap inverse of each rail
+    taps = channel.skew_taps(tau)
+    inverse = []
+    for rail in taps:
+        length = rail.size + SKEW_TAPS - 1
+        matrix = np.zeros((length, SKEW_TAPS))
+        for t in range(SKEW_TAPS):
+            matrix[t:t + rail.size, t] = rail
+        target = np.zeros(length)
+        target[channel.SKEW_SPAN + SKEW_CENTER] = 1
+        inverse.append(np.linalg.lstsq(matrix, target, rcond=None)[0])
+    return np.stack(inverse)
+
+
+def foe_estimate(heads, pilots):
+    stripped = heads * np.conj(pilots)
+    return np.angle(np.sum(stripped[..., 1:] * np.conj(stripped[..., :-1])))
+
+
+def run_pll(r, head_phase, seed, c, settings, m, genie_theta=None):
+    pols, lanes, s = r.shape
+    energy = 2.0 * (4**m - 1) / 3
+    theta = head_phase.copy()
+    integrator = seed.copy()
+    pending = np.repeat(integrator[None], settings.loop_delay - 1, axis=0)
+    y_out = np.empty_like(r)
+    c_index = np.empty(s, dtype=np.int64)
+    c_list = [c.copy()]
+    gradient = np.zeros((pols, 2, 2))
+
+    for j in range(s):
+        if genie_theta is not None:
+            theta = genie_theta[:, :, j]
+        y = r[:, :, j] * np.exp(-1j * theta)
+        y_out[:, :, j] = y
+        c_index[j] = len(c_list) - 1
+        z = apply_c(c[:, None], y)
+        d = slice_grid(z, m)
+
+        # phase detector and type-II filter
+        error = (z.imag * d.real - z.real * d.imag) / np.abs(d) ** 2
+        if settings.joint:
+            error = np.broadcast_to(error.mean(axis=0), error.shape)
+        integrator = integrator + settings.ki * error
+        slot = j % (settings.loop_delay - 1)
+        theta = theta + pending[slot]
+        pending[slot] = settings.kp * error + integrator
+
+        # iq estimate, symmetric
+        residual = z - d
+        gradient[:, 0, 0] += np.mean(residual.real * y.real, axis=1)
+        gradient[:, 0, 1] += np.mean(residual.real * y.imag, axis=1)
+        gradient[:, 1, 0] += np.mean(residual.imag * y.real, axis=1)
+        gradient[:, 1, 1] += np.mean(residual.imag * y.imag, axis=1)
+        if (j + 1) % settings.iq_period == 0:
+            if not settings.iq_freeze and "c" not in settings.genie:
+                off_diagonal = (gradient[:, 0, 1] + gradient[:, 1, 0]) / 2
+                gradient[:, 0, 1] = off_diagonal
+                gradient[:, 1, 0] = off_diagonal
+                c = c - settings.iq_mu * gradient / (settings.iq_period * energy / 2)
+                c_list.append(c.copy())
+            gradient[:] = 0
+
+    return y_out, np.stack(c_list), c_index, c, integrator
+
+
+def run_bps(y, c_symbol, settings, m, genie_angle=None):
+    p1 = apply_c(c_symbol, y)
+    q1 = apply_c(c_symbol, 1j * y)
+    pols, lanes, s = y.shape
+    if genie_angle is not None:
+        angle = genie_angle
+        return np.cos(angle) * p1 + np.sin(angle) * q1, -np.sin(angle) * p1 + np.cos(angle) * q1
+
+    half_range = np.pi / 8 if settings.narrow else np.pi / 4
+    phases = (2 * np.arange(settings.b) - settings.b + 1) * half_range / settings.b
+    distance = np.empty((settings.b, pols, lanes, s))
+    for index, phase in enumerate(phases):
+        z = np.cos(phase) * p1 + np.sin(phase) * q1
+        distance[index] = np.abs(z - slice_grid(z, m)) ** 2
+
+    # centered window clipped to the sub-block
+    cumulative = np.concatenate([np.zeros(distance.shape[:-1] + (1,)), np.cumsum(distance, axis=-1)], axis=-1)
+    j = np.arange(s)
+    low = np.maximum(0, j - settings.m // 2)
+    high = np.minimum(s - 1, j + settings.m // 2 - 1)
+    window = cumulative[..., high + 1] - cumulative[..., low]
+    best = np.argmin(window, axis=0)
+
+    quarter = np.zeros_like(best)
+    if not settings.narrow:
+        delta = np.diff(best, axis=-1)
+        step = np.where(delta > settings.b // 2, -1, np.where(delta < -settings.b // 2, 1, 0))
+        quarter[..., 1:] = np.cumsum(step, axis=-1)
+    angle = phases[best] + quarter * np.pi / 2
+    return np.cos(angle) * p1 + np.sin(angle) * q1, -np.sin(angle) * p1 + np.cos(angle) * q1
+
+
+def run_slip(p2, q2, pilots, config):
+    s, period = config.s, config.p
+    pols, lanes, _ = p2.shape
+    segments = s // period
+    m = config.m
+
+    def check(position):
+        target = pilots[..., position]
+        candidates = np.stack([turn(p2[..., position], q2[..., position], k) for k in range(4)])
+        cost = np.abs(candidates.real - target.real) + np.abs(candidates.imag - target.imag)
+        best = np.argmin(cost, axis=0)
+        chosen = np.take_along_axis(candidates, best[None], axis=0)[0]
+        return best, slice_grid(chosen, m) == target
+
+    # head vote, three of four passing pilots must agree
+    votes = np.zeros((4, pols, lanes), dtype=np.int64)
+    for position in range(tx.HEAD_PILOTS):
+        best, passed = check(position)
+        for k in range(4):
+            votes[k] += passed & (best == k)
+    head = np.argmax(votes, axis=0)
+    checks = [(head, votes.max(axis=0) < 3)]
+    for index in range(1, segments):
+        best, passed = check(index * period)
+        checks.append((best, ~passed))
+
+    turns = np.zeros((pols, lanes, segments), dtype=np.int64)
+    erase = np.zeros((pols, lanes, segments), dtype=bool)
+    previous = np.zeros((pols, lanes), dtype=np.int64)
+    for index in range(segments):
+        opening, opening_failed = checks[index]
+        if index + 1 < segments:
+            closing, closing_failed = checks[index + 1]
+            chosen = np.where(opening == closing, opening, previous)
+            erase[..., index] = opening_failed | closing_failed
+        else:
+            chosen = opening
+            erase[..., index] = opening_failed | (opening != previous)
+        turns[..., index] = chosen
+        previous = chosen
+
+    per_symbol = np.repeat(turns, period, axis=-1)
+    return turn(p2, q2, per_symbol), np.repeat(erase, period, axis=-1), turns
+
+
+def run_skew(x, erase, accumulators, state, settings, config):
+    # one superframe of one polarization, slots filtered beat by beat with taps that lag the updates by seven beats
+    lanes = config.lanes
+    m = config.m
+    step = 2.0 ** (tx.grid_shift(config.fmt) - settings.skew_mu_shift - 10)
+    count = x.size
+    rails = np.stack([x.real, x.imag])
+    padded = np.concatenate([np.zeros((2, SKEW_CENTER)), rails, np.zeros((2, SKEW_CENTER))], axis=1)
+    output = np.empty(count, dtype=complex)
+    adapt = not settings.skew_freeze and "skew" not in settings.genie
+    pending = state.setdefault("pending", [])
+    if not adapt:
+        pending.clear()
+
+    for beat in range(count // lanes):
+        start = beat * lanes
+        windows = np.stack([padded[:, start + SKEW_TAPS - 1 - t:start + lanes + SKEW_TAPS - 1 - t]
+                            for t in range(SKEW_TAPS)], axis=1)
+        out = np.einsum("dt,dtn->dn", accumulators, windows)
+        output[start:start + lanes] = out[0] + 1j * out[1]
+
+        slot = 8 * (beat % (lanes // 8)) + 4
+        if adapt:
+            if erase[start + slot]:
+                pending.append(np.zeros_like(accumulators))
+            else:
+                decision = slice_grid(out[0, slot] + 1j * out[1, slot], m)
+                sign = np.sign([decision.real - out[0, slot], decision.imag - out[1, slot]])
+                pending.append(step * sign[:, None] * windows[:, :, slot])
+            while len(pending) > 6:
+                accumulators += pending.pop(0)
+    return output
+
+
+def max_log_llr(v, m, variance):
+    levels = tx.component_levels(m)
+    labels = tx.component_to_bits(levels, m)
+    llr = []
+    for component in (v.real, v.imag):
+        distance = (component[..., None] - levels) ** 2
+        for position in range(m):
+            one = labels[:, position] == 1
+            llr.append((distance[..., one].min(axis=-1) - distance[..., ~one].min(axis=-1)) / variance)
+    return np.stack(llr, axis=-1)
+
+
+def run(received, settings=None, skip=0):
+    settings = settings or Settings()
+    case = received.case
+    configs = [frame.config for frame in received.frames]
+    x = received.grid_input()
+    lanes = case.lanes
+
+    w0 = effective_matrices(received)
+    targets = [symmetric_target(w0[pol]) for pol in range(2)]
+    if "c" in settings.genie:
+        c = np.stack([target[0] for target in targets])
+    elif settings.c_init is not None:
+        c = np.array(settings.c_init, dtype=float).reshape(2, 2, 2)
+    else:
+        c = np.stack([np.eye(2)] * 2)
+    rotation = np.array([target[1] for target in targets])
+
+    skews = channel.per_pol(case.skew)
+    if "skew" in settings.genie:
+        taps = np.stack([skew_inverse(skews[pol]) for pol in range(2)])
+    else:
+        taps = np.zeros((2, 2, SKEW_TAPS))
+        taps[..., SKEW_CENTER] = 1.0
+
+    skew_state = [{}, {}]
+    frequency = None
+    derotation = 0.0
+    integrator_mean = np.zeros(2)
+    variance = settings.noise_default
+    c_history, turns_all, outputs = [c.copy()], [], []
+    bits_out, llr_out, erased_out, data_out = [], [], [], []
+    errors = counted = 0
+    start = received.offset
+
+    for index, config in enumerate(configs):
+        count = config.symbols
+        r = x[:, start:start + count]
+        pilot_mask = tx.pilot_mask(config.s, config.p)
+        pilots, _, _ = tx.pilot_values(config)
+        pilots = pilots.reshape(2, lanes, int(pilot_mask.sum()))
+        pilot_grid = np.zeros((2, lanes, config.s), dtype=complex)
+        pilot_grid[..., pilot_mask] = pilots
+        m = config.m
+
+        # frequency estimate and de-rotation
+        heads = r.reshape(2, lanes, config.s)[..., :tx.HEAD_PILOTS]
+        head_pilots = pilots[..., :tx.HEAD_PILOTS]
+        change = 0.0
+        if "foe" in settings.genie:
+            phase = received.carrier[start:start + count]
+        else:
+            if frequency is None:
+                frequency = foe_estimate(heads * np.exp(-1j * derotation), head_pilots)
+            elif settings.foe_track:
+                n = np.arange(count).reshape(lanes, config.s)[:, :tx.HEAD_PILOTS]
+                residual = foe_estimate(heads * np.exp(-1j * (derotation + frequency * n)), head_pilots)
+                change = residual / 2**settings.foe_shift
+                frequency = frequency + change
+            phase = derotation + frequency * np.arange(count)
+            derotation = (derotation + frequency * count) % (2 * np.pi)
+        derotated = (r * np.exp(-1j * phase)).reshape(2, lanes, config.s)
+        phase_lanes = phase.reshape(lanes, config.s)
+
+        # head phase and integrator seed
+        head_phase = np.angle(np.sum(derotated[..., :tx.HEAD_PILOTS] * np.conj(head_pilots), axis=-1))
+        seed = np.broadcast_to((integrator_mean - change)[:, None], (2, lanes)).copy() if index else np.zeros((2, lanes))
+
+        genie_theta = None
+        true_residual = None
+        if {"pll", "bps"} & settings.genie:
+            true_residual = (received.theta[start:start + count].reshape(lanes, config.s) - phase_lanes)[None] \
+                - rotation[:, None, None]
+        if "pll" in settings.genie:
+            genie_theta = true_residual
+
+        y, c_steps, c_index, c, integrator = run_pll(derotated, head_phase, seed, c, settings, m, genie_theta)
+        integrator_mean = integrator.mean(axis=1)
+        c_history.extend(c_steps[1:])
+
+        # phase search, slips, natural order
+        c_symbol = np.moveaxis(c_steps[c_index], 0, 1)[:, None]
+        genie_angle = None
+        if "bps" in settings.genie:
+            theta_lane = np.angle(np.exp(1j * (np.angle(derotated) - np.angle(y))))
+            genie_angle = theta_lane - true_residual
+        p2, q2 = run_bps(y, c_symbol, settings, m, genie_angle)
+        if "bps" in settings.genie:
+            corrected, erase, turns = p2, np.zeros(p2.shape, dtype=bool), None
+        else:
+            corrected, erase, turns = run_slip(p2, q2, pilot_grid, config)
+        turns_all.append(turns)
+        natural = corrected.reshape(2, count)
+        erase = erase.reshape(2, count)
+
+        # skew equalizers and demapper
+        for pol in range(2):
+            natural[pol] = run_skew(natural[pol], erase[pol], taps[pol], skew_state[pol], settings, config)
+        outputs.append(natural)
+        pilot_slots = np.tile(pilot_mask, lanes)
+        pilot_flat = pilot_grid.reshape(2, count)
+        estimate = np.mean(np.abs(natural[:, pilot_slots] - pilot_flat[:, pilot_slots]) ** 2, axis=1)
+        noise = estimate if variance is None else variance
+        llr = np.concatenate([max_log_llr(natural[pol], m, noise[pol] if np.ndim(noise) else noise)[None]
+                              for pol in range(2)])
+        variance = estimate
+
+        hard = (llr < 0).astype(np.uint8)
+        sent = received.bits[:, start:start + count, :2 * m]
+        data = ~pilot_slots
+        if index >= skip:
+            errors += int(np.sum(hard[:, data] != sent[:, data]))
+            counted += int(sent[:, data].size)
+        bits_out.append(hard)
+        llr_out.append(llr)
+        erased_out.append(erase)
+        data_out.append(data)
+        start += count
+
+    return Result(np.concatenate(bits_out, axis=1), np.concatenate(llr_out, axis=1),
+                  np.concatenate(erased_out, axis=1), np.concatenate(data_out), errors, counted,
+                  np.stack(c_history), c, taps, turns_all, np.concatenate(outputs, axis=1))
