@@ -75,6 +75,7 @@ module tb;
   int meta_in_beats = -1;
   int meta_out_beats = -1;
   int meta_latency_in_beat = -1;
+  int meta_latency_out_beat = 0;
   int meta_latency_s = -1;
   int meta_reset_cycle = -1;
   int meta_reset_len = 4;
@@ -146,6 +147,7 @@ module tb;
         "in_beats": meta_in_beats = value;
         "out_beats": meta_out_beats = value;
         "latency_in_beat": meta_latency_in_beat = value;
+        "latency_out_beat": meta_latency_out_beat = value;
         "latency_s": meta_latency_s = value;
         "reset_cycle": meta_reset_cycle = value;
         "reset_len": meta_reset_len = value;
@@ -344,7 +346,7 @@ module tb;
       return;
     end
 
-    if (out_count == 0) begin
+    if (out_count == meta_latency_out_beat) begin
       latency = cycle - latency_in_cycle;
       latency_out_seen = latency_in_seen;
     end

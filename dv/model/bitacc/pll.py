@@ -1,0 +1,142 @@
+import numpy as np
+
+from .cordic import angle
+from .fixed import PHASE_MOD, PQ_W, lfsr_step, rnd, round_half_up, sat, sincos
+
+F_W = 26
+E_W = 18
+BLOCK = 16
+
+
+def detector_table(a, b):
+    """t(a, b) = round(4096 a / (2 pi (a^2 + b^2))), odd in a and even in b."""
+    a = np.asarray(a, dtype=np.int64)
+    b = np.asarray(b, dtype=np.int64)
+    magnitude = round_half_up(4096 * np.abs(a) / (2 * np.pi * (a * a + b * b)))
+    return np.sign(a) * magnitude
+
+
+def shift(value, amount):
+    return value << amount if amount >= 0 else value >> -amount
+
+
+def head_phase(head, sb_lfsr, phase, freq):
+    """head: (POLS, 4, 2) raw head samples of one sub-block; returns h per polarization."""
+    state = int(sb_lfsr)
+    bits = []
+    for _ in range(16):
+        state = lfsr_step(state)
+        bits.append(state & 1)
+    bits = np.array(bits).reshape(4, 4)
+    out = []
+    for pol in range(2):
+        sign_i = 2 * bits[:, 2 * pol] - 1
+        sign_q = 2 * bits[:, 2 * pol + 1] - 1
+        x = int((sign_i * head[pol, :, 0] + sign_q * head[pol, :, 1]).sum())
+        y = int((sign_i * head[pol, :, 1] - sign_q * head[pol, :, 0]).sum())
+        a = int(angle(x, y, 12))
+        out.append((a - phase - ((3 * freq + 1) >> 1)) % PHASE_MOD)
+    return out
+
+
+class Lanes:
+    """The PLL lanes of both polarizations with the integrator seed and the IQ estimator."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.mean = np.zeros(2, dtype=np.int64)
+        self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
+        self.steps = [None, None]
+        self.block = 0
+
+    def begin_block(self, index, cfg):
+        ready = self.steps[0]
+        self.steps = [self.steps[1], None]
+        for pol in range(2):
+            if cfg.iq_load and index == 0:
+                self.c[pol] = np.asarray(cfg.iq_c[pol], dtype=np.int64)
+            elif cfg.iq_load and index == 1:
+                pass
+            elif cfg.iq_freeze[pol]:
+                pass
+            elif ready is not None and ready[pol] is not None:
+                self.c[pol] = sat(self.c[pol] + ready[pol], 16)
+
+    def run(self, r, head, cfg, s, first_after_lock, foe_delta):
+        """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; returns p', q' (POLS, LANES, S, 2)."""
+        g, m = cfg.g, cfg.m
+        limit = (1 << m) - 1
+        lanes = self.lanes
+        if first_after_lock:
+            f = np.zeros((2, lanes), dtype=np.int64)
+        else:
+            f = np.repeat(sat(self.mean - 256 * foe_delta, F_W)[:, None], lanes, axis=1)
+        theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
+        errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
+        out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
+        out_q = np.empty_like(out_p)
+        gradient = np.zeros((2, 4), dtype=np.int64)
+        sample_lane = None
+
+        for j in range(s):
+            if j % BLOCK == 0:
+                self.begin_block(j // BLOCK, cfg)
+                gradient = np.zeros((2, 4), dtype=np.int64)
+            c = self.c
+            r_i = r[:, :, j, 0]
+            r_q = r[:, :, j, 1]
+            c00, c01, c10, c11 = (c[:, index, None] for index in range(4))
+            p_i = sat(rnd(c00 * r_i + c01 * r_q, 14), PQ_W)
+            p_q = sat(rnd(c10 * r_i + c11 * r_q, 14), PQ_W)
+            q_i = sat(rnd(c01 * r_i - c00 * r_q, 14), PQ_W)
+            q_q = sat(rnd(c11 * r_i - c10 * r_q, 14), PQ_W)
+
+            cos_t, sin_t = sincos(theta)
+            z_i = sat(rnd(cos_t * p_i - sin_t * q_i, 11), PQ_W)
+            z_q = sat(rnd(cos_t * p_q - sin_t * q_q, 11), PQ_W)
+            w_i = sat(rnd(cos_t * q_i + sin_t * p_i, 11), PQ_W)
+            w_q = sat(rnd(cos_t * q_q + sin_t * p_q, 11), PQ_W)
+            out_p[:, :, j, 0] = z_i
+            out_p[:, :, j, 1] = z_q
+            out_q[:, :, j, 0] = w_i
+            out_q[:, :, j, 1] = w_q
+
+            a = np.clip(2 * (z_i >> (g + 1)) + 1, -limit, limit)
+            b = np.clip(2 * (z_q >> (g + 1)) + 1, -limit, limit)
+            u = detector_table(a, b)
+            v = detector_table(b, a)
+            e = sat((z_q * u - z_i * v) << (8 - g), E_W)
+
+            # decimated sample for the iq estimator
+            lane = j % lanes
+            e_i = (a[:, lane] << g) - z_i[:, lane]
+            e_q = (b[:, lane] << g) - z_q[:, lane]
+            y_i = sat(rnd(cos_t[:, lane] * r_i[:, lane] + sin_t[:, lane] * r_q[:, lane], 6), 16)
+            y_q = sat(rnd(cos_t[:, lane] * r_q[:, lane] - sin_t[:, lane] * r_i[:, lane], 6), 16)
+            gradient += np.stack([e_i * y_i, e_i * y_q, e_q * y_i, e_q * y_q], axis=-1)
+            if j % BLOCK == BLOCK - 1:
+                step = []
+                for pol in range(2):
+                    if cfg.iq_freeze[pol]:
+                        step.append(None)
+                        continue
+                    d00 = int(rnd(gradient[pol, 0], cfg.iq_mu + 4))
+                    d11 = int(rnd(gradient[pol, 3], cfg.iq_mu + 4))
+                    d01 = int(rnd(gradient[pol, 1] + gradient[pol, 2], cfg.iq_mu + 5))
+                    step.append(np.array([d00, d01, d01, d11], dtype=np.int64))
+                self.steps[1] = step
+                self.block += 1
+
+            if cfg.pll_joint:
+                combined = e[0] + e[1]
+                errors.append(np.stack([combined, combined]))
+            else:
+                errors.append(2 * e)
+            old = errors.pop(0)
+            if j == s - 16:
+                sample = f.copy()
+            theta = (theta + (f >> 8) + (old >> (cfg.pll_kp + 1))) % PHASE_MOD
+            f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
+
+        self.mean = sample.sum(axis=1) >> int(np.log2(lanes))
+        return out_p, out_q

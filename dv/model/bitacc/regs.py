@@ -1,0 +1,45 @@
+from .fixed import Config
+
+ID_VALUE = 0x4C44_5331
+COMMIT = 0x100
+
+
+def tap_writes(taps):
+    flat = [taps[pol][dim][n] & 0xFFF for pol in range(2) for dim in range(2) for n in range(7)]
+    return [(0x080 + 4 * index, flat[2 * index] | (flat[2 * index + 1] << 16)) for index in range(14)]
+
+
+def config_writes(cfg):
+    c = [[value & 0xFFFF for value in cfg.iq_c[pol]] for pol in range(2)]
+    writes = [
+        (0x010, cfg.fmt | (cfg.s_half << 4) | (cfg.p_sel << 8)),
+        (0x014, cfg.seed),
+        (0x018, cfg.sync_k | (cfg.sync_l << 4) | (cfg.hunt_thr << 8) | (cfg.check_thr << 16)),
+        (0x01C, cfg.foe_track | (cfg.foe_shift << 4)),
+        (0x020, cfg.pll_kp | (cfg.pll_ki << 8) | (cfg.pll_joint << 16)),
+        (0x024, cfg.bps_m | (cfg.bps_b16 << 8) | (cfg.bps_narrow << 9)),
+        (0x028, cfg.iq_mu | (cfg.iq_freeze[0] << 8) | (cfg.iq_freeze[1] << 9)),
+        (0x030, c[0][0] | (c[0][1] << 16)),
+        (0x034, c[0][2] | (c[0][3] << 16)),
+        (0x038, c[1][0] | (c[1][1] << 16)),
+        (0x03C, c[1][2] | (c[1][3] << 16)),
+        (0x040, cfg.skew_mu | (cfg.skew_freeze << 8)),
+        (0x044, cfg.llr_scale | (cfg.noise_default << 16)),
+    ]
+    writes += tap_writes(cfg.skew_taps)
+    writes.append((COMMIT, 1 | (cfg.iq_load << 1) | (cfg.skew_load << 2)))
+    return writes
+
+
+def config_from_case(case, s_max):
+    fields = {name: value for name, value in case.model.items() if name in Config.__dataclass_fields__}
+    for name in ("iq_freeze",):
+        if name in fields:
+            fields[name] = tuple(fields[name])
+    if "iq_c" in fields:
+        fields["iq_c"] = tuple(tuple(row) for row in fields["iq_c"])
+    if "skew_taps" in fields:
+        fields["skew_taps"] = tuple(tuple(tuple(row) for row in dim) for dim in fields["skew_taps"])
+    fmt = {"qpsk": 0, "16qam": 1, "64qam": 2}[case.fmt.lower()] if isinstance(case.fmt, str) else int(case.fmt)
+    p_sel = {32: 0, 64: 1, 128: 2}[case.p]
+    return Config(fmt=fmt, s_half=int(case.s != s_max), p_sel=p_sel, seed=case.seed, **fields)

@@ -1,0 +1,24 @@
+def accept(superframes, s_max):
+    """superframes: dicts in sof order with s_half, bps_m, sof_cycle, eof_cycle and abandoned.
+
+    Sets 'accepted' and 'drop_reason' on each and returns the accepted ones that were completely written."""
+    previous = None
+    previous_halved_drop = False
+    last_complete = None
+    for frame in superframes:
+        reason = None
+        if previous is not None and (frame["s_half"] != previous["s_half"] or frame["bps_m"] != previous["bps_m"]):
+            reason = "commit"
+        elif previous_halved_drop:
+            reason = "halved"
+        elif (frame["s_half"] and last_complete is not None and not last_complete["s_half"]
+              and frame["sof_cycle"] - (last_complete["eof_cycle"] + 1) < s_max):
+            reason = "busy"
+
+        previous_halved_drop = (reason == "commit" and frame["s_half"] == 1 and previous["s_half"] == 0)
+        frame["accepted"] = reason is None
+        frame["drop_reason"] = reason
+        if frame["accepted"] and not frame["abandoned"]:
+            last_complete = frame
+        previous = frame
+    return [frame for frame in superframes if frame["accepted"] and not frame["abandoned"]]

@@ -1,0 +1,19 @@
+import numpy as np
+
+from .bps import quarter_turn
+from .fixed import pilot_positions
+
+
+def readout(p, q, turn, erase, sb_miss, s, p_len):
+    """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S)."""
+    lanes = p.shape[1]
+    segment = np.arange(s) // p_len
+    slot_turn = turn[:, :, segment]
+    value, _ = quarter_turn(p, q, slot_turn)
+
+    miss = np.asarray(sb_miss, dtype=bool)
+    miss_next = np.concatenate([miss[1:], [False]])
+    slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None]
+
+    pilot = np.tile(pilot_positions(s, p_len), lanes)
+    return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)

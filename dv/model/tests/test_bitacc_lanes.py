@@ -1,0 +1,81 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from bitacc import bps, demap, fixed, pll, slip, xpose_in  # noqa: E402
+
+
+def test_detector_table_matches_the_chapter():
+    table = {1: (326, 65, 25, 13), 3: (196, 109, 58, 34), 5: (125, 96, 65, 44), 7: (91, 79, 62, 47)}
+    for a, row in table.items():
+        for b, value in zip((1, 3, 5, 7), row):
+            assert pll.detector_table(a, b) == value
+            assert pll.detector_table(-a, b) == -value
+            assert pll.detector_table(a, -b) == value
+
+
+def test_pll_locks_on_a_rotated_constellation():
+    rng = np.random.default_rng(5)
+    lanes, s = 8, 256
+    cfg = fixed.Config(fmt=1)
+    level = 2 * rng.integers(0, 4, size=(2, lanes, s, 2)) - 3
+    turn = 2 * np.pi * 0.01
+    symbols = (level[..., 0] + 1j * level[..., 1]) * np.exp(1j * turn) * 32
+    r = np.stack([np.round(symbols.real), np.round(symbols.imag)], axis=-1).astype(np.int64)
+    lanes_model = pll.Lanes(lanes)
+    head = np.full((2, lanes), round(0.01 * 2**20))
+    p, q = lanes_model.run(r, head, cfg, s, True, 0)
+    assert np.abs(p[:, :, 64:] - level[:, :, 64:] * 32).max() <= 2
+
+
+def test_bps_picks_the_right_phase():
+    cfg = fixed.Config(fmt=1, bps_m=32)
+    rng = np.random.default_rng(3)
+    level = (2 * rng.integers(0, 4, size=(2, 8, 256, 2)) - 3) * 32
+    angle = 20 * np.pi / 256
+    c, s_ = np.cos(angle), np.sin(angle)
+    y = np.stack([level[..., 0] * c - level[..., 1] * s_, level[..., 0] * s_ + level[..., 1] * c], axis=-1)
+    p = np.round(y).astype(np.int64)
+    q = np.stack([-p[..., 1], p[..., 0]], axis=-1)
+    out_p, out_q, best, unwrap = bps.run(p, q, cfg)
+    assert np.all(bps.test_phases(0, 0)[best] == -22)
+    assert np.abs(out_p - level).max() <= 4
+    assert not unwrap.any()
+
+
+def test_llr_of_16qam_points():
+    # 16-QAM, component z = 32 (level +1): bit 0 is 1 for +1 and +3, bit 1 is 1 for -1 and +1
+    d = demap.metrics(np.array([32, 96, -96, 0]), 5, 2)
+    assert d.tolist() == [[-4096, -4096], [-16384, 4096], [16384, 4096], [0, -8192]]
+    # default noise 64 LSB^2 per component gives D / 128
+    assert demap.scale(0x400, 64) == (4096, 19)
+    assert int(fixed.rnd(-4096 * 4096, 19)) == -32
+    assert demap.scale(8, 0) == (0, 15)
+
+
+def test_slip_turn_and_erasure():
+    lanes, s, p_len = 2, 256, 64
+    cfg = fixed.Config(fmt=0, p_sel=1)
+    positions, reference = slip.pilot_reference(np.array([0x7FFF, 0x1234]), s, p_len, 0, 6, 1)
+    values = np.zeros((2, lanes, s, 2), dtype=np.int64)
+    values[:, :, positions] = reference
+    # a quarter turn from symbol 100 of lane 1 in X is undone from the pilot at 128 on
+    turned = values.copy()
+    turned[0, 1, 100:] = np.stack([values[0, 1, 100:, 1], -values[0, 1, 100:, 0]], axis=-1)
+    p = turned
+    q = np.stack([-turned[..., 1], turned[..., 0]], axis=-1)
+    turn, erase = slip.run(p, q, np.array([0x7FFF, 0x1234]), cfg, s)
+    assert turn[0, 1].tolist() == [0, 0, 1, 1]
+    assert not erase[0, 1].any()
+    assert not turn[1].any() and not erase[1].any()
+
+
+def test_accept_rules():
+    frames = [dict(s_half=0, bps_m=32, sof_cycle=512 * i, eof_cycle=512 * i + 511, abandoned=False) for i in range(3)]
+    frames += [dict(s_half=1, bps_m=32, sof_cycle=1536 + 256 * i, eof_cycle=1536 + 256 * i + 255, abandoned=False)
+               for i in range(4)]
+    xpose_in.accept(frames, 512)
+    assert [frame["drop_reason"] for frame in frames] == [None, None, None, "commit", "halved", None, None]
