@@ -1,0 +1,402 @@
+module lds_xpose_out
+  import lds_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // buffers toggle on their own, and sb_lfsr is not needed after the lanes
+    input  lane_ctl_t slip_xout_ctl,
+    input  lanes_pq_t slip_xout_pq,
+    input  sf_tag_t   slip_xout_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  side_wr_t  slip_xout_side,
+    output out_t      xout_skew_out,
+    output sf_hdr_t   xout_skew_hdr
+);
+
+  localparam int unsigned FULL_SHIFT = $clog2(S_MAX / LANES);
+  localparam int unsigned HALF_SHIFT = FULL_SHIFT - 1;
+  localparam int unsigned ADDR_W = $clog2(S_MAX);
+  localparam int unsigned BUFS = 2;
+
+  typedef struct packed {
+    pq_t y;
+    pq_t x;
+  } word_t;
+
+  localparam int unsigned WORD_W = $bits(word_t);
+
+  typedef word_t [LANES-1:0] row_t;
+
+  typedef struct packed {
+    logic [POLS-1:0][SEG_MAX-1:0][1:0] turn;
+    logic [POLS-1:0][SEG_MAX-1:0] erase;
+  } side_row_t;
+
+  typedef struct packed {
+    sf_hdr_t hdr;
+    logic [LANES-1:0] sb_miss;
+  } held_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    logic sof;
+    logic eof;
+    logic [BEAT_W-1:0] beat;
+    logic buf_id;
+    logic s_half;
+  } beat_ctl_t;
+
+  function automatic logic [BEAT_W-1:0] last_beat(input logic s_half);
+    return s_half ? BEAT_W'(S_MAX / 2 - 1) : BEAT_W'(S_MAX - 1);
+  endfunction
+
+  function automatic logic signed [PQ_W-1:0] negate(input logic signed [PQ_W-1:0] value);
+    if (value == {1'b1, {(PQ_W - 1) {1'b0}}}) begin
+      return {1'b0, {(PQ_W - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
+  function automatic cplx_t pick(input pq_t pair, input logic [1:0] turn);
+    cplx_t value;
+    case (turn)
+      2'd0: value = pair.p;
+      2'd1: value = pair.q;
+      2'd2: begin
+        value.i = negate(pair.p.i);
+        value.q = negate(pair.p.q);
+      end
+      default: begin
+        value.i = negate(pair.q.i);
+        value.q = negate(pair.q.q);
+      end
+    endcase
+    return value;
+  endfunction
+
+  // lane write side
+  logic lane_in;
+  logic write_buf;
+  logic write_buf_q;
+  logic write_s_half;
+  logic write_s_half_q;
+  logic [LANE_W-1:0] write_amount;
+  logic [LANES-1:0][ADDR_W-1:0] write_addr;
+  row_t lane_row;
+  row_t write_rotated;
+  held_tag_t held_q[BUFS];
+  side_row_t side_q[BUFS][LANES];
+
+  // readout sequencer
+  logic ro_start;
+  logic ro_act_q;
+  logic ro_buf_q;
+  logic ro_s_half_q;
+  logic [BEAT_W-1:0] ro_beat_q;
+  logic ro_last;
+
+  // RAM ports
+  logic [BUFS-1:0] port_ce_q;
+  logic [BUFS-1:0] port_we_q;
+  logic [BUFS-1:0][LANES-1:0][ADDR_W-1:0] port_addr_q;
+  row_t port_wdata_q;
+  row_t [BUFS-1:0] port_rdata;
+
+  // readout pipeline
+  beat_ctl_t ctl_o1;
+  beat_ctl_t ctl_o2;
+  beat_ctl_t ctl_o3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // s_half is spent by the rotation stage
+  beat_ctl_t ctl_o4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANE_W-1:0] sub_block_o1;
+  side_row_t side_row_o2;
+  logic sb_erase_o2;
+  p_sel_e p_sel_o2;
+  row_t rd_row_o3;
+  logic [POLS-1:0][LANES-1:0][1:0] turn_o3;
+  logic [POLS-1:0][LANES-1:0] erase_o3;
+  logic [LANES-1:0] pilot_o3;
+  row_t rd_slots;
+  row_t slots_o4;
+  logic [POLS-1:0][LANES-1:0][1:0] turn_o4;
+  logic [POLS-1:0][LANES-1:0] erase_o4;
+  logic [LANES-1:0] pilot_o4;
+  logic out_valid_q;
+  logic out_sof_q;
+  logic out_eof_q;
+  logic [BEAT_W-1:0] out_beat_q;
+  logic [LANES-1:0] out_pilot_q;
+  logic [POLS-1:0][LANES-1:0] out_erase_q;
+  beat_cplx_t out_data_q;
+  sf_hdr_t hdr_q;
+
+  // buffer of the superframe in the lanes
+  assign lane_in = slip_xout_ctl.valid;
+  assign write_buf = (lane_in && slip_xout_ctl.first) ? !write_buf_q : write_buf_q;
+  assign write_s_half = (lane_in && slip_xout_ctl.first) ? slip_xout_tag.hdr.cfg.s_half : write_s_half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_buf_q <= 1'b1;
+      write_s_half_q <= 1'b0;
+    end else if (lane_in && slip_xout_ctl.first) begin
+      write_buf_q <= write_buf;
+      write_s_half_q <= write_s_half;
+    end
+  end
+
+  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_tables
+    logic tag_en;
+    logic side_en;
+
+    assign tag_en  = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
+    assign side_en = slip_xout_side.valid && (write_buf == 1'(buf_index));
+
+    always_ff @(posedge clk) begin
+      if (tag_en) begin
+        held_q[buf_index].hdr <= slip_xout_tag.hdr;
+        held_q[buf_index].sb_miss <= slip_xout_tag.sb_miss;
+      end
+      if (side_en) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          for (int unsigned pol = 0; pol < POLS; pol++) begin
+            side_q[buf_index][lane].turn[pol][slip_xout_side.seg] <= slip_xout_side.turn[pol][lane];
+            side_q[buf_index][lane].erase[pol][slip_xout_side.seg] <= slip_xout_side.erase[pol][lane];
+          end
+        end
+      end
+    end
+  end
+
+  // lane k to bank (j + k) mod LANES
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_row[lane].x = slip_xout_pq.x[lane];
+      lane_row[lane].y = slip_xout_pq.y[lane];
+    end
+  end
+
+  assign write_amount = LANE_W'(0) - LANE_W'(slip_xout_ctl.j);
+
+  lds_barrel #(
+      .COUNT(LANES),
+      .WIDTH(WORD_W)
+  ) u_write_barrel (
+      .in_data  (lane_row),
+      .in_amount(write_amount),
+      .out_data (write_rotated)
+  );
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < LANES; bank++) begin
+      logic [LANE_W-1:0] lane;
+      lane = LANE_W'(bank) - LANE_W'(slip_xout_ctl.j);
+      if (write_s_half) begin
+        write_addr[bank] = ADDR_W'({lane, HALF_SHIFT'(slip_xout_ctl.j >> LANE_W)});
+      end else begin
+        write_addr[bank] = ADDR_W'({lane, FULL_SHIFT'(slip_xout_ctl.j >> LANE_W)});
+      end
+    end
+  end
+
+  // readout sequencer, started by the last lane beat
+  assign ro_start = lane_in && slip_xout_ctl.last;
+  assign ro_last  = ro_act_q && (ro_beat_q == last_beat(ro_s_half_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ro_act_q <= 1'b0;
+      ro_buf_q <= 1'b0;
+      ro_s_half_q <= 1'b0;
+      ro_beat_q <= '0;
+    end else begin
+      if (ro_start) begin
+        ro_act_q <= 1'b1;
+        ro_buf_q <= write_buf;
+        ro_s_half_q <= write_s_half;
+        ro_beat_q <= '0;
+      end else if (ro_last) begin
+        ro_act_q <= 1'b0;
+      end else if (ro_act_q) begin
+        ro_beat_q <= ro_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // RAM ports, straight from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ce_q <= '0;
+      port_we_q <= '0;
+    end else begin
+      for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
+        port_we_q[buf_index] <= lane_in && (write_buf == 1'(buf_index));
+        port_ce_q[buf_index] <= (lane_in && (write_buf == 1'(buf_index))) ||
+            (ro_act_q && (ro_buf_q == 1'(buf_index)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
+      if (lane_in && (write_buf == 1'(buf_index))) begin
+        port_addr_q[buf_index] <= write_addr;
+      end else if (ro_act_q && (ro_buf_q == 1'(buf_index))) begin
+        for (int unsigned bank = 0; bank < LANES; bank++) begin
+          port_addr_q[buf_index][bank] <= ADDR_W'(ro_beat_q);
+        end
+      end
+    end
+    if (lane_in) begin
+      port_wdata_q <= write_rotated;
+    end
+  end
+
+  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
+    for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+      lds_ram_sp #(
+          .DEPTH(S_MAX),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (port_ce_q[buf_index]),
+          .we   (port_we_q[buf_index]),
+          .addr (port_addr_q[buf_index][bank]),
+          .wdata(port_wdata_q[bank]),
+          .rdata(port_rdata[buf_index][bank])
+      );
+    end
+  end
+
+  // readout control pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_o1 <= '0;
+      ctl_o2 <= '0;
+      ctl_o3 <= '0;
+      ctl_o4 <= '0;
+    end else begin
+      ctl_o1.valid <= ro_act_q;
+      ctl_o1.sof <= ro_act_q && (ro_beat_q == '0);
+      ctl_o1.eof <= ro_last;
+      ctl_o1.beat <= ro_beat_q;
+      ctl_o1.buf_id <= ro_buf_q;
+      ctl_o1.s_half <= ro_s_half_q;
+      ctl_o2 <= ctl_o1;
+      ctl_o3 <= ctl_o2;
+      ctl_o4 <= ctl_o3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ro_act_q) begin
+      sub_block_o1 <= ro_s_half_q ? LANE_W'(ro_beat_q >> HALF_SHIFT) : LANE_W'(ro_beat_q >> FULL_SHIFT);
+    end
+  end
+
+  // side table row and sub-block erasure
+  always_ff @(posedge clk) begin
+    if (ctl_o1.valid) begin
+      side_row_o2 <= side_q[ctl_o1.buf_id][sub_block_o1];
+      sb_erase_o2 <= held_q[ctl_o1.buf_id].sb_miss[sub_block_o1] ||
+          ((sub_block_o1 != LANE_W'(LANES - 1)) && held_q[ctl_o1.buf_id].sb_miss[sub_block_o1+1'b1]);
+      p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
+    end
+  end
+
+  // symbol index, segment and pilot of every slot
+  always_ff @(posedge clk) begin
+    if (ctl_o2.valid) begin
+      rd_row_o3 <= port_rdata[ctl_o2.buf_id];
+      for (int unsigned slot = 0; slot < LANES; slot++) begin
+        logic [SYM_W-1:0] symbol;
+        logic [SYM_W-1:0] in_segment;
+        logic [SEG_W-1:0] segment;
+        if (ctl_o2.s_half) begin
+          symbol = SYM_W'({HALF_SHIFT'(ctl_o2.beat), LANE_W'(slot)});
+        end else begin
+          symbol = SYM_W'({FULL_SHIFT'(ctl_o2.beat), LANE_W'(slot)});
+        end
+        case (p_sel_o2)
+          PSEL_64: begin
+            segment = SEG_W'(symbol >> 6);
+            in_segment = symbol & SYM_W'(63);
+          end
+          PSEL_128: begin
+            segment = SEG_W'(symbol >> 7);
+            in_segment = symbol & SYM_W'(127);
+          end
+          default: begin
+            segment = SEG_W'(symbol >> 5);
+            in_segment = symbol & SYM_W'(31);
+          end
+        endcase
+        pilot_o3[slot] <= (symbol < SYM_W'(HEAD_PILOTS)) || (in_segment == '0);
+        for (int unsigned pol = 0; pol < POLS; pol++) begin
+          turn_o3[pol][slot]  <= side_row_o2.turn[pol][segment];
+          erase_o3[pol][slot] <= sb_erase_o2 || side_row_o2.erase[pol][segment];
+        end
+      end
+    end
+  end
+
+  // slot i takes bank (i + k) mod LANES
+  lds_barrel #(
+      .COUNT(LANES),
+      .WIDTH(WORD_W)
+  ) u_read_barrel (
+      .in_data  (rd_row_o3),
+      .in_amount(LANE_W'(ctl_o3.beat >> (ctl_o3.s_half ? HALF_SHIFT : FULL_SHIFT))),
+      .out_data (rd_slots)
+  );
+
+  always_ff @(posedge clk) begin
+    if (ctl_o3.valid) begin
+      slots_o4 <= rd_slots;
+      turn_o4  <= turn_o3;
+      erase_o4 <= erase_o3;
+      pilot_o4 <= pilot_o3;
+    end
+  end
+
+  // turn and flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_sof_q   <= 1'b0;
+      out_eof_q   <= 1'b0;
+    end else begin
+      out_valid_q <= ctl_o4.valid;
+      out_sof_q   <= ctl_o4.sof;
+      out_eof_q   <= ctl_o4.eof;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_o4.valid) begin
+      out_beat_q  <= ctl_o4.beat;
+      out_pilot_q <= pilot_o4;
+      out_erase_q <= erase_o4;
+      for (int unsigned slot = 0; slot < LANES; slot++) begin
+        out_data_q.x[slot] <= pick(slots_o4[slot].x, turn_o4[0][slot]);
+        out_data_q.y[slot] <= pick(slots_o4[slot].y, turn_o4[1][slot]);
+      end
+    end
+    if (ctl_o4.valid && ctl_o4.sof) begin
+      hdr_q <= held_q[ctl_o4.buf_id].hdr;
+    end
+  end
+
+  assign xout_skew_out.valid = out_valid_q;
+  assign xout_skew_out.sof = out_sof_q;
+  assign xout_skew_out.eof = out_eof_q;
+  assign xout_skew_out.beat = out_beat_q;
+  assign xout_skew_out.pilot = out_pilot_q;
+  assign xout_skew_out.erase = out_erase_q;
+  assign xout_skew_out.data = out_data_q;
+  assign xout_skew_hdr = hdr_q;
+
+endmodule
