@@ -322,9 +322,12 @@ module tb;
   // output checker
   function automatic string slot_text(input logic [LLR_N*LLR_W-1:0] llrs, input logic [1:0] flags);
     string text;
+    int value;
     text = "llr (";
-    for (int b = 0; b < LLR_N; b++)
-      text = {text, $sformatf("%0d%s", $signed(llrs[b*LLR_W+:LLR_W]), (b == LLR_N - 1) ? ")" : " ")};
+    for (int b = 0; b < LLR_N; b++) begin
+      value = int'($signed(llrs[b*LLR_W+:LLR_W]));
+      text = {text, $sformatf("%0d%s", value, (b == LLR_N - 1) ? ")" : " ")};
+    end
     return {text, $sformatf(" pilot %0d erase %0d", flags[0], flags[1])};
   endfunction
 

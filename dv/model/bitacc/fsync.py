@@ -1,0 +1,196 @@
+from functools import lru_cache
+
+import numpy as np
+
+from .fixed import lfsr_run, lfsr_step, rnd, sat
+
+HUNT, VERIFY, LOCK = 0, 1, 2
+CHECK_DELAY = 8
+OUTPUT_DELAY = 7
+QUARTER = np.array([[2, 1], [3, 0]])
+
+
+def coarse(v):
+    return sat(rnd(v, 4), 5)
+
+
+def turn(vector, k):
+    x, y = vector[..., 0], vector[..., 1]
+    k = k & 3
+    return np.stack([np.select([k == 0, k == 1, k == 2], [x, -y, -x], y),
+                     np.select([k == 0, k == 1, k == 2], [y, x, -y], -x)], axis=-1)
+
+
+def mag(vector):
+    a = np.abs(vector[..., 0])
+    b = np.abs(vector[..., 1])
+    return np.maximum(a, b) + ((3 * np.minimum(a, b)) >> 3)
+
+
+@lru_cache(maxsize=None)
+def sub_block_state(seed, k, s, p):
+    state = seed
+    for _ in range(k * 4 * (3 + s // p)):
+        state = lfsr_step(state)
+    return state
+
+
+def quarters(state, pilots):
+    """Quarter index (pilots, POLS) of the next pilots from an LFSR state."""
+    bits, _ = lfsr_run(state, 4 * pilots)
+    bits = bits.reshape(pilots, 2, 2)
+    return QUARTER[bits[..., 0], bits[..., 1]]
+
+
+def products(symbols, p):
+    """Per stream symbol: e (POLS, M), lag-1 product (POLS, M, 2) and lag-P product (POLS, M, 2)."""
+    x = symbols[..., 0]
+    y = symbols[..., 1]
+    energy = x * x + y * y
+    lag1 = np.zeros(symbols.shape, dtype=np.int64)
+    lag1[:, :-1, 0] = x[:, 1:] * x[:, :-1] + y[:, 1:] * y[:, :-1]
+    lag1[:, :-1, 1] = y[:, 1:] * x[:, :-1] - x[:, 1:] * y[:, :-1]
+    lagp = np.zeros(symbols.shape, dtype=np.int64)
+    lagp[:, p:, 0] = x[:, p:] * x[:, :-p] + y[:, p:] * y[:, :-p]
+    lagp[:, p:, 1] = y[:, p:] * x[:, :-p] - x[:, p:] * y[:, :-p]
+    return energy, lag1, lagp
+
+
+def hunt_pass(symbols, cfg, s):
+    """Pass flag of every candidate start m0 whose symbols are all in the stream."""
+    p = cfg.p
+    count = symbols.shape[1]
+    energy, lag1, lagp = products(symbols, p)
+    total = energy.sum(axis=0)
+    candidates = count - 3 * s - 4
+    if candidates <= 0:
+        return np.zeros(0, dtype=bool)
+    m0 = np.arange(candidates)
+
+    zh = np.zeros((candidates, 2), dtype=np.int64)
+    eh = np.zeros(candidates, dtype=np.int64)
+    for k in range(4):
+        head = quarters(sub_block_state(cfg.seed, k, s, p), 4)
+        for n in range(3):
+            index = m0 + k * s + n
+            for pol in range(2):
+                zh += turn(lag1[pol, index], (head[n, pol] - head[n + 1, pol]) % 4)
+            eh += total[index] + total[index + 1]
+
+    w = np.zeros((candidates, 2), dtype=np.int64)
+    ew = np.zeros(candidates, dtype=np.int64)
+    body = quarters(cfg.seed, 3 + s // p)
+    pilot = np.concatenate([body[:1], body[4:]])
+    for j in range(1, s // p):
+        index = m0 + j * p
+        for pol in range(2):
+            w += turn(lagp[pol, index], (pilot[j - 1, pol] - pilot[j, pol]) % 4)
+        ew += total[index] + total[index - p]
+
+    return 256 * (mag(zh) + mag(w)) > cfg.hunt_thr * (eh + ew)
+
+
+def head_check(symbols, start, state, cfg):
+    head = quarters(state, 4)
+    zc = np.zeros(2, dtype=np.int64)
+    ec = 0
+    for n in range(3):
+        for pol in range(2):
+            a = symbols[pol, start + n]
+            b = symbols[pol, start + n + 1]
+            product = np.array([b[0] * a[0] + b[1] * a[1], b[1] * a[0] - b[0] * a[1]])
+            zc += turn(product, (head[n, pol] - head[n + 1, pol]) % 4)
+            ec += int((a * a).sum() + (b * b).sum())
+    return 256 * int(mag(zc)) > cfg.check_thr * ec
+
+
+def run(beats, cfg, lanes, s_max):
+    """beats: (U, POLS, LANES, 2) accepted input beats. Returns the aligned beats in formation order.
+
+    Each aligned beat is a dict with u (the input beat that formed it), start (stream symbol of its lane 0),
+    valid, beat, sof, eof, abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock and state."""
+    s = cfg.s(s_max)
+    p = cfg.p
+    b_len = s // lanes
+    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
+    rough = coarse(symbols)
+    passes = hunt_pass(rough, cfg, s)
+
+    state = HUNT
+    counter = 0
+    framing = None
+    framing_id = 0
+    pending = {}
+    in_progress = False
+    first_after_lock = False
+    out = []
+    for u in range(beats.shape[0]):
+        before = state
+        beat = None
+        if framing is not None:
+            beat = framing["next"]
+            framing["next"] = (beat + 1) % s
+        start = (u - 1) * lanes + (framing["lane"] if framing is not None else 0)
+
+        # head check of the beat formed CHECK_DELAY beats ago
+        result = pending.pop(u, None)
+        transition = False
+        if result is not None and result[0] == framing_id and state != HUNT:
+            match = result[1]
+            if state == VERIFY:
+                if match:
+                    counter += 1
+                    if counter >= cfg.sync_k:
+                        state = LOCK
+                        counter = 0
+                        first_after_lock = True
+                else:
+                    state = HUNT
+                    framing = None
+                transition = True
+            elif state == LOCK:
+                if match:
+                    counter = 0
+                else:
+                    counter += 1
+                    if counter >= cfg.sync_l:
+                        state = HUNT
+                        framing = None
+                transition = True
+
+        # hunt hit, decided with beat t0 + 3B + 11 and acting on the next one
+        t0 = u - 3 * b_len - 12
+        hit_lane = None
+        if state == HUNT and before == HUNT and t0 >= 0 and (t0 + 1) * lanes <= passes.size:
+            lanes_passing = np.flatnonzero(passes[t0 * lanes:(t0 + 1) * lanes])
+            if lanes_passing.size:
+                hit_lane = int(lanes_passing[0])
+                state = VERIFY
+                counter = 0
+                framing_id += 1
+                framing = dict(lane=hit_lane, next=(3 * b_len + 12) % s, first=True)
+
+        valid = before != HUNT and state != HUNT
+        record = dict(u=u, start=start, valid=valid, beat=beat, state=state, sof=False, eof=False, abandon=False,
+                      sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False)
+        if valid:
+            record["hit"] = framing.pop("first", False)
+            sub_block = beat // b_len
+            if beat % b_len == 0:
+                sb_state = sub_block_state(cfg.seed, sub_block, s, p)
+                match = head_check(rough, start, sb_state, cfg)
+                pending[u + CHECK_DELAY] = (framing_id, match)
+                record.update(sb_first=True, sb_miss=not match, sb_lfsr=sb_state)
+            if beat == 0 and state == LOCK:
+                record["sof"] = True
+                record["first_after_lock"] = first_after_lock
+                first_after_lock = False
+                in_progress = True
+            if beat == s - 1 and in_progress:
+                record["eof"] = True
+                in_progress = False
+        elif in_progress and before != HUNT:
+            record["abandon"] = True
+            in_progress = False
+        out.append(record)
+    return out

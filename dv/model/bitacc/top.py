@@ -1,0 +1,100 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import bps, foe, fsync, slip, xpose_in, xpose_out
+from .demap import Demap
+from .pll import Lanes, head_phase
+from .skew import Skew
+
+
+@dataclass
+class Result:
+    frames: list = field(default_factory=list)
+    events: dict = field(default_factory=dict)
+    superframes: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+
+
+class Back:
+    """Everything behind the input transposer, with the state that runs on across superframes."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.pll = Lanes(lanes)
+        self.skew = Skew()
+        self.demap = Demap()
+
+    def run(self, frame):
+        cfg = frame["cfg"]
+        s = frame["s"]
+        lanes = self.lanes
+        r = frame["data"].reshape(2, lanes, s, 2)
+        head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
+        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"])
+        p2, q2, _, _ = bps.run(p1, q1, cfg)
+        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
+        value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], s, cfg.p)
+        equalized = self.skew.run(value, slot_erase, cfg, lanes)
+        llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
+        return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
+                    value=equalized)
+
+
+def superframes(records, cycles, cfg, lanes, s_max):
+    """Groups the valid aligned beats into superframes from sof to eof or abandon.
+
+    An aligned beat leaves lds_fsync only when the input beat seven places later has been accepted, so beats
+    formed with the last seven input beats never reach the transposer."""
+    s = cfg.s(s_max)
+    last_out = cycles.size - 1 - fsync.OUTPUT_DELAY
+    frames = []
+    current = None
+    for record in records:
+        if record["u"] > last_out:
+            break
+        if record["abandon"] and current is not None:
+            current["abandoned"] = True
+            current = None
+        if not record["valid"]:
+            continue
+        if record["sof"]:
+            current = dict(cfg=cfg, s=s, s_half=cfg.s_half, bps_m=cfg.bps_m, beats=[], abandoned=False,
+                           sof_cycle=int(cycles[record["u"] + fsync.OUTPUT_DELAY]), eof_cycle=None,
+                           first_after_lock=record["first_after_lock"], foe_delta=record["foe_delta"],
+                           stream_symbol=record["start"], in_beat=record["start"] // lanes)
+            frames.append(current)
+        if current is None:
+            continue
+        current["beats"].append(record)
+        if record["eof"]:
+            current["eof_cycle"] = int(cycles[record["u"] + fsync.OUTPUT_DELAY])
+            current = None
+
+    for frame in frames:
+        if frame["eof_cycle"] is None:
+            frame["abandoned"] = True
+            continue
+        beats = frame.pop("beats")
+        assert len(beats) == s
+        data = np.stack([record["data"] for record in beats], axis=1)
+        frame["data"] = data.reshape(2, s * lanes, 2)
+        heads = [record for record in beats if record["sb_first"]]
+        frame["taps"] = [dict(head=record["head"], sb_lfsr=record["sb_lfsr"], phase=record["phase"],
+                              freq=record["freq"]) for record in heads]
+        frame["sb_lfsr"] = np.array([record["sb_lfsr"] for record in heads])
+        frame["sb_miss"] = np.array([record["sb_miss"] for record in heads])
+    return frames
+
+
+def run(beats, valid, cfg, lanes, s_max):
+    cycles = np.flatnonzero(valid)
+    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
+    records = fsync.run(beats, cfg, lanes, s_max)
+    foe.run(records, symbols, [cfg] * len(records), lanes, s_max)
+    frames = superframes(records, cycles, cfg, lanes, s_max)
+    complete = xpose_in.accept(frames, s_max)
+    back = Back(lanes)
+    result = Result(superframes=frames, records=records)
+    result.frames = [back.run(frame) for frame in complete]
+    return result
