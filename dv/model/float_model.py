@@ -8,6 +8,8 @@ import tx
 
 SKEW_TAPS = 7
 SKEW_CENTER = 3
+FOE_CLOSE_BEATS = 48
+FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 
 
 @dataclass
@@ -19,7 +21,7 @@ class Settings:
     b: int = 32
     narrow: bool = False
     m: int = 48
-    iq_mu: float = 2.0**-4
+    iq_mu_shift: int = 8
     iq_period: int = 16
     iq_freeze: bool = False
     c_init: np.ndarray | None = None
@@ -103,51 +105,61 @@ def foe_estimate(heads, pilots):
     return np.angle(np.sum(stripped[..., 1:] * np.conj(stripped[..., :-1])))
 
 
-def run_pll(r, head_phase, seed, c, settings, m, genie_theta=None):
+def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
     pols, lanes, s = r.shape
-    energy = 2.0 * (4**m - 1) / 3
+    m = config.m
     theta = head_phase.copy()
     integrator = seed.copy()
-    pending = np.repeat(integrator[None], settings.loop_delay - 1, axis=0)
+    errors = np.zeros((s, pols, lanes))
+    sampled = np.zeros((settings.iq_period, pols, 2, 2))
     y_out = np.empty_like(r)
-    c_index = np.empty(s, dtype=np.int64)
-    c_list = [c.copy()]
-    gradient = np.zeros((pols, 2, 2))
+    c_symbol = np.empty((s, pols, 2, 2))
+    adapt = not settings.iq_freeze and "c" not in settings.genie
+    step = 2.0 ** (2 * tx.grid_shift(config.fmt) - settings.iq_mu_shift - 13)
 
     for j in range(s):
+        # iq step of the block before last
+        if j % settings.iq_period == 0:
+            iq["steps"].append(None)
+            pending = iq["steps"].pop(0)
+            if adapt and pending is not None:
+                iq["c"] = iq["c"] + pending
+                iq["history"].append(iq["c"].copy())
+        c = iq["c"]
+        c_symbol[j] = c
+
         if genie_theta is not None:
             theta = genie_theta[:, :, j]
         y = r[:, :, j] * np.exp(-1j * theta)
         y_out[:, :, j] = y
-        c_index[j] = len(c_list) - 1
         z = apply_c(c[:, None], y)
         d = slice_grid(z, m)
 
         # phase detector and type-II filter
-        error = (z.imag * d.real - z.real * d.imag) / np.abs(d) ** 2
+        errors[j] = (z.imag * d.real - z.real * d.imag) / np.abs(d) ** 2
         if settings.joint:
-            error = np.broadcast_to(error.mean(axis=0), error.shape)
-        integrator = integrator + settings.ki * error
-        slot = j % (settings.loop_delay - 1)
-        theta = theta + pending[slot]
-        pending[slot] = settings.kp * error + integrator
+            errors[j] = errors[j].mean(axis=0)
+        if j == s - 16:
+            sample_mean = integrator.mean(axis=1)
+        delayed = errors[j - 4] if j >= 4 else 0.0
+        theta = theta + integrator + settings.kp * delayed
+        integrator = integrator + settings.ki * delayed
 
-        # iq estimate, symmetric
-        residual = z - d
-        gradient[:, 0, 0] += np.mean(residual.real * y.real, axis=1)
-        gradient[:, 0, 1] += np.mean(residual.real * y.imag, axis=1)
-        gradient[:, 1, 0] += np.mean(residual.imag * y.real, axis=1)
-        gradient[:, 1, 1] += np.mean(residual.imag * y.imag, axis=1)
+        # decimated iq gradient from lane j mod lanes
+        lane = j % lanes
+        residual = d[:, lane] - z[:, lane]
+        vector = y[:, lane]
+        sampled[j % settings.iq_period] = np.stack([
+            np.stack([residual.real * vector.real, residual.real * vector.imag], axis=-1),
+            np.stack([residual.imag * vector.real, residual.imag * vector.imag], axis=-1)], axis=1)
         if (j + 1) % settings.iq_period == 0:
-            if not settings.iq_freeze and "c" not in settings.genie:
-                off_diagonal = (gradient[:, 0, 1] + gradient[:, 1, 0]) / 2
-                gradient[:, 0, 1] = off_diagonal
-                gradient[:, 1, 0] = off_diagonal
-                c = c - settings.iq_mu * gradient / (settings.iq_period * energy / 2)
-                c_list.append(c.copy())
-            gradient[:] = 0
+            total = sampled.sum(axis=0)
+            off_diagonal = (total[:, 0, 1] + total[:, 1, 0]) / 2
+            total[:, 0, 1] = off_diagonal
+            total[:, 1, 0] = off_diagonal
+            iq["steps"][-1] = step * total if adapt else None
 
-    return y_out, np.stack(c_list), c_index, c, integrator
+    return y_out, c_symbol, sample_mean
 
 
 def run_bps(y, c_symbol, settings, m, genie_angle=None):
@@ -282,13 +294,14 @@ def run(received, settings=None, skip=0):
 
     w0 = effective_matrices(received)
     targets = [symmetric_target(w0[pol]) for pol in range(2)]
+    rotation = np.array([target[1] for target in targets])
     if "c" in settings.genie:
         c = np.stack([target[0] for target in targets])
     elif settings.c_init is not None:
         c = np.array(settings.c_init, dtype=float).reshape(2, 2, 2)
     else:
         c = np.stack([np.eye(2)] * 2)
-    rotation = np.array([target[1] for target in targets])
+    iq = {"c": c, "steps": [None, None], "history": [c.copy()]}
 
     skews = channel.per_pol(case.skew)
     if "skew" in settings.genie:
@@ -296,88 +309,101 @@ def run(received, settings=None, skip=0):
     else:
         taps = np.zeros((2, 2, SKEW_TAPS))
         taps[..., SKEW_CENTER] = 1.0
-
     skew_state = [{}, {}]
+
     frequency = None
     derotation = 0.0
     integrator_mean = np.zeros(2)
-    variance = settings.noise_default
-    c_history, turns_all, outputs = [c.copy()], [], []
+    variance = None
+    turns_all, outputs = [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
     errors = counted = 0
     start = received.offset
 
     for index, config in enumerate(configs):
         count = config.symbols
+        s = config.s
+        m = config.m
         r = x[:, start:start + count]
-        pilot_mask = tx.pilot_mask(config.s, config.p)
+        pilot_mask = tx.pilot_mask(s, config.p)
         pilots, _, _ = tx.pilot_values(config)
         pilots = pilots.reshape(2, lanes, int(pilot_mask.sum()))
-        pilot_grid = np.zeros((2, lanes, config.s), dtype=complex)
+        pilot_grid = np.zeros((2, lanes, s), dtype=complex)
         pilot_grid[..., pilot_mask] = pilots
-        m = config.m
-
-        # frequency estimate and de-rotation
-        heads = r.reshape(2, lanes, config.s)[..., :tx.HEAD_PILOTS]
         head_pilots = pilots[..., :tx.HEAD_PILOTS]
+        heads = r.reshape(2, lanes, s)[..., :tx.HEAD_PILOTS]
+        symbol = np.arange(count)
+
+        # frequency word, heads up to the close beat 48 beats before the end
+        closed = np.arange(lanes) * s // lanes < s - FOE_CLOSE_BEATS
+        estimate = foe_estimate(heads[:, closed], head_pilots[:, closed])
         change = 0.0
         if "foe" in settings.genie:
             phase = received.carrier[start:start + count]
         else:
             if frequency is None:
-                frequency = foe_estimate(heads * np.exp(-1j * derotation), head_pilots)
+                frequency = np.clip(estimate, -FOE_LIMIT, FOE_LIMIT)
             elif settings.foe_track:
-                n = np.arange(count).reshape(lanes, config.s)[:, :tx.HEAD_PILOTS]
-                residual = foe_estimate(heads * np.exp(-1j * (derotation + frequency * n)), head_pilots)
-                change = residual / 2**settings.foe_shift
-                frequency = frequency + change
-            phase = derotation + frequency * np.arange(count)
+                updated = frequency + np.angle(np.exp(1j * (window_estimate - frequency))) / 2**settings.foe_shift
+                updated = np.clip(updated, -FOE_LIMIT, FOE_LIMIT)
+                change = updated - frequency
+                frequency = updated
+            phase = derotation + frequency * symbol
             derotation = (derotation + frequency * count) % (2 * np.pi)
-        derotated = (r * np.exp(-1j * phase)).reshape(2, lanes, config.s)
-        phase_lanes = phase.reshape(lanes, config.s)
+        window_estimate = estimate
+        derotated = (r * np.exp(-1j * phase)).reshape(2, lanes, s)
+        phase_lanes = phase.reshape(lanes, s)
 
         # head phase and integrator seed
-        head_phase = np.angle(np.sum(derotated[..., :tx.HEAD_PILOTS] * np.conj(head_pilots), axis=-1))
-        seed = np.broadcast_to((integrator_mean - change)[:, None], (2, lanes)).copy() if index else np.zeros((2, lanes))
+        raw_angle = np.angle(np.sum(heads * np.conj(head_pilots), axis=-1))
+        if "foe" in settings.genie:
+            head_phase = np.angle(np.sum(derotated[..., :tx.HEAD_PILOTS] * np.conj(head_pilots), axis=-1))
+        else:
+            head_phase = raw_angle - phase_lanes[:, 0] - 1.5 * frequency
+        seed = np.zeros((2, lanes)) if index == 0 else np.repeat((integrator_mean - change)[:, None], lanes, axis=1)
 
-        genie_theta = None
         true_residual = None
         if {"pll", "bps"} & settings.genie:
-            true_residual = (received.theta[start:start + count].reshape(lanes, config.s) - phase_lanes)[None] \
+            true_residual = (received.theta[start:start + count].reshape(lanes, s) - phase_lanes)[None] \
                 - rotation[:, None, None]
-        if "pll" in settings.genie:
-            genie_theta = true_residual
+        genie_theta = true_residual if "pll" in settings.genie else None
 
-        y, c_steps, c_index, c, integrator = run_pll(derotated, head_phase, seed, c, settings, m, genie_theta)
-        integrator_mean = integrator.mean(axis=1)
-        c_history.extend(c_steps[1:])
+        y, c_symbol, integrator_mean = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta)
 
-        # phase search, slips, natural order
-        c_symbol = np.moveaxis(c_steps[c_index], 0, 1)[:, None]
+        # phase search and slips
+        c_lanes = np.moveaxis(c_symbol, 0, 1)[:, None]
         genie_angle = None
         if "bps" in settings.genie:
-            theta_lane = np.angle(np.exp(1j * (np.angle(derotated) - np.angle(y))))
-            genie_angle = theta_lane - true_residual
-        p2, q2 = run_bps(y, c_symbol, settings, m, genie_angle)
+            genie_angle = np.angle(derotated * np.conj(y)) - true_residual
+        p2, q2 = run_bps(y, c_lanes, settings, m, genie_angle)
         if "bps" in settings.genie:
             corrected, erase, turns = p2, np.zeros(p2.shape, dtype=bool), None
         else:
             corrected, erase, turns = run_slip(p2, q2, pilot_grid, config)
         turns_all.append(turns)
+
+        # natural order, skew equalizers
         natural = corrected.reshape(2, count)
         erase = erase.reshape(2, count)
-
-        # skew equalizers and demapper
         for pol in range(2):
             natural[pol] = run_skew(natural[pol], erase[pol], taps[pol], skew_state[pol], settings, config)
         outputs.append(natural)
+
+        # demapper, noise from the first half of the previous superframe
         pilot_slots = np.tile(pilot_mask, lanes)
         pilot_flat = pilot_grid.reshape(2, count)
-        estimate = np.mean(np.abs(natural[:, pilot_slots] - pilot_flat[:, pilot_slots]) ** 2, axis=1)
-        noise = estimate if variance is None else variance
-        llr = np.concatenate([max_log_llr(natural[pol], m, noise[pol] if np.ndim(noise) else noise)[None]
-                              for pol in range(2)])
-        variance = estimate
+        used = pilot_slots[None] & ~erase
+        used[:, count // 2:] = False
+        if variance is None:
+            default = settings.noise_default if settings.noise_default is not None else 64.0
+            noise = np.full(2, default / 4.0 ** tx.grid_shift(config.fmt))
+        else:
+            noise = variance
+        llr = np.stack([max_log_llr(natural[pol], m, 2 * noise[pol]) for pol in range(2)])
+        estimate = np.array([np.mean(np.abs(natural[pol, used[pol]] - pilot_flat[pol, used[pol]]) ** 2) / 2
+                             if used[pol].any() else np.nan for pol in range(2)])
+        if not np.isnan(estimate).any():
+            variance = estimate
 
         hard = (llr < 0).astype(np.uint8)
         sent = received.bits[:, start:start + count, :2 * m]
@@ -393,4 +419,4 @@ def run(received, settings=None, skip=0):
 
     return Result(np.concatenate(bits_out, axis=1), np.concatenate(llr_out, axis=1),
                   np.concatenate(erased_out, axis=1), np.concatenate(data_out), errors, counted,
-                  np.stack(c_history), c, taps, turns_all, np.concatenate(outputs, axis=1))
+                  np.stack(iq["history"]), iq["c"], taps, turns_all, np.concatenate(outputs, axis=1))

@@ -1,0 +1,70 @@
+import numpy as np
+import pytest
+
+import ber
+import channel
+import float_model
+
+# CI sizes: 3 superframes of 128 x 512 symbols for BER, 4 for C (2^18 symbols per polarization)
+
+AWGN_SETTINGS = dict(narrow=True, b=32, m=48, kp=2.0**-6, ki=2.0**-12, iq_freeze=True, skew_freeze=True)
+
+
+def test_awgn_matches_closed_form():
+    snr = ber.closed_form_snr("16qam")
+    received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
+    result = float_model.run(received, float_model.Settings(**AWGN_SETTINGS), skip=1)
+    assert result.counted == 2 * 2 * 128 * (512 - 11) * 4
+    assert abs(result.ber / ber.closed_form("16qam", snr) - 1) < 0.1
+
+
+def test_ideal_stages_reproduce_the_slicer():
+    snr = 18.0
+    received = channel.run(channel.Case(fmt="16qam", lanes=8, superframes=2, snr_db=snr, gain_imbalance=0.05,
+                                        phase_imbalance_deg=5.0, linewidth_hz=1e6, freq_offset_hz=1e9))
+    genie = frozenset({"foe", "pll", "c", "bps"})
+    result = float_model.run(received, float_model.Settings(genie=genie, skew_freeze=True))
+    error = result.output[0] - received.symbols[0]
+    assert np.mean(np.abs(error) ** 2) == pytest.approx(10 / 10 ** (snr / 10), rel=0.15)
+
+
+def test_c_converges_to_symmetric_inverse():
+    case = channel.Case(fmt="16qam", superframes=4, snr_db=25.0, gain_imbalance=0.1, phase_imbalance_deg=10.0,
+                        linewidth_hz=1e6, freq_offset_hz=300e6)
+    received = channel.run(case)
+    result = float_model.run(received, float_model.Settings())
+
+    # C is compared with the symmetric factor P of W^-1 = P U, because the rotation U goes to the PLL phase
+    for pol in range(2):
+        target, _ = float_model.symmetric_target(received.matrices[pol])
+        distance = np.linalg.norm(result.c_final[pol] - target) / np.linalg.norm(target)
+        assert distance < 0.02
+        start = np.linalg.norm(np.eye(2) - target) / np.linalg.norm(target)
+        assert start > 0.05
+
+
+def test_phase_step_corrected_at_next_pilot():
+    step_at = 2 * 4096 + 3 * 512 + 100
+    case = channel.Case(fmt="16qam", lanes=8, s=512, p=64, superframes=4, snr_db=22.0, linewidth_hz=1e6,
+                        phase_steps=[[step_at, np.pi / 2]])
+    received = channel.run(case)
+    result = float_model.run(received, float_model.Settings())
+    turns = result.turns[2][:, 3]
+    assert np.all(turns[:, :1] == 0) and np.all(turns[:, 2:] == 3)
+
+    wrong = np.any(result.bits[:, :, :4] != received.bits[:, :, :4], axis=(0, 2)) & result.data
+    wrong_at = np.flatnonzero(wrong)
+    assert wrong_at.size and wrong_at.min() >= step_at and wrong_at.max() < step_at - 100 + 64 + 64
+    assert not result.erased.any()
+
+
+def test_slip_one_symbol_before_pilot():
+    step_at = 4096 + 5 * 512 + 2 * 64 - 1
+    case = channel.Case(fmt="16qam", lanes=8, s=512, p=64, superframes=3, snr_db=22.0,
+                        phase_steps=[[step_at, -np.pi / 2]])
+    received = channel.run(case)
+    result = float_model.run(received, float_model.Settings())
+    turns = result.turns[1][:, 5]
+    assert np.all(turns[:, :2] == 0) and np.all(turns[:, 2:] == 1)
+    wrong = np.any(result.bits != received.bits, axis=2) & result.data
+    assert np.array_equal(np.flatnonzero(wrong[0, 4096:]), [step_at - 4096])
