@@ -51,15 +51,66 @@ def output_rows(frames, lanes, m):
     return data, user, last, bits, mask
 
 
-def write(directory, case, received, cfg, result, lanes):
+def insert_gap(valid, cycle, length):
+    return np.concatenate([valid[:cycle], np.zeros(length, dtype=bool), valid[cycle:]])
+
+
+def simulate(case, received, cfg, lanes):
+    """Applies the directed events of the case to the stimulus and runs the model over every reset segment."""
+    valid = received.valid.copy()
+    writes = regs.config_writes(cfg)
+    events = {}
+    commits = []
+    s = case.s
+
+    def first_beat(superframe):
+        return (case.stream_offset + superframe * lanes * s) // lanes
+
+    # commit written in the middle of the superframe before the one it must reach
+    if "commit_superframe" in case.model:
+        new_cfg = regs.with_fields(cfg, case.model.get("commit", {}))
+        late = regs.config_writes(new_cfg)
+        events["late_regs_from"] = len(writes)
+        writes = writes + late
+        cycles = np.flatnonzero(valid)
+        cycle = int(cycles[first_beat(case.model["commit_superframe"] - 1) + s // 2])
+        events["late_regs_cycle"] = cycle
+        commits.append((int(np.searchsorted(cycles, cycle + 2 * len(late))), new_cfg))
+
+    # reset in the middle of a superframe after the one before it has drained
+    segments = [(0, received.beats.shape[0], valid)]
+    if "reset_superframe" in case.model:
+        length = int(case.model.get("reset_len", 4))
+        first = first_beat(case.model["reset_superframe"])
+        valid = insert_gap(valid, int(np.flatnonzero(valid)[first + 8]), 3 * S_MAX + 400)
+        reset_beat = first + s // 2
+        reset_cycle = int(np.flatnonzero(valid)[reset_beat])
+        valid = insert_gap(valid, reset_cycle + length, 2 * len(writes) + 16)
+        cycles = np.flatnonzero(valid)
+        resume = int(np.searchsorted(cycles, reset_cycle + length))
+        events["reset_cycle"] = reset_cycle
+        events["reset_len"] = length
+        segments = [(0, reset_beat, valid[:reset_cycle]), (resume, received.beats.shape[0],
+                                                              valid[reset_cycle + length:])]
+        commits = [(beat, new) for beat, new in commits if beat < reset_beat]
+
+    received.valid = valid
+    frames = []
+    for begin, end, segment_valid in segments:
+        segment_commits = [(beat - begin, new) for beat, new in commits if begin <= beat < end]
+        result = top.run(received.beats[begin:end], segment_valid, cfg, lanes, S_MAX, segment_commits)
+        for frame in result.frames:
+            frame["stream_symbol"] += begin * lanes
+        frames += result.frames
+    return writes, frames, events
+
+
+def write(directory, case, received, cfg, writes, frames, events, lanes):
     directory = Path(directory)
     directory.mkdir(parents=True, exist_ok=True)
     channel.write_stimulus(received, directory)
-
-    writes = regs.config_writes(cfg)
     write_rows(directory / "regs.hex", [f"{addr:08x}{data & 0xFFFF_FFFF:08x}" for addr, data in writes])
 
-    frames = result.frames
     for frame in frames:
         start = frame["stream_symbol"]
         frame["tx_bits"] = received.bits[:, start:start + lanes * frame["s"], :]
@@ -79,6 +130,7 @@ def write(directory, case, received, cfg, result, lanes):
         "in_beats": int(received.beats.shape[0]),
         "out_beats": len(data),
     }
+
     # latency on the first output superframe that arrived without gaps
     beat_cycles = np.flatnonzero(received.valid)
     out_beat = 0
@@ -91,7 +143,7 @@ def write(directory, case, received, cfg, result, lanes):
             meta["latency_s"] = frame["s"]
             break
         out_beat += frame["s"]
-    meta.update(result.events)
+    meta.update(events)
     with open(directory / "meta.txt", "w") as handle:
         handle.writelines(f"{key} {value}\n" for key, value in meta.items())
     return meta
@@ -107,8 +159,8 @@ def main(argv=None):
     case = channel.Case.load(args.case, lanes=args.lanes)
     received = channel.run(case)
     cfg = regs.config_from_case(case, S_MAX)
-    result = top.run(received.beats, received.valid, cfg, args.lanes, S_MAX)
-    meta = write(args.out, case, received, cfg, result, args.lanes)
+    writes, frames, events = simulate(case, received, cfg, args.lanes)
+    meta = write(args.out, case, received, cfg, writes, frames, events, args.lanes)
     print(" ".join(f"{key}={value}" for key, value in meta.items()))
 
 

@@ -31,10 +31,10 @@ def derotate(symbols, phase):
     return np.stack([sat(rnd(x * cos_t + y * sin_t, 11), 10), sat(rnd(y * cos_t - x * sin_t, 11), 10)], axis=-1)
 
 
-def run(records, symbols, cfgs, lanes, s_max):
+def run(records, symbols, lanes, s_max):
     """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats.
 
-    symbols: (POLS, M, 2) raw stream; cfgs: per record, the configuration of the superframe it belongs to."""
+    symbols: (POLS, M, 2) raw stream."""
     word = 0
     base = 0
     previous_word = 0
@@ -44,12 +44,12 @@ def run(records, symbols, cfgs, lanes, s_max):
     acquire = False
     tracked = False
     tracked_cfg = None
-    for index, record in enumerate(records):
+    for record in records:
         if record["abandon"]:
             tracked = False
         if not record["valid"]:
             continue
-        cfg = cfgs[index]
+        cfg = record["cfg"]
         if record["hit"]:
             base = 0
             acc[:] = 0

@@ -104,82 +104,114 @@ def head_check(symbols, start, state, cfg):
     return 256 * int(mag(zc)) > cfg.check_thr * ec
 
 
-def run(beats, cfg, lanes, s_max):
+def run(beats, cfg, lanes, s_max, commits=()):
     """beats: (U, POLS, LANES, 2) accepted input beats. Returns the aligned beats in formation order.
 
-    Each aligned beat is a dict with u (the input beat that formed it), start (stream symbol of its lane 0),
-    valid, beat, sof, eof, abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock and state."""
-    s = cfg.s(s_max)
-    p = cfg.p
-    b_len = s // lanes
+    commits: (u, cfg) pairs, a commit that becomes pending once input beat u is accepted. Each aligned beat is a
+    dict with u (the input beat that formed it), start (stream symbol of its lane 0), valid, beat, cfg, sof, eof,
+    abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock and state."""
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
     rough = coarse(symbols)
-    passes = hunt_pass(rough, cfg, s)
+    hunt_cache = {}
+
+    def passes_for(active):
+        key = (active.seed, active.s_half, active.p_sel, active.hunt_thr)
+        if key not in hunt_cache:
+            hunt_cache[key] = hunt_pass(rough, active, active.s(s_max))
+        return hunt_cache[key]
+
+    loads = (cfg.iq_load, cfg.skew_load)
+    active = cfg.copy(iq_load=0, skew_load=0)
+    commits = sorted(commits, key=lambda item: item[0])
+    pending_cfg = None
+    restart = 0
 
     state = HUNT
     counter = 0
     framing = None
     framing_id = 0
-    pending = {}
+    checks = {}
     in_progress = False
     first_after_lock = False
     out = []
     for u in range(beats.shape[0]):
+        while commits and commits[0][0] <= u:
+            pending_cfg = commits.pop(0)[1]
+            if state != LOCK:
+                if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
+                                                                                   active.p_sel):
+                    restart = u
+                loads = (pending_cfg.iq_load, pending_cfg.skew_load)
+                active = pending_cfg.copy(iq_load=0, skew_load=0)
+                pending_cfg = None
+
         before = state
         beat = None
         if framing is not None:
             beat = framing["next"]
-            framing["next"] = (beat + 1) % s
+            framing["next"] = (beat + 1) % framing["cfg"].s(s_max)
         start = (u - 1) * lanes + (framing["lane"] if framing is not None else 0)
 
         # head check of the beat formed CHECK_DELAY beats ago
-        result = pending.pop(u, None)
-        transition = False
+        result = checks.pop(u, None)
         if result is not None and result[0] == framing_id and state != HUNT:
-            match = result[1]
             if state == VERIFY:
-                if match:
+                if result[1]:
                     counter += 1
-                    if counter >= cfg.sync_k:
+                    if counter >= active.sync_k:
                         state = LOCK
                         counter = 0
                         first_after_lock = True
                 else:
                     state = HUNT
                     framing = None
-                transition = True
-            elif state == LOCK:
-                if match:
+            else:
+                if result[1]:
                     counter = 0
                 else:
                     counter += 1
-                    if counter >= cfg.sync_l:
+                    if counter >= active.sync_l:
                         state = HUNT
                         framing = None
-                transition = True
 
         # hunt hit, decided with beat t0 + 3B + 11 and acting on the next one
+        b_len = active.s(s_max) // lanes
         t0 = u - 3 * b_len - 12
-        hit_lane = None
-        if state == HUNT and before == HUNT and t0 >= 0 and (t0 + 1) * lanes <= passes.size:
-            lanes_passing = np.flatnonzero(passes[t0 * lanes:(t0 + 1) * lanes])
-            if lanes_passing.size:
-                hit_lane = int(lanes_passing[0])
-                state = VERIFY
-                counter = 0
-                framing_id += 1
-                framing = dict(lane=hit_lane, next=(3 * b_len + 12) % s, first=True)
+        if state == HUNT and before == HUNT and t0 >= restart:
+            passes = passes_for(active)
+            if (t0 + 1) * lanes <= passes.size:
+                passing = np.flatnonzero(passes[t0 * lanes:(t0 + 1) * lanes])
+                if passing.size:
+                    state = VERIFY
+                    counter = 0
+                    framing_id += 1
+                    framing = dict(lane=int(passing[0]), next=(3 * b_len + 12) % active.s(s_max), first=True,
+                                   cfg=active)
 
         valid = before != HUNT and state != HUNT
         record = dict(u=u, start=start, valid=valid, beat=beat, state=state, sof=False, eof=False, abandon=False,
-                      sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False)
+                      sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False, cfg=None)
         if valid:
             record["hit"] = framing.pop("first", False)
-            sub_block = beat // b_len
+            if beat == 0:
+                if state == LOCK:
+                    stamp = pending_cfg if pending_cfg is not None else active
+                    if pending_cfg is not None:
+                        loads = (pending_cfg.iq_load, pending_cfg.skew_load)
+                        active = pending_cfg.copy(iq_load=0, skew_load=0)
+                        pending_cfg = None
+                    framing["cfg"] = stamp.copy(iq_load=loads[0], skew_load=loads[1])
+                    loads = (0, 0)
+                else:
+                    framing["cfg"] = active
+            frame_cfg = framing["cfg"]
+            s = frame_cfg.s(s_max)
+            b_len = s // lanes
+            record["cfg"] = frame_cfg
             if beat % b_len == 0:
-                sb_state = sub_block_state(cfg.seed, sub_block, s, p)
-                match = head_check(rough, start, sb_state, cfg)
-                pending[u + CHECK_DELAY] = (framing_id, match)
+                sb_state = sub_block_state(frame_cfg.seed, beat // b_len, s, frame_cfg.p)
+                match = head_check(rough, start, sb_state, active)
+                checks[u + CHECK_DELAY] = (framing_id, match)
                 record.update(sb_first=True, sb_miss=not match, sb_lfsr=sb_state)
             if beat == 0 and state == LOCK:
                 record["sof"] = True

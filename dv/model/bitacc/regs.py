@@ -31,15 +31,18 @@ def config_writes(cfg):
     return writes
 
 
-def config_from_case(case, s_max):
-    fields = {name: value for name, value in case.model.items() if name in Config.__dataclass_fields__}
-    for name in ("iq_freeze",):
-        if name in fields:
-            fields[name] = tuple(fields[name])
+def with_fields(cfg, fields):
+    fields = {name: value for name, value in fields.items() if name in Config.__dataclass_fields__}
+    if "iq_freeze" in fields:
+        fields["iq_freeze"] = tuple(fields["iq_freeze"])
     if "iq_c" in fields:
         fields["iq_c"] = tuple(tuple(row) for row in fields["iq_c"])
     if "skew_taps" in fields:
         fields["skew_taps"] = tuple(tuple(tuple(row) for row in dim) for dim in fields["skew_taps"])
+    return cfg.copy(**fields)
+
+
+def config_from_case(case, s_max):
     fmt = {"qpsk": 0, "16qam": 1, "64qam": 2}[case.fmt.lower()] if isinstance(case.fmt, str) else int(case.fmt)
     p_sel = {32: 0, 64: 1, 128: 2}[case.p]
-    return Config(fmt=fmt, s_half=int(case.s != s_max), p_sel=p_sel, seed=case.seed, **fields)
+    return with_fields(Config(fmt=fmt, s_half=int(case.s != s_max), p_sel=p_sel, seed=case.seed), case.model)

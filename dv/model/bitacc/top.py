@@ -41,12 +41,11 @@ class Back:
                     value=equalized)
 
 
-def superframes(records, cycles, cfg, lanes, s_max):
+def superframes(records, cycles, lanes, s_max):
     """Groups the valid aligned beats into superframes from sof to eof or abandon.
 
     An aligned beat leaves lds_fsync only when the input beat seven places later has been accepted, so beats
     formed with the last seven input beats never reach the transposer."""
-    s = cfg.s(s_max)
     last_out = cycles.size - 1 - fsync.OUTPUT_DELAY
     frames = []
     current = None
@@ -59,7 +58,8 @@ def superframes(records, cycles, cfg, lanes, s_max):
         if not record["valid"]:
             continue
         if record["sof"]:
-            current = dict(cfg=cfg, s=s, s_half=cfg.s_half, bps_m=cfg.bps_m, beats=[], abandoned=False,
+            cfg = record["cfg"]
+            current = dict(cfg=cfg, s=cfg.s(s_max), s_half=cfg.s_half, bps_m=cfg.bps_m, beats=[], abandoned=False,
                            sof_cycle=int(cycles[record["u"] + fsync.OUTPUT_DELAY]), eof_cycle=None,
                            first_after_lock=record["first_after_lock"], foe_delta=record["foe_delta"],
                            stream_symbol=record["start"], in_beat=record["start"] // lanes)
@@ -76,9 +76,9 @@ def superframes(records, cycles, cfg, lanes, s_max):
             frame["abandoned"] = True
             continue
         beats = frame.pop("beats")
-        assert len(beats) == s
+        assert len(beats) == frame["s"]
         data = np.stack([record["data"] for record in beats], axis=1)
-        frame["data"] = data.reshape(2, s * lanes, 2)
+        frame["data"] = data.reshape(2, frame["s"] * lanes, 2)
         heads = [record for record in beats if record["sb_first"]]
         frame["taps"] = [dict(head=record["head"], sb_lfsr=record["sb_lfsr"], phase=record["phase"],
                               freq=record["freq"]) for record in heads]
@@ -87,12 +87,12 @@ def superframes(records, cycles, cfg, lanes, s_max):
     return frames
 
 
-def run(beats, valid, cfg, lanes, s_max):
+def run(beats, valid, cfg, lanes, s_max, commits=()):
     cycles = np.flatnonzero(valid)
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
-    records = fsync.run(beats, cfg, lanes, s_max)
-    foe.run(records, symbols, [cfg] * len(records), lanes, s_max)
-    frames = superframes(records, cycles, cfg, lanes, s_max)
+    records = fsync.run(beats, cfg, lanes, s_max, commits)
+    foe.run(records, symbols, lanes, s_max)
+    frames = superframes(records, cycles, lanes, s_max)
     complete = xpose_in.accept(frames, s_max)
     back = Back(lanes)
     result = Result(superframes=frames, records=records)

@@ -76,7 +76,7 @@ def test_foe_word_from_a_rotating_stream():
     beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
     records = fsync.run(beats, cfg, lanes, 512)
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
-    foe.run(records, symbols, [cfg] * len(records), lanes, 512)
+    foe.run(records, symbols, lanes, 512)
     sof = [record for record in records if record["sof"]]
     assert abs(sof[0]["freq"] - word) < 120
     assert sof[0]["foe_delta"] == sof[0]["freq"]
