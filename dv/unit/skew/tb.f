@@ -1,0 +1,8 @@
++define+LDS_LANES=8
+rtl/lds_pkg.sv
+rtl/lds_back_pkg.sv
+rtl/lds_skew_fir.sv
+rtl/lds_skew_lms.sv
+rtl/lds_skew.sv
+dv/sva/lds_skew_chk.sv
+dv/unit/skew/tb.sv
