@@ -14,9 +14,16 @@ class Skew:
         self.pending = []
         self.issued = 0
 
+    def apply_due(self):
+        while self.pending and self.pending[0][0] <= self.issued - DELAY:
+            _, update = self.pending.pop(0)
+            self.acc = sat(self.acc + update, ACC_W)
+
     def run(self, value, erase, cfg, lanes):
         """value: (POLS, N, 2) natural-order slots of one superframe; returns the equalized slots."""
+        # the update of beat b lands when beat b + 6 issues, so only the last six are still pending here
         if cfg.skew_freeze or cfg.skew_load:
+            self.apply_due()
             self.pending = []
         if cfg.skew_load:
             self.acc = np.asarray(cfg.skew_taps, dtype=np.int64) * 256
@@ -26,9 +33,7 @@ class Skew:
         padded = np.concatenate([np.zeros((2, 2, 3), np.int64), x, np.zeros((2, 2, 3), np.int64)], axis=-1)
         out = np.empty_like(x)
         for beat in range(count // lanes):
-            while self.pending and self.pending[0][0] <= self.issued - DELAY:
-                _, update = self.pending.pop(0)
-                self.acc = sat(self.acc + update, ACC_W)
+            self.apply_due()
             taps = self.acc >> 8
 
             # window row t holds x[n + 3 - t]

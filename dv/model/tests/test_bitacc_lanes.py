@@ -79,3 +79,23 @@ def test_accept_rules():
                for i in range(4)]
     xpose_in.accept(frames, 512)
     assert [frame["drop_reason"] for frame in frames] == [None, None, None, "commit", "halved", None, None]
+
+
+def test_skew_update_delay_and_freeze():
+    from bitacc import skew
+    lanes, s = 8, 256
+    rng = np.random.default_rng(2)
+    value = (2 * rng.integers(0, 4, size=(2, lanes * s, 2)) - 3) * 32 + rng.integers(-6, 7, size=(2, lanes * s, 2))
+    erase = np.zeros((2, lanes * s), dtype=bool)
+    cfg = fixed.Config(fmt=1, skew_mu=2)
+    model = skew.Skew()
+    out = model.run(value, erase, cfg, lanes)
+    # the first seven beats use the reset taps, which pass the input through
+    assert np.array_equal(out[:, :7 * lanes], value[:, :7 * lanes])
+    model.apply_due()
+    assert len(model.pending) == 6
+    frozen = skew.Skew()
+    frozen.run(value, erase, cfg, lanes)
+    taps = frozen.acc.copy()
+    frozen.run(value, erase, cfg.copy(skew_freeze=1), lanes)
+    assert len(frozen.pending) == 0 and not np.array_equal(frozen.acc, taps)
