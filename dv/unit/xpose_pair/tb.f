@@ -1,0 +1,5 @@
++define+LDS_LANES=8
+rtl/lds_pkg.sv
+-f rtl/xpose.f
+dv/sva/lds_xpose_chk.sv
+dv/unit/xpose_pair/tb.sv

@@ -1,0 +1,576 @@
+module tb;
+  import lds_pkg::*;
+
+  localparam int unsigned LANE_LAT = 5;
+  localparam int unsigned XIN_LAT = 6;
+  localparam int unsigned XOUT_LAT = 6;
+  localparam longint WATCHDOG = 600000;
+
+  typedef struct {
+    sf_hdr_t hdr;
+    logic [LANES-1:0] sb_miss;
+    logic [LANES-1:0][LFSR_W-1:0] sb_lfsr;
+    beat_t beats[S_MAX];
+    logic [1:0] turn[POLS][LANES][SEG_MAX];
+    logic erase[POLS][LANES][SEG_MAX];
+    longint eof_cycle;
+  } sf_rec_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // stimulus
+  nat_t nat;
+  sf_hdr_t hdr;
+  logic abandon;
+
+  // transposer pair
+  logic xin_next_buf;
+  logic xin_accept;
+  lane_ctl_t xin_ctl;
+  beat_t xin_data;
+  sf_tag_t xin_tag;
+  xin_stat_t xin_stat;
+  lane_ctl_t slip_ctl;
+  lanes_pq_t slip_pq;
+  sf_tag_t slip_tag;
+  side_wr_t slip_side;
+  out_t out;
+  sf_hdr_t out_hdr;
+
+  lds_xpose_in u_xin (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .foe_xin_nat     (nat),
+    .foe_xin_hdr     (hdr),
+    .foe_xin_abandon (abandon),
+    .xin_pll_next_buf(xin_next_buf),
+    .xin_pll_accept  (xin_accept),
+    .xin_pll_ctl     (xin_ctl),
+    .xin_pll_data    (xin_data),
+    .xin_pll_tag     (xin_tag),
+    .xin_mon_stat    (xin_stat)
+  );
+
+  lds_xpose_out u_xout (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slip_xout_ctl(slip_ctl),
+    .slip_xout_pq (slip_pq),
+    .slip_xout_tag(slip_tag),
+    .slip_xout_side(slip_side),
+    .xout_skew_out(out),
+    .xout_skew_hdr(out_hdr)
+  );
+
+  // reference state
+  sf_rec_t recs[$];
+  int xin_queue[$];
+  int out_queue[$];
+  longint cycle = 0;
+  int errors = 0;
+  int mode = 0;
+  int beats_checked = 0;
+  int lane_beats_checked = 0;
+  int sf_accepted = 0;
+  int sf_dropped = 0;
+  int sf_abandoned = 0;
+  int sf_written = 0;
+  int sf_out = 0;
+  bit expect_accept_known = 1'b0;
+  bit expect_accept_flag = 1'b0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic int unsigned s_of(input sf_hdr_t h);
+    return s_len(h.cfg.s_half);
+  endfunction
+
+  function automatic logic signed [PQ_W-1:0] sext(input logic signed [IQ_W-1:0] value);
+    return PQ_W'(value);
+  endfunction
+
+  function automatic logic signed [PQ_W-1:0] neg_sat(input logic signed [PQ_W-1:0] value);
+    int v;
+    v = -int'(value);
+    if (v > 2047) v = 2047;
+    return PQ_W'(v);
+  endfunction
+
+  // lane model: p'' is the symbol, q'' is four times the symbol
+  function automatic pq_t lane_pq(input iq_t symbol);
+    pq_t pair;
+    pair.p.i = sext(symbol.i);
+    pair.p.q = sext(symbol.q);
+    pair.q.i = PQ_W'(symbol.i) <<< 2;
+    pair.q.q = PQ_W'(symbol.q) <<< 2;
+    return pair;
+  endfunction
+
+  function automatic cplx_t turned(input pq_t pair, input logic [1:0] turn);
+    cplx_t value;
+    case (turn)
+      2'd0: value = pair.p;
+      2'd1: value = pair.q;
+      2'd2: begin
+        value.i = neg_sat(pair.p.i);
+        value.q = neg_sat(pair.p.q);
+      end
+      default: begin
+        value.i = neg_sat(pair.q.i);
+        value.q = neg_sat(pair.q.q);
+      end
+    endcase
+    return value;
+  endfunction
+
+  // input reference model
+  bit m_fill = 1'b0;
+  bit m_fill_buf = 1'b0;
+  bit m_next_buf = 1'b0;
+  int m_id = -1;
+  bit m_prev_seen = 1'b0;
+  bit m_prev_s_half = 1'b0;
+  logic [5:0] m_prev_m = '0;
+  bit m_prev_halved = 1'b0;
+  bit m_done_seen = 1'b0;
+  bit m_done_s_half = 1'b0;
+  longint m_done_cycle = 0;
+
+  // xin-side and lane state
+  int x_id = -1;
+  int x_j = 0;
+  bit x_active = 1'b0;
+  lane_ctl_t lane_ctl_d[LANE_LAT];
+  beat_t lane_data_d[LANE_LAT];
+  sf_tag_t lane_tag_d[LANE_LAT];
+  side_wr_t lane_side_d[LANE_LAT];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit sof;
+      bit rel;
+      bit exp_accept;
+      bit exp_written;
+      bit exp_next_buf;
+      side_wr_t side;
+
+      // input side
+      sof = nat.valid && nat.sof;
+      rel = m_fill && (abandon || sof);
+      exp_accept = 1'b0;
+      exp_written = 1'b0;
+      exp_next_buf = rel ? m_fill_buf : m_next_buf;
+      if (rel) begin
+        m_fill = 1'b0;
+        m_next_buf = m_fill_buf;
+        sf_abandoned++;
+      end
+      if (sof) begin
+        bit changed;
+        bit halved;
+        bit nobuf;
+        changed = m_prev_seen && (hdr.cfg.s_half != m_prev_s_half || hdr.cfg.bps_m != m_prev_m);
+        halved = changed && hdr.cfg.s_half && !m_prev_s_half;
+        nobuf = m_done_seen && hdr.cfg.s_half && !m_done_s_half && (cycle - m_done_cycle - 1 < S_MAX);
+        exp_accept = !changed && !m_prev_halved && !nobuf;
+        m_prev_seen = 1'b1;
+        m_prev_s_half = hdr.cfg.s_half;
+        m_prev_m = hdr.cfg.bps_m;
+        m_prev_halved = halved;
+        if (xin_next_buf != exp_next_buf) fail("xin_pll_next_buf");
+        if (expect_accept_known && exp_accept != expect_accept_flag) fail("reference accept differs from scenario");
+        if (exp_accept) begin
+          sf_rec_t rec;
+          rec.hdr = hdr;
+          for (int pol = 0; pol < POLS; pol++) begin
+            for (int lane = 0; lane < LANES; lane++) begin
+              for (int seg = 0; seg < SEG_MAX; seg++) begin
+                rec.turn[pol][lane][seg] = 2'($urandom_range(3));
+                rec.erase[pol][lane][seg] = ($urandom_range(99) < 10);
+              end
+            end
+          end
+          recs.push_back(rec);
+          m_id = recs.size() - 1;
+          m_fill = 1'b1;
+          m_fill_buf = exp_next_buf;
+          m_next_buf = !exp_next_buf;
+          sf_accepted++;
+        end else begin
+          sf_dropped++;
+        end
+      end
+      if (m_fill && nat.valid) begin
+        int unsigned k;
+        k = nat.beat / (s_of(recs[m_id].hdr) / LANES);
+        recs[m_id].beats[nat.beat] = nat.data;
+        if (nat.sb_first) begin
+          recs[m_id].sb_miss[k] = nat.sb_miss;
+          recs[m_id].sb_lfsr[k] = nat.sb_lfsr;
+        end
+        if (nat.eof) begin
+          recs[m_id].eof_cycle = cycle;
+          xin_queue.push_back(m_id);
+          out_queue.push_back(m_id);
+          m_done_seen = 1'b1;
+          m_done_s_half = recs[m_id].hdr.cfg.s_half;
+          m_done_cycle = cycle;
+          m_fill = 1'b0;
+          exp_written = 1'b1;
+          sf_written++;
+        end
+      end
+      if (xin_accept != exp_accept) fail($sformatf("xin_pll_accept %0b, expected %0b", xin_accept, exp_accept));
+      if (xin_stat.sf_dropped != (sof && !exp_accept)) fail("sf_dropped pulse");
+      if (xin_stat.sf_abandoned != rel) fail("sf_abandoned pulse");
+      if (xin_stat.sf_written != exp_written) fail("sf_written pulse");
+
+      // lane order at the xin output
+      side = '0;
+      if (xin_ctl.valid) begin
+        if (xin_ctl.first) begin
+          if (x_active) fail("ctl.first before the previous superframe ended");
+          if (xin_queue.size() == 0) begin
+            fail("ctl.first without a written superframe");
+          end else begin
+            x_id = xin_queue.pop_front();
+            x_j = 0;
+            x_active = 1'b1;
+            if (cycle != recs[x_id].eof_cycle + XIN_LAT)
+              fail($sformatf("ctl.first at %0d, eof at %0d", cycle, recs[x_id].eof_cycle));
+            if (xin_tag.hdr != recs[x_id].hdr) fail("tag hdr");
+            if (xin_tag.sb_miss != recs[x_id].sb_miss) fail("tag sb_miss");
+            if (xin_tag.sb_lfsr != recs[x_id].sb_lfsr) fail("tag sb_lfsr");
+          end
+        end
+        if (!x_active) begin
+          fail("ctl.valid outside a superframe");
+        end else begin
+          int unsigned s;
+          int unsigned per_sb;
+          int unsigned p;
+          s = s_of(recs[x_id].hdr);
+          per_sb = s / LANES;
+          p = p_len(recs[x_id].hdr.cfg.p_sel);
+          if (xin_ctl.j != SYM_W'(x_j)) fail("ctl.j");
+          if (xin_ctl.last != (x_j == s - 1)) fail("ctl.last");
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            int unsigned b;
+            int unsigned slot;
+            b = lane * per_sb + x_j / LANES;
+            slot = x_j % LANES;
+            if (xin_data.x[lane] != recs[x_id].beats[b].x[slot] || xin_data.y[lane] != recs[x_id].beats[b].y[slot])
+              fail($sformatf("lane %0d data at j %0d", lane, x_j));
+          end
+          lane_beats_checked++;
+          // side writes: segment 0 with ctl.first, the others at their last symbol
+          if (x_j == 0 || ((x_j + 1) % p == 0 && x_j + 1 != p)) begin
+            int unsigned seg;
+            seg = (x_j == 0) ? 0 : (x_j + 1) / p - 1;
+            side.valid = 1'b1;
+            side.seg = SEG_W'(seg);
+            for (int pol = 0; pol < POLS; pol++) begin
+              for (int lane = 0; lane < LANES; lane++) begin
+                side.turn[pol][lane] = recs[x_id].turn[pol][lane][seg];
+                side.erase[pol][lane] = recs[x_id].erase[pol][lane][seg];
+              end
+            end
+          end
+          x_j++;
+          if (x_j == s) x_active = 1'b0;
+        end
+      end else if (x_active) begin
+        fail("bubble in the lane read");
+      end
+
+      // natural order at the xout output
+      if (out_queue.size() != 0 &&
+          cycle >= recs[out_queue[0]].eof_cycle + XIN_LAT + LANE_LAT + s_of(recs[out_queue[0]].hdr) - 1 + XOUT_LAT) begin
+        int id;
+        int unsigned s;
+        int unsigned per_sb;
+        int unsigned p;
+        int unsigned b;
+        int unsigned k;
+        id = out_queue[0];
+        s = s_of(recs[id].hdr);
+        per_sb = s / LANES;
+        p = p_len(recs[id].hdr.cfg.p_sel);
+        b = cycle - (recs[id].eof_cycle + XIN_LAT + LANE_LAT + s - 1 + XOUT_LAT);
+        k = b / per_sb;
+        if (!out.valid) begin
+          fail($sformatf("missing output beat %0d", b));
+        end else begin
+          if (out.beat != BEAT_W'(b)) fail($sformatf("output beat %0d, expected %0d", out.beat, b));
+          if (out.sof != (b == 0)) fail("sof");
+          if (out.eof != (b == s - 1)) fail("eof");
+          if (b == 0 && out_hdr != recs[id].hdr) fail("xout_skew_hdr");
+          for (int unsigned slot = 0; slot < LANES; slot++) begin
+            int unsigned n;
+            int unsigned seg;
+            bit pilot;
+            n = (b % per_sb) * LANES + slot;
+            seg = n / p;
+            pilot = (n < HEAD_PILOTS) || (n % p == 0);
+            if (out.pilot[slot] != pilot) fail($sformatf("pilot flag beat %0d slot %0d", b, slot));
+            for (int pol = 0; pol < POLS; pol++) begin
+              bit erase;
+              iq_t symbol;
+              cplx_t value;
+              erase = recs[id].sb_miss[k] || (k < LANES - 1 && recs[id].sb_miss[k+1]) || recs[id].erase[pol][k][seg];
+              symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
+              value = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
+              if (out.erase[pol][slot] != erase) fail($sformatf("erase flag beat %0d slot %0d pol %0d", b, slot, pol));
+              if ((pol == 0 ? out.data.x[slot] : out.data.y[slot]) != value)
+                fail($sformatf("data beat %0d slot %0d pol %0d", b, slot, pol));
+            end
+          end
+        end
+        beats_checked++;
+        if (b == s - 1) begin
+          void'(out_queue.pop_front());
+          sf_out++;
+        end
+      end else if (out.valid) begin
+        fail("unexpected output beat");
+      end
+
+      lane_side_d[0] <= side;
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        $display("FAIL watchdog at cycle %0d", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  // identity lanes of fixed latency
+  always @(posedge clk) begin
+    lane_ctl_d[0] <= rst_n ? xin_ctl : '0;
+    if (!rst_n) lane_side_d[0] <= '0;
+    lane_data_d[0] <= xin_data;
+    lane_tag_d[0] <= xin_tag;
+    for (int stage = 1; stage < LANE_LAT; stage++) begin
+      lane_ctl_d[stage] <= lane_ctl_d[stage-1];
+      lane_data_d[stage] <= lane_data_d[stage-1];
+      lane_tag_d[stage] <= lane_tag_d[stage-1];
+      lane_side_d[stage] <= lane_side_d[stage-1];
+    end
+  end
+
+  always_comb begin
+    slip_ctl = lane_ctl_d[LANE_LAT-1];
+    slip_tag = lane_tag_d[LANE_LAT-1];
+    slip_side = lane_side_d[LANE_LAT-1];
+    for (int lane = 0; lane < LANES; lane++) begin
+      slip_pq.x[lane] = lane_pq(lane_data_d[LANE_LAT-1].x[lane]);
+      slip_pq.y[lane] = lane_pq(lane_data_d[LANE_LAT-1].y[lane]);
+    end
+  end
+
+  // stimulus
+  function automatic iq_t random_symbol();
+    iq_t symbol;
+    symbol.i = ($urandom_range(15) == 0) ? IQ_W'(-512) : IQ_W'($urandom);
+    symbol.q = ($urandom_range(15) == 0) ? IQ_W'(-512) : IQ_W'($urandom);
+    return symbol;
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t beat;
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat.x[lane] = random_symbol();
+      beat.y[lane] = random_symbol();
+    end
+    return beat;
+  endfunction
+
+  function automatic sf_hdr_t random_hdr(input bit s_half, input logic [5:0] m, input p_sel_e p_sel);
+    sf_hdr_t value;
+    logic [$bits(sf_hdr_t)-1:0] bits;
+    for (int word = 0; word < ($bits(sf_hdr_t) + 31) / 32; word++) begin
+      bits[word*32+:32] = $urandom;
+    end
+    value = bits;
+    value.cfg.s_half = s_half;
+    value.cfg.bps_m = m;
+    value.cfg.p_sel = p_sel;
+    return value;
+  endfunction
+
+  task automatic idle(input int cycles, input int junk_pct);
+    for (int count = 0; count < cycles; count++) begin
+      nat_t beat;
+      beat = '0;
+      beat.valid = ($urandom_range(99) < junk_pct);
+      beat.beat = BEAT_W'($urandom);
+      beat.sb_first = $urandom_range(1);
+      beat.sb_miss = $urandom_range(1);
+      beat.data = random_beat();
+      @(posedge clk);
+      nat <= beat;
+      abandon <= 1'b0;
+    end
+  endtask
+
+  // one superframe; stop_at >= 0 ends it early, with an abandon pulse when with_abandon is set
+  task automatic send_sf(input bit s_half, input logic [5:0] m, input p_sel_e p_sel, input int gap_pct,
+                         input int miss_pct, input int stop_at, input bit with_abandon, input bit abandon_at_sof);
+    int unsigned s;
+    int unsigned per_sb;
+    sf_hdr_t new_hdr;
+    s = s_len(s_half);
+    per_sb = s / LANES;
+    new_hdr = random_hdr(s_half, m, p_sel);
+    for (int unsigned b = 0; b < s; b++) begin
+      nat_t beat;
+      while (b != 0 && $urandom_range(99) < gap_pct) begin
+        @(posedge clk);
+        nat.valid <= 1'b0;
+        abandon <= 1'b0;
+      end
+      beat = '0;
+      beat.valid = 1'b1;
+      beat.sof = (b == 0);
+      beat.eof = (b == s - 1);
+      beat.beat = BEAT_W'(b);
+      beat.sb_first = (b % per_sb == 0);
+      beat.sb_miss = beat.sb_first && ($urandom_range(99) < miss_pct);
+      beat.sb_lfsr = LFSR_W'($urandom);
+      beat.data = random_beat();
+      if (int'(b) == stop_at) begin
+        if (with_abandon) begin
+          @(posedge clk);
+          beat.sof = 1'b0;
+          nat <= beat;
+          abandon <= 1'b1;
+        end
+        return;
+      end
+      @(posedge clk);
+      nat <= beat;
+      abandon <= (b == 0) && abandon_at_sof;
+      if (b == 0) begin
+        hdr <= new_hdr;
+      end
+    end
+  endtask
+
+  task automatic directed(input bit s_half, input logic [5:0] m, input bit accepted);
+    expect_accept_known = 1'b1;
+    expect_accept_flag = accepted;
+    send_sf(s_half, m, p_sel_e'($urandom_range(2)), 0, 5, -1, 1'b0, 1'b0);
+  endtask
+
+  initial begin
+    int drops_before;
+    nat = '0;
+    hdr = '0;
+    abandon = 1'b0;
+    if (!$value$plusargs("mode=%d", mode)) mode = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    idle(3, 0);
+
+    case (mode)
+      0: begin
+        for (int count = 0; count < 8; count++) send_sf(1'b0, 6'd32, p_sel_e'(count % 3), 0, 5, -1, 1'b0, 1'b0);
+      end
+      1: begin
+        for (int count = 0; count < 12; count++) send_sf(1'b1, 6'd32, p_sel_e'(count % 3), 0, 5, -1, 1'b0, 1'b0);
+      end
+      2: begin
+        for (int count = 0; count < 6; count++) begin
+          send_sf(1'b0, 6'd32, p_sel_e'(count % 3), 25, 10, -1, 1'b0, 1'b0);
+          idle($urandom_range(40), 50);
+        end
+        for (int count = 0; count < 6; count++) begin
+          send_sf(1'b1, 6'd32, p_sel_e'(count % 3), 25, 10, -1, 1'b0, 1'b0);
+          idle($urandom_range(40), 50);
+        end
+      end
+      3: begin
+        directed(1'b0, 6'd32, 1'b1);
+        directed(1'b0, 6'd32, 1'b1);
+        directed(1'b1, 6'd32, 1'b0);
+        directed(1'b1, 6'd32, 1'b0);
+        directed(1'b1, 6'd32, 1'b1);
+        directed(1'b1, 6'd32, 1'b1);
+        directed(1'b0, 6'd32, 1'b0);
+        directed(1'b0, 6'd32, 1'b1);
+        directed(1'b0, 6'd40, 1'b0);
+        directed(1'b0, 6'd40, 1'b1);
+        directed(1'b1, 6'd40, 1'b0);
+        directed(1'b1, 6'd40, 1'b0);
+        directed(1'b1, 6'd40, 1'b1);
+        directed(1'b1, 6'd16, 1'b0);
+        directed(1'b1, 6'd16, 1'b1);
+        directed(1'b0, 6'd16, 1'b0);
+        directed(1'b0, 6'd16, 1'b1);
+        directed(1'b0, 6'd16, 1'b1);
+        expect_accept_known = 1'b0;
+      end
+      4: begin
+        send_sf(1'b0, 6'd32, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd32, PSEL_64, 0, 5, 100, 1'b1, 1'b0);
+        send_sf(1'b0, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd32, PSEL_32, 0, 5, 7, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd32, PSEL_128, 10, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd32, PSEL_128, 0, 5, 200, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd32, PSEL_64, 0, 5, -1, 1'b0, 1'b1);
+        // halving with early abandons, so that the free-buffer rule acts
+        send_sf(1'b1, 6'd32, PSEL_64, 0, 5, 10, 1'b1, 1'b0);
+        send_sf(1'b1, 6'd32, PSEL_64, 0, 5, 10, 1'b1, 1'b0);
+        drops_before = sf_dropped;
+        send_sf(1'b1, 6'd32, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
+        if (sf_dropped != drops_before + 1) fail("free-buffer rule did not drop");
+        for (int count = 0; count < 4; count++) send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b1, 6'd32, PSEL_32, 0, 5, 30, 1'b1, 1'b0);
+        idle(2, 0);
+        send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
+      end
+      default: begin
+        bit s_half;
+        logic [5:0] m;
+        s_half = 1'b0;
+        m = 6'd32;
+        for (int count = 0; count < 40; count++) begin
+          int stop_at;
+          if ($urandom_range(99) < 15) s_half = !s_half;
+          if ($urandom_range(99) < 10) m = 6'(16 + 2 * $urandom_range(16));
+          stop_at = ($urandom_range(99) < 12) ? $urandom_range(s_len(s_half) - 1) : -1;
+          send_sf(s_half, m, p_sel_e'($urandom_range(2)), $urandom_range(3) == 0 ? 20 : 0, 10, stop_at,
+                  $urandom_range(1), $urandom_range(7) == 0);
+          if ($urandom_range(3) == 0) idle($urandom_range(30), 30);
+        end
+      end
+    endcase
+
+    idle(1, 0);
+    while (out_queue.size() != 0) idle(1, 0);
+    idle(20, 0);
+    if (xin_queue.size() != 0 || x_active) fail("superframes left in the lanes");
+    if (sf_out != sf_written) fail("not every written superframe left");
+    if (mode <= 1 && sf_dropped != 0) fail("drops at a fixed S and M");
+    if (mode == 2 && sf_dropped != 2) fail("a halving with gaps must drop exactly two");
+    if (beats_checked == 0) fail("no output checked");
+    $display("mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d beats checked",
+             mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, beats_checked);
+    if (errors != 0) begin
+      $display("FAIL %0d mismatches", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
