@@ -1,0 +1,7 @@
+rtl/lds_fsync_pkg.sv
+rtl/lds_fsync_hunt.sv
+rtl/lds_fsync_check.sv
+rtl/lds_fsync.sv
+rtl/lds_foe_angle.sv
+rtl/lds_foe_lane.sv
+rtl/lds_foe.sv

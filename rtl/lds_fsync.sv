@@ -1,0 +1,432 @@
+module lds_fsync
+  import lds_pkg::*;
+  import lds_fsync_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        s_axis_tvalid,
+    input  beat_t       s_axis_tdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // framing and sync fields only
+    input  cfg_t        regs_fsync_cfg_active,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cfg_t        regs_fsync_cfg_stamp,
+    output logic        fsync_regs_sf_start,
+    output logic        fsync_regs_locked,
+    output nat_t        fsync_foe_nat,
+    output sf_hdr_t     fsync_foe_hdr,
+    output logic        fsync_foe_abandon,
+    output logic        fsync_foe_hit,
+    output logic        fsync_foe_locked,
+    output fsync_stat_t fsync_mon_stat
+);
+
+  localparam int unsigned DELAY = 7;
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned AGE_W = $clog2(3 * B_MAX + FIRST_BEAT + 2);
+  localparam int unsigned FIRST_SB_FULL = 3 + (FIRST_BEAT + B_MAX - 1) / B_MAX;
+  localparam int unsigned FIRST_SB_HALF = 3 + (FIRST_BEAT + B_MAX / 2 - 1) / (B_MAX / 2);
+
+  typedef struct packed {
+    logic valid;
+    logic sof;
+    logic eof;
+    logic [BEAT_W-1:0] beat;
+    logic sb_first;
+    logic [LFSR_W-1:0] sb_lfsr;
+    logic hit;
+    logic abandon;
+    logic locked;
+    beat_t data;
+  } formed_t;
+
+  // input register
+  logic  in_valid_q;
+  beat_t in_data_q;
+  beat_t prev_q;
+  logic  advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= s_axis_tvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axis_tvalid) begin
+      in_data_q <= s_axis_tdata;
+    end
+  end
+
+  assign advance = in_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      prev_q <= in_data_q;
+    end
+  end
+
+  // hunt
+  logic hunt_restart;
+  logic hunt_hit;
+  logic [LANE_W-1:0] hunt_lane;
+
+  lds_fsync_hunt u_hunt (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (advance),
+      .beat_data   (in_data_q),
+      .cfg_s_half  (regs_fsync_cfg_active.s_half),
+      .cfg_p_sel   (regs_fsync_cfg_active.p_sel),
+      .cfg_seed    (regs_fsync_cfg_active.seed),
+      .cfg_hunt_thr(regs_fsync_cfg_active.hunt_thr),
+      .hunt_restart(hunt_restart),
+      .hunt_hit    (hunt_hit),
+      .hunt_lane   (hunt_lane)
+  );
+
+  // hunt age since the last restart
+  logic [AGE_W-1:0] hunt_age_q;
+  logic [AGE_W-1:0] hunt_need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hunt_age_q <= '0;
+    end else if (hunt_restart) begin
+      hunt_age_q <= '0;
+    end else if (advance && hunt_age_q != '1) begin
+      hunt_age_q <= hunt_age_q + 1'b1;
+    end
+  end
+
+  assign hunt_need = regs_fsync_cfg_active.s_half ? AGE_W'(3 * (B_MAX / 2) + FIRST_BEAT) :
+      AGE_W'(3 * B_MAX + FIRST_BEAT);
+
+  // first sub-block state after a hit
+  logic [LFSR_W-1:0] hit_lfsr;
+  logic [BEAT_W-1:0] hit_beat;
+
+  always_comb begin
+    if (regs_fsync_cfg_active.s_half) begin
+      hit_lfsr =
+          sb_jump(regs_fsync_cfg_active.seed, 1'b1, regs_fsync_cfg_active.p_sel, FIRST_SB_HALF);
+      hit_beat = BEAT_W'(3 * (B_MAX / 2) + FIRST_BEAT);
+    end else begin
+      hit_lfsr =
+          sb_jump(regs_fsync_cfg_active.seed, 1'b0, regs_fsync_cfg_active.p_sel, FIRST_SB_FULL);
+      hit_beat = BEAT_W'(3 * B_MAX + FIRST_BEAT);
+    end
+  end
+
+  // head check results
+  logic result_valid;
+  logic [EPOCH_W-1:0] result_tag;
+  logic result_match;
+
+  // framing state
+  sync_state_e state_q;
+  logic [3:0] count_q;
+  logic [LANE_W-1:0] lane_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic sf_s_half_q;
+  p_sel_e sf_p_sel_q;
+  logic [LFSR_W-1:0] tracker_q;
+  logic first_pending_q;
+  logic lock_new_q;
+  logic in_progress_q;
+  logic ever_locked_q;
+
+  sync_state_e state_n;
+  logic [3:0] count_n;
+  logic hit_take;
+  logic drop;
+  logic gained;
+  logic lost;
+  logic miss_event;
+  logic result_ok;
+
+  always_comb begin
+    state_n = state_q;
+    count_n = count_q;
+    hit_take = 1'b0;
+    drop = 1'b0;
+    gained = 1'b0;
+    lost = 1'b0;
+    miss_event = 1'b0;
+    result_ok = result_valid && (result_tag == epoch_q);
+    case (state_q)
+      SYNC_VERIFY: begin
+        if (result_ok) begin
+          if (result_match) begin
+            if ({1'b0, count_q} + 5'd1 >= {1'b0, regs_fsync_cfg_active.sync_k}) begin
+              state_n = SYNC_LOCK;
+              count_n = '0;
+              gained  = 1'b1;
+            end else begin
+              count_n = count_q + 1'b1;
+            end
+          end else begin
+            state_n = SYNC_HUNT;
+            count_n = '0;
+            drop = 1'b1;
+            miss_event = 1'b1;
+          end
+        end
+      end
+      SYNC_LOCK: begin
+        if (result_ok) begin
+          if (result_match) begin
+            count_n = '0;
+          end else begin
+            miss_event = 1'b1;
+            if ({1'b0, count_q} + 5'd1 >= {1'b0, regs_fsync_cfg_active.sync_l}) begin
+              state_n = SYNC_HUNT;
+              count_n = '0;
+              drop = 1'b1;
+              lost = 1'b1;
+            end else begin
+              count_n = count_q + 1'b1;
+            end
+          end
+        end
+      end
+      default: begin
+        if (hunt_hit && hunt_age_q >= hunt_need) begin
+          state_n  = SYNC_VERIFY;
+          count_n  = '0;
+          hit_take = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // the beat formed in this cycle
+  formed_t formed;
+  logic sf_cfg_s_half;
+  p_sel_e sf_cfg_p_sel;
+  logic [LFSR_W-1:0] sf_cfg_seed;
+  logic start_beat;
+  logic last_beat;
+  logic sb_first;
+  logic [LFSR_W-1:0] sb_lfsr;
+  logic [BEAT_W-1:0] sb_mask;
+  logic sof;
+  // the upper half of a shifted pair is never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*$bits(pol_iq_t)-1:0] shifted_x;
+  logic [2*$bits(pol_iq_t)-1:0] shifted_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    formed = '0;
+    formed.valid = (state_q != SYNC_HUNT) && (state_n != SYNC_HUNT);
+    formed.beat = beat_q;
+    shifted_x = {in_data_q.x, prev_q.x} >> (lane_q * $bits(iq_t));
+    shifted_y = {in_data_q.y, prev_q.y} >> (lane_q * $bits(iq_t));
+    formed.data.x = shifted_x[$bits(pol_iq_t)-1:0];
+    formed.data.y = shifted_y[$bits(pol_iq_t)-1:0];
+
+    start_beat = (beat_q == '0);
+    if (state_n == SYNC_LOCK) begin
+      sf_cfg_s_half = regs_fsync_cfg_stamp.s_half;
+      sf_cfg_p_sel  = regs_fsync_cfg_stamp.p_sel;
+      sf_cfg_seed   = regs_fsync_cfg_stamp.seed;
+    end else begin
+      sf_cfg_s_half = regs_fsync_cfg_active.s_half;
+      sf_cfg_p_sel  = regs_fsync_cfg_active.p_sel;
+      sf_cfg_seed   = regs_fsync_cfg_active.seed;
+    end
+    if (start_beat) begin
+      sb_mask   = sf_cfg_s_half ? BEAT_W'(B_MAX / 2 - 1) : BEAT_W'(B_MAX - 1);
+      last_beat = 1'b0;
+    end else begin
+      sb_mask = sf_s_half_q ? BEAT_W'(B_MAX / 2 - 1) : BEAT_W'(B_MAX - 1);
+      last_beat = sf_s_half_q ? (beat_q == BEAT_W'(S_MAX / 2 - 1)) : (beat_q == BEAT_W'(S_MAX - 1));
+    end
+    sb_first = (beat_q & sb_mask) == '0;
+    sb_lfsr = start_beat ? sf_cfg_seed : tracker_q;
+    sof = formed.valid && start_beat && (state_n == SYNC_LOCK);
+
+    formed.sof = sof;
+    formed.eof = formed.valid && last_beat && in_progress_q;
+    formed.sb_first = formed.valid && sb_first;
+    formed.sb_lfsr = sb_lfsr;
+    formed.hit = formed.valid && first_pending_q;
+    formed.abandon = drop && in_progress_q;
+    formed.locked = (state_n == SYNC_LOCK);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SYNC_HUNT;
+      count_q <= '0;
+      lane_q <= '0;
+      beat_q <= '0;
+      epoch_q <= '0;
+      sf_s_half_q <= 1'b0;
+      sf_p_sel_q <= PSEL_32;
+      tracker_q <= '0;
+      first_pending_q <= 1'b0;
+      lock_new_q <= 1'b0;
+      in_progress_q <= 1'b0;
+      ever_locked_q <= 1'b0;
+    end else if (advance) begin
+      state_q <= state_n;
+      count_q <= count_n;
+
+      if (hit_take) begin
+        lane_q <= hunt_lane;
+        beat_q <= hit_beat;
+        epoch_q <= epoch_q + 1'b1;
+        sf_s_half_q <= regs_fsync_cfg_active.s_half;
+        sf_p_sel_q <= regs_fsync_cfg_active.p_sel;
+        tracker_q <= hit_lfsr;
+        first_pending_q <= 1'b1;
+      end else if (formed.valid) begin
+        beat_q <= last_beat ? '0 : beat_q + 1'b1;
+        first_pending_q <= 1'b0;
+        if (start_beat) begin
+          sf_s_half_q <= sf_cfg_s_half;
+          sf_p_sel_q <= sf_cfg_p_sel;
+          tracker_q <= sf_cfg_s_half ? sb_jump(
+              sf_cfg_seed, 1'b1, sf_cfg_p_sel, 1
+          ) : sb_jump(
+              sf_cfg_seed, 1'b0, sf_cfg_p_sel, 1
+          );
+        end else if (sb_first) begin
+          tracker_q <= sf_s_half_q ? sb_jump(tracker_q, 1'b1, sf_p_sel_q, 1) :
+              sb_jump(tracker_q, 1'b0, sf_p_sel_q, 1);
+        end
+      end
+
+      if (gained) begin
+        lock_new_q <= 1'b1;
+      end else if (sof) begin
+        lock_new_q <= 1'b0;
+      end
+
+      if (sof) begin
+        in_progress_q <= 1'b1;
+      end else if (formed.eof || drop) begin
+        in_progress_q <= 1'b0;
+      end
+
+      if (gained) begin
+        ever_locked_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fsync_regs_sf_start = advance && sof;
+  assign fsync_regs_locked   = (state_q == SYNC_LOCK);
+
+  // head check
+  lds_fsync_check #(
+      .TAG_W(EPOCH_W)
+  ) u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (advance),
+      .head_valid  (stage_q[0].sb_first),
+      .head_tag    (epoch_q),
+      .head        (head_of(stage_q[0].data)),
+      .head_lfsr   (stage_q[0].sb_lfsr),
+      .check_thr   (regs_fsync_cfg_active.check_thr),
+      .result_valid(result_valid),
+      .result_tag  (result_tag),
+      .result_match(result_match)
+  );
+
+  function automatic iq_t [POLS-1:0][HEAD_PILOTS-1:0] head_of(input beat_t data);
+    iq_t [POLS-1:0][HEAD_PILOTS-1:0] result;
+    for (int unsigned n = 0; n < HEAD_PILOTS; n++) begin
+      result[0][n] = data.x[n];
+      result[1][n] = data.y[n];
+    end
+    return result;
+  endfunction
+
+  // aligned beats wait for their check
+  formed_t [DELAY:0] stage_q;
+  sf_hdr_t [DELAY:0] hdr_q;
+  logic [DELAY:0] control_valid_q;
+  sf_hdr_t formed_hdr;
+
+  always_comb begin
+    formed_hdr.cfg = regs_fsync_cfg_stamp;
+    formed_hdr.first_after_lock = lock_new_q || gained;
+    formed_hdr.foe_delta = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_valid_q <= '0;
+    end else if (advance) begin
+      control_valid_q <= {control_valid_q[DELAY-1:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      stage_q[0] <= formed;
+      hdr_q[0]   <= formed_hdr;
+      for (int unsigned stage = 1; stage <= DELAY; stage++) begin
+        stage_q[stage] <= stage_q[stage-1];
+        hdr_q[stage]   <= hdr_q[stage-1];
+      end
+    end
+  end
+
+  // output
+  logic out_pulse_q;
+  sf_hdr_t out_hdr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_pulse_q <= 1'b0;
+    end else begin
+      out_pulse_q <= advance && control_valid_q[DELAY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && stage_q[DELAY-1].sof && stage_q[DELAY-1].valid) begin
+      out_hdr_q <= hdr_q[DELAY-1];
+    end
+  end
+
+  always_comb begin
+    formed_t last;
+    last = stage_q[DELAY];
+    fsync_foe_nat.valid = out_pulse_q && last.valid;
+    fsync_foe_nat.sof = out_pulse_q && last.sof;
+    fsync_foe_nat.eof = out_pulse_q && last.eof;
+    fsync_foe_nat.beat = last.beat;
+    fsync_foe_nat.sb_first = out_pulse_q && last.sb_first;
+    fsync_foe_nat.sb_miss = out_pulse_q && last.sb_first && !result_match;
+    fsync_foe_nat.sb_lfsr = last.sb_lfsr;
+    fsync_foe_nat.data = last.data;
+    fsync_foe_hit = out_pulse_q && last.hit;
+    fsync_foe_abandon = out_pulse_q && last.abandon;
+    fsync_foe_locked = control_valid_q[DELAY] && last.locked;
+  end
+
+  assign fsync_foe_hdr = out_hdr_q;
+
+  // monitor
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsync_mon_stat <= '0;
+    end else begin
+      fsync_mon_stat.state <= state_q;
+      fsync_mon_stat.lock_gained <= advance && gained;
+      fsync_mon_stat.lock_lost <= advance && lost;
+      fsync_mon_stat.sb_miss <= advance && miss_event;
+      fsync_mon_stat.reacquired <= advance && gained && ever_locked_q;
+    end
+  end
+
+endmodule

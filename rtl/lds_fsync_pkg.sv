@@ -1,0 +1,253 @@
+package lds_fsync_pkg;
+
+  import lds_pkg::*;
+
+  // coarse symbols and their products
+  localparam int unsigned COARSE_W = 5;
+  localparam int unsigned COARSE_SHIFT = 4;
+  localparam int unsigned PROD_W = 2 * COARSE_W + 1;
+  localparam int unsigned ENERGY_W = 2 * COARSE_W;
+  localparam int unsigned PAIR_ENERGY_W = ENERGY_W + 2;
+
+  // hunt sums
+  localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned ESUM_W = 16;
+  localparam int unsigned MAG_W = SUM_W + 1;
+  localparam int unsigned METRIC_W = 26;
+
+  // framing sizes
+  localparam int unsigned B_MAX = S_MAX / LANES;
+  localparam int unsigned P_MAX = 128;
+  localparam int unsigned BODY_MAX = S_MAX / P_MIN - 1;
+  localparam int unsigned STREAM_BITS = 4 * (HEAD_PILOTS - 1 + S_MAX / P_MIN);
+  localparam int unsigned HEAD_BITS = 4 * HEAD_PILOTS;
+  localparam int unsigned FIRST_BEAT = 12;
+
+  // foe head sums
+  localparam int unsigned FPROD_W = 2 * IQ_W + 1;
+  localparam int unsigned FHEAD_W = FPROD_W + 2;
+  localparam int unsigned FACC_W = FHEAD_W + LANE_W;
+  localparam int signed FREQ_LIMIT = 40960;
+  localparam int unsigned CLOSE_BEATS = 48;
+
+  typedef logic signed [COARSE_W-1:0] coarse_t;
+
+  typedef struct packed {
+    coarse_t q;
+    coarse_t i;
+  } coarse_iq_t;
+
+  typedef struct packed {
+    logic signed [PROD_W-1:0] q;
+    logic signed [PROD_W-1:0] i;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] q;
+    logic signed [SUM_W-1:0] i;
+  } sum_t;
+
+  typedef struct packed {
+    logic signed [FPROD_W-1:0] q;
+    logic signed [FPROD_W-1:0] i;
+  } prod_f_t;
+
+  function automatic coarse_t coarse(input logic signed [IQ_W-1:0] value);
+    logic signed [IQ_W-COARSE_SHIFT:0] rounded;
+    rounded = (IQ_W - COARSE_SHIFT + 1)'((12'(value) + 12'sd8) >>> COARSE_SHIFT);
+    if (rounded > (IQ_W - COARSE_SHIFT + 1)'(2 ** (COARSE_W - 1) - 1)) begin
+      return coarse_t'(2 ** (COARSE_W - 1) - 1);
+    end
+    if (rounded < -(IQ_W - COARSE_SHIFT + 1)'(2 ** (COARSE_W - 1))) begin
+      return coarse_t'(-(2 ** (COARSE_W - 1)));
+    end
+    return coarse_t'(rounded);
+  endfunction
+
+  function automatic coarse_iq_t coarse_iq(input iq_t value);
+    coarse_iq_t result;
+    result.i = coarse(value.i);
+    result.q = coarse(value.q);
+    return result;
+  endfunction
+
+  // later times conjugate of earlier
+  function automatic prod_t lag_product(input coarse_iq_t later, input coarse_iq_t earlier);
+    prod_t result;
+    logic signed [PROD_W-1:0] later_i;
+    logic signed [PROD_W-1:0] later_q;
+    logic signed [PROD_W-1:0] earlier_i;
+    logic signed [PROD_W-1:0] earlier_q;
+    later_i   = PROD_W'(later.i);
+    later_q   = PROD_W'(later.q);
+    earlier_i = PROD_W'(earlier.i);
+    earlier_q = PROD_W'(earlier.q);
+    result.i  = later_i * earlier_i + later_q * earlier_q;
+    result.q  = later_q * earlier_i - later_i * earlier_q;
+    return result;
+  endfunction
+
+  function automatic logic [ENERGY_W-1:0] energy(input coarse_iq_t value);
+    logic [COARSE_W-1:0] abs_i;
+    logic [COARSE_W-1:0] abs_q;
+    abs_i = value.i < 0 ? COARSE_W'(-value.i) : COARSE_W'(value.i);
+    abs_q = value.q < 0 ? COARSE_W'(-value.q) : COARSE_W'(value.q);
+    return ENERGY_W'(abs_i) * ENERGY_W'(abs_i) + ENERGY_W'(abs_q) * ENERGY_W'(abs_q);
+  endfunction
+
+  // full-precision head product for the frequency estimate
+  function automatic prod_f_t full_product(input iq_t later, input iq_t earlier);
+    prod_f_t result;
+    logic signed [FPROD_W-1:0] later_i;
+    logic signed [FPROD_W-1:0] later_q;
+    logic signed [FPROD_W-1:0] earlier_i;
+    logic signed [FPROD_W-1:0] earlier_q;
+    later_i   = FPROD_W'(later.i);
+    later_q   = FPROD_W'(later.q);
+    earlier_i = FPROD_W'(earlier.i);
+    earlier_q = FPROD_W'(earlier.q);
+    result.i  = later_i * earlier_i + later_q * earlier_q;
+    result.q  = later_q * earlier_i - later_i * earlier_q;
+    return result;
+  endfunction
+
+  function automatic prod_f_t turn_full(input prod_f_t value, input logic [1:0] quarters);
+    prod_f_t result;
+    case (quarters)
+      2'd0: result = value;
+      2'd1: begin
+        result.i = -value.q;
+        result.q = value.i;
+      end
+      2'd2: begin
+        result.i = -value.i;
+        result.q = -value.q;
+      end
+      default: begin
+        result.i = value.q;
+        result.q = -value.i;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // pilot quarter index from its I and Q bits
+  function automatic logic [1:0] quarter(input logic bit_i, input logic bit_q);
+    case ({
+      bit_i, bit_q
+    })
+      2'b11:   return 2'd0;
+      2'b01:   return 2'd1;
+      2'b00:   return 2'd2;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  function automatic prod_t turn(input prod_t value, input logic [1:0] quarters);
+    prod_t result;
+    case (quarters)
+      2'd0: result = value;
+      2'd1: begin
+        result.i = -value.q;
+        result.q = value.i;
+      end
+      2'd2: begin
+        result.i = -value.i;
+        result.q = -value.q;
+      end
+      default: begin
+        result.i = value.q;
+        result.q = -value.i;
+      end
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic [MAG_W-1:0] magnitude(input logic signed [SUM_W-1:0] value_i,
+                                                 input logic signed [SUM_W-1:0] value_q);
+    logic [SUM_W-1:0] abs_i;
+    logic [SUM_W-1:0] abs_q;
+    logic [SUM_W-1:0] larger;
+    logic [SUM_W-1:0] smaller;
+    abs_i   = value_i < 0 ? SUM_W'(-value_i) : SUM_W'(value_i);
+    abs_q   = value_q < 0 ? SUM_W'(-value_q) : SUM_W'(value_q);
+    larger  = abs_i > abs_q ? abs_i : abs_q;
+    smaller = abs_i > abs_q ? abs_q : abs_i;
+    return MAG_W'(larger) + MAG_W'((3 * (MAG_W + 2)'(smaller)) >> 3);
+  endfunction
+
+  // lfsr walks
+  function automatic logic [LFSR_W-1:0] lfsr_advance(input logic [LFSR_W-1:0] state,
+                                                     input int unsigned steps);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int unsigned step = 0; step < steps; step++) begin
+      next = lfsr_next(next);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [STREAM_BITS-1:0] lfsr_stream(input logic [LFSR_W-1:0] state);
+    logic [LFSR_W-1:0] next;
+    logic [STREAM_BITS-1:0] bits;
+    next = state;
+    for (int unsigned step = 0; step < STREAM_BITS; step++) begin
+      next = lfsr_next(next);
+      bits[step] = next[0];
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [HEAD_BITS-1:0] head_bits(input logic [LFSR_W-1:0] state);
+    logic [LFSR_W-1:0] next;
+    logic [HEAD_BITS-1:0] bits;
+    next = state;
+    for (int unsigned step = 0; step < HEAD_BITS; step++) begin
+      next = lfsr_next(next);
+      bits[step] = next[0];
+    end
+    return bits;
+  endfunction
+
+  // quarter turns that strip the products of pilots n and n+1, index [pol][n]
+  function automatic logic [POLS-1:0][HEAD_PILOTS-2:0][1:0] head_strip(
+      input logic [HEAD_BITS-1:0] bits);
+    logic [POLS-1:0][HEAD_PILOTS-2:0][1:0] result;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
+        result[pol][n] = quarter(bits[4*n+2*pol], bits[4*n+2*pol+1]) -
+            quarter(bits[4*n+4+2*pol], bits[4*n+5+2*pol]);
+      end
+    end
+    return result;
+  endfunction
+
+  // steps from one sub-block start to the next
+  function automatic int unsigned sb_steps(input logic s_half, input p_sel_e p_sel);
+    int unsigned s_len_value;
+    int unsigned p_len_value;
+    s_len_value = s_half ? S_MAX / 2 : S_MAX;
+    case (p_sel)
+      PSEL_64:  p_len_value = 64;
+      PSEL_128: p_len_value = 128;
+      default:  p_len_value = 32;
+    endcase
+    return 4 * (HEAD_PILOTS - 1 + s_len_value / p_len_value);
+  endfunction
+
+  // jump over a constant number of sub-blocks
+  function automatic logic [LFSR_W-1:0] sb_jump(input logic [LFSR_W-1:0] state, input logic s_half,
+                                                input p_sel_e p_sel, input int unsigned count);
+    case ({
+      s_half, p_sel
+    })
+      {1'b0, PSEL_64} : return lfsr_advance(state, count * sb_steps(1'b0, PSEL_64));
+      {1'b0, PSEL_128} : return lfsr_advance(state, count * sb_steps(1'b0, PSEL_128));
+      {1'b1, PSEL_32} : return lfsr_advance(state, count * sb_steps(1'b1, PSEL_32));
+      {1'b1, PSEL_64} : return lfsr_advance(state, count * sb_steps(1'b1, PSEL_64));
+      {1'b1, PSEL_128} : return lfsr_advance(state, count * sb_steps(1'b1, PSEL_128));
+      default: return lfsr_advance(state, count * sb_steps(1'b0, PSEL_32));
+    endcase
+  endfunction
+
+endpackage
