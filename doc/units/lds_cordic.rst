@@ -156,7 +156,7 @@ Instances
      - STAGE_ITERATIONS
      - Latency
    * - lds_pll head phase
-     - 13
+     - 14
      - 12
      - 2
      - 7

@@ -24,10 +24,10 @@ Ports
      - in
      - logic
      - A symbol with j mod 16 = 0 is on ``xin_pll_ctl``.
-   * - ``pll_iq_first``
+   * - ``pll_iq_j``
      - in
-     - logic
-     - That symbol is j = 0 of a superframe.
+     - [SYM_W-1:0]
+     - Lane index j of that symbol.
    * - ``pll_iq_cfg``
      - in
      - cfg_t

@@ -148,7 +148,7 @@ Each sub-block head yields one phase per polarization. For a tap with ``sb_first
 
 ``X = sum over i of (sI_i x_i + sQ_i y_i)`` and ``Y = sum over i of (sI_i y_i - sQ_i x_i)``,
 
-which is the sum of r_i a_i* in units of the pilot amplitude (13 bits). The angle A is the lds_cordic output for in_x = X and in_y = Y with the parameters of its chapter. The head phase is
+which is the sum of r_i a_i* in units of the pilot amplitude (14 bits). The angle A is the lds_cordic output for in_x = X and in_y = Y with the parameters of its chapter. The head phase is
 
 ``h = (A - phase - ((3 freq + 1) >>> 1)) mod 2^20``,
 

@@ -1,0 +1,78 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import pll_stim  # noqa: E402
+
+LANES = 8
+
+
+def header(first_after_lock=0, foe_delta=0):
+    return {"first_after_lock": first_after_lock, "foe_delta": foe_delta}
+
+
+def stream(outdir, fmt, seed, plan, snr_db=28.0, p_len=64, w=None):
+    """plan: (cfg changes, header, gap, drop, foe_delta) per superframe."""
+    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db, w=w)
+    scenario = pll_stim.Scenario(LANES)
+    for changes, first_after_lock, gap, drop, word_step in plan:
+        cfg = pll_stim.default_cfg(fmt)
+        cfg.update(changes)
+        size = pll_stim.S_MAX // (2 if cfg["s_half"] else 1)
+        data, heads, foe_delta = channel.superframe(size, p_len, word_step)
+        scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, gap, drop)
+    scenario.write(outdir)
+
+
+def loop_delay(outdir):
+    fmt = 1
+    channel = pll_stim.Channel(LANES, fmt, 7, snr_db=30.0)
+    scenario = pll_stim.Scenario(LANES)
+    cfg = pll_stim.default_cfg(fmt)
+    data, heads, _ = channel.superframe(512, 64)
+    scenario.add(cfg, header(1), heads, data)
+    data, heads, foe_delta = channel.superframe(512, 64)
+    data[:, 1] = data[:, 0]
+    heads[1] = heads[0]
+    data[:, 1, 200:] = pll_stim.rotate(data[:, 1, 200:], np.deg2rad(20))
+    scenario.add(cfg, header(0, foe_delta), heads, data)
+    scenario.extra["delay_symbol"] = 200
+    scenario.write(outdir)
+
+
+def main():
+    out = Path(sys.argv[1])
+    w_small = [pll_stim.imbalance(0.03, 3), pll_stim.imbalance(-0.02, -2)]
+    stream(out / "qpsk", 0, 11, [
+        ({}, 1, 0, False, 0),
+        ({"kp": 3, "ki": 9}, 0, 0, False, 0),
+        ({}, 0, 0, True, 0),
+        ({}, 0, 37, False, 250),
+        ({"joint": 1}, 0, 0, False, 0),
+        ({"kp": 5, "ki": 12}, 0, 300, False, -120),
+    ], snr_db=14.0, w=w_small)
+    stream(out / "qam16", 1, 21, [
+        ({"s_half": 1}, 1, 0, False, 0),
+        ({"s_half": 1}, 0, 0, False, 0),
+        ({"s_half": 1, "joint": 1}, 0, 0, False, 180),
+        ({"s_half": 1, "joint": 1, "ki": 6}, 0, 0, True, 0),
+        ({"s_half": 1}, 0, 90, False, -300),
+        ({"s_half": 1}, 1, 0, False, 0),
+        ({"s_half": 1, "kp": 2, "ki": 15}, 0, 0, False, 0),
+    ], snr_db=22.0, w=w_small)
+    stream(out / "qam64", 2, 31, [
+        ({}, 1, 0, False, 0),
+        ({}, 0, 0, False, 0),
+        ({"joint": 1}, 0, 0, False, 60),
+        ({"kp": 5, "ki": 11}, 0, 0, False, 0),
+        ({"s_half": 1}, 0, 600, False, 0),
+        ({"s_half": 1}, 0, 0, False, 0),
+    ], snr_db=32.0, w=w_small)
+    loop_delay(out / "delay")
+
+
+if __name__ == "__main__":
+    main()

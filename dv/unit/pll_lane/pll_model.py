@@ -1,0 +1,263 @@
+"""Bit-accurate model of lds_pll and lds_iqest, written from their unit chapters."""
+
+import math
+
+import numpy as np
+
+PHASE_MOD = 1 << 20
+INTEG_W = 26
+ERR_W = 18
+BLOCK = 16
+SEED_LEAD = 16
+GRID_SHIFT = {0: 6, 1: 5, 2: 4}
+BITS_PER_DIM = {0: 1, 1: 2, 2: 3}
+IDENTITY = (0x4000, 0, 0, 0x4000)
+
+
+def rnd(x, s):
+    if s == 0:
+        return x
+    return (x + (1 << (s - 1))) >> s
+
+
+def sat(x, w):
+    return np.clip(x, -(1 << (w - 1)), (1 << (w - 1)) - 1)
+
+
+def sat_scalar(x, w):
+    return max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, x))
+
+
+def trig_table():
+    a = np.arange(1024)
+    cos_t = np.minimum(2047, np.floor(2048 * np.cos(2 * np.pi * a / 1024) + 0.5)).astype(np.int64)
+    sin_t = np.minimum(2047, np.floor(2048 * np.sin(2 * np.pi * a / 1024) + 0.5)).astype(np.int64)
+    return cos_t, sin_t
+
+
+COS_T, SIN_T = trig_table()
+
+
+def gain_table():
+    table = np.zeros((16, 16), dtype=np.int64)
+    for a in range(-7, 8, 2):
+        for b in range(-7, 8, 2):
+            table[a + 8, b + 8] = math.floor(4096 * a / (2 * math.pi * (a * a + b * b)) + 0.5)
+    return table
+
+
+GAIN = gain_table()
+
+
+def slice_level(z, fmt):
+    g = GRID_SHIFT[fmt]
+    limit = (1 << BITS_PER_DIM[fmt]) - 1
+    return np.clip(2 * (z >> (g + 1)) + 1, -limit, limit)
+
+
+def phase_error(z_i, z_q, fmt):
+    a = slice_level(z_i, fmt)
+    b = slice_level(z_q, fmt)
+    u = GAIN[a + 8, b + 8]
+    v = GAIN[b + 8, a + 8]
+    return sat((z_q * u - z_i * v) << (8 - GRID_SHIFT[fmt]), ERR_W)
+
+
+ALPHA = [math.floor(2 ** 24 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5) for i in range(24)]
+
+
+def cordic(x, y, iterations=12):
+    x = 4 * x
+    y = 4 * y
+    if x >= 0:
+        a = 8
+    elif y >= 0:
+        x, y, a = y, -x, (1 << 22) + 8
+    else:
+        x, y, a = -y, x, 3 * (1 << 22) + 8
+    for i in range(iterations):
+        if y >= 0:
+            x, y, a = x + (y >> i), y - (x >> i), a + ALPHA[i]
+        else:
+            x, y, a = x - (y >> i), y + (x >> i), a - ALPHA[i]
+    return (a % (1 << 24)) >> 4
+
+
+def lfsr_bits(state, count):
+    bits = []
+    for _ in range(count):
+        state = ((state << 1) & 0x7FFF) | (((state >> 14) ^ (state >> 13)) & 1)
+        bits.append(state & 1)
+    return bits
+
+
+def head_phase(head, phase, freq, lfsr):
+    """head[pol][i] = (I, Q) raw pilots; returns the phase of each polarization."""
+    bits = lfsr_bits(lfsr, 16)
+    result = []
+    for pol in range(2):
+        sum_x = 0
+        sum_y = 0
+        for i in range(4):
+            s_i = 1 if bits[4 * i + 2 * pol] else -1
+            s_q = 1 if bits[4 * i + 2 * pol + 1] else -1
+            x, y = head[pol][i]
+            sum_x += s_i * x + s_q * y
+            sum_y += s_i * y - s_q * x
+        angle = cordic(sum_x, sum_y)
+        result.append((angle - phase - ((3 * freq + 1) >> 1)) % PHASE_MOD)
+    return result
+
+
+class Estimator:
+    """lds_iqest state: C per polarization and the two step registers."""
+
+    def __init__(self):
+        self.c = [list(IDENTITY), list(IDENTITY)]
+        self.step = [[None, None], [None, None]]
+        self.acc = [[0, 0, 0, 0], [0, 0, 0, 0]]
+
+    def block_start(self, j, cfg):
+        flags = []
+        slot = (j >> 4) & 1
+        for pol in range(2):
+            step = self.step[pol][slot]
+            self.step[pol][slot] = None
+            update = False
+            clipped = False
+            if cfg["load"] and j == 0:
+                self.c[pol] = list(cfg["iq_c"][pol])
+            elif cfg["load"] and j == BLOCK:
+                pass
+            elif cfg["freeze"][pol]:
+                pass
+            elif step is not None:
+                update = True
+                for n in range(4):
+                    value = self.c[pol][n] + step[n]
+                    if value != sat_scalar(value, 16):
+                        clipped = True
+                    self.c[pol][n] = sat_scalar(value, 16)
+            flags.append((update, clipped))
+        return flags
+
+    def sample(self, pol, j, r, c, s, z, cfg):
+        fmt = cfg["fmt"]
+        g = GRID_SHIFT[fmt]
+        d_i = int(slice_level(np.int64(z[0]), fmt)) << g
+        d_q = int(slice_level(np.int64(z[1]), fmt)) << g
+        e_i = d_i - z[0]
+        e_q = d_q - z[1]
+        y_i = sat_scalar(rnd(c * r[0] + s * r[1], 6), 16)
+        y_q = sat_scalar(rnd(c * r[1] - s * r[0], 6), 16)
+        grad = (e_i * y_i, e_i * y_q, e_q * y_i, e_q * y_q)
+        if j % BLOCK == 0:
+            self.acc[pol] = list(grad)
+        else:
+            self.acc[pol] = [a + b for a, b in zip(self.acc[pol], grad)]
+        if j % BLOCK == BLOCK - 1:
+            slot = (j >> 4) & 1
+            if cfg["freeze"][pol]:
+                self.step[pol][slot] = None
+            else:
+                mu = cfg["mu"] + 4
+                acc = self.acc[pol]
+                off = rnd(acc[1] + acc[2], mu + 1)
+                self.step[pol][slot] = (rnd(acc[0], mu), off, off, rnd(acc[3], mu))
+
+
+class Pll:
+    """lds_pll: lanes, head phases, seed and the estimator."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.mean = np.zeros(2, dtype=np.int64)
+        self.est = Estimator()
+
+    def superframe(self, cfg, hdr, heads, data, trace=None):
+        """Run one superframe.
+
+        heads[k] = (head[pol][i], phase, freq, lfsr); data[pol, k, j, 2] lane inputs.
+        Returns out[pol, k, j, 4] = (p'_I, p'_Q, q'_I, q'_Q), the C and flags seen
+        at every block start, and the statistics.
+        """
+        lanes = self.lanes
+        size = data.shape[2]
+        fmt = cfg["fmt"]
+        kp = cfg["kp"]
+        ki = cfg["ki"]
+        joint = cfg["joint"]
+
+        theta = np.zeros((2, lanes), dtype=np.int64)
+        for k in range(lanes):
+            phases = head_phase(*heads[k])
+            theta[0, k] = phases[0]
+            theta[1, k] = phases[1]
+        if hdr["first_after_lock"]:
+            integ = np.zeros((2, lanes), dtype=np.int64)
+        else:
+            seed = sat(self.mean - 256 * hdr["foe_delta"], INTEG_W)
+            integ = np.repeat(seed[:, None], lanes, axis=1)
+
+        out = np.zeros((2, lanes, size, 4), dtype=np.int64)
+        errors = np.zeros((size, 2, lanes), dtype=np.int64)
+        blocks = []
+        err_sq = [0, 0]
+
+        for j in range(size):
+            if j % BLOCK == 0:
+                flags = self.est.block_start(j, cfg)
+                blocks.append(([tuple(c) for c in self.est.c], flags))
+            if trace is not None:
+                trace.append(theta.copy())
+
+            c = np.array(self.est.c, dtype=np.int64)[:, :, None]
+            r_i = data[:, :, j, 0]
+            r_q = data[:, :, j, 1]
+            p_i = sat(rnd(c[:, 0] * r_i + c[:, 1] * r_q, 14), 12)
+            p_q = sat(rnd(c[:, 2] * r_i + c[:, 3] * r_q, 14), 12)
+            q_i = sat(rnd(c[:, 1] * r_i - c[:, 0] * r_q, 14), 12)
+            q_q = sat(rnd(c[:, 3] * r_i - c[:, 2] * r_q, 14), 12)
+
+            index = ((theta + 512) >> 10) & 1023
+            cos_v = COS_T[index]
+            sin_v = SIN_T[index]
+            z_i = sat(rnd(cos_v * p_i - sin_v * q_i, 11), 12)
+            z_q = sat(rnd(cos_v * p_q - sin_v * q_q, 11), 12)
+            w_i = sat(rnd(cos_v * q_i + sin_v * p_i, 11), 12)
+            w_q = sat(rnd(cos_v * q_q + sin_v * p_q, 11), 12)
+            out[:, :, j, 0] = z_i
+            out[:, :, j, 1] = z_q
+            out[:, :, j, 2] = w_i
+            out[:, :, j, 3] = w_q
+
+            e = phase_error(z_i, z_q, fmt)
+            errors[j] = e
+
+            k = j % lanes
+            for pol in range(2):
+                err_sq[pol] += int(e[pol, k]) ** 2
+                self.est.sample(pol, j, (int(r_i[pol, k]), int(r_q[pol, k])), int(cos_v[pol, k]),
+                                int(sin_v[pol, k]), (int(z_i[pol, k]), int(z_q[pol, k])), cfg)
+
+            if j == size - SEED_LEAD:
+                self.mean = integ.sum(axis=1) >> int(math.log2(lanes))
+
+            if j >= 4:
+                old = errors[j - 4]
+                if joint:
+                    filt = np.repeat((old[0] + old[1])[None, :], 2, axis=0)
+                else:
+                    filt = 2 * old
+            else:
+                filt = np.zeros((2, lanes), dtype=np.int64)
+            prop = filt >> (kp + 1)
+            if ki > 7:
+                step = filt >> (ki - 7)
+            else:
+                step = filt << (7 - ki)
+            theta = (theta + (integ >> 8) + prop) % PHASE_MOD
+            integ = sat(integ + step, INTEG_W)
+
+        stats = (err_sq, size)
+        return out, blocks, stats

@@ -1,0 +1,183 @@
+module lds_headphase
+  import lds_pkg::*;
+  import lds_pll_pkg::*;
+(
+  input  logic                                      clk,
+  input  logic                                      rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // sub-blocks are counted from sof, so the beat number is not needed
+  input  head_tap_t                                 foe_pll_tap,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                      xin_pll_next_buf,
+  input  logic                                      xin_pll_accept,
+  input  logic                                      read_buf,
+  output logic [POLS-1:0][LANES-1:0][PHASE_W-1:0]   head_phase
+);
+
+  localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
+  localparam int unsigned PAIR_W = HEAD_SUM_W - 1;
+
+  typedef struct packed {
+    logic signed [PAIR_W-1:0] re;
+    logic signed [PAIR_W-1:0] im;
+  } pair_t;
+
+  typedef struct packed {
+    logic table_sel;
+    logic [LANE_W-1:0] sub_block;
+    logic [PHASE_W-1:0] offset;
+  } head_tag_t;
+
+  // r a* for one pilot, a given by the sign bits
+  function automatic pair_t strip(input iq_t sample, input logic sign_i, input logic sign_q);
+    logic signed [PAIR_W-1:0] x;
+    logic signed [PAIR_W-1:0] y;
+    pair_t result;
+    x = PAIR_W'(sample.i);
+    y = PAIR_W'(sample.q);
+    result.re = (sign_i ? x : -x) + (sign_q ? y : -y);
+    result.im = (sign_i ? y : -y) - (sign_q ? x : -x);
+    return result;
+  endfunction
+
+  function automatic pair_t add_pair(input pair_t a, input pair_t b);
+    pair_t result;
+    result.re = a.re + b.re;
+    result.im = a.im + b.im;
+    return result;
+  endfunction
+
+  logic      [PILOT_BITS:1]                              pilot_bits;
+  logic                                                  tap_head;
+  logic                                                  tap_sof;
+  logic                                                  table_sel_q;
+  logic      [LANE_W-1:0]                                sub_block_q;
+  logic                                                  pair_valid_q;
+  head_tag_t                                             pair_tag_q;
+  pair_t     [POLS-1:0][1:0]                             pair_q;
+  logic      [PHASE_W-1:0]                               offset_next;
+  logic signed [FREQ_W+1:0]                              advance;
+  head_tag_t                                             tag_pipe_q [HEAD_CORDIC_LATENCY];
+  logic      [POLS-1:0]                                  angle_valid;
+  logic      [POLS-1:0][PHASE_W-1:0]                     angle;
+  logic      [1:0]                                       table_bind_q;
+  logic      [PHASE_W-1:0]                               phase_table_q [2][POLS][LANES];
+
+  assign tap_head = foe_pll_tap.valid && foe_pll_tap.sb_first;
+  assign tap_sof = tap_head && foe_pll_tap.sof;
+
+  // pilot bits, 16 LFSR steps from the sub-block state
+  always_comb begin
+    logic [LFSR_W-1:0] state;
+    state = foe_pll_tap.sb_lfsr;
+    for (int unsigned n = 1; n <= PILOT_BITS; n++) begin
+      state = lfsr_next(state);
+      pilot_bits[n] = state[0];
+    end
+  end
+
+  // sub-block count and table selection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_sel_q <= 1'b0;
+      sub_block_q <= '0;
+    end else if (tap_head) begin
+      if (tap_sof) begin
+        table_sel_q <= !table_sel_q;
+        sub_block_q <= LANE_W'(1);
+      end else begin
+        sub_block_q <= sub_block_q + LANE_W'(1);
+      end
+    end
+  end
+
+  // strip the pilots and add pairs
+  assign advance = ((FREQ_W + 2)'(foe_pll_tap.freq) * 3 + (FREQ_W + 2)'(1)) >>> 1;
+  assign offset_next = foe_pll_tap.phase + PHASE_W'(advance) - INDEX_OFFSET;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q <= tap_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_head) begin
+      pair_tag_q.table_sel <= tap_sof ? !table_sel_q : table_sel_q;
+      pair_tag_q.sub_block <= tap_sof ? '0 : sub_block_q;
+      pair_tag_q.offset <= offset_next;
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          pair_q[pol][half] <= add_pair(
+              strip(foe_pll_tap.head[pol][2*half], pilot_bits[8*half+2*pol+1],
+                    pilot_bits[8*half+2*pol+2]),
+              strip(foe_pll_tap.head[pol][2*half+1], pilot_bits[8*half+2*pol+5],
+                    pilot_bits[8*half+2*pol+6]));
+        end
+      end
+    end
+  end
+
+  // angle of the pilot sum
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_angle
+    logic signed [HEAD_SUM_W-1:0] sum_x;
+    logic signed [HEAD_SUM_W-1:0] sum_y;
+
+    assign sum_x = HEAD_SUM_W'(pair_q[pol][0].re) + HEAD_SUM_W'(pair_q[pol][1].re);
+    assign sum_y = HEAD_SUM_W'(pair_q[pol][0].im) + HEAD_SUM_W'(pair_q[pol][1].im);
+
+    lds_cordic #(
+      .IN_W            (HEAD_SUM_W),
+      .ITERATIONS      (HEAD_ITERATIONS),
+      .STAGE_ITERATIONS(HEAD_STAGE_ITERATIONS)
+    ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pair_valid_q),
+      .in_x     (sum_x),
+      .in_y     (sum_y),
+      .out_valid(angle_valid[pol]),
+      .out_phase(angle[pol])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_valid_q) begin
+      tag_pipe_q[0] <= pair_tag_q;
+    end
+    for (int unsigned n = 1; n < HEAD_CORDIC_LATENCY; n++) begin
+      tag_pipe_q[n] <= tag_pipe_q[n-1];
+    end
+  end
+
+  // head table, written when the angle leaves the cordic
+  always_ff @(posedge clk) begin
+    if (&angle_valid) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        phase_table_q[tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel][pol]
+            [tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block] <=
+            angle[pol] - tag_pipe_q[HEAD_CORDIC_LATENCY-1].offset;
+      end
+    end
+  end
+
+  // bind an accepted buffer to the table of the latest sof
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_bind_q <= 2'b10;
+    end else if (xin_pll_accept) begin
+      table_bind_q[xin_pll_next_buf] <= tap_sof ? !table_sel_q : table_sel_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        head_phase[pol][lane] = phase_table_q[table_bind_q[read_buf]][pol][lane];
+      end
+    end
+  end
+
+endmodule

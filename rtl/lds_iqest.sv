@@ -1,0 +1,225 @@
+module lds_iqest
+  import lds_pkg::*;
+  import lds_pll_pkg::*;
+(
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        pll_iq_start,
+  input  logic        [SYM_W-1:0]    pll_iq_j,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the iq fields of the configuration are used here
+  input  cfg_t                        pll_iq_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  iq_sample_t [POLS-1:0]       pll_iq_sample,
+  output cmat_t      [POLS-1:0]       iq_pll_c,
+  output iq_stat_t                    iq_mon_stat
+);
+
+  localparam logic signed [C_W-1:0] C_MAX = C_W'((1 << (C_W - 1)) - 1);
+  localparam logic signed [C_W-1:0] C_MIN = C_W'(-(1 << (C_W - 1)));
+  localparam cmat_t IDENTITY = {C_W'(1 << C_FRAC), C_W'(0), C_W'(0), C_W'(1 << C_FRAC)};
+
+  typedef logic signed [3:0][GSUM_W-1:0] grad_sum_t;
+  typedef logic signed [3:0][STEP_W-1:0] step_t;
+
+  function automatic logic signed [STEP_W-1:0] step_round(input logic signed [GSUM_W:0] sum,
+                                                          input logic [4:0] shift);
+    logic signed [GSUM_W:0] rounded;
+    rounded = (sum + ((GSUM_W + 1)'(1) <<< (shift - 5'd1))) >>> shift;
+    if (rounded > (GSUM_W + 1)'((1 << (STEP_W - 1)) - 1)) begin
+      return STEP_W'((1 << (STEP_W - 1)) - 1);
+    end else if (rounded < -(GSUM_W + 1)'(1 << (STEP_W - 1))) begin
+      return STEP_W'(-(1 << (STEP_W - 1)));
+    end
+    return rounded[STEP_W-1:0];
+  endfunction
+
+  function automatic logic signed [Y_W-1:0] sat_y(input logic signed [ROT_W-1:0] value);
+    if (value > ROT_W'((1 << (Y_W - 1)) - 1)) begin
+      return Y_W'((1 << (Y_W - 1)) - 1);
+    end else if (value < -ROT_W'(1 << (Y_W - 1))) begin
+      return Y_W'(-(1 << (Y_W - 1)));
+    end
+    return value[Y_W-1:0];
+  endfunction
+
+  cmat_t [POLS-1:0] c_q;
+  logic  [POLS-1:0] update_q;
+  logic  [POLS-1:0] sat_q;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+    iq_sample_t                          sample;
+    logic signed [LEVEL_W-1:0]           level_i;
+    logic signed [LEVEL_W-1:0]           level_q;
+    logic signed [ERRV_W-1:0]            err_i;
+    logic signed [ERRV_W-1:0]            err_q;
+    logic signed [ROT_W-1:0]             y_i_raw;
+    logic signed [ROT_W-1:0]             y_q_raw;
+    logic                                err_valid_q;
+    logic        [SYM_W-1:0]             err_j_q;
+    logic        [3:0]                   err_mu_q;
+    logic                                err_freeze_q;
+    logic signed [ERRV_W-1:0]            err_i_q;
+    logic signed [ERRV_W-1:0]            err_q_q;
+    logic signed [Y_W-1:0]               y_i_q;
+    logic signed [Y_W-1:0]               y_q_q;
+    logic                                grad_valid_q;
+    logic        [SYM_W-1:0]             grad_j_q;
+    logic        [3:0]                   grad_mu_q;
+    logic                                grad_freeze_q;
+    logic signed [3:0][GRAD_W-1:0]       grad_q;
+    grad_sum_t                           acc_next;
+    grad_sum_t                           acc_q;
+    logic                                sum_done_q;
+    logic                                sum_parity_q;
+    logic        [3:0]                   sum_mu_q;
+    logic                                sum_freeze_q;
+    step_t                               step_q [2];
+    logic        [1:0]                   step_valid_q;
+    logic                                slot;
+    logic                                apply;
+    logic signed [3:0][C_W:0]            c_sum;
+    cmat_t                               c_stepped;
+    logic        [3:0]                   c_clip;
+
+    assign sample = pll_iq_sample[pol];
+
+    // slicer error and de-rotated input
+    assign level_i = slice_level(sample.z.i, sample.fmt);
+    assign level_q = slice_level(sample.z.q, sample.fmt);
+    assign err_i = (ERRV_W'(level_i) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.i);
+    assign err_q = (ERRV_W'(level_q) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.q);
+    assign y_i_raw = ROT_W'(sample.cos_value * sample.r.i) + ROT_W'(sample.sin_value * sample.r.q)
+        + ROT_W'(1 << (Y_SHIFT - 1));
+    assign y_q_raw = ROT_W'(sample.cos_value * sample.r.q) - ROT_W'(sample.sin_value * sample.r.i)
+        + ROT_W'(1 << (Y_SHIFT - 1));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_valid_q <= 1'b0;
+        grad_valid_q <= 1'b0;
+        sum_done_q <= 1'b0;
+      end else begin
+        err_valid_q <= sample.valid;
+        grad_valid_q <= err_valid_q;
+        sum_done_q <= grad_valid_q && (grad_j_q[$clog2(BLOCK)-1:0] == '1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (sample.valid) begin
+        err_j_q <= sample.j;
+        err_mu_q <= sample.mu;
+        err_freeze_q <= sample.freeze;
+        err_i_q <= err_i;
+        err_q_q <= err_q;
+        y_i_q <= sat_y(y_i_raw >>> Y_SHIFT);
+        y_q_q <= sat_y(y_q_raw >>> Y_SHIFT);
+      end
+    end
+
+    // gradient e y^T
+    always_ff @(posedge clk) begin
+      if (err_valid_q) begin
+        grad_j_q <= err_j_q;
+        grad_mu_q <= err_mu_q;
+        grad_freeze_q <= err_freeze_q;
+        grad_q[0] <= GRAD_W'(err_i_q * y_i_q);
+        grad_q[1] <= GRAD_W'(err_i_q * y_q_q);
+        grad_q[2] <= GRAD_W'(err_q_q * y_i_q);
+        grad_q[3] <= GRAD_W'(err_q_q * y_q_q);
+      end
+    end
+
+    // block sums
+    always_comb begin
+      for (int unsigned n = 0; n < 4; n++) begin
+        if (grad_j_q[$clog2(BLOCK)-1:0] == '0) begin
+          acc_next[n] = GSUM_W'($signed(grad_q[n]));
+        end else begin
+          acc_next[n] = $signed(acc_q[n]) + GSUM_W'($signed(grad_q[n]));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (grad_valid_q) begin
+        acc_q <= acc_next;
+        sum_parity_q <= grad_j_q[$clog2(BLOCK)];
+        sum_mu_q <= grad_mu_q;
+        sum_freeze_q <= grad_freeze_q;
+      end
+    end
+
+    // step of the block, held by block parity
+    always_ff @(posedge clk) begin
+      if (sum_done_q) begin
+        step_q[sum_parity_q][0] <= step_round((GSUM_W + 1)'($signed(acc_q[0])), 5'(sum_mu_q) + 5'(MU_OFFSET));
+        step_q[sum_parity_q][1] <= step_round((GSUM_W + 1)'($signed(acc_q[1])) + (GSUM_W + 1)'($signed(acc_q[2])),
+                                              5'(sum_mu_q) + 5'(MU_OFFSET + 1));
+        step_q[sum_parity_q][2] <= step_round((GSUM_W + 1)'($signed(acc_q[1])) + (GSUM_W + 1)'($signed(acc_q[2])),
+                                              5'(sum_mu_q) + 5'(MU_OFFSET + 1));
+        step_q[sum_parity_q][3] <= step_round((GSUM_W + 1)'($signed(acc_q[3])), 5'(sum_mu_q) + 5'(MU_OFFSET));
+      end
+    end
+
+    // apply the step of block n - 2 at the start of block n
+    assign slot = pll_iq_j[$clog2(BLOCK)];
+    assign apply = step_valid_q[slot] && !pll_iq_cfg.iq_freeze[pol] &&
+        !(pll_iq_cfg.iq_load && (pll_iq_j == SYM_W'(0) || pll_iq_j == SYM_W'(BLOCK)));
+
+    always_comb begin
+      c_clip = '0;
+      for (int unsigned n = 0; n < 4; n++) begin
+        c_sum[n] = (C_W + 1)'($signed(c_q[pol][n])) + (C_W + 1)'($signed(step_q[slot][n]));
+        if ($signed(c_sum[n]) > (C_W + 1)'(C_MAX)) begin
+          c_stepped[n] = C_MAX;
+          c_clip[n] = 1'b1;
+        end else if ($signed(c_sum[n]) < (C_W + 1)'(C_MIN)) begin
+          c_stepped[n] = C_MIN;
+          c_clip[n] = 1'b1;
+        end else begin
+          c_stepped[n] = c_sum[n][C_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        step_valid_q <= '0;
+      end else begin
+        if (pll_iq_start) begin
+          step_valid_q[slot] <= 1'b0;
+        end
+        if (sum_done_q) begin
+          step_valid_q[sum_parity_q] <= !sum_freeze_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        c_q[pol] <= IDENTITY;
+        update_q[pol] <= 1'b0;
+        sat_q[pol] <= 1'b0;
+      end else if (pll_iq_start) begin
+        update_q[pol] <= apply;
+        sat_q[pol] <= apply && (c_clip != '0);
+        if (pll_iq_j == SYM_W'(0) && pll_iq_cfg.iq_load) begin
+          c_q[pol] <= pll_iq_cfg.iq_c[pol];
+        end else if (apply) begin
+          c_q[pol] <= c_stepped;
+        end
+      end else begin
+        update_q[pol] <= 1'b0;
+        sat_q[pol] <= 1'b0;
+      end
+    end
+  end
+
+  assign iq_pll_c = c_q;
+  assign iq_mon_stat.c = c_q;
+  assign iq_mon_stat.update = update_q;
+  assign iq_mon_stat.sat = sat_q;
+
+endmodule

@@ -1,0 +1,95 @@
+package lds_pll_pkg;
+
+  import lds_pkg::*;
+
+  // lane word widths
+  localparam int unsigned ERR_W = 18;
+  localparam int unsigned FILT_W = ERR_W + 1;
+  localparam int unsigned INTEG_W = 26;
+  localparam int unsigned INTEG_FRAC = 8;
+  localparam int unsigned RECIP_W = 10;
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned PRE_W = C_W + IQ_W + 1;
+  localparam int unsigned ROT_W = 2 * TRIG_W + 1;
+
+  // table index offset, held in the lane phase register
+  localparam logic [PHASE_W-1:0] INDEX_OFFSET = PHASE_W'(1 << (PHASE_W - TRIG_IDX_W - 1));
+
+  // head phase
+  localparam int unsigned HEAD_SUM_W = IQ_W + 4;
+  localparam int unsigned HEAD_ITERATIONS = 12;
+  localparam int unsigned HEAD_STAGE_ITERATIONS = 2;
+  localparam int unsigned HEAD_CORDIC_LATENCY = 1 + (HEAD_ITERATIONS + HEAD_STAGE_ITERATIONS - 1) /
+      HEAD_STAGE_ITERATIONS;
+
+  // seed sample point before the end of a superframe
+  localparam int unsigned SEED_LEAD = 16;
+
+  // iq estimator
+  localparam int unsigned BLOCK = 16;
+  localparam int unsigned ERRV_W = PQ_W + 1;
+  localparam int unsigned Y_W = 16;
+  localparam int unsigned Y_SHIFT = 6;
+  localparam int unsigned GRAD_W = ERRV_W + Y_W;
+  localparam int unsigned GSUM_W = GRAD_W + 5;
+  localparam int unsigned STEP_W = C_W + 1;
+  localparam int unsigned MU_OFFSET = 4;
+
+  // statistics
+  localparam int unsigned SQ_W = 2 * ERR_W;
+
+  // per-stage configuration of the lane pipeline
+  typedef struct packed {
+    fmt_e fmt;
+    logic s_half;
+    logic [3:0] kp;
+    logic [3:0] ki;
+    logic joint;
+    logic [3:0] mu;
+    logic [POLS-1:0] freeze;
+  } stage_cfg_t;
+
+  // decimated lane sample for the iq estimator
+  typedef struct packed {
+    logic valid;
+    logic [SYM_W-1:0] j;
+    fmt_e fmt;
+    logic [3:0] mu;
+    logic freeze;
+    iq_t r;
+    logic signed [TRIG_W-1:0] cos_value;
+    logic signed [TRIG_W-1:0] sin_value;
+    cplx_t z;
+  } iq_sample_t;
+
+  // the lanes use a few fields of the superframe configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic stage_cfg_t stage_cfg(input cfg_t cfg);
+    stage_cfg_t result;
+    result.fmt = cfg.fmt;
+    result.s_half = cfg.s_half;
+    result.kp = cfg.pll_kp;
+    result.ki = cfg.pll_ki;
+    result.joint = cfg.pll_joint;
+    result.mu = cfg.iq_mu;
+    result.freeze = cfg.iq_freeze;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // odd decision level of one component, clamped to the format
+  function automatic logic signed [LEVEL_W-1:0] slice_level(input logic signed [PQ_W-1:0] value,
+                                                            input fmt_e fmt);
+    logic signed [PQ_W-1:0] level;
+    logic signed [PQ_W-1:0] limit;
+    level = value >>> (grid_shift(fmt) + 1);
+    limit = PQ_W'(1 << (bits_per_dim(fmt) - 1));
+    if (level >= limit) begin
+      level = limit - 1;
+    end else if (level < -limit) begin
+      level = -limit;
+    end
+    return LEVEL_W'(2 * level + 1);
+  endfunction
+
+endpackage

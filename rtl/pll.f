@@ -1,0 +1,7 @@
+rtl/lds_pll_pkg.sv
+rtl/lib/lds_cordic.sv
+rtl/lds_headphase.sv
+rtl/lds_pll_lane.sv
+rtl/lds_pll_seed.sv
+rtl/lds_iqest.sv
+rtl/lds_pll.sv
