@@ -1,0 +1,3 @@
+rtl/lds_bps_pkg.sv
+rtl/lds_bps_lane.sv
+rtl/lds_bps.sv

@@ -1,0 +1,377 @@
+module lds_bps_lane
+  import lds_pkg::*;
+  import lds_bps_pkg::*;
+(
+    input  logic      clk,
+    input  lane_cmd_t ctl_lane_cmd,
+    input  pq_t       pll_lane_pq,
+    output pq_t       lane_slip_pq
+);
+
+  /*verilator no_inline_module*/
+
+  typedef logic signed [Z_W-1:0] z_t;
+  typedef logic [DIST_W-1:0] err_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  localparam int unsigned PROD_W = PQ_W + COEF_W + 1;
+  localparam int unsigned MAC_W = PROD_W + 1;
+  localparam int unsigned E_W = Z_W + 1;
+  localparam int unsigned SQ_W = 2 * DIST_W + 1;
+  localparam logic signed [MAC_W-1:0] MAC_HI = MAC_W'(2 ** (PQ_W - 1) - 1);
+  localparam logic signed [MAC_W-1:0] MAC_LO = -MAC_W'(2 ** (PQ_W - 1));
+  localparam logic signed [PQ_W-1:0] PQ_HI = PQ_W'(2 ** (PQ_W - 1) - 1);
+  localparam logic signed [PQ_W-1:0] PQ_LO = -PQ_W'(2 ** (PQ_W - 1));
+
+  // slicer error magnitude in sixteenths of the grid unit, clipped
+  function automatic err_t err_mag(input z_t z, input fmt_e fmt);
+    int unsigned grid;
+    logic signed [E_W-1:0] limit;
+    logic signed [E_W-1:0] decision;
+    logic signed [E_W-1:0] error;
+    logic [E_W-1:0] magnitude;
+    logic [E_W-1:0] rounded;
+    grid = grid_shift(fmt);
+    limit = E_W'(((1 << bits_per_dim(fmt)) - 1) << grid);
+    decision = ((E_W'(z) >>> (grid + 1)) <<< (grid + 1)) + E_W'(1 << grid);
+    if (decision > limit) begin
+      decision = limit;
+    end else if (decision < -limit) begin
+      decision = -limit;
+    end
+    error = E_W'(z) - decision;
+    magnitude = error[E_W-1] ? E_W'(-error) : E_W'(error);
+    if (grid > ERR_FRAC) begin
+      rounded = (magnitude + E_W'(1 << (grid - ERR_FRAC - 1))) >> (grid - ERR_FRAC);
+    end else begin
+      rounded = magnitude;
+    end
+    return (rounded > E_W'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
+  endfunction
+
+  function automatic logic signed [Z_W-1:0] round_z(input logic signed [MAC_W-1:0] acc);
+    return Z_W'((acc + MAC_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
+  endfunction
+
+  function automatic logic signed [PQ_W-1:0] sat_pq(input logic signed [MAC_W-1:0] acc);
+    logic signed [MAC_W-1:0] shifted;
+    shifted = (acc + MAC_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC;
+    if (shifted > MAC_HI) begin
+      return PQ_HI;
+    end else if (shifted < MAC_LO) begin
+      return PQ_LO;
+    end
+    return shifted[PQ_W-1:0];
+  endfunction
+
+  function automatic cplx_t negate(input cplx_t value);
+    cplx_t result;
+    result.i = (value.i == PQ_LO) ? PQ_HI : -value.i;
+    result.q = (value.q == PQ_LO) ? PQ_HI : -value.q;
+    return result;
+  endfunction
+
+  // input register
+  pq_t pq_s1;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.load_en) begin
+      pq_s1 <= pll_lane_pq;
+    end
+  end
+
+  // test rotations, shared between +phi and -phi
+  z_t [PHASES-1:0] test_i_s2;
+  z_t [PHASES-1:0] test_q_s2;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.test_en) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        coef_t c;
+        logic signed [PROD_W-1:0] cos_i;
+        logic signed [PROD_W-1:0] cos_q;
+        logic signed [PROD_W-1:0] sin_i;
+        logic signed [PROD_W-1:0] sin_q;
+        c = SLOT_COEF[ctl_lane_cmd.test_shift][slot];
+        cos_i = PROD_W'(pq_s1.p.i) * PROD_W'(signed'({1'b0, c.cos_value}));
+        cos_q = PROD_W'(pq_s1.p.q) * PROD_W'(signed'({1'b0, c.cos_value}));
+        sin_i = PROD_W'(pq_s1.q.i) * PROD_W'(signed'({1'b0, c.sin_value}));
+        sin_q = PROD_W'(pq_s1.q.q) * PROD_W'(signed'({1'b0, c.sin_value}));
+        test_i_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_i) + MAC_W'(sin_i));
+        test_q_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_q) + MAC_W'(sin_q));
+        test_i_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_i) - MAC_W'(sin_i));
+        test_q_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_q) - MAC_W'(sin_q));
+      end
+    end
+  end
+
+  // slicer error
+  err_t [PHASES-1:0] err_i_s3;
+  err_t [PHASES-1:0] err_q_s3;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.err_en) begin
+      for (int b = 0; b < PHASES; b++) begin
+        err_i_s3[b] <= err_mag(test_i_s2[b], ctl_lane_cmd.err_fmt);
+        err_q_s3[b] <= err_mag(test_q_s2[b], ctl_lane_cmd.err_fmt);
+      end
+    end
+  end
+
+  // quantized distance
+  err_t [PHASES-1:0] dist_s4;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.dist_en) begin
+      for (int b = 0; b < PHASES; b++) begin
+        logic [SQ_W-1:0] square;
+        logic [SQ_W-1:0] rounded;
+        square  = SQ_W'(err_i_s3[b]) * SQ_W'(err_i_s3[b]) + SQ_W'(err_q_s3[b]) * SQ_W'(err_q_s3[b]);
+        rounded = (square + SQ_W'(8)) >> 4;
+        dist_s4[b] <= (rounded > SQ_W'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
+      end
+    end
+  end
+
+  // window ram, one row of distances per symbol
+  err_t [PHASES-1:0] drop_rdata;
+  err_t [PHASES-1:0] drop_s4;
+
+  lds_ram_1r1w #(
+      .DEPTH(M_MAX),
+      .WIDTH(PHASES * DIST_W)
+  ) u_window (
+      .clk  (clk),
+      .we   (ctl_lane_cmd.win_we),
+      .waddr(ctl_lane_cmd.win_waddr),
+      .wdata(dist_s4),
+      .re   (ctl_lane_cmd.win_re),
+      .raddr(ctl_lane_cmd.win_raddr),
+      .rdata(drop_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.drop_en) begin
+      drop_s4 <= drop_rdata;
+    end
+  end
+
+  // running sums, two banks
+  sum_t [1:0][PHASES-1:0] sum_s5;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    always_ff @(posedge clk) begin
+      if (ctl_lane_cmd.bank_en[bank]) begin
+        for (int b = 0; b < PHASES; b++) begin
+          sum_t base;
+          sum_t add;
+          sum_t drop;
+          base = ctl_lane_cmd.bank_clear[bank] ? '0 : sum_s5[bank][b];
+          add  = ctl_lane_cmd.bank_add[bank] ? SUM_W'(dist_s4[b]) : '0;
+          drop = ctl_lane_cmd.bank_drop[bank] ? SUM_W'(drop_s4[b]) : '0;
+          sum_s5[bank][b] <= base + add - drop;
+        end
+      end
+    end
+  end
+
+  // argmin, lowest index on ties
+  sum_t [PHASES-1:0] pick_sum;
+  sum_t [7:0] best_s6;
+  logic [7:0][1:0] best_pos_s6;
+  sum_t [1:0] best_s7;
+  logic [1:0][3:0] best_pos_s7;
+  logic [POS_W-1:0] pos_s8;
+
+  always_comb begin
+    for (int b = 0; b < PHASES; b++) begin
+      pick_sum[b] = sum_s5[ctl_lane_cmd.pick_bank][b];
+      if (ctl_lane_cmd.pick_b16 && (b < PHASES / 4 || b >= 3 * PHASES / 4)) begin
+        pick_sum[b] = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.pick_en) begin
+      for (int group = 0; group < 8; group++) begin
+        sum_t pair_sum[2];
+        logic pair_pos[2];
+        for (int pair = 0; pair < 2; pair++) begin
+          sum_t left;
+          sum_t right;
+          left = pick_sum[4*group+2*pair];
+          right = pick_sum[4*group+2*pair+1];
+          pair_pos[pair] = (right < left);
+          pair_sum[pair] = pair_pos[pair] ? right : left;
+        end
+        if (pair_sum[1] < pair_sum[0]) begin
+          best_s6[group] <= pair_sum[1];
+          best_pos_s6[group] <= {1'b1, pair_pos[1]};
+        end else begin
+          best_s6[group] <= pair_sum[0];
+          best_pos_s6[group] <= {1'b0, pair_pos[0]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.merge_en) begin
+      for (int half = 0; half < 2; half++) begin
+        sum_t pair_sum[2];
+        logic [2:0] pair_pos[2];
+        for (int pair = 0; pair < 2; pair++) begin
+          sum_t left;
+          sum_t right;
+          left  = best_s6[4*half+2*pair];
+          right = best_s6[4*half+2*pair+1];
+          if (right < left) begin
+            pair_sum[pair] = right;
+            pair_pos[pair] = {1'b1, best_pos_s6[4*half+2*pair+1]};
+          end else begin
+            pair_sum[pair] = left;
+            pair_pos[pair] = {1'b0, best_pos_s6[4*half+2*pair]};
+          end
+        end
+        if (pair_sum[1] < pair_sum[0]) begin
+          best_s7[half] <= pair_sum[1];
+          best_pos_s7[half] <= {1'b1, pair_pos[1]};
+        end else begin
+          best_s7[half] <= pair_sum[0];
+          best_pos_s7[half] <= {1'b0, pair_pos[0]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.win_en) begin
+      pos_s8 <= (best_s7[1] < best_s7[0]) ? {1'b1, best_pos_s7[1]} : {1'b0, best_pos_s7[0]};
+    end
+  end
+
+  // variable delay up to the fixed output time
+  logic [DELAY_MAX-1:0][POS_W-1:0] delay_line;
+  logic [POS_W-1:0] pos_delayed;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.delay_en) begin
+      delay_line <= {delay_line[DELAY_MAX-2:0], pos_s8};
+    end
+  end
+
+  assign pos_delayed = (ctl_lane_cmd.delay_tap == '0) ? pos_s8 : delay_line[ctl_lane_cmd.delay_tap-1];
+
+  // unwrap in quarter turns
+  logic [POS_W-1:0] pos_u;
+  logic [1:0] turn_u;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.unwrap_en) begin
+      logic signed [POS_W:0] delta;
+      logic signed [POS_W:0] limit;
+      delta = signed'({1'b0, pos_delayed}) - signed'({1'b0, pos_u});
+      limit = ctl_lane_cmd.unwrap_b16 ? (POS_W + 1)'(PHASES / 4) : (POS_W + 1)'(PHASES / 2);
+      pos_u <= pos_delayed;
+      if (ctl_lane_cmd.unwrap_first || ctl_lane_cmd.unwrap_narrow) begin
+        turn_u <= '0;
+      end else if (delta > limit) begin
+        turn_u <= turn_u - 2'd1;
+      end else if (delta < -limit) begin
+        turn_u <= turn_u + 2'd1;
+      end
+    end
+  end
+
+  // delayed p' and q'
+  pq_t hold_rdata;
+  pq_t pq_c;
+
+  lds_ram_1r1w #(
+      .DEPTH(HOLD_DEPTH),
+      .WIDTH($bits(pq_t))
+  ) u_hold (
+      .clk  (clk),
+      .we   (ctl_lane_cmd.hold_we),
+      .waddr(ctl_lane_cmd.hold_waddr),
+      .wdata(pq_s1),
+      .re   (ctl_lane_cmd.hold_re),
+      .raddr(ctl_lane_cmd.hold_raddr),
+      .rdata(hold_rdata)
+  );
+
+  // coefficients of the winning phase
+  logic [COEF_W-1:0] cos_c;
+  logic signed [COEF_W:0] sin_c;
+  logic [1:0] turn_c;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.coef_en) begin
+      logic [POS_W:0] odd;
+      logic [INDEX_W:0] index;
+      coef_t c;
+      odd = pos_u[POS_W-1] ? {1'b0, pos_u[POS_W-2:0], 1'b1} : {1'b0, ~pos_u[POS_W-2:0], 1'b1};
+      index = (INDEX_W + 1)'(odd) << ctl_lane_cmd.coef_shift;
+      c = index[INDEX_W] ? coef_t'('0) : COEF_TABLE[index[INDEX_W-1:0]];
+      cos_c  <= c.cos_value;
+      sin_c  <= pos_u[POS_W-1] ? signed'({1'b0, c.sin_value}) : -signed'({1'b0, c.sin_value});
+      turn_c <= turn_u;
+      pq_c   <= hold_rdata;
+    end
+  end
+
+  // output rotation
+  pq_t uv_r;
+  logic [1:0] turn_r;
+
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.rotate_en) begin
+      logic signed [PROD_W-1:0] cos_p_i;
+      logic signed [PROD_W-1:0] cos_p_q;
+      logic signed [PROD_W-1:0] cos_q_i;
+      logic signed [PROD_W-1:0] cos_q_q;
+      logic signed [PROD_W-1:0] sin_p_i;
+      logic signed [PROD_W-1:0] sin_p_q;
+      logic signed [PROD_W-1:0] sin_q_i;
+      logic signed [PROD_W-1:0] sin_q_q;
+      cos_p_i = PROD_W'(pq_c.p.i) * PROD_W'(signed'({1'b0, cos_c}));
+      cos_p_q = PROD_W'(pq_c.p.q) * PROD_W'(signed'({1'b0, cos_c}));
+      cos_q_i = PROD_W'(pq_c.q.i) * PROD_W'(signed'({1'b0, cos_c}));
+      cos_q_q = PROD_W'(pq_c.q.q) * PROD_W'(signed'({1'b0, cos_c}));
+      sin_p_i = PROD_W'(pq_c.p.i) * PROD_W'(sin_c);
+      sin_p_q = PROD_W'(pq_c.p.q) * PROD_W'(sin_c);
+      sin_q_i = PROD_W'(pq_c.q.i) * PROD_W'(sin_c);
+      sin_q_q = PROD_W'(pq_c.q.q) * PROD_W'(sin_c);
+      uv_r.p.i <= sat_pq(MAC_W'(cos_p_i) + MAC_W'(sin_q_i));
+      uv_r.p.q <= sat_pq(MAC_W'(cos_p_q) + MAC_W'(sin_q_q));
+      uv_r.q.i <= sat_pq(MAC_W'(cos_q_i) - MAC_W'(sin_p_i));
+      uv_r.q.q <= sat_pq(MAC_W'(cos_q_q) - MAC_W'(sin_p_q));
+      turn_r   <= turn_c;
+    end
+  end
+
+  // quarter turn
+  always_ff @(posedge clk) begin
+    if (ctl_lane_cmd.turn_en) begin
+      case (turn_r)
+        2'd1: begin
+          lane_slip_pq.p <= uv_r.q;
+          lane_slip_pq.q <= negate(uv_r.p);
+        end
+        2'd2: begin
+          lane_slip_pq.p <= negate(uv_r.p);
+          lane_slip_pq.q <= negate(uv_r.q);
+        end
+        2'd3: begin
+          lane_slip_pq.p <= negate(uv_r.q);
+          lane_slip_pq.q <= uv_r.p;
+        end
+        default: begin
+          lane_slip_pq <= uv_r;
+        end
+      endcase
+    end
+  end
+
+endmodule
