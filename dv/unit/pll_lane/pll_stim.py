@@ -272,10 +272,10 @@ class Scenario:
 
         meta = [cycles, len(self.frames), self.extra.get("delay_symbol", 0),
                 self.extra.get("check_block", 0)]
-        target = self.extra.get("target")
-        if target is not None:
-            for pol in range(2):
-                for n in range(4):
-                    meta.append(int(round(target[pol][n])) & 0xFFFF)
+        target = self.extra.get("target", [[0] * 4, [0] * 4])
+        for pol in range(2):
+            for n in range(4):
+                meta.append(int(round(target[pol][n])) & 0xFFFF)
+        meta.append(self.extra.get("min_sat", 0))
         (out / "meta.hex").write_text("\n".join(hexline(v, 32) for v in meta) + "\n")
         return self.model

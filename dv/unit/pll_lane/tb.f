@@ -10,3 +10,4 @@ rtl/lds_pll_seed.sv
 rtl/lds_iqest.sv
 rtl/lds_pll.sv
 dv/unit/pll_lane/tb.sv
+dv/sva/lds_pll_chk.sv

@@ -5,7 +5,7 @@ module tb;
   localparam int unsigned MAX_FRAMES = 80;
   localparam int unsigned MAX_HEADS = MAX_FRAMES * LANES * 2;
   localparam int unsigned BLOCKS = S_MAX / 16;
-  localparam int unsigned META = 12;
+  localparam int unsigned META = 13;
   localparam int unsigned LOOP_DELAY = 5;
 
   logic                        clk;
@@ -42,6 +42,7 @@ module tb;
   int                          stat_frame;
   int                          block_pending;
   int unsigned                 block_count;
+  int unsigned                 sat_count;
   int                          delay_found;
   logic                        delay_armed;
   string                       vec;
@@ -151,6 +152,7 @@ module tb;
     stat_frame = 0;
     block_pending = -1;
     block_count = 0;
+    sat_count = 0;
     delay_found = -1;
     delay_armed = 1'b0;
     rst_n = 1'b0;
@@ -229,6 +231,10 @@ module tb;
       $display("FAIL convergence point not reached");
       errors++;
     end
+    if (sat_count < meta_mem[12]) begin
+      $display("FAIL %0d saturated C updates, at least %0d expected", sat_count, meta_mem[12]);
+      errors++;
+    end
     $display("checked %0d lane symbols, %0d C updates, %0d statistics", symbols_checked,
              blocks_checked, stats_checked);
     if (errors == 0 && symbols_checked > 0 && blocks_checked > 0) begin
@@ -284,6 +290,7 @@ module tb;
       end
       blocks_checked++;
       block_count++;
+      sat_count += $countones(iq_mon_stat.sat);
       if (meta_mem[3] != 0 && block_count == meta_mem[3]) begin
         real error_x;
         real error_y;

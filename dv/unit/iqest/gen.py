@@ -1,0 +1,62 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "pll_lane"))
+
+import pll_model  # noqa: E402
+import pll_stim  # noqa: E402
+
+LANES = 8
+CHECK_BLOCK = 128
+
+
+def run(outdir, fmt, seed, w, plan, snr_db=20.0, gain=1.0, target=None, min_sat=0):
+    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db, w=w, gain=gain)
+    scenario = pll_stim.Scenario(LANES)
+    for number, changes in enumerate(plan):
+        cfg = pll_stim.default_cfg(fmt)
+        cfg.update(changes)
+        data, heads, foe_delta = channel.superframe(512, 64)
+        header = {"first_after_lock": int(number == 0), "foe_delta": foe_delta}
+        scenario.add(cfg, header, heads, data)
+    if target is not None:
+        scenario.extra["target"] = [list((matrix * (1 << 14)).flatten()) for matrix in target]
+        scenario.extra["check_block"] = CHECK_BLOCK
+    scenario.extra["min_sat"] = min_sat
+    scenario.write(outdir)
+
+
+def main():
+    out = Path(sys.argv[1])
+
+    # convergence from identity toward the symmetric factor of W^-1
+    w = [pll_stim.imbalance(0.1, 10), pll_stim.imbalance(-0.08, -6)]
+    target = [pll_stim.symmetric_inverse(matrix) for matrix in w]
+    run(out / "converge", 1, 3, w, [{}] * 5, target=target)
+
+    # one rail at 0.43 of its level asks for an element of 2.3, beyond the range of C,
+    # and the load starts C close enough for the slicer to work
+    w = [pll_stim.imbalance(0.3, 0), pll_stim.imbalance(-0.3, 8)]
+    start = [(0x7800, 0, 0, 0x4f00), (0x4f00, 0, 0, 0x7800)]
+    run(out / "saturate", 1, 5, w, [{"load": 1, "iq_c": start}, {}, {}, {}], snr_db=26.0,
+        gain=0.62, min_sat=8)
+
+    # freeze of X alone, a load, then C frozen at identity
+    w = [pll_stim.imbalance(0.1, 10), pll_stim.imbalance(-0.08, -6)]
+    custom = [(0x4400, 0x0200, 0x0180, 0x3c00), (0x3e00, -0x100 & 0xFFFF, 0x0080, 0x4100)]
+    custom = [tuple(v - 0x10000 if v & 0x8000 else v for v in c) for c in custom]
+    run(out / "freeze_load", 1, 9, w, [
+        {},
+        {"freeze": [1, 0]},
+        {"load": 1, "iq_c": custom, "mu": 7},
+        {"freeze": [0, 1], "mu": 9},
+        {"load": 1, "iq_c": [pll_model.IDENTITY, pll_model.IDENTITY], "freeze": [1, 1]},
+        {"freeze": [1, 1]},
+        {},
+    ])
+
+
+if __name__ == "__main__":
+    main()
