@@ -1,0 +1,74 @@
+module lds_slip_chk
+  import lds_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input lane_ctl_t bps_slip_ctl,
+    input lanes_pq_t bps_slip_pq,
+    input lane_ctl_t slip_xout_ctl,
+    input lanes_pq_t slip_xout_pq,
+    input sf_tag_t   slip_xout_tag,
+    input side_wr_t  slip_xout_side
+);
+
+  // written out because s_len and p_len of the package fold to constants in Verilator 5.052
+  function automatic logic [SEG_W:0] segments(input cfg_t cfg);
+    logic [SYM_W:0] length;
+    length = cfg.s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
+    case (cfg.p_sel)
+      PSEL_64:  return (SEG_W + 1)'(length >> 6);
+      PSEL_128: return (SEG_W + 1)'(length >> 7);
+      default:  return (SEG_W + 1)'(length >> 5);
+    endcase
+  endfunction
+
+  logic started_q;
+  logic open_q;
+  logic [SEG_W:0] next_seg_q;
+  logic out_open;
+  logic [SEG_W:0] written;
+
+  assign out_open = slip_xout_ctl.valid && (slip_xout_ctl.first || open_q);
+  assign written = (slip_xout_ctl.valid && slip_xout_ctl.first ? '0 : next_seg_q) + (SEG_W + 1)'(slip_xout_side.valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      open_q <= 1'b0;
+      next_seg_q <= '0;
+    end else begin
+      started_q <= 1'b1;
+      if (slip_xout_ctl.valid) begin
+        open_q <= !slip_xout_ctl.last;
+      end
+      if (slip_xout_ctl.valid && slip_xout_ctl.first || slip_xout_side.valid) begin
+        next_seg_q <= written;
+      end
+    end
+  end
+
+  fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> slip_xout_ctl.valid == $past(
+      bps_slip_ctl.valid
+  ) && (!slip_xout_ctl.valid || slip_xout_ctl == $past(
+      bps_slip_ctl
+  ) && slip_xout_pq == $past(
+      bps_slip_pq
+  )));
+
+  write_inside_superframe :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_xout_side.valid |-> out_open);
+
+  write_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_side.valid |-> (SEG_W + 1)'(slip_xout_side.seg) == written - 1'b1);
+
+  writes_done_by_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_ctl.valid && slip_xout_ctl.last |-> written == segments(
+      slip_xout_tag.hdr.cfg
+  ));
+
+endmodule
+
+bind lds_slip lds_slip_chk u_lds_slip_chk (.*);

@@ -1,0 +1,303 @@
+#!/usr/bin/env python3
+"""Stimulus and expected side-table writes for the slip testbench, from the lds_slip unit chapter."""
+
+import os
+import sys
+
+import numpy as np
+
+LANES = 4
+POLS = 2
+S_MAX = 512
+PQ_W = 12
+SEG_W = 4
+WRITE_DELAY = 3
+
+GRID = {0: 6, 1: 5, 2: 4}
+BITS = {0: 1, 1: 2, 2: 3}
+OUTER = {0: 1, 1: 3, 2: 7}
+P_OF = {0: 32, 1: 64, 2: 128}
+
+
+def lfsr4(state):
+    bits = []
+    for _ in range(4):
+        new = ((state >> 14) ^ (state >> 13)) & 1
+        state = ((state << 1) | new) & 0x7FFF
+        bits.append(new)
+    return state, bits
+
+
+def pilot_positions(n, period):
+    return [0, 1, 2, 3] + list(range(period, n, period))
+
+
+def slicer(z, fmt):
+    g = GRID[fmt]
+    lim = ((1 << BITS[fmt]) - 1) << g
+    d = ((z >> (g + 1)) * 2 + 1) << g
+    return max(-lim, min(lim, d))
+
+
+def check_pilot(p, q, target, fmt):
+    """p, q: (I, Q) of p'' and q''; target: (I, Q). Returns (turn, pass)."""
+    cands = [(p[0], p[1]), (q[0], q[1]), (-p[0], -p[1]), (-q[0], -q[1])]
+    dists = [abs(c[0] - target[0]) + abs(c[1] - target[1]) for c in cands]
+    turn = int(np.argmin(dists))
+    c = cands[turn]
+    ok = slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
+    return turn, ok
+
+
+def slip_model(frames_pq, lfsr, fmt, period, n):
+    """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [(seg, turn[pol], erase[pol])] and
+    event totals per pol (slips, fails, erased)."""
+    level = OUTER[fmt] << GRID[fmt]
+    positions = pilot_positions(n, period)
+    checks = {}
+    state = lfsr
+    for j in positions:
+        state, bits = lfsr4(state)
+        for pol in range(POLS):
+            target = (level if bits[2 * pol] else -level, level if bits[2 * pol + 1] else -level)
+            p, q = frames_pq[pol][j]
+            checks[(pol, j)] = check_pilot(p, q, target, fmt)
+    segs = n // period
+    writes = [[None] * POLS for _ in range(segs)]
+    events = [[0, 0, 0] for _ in range(POLS)]
+    for pol in range(POLS):
+        votes = [0, 0, 0, 0]
+        for j in range(4):
+            turn, ok = checks[(pol, j)]
+            if ok:
+                votes[turn] += 1
+        head_turn = max(range(4), key=lambda k: (votes[k], -k))
+        head_ok = votes[head_turn] >= 3
+        opening = [(head_turn, head_ok)] + [checks[(pol, s * period)] for s in range(1, segs)]
+        events[pol][1] += (not head_ok) + sum(1 for s in range(1, segs) if not opening[s][1])
+        applied_prev = 0
+        for s in range(segs):
+            k_open, ok_open = opening[s]
+            if s < segs - 1:
+                k_close, ok_close = opening[s + 1]
+                applied = k_open if k_open == k_close else applied_prev
+                erase = (not ok_open) or (not ok_close)
+            else:
+                applied = k_open
+                erase = (not ok_open) or (k_open != applied_prev)
+            events[pol][0] += applied != applied_prev
+            events[pol][2] += erase
+            writes[s][pol] = (applied, erase)
+            applied_prev = applied
+    return writes, events
+
+
+def turn_pair(s, k):
+    """BPS output of a transmitted symbol s (complex, LSB units) that needs the correction k."""
+    p = s * (1j ** (-k))
+    q = 1j * p
+    return p, q
+
+
+def quantize(v):
+    return (int(np.clip(np.round(v.real), -2048, 2047)), int(np.clip(np.round(v.imag), -2048, 2047)))
+
+
+# superframes: fmt, p_sel, s_half, noise, events; an event is (kind, lane, pol, symbol, turn)
+#   step: from symbol on, the output needs the correction turn
+#   wrongpilot: the pilot at symbol carries a corner turned by turn
+#   badpilot: the pilot at symbol carries an inner data point
+CASES = {
+    "step": [
+        (1, 1, 1, 0.1, [("step", 0, 0, 100, 1), ("step", 1, 1, 40, 3), ("step", 2, 0, 150, 2)]),
+        (2, 0, 0, 0.05, [("step", 3, 1, 300, 1), ("step", 0, 1, 65, 3)]),
+        (0, 2, 0, 0.2, [("step", 1, 0, 200, 2)]),
+    ],
+    "before_pilot": [
+        (1, 0, 1, 0.1, [("step", 0, 0, 63, 1), ("step", 1, 0, 31, 3), ("step", 2, 1, 127, 2)]),
+        (1, 1, 0, 0.1, [("step", 3, 0, 127, 1), ("step", 1, 1, 383, 3)]),
+    ],
+    "wrong_pilot": [
+        (1, 0, 1, 0.1, [("wrongpilot", 0, 0, 64, 1), ("wrongpilot", 1, 1, 128, 2), ("wrongpilot", 2, 0, 2, 1)]),
+        (2, 1, 1, 0.05, [("wrongpilot", 3, 1, 128, 3), ("wrongpilot", 0, 0, 192, 1)]),
+    ],
+    "fail_pilot": [
+        (1, 0, 1, 0.1, [("badpilot", 0, 0, 96, 0), ("badpilot", 1, 1, 0, 0), ("badpilot", 1, 1, 1, 0),
+                        ("badpilot", 2, 0, 32, 0)]),
+        (2, 2, 0, 0.05, [("badpilot", 3, 0, 256, 0), ("badpilot", 2, 1, 3, 0)]),
+    ],
+    "last_segment": [
+        (1, 0, 1, 0.1, [("step", 0, 0, 230, 1), ("step", 1, 1, 224, 2), ("step", 2, 0, 200, 3)]),
+        (1, 2, 1, 0.1, [("step", 3, 1, 129, 1), ("wrongpilot", 0, 0, 128, 1)]),
+        (0, 1, 0, 0.2, [("step", 2, 1, 470, 2), ("step", 1, 0, 448, 1)]),
+    ],
+}
+
+
+def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
+    n = S_MAX // 2 if s_half else S_MAX
+    period = P_OF[p_sel]
+    g = GRID[fmt]
+    level = OUTER[fmt]
+    levels = np.arange(-(1 << BITS[fmt]) + 1, (1 << BITS[fmt]), 2)
+    positions = pilot_positions(n, period)
+    pq = [[[None] * n for _ in range(POLS)] for _ in range(LANES)]
+    for lane in range(LANES):
+        syms = [rng.choice(levels, n) + 1j * rng.choice(levels, n) for _ in range(POLS)]
+        state = lfsrs[lane]
+        for j in positions:
+            state, bits = lfsr4(state)
+            for pol in range(POLS):
+                syms[pol][j] = (level if bits[2 * pol] else -level) + 1j * (level if bits[2 * pol + 1] else -level)
+        for pol in range(POLS):
+            need = np.zeros(n, dtype=int)
+            for kind, ev_lane, ev_pol, sym, turn in events:
+                if ev_lane != lane or ev_pol != pol:
+                    continue
+                if kind == "step":
+                    need[sym:] = (need[sym:] + turn) % 4
+                elif kind == "wrongpilot":
+                    syms[pol][sym] = syms[pol][sym] * (1j ** turn)
+                elif kind == "badpilot":
+                    syms[pol][sym] = np.sign(syms[pol][sym].real) * (level - 2) + 1j * np.sign(syms[pol][sym].imag) * level
+            for j in range(n):
+                s = syms[pol][j] * (1 << g)
+                s = s + noise * (1 << g) * (rng.normal() + 1j * rng.normal())
+                p, q = turn_pair(s, int(need[j]))
+                pq[lane][pol][j] = (quantize(p), quantize(q))
+    return n, period, pq
+
+
+def pack_pq_beat(pq, j):
+    word = 0
+    shift = 0
+    for pol in range(POLS):
+        for lane in range(LANES):
+            p, q = pq[lane][pol][j]
+            for value in (p[0], p[1], q[0], q[1]):
+                word |= (value & 0xFFF) << shift
+                shift += PQ_W
+    return word
+
+
+PQ_BITS = POLS * LANES * 4 * PQ_W
+LFSR_BITS = LANES * 15
+
+
+def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word):
+    word = pq_word
+    shift = PQ_BITS
+    lfsr_word = 0
+    for lane in range(LANES):
+        lfsr_word |= (lfsrs[lane] & 0x7FFF) << (15 * lane)
+    for value, width in ((lfsr_word, LFSR_BITS), (seed, 15), (s_half, 1), (p_sel, 2), (fmt, 2), (buf, 1), (j, 9),
+                         (last, 1), (first, 1), (valid, 1)):
+        word |= (int(value) & ((1 << width) - 1)) << shift
+        shift += width
+    return word
+
+
+IN_BITS = PQ_BITS + LFSR_BITS + 15 + 1 + 2 + 2 + 1 + 9 + 3
+SIDE_BITS = 16 + SEG_W + POLS * LANES * 2 + POLS * LANES
+
+
+def pack_side(cycle, seg, turns, erases):
+    word = 0
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= (erases[pol][lane] & 1) << (pol * LANES + lane)
+    shift = POLS * LANES
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= (turns[pol][lane] & 3) << (shift + 2 * (pol * LANES + lane))
+    shift += 2 * POLS * LANES
+    word |= (seg & ((1 << SEG_W) - 1)) << shift
+    shift += SEG_W
+    word |= (cycle & 0xFFFF) << shift
+    return word
+
+
+def build_case(name, plan, outdir):
+    rng = np.random.default_rng(sum(map(ord, name)) * 104729)
+    in_lines = []
+    side_lines = []
+    totals = [[0, 0, 0] for _ in range(POLS)]
+    buf = 0
+    seed = 0x1234
+    for fmt, p_sel, s_half, noise, events in plan:
+        for _ in range(int(rng.integers(0, 6))):
+            in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
+        lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
+        n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs)
+        start = len(in_lines)
+        seed = (seed * 3 + 1) & 0x7FFF
+        for j in range(n):
+            in_lines.append(pack_in(1, j == 0, j == n - 1, j, buf, fmt, p_sel, s_half, seed, lfsrs,
+                                    pack_pq_beat(pq, j)))
+        buf ^= 1
+        per_lane = []
+        for lane in range(LANES):
+            writes, events_out = slip_model([[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)],
+                                            lfsrs[lane], fmt, period, n)
+            per_lane.append(writes)
+            for pol in range(POLS):
+                for index in range(3):
+                    totals[pol][index] += events_out[pol][index]
+        segs = n // period
+        for s in range(segs):
+            if s < segs - 1:
+                cycle = start + (s + 1) * period + WRITE_DELAY
+            else:
+                cycle = start + (segs - 1) * period + WRITE_DELAY + 1
+            turns = [[per_lane[lane][s][pol][0] for lane in range(LANES)] for pol in range(POLS)]
+            erases = [[int(per_lane[lane][s][pol][1]) for lane in range(LANES)] for pol in range(POLS)]
+            side_lines.append(pack_side(cycle, s, turns, erases))
+        scenario_checks(name, events, per_lane, period, segs)
+    for _ in range(12):
+        in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
+    digits_in = (IN_BITS + 3) // 4
+    digits_side = (SIDE_BITS + 3) // 4
+    with open(os.path.join(outdir, name + "_in.hex"), "w") as f:
+        f.writelines("%0*x\n" % (digits_in, w) for w in in_lines)
+    with open(os.path.join(outdir, name + "_side.hex"), "w") as f:
+        f.writelines("%0*x\n" % (digits_side, w) for w in side_lines)
+    with open(os.path.join(outdir, name + "_len.txt"), "w") as f:
+        f.write("%d %d\n" % (len(in_lines), len(side_lines)))
+        for pol in range(POLS):
+            f.write("%d %d %d\n" % tuple(totals[pol]))
+
+
+def scenario_checks(name, events, per_lane, period, segs):
+    """Make sure each scenario shows the behaviour it is named after."""
+    for kind, lane, pol, sym, turn in events:
+        applied = [per_lane[lane][s][pol][0] for s in range(segs)]
+        erased = [per_lane[lane][s][pol][1] for s in range(segs)]
+        if kind == "step":
+            first_fixed = -(-sym // period)
+            if sym % period == 0:
+                first_fixed = sym // period
+            for s in range(first_fixed, segs):
+                assert applied[s] == turn, (name, lane, pol, s, applied)
+            assert sym <= first_fixed * period <= sym + period
+            if first_fixed == segs - 1:
+                assert erased[segs - 1], (name, "last segment turned without erasure")
+        elif kind == "wrongpilot":
+            assert all(t == 0 or e for t, e in zip(applied, erased)), (name, "a wrong pilot turned a segment")
+        elif kind == "badpilot":
+            seg = sym // period
+            if sym < 4:
+                bad_head = sum(1 for e in events if e[0] == "badpilot" and e[1:3] == (lane, pol) and e[3] < 4)
+                assert erased[0] == (bad_head >= 2), (name, "head vote", bad_head, erased[0])
+            else:
+                assert erased[seg - 1] and erased[seg], (name, "failed pilot did not erase", erased)
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    for name, plan in CASES.items():
+        build_case(name, plan, outdir)
+
+
+if __name__ == "__main__":
+    main()

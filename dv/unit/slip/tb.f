@@ -1,0 +1,7 @@
++define+LDS_LANES=4
+rtl/lds_pkg.sv
+rtl/lds_slip_pkg.sv
+rtl/lds_slip_lane.sv
+rtl/lds_slip.sv
+dv/sva/lds_slip_chk.sv
+dv/unit/slip/tb.sv

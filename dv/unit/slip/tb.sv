@@ -1,0 +1,212 @@
+module tb;
+  import lds_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 4096;
+  localparam int unsigned MAX_WRITES = 64;
+  localparam int unsigned CYCLE_W = 16;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic [8:0] j;
+    logic buf_id;
+    logic [1:0] fmt;
+    logic [1:0] p_sel;
+    logic s_half;
+    logic [14:0] seed;
+    logic [LANES-1:0][LFSR_W-1:0] lfsr;
+    lanes_pq_t pq;
+  } in_word_t;
+
+  typedef struct packed {
+    logic [CYCLE_W-1:0] cycle;
+    logic [SEG_W-1:0] seg;
+    logic [POLS-1:0][LANES-1:0][1:0] turn;
+    logic [POLS-1:0][LANES-1:0] erase;
+  } side_word_t;
+
+  logic clk;
+  logic rst_n;
+  lane_ctl_t bps_slip_ctl;
+  lanes_pq_t bps_slip_pq;
+  sf_tag_t bps_slip_tag;
+  lane_ctl_t slip_xout_ctl;
+  lanes_pq_t slip_xout_pq;
+  sf_tag_t slip_xout_tag;
+  side_wr_t slip_xout_side;
+  slip_stat_t slip_mon_stat;
+
+  lds_slip u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bps_slip_ctl  (bps_slip_ctl),
+      .bps_slip_pq   (bps_slip_pq),
+      .bps_slip_tag  (bps_slip_tag),
+      .slip_xout_ctl (slip_xout_ctl),
+      .slip_xout_pq  (slip_xout_pq),
+      .slip_xout_tag (slip_xout_tag),
+      .slip_xout_side(slip_xout_side),
+      .slip_mon_stat (slip_mon_stat)
+  );
+
+  in_word_t stimulus[MAX_CYCLES];
+  side_word_t expected[MAX_WRITES];
+  int cycles;
+  int writes;
+  int want_stat[POLS][3];
+  int got_stat[POLS][3];
+  int cycle;
+  int seen;
+  int errors;
+  in_word_t previous;
+  string vec;
+  string name;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  task automatic drive(input int index);
+    in_word_t word;
+    word = (index < cycles) ? stimulus[index] : '0;
+    bps_slip_ctl.valid <= word.valid;
+    bps_slip_ctl.first <= word.first;
+    bps_slip_ctl.last <= word.last;
+    bps_slip_ctl.j <= SYM_W'(word.j);
+    bps_slip_ctl.buf_id <= word.buf_id;
+    bps_slip_pq <= word.pq;
+    if (word.valid && word.first) begin
+      sf_tag_t tag;
+      tag = '0;
+      tag.hdr.cfg.fmt = fmt_e'(word.fmt);
+      tag.hdr.cfg.p_sel = p_sel_e'(word.p_sel);
+      tag.hdr.cfg.s_half = word.s_half;
+      tag.hdr.cfg.seed = word.seed;
+      tag.sb_lfsr = word.lfsr;
+      bps_slip_tag <= tag;
+    end
+  endtask
+
+  initial begin
+    int file;
+    int count;
+    if (!$value$plusargs("vec=%s", vec)) begin
+      $fatal(1, "FAIL no +vec");
+    end
+    if (!$value$plusargs("case=%s", name)) begin
+      name = "step";
+    end
+    file = $fopen({vec, "/", name, "_len.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "FAIL cannot open the vectors of %s", name);
+    end
+    count = $fscanf(file, "%d %d", cycles, writes);
+    for (int pol = 0; pol < POLS; pol++) begin
+      count += $fscanf(file, "%d %d %d", want_stat[pol][0], want_stat[pol][1], want_stat[pol][2]);
+    end
+    $fclose(file);
+    if (count != 2 + 3 * POLS || cycles > MAX_CYCLES || writes > MAX_WRITES || writes == 0) begin
+      $fatal(1, "FAIL bad vector length");
+    end
+    $readmemh({vec, "/", name, "_in.hex"}, stimulus, 0, cycles - 1);
+    $readmemh({vec, "/", name, "_side.hex"}, expected, 0, writes - 1);
+
+    rst_n = 1'b0;
+    bps_slip_ctl = '0;
+    bps_slip_pq = '0;
+    bps_slip_tag = '0;
+    seen = 0;
+    errors = 0;
+    previous = '0;
+    for (int pol = 0; pol < POLS; pol++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        got_stat[pol][kind] = 0;
+      end
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    cycle = 0;
+    drive(0);
+    while (cycle < cycles + 8) begin
+      @(posedge clk);
+      check(cycle);
+      previous = (cycle < cycles) ? stimulus[cycle] : '0;
+      cycle++;
+      drive(cycle);
+    end
+    if (seen != writes) begin
+      $display("FAIL %0d side writes seen, %0d expected", seen, writes);
+      errors++;
+    end
+    for (int pol = 0; pol < POLS; pol++) begin
+      if (got_stat[pol][0] != want_stat[pol][0] || got_stat[pol][1] != want_stat[pol][1] ||
+          got_stat[pol][2] != want_stat[pol][2]) begin
+        $display("FAIL pol %0d counts slips %0d fails %0d erased %0d, expected %0d %0d %0d", pol,
+                 got_stat[pol][0], got_stat[pol][1], got_stat[pol][2], want_stat[pol][0],
+                 want_stat[pol][1], want_stat[pol][2]);
+        errors++;
+      end
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED %s: %0d side writes, %0d cycles", name, seen, cycles);
+    end
+    $finish;
+  end
+
+  task automatic check(input int index);
+    // one-cycle pass-through
+    if (index > 0) begin
+      if (slip_xout_ctl.valid !== previous.valid ||
+          (previous.valid && (slip_xout_ctl.first !== previous.first || slip_xout_ctl.last !== previous.last ||
+                              slip_xout_ctl.j !== SYM_W'(previous.j) || slip_xout_ctl.buf_id !== previous.buf_id ||
+                              slip_xout_pq !== previous.pq))) begin
+        $display("FAIL cycle %0d pass-through", index);
+        errors++;
+      end
+      if (previous.valid && previous.first && slip_xout_tag.hdr.cfg.seed !== previous.seed) begin
+        $display("FAIL cycle %0d tag", index);
+        errors++;
+      end
+    end
+
+    // side writes against the model, at the stated cycle
+    if (slip_xout_side.valid === 1'b1) begin
+      if (seen >= writes) begin
+        $display("FAIL cycle %0d unexpected side write", index);
+        errors++;
+      end else begin
+        side_word_t want;
+        want = expected[seen];
+        if (index != int'(want.cycle) || slip_xout_side.seg !== want.seg ||
+            slip_xout_side.turn !== want.turn || slip_xout_side.erase !== want.erase) begin
+          $display(
+              "FAIL cycle %0d side write seg %0d turn %h erase %h, expected cycle %0d seg %0d turn %h erase %h",
+              index, slip_xout_side.seg, slip_xout_side.turn, slip_xout_side.erase, want.cycle,
+              want.seg, want.turn, want.erase);
+          errors++;
+        end
+        seen++;
+      end
+    end else if (slip_xout_side.valid !== 1'b0) begin
+      $display("FAIL cycle %0d side write valid unknown", index);
+      errors++;
+    end
+
+    for (int pol = 0; pol < POLS; pol++) begin
+      got_stat[pol][0] += int'(slip_mon_stat.slips[pol]);
+      got_stat[pol][1] += int'(slip_mon_stat.pilot_fail[pol]);
+      got_stat[pol][2] += int'(slip_mon_stat.seg_erased[pol]);
+    end
+  endtask
+
+  // watchdog
+  initial begin
+    #(4 * MAX_CYCLES + 1000);
+    $display("FAIL watchdog");
+    $fatal(1, "FAIL watchdog");
+  end
+
+endmodule

@@ -1,0 +1,255 @@
+module lds_slip
+  import lds_pkg::*;
+  import lds_slip_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  lane_ctl_t  bps_slip_ctl,
+    input  lanes_pq_t  bps_slip_pq,
+    input  sf_tag_t    bps_slip_tag,
+    output lane_ctl_t  slip_xout_ctl,
+    output lanes_pq_t  slip_xout_pq,
+    output sf_tag_t    slip_xout_tag,
+    output side_wr_t   slip_xout_side,
+    output slip_stat_t slip_mon_stat
+);
+
+  localparam int unsigned GROUP = (LANES < 16) ? LANES : 16;
+  localparam int unsigned GROUPS = LANES / GROUP;
+  localparam int unsigned GROUP_W = $clog2(GROUP + 1);
+  localparam int unsigned P_SHIFT_W = 3;
+  localparam int unsigned DECIDE_STAGE = WRITE_STAGE - 1;
+
+  typedef struct packed {
+    fmt_e fmt;
+    logic [P_SHIFT_W-1:0] p_shift;
+    logic s_half;
+  } frame_t;
+
+  // superframe framing, taken at the first symbol
+  frame_t frame_q;
+  frame_t frame;
+
+  always_comb begin
+    frame = frame_q;
+    if (bps_slip_ctl.first) begin
+      frame.fmt = bps_slip_tag.hdr.cfg.fmt;
+      frame.s_half = bps_slip_tag.hdr.cfg.s_half;
+      case (bps_slip_tag.hdr.cfg.p_sel)
+        PSEL_64:  frame.p_shift = P_SHIFT_W'(6);
+        PSEL_128: frame.p_shift = P_SHIFT_W'(7);
+        default:  frame.p_shift = P_SHIFT_W'(5);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0};
+    end else if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
+      frame_q <= frame;
+    end
+  end
+
+  // pilot positions
+  logic [SYM_W-1:0] period_mask;
+  logic [SYM_W:0] last_pilot;
+  logic is_head;
+  logic is_body;
+  logic is_last;
+  logic [SEG_W-1:0] close_seg;
+  logic [LEVEL_W-1:0] level;
+  logic [LEVEL_W-1:0] threshold;
+
+  always_comb begin
+    logic [SYM_W:0] length;
+    period_mask = SYM_W'((1 << frame.p_shift) - 1);
+    length = frame.s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
+    last_pilot = length - (SYM_W + 1)'(1 << frame.p_shift);
+    is_head = bps_slip_ctl.valid && bps_slip_ctl.j < SYM_W'(HEAD_PILOTS);
+    is_body = bps_slip_ctl.valid && bps_slip_ctl.j != '0 && (bps_slip_ctl.j & period_mask) == '0;
+    is_last = is_body && (SYM_W + 1)'(bps_slip_ctl.j) == last_pilot;
+    close_seg = SEG_W'((bps_slip_ctl.j >> frame.p_shift) - 1'b1);
+    case (frame.fmt)
+      FMT_QAM16: begin
+        level = LEVEL_W'(3 << 5);
+        threshold = LEVEL_W'(2 << 5);
+      end
+      FMT_QAM64: begin
+        level = LEVEL_W'(7 << 4);
+        threshold = LEVEL_W'(6 << 4);
+      end
+      default: begin
+        level = LEVEL_W'(1 << 6);
+        threshold = '0;
+      end
+    endcase
+  end
+
+  // check pipeline control
+  logic [DECIDE_STAGE:1] head_q;
+  logic [DECIDE_STAGE:1] head_first_q;
+  logic [DECIDE_STAGE:1] head_end_q;
+  logic [DECIDE_STAGE:1] body_q;
+  logic [WRITE_STAGE:1] last_q;
+  logic [WRITE_STAGE:1][SEG_W-1:0] seg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      head_first_q <= '0;
+      head_end_q <= '0;
+      body_q <= '0;
+      last_q <= '0;
+      seg_q <= '0;
+    end else begin
+      head_q <= {head_q[DECIDE_STAGE-1:1], is_head};
+      head_first_q <= {head_first_q[DECIDE_STAGE-1:1], is_head && bps_slip_ctl.j == '0};
+      head_end_q <= {
+        head_end_q[DECIDE_STAGE-1:1], is_head && bps_slip_ctl.j == SYM_W'(HEAD_PILOTS - 1)
+      };
+      body_q <= {body_q[DECIDE_STAGE-1:1], is_body};
+      last_q <= {last_q[WRITE_STAGE-1:1], is_last};
+      seg_q <= {seg_q[WRITE_STAGE-1:1], close_seg};
+    end
+  end
+
+  slip_cmd_t lane_cmd;
+
+  assign lane_cmd = '{
+          pilot: is_head || is_body,
+          first: bps_slip_ctl.first,
+          level: level,
+          threshold: threshold,
+          pick: head_q[1] || body_q[1],
+          head: head_q[2],
+          head_first: head_first_q[2],
+          head_end: head_end_q[2],
+          body: body_q[2],
+          last_write: last_q[3]
+      };
+
+  // lanes
+  logic [POLS-1:0][LANES-1:0][1:0] side_turn;
+  logic [POLS-1:0][LANES-1:0] side_erase;
+  logic [POLS-1:0][LANES-1:0] stat_slip;
+  logic [POLS-1:0][LANES-1:0] stat_fail;
+  logic [POLS-1:0][LANES-1:0] stat_erased;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [POLS-1:0][1:0] turn;
+    logic [POLS-1:0] erase;
+    logic [POLS-1:0] slip;
+    logic [POLS-1:0] fail;
+    logic [POLS-1:0] erased;
+
+    lds_slip_lane u_lane (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ctl_lane_cmd    (lane_cmd),
+        .tag_lane_lfsr   (bps_slip_tag.sb_lfsr[lane]),
+        .bps_lane_pq     ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
+        .lane_side_turn  (turn),
+        .lane_side_erase (erase),
+        .lane_stat_slip  (slip),
+        .lane_stat_fail  (fail),
+        .lane_stat_erased(erased)
+    );
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign side_turn[pol][lane]   = turn[pol];
+      assign side_erase[pol][lane]  = erase[pol];
+      assign stat_slip[pol][lane]   = slip[pol];
+      assign stat_fail[pol][lane]   = fail[pol];
+      assign stat_erased[pol][lane] = erased[pol];
+    end
+  end
+
+  // side table writes
+  logic write_q;
+  logic [SEG_W-1:0] write_seg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+      write_seg_q <= '0;
+    end else begin
+      write_q <= body_q[2] || last_q[3];
+      if (body_q[2]) begin
+        write_seg_q <= seg_q[2];
+      end else if (last_q[3]) begin
+        write_seg_q <= seg_q[3] + 1'b1;
+      end
+    end
+  end
+
+  assign slip_xout_side = '{
+          valid: write_q,
+          seg: write_seg_q,
+          turn: side_turn,
+          erase: side_erase
+      };
+
+  // event counts, one adder tree level per stage
+  logic [POLS-1:0][GROUPS-1:0][GROUP_W-1:0] slip_part_q;
+  logic [POLS-1:0][GROUPS-1:0][GROUP_W-1:0] fail_part_q;
+  logic [POLS-1:0][GROUPS-1:0][GROUP_W-1:0] erased_part_q;
+
+  function automatic logic [GROUP_W-1:0] count_group(input logic [LANES-1:0] bits,
+                                                     input int unsigned group);
+    logic [GROUP_W-1:0] total;
+    total = '0;
+    for (int unsigned index = 0; index < GROUP; index++) begin
+      total = total + GROUP_W'(bits[group*GROUP+index]);
+    end
+    return total;
+  endfunction
+
+  function automatic logic [CNT_W-1:0] count_all(input logic [GROUPS-1:0][GROUP_W-1:0] parts);
+    logic [CNT_W-1:0] total;
+    total = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      total = total + CNT_W'(parts[group]);
+    end
+    return total;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_part_q   <= '0;
+      fail_part_q   <= '0;
+      erased_part_q <= '0;
+      slip_mon_stat <= '0;
+    end else begin
+      for (int pol = 0; pol < POLS; pol++) begin
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          slip_part_q[pol][group]   <= count_group(stat_slip[pol], group);
+          fail_part_q[pol][group]   <= count_group(stat_fail[pol], group);
+          erased_part_q[pol][group] <= count_group(stat_erased[pol], group);
+        end
+        slip_mon_stat.slips[pol] <= count_all(slip_part_q[pol]);
+        slip_mon_stat.pilot_fail[pol] <= count_all(fail_part_q[pol]);
+        slip_mon_stat.seg_erased[pol] <= count_all(erased_part_q[pol]);
+      end
+    end
+  end
+
+  // data path, one register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_xout_ctl <= '0;
+    end else begin
+      slip_xout_ctl <= bps_slip_ctl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bps_slip_ctl.valid) begin
+      slip_xout_pq <= bps_slip_pq;
+    end
+    if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
+      slip_xout_tag <= bps_slip_tag;
+    end
+  end
+
+endmodule

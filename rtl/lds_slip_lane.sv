@@ -1,0 +1,182 @@
+module lds_slip_lane
+  import lds_pkg::*;
+  import lds_slip_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  slip_cmd_t                   ctl_lane_cmd,
+    input  logic      [LFSR_W-1:0]      tag_lane_lfsr,
+    input  pq_t       [  POLS-1:0]      bps_lane_pq,
+    output logic      [  POLS-1:0][1:0] lane_side_turn,
+    output logic      [  POLS-1:0]      lane_side_erase,
+    output logic      [  POLS-1:0]      lane_stat_slip,
+    output logic      [  POLS-1:0]      lane_stat_fail,
+    output logic      [  POLS-1:0]      lane_stat_erased
+);
+
+  /*verilator no_inline_module*/
+
+  typedef logic signed [CAND_W-1:0] cand_t;
+  typedef logic [DIST_W-1:0] dist_t;
+
+  function automatic dist_t abs_diff(input cand_t value, input cand_t target);
+    logic signed [CAND_W:0] diff;
+    diff = (CAND_W + 1)'(value) - (CAND_W + 1)'(target);
+    return diff[CAND_W] ? DIST_W'(-diff) : DIST_W'(diff);
+  endfunction
+
+  // a component passes when the slicer would decide the pilot level
+  function automatic logic side_ok(input cand_t value, input logic positive,
+                                   input cand_t threshold);
+    return positive ? (value >= threshold) : (value < -threshold);
+  endfunction
+
+  // pilot bits, four lfsr steps per pilot position
+  logic [LFSR_W-1:0] lfsr_q;
+  logic [LFSR_W-1:0] state;
+  logic [3:0] bits;
+
+  assign state = ctl_lane_cmd.first ? tag_lane_lfsr : lfsr_q;
+  assign bits = {
+    state[14] ^ state[13], state[13] ^ state[12], state[12] ^ state[11], state[11] ^ state[10]
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr_q <= '0;
+    end else if (ctl_lane_cmd.pilot) begin
+      lfsr_q <= {state[LFSR_W-5:0], bits};
+    end
+  end
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+    // candidate distances
+    cand_t level;
+    cand_t threshold;
+    cand_t target_i;
+    cand_t target_q;
+    cand_t [3:0] cand_i;
+    cand_t [3:0] cand_q;
+    dist_t [3:0] dist_s1;
+    logic [3:0] pass_s1;
+
+    assign level = CAND_W'(ctl_lane_cmd.level);
+    assign threshold = CAND_W'(ctl_lane_cmd.threshold);
+    assign target_i = bits[3-2*pol] ? level : -level;
+    assign target_q = bits[2-2*pol] ? level : -level;
+    assign cand_i[0] = CAND_W'(bps_lane_pq[pol].p.i);
+    assign cand_q[0] = CAND_W'(bps_lane_pq[pol].p.q);
+    assign cand_i[1] = CAND_W'(bps_lane_pq[pol].q.i);
+    assign cand_q[1] = CAND_W'(bps_lane_pq[pol].q.q);
+    assign cand_i[2] = -CAND_W'(bps_lane_pq[pol].p.i);
+    assign cand_q[2] = -CAND_W'(bps_lane_pq[pol].p.q);
+    assign cand_i[3] = -CAND_W'(bps_lane_pq[pol].q.i);
+    assign cand_q[3] = -CAND_W'(bps_lane_pq[pol].q.q);
+
+    always_ff @(posedge clk) begin
+      if (ctl_lane_cmd.pilot) begin
+        for (int turn = 0; turn < 4; turn++) begin
+          dist_s1[turn] <= abs_diff(cand_i[turn], target_i) + abs_diff(cand_q[turn], target_q);
+          pass_s1[turn] <= side_ok(
+              cand_i[turn], !target_i[CAND_W-1], threshold
+          ) && side_ok(
+              cand_q[turn], !target_q[CAND_W-1], threshold
+          );
+        end
+      end
+    end
+
+    // closest turn, lowest on ties
+    logic [1:0] turn_s2;
+    logic pass_s2;
+
+    always_ff @(posedge clk) begin
+      if (ctl_lane_cmd.pick) begin
+        logic low;
+        logic high;
+        low  = dist_s1[1] < dist_s1[0];
+        high = dist_s1[3] < dist_s1[2];
+        if (dist_s1[{1'b1, high}] < dist_s1[{1'b0, low}]) begin
+          turn_s2 <= {1'b1, high};
+          pass_s2 <= pass_s1[{1'b1, high}];
+        end else begin
+          turn_s2 <= {1'b0, low};
+          pass_s2 <= pass_s1[{1'b0, low}];
+        end
+      end
+    end
+
+    // head votes
+    logic [3:0][VOTE_W-1:0] votes_q;
+    logic [3:0][VOTE_W-1:0] votes;
+    logic [1:0] head_turn;
+    logic head_pass;
+
+    always_comb begin
+      logic [1:0] low;
+      logic [1:0] high;
+      for (int turn = 0; turn < 4; turn++) begin
+        votes[turn] = ctl_lane_cmd.head_first ? '0 : votes_q[turn];
+        if (pass_s2 && turn_s2 == 2'(turn)) begin
+          votes[turn] = votes[turn] + 1'b1;
+        end
+      end
+      low = (votes[1] > votes[0]) ? 2'd1 : 2'd0;
+      high = (votes[3] > votes[2]) ? 2'd3 : 2'd2;
+      head_turn = (votes[high] > votes[low]) ? high : low;
+      head_pass = votes[head_turn] >= VOTE_W'(HEAD_PASS);
+    end
+
+    // segment turns
+    logic [1:0] open_turn_q;
+    logic open_fail_q;
+    logic [1:0] applied_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        votes_q <= '0;
+        open_turn_q <= '0;
+        open_fail_q <= 1'b0;
+        applied_q <= '0;
+        lane_side_turn[pol] <= '0;
+        lane_side_erase[pol] <= 1'b0;
+        lane_stat_slip[pol] <= 1'b0;
+        lane_stat_fail[pol] <= 1'b0;
+        lane_stat_erased[pol] <= 1'b0;
+      end else begin
+        lane_stat_slip[pol]   <= 1'b0;
+        lane_stat_fail[pol]   <= 1'b0;
+        lane_stat_erased[pol] <= 1'b0;
+        if (ctl_lane_cmd.head) begin
+          votes_q <= votes;
+        end
+        if (ctl_lane_cmd.head_end) begin
+          open_turn_q <= head_turn;
+          open_fail_q <= !head_pass;
+          applied_q <= '0;
+          lane_stat_fail[pol] <= !head_pass;
+        end
+        if (ctl_lane_cmd.body) begin
+          logic [1:0] applied;
+          applied = (turn_s2 == open_turn_q) ? open_turn_q : applied_q;
+          open_turn_q <= turn_s2;
+          open_fail_q <= !pass_s2;
+          applied_q <= applied;
+          lane_side_turn[pol] <= applied;
+          lane_side_erase[pol] <= open_fail_q || !pass_s2;
+          lane_stat_slip[pol] <= applied != applied_q;
+          lane_stat_fail[pol] <= !pass_s2;
+          lane_stat_erased[pol] <= open_fail_q || !pass_s2;
+        end
+        if (ctl_lane_cmd.last_write) begin
+          applied_q <= open_turn_q;
+          lane_side_turn[pol] <= open_turn_q;
+          lane_side_erase[pol] <= open_fail_q || open_turn_q != applied_q;
+          lane_stat_slip[pol] <= open_turn_q != applied_q;
+          lane_stat_erased[pol] <= open_fail_q || open_turn_q != applied_q;
+        end
+      end
+    end
+  end
+
+endmodule

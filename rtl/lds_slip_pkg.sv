@@ -1,0 +1,26 @@
+package lds_slip_pkg;
+
+  import lds_pkg::*;
+
+  localparam int unsigned LEVEL_W = 8;
+  localparam int unsigned CAND_W = PQ_W + 1;
+  localparam int unsigned DIST_W = PQ_W + 2;
+  localparam int unsigned VOTE_W = 3;
+  localparam int unsigned HEAD_PASS = 3;
+  localparam int unsigned WRITE_STAGE = 3;
+
+  // commands from the shared control, each valid in the cycle it is used
+  typedef struct packed {
+    logic pilot;
+    logic first;
+    logic [LEVEL_W-1:0] level;
+    logic [LEVEL_W-1:0] threshold;
+    logic pick;
+    logic head;
+    logic head_first;
+    logic head_end;
+    logic body;
+    logic last_write;
+  } slip_cmd_t;
+
+endpackage
