@@ -1,0 +1,655 @@
+#!/usr/bin/env python3
+"""Stimulus and expected output for the lds_fsync and lds_foe unit testbench.
+
+The reference follows the lds_fsync and lds_foe chapters of doc/units. Every case
+writes its own folder under the output directory.
+"""
+import math
+import os
+import sys
+
+import numpy as np
+
+LANES = 8
+S_MAX = 512
+IQ_W = 10
+FREQ_LIMIT = 40960
+CLOSE_BEATS = 48
+FIRST_BEAT = 12
+CHECK_DELAY = 8
+BAUD = 51.2e9
+WORD_PER_HZ = 2**20 / BAUD
+ALPHA = [round(2**24 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(24)]
+GRID = {0: 6, 1: 5, 2: 4}
+OUTER = {0: 1, 1: 3, 2: 7}
+BITS = {0: 1, 1: 2, 2: 3}
+
+
+# configuration and lfsr
+
+def s_len(cfg):
+    return S_MAX // 2 if cfg["s_half"] else S_MAX
+
+
+def p_len(cfg):
+    return 32 << cfg["p_sel"]
+
+
+def lfsr_step(state):
+    return ((state << 1) & 0x7FFF) | (((state >> 14) ^ (state >> 13)) & 1)
+
+
+def lfsr_bits(state, count):
+    out = []
+    for _ in range(count):
+        state = lfsr_step(state)
+        out.append(state & 1)
+    return out, state
+
+
+def lfsr_advance(state, steps):
+    for _ in range(steps):
+        state = lfsr_step(state)
+    return state
+
+
+def sb_steps(cfg):
+    return 4 * (3 + s_len(cfg) // p_len(cfg))
+
+
+def quarter(bit_i, bit_q):
+    return {(1, 1): 0, (0, 1): 1, (0, 0): 2, (1, 0): 3}[(bit_i, bit_q)]
+
+
+def head_quarters(state):
+    bits, _ = lfsr_bits(state, 16)
+    return [[quarter(bits[4 * n + 2 * pol], bits[4 * n + 2 * pol + 1]) for n in range(4)] for pol in range(2)]
+
+
+def head_strip(state):
+    q = head_quarters(state)
+    return [[(q[pol][n] - q[pol][n + 1]) % 4 for n in range(3)] for pol in range(2)]
+
+
+# transmitter and channel
+
+def superframe(cfg, rng):
+    s, p, g, o, m = s_len(cfg), p_len(cfg), GRID[cfg["fmt"]], OUTER[cfg["fmt"]], BITS[cfg["fmt"]]
+    n_sym = LANES * s
+    levels = rng.integers(0, 2**m, size=(2, 2, n_sym)) * 2 - (2**m - 1)
+    sym = (levels[:, 0, :] + 1j * levels[:, 1, :]).astype(complex)
+    state = cfg["seed"]
+    for k in range(LANES):
+        for n in range(s):
+            if n < 4 or n % p == 0:
+                bits, state = lfsr_bits(state, 4)
+                for pol in range(2):
+                    sym[pol, k * s + n] = (2 * bits[2 * pol] - 1) * o + 1j * (2 * bits[2 * pol + 1] - 1) * o
+    return sym * 2**g
+
+
+def data_only(cfg, rng, n_sym):
+    g, m = GRID[cfg["fmt"]], BITS[cfg["fmt"]]
+    levels = rng.integers(0, 2**m, size=(2, 2, n_sym)) * 2 - (2**m - 1)
+    return (levels[:, 0, :] + 1j * levels[:, 1, :]) * 2**g
+
+
+def channel(sym, rng, freq_hz, esn0_db, fmt, tone_hz=0.0, tone_period=0, phase0=0.3):
+    n = np.arange(sym.shape[1])
+    freq = freq_hz / BAUD * np.ones(len(n))
+    if tone_period:
+        freq = freq + tone_hz / BAUD * np.sin(2 * np.pi * n / tone_period)
+    phase = 2 * np.pi * (np.cumsum(freq) - freq[0]) + phase0
+    out = sym * np.exp(1j * phase)[None, :]
+    m = BITS[fmt]
+    es = (2 * (4**m - 1) / 3) * 4**GRID[fmt]
+    if esn0_db is not None:
+        sigma = math.sqrt(es / 10 ** (esn0_db / 10) / 2)
+        out = out + sigma * (rng.standard_normal(out.shape) + 1j * rng.standard_normal(out.shape))
+    re = np.clip(np.floor(out.real + 0.5), -512, 511).astype(np.int64)
+    im = np.clip(np.floor(out.imag + 0.5), -512, 511).astype(np.int64)
+    return re + 1j * im
+
+
+# coarse arithmetic of the correlator
+
+def rnd(x, s):
+    return x if s == 0 else (x + (1 << (s - 1))) >> s
+
+
+def coarse(v):
+    return np.clip((v.astype(np.int64) + 8) >> 4, -16, 15)
+
+
+def coarse_c(z):
+    return coarse(np.real(z).astype(np.int64)) + 1j * coarse(np.imag(z).astype(np.int64))
+
+
+def energy(z):
+    return (np.real(z) ** 2 + np.imag(z) ** 2).astype(np.int64)
+
+
+def mag(z):
+    a = np.abs(np.real(z)).astype(np.int64)
+    b = np.abs(np.imag(z)).astype(np.int64)
+    return np.maximum(a, b) + ((3 * np.minimum(a, b)) >> 3)
+
+
+def hunt_metric(h, cfg):
+    """Pass flag of every candidate m0 of the coarse stream h[pol, m]."""
+    s, p = s_len(cfg), p_len(cfg)
+    jmax = s // p - 1
+    n_sym = h.shape[1]
+    count = n_sym - 3 * s - 4
+    if count <= 0:
+        return np.zeros(0, dtype=bool)
+    e = energy(h[0]) + energy(h[1])
+    lag1 = h[:, 1:] * np.conj(h[:, :-1])
+    g = e[1:] + e[:-1]
+    zh = np.zeros(count, dtype=complex)
+    eh = np.zeros(count, dtype=np.int64)
+    for k in range(4):
+        strip = head_strip(lfsr_advance(cfg["seed"], k * sb_steps(cfg)))
+        for n in range(3):
+            idx = np.arange(count) + k * s + n
+            for pol in range(2):
+                zh += lag1[pol, idx] * (1j ** strip[pol][n])
+            eh += g[idx]
+    stream, _ = lfsr_bits(cfg["seed"], 4 * (4 + jmax))
+    quarters = [[quarter(stream[4 * t + 2 * pol], stream[4 * t + 2 * pol + 1]) for pol in range(2)]
+                for t in range(4 + jmax)]
+    w = np.zeros(count, dtype=complex)
+    ew = np.zeros(count, dtype=np.int64)
+    for j in range(1, jmax + 1):
+        earlier = 0 if j == 1 else 2 + j
+        later = 3 + j
+        idx = np.arange(count) + j * p
+        for pol in range(2):
+            lagp = h[pol, idx] * np.conj(h[pol, idx - p])
+            w += lagp * (1j ** ((quarters[earlier][pol] - quarters[later][pol]) % 4))
+        ew += e[idx] + e[idx - p]
+    zh = np.round(zh.real) + 1j * np.round(zh.imag)
+    w = np.round(w.real) + 1j * np.round(w.imag)
+    total = mag(zh) + mag(w)
+    return 256 * total > cfg["hunt_thr"] * (eh + ew)
+
+
+def head_check(head, state, thr):
+    """head[pol][n] complex raw samples, n = 0..3."""
+    strip = head_strip(state)
+    zc = 0j
+    ec = 0
+    for n in range(3):
+        for pol in range(2):
+            later = coarse_c(np.array([head[pol][n + 1]]))[0]
+            earlier = coarse_c(np.array([head[pol][n]]))[0]
+            zc += later * np.conj(earlier) * (1j ** strip[pol][n])
+            ec += int(energy(np.array([later]))[0] + energy(np.array([earlier]))[0])
+    zc = complex(round(zc.real), round(zc.imag))
+    return 256 * int(mag(np.array([zc]))[0]) > thr * ec
+
+
+# frequency estimate and de-rotation
+
+def cordic(x, y, iterations=20):
+    x, y = 4 * x, 4 * y
+    if x >= 0:
+        a = 8
+    elif y >= 0:
+        x, y, a = y, -x, 2**22 + 8
+    else:
+        x, y, a = -y, x, 3 * 2**22 + 8
+    for i in range(iterations):
+        if y >= 0:
+            x, y, a = x + (y >> i), y - (x >> i), a + ALPHA[i]
+        else:
+            x, y, a = x - (y >> i), y + (x >> i), a - ALPHA[i]
+    return ((a % 2**24) >> 4) % 2**20
+
+
+def signed(v, w):
+    v %= 2**w
+    return v - 2**w if v >= 2 ** (w - 1) else v
+
+
+def clamp(v):
+    if v > FREQ_LIMIT:
+        return FREQ_LIMIT, True
+    if v < -FREQ_LIMIT:
+        return -FREQ_LIMIT, True
+    return v, False
+
+
+def trig_table():
+    a = np.arange(1024)
+    c = np.minimum(2047, np.floor(2048 * np.cos(2 * np.pi * a / 1024) + 0.5)).astype(np.int64)
+    s = np.minimum(2047, np.floor(2048 * np.sin(2 * np.pi * a / 1024) + 0.5)).astype(np.int64)
+    return c, s
+
+
+COS_T, SIN_T = trig_table()
+
+
+def derotate(data, phase, word):
+    """data[pol][lane] complex ints."""
+    lanes = np.arange(LANES)
+    phi = (phase + lanes * word) % 2**20
+    a = ((phi + 512) >> 10) % 1024
+    c, s = COS_T[a], SIN_T[a]
+    out = []
+    for pol in range(2):
+        x = np.real(data[pol]).astype(np.int64)
+        y = np.imag(data[pol]).astype(np.int64)
+        i = np.clip((x * c + y * s + 1024) >> 11, -512, 511)
+        q = np.clip((y * c - x * s + 1024) >> 11, -512, 511)
+        out.append(i + 1j * q)
+    return out
+
+
+class Foe:
+    def __init__(self):
+        self.word = 0
+        self.phase = 0
+        self.oor = False
+        self.pending = False
+        self.tracked = False
+        self.track = 0
+        self.shift = 0
+        self.acc = 0j
+        self.heads = False
+        self.ready = None
+        self.updates = 0
+
+    def head_sum(self, beat):
+        q = head_quarters(beat["sb_lfsr"])
+        z = 0j
+        for pol in range(2):
+            for n in range(3):
+                r1, r0 = beat["data"][pol][n + 1], beat["data"][pol][n]
+                z += r1 * np.conj(r0) * (1j ** ((q[pol][n] - q[pol][n + 1]) % 4))
+        return complex(round(z.real), round(z.imag))
+
+    def step(self, beat):
+        boundary = beat["beat"] == 0
+        word = self.word
+        delta = 0
+        if boundary and self.ready is not None and (self.ready[0] or self.tracked):
+            acquire, new, oor = self.ready
+            delta = new - self.word
+            word = new
+            self.oor = oor
+            self.updates += 1
+            if acquire:
+                self.pending = False
+        phase = 0 if beat["hit"] else self.phase
+        tap = (phase, word)
+        out = derotate(beat["data"], phase, word)
+        self.phase = (phase + LANES * word) % 2**20
+        self.word = word
+        if boundary or beat["hit"]:
+            self.ready = None
+        if beat["hit"]:
+            self.pending = True
+            self.tracked = False
+        if boundary:
+            self.tracked = beat["sof"]
+            self.track = beat["cfg"]["foe_track"] if beat["sof"] else 0
+            self.shift = beat["cfg"]["foe_shift"] if beat["sof"] else 0
+        if beat["abandon_before"]:
+            pass
+        # window
+        if boundary or beat["hit"]:
+            self.acc = 0j
+            self.heads = False
+        close = beat["beat"] in (S_MAX // 2 - CLOSE_BEATS, S_MAX - CLOSE_BEATS)
+        if close and self.heads:
+            angle = signed(cordic(int(self.acc.real), int(self.acc.imag)), 20)
+            if self.pending:
+                self.ready = (True,) + clamp(angle)
+            elif self.tracked and self.track:
+                self.ready = (False,) + clamp(self.word + rnd(angle - self.word, self.shift))
+            else:
+                self.ready = None
+        if beat["sb_first"]:
+            self.acc += self.head_sum(beat)
+            self.heads = True
+        return out, tap, delta
+
+    def abandon(self):
+        self.tracked = False
+
+
+# frame sync reference
+
+def run_model(raw, valid, cfg0, cfg1=None, commit_after=None):
+    """raw: complex [pol, beat, lane] of accepted beats. Returns output records and events."""
+    n_beats = raw.shape[1]
+    h = coarse_c(raw.reshape(2, -1))
+    cache = {}
+
+    def passes(cfg):
+        key = (cfg["seed"], cfg["s_half"], cfg["p_sel"], cfg["hunt_thr"])
+        if key not in cache:
+            cache[key] = hunt_metric(h, cfg)
+        return cache[key]
+
+    active = dict(cfg0)
+    pending = None
+    sof_count = 0
+    hunt_start = 0
+    state, count, lane, beat_idx, epoch = "hunt", 0, 0, 0, 0
+    sf_cfg = dict(active)
+    tracker = 0
+    first_pending = lock_new = in_progress = False
+    results = {}
+    formed = []
+    events = {"hits": 0, "abandons": 0, "gained": 0, "lost": 0}
+    for y in range(n_beats):
+        b_act = s_len(active) // LANES
+        res = results.pop(y - CHECK_DELAY, None)
+        state_before = state
+        gained = drop = hit_take = False
+        if state in ("verify", "lock") and res is not None and res[0] == epoch:
+            if state == "verify":
+                if res[1]:
+                    count += 1
+                    if count >= active["k"]:
+                        state, count, gained = "lock", 0, True
+                else:
+                    state, count, drop = "hunt", 0, True
+            else:
+                if res[1]:
+                    count = 0
+                else:
+                    count += 1
+                    if count >= active["l"]:
+                        state, count, drop = "hunt", 0, True
+                        events["lost"] += 1
+        elif state == "hunt":
+            t0 = y - 3 * b_act - FIRST_BEAT
+            if t0 >= hunt_start:
+                ok = passes(active)
+                row = ok[t0 * LANES:(t0 + 1) * LANES] if (t0 + 1) * LANES <= len(ok) else []
+                if len(row) and row.any():
+                    state, count, hit_take = "verify", 0, True
+                    hit_lane = int(np.argmax(row))
+        valid_beat = state_before != "hunt" and state != "hunt"
+        rec = None
+        if hit_take:
+            events["hits"] += 1
+            lane = hit_lane
+            beat_idx = 3 * b_act + FIRST_BEAT
+            epoch += 1
+            sf_cfg = dict(active)
+            k1 = -(-beat_idx // b_act)
+            tracker = lfsr_advance(active["seed"], k1 * sb_steps(active))
+            first_pending = True
+        elif valid_beat:
+            start = beat_idx == 0
+            cfg_now = dict(sf_cfg)
+            sof = False
+            if start:
+                cfg_now = dict(pending if (state == "lock" and pending is not None) else active)
+                sof = state == "lock"
+            b_now = s_len(cfg_now) // LANES
+            last = (not start) and beat_idx == s_len(sf_cfg) - 1
+            sb_first = beat_idx % b_now == 0
+            sb_lfsr = cfg_now["seed"] if start else tracker
+            data = np.concatenate([raw[:, y - 1, :], raw[:, y, :]], axis=1)[:, lane:lane + LANES]
+            rec = {"beat": beat_idx, "sof": sof, "eof": last and in_progress, "sb_first": sb_first,
+                   "sb_lfsr": sb_lfsr, "data": [data[0], data[1]], "hit": first_pending,
+                   "abandon_before": False, "cfg": cfg_now, "first_after_lock": lock_new or gained}
+            if sb_first:
+                match = head_check([data[0][:4], data[1][:4]], sb_lfsr, active["check_thr"])
+                results[y] = (epoch, match)
+                rec["sb_miss"] = not match
+            else:
+                rec["sb_miss"] = False
+            first_pending = False
+            if start:
+                sf_cfg = cfg_now
+                tracker = lfsr_advance(cfg_now["seed"], sb_steps(cfg_now))
+                if sof:
+                    sof_count += 1
+                    if pending is not None:
+                        active = dict(pending)
+                        pending = None
+                        hunt_start = y + 2
+                    if commit_after is not None and sof_count == commit_after:
+                        pending = dict(cfg1)
+            elif sb_first:
+                tracker = lfsr_advance(tracker, sb_steps(sf_cfg))
+            beat_idx = 0 if last else beat_idx + 1
+        if gained:
+            lock_new = True
+            events["gained"] += 1
+        elif rec is not None and rec["sof"]:
+            lock_new = False
+        abandon = drop and in_progress
+        if rec is not None and rec["sof"]:
+            in_progress = True
+        elif (rec is not None and rec["eof"]) or drop:
+            in_progress = False
+        if abandon:
+            events["abandons"] += 1
+        formed.append((rec, abandon))
+    return formed, events
+
+
+# file output
+
+def hex_beat(data):
+    value = 0
+    for pol in range(2):
+        for lane in range(LANES):
+            z = data[pol][lane]
+            i = int(np.real(z)) & 0x3FF
+            q = int(np.imag(z)) & 0x3FF
+            value |= (i | (q << 10)) << (20 * (pol * LANES + lane))
+    return value
+
+
+def cfg_word(cfg):
+    return (cfg["fmt"] | cfg["s_half"] << 2 | cfg["p_sel"] << 3 | cfg["seed"] << 5 | cfg["k"] << 20 |
+            cfg["l"] << 24 | cfg["hunt_thr"] << 28 | cfg["check_thr"] << 36 | cfg["foe_track"] << 44 |
+            cfg["foe_shift"] << 45)
+
+
+def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, notes=()):
+    path = os.path.join(outdir, name)
+    os.makedirs(path, exist_ok=True)
+    formed, events = run_model(raw, valid, cfg0, cfg1, commit_after)
+    foe = Foe()
+    exp_lines, tap_lines = [], []
+    abandons = 0
+    words = []
+    hits = sum(1 for rec, _ in formed[:raw.shape[1] - 7] if rec is not None and rec["hit"])
+    # the last seven aligned beats stay inside fsync until more input arrives
+    for rec, abandon in formed[:raw.shape[1] - 7]:
+        if abandon:
+            foe.abandon()
+            abandons += 1
+        if rec is None:
+            continue
+        out, tap, delta = foe.step(rec)
+        flags = (int(rec["sof"]) | int(rec["eof"]) << 1 | int(rec["sb_first"]) << 2 | int(rec["sb_miss"]) << 3 |
+                 rec["beat"] << 4 | rec["sb_lfsr"] << 16 | (int(rec["first_after_lock"]) if rec["sof"] else 0) << 31)
+        exp_lines.append("%x" % (flags << (40 * LANES) | hex_beat(out)))
+        if rec["sb_first"]:
+            tap_lines.append("%x" % (tap[0] << 18 | tap[1] % 2**18))
+        if rec["sof"]:
+            words.append("%x" % (rec["cfg"]["seed"] << 36 | (tap[1] % 2**18) << 18 | delta % 2**18))
+    beats = len(valid)
+    accepted = raw.shape[1]
+    stream = raw.reshape(2, accepted, LANES)
+    with open(os.path.join(path, "in.hex"), "w") as f:
+        u = 0
+        for v in valid:
+            if v:
+                f.write("%x\n" % (1 << (40 * LANES) | hex_beat([stream[0, u], stream[1, u]])))
+                u += 1
+            else:
+                f.write("0\n")
+    with open(os.path.join(path, "exp.hex"), "w") as f:
+        f.write("\n".join(exp_lines) + "\n")
+    with open(os.path.join(path, "tap.hex"), "w") as f:
+        f.write("\n".join(tap_lines) + "\n")
+    with open(os.path.join(path, "sof.txt"), "w") as f:
+        f.write("\n".join(words) + "\n")
+    with open(os.path.join(path, "cfg.hex"), "w") as f:
+        f.write("%x\n%x\n" % (cfg_word(cfg0), cfg_word(cfg1 or cfg0)))
+    with open(os.path.join(path, "summary.txt"), "w") as f:
+        f.write("%d %d %d %d %d %d %d %d %d\n" % (beats, len(exp_lines), len(tap_lines), len(words), hits, abandons,
+                                               events["gained"], events["lost"], commit_after or 0))
+        f.write("%d %d\n" % (foe.word % 2**18, int(foe.oor)))
+        for note in notes:
+            f.write(note + "\n")
+    return events, foe
+
+
+def gaps(rng, n_beats, rate, max_len=6):
+    valid = []
+    for _ in range(n_beats):
+        while rng.random() < rate:
+            valid.extend([0] * int(rng.integers(1, max_len + 1)))
+        valid.append(1)
+    return valid
+
+
+def build_stream(rng, cfg, n_sf, lead, freq_hz, esn0_db, tone_hz=0.0, tone_period=0, tx_cfgs=None):
+    parts = [data_only(cfg, rng, lead)]
+    for index in range(n_sf):
+        tx = tx_cfgs[index] if tx_cfgs else cfg
+        parts.append(superframe(tx, rng))
+    sym = np.concatenate(parts, axis=1)
+    sym = channel(sym, rng, freq_hz, esn0_db, cfg["fmt"], tone_hz, tone_period)
+    n_beats = sym.shape[1] // LANES
+    return sym[:, :n_beats * LANES].reshape(2, n_beats, LANES)
+
+
+def base_cfg(**kw):
+    cfg = {"fmt": 1, "s_half": 0, "p_sel": 1, "seed": 0x7FFF, "k": 3, "l": 8, "hunt_thr": 96, "check_thr": 64,
+           "foe_track": 1, "foe_shift": 4}
+    cfg.update(kw)
+    return cfg
+
+
+ESN0_BER3 = {0: 9.8, 1: 16.5, 2: 22.5}
+EDGE_TOLERANCE = 1500
+
+
+def false_hit_rate(rng):
+    """Hunt passes per candidate on random QPSK data at the QPSK BER 1e-3 SNR."""
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x1234)
+    total = 0
+    hits = 0
+    for _ in range(10):
+        sym = channel(data_only(cfg, rng, 250000), rng, 0.7e9, ESN0_BER3[0], 0)
+        ok = hunt_metric(coarse_c(sym), cfg)
+        total += len(ok)
+        hits += int(ok.sum())
+    return hits, total
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(20261220)
+
+    # hunt, verify and lock in each format with gaps
+    for fmt, name, s_half, p_sel, freq, lead in ((0, "hunt_qpsk", 1, 1, 0.3e9, 5 + 8 * 37),
+                                                  (1, "hunt_16qam", 0, 0, -1.0e9, 3 + 8 * 100),
+                                                  (2, "hunt_64qam", 1, 2, 1.5e9, 7 + 8 * 11)):
+        cfg = base_cfg(fmt=fmt, s_half=s_half, p_sel=p_sel, seed=0x2A5F + fmt)
+        raw = build_stream(rng, cfg, 6 if s_half else 4, lead, freq, ESN0_BER3[fmt])
+        valid = gaps(rng, raw.shape[1], 0.1)
+        events, foe = write_case(outdir, name, raw, valid, cfg)
+        print(name, events, "word", foe.word, "true", round(freq * WORD_PER_HZ))
+
+    # loss after a burst of garbage and reacquisition
+    cfg = base_cfg(fmt=1, s_half=1, p_sel=1, seed=0x0F0F)
+    raw = build_stream(rng, cfg, 8, 2 + 8 * 50, 0.5e9, ESN0_BER3[1])
+    burst = slice(3 * 256 + 40, 3 * 256 + 40 + 400)
+    raw[:, burst, :] = 0
+    valid = gaps(rng, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "loss", raw, valid, cfg)
+    print("loss", events)
+    if events["lost"] != 1 or events["gained"] != 2 or events["abandons"] != 1:
+        print("FAIL loss: expected one loss, one abandon and a reacquisition")
+        sys.exit(1)
+
+    # long gaps straddling every superframe boundary
+    cfg = base_cfg(fmt=1, s_half=1, p_sel=0, seed=0x4321)
+    lead = 6 + 8 * 20
+    raw = build_stream(rng, cfg, 5, lead, -0.4e9, ESN0_BER3[1])
+    valid = []
+    for u in range(raw.shape[1]):
+        pos = (u * LANES - lead) % (LANES * 256)
+        if pos < LANES * 2 or pos > LANES * 254:
+            valid.extend([0] * 9)
+        valid.append(1)
+    events, foe = write_case(outdir, "gaps_boundary", raw, valid, cfg)
+    print("gaps_boundary", events)
+
+    # offset at the edge of capture with the tone, scaled to the real steepest slope
+    period = 32 * LANES * 256
+    tone = 140e6 * period / (BAUD / 35e3)
+    for name, freq in (("edge_plus", 2.0e9 - tone), ("edge_minus", -2.0e9 + tone)):
+        cfg = base_cfg(fmt=1, s_half=1, p_sel=1, seed=0x5A5A, foe_shift=2)
+        raw = build_stream(rng, cfg, 36, (1 if freq > 0 else 0) + 8 * 9, freq, ESN0_BER3[1], tone, period)
+        valid = gaps(rng, raw.shape[1], 0.02)
+        n_end = raw.shape[1] * LANES - 1 - (1 if freq > 0 else 0) - 8 * 9
+        true_word = max(-FREQ_LIMIT, min(FREQ_LIMIT, (freq + tone * math.sin(2 * math.pi * n_end / period)) * WORD_PER_HZ))
+        events, foe = write_case(outdir, name, raw, valid, cfg,
+                                 notes=("tone period %d symbols, amplitude %.0f Hz" % (period, tone),))
+        note = "final word %d, true %.0f, tolerance %d" % (foe.word, true_word, EDGE_TOLERANCE)
+        with open(os.path.join(outdir, name, "summary.txt"), "a") as f:
+            f.write(note + "\n")
+        print(name, events, note)
+        if events["lost"] or events["gained"] != 1 or abs(foe.word - true_word) > EDGE_TOLERANCE:
+            print("FAIL %s: lock not kept or estimate outside the tolerance" % name)
+            sys.exit(1)
+
+    # offset beyond the capture range
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x3C3C)
+    raw = build_stream(rng, cfg, 5, 4 + 8 * 30, 2.6e9, ESN0_BER3[0] + 3)
+    valid = gaps(rng, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "clamp", raw, valid, cfg)
+    print("clamp", events, "word", foe.word, foe.oor)
+    if foe.word != FREQ_LIMIT or not foe.oor:
+        print("FAIL clamp: word not limited")
+        sys.exit(1)
+
+    # seed change at a locked boundary
+    cfg0 = base_cfg(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    cfg1 = dict(cfg0, seed=0x7531)
+    lead = 5 + 8 * 60
+    probe = build_stream(np.random.default_rng(7), cfg0, 8, lead, 0.2e9, ESN0_BER3[1])
+    formed, _ = run_model(probe, [1] * probe.shape[1], cfg0)
+    first_sof = next(y for y, (rec, _) in enumerate(formed) if rec is not None and rec["sof"])
+    sf_index = round(((first_sof - 1) * LANES - lead) / (LANES * 256))
+    commit_after = 2
+    change_at = sf_index + commit_after
+    tx = [cfg0 if i < change_at else cfg1 for i in range(8)]
+    raw = build_stream(np.random.default_rng(7), cfg0, 8, lead, 0.2e9, ESN0_BER3[1], tx_cfgs=tx)
+    valid = gaps(rng, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "seed_change", raw, valid, cfg0, cfg1, commit_after)
+    print("seed_change", events)
+
+    # random data only, the hunt must agree with the reference hit for hit
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x1234, hunt_thr=64)
+    sym = channel(data_only(cfg, rng, 8 * 6000), rng, 0.7e9, ESN0_BER3[0], 0)
+    raw = sym.reshape(2, -1, LANES)
+    hits, total = false_hit_rate(rng)
+    rate = hits / total
+    note = "false hits %d in %d candidates, rate %.3g, bound 2e-6 at HUNT_THR 96" % (hits, total, rate)
+    print(note)
+    if rate > 2e-6:
+        print("FAIL false-hit rate above the bound")
+        sys.exit(1)
+    events, foe = write_case(outdir, "false_hit", raw, [1] * raw.shape[1], cfg, notes=(note,))
+    print("false_hit", events)
+
+
+if __name__ == "__main__":
+    main()

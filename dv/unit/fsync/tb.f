@@ -1,0 +1,12 @@
++define+LDS_LANES=8
+rtl/lds_pkg.sv
+rtl/lib/lds_sincos_table_pkg.sv
+rtl/lib/lds_sincos.sv
+rtl/lds_fsync_pkg.sv
+rtl/lds_fsync_hunt.sv
+rtl/lds_fsync_check.sv
+rtl/lds_fsync.sv
+rtl/lds_foe_angle.sv
+rtl/lds_foe_lane.sv
+rtl/lds_foe.sv
+dv/unit/fsync/tb.sv
