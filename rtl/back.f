@@ -2,3 +2,8 @@ rtl/lds_back_pkg.sv
 rtl/lds_skew_fir.sv
 rtl/lds_skew_lms.sv
 rtl/lds_skew.sv
+rtl/lds_recip.sv
+rtl/lds_sum_tree.sv
+rtl/lds_delay.sv
+rtl/lds_demap_llr.sv
+rtl/lds_demap.sv

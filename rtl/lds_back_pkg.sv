@@ -15,6 +15,8 @@ package lds_back_pkg;
   localparam int unsigned NOISE_MIN = 8;
   localparam int unsigned SCALE_W = 13;
   localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned SIGMA_MAX = 6;
+  localparam int unsigned MULT_W = SCALE_W + 9;
   localparam int unsigned ERR_W = PQ_W + 1;
   localparam int unsigned SQ_W = 2 * ERR_W;
   localparam int unsigned LLR_MAX = 31;

@@ -94,7 +94,7 @@ The quotient is found by restoring division, two quotient bits per cycle, in lds
 Measurements
 ------------
 
-``demap_mon_stat`` carries increments for the beat that is on ``m_axis`` in the same cycle, and zero in cycles without a beat. For each polarization:
+``demap_mon_stat`` carries the increments of a beat four cycles after the beat is on ``m_axis``, and zero in the other cycles. The lag is the same for every LANES up to 256 and leaves room for the clip count, which is summed after the LLRs are final. For each polarization:
 
 .. list-table::
    :header-rows: 1
@@ -111,11 +111,11 @@ Measurements
    * - ``llr_clip``
      - Number of data slots whose erasure flag is clear and in which at least one LLR was clipped, that is where ``rnd(D_j k, sh)`` lies outside -31 to 31.
    * - ``noise_var``
-     - N of the superframe on ``m_axis``, loaded with its first beat. It is not an increment.
+     - N of the superframe, loaded with the increments of its first beat and held. It is not an increment.
 
-``sf_done`` and ``demap_mon_sf_out`` are both high with the beat that carries ``m_axis_tlast``.
+``sf_done`` is high with the increments of the last beat of a superframe. ``demap_mon_sf_out`` is high with the beat that carries ``m_axis_tlast``.
 
 Timing
 ------
 
-A beat on ``skew_demap_out`` in cycle c leaves on ``m_axis`` in cycle c + 13, whatever the gaps. The first eight cycles hold the data while the scale of the superframe is computed (one cycle to normalize N and LS, seven cycles of division), and the next five form and clip the LLRs. The noise estimate of a superframe is final 14 cycles after beat S/2 - 1 enters, at least S/2 cycles ahead of the next sof beat. The pilot references come from an instance of lds_pilot_gen driven by ``skew_demap_out`` and its header.
+A beat on ``skew_demap_out`` in cycle c leaves on ``m_axis`` in cycle c + 13, whatever the gaps. The first eight cycles hold the data while the scale of the superframe is computed (one cycle to normalize N and LS, seven cycles of division), and the next five form and clip the LLRs. The noise estimate of a superframe is stored at most 16 cycles after beat S/2 - 1 enters, well ahead of the next sof beat, which comes at least S/2 + 1 cycles later. The pilot references come from an instance of lds_pilot_gen driven by ``skew_demap_out`` and its header.

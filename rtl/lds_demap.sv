@@ -1,0 +1,674 @@
+module lds_demap
+  import lds_pkg::*;
+  import lds_back_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  out_t                                  skew_demap_out,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // foe_delta has no use behind the lanes
+    input  sf_hdr_t                               skew_demap_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                  m_axis_tvalid,
+    output logic        [2*LANES*LLR_N*LLR_W-1:0] m_axis_tdata,
+    output logic        [          2*LANES*2-1:0] m_axis_tuser,
+    output logic                                  m_axis_tlast,
+    output demap_stat_t                           demap_mon_stat,
+    output logic                                  demap_mon_sf_out
+);
+
+  localparam int unsigned DIMS = 2;
+  localparam int unsigned DATA_DELAY = 8;
+  localparam int unsigned LLR_STAGES = 5;
+  localparam int unsigned OUT_STAGE = DATA_DELAY + LLR_STAGES;
+  localparam int unsigned STAT_LAG = 4;
+  localparam int unsigned STAT_STAGE = OUT_STAGE + STAT_LAG;
+  localparam int unsigned MEAS_STAGE = 3;
+
+  // pilot candidates: the head slots and multiples of the shortest P
+  localparam int unsigned CAND = (LANES > P_MIN) ? HEAD_PILOTS + LANES / P_MIN - 1 : HEAD_PILOTS;
+  localparam int unsigned NC_W = $clog2(2 * CAND * S_MAX + 1);
+  localparam int unsigned NOISE_SUM_W = SQ_W + 1 + $clog2(CAND + 1);
+  localparam int unsigned EVM_IN_W = SQ_W + 1;
+  localparam int unsigned EVM_SUM_W = EVM_IN_W + $clog2(LANES + 1);
+  localparam int unsigned CAND_STAGES = (CAND <= 4) ? 1 : ($clog2(CAND) + 1) / 2;
+  localparam int unsigned LANE_STAGES = (LANES <= 4) ? 1 : ($clog2(LANES) + 1) / 2;
+  localparam int unsigned NOISE_STAGE = MEAS_STAGE + CAND_STAGES;
+  localparam int unsigned EVM_STAGE = MEAS_STAGE + LANE_STAGES;
+  localparam int unsigned NOISE_LOW = 12;
+
+  function automatic int unsigned candidate_slot(input int unsigned index);
+    return (index < HEAD_PILOTS) ? index : P_MIN * (index - HEAD_PILOTS + 1);
+  endfunction
+
+  function automatic logic signed [PQ_W-1:0] component(
+      input beat_cplx_t beat, input int unsigned pol, input int unsigned slot,
+      input int unsigned dim);
+    cplx_t value;
+    value = (pol == 0) ? beat.x[slot] : beat.y[slot];
+    return (dim == 0) ? value.i : value.q;
+  endfunction
+
+  function automatic logic [3:0] top_one(input logic [NOISE_W-1:0] value);
+    logic [3:0] index;
+    index = '0;
+    for (int unsigned bit_index = 0; bit_index < NOISE_W; bit_index++) begin
+      if (value[bit_index]) index = 4'(bit_index);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [SQ_W:0] square(input logic signed [ERR_W-1:0] value);
+    logic signed [SQ_W:0] wide;
+    wide = (SQ_W + 1)'(value);
+    return wide * wide;
+  endfunction
+
+  typedef struct packed {
+    logic sof;
+    logic eof;
+    logic [BEAT_W-1:0] beat;
+    logic [LANES-1:0] pilot;
+    logic [POLS-1:0][LANES-1:0] erase;
+    fmt_e fmt;
+    logic s_half;
+  } flags_t;
+
+  // superframe settings at the input
+  fmt_e fmt_q;
+  logic s_half_q;
+  fmt_e in_fmt;
+  logic in_s_half;
+
+  assign in_fmt = skew_demap_out.sof ? skew_demap_hdr.cfg.fmt : fmt_q;
+  assign in_s_half = skew_demap_out.sof ? skew_demap_hdr.cfg.s_half : s_half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fmt_q <= FMT_QPSK;
+      s_half_q <= 1'b0;
+    end else if (skew_demap_out.valid && skew_demap_out.sof) begin
+      fmt_q <= skew_demap_hdr.cfg.fmt;
+      s_half_q <= skew_demap_hdr.cfg.s_half;
+    end
+  end
+
+  // delay line, data while the scale is formed, flags to the output
+  logic [STAT_STAGE:1] valid_q;
+  flags_t flags_q[1:STAT_STAGE];
+  beat_cplx_t data_q[1:DATA_DELAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAT_STAGE-1:1], skew_demap_out.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skew_demap_out.valid) begin
+      flags_q[1] <= '{
+          sof: skew_demap_out.sof,
+          eof: skew_demap_out.eof,
+          beat: skew_demap_out.beat,
+          pilot: skew_demap_out.pilot,
+          erase: skew_demap_out.erase,
+          fmt: in_fmt,
+          s_half: in_s_half
+      };
+      data_q[1] <= skew_demap_out.data;
+    end
+    for (int unsigned stage = 2; stage <= STAT_STAGE; stage++) begin
+      if (valid_q[stage-1]) begin
+        flags_q[stage] <= flags_q[stage-1];
+      end
+    end
+    for (int unsigned stage = 2; stage <= DATA_DELAY; stage++) begin
+      if (valid_q[stage-1]) begin
+        data_q[stage] <= data_q[stage-1];
+      end
+    end
+  end
+
+  // pilot reference
+  /* verilator lint_off UNUSEDSIGNAL */
+  // compared with the stream by the bound checker
+  logic pilot_valid;
+  logic pilot_sof;
+  logic [LANES-1:0] pilot_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [POLS-1:0][LANES-1:0][1:0] pilot_bits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // sub-block outputs serve fsync only
+  logic pilot_sb_first;
+  logic [LFSR_W-1:0] pilot_sb_lfsr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lds_pilot_gen u_pilot_gen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (skew_demap_out.valid),
+      .in_sof      (skew_demap_out.sof),
+      .in_cfg      (skew_demap_hdr.cfg),
+      .in_beat     (skew_demap_out.beat),
+      .out_valid   (pilot_valid),
+      .out_sof     (pilot_sof),
+      .out_pilot   (pilot_flag),
+      .out_bits    (pilot_bits),
+      .out_sb_first(pilot_sb_first),
+      .out_sb_lfsr (pilot_sb_lfsr)
+  );
+
+  // noise variance in use, chosen at the sof beat
+  logic sof_in;
+  logic [POLS-1:0] est_valid_q;
+  logic [POLS-1:0][NOISE_W-1:0] est_q;
+  logic [POLS-1:0][NOISE_W-1:0] noise_used_q;
+  logic [POLS-1:0][NOISE_W-1:0] norm_den_q;
+  logic [POLS-1:0][NOISE_W-1:0] norm_rem_q;
+  logic [POLS-1:0][SHIFT_W-1:0] norm_shift_q;
+  logic scale_start_q;
+  fmt_e scale_fmt_q;
+
+  assign sof_in = skew_demap_out.valid && skew_demap_out.sof;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_start_q <= 1'b0;
+    end else begin
+      scale_start_q <= sof_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sof_in) begin
+      logic [7:0] scale;
+      logic [2:0] scale_top;
+      scale = skew_demap_hdr.cfg.llr_scale;
+      scale_top = '0;
+      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+        if (scale[bit_index]) scale_top = 3'(bit_index);
+      end
+      scale_fmt_q <= skew_demap_hdr.cfg.fmt;
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        logic [NOISE_W-1:0] noise;
+        logic [3:0] noise_top;
+        if (est_valid_q[pol] && !skew_demap_hdr.first_after_lock) begin
+          noise = est_q[pol];
+        end else if (skew_demap_hdr.cfg.noise_default < NOISE_W'(NOISE_MIN)) begin
+          noise = NOISE_W'(NOISE_MIN);
+        end else begin
+          noise = skew_demap_hdr.cfg.noise_default;
+        end
+        noise_top = top_one(noise);
+        noise_used_q[pol] <= noise;
+        norm_den_q[pol]   <= noise << (4'(NOISE_W - 1) - noise_top);
+        norm_rem_q[pol]   <= NOISE_W'({scale << (3'd7 - scale_top), 6'd0});
+        if (scale == '0) begin
+          norm_shift_q[pol] <= SHIFT_W'(15);
+        end else begin
+          norm_shift_q[pol] <= SHIFT_W'(noise_top) - SHIFT_W'(scale_top) + SHIFT_W'(15);
+        end
+      end
+    end
+  end
+
+  // scale per polarization
+  logic [POLS-1:0][SCALE_W-1:0] scale_k;
+  logic [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m_q;
+  logic [POLS-1:0][SHIFT_W-1:0] scale_shift_q;
+  logic [POLS-1:0] scale_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  logic [POLS-1:0] scale_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_scale
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the top quotient bit is always zero because l_n 2^7 < n_n
+    logic [SCALE_W:0] quotient;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lds_recip #(
+        .DEN_W(NOISE_W),
+        .QUO_W(SCALE_W + 1)
+    ) u_recip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (scale_start_q),
+        .start_rem(norm_rem_q[pol]),
+        .start_low('0),
+        .start_den(norm_den_q[pol]),
+        .busy     (scale_busy[pol]),
+        .done     (scale_done[pol]),
+        .quotient (quotient)
+    );
+
+    assign scale_k[pol] = quotient[SCALE_W-1:0];
+
+    always_ff @(posedge clk) begin
+      if (scale_done[pol]) begin
+        for (int unsigned sigma = 1; sigma <= SIGMA_MAX; sigma++) begin
+          scale_m_q[pol][sigma] <= (MULT_W'(sigma) * MULT_W'(scale_k[pol])) <<
+              grid_shift(scale_fmt_q);
+        end
+        scale_shift_q[pol] <= norm_shift_q[pol] - SHIFT_W'(grid_shift(scale_fmt_q)) - SHIFT_W'(2);
+      end
+    end
+  end
+
+  // llrs
+  logic [POLS-1:0][LANES-1:0][LLR_N-1:0][LLR_W-1:0] llr;
+  logic [POLS-1:0][LANES-1:0] llr_clip;
+  logic [POLS-1:0][LANES-1:0] llr_zero;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      llr_zero[pol] = flags_q[DATA_DELAY].pilot | flags_q[DATA_DELAY].erase[pol];
+    end
+  end
+
+  lds_demap_llr u_llr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (valid_q[DATA_DELAY]),
+      .in_fmt     (flags_q[DATA_DELAY].fmt),
+      .in_zero    (llr_zero),
+      .in_data    (data_q[DATA_DELAY]),
+      .scale_k    (scale_k),
+      .scale_m    (scale_m_q),
+      .scale_shift(scale_shift_q),
+      .out_llr    (llr),
+      .out_clip   (llr_clip)
+  );
+
+  // output beat
+  always_comb begin
+    m_axis_tvalid = valid_q[OUT_STAGE];
+    m_axis_tlast  = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].eof;
+    m_axis_tdata  = llr;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned slot = 0; slot < LANES; slot++) begin
+        m_axis_tuser[2*(pol*LANES+slot)]   = flags_q[OUT_STAGE].pilot[slot];
+        m_axis_tuser[2*(pol*LANES+slot)+1] = flags_q[OUT_STAGE].erase[pol][slot];
+      end
+    end
+  end
+
+  assign demap_mon_sf_out = m_axis_tlast;
+
+  // per-slot measurements
+  logic meas_valid_q;
+  logic [POLS-1:0][LANES-1:0][EVM_IN_W-1:0] evm_err_q;
+  logic [POLS-1:0][LANES-1:0][EVM_IN_W-1:0] evm_ref_q;
+  logic [POLS-1:0][CAND-1:0][SQ_W:0] noise_sq_q;
+  logic [POLS-1:0][CAND-1:0][1:0] noise_count_q;
+  logic [POLS-1:0][CAND-1:0][1:0] bit_err_q;
+  logic signed [ERR_W-1:0] slot_err_q[POLS][LANES][DIMS];
+  logic signed [PQ_W-1:0] slot_ref_q[POLS][LANES][DIMS];
+  logic [POLS-1:0][LANES-1:0] slot_data_q;
+  logic signed [ERR_W-1:0] cand_err_q[POLS][CAND][DIMS];
+  logic [POLS-1:0][CAND-1:0] cand_noise_q;
+  logic [POLS-1:0][CAND-1:0][1:0] cand_bit_err_q;
+  logic meas1_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas1_valid_q <= 1'b0;
+      meas_valid_q  <= 1'b0;
+    end else begin
+      meas1_valid_q <= valid_q[1];
+      meas_valid_q  <= meas1_valid_q;
+    end
+  end
+
+  // decisions and pilot errors
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      int unsigned grid;
+      logic signed [PQ_W-1:0] ring;
+      logic window;
+      grid = grid_shift(flags_q[1].fmt);
+      ring = PQ_W'(outer_level(flags_q[1].fmt) << grid);
+      if (flags_q[1].s_half) begin
+        window = flags_q[1].beat < BEAT_W'(S_MAX / 4);
+      end else begin
+        window = flags_q[1].beat < BEAT_W'(S_MAX / 2);
+      end
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned slot = 0; slot < LANES; slot++) begin
+          slot_data_q[pol][slot] <= !flags_q[1].pilot[slot] && !flags_q[1].erase[pol][slot];
+          for (int unsigned dim = 0; dim < DIMS; dim++) begin
+            logic signed [PQ_W-1:0] z;
+            logic signed [PQ_W-1:0] decision;
+            z = component(data_q[1], pol, slot, dim);
+            decision = slice(z, flags_q[1].fmt);
+            slot_err_q[pol][slot][dim] <= ERR_W'(z) - ERR_W'(decision);
+            slot_ref_q[pol][slot][dim] <= decision;
+          end
+        end
+        for (int unsigned index = 0; index < CAND; index++) begin
+          int unsigned slot;
+          logic used;
+          logic [1:0] wrong;
+          slot  = candidate_slot(index);
+          used  = flags_q[1].pilot[slot] && !flags_q[1].erase[pol][slot];
+          wrong = '0;
+          for (int unsigned dim = 0; dim < DIMS; dim++) begin
+            logic signed [PQ_W-1:0] z;
+            logic known;
+            z = component(data_q[1], pol, slot, dim);
+            known = pilot_bits[pol][slot][dim];
+            cand_err_q[pol][index][dim] <= ERR_W'(z) - (known ? ERR_W'(ring) : -ERR_W'(ring));
+            wrong = wrong + 2'((z >= 0) != known);
+          end
+          cand_noise_q[pol][index]   <= used && window;
+          cand_bit_err_q[pol][index] <= used ? wrong : 2'd0;
+        end
+      end
+    end
+  end
+
+  // squares
+  always_ff @(posedge clk) begin
+    if (meas1_valid_q) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned slot = 0; slot < LANES; slot++) begin
+          if (slot_data_q[pol][slot]) begin
+            evm_err_q[pol][slot] <= square(
+                slot_err_q[pol][slot][0]
+            ) + square(
+                slot_err_q[pol][slot][1]
+            );
+            evm_ref_q[pol][slot] <= square(
+                ERR_W'(slot_ref_q[pol][slot][0])
+            ) + square(
+                ERR_W'(slot_ref_q[pol][slot][1])
+            );
+          end else begin
+            evm_err_q[pol][slot] <= '0;
+            evm_ref_q[pol][slot] <= '0;
+          end
+        end
+        for (int unsigned index = 0; index < CAND; index++) begin
+          if (cand_noise_q[pol][index]) begin
+            noise_sq_q[pol][index] <= square(
+                cand_err_q[pol][index][0]
+            ) + square(
+                cand_err_q[pol][index][1]
+            );
+            noise_count_q[pol][index] <= 2'd2;
+          end else begin
+            noise_sq_q[pol][index] <= '0;
+            noise_count_q[pol][index] <= '0;
+          end
+          bit_err_q[pol][index] <= cand_bit_err_q[pol][index];
+        end
+      end
+    end
+  end
+
+  // sums over the beat
+  logic [POLS-1:0][EVM_SUM_W-1:0] evm_err_sum;
+  logic [POLS-1:0][EVM_SUM_W-1:0] evm_ref_sum;
+  logic [POLS-1:0][NOISE_SUM_W-1:0] noise_sum;
+  logic [POLS-1:0][CNT_W-1:0] noise_count_sum;
+  logic [POLS-1:0][CNT_W-1:0] bit_err_sum;
+  logic [POLS-1:0][CNT_W-1:0] clip_sum;
+  logic [POLS-1:0] evm_sum_valid;
+  logic [POLS-1:0] noise_sum_valid;
+  logic [POLS-1:0] clip_sum_valid;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_sum
+    /* verilator lint_off UNUSEDSIGNAL */
+    // trees fed together finish together
+    logic [2:0] unused_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lds_sum_tree #(
+        .N    (LANES),
+        .IN_W (EVM_IN_W),
+        .OUT_W(EVM_SUM_W)
+    ) u_evm_err (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (meas_valid_q),
+        .in_value (evm_err_q[pol]),
+        .out_valid(evm_sum_valid[pol]),
+        .out_sum  (evm_err_sum[pol])
+    );
+
+    lds_sum_tree #(
+        .N    (LANES),
+        .IN_W (EVM_IN_W),
+        .OUT_W(EVM_SUM_W)
+    ) u_evm_ref (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (meas_valid_q),
+        .in_value (evm_ref_q[pol]),
+        .out_valid(unused_valid[0]),
+        .out_sum  (evm_ref_sum[pol])
+    );
+
+    lds_sum_tree #(
+        .N    (CAND),
+        .IN_W (SQ_W + 1),
+        .OUT_W(NOISE_SUM_W)
+    ) u_noise (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (meas_valid_q),
+        .in_value (noise_sq_q[pol]),
+        .out_valid(noise_sum_valid[pol]),
+        .out_sum  (noise_sum[pol])
+    );
+
+    lds_sum_tree #(
+        .N    (CAND),
+        .IN_W (2),
+        .OUT_W(CNT_W)
+    ) u_noise_count (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (meas_valid_q),
+        .in_value (noise_count_q[pol]),
+        .out_valid(unused_valid[1]),
+        .out_sum  (noise_count_sum[pol])
+    );
+
+    lds_sum_tree #(
+        .N    (CAND),
+        .IN_W (2),
+        .OUT_W(CNT_W)
+    ) u_bit_err (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (meas_valid_q),
+        .in_value (bit_err_q[pol]),
+        .out_valid(unused_valid[2]),
+        .out_sum  (bit_err_sum[pol])
+    );
+
+    lds_sum_tree #(
+        .N    (LANES),
+        .IN_W (1),
+        .OUT_W(CNT_W)
+    ) u_clip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (valid_q[OUT_STAGE]),
+        .in_value (llr_clip[pol]),
+        .out_valid(clip_sum_valid[pol]),
+        .out_sum  (clip_sum[pol])
+    );
+  end
+
+  // noise estimate over the first half of the superframe
+  logic [POLS-1:0][ACC_W-1:0] noise_acc_q;
+  logic [POLS-1:0][NC_W-1:0] noise_n_q;
+  logic noise_close_q;
+  logic [POLS-1:0] est_start;
+  logic [POLS-1:0] est_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  logic [POLS-1:0] est_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [POLS-1:0][NOISE_W-1:0] est_quotient;
+  logic noise_last;
+
+  always_comb begin
+    if (flags_q[NOISE_STAGE].s_half) begin
+      noise_last = flags_q[NOISE_STAGE].beat == BEAT_W'(S_MAX / 4 - 1);
+    end else begin
+      noise_last = flags_q[NOISE_STAGE].beat == BEAT_W'(S_MAX / 2 - 1);
+    end
+    noise_last = noise_last && valid_q[NOISE_STAGE];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_close_q <= 1'b0;
+    end else begin
+      noise_close_q <= noise_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[NOISE_STAGE]) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        if (flags_q[NOISE_STAGE].sof) begin
+          noise_acc_q[pol] <= ACC_W'(noise_sum[pol]);
+          noise_n_q[pol]   <= NC_W'(noise_count_sum[pol]);
+        end else begin
+          noise_acc_q[pol] <= noise_acc_q[pol] + ACC_W'(noise_sum[pol]);
+          noise_n_q[pol]   <= noise_n_q[pol] + NC_W'(noise_count_sum[pol]);
+        end
+      end
+    end
+  end
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_estimate
+    logic [ACC_W-NOISE_LOW-1:0] high;
+    logic [NC_W-1:0] rem;
+    logic overflow;
+
+    assign high = noise_acc_q[pol][ACC_W-1:NOISE_LOW];
+    assign rem = high[NC_W-1:0];
+    assign overflow = high >= (ACC_W - NOISE_LOW)'(noise_n_q[pol]);
+    assign est_start[pol] = noise_close_q && noise_n_q[pol] != '0 && !overflow;
+
+    lds_recip #(
+        .DEN_W(NC_W),
+        .QUO_W(NOISE_W)
+    ) u_recip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (est_start[pol]),
+        .start_rem(rem),
+        .start_low({noise_acc_q[pol][NOISE_LOW-1:0], 4'd0}),
+        .start_den(noise_n_q[pol]),
+        .busy     (est_busy[pol]),
+        .done     (est_done[pol]),
+        .quotient (est_quotient[pol])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        est_valid_q[pol] <= 1'b0;
+        est_q[pol] <= '0;
+      end else if (sof_in && skew_demap_hdr.first_after_lock) begin
+        est_valid_q[pol] <= 1'b0;
+      end else if (noise_close_q && noise_n_q[pol] != '0 && overflow) begin
+        est_valid_q[pol] <= 1'b1;
+        est_q[pol] <= '1;
+      end else if (est_done[pol]) begin
+        est_valid_q[pol] <= 1'b1;
+        est_q[pol] <= (est_quotient[pol] < NOISE_W'(NOISE_MIN)) ? NOISE_W'(NOISE_MIN) : est_quotient[pol];
+      end
+    end
+  end
+
+  // monitor, every field four cycles after its beat leaves
+  logic [POLS-1:0][2*EVM_SUM_W-1:0] evm_late;
+  logic [POLS-1:0][CNT_W-1:0] bit_err_late;
+  logic [POLS-1:0][CNT_W-1:0] clip_late;
+  logic [POLS-1:0] evm_late_valid;
+  logic [POLS-1:0] noise_late_valid;
+  logic [POLS-1:0] clip_late_valid;
+  logic stat_valid;
+  logic stat_sof;
+  logic stat_eof;
+
+  assign stat_valid = valid_q[STAT_STAGE];
+  assign stat_sof   = flags_q[STAT_STAGE].sof;
+  assign stat_eof   = flags_q[STAT_STAGE].eof;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_align
+    lds_delay #(
+        .W    (2 * EVM_SUM_W),
+        .DEPTH(STAT_STAGE - EVM_STAGE)
+    ) u_evm (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (evm_sum_valid[pol]),
+        .in_data  ({evm_ref_sum[pol], evm_err_sum[pol]}),
+        .out_valid(evm_late_valid[pol]),
+        .out_data (evm_late[pol])
+    );
+
+    lds_delay #(
+        .W    (CNT_W),
+        .DEPTH(STAT_STAGE - NOISE_STAGE)
+    ) u_bit_err (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (noise_sum_valid[pol]),
+        .in_data  (bit_err_sum[pol]),
+        .out_valid(noise_late_valid[pol]),
+        .out_data (bit_err_late[pol])
+    );
+
+    lds_delay #(
+        .W    (CNT_W),
+        .DEPTH(STAT_STAGE - OUT_STAGE - LANE_STAGES)
+    ) u_clip (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (clip_sum_valid[pol]),
+        .in_data  (clip_sum[pol]),
+        .out_valid(clip_late_valid[pol]),
+        .out_data (clip_late[pol])
+    );
+  end
+
+  logic [POLS-1:0][NOISE_W-1:0] stat_noise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_noise_q <= '0;
+    end else if (stat_valid && stat_sof) begin
+      stat_noise_q <= noise_used_q;
+    end
+  end
+
+  always_comb begin
+    demap_mon_stat = '0;
+    demap_mon_stat.sf_done = stat_valid && stat_eof;
+    demap_mon_stat.noise_var = stat_noise_q;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      if (evm_late_valid[pol]) begin
+        demap_mon_stat.evm_err[pol] = ACC_W'(evm_late[pol][EVM_SUM_W-1:0]);
+        demap_mon_stat.evm_ref[pol] = ACC_W'(evm_late[pol][2*EVM_SUM_W-1:EVM_SUM_W]);
+      end
+      if (noise_late_valid[pol]) begin
+        demap_mon_stat.pilot_bit_err[pol] = bit_err_late[pol];
+      end
+      if (clip_late_valid[pol]) begin
+        demap_mon_stat.llr_clip[pol] = clip_late[pol];
+      end
+    end
+  end
+
+endmodule
