@@ -2,16 +2,16 @@ module lds_headphase
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // sub-blocks are counted from sof, so the beat number is not needed
-  input  head_tap_t                                 foe_pll_tap,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                      xin_pll_next_buf,
-  input  logic                                      xin_pll_accept,
-  input  logic                                      read_buf,
-  output logic [POLS-1:0][LANES-1:0][PHASE_W-1:0]   head_phase
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // sub-blocks are counted from sof, so the beat number is not needed
+    input  head_tap_t                                    foe_pll_tap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         xin_pll_next_buf,
+    input  logic                                         xin_pll_accept,
+    input  logic                                         read_buf,
+    output logic      [POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase
 );
 
   localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
@@ -47,24 +47,24 @@ module lds_headphase
     return result;
   endfunction
 
-  logic      [PILOT_BITS:1]                              pilot_bits;
-  logic                                                  tap_head;
-  logic                                                  tap_sof;
-  logic                                                  table_sel_q;
-  logic      [LANE_W-1:0]                                sub_block_q;
-  logic                                                  pair_valid_q;
-  head_tag_t                                             pair_tag_q;
-  pair_t     [POLS-1:0][1:0]                             pair_q;
-  logic      [PHASE_W-1:0]                               offset_next;
-  logic signed [FREQ_W+1:0]                              advance;
-  head_tag_t                                             tag_pipe_q [HEAD_CORDIC_LATENCY];
-  logic      [POLS-1:0]                                  angle_valid;
-  logic      [POLS-1:0][PHASE_W-1:0]                     angle;
-  logic      [1:0]                                       table_bind_q;
-  logic      [PHASE_W-1:0]                               phase_table_q [2][POLS][LANES];
+  logic        [PILOT_BITS:1]              pilot_bits;
+  logic                                    tap_head;
+  logic                                    tap_sof;
+  logic                                    table_sel_q;
+  logic        [  LANE_W-1:0]              sub_block_q;
+  logic                                    pair_valid_q;
+  head_tag_t                               pair_tag_q;
+  pair_t       [    POLS-1:0][        1:0] pair_q;
+  logic        [ PHASE_W-1:0]              offset_next;
+  logic signed [  FREQ_W+1:0]              advance;
+  head_tag_t                               tag_pipe_q   [HEAD_CORDIC_LATENCY];
+  logic        [    POLS-1:0]              angle_valid;
+  logic        [    POLS-1:0][PHASE_W-1:0] angle;
+  logic        [         1:0]              table_bind_q;
+  logic        [ PHASE_W-1:0]              phase_table_q[                  2] [POLS][LANES];
 
   assign tap_head = foe_pll_tap.valid && foe_pll_tap.sb_first;
-  assign tap_sof = tap_head && foe_pll_tap.sof;
+  assign tap_sof  = tap_head && foe_pll_tap.sof;
 
   // pilot bits, 16 LFSR steps from the sub-block state
   always_comb begin
@@ -111,10 +111,16 @@ module lds_headphase
       for (int unsigned pol = 0; pol < POLS; pol++) begin
         for (int unsigned half = 0; half < 2; half++) begin
           pair_q[pol][half] <= add_pair(
-              strip(foe_pll_tap.head[pol][2*half], pilot_bits[8*half+2*pol+1],
-                    pilot_bits[8*half+2*pol+2]),
-              strip(foe_pll_tap.head[pol][2*half+1], pilot_bits[8*half+2*pol+5],
-                    pilot_bits[8*half+2*pol+6]));
+              strip(
+                  foe_pll_tap.head[pol][2*half],
+                  pilot_bits[8*half+2*pol+1],
+                  pilot_bits[8*half+2*pol+2]
+              ),
+              strip(
+                  foe_pll_tap.head[pol][2*half+1],
+                  pilot_bits[8*half+2*pol+5],
+                  pilot_bits[8*half+2*pol+6])
+          );
         end
       end
     end
@@ -129,17 +135,17 @@ module lds_headphase
     assign sum_y = HEAD_SUM_W'(pair_q[pol][0].im) + HEAD_SUM_W'(pair_q[pol][1].im);
 
     lds_cordic #(
-      .IN_W            (HEAD_SUM_W),
-      .ITERATIONS      (HEAD_ITERATIONS),
-      .STAGE_ITERATIONS(HEAD_STAGE_ITERATIONS)
+        .IN_W            (HEAD_SUM_W),
+        .ITERATIONS      (HEAD_ITERATIONS),
+        .STAGE_ITERATIONS(HEAD_STAGE_ITERATIONS)
     ) u_cordic (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pair_valid_q),
-      .in_x     (sum_x),
-      .in_y     (sum_y),
-      .out_valid(angle_valid[pol]),
-      .out_phase(angle[pol])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (pair_valid_q),
+        .in_x     (sum_x),
+        .in_y     (sum_y),
+        .out_valid(angle_valid[pol]),
+        .out_phase(angle[pol])
     );
   end
 

@@ -2,17 +2,17 @@ module lds_iqest
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-  input  logic                        clk,
-  input  logic                        rst_n,
-  input  logic                        pll_iq_start,
-  input  logic        [SYM_W-1:0]    pll_iq_j,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the iq fields of the configuration are used here
-  input  cfg_t                        pll_iq_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  iq_sample_t [POLS-1:0]       pll_iq_sample,
-  output cmat_t      [POLS-1:0]       iq_pll_c,
-  output iq_stat_t                    iq_mon_stat
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   pll_iq_start,
+    input  logic       [SYM_W-1:0] pll_iq_j,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the iq fields of the configuration are used here
+    input  cfg_t                   pll_iq_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  iq_sample_t [ POLS-1:0] pll_iq_sample,
+    output cmat_t      [ POLS-1:0] iq_pll_c,
+    output iq_stat_t               iq_mon_stat
 );
 
   localparam logic signed [C_W-1:0] C_MAX = C_W'((1 << (C_W - 1)) - 1);
@@ -48,39 +48,39 @@ module lds_iqest
   logic  [POLS-1:0] sat_q;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-    iq_sample_t                          sample;
-    logic signed [LEVEL_W-1:0]           level_i;
-    logic signed [LEVEL_W-1:0]           level_q;
-    logic signed [ERRV_W-1:0]            err_i;
-    logic signed [ERRV_W-1:0]            err_q;
-    logic signed [ROT_W-1:0]             y_i_raw;
-    logic signed [ROT_W-1:0]             y_q_raw;
-    logic                                err_valid_q;
-    logic        [SYM_W-1:0]             err_j_q;
-    logic        [3:0]                   err_mu_q;
-    logic                                err_freeze_q;
-    logic signed [ERRV_W-1:0]            err_i_q;
-    logic signed [ERRV_W-1:0]            err_q_q;
-    logic signed [Y_W-1:0]               y_i_q;
-    logic signed [Y_W-1:0]               y_q_q;
-    logic                                grad_valid_q;
-    logic        [SYM_W-1:0]             grad_j_q;
-    logic        [3:0]                   grad_mu_q;
-    logic                                grad_freeze_q;
-    logic signed [3:0][GRAD_W-1:0]       grad_q;
-    grad_sum_t                           acc_next;
-    grad_sum_t                           acc_q;
-    logic                                sum_done_q;
-    logic                                sum_parity_q;
-    logic        [3:0]                   sum_mu_q;
-    logic                                sum_freeze_q;
-    step_t                               step_q [2];
-    logic        [1:0]                   step_valid_q;
-    logic                                slot;
-    logic                                apply;
-    logic signed [3:0][C_W:0]            c_sum;
-    cmat_t                               c_stepped;
-    logic        [3:0]                   c_clip;
+    iq_sample_t                            sample;
+    logic signed [LEVEL_W-1:0]             level_i;
+    logic signed [LEVEL_W-1:0]             level_q;
+    logic signed [ ERRV_W-1:0]             err_i;
+    logic signed [ ERRV_W-1:0]             err_q;
+    logic signed [  ROT_W-1:0]             y_i_raw;
+    logic signed [  ROT_W-1:0]             y_q_raw;
+    logic                                  err_valid_q;
+    logic        [  SYM_W-1:0]             err_j_q;
+    logic        [        3:0]             err_mu_q;
+    logic                                  err_freeze_q;
+    logic signed [ ERRV_W-1:0]             err_i_q;
+    logic signed [ ERRV_W-1:0]             err_q_q;
+    logic signed [    Y_W-1:0]             y_i_q;
+    logic signed [    Y_W-1:0]             y_q_q;
+    logic                                  grad_valid_q;
+    logic        [  SYM_W-1:0]             grad_j_q;
+    logic        [        3:0]             grad_mu_q;
+    logic                                  grad_freeze_q;
+    logic signed [        3:0][GRAD_W-1:0] grad_q;
+    grad_sum_t                             acc_next;
+    grad_sum_t                             acc_q;
+    logic                                  sum_done_q;
+    logic                                  sum_parity_q;
+    logic        [        3:0]             sum_mu_q;
+    logic                                  sum_freeze_q;
+    step_t                                 step_q        [2];
+    logic        [        1:0]             step_valid_q;
+    logic                                  slot;
+    logic                                  apply;
+    logic signed [        3:0][     C_W:0] c_sum;
+    cmat_t                                 c_stepped;
+    logic        [        3:0]             c_clip;
 
     assign sample = pll_iq_sample[pol];
 
@@ -96,13 +96,13 @@ module lds_iqest
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        err_valid_q <= 1'b0;
+        err_valid_q  <= 1'b0;
         grad_valid_q <= 1'b0;
-        sum_done_q <= 1'b0;
+        sum_done_q   <= 1'b0;
       end else begin
-        err_valid_q <= sample.valid;
+        err_valid_q  <= sample.valid;
         grad_valid_q <= err_valid_q;
-        sum_done_q <= grad_valid_q && (grad_j_q[$clog2(BLOCK)-1:0] == '1);
+        sum_done_q   <= grad_valid_q && (grad_j_q[$clog2(BLOCK)-1:0] == '1);
       end
     end
 
@@ -154,12 +154,28 @@ module lds_iqest
     // step of the block, held by block parity
     always_ff @(posedge clk) begin
       if (sum_done_q) begin
-        step_q[sum_parity_q][0] <= step_round((GSUM_W + 1)'($signed(acc_q[0])), 5'(sum_mu_q) + 5'(MU_OFFSET));
-        step_q[sum_parity_q][1] <= step_round((GSUM_W + 1)'($signed(acc_q[1])) + (GSUM_W + 1)'($signed(acc_q[2])),
-                                              5'(sum_mu_q) + 5'(MU_OFFSET + 1));
-        step_q[sum_parity_q][2] <= step_round((GSUM_W + 1)'($signed(acc_q[1])) + (GSUM_W + 1)'($signed(acc_q[2])),
-                                              5'(sum_mu_q) + 5'(MU_OFFSET + 1));
-        step_q[sum_parity_q][3] <= step_round((GSUM_W + 1)'($signed(acc_q[3])), 5'(sum_mu_q) + 5'(MU_OFFSET));
+        step_q[sum_parity_q][0] <= step_round(
+            (GSUM_W + 1)'($signed(acc_q[0])), 5'(sum_mu_q) + 5'(MU_OFFSET)
+        );
+        step_q[sum_parity_q][1] <= step_round(
+            (GSUM_W + 1)'($signed(
+                acc_q[1]
+            )) + (GSUM_W + 1)'($signed(
+                acc_q[2]
+            )),
+            5'(sum_mu_q) + 5'(MU_OFFSET + 1)
+        );
+        step_q[sum_parity_q][2] <= step_round(
+            (GSUM_W + 1)'($signed(
+                acc_q[1]
+            )) + (GSUM_W + 1)'($signed(
+                acc_q[2]
+            )),
+            5'(sum_mu_q) + 5'(MU_OFFSET + 1)
+        );
+        step_q[sum_parity_q][3] <= step_round(
+            (GSUM_W + 1)'($signed(acc_q[3])), 5'(sum_mu_q) + 5'(MU_OFFSET)
+        );
       end
     end
 

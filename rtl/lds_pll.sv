@@ -2,19 +2,19 @@ module lds_pll
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-  input  logic       clk,
-  input  logic       rst_n,
-  input  head_tap_t  foe_pll_tap,
-  input  logic       xin_pll_next_buf,
-  input  logic       xin_pll_accept,
-  input  lane_ctl_t  xin_pll_ctl,
-  input  beat_t      xin_pll_data,
-  input  sf_tag_t    xin_pll_tag,
-  output lane_ctl_t  pll_bps_ctl,
-  output lanes_pq_t  pll_bps_pq,
-  output sf_tag_t    pll_bps_tag,
-  output pll_stat_t  pll_mon_stat,
-  output iq_stat_t   iq_mon_stat
+    input  logic      clk,
+    input  logic      rst_n,
+    input  head_tap_t foe_pll_tap,
+    input  logic      xin_pll_next_buf,
+    input  logic      xin_pll_accept,
+    input  lane_ctl_t xin_pll_ctl,
+    input  beat_t     xin_pll_data,
+    input  sf_tag_t   xin_pll_tag,
+    output lane_ctl_t pll_bps_ctl,
+    output lanes_pq_t pll_bps_pq,
+    output sf_tag_t   pll_bps_tag,
+    output pll_stat_t pll_mon_stat,
+    output iq_stat_t  iq_mon_stat
 );
 
   localparam int unsigned STAGES = 6;
@@ -23,34 +23,34 @@ module lds_pll
   localparam int unsigned R_DELAY = 5;
   localparam int unsigned CS_DELAY = 2;
 
-  lane_ctl_t                                        ctl_q   [STAGES];
-  stage_cfg_t                                       cfg_q   [STAGES];
-  lane_ctl_t                                        ctl_in;
-  logic                                             sf_start;
-  logic      [POLS-1:0][LANES-1:0][PHASE_W-1:0]     head_phase;
-  logic      [POLS-1:0][LANES-1:0][INTEG_W-1:0]     lane_integ;
-  logic      [POLS-1:0][INTEG_W-1:0]                seed;
-  logic signed [POLS-1:0][LANES-1:0][ERR_W-1:0]     lane_err;
-  logic signed [POLS-1:0][LANES-1:0][TRIG_W-1:0]    lane_cos;
-  logic signed [POLS-1:0][LANES-1:0][TRIG_W-1:0]    lane_sin;
-  pol_pq_t   [POLS-1:0]                             lane_pq;
-  cmat_t     [POLS-1:0]                             c_matrix;
-  logic      [SYM_W-1:0]                            seed_point;
-  logic                                             seed_sample;
-  iq_t       [POLS-1:0]                             r_tap_q [R_DELAY];
-  logic signed [POLS-1:0][1:0][TRIG_W-1:0]          cs_tap_q[CS_DELAY];
-  iq_sample_t [POLS-1:0]                            sample_q;
-  iq_sample_t [POLS-1:0]                            sample;
-  logic                                             sample_valid_q;
-  lane_ctl_t                                        stat_ctl_q[2];
-  logic signed [POLS-1:0][ERR_W-1:0]                err_tap_q;
-  logic      [POLS-1:0][SQ_W-1:0]                   err_sq_q;
-  logic      [POLS-1:0][ACC_W-1:0]                  err_acc_q;
-  logic      [POLS-1:0][ACC_W-1:0]                  err_acc_next;
-  logic      [15:0]                                 count_q;
-  logic      [15:0]                                 count_next;
+  lane_ctl_t                                         ctl_q          [  STAGES];
+  stage_cfg_t                                        cfg_q          [  STAGES];
+  lane_ctl_t                                         ctl_in;
+  logic                                              sf_start;
+  logic        [ POLS-1:0][  LANES-1:0][PHASE_W-1:0] head_phase;
+  logic        [ POLS-1:0][  LANES-1:0][INTEG_W-1:0] lane_integ;
+  logic        [ POLS-1:0][INTEG_W-1:0]              seed;
+  logic signed [ POLS-1:0][  LANES-1:0][  ERR_W-1:0] lane_err;
+  logic signed [ POLS-1:0][  LANES-1:0][ TRIG_W-1:0] lane_cos;
+  logic signed [ POLS-1:0][  LANES-1:0][ TRIG_W-1:0] lane_sin;
+  pol_pq_t     [ POLS-1:0]                           lane_pq;
+  cmat_t       [ POLS-1:0]                           c_matrix;
+  logic        [SYM_W-1:0]                           seed_point;
+  logic                                              seed_sample;
+  iq_t         [ POLS-1:0]                           r_tap_q        [ R_DELAY];
+  logic signed [ POLS-1:0][        1:0][ TRIG_W-1:0] cs_tap_q       [CS_DELAY];
+  iq_sample_t  [ POLS-1:0]                           sample_q;
+  iq_sample_t  [ POLS-1:0]                           sample;
+  logic                                              sample_valid_q;
+  lane_ctl_t                                         stat_ctl_q     [       2];
+  logic signed [ POLS-1:0][  ERR_W-1:0]              err_tap_q;
+  logic        [ POLS-1:0][   SQ_W-1:0]              err_sq_q;
+  logic        [ POLS-1:0][  ACC_W-1:0]              err_acc_q;
+  logic        [ POLS-1:0][  ACC_W-1:0]              err_acc_next;
+  logic        [     15:0]                           count_q;
+  logic        [     15:0]                           count_next;
 
-  assign ctl_in = xin_pll_ctl;
+  assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;
 
   // control and configuration pipeline
@@ -86,58 +86,58 @@ module lds_pll
 
   // head phases
   lds_headphase u_headphase (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .foe_pll_tap     (foe_pll_tap),
-    .xin_pll_next_buf(xin_pll_next_buf),
-    .xin_pll_accept  (xin_pll_accept),
-    .read_buf        (ctl_q[0].buf_id),
-    .head_phase      (head_phase)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .foe_pll_tap     (foe_pll_tap),
+      .xin_pll_next_buf(xin_pll_next_buf),
+      .xin_pll_accept  (xin_pll_accept),
+      .read_buf        (ctl_q[0].buf_id),
+      .head_phase      (head_phase)
   );
 
   // integrator seed
-  assign seed_point = (cfg_q[1].s_half ? SYM_W'(S_MAX / 2) : SYM_W'(S_MAX)) - SYM_W'(SEED_LEAD);
+  assign seed_point  = (cfg_q[1].s_half ? SYM_W'(S_MAX / 2) : SYM_W'(S_MAX)) - SYM_W'(SEED_LEAD);
   assign seed_sample = ctl_q[1].valid && (ctl_q[1].j == seed_point);
 
   lds_pll_seed u_seed (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .sample          (seed_sample),
-    .lane_integ      (lane_integ),
-    .start           (sf_start),
-    .first_after_lock(xin_pll_tag.hdr.first_after_lock),
-    .foe_delta       (xin_pll_tag.hdr.foe_delta),
-    .seed            (seed)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sample          (seed_sample),
+      .lane_integ      (lane_integ),
+      .start           (sf_start),
+      .first_after_lock(xin_pll_tag.hdr.first_after_lock),
+      .foe_delta       (xin_pll_tag.hdr.foe_delta),
+      .seed            (seed)
   );
 
   // lanes
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lds_pll_lane u_lane (
-        .clk          (clk),
-        .in_valid     (ctl_in.valid),
-        .in_r         (pol == 0 ? xin_pll_data.x[lane] : xin_pll_data.y[lane]),
-        .in_c         (c_matrix[pol]),
-        .load         (ctl_q[0].valid && ctl_q[0].first),
-        .load_phase   (head_phase[pol][lane]),
-        .load_integ   (seed[pol]),
-        .product_valid(ctl_q[0].valid),
-        .table_valid  (ctl_q[1].valid),
-        .filter_use   (ctl_q[1].j >= SYM_W'(FILTER_DELAY)),
-        .filter_kp    (cfg_q[1].kp),
-        .filter_ki    (cfg_q[1].ki),
-        .filter_joint (cfg_q[1].joint),
-        .rotate_valid (ctl_q[2].valid),
-        .slice_valid  (ctl_q[3].valid),
-        .slice_fmt    (cfg_q[3].fmt),
-        .detect_valid (ctl_q[4].valid),
-        .detect_fmt   (cfg_q[4].fmt),
-        .partner_err  (lane_err[POLS-1-pol][lane]),
-        .lane_pq      (lane_pq[pol][lane]),
-        .lane_err     (lane_err[pol][lane]),
-        .lane_cos     (lane_cos[pol][lane]),
-        .lane_sin     (lane_sin[pol][lane]),
-        .lane_integ   (lane_integ[pol][lane])
+          .clk          (clk),
+          .in_valid     (ctl_in.valid),
+          .in_r         (pol == 0 ? xin_pll_data.x[lane] : xin_pll_data.y[lane]),
+          .in_c         (c_matrix[pol]),
+          .load         (ctl_q[0].valid && ctl_q[0].first),
+          .load_phase   (head_phase[pol][lane]),
+          .load_integ   (seed[pol]),
+          .product_valid(ctl_q[0].valid),
+          .table_valid  (ctl_q[1].valid),
+          .filter_use   (ctl_q[1].j >= SYM_W'(FILTER_DELAY)),
+          .filter_kp    (cfg_q[1].kp),
+          .filter_ki    (cfg_q[1].ki),
+          .filter_joint (cfg_q[1].joint),
+          .rotate_valid (ctl_q[2].valid),
+          .slice_valid  (ctl_q[3].valid),
+          .slice_fmt    (cfg_q[3].fmt),
+          .detect_valid (ctl_q[4].valid),
+          .detect_fmt   (cfg_q[4].fmt),
+          .partner_err  (lane_err[POLS-1-pol][lane]),
+          .lane_pq      (lane_pq[pol][lane]),
+          .lane_err     (lane_err[pol][lane]),
+          .lane_cos     (lane_cos[pol][lane]),
+          .lane_sin     (lane_sin[pol][lane]),
+          .lane_integ   (lane_integ[pol][lane])
       );
     end
   end
@@ -200,14 +200,14 @@ module lds_pll
 
   // iq estimator
   lds_iqest u_iqest (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pll_iq_start (ctl_in.valid && (ctl_in.j[$clog2(BLOCK)-1:0] == '0)),
-    .pll_iq_j     (ctl_in.j),
-    .pll_iq_cfg   (xin_pll_tag.hdr.cfg),
-    .pll_iq_sample(sample),
-    .iq_pll_c     (c_matrix),
-    .iq_mon_stat  (iq_mon_stat)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pll_iq_start (ctl_in.valid && (ctl_in.j[$clog2(BLOCK)-1:0] == '0)),
+      .pll_iq_j     (ctl_in.j),
+      .pll_iq_cfg   (xin_pll_tag.hdr.cfg),
+      .pll_iq_sample(sample),
+      .iq_pll_c     (c_matrix),
+      .iq_mon_stat  (iq_mon_stat)
   );
 
   // phase-error statistics
@@ -249,12 +249,12 @@ module lds_pll
     end else begin
       if (stat_ctl_q[1].valid) begin
         err_acc_q <= err_acc_next;
-        count_q <= count_next;
+        count_q   <= count_next;
       end
       pll_mon_stat.valid <= stat_ctl_q[1].valid && stat_ctl_q[1].last;
       if (stat_ctl_q[1].valid && stat_ctl_q[1].last) begin
         pll_mon_stat.err_sq <= err_acc_next;
-        pll_mon_stat.count <= {POLS{count_next}};
+        pll_mon_stat.count  <= {POLS{count_next}};
       end
     end
   end
@@ -266,7 +266,7 @@ module lds_pll
     end
   end
 
-  assign pll_bps_ctl = ctl_q[OUT_STAGE];
+  assign pll_bps_ctl  = ctl_q[OUT_STAGE];
   assign pll_bps_pq.x = lane_pq[0];
   assign pll_bps_pq.y = lane_pq[1];
 

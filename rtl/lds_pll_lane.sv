@@ -2,30 +2,30 @@ module lds_pll_lane
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              in_valid,
-  input  iq_t                               in_r,
-  input  cmat_t                             in_c,
-  input  logic                              load,
-  input  logic        [       PHASE_W-1:0]  load_phase,
-  input  logic signed [       INTEG_W-1:0]  load_integ,
-  input  logic                              product_valid,
-  input  logic                              table_valid,
-  input  logic                              filter_use,
-  input  logic        [               3:0]  filter_kp,
-  input  logic        [               3:0]  filter_ki,
-  input  logic                              filter_joint,
-  input  logic                              rotate_valid,
-  input  logic                              slice_valid,
-  input  fmt_e                              slice_fmt,
-  input  logic                              detect_valid,
-  input  fmt_e                              detect_fmt,
-  input  logic signed [         ERR_W-1:0]  partner_err,
-  output pq_t                               lane_pq,
-  output logic signed [         ERR_W-1:0]  lane_err,
-  output logic signed [        TRIG_W-1:0]  lane_cos,
-  output logic signed [        TRIG_W-1:0]  lane_sin,
-  output logic signed [       INTEG_W-1:0]  lane_integ
+    input  logic                      clk,
+    input  logic                      in_valid,
+    input  iq_t                       in_r,
+    input  cmat_t                     in_c,
+    input  logic                      load,
+    input  logic        [PHASE_W-1:0] load_phase,
+    input  logic signed [INTEG_W-1:0] load_integ,
+    input  logic                      product_valid,
+    input  logic                      table_valid,
+    input  logic                      filter_use,
+    input  logic        [        3:0] filter_kp,
+    input  logic        [        3:0] filter_ki,
+    input  logic                      filter_joint,
+    input  logic                      rotate_valid,
+    input  logic                      slice_valid,
+    input  fmt_e                      slice_fmt,
+    input  logic                      detect_valid,
+    input  fmt_e                      detect_fmt,
+    input  logic signed [  ERR_W-1:0] partner_err,
+    output pq_t                       lane_pq,
+    output logic signed [  ERR_W-1:0] lane_err,
+    output logic signed [ TRIG_W-1:0] lane_cos,
+    output logic signed [ TRIG_W-1:0] lane_sin,
+    output logic signed [INTEG_W-1:0] lane_integ
 );
   /*verilator no_inline_module*/
 
@@ -49,7 +49,9 @@ module lds_pll_lane
     logic [RECIP_W-2:0] magnitude;
     row = a[LEVEL_W-1] ? 2'(~a[2:1]) : a[2:1];
     col = b[LEVEL_W-1] ? 2'(~b[2:1]) : b[2:1];
-    case ({row, col})
+    case ({
+      row, col
+    })
       4'h0: magnitude = 9'd326;
       4'h1: magnitude = 9'd65;
       4'h2: magnitude = 9'd25;
@@ -84,31 +86,31 @@ module lds_pll_lane
     logic signed [ROT_W-1:0] w_q;
   } rot_sum_t;
 
-  iq_t                               r_q;
-  pre_sum_t                          pre_next;
-  pre_sum_t                          pre_q;
-  pq_t                               pq_next;
-  pq_t                               pq_q;
-  logic        [      PHASE_W-1:0]   phase_q;
-  logic signed [      INTEG_W-1:0]   integ_q;
-  logic signed [       TRIG_W-1:0]   cos_value;
-  logic signed [       TRIG_W-1:0]   sin_value;
-  rot_sum_t                          rot_next;
-  rot_sum_t                          rot_q;
-  pq_t                               out_next;
-  pq_t                               out_q;
-  logic signed [     LEVEL_W-1:0]    level_i;
-  logic signed [     LEVEL_W-1:0]    level_q;
-  logic signed [     RECIP_W-1:0]    gain_u_q;
-  logic signed [     RECIP_W-1:0]    gain_v_q;
+  iq_t                                  r_q;
+  pre_sum_t                             pre_next;
+  pre_sum_t                             pre_q;
+  pq_t                                  pq_next;
+  pq_t                                  pq_q;
+  logic        [           PHASE_W-1:0] phase_q;
+  logic signed [           INTEG_W-1:0] integ_q;
+  logic signed [            TRIG_W-1:0] cos_value;
+  logic signed [            TRIG_W-1:0] sin_value;
+  rot_sum_t                             rot_next;
+  rot_sum_t                             rot_q;
+  pq_t                                  out_next;
+  pq_t                                  out_q;
+  logic signed [           LEVEL_W-1:0] level_i;
+  logic signed [           LEVEL_W-1:0] level_q;
+  logic signed [           RECIP_W-1:0] gain_u_q;
+  logic signed [           RECIP_W-1:0] gain_v_q;
   logic signed [ERR_W+RECIP_W+PQ_W-1:0] cross_value;
   logic signed [ERR_W+RECIP_W+PQ_W-1:0] cross_shifted;
-  logic signed [        ERR_W-1:0]   err_q;
-  logic signed [       FILT_W-1:0]   filter_in;
-  logic signed [      PHASE_W-1:0]   prop_step;
-  logic signed [    INTEG_W+1:0]     integ_step;
-  logic signed [    INTEG_W+1:0]     integ_sum;
-  logic        [      SHIFT_W-1:0]   prop_shift;
+  logic signed [             ERR_W-1:0] err_q;
+  logic signed [            FILT_W-1:0] filter_in;
+  logic signed [           PHASE_W-1:0] prop_step;
+  logic signed [           INTEG_W+1:0] integ_step;
+  logic signed [           INTEG_W+1:0] integ_sum;
+  logic        [           SHIFT_W-1:0] prop_shift;
 
   // input register
   always_ff @(posedge clk) begin
@@ -119,10 +121,14 @@ module lds_pll_lane
 
   // p = C r, q = C J r
   always_comb begin
-    pre_next.p_i = PRE_W'($signed(in_c[0]) * r_q.i) + PRE_W'($signed(in_c[1]) * r_q.q) + PRE_W'(1 << (C_FRAC - 1));
-    pre_next.p_q = PRE_W'($signed(in_c[2]) * r_q.i) + PRE_W'($signed(in_c[3]) * r_q.q) + PRE_W'(1 << (C_FRAC - 1));
-    pre_next.q_i = PRE_W'($signed(in_c[1]) * r_q.i) - PRE_W'($signed(in_c[0]) * r_q.q) + PRE_W'(1 << (C_FRAC - 1));
-    pre_next.q_q = PRE_W'($signed(in_c[3]) * r_q.i) - PRE_W'($signed(in_c[2]) * r_q.q) + PRE_W'(1 << (C_FRAC - 1));
+    pre_next.p_i = PRE_W'($signed(in_c[0]) * r_q.i) + PRE_W'($signed(in_c[1]) * r_q.q) +
+        PRE_W'(1 << (C_FRAC - 1));
+    pre_next.p_q = PRE_W'($signed(in_c[2]) * r_q.i) + PRE_W'($signed(in_c[3]) * r_q.q) +
+        PRE_W'(1 << (C_FRAC - 1));
+    pre_next.q_i = PRE_W'($signed(in_c[1]) * r_q.i) - PRE_W'($signed(in_c[0]) * r_q.q) +
+        PRE_W'(1 << (C_FRAC - 1));
+    pre_next.q_q = PRE_W'($signed(in_c[3]) * r_q.i) - PRE_W'($signed(in_c[2]) * r_q.q) +
+        PRE_W'(1 << (C_FRAC - 1));
   end
 
   always_ff @(posedge clk) begin
@@ -144,10 +150,10 @@ module lds_pll_lane
 
   // sine and cosine of the lane phase
   lds_sincos u_sincos (
-    .clk      (clk),
-    .index    (phase_q[PHASE_W-1-:TRIG_IDX_W]),
-    .cos_value(cos_value),
-    .sin_value(sin_value)
+      .clk      (clk),
+      .index    (phase_q[PHASE_W-1-:TRIG_IDX_W]),
+      .cos_value(cos_value),
+      .sin_value(sin_value)
   );
 
   // z = C R(-theta) r, w = C J R(-theta) r
@@ -206,7 +212,7 @@ module lds_pll_lane
       filter_in = FILT_W'(err_q) <<< 1;
     end
     prop_shift = SHIFT_W'(filter_kp) + SHIFT_W'(1);
-    prop_step = PHASE_W'(filter_in >>> prop_shift);
+    prop_step  = PHASE_W'(filter_in >>> prop_shift);
     if (filter_ki > 4'd7) begin
       integ_step = (INTEG_W + 2)'(filter_in >>> (filter_ki - 4'd7));
     end else begin

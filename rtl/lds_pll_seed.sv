@@ -2,14 +2,14 @@ module lds_pll_seed
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
-  input  logic                                          sample,
-  input  logic        [POLS-1:0][LANES-1:0][INTEG_W-1:0] lane_integ,
-  input  logic                                          start,
-  input  logic                                          first_after_lock,
-  input  logic signed [FREQ_W-1:0]                      foe_delta,
-  output logic        [POLS-1:0][INTEG_W-1:0]           seed
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               sample,
+    input  logic        [  POLS-1:0][  LANES-1:0][INTEG_W-1:0] lane_integ,
+    input  logic                                               start,
+    input  logic                                               first_after_lock,
+    input  logic signed [FREQ_W-1:0]                           foe_delta,
+    output logic        [  POLS-1:0][INTEG_W-1:0]              seed
 );
 
   localparam int unsigned LEVELS = $clog2(LANES);
@@ -35,9 +35,9 @@ module lds_pll_seed
   assign sample_stage = {sample_q, sample};
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-    logic signed [SUM_W-1:0]   node_value[2:2*LANES-1];
+    logic signed [  SUM_W-1:0] node_value[2:2*LANES-1];
     logic signed [INTEG_W-1:0] mean_q;
-    logic signed [DIFF_W-1:0]  corrected;
+    logic signed [ DIFF_W-1:0] corrected;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_leaf
       assign node_value[LANES+lane] = SUM_W'($signed(lane_integ[pol][lane]));

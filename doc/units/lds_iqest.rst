@@ -93,4 +93,4 @@ Status
 Timing
 ------
 
-The sample of symbol j reaches lds_iqest 6 cycles after the symbol was on ``xin_pll_ctl``. The sum of block n is complete 3 cycles later and its step is ready 4 cycles later, 9 cycles after the last symbol of block n was on ``xin_pll_ctl``. Blocks hold 16 clocks without a gap, so the step of block n is always ready before block n + 2 starts. Two step registers, chosen by the parity of n, hold the step of block n - 1 while block n + 1 starts after a gap.
+The sample of symbol j reaches lds_iqest 6 cycles after the symbol was on ``xin_pll_ctl``, and the step of a block is held 10 cycles after its last symbol was there. A block holds 16 clocks without a gap, so the step of block n is always held before block n + 2 starts. Two step registers keep the step of block n - 1 while block n + 1 starts after a gap. They are selected by bit 4 of j, which is the parity of n because every superframe holds an even number of blocks.

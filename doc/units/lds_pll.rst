@@ -156,7 +156,7 @@ with ``phase`` and ``freq`` the fields of the same tap. This removes the de-rota
 
 Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes.
 
-The head of sub-block k is in the table 9 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 2 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. The bound checker asserts that every entry read at ``ctl.first`` was written after the ``sof`` of its table.
+The head of sub-block k is in the table 9 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 2 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 5 cycles of slack at LANES = 128 and S = 256.
 
 Integrator seed
 ---------------
@@ -212,4 +212,4 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that the filter uses the error of the symbol four places before the one at the table and never one of the previous superframe, that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that lane 0 starts every superframe from its head-table entry, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that the buffer bound at an accept belongs to a ``sof`` no more than S_MAX cycles old, and that no element of C wraps.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.

@@ -2,25 +2,25 @@ module lds_pll_chk
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input lane_ctl_t                                 xin_pll_ctl,
-    input logic                                      xin_pll_accept,
-    input lane_ctl_t                                 pll_bps_ctl,
-    input lane_ctl_t                                 ctl_load,
-    input lane_ctl_t                                 ctl_table,
-    input lane_ctl_t                                 ctl_error,
-    input logic        [PHASE_W-1:0]                 lane_phase,
-    input logic        [PHASE_W-1:0]                 head_entry,
-    input logic                                      head_sof,
-    input logic                                      head_table,
-    input logic                                      head_write,
-    input logic                                      head_write_table,
-    input logic        [LANE_W-1:0]                  head_write_sub_block,
-    input logic        [1:0]                         head_bind,
-    input logic        [POLS-1:0]                    iq_update,
-    input cmat_t       [POLS-1:0]                    iq_c,
-    input logic signed [POLS-1:0][3:0][STEP_W-1:0]   iq_step
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input lane_ctl_t                                  xin_pll_ctl,
+    input logic                                       xin_pll_accept,
+    input lane_ctl_t                                  pll_bps_ctl,
+    input lane_ctl_t                                  ctl_load,
+    input lane_ctl_t                                  ctl_table,
+    input lane_ctl_t                                  ctl_error,
+    input logic        [PHASE_W-1:0]                  lane_phase,
+    input logic        [PHASE_W-1:0]                  head_entry,
+    input logic                                       head_sof,
+    input logic                                       head_table,
+    input logic                                       head_write,
+    input logic                                       head_write_table,
+    input logic        [ LANE_W-1:0]                  head_write_sub_block,
+    input logic        [        1:0]                  head_bind,
+    input logic        [   POLS-1:0]                  iq_update,
+    input cmat_t       [   POLS-1:0]                  iq_c,
+    input logic signed [   POLS-1:0][3:0][STEP_W-1:0] iq_step
 );
 
   localparam int unsigned LATENCY = 5;
@@ -45,7 +45,7 @@ module lds_pll_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written_q <= '0;
+      written_q  <= '0;
       accepted_q <= 1'b1;
     end else begin
       if (head_sof) begin
@@ -74,11 +74,15 @@ module lds_pll_chk
   lanes_run_without_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
     xin_pll_ctl.valid && !xin_pll_ctl.last |=> xin_pll_ctl.valid && !xin_pll_ctl.first &&
-      xin_pll_ctl.j == $past(xin_pll_ctl.j) + SYM_W'(1));
+      xin_pll_ctl.j == $past(
+      xin_pll_ctl.j
+  ) + SYM_W'(1));
 
   head_loaded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctl_load.valid && ctl_load.first |=> lane_phase == $past(head_entry));
+    ctl_load.valid && ctl_load.first |=> lane_phase == $past(
+      head_entry
+  ));
 
   head_written_before_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,35 +94,42 @@ module lds_pll_chk
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar n = 0; n < 4; n++) begin : g_element
       c_never_wraps :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        iq_update[pol] |->
-          ($signed($past(iq_step[pol][n])) >= 0 ?
-            $signed(iq_c[pol][n]) >= $signed($past(iq_c[pol][n])) :
-            $signed(iq_c[pol][n]) <= $signed($past(iq_c[pol][n]))));
+      assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] |-> ($signed(
+          $past(iq_step[pol][n])
+      ) >= 0 ? $signed(
+          iq_c[pol][n]
+      ) >= $signed(
+          $past(iq_c[pol][n])
+      ) : $signed(
+          iq_c[pol][n]
+      ) <= $signed(
+          $past(iq_c[pol][n])
+      )));
     end
   end
 
 endmodule
 
 bind lds_pll lds_pll_chk u_lds_pll_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .xin_pll_ctl         (xin_pll_ctl),
-    .xin_pll_accept      (xin_pll_accept),
-    .pll_bps_ctl         (pll_bps_ctl),
-    .ctl_load            (ctl_q[0]),
-    .ctl_table           (ctl_q[1]),
-    .ctl_error           (ctl_q[5]),
-    .lane_phase          (g_pol[0].g_lane[0].u_lane.phase_q),
-    .head_entry          (head_phase[0][0]),
-    .head_sof            (u_headphase.tap_sof),
-    .head_table          (u_headphase.table_sel_q),
-    .head_write          (&u_headphase.angle_valid),
-    .head_write_table    (u_headphase.tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel),
+    .clk(clk),
+    .rst_n(rst_n),
+    .xin_pll_ctl(xin_pll_ctl),
+    .xin_pll_accept(xin_pll_accept),
+    .pll_bps_ctl(pll_bps_ctl),
+    .ctl_load(ctl_q[0]),
+    .ctl_table(ctl_q[1]),
+    .ctl_error(ctl_q[5]),
+    .lane_phase(g_pol[0].g_lane[0].u_lane.phase_q),
+    .head_entry(head_phase[0][0]),
+    .head_sof(u_headphase.tap_sof),
+    .head_table(u_headphase.table_sel_q),
+    .head_write(&u_headphase.angle_valid),
+    .head_write_table(u_headphase.tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel),
     .head_write_sub_block(u_headphase.tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block),
-    .head_bind           (u_headphase.table_bind_q),
-    .iq_update           (iq_mon_stat.update),
-    .iq_c                (iq_mon_stat.c),
-    .iq_step             ({u_iqest.g_pol[1].step_q[u_iqest.g_pol[1].slot],
-                           u_iqest.g_pol[0].step_q[u_iqest.g_pol[0].slot]})
+    .head_bind(u_headphase.table_bind_q),
+    .iq_update(iq_mon_stat.update),
+    .iq_c(iq_mon_stat.c),
+    .iq_step({
+      u_iqest.g_pol[1].step_q[u_iqest.g_pol[1].slot], u_iqest.g_pol[0].step_q[u_iqest.g_pol[0].slot]
+    })
 );

@@ -1,17 +1,17 @@
 module lds_cordic
   import lds_pkg::*;
 #(
-  parameter int unsigned IN_W = 16,
-  parameter int unsigned ITERATIONS = 18,
-  parameter int unsigned STAGE_ITERATIONS = 1
+    parameter int unsigned IN_W = 16,
+    parameter int unsigned ITERATIONS = 18,
+    parameter int unsigned STAGE_ITERATIONS = 1
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   in_valid,
-  input  logic signed [IN_W-1:0] in_x,
-  input  logic signed [IN_W-1:0] in_y,
-  output logic                   out_valid,
-  output logic [    PHASE_W-1:0] out_phase
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  logic signed [   IN_W-1:0] in_x,
+    input  logic signed [   IN_W-1:0] in_y,
+    output logic                      out_valid,
+    output logic        [PHASE_W-1:0] out_phase
 );
 
   localparam int unsigned GUARD = 2;
@@ -70,11 +70,11 @@ module lds_cordic
     return result;
   endfunction
 
-  vector_t                  start;
-  vector_t                  stage_q [STAGES+1];
-  logic    [    STAGES:0]   valid_q;
-  logic signed [VEC_W-1:0]  x_wide;
-  logic signed [VEC_W-1:0]  y_wide;
+  vector_t                 start;
+  vector_t                 stage_q [STAGES+1];
+  logic        [ STAGES:0] valid_q;
+  logic signed [VEC_W-1:0] x_wide;
+  logic signed [VEC_W-1:0] y_wide;
 
   // half-plane fold
   assign x_wide = VEC_W'(in_x) <<< GUARD;

@@ -8,60 +8,60 @@ module tb;
   localparam int unsigned META = 13;
   localparam int unsigned LOOP_DELAY = 5;
 
-  logic                        clk;
-  logic                        rst_n;
-  head_tap_t                   foe_pll_tap;
-  logic                        xin_pll_next_buf;
-  logic                        xin_pll_accept;
-  lane_ctl_t                   xin_pll_ctl;
-  beat_t                       xin_pll_data;
-  sf_tag_t                     xin_pll_tag;
-  lane_ctl_t                   pll_bps_ctl;
-  lanes_pq_t                   pll_bps_pq;
-  sf_tag_t                     pll_bps_tag;
-  pll_stat_t                   pll_mon_stat;
-  iq_stat_t                    iq_mon_stat;
+  logic                       clk;
+  logic                       rst_n;
+  head_tap_t                  foe_pll_tap;
+  logic                       xin_pll_next_buf;
+  logic                       xin_pll_accept;
+  lane_ctl_t                  xin_pll_ctl;
+  beat_t                      xin_pll_data;
+  sf_tag_t                    xin_pll_tag;
+  lane_ctl_t                  pll_bps_ctl;
+  lanes_pq_t                  pll_bps_pq;
+  sf_tag_t                    pll_bps_tag;
+  pll_stat_t                  pll_mon_stat;
+  iq_stat_t                   iq_mon_stat;
 
-  logic [63:0]                 sched_mem [MAX_CYCLES];
-  logic [191:0]                frame_mem [MAX_FRAMES];
-  logic [215:0]                head_mem  [MAX_HEADS];
-  logic [40*LANES-1:0]         data_mem  [MAX_FRAMES*S_MAX];
-  logic [96*LANES-1:0]         exp_mem   [MAX_FRAMES*S_MAX];
-  logic [135:0]                block_mem [MAX_FRAMES*BLOCKS];
-  logic [111:0]                stat_mem  [MAX_FRAMES];
-  logic [31:0]                 meta_mem  [META];
+  logic        [        63:0] sched_mem        [       MAX_CYCLES];
+  logic        [       191:0] frame_mem        [       MAX_FRAMES];
+  logic        [       215:0] head_mem         [        MAX_HEADS];
+  logic        [40*LANES-1:0] data_mem         [ MAX_FRAMES*S_MAX];
+  logic        [96*LANES-1:0] exp_mem          [ MAX_FRAMES*S_MAX];
+  logic        [       135:0] block_mem        [MAX_FRAMES*BLOCKS];
+  logic        [       111:0] stat_mem         [       MAX_FRAMES];
+  logic        [        31:0] meta_mem         [             META];
 
-  int unsigned                 cycles;
-  int unsigned                 frames;
-  int unsigned                 errors;
-  int unsigned                 symbols_checked;
-  int unsigned                 blocks_checked;
-  int unsigned                 stats_checked;
-  int                          out_frame;
-  int                          lane_frame;
-  int                          stat_frame;
-  int                          block_pending;
-  int unsigned                 block_count;
-  int unsigned                 sat_count;
-  int                          delay_found;
-  logic                        delay_armed;
-  string                       vec;
-  string                       name;
+  int unsigned                cycles;
+  int unsigned                frames;
+  int unsigned                errors;
+  int unsigned                symbols_checked;
+  int unsigned                blocks_checked;
+  int unsigned                stats_checked;
+  int                         out_frame;
+  int                         lane_frame;
+  int                         stat_frame;
+  int                         block_pending;
+  int unsigned                block_count;
+  int unsigned                sat_count;
+  int                         delay_found;
+  logic                       delay_armed;
+  string                      vec;
+  string                      name;
 
   lds_pll dut (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .foe_pll_tap     (foe_pll_tap),
-    .xin_pll_next_buf(xin_pll_next_buf),
-    .xin_pll_accept  (xin_pll_accept),
-    .xin_pll_ctl     (xin_pll_ctl),
-    .xin_pll_data    (xin_pll_data),
-    .xin_pll_tag     (xin_pll_tag),
-    .pll_bps_ctl     (pll_bps_ctl),
-    .pll_bps_pq      (pll_bps_pq),
-    .pll_bps_tag     (pll_bps_tag),
-    .pll_mon_stat    (pll_mon_stat),
-    .iq_mon_stat     (iq_mon_stat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .foe_pll_tap     (foe_pll_tap),
+      .xin_pll_next_buf(xin_pll_next_buf),
+      .xin_pll_accept  (xin_pll_accept),
+      .xin_pll_ctl     (xin_pll_ctl),
+      .xin_pll_data    (xin_pll_data),
+      .xin_pll_tag     (xin_pll_tag),
+      .pll_bps_ctl     (pll_bps_ctl),
+      .pll_bps_pq      (pll_bps_pq),
+      .pll_bps_tag     (pll_bps_tag),
+      .pll_mon_stat    (pll_mon_stat),
+      .iq_mon_stat     (iq_mon_stat)
   );
 
   function automatic sf_tag_t frame_tag(input int frame);
@@ -108,7 +108,7 @@ module tb;
     for (int n = 0; n < 4; n++) begin
       real value;
       real target;
-      value = real'($signed(c[pol][n]));
+      value  = real'($signed(c[pol][n]));
       target = real'($signed(meta_mem[4+4*pol+n][15:0]));
       diff += (value - target) * (value - target);
       norm += target * target;
@@ -170,7 +170,7 @@ module tb;
       @(negedge clk);
       check_outputs();
 
-      event_word = sched_mem[cycle];
+      event_word  = sched_mem[cycle];
       foe_pll_tap = '0;
       if (event_word[0]) begin
         foe_pll_tap = head_tap(int'(event_word[39:24]), event_word[2]);
@@ -190,7 +190,7 @@ module tb;
         xin_pll_ctl.j = SYM_W'(j);
         xin_pll_data = data_mem[frame*S_MAX+j];
         if (event_word[6]) begin
-          lane_frame = frame;
+          lane_frame  = frame;
           xin_pll_tag = frame_tag(frame);
         end
         if (j % 16 == 0) begin
@@ -263,11 +263,11 @@ module tb;
             for (int lane = 0; lane < LANES; lane++) begin
               logic [47:0] got;
               logic [47:0] want;
-              got = pll_bps_pq[48*(pol*LANES+lane)+:48];
+              got  = pll_bps_pq[48*(pol*LANES+lane)+:48];
               want = expected[48*(pol*LANES+lane)+:48];
               if (got != want) begin
-                $display("FAIL superframe %0d j %0d pol %0d lane %0d got %h expected %h", out_frame,
-                         pll_bps_ctl.j, pol, lane, got, want);
+                $display("FAIL superframe %0d j %0d pol %0d lane %0d got %h expected %h",
+                         out_frame, pll_bps_ctl.j, pol, lane, got, want);
               end
             end
           end
@@ -296,8 +296,9 @@ module tb;
         real error_y;
         error_x = frobenius(iq_mon_stat.c, 0);
         error_y = frobenius(iq_mon_stat.c, 1);
-        $display("C after %0d lane clocks (%0d symbols per polarization at LANES = 128): %.2f%% and %.2f%% from the target",
-                 16 * block_count, 16 * 128 * block_count, 100.0 * error_x, 100.0 * error_y);
+        $display(
+            "C after %0d lane clocks (%0d symbols per polarization at LANES = 128): %.2f%% and %.2f%% from the target",
+            16 * block_count, 16 * 128 * block_count, 100.0 * error_x, 100.0 * error_y);
         if (error_x > 0.02 || error_y > 0.02) begin
           $display("FAIL C not within 2%% of the target");
           errors++;
