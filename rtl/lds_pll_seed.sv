@@ -13,7 +13,7 @@ module lds_pll_seed
 );
 
   localparam int unsigned LEVELS = $clog2(LANES);
-  localparam int unsigned STAGES = (LEVELS + 1) / 2;
+  localparam int unsigned STAGES = LEVELS;
   localparam int unsigned SUM_W = INTEG_W + LEVELS;
   localparam int unsigned DIFF_W = INTEG_W + 2;
 
@@ -43,26 +43,18 @@ module lds_pll_seed
       assign node_value[LANES+lane] = SUM_W'($signed(lane_integ[pol][lane]));
     end
 
-    // adder tree, registered at every second level and at the root
+    // adder tree, one registered level per cycle
     for (genvar node = 2; node < LANES; node++) begin : g_node
       localparam int unsigned LEVEL = LEVELS - $clog2(node + 1) + 1;
-      logic signed [SUM_W-1:0] sum;
+      logic signed [SUM_W-1:0] sum_q;
 
-      assign sum = node_value[2*node] + node_value[2*node+1];
-
-      if (LEVEL % 2 == 0) begin : g_reg
-        logic signed [SUM_W-1:0] sum_q;
-
-        always_ff @(posedge clk) begin
-          if (sample_stage[LEVEL/2-1]) begin
-            sum_q <= sum;
-          end
+      always_ff @(posedge clk) begin
+        if (sample_stage[LEVEL-1]) begin
+          sum_q <= node_value[2*node] + node_value[2*node+1];
         end
-
-        assign node_value[node] = sum_q;
-      end else begin : g_comb
-        assign node_value[node] = sum;
       end
+
+      assign node_value[node] = sum_q;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
