@@ -509,7 +509,6 @@ module lds_demap
   logic [POLS-1:0][ACC_W-1:0] noise_acc_q;
   logic [POLS-1:0][NC_W-1:0] noise_n_q;
   logic noise_close_q;
-  logic [POLS-1:0] est_start;
   logic [POLS-1:0] est_done;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
@@ -551,13 +550,35 @@ module lds_demap
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_estimate
     logic [ACC_W-NOISE_LOW-1:0] high;
-    logic [NC_W-1:0] rem;
     logic overflow;
+    logic start_q;
+    logic overflow_q;
+    logic [NC_W-1:0] rem_q;
+    logic [NOISE_W-1:0] low_q;
+    logic [NC_W-1:0] den_q;
 
     assign high = noise_acc_q[pol][ACC_W-1:NOISE_LOW];
-    assign rem = high[NC_W-1:0];
     assign overflow = high >= (ACC_W - NOISE_LOW)'(noise_n_q[pol]);
-    assign est_start[pol] = noise_close_q && noise_n_q[pol] != '0 && !overflow;
+
+    // the division starts one cycle after the window closes, to keep the wide compare off its path
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_q <= 1'b0;
+        overflow_q <= 1'b0;
+      end else begin
+        start_q <= noise_close_q && noise_n_q[pol] != '0 && !overflow;
+        overflow_q <= noise_close_q && noise_n_q[pol] != '0 && overflow;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (noise_close_q) begin
+        rem_q <= high[NC_W-1:0];
+        low_q <= {noise_acc_q[pol][NOISE_LOW-1:0], 4'd0};
+        den_q <= noise_n_q[pol];
+      end
+    end
+
 
     lds_recip #(
         .DEN_W(NC_W),
@@ -565,10 +586,10 @@ module lds_demap
     ) u_recip (
         .clk      (clk),
         .rst_n    (rst_n),
-        .start    (est_start[pol]),
-        .start_rem(rem),
-        .start_low({noise_acc_q[pol][NOISE_LOW-1:0], 4'd0}),
-        .start_den(noise_n_q[pol]),
+        .start    (start_q),
+        .start_rem(rem_q),
+        .start_low(low_q),
+        .start_den(den_q),
         .busy     (est_busy[pol]),
         .done     (est_done[pol]),
         .quotient (est_quotient[pol])
@@ -580,7 +601,7 @@ module lds_demap
         est_q[pol] <= '0;
       end else if (sof_in && skew_demap_hdr.first_after_lock) begin
         est_valid_q[pol] <= 1'b0;
-      end else if (noise_close_q && noise_n_q[pol] != '0 && overflow) begin
+      end else if (overflow_q) begin
         est_valid_q[pol] <= 1'b1;
         est_q[pol] <= '1;
       end else if (est_done[pol]) begin
