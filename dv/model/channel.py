@@ -142,7 +142,8 @@ def carrier_phase(case, count, rng):
     step = rng.normal(0.0, np.sqrt(2 * np.pi * case.linewidth_hz / BAUD), count)
     walk = np.cumsum(step)
 
-    # the tone frequency crosses zero, on its steepest slope, at symbol tone_cross
+    # tone_hz is the peak frequency deviation, so the phase swing is tone_hz / tone_freq_hz radians. The
+    # deviation crosses zero on its steepest (falling) slope at symbol tone_cross, by default mid-stream.
     cross = count // 2 if case.tone_cross is None else case.tone_cross
     tone = np.zeros(count)
     if case.tone_hz:
@@ -203,7 +204,7 @@ def run(case):
     matrices = np.stack([imbalance_matrix(gains[pol], phases[pol]) for pol in range(2)])
     shaped = np.stack([apply_matrix(matrices[pol], apply_skew(symbols[pol], skews[pol])) for pol in range(2)])
 
-    # common carrier, independent noise
+    # both polarizations share one laser, and Es/N0 refers to the ideal data constellation before W
     theta, carrier = carrier_phase(case, count, np.random.default_rng(case.phase_seed))
     analog = shaped * np.exp(1j * theta)
     if case.snr_db is not None:

@@ -1,3 +1,4 @@
+import argparse
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -14,8 +15,8 @@ FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 
 @dataclass
 class Settings:
-    kp: float = 2.0**-4
-    ki: float = 2.0**-10
+    kp_shift: int = 4
+    ki_shift: int = 10
     joint: bool = False
     loop_delay: int = 5
     b: int = 32
@@ -141,9 +142,10 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
             errors[j] = errors[j].mean(axis=0)
         if j == s - 16:
             sample_mean = integrator.mean(axis=1)
-        delayed = errors[j - 4] if j >= 4 else 0.0
-        theta = theta + integrator + settings.kp * delayed
-        integrator = integrator + settings.ki * delayed
+        lag = settings.loop_delay - 1
+        delayed = errors[j - lag] if j >= lag else 0.0
+        theta = theta + integrator + 2.0**-settings.kp_shift * delayed
+        integrator = integrator + 2.0**-settings.ki_shift * delayed
 
         # decimated iq gradient from lane j mod lanes
         lane = j % lanes
@@ -400,10 +402,10 @@ def run(received, settings=None, skip=0):
         else:
             noise = variance
         llr = np.stack([max_log_llr(natural[pol], m, 2 * noise[pol]) for pol in range(2)])
-        estimate = np.array([np.mean(np.abs(natural[pol, used[pol]] - pilot_flat[pol, used[pol]]) ** 2) / 2
-                             if used[pol].any() else np.nan for pol in range(2)])
-        if not np.isnan(estimate).any():
-            variance = estimate
+        for pol in range(2):
+            if used[pol].any():
+                variance = noise.copy() if variance is None else variance
+                variance[pol] = np.mean(np.abs(natural[pol, used[pol]] - pilot_flat[pol, used[pol]]) ** 2) / 2
 
         hard = (llr < 0).astype(np.uint8)
         sent = received.bits[:, start:start + count, :2 * m]
@@ -420,3 +422,25 @@ def run(received, settings=None, skip=0):
     return Result(np.concatenate(bits_out, axis=1), np.concatenate(llr_out, axis=1),
                   np.concatenate(erased_out, axis=1), np.concatenate(data_out), errors, counted,
                   np.stack(iq["history"]), iq["c"], taps, turns_all, np.concatenate(outputs, axis=1))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("--superframes", type=int)
+    parser.add_argument("--lanes", type=int)
+    parser.add_argument("--snr", type=float)
+    parser.add_argument("--skip", type=int, default=1)
+    args = parser.parse_args()
+    overrides = {key: value for key, value in (("superframes", args.superframes), ("lanes", args.lanes),
+                                                ("snr_db", args.snr)) if value is not None}
+    case = channel.Case.load(args.case, **overrides)
+    result = run(channel.run(case), Settings(**case.model), skip=args.skip)
+    print(f"{case.name}: BER {result.ber:.4e} ({result.errors} of {result.counted} bits), "
+          f"erased {result.erased.mean():.4f}")
+    for pol, name in enumerate("XY"):
+        print(f"C {name}: " + " ".join(f"{value:+.5f}" for value in result.c_final[pol].ravel()))
+
+
+if __name__ == "__main__":
+    main()

@@ -7,7 +7,7 @@ import float_model
 
 # CI sizes: 3 superframes of 128 x 512 symbols for BER, 4 for C (2^18 symbols per polarization)
 
-AWGN_SETTINGS = dict(narrow=True, b=32, m=48, kp=2.0**-6, ki=2.0**-12, iq_freeze=True, skew_freeze=True)
+AWGN_SETTINGS = dict(narrow=True, b=32, m=48, kp_shift=6, ki_shift=12, iq_freeze=True, skew_freeze=True)
 
 
 def test_awgn_matches_closed_form():
