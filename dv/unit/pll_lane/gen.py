@@ -15,15 +15,15 @@ def header(first_after_lock=0, foe_delta=0):
 
 
 def stream(outdir, fmt, seed, plan, snr_db=28.0, p_len=64, w=None):
-    """plan: (cfg changes, header, gap, drop, foe_delta) per superframe."""
+    """plan: (cfg changes, first after lock, gap, drop, word step, reset) per superframe."""
     channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db, w=w)
     scenario = pll_stim.Scenario(LANES)
-    for changes, first_after_lock, gap, drop, word_step in plan:
+    for changes, first_after_lock, gap, drop, word_step, *reset in plan:
         cfg = pll_stim.default_cfg(fmt)
         cfg.update(changes)
         size = pll_stim.S_MAX // (2 if cfg["s_half"] else 1)
         data, heads, foe_delta = channel.superframe(size, p_len, word_step)
-        scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, gap, drop)
+        scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, gap, drop, bool(reset))
     scenario.write(outdir)
 
 
@@ -72,6 +72,12 @@ def main():
         ({"s_half": 1}, 0, 0, False, 0),
     ], snr_db=32.0, w=w_small)
     loop_delay(out / "delay")
+    stream(out / "reset", 1, 41, [
+        ({}, 1, 0, False, 0),
+        ({"joint": 1}, 0, 0, False, 0),
+        ({}, 1, 0, False, 0, True),
+        ({}, 0, 0, False, 0),
+    ], snr_db=22.0, w=w_small)
 
 
 if __name__ == "__main__":

@@ -156,9 +156,9 @@ class Scenario:
         self.model = pll_model.Pll(lanes)
         self.extra = {}
 
-    def add(self, cfg, hdr, heads, data, gap=0, drop_after=False):
+    def add(self, cfg, hdr, heads, data, gap=0, drop_after=False, reset_before=False):
         self.frames.append({"cfg": cfg, "hdr": hdr, "heads": heads, "data": data,
-                            "gap": gap, "drop": drop_after})
+                            "gap": gap, "drop": drop_after, "reset": reset_before})
 
     def write(self, outdir, trace_frame=None):
         out = Path(outdir)
@@ -168,8 +168,21 @@ class Scenario:
         sched = {}
         head_lines = []
         start = 40 + SPACING * lanes + LAG
+        buffer = 0
+        resets = 0
         for number, frame in enumerate(self.frames):
             size = frame["data"].shape[2]
+            if frame["reset"] and number > 0:
+                # reset in the middle of the previous superframe, then its lanes stop
+                previous = self.frames[number - 1]
+                reset_cycle = previous["start"] + previous["data"].shape[2] // 2
+                for cycle in range(reset_cycle, start):
+                    sched.get(cycle, {}).pop("lane", None)
+                for cycle in range(reset_cycle, reset_cycle + 3):
+                    sched.setdefault(cycle, {})["reset"] = True
+                start = reset_cycle + 3 + 1 + SPACING * (lanes - 1) + LAG + 1
+                buffer = 0
+                resets += 1
             start += frame["gap"]
             frame["start"] = start
             last_head = start - LAG - 1
@@ -178,9 +191,9 @@ class Scenario:
                 sched.setdefault(cycle, {})["tap"] = (len(head_lines), k == 0)
                 head_lines.append(frame["heads"][k])
                 if k == 0:
-                    sched.setdefault(cycle + ACCEPT_DELAY, {})["accept"] = number % 2
+                    sched.setdefault(cycle + ACCEPT_DELAY, {})["accept"] = buffer
             for j in range(size):
-                sched.setdefault(start + j, {})["lane"] = (number, j, size)
+                sched.setdefault(start + j, {})["lane"] = (number, j, size, buffer)
             if frame["drop"]:
                 # a superframe that the input transposer drops: heads without accept
                 for k in range(lanes):
@@ -188,6 +201,7 @@ class Scenario:
                     sched.setdefault(cycle, {})["tap"] = (len(head_lines), k == 0)
                     head_lines.append(frame["heads"][(k + 3) % lanes])
             start += size
+            buffer ^= 1
         cycles = max(sched) + 40
 
         sched_lines = []
@@ -200,9 +214,11 @@ class Scenario:
             if "accept" in event:
                 word |= (1 << 3) | (event["accept"] << 4)
             if "lane" in event:
-                number, j, size = event["lane"]
+                number, j, size, buffer = event["lane"]
                 word |= (1 << 5) | (int(j == 0) << 6) | (int(j == size - 1) << 7)
-                word |= (number % 2) << 8 | (j << 9) | (number << 40)
+                word |= buffer << 8 | (j << 9) | (number << 40)
+            if event.get("reset"):
+                word |= 1 << 48
             sched_lines.append(hexline(word, 64))
 
         frame_lines = []
@@ -222,6 +238,8 @@ class Scenario:
                     word |= (cfg["iq_c"][pol][n] & 0xFFFF) << (64 + 16 * (4 * pol + n))
             frame_lines.append(hexline(word, 192))
 
+            if frame["reset"]:
+                self.model = pll_model.Pll(lanes)
             trace = [] if trace_frame == number else None
             out_pq, blocks, stats = self.model.superframe(cfg, hdr, frame["heads"], frame["data"],
                                                           trace)
@@ -277,5 +295,6 @@ class Scenario:
             for n in range(4):
                 meta.append(int(round(target[pol][n])) & 0xFFFF)
         meta.append(self.extra.get("min_sat", 0))
+        meta.append(resets)
         (out / "meta.hex").write_text("\n".join(hexline(v, 32) for v in meta) + "\n")
         return self.model

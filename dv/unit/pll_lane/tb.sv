@@ -5,7 +5,7 @@ module tb;
   localparam int unsigned MAX_FRAMES = 80;
   localparam int unsigned MAX_HEADS = MAX_FRAMES * LANES * 2;
   localparam int unsigned BLOCKS = S_MAX / 16;
-  localparam int unsigned META = 13;
+  localparam int unsigned META = 14;
   localparam int unsigned LOOP_DELAY = 5;
 
   logic                       clk;
@@ -38,6 +38,10 @@ module tb;
   int unsigned                blocks_checked;
   int unsigned                stats_checked;
   int                         out_frame;
+  int                         out_first_count;
+  int                         out_last_frame;
+  int unsigned                out_last_count;
+  int                         frame_queue      [                $];
   int                         lane_frame;
   int                         stat_frame;
   int                         block_pending;
@@ -148,6 +152,9 @@ module tb;
     blocks_checked = 0;
     stats_checked = 0;
     out_frame = -1;
+    out_first_count = 0;
+    out_last_frame = -1;
+    out_last_count = 0;
     lane_frame = -1;
     stat_frame = 0;
     block_pending = -1;
@@ -170,7 +177,12 @@ module tb;
       @(negedge clk);
       check_outputs();
 
-      event_word  = sched_mem[cycle];
+      event_word = sched_mem[cycle];
+      rst_n = !event_word[48];
+      if (event_word[48]) begin
+        frame_queue.delete();
+        block_pending = -1;
+      end
       foe_pll_tap = '0;
       if (event_word[0]) begin
         foe_pll_tap = head_tap(int'(event_word[39:24]), event_word[2]);
@@ -192,6 +204,7 @@ module tb;
         if (event_word[6]) begin
           lane_frame  = frame;
           xin_pll_tag = frame_tag(frame);
+          frame_queue.push_back(frame);
         end
         if (j % 16 == 0) begin
           block_pending = frame * BLOCKS + j / 16;
@@ -206,12 +219,13 @@ module tb;
       check_outputs();
     end
 
-    if (out_frame + 1 != int'(frames)) begin
-      $display("FAIL %0d superframes left the lanes, %0d expected", out_frame + 1, frames);
+    if (out_first_count != int'(frames) || out_last_count != frames - meta_mem[13]) begin
+      $display("FAIL %0d superframes started and %0d completed at the output, %0d expected",
+               out_first_count, out_last_count, frames);
       errors++;
     end
-    if (stats_checked != frames) begin
-      $display("FAIL %0d statistics pulses, %0d expected", stats_checked, frames);
+    if (stats_checked != out_last_count) begin
+      $display("FAIL %0d statistics pulses, %0d expected", stats_checked, out_last_count);
       errors++;
     end
     if (meta_mem[2] != 0) begin
@@ -249,7 +263,11 @@ module tb;
     if (pll_bps_ctl.valid) begin
       logic [96*LANES-1:0] expected;
       if (pll_bps_ctl.first) begin
-        out_frame++;
+        if (frame_queue.size() == 0) begin
+          $fatal(1, "FAIL output superframe that never entered");
+        end
+        out_frame = frame_queue.pop_front();
+        out_first_count++;
         if (pll_bps_tag.hdr != frame_tag(out_frame).hdr) begin
           $display("FAIL tag of superframe %0d at the output", out_frame);
           errors++;
@@ -274,6 +292,10 @@ module tb;
         end
       end
       symbols_checked++;
+      if (pll_bps_ctl.last) begin
+        out_last_frame = out_frame;
+        out_last_count++;
+      end
     end
 
     if (block_pending >= 0) begin
@@ -309,6 +331,7 @@ module tb;
 
     if (pll_mon_stat.valid) begin
       logic [111:0] line;
+      stat_frame = out_last_frame;
       line = stat_mem[stat_frame];
       if (pll_mon_stat.err_sq[0] != line[47:0] || pll_mon_stat.err_sq[1] != line[95:48] ||
           pll_mon_stat.count[0] != line[111:96] || pll_mon_stat.count[1] != line[111:96]) begin
@@ -317,7 +340,6 @@ module tb;
                  line[95:48], line[111:96]);
         errors++;
       end
-      stat_frame++;
       stats_checked++;
     end
   endtask
