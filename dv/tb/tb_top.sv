@@ -8,7 +8,6 @@ module tb;
   localparam int unsigned MASK_W = POLS * LANES;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned DRAIN_CYCLES = 3 * S_MAX + 400;
-  localparam int unsigned MAX_REPORTS = 8;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_5331;
   localparam logic [31:0] BUILD_VALUE = {16'(S_MAX), 16'(LANES)};
@@ -61,10 +60,12 @@ module tb;
 
   // run state
   string vec_dir;
+  string case_name;
   int unsigned cycle = 0;
   int unsigned max_cycles = 0;
   int unsigned errors = 0;
   int unsigned reports = 0;
+  int unsigned max_reports = 8;
 
   // case description
   int meta_lanes = -1;
@@ -118,8 +119,8 @@ module tb;
 
   function automatic void fail(input string msg);
     errors++;
-    if (reports < MAX_REPORTS) $display("FAIL %s", msg);
-    else if (reports == MAX_REPORTS) $display("FAIL further failures suppressed");
+    if (reports < max_reports) $display("FAIL %s", msg);
+    else if (reports == max_reports) $display("FAIL further failures suppressed");
     reports++;
   endfunction
 
@@ -319,6 +320,22 @@ module tb;
     end
   endtask
 
+  // sync state trace for debugging, only when no register writes are due during the stream
+  task automatic poll_status();
+    logic [31:0] status;
+    logic [31:0] last_status;
+    int unsigned period;
+    if (!$value$plusargs("status_poll=%d", period)) return;
+    if (meta_late_regs_from >= 0 || meta_reset_cycle >= 0) return;
+    last_status = '1;
+    while (!stream_done) begin
+      apb_read(12'h104, status);
+      if (status != last_status) $display("cycle %0d input beat %0d: STATUS 0x%08h", cycle, seen_in_beat, status);
+      last_status = status;
+      repeat (period) @(posedge clk);
+    end
+  endtask
+
   // output checker
   function automatic string slot_text(input logic [LLR_N*LLR_W-1:0] llrs, input logic [1:0] flags);
     string text;
@@ -462,6 +479,7 @@ module tb;
 
     fork
       drive_late_regs();
+      poll_status();
     join_none
     drive_stream();
     repeat (DRAIN_CYCLES) @(posedge clk);
@@ -591,6 +609,8 @@ module tb;
 
   initial begin
     if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = "vec";
+    if ($value$plusargs("case=%s", case_name)) vec_dir = {vec_dir, "/", case_name};
+    void'($value$plusargs("max_reports=%d", max_reports));
     void'($urandom(32'd1));
     if ($test$plusargs("regs")) run_regs();
     else run_stream();

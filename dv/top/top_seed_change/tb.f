@@ -1,3 +1,0 @@
-+define+LDS_LANES=8
--f rtl/lds.f
-dv/tb/tb_top.sv
