@@ -138,7 +138,15 @@ def build(outdir, name, rng, plan):
     model = DemapModel()
     files = {key: [] for key in ("ctl", "data", "hdr", "llr", "user", "stat", "noise")}
     clips = 0
+    reset_beat, reset_sf = 0, 0
     for cfg in plan:
+        if cfg.get("reset_before"):
+            # the reset lands in the middle of the previous superframe, which is cut short
+            keep = len(files["ctl"]) - 100
+            for key in ("ctl", "data", "llr", "user", "stat"):
+                del files[key][keep:]
+            reset_beat, reset_sf = keep, len(files["hdr"])
+            model = DemapModel()
         fmt = cfg["fmt"]
         s_len = S_MAX // 2 if cfg["s_half"] else S_MAX
         total = s_len * LANES
@@ -168,6 +176,8 @@ def build(outdir, name, rng, plan):
             gap = int(rng.integers(1, 6)) if rng.random() < cfg.get("gaps", 0.0) else 0
             if b == 0 and rng.random() < 0.5:
                 gap = int(rng.integers(0, 30))
+            if b == 0 and cfg.get("reset_before"):
+                gap = 0
             ctl = gap | (b == 0) << 8 | (b == s_len - 1) << 9 | b << 10
             data = user = words = 0
             for i in range(LANES):
@@ -194,7 +204,8 @@ def build(outdir, name, rng, plan):
         with open(os.path.join(outdir, "%s_%s.hex" % (name, key)), "w") as f:
             f.write("\n".join(lines) + "\n")
     with open(os.path.join(outdir, "%s_count.hex" % name), "w") as f:
-        f.write(hexw(len(files["ctl"]), 32) + "\n" + hexw(len(files["hdr"]), 32) + "\n")
+        f.write("\n".join(hexw(v, 32) for v in (len(files["ctl"]), len(files["hdr"]), reset_beat, reset_sf))
+                + "\n")
     print("%s: beats %d, noise in use %s, clipped slots %d" % (name, len(files["ctl"]), files["noise"], clips))
 
 
@@ -225,6 +236,9 @@ def main():
                                 cfg(fmt=2, noise=0.2, wild=0.2, llr_scale=3),
                                 cfg(fmt=1, noise=0.2, first_after_lock=1, erase_window=1, noise_default=500),
                                 cfg(fmt=1, noise=0.2, noise_default=700)])
+    # reset in mid-traffic clears the estimate, first beat in the first cycle after reset
+    build(outdir, "reset", rng, [cfg(noise=0.2), cfg(noise=0.2, noise_default=50), cfg(noise=0.2, reset_before=True),
+                                 cfg(noise=0.2)])
 
 
 if __name__ == "__main__":

@@ -46,7 +46,10 @@ module tb;
   logic [511:0] stat_mem[MAX_BEATS];
   logic [47:0] hdr_mem[MAX_SF];
   logic [31:0] noise_mem[MAX_SF];
-  logic [31:0] count_mem[2];
+  logic [31:0] count_mem[4];
+  int unsigned reset_beat;
+  int unsigned reset_sf;
+  logic mid_reset = 1'b0;
 
   int unsigned beats;
   int unsigned errors = 0;
@@ -85,9 +88,11 @@ module tb;
     $readmemh({vec, "/", set, "_hdr.hex"}, hdr_mem);
     $readmemh({vec, "/", set, "_noise.hex"}, noise_mem);
     $readmemh({vec, "/", set, "_count.hex"}, count_mem);
-    beats   = count_mem[0];
+    beats = count_mem[0];
+    reset_beat = count_mem[2];
+    reset_sf = count_mem[3];
     in_beat = '0;
-    in_hdr  = '0;
+    in_hdr = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -95,6 +100,13 @@ module tb;
     for (int unsigned index = 0; index < beats; index++) begin
       logic [CTL_W-1:0] ctl;
       ctl = ctl_mem[index];
+      if (reset_beat != 0 && index == reset_beat) begin
+        in_beat <= '0;
+        rst_n <= 1'b0;
+        mid_reset <= 1'b1;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+      end
       for (int unsigned gap = 0; gap < ctl[7:0]; gap++) begin
         in_beat <= '0;
         in_hdr  <= 'x;
@@ -128,7 +140,10 @@ module tb;
   int unsigned out_index = 0;
   int unsigned out_sf = 0;
   always @(posedge clk) begin
-    if (rst_n && m_axis_tvalid) begin
+    if (!rst_n && mid_reset) begin
+      out_index = reset_beat;
+      checked   = reset_beat;
+    end else if (rst_n && m_axis_tvalid) begin
       logic [CTL_W-1:0] ctl;
       ctl = ctl_mem[out_index];
       if (m_axis_tdata !== llr_mem[out_index] || m_axis_tuser !== user_mem[out_index] ||
@@ -156,11 +171,15 @@ module tb;
 
   // monitor increments, a fixed lag after each beat
   logic [STAT_LAG:0] lag_valid = '0;
-  always @(posedge clk) lag_valid <= {lag_valid[STAT_LAG-1:0], rst_n && m_axis_tvalid};
+  always @(posedge clk) lag_valid <= rst_n ? {lag_valid[STAT_LAG-1:0], m_axis_tvalid} : '0;
 
   int unsigned stat_index = 0;
   always @(posedge clk) begin
-    if (rst_n && lag_valid[STAT_LAG-1]) begin
+    if (!rst_n && mid_reset) begin
+      stat_index = reset_beat;
+      stat_checked = reset_beat;
+      out_sf = reset_sf;
+    end else if (rst_n && lag_valid[STAT_LAG-1]) begin
       logic [511:0] word;
       logic mismatch;
       word = stat_mem[stat_index];

@@ -128,7 +128,14 @@ def build(outdir, name, rng, plan, tau, noise, gap_prob, erase_prob):
     nsym = s * LANES
     ctl_lines, data_lines, hdr_lines, exp_lines = [], [], [], []
     first_mse, last_mse = None, None
+    reset_beat, reset_sf = 0, 0
     for cfg in plan:
+        if cfg.get("reset_before"):
+            # the reset lands in the middle of the previous superframe, which is cut short
+            keep = len(ctl_lines) - s // 2
+            del ctl_lines[keep:], data_lines[keep:], exp_lines[keep:]
+            reset_beat, reset_sf = keep, len(hdr_lines)
+            model = SkewModel()
         x = channel(rng, nsym, cfg["fmt"], tau, noise)
         erase = (rng.random((2, nsym)) < erase_prob).astype(int)
         pilot = (rng.random(nsym) < 0.05).astype(int)
@@ -149,6 +156,8 @@ def build(outdir, name, rng, plan, tau, noise, gap_prob, erase_prob):
                 gap = int(rng.integers(1, 12))
             if b == 0 and rng.random() < 0.5:
                 gap = int(rng.integers(0, 20))
+            if b == 0 and cfg.get("reset_before"):
+                gap = 0
             flags = gap | (b == 0) << 8 | (b == s - 1) << 9 | b << 10
             pil = 0
             era = 0
@@ -179,7 +188,7 @@ def build(outdir, name, rng, plan, tau, noise, gap_prob, erase_prob):
     with open(os.path.join(outdir, "%s_final.hex" % name), "w") as f:
         f.write(hexw(fin, 400) + "\n")
     with open(os.path.join(outdir, "%s_count.hex" % name), "w") as f:
-        f.write(hexw(len(ctl_lines), 32) + "\n" + hexw(len(hdr_lines), 32) + "\n")
+        f.write("\n".join(hexw(v, 32) for v in (len(ctl_lines), len(hdr_lines), reset_beat, reset_sf)) + "\n")
     print("%s: beats %d, slicer mse first %.4f last %.4f, taps %s, sat %s"
           % (name, len(ctl_lines), first_mse, last_mse, taps.tolist(), model.sat_events))
     return first_mse, last_mse
@@ -189,8 +198,9 @@ def identity():
     return [[[1024 if t == CENTRE else 0 for t in range(TAPS)] for _ in range(2)] for _ in range(2)]
 
 
-def cfg(fmt=1, mu=4, freeze=0, load=0, taps=None, s=256):
-    return {"fmt": fmt, "mu": mu, "freeze": freeze, "load": load, "taps": taps or identity(), "s": s}
+def cfg(fmt=1, mu=4, freeze=0, load=0, taps=None, s=256, reset_before=False):
+    return {"fmt": fmt, "mu": mu, "freeze": freeze, "load": load, "taps": taps or identity(), "s": s,
+            "reset_before": reset_before}
 
 
 def main():
@@ -222,6 +232,10 @@ def main():
     big = [[[2047 if t == CENTRE else (-2048 if t == 0 else 0) for t in range(TAPS)] for dim in range(2)]
            for pol in range(2)]
     build(outdir, "saturate", rng, [cfg(mu=0, load=1, taps=big), cfg(mu=0)], 0.2, 0.3, 0.05, 0.0)
+
+    # reset in mid-traffic, first beat in the first cycle after reset
+    plan = [cfg(mu=3), cfg(mu=3, load=1, taps=odd), cfg(mu=3, reset_before=True), cfg(mu=3)]
+    build(outdir, "reset", rng, plan, 0.1, 0.03, 0.1, 0.02)
 
     if failures:
         print("FAIL " + "; ".join(failures))

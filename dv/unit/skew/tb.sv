@@ -35,7 +35,10 @@ module tb;
   logic [DATA_W-1:0] exp_mem[MAX_BEATS];
   logic [HDR_W-1:0] hdr_mem[MAX_SF];
   logic [399:0] final_mem[1];
-  logic [31:0] count_mem[2];
+  logic [31:0] count_mem[4];
+  int unsigned reset_beat;
+  int unsigned reset_sf;
+  logic mid_reset = 1'b0;
 
   int unsigned beats;
   int unsigned superframes;
@@ -77,6 +80,8 @@ module tb;
     $readmemh({vec, "/", set, "_count.hex"}, count_mem);
     beats = count_mem[0];
     superframes = count_mem[1];
+    reset_beat = count_mem[2];
+    reset_sf = count_mem[3];
     in_beat = '0;
     in_hdr = '0;
     repeat (3) @(posedge clk);
@@ -86,6 +91,13 @@ module tb;
     for (int unsigned index = 0; index < beats; index++) begin
       logic [CTL_W-1:0] ctl;
       ctl = ctl_mem[index];
+      if (reset_beat != 0 && index == reset_beat) begin
+        in_beat <= '0;
+        rst_n <= 1'b0;
+        mid_reset <= 1'b1;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+      end
       for (int unsigned gap = 0; gap < ctl[7:0]; gap++) begin
         in_beat <= '0;
         in_hdr  <= 'x;
@@ -115,7 +127,11 @@ module tb;
   int unsigned out_index = 0;
   int unsigned out_sf = 0;
   always @(posedge clk) begin
-    if (rst_n && out_beat.valid) begin
+    if (!rst_n && mid_reset) begin
+      out_index = reset_beat;
+      out_sf = reset_sf;
+      checked = reset_beat;
+    end else if (rst_n && out_beat.valid) begin
       logic [CTL_W-1:0] ctl;
       longint unsigned due;
       ctl = ctl_mem[out_index];
@@ -151,7 +167,9 @@ module tb;
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      sat_count = '{default: 0};
+    end else begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
         if (stat.sat[pol]) sat_count[pol]++;
       end
@@ -160,7 +178,6 @@ module tb;
 
   // end of run
   initial begin
-    sat_count = '{default: 0};
     wait (rst_n);
     while (checked < beats || beats == 0) begin
       @(posedge clk);
