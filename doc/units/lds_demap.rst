@@ -62,7 +62,7 @@ which is positive when bit 0 is the more likely value. The LLR is
 
 with the scale mantissa k and shift sh of the polarization for the superframe, given below. Pilot slots and erased slots (``erase[pol][i]`` set) carry six zero LLRs. ``m_axis_tuser`` carries the pilot flag and the erasure flag of the slot as they arrive.
 
-The RTL forms D_j as ``4 delta 2^g (z - sigma 2^g)``, where ``2 delta`` and ``2 sigma`` are the difference and the sum of the nearest levels with bit values 0 and 1. This is the same integer, so the rounding acts on the exact product.
+The RTL forms D_j as ``4 p 2^g (z - q 2^g)``, where 2p is the nearest level with bit value 0 minus the nearest level with bit value 1, and 2q is their sum, both in grid units. This is the same integer, so the rounding acts on the exact product.
 
 Noise variance
 --------------

@@ -53,7 +53,7 @@ Adaptation
 
 Each tap is held as a 20-bit accumulator A[t] with 18 fraction bits, and the filter uses its top 12 bits, ``h[t] = floor(A[t] / 256)``. Reset sets A[3] = 1024 x 256 and every other accumulator to zero on all four rails.
 
-The beats that leave the unit are counted in one sequence that runs on across superframes (the issue order). Beat b of a superframe adapts on slot ``s(b) = 8 (b mod (LANES/8)) + 4``, the same slot for all four rails, so the taps see every eighth slot position in turn. Its window x[n-3] to x[n+3] always lies inside the beat. For each rail of polarization pol the update is skipped when ``erase[pol][s(b)]`` is set or when the superframe carries ``skew_freeze``. Otherwise, with n the symbol index of slot s(b) and g and m the grid shift and bits per component of the superframe's format:
+The beats that leave the unit are counted in one sequence that runs on across superframes (the issue order). Beat b of a superframe adapts on slot ``s(b) = 8 (b mod (LANES/8)) + 4``, the same slot for all four rails, so the taps see every eighth slot position in turn. Its window x[n-3] to x[n+3] always lies inside the beat. LANES must therefore be a multiple of 8. For each rail of polarization pol the update is skipped when ``erase[pol][s(b)]`` is set or when the superframe carries ``skew_freeze``. Otherwise, with n the symbol index of slot s(b) and g and m the grid shift and bits per component of the superframe's format:
 
 - d is the slicer decision of y[n] (datapath chapter);
 - e = d - y[n], and sgn is +1 for e > 0, -1 for e < 0 and 0 for e = 0;
