@@ -185,17 +185,17 @@ The pipeline never stalls and has the same latency in every mode. Cycle t is the
    * - t
      - input register
    * - t + 1
-     - C r products; in the cycle of ``first``, theta_0 and f_0 are loaded
+     - C r products, and at j = 0 the load of theta_0 and f_0
    * - t + 2
-     - p and q; sine and cosine table of theta_j; theta_{j+1} and f_{j+1} are written from E_{j-4}
+     - p and q, sine and cosine table of theta_j, and the write of theta_{j+1} and f_{j+1} from E_{j-4}
    * - t + 3
      - products with the table values
    * - t + 4
      - z and w, slicer, u and v
    * - t + 5
-     - output on ``pll_bps_ctl`` and ``pll_bps_pq``; phase error e_j
+     - output on ``pll_bps_ctl`` and ``pll_bps_pq``, phase error e_j
    * - t + 6
-     - theta_{j+5} and f_{j+5} written from E_j
+     - write of theta_{j+5} and f_{j+5} from E_j
 
 The latency from ``xin_pll_ctl`` to ``pll_bps_ctl`` is 5 cycles.
 
@@ -209,7 +209,51 @@ Statistics
 
 For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled lane over the S symbols of a superframe, and ``count`` is S. In joint mode e is the error of the polarization itself, before averaging. ``valid`` is asserted for one cycle, 9 cycles after the cycle of the superframe's last symbol on ``xin_pll_ctl``, and the fields hold until the next pulse.
 
+Reset
+-----
+
+Reset clears the control pipeline, the head-table selection and bindings, the seed mean and lds_iqest, whose C returns to the identity. Head tables and lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+
 Checks
 ------
 
 The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
+
+Results
+-------
+
+The unit testbenches run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Case
+     - Content
+     - Result
+   * - pll_lane/qpsk
+     - QPSK at 14 dB, S = 512, gains changed, joint mode, a dropped superframe, gaps, a frequency step of 250 word units
+     - bit-exact
+   * - pll_lane/qam16
+     - 16-QAM at 22 dB, S = 256, joint mode, a dropped superframe, frequency steps, a second first superframe after lock
+     - bit-exact
+   * - pll_lane/qam64
+     - 64-QAM at 32 dB, S = 512 and 256 after a gap of 600 cycles, joint mode
+     - bit-exact
+   * - pll_lane/delay
+     - two lanes with the same input and head, one turned by 20 degrees from j = 200
+     - the phases first differ at j = 205, a loop delay of 5 symbols
+   * - pll_lane/reset
+     - reset in the middle of a superframe, then a superframe from the identity C
+     - bit-exact
+   * - iqest/converge
+     - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
+     - C within 1.13% (X) and 1.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
+   * - iqest/saturate
+     - one rail at 0.43 of its level, which asks for an element of 2.3
+     - 140 saturated updates over both polarizations, C held at 32767 and never wrapped
+   * - iqest/freeze_load
+     - freeze of X, a load, freeze of Y, a load of the identity with both frozen
+     - bit-exact
+
+A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.

@@ -249,8 +249,8 @@ module tb;
       $display("FAIL %0d saturated C updates, at least %0d expected", sat_count, meta_mem[12]);
       errors++;
     end
-    $display("checked %0d lane symbols, %0d C updates, %0d statistics", symbols_checked,
-             blocks_checked, stats_checked);
+    $display("checked %0d lane clocks, %0d block starts, %0d statistics, %0d saturated C updates",
+             symbols_checked, blocks_checked, stats_checked, sat_count);
     if (errors == 0 && symbols_checked > 0 && blocks_checked > 0) begin
       $display("TEST PASSED");
     end else begin
