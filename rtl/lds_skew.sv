@@ -16,6 +16,12 @@ module lds_skew
   localparam int unsigned GROUPS = LANES / 8;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
+  if (LANES % 8 != 0) begin : g_lanes
+    $error(
+        "lds_skew adapts on one slot in every group of eight and needs LANES to be a multiple of 8"
+    );
+  end
+
   typedef logic [POLS-1:0][DIMS-1:0][LANES-1:0][PQ_W-1:0] rails_t;
 
   typedef struct packed {
