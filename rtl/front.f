@@ -1,7 +1,9 @@
 rtl/lds_fsync_pkg.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
+rtl/lds_fsync_state.sv
 rtl/lds_fsync.sv
 rtl/lds_foe_angle.sv
 rtl/lds_foe_lane.sv
+rtl/lds_foe_nco.sv
 rtl/lds_foe.sv

@@ -47,7 +47,6 @@ module lds_foe
 
   // word state
   logic signed [FREQ_W-1:0] word_q;
-  logic [PHASE_W-1:0] phase_q;
   logic signed [FREQ_W-1:0] word_next_q;
   logic oor_next_q;
   logic ready_q;
@@ -63,13 +62,10 @@ module lds_foe
   logic boundary;
   logic apply;
   logic signed [FREQ_W-1:0] beat_word;
-  logic [PHASE_W-1:0] beat_phase;
   logic [GEN_W-1:0] beat_gen;
 
   assign boundary = fsync_foe_nat.valid && (fsync_foe_nat.beat == '0);
   assign apply = boundary && ready_q;
-  assign beat_word = apply ? word_next_q : word_q;
-  assign beat_phase = (fsync_foe_nat.valid && fsync_foe_hit) ? '0 : phase_q;
   assign beat_gen = (boundary || (fsync_foe_nat.valid && fsync_foe_hit)) ? gen_q + 1'b1 : gen_q;
 
   // update result
@@ -80,8 +76,6 @@ module lds_foe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_q <= '0;
-      phase_q <= '0;
       oor_q <= 1'b0;
       update_q <= 1'b0;
       ready_q <= 1'b0;
@@ -96,11 +90,6 @@ module lds_foe
     end else begin
       update_q <= apply;
       gen_q <= beat_gen;
-
-      if (fsync_foe_nat.valid) begin
-        phase_q <= beat_phase + (PHASE_W'(beat_word) << LANE_W);
-        word_q  <= beat_word;
-      end
 
       if (apply) begin
         oor_q <= oor_next_q;
@@ -137,6 +126,24 @@ module lds_foe
   beat_t data1_q;
   logic [PHASE_W-1:0] phase1_q;
   logic signed [FREQ_W-1:0] word1_q;
+  // the table takes the top bits, the full phases are kept for the proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0][PHASE_W-1:0] lane_phase3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lds_foe_nco u_nco (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_valid(fsync_foe_nat.valid),
+      .beat_hit  (fsync_foe_hit),
+      .apply     (apply),
+      .word_next (word_next_q),
+      .word      (word_q),
+      .beat_word (beat_word),
+      .phase1    (phase1_q),
+      .word1     (word1_q),
+      .lane_phase(lane_phase3_q)
+  );
   window_t window1_q;
   sf_hdr_t hdr_hold_q;
 
@@ -168,9 +175,7 @@ module lds_foe
   end
 
   always_ff @(posedge clk) begin
-    data1_q  <= fsync_foe_nat.data;
-    phase1_q <= beat_phase;
-    word1_q  <= beat_word;
+    data1_q <= fsync_foe_nat.data;
     if (fsync_foe_nat.sof) begin
       hdr_hold_q.cfg <= fsync_foe_hdr.cfg;
       hdr_hold_q.first_after_lock <= fsync_foe_hdr.first_after_lock;
@@ -192,23 +197,12 @@ module lds_foe
     foe_pll_tap.sb_lfsr = control_q[0].sb_lfsr;
   end
 
-  // lane phases
-  logic [LANES-1:0][PHASE_W-1:0] offset2_q;
-  logic [PHASE_W-1:0] phase2_q;
+  // data waits for the lane phases
   beat_t data2_q;
-  logic [LANES-1:0][TRIG_IDX_W-1:0] index3_q;
   beat_t data3_q;
 
   always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      offset2_q[lane] <= PHASE_W'(lane) * PHASE_W'(word1_q);
-    end
-    phase2_q <= phase1_q + PHASE_W'(1 << (PHASE_W - TRIG_IDX_W - 1));
-    data2_q  <= data1_q;
-
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      index3_q[lane] <= TRIG_IDX_W'((phase2_q + offset2_q[lane]) >> (PHASE_W - TRIG_IDX_W));
-    end
+    data2_q <= data1_q;
     data3_q <= data2_q;
   end
 
@@ -220,7 +214,7 @@ module lds_foe
 
     lds_foe_lane u_lane (
         .clk     (clk),
-        .index   (index3_q[lane]),
+        .index   (lane_phase3_q[lane][PHASE_W-1-:TRIG_IDX_W]),
         .in_data ({data3_q.y[lane], data3_q.x[lane]}),
         .out_data(lane_out)
     );

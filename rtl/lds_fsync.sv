@@ -90,6 +90,7 @@ module lds_fsync
   // hunt age since the last restart
   logic [AGE_W-1:0] hunt_age_q;
   logic [AGE_W-1:0] hunt_need;
+  logic hunt_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +102,7 @@ module lds_fsync
     end
   end
 
+  assign hunt_ready = hunt_age_q >= hunt_need;
   assign hunt_need = regs_fsync_cfg_active.s_half ? AGE_W'(3 * (B_MAX / 2) + FIRST_BEAT) :
       AGE_W'(3 * B_MAX + FIRST_BEAT);
 
@@ -127,7 +129,7 @@ module lds_fsync
 
   // framing state
   sync_state_e state_q;
-  logic [3:0] count_q;
+  sync_state_e state_n;
   logic [LANE_W-1:0] lane_q;
   logic [BEAT_W-1:0] beat_q;
   logic [EPOCH_W-1:0] epoch_q;
@@ -138,70 +140,34 @@ module lds_fsync
   logic lock_new_q;
   logic in_progress_q;
   logic ever_locked_q;
-
-  sync_state_e state_n;
-  logic [3:0] count_n;
   logic hit_take;
   logic drop;
   logic gained;
   logic lost;
   logic miss_event;
-  logic result_ok;
 
-  always_comb begin
-    state_n = state_q;
-    count_n = count_q;
-    hit_take = 1'b0;
-    drop = 1'b0;
-    gained = 1'b0;
-    lost = 1'b0;
-    miss_event = 1'b0;
-    result_ok = result_valid && (result_tag == epoch_q);
-    case (state_q)
-      SYNC_VERIFY: begin
-        if (result_ok) begin
-          if (result_match) begin
-            if ({1'b0, count_q} + 5'd1 >= {1'b0, regs_fsync_cfg_active.sync_k}) begin
-              state_n = SYNC_LOCK;
-              count_n = '0;
-              gained  = 1'b1;
-            end else begin
-              count_n = count_q + 1'b1;
-            end
-          end else begin
-            state_n = SYNC_HUNT;
-            count_n = '0;
-            drop = 1'b1;
-            miss_event = 1'b1;
-          end
-        end
-      end
-      SYNC_LOCK: begin
-        if (result_ok) begin
-          if (result_match) begin
-            count_n = '0;
-          end else begin
-            miss_event = 1'b1;
-            if ({1'b0, count_q} + 5'd1 >= {1'b0, regs_fsync_cfg_active.sync_l}) begin
-              state_n = SYNC_HUNT;
-              count_n = '0;
-              drop = 1'b1;
-              lost = 1'b1;
-            end else begin
-              count_n = count_q + 1'b1;
-            end
-          end
-        end
-      end
-      default: begin
-        if (hunt_hit && hunt_age_q >= hunt_need) begin
-          state_n  = SYNC_VERIFY;
-          count_n  = '0;
-          hit_take = 1'b1;
-        end
-      end
-    endcase
-  end
+  lds_fsync_state #(
+      .TAG_W(EPOCH_W)
+  ) u_state (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .result_valid(result_valid),
+      .result_tag  (result_tag),
+      .result_match(result_match),
+      .hunt_hit    (hunt_hit),
+      .hunt_ready  (hunt_ready),
+      .sync_k      (regs_fsync_cfg_active.sync_k),
+      .sync_l      (regs_fsync_cfg_active.sync_l),
+      .state       (state_q),
+      .state_next  (state_n),
+      .epoch       (epoch_q),
+      .hit_take    (hit_take),
+      .drop        (drop),
+      .gained      (gained),
+      .lost        (lost),
+      .miss_event  (miss_event)
+  );
 
   // the beat formed in this cycle
   formed_t formed;
@@ -261,11 +227,8 @@ module lds_fsync
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= SYNC_HUNT;
-      count_q <= '0;
       lane_q <= '0;
       beat_q <= '0;
-      epoch_q <= '0;
       sf_s_half_q <= 1'b0;
       sf_p_sel_q <= PSEL_32;
       tracker_q <= '0;
@@ -274,13 +237,9 @@ module lds_fsync
       in_progress_q <= 1'b0;
       ever_locked_q <= 1'b0;
     end else if (advance) begin
-      state_q <= state_n;
-      count_q <= count_n;
-
       if (hit_take) begin
         lane_q <= hunt_lane;
         beat_q <= hit_beat;
-        epoch_q <= epoch_q + 1'b1;
         sf_s_half_q <= regs_fsync_cfg_active.s_half;
         sf_p_sel_q <= regs_fsync_cfg_active.p_sel;
         tracker_q <= hit_lfsr;
