@@ -12,14 +12,6 @@ module lds_skew_chk
     input logic    take_sof
 );
 
-  // written out because s_len of the package folds to S_MAX in Verilator 5.052
-  function automatic logic [BEAT_W:0] length(input cfg_t cfg);
-    if (cfg.s_half) begin
-      return (BEAT_W + 1)'(S_MAX / 2);
-    end
-    return (BEAT_W + 1)'(S_MAX);
-  endfunction
-
   // superframe framing seen at one side of the unit
   logic in_open_q;
   logic [BEAT_W:0] in_length_q;
@@ -38,7 +30,7 @@ module lds_skew_chk
       in_open_q <= !xout_skew_out.eof;
       in_next_q <= xout_skew_out.beat + 1'b1;
       if (xout_skew_out.sof) begin
-        in_length_q <= length(xout_skew_hdr.cfg);
+        in_length_q <= (BEAT_W + 1)'(s_len(xout_skew_hdr.cfg.s_half));
       end
     end
   end
@@ -51,7 +43,7 @@ module lds_skew_chk
       out_length_q <= '0;
     end else begin
       if (xout_skew_out.valid && xout_skew_out.sof) begin
-        out_length_q <= length(xout_skew_hdr.cfg);
+        out_length_q <= (BEAT_W + 1)'(s_len(xout_skew_hdr.cfg.s_half));
       end
       if (skew_demap_out.valid) begin
         out_open_q  <= !skew_demap_out.eof;
