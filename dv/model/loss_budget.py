@@ -18,7 +18,8 @@ STAGE_NAMES = {
 
 def measure(case, settings, skip):
     result = float_model.run(channel.run(case), settings, skip=skip)
-    return result.ber, result.erased[:, skip * case.lanes * case.s:].mean(), result.counted // (2 * case.frame_configs()[0].m)
+    erased = result.erased[:, skip * case.lanes * case.s:].mean()
+    return result.ber, erased, result.counted // (2 * case.frame_configs()[0].m)
 
 
 def table(rows, header):
@@ -62,7 +63,9 @@ def main():
         rate, _, _ = measure(awgn, settings, skip)
         search.append([label, f"{rate:.3e}", f"{rate / reference:.3f}"])
 
-    command = "python3 dv/model/loss_budget.py" + (f" --superframes {args.superframes}" if args.superframes != 9 else "")
+    command = "python3 dv/model/loss_budget.py"
+    if args.superframes != 9:
+        command += f" --superframes {args.superframes}"
     lines = [
         "Loss budget",
         "===========",
@@ -86,8 +89,9 @@ def main():
         "---------------",
         "",
         f"The channel is the ``qam16_impaired`` case at {case.snr_db:.2f} dB Es/N0, the SNR at which the whole model"
-        " gives a BER of 1e-3: eps_g = 0.05, phi_e = 5 degrees, skew 0.1T, 1 MHz linewidth, the 140 MHz tone at"
-        " 35 kHz and a 300 MHz offset. Each row replaces one stage by an ideal one and keeps the rest. The ratio is"
+        " gives a BER of 1e-3 over 16 measured superframes (``python3 dv/model/ber.py qam16_impaired``). It has"
+        " eps_g = 0.05, phi_e = 5 degrees, skew 0.1T, 1 MHz linewidth, the 140 MHz tone at 35 kHz and a 300 MHz"
+        " offset. Each row replaces one stage by an ideal one and keeps the rest. The ratio is"
         " to the BER of the whole model in the first row.",
         "",
     ]
@@ -99,7 +103,7 @@ def main():
         "",
         f"The channel is AWGN only at {awgn.snr_db:.2f} dB, where the closed-form 16-QAM BER is {reference:.3e}. The"
         " first two rows keep only the BPS real (B = 32, M = 48) and make every other stage ideal. The AWGN settings"
-        f" are {', '.join(f'{key} = {value}' for key, value in awgn.model.items())}.",
+        " are PLL.KP = 6, PLL.KI = 12, BPS.NARROW set, B = 32, M = 48, and C and the skew taps frozen at identity.",
         "",
     ]
     lines += table(search, ["Configuration", "BER", "Ratio to closed form"])
