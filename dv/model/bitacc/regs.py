@@ -31,10 +31,21 @@ def config_writes(cfg):
     return writes
 
 
+ALIASES = {"narrow": "bps_narrow", "m": "bps_m"}
+
+
 def with_fields(cfg, fields):
+    fields = dict(fields)
+    if "b" in fields:
+        fields["bps_b16"] = int(fields.pop("b") == 16)
+    fields = {ALIASES.get(name, name): value for name, value in fields.items()}
     fields = {name: value for name, value in fields.items() if name in Config.__dataclass_fields__}
+    for name in ("bps_narrow", "skew_freeze", "pll_joint", "iq_load", "skew_load"):
+        if name in fields:
+            fields[name] = int(fields[name])
     if "iq_freeze" in fields:
-        fields["iq_freeze"] = tuple(fields["iq_freeze"])
+        freeze = fields["iq_freeze"]
+        fields["iq_freeze"] = (int(freeze), int(freeze)) if isinstance(freeze, (bool, int)) else tuple(freeze)
     if "iq_c" in fields:
         fields["iq_c"] = tuple(tuple(row) for row in fields["iq_c"])
     if "skew_taps" in fields:

@@ -1,0 +1,2 @@
+-f rtl/lds.f
+dv/tb/tb_top.sv
