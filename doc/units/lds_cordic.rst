@@ -52,7 +52,7 @@ Parameters and ports
      - [PHASE_W-1:0]
      - atan2(y, x) modulo 2^20.
 
-The latency is ``1 + ceil(N / K)`` cycles. An input in cycle t appears on ``out_phase`` in cycle t + 1 + ceil(N / K). Only ``out_valid`` is reset. The data path runs every cycle.
+The latency is ``1 + ceil(N / K)`` cycles. An input in cycle t appears on ``out_phase`` in cycle t + 1 + ceil(N / K), and ``out_phase`` holds until the next result. Only ``out_valid`` is reset.
 
 Arithmetic
 ----------
