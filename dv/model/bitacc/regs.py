@@ -31,7 +31,8 @@ def config_writes(cfg):
     return writes
 
 
-ALIASES = {"narrow": "bps_narrow", "m": "bps_m"}
+ALIASES = {"narrow": "bps_narrow", "m": "bps_m", "kp_shift": "pll_kp", "ki_shift": "pll_ki", "joint": "pll_joint",
+           "iq_mu_shift": "iq_mu", "skew_mu_shift": "skew_mu"}
 
 
 def with_fields(cfg, fields):
@@ -40,7 +41,7 @@ def with_fields(cfg, fields):
         fields["bps_b16"] = int(fields.pop("b") == 16)
     fields = {ALIASES.get(name, name): value for name, value in fields.items()}
     fields = {name: value for name, value in fields.items() if name in Config.__dataclass_fields__}
-    for name in ("bps_narrow", "skew_freeze", "pll_joint", "iq_load", "skew_load"):
+    for name in ("bps_narrow", "skew_freeze", "pll_joint", "iq_load", "skew_load", "foe_track"):
         if name in fields:
             fields[name] = int(fields[name])
     if "iq_freeze" in fields:
