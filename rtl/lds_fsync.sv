@@ -282,7 +282,22 @@ module lds_fsync
   assign fsync_regs_sf_start = advance && sof;
   assign fsync_regs_locked   = (state_q == SYNC_LOCK);
 
+  // aligned beats wait for their check
+  formed_t [DELAY:0] stage_q;
+  sf_hdr_t [DELAY:0] hdr_q;
+  logic [DELAY:0] control_valid_q;
+  sf_hdr_t formed_hdr;
+
   // head check
+  iq_t [POLS-1:0][HEAD_PILOTS-1:0] check_head;
+
+  always_comb begin
+    for (int unsigned n = 0; n < HEAD_PILOTS; n++) begin
+      check_head[0][n] = stage_q[0].data.x[n];
+      check_head[1][n] = stage_q[0].data.y[n];
+    end
+  end
+
   lds_fsync_check #(
       .TAG_W(EPOCH_W)
   ) u_check (
@@ -291,7 +306,7 @@ module lds_fsync
       .beat_valid  (advance),
       .head_valid  (stage_q[0].sb_first),
       .head_tag    (epoch_q),
-      .head        (head_of(stage_q[0].data)),
+      .head        (check_head),
       .head_lfsr   (stage_q[0].sb_lfsr),
       .check_thr   (regs_fsync_cfg_active.check_thr),
       .result_valid(result_valid),
@@ -299,20 +314,6 @@ module lds_fsync
       .result_match(result_match)
   );
 
-  function automatic iq_t [POLS-1:0][HEAD_PILOTS-1:0] head_of(input beat_t data);
-    iq_t [POLS-1:0][HEAD_PILOTS-1:0] result;
-    for (int unsigned n = 0; n < HEAD_PILOTS; n++) begin
-      result[0][n] = data.x[n];
-      result[1][n] = data.y[n];
-    end
-    return result;
-  endfunction
-
-  // aligned beats wait for their check
-  formed_t [DELAY:0] stage_q;
-  sf_hdr_t [DELAY:0] hdr_q;
-  logic [DELAY:0] control_valid_q;
-  sf_hdr_t formed_hdr;
 
   always_comb begin
     formed_hdr.cfg = regs_fsync_cfg_stamp;

@@ -5,8 +5,12 @@ rtl/lib/lds_sincos.sv
 rtl/lds_fsync_pkg.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
+rtl/lds_fsync_state.sv
 rtl/lds_fsync.sv
 rtl/lds_foe_angle.sv
 rtl/lds_foe_lane.sv
+rtl/lds_foe_nco.sv
 rtl/lds_foe.sv
+dv/sva/lds_fsync_chk.sv
+dv/sva/lds_foe_chk.sv
 dv/unit/fsync/tb.sv

@@ -15,7 +15,16 @@ module tb;
   logic [37:0] tap_mem[MAX_LINES];
   logic [50:0] sof_mem[MAX_LINES];
   logic [63:0] cfg_mem[2];
-  int beats, exp_count, tap_count, sof_count_exp, hits_exp, abandons_exp, gained_exp, lost_exp, commit_after;
+  int
+      beats,
+      exp_count,
+      tap_count,
+      sof_count_exp,
+      hits_exp,
+      abandons_exp,
+      gained_exp,
+      lost_exp,
+      commit_after;
   int word_exp, oor_exp;
   string vec, case_name, dir;
 
@@ -40,7 +49,7 @@ module tb;
   cfg_t pending;
   logic pending_valid;
   cfg_t stamp;
-  int sf_starts;
+  int   sf_starts;
 
   assign stamp = pending_valid ? pending : active;
 
@@ -62,35 +71,35 @@ module tb;
   foe_stat_t foe_mon_stat;
 
   lds_fsync u_fsync (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .s_axis_tvalid         (s_axis_tvalid),
-    .s_axis_tdata          (s_axis_tdata),
-    .regs_fsync_cfg_active (active),
-    .regs_fsync_cfg_stamp  (stamp),
-    .fsync_regs_sf_start   (fsync_regs_sf_start),
-    .fsync_regs_locked     (fsync_regs_locked),
-    .fsync_foe_nat         (fsync_foe_nat),
-    .fsync_foe_hdr         (fsync_foe_hdr),
-    .fsync_foe_abandon     (fsync_foe_abandon),
-    .fsync_foe_hit         (fsync_foe_hit),
-    .fsync_foe_locked      (fsync_foe_locked),
-    .fsync_mon_stat        (fsync_mon_stat)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axis_tvalid        (s_axis_tvalid),
+      .s_axis_tdata         (s_axis_tdata),
+      .regs_fsync_cfg_active(active),
+      .regs_fsync_cfg_stamp (stamp),
+      .fsync_regs_sf_start  (fsync_regs_sf_start),
+      .fsync_regs_locked    (fsync_regs_locked),
+      .fsync_foe_nat        (fsync_foe_nat),
+      .fsync_foe_hdr        (fsync_foe_hdr),
+      .fsync_foe_abandon    (fsync_foe_abandon),
+      .fsync_foe_hit        (fsync_foe_hit),
+      .fsync_foe_locked     (fsync_foe_locked),
+      .fsync_mon_stat       (fsync_mon_stat)
   );
 
   lds_foe u_foe (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .fsync_foe_nat     (fsync_foe_nat),
-    .fsync_foe_hdr     (fsync_foe_hdr),
-    .fsync_foe_abandon (fsync_foe_abandon),
-    .fsync_foe_hit     (fsync_foe_hit),
-    .fsync_foe_locked  (fsync_foe_locked),
-    .foe_xin_nat       (foe_xin_nat),
-    .foe_xin_hdr       (foe_xin_hdr),
-    .foe_xin_abandon   (foe_xin_abandon),
-    .foe_pll_tap       (foe_pll_tap),
-    .foe_mon_stat      (foe_mon_stat)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fsync_foe_nat    (fsync_foe_nat),
+      .fsync_foe_hdr    (fsync_foe_hdr),
+      .fsync_foe_abandon(fsync_foe_abandon),
+      .fsync_foe_hit    (fsync_foe_hit),
+      .fsync_foe_locked (fsync_foe_locked),
+      .foe_xin_nat      (foe_xin_nat),
+      .foe_xin_hdr      (foe_xin_hdr),
+      .foe_xin_abandon  (foe_xin_abandon),
+      .foe_pll_tap      (foe_pll_tap),
+      .foe_mon_stat     (foe_mon_stat)
   );
 
   // checking
@@ -148,25 +157,53 @@ module tb;
           flags = expected[DATA_W+:32];
           if (foe_xin_nat.sof != flags[0] || foe_xin_nat.eof != flags[1] || foe_xin_nat.sb_first != flags[2] ||
               foe_xin_nat.sb_miss != flags[3] || foe_xin_nat.beat != flags[4+:BEAT_W]) begin
-            fail($sformatf("beat %0d flags sof %0b eof %0b first %0b miss %0b beat %0d, expected %0b %0b %0b %0b %0d",
-                           out_index, foe_xin_nat.sof, foe_xin_nat.eof, foe_xin_nat.sb_first, foe_xin_nat.sb_miss,
-                           foe_xin_nat.beat, flags[0], flags[1], flags[2], flags[3], flags[4+:BEAT_W]));
+            fail($sformatf(
+                 "beat %0d flags sof %0b eof %0b first %0b miss %0b beat %0d, expected %0b %0b %0b %0b %0d",
+                 out_index,
+                 foe_xin_nat.sof,
+                 foe_xin_nat.eof,
+                 foe_xin_nat.sb_first,
+                 foe_xin_nat.sb_miss,
+                 foe_xin_nat.beat,
+                 flags[0],
+                 flags[1],
+                 flags[2],
+                 flags[3],
+                 flags[4+:BEAT_W]
+                 ));
           end
           if (foe_xin_nat.sb_first && foe_xin_nat.sb_lfsr != flags[16+:LFSR_W]) begin
-            fail($sformatf("beat %0d sb_lfsr %h expected %h", out_index, foe_xin_nat.sb_lfsr, flags[16+:LFSR_W]));
+            fail(
+                $sformatf(
+                "beat %0d sb_lfsr %h expected %h", out_index, foe_xin_nat.sb_lfsr, flags[16+:LFSR_W]
+                ));
           end
           if (foe_xin_nat.data != expected[DATA_W-1:0]) begin
-            fail($sformatf("beat %0d (index %0d) data mismatch\n  got %h\n  exp %h", out_index, foe_xin_nat.beat,
-                           foe_xin_nat.data, expected[DATA_W-1:0]));
+            fail($sformatf(
+                 "beat %0d (index %0d) data mismatch\n  got %h\n  exp %h",
+                 out_index,
+                 foe_xin_nat.beat,
+                 foe_xin_nat.data,
+                 expected[DATA_W-1:0]
+                 ));
           end
           if (foe_xin_nat.sof) begin
             if (foe_xin_hdr.first_after_lock != flags[31]) begin
-              fail($sformatf("beat %0d first_after_lock %0b", out_index, foe_xin_hdr.first_after_lock));
+              fail($sformatf(
+                   "beat %0d first_after_lock %0b", out_index, foe_xin_hdr.first_after_lock));
             end
             if (sof_index < sof_count_exp) begin
               if (foe_xin_hdr.foe_delta != sof_mem[sof_index][17:0] || foe_xin_hdr.cfg.seed != sof_mem[sof_index][36+:LFSR_W]) begin
-                fail($sformatf("sof %0d delta %0d seed %h, expected %0d %h", sof_index, foe_xin_hdr.foe_delta,
-                               foe_xin_hdr.cfg.seed, $signed(sof_mem[sof_index][17:0]), sof_mem[sof_index][36+:LFSR_W]));
+                fail($sformatf(
+                     "sof %0d delta %0d seed %h, expected %0d %h",
+                     sof_index,
+                     foe_xin_hdr.foe_delta,
+                     foe_xin_hdr.cfg.seed,
+                     $signed(
+                         sof_mem[sof_index][17:0]
+                     ),
+                     sof_mem[sof_index][36+:LFSR_W]
+                     ));
               end
             end
             sof_index++;
@@ -178,8 +215,16 @@ module tb;
       if (foe_pll_tap.valid) begin
         if (tap_index < tap_count) begin
           if (foe_pll_tap.phase != tap_mem[tap_index][18+:PHASE_W] || foe_pll_tap.freq != tap_mem[tap_index][17:0]) begin
-            fail($sformatf("tap %0d phase %h freq %0d, expected %h %0d", tap_index, foe_pll_tap.phase,
-                           foe_pll_tap.freq, tap_mem[tap_index][18+:PHASE_W], $signed(tap_mem[tap_index][17:0])));
+            fail($sformatf(
+                 "tap %0d phase %h freq %0d, expected %h %0d",
+                 tap_index,
+                 foe_pll_tap.phase,
+                 foe_pll_tap.freq,
+                 tap_mem[tap_index][18+:PHASE_W],
+                 $signed(
+                     tap_mem[tap_index][17:0]
+                 )
+                 ));
           end
         end
         tap_index++;
@@ -194,13 +239,24 @@ module tb;
     if (!$value$plusargs("vec=%s", vec)) vec = "vec";
     if (!$value$plusargs("case=%s", case_name)) case_name = "hunt_qpsk";
     dir = {vec, "/", case_name};
-    fd = $fopen({dir, "/summary.txt"}, "r");
+    fd  = $fopen({dir, "/summary.txt"}, "r");
     if (fd == 0) begin
       $display("FAIL %s: no vectors in %s", case_name, dir);
       $finish;
     end
-    void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d", beats, exp_count, tap_count, sof_count_exp, hits_exp,
-                  abandons_exp, gained_exp, lost_exp, commit_after));
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        beats,
+        exp_count,
+        tap_count,
+        sof_count_exp,
+        hits_exp,
+        abandons_exp,
+        gained_exp,
+        lost_exp,
+        commit_after
+    ));
     void'($fscanf(fd, "%d %d", word_exp, oor_exp));
     $fclose(fd);
     if (beats > MAX_LINES) begin
@@ -224,23 +280,34 @@ module tb;
     @(posedge clk);
     for (line = 0; line < beats; line++) begin
       s_axis_tvalid <= in_mem[line][DATA_W];
-      s_axis_tdata <= in_mem[line][DATA_W-1:0];
+      s_axis_tdata  <= in_mem[line][DATA_W-1:0];
       @(posedge clk);
     end
     s_axis_tvalid <= 1'b0;
     repeat (200) @(posedge clk);
 
-    if (out_index != exp_count) fail($sformatf("%0d output beats, expected %0d", out_index, exp_count));
+    if (out_index != exp_count)
+      fail($sformatf("%0d output beats, expected %0d", out_index, exp_count));
     if (tap_index != tap_count) fail($sformatf("%0d taps, expected %0d", tap_index, tap_count));
-    if (sof_index != sof_count_exp) fail($sformatf("%0d sof, expected %0d", sof_index, sof_count_exp));
+    if (sof_index != sof_count_exp)
+      fail($sformatf("%0d sof, expected %0d", sof_index, sof_count_exp));
     if (hits != hits_exp) fail($sformatf("%0d hits, expected %0d", hits, hits_exp));
-    if (abandons != abandons_exp) fail($sformatf("%0d abandons, expected %0d", abandons, abandons_exp));
+    if (abandons != abandons_exp)
+      fail($sformatf("%0d abandons, expected %0d", abandons, abandons_exp));
     if (foe_mon_stat.word != 18'(word_exp) || foe_mon_stat.out_of_range != oor_exp[0]) begin
-      fail($sformatf("final word %0d oor %0b, expected %0d %0d", foe_mon_stat.word, foe_mon_stat.out_of_range,
-                     $signed(18'(word_exp)), oor_exp));
+      fail($sformatf(
+           "final word %0d oor %0b, expected %0d %0d",
+           foe_mon_stat.word,
+           foe_mon_stat.out_of_range,
+           $signed(
+               18'(word_exp)
+           ),
+           oor_exp
+           ));
     end
-    $display("%s: %0d beats out, %0d sof, %0d hits, %0d abandons, lock gained %0d lost %0d, word %0d", case_name,
-             out_index, sof_index, hits, abandons, gained, lost, foe_mon_stat.word);
+    $display(
+        "%s: %0d beats out, %0d sof, %0d hits, %0d abandons, lock gained %0d lost %0d, word %0d",
+        case_name, out_index, sof_index, hits, abandons, gained, lost, foe_mon_stat.word);
     fd = $fopen({dir, "/summary.txt"}, "r");
     begin
       string note;

@@ -1,0 +1,124 @@
+module lds_fsync_chk
+  import lds_pkg::*;
+#(
+    parameter int unsigned TAG_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+    input sync_state_e state,
+    input sync_state_e state_next,
+    input logic result_valid,
+    input logic [TAG_W-1:0] result_tag,
+    input logic result_match,
+    input logic [TAG_W-1:0] epoch,
+    input logic [3:0] sync_k,
+    input logic [3:0] sync_l,
+    input logic hit_take,
+    input nat_t nat,
+    input logic hit,
+    input logic abandon,
+    input logic sf_start
+);
+
+  logic result_ok;
+  logic [4:0] matches_q;
+  logic [4:0] misses_q;
+
+  assign result_ok = result_valid && (result_tag == epoch);
+
+  // consecutive results of the current framing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      matches_q <= '0;
+      misses_q  <= '0;
+    end else if (advance) begin
+      if (hit_take || state != SYNC_VERIFY) begin
+        matches_q <= '0;
+      end else if (result_ok) begin
+        matches_q <= result_match ? matches_q + 1'b1 : '0;
+      end
+      if (state != SYNC_LOCK) begin
+        misses_q <= '0;
+      end else if (result_ok) begin
+        misses_q <= result_match ? '0 : misses_q + 1'b1;
+      end
+    end
+  end
+
+  // lock needs K consecutive matches
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(advance && state == SYNC_VERIFY && state_next == SYNC_LOCK &&
+      !(result_ok && result_match && matches_q + 5'd1 >= {1'b0, sync_k})));
+
+  // L consecutive misses drop the lock, fewer never do
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(advance && state == SYNC_LOCK && result_ok && !result_match && misses_q + 5'd1 >= {1'b0, sync_l} &&
+      state_next != SYNC_HUNT));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(advance && state == SYNC_LOCK && state_next != SYNC_LOCK &&
+      !(result_ok && !result_match && misses_q + 5'd1 >= {1'b0, sync_l})));
+  assert property (@(posedge clk) disable iff (!rst_n) !(state == SYNC_HUNT && state_next == SYNC_LOCK));
+  assert property (@(posedge clk) disable iff (!rst_n) !(sf_start && state_next != SYNC_LOCK));
+
+  // aligned stream
+  logic seen_q;
+  logic [BEAT_W-1:0] last_beat_q;
+  logic in_progress_q;
+  logic follows;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+      last_beat_q <= '0;
+      in_progress_q <= 1'b0;
+    end else begin
+      if (nat.valid) begin
+        seen_q <= 1'b1;
+        last_beat_q <= nat.beat;
+      end
+      if (nat.sof) begin
+        in_progress_q <= 1'b1;
+      end else if (nat.eof || abandon) begin
+        in_progress_q <= 1'b0;
+      end
+    end
+  end
+
+  assign follows = (nat.beat == last_beat_q + 1'b1) ||
+      (nat.beat == '0 && (last_beat_q == BEAT_W'(S_MAX - 1) || last_beat_q == BEAT_W'(S_MAX / 2 - 1)));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(nat.valid && !hit && seen_q && !follows));
+  assert property (@(posedge clk) disable iff (!rst_n) !(nat.sof && !(nat.valid && nat.beat == '0)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(nat.eof && !(nat.valid && (nat.beat == BEAT_W'(S_MAX - 1) || nat.beat == BEAT_W'(S_MAX / 2 - 1)))));
+  assert property (@(posedge clk) disable iff (!rst_n) !(nat.sb_first && !nat.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(nat.sb_miss && !nat.sb_first));
+  assert property (@(posedge clk) disable iff (!rst_n) !(abandon && nat.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(abandon && !in_progress_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(nat.sof && in_progress_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(nat.eof && !in_progress_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(hit && !nat.valid));
+
+endmodule
+
+bind lds_fsync lds_fsync_chk #(
+    .TAG_W(EPOCH_W)
+) u_fsync_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .advance     (advance),
+    .state       (state_q),
+    .state_next  (state_n),
+    .result_valid(result_valid),
+    .result_tag  (result_tag),
+    .result_match(result_match),
+    .epoch       (epoch_q),
+    .sync_k      (regs_fsync_cfg_active.sync_k),
+    .sync_l      (regs_fsync_cfg_active.sync_l),
+    .hit_take    (hit_take),
+    .nat         (fsync_foe_nat),
+    .hit         (fsync_foe_hit),
+    .abandon     (fsync_foe_abandon),
+    .sf_start    (fsync_regs_sf_start)
+);
