@@ -42,6 +42,8 @@ class Result:
     data: np.ndarray
     errors: int
     counted: int
+    kept_errors: int
+    kept: int
     c_history: np.ndarray
     c_final: np.ndarray
     taps: np.ndarray
@@ -51,6 +53,10 @@ class Result:
     @property
     def ber(self):
         return self.errors / max(self.counted, 1)
+
+    @property
+    def ber_unerased(self):
+        return self.kept_errors / max(self.kept, 1)
 
 
 def slice_grid(z, m):
@@ -319,7 +325,7 @@ def run(received, settings=None, skip=0):
     variance = None
     turns_all, outputs = [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
-    errors = counted = 0
+    errors = counted = kept_errors = kept = 0
     start = received.offset
 
     for index, config in enumerate(configs):
@@ -411,8 +417,12 @@ def run(received, settings=None, skip=0):
         sent = received.bits[:, start:start + count, :2 * m]
         data = ~pilot_slots
         if index >= skip:
-            errors += int(np.sum(hard[:, data] != sent[:, data]))
-            counted += int(sent[:, data].size)
+            wrong = np.sum(hard != sent, axis=-1)
+            errors += int(wrong[:, data].sum())
+            counted += int(data.sum()) * 2 * 2 * m
+            keep = data[None] & ~erase
+            kept_errors += int(wrong[keep].sum())
+            kept += int(keep.sum()) * 2 * m
         bits_out.append(hard)
         llr_out.append(llr)
         erased_out.append(erase)
@@ -420,7 +430,7 @@ def run(received, settings=None, skip=0):
         start += count
 
     return Result(np.concatenate(bits_out, axis=1), np.concatenate(llr_out, axis=1),
-                  np.concatenate(erased_out, axis=1), np.concatenate(data_out), errors, counted,
+                  np.concatenate(erased_out, axis=1), np.concatenate(data_out), errors, counted, kept_errors, kept,
                   np.stack(iq["history"]), iq["c"], taps, turns_all, np.concatenate(outputs, axis=1))
 
 
@@ -437,7 +447,7 @@ def main():
     case = channel.Case.load(args.case, **overrides)
     result = run(channel.run(case), Settings(**case.model), skip=args.skip)
     print(f"{case.name}: BER {result.ber:.4e} ({result.errors} of {result.counted} bits), "
-          f"erased {result.erased.mean():.4f}")
+          f"erased {result.erased.mean():.4f}, BER of unerased slots {result.ber_unerased:.4e}")
     for pol, name in enumerate("XY"):
         print(f"C {name}: " + " ".join(f"{value:+.5f}" for value in result.c_final[pol].ravel()))
 
