@@ -17,7 +17,6 @@ module lds_bps
 
   typedef struct packed {
     lane_ctl_t ctl;
-    fmt_e fmt;
     logic b16;
     logic narrow;
     logic [HALF_W-1:0] half;
@@ -37,12 +36,18 @@ module lds_bps
   // superframe configuration
   symbol_t symbol_in;
   symbol_t config_q;
+  fmt_e fmt_in;
+  fmt_e fmt_q;
+
+  assign fmt_in = pll_bps_ctl.first ? pll_bps_tag.hdr.cfg.fmt : fmt_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       config_q <= '0;
+      fmt_q <= FMT_QPSK;
     end else if (pll_bps_ctl.valid && pll_bps_ctl.first) begin
       config_q <= symbol_in;
+      fmt_q <= fmt_in;
     end
   end
 
@@ -50,7 +55,6 @@ module lds_bps
     symbol_in = config_q;
     symbol_in.ctl = pll_bps_ctl;
     if (pll_bps_ctl.first) begin
-      symbol_in.fmt = pll_bps_tag.hdr.cfg.fmt;
       symbol_in.b16 = pll_bps_tag.hdr.cfg.bps_b16;
       symbol_in.narrow = pll_bps_tag.hdr.cfg.bps_narrow;
       symbol_in.half = HALF_W'(pll_bps_tag.hdr.cfg.bps_m >> 1);
@@ -248,10 +252,10 @@ module lds_bps
   always_comb begin
     lane_cmd = '0;
     lane_cmd.load_en = pll_bps_ctl.valid;
+    lane_cmd.load_shift = phase_shift(symbol_in.b16, symbol_in.narrow);
+    lane_cmd.load_fmt = fmt_in;
     lane_cmd.test_en = pipe_q[STAGE_TEST].ctl.valid;
-    lane_cmd.test_shift = phase_shift(pipe_q[STAGE_TEST].b16, pipe_q[STAGE_TEST].narrow);
     lane_cmd.err_en = pipe_q[STAGE_ERR].ctl.valid;
-    lane_cmd.err_fmt = pipe_q[STAGE_ERR].fmt;
     lane_cmd.dist_en = pipe_q[STAGE_DIST].ctl.valid;
     lane_cmd.win_we = pipe_q[STAGE_SUM].ctl.valid;
     lane_cmd.win_waddr = win_waddr_q[STAGE_SUM-1];

@@ -16,37 +16,47 @@ module lds_bps_lane
 
   localparam int unsigned PROD_W = PQ_W + COEF_W + 1;
   localparam int unsigned MAC_W = PROD_W + 1;
-  localparam int unsigned E_W = Z_W + 1;
+  localparam int unsigned GRID_TOP = 6;
+  localparam int unsigned N_W = Z_W + 3;
   localparam int unsigned SQ_W = 2 * DIST_W + 1;
   localparam logic signed [MAC_W-1:0] MAC_HI = MAC_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [MAC_W-1:0] MAC_LO = -MAC_W'(2 ** (PQ_W - 1));
   localparam logic signed [PQ_W-1:0] PQ_HI = PQ_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [PQ_W-1:0] PQ_LO = -PQ_W'(2 ** (PQ_W - 1));
 
-  // slicer error magnitude in sixteenths of the grid unit, clipped
+  // slicer error magnitude in sixteenths of the grid unit, clipped. z is first scaled to the
+  // coarsest grid so that every later shift is constant.
   function automatic err_t err_mag(input z_t z, input fmt_e fmt);
-    int unsigned grid;
-    logic signed [E_W-1:0] limit;
-    logic signed [E_W-1:0] decision;
-    logic signed [E_W-1:0] error;
-    logic [E_W-1:0] magnitude;
-    logic [E_W-1:0] rounded;
-    grid = grid_shift(fmt);
-    limit = E_W'(((1 << bits_per_dim(fmt)) - 1) << grid);
-    decision = ((E_W'(z) >>> (grid + 1)) <<< (grid + 1)) + E_W'(1 << grid);
+    logic signed [N_W-1:0] scaled;
+    logic signed [N_W-1:0] limit;
+    logic signed [N_W-1:0] decision;
+    logic signed [N_W-1:0] error;
+    logic [N_W-1:0] magnitude;
+    logic [N_W-1:0] rounded;
+    case (fmt)
+      FMT_QAM16: begin
+        scaled = N_W'(z) <<< 1;
+        limit  = N_W'(3 << GRID_TOP);
+      end
+      FMT_QAM64: begin
+        scaled = N_W'(z) <<< 2;
+        limit  = N_W'(7 << GRID_TOP);
+      end
+      default: begin
+        scaled = N_W'(z);
+        limit  = N_W'(1 << GRID_TOP);
+      end
+    endcase
+    decision = {scaled[N_W-1:GRID_TOP+1], 1'b1, {GRID_TOP{1'b0}}};
     if (decision > limit) begin
       decision = limit;
     end else if (decision < -limit) begin
       decision = -limit;
     end
-    error = E_W'(z) - decision;
-    magnitude = error[E_W-1] ? E_W'(-error) : E_W'(error);
-    if (grid > ERR_FRAC) begin
-      rounded = (magnitude + E_W'(1 << (grid - ERR_FRAC - 1))) >> (grid - ERR_FRAC);
-    end else begin
-      rounded = magnitude;
-    end
-    return (rounded > E_W'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
+    error = scaled - decision;
+    magnitude = error[N_W-1] ? N_W'(-error) : N_W'(error);
+    rounded = (magnitude + N_W'(1 << (GRID_TOP - ERR_FRAC - 1))) >> (GRID_TOP - ERR_FRAC);
+    return (rounded > N_W'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
   endfunction
 
   function automatic logic signed [Z_W-1:0] round_z(input logic signed [MAC_W-1:0] acc);
@@ -71,12 +81,23 @@ module lds_bps_lane
     return result;
   endfunction
 
-  // input register
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+
+  // input register, with a local copy of the mode to keep the wide fanout off the global command
   pq_t pq_s1;
+  logic [1:0] shift_s1;
+  fmt_e fmt_s1;
+  fmt_e fmt_s2;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.load_en) begin
       pq_s1 <= pll_lane_pq;
+      shift_s1 <= ctl_lane_cmd.load_shift;
+      fmt_s1 <= ctl_lane_cmd.load_fmt;
+    end
+    if (ctl_lane_cmd.test_en) begin
+      fmt_s2 <= fmt_s1;
     end
   end
 
@@ -88,15 +109,15 @@ module lds_bps_lane
     if (ctl_lane_cmd.test_en) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         coef_t c;
-        logic signed [PROD_W-1:0] cos_i;
-        logic signed [PROD_W-1:0] cos_q;
-        logic signed [PROD_W-1:0] sin_i;
-        logic signed [PROD_W-1:0] sin_q;
-        c = SLOT_COEF[ctl_lane_cmd.test_shift][slot];
-        cos_i = PROD_W'(pq_s1.p.i) * PROD_W'(signed'({1'b0, c.cos_value}));
-        cos_q = PROD_W'(pq_s1.p.q) * PROD_W'(signed'({1'b0, c.cos_value}));
-        sin_i = PROD_W'(pq_s1.q.i) * PROD_W'(signed'({1'b0, c.sin_value}));
-        sin_q = PROD_W'(pq_s1.q.q) * PROD_W'(signed'({1'b0, c.sin_value}));
+        prod_t cos_i;
+        prod_t cos_q;
+        prod_t sin_i;
+        prod_t sin_q;
+        c = SLOT_COEF[shift_s1][slot];
+        cos_i = prod_t'(pq_s1.p.i) * prod_t'(signed'({1'b0, c.cos_value}));
+        cos_q = prod_t'(pq_s1.p.q) * prod_t'(signed'({1'b0, c.cos_value}));
+        sin_i = prod_t'(pq_s1.q.i) * prod_t'(signed'({1'b0, c.sin_value}));
+        sin_q = prod_t'(pq_s1.q.q) * prod_t'(signed'({1'b0, c.sin_value}));
         test_i_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_i) + MAC_W'(sin_i));
         test_q_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_q) + MAC_W'(sin_q));
         test_i_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_i) - MAC_W'(sin_i));
@@ -112,8 +133,8 @@ module lds_bps_lane
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.err_en) begin
       for (int b = 0; b < PHASES; b++) begin
-        err_i_s3[b] <= err_mag(test_i_s2[b], ctl_lane_cmd.err_fmt);
-        err_q_s3[b] <= err_mag(test_q_s2[b], ctl_lane_cmd.err_fmt);
+        err_i_s3[b] <= err_mag(test_i_s2[b], fmt_s2);
+        err_q_s3[b] <= err_mag(test_q_s2[b], fmt_s2);
       end
     end
   end

@@ -145,10 +145,10 @@ package lds_bps_pkg;
   // commands from the shared control, each valid in the cycle it is used
   typedef struct packed {
     logic load_en;
+    logic [1:0] load_shift;
+    fmt_e load_fmt;
     logic test_en;
-    logic [1:0] test_shift;
     logic err_en;
-    fmt_e err_fmt;
     logic dist_en;
     logic win_we;
     logic [ROW_W-1:0] win_waddr;

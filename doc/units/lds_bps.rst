@@ -143,31 +143,57 @@ Negation saturates, so -(-2048) is 2047.
 Timing
 ------
 
-Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was presented on ``pll_bps_pq``, and ``bps_slip_ctl`` is ``pll_bps_ctl`` delayed by the same 35 cycles. The latency does not depend on M, B, the range or the format. It is made of M_MAX/2 = 24 cycles for the centered window and 11 pipeline stages. The pipeline never stalls and runs whether or not symbols arrive, so the tail of a sub-block leaves on time when no further input follows.
+Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was presented on ``pll_bps_pq``, and ``bps_slip_ctl`` is ``pll_bps_ctl`` delayed by the same 35 cycles. The latency does not depend on M, B, the range or the format. It is made of M_MAX/2 = 24 cycles for the centered window and 11 pipeline stages. The pipeline never stalls and runs whether or not symbols arrive, so the tail of a sub-block leaves on time when no further input follows. Cycles below count from the cycle in which symbol j is on ``pll_bps_pq``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cycle after input
+   * - Cycle
      - Step
    * - 1
      - input register
    * - 2
      - 32 test rotations
    * - 3
-     - slicer and quantized error
+     - slicer error magnitudes
    * - 4
-     - distance, written to the window RAM
-   * - j + M/2 + 4
-     - window sums of symbol j complete
-   * - + 3
-     - argmin over the selected bank
-   * - 24 - M/2
-     - delay of the winning index, so that every M reaches cycle 31
-   * - 32 to 35
-     - unwrap, coefficients, output rotation, quarter turn and output register
+     - distances, written to the window RAM and added to the running sums
+   * - M/2 + 4
+     - window sums centered on symbol j complete
+   * - M/2 + 7
+     - winning index, after a three-stage argmin
+   * - 31
+     - winning index after a delay of 24 - M/2 cycles
+   * - 32
+     - unwrap count
+   * - 33
+     - coefficients of the winning phase, delayed p' and q'
+   * - 34
+     - u and v
+   * - 35
+     - quarter turn, output register
 
-Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. The drop is read two cycles before it is used. Because that read lies at least M - 2 rows behind the write, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane, written at a free-running pointer and read 30 cycles later.
+Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane, written at a free-running pointer in cycle 1 and read 30 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage per lane
+     - Size
+   * - window RAM
+     - 48 x 160 bits
+   * - p' and q' delay RAM
+     - 32 x 48 bits
+   * - running sums
+     - 2 banks x 32 x 11 flops
+   * - test rotations, errors, distances and drop
+     - 1,520 flops
+   * - argmin stages
+     - 139 flops
+   * - winning index delay
+     - 16 x 5 flops
+
+The window control, the RAM addresses, the bank commands and the configuration pipeline are shared by all 2 x LANES lanes.
 
 Configuration changes
 ---------------------

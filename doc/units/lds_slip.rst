@@ -88,7 +88,7 @@ A write carries one segment number for every lane and polarization. Segment s < 
 Statistics
 ----------
 
-``slip_mon_stat`` gives per polarization the number of lanes with each event, counted in one cycle and delivered 3 cycles later.
+``slip_mon_stat`` gives per polarization the number of lanes with each event in one cycle. The counts of a side write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
 
 .. list-table::
    :header-rows: 1
