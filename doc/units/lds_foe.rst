@@ -81,7 +81,7 @@ A hit makes an acquisition pending. A superframe is tracked when its beat 0 carr
 
 ``clamp(v)`` limits v to -40960 to 40960, and ``out_of_range`` is set by an update that limits its value and cleared by an update that does not. The difference A - w is formed on 21 bits. The new word is the word of the boundary beat itself.
 
-The update is prepared between the close beat and the boundary. From the close beat at the input to the new word being ready takes 30 cycles (4 for the head pipeline, 21 for the angle, 5 for the update). A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time.
+The update is prepared between the close beat and the boundary. From the close beat at the input to the new word being ready takes 27 cycles (3 for the head pipeline, 21 for the angle and 3 for the update). A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle is being computed when a boundary arrives.
 
 Header and tap
 --------------
@@ -94,3 +94,26 @@ Status
 ------
 
 ``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which an update rule applied. The word and out_of_range reset to 0.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Final word
+     - True offset (words)
+   * - ``edge_plus``
+     - 40389
+     - 40922
+   * - ``edge_minus``
+     - -40350
+     - -40741
+   * - ``clamp`` (2.6 GHz)
+     - 40960, out of range
+     - 53248
+
+The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word and the angle budget.

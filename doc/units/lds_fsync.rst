@@ -184,3 +184,40 @@ Storage
 -------
 
 The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 from ``gen.py``, which holds a transmitter, a channel and a NumPy reference of both chapters. Every valid output beat, its flags, every tap and every header must match the reference exactly, and so must the counts of hits and abandons. Input gaps are random unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Setting
+     - What it shows
+   * - ``hunt_qpsk``, ``hunt_16qam``, ``hunt_64qam``
+     - each format at its BER 1e-3 SNR, start in lanes 5, 3 and 7, all three P, both S
+     - hunt, verify, lock, alignment
+   * - ``loss``
+     - 400 beats of silence after lock
+     - L misses drop the lock, the superframe in progress is abandoned, reacquisition
+   * - ``gaps_boundary``
+     - gaps of 9 cycles before and after every superframe boundary
+     - alignment and de-rotation phase across gaps at boundaries
+   * - ``edge_plus``, ``edge_minus``
+     - plus and minus 2 GHz with the tone over a whole tone period, start in lanes 1 and 0
+     - lock kept, estimate within the stated tolerance
+   * - ``clamp``
+     - 2.6 GHz
+     - word limited to 40960 with out of range set
+   * - ``seed_change``
+     - SEED committed while locked, transmitter changes at the same boundary
+     - lock kept, the new seed in the header and in ``sb_lfsr``
+   * - ``false_hit``
+     - QPSK data without superframes, HUNT_THR 64
+     - false hits, verify and a false lock agree with the reference hit for hit
+
+The QPSK false-hit rate of the hunt is measured on the reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, the setting with the fewest pilots. At the reset value of HUNT_THR no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. The head check at the reset value of CHECK_THR missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3.
+
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock at exactly L consecutive misses, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, together with the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.

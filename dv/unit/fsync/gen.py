@@ -551,6 +551,19 @@ def false_hit_rate(rng):
     return hits, total
 
 
+def head_miss_rate(rng, fmt, count=3000):
+    """Misses of the head check on true heads at the BER 1e-3 SNR of a format, with 1 GHz of offset."""
+    misses = 0
+    o = OUTER[fmt] * 2**GRID[fmt]
+    for _ in range(count):
+        state = int(rng.integers(1, 2**15))
+        q = head_quarters(state)
+        head = np.array([[o * (1 + 1j) * 1j ** q[pol][n] for n in range(4)] for pol in range(2)])
+        sym = channel(head, rng, 1.0e9, ESN0_BER3[fmt], fmt, phase0=rng.random() * 2 * np.pi)
+        misses += not head_check([sym[0], sym[1]], state, 64)
+    return misses / count
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -647,6 +660,12 @@ def main():
     if rate > 2e-6:
         print("FAIL false-hit rate above the bound")
         sys.exit(1)
+    for fmt in range(3):
+        miss = head_miss_rate(rng, fmt)
+        print("head check misses at the BER 1e-3 SNR, format %d: %.4f" % (fmt, miss))
+        if miss > 1e-3:
+            print("FAIL head check misses above 1e-3")
+            sys.exit(1)
     events, foe = write_case(outdir, "false_hit", raw, [1] * raw.shape[1], cfg, notes=(note,))
     print("false_hit", events)
 
