@@ -23,6 +23,7 @@ module lds_headphase
   } pair_t;
 
   typedef struct packed {
+    logic write;
     logic table_sel;
     logic [LANE_W-1:0] sub_block;
     logic [PHASE_W-1:0] offset;
@@ -52,6 +53,7 @@ module lds_headphase
   logic                                    tap_sof;
   logic                                    table_sel_q;
   logic        [  LANE_W-1:0]              sub_block_q;
+  logic                                    counting_q;
   logic                                    pair_valid_q;
   head_tag_t                               pair_tag_q;
   pair_t       [    POLS-1:0][        1:0] pair_q;
@@ -81,12 +83,17 @@ module lds_headphase
     if (!rst_n) begin
       table_sel_q <= 1'b0;
       sub_block_q <= '0;
+      counting_q  <= 1'b0;
     end else if (tap_head) begin
       if (tap_sof) begin
         table_sel_q <= !table_sel_q;
         sub_block_q <= LANE_W'(1);
+        counting_q  <= 1'b1;
       end else begin
         sub_block_q <= sub_block_q + LANE_W'(1);
+        if (sub_block_q == LANE_W'(LANES - 1)) begin
+          counting_q <= 1'b0;
+        end
       end
     end
   end
@@ -105,6 +112,7 @@ module lds_headphase
 
   always_ff @(posedge clk) begin
     if (tap_head) begin
+      pair_tag_q.write <= tap_sof || counting_q;
       pair_tag_q.table_sel <= tap_sof ? !table_sel_q : table_sel_q;
       pair_tag_q.sub_block <= tap_sof ? '0 : sub_block_q;
       pair_tag_q.offset <= offset_next;
@@ -160,7 +168,7 @@ module lds_headphase
 
   // head table, written when the angle leaves the cordic
   always_ff @(posedge clk) begin
-    if (&angle_valid) begin
+    if (&angle_valid && tag_pipe_q[HEAD_CORDIC_LATENCY-1].write) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
         phase_table_q[tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel][pol]
             [tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block] <=

@@ -123,7 +123,7 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .head_entry(head_phase[0][0]),
     .head_sof(u_headphase.tap_sof),
     .head_table(u_headphase.table_sel_q),
-    .head_write(&u_headphase.angle_valid),
+    .head_write(&u_headphase.angle_valid && u_headphase.tag_pipe_q[HEAD_CORDIC_LATENCY-1].write),
     .head_write_table(u_headphase.tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel),
     .head_write_sub_block(u_headphase.tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block),
     .head_bind(u_headphase.table_bind_q),
