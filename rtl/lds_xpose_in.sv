@@ -273,9 +273,9 @@ module lds_xpose_in
       logic [LANE_W-1:0] lane;
       lane = LANE_W'(bank) - LANE_W'(rd_j_q);
       if (rd_s_half_q) begin
-        rd_addr[bank] = ADDR_W'({lane, HALF_SHIFT'(rd_j_q >> LANE_W)});
+        rd_addr[bank] = (ADDR_W'(lane) << HALF_SHIFT) | ADDR_W'(rd_j_q >> LANE_W);
       end else begin
-        rd_addr[bank] = ADDR_W'({lane, FULL_SHIFT'(rd_j_q >> LANE_W)});
+        rd_addr[bank] = (ADDR_W'(lane) << FULL_SHIFT) | ADDR_W'(rd_j_q >> LANE_W);
       end
     end
   end

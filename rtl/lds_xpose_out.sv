@@ -195,9 +195,9 @@ module lds_xpose_out
       logic [LANE_W-1:0] lane;
       lane = LANE_W'(bank) - LANE_W'(slip_xout_ctl.j);
       if (write_s_half) begin
-        write_addr[bank] = ADDR_W'({lane, HALF_SHIFT'(slip_xout_ctl.j >> LANE_W)});
+        write_addr[bank] = (ADDR_W'(lane) << HALF_SHIFT) | ADDR_W'(slip_xout_ctl.j >> LANE_W);
       end else begin
-        write_addr[bank] = ADDR_W'({lane, FULL_SHIFT'(slip_xout_ctl.j >> LANE_W)});
+        write_addr[bank] = (ADDR_W'(lane) << FULL_SHIFT) | ADDR_W'(slip_xout_ctl.j >> LANE_W);
       end
     end
   end
@@ -316,9 +316,9 @@ module lds_xpose_out
         logic [SYM_W-1:0] in_segment;
         logic [SEG_W-1:0] segment;
         if (ctl_o2.s_half) begin
-          symbol = SYM_W'({HALF_SHIFT'(ctl_o2.beat), LANE_W'(slot)});
+          symbol = (SYM_W'(ctl_o2.beat & BEAT_W'(S_MAX / 2 / LANES - 1)) << LANE_W) | SYM_W'(slot);
         end else begin
-          symbol = SYM_W'({FULL_SHIFT'(ctl_o2.beat), LANE_W'(slot)});
+          symbol = (SYM_W'(ctl_o2.beat & BEAT_W'(S_MAX / LANES - 1)) << LANE_W) | SYM_W'(slot);
         end
         case (p_sel_o2)
           PSEL_64: begin

@@ -48,12 +48,13 @@ module lds_xpose_chk
   // segments of the superframe being read
   always_comb begin
     int unsigned segments;
-    segments = s_len(read_s_half) / p_len(read_p_sel);
-    if (segments == 0) begin
-      segments = 1;
-    end
+    case (read_p_sel)
+      PSEL_64: segments = s_len(read_s_half) >> 6;
+      PSEL_128: segments = s_len(read_s_half) >> 7;
+      default: segments = s_len(read_s_half) >> 5;
+    endcase
     for (int unsigned seg = 0; seg < SEG_MAX; seg++) begin
-      need[seg] = (seg < segments);
+      need[seg] = (seg < segments) || (seg == 0);
     end
   end
 
@@ -188,7 +189,7 @@ bind lds_xpose_in lds_xpose_chk #(
   .read_last     (rd_last),
   .read_buf      (rd_buf_q),
   .read_s_half   (rd_s_half_q),
-  .read_p_sel    (PSEL_32),
+  .read_p_sel    (lds_pkg::PSEL_32),
   .port_we       (port_we_q),
   .port_re       (port_ce_q & ~port_we_q),
   .side_valid    (1'b0),

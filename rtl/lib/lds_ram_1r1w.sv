@@ -12,6 +12,54 @@ module lds_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  // macro table: depth, width, area in square micrometres
+  function automatic int unsigned kind_depth(input int unsigned kind);
+    case (kind)
+      0: return 32;
+      1: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(input int unsigned kind);
+    case (kind)
+      0: return 46;
+      1: return 64;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_area(input int unsigned kind);
+    case (kind)
+      0: return 102;
+      1: return 234;
+      default: return 281;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_count(input int unsigned kind);
+    return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+        ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
+  endfunction
+
+  // fewest tiles, then least area
+  function automatic int unsigned pick_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < 3; kind++) begin
+      int unsigned tiles;
+      int unsigned best_tiles;
+      tiles = tile_count(kind);
+      best_tiles = tile_count(best);
+      if (tiles < best_tiles) begin
+        best = kind;
+      end else if (tiles == best_tiles && kind_area(kind) < kind_area(best)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
 `ifdef LDS_RAM_BEHAVIOURAL
   localparam bit USE_MACRO = 1'b0;
 `elsif LDS_ASAP7_MACROS
@@ -32,42 +80,9 @@ module lds_ram_1r1w #(
       end
     end
   end else begin : g_macro
-    // macro table: depth, width, area in square micrometres
-    localparam int unsigned KINDS = 3;
-    localparam int unsigned KIND_DEPTH[KINDS] = '{32, 64, 128};
-    localparam int unsigned KIND_WIDTH[KINDS] = '{46, 64, 64};
-    localparam int unsigned KIND_AREA[KINDS] = '{102, 234, 281};
-
-    function automatic int unsigned tile_count(input int unsigned kind);
-      return ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]) * ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]);
-    endfunction
-
-    function automatic int unsigned pick_kind();
-      int unsigned best;
-      best = 0;
-      for (int unsigned kind = 1; kind < KINDS; kind++) begin
-        if (tile_count(
-                kind
-            ) < tile_count(
-                best
-            ) || (tile_count(
-                kind
-            ) == tile_count(
-                best
-            ) && tile_count(
-                kind
-            ) * KIND_AREA[kind] < tile_count(
-                best
-            ) * KIND_AREA[best])) begin
-          best = kind;
-        end
-      end
-      return best;
-    endfunction
-
     localparam int unsigned KIND = pick_kind();
-    localparam int unsigned TILE_DEPTH = KIND_DEPTH[KIND];
-    localparam int unsigned TILE_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
+    localparam int unsigned TILE_WIDTH = kind_width(KIND);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -80,7 +95,6 @@ module lds_ram_1r1w #(
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] read_row_q;
-    logic [COLS*TILE_WIDTH-1:0] selected;
 
     assign wide_wdata = (COLS * TILE_WIDTH)'(wdata);
     assign tile_waddr = TILE_ADDR_W'(waddr);
@@ -158,6 +172,11 @@ module lds_ram_1r1w #(
         endcase
       end
     end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // padding bits of the last tile column are never read
+    logic [COLS*TILE_WIDTH-1:0] selected;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign selected = row_rdata[read_row_q];
     assign rdata = selected[WIDTH-1:0];

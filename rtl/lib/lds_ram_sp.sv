@@ -11,6 +11,66 @@ module lds_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  // macro table: depth, width, area in square micrometres
+  function automatic int unsigned kind_depth(input int unsigned kind);
+    case (kind)
+      0: return 256;
+      1: return 2048;
+      2: return 64;
+      3: return 256;
+      4: return 256;
+      5: return 256;
+      default: return 512;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(input int unsigned kind);
+    case (kind)
+      0: return 32;
+      1: return 39;
+      2: return 256;
+      3: return 256;
+      4: return 64;
+      5: return 128;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_area(input int unsigned kind);
+    case (kind)
+      0: return 351;
+      1: return 3387;
+      2: return 1556;
+      3: return 2793;
+      4: return 702;
+      5: return 1404;
+      default: return 176;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_count(input int unsigned kind);
+    return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+        ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
+  endfunction
+
+  // fewest tiles, then least area
+  function automatic int unsigned pick_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < 7; kind++) begin
+      int unsigned tiles;
+      int unsigned best_tiles;
+      tiles = tile_count(kind);
+      best_tiles = tile_count(best);
+      if (tiles < best_tiles) begin
+        best = kind;
+      end else if (tiles == best_tiles && kind_area(kind) < kind_area(best)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
 `ifdef LDS_RAM_BEHAVIOURAL
   localparam bit USE_MACRO = 1'b0;
 `elsif LDS_ASAP7_MACROS
@@ -32,42 +92,9 @@ module lds_ram_sp #(
       end
     end
   end else begin : g_macro
-    // macro table: depth, width, area in square micrometres
-    localparam int unsigned KINDS = 7;
-    localparam int unsigned KIND_DEPTH[KINDS] = '{256, 2048, 64, 256, 256, 256, 512};
-    localparam int unsigned KIND_WIDTH[KINDS] = '{32, 39, 256, 256, 64, 128, 8};
-    localparam int unsigned KIND_AREA[KINDS] = '{351, 3387, 1556, 2793, 702, 1404, 176};
-
-    function automatic int unsigned tile_count(input int unsigned kind);
-      return ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]) * ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]);
-    endfunction
-
-    function automatic int unsigned pick_kind();
-      int unsigned best;
-      best = 0;
-      for (int unsigned kind = 1; kind < KINDS; kind++) begin
-        if (tile_count(
-                kind
-            ) < tile_count(
-                best
-            ) || (tile_count(
-                kind
-            ) == tile_count(
-                best
-            ) && tile_count(
-                kind
-            ) * KIND_AREA[kind] < tile_count(
-                best
-            ) * KIND_AREA[best])) begin
-          best = kind;
-        end
-      end
-      return best;
-    endfunction
-
     localparam int unsigned KIND = pick_kind();
-    localparam int unsigned TILE_DEPTH = KIND_DEPTH[KIND];
-    localparam int unsigned TILE_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
+    localparam int unsigned TILE_WIDTH = kind_width(KIND);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -78,7 +105,6 @@ module lds_ram_sp #(
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROW_W-1:0] row;
     logic [ROW_W-1:0] read_row_q;
-    logic [COLS*TILE_WIDTH-1:0] selected;
 
     assign wide_wdata = (COLS * TILE_WIDTH)'(wdata);
     assign tile_addr  = TILE_ADDR_W'(addr);
@@ -183,6 +209,11 @@ module lds_ram_sp #(
         endcase
       end
     end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // padding bits of the last tile column are never read
+    logic [COLS*TILE_WIDTH-1:0] selected;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign selected = row_rdata[read_row_q];
     assign rdata = selected[WIDTH-1:0];

@@ -516,6 +516,13 @@ module tb;
         directed(1'b0, 6'd16, 1'b0);
         directed(1'b0, 6'd16, 1'b1);
         directed(1'b0, 6'd16, 1'b1);
+        // long pauses, so that only the commit rules drop
+        idle(2 * S_MAX, 20);
+        directed(1'b1, 6'd16, 1'b0);
+        idle(2 * S_MAX, 20);
+        directed(1'b1, 6'd16, 1'b0);
+        idle(2 * S_MAX, 20);
+        directed(1'b1, 6'd16, 1'b1);
         expect_accept_known = 1'b0;
       end
       4: begin
@@ -555,7 +562,7 @@ module tb;
       end
     endcase
 
-    idle(1, 0);
+    idle(XIN_LAT + 2, 0);
     while (out_queue.size() != 0) idle(1, 0);
     idle(20, 0);
     if (xin_queue.size() != 0 || x_active) fail("superframes left in the lanes");
