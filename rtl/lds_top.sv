@@ -76,6 +76,10 @@ module lds_top
   skew_stat_t  skew_mon_stat;
   demap_stat_t demap_mon_stat;
   logic        demap_mon_sf_out;
+  logic        regs_mon_snapshot;
+  logic [lds_regs_pkg::INDEX_W-1:0] regs_mon_word;
+  logic [lds_regs_pkg::EVENT_W-1:0] mon_regs_event;
+  logic [31:0] mon_regs_rdata;
 
   beat_t       s_axis_beat;
 
@@ -99,7 +103,31 @@ module lds_top
     .regs_fsync_cfg_stamp  (regs_fsync_cfg_stamp),
     .fsync_regs_sf_start   (fsync_regs_sf_start),
     .fsync_regs_locked     (fsync_regs_locked),
+    .fsync_regs_stat       (fsync_mon_stat),
+    .foe_regs_stat         (foe_mon_stat),
+    .mon_regs_event        (mon_regs_event),
+    .mon_regs_rdata        (mon_regs_rdata),
+    .regs_mon_snapshot     (regs_mon_snapshot),
+    .regs_mon_word         (regs_mon_word),
     .irq                   (irq)
+  );
+
+  lds_mon u_mon (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fsync_mon_stat    (fsync_mon_stat),
+    .foe_mon_stat      (foe_mon_stat),
+    .xin_mon_stat      (xin_mon_stat),
+    .pll_mon_stat      (pll_mon_stat),
+    .iq_mon_stat       (iq_mon_stat),
+    .slip_mon_stat     (slip_mon_stat),
+    .skew_mon_stat     (skew_mon_stat),
+    .demap_mon_stat    (demap_mon_stat),
+    .demap_mon_sf_out  (demap_mon_sf_out),
+    .regs_mon_snapshot (regs_mon_snapshot),
+    .regs_mon_word     (regs_mon_word),
+    .mon_regs_event    (mon_regs_event),
+    .mon_regs_rdata    (mon_regs_rdata)
   );
 
   // front end
