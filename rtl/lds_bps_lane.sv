@@ -18,45 +18,56 @@ module lds_bps_lane
   localparam int unsigned MAC_W = PROD_W + 1;
   localparam int unsigned GRID_TOP = 6;
   localparam int unsigned N_W = Z_W + 3;
+  localparam int unsigned NEAR_W = 11;
   localparam int unsigned SQ_W = 2 * DIST_W + 1;
   localparam logic signed [MAC_W-1:0] MAC_HI = MAC_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [MAC_W-1:0] MAC_LO = -MAC_W'(2 ** (PQ_W - 1));
   localparam logic signed [PQ_W-1:0] PQ_HI = PQ_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [PQ_W-1:0] PQ_LO = -PQ_W'(2 ** (PQ_W - 1));
 
-  // slicer error magnitude in sixteenths of the grid unit, clipped. z is first scaled to the
-  // coarsest grid so that every later shift is constant.
+  // Slicer error magnitude in sixteenths of the grid unit, clipped. z is scaled to the coarsest
+  // grid, and past the outer decision only the distance to the outer level is needed, so the
+  // arithmetic stays narrow. Saturating the scaled value cannot change the clipped result.
   function automatic err_t err_mag(input z_t z, input fmt_e fmt);
     logic signed [N_W-1:0] scaled;
-    logic signed [N_W-1:0] limit;
-    logic signed [N_W-1:0] decision;
-    logic signed [N_W-1:0] error;
-    logic [N_W-1:0] magnitude;
-    logic [N_W-1:0] rounded;
+    logic [NEAR_W-1:0] limit;
+    logic signed [NEAR_W-1:0] near;
+    logic [NEAR_W-1:0] size;
+    logic signed [NEAR_W:0] excess;
+    logic [GRID_TOP:0] inner;
+    logic [GRID_TOP:0] magnitude;
+    logic [GRID_TOP:0] rounded;
     case (fmt)
       FMT_QAM16: begin
         scaled = N_W'(z) <<< 1;
-        limit  = N_W'(3 << GRID_TOP);
+        limit  = NEAR_W'(3 << GRID_TOP);
       end
       FMT_QAM64: begin
         scaled = N_W'(z) <<< 2;
-        limit  = N_W'(7 << GRID_TOP);
+        limit  = NEAR_W'(7 << GRID_TOP);
       end
       default: begin
         scaled = N_W'(z);
-        limit  = N_W'(1 << GRID_TOP);
+        limit  = NEAR_W'(1 << GRID_TOP);
       end
     endcase
-    decision = {scaled[N_W-1:GRID_TOP+1], 1'b1, {GRID_TOP{1'b0}}};
-    if (decision > limit) begin
-      decision = limit;
-    end else if (decision < -limit) begin
-      decision = -limit;
+    if (!scaled[N_W-1] && |scaled[N_W-2:NEAR_W-1]) begin
+      near = {1'b0, {(NEAR_W - 1) {1'b1}}};
+    end else if (scaled[N_W-1] && !(&scaled[N_W-2:NEAR_W-1])) begin
+      near = {1'b1, {(NEAR_W - 1) {1'b0}}};
+    end else begin
+      near = scaled[NEAR_W-1:0];
     end
-    error = scaled - decision;
-    magnitude = error[N_W-1] ? N_W'(-error) : N_W'(error);
-    rounded = (magnitude + N_W'(1 << (GRID_TOP - ERR_FRAC - 1))) >> (GRID_TOP - ERR_FRAC);
-    return (rounded > N_W'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
+    size = near[NEAR_W-1] ? NEAR_W'(-near) : NEAR_W'(near);
+    excess = signed'({1'b0, size}) - signed'({1'b0, limit});
+    inner = scaled[GRID_TOP] ? {1'b0, scaled[GRID_TOP-1:0]} : (GRID_TOP + 1)'(1 << GRID_TOP) - {1'b0, scaled[GRID_TOP-1:0]};
+    if (!excess[NEAR_W] && |excess[NEAR_W-1:GRID_TOP]) begin
+      magnitude = |excess[NEAR_W-1:GRID_TOP+1] ? '1 : excess[GRID_TOP:0];
+    end else begin
+      magnitude = inner;
+    end
+    rounded = (magnitude >> (GRID_TOP - ERR_FRAC)) + (GRID_TOP + 1)'(magnitude[GRID_TOP-ERR_FRAC-1]);
+    return (rounded > (GRID_TOP + 1)'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
   endfunction
 
   function automatic logic signed [Z_W-1:0] round_z(input logic signed [MAC_W-1:0] acc);

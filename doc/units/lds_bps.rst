@@ -71,7 +71,7 @@ The rotation coefficients are ``COS(k) = round(1024 cos(k pi/256))`` and ``SIN(k
  11   1015  138   22    987  273   36    926  438   62    742  706
 ====  ====  ===  ====  ====  ===  ====  ====  ===  ====  ====  ===
 
-The lane evaluates 32 test rotations in every mode. Rotations b and B - 1 - b share the products ``COS(k) p'`` and ``SIN(k) q'`` and differ only in the sign of the second term. With B = 16 only the 16 centre rotations take part in the decision.
+The lane evaluates 32 test rotations in every mode, each a product of p' and q' with a coefficient pair that the mode selects from this table. Rotations b and B - 1 - b share the products ``COS(k) p'`` and ``SIN(k) q'`` and differ only in the sign of the second term. With B = 16 the 16 rotations that are not test phases are left out of the decision.
 
 Test rotation and distance
 --------------------------
@@ -173,7 +173,7 @@ Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was pres
    * - 35
      - quarter turn, output register
 
-Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane, written at a free-running pointer in cycle 1 and read 30 cycles later.
+Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane. Its pointer advances in every cycle while symbols are in flight, the pair is written in cycle 1 and read 30 cycles later.
 
 .. list-table::
    :header-rows: 1
