@@ -126,6 +126,12 @@ CASES = {
                         ("badpilot", 2, 0, 32, 0)]),
         (2, 2, 0, 0.05, [("badpilot", 3, 0, 256, 0), ("badpilot", 2, 1, 3, 0)]),
     ],
+    "seam": [
+        (1, 1, 1, 0.1, [("step", 0, 0, 200, 2), ("badpilot", 1, 1, 128, 0)]),
+        (2, 0, 1, 0.05, [("step", 2, 1, 33, 1), ("wrongpilot", 3, 0, 96, 2)]),
+        (0, 0, 1, 0.2, [("step", 1, 0, 250, 3)]),
+        (1, 2, 0, 0.1, [("step", 3, 1, 130, 1)]),
+    ],
     "last_segment": [
         (1, 0, 1, 0.1, [("step", 0, 0, 230, 1), ("step", 1, 1, 224, 2), ("step", 2, 0, 200, 3)]),
         (1, 2, 1, 0.1, [("step", 3, 1, 129, 1), ("wrongpilot", 0, 0, 128, 1)]),
@@ -225,7 +231,7 @@ def build_case(name, plan, outdir):
     buf = 0
     seed = 0x1234
     for fmt, p_sel, s_half, noise, events in plan:
-        for _ in range(int(rng.integers(0, 6))):
+        for _ in range(0 if name == "seam" else int(rng.integers(0, 6))):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
         lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
         n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs)
