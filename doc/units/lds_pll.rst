@@ -257,3 +257,5 @@ The unit testbenches run lds_pll at LANES = 8 against a bit-accurate model writt
      - bit-exact
 
 A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.
+
+One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew.
