@@ -152,20 +152,29 @@ def pack_pq(p_rows, q_rows):
 PQ_BITS = POLS * LANES * 4 * PQ_W
 
 
-def pack_in(valid, first, last, j, buf, fmt, b16, narrow, m_len, s_half, seed, pq):
+def pack_in(valid, first, last, j, buf, fmt, b16, narrow, m_len, s_half, seed, pq, reset=0):
     word = pq
     shift = PQ_BITS
     for value, width in ((seed, 15), (s_half, 1), (m_len, 6), (narrow, 1), (b16, 1), (fmt, 2), (buf, 1),
-                         (j, 9), (last, 1), (first, 1), (valid, 1)):
+                         (j, 9), (last, 1), (first, 1), (valid, 1), (reset, 1)):
         word |= (int(value) & ((1 << width) - 1)) << shift
         shift += width
     return word
 
 
-IN_BITS = PQ_BITS + 15 + 1 + 6 + 1 + 1 + 2 + 1 + 9 + 1 + 1 + 1
+IN_BITS = PQ_BITS + 15 + 1 + 6 + 1 + 1 + 2 + 1 + 9 + 1 + 1 + 1 + 1
+LATENCY = 35
+RESET_CYCLES = 3
 
-# superframe lists per case: (fmt, b16, narrow, m, s_half, kind, gap before)
+# superframe lists per case: (fmt, b16, narrow, m, s_half, kind, gap before[, reset after this many symbols])
 CASES = {
+    "reset": [
+        (1, 0, 0, 32, 1, "walk", 0),
+        (1, 0, 1, 32, 1, "walk", 0, 150),
+        (2, 1, 0, 48, 1, "walk", 2, 60),
+        (1, 0, 0, 16, 1, "walk", 0),
+        (0, 0, 1, 16, 1, "slow", 0),
+    ],
     "wide32": [
         (1, 0, 0, 48, 1, "walk", 3),
         (1, 0, 0, 48, 1, "walk", 0),
@@ -204,7 +213,7 @@ def build_case(name, plan, outdir):
     exp_lines = []
     seed = 1
     buf = 0
-    for fmt, b16, narrow, m_len, s_half, kind, gap in plan:
+    for fmt, b16, narrow, m_len, s_half, kind, gap, *cut in plan:
         for _ in range(gap):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0))
         n = S_MAX // 2 if s_half else S_MAX
@@ -212,13 +221,17 @@ def build_case(name, plan, outdir):
         lanes_in = [[make_lane(rng, n, fmt, kind) for _ in range(LANES)] for _ in range(POLS)]
         lanes_out = [[bps_subblock(p, q, fmt, phases, narrow, m_len) for (p, q) in pol] for pol in lanes_in]
         seed = (seed * 5 + 3) & 0x7FFF or 1
-        for j in range(n):
+        sent = cut[0] if cut else n
+        for j in range(sent):
             pq = pack_pq([[lanes_in[pol][lane][0][j] for lane in range(LANES)] for pol in range(POLS)],
                          [[lanes_in[pol][lane][1][j] for lane in range(LANES)] for pol in range(POLS)])
             in_lines.append(pack_in(1, j == 0, j == n - 1, j, buf, fmt, b16, narrow, m_len, s_half, seed, pq))
             out = pack_pq([[lanes_out[pol][lane][0][j] for lane in range(LANES)] for pol in range(POLS)],
                           [[lanes_out[pol][lane][1][j] for lane in range(LANES)] for pol in range(POLS)])
-            exp_lines.append(out)
+            if not cut or j < sent - LATENCY:
+                exp_lines.append(out)
+        for _ in range(RESET_CYCLES if cut else 0):
+            in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, reset=1))
         buf ^= 1
     digits_in = (IN_BITS + 3) // 4
     digits_out = (PQ_BITS + 3) // 4

@@ -6,6 +6,7 @@ module tb;
   localparam int unsigned MAX_SYMBOLS = 4096;
 
   typedef struct packed {
+    logic reset;
     logic valid;
     logic first;
     logic last;
@@ -60,6 +61,12 @@ module tb;
   task automatic drive(input int index);
     in_word_t word;
     word = (index < cycles) ? stimulus[index] : '0;
+    rst_n <= !word.reset;
+    if (word.reset) begin
+      for (int past = 0; past < index; past++) begin
+        sent_ctl[past].valid = 1'b0;
+      end
+    end
     pll_bps_ctl.valid <= word.valid;
     pll_bps_ctl.first <= word.first;
     pll_bps_ctl.last <= word.last;
