@@ -98,7 +98,7 @@ module lds_headphase
     end
   end
 
-  // strip the pilots and add pairs
+  // strip the pilots and add pairs. The table holds h + 512, the lane phase register format.
   assign advance = ((FREQ_W + 2)'(foe_pll_tap.freq) * 3 + (FREQ_W + 2)'(1)) >>> 1;
   assign offset_next = foe_pll_tap.phase + PHASE_W'(advance) - INDEX_OFFSET;
 

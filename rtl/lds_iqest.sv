@@ -151,7 +151,8 @@ module lds_iqest
       end
     end
 
-    // step of the block, held by block parity
+    // step of the block, held by block parity. A step is clamped to 17 bits, which leaves
+    // sat(c + step, 16) unchanged.
     always_ff @(posedge clk) begin
       if (sum_done_q) begin
         step_q[sum_parity_q][0] <= step_round(

@@ -148,7 +148,7 @@ module lds_pll_lane
     end
   end
 
-  // sine and cosine of the lane phase
+  // phase_q holds theta + 512, so its top bits are the table index
   lds_sincos u_sincos (
       .clk      (clk),
       .index    (phase_q[PHASE_W-1-:TRIG_IDX_W]),
