@@ -25,9 +25,9 @@ module lds_bps_lane
   localparam logic signed [PQ_W-1:0] PQ_HI = PQ_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [PQ_W-1:0] PQ_LO = -PQ_W'(2 ** (PQ_W - 1));
 
-  // Slicer error magnitude in sixteenths of the grid unit, clipped. z is scaled to the coarsest
-  // grid, and past the outer decision only the distance to the outer level is needed, so the
-  // arithmetic stays narrow. Saturating the scaled value cannot change the clipped result.
+  // slicer error in sixteenths of the grid unit, clipped to 31. z is first scaled to the coarsest
+  // grid so that every shift is constant, and past the outer decision only the distance to the
+  // outer level matters, so a saturated copy of z gives the same clipped result.
   function automatic err_t err_mag(input z_t z, input fmt_e fmt);
     logic signed [N_W-1:0] scaled;
     logic [NEAR_W-1:0] limit;

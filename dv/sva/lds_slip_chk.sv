@@ -11,7 +11,6 @@ module lds_slip_chk
     input side_wr_t  slip_xout_side
 );
 
-  // written out because s_len and p_len of the package fold to constants in Verilator 5.052
   function automatic logic [SEG_W:0] segments(input cfg_t cfg);
     logic [SYM_W:0] length;
     length = cfg.s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
