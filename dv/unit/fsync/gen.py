@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected output for the lds_fsync and lds_foe unit testbench.
-
-The reference follows the lds_fsync and lds_foe chapters of doc/units. Every case
-writes its own folder under the output directory.
-"""
+"""Stimulus and reference output for the lds_fsync and lds_foe unit testbench."""
 import math
 import os
 import sys
@@ -295,8 +291,6 @@ class Foe:
             self.tracked = beat["sof"]
             self.track = beat["cfg"]["foe_track"] if beat["sof"] else 0
             self.shift = beat["cfg"]["foe_shift"] if beat["sof"] else 0
-        if beat["abandon_before"]:
-            pass
         # window
         if boundary or beat["hit"]:
             self.acc = 0j
@@ -321,7 +315,7 @@ class Foe:
 
 # frame sync reference
 
-def run_model(raw, valid, cfg0, cfg1=None, commit_after=None):
+def run_model(raw, cfg0, cfg1=None, commit_after=None):
     """raw: complex [pol, beat, lane] of accepted beats. Returns output records and events."""
     n_beats = raw.shape[1]
     h = coarse_c(raw.reshape(2, -1))
@@ -398,7 +392,7 @@ def run_model(raw, valid, cfg0, cfg1=None, commit_after=None):
             data = np.concatenate([raw[:, y - 1, :], raw[:, y, :]], axis=1)[:, lane:lane + LANES]
             rec = {"beat": beat_idx, "sof": sof, "eof": last and in_progress, "sb_first": sb_first,
                    "sb_lfsr": sb_lfsr, "data": [data[0], data[1]], "hit": first_pending,
-                   "abandon_before": False, "cfg": cfg_now, "first_after_lock": lock_new or gained}
+                   "cfg": cfg_now, "first_after_lock": lock_new or gained}
             if sb_first:
                 match = head_check([data[0][:4], data[1][:4]], sb_lfsr, active["check_thr"])
                 results[y] = (epoch, match)
@@ -458,7 +452,7 @@ def cfg_word(cfg):
 def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, notes=()):
     path = os.path.join(outdir, name)
     os.makedirs(path, exist_ok=True)
-    formed, events = run_model(raw, valid, cfg0, cfg1, commit_after)
+    formed, events = run_model(raw, cfg0, cfg1, commit_after)
     foe = Foe()
     exp_lines, tap_lines = [], []
     abandons = 0
@@ -638,7 +632,7 @@ def main():
     cfg1 = dict(cfg0, seed=0x7531)
     lead = 5 + 8 * 60
     probe = build_stream(np.random.default_rng(7), cfg0, 8, lead, 0.2e9, ESN0_BER3[1])
-    formed, _ = run_model(probe, [1] * probe.shape[1], cfg0)
+    formed, _ = run_model(probe, cfg0)
     first_sof = next(y for y, (rec, _) in enumerate(formed) if rec is not None and rec["sof"])
     sf_index = round(((first_sof - 1) * LANES - lead) / (LANES * 256))
     commit_after = 2
