@@ -254,6 +254,14 @@ module tb;
     fail("commit still pending 64 reads after the last register write");
   endtask
 
+  // the active bank after a commit while unlocked holds every value written before it
+  task automatic check_active(input int first, input int last);
+    for (int i = first; i < last; i++) begin
+      if (regs_mem[i][43:32] >= 12'h010 && regs_mem[i][43:32] <= 12'h0B4)
+        apb_check(regs_mem[i][43:32] + 12'h200, regs_mem[i][31:0]);
+    end
+  endtask
+
   // reset
   task automatic apply_reset(input int unsigned len);
     rst_n <= 1'b0;
@@ -474,7 +482,10 @@ module tb;
     @(posedge clk);
     if (meta_late_regs_from >= 0) write_regs(0, meta_late_regs_from);
     else write_regs(0, regs_count);
-    if (regs_count > 0) wait_commit();
+    if (regs_count > 0) begin
+      wait_commit();
+      check_active(0, (meta_late_regs_from >= 0) ? meta_late_regs_from : regs_count);
+    end
     repeat (4) @(posedge clk);
 
     fork

@@ -5,6 +5,8 @@ from pathlib import Path
 
 CASES = {
     "smoke": "top_smoke_16qam",
+    "smoke_default": "top_smoke_default_16qam",
+    "accept16_default": "top_accept_default_16qam",
     "accept16": "top_accept_16qam",
     "gaps": "top_gaps_16qam",
     "reset": "top_reset_16qam",
