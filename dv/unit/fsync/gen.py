@@ -558,6 +558,16 @@ def head_miss_rate(rng, fmt, count=3000):
     return misses / count
 
 
+def head_false_match_rate(rng, thr, count=4000):
+    """Matches of the head check on random QPSK data at the QPSK BER 1e-3 SNR."""
+    matches = 0
+    for _ in range(count):
+        state = int(rng.integers(1, 2**15))
+        sym = channel(data_only(base_cfg(fmt=0), rng, 4), rng, 0.5e9, ESN0_BER3[0], 0)
+        matches += head_check([sym[0], sym[1]], state, thr)
+    return matches / count
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -660,6 +670,8 @@ def main():
         if miss > 1e-3:
             print("FAIL head check misses above 1e-3")
             sys.exit(1)
+    for thr in (64, 96):
+        print("head check matches on QPSK data at CHECK_THR %d: %.4f" % (thr, head_false_match_rate(rng, thr)))
     events, foe = write_case(outdir, "false_hit", raw, [1] * raw.shape[1], cfg, notes=(note,))
     print("false_hit", events)
 
