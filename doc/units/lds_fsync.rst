@@ -3,7 +3,7 @@ lds_fsync
 
 lds_fsync finds the superframe in the input stream, confirms it, holds lock on it and hands lds_foe an aligned natural-order stream in which every sub-block starts at lane 0. It correlates the pilots of every candidate start position, one candidate per symbol, so LANES candidates are tested on every beat. Once a start is found, a two-beat barrel shift realigns the stream, and every sub-block head is checked against its known pilots.
 
-All of lds_fsync advances on input beats only. Every register behind the input register moves one stage when a beat is accepted, so every decision below is a function of the sequence of input beats and never of the gaps between them. An aligned beat leaves lds_fsync when the input beat that completes aligned beat b + 7 has been accepted, eight cycles after the input beat that completes it when there are no gaps. With a gap, the last aligned beats wait inside lds_fsync until input resumes.
+All of lds_fsync advances on input beats only. Every register behind the input register moves one stage when a beat is accepted, so every decision below is a function of the sequence of input beats and never of the gaps between them. Aligned beat b leaves lds_fsync two cycles after the input beat that completes aligned beat b + 7 is accepted, which is nine cycles after the input beat that completes b itself when there are no gaps. With a gap, the last aligned beats wait inside lds_fsync until input resumes.
 
 Ports
 -----
