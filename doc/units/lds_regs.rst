@@ -144,8 +144,8 @@ Verification
    * - Check
      - What it covers
    * - ``dv/unit/regs``
-     - lds_regs and lds_mon at LANES = 8 against a reference model in the testbench, cycle by cycle: every read, every PSLVERR, ``irq``, the active bank and the stamp. Directed parts cover reset values, byte strobes, refused values, read-only and unmapped writes, shadow writes while pending and in the apply cycle, commits while locked and unlocked, the load stamp, W1C during hunt and against events one cycle before to two cycles after, enables, snapshot against a counting event, saturation, reset in mid-transfer and a read that starts in the first cycle after reset. A random part runs 6,000 transfers under random stat traffic and lock changes. Three seeds are run.
+     - lds_regs and lds_mon at LANES = 8 against a reference model in the testbench, cycle by cycle: every read, every PSLVERR, ``irq``, the active bank and the stamp. Directed parts cover reset values, byte strobes, refused values, read-only and unmapped writes, shadow writes while pending and in the apply cycle, commits while locked and unlocked, the load stamp, W1C during hunt and against events one cycle before to two cycles after, enables, snapshot against a counting event, saturation (reached on PLL_SYM and on the accumulators, because the 1-bit counters would need 2^32 cycles), reset in mid-transfer and a read that starts in the first cycle after reset. A random part runs 6,000 transfers under random stat traffic and lock changes. Three seeds are run.
    * - ``dv/sva/lds_regs_chk.sv``
      - Bound checker: APB handshake, zero wait states, PSLVERR only with PREADY, commit atomicity, the stamp and the ``irq`` level.
    * - ``dv/formal/commit``
-     - SymbiYosys proof of commit atomicity by k-induction of depth 4 (``sby -f dv/formal/commit/commit.sby`` from the repository root). The wrapper keeps the shadow bank captured at the COMMIT write and proves that the pending flag follows the apply rule, that the active bank changes only in the cycle in which pending clears and then equals the captured bank as a whole, that the shadow bank equals the captured bank while pending, and that the stamp is the captured bank while pending and the active bank otherwise.
+     - SymbiYosys proof of commit atomicity by k-induction of depth 10 with the yices engine (``sby -f dv/formal/commit/commit.sby`` from the repository root). The wrapper keeps the shadow bank captured at the COMMIT write and proves that the pending flag follows the apply rule, that the active bank changes only in the cycle in which pending clears and then equals the captured bank as a whole, that the shadow bank equals the captured bank while pending, and that the stamp is the captured bank while pending and the active bank otherwise.

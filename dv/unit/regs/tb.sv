@@ -637,7 +637,7 @@ module tb;
     pwrite = write;
     paddr = addr;
     pwdata = data;
-    pstrb = write ? strb : 4'b0000;
+    pstrb = strb;
     pprot = 3'($urandom);
     tick();
     penable = 1'b1;
@@ -948,7 +948,7 @@ module tb;
     rd_expect(12'h1E4, 32'h0000_FFFF);
   endtask
 
-  // random operations under random traffic and framing
+  // random operations under random traffic and framing, with reads carrying stray strobes and data
   function automatic logic [11:0] random_addr();
     int pick;
     pick = $urandom_range(0, 15);
