@@ -19,19 +19,23 @@ module lds_iqest
   localparam logic signed [C_W-1:0] C_MIN = C_W'(-(1 << (C_W - 1)));
   localparam cmat_t IDENTITY = {C_W'(1 << C_FRAC), C_W'(0), C_W'(0), C_W'(1 << C_FRAC)};
 
-  typedef logic signed [3:0][GSUM_W-1:0] grad_sum_t;
-  typedef logic signed [3:0][STEP_W-1:0] step_t;
+  localparam int unsigned SUM_W = GSUM_W + 1;
+  localparam int unsigned SHIFT_W = 5;
 
-  function automatic logic signed [STEP_W-1:0] step_round(input logic signed [GSUM_W:0] sum,
-                                                          input logic [4:0] shift);
-    logic signed [GSUM_W:0] rounded;
-    rounded = (sum + ((GSUM_W + 1)'(1) <<< (shift - 5'd1))) >>> shift;
-    if (rounded > (GSUM_W + 1)'((1 << (STEP_W - 1)) - 1)) begin
+  // block sums and steps of c00, of c01 and c10 together, and of c11
+  typedef logic [2:0][SUM_W-1:0] grad_sum_t;
+  typedef logic [2:0][STEP_W-1:0] step_t;
+
+  function automatic logic [STEP_W-1:0] step_clamp(input logic signed [SUM_W-1:0] sum,
+                                                   input logic [SHIFT_W-1:0] shift);
+    logic signed [SUM_W-1:0] shifted;
+    shifted = sum >>> shift;
+    if (shifted > SUM_W'((1 << (STEP_W - 1)) - 1)) begin
       return STEP_W'((1 << (STEP_W - 1)) - 1);
-    end else if (rounded < -(GSUM_W + 1)'(1 << (STEP_W - 1))) begin
+    end else if (shifted < -SUM_W'(1 << (STEP_W - 1))) begin
       return STEP_W'(-(1 << (STEP_W - 1)));
     end
-    return rounded[STEP_W-1:0];
+    return shifted[STEP_W-1:0];
   endfunction
 
   function automatic logic signed [Y_W-1:0] sat_y(input logic signed [ROT_W-1:0] value);
@@ -68,6 +72,7 @@ module lds_iqest
     logic        [        3:0]             grad_mu_q;
     logic                                  grad_freeze_q;
     logic signed [        3:0][GRAD_W-1:0] grad_q;
+    grad_sum_t                             acc_start;
     grad_sum_t                             acc_next;
     grad_sum_t                             acc_q;
     logic                                  sum_done_q;
@@ -131,15 +136,18 @@ module lds_iqest
       end
     end
 
-    // block sums
+    // block sums, started with the rounding constant of the step
     always_comb begin
-      for (int unsigned n = 0; n < 4; n++) begin
-        if (grad_j_q[$clog2(BLOCK)-1:0] == '0) begin
-          acc_next[n] = GSUM_W'($signed(grad_q[n]));
-        end else begin
-          acc_next[n] = $signed(acc_q[n]) + GSUM_W'($signed(grad_q[n]));
-        end
+      if (grad_j_q[$clog2(BLOCK)-1:0] == '0) begin
+        acc_start[0] = SUM_W'(1) <<< (SHIFT_W'(grad_mu_q) + SHIFT_W'(MU_OFFSET - 1));
+        acc_start[1] = SUM_W'(1) <<< (SHIFT_W'(grad_mu_q) + SHIFT_W'(MU_OFFSET));
+        acc_start[2] = acc_start[0];
+      end else begin
+        acc_start = acc_q;
       end
+      acc_next[0] = $signed(acc_start[0]) + SUM_W'($signed(grad_q[0]));
+      acc_next[1] = $signed(acc_start[1]) + SUM_W'($signed(grad_q[1])) + SUM_W'($signed(grad_q[2]));
+      acc_next[2] = $signed(acc_start[2]) + SUM_W'($signed(grad_q[3]));
     end
 
     always_ff @(posedge clk) begin
@@ -155,28 +163,11 @@ module lds_iqest
     // sat(c + step, 16) unchanged.
     always_ff @(posedge clk) begin
       if (sum_done_q) begin
-        step_q[sum_parity_q][0] <= step_round(
-            (GSUM_W + 1)'($signed(acc_q[0])), 5'(sum_mu_q) + 5'(MU_OFFSET)
+        step_q[sum_parity_q][0] <= step_clamp(acc_q[0], SHIFT_W'(sum_mu_q) + SHIFT_W'(MU_OFFSET));
+        step_q[sum_parity_q][1] <= step_clamp(
+            acc_q[1], SHIFT_W'(sum_mu_q) + SHIFT_W'(MU_OFFSET + 1)
         );
-        step_q[sum_parity_q][1] <= step_round(
-            (GSUM_W + 1)'($signed(
-                acc_q[1]
-            )) + (GSUM_W + 1)'($signed(
-                acc_q[2]
-            )),
-            5'(sum_mu_q) + 5'(MU_OFFSET + 1)
-        );
-        step_q[sum_parity_q][2] <= step_round(
-            (GSUM_W + 1)'($signed(
-                acc_q[1]
-            )) + (GSUM_W + 1)'($signed(
-                acc_q[2]
-            )),
-            5'(sum_mu_q) + 5'(MU_OFFSET + 1)
-        );
-        step_q[sum_parity_q][3] <= step_round(
-            (GSUM_W + 1)'($signed(acc_q[3])), 5'(sum_mu_q) + 5'(MU_OFFSET)
-        );
+        step_q[sum_parity_q][2] <= step_clamp(acc_q[2], SHIFT_W'(sum_mu_q) + SHIFT_W'(MU_OFFSET));
       end
     end
 
@@ -188,7 +179,7 @@ module lds_iqest
     always_comb begin
       c_clip = '0;
       for (int unsigned n = 0; n < 4; n++) begin
-        c_sum[n] = (C_W + 1)'($signed(c_q[pol][n])) + (C_W + 1)'($signed(step_q[slot][n]));
+        c_sum[n] = (C_W + 1)'($signed(c_q[pol][n])) + (C_W + 1)'($signed(step_q[slot][(n+1)/2]));
         if ($signed(c_sum[n]) > (C_W + 1)'(C_MAX)) begin
           c_stepped[n] = C_MAX;
           c_clip[n] = 1'b1;

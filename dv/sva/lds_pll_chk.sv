@@ -20,7 +20,7 @@ module lds_pll_chk
     input logic        [        1:0]                  head_bind,
     input logic        [   POLS-1:0]                  iq_update,
     input cmat_t       [   POLS-1:0]                  iq_c,
-    input logic signed [   POLS-1:0][3:0][STEP_W-1:0] iq_step
+    input logic signed [   POLS-1:0][2:0][STEP_W-1:0] iq_step
 );
 
   localparam int unsigned LATENCY = 5;
@@ -95,7 +95,7 @@ module lds_pll_chk
     for (genvar n = 0; n < 4; n++) begin : g_element
       c_never_wraps :
       assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] |-> ($signed(
-          $past(iq_step[pol][n])
+          $past(iq_step[pol][(n+1)/2])
       ) >= 0 ? $signed(
           iq_c[pol][n]
       ) >= $signed(
