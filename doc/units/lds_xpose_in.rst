@@ -149,3 +149,43 @@ An array of at most 4,096 bits, or any array when ``LDS_RAM_BEHAVIOURAL`` is def
      - fakeregfile_32x46, fakeregfile_64x64, fakeregfile_128x64
 
 A bank of 512 x 40 bits becomes two fakeram_256x64, and the output transposer's 512 x 96 bits two fakeram_256x128. Behavioural models of these macros are kept under ``rtl/lib/asap7`` for simulation and are not part of the synthesis list.
+
+Checks
+------
+
+The checker ``lds_xpose_chk`` is bound to both transposers. It moves the fill completion and the read sequence to the RAM port cycle and tracks, per buffer, whether the reader owns it. A buffer is owned from the cycle after its last write lands until its last read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_write_owned``
+     - No RAM write to a buffer that the lanes or the readout own.
+   * - ``a_read_unowned``, ``a_read_outside_run``
+     - Reads only from an owned buffer and only within its read run.
+   * - ``a_done_owned``
+     - A buffer completes only while it is free, so no completed superframe is lost.
+   * - ``a_start_once``
+     - Exactly one read start per completed buffer.
+   * - ``a_start_on_time``
+     - The read starts in the cycle after the last write lands.
+   * - ``a_run_overlap``
+     - A read run starts only when the previous one ends.
+   * - ``a_side_owned`` (output transposer)
+     - No side write to a buffer under readout, except in its last read cycle, because the side table row of a beat is read in its port cycle.
+   * - ``a_side_complete`` (output transposer)
+     - Every segment of the superframe was written after its ``ctl.first`` and before the readout starts.
+
+Formal proof
+------------
+
+``dv/formal/xpose/xpose.sby`` checks the transposer pair at LANES = 4 and S_MAX = 8 with SymbiYosys. Identity lanes of two cycles connect the transposers, every side write carries turn 0 and no erasure, and q'' is zero. The environment produces any legal stream: superframes of either S and two M values that start at any time, gaps, stray beats outside superframes, sub-block misses and an abandon in any cycle. A reference of the accept rules, an output schedule and one tracked symbol give these assertions:
+
+- ``xin_pll_accept`` equals the reference decision;
+- the output is valid exactly in the S cycles that start S + 13 cycles after the eof beat of every written superframe, with beats 0 to S - 1 in order and ``sof`` and ``eof`` on the first and last;
+- the tracked symbol, chosen by the solver at any written beat, slot and polarization, leaves at its beat and slot in that window with its value, its pilot flag and the sub-block erasure rule.
+
+Every symbol can be the tracked one and every output slot has exactly one source position, so every symbol emerges exactly once, in order, at a fixed latency. The checker above is part of the same proof.
+
+The proof is a bounded model check from reset in two tasks. Task ``control`` runs 48 cycles with all symbol data zero, which covers the schedule, the accept rules, the ownership checks and the positions. Task ``data`` runs 38 cycles with each symbol component drawn from -1 and 0, which is enough to tell the tracked symbol from every other and covers the output of the first superframe of S = 8 or of four back-to-back superframes of S = 4. Registers without reset and RAM words start at zero in the proof, and the checker shows that no RAM word is read before it is written. Full-width data, turns and side table erasures are covered by the transposer pair testbench.
