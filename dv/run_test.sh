@@ -16,7 +16,7 @@ if [ -f "$dir/gen.py" ]; then
 fi
 
 extra=${VERILATOR_EXTRA:-}
-if ! verilator --binary -j "$(nproc)" --assert -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary -j "${VERILATOR_JOBS:-$(nproc)}" --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module tb \
     -Mdir "$build/obj" -o sim $extra -f "$dir/tb.f" > "$build/build.log" 2>&1; then
   echo "FAIL $name (build, see $build/build.log)"

@@ -1,9 +1,8 @@
 #!/usr/bin/env bash
-# run test folders one after another; prints one PASS or FAIL line per case
+# run test folders side by side; prints one PASS or FAIL line per case
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-status=0
-for dir in "$@"; do
-  "$root/dv/run_test.sh" "$dir" "${BUILD:-build}" || status=1
-done
-exit $status
+cores=$(nproc)
+jobs=${TEST_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
+export VERILATOR_JOBS=${VERILATOR_JOBS:-2}
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} "$root/dv/run_test.sh" {} "${BUILD:-build}"
