@@ -8,6 +8,7 @@ module tb;
   localparam int unsigned MASK_W = POLS * LANES;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned DRAIN_CYCLES = 3 * S_MAX + 400;
+  localparam int LATENCY_TAIL = 8;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_5331;
   localparam logic [31:0] BUILD_VALUE = {16'(S_MAX), 16'(LANES)};
@@ -434,7 +435,7 @@ module tb;
           latency_in_seen = 1'b1;
         end
         seen_in_beat++;
-      end else if (latency_in_seen && seen_in_beat < meta_latency_in_beat + meta_latency_s) begin
+      end else if (latency_in_seen && seen_in_beat <= meta_latency_in_beat + meta_latency_s + LATENCY_TAIL) begin
         latency_gaps++;
       end
     end

@@ -9,7 +9,9 @@ CASES = {
     "accept16_default": "top_accept_default_16qam",
     "accept16": "top_accept_16qam",
     "gaps": "top_gaps_16qam",
+    "gaps_default": "top_gaps_default_16qam",
     "reset": "top_reset_16qam",
+    "reset_default": "top_reset_default_16qam",
     "seed_change": "top_seed_change_16qam",
 }
 
