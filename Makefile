@@ -1,7 +1,7 @@
 BUILD ?= build
 export BUILD
 
-.PHONY: all lint test elab formal synth pnr clean
+.PHONY: all lint test elab formal coverage mutants synth pnr clean
 
 all: lint elab test
 
@@ -16,6 +16,12 @@ test:
 
 formal:
 	@scripts/formal.sh | scripts/tally.sh
+
+coverage:
+	@scripts/coverage.sh | scripts/tally.sh
+
+mutants:
+	@scripts/mutants/run.sh | scripts/tally.sh
 
 synth:
 	@syn/run_synth.sh

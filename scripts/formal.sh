@@ -11,9 +11,10 @@ for sby_file in dv/formal/*/*.sby; do
   [ -f "$sby_file" ] || continue
   found=1
   name=$(basename "$(dirname "$sby_file")")/$(basename "$sby_file" .sby)
-  work="$build/${name//\//_}"
-  rm -rf "$work"
-  if timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "$work" "$sby_file" > "$work.log" 2>&1 && grep -q 'DONE (PASS' "$work.log"; then
+  work="$PWD/$build/${name//\//_}"
+  rm -rf "$work"*
+  if (cd "$(dirname "$sby_file")" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f --prefix "$work" "$(basename "$sby_file")") > "$work.log" 2>&1 \
+    && grep -q 'DONE (PASS' "$work.log" && ! grep -q -e 'DONE (FAIL' -e 'DONE (UNKNOWN' -e 'DONE (ERROR' -e 'DONE (TIMEOUT' "$work.log"; then
     echo "PASS formal/$name"
   else
     echo "FAIL formal/$name (see $work.log)"

@@ -10,7 +10,7 @@ read_slang -DLDS_LANES=8 lds_pkg.sv lds_regs_pkg.sv lds_regs.sv lds_regs_formal.
 prep -top lds_regs_formal
 
 [files]
-rtl/lds_pkg.sv
-rtl/lds_regs_pkg.sv
-rtl/lds_regs.sv
-dv/formal/commit/lds_regs_formal.sv
+../../../rtl/lds_pkg.sv
+../../../rtl/lds_regs_pkg.sv
+../../../rtl/lds_regs.sv
+lds_regs_formal.sv
