@@ -49,7 +49,7 @@ Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``s
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. Every segment of the superframe must be written before its ``ctl.last``, and segments that are not written keep old contents.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents.
 
 Schedule
 --------

@@ -1,26 +1,26 @@
 module lds_xpose_chk
   import lds_pkg::*;
 #(
-  parameter int unsigned WRITE_DELAY = 2,
-  parameter int unsigned READ_DELAY = 1,
-  parameter bit SIDE = 1'b0
+    parameter int unsigned WRITE_DELAY = 2,
+    parameter int unsigned READ_DELAY = 1,
+    parameter bit SIDE = 1'b0
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic fill_done,
-  input logic fill_buf,
-  input logic read_start,
-  input logic read_last,
-  input logic read_buf,
-  input logic read_s_half,
-  input p_sel_e read_p_sel,
-  input logic [1:0] port_we,
-  input logic [1:0] port_re,
-  input logic side_valid,
-  input logic side_buf,
-  input logic [SEG_W-1:0] side_seg,
-  input logic side_clear,
-  input logic side_clear_buf
+    input logic clk,
+    input logic rst_n,
+    input logic fill_done,
+    input logic fill_buf,
+    input logic read_start,
+    input logic read_last,
+    input logic read_buf,
+    input logic read_s_half,
+    input p_sel_e read_p_sel,
+    input logic [1:0] port_we,
+    input logic [1:0] port_re,
+    input logic side_valid,
+    input logic side_buf,
+    input logic [SEG_W-1:0] side_seg,
+    input logic side_clear,
+    input logic side_clear_buf
 );
 
   localparam int unsigned BUFS = 2;
@@ -49,9 +49,9 @@ module lds_xpose_chk
   always_comb begin
     int unsigned segments;
     case (read_p_sel)
-      PSEL_64: segments = s_len(read_s_half) >> 6;
+      PSEL_64:  segments = s_len(read_s_half) >> 6;
       PSEL_128: segments = s_len(read_s_half) >> 7;
-      default: segments = s_len(read_s_half) >> 5;
+      default:  segments = s_len(read_s_half) >> 5;
     endcase
     for (int unsigned seg = 0; seg < SEG_MAX; seg++) begin
       need[seg] = (seg < segments) || (seg == 0);
@@ -140,9 +140,9 @@ module lds_xpose_chk
     logic start_here;
     logic last_here;
 
-    assign done_here = done_port && (done_port_buf == 1'(buf_index));
+    assign done_here  = done_port && (done_port_buf == 1'(buf_index));
     assign start_here = start_port && (read_port_buf == 1'(buf_index));
-    assign last_here = last_port && (read_port_buf == 1'(buf_index));
+    assign last_here  = last_port && (read_port_buf == 1'(buf_index));
 
     a_write_owned :
     assert property (@(posedge clk) disable iff (!rst_n) !(port_we[buf_index] && owned_q[buf_index]));
@@ -177,47 +177,47 @@ module lds_xpose_chk
 endmodule
 
 bind lds_xpose_in lds_xpose_chk #(
-  .WRITE_DELAY(2),
-  .READ_DELAY (1),
-  .SIDE       (1'b0)
+    .WRITE_DELAY(2),
+    .READ_DELAY (1),
+    .SIDE       (1'b0)
 ) u_xpose_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .fill_done     (complete),
-  .fill_buf      (write_buf),
-  .read_start    (rd_act_q && rd_j_q == '0),
-  .read_last     (rd_last),
-  .read_buf      (rd_buf_q),
-  .read_s_half   (rd_s_half_q),
-  .read_p_sel    (lds_pkg::PSEL_32),
-  .port_we       (port_we_q),
-  .port_re       (port_ce_q & ~port_we_q),
-  .side_valid    (1'b0),
-  .side_buf      (1'b0),
-  .side_seg      ('0),
-  .side_clear    (1'b0),
-  .side_clear_buf(1'b0)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fill_done     (complete),
+    .fill_buf      (write_buf),
+    .read_start    (rd_act_q && rd_j_q == '0),
+    .read_last     (rd_last),
+    .read_buf      (rd_buf_q),
+    .read_s_half   (rd_s_half_q),
+    .read_p_sel    (lds_pkg::PSEL_32),
+    .port_we       (port_we_q),
+    .port_re       (port_ce_q & ~port_we_q),
+    .side_valid    (1'b0),
+    .side_buf      (1'b0),
+    .side_seg      ('0),
+    .side_clear    (1'b0),
+    .side_clear_buf(1'b0)
 );
 
 bind lds_xpose_out lds_xpose_chk #(
-  .WRITE_DELAY(1),
-  .READ_DELAY (1),
-  .SIDE       (1'b1)
+    .WRITE_DELAY(1),
+    .READ_DELAY (1),
+    .SIDE       (1'b1)
 ) u_xpose_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .fill_done     (lane_in && slip_xout_ctl.last),
-  .fill_buf      (write_buf),
-  .read_start    (ro_act_q && ro_beat_q == '0),
-  .read_last     (ro_last),
-  .read_buf      (ro_buf_q),
-  .read_s_half   (ro_s_half_q),
-  .read_p_sel    (held_q[ro_buf_q].hdr.cfg.p_sel),
-  .port_we       (port_we_q),
-  .port_re       (port_ce_q & ~port_we_q),
-  .side_valid    (slip_xout_side.valid),
-  .side_buf      (write_buf),
-  .side_seg      (slip_xout_side.seg),
-  .side_clear    (lane_in && slip_xout_ctl.first),
-  .side_clear_buf(write_buf)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fill_done     (lane_in && slip_xout_ctl.last),
+    .fill_buf      (write_buf),
+    .read_start    (ro_act_q && ro_beat_q == '0),
+    .read_last     (ro_last),
+    .read_buf      (ro_buf_q),
+    .read_s_half   (ro_s_half_q),
+    .read_p_sel    (held_q[ro_buf_q].hdr.cfg.p_sel),
+    .port_we       (port_we_q),
+    .port_re       (port_ce_q & ~port_we_q),
+    .side_valid    (slip_xout_side.valid),
+    .side_buf      (write_buf),
+    .side_seg      (slip_xout_side.seg),
+    .side_clear    (lane_in && slip_xout_ctl.first),
+    .side_clear_buf(write_buf)
 );

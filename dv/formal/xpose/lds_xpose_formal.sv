@@ -5,20 +5,20 @@
 module lds_xpose_formal
   import lds_pkg::*;
 (
-  input logic        clk,
-  input logic        in_valid,
-  input logic        in_start,
-  input logic        in_abandon,
-  input logic        in_s_half,
-  input logic        in_m_alt,
-  input p_sel_e      in_p_sel,
-  input logic        in_sb_miss,
-  input logic        in_sb_first,
-  input logic [BEAT_W-1:0] in_beat,
-  input beat_t       in_data,
-  input logic        in_pick,
-  input logic [LANE_W-1:0] in_pick_slot,
-  input logic        in_pick_pol
+    input logic                clk,
+    input logic                in_valid,
+    input logic                in_start,
+    input logic                in_abandon,
+    input logic                in_s_half,
+    input logic                in_m_alt,
+    input p_sel_e              in_p_sel,
+    input logic                in_sb_miss,
+    input logic                in_sb_first,
+    input logic   [BEAT_W-1:0] in_beat,
+    input beat_t               in_data,
+    input logic                in_pick,
+    input logic   [LANE_W-1:0] in_pick_slot,
+    input logic                in_pick_pol
 );
 
   localparam int unsigned DATA_BITS = `LDS_FORMAL_DATA_BITS;
@@ -136,17 +136,17 @@ module lds_xpose_formal
   sf_hdr_t out_hdr;
 
   lds_xpose_in u_xin (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .foe_xin_nat     (nat),
-    .foe_xin_hdr     (hdr),
-    .foe_xin_abandon (in_abandon),
-    .xin_pll_next_buf(xin_next_buf),
-    .xin_pll_accept  (xin_accept),
-    .xin_pll_ctl     (xin_ctl),
-    .xin_pll_data    (xin_data),
-    .xin_pll_tag     (xin_tag),
-    .xin_mon_stat    (xin_stat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .foe_xin_nat     (nat),
+      .foe_xin_hdr     (hdr),
+      .foe_xin_abandon (in_abandon),
+      .xin_pll_next_buf(xin_next_buf),
+      .xin_pll_accept  (xin_accept),
+      .xin_pll_ctl     (xin_ctl),
+      .xin_pll_data    (xin_data),
+      .xin_pll_tag     (xin_tag),
+      .xin_mon_stat    (xin_stat)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,7 +159,7 @@ module lds_xpose_formal
 
   always_ff @(posedge clk) begin
     lane_data_q <= {lane_data_q[LANE_LAT-2:0], xin_data};
-    lane_tag_q <= {lane_tag_q[LANE_LAT-2:0], xin_tag};
+    lane_tag_q  <= {lane_tag_q[LANE_LAT-2:0], xin_tag};
   end
 
   always_comb begin
@@ -178,14 +178,14 @@ module lds_xpose_formal
   end
 
   lds_xpose_out u_xout (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slip_xout_ctl (lane_ctl_q[LANE_LAT-1]),
-    .slip_xout_pq  (slip_pq),
-    .slip_xout_tag (lane_tag_q[LANE_LAT-1]),
-    .slip_xout_side(slip_side),
-    .xout_skew_out (out),
-    .xout_skew_hdr (out_hdr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slip_xout_ctl (lane_ctl_q[LANE_LAT-1]),
+      .slip_xout_pq  (slip_pq),
+      .slip_xout_tag (lane_tag_q[LANE_LAT-1]),
+      .slip_xout_side(slip_side),
+      .xout_skew_out (out),
+      .xout_skew_hdr (out_hdr)
   );
 
   // accept rules
@@ -251,10 +251,10 @@ module lds_xpose_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= '0;
-      done_half_q <= '0;
+      done_half_q  <= '0;
     end else begin
       done_valid_q <= {done_valid_q[FULL_DELAY-2:0], ref_complete};
-      done_half_q <= {done_half_q[FULL_DELAY-2:0], env_s_half_q};
+      done_half_q  <= {done_half_q[FULL_DELAY-2:0], env_s_half_q};
     end
   end
 
@@ -267,11 +267,11 @@ module lds_xpose_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_act_q <= 1'b0;
+      win_act_q  <= 1'b0;
       win_half_q <= 1'b0;
       win_beat_q <= '0;
     end else if (exp_valid) begin
-      win_act_q <= exp_beat != (exp_half ? BEAT_W'(S_MAX / 2 - 1) : BEAT_W'(S_MAX - 1));
+      win_act_q  <= exp_beat != (exp_half ? BEAT_W'(S_MAX / 2 - 1) : BEAT_W'(S_MAX - 1));
       win_half_q <= exp_half;
       win_beat_q <= exp_beat + 1'b1;
     end
@@ -291,8 +291,8 @@ module lds_xpose_formal
   always_comb begin
     sf_miss = env_sof ? '0 : sf_miss_q;
     if (in_valid && (env_sof || env_in_sf_q) && nat.sb_first) begin
-      sf_miss[sf_half ? LANE_W'(sf_beat >> ($clog2(S_MAX / LANES) - 1)) :
-                        LANE_W'(sf_beat >> $clog2(S_MAX / LANES))] = in_sb_miss;
+      sf_miss[sf_half?LANE_W'(sf_beat>>($clog2(S_MAX/LANES)-1)) :
+              LANE_W'(sf_beat>>$clog2(S_MAX/LANES))] = in_sb_miss;
     end
   end
 
@@ -323,20 +323,20 @@ module lds_xpose_formal
   cplx_t trk_out;
 
   assign trk_pick = in_pick && !trk_armed_q && !trk_done_q && in_valid && sf_written;
-  assign trk_due = trk_done_q && (trk_count_q == '0);
+  assign trk_due  = trk_done_q && (trk_count_q == '0);
   assign trk_beat = trk_pick ? sf_beat : trk_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_armed_q <= 1'b0;
-      trk_done_q <= 1'b0;
+      trk_done_q  <= 1'b0;
       trk_count_q <= '0;
-      trk_miss_q <= '0;
+      trk_miss_q  <= '0;
     end else begin
       if (trk_pick) begin
         trk_beat_q <= sf_beat;
         trk_slot_q <= in_pick_slot;
-        trk_pol_q <= in_pick_pol;
+        trk_pol_q  <= in_pick_pol;
         trk_data_q <= in_pick_pol ? symbols.y[in_pick_slot] : symbols.x[in_pick_slot];
       end
       if ((trk_pick || trk_armed_q) && env_end) begin
@@ -356,7 +356,8 @@ module lds_xpose_formal
 
   always_comb begin
     logic [SYM_W-1:0] symbol;
-    trk_sub_block = LANE_W'(trk_beat_q >> (exp_half ? $clog2(S_MAX / LANES) - 1 : $clog2(S_MAX / LANES)));
+    trk_sub_block =
+        LANE_W'(trk_beat_q >> (exp_half ? $clog2(S_MAX / LANES) - 1 : $clog2(S_MAX / LANES)));
     symbol = exp_half ? SYM_W'({trk_beat_q, trk_slot_q} & SYM_W'(S_MAX / 2 - 1)) :
                         SYM_W'({trk_beat_q, trk_slot_q} & SYM_W'(S_MAX - 1));
     trk_pilot = symbol < SYM_W'(HEAD_PILOTS);

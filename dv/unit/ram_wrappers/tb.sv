@@ -3,8 +3,8 @@ module tb;
   localparam int unsigned OPS = 20000;
 
   logic clk = 1'b0;
-  int errors = 0;
-  int reads_checked = 0;
+  int   errors = 0;
+  int   reads_checked = 0;
 
   always #5 clk = ~clk;
 
@@ -36,15 +36,15 @@ module tb;
     logic [WIDTH-1:0] expect_q;
 
     lds_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_ram (
-      .clk  (clk),
-      .ce   (ce),
-      .we   (we),
-      .addr (addr),
-      .wdata(wdata),
-      .rdata(rdata)
+        .clk  (clk),
+        .ce   (ce),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
     );
 
     always @(posedge clk) begin
@@ -52,7 +52,7 @@ module tb;
         reads_checked++;
         if (rdata !== expect_q) fail($sformatf("single-port read, %0d x %0d", DEPTH, WIDTH));
       end
-      check_q <= ce && !we && known[addr];
+      check_q  <= ce && !we && known[addr];
       expect_q <= model[addr];
       if (ce && we) begin
         model[addr] = wdata;
@@ -84,16 +84,16 @@ module tb;
   logic [RF_WIDTH-1:0] rf_expect_q;
 
   lds_ram_1r1w #(
-    .DEPTH(RF_DEPTH),
-    .WIDTH(RF_WIDTH)
+      .DEPTH(RF_DEPTH),
+      .WIDTH(RF_WIDTH)
   ) u_rf (
-    .clk  (clk),
-    .we   (rf_we),
-    .waddr(rf_waddr),
-    .wdata(rf_wdata),
-    .re   (rf_re),
-    .raddr(rf_raddr),
-    .rdata(rf_rdata)
+      .clk  (clk),
+      .we   (rf_we),
+      .waddr(rf_waddr),
+      .wdata(rf_wdata),
+      .re   (rf_re),
+      .raddr(rf_raddr),
+      .rdata(rf_rdata)
   );
 
   always @(posedge clk) begin
@@ -101,7 +101,7 @@ module tb;
       reads_checked++;
       if (rf_rdata !== rf_expect_q) fail("1r1w read");
     end
-    rf_check_q <= rf_re && rf_known[rf_raddr];
+    rf_check_q  <= rf_re && rf_known[rf_raddr];
     rf_expect_q <= rf_model[rf_raddr];
     if (rf_we) begin
       rf_model[rf_waddr] = rf_wdata;
@@ -133,8 +133,10 @@ module tb;
   initial begin
     if (g_case[0].u_ram.g_macro.KIND != 4) fail("512 x 40 is not two fakeram_256x64");
     if (g_case[1].u_ram.g_macro.KIND != 5) fail("512 x 96 is not two fakeram_256x128");
-    if (g_case[0].u_ram.g_macro.ROWS * g_case[0].u_ram.g_macro.COLS != 2) fail("512 x 40 tile count");
-    if (g_case[1].u_ram.g_macro.ROWS * g_case[1].u_ram.g_macro.COLS != 2) fail("512 x 96 tile count");
+    if (g_case[0].u_ram.g_macro.ROWS * g_case[0].u_ram.g_macro.COLS != 2)
+      fail("512 x 40 tile count");
+    if (g_case[1].u_ram.g_macro.ROWS * g_case[1].u_ram.g_macro.COLS != 2)
+      fail("512 x 96 tile count");
   end
 
 endmodule

@@ -41,28 +41,28 @@ module tb;
   sf_hdr_t out_hdr;
 
   lds_xpose_in u_xin (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .foe_xin_nat     (nat),
-    .foe_xin_hdr     (hdr),
-    .foe_xin_abandon (abandon),
-    .xin_pll_next_buf(xin_next_buf),
-    .xin_pll_accept  (xin_accept),
-    .xin_pll_ctl     (xin_ctl),
-    .xin_pll_data    (xin_data),
-    .xin_pll_tag     (xin_tag),
-    .xin_mon_stat    (xin_stat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .foe_xin_nat     (nat),
+      .foe_xin_hdr     (hdr),
+      .foe_xin_abandon (abandon),
+      .xin_pll_next_buf(xin_next_buf),
+      .xin_pll_accept  (xin_accept),
+      .xin_pll_ctl     (xin_ctl),
+      .xin_pll_data    (xin_data),
+      .xin_pll_tag     (xin_tag),
+      .xin_mon_stat    (xin_stat)
   );
 
   lds_xpose_out u_xout (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .slip_xout_ctl(slip_ctl),
-    .slip_xout_pq (slip_pq),
-    .slip_xout_tag(slip_tag),
-    .slip_xout_side(slip_side),
-    .xout_skew_out(out),
-    .xout_skew_hdr(out_hdr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slip_xout_ctl (slip_ctl),
+      .slip_xout_pq  (slip_pq),
+      .slip_xout_tag (slip_tag),
+      .slip_xout_side(slip_side),
+      .xout_skew_out (out),
+      .xout_skew_hdr (out_hdr)
   );
 
   // reference state
@@ -186,14 +186,15 @@ module tb;
         m_prev_m = hdr.cfg.bps_m;
         m_prev_halved = halved;
         if (xin_next_buf != exp_next_buf) fail("xin_pll_next_buf");
-        if (expect_accept_known && exp_accept != expect_accept_flag) fail("reference accept differs from scenario");
+        if (expect_accept_known && exp_accept != expect_accept_flag)
+          fail("reference accept differs from scenario");
         if (exp_accept) begin
           sf_rec_t rec;
           rec.hdr = hdr;
           for (int pol = 0; pol < POLS; pol++) begin
             for (int lane = 0; lane < LANES; lane++) begin
               for (int seg = 0; seg < SEG_MAX; seg++) begin
-                rec.turn[pol][lane][seg] = 2'($urandom_range(3));
+                rec.turn[pol][lane][seg]  = 2'($urandom_range(3));
                 rec.erase[pol][lane][seg] = ($urandom_range(99) < 10);
               end
             end
@@ -228,7 +229,8 @@ module tb;
           sf_written++;
         end
       end
-      if (xin_accept != exp_accept) fail($sformatf("xin_pll_accept %0b, expected %0b", xin_accept, exp_accept));
+      if (xin_accept != exp_accept)
+        fail($sformatf("xin_pll_accept %0b, expected %0b", xin_accept, exp_accept));
       if (xin_stat.sf_dropped != (sof && !exp_accept)) fail("sf_dropped pulse");
       if (xin_stat.sf_abandoned != rel) fail("sf_abandoned pulse");
       if (xin_stat.sf_written != exp_written) fail("sf_written pulse");
@@ -279,7 +281,7 @@ module tb;
             side.seg = SEG_W'(seg);
             for (int pol = 0; pol < POLS; pol++) begin
               for (int lane = 0; lane < LANES; lane++) begin
-                side.turn[pol][lane] = recs[x_id].turn[pol][lane][seg];
+                side.turn[pol][lane]  = recs[x_id].turn[pol][lane][seg];
                 side.erase[pol][lane] = recs[x_id].erase[pol][lane][seg];
               end
             end
@@ -293,7 +295,9 @@ module tb;
 
       // natural order at the xout output
       if (out_queue.size() != 0 &&
-          cycle >= recs[out_queue[0]].eof_cycle + XIN_LAT + LANE_LAT + s_of(recs[out_queue[0]].hdr) - 1 + XOUT_LAT) begin
+          cycle >= recs[out_queue[0]].eof_cycle + XIN_LAT + LANE_LAT + s_of(
+              recs[out_queue[0]].hdr
+          ) - 1 + XOUT_LAT) begin
         int id;
         int unsigned s;
         int unsigned per_sb;
@@ -328,7 +332,8 @@ module tb;
               erase = recs[id].sb_miss[k] || (k < LANES - 1 && recs[id].sb_miss[k+1]) || recs[id].erase[pol][k][seg];
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
               value = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
-              if (out.erase[pol][slot] != erase) fail($sformatf("erase flag beat %0d slot %0d pol %0d", b, slot, pol));
+              if (out.erase[pol][slot] != erase)
+                fail($sformatf("erase flag beat %0d slot %0d pol %0d", b, slot, pol));
               if ((pol == 0 ? out.data.x[slot] : out.data.y[slot]) != value)
                 fail($sformatf("data beat %0d slot %0d pol %0d", b, slot, pol));
             end
@@ -357,18 +362,18 @@ module tb;
     lane_ctl_d[0] <= rst_n ? xin_ctl : '0;
     if (!rst_n) lane_side_d[0] <= '0;
     lane_data_d[0] <= xin_data;
-    lane_tag_d[0] <= xin_tag;
+    lane_tag_d[0]  <= xin_tag;
     for (int stage = 1; stage < LANE_LAT; stage++) begin
-      lane_ctl_d[stage] <= lane_ctl_d[stage-1];
+      lane_ctl_d[stage]  <= lane_ctl_d[stage-1];
       lane_data_d[stage] <= lane_data_d[stage-1];
-      lane_tag_d[stage] <= lane_tag_d[stage-1];
+      lane_tag_d[stage]  <= lane_tag_d[stage-1];
       lane_side_d[stage] <= lane_side_d[stage-1];
     end
   end
 
   always_comb begin
-    slip_ctl = lane_ctl_d[LANE_LAT-1];
-    slip_tag = lane_tag_d[LANE_LAT-1];
+    slip_ctl  = lane_ctl_d[LANE_LAT-1];
+    slip_tag  = lane_tag_d[LANE_LAT-1];
     slip_side = lane_side_d[LANE_LAT-1];
     for (int lane = 0; lane < LANES; lane++) begin
       slip_pq.x[lane] = lane_pq(lane_data_d[LANE_LAT-1].x[lane]);
@@ -393,7 +398,8 @@ module tb;
     return beat;
   endfunction
 
-  function automatic sf_hdr_t random_hdr(input bit s_half, input logic [5:0] m, input p_sel_e p_sel);
+  function automatic sf_hdr_t random_hdr(input bit s_half, input logic [5:0] m,
+                                         input p_sel_e p_sel);
     sf_hdr_t value;
     logic [$bits(sf_hdr_t)-1:0] bits;
     for (int word = 0; word < ($bits(sf_hdr_t) + 31) / 32; word++) begin
@@ -422,8 +428,9 @@ module tb;
   endtask
 
   // one superframe; stop_at >= 0 ends it early, with an abandon pulse when with_abandon is set
-  task automatic send_sf(input bit s_half, input logic [5:0] m, input p_sel_e p_sel, input int gap_pct,
-                         input int miss_pct, input int stop_at, input bit with_abandon, input bit abandon_at_sof);
+  task automatic send_sf(input bit s_half, input logic [5:0] m, input p_sel_e p_sel,
+                         input int gap_pct, input int miss_pct, input int stop_at,
+                         input bit with_abandon, input bit abandon_at_sof);
     int unsigned s;
     int unsigned per_sb;
     sf_hdr_t new_hdr;
@@ -432,10 +439,12 @@ module tb;
     new_hdr = random_hdr(s_half, m, p_sel);
     for (int unsigned b = 0; b < s; b++) begin
       nat_t beat;
-      while (b != 0 && $urandom_range(99) < gap_pct) begin
+      while (b != 0 && $urandom_range(
+          99
+      ) < gap_pct) begin
         @(posedge clk);
         nat.valid <= 1'b0;
-        abandon <= 1'b0;
+        abandon   <= 1'b0;
       end
       beat = '0;
       beat.valid = 1'b1;
@@ -466,7 +475,7 @@ module tb;
 
   task automatic directed(input bit s_half, input logic [5:0] m, input bit accepted);
     expect_accept_known = 1'b1;
-    expect_accept_flag = accepted;
+    expect_accept_flag  = accepted;
     send_sf(s_half, m, p_sel_e'($urandom_range(2)), 0, 5, -1, 1'b0, 1'b0);
   endtask
 
@@ -482,10 +491,12 @@ module tb;
 
     case (mode)
       0: begin
-        for (int count = 0; count < 8; count++) send_sf(1'b0, 6'd32, p_sel_e'(count % 3), 0, 5, -1, 1'b0, 1'b0);
+        for (int count = 0; count < 8; count++)
+        send_sf(1'b0, 6'd32, p_sel_e'(count % 3), 0, 5, -1, 1'b0, 1'b0);
       end
       1: begin
-        for (int count = 0; count < 12; count++) send_sf(1'b1, 6'd32, p_sel_e'(count % 3), 0, 5, -1, 1'b0, 1'b0);
+        for (int count = 0; count < 12; count++)
+        send_sf(1'b1, 6'd32, p_sel_e'(count % 3), 0, 5, -1, 1'b0, 1'b0);
       end
       2: begin
         for (int count = 0; count < 6; count++) begin
@@ -555,8 +566,8 @@ module tb;
           if ($urandom_range(99) < 15) s_half = !s_half;
           if ($urandom_range(99) < 10) m = 6'(16 + 2 * $urandom_range(16));
           stop_at = ($urandom_range(99) < 12) ? $urandom_range(s_len(s_half) - 1) : -1;
-          send_sf(s_half, m, p_sel_e'($urandom_range(2)), $urandom_range(3) == 0 ? 20 : 0, 10, stop_at,
-                  $urandom_range(1), $urandom_range(7) == 0);
+          send_sf(s_half, m, p_sel_e'($urandom_range(2)), $urandom_range(3) == 0 ? 20 : 0, 10,
+                  stop_at, $urandom_range(1), $urandom_range(7) == 0);
           if ($urandom_range(3) == 0) idle($urandom_range(30), 30);
         end
       end
@@ -570,8 +581,9 @@ module tb;
     if (mode <= 1 && sf_dropped != 0) fail("drops at a fixed S and M");
     if (mode == 2 && sf_dropped != 2) fail("a halving with gaps must drop exactly two");
     if (beats_checked == 0) fail("no output checked");
-    $display("mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d beats checked",
-             mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, beats_checked);
+    $display(
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d beats checked",
+        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, beats_checked);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
