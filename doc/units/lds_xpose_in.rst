@@ -79,7 +79,7 @@ Cycle numbers below count from the input cycle t of a beat at ``foe_xin_nat``.
      -
    * - t + 2
      - write lands at address b
-     - lane index j = 0 addressed
+     - read sequencer at j = 0
    * - t + 3
      -
      - RAM read of j = 0
@@ -108,7 +108,7 @@ Writing starts only at a sof beat. A sof beat in cycle t is accepted unless one 
    * - its S is S_MAX/2, the last completely written superframe had S = S_MAX, and fewer than S_MAX cycles have passed since the cycle after that superframe's eof beat
      - no input buffer is free
 
-The reference for the first two rows is the previous sof beat whether it was accepted, dropped or abandoned, so a commit drops one superframe (two when S halves) and not every later one. The first sof after reset has no predecessor and only the third row applies to it.
+The reference for the first two rows is the previous sof beat whether it was accepted, dropped or abandoned, so a commit drops one superframe (two when S halves) and not every later one. The first sof after reset has no predecessor and is accepted.
 
 The third row is the condition for a free buffer. At full rate a halving commit drops exactly two superframes of S_MAX/2, and the third superframe starts exactly S_MAX cycles after the cycle following the last long eof, so the row then drops nothing extra. It only drops when superframes after the commit were abandoned early, and it keeps the lanes and the output transposer from overlapping in that case. Without a halving, a buffer is always free at a sof because the lanes read every buffer on the fixed schedule.
 
