@@ -1,0 +1,127 @@
+Test plan
+=========
+
+The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in ``dv/sva/lds_cover.sv``, bound to ``lds_top``, so they are counted in top-level runs only. A dash means that no cover point exists for the item.
+
+Coverage
+--------
+
+``make coverage`` runs ``scripts/coverage.sh``. It builds every folder under ``dv/unit`` and ``dv/top/top_lanes8`` with the flags of ``dv/run_test.sh`` plus ``--coverage-line --coverage-user``, runs every case with its own data file, merges the data of the passing cases with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Metric
+     - How it is counted
+   * - Line
+     - A source line is hit when its ``DA`` record in ``merged.info`` is at least 1. A line belongs to every coverage point whose span contains it and takes the largest count among them.
+   * - Branch
+     - Every arm of an ``if``, ``case`` or ``?:`` is one branch (Verilator points of type ``branch``). The instances of one arm across lanes, generate blocks and builds count once and are hit when any of them is.
+   * - Cover point
+     - A ``cover property`` in ``dv/sva/lds_cover.sv`` is hit when its count in the merged data is at least 1.
+
+The target is 90% for line and for branch coverage over the whole of ``rtl/``, and every cover point must be hit. Data from a failing case is not merged. Excluded lines are listed in ``dv/coverage/exclusions.txt``, one range per row with its reason, and are left out of both figures.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Feature
+     - Test and case
+     - Cover point
+   * - Register banks, commit, interrupt, counter snapshot
+     - ``regs`` (``seed1``, ``seed7``, ``seed42``), ``top_lanes8/regs``
+     - ``-``
+   * - Superframe hunt, verify and lock
+     - ``fsync`` (``hunt_qpsk``, ``hunt_16qam``, ``hunt_64qam``), ``top_lanes8/smoke``
+     - ``hunt_hit``, ``lock_gained``
+   * - Loss of lock and reacquisition
+     - ``fsync/loss``, ``fsync/false_hit``
+     - ``lock_lost``
+   * - Superframe abandoned when lock is lost
+     - ``fsync/loss``, ``xpose_pair/abandon``
+     - ``sf_abandoned``
+   * - Drop of the first superframe after a commit of S
+     - ``xpose_pair/commit``, ``xpose_pair/gaps``
+     - ``drop_commit_s``
+   * - Drop of the first superframe after a commit of M
+     - ``xpose_pair/commit``, ``bps_lane/mchange``
+     - ``drop_commit_m``
+   * - Coarse frequency estimate and tracking
+     - ``fsync`` (``edge_plus``, ``edge_minus``), ``top_lanes8/accept16``
+     - ``-``
+   * - Transposition in and out, at full rate and with gaps
+     - ``xpose_pair`` (``full_rate``, ``full_rate_half``, ``gaps``, ``random``), ``xpose_props``
+     - ``-``
+   * - PLL lanes, loop delay of 5 cycles
+     - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``, ``delay``)
+     - ``-``
+   * - Joint phase detector
+     - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``)
+     - ``pll_joint``
+   * - Estimation of C, freeze and load
+     - ``iqest`` (``converge``, ``freeze_load``)
+     - ``-``
+   * - BPS with 32 and 16 test phases
+     - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``)
+     - ``bps_phases_32``, ``bps_phases_16``
+   * - BPS over +/-pi/4 and +/-pi/8
+     - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``)
+     - ``bps_wide``, ``bps_narrow``
+   * - Slip corrected at the next pilot
+     - ``slip`` (``step``, ``seam``, ``last_segment``)
+     - ``slip_corrected``
+   * - Pilot failed and segment erased
+     - ``slip`` (``wrong_pilot``, ``fail_pilot``)
+     - ``pilot_failed``, ``segment_erased``
+   * - Skew equalizer adaptation, freeze and load
+     - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``)
+     - ``-``
+   * - Skew tap saturation
+     - ``skew/saturate``
+     - ``skew_saturated``
+   * - LLRs of every format, scaling and clipping
+     - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``)
+     - ``llr_clipped``
+   * - Every format carried end to end
+     - ``top_lanes8`` (16-QAM cases), ``top_lanes128`` (``accept16``, ``awgn``)
+     - ``format_qpsk``, ``format_qam16``, ``format_qam64``
+   * - Both S
+     - ``top_lanes8/smoke`` (S = 256), ``top_lanes8/accept16`` (S = 512)
+     - ``s_half``, ``s_full``
+   * - Every P
+     - ``top_lanes8/gaps`` (P = 32), ``top_lanes8/smoke`` (P = 64)
+     - ``p_32``, ``p_64``, ``p_128``
+   * - Reset under traffic
+     - ``top_lanes8/reset``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
+     - ``reset_in_traffic``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Corner case
+     - Test and case
+     - Cover point
+   * - Frequency offset at the edge of capture
+     - ``fsync`` (``edge_plus``, ``edge_minus``, ``clamp``)
+     - ``foe_out_of_range``
+   * - tvalid gaps straddling a superframe boundary
+     - ``fsync/gaps_boundary``, ``top_lanes8/gaps``
+     - ``gap_at_boundary``
+   * - Large imbalance driving C toward saturation
+     - ``iqest/saturate``
+     - ``c_saturated``
+   * - Slip one symbol before a pilot
+     - ``slip/before_pilot``
+     - ``slip_corrected``
+   * - LFSR seed change mid-stream
+     - ``fsync/seed_change``, ``top_lanes8/seed_change``
+     - ``-``

@@ -1,0 +1,232 @@
+#!/usr/bin/env bash
+# line, branch and cover-point coverage of rtl/ over the unit tests and the 8-lane top test
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root" || exit 2
+out=${BUILD:-build}/coverage
+target=${COVERAGE_TARGET:-90}
+exclusions=dv/coverage/exclusions.txt
+mkdir -p "$out"
+if [ ! -f "$exclusions" ]; then
+  echo "FAIL coverage/exclusions (missing $exclusions)"
+  exit 1
+fi
+
+# one test folder
+# The build mirrors dv/run_test.sh. Cases run here rather than through it because each case must
+# write its own data file, and run_test.sh leaves every case writing coverage.dat in the root.
+if [ "${1:-}" = "--folder" ]; then
+  dir=${2%/}
+  name=$(basename "$dir")
+  work=$out/$name
+  rm -rf "$work/dat"
+  mkdir -p "$work/dat"
+
+  if [ -f "$dir/gen.py" ]; then
+    if ! python3 "$dir/gen.py" "$work/vec" > "$work/gen.log" 2>&1; then
+      echo "FAIL $name (vector generation, see $work/gen.log)"
+      exit 1
+    fi
+  fi
+
+  # cover points are bound to lds_top
+  cover=()
+  grep -q '^-f rtl/lds.f' "$dir/tb.f" && cover=(dv/sva/lds_cover.sv)
+
+  # shellcheck disable=SC2086
+  if ! verilator --binary -j "${VERILATOR_JOBS:-2}" --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique --top-module tb \
+      --coverage-line --coverage-user \
+      -Mdir "$work/obj" -o sim ${VERILATOR_EXTRA:-} -f "$dir/tb.f" "${cover[@]}" \
+      > "$work/build.log" 2>&1; then
+    echo "FAIL $name (coverage build, see $work/build.log)"
+    exit 1
+  fi
+
+  status=0
+  if [ -f "$dir/cases" ]; then
+    mapfile -t lines < <(grep -v '^\s*#' "$dir/cases" | grep -v '^\s*$')
+  else
+    lines=("default")
+  fi
+  for line in "${lines[@]}"; do
+    read -r cname args <<< "$line"
+    log=$work/$cname.log
+    # shellcheck disable=SC2086
+    timeout "${TEST_TIMEOUT:-1200}" "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+${SEED:-1} \
+      +verilator+coverage+file+"$work/dat/$cname.dat" +vec="$work/vec" $args > "$log" 2>&1
+    rc=$?
+
+    # data of a failing case is kept apart and not merged
+    if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '%Error' -e '%Fatal' -e '^FAIL' "$log"; then
+      echo "PASS $name/$cname"
+    else
+      [ -f "$work/dat/$cname.dat" ] && mv "$work/dat/$cname.dat" "$work/$cname.failed.dat"
+      echo "FAIL $name/$cname (rc $rc, see $log)"
+      status=1
+    fi
+  done
+  exit $status
+fi
+
+# run the folders side by side, or only merge what earlier runs left with --merge
+if [ "${1:-}" != "--merge" ]; then
+  if [ $# -gt 0 ]; then
+    tests=("$@")
+  else
+    mapfile -t tests < <(ls -d dv/unit/*/ dv/top/top_lanes8/)
+  fi
+  cores=$(nproc)
+  jobs=${TEST_JOBS:-$((cores > 3 ? cores / 2 : 1))}
+  printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} "$0" --folder {}
+fi
+
+# merge
+mapfile -t dats < <(find "$out" -path '*/dat/*.dat' | sort)
+if [ ${#dats[@]} -eq 0 ]; then
+  echo "FAIL coverage/data (no coverage data under $out)"
+  exit 1
+fi
+if ! verilator_coverage --write "$out/merged.dat" "${dats[@]}" > "$out/merge.log" 2>&1 ||
+  ! verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" >> "$out/merge.log" 2>&1; then
+  echo "FAIL coverage/merge (see $out/merge.log)"
+  exit 1
+fi
+
+# tally
+# A line is hit when its DA record in merged.info counts one or more. Every arm of an if, case or
+# ?: is one branch, and the instances of one branch across lanes and builds count once, hit when
+# any of them is.
+printf '%s\n' "${dats[@]}" > "$out/runs.txt"
+rm -f "$out/missed.txt"
+gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt" '
+  function unit_of(file, base) {
+    if (file ~ /^rtl\/lib\//) return "lib"
+    base = file
+    sub(/^.*\//, "", base)
+    sub(/\.sv$/, "", base)
+    sub(/^lds_/, "", base)
+    if (base ~ /^xpose_in/) return "xpose_in"
+    if (base ~ /^xpose_out/) return "xpose_out"
+    if (base == "headphase") return "pll"
+    if (base == "recip" || base == "sum_tree" || base == "delay") return "demap"
+    if (base == "pkg" || base == "back_pkg") return "pkg"
+    sub(/_.*$/, "", base)
+    return base
+  }
+  function is_excluded(file, line, k) {
+    for (k = 1; k <= excls; k++)
+      if (file == excl_file[k] && line + 0 >= excl_first[k] && line + 0 <= excl_last[k]) return 1
+    return 0
+  }
+  function pct(hit, all) { return all ? sprintf("%.1f", 100 * hit / all) : "n/a" }
+
+  # exclusions: file, line or first-last, reason
+  FILENAME == ARGV[1] {
+    if ($0 ~ /^[ \t]*(#|$)/) next
+    split($2, span, "-")
+    excl_file[++excls] = $1
+    excl_first[excls] = span[1]
+    excl_last[excls] = (span[2] == "") ? span[1] : span[2]
+    next
+  }
+
+  # lines from the DA records
+  FILENAME ~ /\.info$/ {
+    if (sub(/^SF:/, "")) { file = $0; sub(/^\.\//, "", file); next }
+    if (file !~ /^rtl\// || !sub(/^DA:/, "")) next
+    split($0, da, ",")
+    if (is_excluded(file, da[1])) { excluded[file]++; next }
+    lkey = file SUBSEP da[1]
+    line_seen[lkey] = 1
+    if (da[2] > 0) line_hit[lkey] = 1
+    next
+  }
+
+  # branches and cover points from the points
+  /^C / {
+    count = $NF
+    body = $0
+    sub(/^C \047/, "", body)
+    sub(/\047 [0-9]+$/, "", body)
+    delete field
+    parts = split(body, kv, "\001")
+    for (k = 2; k <= parts; k++) {
+      split(kv[k], pair, "\002")
+      field[pair[1]] = pair[2]
+    }
+    file = field["f"]
+    sub(/^\.\//, "", file)
+
+    if (field["t"] == "user" && field["page"] == "v_user/lds_cover") {
+      cover[field["o"]] += count
+      next
+    }
+    if (field["t"] != "branch" || file !~ /^rtl\// || is_excluded(file, field["l"])) next
+    bkey = file SUBSEP field["l"] SUBSEP field["n"] SUBSEP field["o"]
+    branch_seen[bkey] = 1
+    if (count > 0) branch_hit[bkey] = 1
+  }
+
+  END {
+    for (key in line_seen) {
+      split(key, part, SUBSEP)
+      unit = unit_of(part[1])
+      units[unit] = 1
+      files[part[1]] = 1
+      lines_all[unit]++; file_lines[part[1]]++
+      if (key in line_hit) { lines_hit[unit]++; file_lines_hit[part[1]]++ }
+      else printf "%s:%s line\n", part[1], part[2] > missed
+    }
+    for (key in branch_seen) {
+      split(key, part, SUBSEP)
+      unit = unit_of(part[1])
+      branches_all[unit]++; file_branches[part[1]]++
+      if (key in branch_hit) { branches_hit[unit]++; file_branches_hit[part[1]]++ }
+      else printf "%s:%s %s\n", part[1], part[2], part[4] > missed
+    }
+
+    printf "%-12s %8s %8s %8s %8s\n", "unit", "lines", "line %", "branches", "branch %" > report
+    n = asorti(units, order)
+    for (k = 1; k <= n; k++) {
+      unit = order[k]
+      printf "%-12s %8d %8s %8d %8s\n", unit, lines_all[unit], pct(lines_hit[unit], lines_all[unit]),
+        branches_all[unit], pct(branches_hit[unit], branches_all[unit]) > report
+      total_lines += lines_all[unit]; total_lines_hit += lines_hit[unit]
+      total_branches += branches_all[unit]; total_branches_hit += branches_hit[unit]
+    }
+    printf "%-12s %8d %8s %8d %8s\n\n", "total", total_lines, pct(total_lines_hit, total_lines),
+      total_branches, pct(total_branches_hit, total_branches) > report
+
+    n = asorti(files, order)
+    for (k = 1; k <= n; k++) {
+      file = order[k]
+      printf "%-32s %6s lines %6s branches %4d excluded lines\n", file,
+        pct(file_lines_hit[file], file_lines[file]), pct(file_branches_hit[file], file_branches[file]),
+        excluded[file] > report
+    }
+
+    printf "\ncover points\n" > report
+    n = asorti(cover, order)
+    for (k = 1; k <= n; k++) {
+      printf "%-20s %d\n", order[k], cover[order[k]] > report
+      covers++
+      if (cover[order[k]] > 0) covers_hit++
+    }
+
+    n = asorti(units, order)
+    for (k = 1; k <= n; k++) {
+      unit = order[k]
+      printf "coverage %s: lines %s%%, branches %s%%\n", unit, pct(lines_hit[unit], lines_all[unit]),
+        pct(branches_hit[unit], branches_all[unit])
+    }
+    line_pct = total_lines ? 100 * total_lines_hit / total_lines : 0
+    branch_pct = total_branches ? 100 * total_branches_hit / total_branches : 0
+    if (total_lines && line_pct >= target) print "PASS coverage/line"
+    else printf "FAIL coverage/line (%.1f%% of %d lines)\n", line_pct, total_lines
+    if (total_branches && branch_pct >= target) print "PASS coverage/branch"
+    else printf "FAIL coverage/branch (%.1f%% of %d branches)\n", branch_pct, total_branches
+    if (covers && covers_hit == covers) print "PASS coverage/cover_points"
+    else printf "FAIL coverage/cover_points (%d of %d hit)\n", covers_hit, covers
+  }
+' "$exclusions" "$out/merged.info" "$out/merged.dat"
