@@ -669,6 +669,20 @@ module tb;
     apb(0, addr, 32'd0, 4'h0, err, rdata);
   endtask
 
+  task automatic rd_expect_err(input logic [11:0] addr);
+    bit err;
+    logic [31:0] rdata;
+    apb(0, addr, 32'd0, 4'h0, err, rdata);
+    if (!err || rdata !== 32'd0)
+      fail($sformatf("read 0x%03h: pslverr %b data 0x%08h, expected an error and zero", addr, err, rdata));
+  endtask
+
+  localparam logic [11:0] unmapped_list[15] = '{
+      12'h008, 12'h00C, 12'h02C, 12'h048, 12'h07C, 12'h0B8, 12'h0FC, 12'h118, 12'h11C, 12'h200, 12'h204,
+      12'h22C, 12'h2B8, 12'h300, 12'hFFC};
+  localparam logic [11:0] read_only_list[10] = '{
+      12'h000, 12'h004, 12'h104, 12'h114, 12'h120, 12'h12C, 12'h140, 12'h174, 12'h210, 12'h244};
+
   task automatic rd_expect(input logic [11:0] addr, input logic [31:0] value);
     logic [31:0] rdata;
     rd(addr, rdata);
@@ -759,6 +773,16 @@ module tb;
     wr(12'h118, 32'h1, 1);
     wr(12'h110, 32'h0, 0);
     rd_expect(12'h110, 32'h0);
+
+    // every gap of the map and every read-only block, back to back
+    foreach (unmapped_list[i]) wr(unmapped_list[i], 32'hFFFF_FFFF, 1);
+    foreach (read_only_list[i]) wr(read_only_list[i], 32'h0, 1);
+    foreach (unmapped_list[i]) rd_expect_err(unmapped_list[i]);
+    rd_expect(12'h004, {16'(S_MAX), 16'(LANES)});
+    rd_expect(12'h284, 32'h0400_0000);
+    rd_expect(12'h294, 32'h0000_0400);
+    rd_expect(12'h2A0, 32'h0400_0000);
+    rd_expect(12'h2B0, 32'h0000_0400);
   endtask
 
   // commits while unlocked, while locked, and the load stamps
