@@ -37,6 +37,7 @@ module lds_fsync
     logic hit;
     logic abandon;
     logic locked;
+    logic [EPOCH_W-1:0] epoch;
     beat_t data;
   } formed_t;
 
@@ -61,6 +62,18 @@ module lds_fsync
   end
 
   assign advance = in_valid_q;
+
+  // the beat formed with input beat u is decided one cycle after beat u - 1 enters, when every
+  // decision input is known, and leaves once its data is complete, so nothing waits on a gap
+  logic decide_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_q <= 1'b0;
+    end else begin
+      decide_q <= advance;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -126,6 +139,9 @@ module lds_fsync
   logic result_valid;
   logic [EPOCH_W-1:0] result_tag;
   logic result_match;
+  logic due_valid;
+  logic [EPOCH_W-1:0] due_tag;
+  logic due_match;
 
   // framing state
   sync_state_e state_q;
@@ -151,10 +167,10 @@ module lds_fsync
   ) u_state (
       .clk         (clk),
       .rst_n       (rst_n),
-      .advance     (advance),
-      .result_valid(result_valid),
-      .result_tag  (result_tag),
-      .result_match(result_match),
+      .advance     (decide_q),
+      .result_valid(due_valid),
+      .result_tag  (due_tag),
+      .result_match(due_match),
       .hunt_hit    (hunt_hit),
       .hunt_ready  (hunt_ready),
       .sync_k      (regs_fsync_cfg_active.sync_k),
@@ -190,10 +206,7 @@ module lds_fsync
     formed = '0;
     formed.valid = (state_q != SYNC_HUNT) && (state_n != SYNC_HUNT);
     formed.beat = beat_q;
-    shifted_x = {in_data_q.x, prev_q.x} >> (lane_q * $bits(iq_t));
-    shifted_y = {in_data_q.y, prev_q.y} >> (lane_q * $bits(iq_t));
-    formed.data.x = shifted_x[$bits(pol_iq_t)-1:0];
-    formed.data.y = shifted_y[$bits(pol_iq_t)-1:0];
+    formed.epoch = hit_take ? epoch_q + 1'b1 : epoch_q;
 
     start_beat = (beat_q == '0);
     if (state_n == SYNC_LOCK) begin
@@ -236,7 +249,7 @@ module lds_fsync
       lock_new_q <= 1'b0;
       in_progress_q <= 1'b0;
       ever_locked_q <= 1'b0;
-    end else if (advance) begin
+    end else if (decide_q) begin
       if (hit_take) begin
         lane_q <= hunt_lane;
         beat_q <= hit_beat;
@@ -279,14 +292,89 @@ module lds_fsync
     end
   end
 
-  assign fsync_regs_sf_start = advance && sof;
+  assign fsync_regs_sf_start = decide_q && sof;
   assign fsync_regs_locked   = (state_q == SYNC_LOCK);
 
-  // aligned beats wait for their check
+  // header of the formed beat
+  sf_hdr_t formed_hdr;
+
+  always_comb begin
+    formed_hdr.cfg = regs_fsync_cfg_stamp;
+    formed_hdr.first_after_lock = lock_new_q || gained;
+    formed_hdr.foe_delta = '0;
+  end
+
+  // a decided beat with a shifted framing waits for the input beat that completes it
+  formed_t held_q;
+  sf_hdr_t held_hdr_q;
+  logic [LANE_W-1:0] held_lane_q;
+  logic held_wait_q;
+  logic emit;
+  formed_t emit_beat;
+  sf_hdr_t emit_hdr;
+  logic [LANE_W-1:0] emit_lane;
+  logic emit_now;
+
+  assign emit_now = decide_q && (lane_q == '0 || advance);
+  assign emit = emit_now || (held_wait_q && advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_wait_q <= 1'b0;
+    end else if (decide_q || advance) begin
+      held_wait_q <= decide_q && !emit_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_q && !emit_now) begin
+      held_q <= formed;
+      held_hdr_q <= formed_hdr;
+      held_lane_q <= lane_q;
+    end
+  end
+
+  always_comb begin
+    if (decide_q) begin
+      emit_beat = formed;
+      emit_hdr  = formed_hdr;
+      emit_lane = lane_q;
+    end else begin
+      emit_beat = held_q;
+      emit_hdr  = held_hdr_q;
+      emit_lane = held_lane_q;
+    end
+    shifted_x = {in_data_q.x, prev_q.x} >> (emit_lane * $bits(iq_t));
+    shifted_y = {in_data_q.y, prev_q.y} >> (emit_lane * $bits(iq_t));
+    emit_beat.data.x = shifted_x[$bits(pol_iq_t)-1:0];
+    emit_beat.data.y = shifted_y[$bits(pol_iq_t)-1:0];
+  end
+
+  // emitted beats wait a fixed number of cycles for their own head check
+  logic [DELAY:0] present_q;
   formed_t [DELAY:0] stage_q;
   sf_hdr_t [DELAY:0] hdr_q;
-  logic [DELAY:0] control_valid_q;
-  sf_hdr_t formed_hdr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present_q <= '0;
+    end else begin
+      present_q <= {present_q[DELAY-1:0], emit};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      stage_q[0] <= emit_beat;
+      hdr_q[0]   <= emit_hdr;
+    end
+    for (int unsigned stage = 1; stage <= DELAY; stage++) begin
+      if (present_q[stage-1]) begin
+        stage_q[stage] <= stage_q[stage-1];
+        hdr_q[stage]   <= hdr_q[stage-1];
+      end
+    end
+  end
 
   // head check
   iq_t [POLS-1:0][HEAD_PILOTS-1:0] check_head;
@@ -303,9 +391,9 @@ module lds_fsync
   ) u_check (
       .clk         (clk),
       .rst_n       (rst_n),
-      .beat_valid  (advance),
-      .head_valid  (stage_q[0].sb_first),
-      .head_tag    (epoch_q),
+      .beat_valid  (1'b1),
+      .head_valid  (present_q[0] && stage_q[0].sb_first),
+      .head_tag    (stage_q[0].epoch),
       .head        (check_head),
       .head_lfsr   (stage_q[0].sb_lfsr),
       .check_thr   (regs_fsync_cfg_active.check_thr),
@@ -314,64 +402,85 @@ module lds_fsync
       .result_match(result_match)
   );
 
+  // head results wait for the decision of the beat eight places later
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
-  always_comb begin
-    formed_hdr.cfg = regs_fsync_cfg_stamp;
-    formed_hdr.first_after_lock = lock_new_q || gained;
-    formed_hdr.foe_delta = '0;
-  end
+  logic [DELAY:0] due_q;
+  logic [QUEUE_DEPTH-1:0][EPOCH_W:0] queue_q;
+  logic [QUEUE_W-1:0] queue_write_q;
+  logic [QUEUE_W-1:0] queue_read_q;
+  logic [QUEUE_W:0] queue_count_q;
+  logic due_take;
+  logic queue_bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      control_valid_q <= '0;
-    end else if (advance) begin
-      control_valid_q <= {control_valid_q[DELAY-1:0], 1'b1};
+      due_q <= '0;
+    end else if (decide_q) begin
+      due_q <= {due_q[DELAY-1:0], formed.sb_first};
+    end
+  end
+
+  assign due_take = decide_q && due_q[DELAY];
+  assign queue_bypass = (queue_count_q == '0);
+  assign due_valid = due_take;
+  assign due_tag = queue_bypass ? result_tag : queue_q[queue_read_q][EPOCH_W:1];
+  assign due_match = queue_bypass ? result_match : queue_q[queue_read_q][0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      queue_count_q <= '0;
+    end else if (result_valid || due_take) begin
+      if (result_valid && !(due_take && queue_bypass)) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (due_take && !queue_bypass) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(result_valid && !(due_take && queue_bypass)) -
+          (QUEUE_W + 1)'(due_take && !queue_bypass);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      stage_q[0] <= formed;
-      hdr_q[0]   <= formed_hdr;
-      for (int unsigned stage = 1; stage <= DELAY; stage++) begin
-        stage_q[stage] <= stage_q[stage-1];
-        hdr_q[stage]   <= hdr_q[stage-1];
-      end
+    if (result_valid && !(due_take && queue_bypass)) begin
+      queue_q[queue_write_q] <= {result_tag, result_match};
     end
   end
 
   // output
-  logic out_pulse_q;
   sf_hdr_t out_hdr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_pulse_q <= 1'b0;
-    end else begin
-      out_pulse_q <= advance && control_valid_q[DELAY-1];
-    end
-  end
+  logic out_locked_q;
 
   always_ff @(posedge clk) begin
-    if (advance && stage_q[DELAY-1].sof && stage_q[DELAY-1].valid) begin
+    if (present_q[DELAY-1] && stage_q[DELAY-1].sof && stage_q[DELAY-1].valid) begin
       out_hdr_q <= hdr_q[DELAY-1];
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_locked_q <= 1'b0;
+    end else if (present_q[DELAY-1]) begin
+      out_locked_q <= stage_q[DELAY-1].locked;
+    end
+  end
+
   always_comb begin
-    formed_t last;
-    last = stage_q[DELAY];
-    fsync_foe_nat.valid = out_pulse_q && last.valid;
-    fsync_foe_nat.sof = out_pulse_q && last.sof;
-    fsync_foe_nat.eof = out_pulse_q && last.eof;
-    fsync_foe_nat.beat = last.beat;
-    fsync_foe_nat.sb_first = out_pulse_q && last.sb_first;
-    fsync_foe_nat.sb_miss = out_pulse_q && last.sb_first && !result_match;
-    fsync_foe_nat.sb_lfsr = last.sb_lfsr;
-    fsync_foe_nat.data = last.data;
-    fsync_foe_hit = out_pulse_q && last.hit;
-    fsync_foe_abandon = out_pulse_q && last.abandon;
-    fsync_foe_locked = control_valid_q[DELAY] && last.locked;
+    fsync_foe_nat.valid = present_q[DELAY] && stage_q[DELAY].valid;
+    fsync_foe_nat.sof = present_q[DELAY] && stage_q[DELAY].sof;
+    fsync_foe_nat.eof = present_q[DELAY] && stage_q[DELAY].eof;
+    fsync_foe_nat.beat = stage_q[DELAY].beat;
+    fsync_foe_nat.sb_first = present_q[DELAY] && stage_q[DELAY].sb_first;
+    fsync_foe_nat.sb_miss = present_q[DELAY] && stage_q[DELAY].sb_first && !result_match;
+    fsync_foe_nat.sb_lfsr = stage_q[DELAY].sb_lfsr;
+    fsync_foe_nat.data = stage_q[DELAY].data;
+    fsync_foe_hit = present_q[DELAY] && stage_q[DELAY].hit;
+    fsync_foe_abandon = present_q[DELAY] && stage_q[DELAY].abandon;
+    fsync_foe_locked = out_locked_q;
   end
 
   assign fsync_foe_hdr = out_hdr_q;
@@ -382,10 +491,10 @@ module lds_fsync
       fsync_mon_stat <= '0;
     end else begin
       fsync_mon_stat.state <= state_q;
-      fsync_mon_stat.lock_gained <= advance && gained;
-      fsync_mon_stat.lock_lost <= advance && lost;
-      fsync_mon_stat.sb_miss <= advance && miss_event;
-      fsync_mon_stat.reacquired <= advance && gained && ever_locked_q;
+      fsync_mon_stat.lock_gained <= decide_q && gained;
+      fsync_mon_stat.lock_lost <= decide_q && lost;
+      fsync_mon_stat.sb_miss <= decide_q && miss_event;
+      fsync_mon_stat.reacquired <= decide_q && gained && ever_locked_q;
     end
   end
 

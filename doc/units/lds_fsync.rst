@@ -3,7 +3,7 @@ lds_fsync
 
 lds_fsync finds the superframe in the input stream, confirms it, holds lock on it and hands lds_foe an aligned natural-order stream in which every sub-block starts at lane 0. It correlates the pilots of every candidate start position, one candidate per symbol, so LANES candidates are tested on every beat. Once a start is found, a two-beat barrel shift realigns the stream, and every sub-block head is checked against its known pilots.
 
-All of lds_fsync advances on input beats only. Every register behind the input register moves one stage when a beat is accepted, so every decision below is a function of the sequence of input beats and never of the gaps between them. Aligned beat b leaves lds_fsync two cycles after the input beat that completes aligned beat b + 7 is accepted, which is nine cycles after the input beat that completes b itself when there are no gaps. With a gap, the last aligned beats wait inside lds_fsync until input resumes.
+Every decision of lds_fsync is counted in input beats. The hunt and the framing state step once per input beat, so every decision below is a function of the sequence of input beats and never of the gaps between them. The aligned data, the head check and the output run on every cycle with a fixed latency, so an aligned beat leaves as soon as its data is complete and its own head has been checked, also when the input stops after it.
 
 Ports
 -----
@@ -105,7 +105,7 @@ Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input b
 Framing and alignment
 ---------------------
 
-A framing is the lane c of the superframe start, the beat counter of the aligned stream and the superframe configuration. Aligned beat b is lanes c to LANES - 1 of input beat u - 1 followed by lanes 0 to c - 1 of input beat u, and it is formed when beat u is accepted, also when c = 0.
+A framing is the lane c of the superframe start, the beat counter of the aligned stream and the superframe configuration. Aligned beat b is lanes c to LANES - 1 of input beat u - 1 followed by lanes 0 to c - 1 of input beat u, and it is said to be formed with input beat u, also when c = 0. Every decision about it (the state update, its flags, the superframe start and the stamp) depends only on input beats up to u - 1 and is made in the cycle after beat u - 1 enters the input register. Its data is complete at that point when c = 0. When c is not 0 the decided beat waits in a holding register for input beat u, so the beat formed after the last input beat of a stream leaves only when c = 0.
 
 A hit for a candidate of beat t0 starts a framing whose first aligned beat is superframe beat 3B + 12, formed with input beat t0 + 3B + 13. From there the beat counter runs from 0 to S - 1 and wraps, one step per aligned beat, across every gap.
 
@@ -178,17 +178,19 @@ Every field of ``fsync_foe_nat`` belongs to one aligned beat: ``valid``, ``sof``
 Latency
 -------
 
-Without gaps, an input beat accepted in cycle t completes an aligned beat that appears on ``fsync_foe_nat`` in cycle t + 9. The hunt decides candidate t0 eleven beats after the last beat it uses, so the first valid beat of a framing is formed with input beat t0 + 3B + 13.
+The beat formed with input beat u appears on ``fsync_foe_nat`` nine cycles after beat u is accepted when c is not 0, and ten cycles after beat u - 1 is accepted when c = 0. Without gaps both are cycle t + 9 for beat u accepted in cycle t. Gaps therefore move the output cycles but never the decisions. The hunt decides candidate t0 eleven beats after the last beat it uses, so the first valid beat of a framing is formed with input beat t0 + 3B + 13.
+
+The head check takes eight cycles from the cycle in which its beat is complete, the same as the output stages, so ``sb_miss`` is ready with the beat. Its result for the head in aligned beat b is held in a queue of eight entries until the decision of beat b + 8, because with gaps it returns before that decision. CHECK_THR is read by the check in the third cycle after the head's beat is complete.
 
 Storage
 -------
 
-The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats.
+The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits.
 
 Verification
 ------------
 
-The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 from ``gen.py``, which holds a transmitter, a channel and a NumPy reference of both chapters. Every valid output beat, its flags, every tap and every header must match the reference exactly, and so must the counts of hits and abandons. Input gaps are random unless stated.
+The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 from ``gen.py``, which holds a transmitter, a channel and a NumPy reference of both chapters. Every valid output beat, its flags, every tap and every header must match the reference exactly, and so must the counts of hits and abandons. The reference outputs every formed beat, including the one formed after the last input beat when c = 0, so a beat held back at the end of a stream fails the count. Input gaps are random unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -220,4 +222,4 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
 
 The QPSK false-hit rate of the hunt is measured on the reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, the setting with the fewest pilots. At the reset value of HUNT_THR no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. The head check at the reset value of CHECK_THR missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data at the same SNR the head check matches 25% of heads at CHECK_THR 64 and 3.3% at 96, so with K = 3 about one false hunt hit in 64 survives verify at the reset values. The ``false_hit`` case shows such a false lock and its loss.
 
-The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock at exactly L consecutive misses, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, together with the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock at exactly L consecutive misses, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.

@@ -15,6 +15,8 @@ module lds_fsync_chk
     input logic [3:0] sync_k,
     input logic [3:0] sync_l,
     input logic hit_take,
+    input logic due_take,
+    input logic due_ready,
     input nat_t nat,
     input logic hit,
     input logic abandon,
@@ -60,6 +62,9 @@ module lds_fsync_chk
       !(result_ok && !result_match && misses_q + 5'd1 >= {1'b0, sync_l})));
   assert property (@(posedge clk) disable iff (!rst_n) !(state == SYNC_HUNT && state_next == SYNC_LOCK));
   assert property (@(posedge clk) disable iff (!rst_n) !(sf_start && state_next != SYNC_LOCK));
+
+  // a head result is always back before the decision that uses it
+  assert property (@(posedge clk) disable iff (!rst_n) !(due_take && !due_ready));
 
   // aligned stream
   logic seen_q;
@@ -107,16 +112,18 @@ bind lds_fsync lds_fsync_chk #(
 ) u_fsync_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .advance     (advance),
+    .advance     (decide_q),
     .state       (state_q),
     .state_next  (state_n),
-    .result_valid(result_valid),
-    .result_tag  (result_tag),
-    .result_match(result_match),
+    .result_valid(due_valid),
+    .result_tag  (due_tag),
+    .result_match(due_match),
     .epoch       (epoch_q),
     .sync_k      (regs_fsync_cfg_active.sync_k),
     .sync_l      (regs_fsync_cfg_active.sync_l),
     .hit_take    (hit_take),
+    .due_take    (due_take),
+    .due_ready   (!queue_bypass || result_valid),
     .nat         (fsync_foe_nat),
     .hit         (fsync_foe_hit),
     .abandon     (fsync_foe_abandon),

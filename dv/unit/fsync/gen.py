@@ -338,7 +338,10 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
     results = {}
     formed = []
     events = {"hits": 0, "abandons": 0, "gained": 0, "lost": 0}
-    for y in range(n_beats):
+    # the beat formed after the last input beat is complete only when its framing is not shifted
+    padded = np.concatenate([raw, np.zeros((2, 1, LANES), dtype=raw.dtype)], axis=1)
+    for y in range(n_beats + 1):
+        lane_used = lane
         b_act = s_len(active) // LANES
         res = results.pop(y - CHECK_DELAY, None)
         state_before = state
@@ -389,7 +392,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             last = (not start) and beat_idx == s_len(sf_cfg) - 1
             sb_first = beat_idx % b_now == 0
             sb_lfsr = cfg_now["seed"] if start else tracker
-            data = np.concatenate([raw[:, y - 1, :], raw[:, y, :]], axis=1)[:, lane:lane + LANES]
+            data = np.concatenate([padded[:, y - 1, :], padded[:, y, :]], axis=1)[:, lane:lane + LANES]
             rec = {"beat": beat_idx, "sof": sof, "eof": last and in_progress, "sb_first": sb_first,
                    "sb_lfsr": sb_lfsr, "data": [data[0], data[1]], "hit": first_pending,
                    "cfg": cfg_now, "first_after_lock": lock_new or gained}
@@ -426,7 +429,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             in_progress = False
         if abandon:
             events["abandons"] += 1
-        formed.append((rec, abandon))
+        formed.append((rec, abandon, y < n_beats or lane_used == 0))
     return formed, events
 
 
@@ -457,9 +460,9 @@ def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, not
     exp_lines, tap_lines = [], []
     abandons = 0
     words = []
-    hits = sum(1 for rec, _ in formed[:raw.shape[1] - 7] if rec is not None and rec["hit"])
-    # the last seven aligned beats stay inside fsync until more input arrives
-    for rec, abandon in formed[:raw.shape[1] - 7]:
+    leaving = [(rec, abandon) for rec, abandon, complete in formed if complete]
+    hits = sum(1 for rec, _ in leaving if rec is not None and rec["hit"])
+    for rec, abandon in leaving:
         if abandon:
             foe.abandon()
             abandons += 1
@@ -643,7 +646,7 @@ def main():
     lead = 5 + 8 * 60
     probe = build_stream(np.random.default_rng(7), cfg0, 8, lead, 0.2e9, ESN0_BER3[1])
     formed, _ = run_model(probe, cfg0)
-    first_sof = next(y for y, (rec, _) in enumerate(formed) if rec is not None and rec["sof"])
+    first_sof = next(y for y, (rec, _, _) in enumerate(formed) if rec is not None and rec["sof"])
     sf_index = round(((first_sof - 1) * LANES - lead) / (LANES * 256))
     commit_after = 2
     change_at = sf_index + commit_after
