@@ -214,9 +214,12 @@ module tb;
     rdata = prdata;
     err = pslverr;
     @(posedge clk);
-    psel <= 1'b0;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
+    // idle values go out at the falling edge, because verilator keeps the first of two
+    // nonblocking writes to one signal in a time step and the next transfer starts here
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic expect_err = 1'b0,
