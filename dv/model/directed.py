@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Directed top-level cases: channel events that channel.run has no key for, and the checks the testbench
+reads from meta.txt. The bit-accurate model itself is used unchanged."""
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import channel  # noqa: E402
+import make_vectors  # noqa: E402
+import tx  # noqa: E402
+from bitacc import regs, top  # noqa: E402
+from bitacc.fixed import HEAD_PILOTS  # noqa: E402
+
+S_MAX = make_vectors.S_MAX
+
+
+def load(name, lanes):
+    path = Path(name)
+    if not path.suffix:
+        path = channel.CASE_DIR / f"{name}.json"
+    values = json.loads(path.read_text())
+    events = values.pop("directed", {})
+    values.setdefault("name", path.stem)
+    values["lanes"] = lanes
+    return channel.Case(**values), events
+
+
+def frame_configs(case, events):
+    seed = case.seed
+    s = case.s
+    configs = []
+    for index in range(case.superframes):
+        seed = int(case.seed_changes.get(str(index), seed))
+        s = int(events.get("s_changes", {}).get(str(index), s))
+        configs.append(tx.FrameConfig(case.fmt, case.lanes, s, case.p, seed))
+    return configs
+
+
+def transmit(case, events):
+    """Like channel.run, with per-superframe S, symbol deletions, carrier jumps and a signal cut."""
+    fmt = tx.format_code(case.fmt)
+    configs = frame_configs(case, events)
+    rng = np.random.default_rng(case.data_seed)
+    frames = [tx.superframe(config, rng) for config in configs]
+    body, bits, pilot = tx.concatenate(frames)
+
+    lead, lead_bits = tx.data_symbols(fmt, case.stream_offset, rng)
+    width = bits.shape[-1]
+    symbols = np.concatenate([lead, body], axis=1)
+    bits = np.concatenate([lead_bits[..., :width], bits], axis=1)
+    pilot = np.concatenate([np.zeros(case.stream_offset, bool), pilot])
+
+    # a deleted symbol takes its bits along, so the later slots still compare against what was sent
+    deletions = sorted(events.get("deletions", []))
+    if deletions:
+        symbols = np.delete(symbols, deletions, axis=1)
+        bits = np.delete(bits, deletions, axis=1)
+        pilot = np.delete(pilot, deletions)
+
+    tail_count = (-symbols.shape[1]) % case.lanes
+    tail, tail_bits = tx.data_symbols(fmt, tail_count, rng)
+    symbols = np.concatenate([symbols, tail], axis=1)
+    bits = np.concatenate([bits, tail_bits[..., :width]], axis=1)
+    pilot = np.concatenate([pilot, np.zeros(tail_count, bool)])
+    count = symbols.shape[1]
+
+    gains = channel.per_pol(case.gain_imbalance)
+    phases = channel.per_pol(case.phase_imbalance_deg)
+    skews = channel.per_pol(case.skew)
+    matrices = np.stack([channel.imbalance_matrix(gains[pol], phases[pol]) for pol in range(2)])
+    shaped = np.stack([channel.apply_matrix(matrices[pol], channel.apply_skew(symbols[pol], skews[pol]))
+                       for pol in range(2)])
+
+    theta, carrier = channel.carrier_phase(case, count, np.random.default_rng(case.phase_seed))
+    n = np.arange(count)
+    for position, hz in events.get("freq_steps", []):
+        jump = 2 * np.pi * hz / channel.BAUD * np.maximum(n - position, 0)
+        theta += jump
+        carrier += jump
+    analog = shaped * np.exp(1j * theta)
+    for start, length in events.get("cuts", []):
+        analog[:, start:start + length] = 0
+    if case.snr_db is not None:
+        noise_rng = np.random.default_rng(case.noise_seed)
+        sigma = np.sqrt(tx.symbol_energy(fmt) / 10 ** (case.snr_db / 10) / 2)
+        analog = analog + sigma * (noise_rng.standard_normal((2, count)) + 1j * noise_rng.standard_normal((2, count)))
+
+    # a silence is a loss of signal, the equalizer then delivers zeros
+    for start, length in events.get("silences", []):
+        analog[:, start:start + length] = 0
+
+    grid = 2 ** tx.grid_shift(fmt)
+    limit = 2 ** (channel.IQ_W - 1)
+    scaled = np.stack([analog.real, analog.imag], axis=-1) * grid
+    iq = np.clip(np.floor(scaled + 0.5), -limit, limit - 1).astype(np.int64)
+
+    beats = iq.reshape(2, count // case.lanes, case.lanes, 2).transpose(1, 0, 2, 3)
+    sizes = [config.symbols for config in configs]
+    starts = case.stream_offset + np.concatenate([[0], np.cumsum(sizes)[:-1]])
+    valid = channel.gap_pattern(case, beats.shape[0], starts)
+    return channel.Received(case, frames, symbols, bits, pilot, case.stream_offset, theta, carrier, matrices,
+                            analog, iq, beats, valid)
+
+
+def simulate(case, received, cfg, lanes):
+    """make_vectors.simulate, keeping the model's superframe list for the drop count."""
+    results = []
+    run = top.run
+
+    def keep(*args, **kwargs):
+        results.append(run(*args, **kwargs))
+        return results[-1]
+
+    top.run = keep
+    try:
+        writes, frames, events = make_vectors.simulate(case, received, cfg, lanes)
+    finally:
+        top.run = run
+    dropped = sum(1 for result in results for frame in result.superframes if not frame.get("accepted", True))
+    return writes, frames, events, dropped
+
+
+def next_pilot(case, position):
+    """Stream symbol of the first pilot of the same sub-block after a step at position."""
+    n = (position - case.stream_offset) % case.s
+    following = max(HEAD_PILOTS, (n // case.p + 1) * case.p)
+    return position - n + following
+
+
+def slot_symbols(frames, lanes):
+    """Stream symbol of every output slot, one row per output beat."""
+    rows = [frame["stream_symbol"] + np.arange(frame["s"] * lanes).reshape(frame["s"], lanes) for frame in frames]
+    return np.concatenate(rows) if rows else np.zeros((0, lanes), np.int64)
+
+
+def hard_errors(frames, received, m, mask_rows, lanes):
+    errors = 0
+    bits = 0
+    beat = 0
+    for frame in frames:
+        s = frame["s"]
+        llr = frame["llr"].reshape(2, s * lanes, -1)[..., :2 * m]
+        sent = received.bits[:, frame["stream_symbol"]:frame["stream_symbol"] + s * lanes, :2 * m]
+        counted = mask_rows[beat:beat + s].reshape(s, 2, lanes).transpose(1, 0, 2).reshape(2, s * lanes)
+        counted = counted & ~frame["erase"].reshape(2, s * lanes).astype(bool)
+        wrong = (llr < 0) != sent.astype(bool)
+        errors += int(wrong[counted].sum())
+        bits += int(counted.sum()) * 2 * m
+        beat += s
+    return errors, bits
+
+
+def build(name, out, lanes, reference=None):
+    case, events = load(name, lanes)
+    received = transmit(case, events)
+    cfg = regs.config_from_case(case, S_MAX)
+    writes, frames, sim_events, dropped = simulate(case, received, cfg, lanes)
+    meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
+
+    # slots between a phase step and the next pilot may stay turned, so they are left out of the counts
+    symbols = slot_symbols(frames, lanes)
+    pilot_rows = np.stack([received.pilot[row] for row in symbols]) if len(frames) else np.zeros((0, lanes), bool)
+    mask_rows = np.concatenate([~pilot_rows, ~pilot_rows], axis=1)
+    for position, _ in case.phase_steps:
+        excluded = (symbols >= position) & (symbols < next_pilot(case, position))
+        mask_rows &= np.concatenate([~excluded, ~excluded], axis=1)
+    # C needs some superframes to converge, so a BER comparison starts later
+    warm_up = int(events.get("count_from_superframe", 0))
+    mask_rows[:sum(frame["s"] for frame in frames[:warm_up])] = False
+    make_vectors.write_rows(Path(out) / "tx_mask.hex", make_vectors.hex_rows(mask_rows.astype(np.int64), 1))
+
+    keys = {"segment_check": int(events.get("segment_check", 0)),
+            "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
+    if "clean_from_symbol" in events:
+        keys["clean_from_beat"] = -(-int(events["clean_from_symbol"]) // lanes)
+    if events.get("count_drops"):
+        keys["expect_dropped"] = dropped
+    if "ber_max_errors" in events:
+        keys["ber_max_errors"] = int(events["ber_max_errors"])
+    errors, bits = hard_errors(frames, received, cfg.m, mask_rows, lanes)
+    keys["model_ber_errors"] = errors
+    keys["model_ber_bits"] = bits
+    if reference is not None:
+        keys["reference_ber_errors"] = reference["model_ber_errors"]
+        keys["reference_ber_bits"] = reference["model_ber_bits"]
+
+    meta.update(keys)
+    with open(Path(out) / "meta.txt", "w") as handle:
+        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
+    return meta
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("out")
+    parser.add_argument("--lanes", type=int, default=8)
+    args = parser.parse_args(argv)
+    meta = build(args.case, args.out, args.lanes)
+    print(" ".join(f"{key}={value}" for key, value in meta.items()))
+
+
+if __name__ == "__main__":
+    main()

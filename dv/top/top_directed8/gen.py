@@ -1,0 +1,40 @@
+#!/usr/bin/env python3
+import sys
+from pathlib import Path
+
+root = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(root / "dv/model"))
+
+import directed  # noqa: E402
+
+CASES = {
+    "phase_step": "top_dir_phase_step_16qam",
+    "slip_pilot": "top_dir_slip_pilot_16qam",
+    "relock": "top_dir_relock_16qam",
+    "relock_noise": "top_dir_relock_noise_16qam",
+    "halve_s": "top_dir_halve_s_16qam",
+    "commit_m": "top_dir_commit_m_16qam",
+    "deletion": "top_dir_deletion_qpsk",
+    "seed_commit": "top_dir_seed_commit_16qam",
+    "seed_foreign": "top_dir_seed_foreign_16qam",
+    "foe_plus2g": "top_dir_foe_plus2g_16qam",
+    "foe_minus2g": "top_dir_foe_minus2g_16qam",
+    "accept64": "top_dir_accept_64qam",
+    "accept_qpsk": "top_dir_accept_qpsk",
+    "iq_adaptive": "top_dir_iq_adaptive_16qam",
+    "iq_frozen": "top_dir_iq_frozen_16qam",
+    "reset64": "top_dir_reset_64qam",
+}
+
+# the frozen-C run reports its penalty against the adaptive run
+REFERENCE = {"iq_frozen": "iq_adaptive"}
+
+out = Path(sys.argv[1])
+only = set(sys.argv[2:])
+metas = {}
+for name, case in CASES.items():
+    if only and name not in only:
+        continue
+    reference = metas.get(REFERENCE.get(name))
+    metas[name] = directed.build(case, out / name, 8, reference)
+    print(name, " ".join(f"{key}={value}" for key, value in metas[name].items()), flush=True)

@@ -1,0 +1,225 @@
+module lds_directed_chk;
+  import lds_pkg::*;
+
+  localparam int unsigned SLOTS = POLS * LANES;
+  localparam int unsigned SEGMENTS_MAX = S_MAX / 32;
+  localparam int unsigned SETTLE_CYCLES = 3 * S_MAX + 300;
+
+  // case keys
+  int min_out_beats = -1;
+  int segment_check = 0;
+  int clean_from_beat = -1;
+  int expect_dropped = -1;
+  int model_ber_errors = -1;
+  int model_ber_bits = -1;
+  int reference_ber_errors = -1;
+  int reference_ber_bits = -1;
+  int meta_s = 0;
+  int meta_p = 0;
+
+  // progress
+  int unsigned beat = 0;
+  int unsigned in_beat = 0;
+  int unsigned superframe = 0;
+  int unsigned sf_beat = 0;
+  bit sf_erased = 1'b0;
+  int unsigned sf_first_cycle = 0;
+  bit recover_seen = 1'b0;
+  int unsigned recover_cycle = 0;
+  bit clean_seen = 1'b0;
+  int unsigned clean_cycle = 0;
+  int unsigned clean_superframe = 0;
+  bit keys_read = 1'b0;
+  bit checks_done = 1'b0;
+  int unsigned segment_errors[POLS][LANES][SEGMENTS_MAX];
+  int unsigned segment_bits[POLS][LANES][SEGMENTS_MAX];
+  int unsigned wrong_segments = 0;
+
+  task automatic read_keys();
+    int fd;
+    int n;
+    int value;
+    string line;
+    string key;
+    fd = $fopen({tb.vec_dir, "/meta.txt"}, "r");
+    if (fd == 0) begin
+      tb.fail("directed checks: meta.txt not readable");
+      return;
+    end
+    while (!$feof(fd)) begin
+      line = "";
+      n = $fgets(line, fd);
+      if (n <= 0) continue;
+      n = $sscanf(line, "%s %d", key, value);
+      if (n != 2) continue;
+      case (key)
+        "s": meta_s = value;
+        "p": meta_p = value;
+        "min_out_beats": min_out_beats = value;
+        "segment_check": segment_check = value;
+        "clean_from_beat": clean_from_beat = value;
+        "expect_dropped": expect_dropped = value;
+        "model_ber_errors": model_ber_errors = value;
+        "model_ber_bits": model_ber_bits = value;
+        "reference_ber_errors": reference_ber_errors = value;
+        "reference_ber_bits": reference_ber_bits = value;
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    keys_read = 1'b1;
+  endtask
+
+  function automatic void clear_segments();
+    foreach (segment_errors[pol, lane, seg]) begin
+      segment_errors[pol][lane][seg] = 0;
+      segment_bits[pol][lane][seg] = 0;
+    end
+  endfunction
+
+  // a segment turned by a quarter or half turn gets about half of its bits wrong, noise a few at most
+  function automatic void judge_segments();
+    foreach (segment_bits[pol, lane, seg]) begin
+      if (segment_bits[pol][lane][seg] >= 16 && 4 * segment_errors[pol][lane][seg] > segment_bits[pol][lane][seg]) begin
+        wrong_segments++;
+        tb.fail($sformatf("output superframe %0d pol %s sub-block %0d segment %0d: %0d of %0d bits wrong without erasure",
+                          superframe, (pol == 1) ? "Y" : "X", lane, seg, segment_errors[pol][lane][seg],
+                          segment_bits[pol][lane][seg]));
+      end
+    end
+    clear_segments();
+  endfunction
+
+  function automatic void count_segments();
+    int unsigned bits_per_symbol;
+    int unsigned block_beats;
+    int unsigned lane;
+    int unsigned n;
+    int unsigned seg;
+    int unsigned slot;
+    logic signed [LLR_W-1:0] llr;
+    bits_per_symbol = 2 * ((tb.meta_fmt == 2) ? 3 : (tb.meta_fmt == 1) ? 2 : 1);
+    block_beats = meta_s / LANES;
+    lane = sf_beat / block_beats;
+    for (int pol = 0; pol < int'(POLS); pol++) begin
+      for (int i = 0; i < int'(LANES); i++) begin
+        slot = pol * LANES + i;
+        if (!tb.tx_mask_mem[beat][slot] || tb.m_axis_tuser[2*slot+1]) continue;
+        n = (sf_beat % block_beats) * LANES + i;
+        seg = n / meta_p;
+        for (int b = 0; b < int'(bits_per_symbol); b++) begin
+          llr = tb.m_axis_tdata[(slot*LLR_N+b)*LLR_W+:LLR_W];
+          segment_bits[pol][lane][seg]++;
+          if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) segment_errors[pol][lane][seg]++;
+        end
+      end
+    end
+  endfunction
+
+  // input beats as the dut sees them
+  always @(negedge tb.clk) begin
+    if (keys_read && tb.stream_started && !tb.stream_done && tb.s_axis_tvalid) begin
+      if (clean_from_beat >= 0 && in_beat == clean_from_beat) begin
+        recover_seen = 1'b1;
+        recover_cycle = tb.cycle;
+      end
+      in_beat++;
+    end
+  end
+
+  // output superframes, restarted by a reset because it loses every superframe in flight
+  always @(negedge tb.clk) begin
+    if (!tb.rst_n) begin
+      sf_beat = 0;
+      clear_segments();
+    end else if (keys_read && tb.stream_started && tb.m_axis_tvalid) begin
+      if (sf_beat == 0) begin
+        sf_first_cycle = tb.cycle;
+        sf_erased = 1'b0;
+      end
+      for (int slot = 0; slot < int'(SLOTS); slot++) if (tb.m_axis_tuser[2*slot+1]) sf_erased = 1'b1;
+      if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
+      sf_beat++;
+      if (tb.m_axis_tlast) begin
+        if (segment_check != 0) judge_segments();
+        if (!sf_erased && recover_seen && !clean_seen && sf_first_cycle > recover_cycle) begin
+          clean_seen = 1'b1;
+          clean_cycle = sf_first_cycle;
+          clean_superframe = superframe;
+        end
+        superframe++;
+        sf_beat = 0;
+      end
+      beat++;
+    end
+  end
+
+  // closing checks, made while the testbench drains
+  task automatic final_checks();
+    logic [31:0] dropped;
+    int unsigned limit;
+    real rtl_ber;
+    real reference_ber;
+
+    if (min_out_beats >= 0 && tb.meta_out_beats < min_out_beats)
+      tb.fail($sformatf("model predicts %0d output beats, the case needs at least %0d", tb.meta_out_beats,
+                        min_out_beats));
+
+    if (segment_check != 0) $display("segment check: %0d output superframes, %0d wrong segments", superframe,
+                                     wrong_segments);
+
+    if (clean_from_beat >= 0) begin
+      limit = 5 * meta_s + 160;
+      if (!recover_seen) tb.fail($sformatf("input beat %0d never entered", clean_from_beat));
+      else if (!clean_seen) tb.fail("no output superframe without erasure after the disturbance");
+      else begin
+        $display("first superframe without erasure: output superframe %0d, %0d cycles after input beat %0d, limit %0d",
+                 clean_superframe, clean_cycle - recover_cycle, clean_from_beat, limit);
+        if (clean_cycle - recover_cycle > limit)
+          tb.fail($sformatf("reacquisition took %0d cycles, limit %0d", clean_cycle - recover_cycle, limit));
+      end
+    end
+
+    if (expect_dropped >= 0) begin
+      tb.apb_write(12'h110, 32'h1);
+      tb.apb_read(12'h184, dropped);
+      $display("SF_DROPPED %0d, model %0d", dropped, expect_dropped);
+      if (dropped != 32'(expect_dropped))
+        tb.fail($sformatf("SF_DROPPED %0d, model %0d", dropped, expect_dropped));
+    end
+
+    if (model_ber_bits > 0) begin
+      if (tb.ber_errors != longint'(model_ber_errors) || tb.ber_bits != longint'(model_ber_bits))
+        tb.fail($sformatf("hard decisions %0d / %0d, model %0d / %0d", tb.ber_errors, tb.ber_bits,
+                          model_ber_errors, model_ber_bits));
+    end
+
+    if (reference_ber_bits > 0) begin
+      rtl_ber = (tb.ber_bits > 0) ? real'(tb.ber_errors) / real'(tb.ber_bits) : 0.0;
+      reference_ber = real'(reference_ber_errors) / real'(reference_ber_bits);
+      $display("BER with C frozen: rtl %.3e, model %.3e; adaptive C: model %.3e; penalty %.2f",
+               rtl_ber, real'(model_ber_errors) / real'(model_ber_bits), reference_ber,
+               (reference_ber > 0.0) ? rtl_ber / reference_ber : 0.0);
+      if (rtl_ber <= reference_ber) tb.fail("no BER penalty with C frozen at identity");
+    end
+    checks_done = 1'b1;
+  endtask
+
+  initial begin
+    clear_segments();
+    wait (tb.stream_started);
+    read_keys();
+    wait (tb.stream_done);
+    fork
+      wait (beat >= tb.meta_out_beats);
+      repeat (SETTLE_CYCLES) @(posedge tb.clk);
+    join_any
+    disable fork;
+    final_checks();
+  end
+
+  final if (!checks_done) $display("FAIL directed checks did not run");
+
+endmodule
+
+bind tb lds_directed_chk directed_chk ();

@@ -1,0 +1,4 @@
++define+LDS_LANES=8
+-f rtl/lds.f
+dv/tb/tb_top.sv
+dv/top/top_directed8/lds_directed_chk.sv
