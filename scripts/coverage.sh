@@ -98,6 +98,18 @@ fi
 # ?: is one branch, and the instances of one branch across lanes and builds count once, hit when
 # any of them is.
 printf '%s\n' "${dats[@]}" > "$out/runs.txt"
+
+# shipped rtl files, packages aside, each of which must show up in the data
+expand() {
+  local entry
+  while read -r entry; do
+    case "$entry" in
+      -f\ *) expand "${entry#-f }" ;;
+      *.sv) echo "$entry" ;;
+    esac
+  done < "$1"
+}
+expand rtl/lds.f | grep -v '_pkg\.sv$' | sort -u > "$out/shipped.txt"
 rm -f "$out/missed.txt"
 gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt" '
   function unit_of(file, base) {
@@ -128,6 +140,11 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     excl_file[++excls] = $1
     excl_first[excls] = span[1]
     excl_last[excls] = (span[2] == "") ? span[1] : span[2]
+    next
+  }
+
+  FILENAME == ARGV[2] {
+    shipped[$1] = 1
     next
   }
 
@@ -206,6 +223,12 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
         excluded[file] > report
     }
 
+    for (file in shipped)
+      if (!(file in files)) {
+        unmeasured++
+        printf "%-32s not measured\n", file > report
+      }
+
     printf "\ncover points\n" > report
     n = asorti(cover, order)
     for (k = 1; k <= n; k++) {
@@ -226,7 +249,9 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     else printf "FAIL coverage/line (%.1f%% of %d lines)\n", line_pct, total_lines
     if (total_branches && branch_pct >= target) print "PASS coverage/branch"
     else printf "FAIL coverage/branch (%.1f%% of %d branches)\n", branch_pct, total_branches
+    if (!unmeasured) print "PASS coverage/measured"
+    else printf "FAIL coverage/measured (%d shipped files without data, see %s)\n", unmeasured, report
     if (covers && covers_hit == covers) print "PASS coverage/cover_points"
     else printf "FAIL coverage/cover_points (%d of %d hit)\n", covers_hit, covers
   }
-' "$exclusions" "$out/merged.info" "$out/merged.dat"
+' "$exclusions" "$out/shipped.txt" "$out/merged.info" "$out/merged.dat"
