@@ -65,7 +65,25 @@ The four candidates of a pilot are the BPS output turned by k quarter turns, c_0
 
 ``e_k = |c_k,I - t_I| + |c_k,Q - t_Q|``.
 
-The pilot's turn k is the k with the smallest e_k, and among equal distances the lowest k. The pilot passes when the slicer decision of c_k, with the slicer of the datapath chapter, equals t in both components, and fails otherwise. For QPSK every symbol near the constellation passes with its right turn. For 16-QAM and 64-QAM a data symbol that is not an outer corner fails with every turn.
+The pilot's turn k is the k with the smallest e_k, and among equal distances the lowest k. The pilot passes when both components of c_k lie on the pilot's side by at least the pass margin A of the format, ``c_k,I sgn(t_I) >= A`` and ``c_k,Q sgn(t_Q) >= A``, and fails otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - A in input least significant bits
+     - A in grid units
+   * - QPSK
+     - 0
+     - 0
+   * - 16-QAM
+     - 48
+     - 1.5
+   * - 64-QAM
+     - 64
+     - 4
+
+The margin sits half way between the pilot ring and the nearest level that must fail, so noise at the operating point almost never fails a true pilot. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. A QPSK pilot never fails, because every QPSK point lies in some quadrant. A symbol shift in QPSK is caught by the head checks of lds_fsync instead.
 
 The four head pilots (n = 0 to 3) give one decision for the head. Each passing head pilot votes for its own k. The head's k is the turn with the most votes, the lowest k among equal counts, and the head passes when that turn has at least three votes. A failing head pilot does not vote.
 
