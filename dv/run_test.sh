@@ -15,10 +15,13 @@ if [ -f "$dir/gen.py" ]; then
   fi
 fi
 
+# folders with the same file list share one build
 extra=${VERILATOR_EXTRA:-}
-if ! verilator --binary -j "${VERILATOR_JOBS:-$(nproc)}" --assert -Wno-fatal -Wno-lint -Wno-style \
+key=$( (cat "$dir/tb.f"; echo "$extra") | md5sum | cut -c1-12)
+obj=${2:-build}/obj_$key
+if ! flock "$obj.lock" verilator --binary -j "${VERILATOR_JOBS:-$(nproc)}" --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module tb \
-    -Mdir "$build/obj" -o sim $extra -f "$dir/tb.f" > "$build/build.log" 2>&1; then
+    -Mdir "$obj" -o sim $extra -f "$dir/tb.f" > "$build/build.log" 2>&1; then
   echo "FAIL $name (build, see $build/build.log)"
   exit 1
 fi
@@ -34,7 +37,7 @@ for line in "${lines[@]}"; do
   read -r cname args <<< "$line"
   log="$build/$cname.log"
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1200}" "$build/obj/sim" +verilator+rand+reset+2 +verilator+seed+${SEED:-1} \
+  timeout "${TEST_TIMEOUT:-1200}" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+${SEED:-1} \
     +vec="$build/vec" $args > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '%Error' -e '%Fatal' -e '^FAIL' "$log"; then
