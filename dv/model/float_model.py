@@ -11,6 +11,7 @@ SKEW_TAPS = 7
 SKEW_CENTER = 3
 FOE_CLOSE_BEATS = 48
 FOE_LIMIT = 2 * np.pi * 40960 / 2**20
+PASS_MARGIN = (0.0, 1.5, 4.0)
 
 
 @dataclass
@@ -202,19 +203,23 @@ def run_bps(y, c_symbol, settings, m, genie_angle=None):
     return np.cos(angle) * p1 + np.sin(angle) * q1, -np.sin(angle) * p1 + np.cos(angle) * q1
 
 
+def pilot_check(p, q, target, fmt):
+    candidates = np.stack([turn(p, q, k) for k in range(4)])
+    cost = np.abs(candidates.real - target.real) + np.abs(candidates.imag - target.imag)
+    best = np.argmin(cost, axis=0)
+    chosen = np.take_along_axis(candidates, best[None], axis=0)[0]
+    margin = PASS_MARGIN[tx.format_code(fmt)]
+    passed = (chosen.real * np.sign(target.real) >= margin) & (chosen.imag * np.sign(target.imag) >= margin)
+    return best, passed
+
+
 def run_slip(p2, q2, pilots, config):
     s, period = config.s, config.p
     pols, lanes, _ = p2.shape
     segments = s // period
-    m = config.m
 
     def check(position):
-        target = pilots[..., position]
-        candidates = np.stack([turn(p2[..., position], q2[..., position], k) for k in range(4)])
-        cost = np.abs(candidates.real - target.real) + np.abs(candidates.imag - target.imag)
-        best = np.argmin(cost, axis=0)
-        chosen = np.take_along_axis(candidates, best[None], axis=0)[0]
-        return best, slice_grid(chosen, m) == target
+        return pilot_check(p2[..., position], q2[..., position], pilots[..., position], config.fmt)
 
     # head vote, three of four passing pilots must agree
     votes = np.zeros((4, pols, lanes), dtype=np.int64)

@@ -1,6 +1,9 @@
 import numpy as np
 
-from .fixed import HEAD_PILOTS, lfsr_step, pilot_positions, slicer
+from .fixed import HEAD_PILOTS, lfsr_step, pilot_positions
+
+# pass margin per format in input lsbs
+PASS_MARGIN = (0, 48, 64)
 
 
 def pilot_reference(sb_lfsr, s, p, fmt, g, outer):
@@ -22,7 +25,7 @@ def pilot_turns(p, q, reference, fmt):
     error = np.abs(candidates - reference[None]).sum(axis=-1)
     turn = np.argmin(error, axis=0)
     chosen = np.take_along_axis(candidates, turn[None, ..., None], axis=0)[0]
-    passed = np.all(slicer(chosen, fmt) == reference, axis=-1)
+    passed = np.all(chosen * np.sign(reference) >= PASS_MARGIN[fmt], axis=-1)
     return turn, passed
 
 

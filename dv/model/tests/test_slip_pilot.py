@@ -1,0 +1,112 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import float_model  # noqa: E402
+from bitacc import fixed, slip  # noqa: E402
+
+FORMATS = ("qpsk", "16qam", "64qam")
+
+
+def bitacc_check(points, reference, fmt):
+    p = np.asarray(points, dtype=np.int64)
+    q = np.stack([-p[..., 1], p[..., 0]], axis=-1)
+    return slip.pilot_turns(p, q, np.asarray(reference, dtype=np.int64), fmt)
+
+
+def float_check(points, reference, fmt):
+    p = np.asarray(points, dtype=float) @ np.array([1, 1j])
+    target = np.asarray(reference, dtype=float) @ np.array([1, 1j])
+    return float_model.pilot_check(p, 1j * p, target, FORMATS[fmt])
+
+
+def both_models(points, reference, fmt):
+    # points and reference in grid units, scaled to input lsbs for the bit-accurate model
+    unit = 1 << fixed.GRID_SHIFT[fmt]
+    points = np.asarray(points, dtype=float)
+    reference = np.asarray(reference, dtype=float)
+    lsb = np.round(points * unit).astype(np.int64)
+    bit_turn, bit_pass = bitacc_check(lsb, (reference * unit).astype(np.int64), fmt)
+    float_turn, float_pass = float_check(points, reference, fmt)
+    assert np.array_equal(bit_turn, float_turn)
+    assert np.array_equal(bit_pass, float_pass)
+    return bit_turn, bit_pass
+
+
+def test_16qam_pilot_moved_inward_passes():
+    pilots = [[3, 3], [3, -3], [-3, 3], [-3, -3]]
+    inward = [[x - 1.2 * np.sign(x), y - 1.2 * np.sign(y)] for x, y in pilots]
+    turn, passed = both_models(inward, pilots, 1)
+    assert passed.all() and not turn.any()
+
+    # the old rule sliced 1.8 to the inner level
+    assert not np.any(fixed.slicer(np.round(np.array(inward) * 32).astype(np.int64), 1) == np.array(pilots) * 32)
+
+
+def test_16qam_inner_points_fail():
+    points = [[1, 1], [1, 3], [3, 1], [-1, -1], [-3, 1]]
+    pilots = [[3, 3], [3, 3], [3, 3], [-3, -3], [-3, 3]]
+    _, passed = both_models(points, pilots, 1)
+    assert not passed.any()
+
+
+def test_16qam_margin_edge_in_lsbs():
+    _, passed = bitacc_check([[48, 96], [47, 96], [96, 48], [96, 47]], [[96, 96]] * 4, 1)
+    assert passed.tolist() == [True, False, True, False]
+
+
+def test_qpsk_pilots_always_pass():
+    rng = np.random.default_rng(11)
+    points = rng.integers(-2048, 2048, size=(4000, 2))
+    pilots = (2 * rng.integers(0, 2, size=(4000, 2)) - 1) * 64
+    _, passed = bitacc_check(points, pilots, 0)
+    assert passed.all()
+    _, passed = float_check(points / 64, pilots / 64, 0)
+    assert passed.all()
+
+    # on the axes and at the origin
+    edge = [[0, 0], [0, 40], [-40, 0], [0, -40], [40, 0]]
+    _, passed = bitacc_check(edge, [[64, 64]] * 5, 0)
+    assert passed.all()
+
+
+def test_64qam_component_of_3_fails_and_5_passes():
+    points = [[3, 7], [7, 3], [5, 7], [7, 5], [5, 5], [-5, 3]]
+    pilots = [[7, 7], [7, 7], [7, 7], [7, 7], [7, 7], [-7, 7]]
+    _, passed = both_models(points, pilots, 2)
+    assert passed.tolist() == [False, False, True, True, True, False]
+
+    _, passed = bitacc_check([[64, 112], [63, 112]], [[112, 112]] * 2, 2)
+    assert passed.tolist() == [True, False]
+
+
+def test_turned_pilot_passes_with_its_turn():
+    # a pilot turned back by a quarter turn is found by q'' (k = 1)
+    pilots = np.array([[3.0, 3.0], [-3.0, 3.0], [1.6, -3.0]])
+    received = np.stack([pilots[:, 1], -pilots[:, 0]], axis=-1) * 0.9
+    turn, passed = both_models(received, [[3, 3], [-3, 3], [3, -3]], 1)
+    assert turn.tolist() == [1, 1, 1]
+    assert passed.tolist() == [True, True, False]
+
+
+def test_failed_body_pilot_erases_both_segments():
+    lanes, s, period = 2, 256, 64
+    seeds = np.array([0x7FFF, 0x1234])
+    cfg = fixed.Config(fmt=1, p_sel=1)
+    positions, reference = slip.pilot_reference(seeds, s, period, 1, 5, 3)
+    values = np.zeros((2, lanes, s, 2), dtype=np.int64)
+    values[:, :, positions] = reference
+
+    # lane 0 of X: pilot at 128 lands on the inner ring, pilot at 64 just inside the margin
+    at_128 = list(positions).index(128)
+    values[0, 0, 128] = np.sign(reference[0, 0, at_128]) * 32
+    at_64 = list(positions).index(64)
+    values[0, 0, 64] = np.sign(reference[0, 0, at_64]) * 50
+    q = np.stack([-values[..., 1], values[..., 0]], axis=-1)
+    turn, erase = slip.run(values, q, seeds, cfg, s)
+    assert erase[0, 0].tolist() == [False, True, True, False]
+    assert not turn.any()
+    assert not erase[1].any() and not erase[0, 1].any()
