@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# stock flow on the 8-lane build from syn/l8/config.mk, then sign-off checks on the routed layout
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD

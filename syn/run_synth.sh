@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# synthesize each run in SYN_RUNS and time it at floorplan on the slow corner
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
