@@ -12,7 +12,6 @@ from bitacc import regs, top  # noqa: E402
 from bitacc.fixed import LLR_N, LLR_W  # noqa: E402
 
 S_MAX = 512
-LATENCY_TAIL = 8
 
 
 def hex_rows(values, width):
@@ -132,13 +131,13 @@ def write(directory, case, received, cfg, writes, frames, events, lanes):
         "out_beats": len(data),
     }
 
-    # latency on the first output superframe that arrived without gaps, together with the beats that push its
-    # last aligned beat out of frame sync
+    # latency on the first output superframe that arrived without gaps, together with the input beat that completes
+    # its last aligned beat when the framing does not start at lane 0
     beat_cycles = np.flatnonzero(received.valid)
     out_beat = 0
     for frame in frames:
         first = frame["stream_symbol"] // lanes
-        last = first + frame["s"] + LATENCY_TAIL
+        last = first + frame["s"]
         if last < beat_cycles.size and beat_cycles[last] - beat_cycles[first] == last - first:
             meta["latency_in_beat"] = first
             meta["latency_out_beat"] = out_beat

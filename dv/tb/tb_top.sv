@@ -8,7 +8,6 @@ module tb;
   localparam int unsigned MASK_W = POLS * LANES;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned DRAIN_CYCLES = 3 * S_MAX + 400;
-  localparam int LATENCY_TAIL = 8;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_5331;
   localparam logic [31:0] BUILD_VALUE = {16'(S_MAX), 16'(LANES)};
@@ -117,6 +116,7 @@ module tb;
   longint unsigned ber_errors = 0;
   longint unsigned data_slots = 0;
   longint unsigned erased_slots = 0;
+  longint unsigned erased_bits = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -418,6 +418,7 @@ module tb;
       data_slots++;
       if (m_axis_tuser[2*s+1]) begin
         erased_slots++;
+        erased_bits += bits_per_symbol;
         continue;
       end
       for (int b = 0; b < int'(bits_per_symbol); b++) begin
@@ -438,7 +439,7 @@ module tb;
           latency_in_seen = 1'b1;
         end
         seen_in_beat++;
-      end else if (latency_in_seen && seen_in_beat <= meta_latency_in_beat + meta_latency_s + LATENCY_TAIL) begin
+      end else if (latency_in_seen && seen_in_beat <= meta_latency_in_beat + meta_latency_s) begin
         latency_gaps++;
       end
     end
@@ -454,6 +455,7 @@ module tb;
   // closing report
   task automatic finish_stream();
     real ber;
+    real ber_half;
     if (in_beat != meta_in_beats) fail($sformatf("drove %0d input beats, in_data.hex holds %0d", in_beat, meta_in_beats));
     if (out_count < meta_out_beats) fail($sformatf("%0d of %0d output beats arrived", out_count, meta_out_beats));
     if (extra_beats > 0) fail($sformatf("%0d output beats beyond the expected ones", extra_beats));
@@ -468,9 +470,15 @@ module tb;
         if (latency > 2 * meta_latency_s + 160) fail($sformatf("latency %0d above %0d", latency, 2 * meta_latency_s + 160));
       end
 
+      // erased slots are left out of the first figure and count as half an error per bit in the second
       ber = (ber_bits > 0) ? real'(ber_errors) / real'(ber_bits) : 0.0;
-      $display("hard-decision BER %0d / %0d = %.3e over unerased data slots, %0d of %0d data slots erased",
-               ber_errors, ber_bits, ber, erased_slots, data_slots);
+      ber_half = (ber_bits + erased_bits > 0) ?
+          (real'(ber_errors) + 0.5 * real'(erased_bits)) / real'(ber_bits + erased_bits) : 0.0;
+      $display("data slots %0d, erased %0d (fraction %.3e), erased data bits %0d", data_slots, erased_slots,
+               (data_slots > 0) ? real'(erased_slots) / real'(data_slots) : 0.0, erased_bits);
+      $display("hard-decision BER %0d / %0d = %.3e over unerased data slots only", ber_errors, ber_bits, ber);
+      $display("hard-decision BER %.1f / %0d = %.3e with each erased data bit an error with probability 1/2",
+               real'(ber_errors) + 0.5 * real'(erased_bits), ber_bits + erased_bits, ber_half);
       if (data_slots == 0) fail("BER not measured: no data slot in tx_mask.hex");
       if (meta_ber_max_errors >= 0 && ber_errors > longint'(meta_ber_max_errors))
         fail($sformatf("%0d bit errors above the limit of %0d", ber_errors, meta_ber_max_errors));

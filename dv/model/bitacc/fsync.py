@@ -6,7 +6,6 @@ from .fixed import lfsr_run, lfsr_step, rnd, sat
 
 HUNT, VERIFY, LOCK = 0, 1, 2
 CHECK_DELAY = 8
-OUTPUT_DELAY = 7
 QUARTER = np.array([[2, 1], [3, 0]])
 
 
@@ -105,11 +104,12 @@ def head_check(symbols, start, state, cfg):
 
 
 def run(beats, cfg, lanes, s_max, commits=()):
-    """beats: (U, POLS, LANES, 2) accepted input beats. Returns the aligned beats in formation order.
+    """beats: (U, POLS, LANES, 2) accepted input beats. Returns the aligned beats that leave, in formation order.
 
     commits: (u, cfg) pairs, a commit that becomes pending once input beat u is accepted. Each aligned beat is a
-    dict with u (the input beat that formed it), start (stream symbol of its lane 0), valid, beat, cfg, sof, eof,
-    abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock and state."""
+    dict with u (the input beat that formed it), start (stream symbol of its lane 0), lane, valid, beat, cfg, sof,
+    eof, abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock and state. The beat formed with input beat U
+    uses only beat U - 1 and is in the list only when its lane is 0."""
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
     rough = coarse(symbols)
     hunt_cache = {}
@@ -134,7 +134,11 @@ def run(beats, cfg, lanes, s_max, commits=()):
     in_progress = False
     first_after_lock = False
     out = []
-    for u in range(beats.shape[0]):
+    for u in range(beats.shape[0] + 1):
+        lane = framing["lane"] if framing is not None else 0
+        if u == beats.shape[0] and lane != 0:
+            break
+
         while commits and commits[0][0] <= u:
             pending_cfg = commits.pop(0)[1]
             if state != LOCK:
@@ -150,7 +154,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
         if framing is not None:
             beat = framing["next"]
             framing["next"] = (beat + 1) % framing["cfg"].s(s_max)
-        start = (u - 1) * lanes + (framing["lane"] if framing is not None else 0)
+        start = (u - 1) * lanes + lane
 
         # head check of the beat formed CHECK_DELAY beats ago
         result = checks.pop(u, None)
@@ -189,8 +193,9 @@ def run(beats, cfg, lanes, s_max, commits=()):
                                    cfg=active)
 
         valid = before != HUNT and state != HUNT
-        record = dict(u=u, start=start, valid=valid, beat=beat, state=state, sof=False, eof=False, abandon=False,
-                      sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False, cfg=None)
+        record = dict(u=u, start=start, lane=lane, valid=valid, beat=beat, state=state, sof=False, eof=False,
+                      abandon=False, sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False,
+                      cfg=None)
         if valid:
             record["hit"] = framing.pop("first", False)
             if beat == 0:

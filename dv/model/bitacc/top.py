@@ -7,6 +7,8 @@ from .demap import Demap
 from .pll import Lanes, head_phase
 from .skew import Skew
 
+FSYNC_LATENCY = 9
+
 
 @dataclass
 class Result:
@@ -41,17 +43,19 @@ class Back:
                     value=equalized)
 
 
-def superframes(records, cycles, lanes, s_max):
-    """Groups the valid aligned beats into superframes from sof to eof or abandon.
+def out_cycle(record, cycles):
+    """Cycle in which an aligned beat leaves lds_fsync, counted from the first cycle of the input stream."""
+    u = record["u"]
+    if record["lane"] == 0:
+        return int(cycles[u - 1]) + FSYNC_LATENCY + 1
+    return int(cycles[u]) + FSYNC_LATENCY
 
-    An aligned beat leaves lds_fsync only when the input beat seven places later has been accepted, so beats
-    formed with the last seven input beats never reach the transposer."""
-    last_out = cycles.size - 1 - fsync.OUTPUT_DELAY
+
+def superframes(records, cycles, lanes, s_max):
+    """Groups the valid aligned beats into superframes from sof to eof or abandon."""
     frames = []
     current = None
     for record in records:
-        if record["u"] > last_out:
-            break
         if record["abandon"] and current is not None:
             current["abandoned"] = True
             current = None
@@ -60,7 +64,7 @@ def superframes(records, cycles, lanes, s_max):
         if record["sof"]:
             cfg = record["cfg"]
             current = dict(cfg=cfg, s=cfg.s(s_max), s_half=cfg.s_half, bps_m=cfg.bps_m, beats=[], abandoned=False,
-                           sof_cycle=int(cycles[record["u"] + fsync.OUTPUT_DELAY]), eof_cycle=None,
+                           sof_cycle=out_cycle(record, cycles), eof_cycle=None,
                            first_after_lock=record["first_after_lock"], foe_delta=record["foe_delta"],
                            stream_symbol=record["start"], in_beat=record["start"] // lanes)
             frames.append(current)
@@ -68,7 +72,7 @@ def superframes(records, cycles, lanes, s_max):
             continue
         current["beats"].append(record)
         if record["eof"]:
-            current["eof_cycle"] = int(cycles[record["u"] + fsync.OUTPUT_DELAY])
+            current["eof_cycle"] = out_cycle(record, cycles)
             current = None
 
     for frame in frames:

@@ -2,10 +2,11 @@ import sys
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from bitacc import foe, fsync, xpose_out  # noqa: E402
+from bitacc import foe, fsync, top, xpose_out  # noqa: E402
 from bitacc.fixed import Config, lfsr_step, pilot_positions  # noqa: E402
 
 
@@ -98,3 +99,32 @@ def test_output_flags():
     assert slot_erase[0, 64] and slot_erase[0, 127] and not slot_erase[0, 128] and not slot_erase[1, 64]
     assert slot_erase[:, s:3 * s].all() and not slot_erase[:, 3 * s:].any()
     assert value[1, 2 * s + 192].tolist() == [0, 2047] and value[1, 2 * s + 191].tolist() == [5, 0]
+
+
+@pytest.mark.parametrize("lane", [0, 5])
+def test_last_superframe_leaves(lane):
+    rng = np.random.default_rng(11)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    lanes, s, offset = 8, 256, 8 * 20 + lane
+    beats = clean_stream(cfg, lanes, s, offset, 3, rng)
+    end = (offset + 3 * lanes * s) // lanes
+
+    # lane 0: the last aligned beat is formed after the last input beat and leaves at once
+    # other lanes: it waits for an input beat that carries the rest of its symbols
+    records = fsync.run(beats[:end], cfg, lanes, 512)
+    eof = [record for record in records if record["eof"]]
+    assert (len(eof) == 2) == (lane == 0)
+    assert records[-1]["u"] == (end if lane == 0 else end - 1)
+    if lane == 0:
+        assert eof[-1] is records[-1] and eof[-1]["start"] == end * lanes - lanes
+
+    records = fsync.run(beats[:end + 1], cfg, lanes, 512)
+    eof = [record for record in records if record["eof"]]
+    assert len(eof) == 2 and eof[-1]["start"] == offset + 3 * lanes * s - lanes
+
+
+def test_output_cycle_of_a_beat():
+    cycles = np.array([0, 1, 5, 6])
+    assert top.out_cycle(dict(u=2, lane=0), cycles) == 1 + 10
+    assert top.out_cycle(dict(u=2, lane=3), cycles) == 5 + 9
+    assert top.out_cycle(dict(u=3, lane=0), cycles) == top.out_cycle(dict(u=3, lane=1), cycles)
