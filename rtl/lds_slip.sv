@@ -59,7 +59,7 @@ module lds_slip
   logic is_last;
   logic [SEG_W-1:0] close_seg;
   logic [LEVEL_W-1:0] level;
-  logic [LEVEL_W-1:0] threshold;
+  logic [LEVEL_W-1:0] margin;
 
   always_comb begin
     logic [SYM_W:0] length;
@@ -72,16 +72,16 @@ module lds_slip
     close_seg = SEG_W'((bps_slip_ctl.j >> frame.p_shift) - 1'b1);
     case (frame.fmt)
       FMT_QAM16: begin
-        level = LEVEL_W'(3 << 5);
-        threshold = LEVEL_W'(2 << 5);
+        level  = LEVEL_W'(3 << 5);
+        margin = LEVEL_W'(MARGIN_QAM16);
       end
       FMT_QAM64: begin
-        level = LEVEL_W'(7 << 4);
-        threshold = LEVEL_W'(6 << 4);
+        level  = LEVEL_W'(7 << 4);
+        margin = LEVEL_W'(MARGIN_QAM64);
       end
       default: begin
-        level = LEVEL_W'(1 << 6);
-        threshold = '0;
+        level  = LEVEL_W'(1 << 6);
+        margin = '0;
       end
     endcase
   end
@@ -120,7 +120,7 @@ module lds_slip
           pilot: is_head || is_body,
           first: bps_slip_ctl.first,
           level: level,
-          threshold: threshold,
+          margin: margin,
           pick: head_q[1] || body_q[1],
           head: head_q[2],
           head_first: head_first_q[2],

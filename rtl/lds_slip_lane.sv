@@ -25,10 +25,10 @@ module lds_slip_lane
     return diff[CAND_W] ? DIST_W'(-diff) : DIST_W'(diff);
   endfunction
 
-  // a component passes when the slicer would decide the pilot level
+  // pilot side with margin
   function automatic logic side_ok(input cand_t value, input logic positive,
-                                   input cand_t threshold);
-    return positive ? (value >= threshold) : (value < -threshold);
+                                   input cand_t pass_margin);
+    return positive ? (value >= pass_margin) : (value <= -pass_margin);
   endfunction
 
   // pilot bits, four lfsr steps per pilot position
@@ -52,7 +52,7 @@ module lds_slip_lane
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     // candidate distances
     cand_t level;
-    cand_t threshold;
+    cand_t margin;
     cand_t target_i;
     cand_t target_q;
     cand_t [3:0] cand_i;
@@ -61,7 +61,7 @@ module lds_slip_lane
     logic [3:0] pass_s1;
 
     assign level = CAND_W'(ctl_lane_cmd.level);
-    assign threshold = CAND_W'(ctl_lane_cmd.threshold);
+    assign margin = CAND_W'(ctl_lane_cmd.margin);
     assign target_i = bits[3-2*pol] ? level : -level;
     assign target_q = bits[2-2*pol] ? level : -level;
     assign cand_i[0] = CAND_W'(bps_lane_pq[pol].p.i);
@@ -78,9 +78,9 @@ module lds_slip_lane
         for (int turn = 0; turn < 4; turn++) begin
           dist_s1[turn] <= abs_diff(cand_i[turn], target_i) + abs_diff(cand_q[turn], target_q);
           pass_s1[turn] <= side_ok(
-              cand_i[turn], !target_i[CAND_W-1], threshold
+              cand_i[turn], !target_i[CAND_W-1], margin
           ) && side_ok(
-              cand_q[turn], !target_q[CAND_W-1], threshold
+              cand_q[turn], !target_q[CAND_W-1], margin
           );
         end
       end

@@ -8,13 +8,15 @@ package lds_slip_pkg;
   localparam int unsigned VOTE_W = 3;
   localparam int unsigned HEAD_PASS = 3;
   localparam int unsigned WRITE_STAGE = 3;
+  localparam int unsigned MARGIN_QAM16 = 48;
+  localparam int unsigned MARGIN_QAM64 = 64;
 
   // commands from the shared control, each valid in the cycle it is used
   typedef struct packed {
     logic pilot;
     logic first;
     logic [LEVEL_W-1:0] level;
-    logic [LEVEL_W-1:0] threshold;
+    logic [LEVEL_W-1:0] margin;
     logic pick;
     logic head;
     logic head_first;

@@ -17,6 +17,7 @@ GRID = {0: 6, 1: 5, 2: 4}
 BITS = {0: 1, 1: 2, 2: 3}
 OUTER = {0: 1, 1: 3, 2: 7}
 P_OF = {0: 32, 1: 64, 2: 128}
+PASS_MARGIN = {0: 0, 1: 48, 2: 64}
 
 
 def lfsr4(state):
@@ -40,18 +41,23 @@ def slicer(z, fmt):
 
 
 def check_pilot(p, q, target, fmt):
-    """p, q: (I, Q) of p'' and q''; target: (I, Q). Returns (turn, pass)."""
+    """p, q: (I, Q) of p'' and q''; target: (I, Q). Returns (turn, pass, chosen candidate)."""
     cands = [(p[0], p[1]), (q[0], q[1]), (-p[0], -p[1]), (-q[0], -q[1])]
     dists = [abs(c[0] - target[0]) + abs(c[1] - target[1]) for c in cands]
     turn = int(np.argmin(dists))
     c = cands[turn]
-    ok = slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
-    return turn, ok
+    ok = all(c[dim] * np.sign(target[dim]) >= PASS_MARGIN[fmt] for dim in (0, 1))
+    return turn, ok, c
+
+
+def slicer_match(c, target, fmt):
+    """Slicer decision equal to the pilot, a stricter rule that a noisy pilot can fail."""
+    return slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
 
 
 def slip_model(frames_pq, lfsr, fmt, period, n):
-    """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [(seg, turn[pol], erase[pol])] and
-    event totals per pol (slips, fails, erased)."""
+    """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [(seg, turn[pol], erase[pol])], event
+    totals per pol (slips, fails, erased) and the pilot checks {(pol, j): (turn, pass, candidate, target)}."""
     level = OUTER[fmt] << GRID[fmt]
     positions = pilot_positions(n, period)
     checks = {}
@@ -61,19 +67,19 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
         for pol in range(POLS):
             target = (level if bits[2 * pol] else -level, level if bits[2 * pol + 1] else -level)
             p, q = frames_pq[pol][j]
-            checks[(pol, j)] = check_pilot(p, q, target, fmt)
+            checks[(pol, j)] = check_pilot(p, q, target, fmt) + (target,)
     segs = n // period
     writes = [[None] * POLS for _ in range(segs)]
     events = [[0, 0, 0] for _ in range(POLS)]
     for pol in range(POLS):
         votes = [0, 0, 0, 0]
         for j in range(4):
-            turn, ok = checks[(pol, j)]
+            turn, ok = checks[(pol, j)][:2]
             if ok:
                 votes[turn] += 1
         head_turn = max(range(4), key=lambda k: (votes[k], -k))
         head_ok = votes[head_turn] >= 3
-        opening = [(head_turn, head_ok)] + [checks[(pol, s * period)] for s in range(1, segs)]
+        opening = [(head_turn, head_ok)] + [checks[(pol, s * period)][:2] for s in range(1, segs)]
         events[pol][1] += (not head_ok) + sum(1 for s in range(1, segs) if not opening[s][1])
         applied_prev = 0
         for s in range(segs):
@@ -89,7 +95,7 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
             events[pol][2] += erase
             writes[s][pol] = (applied, erase)
             applied_prev = applied
-    return writes, events
+    return writes, events, checks
 
 
 def turn_pair(s, k):
@@ -103,10 +109,12 @@ def quantize(v):
     return (int(np.clip(np.round(v.real), -2048, 2047)), int(np.clip(np.round(v.imag), -2048, 2047)))
 
 
-# superframes: fmt, p_sel, s_half, noise, events; an event is (kind, lane, pol, symbol, turn)
-#   step: from symbol on, the output needs the correction turn
-#   wrongpilot: the pilot at symbol carries a corner turned by turn
-#   badpilot: the pilot at symbol carries an inner data point
+# superframes: fmt, p_sel, s_half, noise, events; an event is (kind, lane, pol, symbol, value)
+#   step: from symbol on, the output needs the correction value (a turn)
+#   wrongpilot: the pilot at symbol carries a corner turned by value
+#   badpilot: the pilot at symbol carries the data point of magnitudes value = (I, Q) in grid units
+#   noisypilot: the pilot at symbol is pulled towards the origin by value = (I, Q) in LSBs, without further noise
+#   edgepilot: component value[0] of the pilot at symbol lies value[1] LSBs beyond the pass margin, without noise
 CASES = {
     "step": [
         (1, 1, 1, 0.1, [("step", 0, 0, 100, 1), ("step", 1, 1, 40, 3), ("step", 2, 0, 150, 2)]),
@@ -122,12 +130,40 @@ CASES = {
         (2, 1, 1, 0.05, [("wrongpilot", 3, 1, 128, 3), ("wrongpilot", 0, 0, 192, 1)]),
     ],
     "fail_pilot": [
-        (1, 0, 1, 0.1, [("badpilot", 0, 0, 96, 0), ("badpilot", 1, 1, 0, 0), ("badpilot", 1, 1, 1, 0),
-                        ("badpilot", 2, 0, 32, 0)]),
-        (2, 2, 0, 0.05, [("badpilot", 3, 0, 256, 0), ("badpilot", 2, 1, 3, 0)]),
+        (1, 0, 1, 0.1, [("badpilot", 0, 0, 96, (1, 3)), ("badpilot", 1, 1, 0, (3, 1)), ("badpilot", 1, 1, 1, (1, 1)),
+                        ("badpilot", 2, 0, 32, (1, 3)), ("badpilot", 3, 1, 160, (1, 1))]),
+        (2, 2, 0, 0.05, [("badpilot", 3, 0, 256, (3, 7)), ("badpilot", 2, 1, 3, (1, 5)),
+                         ("badpilot", 0, 1, 128, (7, 3)), ("badpilot", 1, 0, 384, (5, 3))]),
+    ],
+    "noisy_pilot": [
+        (1, 0, 1, 0.1, [("noisypilot", 0, 0, 64, (40, 0)), ("noisypilot", 1, 1, 96, (10, 45)),
+                        ("noisypilot", 2, 0, 2, (0, 44)), ("noisypilot", 3, 1, 224, (47, 47))]),
+        (2, 1, 0, 0.05, [("noisypilot", 0, 1, 128, (45, 0)), ("noisypilot", 1, 0, 320, (20, 40)),
+                         ("noisypilot", 2, 1, 1, (48, 48)), ("noisypilot", 3, 0, 448, (17, 33))]),
+    ],
+    "margin_edge": [
+        (1, 0, 1, 0.1, [("edgepilot", 0, 0, 32, (0, 0)), ("edgepilot", 0, 1, 64, (1, -1)),
+                        ("edgepilot", 1, 0, 96, (1, 0)), ("edgepilot", 1, 1, 160, (0, -1)),
+                        ("edgepilot", 2, 0, 192, (0, 0)), ("edgepilot", 2, 1, 128, (0, -1)),
+                        ("edgepilot", 3, 0, 64, (1, 0)), ("edgepilot", 3, 1, 224, (1, -1))]),
+        (2, 0, 1, 0.05, [("edgepilot", 0, 1, 32, (0, 0)), ("edgepilot", 0, 0, 96, (1, -1)),
+                         ("edgepilot", 1, 1, 64, (1, 0)), ("edgepilot", 1, 0, 128, (0, -1)),
+                         ("edgepilot", 2, 1, 192, (0, 0)), ("edgepilot", 2, 0, 160, (1, -1)),
+                         ("edgepilot", 3, 1, 224, (1, 0)), ("edgepilot", 3, 0, 32, (0, -1))]),
+    ],
+    "qpsk_pass": [
+        (0, 0, 1, 0.25, [("edgepilot", 0, 0, 32, (0, 0)), ("edgepilot", 0, 1, 64, (1, 0)),
+                         ("edgepilot", 1, 0, 96, (0, -1)), ("edgepilot", 1, 1, 2, (1, -1)),
+                         ("edgepilot", 2, 0, 0, (1, 0)), ("edgepilot", 3, 1, 160, (0, 0)),
+                         ("edgepilot", 2, 1, 192, (1, 0)), ("edgepilot", 1, 1, 128, (0, 0)),
+                         ("step", 3, 0, 100, 2)]),
+        (0, 1, 0, 0.25, [("edgepilot", 0, 1, 128, (0, 0)), ("edgepilot", 1, 0, 192, (1, 0)),
+                         ("edgepilot", 2, 1, 256, (0, -1)), ("edgepilot", 3, 0, 320, (1, -1)),
+                         ("edgepilot", 0, 0, 384, (1, 0)), ("edgepilot", 1, 1, 448, (0, 0)),
+                         ("edgepilot", 3, 1, 64, (1, 0)), ("step", 2, 0, 300, 1)]),
     ],
     "seam": [
-        (1, 1, 1, 0.1, [("step", 0, 0, 200, 2), ("badpilot", 1, 1, 128, 0)]),
+        (1, 1, 1, 0.1, [("step", 0, 0, 200, 2), ("badpilot", 1, 1, 128, (1, 3))]),
         (2, 0, 1, 0.05, [("step", 2, 1, 33, 1), ("wrongpilot", 3, 0, 96, 2)]),
         (0, 0, 1, 0.2, [("step", 1, 0, 250, 3)]),
         (1, 2, 0, 0.1, [("step", 3, 1, 130, 1)]),
@@ -145,6 +181,7 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
     period = P_OF[p_sel]
     g = GRID[fmt]
     level = OUTER[fmt]
+    margin = PASS_MARGIN[fmt]
     levels = np.arange(-(1 << BITS[fmt]) + 1, (1 << BITS[fmt]), 2)
     positions = pilot_positions(n, period)
     pq = [[[None] * n for _ in range(POLS)] for _ in range(LANES)]
@@ -157,18 +194,29 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                 syms[pol][j] = (level if bits[2 * pol] else -level) + 1j * (level if bits[2 * pol + 1] else -level)
         for pol in range(POLS):
             need = np.zeros(n, dtype=int)
-            for kind, ev_lane, ev_pol, sym, turn in events:
+            exact = {}
+            for kind, ev_lane, ev_pol, sym, value in events:
                 if ev_lane != lane or ev_pol != pol:
                     continue
+                sign_i = np.sign(syms[pol][sym].real)
+                sign_q = np.sign(syms[pol][sym].imag)
+                ring = level << g
                 if kind == "step":
-                    need[sym:] = (need[sym:] + turn) % 4
+                    need[sym:] = (need[sym:] + value) % 4
                 elif kind == "wrongpilot":
-                    syms[pol][sym] = syms[pol][sym] * (1j ** turn)
+                    syms[pol][sym] = syms[pol][sym] * (1j ** value)
                 elif kind == "badpilot":
-                    syms[pol][sym] = np.sign(syms[pol][sym].real) * (level - 2) + 1j * np.sign(syms[pol][sym].imag) * level
+                    syms[pol][sym] = sign_i * value[0] + 1j * sign_q * value[1]
+                elif kind == "noisypilot":
+                    exact[sym] = sign_i * (ring - value[0]) + 1j * sign_q * (ring - value[1])
+                elif kind == "edgepilot":
+                    parts = [ring, ring]
+                    parts[value[0]] = margin + value[1]
+                    exact[sym] = sign_i * parts[0] + 1j * sign_q * parts[1]
             for j in range(n):
                 s = syms[pol][j] * (1 << g)
                 s = s + noise * (1 << g) * (rng.normal() + 1j * rng.normal())
+                s = exact.get(j, s)
                 p, q = turn_pair(s, int(need[j]))
                 pq[lane][pol][j] = (quantize(p), quantize(q))
     return n, period, pq
@@ -242,12 +290,16 @@ def build_case(name, plan, outdir):
                                     pack_pq_beat(pq, j)))
         buf ^= 1
         per_lane = []
+        checks = []
+        frame_totals = [[0, 0, 0] for _ in range(POLS)]
         for lane in range(LANES):
-            writes, events_out = slip_model([[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)],
-                                            lfsrs[lane], fmt, period, n)
+            writes, events_out, lane_checks = slip_model(
+                [[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)], lfsrs[lane], fmt, period, n)
             per_lane.append(writes)
+            checks.append(lane_checks)
             for pol in range(POLS):
                 for index in range(3):
+                    frame_totals[pol][index] += events_out[pol][index]
                     totals[pol][index] += events_out[pol][index]
         segs = n // period
         for s in range(segs):
@@ -258,7 +310,11 @@ def build_case(name, plan, outdir):
             turns = [[per_lane[lane][s][pol][0] for lane in range(LANES)] for pol in range(POLS)]
             erases = [[int(per_lane[lane][s][pol][1]) for lane in range(LANES)] for pol in range(POLS)]
             side_lines.append(pack_side(cycle, s, turns, erases))
-        scenario_checks(name, events, per_lane, period, segs)
+        scenario_checks(name, fmt, events, per_lane, checks, period, segs)
+        if fmt == 0:
+            assert all(check[1] for lane_checks in checks for check in lane_checks.values()), (name, "qpsk fail")
+        if name == "qpsk_pass":
+            assert all(frame_totals[pol][1] == 0 for pol in range(POLS)), (name, "failed head", frame_totals)
     for _ in range(12):
         in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
     digits_in = (IN_BITS + 3) // 4
@@ -273,9 +329,13 @@ def build_case(name, plan, outdir):
             f.write("%d %d %d\n" % tuple(totals[pol]))
 
 
-def scenario_checks(name, events, per_lane, period, segs):
+def scenario_checks(name, fmt, events, per_lane, checks, period, segs):
     """Make sure each scenario shows the behaviour it is named after."""
-    for kind, lane, pol, sym, turn in events:
+    edge_seen = set()
+    for kind, lane, pol, sym, value in events:
+        turn = value
+        need = sum(e[4] for e in events if e[0] == "step" and e[1:3] == (lane, pol) and e[3] <= sym) % 4
+        chosen, ok, cand, target = checks[lane][(pol, sym)] if (pol, sym) in checks[lane] else (None,) * 4
         applied = [per_lane[lane][s][pol][0] for s in range(segs)]
         erased = [per_lane[lane][s][pol][1] for s in range(segs)]
         if kind == "step":
@@ -290,12 +350,27 @@ def scenario_checks(name, events, per_lane, period, segs):
         elif kind == "wrongpilot":
             assert all(t == 0 or e for t, e in zip(applied, erased)), (name, "a wrong pilot turned a segment")
         elif kind == "badpilot":
+            assert not ok, (name, "inner point passed", lane, pol, sym, cand)
             seg = sym // period
             if sym < 4:
                 bad_head = sum(1 for e in events if e[0] == "badpilot" and e[1:3] == (lane, pol) and e[3] < 4)
                 assert erased[0] == (bad_head >= 2), (name, "head vote", bad_head, erased[0])
             else:
                 assert erased[seg - 1] and erased[seg], (name, "failed pilot did not erase", erased)
+        elif kind == "noisypilot":
+            assert chosen == need and ok and not slicer_match(cand, target, fmt), (name, "noisy pilot", sym, cand)
+            seg = sym // period
+            assert not erased[seg] and (sym < 4 or not erased[seg - 1]), (name, "noisy pilot erased", erased)
+        elif kind == "edgepilot":
+            edge_seen.add((value[1] >= 0, target[value[0]] > 0))
+            if fmt == 0:
+                assert ok, (name, "qpsk edge pilot failed", sym, cand)
+            else:
+                assert chosen == need and ok == (value[1] >= 0), (name, "edge pilot", sym, cand, target)
+    if any(e[0] == "edgepilot" for e in events):
+        # qpsk needs a zero component on a negative pilot, where a slicer match would fail
+        wanted = {(True, False)} if fmt == 0 else {(True, True), (True, False), (False, True), (False, False)}
+        assert wanted <= edge_seen, (name, "edge pilots miss a side", edge_seen)
 
 
 def main():
