@@ -83,7 +83,9 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
      - 64
      - 4
 
-The margin sits half way between the pilot ring and the nearest level that must fail, so noise at the operating point almost never fails a true pilot. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. A QPSK pilot never fails, because every QPSK point lies in some quadrant. A symbol shift in QPSK is caught by the head checks of lds_fsync instead.
+A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
+
+A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK is caught by the head checks of lds_fsync instead.
 
 The four head pilots (n = 0 to 3) give one decision for the head. Each passing head pilot votes for its own k. The head's k is the turn with the most votes, the lowest k among equal counts, and the head passes when that turn has at least three votes. A failing head pilot does not vote.
 
