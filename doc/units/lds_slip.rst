@@ -92,7 +92,7 @@ The four head pilots (n = 0 to 3) give one decision for the head. Each passing h
 Segments and turns
 ------------------
 
-Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. It is opened by the head for s = 0 and by the pilot at s P otherwise, and it is closed by the pilot at (s + 1) P for s < N - 1. The last segment has no closing pilot in its lane. With k_s the turn of the opening pilot of segment s and T_-1 = 0, the applied turn is
+Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. It is opened by the head for s = 0 and by the pilot at s P otherwise, and it is closed by the pilot at (s + 1) P for s < N - 1. The last segment has no closing pilot in its lane. With k_s the turn of the opening pilot of segment s and ``T_-1 = 0``, the applied turn is
 
 - ``T_s = k_s`` when s < N - 1 and k_s = k_(s+1),
 - ``T_s = T_(s-1)`` when s < N - 1 and k_s differs from k_(s+1),
@@ -116,7 +116,7 @@ Statistics
    * - Field
      - Counted
    * - ``slips``
-     - segments written with a turn that differs from the previous segment's turn (T_-1 = 0 for segment 0)
+     - segments written with a turn that differs from the previous segment's turn (``T_-1 = 0`` for segment 0)
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
