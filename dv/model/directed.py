@@ -163,9 +163,14 @@ def build(name, out, lanes, reference=None):
     meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
 
     # slots between a phase step and the next pilot may stay turned, so they are left out of the counts
+    # a slot counts when the transmitter sent data there and the block framed it as data, because a shifted
+    # stream puts data symbols under the block's pilot slots
     symbols = slot_symbols(frames, lanes)
-    pilot_rows = np.stack([received.pilot[row] for row in symbols]) if len(frames) else np.zeros((0, lanes), bool)
-    mask_rows = np.concatenate([~pilot_rows, ~pilot_rows], axis=1)
+    sent_pilot = received.pilot[symbols]
+    framed_pilot = np.concatenate([frame["pilot"].reshape(frame["s"], lanes) for frame in frames]) \
+        if frames else np.zeros((0, lanes), bool)
+    data_rows = ~sent_pilot & ~framed_pilot
+    mask_rows = np.concatenate([data_rows, data_rows], axis=1)
     for position, _ in case.phase_steps:
         excluded = (symbols >= position) & (symbols < next_pilot(case, position))
         mask_rows &= np.concatenate([~excluded, ~excluded], axis=1)

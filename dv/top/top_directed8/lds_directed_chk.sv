@@ -142,9 +142,11 @@ module lds_directed_chk;
       sf_beat++;
       if (tb.m_axis_tlast) begin
         if (segment_check != 0) judge_segments();
-        if (!sf_erased && recover_seen && !clean_seen && sf_first_cycle > recover_cycle) begin
+        // a superframe entered at its first output cycle minus the measured latency
+        if (!sf_erased && recover_seen && !clean_seen && tb.latency_out_seen &&
+            sf_first_cycle >= recover_cycle + tb.latency) begin
           clean_seen = 1'b1;
-          clean_cycle = sf_first_cycle;
+          clean_cycle = sf_first_cycle - tb.latency;
           clean_superframe = superframe;
         end
         superframe++;
@@ -169,11 +171,11 @@ module lds_directed_chk;
                                      wrong_segments);
 
     if (clean_from_beat >= 0) begin
-      limit = 5 * meta_s + 160;
+      limit = 3 * meta_s;
       if (!recover_seen) tb.fail($sformatf("input beat %0d never entered", clean_from_beat));
       else if (!clean_seen) tb.fail("no output superframe without erasure after the disturbance");
       else begin
-        $display("first superframe without erasure: output superframe %0d, %0d cycles after input beat %0d, limit %0d",
+        $display("first superframe without erasure: output superframe %0d, entered %0d cycles after input beat %0d, limit %0d",
                  clean_superframe, clean_cycle - recover_cycle, clean_from_beat, limit);
         if (clean_cycle - recover_cycle > limit)
           tb.fail($sformatf("reacquisition took %0d cycles, limit %0d", clean_cycle - recover_cycle, limit));
