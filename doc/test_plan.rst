@@ -1,12 +1,12 @@
 Test plan
 =========
 
-The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in ``dv/sva/lds_cover.sv``, bound to ``lds_top``, so they are counted in top-level runs only. A dash means that no cover point exists for the item.
+The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8`` and ``dv/top/top_directed8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in ``dv/sva/lds_cover.sv``, bound to ``lds_top``, so they are counted in top-level runs only. A dash means that no cover point exists for the item.
 
 Coverage
 --------
 
-``make coverage`` runs ``scripts/coverage.sh``. It builds every folder under ``dv/unit`` and ``dv/top/top_lanes8`` with the flags of ``dv/run_test.sh`` plus ``--coverage-line --coverage-user``, runs every case with its own data file, merges the data of the passing cases with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
+``make coverage`` runs ``scripts/coverage.sh``. It builds every folder under ``dv/unit`` and every folder under ``dv/top`` whose file list sets a reduced LANES (``top_lanes8`` and ``top_directed8``) with the flags of ``dv/run_test.sh`` plus ``--coverage-line --coverage-user``, runs every case with its own data file, merges the data of the passing cases with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
 
 .. list-table::
    :header-rows: 1
@@ -40,16 +40,16 @@ Features
      - ``fsync`` (``hunt_qpsk``, ``hunt_16qam``, ``hunt_64qam``), ``top_lanes8/smoke``
      - ``hunt_hit``, ``lock_gained``
    * - Loss of lock and reacquisition
-     - ``fsync/loss``, ``fsync/false_hit``
+     - ``fsync/loss``, ``fsync/false_hit``, ``top_directed8`` (``relock``, ``relock_noise``)
      - ``lock_lost``
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``
      - ``sf_abandoned``
    * - Drop of the first superframe after a commit of S
-     - ``xpose_pair/commit``, ``xpose_pair/gaps``
+     - ``xpose_pair/commit``, ``xpose_pair/gaps``, ``top_directed8/halve_s``
      - ``drop_commit_s``
    * - Drop of the first superframe after a commit of M
-     - ``xpose_pair/commit``, ``bps_lane/mchange``
+     - ``xpose_pair/commit``, ``bps_lane/mchange``, ``top_directed8/commit_m``
      - ``drop_commit_m``
    * - Coarse frequency estimate and tracking
      - ``fsync`` (``edge_plus``, ``edge_minus``), ``top_lanes8/accept16``
@@ -64,7 +64,7 @@ Features
      - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``)
      - ``pll_joint``
    * - Estimation of C, freeze and load
-     - ``iqest`` (``converge``, ``freeze_load``)
+     - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``)
      - ``-``
    * - BPS with 32 and 16 test phases
      - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``)
@@ -73,10 +73,10 @@ Features
      - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``)
      - ``bps_wide``, ``bps_narrow``
    * - Slip corrected at the next pilot
-     - ``slip`` (``step``, ``seam``, ``last_segment``)
+     - ``slip`` (``step``, ``seam``, ``last_segment``), ``top_directed8/phase_step``
      - ``slip_corrected``
    * - Pilot failed and segment erased
-     - ``slip`` (``wrong_pilot``, ``fail_pilot``)
+     - ``slip`` (``wrong_pilot``, ``fail_pilot``), ``top_directed8/deletion``
      - ``pilot_failed``, ``segment_erased``
    * - Skew equalizer adaptation, freeze and load
      - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``)
@@ -88,16 +88,16 @@ Features
      - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``)
      - ``llr_clipped``
    * - Every format carried end to end
-     - ``top_lanes8`` (16-QAM cases), ``top_lanes128`` (``accept16``, ``awgn``)
+     - ``top_lanes8`` (16-QAM cases), ``top_directed8`` (``accept_qpsk``, ``accept64``)
      - ``format_qpsk``, ``format_qam16``, ``format_qam64``
    * - Both S
-     - ``top_lanes8/smoke`` (S = 256), ``top_lanes8/accept16`` (S = 512)
+     - ``top_lanes8/smoke`` (S = 256), ``top_lanes8/accept16`` (S = 512), ``top_directed8/halve_s``
      - ``s_half``, ``s_full``
    * - Every P
      - ``top_lanes8/gaps`` (P = 32), ``top_lanes8/smoke`` (P = 64)
      - ``p_32``, ``p_64``, ``p_128``
    * - Reset under traffic
-     - ``top_lanes8/reset``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
+     - ``top_lanes8/reset``, ``top_directed8/reset64``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
      - ``reset_in_traffic``
 
 Corner cases
@@ -111,7 +111,7 @@ Corner cases
      - Test and case
      - Cover point
    * - Frequency offset at the edge of capture
-     - ``fsync`` (``edge_plus``, ``edge_minus``, ``clamp``)
+     - ``fsync`` (``edge_plus``, ``edge_minus``, ``clamp``), ``top_directed8`` (``foe_plus2g``, ``foe_minus2g``)
      - ``foe_out_of_range``
    * - tvalid gaps straddling a superframe boundary
      - ``fsync/gaps_boundary``, ``top_lanes8/gaps``
@@ -120,8 +120,8 @@ Corner cases
      - ``iqest/saturate``
      - ``c_saturated``
    * - Slip one symbol before a pilot
-     - ``slip/before_pilot``
+     - ``slip/before_pilot``, ``top_directed8/slip_pilot``
      - ``slip_corrected``
    * - LFSR seed change mid-stream
-     - ``fsync/seed_change``, ``top_lanes8/seed_change``
+     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``)
      - ``-``

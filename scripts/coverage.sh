@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# line, branch and cover-point coverage of rtl/ over the unit tests and the 8-lane top test
+# line, branch and cover-point coverage of rtl/ over the unit tests and the reduced-size top tests
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
@@ -74,7 +74,11 @@ if [ "${1:-}" != "--merge" ]; then
   if [ $# -gt 0 ]; then
     tests=("$@")
   else
-    mapfile -t tests < <(ls -d dv/unit/*/ dv/top/top_lanes8/)
+    # top folders at a reduced lane count only, the product size is too slow with coverage
+    mapfile -t tests < <(ls -d dv/unit/*/)
+    for dir in dv/top/*/; do
+      grep -q '^+define+LDS_LANES=' "$dir/tb.f" && tests+=("$dir")
+    done
   fi
   cores=$(nproc)
   jobs=${TEST_JOBS:-$((cores > 3 ? cores / 2 : 1))}
@@ -110,6 +114,7 @@ expand() {
   done < "$1"
 }
 expand rtl/lds.f | grep -v '_pkg\.sv$' | sort -u > "$out/shipped.txt"
+sed -nE 's/^ *([a-z0-9_]+): cover property.*/\1/p' dv/sva/lds_cover.sv > "$out/covers.txt"
 rm -f "$out/missed.txt"
 gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt" '
   function unit_of(file, base) {
@@ -145,6 +150,11 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
 
   FILENAME == ARGV[2] {
     shipped[$1] = 1
+    next
+  }
+
+  FILENAME == ARGV[3] {
+    cover[$1] += 0
     next
   }
 
@@ -254,4 +264,4 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     if (covers && covers_hit == covers) print "PASS coverage/cover_points"
     else printf "FAIL coverage/cover_points (%d of %d hit)\n", covers_hit, covers
   }
-' "$exclusions" "$out/shipped.txt" "$out/merged.info" "$out/merged.dat"
+' "$exclusions" "$out/shipped.txt" "$out/covers.txt" "$out/merged.info" "$out/merged.dat"
