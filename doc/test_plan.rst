@@ -17,7 +17,7 @@ Coverage
    * - Line
      - A source line is hit when its ``DA`` record in ``merged.info`` is at least 1. A line belongs to every coverage point whose span contains it and takes the largest count among them.
    * - Branch
-     - Every arm of an ``if``, ``case`` or ``?:`` is one branch (Verilator points of type ``branch``). The instances of one arm across lanes, generate blocks and builds count once and are hit when any of them is.
+     - Every decision outcome is one branch: the arms of ``if`` and ``else``, every ``else if`` arm, every ``case`` item and both arms of ``?:``. These are all Verilator points other than plain blocks, whether Verilator files them as line or branch points. The instances of one arm across lanes, generate blocks and builds count once and are hit when any of them is.
    * - Cover point
      - A ``cover property`` in ``dv/sva/lds_cover.sv`` is hit when its count in the merged data is at least 1.
 

@@ -98,9 +98,10 @@ if ! verilator_coverage --write "$out/merged.dat" "${dats[@]}" > "$out/merge.log
 fi
 
 # tally
-# A line is hit when its DA record in merged.info counts one or more. Every arm of an if, case or
-# ?: is one branch, and the instances of one branch across lanes and builds count once, hit when
-# any of them is.
+# A line is hit when its DA record in merged.info counts one or more. Every point that is not a
+# plain block is a branch: if and else arms, else-if arms, case items and both arms of ?:.
+# Verilator files some of these as line points and the rest as branch points. The instances of one
+# branch across lanes and builds count once, hit when any of them is.
 printf '%s\n' "${dats[@]}" > "$out/runs.txt"
 
 # shipped rtl files, packages aside, each of which must show up in the data
@@ -189,7 +190,7 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
       cover[field["o"]] += count
       next
     }
-    if (field["t"] != "branch" || file !~ /^rtl\// || is_excluded(file, field["l"])) next
+    if (field["o"] == "block" || file !~ /^rtl\// || is_excluded(file, field["l"])) next
     bkey = file SUBSEP field["l"] SUBSEP field["n"] SUBSEP field["o"]
     branch_seen[bkey] = 1
     if (count > 0) branch_hit[bkey] = 1
