@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into dv/mutants/table.tsv.
-
-python3 scripts/mutants/draw.py [--rev HEAD] [--count 30] [--seed lodestone-1]
-    [--units regs,mon]
-
-Without a table the draw writes a new one. With a table the draw only adds rows,
-from lines that no row names yet, so --units and a new --seed are used to give
-a unit that joins later its share.
-"""
+"""Draw one-line RTL mutants into dv/mutants/table.tsv, or add rows to it."""
 
 import argparse
 import os
@@ -21,7 +13,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "outcome", "note", "old", "new"]
 
-# unit and test folder of every file, in the order units are listed in the interface chapter
+# unit and test folder of every file, units in the order of the unit list
 UNITS = [
     ("regs", "regs", ["rtl/lds_regs.sv"]),
     ("fsync", "fsync", ["rtl/lds_fsync.sv", "rtl/lds_fsync_hunt.sv", "rtl/lds_fsync_check.sv",
@@ -133,7 +125,7 @@ def sites(operator, text):
             add(match.start(), match.end(), "!=" if match.group() == "==" else "==")
     elif operator == "lt_le":
         for match in re.finditer(r"(?<![<>=!])(<=|<)(?![<=])", text):
-            if operator == "lt_le" and operand_before(text, match.start()):
+            if operand_before(text, match.start()):
                 add(match.start(), match.end(), "<" if match.group() == "<=" else "<=")
     elif operator == "gt_ge":
         for match in re.finditer(r"(?<![<>=!-])(>=|>)(?![>=])", text):
