@@ -77,6 +77,12 @@ def simulate(case, received, cfg, lanes):
         events["late_regs_cycle"] = cycle
         commits.append((int(np.searchsorted(cycles, cycle + 2 * len(late))), new_cfg))
 
+    # stream cut short by whole beats at its end
+    if "trim_beats" in case.model:
+        keep = received.beats.shape[0] - int(case.model["trim_beats"])
+        received.beats = received.beats[:keep]
+        valid = valid[:int(np.flatnonzero(valid)[keep - 1]) + 1]
+
     # reset in the middle of a superframe after the one before it has drained
     segments = [(0, received.beats.shape[0], valid)]
     if "reset_superframe" in case.model:

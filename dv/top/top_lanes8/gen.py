@@ -13,6 +13,8 @@ CASES = {
     "reset": "top_reset_16qam",
     "reset_default": "top_reset_default_16qam",
     "seed_change": "top_seed_change_16qam",
+    "tail_flush": "top_tail_flush_16qam",
+    "tail_held": "top_tail_held_16qam",
 }
 
 root = Path(__file__).resolve().parents[3]
