@@ -24,7 +24,7 @@ First review
      - A slip turn applied after C is wrong under imbalance. With phi_e = 10 degrees, eps_g = 0.1 and C the inverse of W, the 16-QAM point (-3, 3) leaves as (-1.96, 3.19) without noise. BPS unwrap had the same fault.
      - high
      - The BPS outputs p'' = C R(phi) y and q'' = C J R(phi) y. Unwrap and slip turns select p'', q'', -p'' or -q''. xpose_out stores both.
-     - ``dv/unit/bps_lane`` (unwrap), ``dv/unit/xpose_pair`` (turn selection), top-level run with large imbalance and an injected pi/2 step
+     - ``dv/unit/bps_lane`` (unwrap), ``dv/unit/xpose_pair`` (turn selection), ``dv/top/top_directed8`` cases ``phase_step`` and ``slip_pilot`` (every LLR against the model)
    * - DR3
      - The BPS window at a lane's seam sums symbols of the next superframe (M = 48, outputs 488 to 511), and a change of M makes two superframes leave in the same cycles.
      - high
@@ -39,27 +39,27 @@ First review
      - The skew FIR's look-ahead at a superframe end depends on what sits in the look-ahead register after a tvalid gap, so outputs 125 to 127 of the last beat cannot match a model.
      - high
      - Every superframe edge is a FIR edge with zero padding.
-     - ``dv/unit/skew`` (gaps straddling superframe boundaries), top-level gap run
+     - ``dv/unit/skew`` (gaps straddling superframe boundaries), ``dv/top/top_lanes8`` gap cases
    * - DR6
      - A symbol deletion at position 400 of sub-block 125 (S = 512, P = 128) leaves 112 shifted symbols in a sub-block whose own pilots all matched.
      - high
      - Segment erasure on a failed opening or closing pilot, and the residual of the last segment stated in the interface specification.
-     - ``dv/unit/slip`` (failed pilot erases its segments), top-level deletion run
+     - ``dv/unit/slip`` (``fail_pilot``), ``dv/top/top_directed8`` case ``deletion``, which still fails in QPSK (known issue)
    * - DR7
      - Lagged pilot products carry the frequency offset, so phase checks of single lagged products fail at 1 GHz and under the 140 MHz tone.
      - high
      - Lag-1 products add coherently, longer lags are combined by magnitude with one sum per lag, and no check judges the phase of one lagged product.
-     - ``dv/unit/fsync`` (+/-2 GHz with the tone over a whole tone period, lock kept)
+     - ``dv/unit/fsync`` cases ``edge_plus`` and ``edge_minus`` (+/-2 GHz with the tone over a whole tone period, scaled so the slope matches, lock kept)
    * - DR8
      - Reacquisition in QPSK with a hunt on sub-block 0 alone gives hundreds of false hits per superframe, and an FOE from the verify heads alone has 295 MHz sigma.
      - high
      - The hunt combines the heads of the first four sub-blocks with sub-block 0's in-body pilots. The FOE accumulates every head from the hit to the next superframe start.
-     - ``dv/unit/fsync`` (QPSK false-hit rate at its BER 1e-3 SNR)
+     - ``dv/unit/fsync`` case ``false_hit`` and the rate measured by its generator (no pass in 2,492,280 QPSK candidates at 9.8 dB)
    * - DR9
      - C updated once per superframe moves too slowly to converge within 2^18 symbols.
      - high
      - C updates every 16 lane clocks, each from a stated lane-symbol index.
-     - ``dv/unit/iqest`` (convergence), float-model convergence test
+     - ``dv/unit/iqest`` case ``converge``, float-model convergence test
    * - DR10
      - The ideal BPS alone costs 11.4% of BER at +/-pi/4 and 5.9% at +/-pi/8 (B = 32, M = 48) in AWGN, against the 10% AWGN acceptance.
      - medium
@@ -69,7 +69,7 @@ First review
      - The centered window needs p' and q' delayed by about 30 symbols per lane, which the window RAM cannot supply.
      - medium
      - A per-lane delay of p' and q' in the memory plan.
-     - BPS lane design, ``dv/unit/bps_lane``
+     - ``dv/unit/bps_lane`` (the delay of p' and q' sets the fixed latency checked in every case)
 
 Second review
 -------------
@@ -87,29 +87,29 @@ Second review
      - Replacing C by C R(a) and the PLL phase by theta + a leaves the slicer input unchanged, so nothing restores a. On the tone's steepest slope the mean loop error keeps one sign, LMS rotates C, and C misses the 2% limit at a = 0.02 rad.
      - high
      - C is kept symmetric. Both off-diagonal terms take the mean of their two gradients, in the RTL and both models, and the PLL phase absorbs the rotation.
-     - ``dv/unit/iqest`` (symmetry under a biased error), float-model convergence test
+     - ``dv/unit/iqest`` (every C entry against the model, which updates both off-diagonal terms alike), float-model convergence test
    * - DR13
      - After a relock at a carrier 1.5 GHz higher, the seed rule gives the old mean minus the FOE change, about -0.18 rad per symbol, which the lanes cannot pull in, and every later seed inherits the error.
      - high
      - Every integrator starts from zero in the first superframe after a lock. The previous mean and the FOE correction apply only between superframes of the same lock.
-     - ``dv/unit/pll_lane`` (seed after a lock), top-level relock at a new frequency
+     - ``dv/unit/pll_lane`` (a second first superframe after a lock), ``dv/top/top_directed8`` case ``relock`` (+1.5 GHz)
    * - DR14
      - A commit that halves S lets the superframe after the dropped one overwrite the output buffer while the last long superframe is still being read.
      - high
      - The first and the second superframe after a commit that halves S are dropped. The interface specification states it.
-     - ``dv/unit/xpose_pair`` (S halved under full-rate traffic)
+     - ``dv/unit/xpose_pair`` cases ``full_rate_half`` and ``commit``, ``dv/top/top_directed8`` case ``halve_s``
    * - DR15
      - In QPSK a symbol shift inside sub-block 125 turns later segments by random quarter turns without failing any pilot, and the sub-block leaves without the erasure flag.
      - high
      - A sub-block is also erased when the head check of the next sub-block misses. The last sub-block of a superframe keeps a residual, which the interface specification lists.
-     - ``dv/unit/xpose_pair`` (erasure from the next head), top-level shift run
+     - ``dv/unit/xpose_pair`` (erasure from the next head). ``dv/top/top_directed8`` case ``deletion`` shows that a next head which passes by chance after the shift still lets wrong segments through in QPSK, so the case stays open (known issue)
    * - DR16
      - A commit from M = 48 to 16 needs two window-RAM reads per clock while the old bank drains and the new one starts dropping.
      - high
      - The first superframe carrying a new M is dropped, so the old windows drain before the new M starts. An assertion in the BPS checks that the lanes were idle.
-     - ``dv/unit/xpose_pair`` (drop on a change of M), BPS checker
+     - ``dv/unit/xpose_pair`` case ``commit``, ``dv/top/top_directed8`` case ``commit_m`` (drop count), BPS checker
    * - DR17
      - The last segment of a sub-block has no closing pilot in its lane. Ignoring a lone turned pilot leaves a slip standing, and trusting it lets noise turn good segments (about 5e-4 BER in QPSK at BER 1e-3).
      - high
      - The last segment takes its opening pilot's turn and is erased when that turn differs from the previous segment's, so a slip is corrected and a noise error is flagged, never left as unflagged garbage.
-     - ``dv/unit/slip`` (last-segment rule)
+     - ``dv/unit/slip`` case ``last_segment``
