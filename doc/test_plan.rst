@@ -125,3 +125,118 @@ Corner cases
    * - LFSR seed change mid-stream
      - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``)
      - ``-``
+
+Excluded lines
+--------------
+
+Verilator 5.052 never counts an ``if`` arm or ``case`` item that leaves a function through ``return``, even when it is taken. A function of the form ``if (v > 5) return 5; return v;`` called 21 times with v = 0 to 20 reads 0 on its ``if`` arm and 6 on its ``else`` arm. Such arms are excluded, and their values are checked by the unit tests that compare every output with the model. The macro-selection functions of the RAM wrappers only run at elaboration, and one arm of ``lds_cordic`` is constant for the shipped parameters. The rows are in ``dv/coverage/exclusions.txt``.
+
+Results
+-------
+
+The figures below are from ``make coverage`` on the unit folders and the two 8-lane top folders. Every unit case passed. Of the top-level cases only ``top_lanes8/regs``, ``top_directed8/accept_qpsk`` and ``top_directed8/reset64`` passed, so the data of the other 23 top-level cases is not merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - lds_bps
+     - 362
+     - 100.0%
+     - 139
+     - 99.3%
+   * - lds_demap
+     - 418
+     - 100.0%
+     - 151
+     - 99.3%
+   * - lds_foe
+     - 240
+     - 98.8%
+     - 68
+     - 98.5%
+   * - lds_fsync
+     - 455
+     - 100.0%
+     - 174
+     - 97.1%
+   * - lds_iqest
+     - 91
+     - 100.0%
+     - 27
+     - 100.0%
+   * - lds_mon
+     - 111
+     - 100.0%
+     - 34
+     - 100.0%
+   * - lds_pll
+     - 280
+     - 97.9%
+     - 119
+     - 95.8%
+   * - lds_regs
+     - 223
+     - 100.0%
+     - 92
+     - 100.0%
+   * - lds_skew
+     - 208
+     - 100.0%
+     - 66
+     - 98.5%
+   * - lds_slip
+     - 179
+     - 100.0%
+     - 69
+     - 100.0%
+   * - lds_xpose_in
+     - 144
+     - 100.0%
+     - 66
+     - 100.0%
+   * - lds_xpose_out
+     - 154
+     - 100.0%
+     - 55
+     - 100.0%
+   * - rtl/lib
+     - 167
+     - 98.2%
+     - 72
+     - 95.8%
+   * - Total
+     - 3032
+     - 99.6%
+     - 1132
+     - 98.5%
+
+``lds_top`` has no procedural code and carries no coverage points. 10 of the 28 cover points are hit by passing cases (``hunt_hit``, ``lock_gained``, ``reset_in_traffic``, ``llr_clipped``, ``format_qpsk``, ``format_qam64``, ``s_full``, ``p_64``, ``bps_wide``, ``bps_phases_32``), so the cover-point check fails. With the data of the failing top-level cases added, 22 are reached. ``bps_narrow``, ``bps_phases_16``, ``p_128``, ``pll_joint``, ``c_saturated`` and ``skew_saturated`` are reached by no top-level case, because every top-level vector set uses P = 32 or 64, the wide 32-phase BPS, separate phase detectors and imbalance and skew that stay clear of saturation.
+
+Missed branches
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Location
+     - Reason
+   * - ``rtl/lib/lds_pilot_gen.sv`` 91 and 93, ``rtl/lds_skew.sv`` 157, ``rtl/lds_fsync_hunt.sv`` 132, ``rtl/lds_demap.sv`` 41
+     - Reached only when LANES is at least 16 or 32. The unit tests run at 2 to 8 lanes, and the 128-lane top folder is too slow to build with coverage.
+   * - ``rtl/lds_pll_lane.sv`` 230 and 232, ``rtl/lds_pll_seed.sv`` 75 and 77
+     - The PLL integrator and its seed never reach their clamp.
+   * - ``rtl/lds_fsync_check.sv`` 31, 43, 64 and 97
+     - The head-check stages never see a cycle without a beat.
+   * - ``rtl/lds_foe_angle.sv`` 87
+     - The fold for y >= 0 of that quadrant is not reached.
+   * - ``rtl/lds_headphase.sv`` 185
+     - A sof tap never meets an accept in the same cycle.
+   * - ``rtl/lds_bps_lane.sv`` 348
+     - No test rotation reads past the end of the coefficient table.
+
+Code inside generate branches that are not elaborated at the tested sizes is not counted at all, so the figures describe the design at 2 to 8 lanes.

@@ -21,6 +21,7 @@ if [ "${1:-}" = "--folder" ]; then
   work=$out/$name
   rm -rf "$work/dat"
   mkdir -p "$work/dat"
+  echo "$dir" > "$work/folder.txt"
 
   if [ -f "$dir/gen.py" ]; then
     if ! python3 "$dir/gen.py" "$work/vec" > "$work/gen.log" 2>&1; then
@@ -115,6 +116,12 @@ expand() {
   done < "$1"
 }
 expand rtl/lds.f | grep -v '_pkg\.sv$' | sort -u > "$out/shipped.txt"
+
+# files compiled by a folder with a passing case, so that a file without coverage points is told
+# apart from a file that no passing case ran
+for folder in $(printf '%s\n' "${dats[@]}" | sed 's|/dat/[^/]*$||' | sort -u); do
+  [ -f "$folder/folder.txt" ] && expand "$(cat "$folder/folder.txt")/tb.f"
+done | sort -u > "$out/built.txt"
 sed -nE 's/^ *([a-z0-9_]+): cover property.*/\1/p' dv/sva/lds_cover.sv > "$out/covers.txt"
 rm -f "$out/missed.txt"
 gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt" '
@@ -151,6 +158,11 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
 
   FILENAME == ARGV[2] {
     shipped[$1] = 1
+    next
+  }
+
+  FILENAME == ARGV[4] {
+    built[$1] = 1
     next
   }
 
@@ -235,9 +247,11 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     }
 
     for (file in shipped)
-      if (!(file in files)) {
+      if (file in files) continue
+      else if (file in built) printf "%-32s no coverage points\n", file > report
+      else {
         unmeasured++
-        printf "%-32s not measured\n", file > report
+        printf "%-32s not run by a passing case\n", file > report
       }
 
     printf "\ncover points\n" > report
@@ -265,4 +279,4 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     if (covers && covers_hit == covers) print "PASS coverage/cover_points"
     else printf "FAIL coverage/cover_points (%d of %d hit)\n", covers_hit, covers
   }
-' "$exclusions" "$out/shipped.txt" "$out/covers.txt" "$out/merged.info" "$out/merged.dat"
+' "$exclusions" "$out/shipped.txt" "$out/covers.txt" "$out/built.txt" "$out/merged.info" "$out/merged.dat"
