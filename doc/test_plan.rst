@@ -129,7 +129,7 @@ Corner cases
 Excluded lines
 --------------
 
-Verilator 5.052 never counts an ``if`` arm or ``case`` item that leaves a function through ``return``, even when it is taken. A function of the form ``if (v > 5) return 5; return v;`` called 21 times with v = 0 to 20 reads 0 on its ``if`` arm and 6 on its ``else`` arm. Such arms are excluded, and their values are checked by the unit tests that compare every output with the model. The macro-selection functions of the RAM wrappers only run at elaboration, and one arm of ``lds_cordic`` is constant for the shipped parameters. The rows are in ``dv/coverage/exclusions.txt``.
+Verilator 5.052 never counts an ``if`` arm or ``case`` item that leaves a function through ``return``, even when it is taken. In the merged data of ``iqest``, for example, ``step_clamp`` is entered 6,930 times and falls through to its last ``return`` 6,914 times, while both of its clamp arms read 0. Such arms are excluded, and their values are checked by the unit tests that compare every output with the model. The macro-selection functions of the RAM wrappers only run at elaboration, and one arm of ``lds_cordic`` is constant for the shipped parameters. The rows are in ``dv/coverage/exclusions.txt``.
 
 Results
 -------
