@@ -94,7 +94,7 @@ A survivor must get a new test case or be proved equivalent with eqy, and at mos
 Results
 -------
 
-The outcomes in the table come from ``REV=HEAD`` runs. Rows m01 to m30 ran at commit c5ef82f, and m07, m22 and m31 were run again or first at 95a913f after their units changed. Row m25 left the table because its line in ``lds_fsync.sv`` was rewritten, and m31 was drawn for lds_fsync in its place. The full run took 16.5 minutes on a shared 8-core host that other jobs held at a load of about 40, so the ten-minute target was not shown there.
+The outcomes in the table come from a full run with ``REV=HEAD`` at commit b558856, which took 8 minutes 47 seconds on a shared 8-core host that other jobs held at a load of about 20. Row m25 left the table before that run because its line in ``lds_fsync.sv`` was rewritten, and m31 was drawn for lds_fsync in its place.
 
 .. list-table::
    :header-rows: 1
