@@ -504,6 +504,23 @@ def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, not
     return events, foe
 
 
+def sof_words(raw, cfg0, cfg1, commit_after):
+    formed, _ = run_model(raw, cfg0, cfg1, commit_after)
+    foe = Foe()
+    words = []
+    for rec, abandon, complete in formed:
+        if not complete:
+            continue
+        if abandon:
+            foe.abandon()
+        if rec is None:
+            continue
+        _, tap, _ = foe.step(rec)
+        if rec["sof"]:
+            words.append(tap[1])
+    return words, foe.word
+
+
 def gaps(rng, n_beats, rate, max_len=6):
     valid = []
     for _ in range(n_beats):
@@ -677,6 +694,29 @@ def main():
         print("head check matches on QPSK data at CHECK_THR %d: %.4f" % (thr, head_false_match_rate(rng, thr)))
     events, foe = write_case(outdir, "false_hit", raw, [1] * raw.shape[1], cfg, notes=(note,))
     print("false_hit", events)
+
+    # FOE.TRACK cleared after lock
+    # A shift of 0 takes every estimate whole, which makes any update that should not happen visible in the word.
+    cfg0 = base_cfg(fmt=1, s_half=1, p_sel=1, seed=0x2468, foe_shift=0)
+    cfg1 = dict(cfg0, foe_track=0)
+    rng_off = np.random.default_rng(11)
+    raw = build_stream(rng_off, cfg0, 8, 3 + 8 * 40, 0.8e9, ESN0_BER3[1])
+    valid = gaps(rng_off, raw.shape[1], 0.05)
+    commit_after = 2
+    words_on, _ = sof_words(raw, cfg0, cfg0, None)
+    events, foe = write_case(outdir, "track_off", raw, valid, cfg0, cfg1, commit_after)
+    words_off, _ = sof_words(raw, cfg0, cfg1, commit_after)
+    held = words_off[commit_after:]
+    print("track_off", events, "words with tracking", words_on, "without", words_off)
+    if events["gained"] != 1 or events["lost"] or len(held) < 3:
+        print("FAIL track_off: lock not kept over enough superframes")
+        sys.exit(1)
+    if any(word != held[0] for word in held + [foe.word]):
+        print("FAIL track_off: word changed with FOE.TRACK clear")
+        sys.exit(1)
+    if len(set(words_on[commit_after:])) < 2:
+        print("FAIL track_off: tracking would not move the word, the case cannot fail")
+        sys.exit(1)
 
 
 if __name__ == "__main__":

@@ -112,6 +112,9 @@ module tb;
   int gained = 0;
   int lost = 0;
   int cycle = 0;
+  logic [50:0] hdr_exp;
+  logic first_after_lock_exp;
+  sf_hdr_t hdr_held;
 
   task automatic fail(input string text);
     errors++;
@@ -206,7 +209,27 @@ module tb;
                      ));
               end
             end
+            hdr_exp = (sof_index < sof_count_exp) ? sof_mem[sof_index] : '0;
+            first_after_lock_exp = flags[31];
+            hdr_held = foe_xin_hdr;
             sof_index++;
+          end else if (sof_index > 0) begin
+            // header holds from its sof beat to the next one
+            if (foe_xin_hdr !== hdr_held) begin
+              fail($sformatf("beat %0d header changed since sof %0d", out_index, sof_index - 1));
+            end
+            if (sof_index <= sof_count_exp && (foe_xin_hdr.foe_delta != hdr_exp[17:0] ||
+                foe_xin_hdr.cfg.seed != hdr_exp[36+:LFSR_W] ||
+                foe_xin_hdr.first_after_lock != first_after_lock_exp)) begin
+              fail($sformatf(
+                   "beat %0d header delta %0d seed %h first_after_lock %0b, expected those of sof %0d",
+                   out_index,
+                   foe_xin_hdr.foe_delta,
+                   foe_xin_hdr.cfg.seed,
+                   foe_xin_hdr.first_after_lock,
+                   sof_index - 1
+                   ));
+            end
           end
         end
         out_index++;

@@ -60,6 +60,9 @@ module tb;
   int seen;
   int errors;
   in_word_t previous;
+  sf_tag_t tag_held;
+  logic tag_seen;
+  logic tag_noise;
   string vec;
   string name;
 
@@ -67,6 +70,26 @@ module tb;
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  function automatic sf_tag_t make_tag(input in_word_t word);
+    sf_tag_t tag;
+    tag = '0;
+    tag.hdr.cfg.fmt = fmt_e'(word.fmt);
+    tag.hdr.cfg.p_sel = p_sel_e'(word.p_sel);
+    tag.hdr.cfg.s_half = word.s_half;
+    tag.hdr.cfg.seed = word.seed;
+    tag.sb_lfsr = word.lfsr;
+    return tag;
+  endfunction
+
+  function automatic sf_tag_t noise_tag();
+    logic [$bits(sf_tag_t)-1:0] bits;
+    bits = '0;
+    for (int chunk = 0; chunk < $bits(sf_tag_t); chunk += 32) begin
+      bits = (bits << 32) | $bits(sf_tag_t)'($urandom());
+    end
+    return sf_tag_t'(bits);
+  endfunction
 
   task automatic drive(input int index);
     in_word_t word;
@@ -78,14 +101,9 @@ module tb;
     bps_slip_ctl.buf_id <= word.buf_id;
     bps_slip_pq <= word.pq;
     if (word.valid && word.first) begin
-      sf_tag_t tag;
-      tag = '0;
-      tag.hdr.cfg.fmt = fmt_e'(word.fmt);
-      tag.hdr.cfg.p_sel = p_sel_e'(word.p_sel);
-      tag.hdr.cfg.s_half = word.s_half;
-      tag.hdr.cfg.seed = word.seed;
-      tag.sb_lfsr = word.lfsr;
-      bps_slip_tag <= tag;
+      bps_slip_tag <= make_tag(word);
+    end else if (tag_noise) begin
+      bps_slip_tag <= noise_tag();
     end
   endtask
 
@@ -98,6 +116,8 @@ module tb;
     if (!$value$plusargs("case=%s", name)) begin
       name = "step";
     end
+    tag_noise = $test$plusargs("tag_noise");
+    void'($urandom(32'd7919));
     file = $fopen({vec, "/", name, "_len.txt"}, "r");
     if (file == 0) begin
       $fatal(1, "FAIL cannot open the vectors of %s", name);
@@ -120,6 +140,8 @@ module tb;
     seen = 0;
     errors = 0;
     previous = '0;
+    tag_held = '0;
+    tag_seen = 1'b0;
     for (int pol = 0; pol < POLS; pol++) begin
       for (int kind = 0; kind < 3; kind++) begin
         got_stat[pol][kind] = 0;
@@ -166,8 +188,13 @@ module tb;
         $display("FAIL cycle %0d pass-through", index);
         errors++;
       end
-      if (previous.valid && previous.first && slip_xout_tag.hdr.cfg.seed !== previous.seed) begin
-        $display("FAIL cycle %0d tag", index);
+      if (previous.valid && previous.first) begin
+        tag_held = make_tag(previous);
+        tag_seen = 1'b1;
+      end
+      if (previous.valid && tag_seen && slip_xout_tag !== tag_held) begin
+        $display("FAIL cycle %0d tag seed %h, expected the tag of the last first beat (seed %h)",
+                 index, slip_xout_tag.hdr.cfg.seed, tag_held.hdr.cfg.seed);
         errors++;
       end
     end
