@@ -94,7 +94,7 @@ A survivor must get a new test case or be proved equivalent with eqy, and at mos
 Results
 -------
 
-The outcomes in the table come from a full run with ``REV=HEAD`` at commit b558856, which took 8 minutes 47 seconds on a shared 8-core host that other jobs held at a load of about 20. Row m25 left the table before that run because its line in ``lds_fsync.sv`` was rewritten, and m31 was drawn for lds_fsync in its place.
+The full run with ``REV=HEAD`` at commit b558856 took 8 minutes 47 seconds on a shared 8-core host that other jobs held at a load of about 20. Row m25 left the table before that run because its line in ``lds_fsync.sv`` was rewritten, and m31 was drawn for lds_fsync in its place. That run killed 27 rows and left three survivors (m03, m07, m18). None of them is equivalent, because each changes a value that a unit chapter defines at the module ports, so each got a new check: the fsync testbench now compares ``foe_xin_hdr`` on every beat and has the case ``track_off``, and the slip testbench has the case ``tag_hold``. A run of those three rows (``scripts/mutants/run.sh m03 m07 m18``) killed all of them.
 
 .. list-table::
    :header-rows: 1
@@ -103,23 +103,10 @@ The outcomes in the table come from a full run with ``REV=HEAD`` at commit b5588
    * - Outcome
      - Rows
    * - Killed
-     - 27
+     - 30
    * - Survived
-     - 3
+     - 0
    * - Not built
      - 0
 
-None of the survivors is equivalent, because each changes a value that the interface or unit chapter defines at the module ports. Each needs a new case or check in its unit test. No row is waived.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - Row
-     - Missing check
-   * - m03
-     - ``foe_xin_hdr`` must hold from one sof beat to the next. The fsync testbench compares the header only on sof beats, and the mutant loads the next header before the sof beat that carries it leaves.
-   * - m07
-     - ``slip_xout_tag`` must be loaded only with ``first``. The slip testbench keeps ``bps_slip_tag`` constant between first beats, so loading it on every valid beat goes unseen.
-   * - m18
-     - The FOE word must not follow the estimate when FOE.TRACK is clear. No fsync case clears FOE.TRACK after lock.
+No row is waived.

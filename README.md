@@ -52,4 +52,42 @@ CI runs `.ci/run`, which installs NumPy, SciPy and pytest and runs `make lint`, 
 
 ## Results
 
-Results are filled in from the runs named in each row.
+Every figure below names the make target that measured it. Targets are the requirements' figures.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| PLL loop delay | at most 5 cycles | 5 cycles (a phase step at symbol 200 first changes the lane phase at symbol 205) | `make test`, `dv/unit/pll_lane` case `delay` |
+| End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, `dv/top/top_lanes8` |
+| End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_lanes8` case `smoke` |
+| Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
+| LLRs and flags against the bit-accurate model, LANES = 8 | every slot | every slot of the default-framing smoke, acceptance (imbalance, skew 0.1T, phase noise, tone, offset), gap and reset cases, and of the 16 directed cases | `make test`, `dv/top/top_lanes8`, `dv/top/top_directed8` |
+| C-frozen penalty, 16-QAM, LANES = 8 | a penalty is shown | BER 1.773e-2 frozen at identity against 2.684e-3 adaptive, the same in the RTL and the model | `make test`, `dv/top/top_directed8` cases `iq_frozen`, `iq_adaptive` |
+| C convergence, unit level | within 2% of the model's C in 2^18 symbols | 1.13% (X) and 1.38% (Y) of the symmetric factor of the inverse of W after 128 updates | `make test`, `dv/unit/iqest` case `converge` |
+| Floating-point model in AWGN, +/-pi/8, B = 32, M = 48 | within 10% of the closed form | 1.054 with PLL.KP = 6, PLL.KI = 12 and C and skew frozen, 1.291 at register defaults | `python3 dv/model/loss_budget.py`, `doc/loss_budget.rst` |
+| Model 1e-3 SNR, 16-QAM impaired | | 17.38 dB (closed form 16.54 dB) | `python3 dv/model/ber.py qam16_impaired` |
+| Model 1e-3 SNR, QPSK impaired | | 10.43 dB (closed form 9.80 dB) | `python3 dv/model/ber.py qpsk_impaired` |
+| Model 1e-3 SNR, 64-QAM impaired | | not reached, BER floor near 2e-3 | `python3 dv/model/ber.py qam64_impaired` |
+| PLL lane, ASAP7 slow corner, 2.5 ns | no negative slack | +793 ps setup after floorplan, 22,523 cells, 2,698 um2 | `make synth` |
+| BPS lane, ASAP7 slow corner, 2.5 ns | no negative slack | +820 ps setup after floorplan, 94,965 cells, 11,687 um2 | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | 99.6% line, 98.5% branch (passing cases only), 10 of 28 cover points | `make coverage` |
+| Mutants | every one killed, at most two waived | 30 of 30 killed (27 in the full run, the three survivors killed after new checks) | `make mutants`, `dv/mutants/table.tsv` |
+| Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine (unbounded), shadow commit (k-induction, depth 10), NCO (unbounded) | `make formal` |
+
+`make pnr` runs the stock OpenROAD flow at LANES = 8 from `syn/l8/config.mk`, the same configuration and SDC as the rest of `syn/`. It was not run: the 8-lane design is estimated at 1.9 million cells from the lane figures above, and its synthesis did not finish in 32 minutes on this machine. A single PLL lane was taken through clock-tree synthesis (+565 ps setup, +0.19 ps hold) and global routing (+495 ps setup, +21 ps hold) before detailed routing was stopped for lack of memory. The full-size design (`make synth SYN_RUNS=full`, about 30 million cells) was not synthesized.
+
+## Known issues
+
+- 64-QAM under the 140 MHz tone: every lane's integrator starts from the lane mean of the previous superframe, as specified, which is up to about 60 MHz stale for the last sub-blocks on the tone's steepest slope. The floating-point model then has a BER floor near 2e-3, so 64-QAM has no 1e-3 operating point and use case 2 for 64-QAM is unmet. A per-lane seed with the superframe-to-superframe trend removes the floor in a model experiment; it is not built.
+- The first superframe after a lock can carry wrong segments without the erasure flag under the full impairment set at LANES = 8, where the FOE acquires from few heads. Directed cases `commit_m`, `foe_minus2g` and `accept64` fail on this, and use case 6 is unmet for them.
+- A QPSK symbol deletion whose next head check passes by chance lets wrong segments through (`deletion`). A noise-only cut can keep lock through chance head matches (`relock_noise`). A transmitter seed change without a commit reacquires in four superframes instead of three (`seed_foreign`).
+- Large imbalance (eps_g of 0.2 and phi_e of 20 degrees or more) with phase noise and the tone does not converge from C = identity. Software must load a starting C (C_X0 to C_Y1 with COMMIT.LOAD_C).
+- The AWGN acceptance holds only with the adaptive C and skew frozen and smaller PLL gains (1.054). At register defaults the model is 1.291 of the closed form, because the C and skew updates shrink the gain by about 2% under AWGN.
+- The product-size acceptance (BER ratio over 2^20 symbols per polarization at LANES = 128) has not run to completion. See the section below.
+- The BPS test rotations use a multiplier by a mode-selected coefficient, not the shared shift-add constants of the plan, because the constant form made the Verilator model five times larger. The BPS lane is 95k cells.
+- The hunt delay lines of lds_fsync are flops (about 3 S_MAX x 76 bits), not RAM.
+- At the reset value of CHECK_THR about one false QPSK hunt hit in 64 survives verify, and some sub-blocks then leave unflagged until lock is lost.
+- The segment between a slip and the next pilot leaves unflagged in the wrong quadrant, which use case 4 allows. A symbol shift after the last pilot of a sub-block, or in the last sub-block of a superframe, is the residual listed in `doc/interface.rst`.
+- Coverage is not yet in CI, because its builds double the CI time. Six cover points (narrow BPS range, 16 phases, P = 128, joint PLL mode, C and skew saturation) are reached by no top-level case.
+- The CI run is longer than the ten-minute aim, mostly for Verilator builds of the top level.
+
+Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
