@@ -134,7 +134,7 @@ Verilator 5.052 never counts an ``if`` arm or ``case`` item that leaves a functi
 Results
 -------
 
-The figures below are from ``make coverage`` on the unit folders and the two 8-lane top folders. Every unit case passed. Of the top-level cases only ``top_lanes8/regs``, ``top_directed8/accept_qpsk`` and ``top_directed8/reset64`` passed, so the data of the other 23 top-level cases is not merged.
+The figures below are from one run of ``make coverage`` on the unit folders and the two 8-lane top folders, made while the top-level testbench's APB driver and the model's frame-sync timing were still being fixed. Every unit case passed. Of the top-level cases only ``top_lanes8/regs``, ``top_directed8/accept_qpsk`` and ``top_directed8/reset64`` passed in that run, so the data of the other 23 top-level cases is not merged. The top-level cases have passed since, apart from those in ``dv/known_issues.txt``, but coverage has not been measured again, so the cover-point count below is that of the earlier run.
 
 .. list-table::
    :header-rows: 1
