@@ -219,6 +219,9 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``false_hit``
      - QPSK data without superframes, HUNT_THR 64
      - false hits, verify and a false lock agree with the reference hit for hit
+   * - ``track_off``
+     - FOE.TRACK cleared by a commit after lock
+     - the frequency word holds from the boundary on
 
 The QPSK false-hit rate of the hunt is measured on the reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, the setting with the fewest pilots. At the reset value of HUNT_THR no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. The head check at the reset value of CHECK_THR missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data at the same SNR the head check matches 25% of heads at CHECK_THR 64 and 3.3% at 96, so with K = 3 about one false hunt hit in 64 survives verify at the reset values. The ``false_hit`` case shows such a false lock and its loss.
 
