@@ -60,6 +60,8 @@ Every figure below names the make target that measured it. Targets are the requi
 | End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, `dv/top/top_lanes8` |
 | End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_lanes8` case `smoke` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
+| DP-16QAM acceptance at LANES = 128, impairment set with imbalance and skew 0.1T, 17.39 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.074e-3 over unerased slots against the model's 9.99e-4, ratio 1.075 (1.106 with each erased bit counted as an error with probability one half, 6.1e-5 of slots erased), every LLR equal to the bit-accurate model, latency 1110 cycles | `make test`, `dv/top/top_lanes128` case `accept16` |
+| AWGN only at LANES = 128, +/-pi/8, B = 32, M = 48, 16.54 dB | within 10% of the closed-form 16-QAM BER | 1.114e-3 against 1.003e-3, 11.0% above (the floating-point model alone is 7.0% above), every LLR equal to the bit-accurate model | `make test`, `dv/top/top_lanes128` case `awgn` |
 | LLRs and flags against the bit-accurate model, LANES = 8 | every slot | every slot of the default-framing smoke, acceptance (imbalance, skew 0.1T, phase noise, tone, offset), gap and reset cases, and of the 16 directed cases | `make test`, `dv/top/top_lanes8`, `dv/top/top_directed8` |
 | C-frozen penalty, 16-QAM, LANES = 8 | a penalty is shown | BER 1.773e-2 frozen at identity against 2.684e-3 adaptive, the same in the RTL and the model | `make test`, `dv/top/top_directed8` cases `iq_frozen`, `iq_adaptive` |
 | C convergence, unit level | within 2% of the model's C in 2^18 symbols | 1.13% (X) and 1.38% (Y) of the symmetric factor of the inverse of W after 128 updates | `make test`, `dv/unit/iqest` case `converge` |
@@ -81,8 +83,8 @@ Every figure below names the make target that measured it. Targets are the requi
 - The first superframe after a lock can carry wrong segments without the erasure flag under the full impairment set at LANES = 8, where the FOE acquires from few heads. Directed cases `commit_m`, `foe_minus2g` and `accept64` fail on this, and use case 6 is unmet for them.
 - A QPSK symbol deletion whose next head check passes by chance lets wrong segments through (`deletion`). A noise-only cut can keep lock through chance head matches (`relock_noise`). A transmitter seed change without a commit reacquires in four superframes instead of three (`seed_foreign`).
 - Large imbalance (eps_g of 0.2 and phi_e of 20 degrees or more) with phase noise and the tone does not converge from C = identity. Software must load a starting C (C_X0 to C_Y1 with COMMIT.LOAD_C).
-- The AWGN acceptance holds only with the adaptive C and skew frozen and smaller PLL gains (1.054). At register defaults the model is 1.291 of the closed form, because the C and skew updates shrink the gain by about 2% under AWGN.
-- The product-size acceptance (BER ratio over 2^20 symbols per polarization at LANES = 128) has not run to completion. See the section below.
+- In the floating-point model the AWGN figure is 1.054 only with the adaptive C and skew frozen and smaller PLL gains. At register defaults the model is 1.291 of the closed form, because the C and skew updates shrink the gain by about 2% under AWGN.
+- The AWGN acceptance at LANES = 128 misses its target: the RTL is 11.0% above the closed form, against 10%. The RTL equals the bit-accurate model, and the floating-point model alone is 7.0% above, so the rest is fixed-point loss in the chain. The case `top_lanes128/awgn` asserts the limit and is listed in `dv/known_issues.txt`.
 - The BPS test rotations use a multiplier by a mode-selected coefficient, not the shared shift-add constants of the plan, because the constant form made the Verilator model five times larger. The BPS lane is 95k cells.
 - The hunt delay lines of lds_fsync are flops (about 3 S_MAX x 76 bits), not RAM.
 - At the reset value of CHECK_THR about one false QPSK hunt hit in 64 survives verify, and some sub-blocks then leave unflagged until lock is lost.
