@@ -35,7 +35,7 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 | `doc/` | specification, architecture, design review and loss budget |
 | `syn/` | synthesis and layout configuration for the ASAP7 flow |
 | `sw/` | register header |
-| `scripts/` | lint, elaboration, test, formal and table generator scripts |
+| `scripts/` | lint, elaboration, test, formal, coverage and mutant scripts, and the generator of the sine table |
 
 ## Use
 
@@ -43,12 +43,14 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 |---|---|
 | `make lint` | Verilator -Wall and slang on both shipped builds |
 | `make elab` | Yosys elaboration of the layout build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | model self-tests, unit tests and top-level tests |
+| `make test` | model self-tests, unit tests and top-level tests (`TESTS=dv/unit/regs` runs one folder) |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` |
+| `make mutants` | the 30 mutants of `dv/mutants/table.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs |
 | `make synth` | synthesis and timing at the ASAP7 slow corner |
 | `make pnr` | the OpenROAD flow at LANES = 8 from the same configuration |
 
-CI runs `.ci/run`, which installs NumPy, SciPy and pytest and runs `make lint`, `make elab` and `make test`.
+CI runs `bash .ci/run`, which installs NumPy, SciPy and pytest and runs the scripts behind `make lint`, `make elab`, `make test`, `make formal` and `make mutants`, closing with one line of passed and failed checks. Failing cases listed in `dv/known_issues.txt` are counted as failed but do not fail the run. `make coverage` is run outside CI.
 
 ## Results
 
