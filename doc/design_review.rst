@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before design work started, by reviewers who had no part in it and worked concrete cases through it. A second review later worked six more cases through the plan. Every fault found is listed below with its fix and the test or run that covers it. Where the covering test is not yet in the suite, the row says so, and the known-issues list in the README carries it.
+The architecture was reviewed against the requirements before design work started, by working concrete cases through it. A second review later worked six more cases through the plan. Every fault found is listed below with its fix and the test or run that covers it. Where the covering test is not yet in the suite, the row says so, and the known-issues list in the README carries it.
 
 First review
 ------------
