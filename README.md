@@ -92,6 +92,6 @@ Every figure below names the make target that measured it. Targets are the requi
 - At the reset value of CHECK_THR about one false QPSK hunt hit in 64 survives verify, and some sub-blocks then leave unflagged until lock is lost.
 - The segment between a slip and the next pilot leaves unflagged in the wrong quadrant, which use case 4 allows. A symbol shift after the last pilot of a sub-block, or in the last sub-block of a superframe, is the residual listed in `doc/interface.rst`.
 - Coverage is not yet in CI, because its builds double the CI time. Six cover points (narrow BPS range, 16 phases, P = 128, joint PLL mode, C and skew saturation) are reached by no top-level case.
-- The CI run is longer than the ten-minute aim, mostly for Verilator builds of the top level.
+- The CI run is longer than the ten-minute aim and the half-hour aim: one run of `.ci/run` from a fresh clone took 44 minutes on this 8-core machine, most of it Verilator builds of the top level (the 128-lane build alone takes about 25 minutes).
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
