@@ -8,6 +8,7 @@ module tb;
   localparam int unsigned MASK_W = POLS * LANES;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned DRAIN_CYCLES = 3 * S_MAX + 400;
+  localparam int unsigned SEGMENTS_MAX = S_MAX / 32;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_5331;
   localparam logic [31:0] BUILD_VALUE = {16'(S_MAX), 16'(LANES)};
@@ -83,6 +84,8 @@ module tb;
   int meta_late_regs_from = -1;
   int meta_late_regs_cycle = -1;
   int meta_ber_max_errors = -1;
+  int meta_clean_superframe = -1;
+  int meta_watch_period = 0;
 
   // vectors
   logic [63:0] regs_mem[int];
@@ -117,6 +120,19 @@ module tb;
   longint unsigned data_slots = 0;
   longint unsigned erased_slots = 0;
   longint unsigned erased_bits = 0;
+
+  // output superframes listed in frames.txt
+  int frame_count = 0;
+  int frame_s[int];
+  int frame_p[int];
+  int frame_m[int];
+  int frame_sent[int];
+  bit frame_erased[int];
+  int unsigned out_superframe = 0;
+  int unsigned superframe_beat = 0;
+  int unsigned segment_bits[POLS][LANES][SEGMENTS_MAX];
+  int unsigned segment_errors[POLS][LANES][SEGMENTS_MAX];
+  int unsigned wrong_segments = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -156,6 +172,8 @@ module tb;
         "late_regs_from": meta_late_regs_from = value;
         "late_regs_cycle": meta_late_regs_cycle = value;
         "ber_max_errors": meta_ber_max_errors = value;
+        "clean_superframe": meta_clean_superframe = value;
+        "watch_period": meta_watch_period = value;
         default: ;
       endcase
     end
@@ -170,6 +188,29 @@ module tb;
     return 1'b1;
   endfunction
 
+  task automatic read_frames(input string path);
+    int fd;
+    int s;
+    int p;
+    int m;
+    int sent;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while (!$feof(fd)) begin
+      line = "";
+      if ($fgets(line, fd) <= 0) continue;
+      if ($sscanf(line, "%d %d %d %d", s, p, m, sent) != 4) continue;
+      frame_s[frame_count] = s;
+      frame_p[frame_count] = p;
+      frame_m[frame_count] = m;
+      frame_sent[frame_count] = sent;
+      frame_erased[frame_count] = 1'b0;
+      frame_count++;
+    end
+    $fclose(fd);
+  endtask
+
   task automatic load_vectors();
     read_meta({vec_dir, "/meta.txt"});
     if (meta_lanes != int'(LANES)) $fatal(1, "FAIL vectors for %0d lanes, build has %0d", meta_lanes, LANES);
@@ -181,6 +222,7 @@ module tb;
     for (int i = 0; i < 4096; i++) regs_mem[i] = NO_WRITE;
     if (file_exists({vec_dir, "/regs.hex"})) $readmemh({vec_dir, "/regs.hex"}, regs_mem);
     while (regs_count < 4096 && regs_mem[regs_count] != NO_WRITE) regs_count++;
+    read_frames({vec_dir, "/frames.txt"});
 
     if (meta_cycles > 0) $readmemh({vec_dir, "/in_valid.hex"}, in_valid_mem, 0, meta_cycles - 1);
     if (meta_in_beats > 0) $readmemh({vec_dir, "/in_data.hex"}, in_data_mem, 0, meta_in_beats - 1);
@@ -338,7 +380,7 @@ module tb;
     logic [31:0] last_status;
     int unsigned period;
     if (!$value$plusargs("status_poll=%d", period)) return;
-    if (meta_late_regs_from >= 0 || meta_reset_cycle >= 0) return;
+    if (meta_late_regs_from >= 0 || meta_reset_cycle >= 0 || meta_watch_period > 0) return;
     last_status = '1;
     while (!stream_done) begin
       apb_read(12'h104, status);
@@ -347,6 +389,104 @@ module tb;
       repeat (period) @(posedge clk);
     end
   endtask
+
+  // C and skew taps read during the stream
+  // A step of C or of a tap is far below half its range between two reads, so a larger jump is a wrap.
+  task automatic watch_readback();
+    logic [31:0] data;
+    int previous[18][2];
+    int value;
+    int range;
+    int reads = 0;
+    int c_rail = 0;
+    int tap_rail = 0;
+    if (meta_watch_period <= 0) return;
+    if (meta_late_regs_from >= 0 || meta_reset_cycle >= 0) begin
+      fail("watch_period needs a stream without register writes and reset");
+      return;
+    end
+    while (!stream_done) begin
+      for (int w = 0; w < 18; w++) begin
+        apb_read((w < 4) ? 12'h120 + 12'(4 * w) : 12'h140 + 12'(4 * (w - 4)), data);
+        range = (w < 4) ? 65536 : 4096;
+        for (int h = 0; h < 2; h++) begin
+          value = (w < 4) ? int'($signed(data[16*h+:16])) : int'($signed(data[16*h+:12]));
+          if (reads > 0 && (value - previous[w][h] >= range / 2 || previous[w][h] - value >= range / 2))
+            fail($sformatf("%s word %0d field %0d jumped from %0d to %0d at cycle %0d", (w < 4) ? "C_READ" : "TAP_READ",
+                           (w < 4) ? w : w - 4, h, previous[w][h], value, cycle));
+          if (value == range / 2 - 1 || value == -range / 2) begin
+            if (w < 4) c_rail++;
+            else tap_rail++;
+          end
+          previous[w][h] = value;
+        end
+      end
+      reads++;
+      repeat (meta_watch_period) @(posedge clk);
+    end
+    $display("readback watch: %0d reads, C fields at a rail %0d times, tap fields at a rail %0d times", reads, c_rail,
+             tap_rail);
+    if (reads < 2) fail("readback watch: fewer than two reads during the stream");
+  endtask
+
+  // register reads after the drain: r checks the masked value, m a minimum, w writes
+  task automatic final_readback(input string path);
+    int fd;
+    int n;
+    string kind;
+    logic [31:0] address;
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] data;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while (!$feof(fd)) begin
+      line = "";
+      if ($fgets(line, fd) <= 0) continue;
+      n = $sscanf(line, "%s %h %h %h", kind, address, value, mask);
+      if (n != 4) begin
+        if (n > 0) fail($sformatf("readback.txt: unparsed line %s", line));
+        continue;
+      end
+      case (kind)
+        "w": apb_write(address[11:0], value);
+        "r": begin
+          apb_read(address[11:0], data);
+          if ((data & mask) !== (value & mask))
+            fail($sformatf("read 0x%03h: model 0x%08h, seen 0x%08h (mask 0x%08h)", address[11:0], value & mask,
+                           data & mask, mask));
+        end
+        "m": begin
+          apb_read(address[11:0], data);
+          if (data < value) fail($sformatf("read 0x%03h: %0d, at least %0d expected", address[11:0], data, value));
+        end
+        default: fail($sformatf("readback.txt: unknown operation %s", kind));
+      endcase
+    end
+    $fclose(fd);
+    $display("register readback done");
+  endtask
+
+  // first unerased output superframe from sent superframe meta_clean_superframe on
+  function automatic void check_clean();
+    int found;
+    found = -1;
+    for (int f = 0; f < int'(out_superframe) && f < frame_count; f++) begin
+      if (frame_sent[f] >= meta_clean_superframe && !frame_erased[f]) begin
+        found = f;
+        break;
+      end
+    end
+    if (found < 0) fail($sformatf("no unerased output superframe from sent superframe %0d on", meta_clean_superframe));
+    else begin
+      $display("first unerased superframe from sent superframe %0d on: sent superframe %0d, limit %0d",
+               meta_clean_superframe, frame_sent[found], meta_clean_superframe + 2);
+      if (frame_sent[found] > meta_clean_superframe + 2)
+        fail($sformatf("first unerased superframe is sent superframe %0d, more than three after %0d", frame_sent[found],
+                       meta_clean_superframe));
+    end
+  endfunction
 
   // output checker
   function automatic string slot_text(input logic [LLR_N*LLR_W-1:0] llrs, input logic [1:0] flags);
@@ -358,6 +498,51 @@ module tb;
       text = {text, $sformatf("%0d%s", value, (b == LLR_N - 1) ? ")" : " ")};
     end
     return {text, $sformatf(" pilot %0d erase %0d", flags[0], flags[1])};
+  endfunction
+
+  // a segment turned by a quarter or half turn gets about half of its bits wrong, noise a few at most
+  function automatic void judge_segments();
+    int unsigned segments;
+    segments = frame_s[out_superframe] / frame_p[out_superframe];
+    foreach (segment_bits[pol, lane, seg]) begin
+      if (seg < segments && segment_bits[pol][lane][seg] >= 16 &&
+          4 * segment_errors[pol][lane][seg] > segment_bits[pol][lane][seg]) begin
+        wrong_segments++;
+        fail($sformatf("output superframe %0d (sent %0d) pol %s sub-block %0d segment %0d: %0d of %0d bits wrong without erasure",
+                       out_superframe, frame_sent[out_superframe], (pol == 1) ? "Y" : "X", lane, seg,
+                       segment_errors[pol][lane][seg], segment_bits[pol][lane][seg]));
+      end
+      segment_bits[pol][lane][seg] = 0;
+      segment_errors[pol][lane][seg] = 0;
+    end
+  endfunction
+
+  // per-segment hard decisions against the sent bits, in the layout of the output superframe
+  function automatic void count_segments(input int unsigned bits_per_symbol);
+    int unsigned block_beats;
+    int unsigned lane;
+    int unsigned seg;
+    int unsigned pol;
+    logic signed [LLR_W-1:0] llr;
+    block_beats = frame_s[out_superframe] / LANES;
+    lane = superframe_beat / block_beats;
+    for (int s = 0; s < int'(MASK_W); s++) begin
+      if (m_axis_tuser[2*s+1]) frame_erased[out_superframe] = 1'b1;
+      if (!tx_mask_mem[out_count][s] || m_axis_tuser[2*s+1]) continue;
+      pol = s / LANES;
+      seg = ((superframe_beat % block_beats) * LANES + s % LANES) / frame_p[out_superframe];
+      for (int b = 0; b < int'(bits_per_symbol); b++) begin
+        llr = m_axis_tdata[(s*LLR_N+b)*LLR_W+:LLR_W];
+        segment_bits[pol][lane][seg]++;
+        if ((llr < 0) != tx_bits_mem[out_count][s*LLR_N+b]) segment_errors[pol][lane][seg]++;
+      end
+    end
+    superframe_beat++;
+    if (out_last_mem[out_count]) begin
+      judge_segments();
+      out_superframe++;
+      superframe_beat = 0;
+    end
   endfunction
 
   function automatic void check_beat();
@@ -413,6 +598,7 @@ module tb;
 
     // hard decisions of the data slots
     bits_per_symbol = 2 * ((meta_fmt == 2) ? 3 : (meta_fmt == 1) ? 2 : 1);
+    if (out_superframe < frame_count) bits_per_symbol = 2 * frame_m[out_superframe];
     for (int s = 0; s < int'(MASK_W); s++) begin
       if (!tx_mask_mem[out_count][s]) continue;
       data_slots++;
@@ -427,6 +613,7 @@ module tb;
         if ((llr < 0) != tx_bits_mem[out_count][s*LLR_N+b]) ber_errors++;
       end
     end
+    if (out_superframe < frame_count) count_segments(bits_per_symbol);
     out_count++;
   endfunction
 
@@ -460,6 +647,11 @@ module tb;
     if (out_count < meta_out_beats) fail($sformatf("%0d of %0d output beats arrived", out_count, meta_out_beats));
     if (extra_beats > 0) fail($sformatf("%0d output beats beyond the expected ones", extra_beats));
     if (beat_mismatches > 0) fail($sformatf("%0d of %0d output beats mismatched", beat_mismatches, out_count));
+    if (frame_count > 0) begin
+      $display("segment check: %0d output superframes, %0d wrong segments", out_superframe, wrong_segments);
+      if (meta_clean_superframe >= 0) check_clean();
+    end
+    final_readback({vec_dir, "/readback.txt"});
 
     if (meta_out_beats > 0) begin
       if (meta_latency_in_beat < 0) fail("latency not measured: meta.txt lacks latency_in_beat");
@@ -503,6 +695,7 @@ module tb;
     fork
       drive_late_regs();
       poll_status();
+      watch_readback();
     join_none
     drive_stream();
     repeat (DRAIN_CYCLES) @(posedge clk);

@@ -1,0 +1,3 @@
++define+LDS_LANES=8
+-f rtl/lds.f
+dv/tb/tb_top.sv
