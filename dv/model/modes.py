@@ -281,10 +281,13 @@ def build(name, out, lanes):
     with open(Path(out) / "readback.txt", "w") as handle:
         handle.writelines(f"{kind} {address:03x} {value & 0xFFFF_FFFF:08x} {mask:08x}\n"
                           for kind, address, value, mask in operations)
+        # drops that the interface chapter gives for one commit at full rate
+        spec_dropped = int(after.s_half != before.s_half or after.bps_m != before.bps_m) + int(after.s_half > before.s_half)
+        handle.write(f"r {COUNTERS['sf_dropped']:03x} {spec_dropped:08x} ffffffff\n")
         for name in plan.get("expect_saturation", []):
             handle.write(f"m {COUNTERS[name]:03x} 00000001 ffffffff\n")
 
-    keys = {"clean_superframe": int(plan.get("imbalance_from", at))}
+    keys = {"clean_superframe": int(plan.get("clean_from", plan.get("imbalance_from", at)))}
     if "watch_period" in plan:
         keys["watch_period"] = int(plan["watch_period"])
     keys.update({f"model_{name}": value for name, value in counts.items()})

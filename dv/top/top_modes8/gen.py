@@ -29,10 +29,15 @@ CASES = [
     "joint_off",
     "c_freeze",
     "c_load",
+    "m_load",
     "skew_freeze",
+    "skew_load",
     "llr_scale",
     "c_saturate",
     "skew_saturate",
+    "c_saturate_level",
+    "skew_saturate_level",
+    "lock_imbalance",
 ]
 
 out = Path(sys.argv[1])
