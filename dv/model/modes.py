@@ -125,6 +125,11 @@ def transmit(case, configs, plan):
     limit = 2 ** (channel.IQ_W - 1)
     iq = np.clip(np.floor(np.stack([analog.real, analog.imag], axis=-1) + 0.5), -limit, limit - 1).astype(np.int64)
     beats = iq.reshape(2, count // case.lanes, case.lanes, 2).transpose(1, 0, 2, 3)
+
+    # idle cycles before the beat that holds a superframe start and before the one after it
+    for index in plan.get("gaps_at", []):
+        beat = int(starts[index]) // case.lanes
+        case.directed_gaps = list(case.directed_gaps) + [[beat, 9], [beat + 1, 9]]
     valid = channel.gap_pattern(case, beats.shape[0], starts)
     received = channel.Received(case, frames, symbols, bits, pilot, case.stream_offset, theta, carrier, matrices,
                                 analog, iq, beats, valid)
@@ -254,7 +259,7 @@ def build(name, out, lanes):
     before = regs.config_from_case(case, S_MAX)
     at = int(plan.get("at", case.superframes))
     after = regs.with_fields(before, register_fields(plan["commit"])) if "commit" in plan else before
-    configs = frame_configs(case, before, after, at)
+    configs = frame_configs(case, before, after, int(plan.get("transmitter_at", at)))
     received, starts = transmit(case, configs, plan)
     writes, result, back, tally, events = simulate(case, received, starts, before, after, at, lanes)
     frames = result.frames
