@@ -118,6 +118,11 @@ def transmit(case, configs, plan):
         sigma = np.sqrt(energy / 10 ** (case.snr_db / 10) / 2) * grid
         analog = analog + sigma * (noise_rng.standard_normal((2, count)) + 1j * noise_rng.standard_normal((2, count)))
 
+    # loss of signal, the equalizer then delivers zeros
+    if "silence_from" in plan:
+        first = int(starts[int(plan["silence_from"])] + (plan["silence_from"] % 1) * sizes[int(plan["silence_from"])])
+        analog[:, first:first + int(plan["silence_symbols"])] = 0
+
     # a gain ahead of the change scales signal and noise alike, as a wrong level from the equalizer would
     if "channel_gain" in plan:
         analog[:, :int(starts[plan.get("imbalance_from", len(starts) - 1)])] *= plan["channel_gain"]

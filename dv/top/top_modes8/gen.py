@@ -19,6 +19,7 @@ CASES = [
     "p_128_32",
     "p_tx_late1",
     "p_tx_late2",
+    "p_commit_loss",
     "s_double",
     "s_halve",
     "s_double_gaps",
