@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8`` and ``dv/top/top_directed8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in ``dv/sva/lds_cover.sv``, bound to ``lds_top``, so they are counted in top-level runs only. A dash means that no cover point exists for the item.
+The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8``, ``dv/top/top_directed8`` and ``dv/top/top_modes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in ``dv/sva/lds_cover.sv``, bound to ``lds_top``, so they are counted in top-level runs only. A dash means that no cover point exists for the item.
 
 Coverage
 --------
@@ -46,10 +46,10 @@ Features
      - ``fsync/loss``, ``xpose_pair/abandon``
      - ``sf_abandoned``
    * - Drop of the first superframe after a commit of S
-     - ``xpose_pair/commit``, ``xpose_pair/gaps``, ``top_directed8/halve_s``
+     - ``xpose_pair/commit``, ``xpose_pair/gaps``, ``top_directed8/halve_s``, ``top_modes8`` (``s_double``, ``s_halve``, ``s_double_gaps``, ``s_halve_gaps``)
      - ``drop_commit_s``
    * - Drop of the first superframe after a commit of M
-     - ``xpose_pair/commit``, ``bps_lane/mchange``, ``top_directed8/commit_m``
+     - ``xpose_pair/commit``, ``bps_lane/mchange``, ``top_directed8/commit_m``, ``top_modes8`` (``m_16_48``, ``m_48_16``, ``m_load``)
      - ``drop_commit_m``
    * - Coarse frequency estimate and tracking
      - ``fsync`` (``edge_plus``, ``edge_minus``), ``top_lanes8/accept16``
@@ -61,16 +61,16 @@ Features
      - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``, ``delay``)
      - ``-``
    * - Joint phase detector
-     - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``)
+     - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``), ``top_modes8`` (``joint_on``, ``joint_off``)
      - ``pll_joint``
    * - Estimation of C, freeze and load
-     - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``)
+     - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``), ``top_modes8`` (``c_freeze``, ``c_load``, ``m_load``)
      - ``-``
    * - BPS with 32 and 16 test phases
-     - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``)
+     - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``), ``top_modes8`` (``b16_on``, ``b16_off``)
      - ``bps_phases_32``, ``bps_phases_16``
    * - BPS over +/-pi/4 and +/-pi/8
-     - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``)
+     - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``), ``top_modes8`` (``narrow_on``, ``narrow_off``)
      - ``bps_wide``, ``bps_narrow``
    * - Slip corrected at the next pilot
      - ``slip`` (``step``, ``seam``, ``last_segment``), ``top_directed8/phase_step``
@@ -79,23 +79,26 @@ Features
      - ``slip`` (``wrong_pilot``, ``fail_pilot``), ``top_directed8/deletion``
      - ``pilot_failed``, ``segment_erased``
    * - Skew equalizer adaptation, freeze and load
-     - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``)
+     - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``)
      - ``-``
    * - Skew tap saturation
-     - ``skew/saturate``
+     - ``skew/saturate``, ``top_modes8`` (``skew_saturate``, ``skew_saturate_level``)
      - ``skew_saturated``
    * - LLRs of every format, scaling and clipping
-     - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``)
+     - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``), ``top_modes8/llr_scale``
      - ``llr_clipped``
    * - Every format carried end to end
-     - ``top_lanes8`` (16-QAM cases), ``top_directed8`` (``accept_qpsk``, ``accept64``)
+     - ``top_lanes8`` (16-QAM cases), ``top_directed8`` (``accept_qpsk``, ``accept64``), ``top_modes8`` (``fmt_16_64``, ``fmt_64_qpsk``, ``fmt_qpsk_16``)
      - ``format_qpsk``, ``format_qam16``, ``format_qam64``
    * - Both S
-     - ``top_lanes8/smoke`` (S = 256), ``top_lanes8/accept16`` (S = 512), ``top_directed8/halve_s``
+     - ``top_lanes8/smoke`` (S = 256), ``top_lanes8/accept16`` (S = 512), ``top_directed8/halve_s``, ``top_modes8`` (``s_double``, ``s_halve``)
      - ``s_half``, ``s_full``
    * - Every P
-     - ``top_lanes8/gaps`` (P = 32), ``top_lanes8/smoke`` (P = 64)
+     - ``top_lanes8/gaps`` (P = 32), ``top_lanes8/smoke`` (P = 64), ``top_modes8`` (``p_32_64``, ``p_64_32``, ``p_64_128``, ``p_128_64``, ``p_32_128``, ``p_128_32``)
      - ``p_32``, ``p_64``, ``p_128``
+   * - Run-time mode changes under traffic
+     - ``top_modes8`` (every case)
+     - ``drop_commit_s``, ``drop_commit_m``
    * - Reset under traffic
      - ``top_lanes8/reset``, ``top_directed8/reset64``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
      - ``reset_in_traffic``
@@ -114,10 +117,10 @@ Corner cases
      - ``fsync`` (``edge_plus``, ``edge_minus``, ``clamp``), ``top_directed8`` (``foe_plus2g``, ``foe_minus2g``)
      - ``foe_out_of_range``
    * - tvalid gaps straddling a superframe boundary
-     - ``fsync/gaps_boundary``, ``top_lanes8/gaps``
+     - ``fsync/gaps_boundary``, ``top_lanes8/gaps``, ``top_modes8`` (``s_double_gaps``, ``s_halve_gaps``)
      - ``gap_at_boundary``
    * - Large imbalance driving C toward saturation
-     - ``iqest/saturate``
+     - ``iqest/saturate``, ``top_modes8`` (``c_saturate``, ``c_saturate_level``)
      - ``c_saturated``
    * - Slip one symbol before a pilot
      - ``slip/before_pilot``, ``top_directed8/slip_pilot``
@@ -215,7 +218,7 @@ The figures below are from one run of ``make coverage`` on the unit folders and 
      - 1132
      - 98.5%
 
-``lds_top`` has no procedural code and carries no coverage points. 10 of the 28 cover points are hit by passing cases (``hunt_hit``, ``lock_gained``, ``reset_in_traffic``, ``llr_clipped``, ``format_qpsk``, ``format_qam64``, ``s_full``, ``p_64``, ``bps_wide``, ``bps_phases_32``), so the cover-point check fails. With the data of the failing top-level cases added, 22 are reached. ``bps_narrow``, ``bps_phases_16``, ``p_128``, ``pll_joint``, ``c_saturated`` and ``skew_saturated`` are reached by no top-level case, because every top-level vector set uses P = 32 or 64, the wide 32-phase BPS, separate phase detectors and imbalance and skew that stay clear of saturation.
+``lds_top`` has no procedural code and carries no coverage points. 10 of the 28 cover points are hit by passing cases (``hunt_hit``, ``lock_gained``, ``reset_in_traffic``, ``llr_clipped``, ``format_qpsk``, ``format_qam64``, ``s_full``, ``p_64``, ``bps_wide``, ``bps_phases_32``), so the cover-point check fails. With the data of the failing top-level cases added, 22 are reached. ``bps_narrow``, ``bps_phases_16``, ``p_128``, ``pll_joint``, ``c_saturated`` and ``skew_saturated`` were reached by no top-level case of that run. The cases of ``top_modes8``, which were added later and are not part of these figures, set those modes.
 
 Missed branches
 ---------------

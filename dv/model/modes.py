@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
-"""Top-level cases with a run-time mode change under traffic. One commit is written in the middle of the superframe
-before the one it must reach, and the transmitter changes format and framing at that boundary. The bit-accurate
-model itself is used unchanged."""
+"""Top-level cases with one run-time mode change under traffic, run through the unchanged bit-accurate model."""
 import argparse
 import json
 import sys
