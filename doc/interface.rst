@@ -153,9 +153,17 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 
 - the fsync check of the head of sub-block k missed;
 - k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
-- lds_slip erased its segment (a failed opening or closing pilot, or an unconfirmed turn in the last segment, see the slip chapter).
+- k = LANES - 1 and the tail status of the superframe is a miss;
+- lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, or the pilots of the sub-block show a symbol shift before it (the slip chapter gives the rules).
 
-A symbol shift inside sub-block LANES - 1 that leaves its own pilots matching the data by chance is not detected. This residual is the only case in which a wrong slot can leave without the erasure flag, and it concerns the segment after the last pilot of a sub-block with a passing head check of the next sub-block, or the last sub-block of a superframe.
+The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the next superframe's sof beat leaves lds_fsync, in lock, at most 2S - S/LANES cycles after the eof beat of this superframe. In every other case it is a miss. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
+
+The pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
+
+- two slips inside one segment cancel, so that both of its pilots agree;
+- a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well. The slip chapter gives the chance of the first part.
+
+A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 
 Which superframes are output
 ----------------------------

@@ -45,7 +45,7 @@ Ports
    * - ``slip_xout_side``
      - out
      - side_wr_t
-     - Side-table writes, one segment of every lane and polarization per write.
+     - Side-table writes, one segment of every lane and polarization per write. The last write of a superframe is marked ``last`` and carries the cut of every lane and polarization.
    * - ``slip_mon_stat``
      - out
      - slip_stat_t
@@ -85,25 +85,116 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
 
 A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
 
-A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK is caught by the head checks of lds_fsync instead.
+A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below and by the head checks of lds_fsync.
 
 The four head pilots (n = 0 to 3) give one decision for the head. Each passing head pilot votes for its own k. The head's k is the turn with the most votes, the lowest k among equal counts, and the head passes when that turn has at least three votes. A failing head pilot does not vote.
 
 Segments and turns
 ------------------
 
-Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. It is opened by the head for s = 0 and by the pilot at s P otherwise, and it is closed by the pilot at (s + 1) P for s < N - 1. The last segment has no closing pilot in its lane. With k_s the turn of the opening pilot of segment s and ``T_-1 = 0``, the applied turn is
+Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-- ``T_s = k_s`` when s < N - 1 and k_s = k_(s+1),
-- ``T_s = T_(s-1)`` when s < N - 1 and k_s differs from k_(s+1),
-- ``T_N-1 = k_N-1`` for the last segment.
+Every segment gets an applied turn T_s and an erasure flag from two rules that run per lane and polarization. The segment rule decides each segment from its own pilots, and the tail rule erases the rest of a sub-block whose pilots show a symbol shift. The erasure of a segment is the OR of both rules. lds_xpose_out adds the sub-block erasure of the interface chapter.
 
-A segment is erased when its opening pilot or its closing pilot fails. The last segment is also erased when ``k_N-1`` differs from ``T_N-2``. The turns and the erasure flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
+Segment rule
+~~~~~~~~~~~~
+
+With ``T_-1 = 0``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Condition
+     - T_s
+     - Erased
+   * - s < N - 1
+     - outcomes s and s + 1 agree
+     - k_s
+     - no
+   * - s < N - 1
+     - otherwise
+     - T_(s-1)
+     - yes
+   * - N - 1
+     - outcome N - 1 passes and k_(N-1) = T_(N-2)
+     - k_(N-1)
+     - no
+   * - N - 1
+     - otherwise
+     - k_(N-1)
+     - yes
+
+A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter.
+
+Tail rule
+~~~~~~~~~
+
+After a slip every later pilot of the sub-block shows the new turn. After a symbol shift the pilot positions hold data, so the turns jump from pilot to pilot and, in 16-QAM and 64-QAM, most pilots fail. The tail rule looks for the first break in the outcomes and accepts it only as a slip that every later pilot confirms.
+
+The outcomes i = 1 to N - 1 are scanned in order against a reference r, which starts at r = 0:
+
+- When outcome i agrees with outcome r, r becomes i.
+- In 16-QAM and 64-QAM, when i < N - 1 and outcome i + 1 agrees with outcome r, outcome i is a lone pilot. It is skipped and r is kept.
+- Otherwise outcome i is the break a, and the scan ends.
+
+The break stands as a slip when a < N - 1, outcome a passes and every outcome from a + 1 to N - 1 agrees with outcome a. In every other case segments a - 1 to N - 1 are erased. The first erased segment is the cut c = a - 1, and c = N when nothing is cut. The tail rule never changes a turn.
+
+In QPSK a pilot position read after a shift holds a QPSK data symbol, which passes with a random turn. The head checks of lds_fsync can pass by chance after a shift, so the in-body pilots are the main evidence, and a turn that the following pilot does not confirm ends the sub-block. A lone pilot is therefore not skipped in QPSK, and noise that turns one pilot erases the sub-block from the segment before that pilot. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
+
+.. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot)
+   :header-rows: 1
+
+   * - Outcomes
+     - Format
+     - T
+     - Erased segments
+   * - 0 0 0 1 1 1 1 1
+     - any
+     - 0 0 0 1 1 1 1 1
+     - 2
+   * - 0 0 0 1 0 0 0 0
+     - QPSK
+     - 0 0 0 0 0 0 0 0
+     - 2 to 7
+   * - 0 0 0 1 0 0 0 0
+     - QAM
+     - 0 0 0 0 0 0 0 0
+     - 2, 3
+   * - 0 0 F 0 0 0 0 0
+     - QPSK
+     - 0 0 0 0 0 0 0 0
+     - 1 to 7
+   * - 0 0 F 0 0 0 0 0
+     - QAM
+     - 0 0 0 0 0 0 0 0
+     - 1, 2
+   * - 0 0 3 1 2 2 0 1
+     - any
+     - 0 0 0 0 2 2 2 1
+     - 1 to 7
+   * - 0 0 0 2 2 2 1 1
+     - any
+     - 0 0 0 2 2 2 1 1
+     - 2 to 7
+   * - 0 0 0 0 0 0 0 2
+     - any
+     - 0 0 0 0 0 0 0 2
+     - 6, 7
+
+The turns and flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
+
+Residual
+~~~~~~~~
+
+A shift whose later pilots all pass with one turn other than the old one is indistinguishable from a slip in its own lane, and it is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. For m in-body pilots after the shift of a QPSK sub-block, the chance is (m - 1) (3/4) (1/4)^(m-1), that is 3/16 for m = 2, 3/32 for m = 3 and 9/256 for m = 4. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
 
 Side-table writes
 -----------------
 
-A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``. The last segment is written one cycle after segment N - 2. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, and a superframe gets exactly N writes, in segment order.
+A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``, with its turn and the erasure of the segment rule. The last segment is written one cycle after segment N - 2, with its turn, its segment-rule erasure and the cut c of every lane and polarization. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, a superframe gets exactly N writes, in segment order, and the whole side table of a superframe is written 4 cycles after its last pilot at S - P entered, which is P - 4 cycles before ``slip_xout_ctl.last``.
+
+The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
 Statistics
 ----------
@@ -120,7 +211,7 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag
+     - segments written with the erasure flag of the segment rule, and at the last write one more for every lane whose cut c is below N
 
 Checks
 ------

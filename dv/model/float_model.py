@@ -213,6 +213,44 @@ def pilot_check(p, q, target, fmt):
     return best, passed
 
 
+def slip_decisions(outcomes, qam):
+    """outcomes: (turn, passed) of the head and of every in-body pilot of one sub-block."""
+    count = len(outcomes)
+
+    def agree(a, b):
+        return outcomes[a][1] and outcomes[b][1] and outcomes[a][0] == outcomes[b][0]
+
+    turns, erase = [], []
+    previous = 0
+    for segment in range(count):
+        if segment < count - 1:
+            clean = agree(segment, segment + 1)
+            previous = outcomes[segment][0] if clean else previous
+            erase.append(not clean)
+        else:
+            turn, passed = outcomes[segment]
+            erase.append(not passed or turn != previous)
+            previous = turn
+        turns.append(previous)
+
+    # first pilot that breaks the sequence, lone pilots excepted in 16-QAM and 64-QAM
+    reference = 0
+    anomaly = None
+    for pilot in range(1, count):
+        if agree(pilot, reference):
+            reference = pilot
+        elif qam and pilot < count - 1 and agree(pilot + 1, reference):
+            continue
+        else:
+            anomaly = pilot
+            break
+    if anomaly is not None:
+        confirmed = anomaly < count - 1 and all(agree(later, anomaly) for later in range(anomaly + 1, count))
+        if not confirmed:
+            erase[anomaly - 1:] = [True] * (count - anomaly + 1)
+    return turns, erase
+
+
 def run_slip(p2, q2, pilots, config):
     s, period = config.s, config.p
     pols, lanes, _ = p2.shape
@@ -235,19 +273,10 @@ def run_slip(p2, q2, pilots, config):
 
     turns = np.zeros((pols, lanes, segments), dtype=np.int64)
     erase = np.zeros((pols, lanes, segments), dtype=bool)
-    previous = np.zeros((pols, lanes), dtype=np.int64)
-    for index in range(segments):
-        opening, opening_failed = checks[index]
-        if index + 1 < segments:
-            closing, closing_failed = checks[index + 1]
-            chosen = np.where(opening == closing, opening, previous)
-            erase[..., index] = opening_failed | closing_failed
-        else:
-            chosen = opening
-            erase[..., index] = opening_failed | (opening != previous)
-        turns[..., index] = chosen
-        previous = chosen
-
+    for pol in range(pols):
+        for lane in range(lanes):
+            outcomes = [(int(best[pol, lane]), not bool(failed[pol, lane])) for best, failed in checks]
+            turns[pol, lane], erase[pol, lane] = slip_decisions(outcomes, tx.format_code(config.fmt) != 0)
     per_symbol = np.repeat(turns, period, axis=-1)
     return turn(p2, q2, per_symbol), np.repeat(erase, period, axis=-1), turns
 

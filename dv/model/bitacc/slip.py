@@ -29,6 +29,60 @@ def pilot_turns(p, q, reference, fmt):
     return turn, passed
 
 
+def agree(turn, passed, first, second):
+    """Pilots first and second (index arrays or ints along the last axis) both pass with the same turn."""
+    def pick(values, index):
+        index = np.broadcast_to(np.asarray(index), values.shape[:-1])
+        return np.take_along_axis(values, index[..., None], axis=-1)[..., 0]
+    return pick(passed, first) & pick(passed, second) & (pick(turn, first) == pick(turn, second))
+
+
+def segment_turns(turn, passed):
+    """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot."""
+    segments = turn.shape[-1]
+    applied = np.zeros_like(turn)
+    erase = np.zeros_like(passed)
+    previous = np.zeros(turn.shape[:-1], dtype=turn.dtype)
+    for segment in range(segments):
+        if segment < segments - 1:
+            clean = agree(turn, passed, segment, segment + 1)
+            applied[..., segment] = np.where(clean, turn[..., segment], previous)
+            erase[..., segment] = ~clean
+        else:
+            applied[..., segment] = turn[..., segment]
+            erase[..., segment] = ~passed[..., segment] | (turn[..., segment] != previous)
+        previous = applied[..., segment]
+    return applied, erase
+
+
+def tail_cut(turn, passed, qam):
+    """First segment of the erased tail of every sub-block, or the segment count when nothing is cut."""
+    segments = turn.shape[-1]
+    shape = turn.shape[:-1]
+    reference = np.zeros(shape, dtype=np.int64)
+    anomaly = np.full(shape, segments, dtype=np.int64)
+    found = np.zeros(shape, dtype=bool)
+    for pilot in range(1, segments):
+        matches = agree(turn, passed, pilot, reference)
+        lone = np.zeros(shape, dtype=bool)
+        if qam and pilot < segments - 1:
+            lone = agree(turn, passed, pilot + 1, reference)
+        searching = ~found
+        reference = np.where(searching & matches, pilot, reference)
+        new = searching & ~matches & ~lone
+        anomaly = np.where(new, pilot, anomaly)
+        found |= new
+
+    # a turn change stands only when every later pilot confirms it
+    confirmed = found & (anomaly < segments - 1)
+    start = np.minimum(anomaly, segments - 1)
+    confirmed &= np.take_along_axis(passed, start[..., None], axis=-1)[..., 0]
+    for pilot in range(2, segments):
+        later = pilot > anomaly
+        confirmed &= ~later | agree(turn, passed, pilot, start)
+    return np.where(found & ~confirmed, anomaly - 1, segments)
+
+
 def run(p, q, sb_lfsr, cfg, s):
     """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment)."""
     positions, reference = pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
@@ -44,16 +98,7 @@ def run(p, q, sb_lfsr, cfg, s):
     opening_pass = np.concatenate([head_pass[..., None], passed[..., HEAD_PILOTS:]], axis=-1)
     assert opening_turn.shape[-1] == segments
 
-    applied = np.zeros_like(opening_turn)
-    erase = np.zeros_like(opening_pass)
-    previous = np.zeros(opening_turn.shape[:-1], dtype=np.int64)
-    for segment in range(segments):
-        if segment < segments - 1:
-            agree = opening_turn[..., segment] == opening_turn[..., segment + 1]
-            applied[..., segment] = np.where(agree, opening_turn[..., segment], previous)
-            erase[..., segment] = ~opening_pass[..., segment] | ~opening_pass[..., segment + 1]
-        else:
-            applied[..., segment] = opening_turn[..., segment]
-            erase[..., segment] = ~opening_pass[..., segment] | (opening_turn[..., segment] != previous)
-        previous = applied[..., segment]
+    applied, erase = segment_turns(opening_turn, opening_pass)
+    cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
+    erase |= np.arange(segments) >= cut[..., None]
     return applied, erase

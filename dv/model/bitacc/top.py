@@ -36,7 +36,8 @@ class Back:
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"])
         p2, q2, _, _ = bps.run(p1, q1, cfg)
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
-        value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], s, cfg.p)
+        value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
+                                                     cfg.p)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
         return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
@@ -51,11 +52,24 @@ def out_cycle(record, cycles):
     return int(cycles[u]) + FSYNC_LATENCY
 
 
+def next_head_miss(records, eof_index, cycles, s, lanes):
+    """Tail status of a superframe: the head check of the next superframe, if its sof beat leaves lds_fsync in lock
+    within 2 S - S/LANES cycles of this eof beat, and a miss otherwise."""
+    eof_cycle = out_cycle(records[eof_index], cycles)
+    for record in records[eof_index + 1:]:
+        if not record["valid"] or not record["sof"]:
+            return True
+        if out_cycle(record, cycles) - eof_cycle > 2 * s - s // lanes:
+            return True
+        return bool(record["sb_miss"])
+    return True
+
+
 def superframes(records, cycles, lanes, s_max):
     """Groups the valid aligned beats into superframes from sof to eof or abandon."""
     frames = []
     current = None
-    for record in records:
+    for index, record in enumerate(records):
         if record["abandon"] and current is not None:
             current["abandoned"] = True
             current = None
@@ -73,6 +87,7 @@ def superframes(records, cycles, lanes, s_max):
         current["beats"].append(record)
         if record["eof"]:
             current["eof_cycle"] = out_cycle(record, cycles)
+            current["next_miss"] = next_head_miss(records, index, cycles, current["s"], lanes)
             current = None
 
     for frame in frames:

@@ -4,15 +4,17 @@ from .bps import quarter_turn
 from .fixed import pilot_positions
 
 
-def readout(p, q, turn, erase, sb_miss, s, p_len):
-    """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S)."""
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
+    """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
+
+    next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
     lanes = p.shape[1]
     segment = np.arange(s) // p_len
     slot_turn = turn[:, :, segment]
     value, _ = quarter_turn(p, q, slot_turn)
 
     miss = np.asarray(sb_miss, dtype=bool)
-    miss_next = np.concatenate([miss[1:], [False]])
+    miss_next = np.concatenate([miss[1:], [bool(next_miss)]])
     slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None]
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)

@@ -94,10 +94,14 @@ def test_output_flags():
     erase = np.zeros((2, lanes, 4), dtype=bool)
     erase[0, 0, 1] = True
     miss = np.array([False, False, True, False])
-    value, pilot, slot_erase = xpose_out.readout(p, q, turn, erase, miss, s, p_len)
+    value, pilot, slot_erase = xpose_out.readout(p, q, turn, erase, miss, False, s, p_len)
     assert pilot[:5].tolist() == [True, True, True, True, False] and pilot[64] and pilot[s]
     assert slot_erase[0, 64] and slot_erase[0, 127] and not slot_erase[0, 128] and not slot_erase[1, 64]
     assert slot_erase[:, s:3 * s].all() and not slot_erase[:, 3 * s:].any()
+
+    # a missed or missing head of the next superframe erases the last sub-block only
+    _, _, tail_erase = xpose_out.readout(p, q, turn, erase, miss, True, s, p_len)
+    assert tail_erase[:, 3 * s:].all() and np.array_equal(tail_erase[:, :3 * s], slot_erase[:, :3 * s])
     assert value[1, 2 * s + 192].tolist() == [0, 2047] and value[1, 2 * s + 191].tolist() == [5, 0]
 
 

@@ -69,7 +69,8 @@ def test_slip_turn_and_erasure():
     q = np.stack([-turned[..., 1], turned[..., 0]], axis=-1)
     turn, erase = slip.run(p, q, np.array([0x7FFF, 0x1234]), cfg, s)
     assert turn[0, 1].tolist() == [0, 0, 1, 1]
-    assert not erase[0, 1].any()
+    assert erase[0, 1].tolist() == [False, True, False, False]
+    assert not erase[0, 0].any()
     assert not turn[1].any() and not erase[1].any()
 
 

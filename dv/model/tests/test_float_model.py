@@ -55,7 +55,12 @@ def test_phase_step_corrected_at_next_pilot():
     wrong = np.any(result.bits[:, :, :4] != received.bits[:, :, :4], axis=(0, 2)) & result.data
     wrong_at = np.flatnonzero(wrong)
     assert wrong_at.size and wrong_at.min() >= step_at and wrong_at.max() < step_at - 100 + 64 + 64
-    assert not result.erased.any()
+
+    # the segment holding the step is erased, and nothing else
+    segment = np.zeros(result.erased.shape[1], dtype=bool)
+    segment[step_at - 100 + 64:step_at - 100 + 128] = True
+    assert np.array_equal(result.erased, np.stack([segment, segment]))
+    assert not np.any(wrong & ~segment)
 
 
 def test_slip_one_symbol_before_pilot():

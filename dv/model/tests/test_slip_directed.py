@@ -1,0 +1,74 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import directed  # noqa: E402
+from bitacc import regs  # noqa: E402
+
+LANES = 8
+
+
+def outcome(name):
+    """Unerased data slots in the wrong quarter, and segments judged as the directed testbench judges them."""
+    case, events = directed.load(name, LANES)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    m = cfg.m
+    quarter_wrong = 0
+    wrong_segments = []
+    erased = 0
+    for index, frame in enumerate(frames):
+        s = frame["s"]
+        symbols = frame["stream_symbol"] + np.arange(s * LANES)
+        llr = frame["llr"].reshape(2, s * LANES, -1)[..., :2 * m]
+        sent = received.bits[:, symbols, :2 * m].astype(bool)
+        wrong_bits = (llr < 0) != sent
+        data = ~received.pilot[symbols] & ~frame["pilot"]
+        kept = data[None] & ~frame["erase"].reshape(2, s * LANES).astype(bool)
+        erased += int((data[None] & ~kept).sum())
+
+        # the first bit of each component is its sign
+        quarter = wrong_bits[..., 0] | wrong_bits[..., m]
+        quarter_wrong += int((quarter & kept).sum())
+        for pol in range(2):
+            for lane in range(LANES):
+                for segment in range(s // cfg.p):
+                    span = slice(lane * s + segment * cfg.p, lane * s + (segment + 1) * cfg.p)
+                    bits = int(kept[pol, span].sum()) * 2 * m
+                    errors = int(wrong_bits[pol, span][kept[pol, span]].sum())
+                    if bits >= 16 and 4 * errors > bits:
+                        wrong_segments.append((index, pol, lane, segment))
+    return dict(frames=len(frames), erased=erased, quarter_wrong=quarter_wrong, wrong_segments=wrong_segments)
+
+
+@pytest.mark.parametrize("name", ["top_dir_deletion_qpsk", "top_dir_phase_step_16qam", "top_dir_slip_pilot_16qam"])
+def test_no_wrong_segment_leaves_unerased(name):
+    result = outcome(name)
+    assert result["frames"] >= 3
+    assert result["wrong_segments"] == []
+
+
+def test_deletion_leaves_no_slot_in_the_wrong_quarter():
+    assert outcome("top_dir_deletion_qpsk")["quarter_wrong"] == 0
+
+
+@pytest.mark.parametrize("name, step", [("top_dir_phase_step_16qam", 10528), ("top_dir_slip_pilot_16qam", 11579)])
+def test_slots_after_a_step_are_erased_up_to_the_next_pilot(name, step):
+    case, events = directed.load(name, LANES)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    following = directed.next_pilot(case, step)
+    checked = 0
+    for frame in frames:
+        symbols = frame["stream_symbol"] + np.arange(frame["s"] * LANES)
+        inside = (symbols >= step) & (symbols < following) & ~frame["pilot"]
+        erase = frame["erase"].reshape(2, -1)
+        assert erase[:, inside].all()
+        checked += int(inside.sum())
+    assert checked == following - step - 1 or checked == following - step

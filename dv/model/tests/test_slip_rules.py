@@ -1,0 +1,131 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import float_model  # noqa: E402
+from bitacc import fixed, slip  # noqa: E402
+
+F = None
+
+
+def outcome_arrays(pattern):
+    turn = np.array([0 if value is F else value for value in pattern], dtype=np.int64)
+    passed = np.array([value is not F for value in pattern])
+    return turn, passed
+
+
+def bitacc_rules(pattern, qam):
+    turn, passed = outcome_arrays(pattern)
+    applied, erase = slip.segment_turns(turn[None], passed[None])
+    cut = slip.tail_cut(turn[None], passed[None], qam)
+    erase |= np.arange(turn.size) >= cut[..., None]
+    return applied[0].tolist(), erase[0].tolist()
+
+
+def rules(pattern, qam):
+    turns, erase = bitacc_rules(pattern, qam)
+    outcomes = [(0, False) if value is F else (value, True) for value in pattern]
+    float_turns, float_erase = float_model.slip_decisions(outcomes, qam)
+    assert (turns, erase) == (list(float_turns), list(float_erase))
+    return turns, [int(value) for value in erase]
+
+
+# pilot outcomes list the head first, then every in-body pilot; F is a failed pilot
+CASES = [
+    # name, outcomes, qam, turns, erase
+    ("clean", [0, 0, 0, 0, 0, 0, 0, 0], None, [0] * 8, [0] * 8),
+    ("clean turned head", [2, 2, 2, 2], None, [2] * 4, [0] * 4),
+    ("slip", [0, 0, 0, 1, 1, 1, 1, 1], None, [0, 0, 0, 1, 1, 1, 1, 1], [0, 0, 1, 0, 0, 0, 0, 0]),
+    ("slip before last pilot", [0, 0, 0, 0, 0, 0, 3, 3], None, [0] * 6 + [3, 3], [0] * 5 + [1, 0, 0]),
+    ("slip in the last body segment", [0, 0, 0, 1], None, [0, 0, 0, 1], [0, 0, 1, 1]),
+    ("lone pilot qpsk", [0, 0, 0, 1, 0, 0, 0, 0], False, [0] * 8, [0, 0, 1, 1, 1, 1, 1, 1]),
+    ("lone pilot qam", [0, 0, 0, 1, 0, 0, 0, 0], True, [0] * 8, [0, 0, 1, 1, 0, 0, 0, 0]),
+    ("failed pilot qpsk", [0, 0, F, 0, 0, 0], False, [0] * 6, [0, 1, 1, 1, 1, 1]),
+    ("failed pilot qam", [0, 0, F, 0, 0, 0], True, [0] * 6, [0, 1, 1, 0, 0, 0]),
+    ("lone last pilot", [0, 0, 0, 2], None, [0, 0, 0, 2], [0, 0, 1, 1]),
+    ("failed last pilot", [0, 0, 0, F], None, [0, 0, 0, 0], [0, 0, 1, 1]),
+    ("failed head", [F, 1, 1, 1], None, [0, 1, 1, 1], [1, 0, 0, 0]),
+    ("failed head and jump", [F, 1, 1, 2], None, [0, 1, 1, 2], [1, 1, 1, 1]),
+    ("shift, random turns", [0, 0, 3, 1, 2, 2, 0, 1], None, [0, 0, 0, 0, 2, 2, 2, 1], [0, 1, 1, 1, 1, 1, 1, 1]),
+    ("shift, pseudo slip then jump", [0, 0, 0, 2, 2, 2, 1, 1], None, [0, 0, 0, 2, 2, 2, 1, 1],
+     [0, 0, 1, 1, 1, 1, 1, 1]),
+    ("shift in qam, pilots fail", [0, 0, F, F, 1, F, F, F], True, [0] * 8, [0, 1, 1, 1, 1, 1, 1, 1]),
+    ("two lone pilots qam", [0, 1, 0, 0, 3, 0, 0], True, [0] * 7, [1, 1, 0, 1, 1, 0, 0]),
+    ("lone pilot after slip qam", [0, 0, 1, 1, 3, 1, 1], True, [0, 0, 1, 1, 1, 1, 1], [0, 1, 1, 1, 1, 1, 1]),
+    ("two segments", [0, 1], None, [0, 1], [1, 1]),
+    ("two segments clean", [1, 1], None, [1, 1], [0, 0]),
+]
+
+
+@pytest.mark.parametrize("name, pattern, qam, turns, erase", CASES, ids=[case[0] for case in CASES])
+def test_pattern(name, pattern, qam, turns, erase):
+    for mode in ((False, True) if qam is None else (qam,)):
+        assert rules(pattern, mode) == (turns, erase), (name, mode)
+
+
+def test_random_patterns_agree_and_never_apply_an_unconfirmed_turn():
+    rng = np.random.default_rng(5)
+    for _ in range(3000):
+        count = int(rng.choice([2, 4, 8, 16]))
+        pattern = [F if rng.random() < 0.15 else int(rng.integers(0, 4)) if rng.random() < 0.4 else 0
+                   for _ in range(count)]
+        for qam in (False, True):
+            turns, erase = rules(pattern, qam)
+            # an unerased segment carries the turn that its own pilots and every later pilot show
+            for segment in range(count):
+                if erase[segment]:
+                    continue
+                assert pattern[segment] is not F and turns[segment] == pattern[segment]
+                if segment < count - 1:
+                    assert pattern[segment + 1] == pattern[segment]
+
+
+def test_bitacc_run_erases_slip_segment_and_keeps_the_rest():
+    lanes, s, period = 2, 512, 64
+    seeds = np.array([0x7FFF, 0x1234])
+    for fmt, g, outer in ((0, 6, 1), (1, 5, 3)):
+        cfg = fixed.Config(fmt=fmt, p_sel=1)
+        positions, reference = slip.pilot_reference(seeds, s, period, fmt, g, outer)
+        values = np.zeros((2, lanes, s, 2), dtype=np.int64)
+        values[:, :, positions] = reference
+        # a quarter turn from symbol 300 of lane 0 in Y, inside segment 4
+        values[1, 0, 300:] = np.stack([values[1, 0, 300:, 1], -values[1, 0, 300:, 0]], axis=-1)
+        q = np.stack([-values[..., 1], values[..., 0]], axis=-1)
+        turn, erase = slip.run(values, q, seeds, cfg, s)
+        assert turn[1, 0].tolist() == [0, 0, 0, 0, 0, 1, 1, 1]
+        assert erase[1, 0].tolist() == [False] * 4 + [True] + [False] * 3
+        assert not turn[0].any() and not erase[0].any() and not erase[1, 1].any()
+
+
+def test_last_pilot_turned():
+    assert rules([0, 0, 0, 0, 0, 0, 0, 2], False) == ([0] * 7 + [2], [0] * 6 + [1, 1])
+    assert rules([0, 0, 0, 0, 0, 0, 0, 2], True) == ([0] * 7 + [2], [0] * 6 + [1, 1])
+
+
+def tail_records(next_valid, next_sof, next_miss, gap):
+    from bitacc import top
+    s, lanes = 256, 8
+    records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_miss=False),
+               dict(u=11, lane=1, valid=next_valid, sof=next_sof, eof=False, sb_miss=next_miss)]
+    cycles = np.arange(40)
+    cycles[11:] += gap
+    return top.next_head_miss(records, 0, cycles, s, lanes)
+
+
+def test_tail_status():
+    limit = 2 * 256 - 256 // 8
+    assert tail_records(True, True, False, 0) is False
+    assert tail_records(True, True, True, 0) is True
+    assert tail_records(True, True, False, limit - 1) is False
+    assert tail_records(True, True, False, limit) is True
+    assert tail_records(False, False, False, 0) is True
+    assert tail_records(True, False, False, 0) is True
+
+    # end of stream
+    from bitacc import top
+    records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_miss=False)]
+    assert top.next_head_miss(records, 0, np.arange(40), 256, 8) is True
