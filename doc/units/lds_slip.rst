@@ -138,7 +138,7 @@ The outcomes i = 1 to N - 1 are scanned in order against a reference r, which st
 - In 16-QAM and 64-QAM, when i < N - 1 and outcome i + 1 agrees with outcome r, outcome i is a lone pilot. It is skipped and r is kept.
 - Otherwise outcome i is the break a, and the scan ends.
 
-The break stands as a slip when a < N - 1, outcome a passes and every outcome from a + 1 to N - 1 agrees with outcome a. In every other case segments a - 1 to N - 1 are erased. The first erased segment is the cut c = a - 1, and c = N when nothing is cut. The tail rule never changes a turn.
+The break stands as a slip when a < N - 2, outcome a passes and every outcome from a + 1 to N - 1 agrees with outcome a, so at least two later pilots confirm it. In every other case segments a - 1 to N - 1 are erased. A slip that only the last pilot confirms is therefore turned from its closing pilot on but stays erased to the end of the sub-block. The first erased segment is the cut c = a - 1, and c = N when nothing is cut. The tail rule never changes a turn.
 
 In QPSK a pilot position read after a shift holds a QPSK data symbol, which passes with a random turn. The head checks of lds_fsync can pass by chance after a shift, so the in-body pilots are the main evidence, and a turn that the following pilot does not confirm ends the sub-block. A lone pilot is therefore not skipped in QPSK, and noise that turns one pilot erases the sub-block from the segment before that pilot. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
 
@@ -177,6 +177,10 @@ In QPSK a pilot position read after a shift holds a QPSK data symbol, which pass
      - any
      - 0 0 0 2 2 2 1 1
      - 2 to 7
+   * - 0 0 0 0 0 0 3 3
+     - any
+     - 0 0 0 0 0 0 3 3
+     - 5 to 7
    * - 0 0 0 0 0 0 0 2
      - any
      - 0 0 0 0 0 0 0 2
@@ -187,7 +191,7 @@ The turns and flags are kept per lane and polarization. The turn is applied on r
 Residual
 ~~~~~~~~
 
-A shift whose later pilots all pass with one turn other than the old one is indistinguishable from a slip in its own lane, and it is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. For m in-body pilots after the shift of a QPSK sub-block, the chance is (m - 1) (3/4) (1/4)^(m-1), that is 3/16 for m = 2, 3/32 for m = 3 and 9/256 for m = 4. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
+A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
 
 Side-table writes
 -----------------

@@ -245,7 +245,7 @@ def slip_decisions(outcomes, qam):
             anomaly = pilot
             break
     if anomaly is not None:
-        confirmed = anomaly < count - 1 and all(agree(later, anomaly) for later in range(anomaly + 1, count))
+        confirmed = anomaly < count - 2 and all(agree(later, anomaly) for later in range(anomaly + 1, count))
         if not confirmed:
             erase[anomaly - 1:] = [True] * (count - anomaly + 1)
     return turns, erase

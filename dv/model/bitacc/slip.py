@@ -73,8 +73,8 @@ def tail_cut(turn, passed, qam):
         anomaly = np.where(new, pilot, anomaly)
         found |= new
 
-    # a turn change stands only when every later pilot confirms it
-    confirmed = found & (anomaly < segments - 1)
+    # a turn change stands only when at least two later pilots and every later pilot confirm it
+    confirmed = found & (anomaly < segments - 2)
     start = np.minimum(anomaly, segments - 1)
     confirmed &= np.take_along_axis(passed, start[..., None], axis=-1)[..., 0]
     for pilot in range(2, segments):

@@ -69,7 +69,9 @@ def test_slip_turn_and_erasure():
     q = np.stack([-turned[..., 1], turned[..., 0]], axis=-1)
     turn, erase = slip.run(p, q, np.array([0x7FFF, 0x1234]), cfg, s)
     assert turn[0, 1].tolist() == [0, 0, 1, 1]
-    assert erase[0, 1].tolist() == [False, True, False, False]
+
+    # only the last pilot confirms the new turn, so the segments from the slip on stay erased
+    assert erase[0, 1].tolist() == [False, True, True, True]
     assert not erase[0, 0].any()
     assert not turn[1].any() and not erase[1].any()
 

@@ -40,7 +40,8 @@ CASES = [
     ("clean", [0, 0, 0, 0, 0, 0, 0, 0], None, [0] * 8, [0] * 8),
     ("clean turned head", [2, 2, 2, 2], None, [2] * 4, [0] * 4),
     ("slip", [0, 0, 0, 1, 1, 1, 1, 1], None, [0, 0, 0, 1, 1, 1, 1, 1], [0, 0, 1, 0, 0, 0, 0, 0]),
-    ("slip before last pilot", [0, 0, 0, 0, 0, 0, 3, 3], None, [0] * 6 + [3, 3], [0] * 5 + [1, 0, 0]),
+    ("slip before last two pilots", [0, 0, 0, 0, 0, 3, 3, 3], None, [0] * 5 + [3, 3, 3], [0] * 4 + [1, 0, 0, 0]),
+    ("slip confirmed by one pilot only", [0, 0, 0, 0, 0, 0, 3, 3], None, [0] * 6 + [3, 3], [0] * 5 + [1, 1, 1]),
     ("slip in the last body segment", [0, 0, 0, 1], None, [0, 0, 0, 1], [0, 0, 1, 1]),
     ("lone pilot qpsk", [0, 0, 0, 1, 0, 0, 0, 0], False, [0] * 8, [0, 0, 1, 1, 1, 1, 1, 1]),
     ("lone pilot qam", [0, 0, 0, 1, 0, 0, 0, 0], True, [0] * 8, [0, 0, 1, 1, 0, 0, 0, 0]),
@@ -82,6 +83,9 @@ def test_random_patterns_agree_and_never_apply_an_unconfirmed_turn():
                 assert pattern[segment] is not F and turns[segment] == pattern[segment]
                 if segment < count - 1:
                     assert pattern[segment + 1] == pattern[segment]
+                # a turn other than the head's needs two later pilots showing it
+                if turns[segment] != pattern[0] or pattern[0] is F:
+                    assert segment <= count - 3 or all(value == turns[segment] for value in pattern[-3:])
 
 
 def test_bitacc_run_erases_slip_segment_and_keeps_the_rest():
