@@ -130,7 +130,7 @@ A slip between the pilots s P and (s + 1) P therefore erases segment s, which ho
 Tail rule
 ~~~~~~~~~
 
-After a slip every later pilot of the sub-block shows the new turn. After a symbol shift the pilot positions hold data, so the turns jump from pilot to pilot and, in 16-QAM and 64-QAM, most pilots fail. The tail rule looks for the first break in the outcomes and accepts it only as a slip that every later pilot confirms.
+After a slip every later pilot of the sub-block shows the new turn. After a symbol shift the pilot positions hold data, so the turns jump from pilot to pilot and, in 16-QAM and 64-QAM, most pilots fail. The tail rule looks for the first break in the outcomes and accepts it only as a slip that at least two later pilots and every later pilot confirm.
 
 The outcomes i = 1 to N - 1 are scanned in order against a reference r, which starts at r = 0:
 
@@ -158,7 +158,7 @@ In QPSK a pilot position read after a shift holds a QPSK data symbol, which pass
      - 0 0 0 0 0 0 0 0
      - 2 to 7
    * - 0 0 0 1 0 0 0 0
-     - QAM
+     - 16-QAM, 64-QAM
      - 0 0 0 0 0 0 0 0
      - 2, 3
    * - 0 0 F 0 0 0 0 0
@@ -166,7 +166,7 @@ In QPSK a pilot position read after a shift holds a QPSK data symbol, which pass
      - 0 0 0 0 0 0 0 0
      - 1 to 7
    * - 0 0 F 0 0 0 0 0
-     - QAM
+     - 16-QAM, 64-QAM
      - 0 0 0 0 0 0 0 0
      - 1, 2
    * - 0 0 3 1 2 2 0 1
