@@ -161,6 +161,7 @@ The head that follows sub-block LANES - 1 in the stream is the first head of the
 The pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
 
 - two slips inside one segment cancel, so that both of its pilots agree;
+- a slip happens after the last in-body pilot of a sub-block, where no pilot of its lane reads it, and its slots keep the wrong quarter up to the head of the next sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well. The slip chapter gives the chance of the first part.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.

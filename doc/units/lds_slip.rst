@@ -193,6 +193,8 @@ Residual
 
 A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
 
+A slip after the last in-body pilot at S - P is read by no pilot of its lane. The last segment then keeps the turn of its opening pilot, and the slots from the slip to the end of the sub-block leave in the wrong quarter without erasure. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
+
 Side-table writes
 -----------------
 
