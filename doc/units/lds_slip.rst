@@ -121,11 +121,17 @@ With ``T_-1 = 0``:
      - k_(N-1)
      - no
    * - N - 1
-     - otherwise
+     - outcome N - 1 passes and k_(N-1) differs from T_(N-2)
      - k_(N-1)
      - yes
+   * - N - 1
+     - outcome N - 1 fails
+     - T_(N-2)
+     - yes
 
-A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter.
+A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
+
+The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters, and ``lds_xpose_out`` also erases the slots next to it that the skew FIR reaches (interface chapter).
 
 Tail rule
 ~~~~~~~~~
@@ -140,7 +146,35 @@ The outcomes i = 1 to N - 1 are scanned in order against a reference r, which st
 
 The break stands as a slip when a < N - 2, outcome a passes and every outcome from a + 1 to N - 1 agrees with outcome a, so at least two later pilots confirm it. In every other case segments a - 1 to N - 1 are erased. A slip that only the last pilot confirms is therefore turned from its closing pilot on but stays erased to the end of the sub-block. The first erased segment is the cut c = a - 1, and c = N when nothing is cut. The tail rule never changes a turn.
 
-In QPSK a pilot position read after a shift holds a QPSK data symbol, which passes with a random turn. The head checks of lds_fsync can pass by chance after a shift, so the in-body pilots are the main evidence, and a turn that the following pilot does not confirm ends the sub-block. A lone pilot is therefore not skipped in QPSK, and noise that turns one pilot erases the sub-block from the segment before that pilot. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
+In QPSK a pilot position read after a shift holds a QPSK data symbol, which passes with a random turn. The head checks of lds_fsync can pass by chance after a shift, so the in-body pilots are the main evidence, and a turn that the following pilot does not confirm ends the sub-block. A lone pilot is therefore not skipped in QPSK, and noise that turns one pilot erases the sub-block from the segment before that pilot. The next head check cannot be used to skip such a pilot instead, because it is made long after the side table is written and can itself pass by chance after a shift.
+
+Noise alone therefore erases more in QPSK than the segment rule would. A turned pilot i (i = 1 to N - 1) erases N - i + 1 segments, so with p the chance that noise turns one in-body pilot the expected erased fraction of the segments is p (N (N + 1)/2 - 1)/N, against p (2N - 2)/N for the segment rule alone. A pilot has the amplitude of a data symbol, so p is the symbol error rate, about twice the BER.
+
+.. list-table:: Erased fraction from noise in QPSK at a BER of 1e-3 (p = 2e-3)
+   :header-rows: 1
+
+   * - S, P
+     - N
+     - Tail and segment rule
+     - Segment rule alone
+   * - 512, 32
+     - 16
+     - 1.7 %
+     - 0.38 %
+   * - 512, 64 and 256, 32
+     - 8
+     - 0.88 %
+     - 0.35 %
+   * - 512, 128 and 256, 64
+     - 4
+     - 0.45 %
+     - 0.3 %
+   * - 256, 128
+     - 2
+     - 0.2 %
+     - 0.2 %
+
+These erasures are not data errors, and the FEC sees them as erased slots. At the QPSK acceptance SNR, noise alone must not erase more than 2 % of the segments at S = 512 and P = 64, counted by ``top_directed8/qpsk_erasure`` from the second output superframe to the one before the last. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot)
    :header-rows: 1
@@ -185,6 +219,10 @@ In QPSK a pilot position read after a shift holds a QPSK data symbol, which pass
      - any
      - 0 0 0 0 0 0 0 2
      - 6, 7
+   * - 1 1 1 1 1 1 1 F
+     - any
+     - 1 1 1 1 1 1 1 1
+     - 6, 7
 
 The turns and flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
 
@@ -205,7 +243,7 @@ The cut depends on every later pilot of the sub-block, so it is written once, wi
 Statistics
 ----------
 
-``slip_mon_stat`` gives per polarization the number of lanes with each event in one cycle. The counts of a side write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
+``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +255,9 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule, and at the last write one more for every lane whose cut c is below N
+     - segments written with the erasure flag of the segment rule, and at the last write of a superframe one more for every lane whose cut c is below N
 
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, and that a write never happens outside a superframe.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, and that a write never happens outside a superframe.

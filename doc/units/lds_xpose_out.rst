@@ -48,7 +48,7 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES.
 
-Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``sb_miss``). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, and a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane. It lives in flops.
+Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``sb_miss``). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, and a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane. It lives in flops. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
@@ -58,14 +58,17 @@ After reset the first superframe goes to buffer 0, and the buffer toggles at eve
 Tail status
 -----------
 
-The tail status erases sub-block LANES - 1 (interface chapter). It is produced by lds_xpose_in, which sees the aligned stream and knows which superframes it accepted. For every accepted superframe whose eof beat was written, lds_xpose_in issues exactly one ``xin_xout_tail`` pulse, in superframe order:
+The tail status erases sub-block LANES - 1 (interface chapter). It is produced by lds_xpose_in, which sees the aligned stream and knows which superframes it accepted. For every accepted superframe whose eof beat was written, lds_xpose_in issues exactly one ``xin_xout_tail`` pulse, in superframe order, decided by the first valid beat after that eof beat:
 
-- at the next sof beat, when it arrives at most 2S - S/LANES cycles after that eof beat, with ``miss`` equal to its ``sb_miss``;
-- otherwise 2S - S/LANES + 1 cycles after the eof beat, or earlier at a valid beat that is not a sof, with ``miss`` set.
+- when it is a sof beat and arrives at most 2S - S/LANES cycles after the eof beat, the pulse comes with it and ``miss`` equals its ``sb_miss``;
+- when it is any other valid beat, the pulse comes with it and ``miss`` is set;
+- when no valid beat arrives within 2S - S/LANES cycles, the pulse comes 2S - S/LANES + 1 cycles after the eof beat with ``miss`` set.
 
-lds_xpose_out keeps the pulses in a FIFO of four entries and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row. The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
+S is that of the superframe whose eof beat was written. A sof beat leaves lds_fsync only in lock, and a new framing after a loss of lock always starts with beats in the verify state, which are valid and carry no sof. A hunt hit or a loss of lock between the eof beat and the next head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
 
-The pulse of a superframe always arrives before its pop. Let E be the cycle in which its eof beat leaves lds_fsync. Without gaps the first output beat leaves S + 78 cycles later (the measured latency of 2S + 86 from the first input beat, minus the S - 1 beats of the superframe and the 9 cycles of lds_fsync), and the row of sub-block LANES - 1 is selected 3 cycles before its first beat leaves, at E + S + 78 + S - S/LANES - 3 = E + 2S - S/LANES + 75. The latest pulse concerns a sof beat that leaves lds_fsync at E + 2S - S/LANES, or is made by the timer one cycle later. It reaches lds_xpose_out through the lds_foe pipeline and one register in each transposer, which must take less than the 75 cycles left. It does, because lds_foe and the lanes together take 67 of the 86 cycles (lds_fsync 9, the input transposer 6 after the eof beat, the output transposer S + 5 after ``ctl.first``, less the S - 1 beats of the superframe). Gaps inside the superframe delay E and the readout alike, and gaps after it only shorten the time left to the head, which the limit already covers. At most three superframes have a pulse and no pop at the same time. The end-to-end latency does not change.
+lds_xpose_out writes the pulses into a FIFO of four entries and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row, which is 4 cycles before that beat leaves (c + 2 against c + 6 in the schedule below). The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
+
+The pulse of a superframe always arrives before its pop. Let E be the cycle in which its eof beat leaves lds_fsync. Without gaps the first output beat leaves S + 78 cycles later (the measured latency of 2S + 86 from the first input beat, minus the S - 1 beats of the superframe and the 9 cycles of lds_fsync), and the row of sub-block LANES - 1 is selected at E + S + 78 + S - S/LANES - 4 = E + 2S - S/LANES + 74. The latest pulse concerns a beat that leaves lds_fsync at E + 2S - S/LANES, or is made by the timer one cycle later. It reaches the FIFO through the lds_foe pipeline, the pulse register of lds_xpose_in and the FIFO write, which must take less than the 74 cycles left. It does, because lds_foe and the lanes together take 67 of the 86 cycles (lds_fsync 9, the input transposer 6 after the eof beat, the output transposer S + 5 after ``ctl.first``, less the S - 1 beats of the superframe). Gaps inside the superframe delay E and the readout alike, and gaps after it only shorten the time left to the head, which the limit already covers. At most three superframes have a pulse and no pop at the same time. The end-to-end latency does not change.
 
 
 Schedule
@@ -123,6 +126,8 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k < LANES - 1 and ``sb_miss[k + 1]``;
 - k = LANES - 1 and the popped tail status is a miss;
 - the side table erase bit of polarization pol, lane k and segment s;
-- s is at least the cut of polarization pol and lane k.
+- s is at least the cut of polarization pol and lane k;
+- the turn of polarization pol and lane k changes between segments s - 1 and s, and n mod P is 1 or 2;
+- s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
 
-A pilot slot therefore carries the erasure of the segment it opens. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the first two data slots after the closing pilot and, when the slip follows the opening pilot closely, the last two data slots before it. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.

@@ -230,7 +230,7 @@ def slip_decisions(outcomes, qam):
         else:
             turn, passed = outcomes[segment]
             erase.append(not passed or turn != previous)
-            previous = turn
+            previous = turn if passed else previous
         turns.append(previous)
 
     # first pilot that breaks the sequence, lone pilots excepted in 16-QAM and 64-QAM
@@ -278,7 +278,16 @@ def run_slip(p2, q2, pilots, config):
             outcomes = [(int(best[pol, lane]), not bool(failed[pol, lane])) for best, failed in checks]
             turns[pol, lane], erase[pol, lane] = slip_decisions(outcomes, tx.format_code(config.fmt) != 0)
     per_symbol = np.repeat(turns, period, axis=-1)
-    return turn(p2, q2, per_symbol), np.repeat(erase, period, axis=-1), turns
+    slot_erase = np.repeat(erase, period, axis=-1)
+
+    # the skew fir reaches two data slots past each pilot that bounds a segment followed by a turn change
+    for segment in range(segments - 1):
+        change = turns[..., segment] != turns[..., segment + 1]
+        closing = (segment + 1) * period
+        slot_erase[..., closing + 1:closing + 3] |= change[..., None]
+        if segment:
+            slot_erase[..., segment * period - 2:segment * period] |= change[..., None]
+    return turn(p2, q2, per_symbol), slot_erase, turns
 
 
 def run_skew(x, erase, accumulators, state, settings, config):

@@ -38,7 +38,8 @@ def agree(turn, passed, first, second):
 
 
 def segment_turns(turn, passed):
-    """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot."""
+    """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot
+    when that passes."""
     segments = turn.shape[-1]
     applied = np.zeros_like(turn)
     erase = np.zeros_like(passed)
@@ -49,7 +50,8 @@ def segment_turns(turn, passed):
             applied[..., segment] = np.where(clean, turn[..., segment], previous)
             erase[..., segment] = ~clean
         else:
-            applied[..., segment] = turn[..., segment]
+            # a failed last pilot has an arbitrary turn and keeps the previous one
+            applied[..., segment] = np.where(passed[..., segment], turn[..., segment], previous)
             erase[..., segment] = ~passed[..., segment] | (turn[..., segment] != previous)
         previous = applied[..., segment]
     return applied, erase

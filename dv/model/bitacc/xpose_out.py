@@ -4,6 +4,20 @@ from .bps import quarter_turn
 from .fixed import pilot_positions
 
 
+def turn_edges(turn, s, p_len):
+    """Slots the skew FIR reaches from a segment after which the turn changes: the two data slots after its closing
+    pilot and the two before its opening pilot. turn: (..., segments); returns (..., s)."""
+    edge = np.zeros(turn.shape[:-1] + (s,), dtype=bool)
+    for segment in range(turn.shape[-1] - 1):
+        change = (turn[..., segment] != turn[..., segment + 1])[..., None]
+        after = (segment + 1) * p_len
+        edge[..., after + 1:after + 3] |= change
+        if segment > 0:
+            before = segment * p_len
+            edge[..., before - 2:before] |= change
+    return edge
+
+
 def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
@@ -15,7 +29,7 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
 
     miss = np.asarray(sb_miss, dtype=bool)
     miss_next = np.concatenate([miss[1:], [bool(next_miss)]])
-    slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None]
+    slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None] | turn_edges(turn, s, p_len)
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)

@@ -56,10 +56,13 @@ def test_phase_step_corrected_at_next_pilot():
     wrong_at = np.flatnonzero(wrong)
     assert wrong_at.size and wrong_at.min() >= step_at and wrong_at.max() < step_at - 100 + 64 + 64
 
-    # the segment holding the step is erased, and nothing else
+    # the segment holding the step is erased, with the two data slots on either side that the skew fir reaches
     segment = np.zeros(result.erased.shape[1], dtype=bool)
-    segment[step_at - 100 + 64:step_at - 100 + 128] = True
-    assert np.array_equal(result.erased, np.stack([segment, segment]))
+    start = step_at - 100
+    segment[start + 64:start + 128] = True
+    edges = np.zeros_like(segment)
+    edges[[start + 62, start + 63, start + 129, start + 130]] = True
+    assert np.array_equal(result.erased, np.stack([segment | edges] * 2))
     assert not np.any(wrong & ~segment)
 
 

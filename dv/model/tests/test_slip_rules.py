@@ -59,6 +59,8 @@ CASES = [
     ("lone pilot after slip qam", [0, 0, 1, 1, 3, 1, 1], True, [0, 0, 1, 1, 1, 1, 1], [0, 1, 1, 1, 1, 1, 1]),
     ("two segments", [0, 1], None, [0, 1], [1, 1]),
     ("two segments clean", [1, 1], None, [1, 1], [0, 0]),
+    ("failed last pilot keeps the turn", [1, 1, 1, 1, 1, 1, 1, F], None, [1] * 8, [0] * 6 + [1, 1]),
+    ("failed last pilot after a slip", [0, 0, 2, 2, F], None, [0, 0, 2, 2, 2], [0, 1, 1, 1, 1]),
 ]
 
 
@@ -133,3 +135,16 @@ def test_tail_status():
     from bitacc import top
     records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_miss=False)]
     assert top.next_head_miss(records, 0, np.arange(40), 256, 8) is True
+
+
+def test_turn_edges_reach_two_data_slots_each_side():
+    from bitacc import xpose_out
+    s, period = 256, 32
+    turn = np.array([0, 0, 0, 1, 1, 1, 1, 2])
+    edge = xpose_out.turn_edges(turn, s, period)
+    expected = np.zeros(s, dtype=bool)
+    # a change after segment 2 and after segment 6
+    expected[[97, 98, 62, 63, 225, 226, 190, 191]] = True
+    assert np.array_equal(edge, expected)
+    assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), s, period).any()
+
