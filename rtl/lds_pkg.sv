@@ -22,6 +22,7 @@ package lds_pkg;
   localparam int unsigned SEG_MAX = (S_MAX >= P_MIN) ? S_MAX / P_MIN : 1;
   localparam int unsigned SEG_W = (SEG_MAX > 1) ? $clog2(SEG_MAX) : 1;
   localparam int unsigned LFSR_W = 15;
+  localparam int unsigned TAIL_DEPTH = 4;
 
   // word widths
   localparam int unsigned IQ_W = 10;
@@ -174,13 +175,21 @@ package lds_pkg;
     logic buf_id;
   } lane_ctl_t;
 
-  // side table write from lds_slip
+  // side table write from lds_slip, the cut is valid with last
   typedef struct packed {
     logic valid;
+    logic last;
     logic [SEG_W-1:0] seg;
     logic [POLS-1:0][LANES-1:0][1:0] turn;
     logic [POLS-1:0][LANES-1:0] erase;
+    logic [POLS-1:0][LANES-1:0][SEG_W:0] cut;
   } side_wr_t;
+
+  // tail status of a written superframe, the head check that follows it
+  typedef struct packed {
+    logic valid;
+    logic miss;
+  } tail_t;
 
   // natural-order corrected stream behind xpose_out and skew
   typedef struct packed {

@@ -16,7 +16,7 @@ module lds_slip
 
   localparam int unsigned GROUP = (LANES < 16) ? LANES : 16;
   localparam int unsigned GROUPS = LANES / GROUP;
-  localparam int unsigned GROUP_W = $clog2(GROUP + 1);
+  localparam int unsigned GROUP_W = $clog2(2 * GROUP + 1);
   localparam int unsigned P_SHIFT_W = 3;
   localparam int unsigned DECIDE_STAGE = WRITE_STAGE - 1;
 
@@ -58,6 +58,7 @@ module lds_slip
   logic is_body;
   logic is_last;
   logic [SEG_W-1:0] close_seg;
+  logic [SEG_W:0] segments;
   logic [LEVEL_W-1:0] level;
   logic [LEVEL_W-1:0] margin;
 
@@ -70,6 +71,7 @@ module lds_slip
     is_body = bps_slip_ctl.valid && bps_slip_ctl.j != '0 && (bps_slip_ctl.j & period_mask) == '0;
     is_last = is_body && (SYM_W + 1)'(bps_slip_ctl.j) == last_pilot;
     close_seg = SEG_W'((bps_slip_ctl.j >> frame.p_shift) - 1'b1);
+    segments = (SEG_W + 1)'(length >> frame.p_shift);
     case (frame.fmt)
       FMT_QAM16: begin
         level  = LEVEL_W'(3 << 5);
@@ -119,29 +121,35 @@ module lds_slip
   assign lane_cmd = '{
           pilot: is_head || is_body,
           first: bps_slip_ctl.first,
+          qam: frame.fmt != FMT_QPSK,
           level: level,
           margin: margin,
+          segments: segments,
           pick: head_q[1] || body_q[1],
           head: head_q[2],
           head_first: head_first_q[2],
           head_end: head_end_q[2],
           body: body_q[2],
+          body_last: last_q[2],
+          seg: seg_q[2],
           last_write: last_q[3]
       };
 
   // lanes
   logic [POLS-1:0][LANES-1:0][1:0] side_turn;
   logic [POLS-1:0][LANES-1:0] side_erase;
+  logic [POLS-1:0][LANES-1:0][SEG_W:0] side_cut;
   logic [POLS-1:0][LANES-1:0] stat_slip;
   logic [POLS-1:0][LANES-1:0] stat_fail;
-  logic [POLS-1:0][LANES-1:0] stat_erased;
+  logic [POLS-1:0][LANES-1:0][1:0] stat_erased;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [POLS-1:0][1:0] turn;
     logic [POLS-1:0] erase;
+    logic [POLS-1:0][SEG_W:0] cut;
     logic [POLS-1:0] slip;
     logic [POLS-1:0] fail;
-    logic [POLS-1:0] erased;
+    logic [POLS-1:0][1:0] erased;
 
     lds_slip_lane u_lane (
         .clk             (clk),
@@ -151,6 +159,7 @@ module lds_slip
         .bps_lane_pq     ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
         .lane_side_turn  (turn),
         .lane_side_erase (erase),
+        .lane_side_cut   (cut),
         .lane_stat_slip  (slip),
         .lane_stat_fail  (fail),
         .lane_stat_erased(erased)
@@ -159,6 +168,7 @@ module lds_slip
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
       assign side_turn[pol][lane]   = turn[pol];
       assign side_erase[pol][lane]  = erase[pol];
+      assign side_cut[pol][lane]    = cut[pol];
       assign stat_slip[pol][lane]   = slip[pol];
       assign stat_fail[pol][lane]   = fail[pol];
       assign stat_erased[pol][lane] = erased[pol];
@@ -167,14 +177,17 @@ module lds_slip
 
   // side table writes
   logic write_q;
+  logic write_last_q;
   logic [SEG_W-1:0] write_seg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
+      write_last_q <= 1'b0;
       write_seg_q <= '0;
     end else begin
       write_q <= body_q[2] || last_q[3];
+      write_last_q <= last_q[3];
       if (body_q[2]) begin
         write_seg_q <= seg_q[2];
       end else if (last_q[3]) begin
@@ -185,9 +198,11 @@ module lds_slip
 
   assign slip_xout_side = '{
           valid: write_q,
+          last: write_last_q,
           seg: write_seg_q,
           turn: side_turn,
-          erase: side_erase
+          erase: side_erase,
+          cut: side_cut
       };
 
   // event counts, one adder tree level per stage
@@ -195,14 +210,22 @@ module lds_slip
   logic [POLS-1:0][GROUPS-1:0][GROUP_W-1:0] fail_part_q;
   logic [POLS-1:0][GROUPS-1:0][GROUP_W-1:0] erased_part_q;
 
-  function automatic logic [GROUP_W-1:0] count_group(input logic [LANES-1:0] bits,
+  function automatic logic [GROUP_W-1:0] count_group(input logic [LANES-1:0][1:0] values,
                                                      input int unsigned group);
     logic [GROUP_W-1:0] total;
     total = '0;
     for (int unsigned index = 0; index < GROUP; index++) begin
-      total = total + GROUP_W'(bits[group*GROUP+index]);
+      total = total + GROUP_W'(values[group*GROUP+index]);
     end
     return total;
+  endfunction
+
+  function automatic logic [LANES-1:0][1:0] widen(input logic [LANES-1:0] bits);
+    logic [LANES-1:0][1:0] values;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      values[lane] = 2'(bits[lane]);
+    end
+    return values;
   endfunction
 
   function automatic logic [CNT_W-1:0] count_all(input logic [GROUPS-1:0][GROUP_W-1:0] parts);
@@ -223,8 +246,8 @@ module lds_slip
     end else begin
       for (int pol = 0; pol < POLS; pol++) begin
         for (int unsigned group = 0; group < GROUPS; group++) begin
-          slip_part_q[pol][group]   <= count_group(stat_slip[pol], group);
-          fail_part_q[pol][group]   <= count_group(stat_fail[pol], group);
+          slip_part_q[pol][group]   <= count_group(widen(stat_slip[pol]), group);
+          fail_part_q[pol][group]   <= count_group(widen(stat_fail[pol]), group);
           erased_part_q[pol][group] <= count_group(stat_erased[pol], group);
         end
         slip_mon_stat.slips[pol] <= count_all(slip_part_q[pol]);

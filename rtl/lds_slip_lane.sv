@@ -2,16 +2,17 @@ module lds_slip_lane
   import lds_pkg::*;
   import lds_slip_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  slip_cmd_t                   ctl_lane_cmd,
-    input  logic      [LFSR_W-1:0]      tag_lane_lfsr,
-    input  pq_t       [  POLS-1:0]      bps_lane_pq,
-    output logic      [  POLS-1:0][1:0] lane_side_turn,
-    output logic      [  POLS-1:0]      lane_side_erase,
-    output logic      [  POLS-1:0]      lane_stat_slip,
-    output logic      [  POLS-1:0]      lane_stat_fail,
-    output logic      [  POLS-1:0]      lane_stat_erased
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  slip_cmd_t                       ctl_lane_cmd,
+    input  logic      [LFSR_W-1:0]          tag_lane_lfsr,
+    input  pq_t       [  POLS-1:0]          bps_lane_pq,
+    output logic      [  POLS-1:0][    1:0] lane_side_turn,
+    output logic      [  POLS-1:0]          lane_side_erase,
+    output logic      [  POLS-1:0][SEG_W:0] lane_side_cut,
+    output logic      [  POLS-1:0]          lane_stat_slip,
+    output logic      [  POLS-1:0]          lane_stat_fail,
+    output logic      [  POLS-1:0][    1:0] lane_stat_erased
 );
 
   /*verilator no_inline_module*/
@@ -127,10 +128,92 @@ module lds_slip_lane
       head_pass = votes[head_turn] >= VOTE_W'(HEAD_PASS);
     end
 
+    // outcome of a body pilot against the opening pilot, the reference and the break
+    logic agree_open;
+    logic agree_ref;
+    logic agree_held;
+    logic agree_break;
+
+    // tail rule state
+    logic [1:0] ref_turn_q;
+    logic ref_pass_q;
+    logic held_q;
+    logic [1:0] held_turn_q;
+    logic held_pass_q;
+    logic [SEG_W-1:0] held_cut_q;
+    logic break_q;
+    logic [1:0] break_turn_q;
+    logic break_pass_q;
+    logic [SEG_W-1:0] cut_q;
+    logic [1:0] later_q;
+    logic confirm_q;
+    logic cut_taken;
+
+    assign agree_ref   = pass_s2 && ref_pass_q && turn_s2 == ref_turn_q;
+    assign agree_held  = pass_s2 && held_pass_q && turn_s2 == held_turn_q;
+    assign agree_break = pass_s2 && break_pass_q && turn_s2 == break_turn_q;
+    assign cut_taken   = break_q && !(later_q == 2'd2 && confirm_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ref_turn_q <= '0;
+        ref_pass_q <= 1'b0;
+        held_q <= 1'b0;
+        held_turn_q <= '0;
+        held_pass_q <= 1'b0;
+        held_cut_q <= '0;
+        break_q <= 1'b0;
+        break_turn_q <= '0;
+        break_pass_q <= 1'b0;
+        cut_q <= '0;
+        later_q <= '0;
+        confirm_q <= 1'b0;
+      end else if (ctl_lane_cmd.head_end) begin
+        ref_turn_q <= head_turn;
+        ref_pass_q <= head_pass;
+        held_q <= 1'b0;
+        break_q <= 1'b0;
+      end else if (ctl_lane_cmd.body) begin
+        if (break_q) begin
+          later_q   <= (later_q == 2'd2) ? later_q : later_q + 1'b1;
+          confirm_q <= confirm_q && agree_break;
+        end else if (held_q) begin
+          // the held pilot was lone when this one agrees with the reference, else it is the break
+          held_q <= 1'b0;
+          if (agree_ref) begin
+            ref_turn_q <= turn_s2;
+          end else begin
+            break_q <= 1'b1;
+            break_turn_q <= held_turn_q;
+            break_pass_q <= held_pass_q;
+            cut_q <= held_cut_q;
+            later_q <= 2'd1;
+            confirm_q <= agree_held;
+          end
+        end else if (agree_ref) begin
+          ref_turn_q <= turn_s2;
+        end else if (ctl_lane_cmd.qam && !ctl_lane_cmd.body_last) begin
+          held_q <= 1'b1;
+          held_turn_q <= turn_s2;
+          held_pass_q <= pass_s2;
+          held_cut_q <= ctl_lane_cmd.seg;
+        end else begin
+          break_q <= 1'b1;
+          break_turn_q <= turn_s2;
+          break_pass_q <= pass_s2;
+          cut_q <= ctl_lane_cmd.seg;
+          later_q <= 2'd0;
+          confirm_q <= 1'b1;
+        end
+      end
+    end
+
     // segment turns
     logic [1:0] open_turn_q;
     logic open_fail_q;
     logic [1:0] applied_q;
+
+    assign agree_open = pass_s2 && !open_fail_q && turn_s2 == open_turn_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -140,13 +223,14 @@ module lds_slip_lane
         applied_q <= '0;
         lane_side_turn[pol] <= '0;
         lane_side_erase[pol] <= 1'b0;
+        lane_side_cut[pol] <= '0;
         lane_stat_slip[pol] <= 1'b0;
         lane_stat_fail[pol] <= 1'b0;
-        lane_stat_erased[pol] <= 1'b0;
+        lane_stat_erased[pol] <= '0;
       end else begin
         lane_stat_slip[pol]   <= 1'b0;
         lane_stat_fail[pol]   <= 1'b0;
-        lane_stat_erased[pol] <= 1'b0;
+        lane_stat_erased[pol] <= '0;
         if (ctl_lane_cmd.head) begin
           votes_q <= votes;
         end
@@ -158,22 +242,28 @@ module lds_slip_lane
         end
         if (ctl_lane_cmd.body) begin
           logic [1:0] applied;
-          applied = (turn_s2 == open_turn_q) ? open_turn_q : applied_q;
+          applied = agree_open ? open_turn_q : applied_q;
           open_turn_q <= turn_s2;
           open_fail_q <= !pass_s2;
           applied_q <= applied;
           lane_side_turn[pol] <= applied;
-          lane_side_erase[pol] <= open_fail_q || !pass_s2;
+          lane_side_erase[pol] <= !agree_open;
           lane_stat_slip[pol] <= applied != applied_q;
           lane_stat_fail[pol] <= !pass_s2;
-          lane_stat_erased[pol] <= open_fail_q || !pass_s2;
+          lane_stat_erased[pol] <= {1'b0, !agree_open};
         end
+        // a failed last pilot keeps the previous turn, its own is arbitrary
         if (ctl_lane_cmd.last_write) begin
-          applied_q <= open_turn_q;
-          lane_side_turn[pol] <= open_turn_q;
-          lane_side_erase[pol] <= open_fail_q || open_turn_q != applied_q;
-          lane_stat_slip[pol] <= open_turn_q != applied_q;
-          lane_stat_erased[pol] <= open_fail_q || open_turn_q != applied_q;
+          logic [1:0] applied;
+          logic erase;
+          applied = open_fail_q ? applied_q : open_turn_q;
+          erase   = open_fail_q || open_turn_q != applied_q;
+          applied_q <= applied;
+          lane_side_turn[pol] <= applied;
+          lane_side_erase[pol] <= erase;
+          lane_side_cut[pol] <= cut_taken ? {1'b0, cut_q} : ctl_lane_cmd.segments;
+          lane_stat_slip[pol] <= applied != applied_q;
+          lane_stat_erased[pol] <= 2'(erase) + 2'(cut_taken);
         end
       end
     end

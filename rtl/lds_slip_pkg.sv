@@ -15,13 +15,17 @@ package lds_slip_pkg;
   typedef struct packed {
     logic pilot;
     logic first;
+    logic qam;
     logic [LEVEL_W-1:0] level;
     logic [LEVEL_W-1:0] margin;
+    logic [SEG_W:0] segments;
     logic pick;
     logic head;
     logic head_first;
     logic head_end;
     logic body;
+    logic body_last;
+    logic [SEG_W-1:0] seg;
     logic last_write;
   } slip_cmd_t;
 

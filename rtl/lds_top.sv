@@ -49,6 +49,7 @@ module lds_top
   lane_ctl_t   xin_pll_ctl;
   beat_t       xin_pll_data;
   sf_tag_t     xin_pll_tag;
+  tail_t       xin_xout_tail;
   lane_ctl_t   pll_bps_ctl;
   lanes_pq_t   pll_bps_pq;
   sf_tag_t     pll_bps_tag;
@@ -174,6 +175,7 @@ module lds_top
     .xin_pll_ctl      (xin_pll_ctl),
     .xin_pll_data     (xin_pll_data),
     .xin_pll_tag      (xin_pll_tag),
+    .xin_xout_tail    (xin_xout_tail),
     .xin_mon_stat     (xin_mon_stat)
   );
 
@@ -226,6 +228,7 @@ module lds_top
     .slip_xout_pq   (slip_xout_pq),
     .slip_xout_tag  (slip_xout_tag),
     .slip_xout_side (slip_xout_side),
+    .xin_xout_tail  (xin_xout_tail),
     .xout_skew_out  (xout_skew_out),
     .xout_skew_hdr  (xout_skew_hdr)
   );

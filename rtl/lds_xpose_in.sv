@@ -11,6 +11,7 @@ module lds_xpose_in
     output lane_ctl_t xin_pll_ctl,
     output beat_t     xin_pll_data,
     output sf_tag_t   xin_pll_tag,
+    output tail_t     xin_xout_tail,
     output xin_stat_t xin_mon_stat
 );
 
@@ -18,6 +19,7 @@ module lds_xpose_in
   localparam int unsigned HALF_SHIFT = FULL_SHIFT - 1;
   localparam int unsigned ADDR_W = $clog2(S_MAX);
   localparam int unsigned SINCE_W = $clog2(S_MAX + 1);
+  localparam int unsigned AGE_W = $clog2(2 * S_MAX + 2);
   localparam int unsigned BUFS = 2;
 
   typedef struct packed {
@@ -172,6 +174,43 @@ module lds_xpose_in
         since_done_q <= '0;
       end else if (since_done_q != SINCE_W'(S_MAX)) begin
         since_done_q <= since_done_q + 1'b1;
+      end
+    end
+  end
+
+  // tail status of the last written superframe, from the next head or from its absence
+  logic tail_pend_q;
+  logic tail_s_half_q;
+  logic [AGE_W-1:0] tail_age_q;
+  logic [AGE_W-1:0] tail_limit;
+  logic tail_late;
+  logic tail_issue;
+  tail_t tail_q;
+
+  assign tail_limit = tail_s_half_q ? AGE_W'(S_MAX - S_MAX / 2 / LANES) :
+                                      AGE_W'(2 * S_MAX - S_MAX / LANES);
+  assign tail_late = tail_age_q > tail_limit;
+  assign tail_issue = tail_pend_q && (foe_xin_nat.valid || tail_late);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_pend_q <= 1'b0;
+      tail_s_half_q <= 1'b0;
+      tail_age_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (complete) begin
+        tail_pend_q <= 1'b1;
+        tail_s_half_q <= write_s_half;
+        tail_age_q <= AGE_W'(1);
+      end else if (tail_issue) begin
+        tail_pend_q <= 1'b0;
+      end else if (tail_pend_q) begin
+        tail_age_q <= tail_age_q + 1'b1;
+      end
+      tail_q.valid <= tail_issue;
+      if (tail_issue) begin
+        tail_q.miss <= !sof_in || tail_late || foe_xin_nat.sb_miss;
       end
     end
   end
@@ -379,6 +418,7 @@ module lds_xpose_in
 
   assign xin_pll_ctl = ctl_r4;
   assign xin_pll_tag = tag_r4;
+  assign xin_xout_tail = tail_q;
   assign xin_pll_next_buf = next_buf;
   assign xin_pll_accept = accept;
 

@@ -10,6 +10,7 @@ module lds_xpose_out
     input  sf_tag_t   slip_xout_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  side_wr_t  slip_xout_side,
+    input  tail_t     xin_xout_tail,
     output out_t      xout_skew_out,
     output sf_hdr_t   xout_skew_hdr
 );
@@ -18,6 +19,9 @@ module lds_xpose_out
   localparam int unsigned HALF_SHIFT = FULL_SHIFT - 1;
   localparam int unsigned ADDR_W = $clog2(S_MAX);
   localparam int unsigned BUFS = 2;
+  localparam int unsigned CUT_W = SEG_W + 1;
+  localparam int unsigned TAIL_PTR_W = $clog2(TAIL_DEPTH);
+  localparam int unsigned TAIL_COUNT_W = $clog2(TAIL_DEPTH + 1);
 
   typedef struct packed {
     pq_t y;
@@ -31,6 +35,7 @@ module lds_xpose_out
   typedef struct packed {
     logic [POLS-1:0][SEG_MAX-1:0][1:0] turn;
     logic [POLS-1:0][SEG_MAX-1:0] erase;
+    logic [POLS-1:0][CUT_W-1:0] cut;
   } side_row_t;
 
   typedef struct packed {
@@ -88,6 +93,15 @@ module lds_xpose_out
   held_tag_t held_q[BUFS];
   side_row_t side_q[BUFS][LANES];
 
+  // tail status fifo
+  logic [TAIL_DEPTH-1:0] tail_miss_q;
+  logic [TAIL_PTR_W-1:0] tail_wr_q;
+  logic [TAIL_PTR_W-1:0] tail_rd_q;
+  logic [TAIL_COUNT_W-1:0] tail_count_q;
+  logic tail_pop;
+  logic tail_held_q;
+  logic tail_miss;
+
   // readout sequencer
   logic ro_start;
   logic ro_act_q;
@@ -112,7 +126,12 @@ module lds_xpose_out
   beat_ctl_t ctl_o4;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LANE_W-1:0] sub_block_o1;
+  logic tail_start_o1;
   side_row_t side_row_o2;
+  logic [POLS-1:0][SEG_MAX-1:0] seg_erase_o2;
+  logic [POLS-1:0][SEG_MAX-1:0] lead_edge_o2;
+  logic [POLS-1:0][SEG_MAX-1:0] trail_edge_o2;
+  logic [SYM_W-1:0] period_last_o2;
   logic sb_erase_o2;
   p_sel_e p_sel_o2;
   row_t rd_row_o3;
@@ -165,6 +184,9 @@ module lds_xpose_out
           for (int unsigned pol = 0; pol < POLS; pol++) begin
             side_q[buf_index][lane].turn[pol][slip_xout_side.seg] <= slip_xout_side.turn[pol][lane];
             side_q[buf_index][lane].erase[pol][slip_xout_side.seg] <= slip_xout_side.erase[pol][lane];
+            if (slip_xout_side.last) begin
+              side_q[buf_index][lane].cut[pol] <= slip_xout_side.cut[pol][lane];
+            end
           end
         end
       end
@@ -297,13 +319,92 @@ module lds_xpose_out
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_start_o1 <= 1'b0;
+    end else begin
+      tail_start_o1 <= ro_act_q && (ro_s_half_q ?
+          (ro_beat_q == BEAT_W'((LANES - 1) << HALF_SHIFT)) : (ro_beat_q == BEAT_W'((LANES - 1) << FULL_SHIFT)));
+    end
+  end
+
+  // tail status, one entry per written superframe, popped with the row of its last sub-block
+  assign tail_pop  = ctl_o1.valid && tail_start_o1;
+  assign tail_miss = tail_pop ? tail_miss_q[tail_rd_q] : tail_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_miss_q <= '0;
+      tail_wr_q <= '0;
+      tail_rd_q <= '0;
+      tail_count_q <= '0;
+      tail_held_q <= 1'b0;
+    end else begin
+      if (xin_xout_tail.valid) begin
+        tail_miss_q[tail_wr_q] <= xin_xout_tail.miss;
+        tail_wr_q <= tail_wr_q + 1'b1;
+      end
+      if (tail_pop) begin
+        tail_rd_q   <= tail_rd_q + 1'b1;
+        tail_held_q <= tail_miss_q[tail_rd_q];
+      end
+      if (xin_xout_tail.valid != tail_pop) begin
+        tail_count_q <= xin_xout_tail.valid ? tail_count_q + 1'b1 : tail_count_q - 1'b1;
+      end
+    end
+  end
+
   // side table row and sub-block erasure
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
       side_row_o2 <= side_q[ctl_o1.buf_id][sub_block_o1];
-      sb_erase_o2 <= held_q[ctl_o1.buf_id].sb_miss[sub_block_o1] ||
-          ((sub_block_o1 != LANE_W'(LANES - 1)) && held_q[ctl_o1.buf_id].sb_miss[sub_block_o1+1'b1]);
+      if (sub_block_o1 == LANE_W'(LANES - 1)) begin
+        sb_erase_o2 <= held_q[ctl_o1.buf_id].sb_miss[sub_block_o1] || tail_miss;
+      end else begin
+        sb_erase_o2 <= held_q[ctl_o1.buf_id].sb_miss[sub_block_o1] ||
+            held_q[ctl_o1.buf_id].sb_miss[sub_block_o1+1'b1];
+      end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
+    end
+  end
+
+  // segments from the cut on
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned seg = 0; seg < SEG_MAX; seg++) begin
+        seg_erase_o2[pol][seg] = side_row_o2.erase[pol][seg] || (CUT_W'(seg) >= side_row_o2.cut[pol]);
+      end
+    end
+  end
+
+  // turn changes inside the superframe, and the segments whose edge slots the skew fir reaches from them
+  always_comb begin
+    logic [SYM_W:0] length;
+    logic [SEG_W:0] segments;
+    logic [POLS-1:0][SEG_MAX:0] change;
+    length = ctl_o2.s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
+    case (p_sel_o2)
+      PSEL_64: begin
+        segments = (SEG_W + 1)'(length >> 6);
+        period_last_o2 = SYM_W'(63);
+      end
+      PSEL_128: begin
+        segments = (SEG_W + 1)'(length >> 7);
+        period_last_o2 = SYM_W'(127);
+      end
+      default: begin
+        segments = (SEG_W + 1)'(length >> 5);
+        period_last_o2 = SYM_W'(31);
+      end
+    endcase
+    change = '0;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned seg = 0; seg + 1 < SEG_MAX; seg++) begin
+        change[pol][seg] = (side_row_o2.turn[pol][seg] != side_row_o2.turn[pol][seg+1]) &&
+            ((SEG_W + 1)'(seg + 1) < segments);
+      end
+      lead_edge_o2[pol]  = SEG_MAX'({change[pol], 1'b0});
+      trail_edge_o2[pol] = SEG_MAX'(change[pol] >> 1);
     end
   end
 
@@ -315,6 +416,8 @@ module lds_xpose_out
         logic [SYM_W-1:0] symbol;
         logic [SYM_W-1:0] in_segment;
         logic [SEG_W-1:0] segment;
+        logic lead;
+        logic trail;
         if (ctl_o2.s_half) begin
           symbol = (SYM_W'(ctl_o2.beat & BEAT_W'(S_MAX / 2 / LANES - 1)) << LANE_W) | SYM_W'(slot);
         end else begin
@@ -334,10 +437,13 @@ module lds_xpose_out
             in_segment = symbol & SYM_W'(31);
           end
         endcase
+        lead  = (in_segment == SYM_W'(1)) || (in_segment == SYM_W'(2));
+        trail = (in_segment | SYM_W'(1)) == period_last_o2;
         pilot_o3[slot] <= (symbol < SYM_W'(HEAD_PILOTS)) || (in_segment == '0);
         for (int unsigned pol = 0; pol < POLS; pol++) begin
-          turn_o3[pol][slot]  <= side_row_o2.turn[pol][segment];
-          erase_o3[pol][slot] <= sb_erase_o2 || side_row_o2.erase[pol][segment];
+          turn_o3[pol][slot] <= side_row_o2.turn[pol][segment];
+          erase_o3[pol][slot] <= sb_erase_o2 || seg_erase_o2[pol][segment] ||
+              (lead && lead_edge_o2[pol][segment]) || (trail && trail_edge_o2[pol][segment]);
         end
       end
     end
