@@ -49,7 +49,7 @@ lds_iqest estimates C per polarization by LMS from decimated PLL slicer errors. 
 Cycle slips
 -----------
 
-lds_slip checks every pilot of every lane on the BPS output and finds the quarter turn k that brings it closest to its known value, and whether even that fails. A segment runs from one pilot position that is a multiple of P (or the head) to the next. A segment whose opening and closing pilots pass with the same turn takes that turn. Every other segment is erased and keeps the previous segment's turn, so the segment in which a slip happens is flagged, a slip is corrected from the first pilot after it, and one wrong pilot turns nothing. The last segment of a sub-block has no closing pilot in its lane. It takes its opening pilot's k and is erased when that differs from the previous segment's turn, and a failed last pilot keeps the previous turn and erases the segment. A symbol shift makes the pilot positions hold data, so their turns jump from pilot to pilot. A turn change that is not confirmed by at least two later pilots and by every later pilot of the sub-block therefore erases the sub-block from the segment before it to its end, and in QPSK a single turned pilot does the same. The turns and erasures go into a side table that travels with the output buffer, and xpose_out applies them on readout. It also erases the two data slots on either side of a segment after which the turn changes, because the skew FIR would carry its wrong-quarter symbols into them. A sub-block is also erased when the head check of its own head or of the head after it misses, and for the last sub-block of a superframe that is the first head of the next superframe.
+lds_slip checks every pilot of every lane on the BPS output and finds the quarter turn k that brings it closest to its known value, and whether even that fails. A segment runs from one pilot position that is a multiple of P (or the head) to the next. A segment whose opening and closing pilots pass with the same turn takes that turn. Every other segment is erased and keeps the previous segment's turn, so the segment in which a slip happens is flagged, a slip is corrected from the first pilot after it, and one wrong pilot turns nothing. The last segment of a sub-block has no closing pilot in its lane. It takes its opening pilot's k and is erased when that differs from the previous segment's turn, and a failed last pilot keeps the previous turn and erases the segment. A symbol shift makes the pilot positions hold data, so their turns jump from pilot to pilot. A turn change that is not confirmed by at least two later pilots and by every later pilot of the sub-block therefore erases the sub-block from the segment before it to its end, and in QPSK a single turned pilot does the same. The turns and erasures go into a side table that travels with the output buffer, and xpose_out applies them on readout. It also erases the slots next to a segment after which the turn changes, because the skew FIR would carry its wrong-quarter symbols into them. A sub-block is also erased when the head check of its own head or of the head after it misses, and for the last sub-block of a superframe that is the first head of the next superframe.
 
 Back end
 --------

@@ -155,7 +155,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, or the pilots of the sub-block show a symbol shift before it (the slip chapter gives the rules);
-- the slot is one of the two data slots on either side of a segment after which the turn changes, which the skew FIR reaches from that segment (the lds_xpose_out chapter gives the slots).
+- the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that (the lds_xpose_out chapter gives the slots).
 
 The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
 

@@ -78,6 +78,15 @@ Features
    * - Pilot failed and segment erased
      - ``slip`` (``wrong_pilot``, ``fail_pilot``), ``top_directed8/deletion``
      - ``pilot_failed``, ``segment_erased``
+   * - Segment and tail rules on the worked examples
+     - ``slip/table``
+     - ``-``
+   * - Tail status of the last sub-block, FIFO and turn-edge slots
+     - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``)
+     - ``-``
+   * - Segments erased by noise alone in QPSK
+     - ``top_directed8/qpsk_erasure``
+     - ``-``
    * - Skew equalizer adaptation, freeze and load
      - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``)
      - ``-``

@@ -437,7 +437,7 @@ module lds_xpose_out
             in_segment = symbol & SYM_W'(31);
           end
         endcase
-        lead  = (in_segment == SYM_W'(1)) || (in_segment == SYM_W'(2));
+        lead  = in_segment < SYM_W'(3);
         trail = (in_segment | SYM_W'(1)) == period_last_o2;
         pilot_o3[slot] <= (symbol < SYM_W'(HEAD_PILOTS)) || (in_segment == '0);
         for (int unsigned pol = 0; pol < POLS; pol++) begin

@@ -131,7 +131,7 @@ With ``T_-1 = 0``:
 
 A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
 
-The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters, and ``lds_xpose_out`` also erases the slots next to it that the skew FIR reaches (interface chapter).
+The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters, and ``lds_xpose_out`` also erases the slots next to it that the skew FIR reaches.
 
 Tail rule
 ~~~~~~~~~

@@ -138,6 +138,17 @@ def slot_symbols(frames, lanes):
     return np.concatenate(rows) if rows else np.zeros((0, lanes), np.int64)
 
 
+def erased_segments(frames, period, lanes):
+    """Erased segments and all segments of the given superframes, each polarization and sub-block apart."""
+    erased = 0
+    counted = 0
+    for frame in frames:
+        opening = frame["erase"].reshape(2, lanes, frame["s"])[..., ::period].astype(bool)
+        erased += int(opening.sum())
+        counted += opening.size
+    return erased, counted
+
+
 def hard_errors(frames, received, m, mask_rows, lanes):
     errors = 0
     bits = 0
@@ -162,7 +173,6 @@ def build(name, out, lanes, reference=None):
     writes, frames, sim_events, dropped = simulate(case, received, cfg, lanes)
     meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
 
-    # slots between a phase step and the next pilot may stay turned, so they are left out of the counts
     # a slot counts when the transmitter sent data there and the block framed it as data, because a shifted
     # stream puts data symbols under the block's pilot slots
     symbols = slot_symbols(frames, lanes)
@@ -171,9 +181,6 @@ def build(name, out, lanes, reference=None):
         if frames else np.zeros((0, lanes), bool)
     data_rows = ~sent_pilot & ~framed_pilot
     mask_rows = np.concatenate([data_rows, data_rows], axis=1)
-    for position, _ in case.phase_steps:
-        excluded = (symbols >= position) & (symbols < next_pilot(case, position))
-        mask_rows &= np.concatenate([~excluded, ~excluded], axis=1)
     # C needs some superframes to converge, so a BER comparison starts later
     warm_up = int(events.get("count_from_superframe", 0))
     mask_rows[:sum(frame["s"] for frame in frames[:warm_up])] = False
@@ -187,6 +194,12 @@ def build(name, out, lanes, reference=None):
         keys["expect_dropped"] = dropped
     if "ber_max_errors" in events:
         keys["ber_max_errors"] = int(events["ber_max_errors"])
+    if events.get("erasure_count"):
+        keys["erasure_count"] = 1
+        keys["erasure_limit_permille"] = int(events["erasure_limit_permille"])
+        erased, counted = erased_segments(frames[1:-1], case.p, lanes)
+        keys["model_erased_segments"] = erased
+        keys["model_counted_segments"] = counted
     errors, bits = hard_errors(frames, received, cfg.m, mask_rows, lanes)
     keys["model_ber_errors"] = errors
     keys["model_ber_bits"] = bits

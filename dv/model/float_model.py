@@ -280,11 +280,11 @@ def run_slip(p2, q2, pilots, config):
     per_symbol = np.repeat(turns, period, axis=-1)
     slot_erase = np.repeat(erase, period, axis=-1)
 
-    # the skew fir reaches two data slots past each pilot that bounds a segment followed by a turn change
+    # the skew fir reaches three slots to each side of a segment followed by a turn change
     for segment in range(segments - 1):
         change = turns[..., segment] != turns[..., segment + 1]
         closing = (segment + 1) * period
-        slot_erase[..., closing + 1:closing + 3] |= change[..., None]
+        slot_erase[..., closing:closing + 3] |= change[..., None]
         if segment:
             slot_erase[..., segment * period - 2:segment * period] |= change[..., None]
     return turn(p2, q2, per_symbol), slot_erase, turns

@@ -5,13 +5,13 @@ from .fixed import pilot_positions
 
 
 def turn_edges(turn, s, p_len):
-    """Slots the skew FIR reaches from a segment after which the turn changes: the two data slots after its closing
-    pilot and the two before its opening pilot. turn: (..., segments); returns (..., s)."""
+    """Slots the skew FIR reaches from a segment after which the turn changes: its closing pilot and the two data
+    slots after it, and the two data slots before its opening pilot. turn: (..., segments); returns (..., s)."""
     edge = np.zeros(turn.shape[:-1] + (s,), dtype=bool)
     for segment in range(turn.shape[-1] - 1):
         change = (turn[..., segment] != turn[..., segment + 1])[..., None]
         after = (segment + 1) * p_len
-        edge[..., after + 1:after + 3] |= change
+        edge[..., after:after + 3] |= change
         if segment > 0:
             before = segment * p_len
             edge[..., before - 2:before] |= change

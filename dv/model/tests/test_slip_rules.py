@@ -137,14 +137,14 @@ def test_tail_status():
     assert top.next_head_miss(records, 0, np.arange(40), 256, 8) is True
 
 
-def test_turn_edges_reach_two_data_slots_each_side():
+def test_turn_edges_reach_three_slots_after_and_two_before():
     from bitacc import xpose_out
     s, period = 256, 32
     turn = np.array([0, 0, 0, 1, 1, 1, 1, 2])
     edge = xpose_out.turn_edges(turn, s, period)
     expected = np.zeros(s, dtype=bool)
     # a change after segment 2 and after segment 6
-    expected[[97, 98, 62, 63, 225, 226, 190, 191]] = True
+    expected[[96, 97, 98, 62, 63, 224, 225, 226, 190, 191]] = True
     assert np.array_equal(edge, expected)
     assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), s, period).any()
 
