@@ -46,6 +46,10 @@ Ports
      - out
      - ``sf_tag_t``
      - Tag of the superframe in the lanes, valid from ``ctl.first`` until the next ``ctl.first``.
+   * - ``xin_xout_tail``
+     - out
+     - ``tail_t``
+     - Tail status of every written superframe, one pulse each, in order (lds_xpose_out chapter).
    * - ``xin_mon_stat``
      - out
      - ``xin_stat_t``
@@ -131,6 +135,11 @@ Tag
 
 Each buffer holds the ``sf_tag_t`` of its superframe. ``hdr`` is taken from ``foe_xin_hdr`` at the sof beat, and ``sb_miss[k]`` and ``sb_lfsr[k]`` from the first beat of sub-block k (``sb_first``). The tag is copied to ``xin_pll_tag`` in the cycle ``ctl.first`` appears and held until the next ``ctl.first``.
 
+Tail status
+-----------
+
+The eof beat of a written superframe leaves its tail status pending. The first valid beat after it, or the end of the window of 2S - S/LANES cycles with S of that superframe, decides the status as the lds_xpose_out chapter gives, and the pulse leaves on ``xin_xout_tail`` one cycle later. A second eof beat cannot arrive while a status is pending, because the sof beat before it decides the status.
+
 Memories
 --------
 
@@ -177,15 +186,30 @@ The checker ``lds_xpose_chk`` is bound to both transposers. It moves the fill co
    * - ``a_side_complete`` (output transposer)
      - Every segment of the superframe was written after its ``ctl.first`` and before the readout starts.
 
+The checker ``lds_tail_chk`` is bound to both transposers. In lds_xpose_in it treats the pending tail status as a queue of one entry, and in lds_xpose_out it watches the FIFO of four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_tail_overflow``
+     - No write to a full queue, so a second eof beat never meets a pending status and no pulse is lost.
+   * - ``a_tail_empty_pop``
+     - No pop from an empty queue, so every readout finds the status of its superframe.
+   * - ``a_tail_count``
+     - The fill level never exceeds the depth.
+
 Formal proof
 ------------
 
-``dv/formal/xpose/xpose.sby`` checks the transposer pair at LANES = 4 and S_MAX = 8 with SymbiYosys. Identity lanes of two cycles connect the transposers, every side write carries turn 0 and no erasure, and q'' is zero. The environment produces any legal stream: superframes of either S and two M values that start at any time, gaps, stray beats outside superframes, sub-block misses and an abandon in any cycle. A reference of the accept rules, an output schedule and one tracked symbol give these assertions:
+``dv/formal/xpose/xpose.sby`` checks the transposer pair at LANES = 4 and S_MAX = 8 with SymbiYosys. Identity lanes of two cycles connect the transposers, every side write carries turn 0, no erasure and no cut, q'' is zero, and ``xin_xout_tail`` goes straight from one transposer to the other. The environment produces any legal stream: superframes of either S and two M values that start at any time, gaps, stray beats outside superframes, sub-block misses and an abandon in any cycle. A reference of the accept rules and of the tail status, an output schedule and one tracked symbol give these assertions:
 
 - ``xin_pll_accept`` equals the reference decision;
 - the output is valid exactly in the S cycles that start S + 13 cycles after the eof beat of every written superframe, with beats 0 to S - 1 in order and ``sof`` and ``eof`` on the first and last;
-- the tracked symbol, chosen by the solver at any written beat, slot and polarization, leaves at its beat and slot in that window with its value, its pilot flag and the sub-block erasure rule.
+- the tracked symbol, chosen by the solver at any written beat, slot and polarization, leaves at its beat and slot in that window with its value, its pilot flag and the sub-block erasure rule, which for sub-block LANES - 1 takes the reference tail status;
+- that tail status is decided before the tracked symbol leaves (``a_tail_known``).
 
-Every symbol can be the tracked one and every output slot has exactly one source position, so every symbol emerges exactly once, in order, at a fixed latency. The checker above is part of the same proof.
+Every symbol can be the tracked one and every output slot has exactly one source position, so every symbol emerges exactly once, in order, at a fixed latency. The checkers above are part of the same proof.
 
-The proof is a bounded model check from reset in two tasks. Task ``control`` runs 48 cycles with all symbol data zero, which covers the schedule, the accept rules, the ownership checks and the positions. Task ``data`` runs 38 cycles with each symbol component drawn from -1 and 0, which is enough to tell the tracked symbol from every other and covers the output of the first superframe of S = 8 or of four back-to-back superframes of S = 4. Registers without reset and RAM words start at zero in the proof, and the checker shows that no RAM word is read before it is written. Full-width data, turns and side table erasures are covered by the transposer pair testbench, and the test ``xpose_props`` runs the proof's harness and its assertions in simulation with full-width random data for 200,000 cycles per case.
+The proof is a bounded model check from reset in two tasks. Task ``control`` runs 48 cycles with all symbol data zero, which covers the schedule, the accept rules, the ownership checks and the positions. Task ``data`` runs 38 cycles with each symbol component drawn from -1 and 0, which is enough to tell the tracked symbol from every other and covers the output of the first superframe of S = 8 or of four back-to-back superframes of S = 4. Registers without reset and RAM words start at zero in the proof, and the checker shows that no RAM word is read before it is written. Full-width data, turns, side table erasures and cuts are covered by the transposer pair testbench, and the test ``xpose_props`` runs the proof's harness and its assertions in simulation with full-width random data for 200,000 cycles per case.

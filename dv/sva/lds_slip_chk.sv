@@ -21,6 +21,16 @@ module lds_slip_chk
     endcase
   endfunction
 
+  function automatic logic cut_ok(input logic [POLS-1:0][LANES-1:0][SEG_W:0] cut,
+                                  input logic [SEG_W:0] limit);
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (cut[pol][lane] > limit) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   logic started_q;
   logic open_q;
   logic [SEG_W:0] next_seg_q;
@@ -61,6 +71,18 @@ module lds_slip_chk
   write_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     slip_xout_side.valid |-> (SEG_W + 1)'(slip_xout_side.seg) == written - 1'b1);
+
+  last_write_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_side.valid |-> slip_xout_side.last == (written == segments(
+      slip_xout_tag.hdr.cfg
+  )));
+
+  cut_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_side.valid && slip_xout_side.last |-> cut_ok(slip_xout_side.cut, segments(
+      slip_xout_tag.hdr.cfg
+  )));
 
   writes_done_by_last :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,6 +29,7 @@ module lds_xpose_formal
   localparam int unsigned FULL_DELAY = S_MAX + XIN_LAT + LANE_LAT + XOUT_LAT - 1;
   localparam int unsigned SINCE_W = $clog2(S_MAX + 1);
   localparam int unsigned COUNT_W = $clog2(FULL_DELAY + S_MAX + 1);
+  localparam int unsigned AGE_W = $clog2(2 * S_MAX + 2);
 
   // reset in the first cycle only
   logic init_q = 1'b1;
@@ -127,6 +128,7 @@ module lds_xpose_formal
   beat_t xin_data;
   sf_tag_t xin_tag;
   xin_stat_t xin_stat;
+  tail_t tail;
   lane_ctl_t [LANE_LAT-1:0] lane_ctl_q;
   beat_t [LANE_LAT-1:0] lane_data_q;
   sf_tag_t [LANE_LAT-1:0] lane_tag_q;
@@ -146,6 +148,7 @@ module lds_xpose_formal
       .xin_pll_ctl     (xin_ctl),
       .xin_pll_data    (xin_data),
       .xin_pll_tag     (xin_tag),
+      .xin_xout_tail   (tail),
       .xin_mon_stat    (xin_stat)
   );
 
@@ -175,6 +178,12 @@ module lds_xpose_formal
     end
     slip_side = '0;
     slip_side.valid = lane_ctl_q[LANE_LAT-1].valid && lane_ctl_q[LANE_LAT-1].first;
+    slip_side.last = 1'b1;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        slip_side.cut[pol][lane] = (SEG_W + 1)'(SEG_MAX);
+      end
+    end
   end
 
   lds_xpose_out u_xout (
@@ -184,6 +193,7 @@ module lds_xpose_formal
       .slip_xout_pq  (slip_pq),
       .slip_xout_tag (lane_tag_q[LANE_LAT-1]),
       .slip_xout_side(slip_side),
+      .xin_xout_tail (tail),
       .xout_skew_out (out),
       .xout_skew_hdr (out_hdr)
   );
@@ -304,6 +314,36 @@ module lds_xpose_formal
     end
   end
 
+  // tail status: the next head within 2S - S/LANES cycles of the eof beat, a miss otherwise
+  logic ref_tail_pend_q;
+  logic ref_tail_half_q;
+  logic [AGE_W-1:0] ref_tail_age_q;
+  logic [AGE_W-1:0] ref_tail_limit;
+  logic ref_tail_done;
+  logic ref_tail_miss;
+
+  assign ref_tail_limit = ref_tail_half_q ? AGE_W'(S_MAX - S_MAX / 2 / LANES) :
+                                            AGE_W'(2 * S_MAX - S_MAX / LANES);
+  assign ref_tail_done = ref_tail_pend_q &&
+      (in_valid || ref_tail_age_q == ref_tail_limit + 1'b1);
+  assign ref_tail_miss = !env_sof || ref_tail_age_q > ref_tail_limit || in_sb_miss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tail_pend_q <= 1'b0;
+      ref_tail_half_q <= 1'b0;
+      ref_tail_age_q  <= '0;
+    end else if (ref_complete) begin
+      ref_tail_pend_q <= 1'b1;
+      ref_tail_half_q <= env_s_half_q;
+      ref_tail_age_q  <= AGE_W'(1);
+    end else if (ref_tail_done) begin
+      ref_tail_pend_q <= 1'b0;
+    end else if (ref_tail_pend_q) begin
+      ref_tail_age_q <= ref_tail_age_q + 1'b1;
+    end
+  end
+
   // one tracked symbol, chosen by the solver
   logic trk_armed_q;
   logic trk_done_q;
@@ -312,6 +352,8 @@ module lds_xpose_formal
   logic trk_pol_q;
   iq_t trk_data_q;
   logic [LANES-1:0] trk_miss_q;
+  logic trk_tail_wait_q;
+  logic trk_tail_miss_q;
   logic [COUNT_W-1:0] trk_count_q;
   logic trk_pick;
   logic [BEAT_W-1:0] trk_beat;
@@ -332,7 +374,15 @@ module lds_xpose_formal
       trk_done_q  <= 1'b0;
       trk_count_q <= '0;
       trk_miss_q  <= '0;
+      trk_tail_wait_q <= 1'b0;
+      trk_tail_miss_q <= 1'b0;
     end else begin
+      if ((trk_pick || trk_armed_q) && env_end) begin
+        trk_tail_wait_q <= ref_complete;
+      end else if (trk_tail_wait_q && ref_tail_done) begin
+        trk_tail_wait_q <= 1'b0;
+        trk_tail_miss_q <= ref_tail_miss;
+      end
       if (trk_pick) begin
         trk_beat_q <= sf_beat;
         trk_slot_q <= in_pick_slot;
@@ -362,7 +412,8 @@ module lds_xpose_formal
                         SYM_W'({trk_beat_q, trk_slot_q} & SYM_W'(S_MAX - 1));
     trk_pilot = symbol < SYM_W'(HEAD_PILOTS);
     trk_erase = trk_miss_q[trk_sub_block] ||
-        (trk_sub_block != LANE_W'(LANES - 1) && trk_miss_q[trk_sub_block+1'b1]);
+        (trk_sub_block != LANE_W'(LANES - 1) && trk_miss_q[trk_sub_block+1'b1]) ||
+        (trk_sub_block == LANE_W'(LANES - 1) && trk_tail_miss_q);
     trk_expect.i = PQ_W'(trk_data_q.i);
     trk_expect.q = PQ_W'(trk_data_q.q);
     trk_out = trk_pol_q ? out.data.y[trk_slot_q] : out.data.x[trk_slot_q];
@@ -386,6 +437,9 @@ module lds_xpose_formal
   a_out_eof :
   assert property (@(posedge clk) disable iff (!rst_n)
       !exp_valid || out.eof == (exp_beat == (exp_half ? BEAT_W'(S_MAX / 2 - 1) : BEAT_W'(S_MAX - 1))));
+
+  a_tail_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trk_due && trk_tail_wait_q));
 
   a_tracked_position :
   assert property (@(posedge clk) disable iff (!rst_n) !trk_due || (out.valid && out.beat == trk_beat_q));

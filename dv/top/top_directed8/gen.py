@@ -21,6 +21,7 @@ CASES = {
     "foe_minus2g": "top_dir_foe_minus2g_16qam",
     "accept64": "top_dir_accept_64qam",
     "accept_qpsk": "top_dir_accept_qpsk",
+    "qpsk_erasure": "top_dir_qpsk_erasure",
     "iq_adaptive": "top_dir_iq_adaptive_16qam",
     "iq_frozen": "top_dir_iq_frozen_16qam",
     "reset64": "top_dir_reset_64qam",

@@ -14,6 +14,10 @@ module lds_directed_chk;
   int model_ber_bits = -1;
   int reference_ber_errors = -1;
   int reference_ber_bits = -1;
+  int erasure_count = 0;
+  int erasure_limit_permille = -1;
+  int model_erased_segments = -1;
+  int model_counted_segments = -1;
   int meta_s = 0;
   int meta_p = 0;
 
@@ -34,6 +38,8 @@ module lds_directed_chk;
   int unsigned segment_errors[POLS][LANES][SEGMENTS_MAX];
   int unsigned segment_bits[POLS][LANES][SEGMENTS_MAX];
   int unsigned wrong_segments = 0;
+  int unsigned sf_erased_segments = 0;
+  int unsigned erased_segments[$];
 
   task automatic read_keys();
     int fd;
@@ -63,6 +69,10 @@ module lds_directed_chk;
         "model_ber_bits": model_ber_bits = value;
         "reference_ber_errors": reference_ber_errors = value;
         "reference_ber_bits": reference_ber_bits = value;
+        "erasure_count": erasure_count = value;
+        "erasure_limit_permille": erasure_limit_permille = value;
+        "model_erased_segments": model_erased_segments = value;
+        "model_counted_segments": model_counted_segments = value;
         default: ;
       endcase
     end
@@ -116,6 +126,20 @@ module lds_directed_chk;
     end
   endfunction
 
+  // every slot of a segment carries the erasure of the segment, so its opening slot stands for it
+  function automatic int unsigned count_erased();
+    int unsigned block_beats;
+    int unsigned count;
+    block_beats = meta_s / LANES;
+    count = 0;
+    for (int pol = 0; pol < int'(POLS); pol++) begin
+      for (int i = 0; i < int'(LANES); i++) begin
+        if (((sf_beat % block_beats) * LANES + i) % meta_p == 0 && tb.m_axis_tuser[2*(pol*LANES+i)+1]) count++;
+      end
+    end
+    return count;
+  endfunction
+
   // input beats as the dut sees them
   always @(negedge tb.clk) begin
     if (keys_read && tb.stream_started && !tb.stream_done && tb.s_axis_tvalid) begin
@@ -136,7 +160,9 @@ module lds_directed_chk;
       if (sf_beat == 0) begin
         sf_first_cycle = tb.cycle;
         sf_erased = 1'b0;
+        sf_erased_segments = 0;
       end
+      if (erasure_count != 0 && meta_s > 0 && meta_p > 0) sf_erased_segments += count_erased();
       for (int slot = 0; slot < int'(SLOTS); slot++) if (tb.m_axis_tuser[2*slot+1]) sf_erased = 1'b1;
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
       sf_beat++;
@@ -149,6 +175,7 @@ module lds_directed_chk;
           clean_cycle = sf_first_cycle - tb.latency;
           clean_superframe = superframe;
         end
+        erased_segments.push_back(sf_erased_segments);
         superframe++;
         sf_beat = 0;
       end
@@ -180,6 +207,28 @@ module lds_directed_chk;
         if (clean_cycle - recover_cycle > limit)
           tb.fail($sformatf("reacquisition took %0d cycles, limit %0d", clean_cycle - recover_cycle, limit));
       end
+    end
+
+    // the first output superframe follows lock and the last has no next head, so both are left out
+    if (erasure_count != 0) begin
+      int unsigned erased;
+      int unsigned counted;
+      erased = 0;
+      counted = 0;
+      for (int index = 1; index + 1 < erased_segments.size(); index++) begin
+        erased += erased_segments[index];
+        counted += 2 * LANES * (meta_s / meta_p);
+      end
+      $display("segments erased by noise: %0d of %0d (%.2f%%), model %0d of %0d, limit %0d per mille", erased,
+               counted, (counted > 0) ? 100.0 * real'(erased) / real'(counted) : 0.0, model_erased_segments,
+               model_counted_segments, erasure_limit_permille);
+      if (counted == 0 || int'(counted) != model_counted_segments)
+        tb.fail($sformatf("%0d segments counted, model %0d", counted, model_counted_segments));
+      else if (int'(erased) != model_erased_segments)
+        tb.fail($sformatf("%0d erased segments, model %0d", erased, model_erased_segments));
+      if (erasure_limit_permille < 0 || 1000 * erased > erasure_limit_permille * counted)
+        tb.fail($sformatf("%0d of %0d segments erased, limit %0d per mille", erased, counted,
+                          erasure_limit_permille));
     end
 
     if (expect_dropped >= 0) begin

@@ -56,8 +56,9 @@ def slicer_match(c, target, fmt):
 
 
 def slip_model(frames_pq, lfsr, fmt, period, n):
-    """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [(seg, turn[pol], erase[pol])], event
-    totals per pol (slips, fails, erased) and the pilot checks {(pol, j): (turn, pass, candidate, target)}."""
+    """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [segment][pol] = (turn, erase), the cut per
+    pol, event totals per pol (slips, fails, erased) and the pilot checks {(pol, j): (turn, pass, candidate,
+    target)}."""
     level = OUTER[fmt] << GRID[fmt]
     positions = pilot_positions(n, period)
     checks = {}
@@ -70,6 +71,7 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
             checks[(pol, j)] = check_pilot(p, q, target, fmt) + (target,)
     segs = n // period
     writes = [[None] * POLS for _ in range(segs)]
+    cuts = [segs] * POLS
     events = [[0, 0, 0] for _ in range(POLS)]
     for pol in range(POLS):
         votes = [0, 0, 0, 0]
@@ -85,17 +87,45 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
         for s in range(segs):
             k_open, ok_open = opening[s]
             if s < segs - 1:
-                k_close, ok_close = opening[s + 1]
-                applied = k_open if k_open == k_close else applied_prev
-                erase = (not ok_open) or (not ok_close)
+                clean = same(opening[s], opening[s + 1])
+                applied = k_open if clean else applied_prev
+                erase = not clean
             else:
-                applied = k_open
+                applied = k_open if ok_open else applied_prev
                 erase = (not ok_open) or (k_open != applied_prev)
             events[pol][0] += applied != applied_prev
             events[pol][2] += erase
             writes[s][pol] = (applied, erase)
             applied_prev = applied
-    return writes, events, checks
+        cuts[pol] = tail_cut(opening, fmt != 0)
+        events[pol][2] += cuts[pol] < segs
+    return writes, cuts, events, checks
+
+
+def same(first, second):
+    """Both outcomes pass with one turn."""
+    return first[1] and second[1] and first[0] == second[0]
+
+
+def tail_cut(opening, qam):
+    """First segment of the erased tail, or the segment count."""
+    count = len(opening)
+    reference = opening[0]
+    index = 1
+    while index < count:
+        if same(opening[index], reference):
+            reference = opening[index]
+        elif qam and index < count - 1 and same(opening[index + 1], reference):
+            pass
+        else:
+            break
+        index += 1
+    if index == count:
+        return count
+    later = opening[index + 1:]
+    if len(later) >= 2 and all(same(outcome, opening[index]) for outcome in later):
+        return count
+    return index - 1
 
 
 def turn_pair(s, k):
@@ -115,6 +145,8 @@ def quantize(v):
 #   badpilot: the pilot at symbol carries the data point of magnitudes value = (I, Q) in grid units
 #   noisypilot: the pilot at symbol is pulled towards the origin by value = (I, Q) in LSBs, without further noise
 #   edgepilot: component value[0] of the pilot at symbol lies value[1] LSBs beyond the pass margin, without noise
+#   pilotturn: the pilot at symbol reads the turn value
+#   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
 CASES = {
     "step": [
         (1, 1, 1, 0.1, [("step", 0, 0, 100, 1), ("step", 1, 1, 40, 3), ("step", 2, 0, 150, 2)]),
@@ -175,6 +207,51 @@ CASES = {
     ],
 }
 
+# the worked examples of the slip chapter, N = 8: (outcomes from the head on, None a failed pilot, turns, erased)
+TABLE_ROWS = {
+    "any": [
+        ([0, 0, 0, 1, 1, 1, 1, 1], [0, 0, 0, 1, 1, 1, 1, 1], [2]),
+        ([0, 0, 3, 1, 2, 2, 0, 1], [0, 0, 0, 0, 2, 2, 2, 1], range(1, 8)),
+        ([0, 0, 0, 2, 2, 2, 1, 1], [0, 0, 0, 2, 2, 2, 1, 1], range(2, 8)),
+        ([0, 0, 0, 0, 0, 0, 3, 3], [0, 0, 0, 0, 0, 0, 3, 3], range(5, 8)),
+        ([0, 0, 0, 0, 0, 0, 0, 2], [0, 0, 0, 0, 0, 0, 0, 2], [6, 7]),
+        ([1, 1, 1, 1, 1, 1, 1, None], [1, 1, 1, 1, 1, 1, 1, 1], [6, 7]),
+    ],
+    "qpsk": [
+        ([0, 0, 0, 1, 0, 0, 0, 0], [0] * 8, range(2, 8)),
+        ([0, 0, None, 0, 0, 0, 0, 0], [0] * 8, range(1, 8)),
+    ],
+    "qam": [
+        ([0, 0, 0, 1, 0, 0, 0, 0], [0] * 8, [2, 3]),
+        ([0, 0, None, 0, 0, 0, 0, 0], [0] * 8, [1, 2]),
+    ],
+}
+TABLE_EXPECT = {}
+
+
+def table_plan(fmt, p_sel, s_half):
+    """One superframe with every example of its format on its own lane and polarization."""
+    period = P_OF[p_sel]
+    rows = TABLE_ROWS["any"] + TABLE_ROWS["qpsk" if fmt == 0 else "qam"]
+    events = []
+    expect = []
+    for index, (outcomes, turns, erased) in enumerate(rows):
+        lane, pol = index // POLS, index % POLS
+        if outcomes[0] != 0:
+            events += [("pilotturn", lane, pol, symbol, outcomes[0]) for symbol in range(4)]
+        for pilot, outcome in enumerate(outcomes[1:], start=1):
+            if outcome is None:
+                events.append(("qpskfail", lane, pol, pilot * period, None) if fmt == 0 else
+                              ("badpilot", lane, pol, pilot * period, (1, 3)))
+            elif outcome != 0:
+                events.append(("pilotturn", lane, pol, pilot * period, outcome))
+        expect.append((lane, pol, turns, [int(segment in erased) for segment in range(8)]))
+    TABLE_EXPECT[("table", fmt)] = expect
+    return (fmt, p_sel, s_half, 0.05, events)
+
+
+CASES["table"] = [table_plan(0, 1, 0), table_plan(1, 0, 1), table_plan(2, 1, 0)]
+
 
 def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
     n = S_MAX // 2 if s_half else S_MAX
@@ -195,6 +272,7 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
         for pol in range(POLS):
             need = np.zeros(n, dtype=int)
             exact = {}
+            wrong = {}
             for kind, ev_lane, ev_pol, sym, value in events:
                 if ev_lane != lane or ev_pol != pol:
                     continue
@@ -207,6 +285,10 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                     syms[pol][sym] = syms[pol][sym] * (1j ** value)
                 elif kind == "badpilot":
                     syms[pol][sym] = sign_i * value[0] + 1j * sign_q * value[1]
+                elif kind == "pilotturn":
+                    syms[pol][sym] = syms[pol][sym] * (1j ** (int(need[sym]) - value))
+                elif kind == "qpskfail":
+                    wrong[sym] = (int(sign_i * (ring - 4)), int(-sign_q))
                 elif kind == "noisypilot":
                     exact[sym] = sign_i * (ring - value[0]) + 1j * sign_q * (ring - value[1])
                 elif kind == "edgepilot":
@@ -219,6 +301,8 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                 s = exact.get(j, s)
                 p, q = turn_pair(s, int(need[j]))
                 pq[lane][pol][j] = (quantize(p), quantize(q))
+                if j in wrong:
+                    pq[lane][pol][j] = (wrong[j], wrong[j])
     return n, period, pq
 
 
@@ -252,21 +336,28 @@ def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word
 
 
 IN_BITS = PQ_BITS + LFSR_BITS + 15 + 1 + 2 + 2 + 1 + 9 + 3
-SIDE_BITS = 16 + SEG_W + POLS * LANES * 2 + POLS * LANES
+CUT_W = SEG_W + 1
+SIDE_BITS = 16 + 1 + SEG_W + POLS * LANES * 2 + POLS * LANES + POLS * LANES * CUT_W
 
 
-def pack_side(cycle, seg, turns, erases):
+def pack_side(cycle, last, seg, turns, erases, cuts):
     word = 0
     for pol in range(POLS):
         for lane in range(LANES):
-            word |= (erases[pol][lane] & 1) << (pol * LANES + lane)
-    shift = POLS * LANES
+            word |= (cuts[pol][lane] & ((1 << CUT_W) - 1)) << (CUT_W * (pol * LANES + lane))
+    shift = POLS * LANES * CUT_W
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= (erases[pol][lane] & 1) << (shift + pol * LANES + lane)
+    shift += POLS * LANES
     for pol in range(POLS):
         for lane in range(LANES):
             word |= (turns[pol][lane] & 3) << (shift + 2 * (pol * LANES + lane))
     shift += 2 * POLS * LANES
     word |= (seg & ((1 << SEG_W) - 1)) << shift
     shift += SEG_W
+    word |= int(last) << shift
+    shift += 1
     word |= (cycle & 0xFFFF) << shift
     return word
 
@@ -290,12 +381,14 @@ def build_case(name, plan, outdir):
                                     pack_pq_beat(pq, j)))
         buf ^= 1
         per_lane = []
+        cuts = []
         checks = []
         frame_totals = [[0, 0, 0] for _ in range(POLS)]
         for lane in range(LANES):
-            writes, events_out, lane_checks = slip_model(
+            writes, lane_cuts, events_out, lane_checks = slip_model(
                 [[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)], lfsrs[lane], fmt, period, n)
             per_lane.append(writes)
+            cuts.append(lane_cuts)
             checks.append(lane_checks)
             for pol in range(POLS):
                 for index in range(3):
@@ -309,9 +402,10 @@ def build_case(name, plan, outdir):
                 cycle = start + (segs - 1) * period + WRITE_DELAY + 1
             turns = [[per_lane[lane][s][pol][0] for lane in range(LANES)] for pol in range(POLS)]
             erases = [[int(per_lane[lane][s][pol][1]) for lane in range(LANES)] for pol in range(POLS)]
-            side_lines.append(pack_side(cycle, s, turns, erases))
-        scenario_checks(name, fmt, events, per_lane, checks, period, segs)
-        if fmt == 0:
+            cut = [[cuts[lane][pol] if s == segs - 1 else 0 for lane in range(LANES)] for pol in range(POLS)]
+            side_lines.append(pack_side(cycle, s == segs - 1, s, turns, erases, cut))
+        scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs)
+        if fmt == 0 and not any(event[0] == "qpskfail" for event in events):
             assert all(check[1] for lane_checks in checks for check in lane_checks.values()), (name, "qpsk fail")
         if name == "qpsk_pass":
             assert all(frame_totals[pol][1] == 0 for pol in range(POLS)), (name, "failed head", frame_totals)
@@ -329,9 +423,13 @@ def build_case(name, plan, outdir):
             f.write("%d %d %d\n" % tuple(totals[pol]))
 
 
-def scenario_checks(name, fmt, events, per_lane, checks, period, segs):
+def scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs):
     """Make sure each scenario shows the behaviour it is named after."""
     edge_seen = set()
+    for lane, pol, turns, erased in TABLE_EXPECT.get((name, fmt), []):
+        applied = [per_lane[lane][s][pol][0] for s in range(segs)]
+        erase = [int(per_lane[lane][s][pol][1] or s >= cuts[lane][pol]) for s in range(segs)]
+        assert (applied, erase) == (turns, erased), (name, fmt, lane, pol, applied, erase)
     for kind, lane, pol, sym, value in events:
         turn = value
         need = sum(e[4] for e in events if e[0] == "step" and e[1:3] == (lane, pol) and e[3] <= sym) % 4
@@ -347,6 +445,10 @@ def scenario_checks(name, fmt, events, per_lane, checks, period, segs):
             assert sym <= first_fixed * period <= sym + period
             if first_fixed == segs - 1:
                 assert erased[segs - 1], (name, "last segment turned without erasure")
+        elif kind == "pilotturn":
+            assert chosen == value and ok, (name, "pilot turn", lane, pol, sym, chosen)
+        elif kind == "qpskfail":
+            assert not ok, (name, "qpsk pilot passed", lane, pol, sym, cand)
         elif kind == "wrongpilot":
             assert all(t == 0 or e for t, e in zip(applied, erased)), (name, "a wrong pilot turned a segment")
         elif kind == "badpilot":

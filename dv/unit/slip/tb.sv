@@ -21,9 +21,11 @@ module tb;
 
   typedef struct packed {
     logic [CYCLE_W-1:0] cycle;
+    logic last;
     logic [SEG_W-1:0] seg;
     logic [POLS-1:0][LANES-1:0][1:0] turn;
     logic [POLS-1:0][LANES-1:0] erase;
+    logic [POLS-1:0][LANES-1:0][SEG_W:0] cut;
   } side_word_t;
 
   logic clk;
@@ -208,11 +210,12 @@ module tb;
         side_word_t want;
         want = expected[seen];
         if (index != int'(want.cycle) || slip_xout_side.seg !== want.seg ||
-            slip_xout_side.turn !== want.turn || slip_xout_side.erase !== want.erase) begin
+            slip_xout_side.last !== want.last || slip_xout_side.turn !== want.turn ||
+            slip_xout_side.erase !== want.erase || (want.last && slip_xout_side.cut !== want.cut)) begin
           $display(
-              "FAIL cycle %0d side write seg %0d turn %h erase %h, expected cycle %0d seg %0d turn %h erase %h",
-              index, slip_xout_side.seg, slip_xout_side.turn, slip_xout_side.erase, want.cycle,
-              want.seg, want.turn, want.erase);
+              "FAIL cycle %0d side write seg %0d last %0d turn %h erase %h cut %h, expected cycle %0d seg %0d last %0d turn %h erase %h cut %h",
+              index, slip_xout_side.seg, slip_xout_side.last, slip_xout_side.turn, slip_xout_side.erase,
+              slip_xout_side.cut, want.cycle, want.seg, want.last, want.turn, want.erase, want.cut);
           errors++;
         end
         seen++;

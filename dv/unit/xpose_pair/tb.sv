@@ -13,6 +13,8 @@ module tb;
     beat_t beats[S_MAX];
     logic [1:0] turn[POLS][LANES][SEG_MAX];
     logic erase[POLS][LANES][SEG_MAX];
+    int cut[POLS][LANES];
+    bit tail_miss;
     longint eof_cycle;
   } sf_rec_t;
 
@@ -37,6 +39,7 @@ module tb;
   lanes_pq_t slip_pq;
   sf_tag_t slip_tag;
   side_wr_t slip_side;
+  tail_t tail;
   out_t out;
   sf_hdr_t out_hdr;
 
@@ -51,6 +54,7 @@ module tb;
       .xin_pll_ctl     (xin_ctl),
       .xin_pll_data    (xin_data),
       .xin_pll_tag     (xin_tag),
+      .xin_xout_tail   (tail),
       .xin_mon_stat    (xin_stat)
   );
 
@@ -61,6 +65,7 @@ module tb;
       .slip_xout_pq  (slip_pq),
       .slip_xout_tag (slip_tag),
       .slip_xout_side(slip_side),
+      .xin_xout_tail (tail),
       .xout_skew_out (out),
       .xout_skew_hdr (out_hdr)
   );
@@ -79,6 +84,7 @@ module tb;
   int sf_abandoned = 0;
   int sf_written = 0;
   int sf_out = 0;
+  int tail_misses = 0;
   bit expect_accept_known = 1'b0;
   bit expect_accept_flag = 1'b0;
 
@@ -143,6 +149,7 @@ module tb;
   bit m_done_seen = 1'b0;
   bit m_done_s_half = 1'b0;
   longint m_done_cycle = 0;
+  int m_tail_id = -1;
 
   // xin-side and lane state
   int x_id = -1;
@@ -162,8 +169,21 @@ module tb;
       bit exp_next_buf;
       side_wr_t side;
 
-      // input side
+      // tail status of the last written superframe, from the next head or its absence
       sof = nat.valid && nat.sof;
+      if (m_tail_id >= 0) begin
+        longint limit;
+        limit = 2 * s_of(recs[m_tail_id].hdr) - s_of(recs[m_tail_id].hdr) / LANES;
+        if (sof && cycle - recs[m_tail_id].eof_cycle <= limit) begin
+          recs[m_tail_id].tail_miss = nat.sb_miss;
+          m_tail_id = -1;
+        end else if (nat.valid || cycle - recs[m_tail_id].eof_cycle > limit) begin
+          recs[m_tail_id].tail_miss = 1'b1;
+          m_tail_id = -1;
+        end
+      end
+
+      // input side
       rel = m_fill && (abandon || sof);
       exp_accept = 1'b0;
       exp_written = 1'b0;
@@ -193,12 +213,16 @@ module tb;
           rec.hdr = hdr;
           for (int pol = 0; pol < POLS; pol++) begin
             for (int lane = 0; lane < LANES; lane++) begin
+              int unsigned segments;
+              segments = s_of(hdr) / p_len(hdr.cfg.p_sel);
               for (int seg = 0; seg < SEG_MAX; seg++) begin
                 rec.turn[pol][lane][seg]  = 2'($urandom_range(3));
                 rec.erase[pol][lane][seg] = ($urandom_range(99) < 10);
               end
+              rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
             end
           end
+          rec.tail_miss = 1'b0;
           recs.push_back(rec);
           m_id = recs.size() - 1;
           m_fill = 1'b1;
@@ -219,6 +243,7 @@ module tb;
         end
         if (nat.eof) begin
           recs[m_id].eof_cycle = cycle;
+          m_tail_id = m_id;
           xin_queue.push_back(m_id);
           out_queue.push_back(m_id);
           m_done_seen = 1'b1;
@@ -278,11 +303,14 @@ module tb;
             int unsigned seg;
             seg = (x_j == 0) ? 0 : (x_j + 1) / p - 1;
             side.valid = 1'b1;
+            side.last = (x_j == s - 1);
             side.seg = SEG_W'(seg);
             for (int pol = 0; pol < POLS; pol++) begin
               for (int lane = 0; lane < LANES; lane++) begin
                 side.turn[pol][lane]  = recs[x_id].turn[pol][lane][seg];
                 side.erase[pol][lane] = recs[x_id].erase[pol][lane][seg];
+                side.cut[pol][lane] = side.last ? (SEG_W + 1)'(recs[x_id].cut[pol][lane]) :
+                    (SEG_W + 1)'($urandom);
               end
             end
           end
@@ -329,7 +357,16 @@ module tb;
               bit erase;
               iq_t symbol;
               cplx_t value;
-              erase = recs[id].sb_miss[k] || (k < LANES - 1 && recs[id].sb_miss[k+1]) || recs[id].erase[pol][k][seg];
+              erase = recs[id].sb_miss[k] || (k < LANES - 1 && recs[id].sb_miss[k+1]) ||
+                  (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
+                  int'(seg) >= recs[id].cut[pol][k];
+              // slots next to a turn change
+              if (seg >= 1 && n % p <= 2 &&
+                  recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
+                erase = 1'b1;
+              if (seg + 2 < s / p && n % p >= p - 2 &&
+                  recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
+                erase = 1'b1;
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
               value = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
               if (out.erase[pol][slot] != erase)
@@ -341,6 +378,7 @@ module tb;
         end
         beats_checked++;
         if (b == s - 1) begin
+          if (recs[id].tail_miss) tail_misses++;
           void'(out_queue.pop_front());
           sf_out++;
         end
@@ -581,9 +619,10 @@ module tb;
     if (mode <= 1 && sf_dropped != 0) fail("drops at a fixed S and M");
     if (mode == 2 && sf_dropped != 2) fail("a halving with gaps must drop exactly two");
     if (beats_checked == 0) fail("no output checked");
+    if (tail_misses == 0 || (mode != 2 && tail_misses == sf_out)) fail("tail status never or always a miss");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d beats checked",
-        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, beats_checked);
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d beats checked",
+        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses, beats_checked);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);

@@ -4,5 +4,6 @@
 rtl/lds_pkg.sv
 -f rtl/xpose.f
 dv/sva/lds_xpose_chk.sv
+dv/sva/lds_tail_chk.sv
 dv/formal/xpose/lds_xpose_formal.sv
 dv/unit/xpose_props/tb.sv
