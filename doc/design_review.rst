@@ -44,7 +44,7 @@ First review
      - A symbol deletion at position 400 of sub-block 125 (S = 512, P = 128) leaves 112 shifted symbols in a sub-block whose own pilots all matched.
      - high
      - Segment erasure on a failed opening or closing pilot, and the residual of the last segment stated in the interface specification.
-     - ``dv/unit/slip`` (``fail_pilot``), ``dv/top/top_directed8`` case ``deletion``, which still fails in QPSK (known issue)
+     - ``dv/unit/slip`` (``fail_pilot``), ``dv/top/top_directed8`` case ``deletion``, which passes in QPSK since the tail rule (SR2)
    * - DR7
      - Lagged pilot products carry the frequency offset, so phase checks of single lagged products fail at 1 GHz and under the 140 MHz tone.
      - high
@@ -102,7 +102,7 @@ Second review
      - In QPSK a symbol shift inside sub-block 125 turns later segments by random quarter turns without failing any pilot, and the sub-block leaves without the erasure flag.
      - high
      - A sub-block is also erased when the head check of the next sub-block misses. The last sub-block of a superframe keeps a residual, which the interface specification lists.
-     - ``dv/unit/xpose_pair`` (erasure from the next head). ``dv/top/top_directed8`` case ``deletion`` shows that a next head which passes by chance after the shift still lets wrong segments through in QPSK, so the case stays open (known issue)
+     - ``dv/unit/xpose_pair`` (erasure from the next head). A next head that passes by chance after the shift let wrong segments through in QPSK until the tail rule (SR2), and ``dv/top/top_directed8`` case ``deletion`` passes since.
    * - DR16
      - A commit from M = 48 to 16 needs two window-RAM reads per clock while the old bank drains and the new one starts dropping.
      - high
@@ -113,3 +113,73 @@ Second review
      - high
      - The last segment takes its opening pilot's turn and is erased when that turn differs from the previous segment's, so a slip is corrected and a noise error is flagged, never left as unflagged garbage.
      - ``dv/unit/slip`` case ``last_segment``
+
+Slip and erasure rules
+----------------------
+
+The segment rule, the tail rule and the tail status of the last sub-block extend the slip rules of DR6, DR15 and DR17. The changed rules were then read by a reviewer who had only the requirements and the specification and who worked concrete cases through them. The rows SR1 to SR4 are the rules and the faults that led to them. The rows RV3 to RV12 and A4 to A6 are the reviewer's findings on these rules. Findings of the same review on frame synchronization and carrier recovery are not part of this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - A pi/2 step at symbol 100 of sub-block 3 in 16-QAM with P = 64. The opening pilot of the segment shows the old turn and the closing pilot the new one, so the segment kept the old turn without erasure, and its slots from the step to the next pilot left in the wrong quarter. The directed test had left those slots out of its count.
+     - high
+     - A segment takes its opening pilot's turn only when its opening and closing pilots pass with the same turn. Every other segment is erased and keeps the previous turn, so the segment that holds a slip is flagged. The directed test counts every slot.
+     - ``dv/unit/slip`` (``step``, ``before_pilot``, ``table``), ``dv/top/top_directed8`` (``phase_step``, ``slip_pilot``)
+   * - SR2
+     - A QPSK symbol deletion at symbol 200 of sub-block 3. The in-body pilots after it hold data symbols that pass with random turns, the head check of sub-block 4 passed by chance, and segments 4 to 6 left in the wrong quarter without erasure (DR15).
+     - high
+     - Tail rule. The first break in the pilot outcomes of a sub-block stands as a slip only when at least two later pilots and every later pilot confirm it, and otherwise the sub-block is erased from the segment before the break to its end. A lone pilot between two agreeing ones is skipped in 16-QAM and 64-QAM only.
+     - ``dv/unit/slip`` (``table``, every worked example of the slip chapter in QPSK, 16-QAM and 64-QAM), ``dv/top/top_directed8`` (``deletion``)
+   * - SR3
+     - A shift in sub-block LANES - 1 has no head of a next sub-block in its superframe, and neither has the last superframe before a loss of lock, a long gap or the end of the stream. Such a sub-block left unerased whenever its own pilots let the shift through.
+     - high
+     - Tail status. lds_xpose_in takes the head check of the first valid beat after each written eof beat, when that beat is a sof within 2S - S/LANES cycles, and a miss otherwise. lds_xpose_out pops it from a FIFO of four entries with the row of sub-block LANES - 1 and erases that sub-block on a miss. Checker assertions cover the FIFO and the pending status.
+     - ``dv/unit/xpose_pair`` (next head, stray beats, gaps, end of stream), ``dv/formal/xpose``, ``dv/unit/xpose_props``, ``dv/top/top_lanes8`` (``tail_flush``, ``tail_held``)
+   * - SR4
+     - A failed last pilot gave the last segment an arbitrary turn. It counted as a slip and turned erased slots that the skew FIR carries into their neighbours.
+     - low
+     - A failed last pilot keeps the previous turn (finding A6).
+     - ``dv/unit/slip/table``, ``test_slip_rules.py``
+   * - RV3
+     - At LANES = 128, S = 256 and L = 1, a deletion after the last pilot of sub-block 127 drops the lock, the shifted stream relocks, and its first sof arrives within 2S - S/LANES cycles with a matching head, so sub-block 127 would leave unerased.
+     - medium
+     - No change of behaviour. The sof of the next superframe of the old framing leaves before the lock drops and carries the missed check, and a new framing always starts with valid beats in the verify state, which give a miss. The interface named "the next superframe's sof beat" and now names the first valid beat after the eof beat.
+     - ``dv/unit/xpose_pair`` (stray valid beats before the next sof give a miss), ``dv/formal/xpose``. A top-level relock case at L = 1 was not added.
+   * - RV4
+     - In QPSK a pilot turned by noise erases the sub-block from the segment before it. At a BER of 1e-3 that is 1.7 % of the slots at S = 512 and P = 32, against 0.38 % for the segment rule alone, and the figure was stated nowhere.
+     - medium
+     - The slip chapter gives the expected erased fraction for every N and a limit of 2 % at S = 512 and P = 64. Skipping a lone QPSK pilot when the next head check matched was not taken, because that check comes after the side table is written and can pass by chance after a shift. The loss budget counts erased slots by hard decision and was not changed.
+     - ``dv/top/top_directed8`` (``qpsk_erasure``, 14 of 1,408 segments or 0.99 % under ``make test``, equal to the model)
+   * - RV5
+     - A slip one symbol before a pilot in 64-QAM with 0.2 T skew. The erased slip segment keeps the old turn, its last symbol is in the wrong quarter, and the skew FIR carries it into the two unerased data slots after the pilot (h[5] and h[6]), raising their error rate from about 1e-3 to 0.35.
+     - medium
+     - lds_xpose_out also erases the closing pilot and the two data slots after a segment after which the turn changes, and the two data slots before its opening pilot. The skew update is skipped on an erased centre slot, so an update window reaches a wrong-quarter symbol only when a slip follows its opening pilot within two symbols and the next pilot fails as well. Skipping every window that touches an erased slot in lds_skew was not done, and the head pilots of the next sub-block can still reach the last symbols of an erased last segment.
+     - ``dv/unit/xpose_pair`` (random turns), ``test_slip_rules.py``, ``test_float_model.py``, ``dv/top/top_directed8`` (``phase_step``, ``slip_pilot``)
+   * - RV12
+     - The tail budget assumed that the row of sub-block LANES - 1 is selected 3 cycles before its first beat leaves, while the schedule selects it 4 cycles before, so the slack is 74 cycles and not 75.
+     - low
+     - One figure, 4 cycles and 74 cycles of slack, in the schedule and the budget.
+     - ``dv/unit/xpose_pair``, FIFO assertions (never popped empty)
+   * - A4
+     - The window 2S - S/LANES could use the S of the ending or of the next superframe when S changes at the boundary.
+     - low
+     - The S of the superframe whose eof beat was written.
+     - ``dv/unit/xpose_pair`` (``commit``, ``random``)
+   * - A5
+     - ``seg_erased`` counted lanes with a cut, and one lane can count twice at the last write.
+     - low
+     - The field counts erasure events, holds up to 2 LANES per cycle, and the slip chapter says so.
+     - ``dv/unit/slip`` (event totals against the testbench's own count)
+   * - A6
+     - The last segment took the turn of a failed last pilot.
+     - low
+     - As SR4.
+     - as SR4
