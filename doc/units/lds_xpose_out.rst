@@ -130,4 +130,4 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - the turn of polarization pol and lane k changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
 - s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover a slip within two symbols after its opening pilot when its closing pilot fails too, because the turn then changes one segment later, nor the head pilots of the next sub-block, which reach the last three symbols of a sub-block. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
