@@ -4,16 +4,32 @@ from .bps import quarter_turn
 from .fixed import pilot_positions
 
 
-def readout(p, q, turn, erase, sb_miss, s, p_len):
-    """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S)."""
+def turn_edges(turn, s, p_len):
+    """Slots the skew FIR reaches from a segment after which the turn changes: its closing pilot and the two data
+    slots after it, and the two data slots before its opening pilot. turn: (..., segments); returns (..., s)."""
+    edge = np.zeros(turn.shape[:-1] + (s,), dtype=bool)
+    for segment in range(turn.shape[-1] - 1):
+        change = (turn[..., segment] != turn[..., segment + 1])[..., None]
+        after = (segment + 1) * p_len
+        edge[..., after:after + 3] |= change
+        if segment > 0:
+            before = segment * p_len
+            edge[..., before - 2:before] |= change
+    return edge
+
+
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
+    """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
+
+    next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
     lanes = p.shape[1]
     segment = np.arange(s) // p_len
     slot_turn = turn[:, :, segment]
     value, _ = quarter_turn(p, q, slot_turn)
 
     miss = np.asarray(sb_miss, dtype=bool)
-    miss_next = np.concatenate([miss[1:], [False]])
-    slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None]
+    miss_next = np.concatenate([miss[1:], [bool(next_miss)]])
+    slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None] | turn_edges(turn, s, p_len)
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)
