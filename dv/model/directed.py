@@ -155,6 +155,38 @@ def hard_errors(frames, received, m, mask_rows, lanes):
     return errors, bits
 
 
+def recovery_report(name, lanes):
+    """The testbench's segment and reacquisition checks, applied to the model's own output."""
+    case, events = load(name, lanes)
+    received = transmit(case, events)
+    cfg = regs.config_from_case(case, S_MAX)
+    _, frames, _, _ = simulate(case, received, cfg, lanes)
+    m = cfg.m
+    wrong = []
+    clean = None
+    recover = -(-int(events["clean_from_symbol"]) // lanes) if "clean_from_symbol" in events else None
+    for index, frame in enumerate(frames):
+        s = frame["s"]
+        p = frame["cfg"].p if "cfg" in frame else case.p
+        start = frame["stream_symbol"]
+        count = s * lanes
+        llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
+        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
+        erase = frame["erase"].reshape(2, count).astype(bool)
+        counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
+        errors = ((llr < 0) != sent).sum(axis=-1)
+        n = np.arange(count)
+        segment = (n // s) * (s // p) + (n % s) // p
+        for pol in range(2):
+            bits = np.bincount(segment, counted[pol], minlength=lanes * s // p) * 2 * m
+            wrong_bits = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
+            for seg in np.flatnonzero((bits >= 16) & (4 * wrong_bits > bits)):
+                wrong.append((index, pol, int(seg) // (s // p), int(seg) % (s // p)))
+        if recover is not None and clean is None and start // lanes >= recover and not erase.any():
+            clean = start // lanes - recover
+    return dict(superframes=len(frames), wrong=wrong, clean_after=clean, limit=3 * case.s)
+
+
 def build(name, out, lanes, reference=None):
     case, events = load(name, lanes)
     received = transmit(case, events)

@@ -96,10 +96,10 @@ class Config:
     s_half: int = 0
     p_sel: int = 1
     seed: int = 0x7FFF
-    sync_k: int = 3
+    sync_k: int = 4
     sync_l: int = 8
-    hunt_thr: int = 96
-    check_thr: int = 64
+    hunt_thr: int = 104
+    check_thr: int = 96
     foe_track: int = 1
     foe_shift: int = 4
     pll_kp: int = 4

@@ -63,11 +63,15 @@ def run(records, symbols, lanes, s_max):
                 a = a - PHASE_MOD if a >= PHASE_MOD // 2 else a
                 if acquire:
                     word = clamp(a)
-                    acquire = False
                 elif tracked and tracked_cfg.foe_track:
                     word = clamp(word + int(rnd(wrap(a - word, 21), tracked_cfg.foe_shift)))
-            acc[:] = 0
-            heads = 0
+
+            # acquisition keeps every head from the hit to the end of the first tracked superframe
+            if acquire and tracked:
+                acquire = False
+            if not acquire:
+                acc[:] = 0
+                heads = 0
             copy = None
             tracked = record["sof"]
             tracked_cfg = cfg

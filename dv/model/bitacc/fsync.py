@@ -89,7 +89,7 @@ def hunt_pass(symbols, cfg, s):
     return 256 * (mag(zh) + mag(w)) > cfg.hunt_thr * (eh + ew)
 
 
-def head_check(symbols, start, state, cfg):
+def head_check(symbols, start, state, threshold):
     head = quarters(state, 4)
     zc = np.zeros(2, dtype=np.int64)
     ec = 0
@@ -100,7 +100,7 @@ def head_check(symbols, start, state, cfg):
             product = np.array([b[0] * a[0] + b[1] * a[1], b[1] * a[0] - b[0] * a[1]])
             zc += turn(product, (head[n, pol] - head[n + 1, pol]) % 4)
             ec += int((a * a).sum() + (b * b).sum())
-    return 256 * int(mag(zc)) > cfg.check_thr * ec
+    return 256 * int(mag(zc)) > threshold * ec
 
 
 def run(beats, cfg, lanes, s_max, commits=()):
@@ -170,8 +170,9 @@ def run(beats, cfg, lanes, s_max, commits=()):
                     state = HUNT
                     framing = None
             else:
+                # a match only takes one miss back, so chance matches in noise cannot hold the lock
                 if result[1]:
-                    counter = 0
+                    counter = max(counter - 1, 0)
                 else:
                     counter += 1
                     if counter >= active.sync_l:
@@ -215,7 +216,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
             record["cfg"] = frame_cfg
             if beat % b_len == 0:
                 sb_state = sub_block_state(frame_cfg.seed, beat // b_len, s, frame_cfg.p)
-                match = head_check(rough, start, sb_state, active)
+                match = head_check(rough, start, sb_state, active.check_thr)
                 checks[u + CHECK_DELAY] = (framing_id, match)
                 record.update(sb_first=True, sb_miss=not match, sb_lfsr=sb_state)
             if beat == 0 and state == LOCK:

@@ -39,6 +39,11 @@ class Back:
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], s, cfg.p)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
+
+        # the word and the lane seeds are still settling in the first superframe after a lock
+        if frame["first_after_lock"]:
+            slot_erase = np.ones_like(slot_erase)
+            llr[:] = 0
         return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
                     value=equalized)
 

@@ -61,7 +61,8 @@ def test_hunt_finds_the_superframe_and_locks():
     assert hits[0]["u"] == offset // lanes + 3 * s // lanes + 13
     sof = [record for record in records if record["sof"]]
     assert sof[0]["start"] == offset + lanes * s and sof[0]["first_after_lock"]
-    assert not any(record["sb_miss"] for record in records if record["valid"])
+    sent = offset + 3 * lanes * s
+    assert not any(record["sb_miss"] for record in records if record["valid"] and record["start"] < sent)
 
 
 def test_foe_word_from_a_rotating_stream():

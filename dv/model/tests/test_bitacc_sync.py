@@ -1,0 +1,138 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import directed  # noqa: E402
+import false_lock  # noqa: E402
+from bitacc import foe, fsync, regs, top  # noqa: E402
+from bitacc.fixed import Config  # noqa: E402
+from bitacc.cordic import angle  # noqa: E402
+from test_bitacc_front import clean_stream  # noqa: E402
+
+LANES = 8
+S = 256
+
+
+def silence_heads(beats, offset, sub_blocks):
+    """Zeroes the four head pilots of the given stream sub-blocks, so their checks miss."""
+    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2).copy()
+    for k in sub_blocks:
+        symbols[:, offset + k * S:offset + k * S + 4] = 0
+    return np.moveaxis(symbols.reshape(2, -1, LANES, 2), 0, 1)
+
+
+def lock_run(pattern, superframes=5):
+    """Locks on a clean stream, then applies a miss pattern (1 = miss) to the heads from sub-block 8 on."""
+    rng = np.random.default_rng(21)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = clean_stream(cfg, LANES, S, offset, superframes, rng)
+    beats = silence_heads(beats, offset, [8 + index for index, miss in enumerate(pattern) if miss])
+    records = fsync.run(beats, cfg, LANES, 512)
+    lost = [record for record in records if record["state"] == fsync.HUNT and record["u"] > 0]
+    heads = [record for record in records if record["sb_first"] and record["start"] >= offset + 8 * S]
+    return records, lost, heads, offset
+
+
+def test_reset_values():
+    cfg = Config()
+    assert (cfg.sync_k, cfg.sync_l, cfg.hunt_thr, cfg.check_thr) == (4, 8, 104, 96)
+    assert dict(regs.config_writes(cfg))[0x018] == 0x60_68_84
+
+
+def test_lock_needs_k_matches_inside_the_hunted_superframe():
+    records, _, _, offset = lock_run([])
+    sof = [record for record in records if record["sof"]]
+    assert sof[0]["first_after_lock"] and sof[0]["start"] == offset + LANES * S
+
+
+def test_match_takes_back_one_miss():
+    # miss, miss, match and seven misses drop the lock at the tenth head, eight in a row are not needed
+    records, _, heads, offset = lock_run([1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0])
+    drop = next(record for record in records if record["u"] > heads[0]["u"] and record["state"] == fsync.HUNT)
+    assert drop["u"] == heads[9]["u"] + fsync.CHECK_DELAY
+
+
+def test_l_consecutive_misses_drop_the_lock():
+    records, _, heads, _ = lock_run([1] * 8 + [0] * 4)
+    drop = next(record for record in records if record["u"] > heads[0]["u"] and record["state"] == fsync.HUNT)
+    assert drop["u"] == heads[7]["u"] + fsync.CHECK_DELAY
+
+
+def test_interleaved_matches_below_l_keep_the_lock():
+    # the count peaks at 7: 1 2 1 2 3 2 3 4 5 6 7 6 5 4
+    records, _, heads, _ = lock_run([1, 1, 0, 1, 1, 0, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0])
+    assert all(record["state"] == fsync.LOCK for record in records if record["u"] > heads[0]["u"])
+
+
+def test_first_superframe_after_lock_is_erased():
+    rng = np.random.default_rng(5)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = clean_stream(cfg, LANES, S, offset, 4, rng)
+    result = top.run(beats, np.ones(beats.shape[0], dtype=bool), cfg, LANES, 512)
+    first, second = result.frames[0], result.frames[1]
+    assert first["erase"].all() and not first["llr"].any()
+    assert not second["erase"].any() and second["llr"].any()
+
+
+def test_acquisition_spans_the_first_superframe_after_lock():
+    rng = np.random.default_rng(4)
+    cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357)
+    s, offset, word = 512, LANES * 7, 3000
+    beats = clean_stream(cfg, LANES, s, offset, 4, rng)
+    n = np.arange(beats.shape[0] * LANES).reshape(beats.shape[0], 1, LANES)
+    phase = 2 * np.pi * word * n / 2**20
+    x, y = beats[..., 0], beats[..., 1]
+    turned = np.stack([x * np.cos(phase) - y * np.sin(phase), x * np.sin(phase) + y * np.cos(phase)], axis=-1)
+    beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
+    records = fsync.run(beats, cfg, LANES, 512)
+    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
+    foe.run(records, symbols, LANES, 512)
+
+    # independent sum of every head from the hit to the close beat of the first superframe after lock
+    hit = next(index for index, record in enumerate(records) if record["hit"])
+    sof = [index for index, record in enumerate(records) if record["sof"]]
+    close = next(index for index in range(sof[0], len(records)) if records[index]["beat"] == s - 48)
+    total = np.zeros(2, dtype=np.int64)
+    for record in records[hit:close]:
+        if record["valid"] and record["sb_first"]:
+            total += foe.head_product(record["head"], record["sb_lfsr"])
+    expected = int(angle(total[0], total[1], 20))
+    expected = expected - 2**20 if expected >= 2**19 else expected
+    assert records[sof[1]]["freq"] == foe.clamp(expected)
+    assert sum(1 for record in records[hit:close] if record["valid"] and record["sb_first"]) == 12
+
+
+def test_false_lock_bound_holds_where_events_count():
+    rng = np.random.default_rng(3)
+    data = false_lock.measure_head(rng, 10.43, 200_000, (64, 96), "data")
+    for thr in (64, 96):
+        measured = data[thr] / 200_000
+        bound = false_lock.tail_gauss(thr, false_lock.HEAD_PRODUCTS, 12)
+        assert measured <= bound and measured > 0.5 * bound
+    hits, locks = false_lock.chain(rng, 10.43, 400_000, 64, 64, 2)
+    assert 0 < locks / 400_000 <= false_lock.false_lock_bound(64, 64, 2, 1)
+    assert false_lock.false_lock_bound(104, 96, 4, 512 * 128) < 1e-6
+
+
+RECOVERY = ["top_dir_commit_m_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
+            "top_dir_relock_16qam", "top_dir_deletion_qpsk"]
+OPEN = {"top_dir_foe_minus2g_16qam": "second superframe after lock: the twelve-head FOE word is 145 MHz off and one "
+                                     "segment slips without erasure",
+        "top_dir_accept_64qam": "64-QAM under the tone slips in later superframes also with an exact FOE word"}
+
+
+@pytest.mark.parametrize("name", RECOVERY + [pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=True))
+                                             for name, reason in OPEN.items()])
+def test_directed_recovery(name):
+    report = directed.recovery_report(name, LANES)
+    assert report["superframes"] >= 2
+    assert report["wrong"] == []
+    if report["clean_after"] is not None or name in ("top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam"):
+        assert report["clean_after"] is not None and report["clean_after"] <= report["limit"]
