@@ -153,9 +153,12 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 
 - the fsync check of the head of sub-block k missed;
 - k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
-- lds_slip erased its segment (a failed opening or closing pilot, or an unconfirmed turn in the last segment, see the slip chapter).
+- lds_slip erased its segment (a failed opening or closing pilot, or an unconfirmed turn in the last segment, see the slip chapter);
+- the superframe is the first after a lock (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
-A symbol shift inside sub-block LANES - 1 that leaves its own pilots matching the data by chance is not detected. This residual is the only case in which a wrong slot can leave without the erasure flag, and it concerns the segment after the last pilot of a sub-block with a passing head check of the next sub-block, or the last sub-block of a superframe.
+The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from zero. The units still process it in full, so the skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds adapt on it as on any other superframe.
+
+A symbol shift inside sub-block LANES - 1 that leaves its own pilots matching the data by chance is not detected. Apart from a false lock (at most 5.2e-7 per hunt in QPSK at the acceptance SNR, see the fsync chapter), this residual is the only case in which a wrong slot can leave without the erasure flag, and it concerns the segment after the last pilot of a sub-block with a passing head check of the next sub-block, or the last sub-block of a superframe.
 
 Which superframes are output
 ----------------------------
@@ -224,7 +227,7 @@ Each shadow register reads back its shadow value. Its active value reads at the 
    * - 0x018
      - SYNC
      - [3:0] K, [7:4] L, [15:8] HUNT_THR, [23:16] CHECK_THR
-     - K 3, L 8, HUNT_THR 96, CHECK_THR 64
+     - K 4, L 8, HUNT_THR 104, CHECK_THR 96
      - K 0, L 0
    * - 0x01C
      - FOE
@@ -371,6 +374,11 @@ There is one clock domain and one reset. While ``rst_n`` is low every flop of co
 In the first cycle with ``rst_n`` high the block accepts an input beat, which fsync takes as the first beat of its hunt, and an APB transfer may start its setup phase. The access phase of that transfer completes with zero wait states.
 
 A reset in mid-traffic loses every superframe in flight without output. Reacquisition then starts from the first beat after reset.
+
+Reacquisition
+-------------
+
+After a reset, a loss of signal or a transmitter change that fsync did not follow, the first superframe without erasure flags starts less than three superframes (3 S input beats) after the first input symbol of restored signal. This holds at the reset values of SYNC, or whenever ``(K + 3) S / LANES + 8 < S``, provided the lock was lost before the first complete superframe after the return and its hunt and verify succeed. The hunted superframe is not output, the next one is the first after lock and is erased, and the one after it carries data. The fsync chapter gives the timing and the probabilities.
 
 Latency
 -------

@@ -98,7 +98,7 @@ The lag-1 products all carry the same carrier rotation and are summed coherently
 
 ``256 N > HUNT_THR E``.
 
-A pass needs 75% of the ideal ratio at the reset value of HUNT_THR (96). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
+A pass needs 81% of the ideal ratio at the reset value of HUNT_THR (104). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
 
 Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only while the state is HUNT and only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state.
 
@@ -124,7 +124,7 @@ The head matches when ``256 mag(Zc) > CHECK_THR Ec`` and misses otherwise. Note 
 State machine
 -------------
 
-The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERIFY and of consecutive misses in LOCK. The check of the head in aligned beat b acts when aligned beat b + 8 is formed. All thresholds, K and L come from the active bank at that time.
+The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERIFY and a miss count in LOCK. The check of the head in aligned beat b acts when aligned beat b + 8 is formed. All thresholds, K and L come from the active bank at that time.
 
 .. list-table::
    :header-rows: 1
@@ -149,15 +149,28 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
    * - LOCK
      - match
      - LOCK
-     - counter 0
+     - counter - 1, not below 0
    * - LOCK
      - miss
      - LOCK or HUNT
      - counter + 1, HUNT when it reaches L, ``lock_lost``
 
+In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count after each result is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. A true head misses so rarely (see Verification) that the leak costs nothing under signal.
+
 Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
 An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it. The beat formed with the transition out of HUNT is therefore not valid, because it was shifted with the old framing.
+
+Reacquisition
+-------------
+
+After the signal returns, or the transmitter returns to the programmed SEED, S and P, at input symbol m_r, the first superframe that starts at or after m_r is hunted when the state is HUNT by the decision of its candidate (input beat t0 + 3B + 11). Its heads 4 to K + 3 verify the hit, and the last of those checks acts at aligned beat (K + 3) B + 8. The lock is gained inside the hunted superframe whenever
+
+``(K + 3) B + 8 < S``,
+
+which holds for every K up to 4 at LANES = 8 and up to 120 at LANES = 128, for both S. The next superframe is then the first after lock, and it leaves fully erased (see the interface chapter). The one after it is the first that can leave without erasure. It starts less than 3 S input beats after m_r, so the block reacquires within three superframes counted at the input.
+
+Lock must be lost before that decision. After the signal is lost every head misses or matches by chance, and the lock drops after at most L consecutive misses, that is L B input beats. With chance matches at rate q the expected number of heads to the drop is L / (1 - 2 q), which is 8.5 at the reset values and q = 0.03.
 
 Superframes
 -----------
@@ -223,6 +236,96 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
      - FOE.TRACK cleared by a commit after lock
      - the frequency word holds from the boundary on
 
-The QPSK false-hit rate of the hunt is measured on the reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, the setting with the fewest pilots. At the reset value of HUNT_THR no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. The head check at the reset value of CHECK_THR missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data at the same SNR the head check matches 25% of heads at CHECK_THR 64 and 3.3% at 96, so with K = 3 about one false hunt hit in 64 survives verify at the reset values. The ``false_hit`` case shows such a false lock and its loss.
+False lock
+~~~~~~~~~~
 
-The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock at exactly L consecutive misses, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+A false lock takes a false hunt hit followed by K chance matches of the heads of its framing. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The bound treats Zh and W as circular Gaussian with E|Zh|^2 = 24 mu^2 and E|W|^2 = 2 J mu^2, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound 1.068 |z|. With
+
+``c = HUNT_THR (48 + 4 J) / (256 x 1.068)``
+
+a candidate passes with probability at most
+
+``p_h = exp(-c^2 / (2 J)) + integral_0^c (w / J) exp(-w^2 / (2 J)) exp(-(c - w)^2 / 24) dw``.
+
+The head check has six products against 12 mu of energy, so a head of random data matches with probability at most
+
+``q = exp(-(12 CHECK_THR / (256 x 1.068))^2 / 6)``.
+
+A hunt examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so a false lock ends a hunt with probability at most
+
+``P = S_MAX LANES p_h q^K``.
+
+J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is at most 5.2e-7 per hunt at LANES = 128 and 3.2e-8 at LANES = 8. Every Gaussian term overstates a tail of a bounded sum, so the bound is conservative.
+
+``python3 dv/model/false_lock.py`` checks the bound against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Threshold
+     - Random data, measured
+     - Bound
+     - True head or frame missed
+   * - CHECK_THR 64
+     - 0.251
+     - 0.269
+     - 0
+   * - CHECK_THR 80
+     - 0.103
+     - 0.128
+     - 9.5e-6
+   * - CHECK_THR 96
+     - 0.0302
+     - 0.0519
+     - 1.23e-3
+   * - HUNT_THR 72
+     - 7.65e-4
+     - 1.99e-3
+     - 0
+   * - HUNT_THR 88
+     - 1.15e-5
+     - 6.69e-5
+     - 0
+   * - HUNT_THR 104
+     - 0
+     - 1.09e-6
+     - 5e-6
+
+The product form is measured directly where false locks are frequent enough to count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - HUNT_THR, CHECK_THR, K
+     - False hits
+     - False locks
+     - Per candidate
+     - Bound p_h q^K
+   * - 64, 64, 2
+     - 8858
+     - 577
+     - 2.89e-4
+     - 5.93e-4
+   * - 72, 64, 2
+     - 1551
+     - 110
+     - 5.50e-5
+     - 1.43e-4
+   * - 64, 80, 2
+     - 8897
+     - 90
+     - 4.50e-5
+     - 1.35e-4
+   * - 64, 64, 3
+     - 9068
+     - 147
+     - 7.35e-5
+     - 1.59e-4
+
+Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data.
+
+A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR, so about 0.5% of true hits fail verify and the hunt takes the next superframe, and 2.5e-3 of QPSK sub-blocks are erased by a head check. The higher formats carry their pilots at far higher SNR.
+
+The unit testbench measures the same rates on its own reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128. At HUNT_THR 96 no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. At CHECK_THR 64 the head check missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data it matches 25% of heads at CHECK_THR 64 and 3.3% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
+
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock exactly when the miss count of the State machine section reaches L (the harness keeps its own count by the same rule, a count of consecutive misses and a count of all misses since the lock), so it always drops the lock after L consecutive misses and never before L misses since the lock, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
