@@ -136,3 +136,10 @@ def test_directed_recovery(name):
     assert report["wrong"] == []
     if report["clean_after"] is not None or name in ("top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam"):
         assert report["clean_after"] is not None and report["clean_after"] <= report["limit"]
+
+
+@pytest.mark.parametrize("name", ["top_dir128_relock_noise_16qam", "top_dir128_seed_foreign_16qam"])
+def test_directed_recovery_at_128_lanes(name):
+    report = directed.recovery_report(name, 128)
+    assert report["superframes"] >= 2 and report["wrong"] == []
+    assert report["clean_after"] is not None and report["clean_after"] <= report["limit"]
