@@ -328,4 +328,57 @@ A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptanc
 
 The unit testbench measures the same rates on its own reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128. At HUNT_THR 96 no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. At CHECK_THR 64 the head check missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data it matches 25% of heads at CHECK_THR 64 and 3.3% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
 
+The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``, which applies the segment check and the reacquisition limit of the directed top-level test to the model's own output. The 128-lane cases are the 8-lane ones with every event position scaled to the longer superframe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - LANES
+     - Wrong unerased segments
+     - First clean superframe entered after the return (beats)
+     - Limit 3 S
+   * - ``commit_m``
+     - 8
+     - 0
+     -
+     -
+   * - ``relock``
+     - 8
+     - 0
+     - 1154
+     - 1536
+   * - ``relock_noise``
+     - 8
+     - 0
+     - 1154
+     - 1536
+   * - ``seed_foreign``
+     - 8
+     - 0
+     - 1536
+     - 1536
+   * - ``deletion``
+     - 8
+     - 0
+     - 1318
+     - 1536
+   * - ``foe_minus2g``
+     - 8
+     - 1 (known issue)
+     -
+     -
+   * - ``relock_noise``
+     - 128
+     - 0
+     - 1119
+     - 1536
+   * - ``seed_foreign``
+     - 128
+     - 0
+     - 1023
+     - 1536
+
+In ``seed_foreign`` at LANES = 8 the second superframe after lock carries one segment erased by lds_slip, so the first superframe without any erasure is the third and enters exactly at the limit. In ``foe_minus2g`` at LANES = 8 the word of the second superframe after lock, taken from twelve heads, is 2,964 words (145 MHz) off and one segment of it slips without erasure. The same case at LANES = 128 has no wrong segment.
+
 The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock exactly when the miss count of the State machine section reaches L (the harness keeps its own count by the same rule, a count of consecutive misses and a count of all misses since the lock), so it always drops the lock after L consecutive misses and never before L misses since the lock, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
