@@ -155,7 +155,7 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
      - LOCK or HUNT
      - counter + 1, HUNT when it reaches L, ``lock_lost``
 
-In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count after each result is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. A true head misses so rarely (see Verification) that the leak costs nothing under signal.
+In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count after each result is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (at most 1.2e-3 in QPSK) is negligible.
 
 Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
@@ -322,7 +322,7 @@ The product form is measured directly where false locks are frequent enough to c
      - 7.35e-5
      - 1.59e-4
 
-Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data.
+Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the bound of 1.09e-6) and no false lock.
 
 A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR, so about 0.5% of true hits fail verify and the hunt takes the next superframe, and 2.5e-3 of QPSK sub-blocks are erased by a head check. The higher formats carry their pilots at far higher SNR.
 
