@@ -66,9 +66,9 @@ The estimate uses the raw, not de-rotated, heads. For every valid beat with ``sb
 
 where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)`` and T is the quarter turn of the lds_fsync chapter. Zf fits in 23 bits.
 
-A window accumulator A_acc adds Zf of every head. It is cleared by a beat with ``fsync_foe_hit``, and by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat, before that beat's own head is added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock, which is about 1.5 superframes of heads. It holds 24 + log2(LANES) bits and never overflows.
+A window accumulator A_acc adds Zf of every head. It is cleared by a beat with ``fsync_foe_hit``, and by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat, before that beat's own head is added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock, which is fewer than 2 LANES heads. It holds 24 + log2(LANES) bits and never overflows.
 
-A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the accumulator is copied, without that beat's own head, and the angle of the copy is computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. The angle A (20 bits, taken as two's complement) is computed with the arithmetic of the lds_cordic chapter, with IN_W = 23 + log2(LANES) and N = 20 micro-rotations, one per cycle in a sequential unit.
+A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the accumulator is copied, without that beat's own head, and the angle of the copy is computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. The angle A (20 bits, taken as two's complement) is computed with the arithmetic of the lds_cordic chapter, with IN_W = 24 + log2(LANES) and N = 20 micro-rotations, one per cycle in a sequential unit.
 
 Word updates
 ------------
@@ -79,7 +79,7 @@ A hit makes an acquisition pending. A superframe is tracked when its beat 0 carr
 - else, if the superframe that ends was tracked, its header has FOE.TRACK set, and a copy with at least one head exists, ``w = clamp(w + rnd(A - w, SHIFT))`` with SHIFT from the same header,
 - else w is unchanged.
 
-An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the word twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), and at its end from those heads together with the heads of that superframe (twelve at LANES = 8, about 180 at LANES = 128). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. At LANES = 8 under the impairment set the second word was still 2,000 to 3,000 words (100 to 150 MHz) from the true offset in the directed cases, and the PLL integrators of the second superframe, seeded from the lanes of the erased one, must take up that error. Tracking then follows at the rate set by SHIFT.
+An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the word twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. At LANES = 8 under the impairment set the second word was still 2,000 to 3,000 words (100 to 150 MHz) from the true offset in the directed cases, and the PLL integrators of the second superframe, seeded from the lanes of the erased one, must take up that error. Tracking then follows at the rate set by SHIFT.
 
 ``clamp(v)`` limits v to -40960 to 40960, and ``out_of_range`` is set by an update that limits its value and cleared by an update that does not. The difference A - w is formed on 21 bits. The new word is the word of the boundary beat itself.
 
