@@ -13,7 +13,8 @@ while IFS= read -r line; do
       failed=$((failed + 1))
       id=${line#FAIL }
       id=${id%% *}
-      if [ -f "$known" ] && grep -q "^$id " "$known"; then
+      # the id is compared as plain text, because pytest ids carry brackets
+      if [ -f "$known" ] && awk -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$known"; then
         echo "known issue: $id"
       else
         unexpected=$((unexpected + 1))

@@ -66,9 +66,9 @@ The estimate uses the raw, not de-rotated, heads. For every valid beat with ``sb
 
 where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)`` and T is the quarter turn of the lds_fsync chapter. Zf fits in 23 bits.
 
-A window accumulator A_acc adds Zf of every head. It is cleared by a beat with ``fsync_foe_hit``, and by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat, before that beat's own head is added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock, which is fewer than 2 LANES heads. It holds 24 + log2(LANES) bits and never overflows.
+A window accumulator A_acc adds Zf of every head. It is cleared by a beat with ``fsync_foe_hit``, and by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat, before that beat's own head is added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the sum holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so it holds fewer than 4 LANES heads of at most 2^22 each, and A_acc holds 25 + log2(LANES) bits and never overflows. The bound checker asserts the head count.
 
-A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the accumulator is copied, without that beat's own head, and the angle of the copy is computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. The angle A (20 bits, taken as two's complement) is computed with the arithmetic of the lds_cordic chapter, with IN_W = 24 + log2(LANES) and N = 20 micro-rotations, one per cycle in a sequential unit.
+A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the accumulator is copied, without that beat's own head, and the angle of the copy is computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. The angle A (20 bits, taken as two's complement) is computed with the arithmetic of the lds_cordic chapter, with IN_W = 25 + log2(LANES) and N = 20 micro-rotations, one per cycle in a sequential unit.
 
 Word updates
 ------------

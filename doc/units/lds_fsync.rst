@@ -141,7 +141,7 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
    * - VERIFY
      - match
      - VERIFY or LOCK
-     - counter + 1, LOCK when it reaches K, ``lock_gained``
+     - counter + 1, and when it reaches K: LOCK, counter 0, ``lock_gained``
    * - VERIFY
      - miss
      - HUNT
@@ -155,7 +155,7 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
      - LOCK or HUNT
      - counter + 1, HUNT when it reaches L, ``lock_lost``
 
-In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count after each result is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (at most 1.2e-3 in QPSK) is negligible.
+In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (at most 1.2e-3 in QPSK) is negligible.
 
 Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
@@ -164,13 +164,23 @@ An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VER
 Reacquisition
 -------------
 
-After the signal returns, or the transmitter returns to the programmed SEED, S and P, at input symbol m_r, the first superframe that starts at or after m_r is hunted when the state is HUNT by the decision of its candidate (input beat t0 + 3B + 11). Its heads 4 to K + 3 verify the hit, and the last of those checks acts at aligned beat (K + 3) B + 8. The lock is gained inside the hunted superframe whenever
+Let B = S / LANES and h0 = max(4, 3 + ceil(12 / B)). The first valid beat of a new framing is beat 3B + 12 of its superframe, so the first head that verify checks is that of sub-block h0 (4 at LANES = 8, 9 at LANES = 128 and S = 256, 6 at LANES = 128 and S = 512). The last of the K verifying checks acts at aligned beat (h0 + K - 1) B + 8, and the lock is gained inside the hunted superframe whenever
 
-``(K + 3) B + 8 < S``,
+``(h0 + K - 1) B + 8 < S``.
 
-which holds for every K up to 4 at LANES = 8 and up to 120 at LANES = 128, for both S. The next superframe is then the first after lock, and it leaves fully erased (see the interface chapter). The one after it is the first that can leave without erasure. It starts less than 3 S input beats after m_r, so the block reacquires within three superframes counted at the input.
+At LANES = 8 this holds for K up to 4 at both S. At LANES = 128 it holds for every K (up to 115 at S = 256 and 120 at S = 512).
 
-Lock must be lost before that decision. After the signal is lost every head misses or matches by chance, and the lock drops after at most L consecutive misses, that is L B input beats. With chance matches at rate q the expected number of heads to the drop is L / (1 - 2 q), which is 8.5 at the reset values and q = 0.03.
+The block has reacquired when a superframe leaves that is not wholly erased. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it is the first that carries data. Erasures inside it by a head check or by lds_slip are normal operation and are not part of the reacquisition.
+
+Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds and the hunt and verify of the first such superframe succeed, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
+
+When the old framing is still locked at the return, for example after a symbol deletion or a transmitter change without a commit, R is the drop. The heads of the old framing then miss except for chance matches, and every chance match delays the drop by two heads. With c chance matches the drop acts less than (L + 2c) B + 8 beats after the return, so counted from the return the first superframe with data starts less than
+
+``3 S + (L - 3 + 2c) B``
+
+input beats later. This is within three superframes only for L <= 3 and c = 0. At the reset value L = 8 it can exceed 3 S by 5 B (0.63 S at LANES = 8, 0.04 S at LANES = 128), and by 2 B more for each chance match, which occurs for about 3% of heads (QPSK at its acceptance SNR, CHECK_THR 96). The reset value of L is kept because a faster drop loses true locks under noise. A true head misses with probability p, and a lock is dropped at a rate of about p^L per head. At p = 1.2e-3 (QPSK at its acceptance SNR) and 2e8 heads per second (S = 256), L = 3 drops a true lock about every 3 s, L = 4 about every 40 minutes, and L = 8 never in practice. A link that needs the faster drop can program a smaller L.
+
+After a loss of signal every head misses or matches by chance. The drop comes with the L-th head when none matches, and two heads later for every chance match. With chance matches at rate q the mean number of heads to the drop is L / (1 - 2q), which is 8.5 at L = 8 and q = 0.03.
 
 Superframes
 -----------
@@ -239,32 +249,34 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
 False lock
 ~~~~~~~~~~
 
-A false lock takes a false hunt hit followed by K chance matches of the heads of its framing. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The bound treats Zh and W as circular Gaussian with E|Zh|^2 = 24 mu^2 and E|W|^2 = 2 J mu^2, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound 1.068 |z|. With
+A false lock takes a false hunt hit followed by K chance matches of the heads of its framing. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The estimate below treats Zh and W as circular Gaussian with E|Zh|^2 = 24 mu^2 and E|W|^2 = 2 J mu^2, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound 1.068 |z|. With
 
 ``c = HUNT_THR (48 + 4 J) / (256 x 1.068)``
 
-a candidate passes with probability at most
+a candidate passes with probability about
 
 ``p_h = exp(-c^2 / (2 J)) + integral_0^c (w / J) exp(-w^2 / (2 J)) exp(-(c - w)^2 / 24) dw``.
 
-The head check has six products against 12 mu of energy, so a head of random data matches with probability at most
+The head check has six products against 12 mu of energy, so a head of random data matches with probability about
 
 ``q = exp(-(12 CHECK_THR / (256 x 1.068))^2 / 6)``.
 
-A hunt examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so a false lock ends a hunt with probability at most
+A false lock therefore starts from a candidate with probability about p_h q^K. A hunt on signal examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so it ends in a false lock with probability about
 
 ``P = S_MAX LANES p_h q^K``.
 
-J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is at most 5.2e-7 per hunt at LANES = 128 and 3.2e-8 at LANES = 8. Every Gaussian term overstates a tail of a bounded sum, so the bound is conservative.
+J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is about 5.2e-7 per superframe of candidates at LANES = 128 and 3.2e-8 at LANES = 8. These figures are an approximation, not a bound. E is taken at its mean, and because the tail probability is convex in the threshold, the spread of E raises the true rate above the one at the mean. The Gaussian tails are also not proven to exceed the tails of the quantized magnitude. Every measurement in the tables below stays under the approximation, by factors of 1.1 to 6.
 
-``python3 dv/model/false_lock.py`` checks the bound against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104.
+A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.4 false locks per second of such hunting at the reset values, and 0.025 per second at LANES = 8. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
+
+``python3 dv/model/false_lock.py`` checks the approximation against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104.
 
 .. list-table::
    :header-rows: 1
 
    * - Threshold
      - Random data, measured
-     - Bound
+     - Approximation
      - True head or frame missed
    * - CHECK_THR 64
      - 0.251
@@ -300,7 +312,7 @@ The product form is measured directly where false locks are frequent enough to c
      - False hits
      - False locks
      - Per candidate
-     - Bound p_h q^K
+     - Approximation p_h q^K
    * - 64, 64, 2
      - 8858
      - 577
@@ -322,13 +334,13 @@ The product form is measured directly where false locks are frequent enough to c
      - 7.35e-5
      - 1.59e-4
 
-Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the bound of 1.09e-6) and no false lock.
+Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
 
 A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR, so about 0.5% of true hits fail verify and the hunt takes the next superframe, and 2.5e-3 of QPSK sub-blocks are erased by a head check. The higher formats carry their pilots at far higher SNR.
 
-The unit testbench measures the same rates on its own reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128. At HUNT_THR 96 no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. At CHECK_THR 64 the head check missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data it matches 25% of heads at CHECK_THR 64 and 3.3% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
+The unit testbench checks the same rates on its own reference at the reset thresholds, and ``gen.py`` fails above the specification's figures. On random QPSK data at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, no candidate passed at HUNT_THR 104 out of 2,492,280, against a limit of 1.09e-6 per candidate. Of 20,000 true QPSK heads at the acceptance SNR with 1 GHz of offset, 25 missed at CHECK_THR 96, against a limit of the specification's 1.23e-3 plus 3.3 standard deviations of the count (41). The 16-QAM and 64-QAM heads, 3,000 each at their BER 1e-3 SNR, are held to the same rate and missed none. On random QPSK data the head check matches 25% of heads at CHECK_THR 64 and 2.8% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
 
-The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``, which applies the segment check and the reacquisition limit of the directed top-level test to the model's own output. The 128-lane cases are the 8-lane ones with every event position scaled to the longer superframe.
+The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``. It applies the segment check and the reacquisition limit of the directed top-level test to the model's own output, with the limit strictly below 3 S. It also checks the beat at which the lock is gained, the accumulator of an acquisition at K = 15, and both reacquisition bounds after a framing jump without a commit, with the new framing swept over a superframe at LANES = 8 (S = 256 and 512) and LANES = 128 (S = 256). In that sweep the first superframe with data came 428 to 1314 beats after the drop, within 3 S, and up to 897 beats (S = 256) and 1792 beats (S = 512) after the jump at LANES = 8, which exceeds 3 S as stated above. The 128-lane directed cases are the 8-lane ones with every event position scaled to the longer superframe.
 
 .. list-table::
    :header-rows: 1
@@ -336,8 +348,8 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
    * - Case
      - LANES
      - Wrong unerased segments
-     - First clean superframe entered after the return (beats)
-     - Limit 3 S
+     - First superframe with data, entered after the reference beat (beats)
+     - Limit, below 3 S
    * - ``commit_m``
      - 8
      - 0
@@ -356,7 +368,7 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
    * - ``seed_foreign``
      - 8
      - 0
-     - 1536
+     - 1024
      - 1536
    * - ``deletion``
      - 8
@@ -366,6 +378,11 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
    * - ``foe_minus2g``
      - 8
      - 1 (known issue)
+     -
+     -
+   * - ``accept64``
+     - 8
+     - 98 (known issue)
      -
      -
    * - ``relock_noise``
@@ -379,6 +396,14 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
      - 1023
      - 1536
 
-In ``seed_foreign`` at LANES = 8 the second superframe after lock carries one segment erased by lds_slip, so the first superframe without any erasure is the third and enters exactly at the limit. In ``foe_minus2g`` at LANES = 8 the word of the second superframe after lock, taken from twelve heads, is 2,964 words (145 MHz) off and one segment of it slips without erasure. The same case at LANES = 128 has no wrong segment.
+The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump, for which only the bound from the drop is guaranteed, so that case checks more than the specification guarantees. In ``foe_minus2g`` at LANES = 8 the word of the second superframe after lock, taken from twelve heads, is 2,964 words (145 MHz) off and one segment of it slips without erasure. The same case at LANES = 128 has no wrong segment. ``accept64`` slips in later superframes also with an exact word. Both are failing model tests in the known-issues list.
 
-The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock exactly when the miss count of the State machine section reaches L (the harness keeps its own count by the same rule, a count of consecutive misses and a count of all misses since the lock), so it always drops the lock after L consecutive misses and never before L misses since the lock, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results, their framing tags, the hunt hit, the beat strobe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts of the results of the current framing: consecutive matches in VERIFY, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
+
+- the state never goes to LOCK without K consecutive matches of the current framing;
+- in LOCK a miss that completes L consecutive misses always drops the lock;
+- the lock is never dropped before L misses since the lock;
+- the lock is dropped exactly with the miss that brings the excess to L, and by no other result;
+- the state never goes from HUNT straight to LOCK, never takes the unused encoding, and moves only on a beat.
+
+``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.

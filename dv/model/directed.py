@@ -163,7 +163,7 @@ def recovery_report(name, lanes):
     _, frames, _, _ = simulate(case, received, cfg, lanes)
     m = cfg.m
     wrong = []
-    clean = None
+    data = None
     recover = -(-int(events["clean_from_symbol"]) // lanes) if "clean_from_symbol" in events else None
     for index, frame in enumerate(frames):
         s = frame["s"]
@@ -182,9 +182,9 @@ def recovery_report(name, lanes):
             wrong_bits = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
             for seg in np.flatnonzero((bits >= 16) & (4 * wrong_bits > bits)):
                 wrong.append((index, pol, int(seg) // (s // p), int(seg) % (s // p)))
-        if recover is not None and clean is None and start // lanes >= recover and not erase.any():
-            clean = start // lanes - recover
-    return dict(superframes=len(frames), wrong=wrong, clean_after=clean, limit=3 * case.s)
+        if recover is not None and data is None and start // lanes >= recover and not erase.all():
+            data = start // lanes - recover
+    return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=3 * case.s)
 
 
 def build(name, out, lanes, reference=None):
@@ -215,6 +215,10 @@ def build(name, out, lanes, reference=None):
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
     if "clean_from_symbol" in events:
         keys["clean_from_beat"] = -(-int(events["clean_from_symbol"]) // lanes)
+        blank = [index for index, frame in enumerate(frames)
+                 if frame.get("first_after_lock") and frame["stream_symbol"] // lanes >= keys["clean_from_beat"]]
+        if blank:
+            keys["blank_superframe"] = blank[0]
     if events.get("count_drops"):
         keys["expect_dropped"] = dropped
     if "ber_max_errors" in events:

@@ -45,7 +45,7 @@ class Back:
             slot_erase = np.ones_like(slot_erase)
             llr[:] = 0
         return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
-                    value=equalized)
+                    value=equalized, first_after_lock=frame["first_after_lock"])
 
 
 def out_cycle(record, cycles):

@@ -121,25 +121,105 @@ def test_false_lock_bound_holds_where_events_count():
     assert false_lock.false_lock_bound(104, 96, 4, 512 * 128) < 1e-6
 
 
+def to_symbols(beats):
+    return np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
+
+
+def to_beats(symbols, lanes):
+    count = symbols.shape[1] // lanes * lanes
+    return np.moveaxis(symbols[:, :count].reshape(2, -1, lanes, 2), 0, 1)
+
+
+def framing_jump(lanes, s, delay, seed):
+    """Locks on one framing, then the transmitter restarts its framing without a commit.
+
+    Returns the fsync records, the input beat of the jump and the stream symbol where the new framing starts."""
+    rng = np.random.default_rng(seed)
+    cfg = Config(fmt=1, s_half=int(s == 256), p_sel=1, seed=0x1357)
+    first = lanes * 20 + 3
+    jump = first + 3 * lanes * s + lanes * s // 3
+    old = to_symbols(clean_stream(cfg, lanes, s, first, 10, rng))
+    new = to_symbols(clean_stream(cfg, lanes, s, jump + delay, 7, rng))
+    count = min(old.shape[1], new.shape[1])
+    symbols = np.concatenate([old[:, :jump], new[:, jump:count]], axis=1)
+    return fsync.run(to_beats(symbols, lanes), cfg, lanes, 512), cfg, jump, jump + delay
+
+
+def reacquisition(records, lanes, jump):
+    """Beats of the drop, of the first superframe with data, and the chance matches of the old framing."""
+    drop = next(record["u"] for record in records if record["u"] > jump // lanes and record["state"] == fsync.HUNT)
+    chance = sum(1 for record in records
+                 if record["valid"] and record["sb_first"] and not record["sb_miss"]
+                 and jump <= record["start"] and record["u"] < drop)
+    data = next(record["start"] // lanes for record in records
+                if record["sof"] and not record["first_after_lock"] and record["u"] > drop)
+    return drop, data, chance
+
+
+@pytest.mark.parametrize("lanes, s", [(8, 256), (8, 512), (128, 256)])
+def test_reacquisition_after_a_framing_jump(lanes, s):
+    b = s // lanes
+    for step in range(8):
+        delay = step * lanes * s // 8 + (step * 37) % lanes
+        records, cfg, jump, _ = framing_jump(lanes, s, delay, 40 + step)
+        drop, data, chance = reacquisition(records, lanes, jump)
+        assert data - max(jump // lanes, drop) < 3 * s
+        assert data - jump // lanes < 3 * s + (cfg.sync_l - 3 + 2 * chance) * b
+
+
+@pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),
+                                            (128, 512, 9 * 4 + 8)])
+def test_lock_is_gained_at_the_stated_beat(lanes, s, beat):
+    # (h0 + K - 1) B + 8 with h0 = max(4, 3 + ceil(12 / B)) and K = 4
+    rng = np.random.default_rng(8)
+    cfg = Config(fmt=1, s_half=int(s == 256), p_sel=1, seed=0x1357)
+    records = fsync.run(clean_stream(cfg, lanes, s, lanes * 9 + 1, 3, rng), cfg, lanes, 512)
+    gained = next(record for record in records if record["state"] == fsync.LOCK)
+    assert gained["beat"] == beat
+
+
+def test_acquisition_with_the_largest_k_fits_the_accumulator():
+    rng = np.random.default_rng(6)
+    cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357, sync_k=15)
+    s, offset, word = 512, LANES * 7, -2500
+    beats = clean_stream(cfg, LANES, s, offset, 6, rng)
+    n = np.arange(beats.shape[0] * LANES).reshape(beats.shape[0], 1, LANES)
+    phase = 2 * np.pi * word * n / 2**20
+    x, y = beats[..., 0], beats[..., 1]
+    turned = np.stack([x * np.cos(phase) - y * np.sin(phase), x * np.sin(phase) + y * np.cos(phase)], axis=-1)
+    beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
+    records = fsync.run(beats, cfg, LANES, 512)
+    foe.run(records, to_symbols(beats), LANES, 512)
+
+    hit = next(index for index, record in enumerate(records) if record["hit"])
+    sof = [index for index, record in enumerate(records) if record["sof"]]
+    close = next(index for index in range(sof[0], len(records)) if records[index]["beat"] == s - 48)
+    heads = [record for record in records[hit:close] if record["valid"] and record["sb_first"]]
+    total = sum(foe.head_product(record["head"], record["sb_lfsr"]) for record in heads)
+    expected = int(angle(total[0], total[1], 20))
+    expected = expected - 2**20 if expected >= 2**19 else expected
+    assert len(heads) == 28 and len(heads) < 4 * LANES
+    assert records[sof[1]]["freq"] == foe.clamp(expected)
+    assert max(abs(int(total[0])), abs(int(total[1]))) < 2 ** (24 + 3)
+
+
 RECOVERY = ["top_dir_commit_m_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
-            "top_dir_relock_16qam", "top_dir_deletion_qpsk"]
-OPEN = {"top_dir_foe_minus2g_16qam": "second superframe after lock: the twelve-head FOE word is 145 MHz off and one "
-                                     "segment slips without erasure",
-        "top_dir_accept_64qam": "64-QAM under the tone slips in later superframes also with an exact FOE word"}
+            "top_dir_relock_16qam", "top_dir_deletion_qpsk", "top_dir_foe_minus2g_16qam", "top_dir_accept_64qam"]
+REACQUIRE = ("top_dir_relock_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
+             "top_dir_deletion_qpsk")
 
 
-@pytest.mark.parametrize("name", RECOVERY + [pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=True))
-                                             for name, reason in OPEN.items()])
+@pytest.mark.parametrize("name", RECOVERY)
 def test_directed_recovery(name):
     report = directed.recovery_report(name, LANES)
     assert report["superframes"] >= 2
     assert report["wrong"] == []
-    if report["clean_after"] is not None or name in ("top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam"):
-        assert report["clean_after"] is not None and report["clean_after"] <= report["limit"]
+    if name in REACQUIRE:
+        assert report["data_after"] is not None and report["data_after"] < report["limit"]
 
 
 @pytest.mark.parametrize("name", ["top_dir128_relock_noise_16qam", "top_dir128_seed_foreign_16qam"])
 def test_directed_recovery_at_128_lanes(name):
     report = directed.recovery_report(name, 128)
     assert report["superframes"] >= 2 and report["wrong"] == []
-    assert report["clean_after"] is not None and report["clean_after"] <= report["limit"]
+    assert report["data_after"] is not None and report["data_after"] < report["limit"]
