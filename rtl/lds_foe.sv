@@ -50,7 +50,6 @@ module lds_foe
   logic signed [FREQ_W-1:0] word_next_q;
   logic oor_next_q;
   logic ready_q;
-  logic ready_acquire_q;
   logic pending_q;
   logic tracked_q;
   logic track_enable_q;
@@ -70,7 +69,6 @@ module lds_foe
 
   // update result
   logic result_ready;
-  logic result_acquire;
   logic signed [FREQ_W-1:0] result_word;
   logic result_oor;
 
@@ -79,7 +77,6 @@ module lds_foe
       oor_q <= 1'b0;
       update_q <= 1'b0;
       ready_q <= 1'b0;
-      ready_acquire_q <= 1'b0;
       word_next_q <= '0;
       oor_next_q <= 1'b0;
       pending_q <= 1'b0;
@@ -100,14 +97,14 @@ module lds_foe
         ready_q <= 1'b0;
       end else if (result_ready) begin
         ready_q <= 1'b1;
-        ready_acquire_q <= result_acquire;
         word_next_q <= result_word;
         oor_next_q <= result_oor;
       end
 
+      // an acquisition applies at every boundary up to the end of the first tracked superframe
       if (fsync_foe_nat.valid && fsync_foe_hit) begin
         pending_q <= 1'b1;
-      end else if (apply && ready_acquire_q) begin
+      end else if (boundary && tracked_q) begin
         pending_q <= 1'b0;
       end
 
@@ -166,7 +163,7 @@ module lds_foe
         control_q[stage] <= control_q[stage-1];
       end
       window1_q.head <= fsync_foe_nat.valid && fsync_foe_nat.sb_first;
-      window1_q.restart <= boundary || (fsync_foe_nat.valid && fsync_foe_hit);
+      window1_q.restart <= (boundary && !(pending_q && !tracked_q)) || (fsync_foe_nat.valid && fsync_foe_hit);
       window1_q.close <= fsync_foe_nat.valid &&
           (fsync_foe_nat.beat == BEAT_W'(S_MAX / 2 - CLOSE_BEATS) ||
            fsync_foe_nat.beat == BEAT_W'(S_MAX - CLOSE_BEATS));
@@ -345,7 +342,6 @@ module lds_foe
   logic update1_q;
   logic update2_q;
   logic acquire1_q;
-  logic acquire2_q;
   logic signed [PHASE_W-1:0] angle1_q;
   logic signed [DIFF_W-1:0] diff1_q;
   logic signed [STEP_W-1:0] target2_q;
@@ -355,12 +351,10 @@ module lds_foe
       update1_q  <= 1'b0;
       update2_q  <= 1'b0;
       acquire1_q <= 1'b0;
-      acquire2_q <= 1'b0;
     end else begin
       update1_q <= angle_done && (run_gen_q == gen_q) && (pending_q || (tracked_q && track_enable_q));
       acquire1_q <= pending_q;
       update2_q <= update1_q && (run_gen_q == gen_q);
-      acquire2_q <= acquire1_q;
     end
   end
 
@@ -377,8 +371,7 @@ module lds_foe
     target2_q <= acquire1_q ? STEP_W'(angle1_q) : STEP_W'(word_q) + STEP_W'(rounded);
   end
 
-  assign result_ready   = update2_q && (run_gen_q == gen_q);
-  assign result_acquire = acquire2_q;
+  assign result_ready = update2_q && (run_gen_q == gen_q);
 
   always_comb begin
     result_oor = 1'b1;

@@ -61,8 +61,11 @@ module lds_fsync_state
       end
       SYNC_LOCK: begin
         if (result_ok) begin
+          // a match takes back one miss, to keep chance matches in noise from holding the lock
           if (result_match) begin
-            count_n = '0;
+            if (count_q != '0) begin
+              count_n = count_q - 1'b1;
+            end
           end else begin
             miss_event = 1'b1;
             if ({1'b0, count_q} + 5'd1 >= {1'b0, sync_l}) begin

@@ -48,10 +48,10 @@ module lds_regs
     cfg.fmt = FMT_QAM16;
     cfg.p_sel = PSEL_64;
     cfg.seed = 15'h7FFF;
-    cfg.sync_k = 4'd3;
+    cfg.sync_k = 4'd4;
     cfg.sync_l = 4'd8;
-    cfg.hunt_thr = 8'd96;
-    cfg.check_thr = 8'd64;
+    cfg.hunt_thr = 8'd104;
+    cfg.check_thr = 8'd96;
     cfg.foe_track = 1'b1;
     cfg.foe_shift = 4'd4;
     cfg.pll_kp = 4'd4;

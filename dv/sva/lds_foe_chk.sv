@@ -14,6 +14,8 @@ module lds_foe_chk
     input logic signed [FREQ_W-1:0] word1,
     input logic [LANES-1:0][PHASE_W-1:0] lane_phase,
     input logic angle_busy,
+    input logic window_restart,
+    input logic window_head,
     input logic signed [FREQ_W-1:0] result_word,
     input head_tap_t tap
 );
@@ -81,21 +83,38 @@ module lds_foe_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(tap.valid && !tap.sb_first));
 
+  // the window accumulator holds fewer than 4 LANES heads, which its width assumes
+  logic [LANE_W+2:0] window_heads_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_heads_q <= '0;
+    end else if (window_restart) begin
+      window_heads_q <= (LANE_W + 3)'(window_head);
+    end else if (window_head && window_heads_q != '1) begin
+      window_heads_q <= window_heads_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) window_heads_q < (LANE_W + 3)'(4 * LANES));
+
 endmodule
 
 bind lds_foe lds_foe_chk u_foe_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .beat_valid (fsync_foe_nat.valid),
-    .beat_hit   (fsync_foe_hit),
-    .boundary   (boundary),
-    .apply      (apply),
-    .beat_word  (beat_word),
-    .word       (word_q),
-    .phase1     (phase1_q),
-    .word1      (word1_q),
-    .lane_phase (lane_phase3_q),
-    .angle_busy (u_angle.busy_q),
-    .result_word(result_word),
-    .tap        (foe_pll_tap)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .beat_valid    (fsync_foe_nat.valid),
+    .beat_hit      (fsync_foe_hit),
+    .boundary      (boundary),
+    .apply         (apply),
+    .beat_word     (beat_word),
+    .word          (word_q),
+    .phase1        (phase1_q),
+    .word1         (word1_q),
+    .lane_phase    (lane_phase3_q),
+    .angle_busy    (u_angle.busy_q),
+    .window_restart(window3_q.restart),
+    .window_head   (window3_q.head),
+    .result_word   (result_word),
+    .tap           (foe_pll_tap)
 );

@@ -54,17 +54,23 @@ module lds_fsync_formal
       .miss_event  (miss_event)
   );
 
-  // consecutive results of the current framing
+  // results of the current framing since the hit and since the lock
   logic result_ok;
+  logic result_miss;
   logic [4:0] matches_q;
   logic [4:0] misses_q;
+  logic [4:0] lock_misses_q;
+  logic [4:0] excess_q;
 
-  assign result_ok = result_valid && (result_tag == epoch);
+  assign result_ok   = result_valid && (result_tag == epoch);
+  assign result_miss = result_ok && !result_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       matches_q <= '0;
-      misses_q  <= '0;
+      misses_q <= '0;
+      lock_misses_q <= '0;
+      excess_q <= '0;
     end else if (advance) begin
       if (hit_take || state != SYNC_VERIFY) begin
         matches_q <= '0;
@@ -73,8 +79,22 @@ module lds_fsync_formal
       end
       if (state != SYNC_LOCK) begin
         misses_q <= '0;
+        lock_misses_q <= '0;
+        excess_q <= '0;
       end else if (result_ok) begin
-        misses_q <= result_match ? '0 : misses_q + 1'b1;
+        if (result_match) begin
+          misses_q <= '0;
+        end else if (misses_q != '1) begin
+          misses_q <= misses_q + 1'b1;
+        end
+        if (!result_match && lock_misses_q != '1) begin
+          lock_misses_q <= lock_misses_q + 1'b1;
+        end
+        if (!result_match) begin
+          excess_q <= excess_q + 1'b1;
+        end else if (excess_q != '0) begin
+          excess_q <= excess_q - 1'b1;
+        end
       end
     end
   end
@@ -84,13 +104,22 @@ module lds_fsync_formal
     !(advance && state == SYNC_VERIFY && state_next == SYNC_LOCK &&
       !(result_ok && result_match && matches_q + 5'd1 >= {1'b0, sync_k})));
 
-  // L consecutive misses drop the lock, fewer never do
+  // L consecutive misses always drop the lock
   assert property (@(posedge clk) !rst_n ||
-    !(advance && state == SYNC_LOCK && result_ok && !result_match && misses_q + 5'd1 >= {1'b0, sync_l} &&
+    !(advance && state == SYNC_LOCK && result_miss && 6'(misses_q) + 6'd1 >= 6'(sync_l) &&
       state_next != SYNC_HUNT));
+
+  // never fewer than L misses since the lock
   assert property (@(posedge clk) !rst_n ||
     !(advance && state == SYNC_LOCK && state_next != SYNC_LOCK &&
-      !(result_ok && !result_match && misses_q + 5'd1 >= {1'b0, sync_l})));
+      !(result_miss && 6'(lock_misses_q) + 6'd1 >= 6'(sync_l))));
+
+  // the drop comes exactly when the excess of misses over matches reaches L
+  assert property (@(posedge clk) !rst_n ||
+    !(advance && state == SYNC_LOCK &&
+      ((state_next != SYNC_LOCK) != (result_miss && 6'(excess_q) + 6'd1 >= 6'(sync_l)))));
+
+  // no direct lock from the hunt
   assert property (@(posedge clk) !rst_n || !(state == SYNC_HUNT && state_next == SYNC_LOCK));
   assert property (@(posedge clk) !rst_n || state != 2'd3);
 
