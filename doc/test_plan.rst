@@ -40,8 +40,11 @@ Features
      - ``fsync`` (``hunt_qpsk``, ``hunt_16qam``, ``hunt_64qam``), ``top_lanes8/smoke``
      - ``hunt_hit``, ``lock_gained``
    * - Loss of lock and reacquisition
-     - ``fsync/loss``, ``fsync/false_hit``, ``top_directed8`` (``relock``, ``relock_noise``)
+     - ``fsync/loss``, ``fsync/false_hit``, ``top_directed8`` (``relock``, ``relock_noise``, ``seed_foreign``, ``deletion``), ``test_bitacc_sync.py``
      - ``lock_lost``
+   * - First superframe after a lock blanked at the demap output
+     - ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
+     - ``-``
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``
      - ``sf_abandoned``

@@ -174,7 +174,7 @@ The block has reacquired when a superframe leaves that is not wholly erased. The
 
 Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds and the hunt and verify of the first such superframe succeed, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
-When the old framing is still locked at the return, for example after a symbol deletion or a transmitter change without a commit, R is the drop. The heads of the old framing then miss except for chance matches, and every chance match delays the drop by two heads. With c chance matches the drop acts less than (L + 2c) B + 8 beats after the return, so counted from the return the first superframe with data starts less than
+When the old framing is still locked at the return, for example after a symbol deletion or a transmitter change without a commit, R is the drop. The heads of the old framing then miss except for chance matches, and every chance match delays the drop by two heads. With c chance matches the drop acts less than (L + 2c) B + 8 beats after the return. A superframe that starts up to 3B + 11 beats before the drop is still decided after it, so counted from the return the first superframe with data starts less than
 
 ``3 S + (L - 3 + 2c) B``
 
@@ -267,7 +267,7 @@ A false lock therefore starts from a candidate with probability about p_h q^K. A
 
 J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is about 5.2e-7 per superframe of candidates at LANES = 128 and 3.2e-8 at LANES = 8. These figures are an approximation, not a bound. E is taken at its mean, and because the tail probability is convex in the threshold, the spread of E raises the true rate above the one at the mean. The Gaussian tails are also not proven to exceed the tails of the quantized magnitude. Every measurement in the tables below stays under the approximation, by factors of 1.1 to 6.
 
-A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.4 false locks per second of such hunting at the reset values, and 0.025 per second at LANES = 8. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
+A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.4 false locks per second of such hunting at the reset values by the approximation, and 0.025 per second at LANES = 8. On noise alone the head check matches less often than the approximation says. ``python3 dv/model/false_lock.py --noise --heads 1000000 --candidates 2000000 --seed 5`` measured a match rate of 0.0141 at CHECK_THR 96 (approximation 0.0519) and hunt pass rates below the approximation at every HUNT_THR from 64 to 88, with none at 96 and 104. With the measured match rate and the hunt approximation, noise alone gives about 4e-4 false locks per 1e10 candidates, or 2e-3 per second at LANES = 128. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
 
 ``python3 dv/model/false_lock.py`` checks the approximation against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104.
 

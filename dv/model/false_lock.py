@@ -99,7 +99,11 @@ def measure_head(rng, snr_db, count, thresholds, kind, freq_hz=1e9):
     for start in range(0, count, 200_000):
         n = min(200_000, count - start)
         values = np.broadcast_to(pattern, (n, 2, 4)) if kind == "true" else qpsk((n, 2, 4), rng)
-        ratio, empty = head_ratio(received(values, snr_db, rng, freq_hz if kind == "true" else 0.0), pattern)
+        # noise alone at the power of a unit QPSK symbol
+        if kind == "noise":
+            values = np.zeros((n, 2, 4))
+        level = 0.0 if kind == "noise" else snr_db
+        ratio, empty = head_ratio(received(values, level, rng, freq_hz if kind == "true" else 0.0), pattern)
         ratio[empty] = -1
         ratios.append(ratio)
     ratio = np.concatenate(ratios)
@@ -115,12 +119,16 @@ def measure_hunt(rng, snr_db, count, thresholds, j, kind, freq_hz=0.7e9, p=128):
         if kind == "true":
             heads = np.broadcast_to(head_pattern, (n, 4, 2, 4))
             body = np.broadcast_to(body_pattern, (n, 2, j + 1))
+        elif kind == "noise":
+            heads = np.zeros((n, 4, 2, 4))
+            body = np.zeros((n, 2, j + 1))
         else:
             heads = qpsk((n, 4, 2, 4), rng)
             body = qpsk((n, 2, j + 1), rng)
         shift = 2 * np.pi * freq_hz / BAUD
-        head_rx = received(heads, snr_db, rng, freq_hz if kind == "true" else 0.0)
-        body_rx = received(body, snr_db, rng, 0.0)
+        level = 0.0 if kind == "noise" else snr_db
+        head_rx = received(heads, level, rng, freq_hz if kind == "true" else 0.0)
+        body_rx = received(body, level, rng, 0.0)
         if kind == "true":
             # lag-P products rotate by P symbols of offset, which the magnitude ignores
             turn = np.exp(1j * shift * p * np.arange(j + 1))
@@ -170,8 +178,27 @@ def main(argv=None):
     parser.add_argument("--hunts", type=int, default=0)
     parser.add_argument("--lanes", type=int, default=128)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--noise", action="store_true", help="hunt and head check on noise alone")
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
+
+    if args.noise:
+        check = (64, 80, 96)
+        hunt = (64, 72, 80, 88, 96, 104)
+        heads = measure_head(rng, 0.0, args.heads, check, "noise")
+        passes = measure_hunt(rng, 0.0, args.candidates, hunt, 1, "noise")
+        print("noise alone")
+        for thr in check:
+            print(f"CHECK_THR {thr:3d}  match {heads[thr] / args.heads:10.3e}  approximation "
+                  f"{tail_gauss(thr, HEAD_PRODUCTS, 12):10.3e}")
+        for thr in hunt:
+            print(f"HUNT_THR  {thr:3d}  pass  {passes[thr] / args.candidates:10.3e}  approximation "
+                  f"{hunt_tail_gauss(thr, 1):10.3e}")
+        q = heads[RESET_CHECK_THR] / args.heads
+        rate = 1e10 * hunt_tail_gauss(RESET_HUNT_THR, 1) * q ** RESET_K
+        print(f"reset values: false locks per 1e10 candidates {rate:.3g}, with the measured head match rate and "
+              f"the hunt approximation")
+        return
 
     check = (64, 72, 80, 88, 96, 104)
     data = measure_head(rng, args.snr, args.heads, check, "data")

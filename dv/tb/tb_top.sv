@@ -513,7 +513,7 @@ module tb;
   task automatic check_reset_values(input logic [11:0] base);
     apb_check(base + 12'h010, 32'h0000_0101);
     apb_check(base + 12'h014, 32'h0000_7FFF);
-    apb_check(base + 12'h018, 32'h0040_6083);
+    apb_check(base + 12'h018, 32'h0060_6884);
     apb_check(base + 12'h01C, 32'h0000_0041);
     apb_check(base + 12'h020, 32'h0000_0A04);
     apb_check(base + 12'h024, 32'h0000_0020);

@@ -81,32 +81,36 @@ def test_first_superframe_after_lock_is_erased():
     assert not second["erase"].any() and second["llr"].any()
 
 
-def test_acquisition_spans_the_first_superframe_after_lock():
-    rng = np.random.default_rng(4)
-    cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357)
-    s, offset, word = 512, LANES * 7, 3000
-    beats = clean_stream(cfg, LANES, s, offset, 4, rng)
+def acquisition_run(cfg, s, word, superframes, seed):
+    """A clean stream turning by a fixed frequency word, through fsync and foe.
+
+    Returns the records, the heads from the hit to the close beat of the first superframe after lock, the word
+    that an independent sum of those heads gives, and the record index of every sof."""
+    rng = np.random.default_rng(seed)
+    beats = clean_stream(cfg, LANES, s, LANES * 7, superframes, rng)
     n = np.arange(beats.shape[0] * LANES).reshape(beats.shape[0], 1, LANES)
     phase = 2 * np.pi * word * n / 2**20
     x, y = beats[..., 0], beats[..., 1]
     turned = np.stack([x * np.cos(phase) - y * np.sin(phase), x * np.sin(phase) + y * np.cos(phase)], axis=-1)
     beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
     records = fsync.run(beats, cfg, LANES, 512)
-    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
-    foe.run(records, symbols, LANES, 512)
+    foe.run(records, np.moveaxis(beats, 0, 1).reshape(2, -1, 2), LANES, 512)
 
-    # independent sum of every head from the hit to the close beat of the first superframe after lock
     hit = next(index for index, record in enumerate(records) if record["hit"])
     sof = [index for index, record in enumerate(records) if record["sof"]]
     close = next(index for index in range(sof[0], len(records)) if records[index]["beat"] == s - 48)
-    total = np.zeros(2, dtype=np.int64)
-    for record in records[hit:close]:
-        if record["valid"] and record["sb_first"]:
-            total += foe.head_product(record["head"], record["sb_lfsr"])
+    heads = [record for record in records[hit:close] if record["valid"] and record["sb_first"]]
+    total = sum(foe.head_product(record["head"], record["sb_lfsr"]) for record in heads)
     expected = int(angle(total[0], total[1], 20))
     expected = expected - 2**20 if expected >= 2**19 else expected
-    assert records[sof[1]]["freq"] == foe.clamp(expected)
-    assert sum(1 for record in records[hit:close] if record["valid"] and record["sb_first"]) == 12
+    return records, heads, total, foe.clamp(expected), sof
+
+
+def test_acquisition_spans_the_first_superframe_after_lock():
+    cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357)
+    records, heads, _, expected, sof = acquisition_run(cfg, 512, 3000, 4, 4)
+    assert records[sof[1]]["freq"] == expected
+    assert len(heads) == 12
 
 
 def test_false_lock_bound_holds_where_events_count():
@@ -179,27 +183,10 @@ def test_lock_is_gained_at_the_stated_beat(lanes, s, beat):
 
 
 def test_acquisition_with_the_largest_k_fits_the_accumulator():
-    rng = np.random.default_rng(6)
     cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357, sync_k=15)
-    s, offset, word = 512, LANES * 7, -2500
-    beats = clean_stream(cfg, LANES, s, offset, 6, rng)
-    n = np.arange(beats.shape[0] * LANES).reshape(beats.shape[0], 1, LANES)
-    phase = 2 * np.pi * word * n / 2**20
-    x, y = beats[..., 0], beats[..., 1]
-    turned = np.stack([x * np.cos(phase) - y * np.sin(phase), x * np.sin(phase) + y * np.cos(phase)], axis=-1)
-    beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
-    records = fsync.run(beats, cfg, LANES, 512)
-    foe.run(records, to_symbols(beats), LANES, 512)
-
-    hit = next(index for index, record in enumerate(records) if record["hit"])
-    sof = [index for index, record in enumerate(records) if record["sof"]]
-    close = next(index for index in range(sof[0], len(records)) if records[index]["beat"] == s - 48)
-    heads = [record for record in records[hit:close] if record["valid"] and record["sb_first"]]
-    total = sum(foe.head_product(record["head"], record["sb_lfsr"]) for record in heads)
-    expected = int(angle(total[0], total[1], 20))
-    expected = expected - 2**20 if expected >= 2**19 else expected
+    records, heads, total, expected, sof = acquisition_run(cfg, 512, -2500, 6, 6)
     assert len(heads) == 28 and len(heads) < 4 * LANES
-    assert records[sof[1]]["freq"] == foe.clamp(expected)
+    assert records[sof[1]]["freq"] == expected
     assert max(abs(int(total[0])), abs(int(total[1]))) < 2 ** (24 + 3)
 
 

@@ -9,6 +9,7 @@ module lds_directed_chk;
   int min_out_beats = -1;
   int segment_check = 0;
   int clean_from_beat = -1;
+  int blank_superframe = -1;
   int expect_dropped = -1;
   int model_ber_errors = -1;
   int model_ber_bits = -1;
@@ -22,18 +23,27 @@ module lds_directed_chk;
   int unsigned in_beat = 0;
   int unsigned superframe = 0;
   int unsigned sf_beat = 0;
-  bit sf_erased = 1'b0;
+  bit sf_all_erased = 1'b1;
   int unsigned sf_first_cycle = 0;
   bit recover_seen = 1'b0;
   int unsigned recover_cycle = 0;
-  bit clean_seen = 1'b0;
-  int unsigned clean_cycle = 0;
-  int unsigned clean_superframe = 0;
+  bit data_seen = 1'b0;
+  int unsigned data_cycle = 0;
+  int unsigned data_superframe = 0;
   bit keys_read = 1'b0;
   bit checks_done = 1'b0;
   int unsigned segment_errors[POLS][LANES][SEGMENTS_MAX];
   int unsigned segment_bits[POLS][LANES][SEGMENTS_MAX];
   int unsigned wrong_segments = 0;
+
+  // the first superframe after the relock, taken at its first and last output beat
+  logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
+  logic [POLS-1:0][NOISE_W-1:0] blank_noise;
+  bit blank_seen = 1'b0;
+  int unsigned blank_unerased = 0;
+  int unsigned blank_llrs = 0;
+  bit blank_taps_moved = 1'b0;
+  bit blank_noise_moved = 1'b0;
 
   task automatic read_keys();
     int fd;
@@ -58,6 +68,7 @@ module lds_directed_chk;
         "min_out_beats": min_out_beats = value;
         "segment_check": segment_check = value;
         "clean_from_beat": clean_from_beat = value;
+        "blank_superframe": blank_superframe = value;
         "expect_dropped": expect_dropped = value;
         "model_ber_errors": model_ber_errors = value;
         "model_ber_bits": model_ber_bits = value;
@@ -135,19 +146,32 @@ module lds_directed_chk;
     end else if (keys_read && tb.stream_started && tb.m_axis_tvalid) begin
       if (sf_beat == 0) begin
         sf_first_cycle = tb.cycle;
-        sf_erased = 1'b0;
+        sf_all_erased = 1'b1;
+        if (int'(superframe) == blank_superframe) begin
+          blank_seen  = 1'b1;
+          blank_taps  = tb.dut.u_skew.taps;
+          blank_noise = tb.dut.u_demap.est_q;
+        end
       end
-      for (int slot = 0; slot < int'(SLOTS); slot++) if (tb.m_axis_tuser[2*slot+1]) sf_erased = 1'b1;
+      for (int slot = 0; slot < int'(SLOTS); slot++) if (!tb.m_axis_tuser[2*slot+1]) sf_all_erased = 1'b0;
+      if (int'(superframe) == blank_superframe) begin
+        for (int slot = 0; slot < int'(SLOTS); slot++) if (!tb.m_axis_tuser[2*slot+1]) blank_unerased++;
+        if (tb.m_axis_tdata != '0) blank_llrs++;
+        if (tb.m_axis_tlast) begin
+          blank_taps_moved  = tb.dut.u_skew.taps != blank_taps;
+          blank_noise_moved = tb.dut.u_demap.est_q != blank_noise;
+        end
+      end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
       sf_beat++;
       if (tb.m_axis_tlast) begin
         if (segment_check != 0) judge_segments();
         // a superframe entered at its first output cycle minus the measured latency
-        if (!sf_erased && recover_seen && !clean_seen && tb.latency_out_seen &&
+        if (!sf_all_erased && recover_seen && !data_seen && tb.latency_out_seen &&
             sf_first_cycle >= recover_cycle + tb.latency) begin
-          clean_seen = 1'b1;
-          clean_cycle = sf_first_cycle - tb.latency;
-          clean_superframe = superframe;
+          data_seen = 1'b1;
+          data_cycle = sf_first_cycle - tb.latency;
+          data_superframe = superframe;
         end
         superframe++;
         sf_beat = 0;
@@ -173,13 +197,23 @@ module lds_directed_chk;
     if (clean_from_beat >= 0) begin
       limit = 3 * meta_s;
       if (!recover_seen) tb.fail($sformatf("input beat %0d never entered", clean_from_beat));
-      else if (!clean_seen) tb.fail("no output superframe without erasure after the disturbance");
+      else if (!data_seen) tb.fail("no output superframe with data after the disturbance");
       else begin
-        $display("first superframe without erasure: output superframe %0d, entered %0d cycles after input beat %0d, limit %0d",
-                 clean_superframe, clean_cycle - recover_cycle, clean_from_beat, limit);
-        if (clean_cycle - recover_cycle > limit)
-          tb.fail($sformatf("reacquisition took %0d cycles, limit %0d", clean_cycle - recover_cycle, limit));
+        $display("first superframe with data: output superframe %0d, entered %0d cycles after input beat %0d, limit below %0d",
+                 data_superframe, data_cycle - recover_cycle, clean_from_beat, limit);
+        if (data_cycle - recover_cycle >= limit)
+          tb.fail($sformatf("reacquisition took %0d cycles, limit below %0d", data_cycle - recover_cycle, limit));
       end
+    end
+
+    if (blank_superframe >= 0) begin
+      $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d, noise estimate moved %0d",
+               blank_superframe, blank_unerased, blank_llrs, blank_taps_moved, blank_noise_moved);
+      if (!blank_seen) tb.fail("the first superframe after the relock never left");
+      else if (blank_unerased != 0 || blank_llrs != 0)
+        tb.fail("the first superframe after the relock left with unerased slots or nonzero LLRs");
+      else if (!blank_taps_moved || !blank_noise_moved)
+        tb.fail("the skew taps or the noise estimate did not move during the first superframe after the relock");
     end
 
     if (expect_dropped >= 0) begin

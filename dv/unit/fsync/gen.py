@@ -270,13 +270,16 @@ class Foe:
         word = self.word
         delta = 0
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            acquire, new, oor = self.ready
+            _, new, oor = self.ready
             delta = new - self.word
             word = new
             self.oor = oor
             self.updates += 1
-            if acquire:
-                self.pending = False
+
+        # an acquisition keeps its heads until the end of the first tracked superframe
+        keep = boundary and self.pending and not self.tracked
+        if boundary and self.tracked:
+            self.pending = False
         phase = 0 if beat["hit"] else self.phase
         tap = (phase, word)
         out = derotate(beat["data"], phase, word)
@@ -292,7 +295,7 @@ class Foe:
             self.track = beat["cfg"]["foe_track"] if beat["sof"] else 0
             self.shift = beat["cfg"]["foe_shift"] if beat["sof"] else 0
         # window
-        if boundary or beat["hit"]:
+        if (boundary and not keep) or beat["hit"]:
             self.acc = 0j
             self.heads = False
         close = beat["beat"] in (S_MAX // 2 - CLOSE_BEATS, S_MAX - CLOSE_BEATS)
@@ -356,7 +359,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                     state, count, drop = "hunt", 0, True
             else:
                 if res[1]:
-                    count = 0
+                    count = max(count - 1, 0)
                 else:
                     count += 1
                     if count >= active["l"]:
@@ -542,13 +545,19 @@ def build_stream(rng, cfg, n_sf, lead, freq_hz, esn0_db, tone_hz=0.0, tone_perio
 
 
 def base_cfg(**kw):
-    cfg = {"fmt": 1, "s_half": 0, "p_sel": 1, "seed": 0x7FFF, "k": 3, "l": 8, "hunt_thr": 96, "check_thr": 64,
+    cfg = {"fmt": 1, "s_half": 0, "p_sel": 1, "seed": 0x7FFF, "k": 4, "l": 8, "hunt_thr": 104, "check_thr": 96,
            "foe_track": 1, "foe_shift": 4}
     cfg.update(kw)
     return cfg
 
 
 ESN0_BER3 = {0: 9.8, 1: 16.5, 2: 22.5}
+ESN0_ACCEPT_QPSK = 10.43
+
+# the specification's true-head miss probability at CHECK_THR 96 in QPSK at its acceptance SNR, and its hunt
+# pass probability at HUNT_THR 104 on random data
+HEAD_MISS_SPEC = 1.23e-3
+HUNT_PASS_SPEC = 1.09e-6
 EDGE_TOLERANCE = 1500
 
 
@@ -565,17 +574,17 @@ def false_hit_rate(rng):
     return hits, total
 
 
-def head_miss_rate(rng, fmt, count=3000):
-    """Misses of the head check on true heads at the BER 1e-3 SNR of a format, with 1 GHz of offset."""
+def head_miss_rate(rng, fmt, esn0_db, count):
+    """Misses of the head check at the reset CHECK_THR on true heads with 1 GHz of offset."""
     misses = 0
     o = OUTER[fmt] * 2**GRID[fmt]
     for _ in range(count):
         state = int(rng.integers(1, 2**15))
         q = head_quarters(state)
         head = np.array([[o * (1 + 1j) * 1j ** q[pol][n] for n in range(4)] for pol in range(2)])
-        sym = channel(head, rng, 1.0e9, ESN0_BER3[fmt], fmt, phase0=rng.random() * 2 * np.pi)
-        misses += not head_check([sym[0], sym[1]], state, 64)
-    return misses / count
+        sym = channel(head, rng, 1.0e9, esn0_db, fmt, phase0=rng.random() * 2 * np.pi)
+        misses += not head_check([sym[0], sym[1]], state, base_cfg()["check_thr"])
+    return misses
 
 
 def head_false_match_rate(rng, thr, count=4000):
@@ -674,21 +683,27 @@ def main():
     print("seed_change", events)
 
     # random data only, the hunt must agree with the reference hit for hit
-    cfg = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x1234, hunt_thr=64)
+    # The case keeps the old thresholds and K = 3, at which a false hit survives verify often enough to be seen.
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x1234, hunt_thr=64, check_thr=64, k=3)
     sym = channel(data_only(cfg, rng, 8 * 6000), rng, 0.7e9, ESN0_BER3[0], 0)
     raw = sym.reshape(2, -1, LANES)
     hits, total = false_hit_rate(rng)
     rate = hits / total
-    note = "false hits %d in %d candidates, rate %.3g, bound 2e-6 at HUNT_THR 96" % (hits, total, rate)
+    note = "false hits %d in %d candidates, rate %.3g, limit %.3g at HUNT_THR %d" % (
+        hits, total, rate, HUNT_PASS_SPEC, base_cfg()["hunt_thr"])
     print(note)
-    if rate > 2e-6:
-        print("FAIL false-hit rate above the bound")
+    if rate > HUNT_PASS_SPEC:
+        print("FAIL false-hit rate above the limit")
         sys.exit(1)
-    for fmt in range(3):
-        miss = head_miss_rate(rng, fmt)
-        print("head check misses at the BER 1e-3 SNR, format %d: %.4f" % (fmt, miss))
-        if miss > 1e-3:
-            print("FAIL head check misses above 1e-3")
+
+    # The pilots of 16-QAM and 64-QAM sit on the outer ring at their own BER 1e-3 SNR, far above the QPSK
+    # acceptance SNR, so the QPSK limit holds for them too. The margin is 3.3 standard deviations of the count.
+    for fmt, esn0_db, count in ((0, ESN0_ACCEPT_QPSK, 20000), (1, ESN0_BER3[1], 3000), (2, ESN0_BER3[2], 3000)):
+        misses = head_miss_rate(rng, fmt, esn0_db, count)
+        limit = count * HEAD_MISS_SPEC + 3.3 * math.sqrt(count * HEAD_MISS_SPEC)
+        print("head check misses, format %d at %.2f dB: %d of %d, limit %.1f" % (fmt, esn0_db, misses, count, limit))
+        if misses > limit:
+            print("FAIL head check misses above the limit")
             sys.exit(1)
     for thr in (64, 96):
         print("head check matches on QPSK data at CHECK_THR %d: %.4f" % (thr, head_false_match_rate(rng, thr)))
