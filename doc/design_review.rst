@@ -113,3 +113,68 @@ Second review
      - high
      - The last segment takes its opening pilot's turn and is erased when that turn differs from the previous segment's, so a slip is corrected and a noise error is flagged, never left as unflagged garbage.
      - ``dv/unit/slip`` case ``last_segment``
+
+Third review
+------------
+
+The changed rules of frame sync, the frequency estimate and the erasure of the first superframe after a lock were read by a reviewer who had only the requirements and the specification, and who worked concrete cases through them. The first rows below are the rules changed before that review, with the case that led to each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR18
+     - A noise-only cut or a foreign seed: chance matches of the head check (25% of heads at CHECK_THR 64) clear the miss count in LOCK, so the lock is held, the FOE word creeps and wrong segments leave without erasure.
+     - high
+     - In LOCK a match takes back one miss instead of clearing the count, and the count is 0 when the lock is gained. The drop comes exactly when the excess of misses over matches reaches L. CHECK_THR is raised to 96, where random data matches 3% of heads.
+     - ``dv/formal/fsync`` (the four drop properties), ``lds_fsync_chk``, ``dv/unit/fsync`` (reference with the same rule), model tests of ``test_bitacc_sync.py``, ``dv/top/top_directed8`` cases ``relock_noise`` and ``seed_foreign``
+   * - DR19
+     - At the old reset values (K 3, HUNT_THR 96, CHECK_THR 64) about one false hunt hit in 64 survives verify.
+     - medium
+     - Reset values K 4, L 8, HUNT_THR 104, CHECK_THR 96. The false-lock rate is estimated in the fsync chapter and measured by ``dv/model/false_lock.py``.
+     - ``dv/unit/regs`` (reset values), ``dv/unit/fsync`` (false-hit and true-head miss limits at the new thresholds), ``test_false_lock_bound_holds_where_events_count``
+   * - DR20
+     - The first superframe after a lock runs on a frequency word from four heads (LANES = 8) and on integrators started from zero, and carries wrong segments without erasure (``commit_m``, ``foe_minus2g``).
+     - high
+     - That superframe leaves wholly erased with zero LLRs. The FOE acquisition stays pending until the end of the first tracked superframe, so the second superframe after lock runs on a word from every head since the hit.
+     - ``dv/top/top_directed8`` (every LLR and flag against the model, and the ``relock`` blanking check), ``test_acquisition_spans_the_first_superframe_after_lock``
+   * - RV1
+     - No unit erased the first superframe after a lock. Erasing it at lds_xpose_out would also have stopped the skew update and the noise estimate on it.
+     - high
+     - lds_demap blanks it at its output register, behind the skew update, the noise estimate and the monitor increments, which all take it as a normal superframe. lds_mon counts it.
+     - ``dv/top/top_directed8`` case ``relock`` (every slot of that superframe erased with zero LLRs, skew taps and noise estimate moved during it), every directed case against the model
+   * - RV2
+     - A transmitter change without a commit at LANES = 8, S = 512: the old lock needs an excess of eight misses (at least 7 B + 8 beats), the first new superframe is decided before the drop, and the first superframe with data starts up to 3.6 S after the change.
+     - high
+     - The bound is stated from where it holds: less than 3 S after the later of the return and the drop (``lock_lost``), or after a reset. Counted from the change it is 3 S + (L - 3 + 2c) S / LANES. Meeting 3 S from the change needs L <= 3, which drops a true QPSK lock about every 3 s at the acceptance SNR, so the reset value L = 8 is kept and the trade is documented. The test limits are strict (below 3 S) and taken from the requirement.
+     - ``test_reacquisition_after_a_framing_jump`` (both bounds, new framing swept over a superframe, LANES = 8 and 128), ``dv/top/top_directed8`` cases ``relock``, ``relock_noise``, ``seed_foreign`` and ``deletion``
+   * - RV7
+     - For B < 12 the first verified head is not sub-block 4, so at LANES = 128 the lock is gained at beat 32 (S = 256) and 44 (S = 512), not 22 and 36.
+     - low
+     - The timing uses h0 = max(4, 3 + ceil(12 / B)) and the condition (h0 + K - 1) B + 8 < S in the fsync chapter and the interface.
+     - ``test_lock_is_gained_at_the_stated_beat`` (LANES = 8 and 128, both S)
+   * - RV8
+     - K = 15 at LANES = 8: verify crosses two boundaries with the acquisition pending, and the FOE accumulator sums up to 28 heads, beyond its 27-bit range.
+     - low
+     - A_acc and the angle input are widened to 25 + log2(LANES) bits, which holds every acquisition (at most four superframes, fewer than 4 LANES heads). The FOE checker asserts the head count.
+     - ``test_acquisition_with_the_largest_k_fits_the_accumulator``, ``lds_foe_chk``
+   * - RV9
+     - The false-lock figure took E at its mean and called the result a bound, and quoted it per hunt, while a hunt without signal examines 5.12e10 candidates per second.
+     - low
+     - The figure is called an approximation, with the reasons, and is also given as about 0.4 false locks per second of hunting without the programmed framing at LANES = 128. A false lock in noise is dropped before its first superframe after lock ends at LANES = 128, and that superframe is erased at LANES = 8.
+     - ``dv/model/false_lock.py`` and ``test_false_lock_bound_holds_where_events_count`` (measured rates under the approximation), ``false_lock.py --noise`` (rates on noise alone, 4e-4 false locks per 1e10 candidates from the measured match rate). No run over 1e10 candidates was made.
+   * - A1
+     - The loss count on entry to LOCK was not stated, and with K 4 and L 8 one reading drops after four misses.
+     - low
+     - The state table sets the count to 0 when the lock is gained, as the RTL and both models do.
+     - ``dv/formal/fsync`` (no drop before L misses since the lock)
+   * - A3
+     - "Reacquires" could mean the first superframe without any erasure flag or the first that carries data, and its start event was open.
+     - low
+     - Reacquired means that a superframe leaves that is not wholly erased. Erasures inside it by a head check or lds_slip are normal operation. The start event is given with RV2.
+     - ``dv/top/top_directed8`` key ``clean_from_beat``, ``test_directed_recovery``
