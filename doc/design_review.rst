@@ -146,8 +146,8 @@ The changed rules of frame sync, the frequency estimate and the erasure of the f
    * - RV1
      - No unit erased the first superframe after a lock. Erasing it at lds_xpose_out would also have stopped the skew update and the noise estimate on it.
      - high
-     - lds_demap blanks it at its output register, behind the skew update, the noise estimate and the monitor increments, which all take it as a normal superframe. lds_mon counts it.
-     - ``dv/top/top_directed8`` case ``relock`` (every slot of that superframe erased with zero LLRs, skew taps and noise estimate moved during it), every directed case against the model
+     - lds_demap blanks it at its output stage, behind the skew update, the noise estimate and the monitor increments, which all take it as a normal superframe. lds_mon counts it.
+     - ``dv/unit/demap`` cases ``qam16`` and ``edge``, ``lds_demap_chk``, ``dv/top/top_directed8`` case ``relock`` (every slot of that superframe erased with zero LLRs, skew taps and noise estimate moved during it), every directed case against the model
    * - RV2
      - A transmitter change without a commit at LANES = 8, S = 512: the old lock needs an excess of eight misses (at least 7 B + 8 beats), the first new superframe is decided before the drop, and the first superframe with data starts up to 3.6 S after the change.
      - high

@@ -156,7 +156,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - lds_slip erased its segment (a failed opening or closing pilot, or an unconfirmed turn in the last segment, see the slip chapter);
 - the superframe is the first after a lock (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
-The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from zero. The erasure is applied by lds_demap at its output register, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
+The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from zero. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
 A symbol shift inside sub-block LANES - 1 that leaves its own pilots matching the data by chance is not detected. Apart from a false lock (about 5e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), this residual is the only case in which a wrong slot can leave without the erasure flag, and it concerns the segment after the last pilot of a sub-block with a passing head check of the next sub-block, or the last sub-block of a superframe.
 
@@ -380,7 +380,8 @@ Reacquisition
 
 The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt and verify of the first superframe after that beat succeed.
 
-A transmitter change that fsync does not follow, such as a symbol deletion or a new framing without a commit, first has to drop the old lock, which takes an excess of L misses. Counted from the change, reacquisition then takes less than ``3 S + (L - 3 + 2c) S / LANES`` input beats, where c is the number of heads of the old framing that match by chance. At the reset value L = 8 this exceeds three superframes by up to 5 S / LANES beats. The fsync chapter gives the timing, the choice of L and the probabilities.
+A transmitter change that fsync does not follow, such as a symbol deletion or a new framing without a commit, first has to drop the old lock, which takes an excess of L misses. Counted from the change, reacquisition then takes less than ``3 S + (L - 3 + 2c) S / LANES`` input beats, where c is the number of heads of the old framing that match by chance. At the reset value L = 8 this exceeds three superframes by up to 5 S / LANES beats when no head matches by chance. The fsync chapter gives the timing, the choice of L and the probabilities.
+
 Latency
 -------
 

@@ -43,7 +43,7 @@ Features
      - ``fsync/loss``, ``fsync/false_hit``, ``top_directed8`` (``relock``, ``relock_noise``, ``seed_foreign``, ``deletion``), ``test_bitacc_sync.py``
      - ``lock_lost``
    * - First superframe after a lock blanked at the demap output
-     - ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
+     - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
      - ``-``
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``

@@ -72,30 +72,24 @@ module lds_demap
     logic [POLS-1:0][LANES-1:0] erase;
     fmt_e fmt;
     logic s_half;
-    logic blank;
   } flags_t;
 
   // superframe settings at the input
   fmt_e fmt_q;
   logic s_half_q;
-  logic blank_q;
   fmt_e in_fmt;
   logic in_s_half;
-  logic in_blank;
 
   assign in_fmt = skew_demap_out.sof ? skew_demap_hdr.cfg.fmt : fmt_q;
   assign in_s_half = skew_demap_out.sof ? skew_demap_hdr.cfg.s_half : s_half_q;
-  assign in_blank = skew_demap_out.sof ? skew_demap_hdr.first_after_lock : blank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmt_q <= FMT_QPSK;
       s_half_q <= 1'b0;
-      blank_q <= 1'b0;
     end else if (skew_demap_out.valid && skew_demap_out.sof) begin
       fmt_q <= skew_demap_hdr.cfg.fmt;
       s_half_q <= skew_demap_hdr.cfg.s_half;
-      blank_q <= skew_demap_hdr.first_after_lock;
     end
   end
 
@@ -121,8 +115,7 @@ module lds_demap
           pilot: skew_demap_out.pilot,
           erase: skew_demap_out.erase,
           fmt: in_fmt,
-          s_half: in_s_half,
-          blank: in_blank
+          s_half: in_s_half
       };
       data_q[1] <= skew_demap_out.data;
     end
@@ -290,20 +283,43 @@ module lds_demap
       .out_clip   (llr_clip)
   );
 
+  // first superframe after a lock
+  // Blanked here, behind the noise estimate, the skew update and the monitor counts, which take it as a normal
+  // superframe. The flag taken at the input sof is still this superframe's at the output sof 13 cycles later,
+  // because the next sof comes at least S cycles after it.
+  logic blank_in_q;
+  logic blank_q;
+  logic out_sof;
+  logic blank;
+
+  assign out_sof = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].sof;
+  assign blank   = out_sof ? blank_in_q : blank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blank_in_q <= 1'b0;
+      blank_q <= 1'b0;
+    end else begin
+      if (sof_in) begin
+        blank_in_q <= skew_demap_hdr.first_after_lock;
+      end
+      if (out_sof) begin
+        blank_q <= blank_in_q;
+      end
+    end
+  end
+
   // output beat
   logic [POLS-1:0][LANES-1:0][LLR_N-1:0][LLR_W-1:0] llr_out;
 
-  // The first superframe after a lock leaves erased with zero LLRs. It is blanked here, behind the noise
-  // estimate, the skew update and the monitor counts, which all take it as a normal superframe.
   always_comb begin
     m_axis_tvalid = valid_q[OUT_STAGE];
     m_axis_tlast  = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].eof;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned slot = 0; slot < LANES; slot++) begin
-        llr_out[pol][slot] = flags_q[OUT_STAGE].blank ? '0 : llr[pol][slot];
+        llr_out[pol][slot] = blank ? '0 : llr[pol][slot];
         m_axis_tuser[2*(pol*LANES+slot)] = flags_q[OUT_STAGE].pilot[slot];
-        m_axis_tuser[2*(pol*LANES+slot)+1] = flags_q[OUT_STAGE].erase[pol][slot] ||
-            flags_q[OUT_STAGE].blank;
+        m_axis_tuser[2*(pol*LANES+slot)+1] = flags_q[OUT_STAGE].erase[pol][slot] || blank;
       end
     end
     m_axis_tdata = llr_out;

@@ -26,7 +26,7 @@ package lds_fsync_pkg;
   // foe head sums
   localparam int unsigned FPROD_W = 2 * IQ_W + 1;
   localparam int unsigned FHEAD_W = FPROD_W + 2;
-  // an acquisition can span four superframes when K is large, so fewer than 4 LANES heads
+  // an acquisition with a large K spans up to four superframes, fewer than 4 LANES heads
   localparam int unsigned FACC_W = FHEAD_W + LANE_W + 2;
   localparam int signed FREQ_LIMIT = 40960;
   localparam int unsigned CLOSE_BEATS = 48;

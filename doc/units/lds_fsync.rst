@@ -245,11 +245,14 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``track_off``
      - FOE.TRACK cleared by a commit after lock
      - the frequency word holds from the boundary on
+   * - ``k_max``
+     - K = 15 at S = 512, 64-QAM pilots at 1.2 GHz
+     - verify across two boundaries, an acquisition of 28 heads without overflow
 
 False lock
 ~~~~~~~~~~
 
-A false lock takes a false hunt hit followed by K chance matches of the heads of its framing. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The estimate below treats Zh and W as circular Gaussian with E|Zh|^2 = 24 mu^2 and E|W|^2 = 2 J mu^2, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound 1.068 |z|. With
+A false lock takes a false hunt hit followed by K chance matches of the heads of its framing. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The estimate below treats Zh and W as circular Gaussian with ``E|Zh|^2 = 24 mu^2`` and ``E|W|^2 = 2 J mu^2``, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound ``1.068 |z|``. With
 
 ``c = HUNT_THR (48 + 4 J) / (256 x 1.068)``
 

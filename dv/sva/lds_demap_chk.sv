@@ -25,6 +25,8 @@ module lds_demap_chk
   fmt_e in_fmt_q;
   logic [BEAT_W:0] out_length_q;
   fmt_e out_fmt_q;
+  logic in_blank_q;
+  logic out_blank_q;
   logic [BEAT_W:0] out_count_q;
   logic out_open_q;
   logic [SCALE_READY-1:0] sof_late_q;
@@ -32,6 +34,7 @@ module lds_demap_chk
   logic [LANES-1:0] in_pilot_q;
   logic [BEAT_W:0] out_length;
   fmt_e out_fmt;
+  logic out_blank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -39,6 +42,8 @@ module lds_demap_chk
       in_fmt_q <= FMT_QPSK;
       out_length_q <= '0;
       out_fmt_q <= FMT_QPSK;
+      in_blank_q <= 1'b0;
+      out_blank_q <= 1'b0;
       out_count_q <= '0;
       out_open_q <= 1'b0;
       sof_late_q <= '0;
@@ -51,11 +56,13 @@ module lds_demap_chk
       if (sof_in) begin
         in_length_q <= skew_demap_hdr.cfg.s_half ? (BEAT_W + 1)'(S_MAX / 2) : (BEAT_W + 1)'(S_MAX);
         in_fmt_q <= skew_demap_hdr.cfg.fmt;
+        in_blank_q <= skew_demap_hdr.first_after_lock;
       end
       if (m_axis_tvalid) begin
         if (!out_open_q) begin
           out_length_q <= in_length_q;
           out_fmt_q <= in_fmt_q;
+          out_blank_q <= in_blank_q;
         end
         out_open_q  <= !m_axis_tlast;
         out_count_q <= m_axis_tlast ? '0 : out_count_q + 1'b1;
@@ -65,6 +72,7 @@ module lds_demap_chk
 
   assign out_length = out_open_q ? out_length_q : in_length_q;
   assign out_fmt = out_open_q ? out_fmt_q : in_fmt_q;
+  assign out_blank = out_open_q ? out_blank_q : in_blank_q;
 
   // zero fields of pilot, erased and unused slots, and the symmetric range
   logic [2*LANES-1:0] slot_bad;
@@ -97,6 +105,9 @@ module lds_demap_chk
   last_after_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid |-> (m_axis_tlast == (out_count_q + 1'b1 == out_length)));
+  first_after_lock_blank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && out_blank |-> m_axis_tdata == '0 && (m_axis_tuser & {2 * LANES{2'b10}}) == {2 * LANES{2'b10}});
   sf_out_is_last :
   assert property (@(posedge clk) disable iff (!rst_n) demap_mon_sf_out == m_axis_tlast);
 

@@ -168,6 +168,12 @@ def build(outdir, name, rng, plan):
         if cfg.get("erase_window"):
             erase[:, :total // 2] = 1
         llr, flag, stats, used = model.superframe(z, erase, cfg)
+
+        # the first superframe after a lock leaves blanked, after its statistics and its noise estimate
+        out_erase = erase
+        if cfg["first_after_lock"]:
+            out_erase = np.ones_like(erase)
+            llr = np.zeros_like(llr)
         files["hdr"].append(hexw(cfg["fmt"] | cfg["s_half"] << 2 | cfg["p_sel"] << 3 | cfg["seed"] << 5
                                  | cfg["llr_scale"] << 20 | cfg["noise_default"] << 28
                                  | cfg["first_after_lock"] << 44, 48))
@@ -187,7 +193,7 @@ def build(outdir, name, rng, plan):
                     f = pol * LANES + i
                     ctl |= int(erase[pol, n]) << (20 + LANES + f)
                     data |= (int(z[pol, 0, n]) & 0xFFF) << (24 * f) | (int(z[pol, 1, n]) & 0xFFF) << (24 * f + 12)
-                    user |= int(flag[n]) << (2 * f) | int(erase[pol, n]) << (2 * f + 1)
+                    user |= int(flag[n]) << (2 * f) | int(out_erase[pol, n]) << (2 * f + 1)
                     for field in range(6):
                         words |= (int(llr[pol, n, field]) & 0x3F) << (36 * f + 6 * field)
             stat = 0

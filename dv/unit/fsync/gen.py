@@ -710,6 +710,16 @@ def main():
     events, foe = write_case(outdir, "false_hit", raw, [1] * raw.shape[1], cfg, notes=(note,))
     print("false_hit", events)
 
+    # the largest K at S = 512: verify crosses two boundaries and the acquisition sums 28 heads
+    cfg = base_cfg(fmt=2, s_half=0, p_sel=1, seed=0x6B6B, k=15)
+    raw = build_stream(rng, cfg, 6, 5 + 8 * 12, 1.2e9, ESN0_BER3[2] + 6)
+    valid = gaps(rng, raw.shape[1], 0.02)
+    events, foe = write_case(outdir, "k_max", raw, valid, cfg)
+    print("k_max", events, "word", foe.word, "true", round(1.2e9 * WORD_PER_HZ))
+    if events["gained"] != 1 or events["lost"]:
+        print("FAIL k_max: lock not gained once and kept")
+        sys.exit(1)
+
     # FOE.TRACK cleared after lock
     # A shift of 0 takes every estimate whole, which makes any update that should not happen visible in the word.
     cfg0 = base_cfg(fmt=1, s_half=1, p_sel=1, seed=0x2468, foe_shift=0)
