@@ -409,4 +409,4 @@ The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``
 - the lock is dropped exactly with the miss that brings the excess to L, and by no other result;
 - the state never goes from HUNT straight to LOCK, never takes the unused encoding, and moves only on a beat.
 
-``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+``lds_fsync_chk`` asserts the first four properties and the ban on going from HUNT straight to LOCK in simulation, and also that a superframe starts only in LOCK, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
