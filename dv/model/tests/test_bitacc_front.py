@@ -65,17 +65,22 @@ def test_hunt_finds_the_superframe_and_locks():
     assert not any(record["sb_miss"] for record in records if record["valid"] and record["start"] < sent)
 
 
-def test_foe_word_from_a_rotating_stream():
-    rng = np.random.default_rng(4)
-    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
-    lanes, s, offset = 8, 256, 8 * 7
-    beats = clean_stream(cfg, lanes, s, offset, 3, rng)
-    word = 3000
+def rotate(beats, word):
+    """Turns a stream of beats by a fixed frequency word, in stream order."""
+    lanes = beats.shape[2]
     n = np.arange(beats.shape[0] * lanes).reshape(beats.shape[0], 1, lanes)
     angle = 2 * np.pi * word * n / 2**20
     x, y = beats[..., 0], beats[..., 1]
     turned = np.stack([x * np.cos(angle) - y * np.sin(angle), x * np.sin(angle) + y * np.cos(angle)], axis=-1)
-    beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
+    return np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
+
+
+def test_foe_word_from_a_rotating_stream():
+    rng = np.random.default_rng(4)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    lanes, s, offset = 8, 256, 8 * 7
+    word = 3000
+    beats = rotate(clean_stream(cfg, lanes, s, offset, 3, rng), word)
     records = fsync.run(beats, cfg, lanes, 512)
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
     foe.run(records, symbols, lanes, 512)

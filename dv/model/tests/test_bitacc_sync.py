@@ -12,7 +12,7 @@ import false_lock  # noqa: E402
 from bitacc import foe, fsync, regs, top  # noqa: E402
 from bitacc.fixed import Config  # noqa: E402
 from bitacc.cordic import angle  # noqa: E402
-from test_bitacc_front import clean_stream  # noqa: E402
+from test_bitacc_front import clean_stream, rotate  # noqa: E402
 
 LANES = 8
 S = 256
@@ -87,12 +87,7 @@ def acquisition_run(cfg, s, word, superframes, seed):
     Returns the records, the heads from the hit to the close beat of the first superframe after lock, the word
     that an independent sum of those heads gives, and the record index of every sof."""
     rng = np.random.default_rng(seed)
-    beats = clean_stream(cfg, LANES, s, LANES * 7, superframes, rng)
-    n = np.arange(beats.shape[0] * LANES).reshape(beats.shape[0], 1, LANES)
-    phase = 2 * np.pi * word * n / 2**20
-    x, y = beats[..., 0], beats[..., 1]
-    turned = np.stack([x * np.cos(phase) - y * np.sin(phase), x * np.sin(phase) + y * np.cos(phase)], axis=-1)
-    beats = np.clip(np.floor(turned + 0.5), -512, 511).astype(np.int64)
+    beats = rotate(clean_stream(cfg, LANES, s, LANES * 7, superframes, rng), word)
     records = fsync.run(beats, cfg, LANES, 512)
     foe.run(records, np.moveaxis(beats, 0, 1).reshape(2, -1, 2), LANES, 512)
 
