@@ -155,11 +155,14 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, or the pilots of the sub-block show a symbol shift before it (the slip chapter gives the rules);
-- the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that (the lds_xpose_out chapter gives the slots).
+- the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that (the lds_xpose_out chapter gives the slots);
+- the superframe is the first after a lock (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
+
+The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from zero. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
 The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
 
-The pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
+Apart from a false lock (about 5e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
 
 - two slips inside one segment cancel, so that both of its pilots agree;
 - a slip happens after the last in-body pilot of a sub-block, where no pilot of its lane reads it, and its slots keep the wrong quarter up to the head of the next sub-block;
@@ -234,7 +237,7 @@ Each shadow register reads back its shadow value. Its active value reads at the 
    * - 0x018
      - SYNC
      - [3:0] K, [7:4] L, [15:8] HUNT_THR, [23:16] CHECK_THR
-     - K 3, L 8, HUNT_THR 96, CHECK_THR 64
+     - K 4, L 8, HUNT_THR 104, CHECK_THR 96
      - K 0, L 0
    * - 0x01C
      - FOE
@@ -381,6 +384,13 @@ There is one clock domain and one reset. While ``rst_n`` is low every flop of co
 In the first cycle with ``rst_n`` high the block accepts an input beat, which fsync takes as the first beat of its hunt, and an APB transfer may start its setup phase. The access phase of that transfer completes with zero wait states.
 
 A reset in mid-traffic loses every superframe in flight without output. Reacquisition then starts from the first beat after reset.
+
+Reacquisition
+-------------
+
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt and verify of the first superframe after that beat succeed.
+
+A transmitter change that fsync does not follow, such as a symbol deletion or a new framing without a commit, first has to drop the old lock, which takes an excess of L misses. Counted from the change, reacquisition then takes less than ``3 S + (L - 3 + 2c) S / LANES`` input beats, where c is the number of heads of the old framing that match by chance. At the reset value L = 8 this exceeds three superframes by up to 5 S / LANES beats when no head matches by chance. The fsync chapter gives the timing, the choice of L and the probabilities.
 
 Latency
 -------

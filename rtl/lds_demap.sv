@@ -283,17 +283,46 @@ module lds_demap
       .out_clip   (llr_clip)
   );
 
+  // first superframe after a lock
+  // Blanked here, behind the noise estimate, the skew update and the monitor counts, which take it as a normal
+  // superframe. The flag taken at the input sof is still this superframe's at the output sof 13 cycles later,
+  // because the next sof comes at least S cycles after it.
+  logic blank_in_q;
+  logic blank_q;
+  logic out_sof;
+  logic blank;
+
+  assign out_sof = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].sof;
+  assign blank   = out_sof ? blank_in_q : blank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blank_in_q <= 1'b0;
+      blank_q <= 1'b0;
+    end else begin
+      if (sof_in) begin
+        blank_in_q <= skew_demap_hdr.first_after_lock;
+      end
+      if (out_sof) begin
+        blank_q <= blank_in_q;
+      end
+    end
+  end
+
   // output beat
+  logic [POLS-1:0][LANES-1:0][LLR_N-1:0][LLR_W-1:0] llr_out;
+
   always_comb begin
     m_axis_tvalid = valid_q[OUT_STAGE];
     m_axis_tlast  = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].eof;
-    m_axis_tdata  = llr;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned slot = 0; slot < LANES; slot++) begin
-        m_axis_tuser[2*(pol*LANES+slot)]   = flags_q[OUT_STAGE].pilot[slot];
-        m_axis_tuser[2*(pol*LANES+slot)+1] = flags_q[OUT_STAGE].erase[pol][slot];
+        llr_out[pol][slot] = blank ? '0 : llr[pol][slot];
+        m_axis_tuser[2*(pol*LANES+slot)] = flags_q[OUT_STAGE].pilot[slot];
+        m_axis_tuser[2*(pol*LANES+slot)+1] = flags_q[OUT_STAGE].erase[pol][slot] || blank;
       end
     end
+    m_axis_tdata = llr_out;
   end
 
   assign demap_mon_sf_out = m_axis_tlast;

@@ -98,7 +98,7 @@ The lag-1 products all carry the same carrier rotation and are summed coherently
 
 ``256 N > HUNT_THR E``.
 
-A pass needs 75% of the ideal ratio at the reset value of HUNT_THR (96). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
+A pass needs 81% of the ideal ratio at the reset value of HUNT_THR (104). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
 
 Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only while the state is HUNT and only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state.
 
@@ -124,7 +124,7 @@ The head matches when ``256 mag(Zc) > CHECK_THR Ec`` and misses otherwise. Note 
 State machine
 -------------
 
-The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERIFY and of consecutive misses in LOCK. The check of the head in aligned beat b acts when aligned beat b + 8 is formed. All thresholds, K and L come from the active bank at that time.
+The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERIFY and a miss count in LOCK. The check of the head in aligned beat b acts when aligned beat b + 8 is formed. All thresholds, K and L come from the active bank at that time.
 
 .. list-table::
    :header-rows: 1
@@ -141,7 +141,7 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
    * - VERIFY
      - match
      - VERIFY or LOCK
-     - counter + 1, LOCK when it reaches K, ``lock_gained``
+     - counter + 1, and when it reaches K: LOCK, counter 0, ``lock_gained``
    * - VERIFY
      - miss
      - HUNT
@@ -149,15 +149,38 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
    * - LOCK
      - match
      - LOCK
-     - counter 0
+     - counter - 1, not below 0
    * - LOCK
      - miss
      - LOCK or HUNT
      - counter + 1, HUNT when it reaches L, ``lock_lost``
 
+In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (at most 1.2e-3 in QPSK) is negligible.
+
 Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
 An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it. The beat formed with the transition out of HUNT is therefore not valid, because it was shifted with the old framing.
+
+Reacquisition
+-------------
+
+Let B = S / LANES and h0 = max(4, 3 + ceil(12 / B)). The first valid beat of a new framing is beat 3B + 12 of its superframe, so the first head that verify checks is that of sub-block h0 (4 at LANES = 8, 9 at LANES = 128 and S = 256, 6 at LANES = 128 and S = 512). The last of the K verifying checks acts at aligned beat (h0 + K - 1) B + 8, and the lock is gained inside the hunted superframe whenever
+
+``(h0 + K - 1) B + 8 < S``.
+
+At LANES = 8 this holds for K up to 4 at both S. At LANES = 128 it holds for every K (up to 115 at S = 256 and 120 at S = 512).
+
+The block has reacquired when a superframe leaves that is not wholly erased. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it is the first that carries data. Erasures inside it by a head check or by lds_slip are normal operation and are not part of the reacquisition.
+
+Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds and the hunt and verify of the first such superframe succeed, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
+
+When the old framing is still locked at the return, for example after a symbol deletion or a transmitter change without a commit, R is the drop. The heads of the old framing then miss except for chance matches, and every chance match delays the drop by two heads. With c chance matches the drop acts less than (L + 2c) B + 8 beats after the return. A superframe that starts up to 3B + 11 beats before the drop is still decided after it, so counted from the return the first superframe with data starts less than
+
+``3 S + (L - 3 + 2c) B``
+
+input beats later. This is within three superframes only for L <= 3 and c = 0. At the reset value L = 8 it can exceed 3 S by 5 B (0.63 S at LANES = 8, 0.04 S at LANES = 128), and by 2 B more for each chance match, which occurs for about 3% of heads (QPSK at its acceptance SNR, CHECK_THR 96). The reset value of L is kept because a faster drop loses true locks under noise. A true head misses with probability p, and a lock is dropped at a rate of about p^L per head. At p = 1.2e-3 (QPSK at its acceptance SNR) and 2e8 heads per second (S = 256), L = 3 drops a true lock about every 3 s, L = 4 about every 40 minutes, and L = 8 never in practice. A link that needs the faster drop can program a smaller L.
+
+After a loss of signal every head misses or matches by chance. The drop comes with the L-th head when none matches, and two heads later for every chance match. With chance matches at rate q the mean number of heads to the drop is L / (1 - 2q), which is 8.5 at L = 8 and q = 0.03.
 
 Superframes
 -----------
@@ -222,7 +245,168 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``track_off``
      - FOE.TRACK cleared by a commit after lock
      - the frequency word holds from the boundary on
+   * - ``k_max``
+     - K = 15 at S = 512, 64-QAM pilots at 1.2 GHz
+     - verify across two boundaries, an acquisition of 28 heads without overflow
 
-The QPSK false-hit rate of the hunt is measured on the reference at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, the setting with the fewest pilots. At the reset value of HUNT_THR no candidate passed out of 2,492,280, and ``gen.py`` fails when the rate exceeds 2e-6 per candidate. The head check at the reset value of CHECK_THR missed none of 3000 true heads per format at each format's BER 1e-3 SNR with 1 GHz of offset, and ``gen.py`` fails above 1e-3. On random QPSK data at the same SNR the head check matches 25% of heads at CHECK_THR 64 and 3.3% at 96, so with K = 3 about one false hunt hit in 64 survives verify at the reset values. The ``false_hit`` case shows such a false lock and its loss.
+False lock
+~~~~~~~~~~
 
-The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``), with the check results, the hunt hit and K and L left free: it never locks without K consecutive matches of the current framing, it drops the lock at exactly L consecutive misses, it never goes from HUNT to LOCK, and it moves only on a beat. ``lds_fsync_chk`` asserts the same properties in simulation, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+A false lock takes a false hunt hit followed by K chance matches of the heads of its framing. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The estimate below treats Zh and W as circular Gaussian with ``E|Zh|^2 = 24 mu^2`` and ``E|W|^2 = 2 J mu^2``, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound ``1.068 |z|``. With
+
+``c = HUNT_THR (48 + 4 J) / (256 x 1.068)``
+
+a candidate passes with probability about
+
+``p_h = exp(-c^2 / (2 J)) + integral_0^c (w / J) exp(-w^2 / (2 J)) exp(-(c - w)^2 / 24) dw``.
+
+The head check has six products against 12 mu of energy, so a head of random data matches with probability about
+
+``q = exp(-(12 CHECK_THR / (256 x 1.068))^2 / 6)``.
+
+A false lock therefore starts from a candidate with probability about p_h q^K. A hunt on signal examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so it ends in a false lock with probability about
+
+``P = S_MAX LANES p_h q^K``.
+
+J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is about 5.2e-7 per superframe of candidates at LANES = 128 and 3.2e-8 at LANES = 8. These figures are an approximation, not a bound. E is taken at its mean, and because the tail probability is convex in the threshold, the spread of E raises the true rate above the one at the mean. The Gaussian tails are also not proven to exceed the tails of the quantized magnitude. Every measurement in the tables below stays under the approximation, by factors of 1.1 to 6.
+
+A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.4 false locks per second of such hunting at the reset values by the approximation, and 0.025 per second at LANES = 8. On noise alone the head check matches less often than the approximation says. ``python3 dv/model/false_lock.py --noise --heads 1000000 --candidates 2000000 --seed 5`` measured a match rate of 0.0141 at CHECK_THR 96 (approximation 0.0519) and hunt pass rates below the approximation at every HUNT_THR from 64 to 88, with none at 96 and 104. With the measured match rate and the hunt approximation, noise alone gives about 4e-4 false locks per 1e10 candidates, or 2e-3 per second at LANES = 128. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
+
+``python3 dv/model/false_lock.py`` checks the approximation against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Threshold
+     - Random data, measured
+     - Approximation
+     - True head or frame missed
+   * - CHECK_THR 64
+     - 0.251
+     - 0.269
+     - 0
+   * - CHECK_THR 80
+     - 0.103
+     - 0.128
+     - 9.5e-6
+   * - CHECK_THR 96
+     - 0.0302
+     - 0.0519
+     - 1.23e-3
+   * - HUNT_THR 72
+     - 7.65e-4
+     - 1.99e-3
+     - 0
+   * - HUNT_THR 88
+     - 1.15e-5
+     - 6.69e-5
+     - 0
+   * - HUNT_THR 104
+     - 0
+     - 1.09e-6
+     - 5e-6
+
+The product form is measured directly where false locks are frequent enough to count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - HUNT_THR, CHECK_THR, K
+     - False hits
+     - False locks
+     - Per candidate
+     - Approximation p_h q^K
+   * - 64, 64, 2
+     - 8858
+     - 577
+     - 2.89e-4
+     - 5.93e-4
+   * - 72, 64, 2
+     - 1551
+     - 110
+     - 5.50e-5
+     - 1.43e-4
+   * - 64, 80, 2
+     - 8897
+     - 90
+     - 4.50e-5
+     - 1.35e-4
+   * - 64, 64, 3
+     - 9068
+     - 147
+     - 7.35e-5
+     - 1.59e-4
+
+Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
+
+A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR, so about 0.5% of true hits fail verify and the hunt takes the next superframe, and 2.5e-3 of QPSK sub-blocks are erased by a head check. The higher formats carry their pilots at far higher SNR.
+
+The unit testbench checks the same rates on its own reference at the reset thresholds, and ``gen.py`` fails above the specification's figures. On random QPSK data at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, no candidate passed at HUNT_THR 104 out of 2,492,280, against a limit of 1.09e-6 per candidate. Of 20,000 true QPSK heads at the acceptance SNR with 1 GHz of offset, 25 missed at CHECK_THR 96, against a limit of the specification's 1.23e-3 plus 3.3 standard deviations of the count (41). The 16-QAM and 64-QAM heads, 3,000 each at their BER 1e-3 SNR, are held to the same rate and missed none. On random QPSK data the head check matches 25% of heads at CHECK_THR 64 and 2.8% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
+
+The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``. It applies the segment check and the reacquisition limit of the directed top-level test to the model's own output, with the limit strictly below 3 S. It also checks the beat at which the lock is gained, the accumulator of an acquisition at K = 15, and both reacquisition bounds after a framing jump without a commit, with the new framing swept over a superframe at LANES = 8 (S = 256 and 512) and LANES = 128 (S = 256). In that sweep the first superframe with data came 428 to 1314 beats after the drop, within 3 S, and up to 897 beats (S = 256) and 1792 beats (S = 512) after the jump at LANES = 8, which exceeds 3 S as stated above. The 128-lane directed cases are the 8-lane ones with every event position scaled to the longer superframe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - LANES
+     - Wrong unerased segments
+     - First superframe with data, entered after the reference beat (beats)
+     - Limit, below 3 S
+   * - ``commit_m``
+     - 8
+     - 0
+     -
+     -
+   * - ``relock``
+     - 8
+     - 0
+     - 1154
+     - 1536
+   * - ``relock_noise``
+     - 8
+     - 0
+     - 1154
+     - 1536
+   * - ``seed_foreign``
+     - 8
+     - 0
+     - 1024
+     - 1536
+   * - ``deletion``
+     - 8
+     - 0
+     - 1318
+     - 1536
+   * - ``foe_minus2g``
+     - 8
+     - 1 (known issue)
+     -
+     -
+   * - ``accept64``
+     - 8
+     - 98 (known issue)
+     -
+     -
+   * - ``relock_noise``
+     - 128
+     - 0
+     - 1119
+     - 1536
+   * - ``seed_foreign``
+     - 128
+     - 0
+     - 1023
+     - 1536
+
+The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump, for which only the bound from the drop is guaranteed, so that case checks more than the specification guarantees. In ``foe_minus2g`` at LANES = 8 the word of the second superframe after lock, taken from twelve heads, is 2,964 words (145 MHz) off and one segment of it slips without erasure. The same case at LANES = 128 has no wrong segment. ``accept64`` slips in later superframes also with an exact word. Both are failing model tests in the known-issues list.
+
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results, their framing tags, the hunt hit, the beat strobe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts of the results of the current framing: consecutive matches in VERIFY, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
+
+- the state never goes to LOCK without K consecutive matches of the current framing;
+- in LOCK a miss that completes L consecutive misses always drops the lock;
+- the lock is never dropped before L misses since the lock;
+- the lock is dropped exactly with the miss that brings the excess to L, and by no other result;
+- the state never goes from HUNT straight to LOCK, never takes the unused encoding, and moves only on a beat.
+
+``lds_fsync_chk`` asserts the first four properties and the ban on going from HUNT straight to LOCK in simulation, and also that a superframe starts only in LOCK, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.

@@ -1,0 +1,207 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import directed  # noqa: E402
+import false_lock  # noqa: E402
+from bitacc import foe, fsync, regs, top  # noqa: E402
+from bitacc.fixed import Config  # noqa: E402
+from bitacc.cordic import angle  # noqa: E402
+from test_bitacc_front import clean_stream, rotate  # noqa: E402
+
+LANES = 8
+S = 256
+
+
+def silence_heads(beats, offset, sub_blocks):
+    """Zeroes the four head pilots of the given stream sub-blocks, so their checks miss."""
+    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2).copy()
+    for k in sub_blocks:
+        symbols[:, offset + k * S:offset + k * S + 4] = 0
+    return np.moveaxis(symbols.reshape(2, -1, LANES, 2), 0, 1)
+
+
+def lock_run(pattern, superframes=5):
+    """Locks on a clean stream, then applies a miss pattern (1 = miss) to the heads from sub-block 8 on."""
+    rng = np.random.default_rng(21)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = clean_stream(cfg, LANES, S, offset, superframes, rng)
+    beats = silence_heads(beats, offset, [8 + index for index, miss in enumerate(pattern) if miss])
+    records = fsync.run(beats, cfg, LANES, 512)
+    lost = [record for record in records if record["state"] == fsync.HUNT and record["u"] > 0]
+    heads = [record for record in records if record["sb_first"] and record["start"] >= offset + 8 * S]
+    return records, lost, heads, offset
+
+
+def test_reset_values():
+    cfg = Config()
+    assert (cfg.sync_k, cfg.sync_l, cfg.hunt_thr, cfg.check_thr) == (4, 8, 104, 96)
+    assert dict(regs.config_writes(cfg))[0x018] == 0x60_68_84
+
+
+def test_lock_needs_k_matches_inside_the_hunted_superframe():
+    records, _, _, offset = lock_run([])
+    sof = [record for record in records if record["sof"]]
+    assert sof[0]["first_after_lock"] and sof[0]["start"] == offset + LANES * S
+
+
+def test_match_takes_back_one_miss():
+    # miss, miss, match and seven misses drop the lock at the tenth head, eight in a row are not needed
+    records, _, heads, offset = lock_run([1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0])
+    drop = next(record for record in records if record["u"] > heads[0]["u"] and record["state"] == fsync.HUNT)
+    assert drop["u"] == heads[9]["u"] + fsync.CHECK_DELAY
+
+
+def test_l_consecutive_misses_drop_the_lock():
+    records, _, heads, _ = lock_run([1] * 8 + [0] * 4)
+    drop = next(record for record in records if record["u"] > heads[0]["u"] and record["state"] == fsync.HUNT)
+    assert drop["u"] == heads[7]["u"] + fsync.CHECK_DELAY
+
+
+def test_interleaved_matches_below_l_keep_the_lock():
+    # the count peaks at 7: 1 2 1 2 3 2 3 4 5 6 7 6 5 4
+    records, _, heads, _ = lock_run([1, 1, 0, 1, 1, 0, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0])
+    assert all(record["state"] == fsync.LOCK for record in records if record["u"] > heads[0]["u"])
+
+
+def test_first_superframe_after_lock_is_erased():
+    rng = np.random.default_rng(5)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = clean_stream(cfg, LANES, S, offset, 4, rng)
+    result = top.run(beats, np.ones(beats.shape[0], dtype=bool), cfg, LANES, 512)
+    first, second = result.frames[0], result.frames[1]
+    assert first["erase"].all() and not first["llr"].any()
+    assert not second["erase"].any() and second["llr"].any()
+
+
+def acquisition_run(cfg, s, word, superframes, seed):
+    """A clean stream turning by a fixed frequency word, through fsync and foe.
+
+    Returns the records, the heads from the hit to the close beat of the first superframe after lock, the word
+    that an independent sum of those heads gives, and the record index of every sof."""
+    rng = np.random.default_rng(seed)
+    beats = rotate(clean_stream(cfg, LANES, s, LANES * 7, superframes, rng), word)
+    records = fsync.run(beats, cfg, LANES, 512)
+    foe.run(records, np.moveaxis(beats, 0, 1).reshape(2, -1, 2), LANES, 512)
+
+    hit = next(index for index, record in enumerate(records) if record["hit"])
+    sof = [index for index, record in enumerate(records) if record["sof"]]
+    close = next(index for index in range(sof[0], len(records)) if records[index]["beat"] == s - 48)
+    heads = [record for record in records[hit:close] if record["valid"] and record["sb_first"]]
+    total = sum(foe.head_product(record["head"], record["sb_lfsr"]) for record in heads)
+    expected = int(angle(total[0], total[1], 20))
+    expected = expected - 2**20 if expected >= 2**19 else expected
+    return records, heads, total, foe.clamp(expected), sof
+
+
+def test_acquisition_spans_the_first_superframe_after_lock():
+    cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357)
+    records, heads, _, expected, sof = acquisition_run(cfg, 512, 3000, 4, 4)
+    assert records[sof[1]]["freq"] == expected
+    assert len(heads) == 12
+
+
+def test_false_lock_bound_holds_where_events_count():
+    rng = np.random.default_rng(3)
+    data = false_lock.measure_head(rng, 10.43, 200_000, (64, 96), "data")
+    for thr in (64, 96):
+        measured = data[thr] / 200_000
+        bound = false_lock.tail_gauss(thr, false_lock.HEAD_PRODUCTS, 12)
+        assert measured <= bound and measured > 0.5 * bound
+    hits, locks = false_lock.chain(rng, 10.43, 400_000, 64, 64, 2)
+    assert 0 < locks / 400_000 <= false_lock.false_lock_bound(64, 64, 2, 1)
+    assert false_lock.false_lock_bound(104, 96, 4, 512 * 128) < 1e-6
+
+
+def to_symbols(beats):
+    return np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
+
+
+def to_beats(symbols, lanes):
+    count = symbols.shape[1] // lanes * lanes
+    return np.moveaxis(symbols[:, :count].reshape(2, -1, lanes, 2), 0, 1)
+
+
+def framing_jump(lanes, s, delay, seed):
+    """Locks on one framing, then the transmitter restarts its framing without a commit.
+
+    Returns the fsync records, the input beat of the jump and the stream symbol where the new framing starts."""
+    rng = np.random.default_rng(seed)
+    cfg = Config(fmt=1, s_half=int(s == 256), p_sel=1, seed=0x1357)
+    first = lanes * 20 + 3
+    jump = first + 3 * lanes * s + lanes * s // 3
+    old = to_symbols(clean_stream(cfg, lanes, s, first, 10, rng))
+    new = to_symbols(clean_stream(cfg, lanes, s, jump + delay, 7, rng))
+    count = min(old.shape[1], new.shape[1])
+    symbols = np.concatenate([old[:, :jump], new[:, jump:count]], axis=1)
+    return fsync.run(to_beats(symbols, lanes), cfg, lanes, 512), cfg, jump, jump + delay
+
+
+def reacquisition(records, lanes, jump):
+    """Beats of the drop, of the first superframe with data, and the chance matches of the old framing."""
+    drop = next(record["u"] for record in records if record["u"] > jump // lanes and record["state"] == fsync.HUNT)
+    chance = sum(1 for record in records
+                 if record["valid"] and record["sb_first"] and not record["sb_miss"]
+                 and jump <= record["start"] and record["u"] < drop)
+    data = next(record["start"] // lanes for record in records
+                if record["sof"] and not record["first_after_lock"] and record["u"] > drop)
+    return drop, data, chance
+
+
+@pytest.mark.parametrize("lanes, s", [(8, 256), (8, 512), (128, 256)])
+def test_reacquisition_after_a_framing_jump(lanes, s):
+    b = s // lanes
+    for step in range(8):
+        delay = step * lanes * s // 8 + (step * 37) % lanes
+        records, cfg, jump, _ = framing_jump(lanes, s, delay, 40 + step)
+        drop, data, chance = reacquisition(records, lanes, jump)
+        assert data - max(jump // lanes, drop) < 3 * s
+        assert data - jump // lanes < 3 * s + (cfg.sync_l - 3 + 2 * chance) * b
+
+
+@pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),
+                                            (128, 512, 9 * 4 + 8)])
+def test_lock_is_gained_at_the_stated_beat(lanes, s, beat):
+    # (h0 + K - 1) B + 8 with h0 = max(4, 3 + ceil(12 / B)) and K = 4
+    rng = np.random.default_rng(8)
+    cfg = Config(fmt=1, s_half=int(s == 256), p_sel=1, seed=0x1357)
+    records = fsync.run(clean_stream(cfg, lanes, s, lanes * 9 + 1, 3, rng), cfg, lanes, 512)
+    gained = next(record for record in records if record["state"] == fsync.LOCK)
+    assert gained["beat"] == beat
+
+
+def test_acquisition_with_the_largest_k_fits_the_accumulator():
+    cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357, sync_k=15)
+    records, heads, total, expected, sof = acquisition_run(cfg, 512, -2500, 6, 6)
+    assert len(heads) == 28 and len(heads) < 4 * LANES
+    assert records[sof[1]]["freq"] == expected
+    assert max(abs(int(total[0])), abs(int(total[1]))) < 2 ** (24 + 3)
+
+
+RECOVERY = ["top_dir_commit_m_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
+            "top_dir_relock_16qam", "top_dir_deletion_qpsk", "top_dir_foe_minus2g_16qam", "top_dir_accept_64qam"]
+REACQUIRE = ("top_dir_relock_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
+             "top_dir_deletion_qpsk")
+
+
+@pytest.mark.parametrize("name", RECOVERY)
+def test_directed_recovery(name):
+    report = directed.recovery_report(name, LANES)
+    assert report["superframes"] >= 2
+    assert report["wrong"] == []
+    if name in REACQUIRE:
+        assert report["data_after"] is not None and report["data_after"] < report["limit"]
+
+
+@pytest.mark.parametrize("name", ["top_dir128_relock_noise_16qam", "top_dir128_seed_foreign_16qam"])
+def test_directed_recovery_at_128_lanes(name):
+    report = directed.recovery_report(name, 128)
+    assert report["superframes"] >= 2 and report["wrong"] == []
+    assert report["data_after"] is not None and report["data_after"] < report["limit"]
