@@ -148,7 +148,7 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
         if settings.joint:
             errors[j] = errors[j].mean(axis=0)
         if j == s - 16:
-            sample_mean = integrator.mean(axis=1)
+            sample = integrator.copy()
         lag = settings.loop_delay - 1
         delayed = errors[j - lag] if j >= lag else 0.0
         theta = theta + integrator + 2.0**-settings.kp_shift * delayed
@@ -156,8 +156,9 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
 
         # decimated iq gradient from lane j mod lanes
         lane = j % lanes
+        # the decision, not y, is the regressor, so noise does not shrink C
         residual = d[:, lane] - z[:, lane]
-        vector = y[:, lane]
+        vector = d[:, lane]
         sampled[j % settings.iq_period] = np.stack([
             np.stack([residual.real * vector.real, residual.real * vector.imag], axis=-1),
             np.stack([residual.imag * vector.real, residual.imag * vector.imag], axis=-1)], axis=1)
@@ -168,7 +169,7 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
             total[:, 1, 0] = off_diagonal
             iq["steps"][-1] = step * total if adapt else None
 
-    return y_out, c_symbol, sample_mean
+    return y_out, c_symbol, sample
 
 
 def run_bps(y, c_symbol, settings, m, genie_angle=None):
@@ -280,7 +281,8 @@ def run_skew(x, erase, accumulators, state, settings, config):
             else:
                 decision = slice_grid(out[0, slot] + 1j * out[1, slot], m)
                 sign = np.sign([decision.real - out[0, slot], decision.imag - out[1, slot]])
-                pending.append(step * sign[:, None] * windows[:, :, slot])
+                neighbours = slice_grid(windows[0, :, slot] + 1j * windows[1, :, slot], m)
+                pending.append(step * sign[:, None] * np.stack([neighbours.real, neighbours.imag]))
             while len(pending) > 6:
                 accumulators += pending.pop(0)
     return output
@@ -327,6 +329,9 @@ def run(received, settings=None, skip=0):
     frequency = None
     derotation = 0.0
     integrator_mean = np.zeros(2)
+    previous_mean = np.zeros(2)
+    trend = np.zeros(2)
+    lane_sample = np.zeros((2, lanes))
     variance = None
     turns_all, outputs = [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
@@ -373,7 +378,9 @@ def run(received, settings=None, skip=0):
             head_phase = np.angle(np.sum(derotated[..., :tx.HEAD_PILOTS] * np.conj(head_pilots), axis=-1))
         else:
             head_phase = raw_angle - phase_lanes[:, 0] - 1.5 * frequency
-        seed = np.zeros((2, lanes)) if index == 0 else np.repeat((integrator_mean - change)[:, None], lanes, axis=1)
+        # each lane from its own sample plus the trend of the lane mean
+        seed = np.zeros((2, lanes)) if index == 0 else lane_sample + trend[:, None] - change
+        previous_mean = integrator_mean - change
 
         true_residual = None
         if {"pll", "bps"} & settings.genie:
@@ -381,7 +388,9 @@ def run(received, settings=None, skip=0):
                 - rotation[:, None, None]
         genie_theta = true_residual if "pll" in settings.genie else None
 
-        y, c_symbol, integrator_mean = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta)
+        y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta)
+        integrator_mean = lane_sample.mean(axis=1)
+        trend = np.zeros(2) if index == 0 else integrator_mean - previous_mean
 
         # phase search and slips
         c_lanes = np.moveaxis(c_symbol, 0, 1)[:, None]

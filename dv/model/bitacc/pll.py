@@ -44,7 +44,9 @@ class Lanes:
 
     def __init__(self, lanes):
         self.lanes = lanes
+        self.sample = np.zeros((2, lanes), dtype=np.int64)
         self.mean = np.zeros(2, dtype=np.int64)
+        self.trend = np.zeros(2, dtype=np.int64)
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
@@ -70,7 +72,7 @@ class Lanes:
         if first_after_lock:
             f = np.zeros((2, lanes), dtype=np.int64)
         else:
-            f = np.repeat(sat(self.mean - 256 * foe_delta, F_W)[:, None], lanes, axis=1)
+            f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
         out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
@@ -111,8 +113,8 @@ class Lanes:
             lane = j % lanes
             e_i = (a[:, lane] << g) - z_i[:, lane]
             e_q = (b[:, lane] << g) - z_q[:, lane]
-            y_i = sat(rnd(cos_t[:, lane] * r_i[:, lane] + sin_t[:, lane] * r_q[:, lane], 6), 16)
-            y_q = sat(rnd(cos_t[:, lane] * r_q[:, lane] - sin_t[:, lane] * r_i[:, lane], 6), 16)
+            y_i = a[:, lane] << (g + 5)
+            y_q = b[:, lane] << (g + 5)
             gradient += np.stack([e_i * y_i, e_i * y_q, e_q * y_i, e_q * y_q], axis=-1)
             if j % BLOCK == BLOCK - 1:
                 step = []
@@ -138,5 +140,11 @@ class Lanes:
             theta = (theta + (f >> 8) + (old >> (cfg.pll_kp + 1))) % PHASE_MOD
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 
-        self.mean = sample.sum(axis=1) >> int(np.log2(lanes))
+        mean = sample.sum(axis=1) >> int(np.log2(lanes))
+        if first_after_lock:
+            self.trend = np.zeros(2, dtype=np.int64)
+        else:
+            self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)
+        self.sample = sample
+        self.mean = mean
         return out_p, out_q

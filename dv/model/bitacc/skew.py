@@ -46,7 +46,8 @@ class Skew:
                 slot = 8 * (beat % (lanes // 8)) + 4 if lanes >= 8 else lanes // 2
                 error = slicer(y[..., slot], cfg.fmt) - y[..., slot]
                 sign = np.sign(error)
-                update = rnd(sign[..., None] * window[:, :, slot, :] * 256, cfg.skew_mu)
+                neighbours = slicer(window[:, :, slot, :], cfg.fmt)
+                update = rnd(sign[..., None] * neighbours * 256, cfg.skew_mu)
                 update[erase[:, start + slot]] = 0
                 self.pending.append((self.issued, update))
             self.issued += 1

@@ -1,0 +1,99 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from bitacc import fixed, pll, skew  # noqa: E402
+
+
+def run_silent(model, lanes, s, first_after_lock, foe_delta):
+    # zero input slices to (1, 1) with zero error, so every integrator holds its seed for the whole superframe
+    r = np.zeros((2, lanes, s, 2), dtype=np.int64)
+    head = np.zeros((2, lanes), dtype=np.int64)
+    model.run(r, head, fixed.Config(fmt=1, iq_freeze=(1, 1)), s, first_after_lock, foe_delta)
+
+
+def test_seed_is_own_sample_plus_trend():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 5)
+    assert not model.sample.any() and not model.trend.any() and not model.mean.any()
+
+    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
+    model.mean = np.array([400, 8])
+    model.trend = np.array([48, -3])
+    run_silent(model, lanes, s, False, 1)
+    assert model.sample.tolist() == [[-108, -8, 92, 192, 292, 392, 492, 592], [-267, -275, -259, -251, -243, -235,
+                                                                            -227, -219]]
+    assert model.mean.tolist() == [242, -247]
+    assert model.trend.tolist() == [242 - 400 + 256, -247 - 8 + 256]
+
+    run_silent(model, lanes, s, False, 0)
+    assert model.sample[0, 0] == -108 + 98 and model.sample[1, 7] == -219 + 1
+
+    run_silent(model, lanes, s, True, 0)
+    assert not model.sample.any() and not model.trend.any()
+
+
+def test_seed_saturates():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.sample = np.full((2, lanes), 2**25 - 10)
+    model.trend = np.array([100, -100])
+    run_silent(model, lanes, s, False, 0)
+    assert np.all(model.sample[0] == 2**25 - 1) and np.all(model.sample[1] == 2**25 - 110)
+
+
+def awgn_16qam(rng, shape, snr_db):
+    level = 2 * rng.integers(0, 4, size=shape + (2,)) - 3
+    sigma = np.sqrt(10 / 10 ** (snr_db / 10) / 2)
+    return np.round((level + sigma * rng.standard_normal(level.shape)) * 32).astype(np.int64)
+
+
+def test_c_is_not_shrunk_by_noise():
+    lanes, s = 8, 512
+    rng = np.random.default_rng(11)
+    model = pll.Lanes(lanes)
+    head = np.zeros((2, lanes), dtype=np.int64)
+    cfg = fixed.Config(fmt=1, pll_kp=6, pll_ki=12)
+    for index in range(6):
+        model.run(awgn_16qam(rng, (2, lanes, s), 16.5), head, cfg, s, index == 0, 0)
+
+    # a regressor of y would settle near 0.978 of identity at this SNR
+    diagonal = model.c[:, [0, 3]] / 0x4000
+    assert abs(diagonal.mean() - 1) < 0.004
+    assert np.all(np.abs(diagonal - 1) < 0.015)
+    assert np.all(np.abs(model.c[:, 1:3]) < 0.015 * 0x4000)
+
+
+def test_skew_update_uses_neighbour_decisions():
+    lanes = 8
+    value = np.zeros((2, lanes * 256, 2), dtype=np.int64)
+    value[:, :lanes] = [[-70, 20], [5, 90], [40, -33], [-100, 1], [34, 30], [96, -97], [-2, 64], [66, 0]]
+    erase = np.zeros((2, lanes * 256), dtype=bool)
+    model = skew.Skew()
+    model.run(value[:, :lanes], erase[:, :lanes], fixed.Config(fmt=1, skew_mu=4), lanes)
+    issued, update = model.pending[0]
+    assert issued == 0
+
+    # slot 4 is (34, 30), decided to (32, 32), so e_I < 0 and e_Q > 0
+    decisions_i = [32, 32, -96, 32, 96, -32, 96]
+    decisions_q = [96, -32, 32, 32, -96, 96, 32]
+    expected_i = [fixed.rnd(-d * 256, 4) for d in decisions_i[::-1]]
+    expected_q = [fixed.rnd(d * 256, 4) for d in decisions_q[::-1]]
+    assert update[0, 0].tolist() == expected_i
+    assert update[0, 1].tolist() == expected_q
+
+
+def test_skew_centre_tap_is_not_shrunk_by_noise():
+    lanes, s = 8, 256
+    rng = np.random.default_rng(4)
+    model = skew.Skew()
+    cfg = fixed.Config(fmt=1)
+    for _ in range(8):
+        value = awgn_16qam(rng, (2, lanes * s), 16.5)
+        model.run(value, np.zeros((2, lanes * s), dtype=bool), cfg, lanes)
+    centre = model.acc[..., 3] / (1024 * 256)
+    assert np.all(np.abs(centre - 1) < 0.01)
