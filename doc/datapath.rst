@@ -40,11 +40,11 @@ Lane arithmetic
 
 The PLL folds C out of its loop. For a lane input r it forms ``p = C r`` and ``q = C J r`` before the loop. Inside the loop ``C R(-theta) r = cos(theta) p - sin(theta) q``, so one loop iteration is a table look-up, four multiplies, the slicer, the phase detector and the type-II loop filter. The loop is five clocks deep: the error of symbol n first acts on symbol n + 5. The lane hands the BPS ``p' = C y`` and ``q' = C J y`` of its de-rotated output y.
 
-Each lane starts every sub-block from the phase of its own pilot head, estimated in natural order before the superframe enters the lanes. Its integrator starts from the mean of the lane integrators of the previous superframe, corrected by the FOE change at the boundary. In the first superframe after a lock every integrator starts from zero, because the previous mean belongs to a carrier frequency that the new FOE estimate has already removed.
+Each lane starts every sub-block from the phase of its own pilot head, estimated in natural order before the superframe enters the lanes. Its integrator starts from its own integrator of the previous superframe plus the change of the lane mean from the superframe before, corrected by the FOE change at the boundary. Lane k meets sub-block k once per superframe period, so its own value is one period old and the change of the mean extrapolates it over that period. In the first superframe after a lock every integrator starts from zero, because the previous values belong to a carrier frequency that the new FOE estimate has already removed.
 
 The BPS tests B phases ``phi_b = (2 b - B + 1) W / B`` for b = 0 to B - 1, with the half range W = pi/4 or pi/8, so the set is symmetric and every +phi has its -phi. The test vector is ``z_b = cos(phi_b) p' + sin(phi_b) q' = C R(phi_b) y``. Its quantized squared distance to the slicer decision enters a window of M symbols centered on the output symbol and clipped at the sub-block edges. The winning phase and the unwrap count m of quarter turns (range pi/4 only, restarted at every sub-block) give ``p'' = C R(phi + m pi/2) y`` and ``q'' = C J R(phi + m pi/2) y``. A further quarter turn k is then exact: turning by k maps (p'', q'') to (q'', -p''), (-p'', -q'') and (-q'', p'') for k = 1, 2 and 3.
 
-lds_iqest estimates C per polarization by LMS from decimated PLL slicer errors. It keeps C symmetric (c01 = c10). The rotation part of C cannot be seen by the slicer error, because replacing C by C R(a) and the PLL phase by theta + a changes nothing at the slicer. A free rotation would drift under a biased loop error, so both off-diagonal terms are updated with the mean of their two gradients.
+lds_iqest estimates C per polarization by LMS from decimated PLL slicer errors, with the slicer decision as the regressor so that noise does not shrink C. It keeps C symmetric (c01 = c10). The rotation part of C cannot be seen by the slicer error, because replacing C by C R(a) and the PLL phase by theta + a changes nothing at the slicer. A free rotation would drift under a biased loop error, so both off-diagonal terms are updated with the mean of their two gradients.
 
 Cycle slips
 -----------
@@ -54,7 +54,7 @@ lds_slip checks every pilot of every lane on the BPS output and finds the quarte
 Back end
 --------
 
-After the output transposer each polarization passes two independent 7-tap baud-rate real FIRs, one on I and one on Q, adapted by sign-error LMS. Every superframe edge is a filter edge with zero padding, so no output depends on a neighbouring superframe. The demapper computes max-log LLRs on the Gray labelling of the interface chapter, scaled by the reciprocal of the noise variance, which it estimates per polarization from the pilots of the previous superframe.
+After the output transposer each polarization passes two independent 7-tap baud-rate real FIRs, one on I and one on Q, adapted by sign-error LMS with the decided inputs as the regressor. Every superframe edge is a filter edge with zero padding, so no output depends on a neighbouring superframe. The demapper computes max-log LLRs on the Gray labelling of the interface chapter, scaled by the reciprocal of the noise variance, which it estimates per polarization from the pilots of the previous superframe.
 
 Flow control
 ------------

@@ -48,12 +48,14 @@ Ports
 Gradient
 --------
 
-For symbol j of a superframe the sample of polarization P is taken from lane j mod LANES. With its input r, the table values c and s of its phase, its loop output z and its decision d (the slicer of the lds_pll chapter),
+For symbol j of a superframe the sample of polarization P is taken from lane j mod LANES. With its loop output z and its decision d = 2^g (a, b) (the slicer of the lds_pll chapter),
 
 - ``e_I = d_I - z_I`` and ``e_Q = d_Q - z_Q`` (13 bits),
-- ``y_I = sat(rnd(c r_I + s r_Q, 6), 16)`` and ``y_Q = sat(rnd(c r_Q - s r_I, 6), 16)``,
+- ``y_I = a 2^(g + 5)`` and ``y_Q = b 2^(g + 5)``,
 
-so y = R(-theta) r with 5 fraction bits. The gradient of the sample is G = e y^T, that is ``G00 = e_I y_I``, ``G01 = e_I y_Q``, ``G10 = e_Q y_I`` and ``G11 = e_Q y_Q``.
+so y is the decision with 5 fraction bits. The gradient of the sample is G = e y^T, that is ``G00 = e_I y_I``, ``G01 = e_I y_Q``, ``G10 = e_Q y_I`` and ``G11 = e_Q y_Q``. Because a and b are odd and at most 7 in magnitude, each product is e times a small constant and a shift.
+
+The regressor is the decision and not the de-rotated input. With the input as regressor the update settles at the minimum mean-square C, which is the inverse of W scaled by SNR / (1 + SNR) and loses about 2% of the gain of 16-QAM at 16.5 dB. With the decision the update settles where the error is uncorrelated with the symbols, which is the inverse of W itself when decisions are right. The model test ``test_c_is_not_shrunk_by_noise`` checks that the mean diagonal stays within 0.4% of the identity in 16-QAM at 16.5 dB, where the input regressor gives 0.980.
 
 Update blocks
 -------------
@@ -84,6 +86,49 @@ At the start of block n, that is with its first symbol on ``xin_pll_ctl``, C of 
      - unchanged
 
 The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
+
+Convergence range
+-----------------
+
+The table gives the distance of C from the symmetric factor of the inverse of the effective W (Frobenius norm, relative) when C starts from the identity. The channel is the impaired 16-QAM case (skew 0.1T, 1 MHz linewidth, the 140 MHz tone, 300 MHz offset) at 22 dB with the same imbalance on both polarizations, 12 superframes of 128 x 512 symbols, the tone's steepest slope in superframe 6, and the acceptance settings (PLL.KP = 6, PLL.KI = 11, BPS.NARROW set, B = 32, M = 48, IQ.MU = 8). The figures come from ``python3 dv/model/iq_range.py``, which runs the floating-point model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - eps_g, phi_e
+     - After 2^18 symbols, X and Y
+     - After 12 superframes, X and Y
+     - Erased in the last superframe
+   * - 0.15, 15 degrees
+     - 0.8%, 1.3%
+     - 0.5%, 0.8%
+     - 0
+   * - 0.15, 20 degrees
+     - 1.3%, 2.3%
+     - 0.4%, 1.0%
+     - 0.15%
+   * - 0.2, 15 degrees
+     - 1.8%, 1.8%
+     - 0.5%, 1.0%
+     - 0
+   * - 0.2, 20 degrees
+     - 4.0%, 3.3%
+     - 0.6%, 1.1%
+     - 0.24%
+   * - -0.2, -20 degrees
+     - 3.1%, 3.3%
+     - 0.2%, 0.4%
+     - 0.05%
+   * - 0.25, 20 degrees
+     - 9.4%, 7.4%
+     - 0.9%, 2.1%
+     - 1.3%
+   * - 0.25, 25 degrees
+     - 28%, 23%
+     - 1.8%, 3.0%
+     - 2.2%
+
+C therefore reaches 2% of its target within 2^18 symbols per polarization for \|eps_g\| up to 0.2 with \|phi_e\| up to 15 degrees, and converges from the identity for \|eps_g\| up to 0.2 with \|phi_e\| up to 20 degrees. The first superframes of a large imbalance carry many erased segments while C converges. With the de-rotated input as the regressor of C and of the skew taps, and with every lane seeded from the lane mean, the model diverges at 0.2 and 20 degrees (C 38% and 41% from its target after 12 superframes, 68% of the slots erased). Beyond the range, software loads a starting C with ``COMMIT.LOAD_C``. Only the points of the table were run, all with the imbalance of both polarizations equal.
 
 Status
 ------

@@ -161,16 +161,27 @@ The head of sub-block k is in the table 9 cycles after its tap, and the lanes re
 Integrator seed
 ---------------
 
-In every superframe the lanes sample their integrators at j = S - 16, that is ``f_{S-16}``. The mean of polarization P is
+Every lane keeps its own seed sample. In every superframe lane k of polarization P samples its integrator at j = S - 16, that is ``g[k] = f_{S-16}``, and holds it until the next sample. The mean of polarization P is
 
-``F = (sum over the LANES lanes of f_{S-16}) >>> log2(LANES)``,
+``F = (sum over the LANES lanes of g[k]) >>> log2(LANES)``,
 
-formed by a pipelined adder tree and held until the next sample. The mean is 0 after reset. A superframe starts every lane of polarization P with
+formed by a pipelined adder tree. When the mean of a superframe is formed, the trend of polarization P becomes
+
+- ``T = 0`` when that superframe carried ``hdr.first_after_lock``,
+- ``T = sat(F - F_prev + 256 foe_delta, 26)`` otherwise,
+
+where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean from one superframe to the next, expressed in the FOE frame of the newer one. A superframe starts lane k of polarization P with
 
 - ``f_0 = 0`` when ``hdr.first_after_lock`` is set,
-- ``f_0 = sat(F - 256 foe_delta, 26)`` otherwise,
+- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise,
 
-where F belongs to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. A superframe dropped at the input transposer is not seen by the lanes, so a word change made at its start is not applied to the seed. The PLL tracks that residual.
+where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
+
+Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less 16 symbols. T adds the frequency change over that period. The requirements' rule that the integrator is seeded from the lane mean of the previous superframe is kept in that the seed is built from the lane integrators of the previous superframe, but each lane takes its own sample in place of the mean, and the mean enters only through T. A single mean is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the own sample and T the residual is the curvature of the tone over one period, below 6 MHz.
+
+A superframe dropped at the input transposer is not seen by the lanes, so a word change made at its start is not applied to the seed, and T then spans more than one superframe period. The PLL tracks that residual. The second superframe after a lock starts from the own samples with T = 0.
+
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. The model test ``test_seed_is_own_sample_plus_trend`` runs this case with the means as the model holds them.
 
 Timing
 ------
@@ -202,7 +213,7 @@ The latency from ``xin_pll_ctl`` to ``pll_bps_ctl`` is 5 cycles.
 Decimated samples
 -----------------
 
-In the cycle of symbol j the unit samples lane ``k = j mod LANES`` of each polarization. lds_iqest receives r, c, s and z of that lane and symbol. The same lane supplies e for the statistics.
+In the cycle of symbol j the unit samples lane ``k = j mod LANES`` of each polarization. lds_iqest receives z and the decision (a, b) of that lane and symbol. The same lane supplies e for the statistics.
 
 Statistics
 ----------
@@ -212,7 +223,7 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Reset
 -----
 
-Reset clears the control pipeline, the head-table selection and bindings, the seed mean and lds_iqest, whose C returns to the identity. Head tables and lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+Reset clears the control pipeline, the head-table selection and bindings, the seed samples, means and trends, and lds_iqest, whose C returns to the identity. Head tables and lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
 
 Checks
 ------

@@ -57,8 +57,13 @@ The beats that leave the unit are counted in one sequence that runs on across su
 
 - d is the slicer decision of y[n] (datapath chapter);
 - e = d - y[n], and sgn is +1 for e > 0, -1 for e < 0 and 0 for e = 0;
-- for t = 0 to 6, ``delta[t] = rnd(sgn x[n+3-t] 256, MU)`` with MU = ``skew_mu`` of the superframe;
+- for t = 0 to 6, v[t] is the slicer decision of the input x[n+3-t] of the same rail;
+- ``delta[t] = rnd(sgn v[t] 256, MU)`` with MU = ``skew_mu`` of the superframe;
 - ``A[t] = sat(A[t] + delta[t], 20)``.
+
+The regressor is the decided input, not the input itself. With x as regressor the update settles where the sign of the error is uncorrelated with the noisy input, which pulls the centre tap below 1024 by about 1% in 16-QAM at 16.5 dB. With decisions it settles where the error sign is uncorrelated with the symbols, which forces the residual intersymbol interference to zero and leaves the gain alone. The decisions of the seven window inputs are taken on the unequalized input, so they carry the skew that the taps remove. At 0.2T this is well inside the decision regions.
+
+Example, LANES = 8, 16-QAM (g = 5), MU = 4, reset taps: beat 0 holds I components (-70, 5, 40, -100, 34, 96, -2, 66) and Q components (20, 90, -33, 1, 30, -97, 64, 0). Slot 4 gives y = (34, 30) and d = (32, 32), so sgn is -1 on I and +1 on Q. The decisions of x[7] down to x[1] are (96, -32, 96, 32, -96, 32, 32) on I and (32, 96, -96, 32, 32, -32, 96) on Q, so delta on I is (-1536, 512, -1536, -512, 1536, -512, -512) and on Q (512, 1536, -1536, 512, 512, -512, 1536). The model test ``test_skew_update_uses_neighbour_decisions`` checks this case.
 
 An update changes the tap used by beats at least seven places later in the issue order. The update of beat b is applied when beat b + 6 is issued, and beat b + 7 is the first one filtered with it. Updates of the last six beats of a superframe are therefore applied during the next superframe, unless that one discards them.
 

@@ -49,7 +49,7 @@ def model_snr(case, settings=None, target=1e-3, skip=0, points=None):
     # interpolate log BER linearly in SNR between bracketing runs
     snr = closed_form_snr(case.fmt, target)
     trials = []
-    for _ in range(6):
+    for _ in range(12):
         ber, _ = model_ber(case, snr, settings, skip)
         trials.append((snr, ber))
         below = [trial for trial in trials if trial[1] <= target]

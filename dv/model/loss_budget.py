@@ -22,6 +22,12 @@ def measure(case, settings, skip):
     return result.ber, erased, result.counted // (2 * case.frame_configs()[0].m)
 
 
+def settings_text(model):
+    text = f"PLL.KP = {model['kp_shift']}, PLL.KI = {model['ki_shift']}, PLL.JOINT = {int(model.get('joint', 0))}"
+    text += f", B = {model['b']}, M = {model['m']}"
+    return text + (" and BPS.NARROW set" if model.get("narrow") else " and BPS.NARROW clear")
+
+
 def table(rows, header):
     widths = [max(len(str(row[index])) for row in rows + [header]) for index in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
@@ -58,8 +64,10 @@ def main():
         settings = float_model.Settings(narrow=narrow, b=32, m=48, genie=frozenset({"foe", "pll", "c", "skew"}))
         rate, _, _ = measure(awgn, settings, skip)
         search.append([f"BPS only, {label}", f"{rate:.3e}", f"{rate / reference:.3f}"])
+    frozen = dict(awgn.model, iq_freeze=True, skew_freeze=True)
     for settings, label in ((float_model.Settings(narrow=True), "whole chain, register defaults, +/-pi/8"),
-                            (float_model.Settings(**awgn.model), "whole chain, AWGN settings, +/-pi/8")):
+                            (float_model.Settings(**awgn.model), "whole chain, acceptance settings"),
+                            (float_model.Settings(**frozen), "whole chain, acceptance settings, C and skew frozen")):
         rate, _, _ = measure(awgn, settings, skip)
         search.append([label, f"{rate:.3e}", f"{rate / reference:.3f}"])
 
@@ -91,7 +99,8 @@ def main():
         f"The channel is the ``qam16_impaired`` case at {case.snr_db:.2f} dB Es/N0, the SNR at which the whole model"
         " gives a BER of 1e-3 over 16 measured superframes (``python3 dv/model/ber.py qam16_impaired``). It has"
         " eps_g = 0.05, phi_e = 5 degrees, skew 0.1T, 1 MHz linewidth, the 140 MHz tone at 35 kHz and a 300 MHz"
-        " offset. Each row replaces one stage by an ideal one and keeps the rest. The ratio is"
+        f" offset. It runs at the acceptance settings, {settings_text(case.model)}, with C and the skew taps"
+        " adapting from identity. Each row replaces one stage by an ideal one and keeps the rest. The ratio is"
         " to the BER of the whole model in the first row.",
         "",
     ]
@@ -102,8 +111,9 @@ def main():
         "---------",
         "",
         f"The channel is AWGN only at {awgn.snr_db:.2f} dB, where the closed-form 16-QAM BER is {reference:.3e}. The"
-        " first two rows keep only the BPS real (B = 32, M = 48) and make every other stage ideal. The AWGN settings"
-        " are PLL.KP = 6, PLL.KI = 12, BPS.NARROW set, B = 32, M = 48, and C and the skew taps frozen at identity.",
+        " first two rows keep only the BPS real (B = 32, M = 48) and make every other stage ideal. The register"
+        " defaults are PLL.KP = 4 and PLL.KI = 10 with BPS.NARROW set. The acceptance settings are those of the"
+        " impaired case above, with C and the skew taps adapting from identity unless the row says they are frozen.",
         "",
     ]
     lines += table(search, ["Configuration", "BER", "Ratio to closed form"])

@@ -22,16 +22,16 @@ def test_seed_is_own_sample_plus_trend():
     assert not model.sample.any() and not model.trend.any() and not model.mean.any()
 
     model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
-    model.mean = np.array([400, 8])
+    model.mean = np.array([450, 12])
     model.trend = np.array([48, -3])
     run_silent(model, lanes, s, False, 1)
     assert model.sample.tolist() == [[-108, -8, 92, 192, 292, 392, 492, 592], [-267, -275, -259, -251, -243, -235,
                                                                             -227, -219]]
     assert model.mean.tolist() == [242, -247]
-    assert model.trend.tolist() == [242 - 400 + 256, -247 - 8 + 256]
+    assert model.trend.tolist() == [48, -3]
 
     run_silent(model, lanes, s, False, 0)
-    assert model.sample[0, 0] == -108 + 98 and model.sample[1, 7] == -219 + 1
+    assert model.sample[0, 0] == -108 + 48 and model.sample[1, 7] == -219 - 3
 
     run_silent(model, lanes, s, True, 0)
     assert not model.sample.any() and not model.trend.any()

@@ -7,15 +7,33 @@ import float_model
 
 # CI sizes: 3 superframes of 128 x 512 symbols for BER, 4 for C (2^18 symbols per polarization)
 
+AWGN_SETTINGS = dict(narrow=True, b=32, m=48, kp_shift=6, ki_shift=12, iq_freeze=True, skew_freeze=True)
+
 
 def test_awgn_matches_closed_form():
+    snr = ber.closed_form_snr("16qam")
+    received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
+    result = float_model.run(received, float_model.Settings(**AWGN_SETTINGS), skip=1)
+    assert result.counted == 2 * 2 * 128 * (512 - 11) * 4
+    assert abs(result.ber / ber.closed_form("16qam", snr) - 1) < 0.1
+
+
+def test_awgn_at_acceptance_settings():
     # the register values of the impaired acceptance case, with C and skew adapting
     snr = ber.closed_form_snr("16qam")
     accept = channel.Case.load("qam16_impaired")
     received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
     result = float_model.run(received, float_model.Settings(**accept.model), skip=1)
-    assert result.counted == 2 * 2 * 128 * (512 - 11) * 4
     assert abs(result.ber / ber.closed_form("16qam", snr) - 1) < 0.1
+
+
+def test_adaptation_keeps_the_gain_in_awgn():
+    snr = ber.closed_form_snr("16qam")
+    accept = channel.Case.load("qam16_impaired")
+    received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
+    result = float_model.run(received, float_model.Settings(**accept.model), skip=1)
+    assert abs(result.c_final[:, [0, 1], [0, 1]].mean() - 1) < 0.004
+    assert abs(result.taps[..., 3].mean() - 1) < 0.004
 
 
 def test_ideal_stages_reproduce_the_slicer():
