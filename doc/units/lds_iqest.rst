@@ -90,7 +90,7 @@ The step of block n - 2 is therefore applied two blocks later, whether or not th
 Convergence range
 -----------------
 
-The table gives the distance of C from the symmetric factor of the inverse of the effective W (Frobenius norm, relative) when C starts from the identity. The channel is the impaired 16-QAM case (skew 0.1T, 1 MHz linewidth, the 140 MHz tone, 300 MHz offset) at 22 dB with the same imbalance on both polarizations, 12 superframes of 128 x 512 symbols, the tone's steepest slope in superframe 6, and the acceptance settings (PLL.KP = 6, PLL.KI = 11, BPS.NARROW set, B = 32, M = 48, IQ.MU = 8). The figures come from ``python3 dv/model/iq_range.py``, which runs the floating-point model.
+The table gives the distance of C from the symmetric factor of the inverse of the effective W (Frobenius norm, relative) when C starts from the identity. The channel is the impaired 16-QAM case (skew 0.1T, 1 MHz linewidth, the 140 MHz tone, 300 MHz offset) at 22 dB with the same imbalance on both polarizations, 12 superframes of 128 x 512 symbols, the tone's steepest slope in superframe 6, and the acceptance settings (PLL.KP = 5, PLL.KI = 11, PLL.JOINT set, BPS.NARROW set, B = 32, M = 48, IQ.MU = 8). The figures come from ``python3 dv/model/iq_range.py``, which runs the floating-point model.
 
 .. list-table::
    :header-rows: 1
@@ -100,35 +100,43 @@ The table gives the distance of C from the symmetric factor of the inverse of th
      - After 12 superframes, X and Y
      - Erased in the last superframe
    * - 0.15, 15 degrees
-     - 0.8%, 1.3%
-     - 0.5%, 0.8%
+     - 0.8%, 0.8%
+     - 0.3%, 0.4%
      - 0
    * - 0.15, 20 degrees
-     - 1.3%, 2.3%
-     - 0.4%, 1.0%
-     - 0.15%
+     - 1.3%, 1.2%
+     - 0.3%, 0.3%
+     - 0
    * - 0.2, 15 degrees
-     - 1.8%, 1.8%
-     - 0.5%, 1.0%
+     - 1.5%, 1.2%
+     - 0.8%, 0.7%
      - 0
    * - 0.2, 20 degrees
-     - 4.0%, 3.3%
-     - 0.6%, 1.1%
-     - 0.24%
+     - 2.8%, 2.0%
+     - 1.2%, 0.6%
+     - 0
    * - -0.2, -20 degrees
-     - 3.1%, 3.3%
-     - 0.2%, 0.4%
-     - 0.05%
+     - 2.6%, 2.8%
+     - 0.4%, 0.7%
+     - 0
    * - 0.25, 20 degrees
-     - 9.4%, 7.4%
-     - 0.9%, 2.1%
-     - 1.3%
+     - 9.0%, 6.9%
+     - 1.7%, 1.2%
+     - 0
    * - 0.25, 25 degrees
-     - 28%, 23%
-     - 1.8%, 3.0%
-     - 2.2%
+     - 24%, 20%
+     - 1.9%, 1.4%
+     - 0.1%
+   * - 0.3, 25 degrees
+     - 31%, 29%
+     - 3.5%, 2.7%
+     - 0.1%
+   * - 0.3, 30 degrees
+     - 35%, 35%
+     - 8.3%, 6.6%
+     - 0.7%
 
-C therefore reaches 2% of its target within 2^18 symbols per polarization for \|eps_g\| up to 0.2 with \|phi_e\| up to 15 degrees, and converges from the identity for \|eps_g\| up to 0.2 with \|phi_e\| up to 20 degrees. The first superframes of a large imbalance carry many erased segments while C converges. With the de-rotated input as the regressor of C and of the skew taps, and with every lane seeded from the lane mean, the model diverges at 0.2 and 20 degrees (C 38% and 41% from its target after 12 superframes, 68% of the slots erased). Beyond the range, software loads a starting C with ``COMMIT.LOAD_C``. Only the points of the table were run, all with the imbalance of both polarizations equal.
+C therefore reaches 2% of its target within 2^18 symbols per polarization for \|eps_g\| up to 0.2 with \|phi_e\| up to 15 degrees and for \|eps_g\| up to 0.15 with \|phi_e\| up to 20 degrees. It converges from the identity for \|eps_g\| up to 0.25 with \|phi_e\| up to 25 degrees. At 0.3 it is still converging after 12 superframes. With the de-rotated input as the regressor of C and of the skew taps, and every lane seeded from the lane mean, the same settings diverge at 0.2 and 20 degrees (C 39% and 38% from its target after 12 superframes, 66% of the slots erased). Beyond the range, software loads a starting C with ``COMMIT.LOAD_C``. Only the points of the table were run, all with the imbalance of both polarizations equal.
 
 Status
 ------
