@@ -177,11 +177,11 @@ where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the
 
 where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
 
-Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less 16 symbols. T adds the frequency change over that period. The requirements' rule that the integrator is seeded from the lane mean of the previous superframe is kept in that the seed is built from the lane integrators of the previous superframe, but each lane takes its own sample in place of the mean, and the mean enters only through T. A single mean is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the own sample and T the residual is the curvature of the tone over one period, below 6 MHz.
+Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
 A superframe dropped at the input transposer is not seen by the lanes, so a word change made at its start is not applied to the seed, and T then spans more than one superframe period. The PLL tracks that residual. The second superframe after a lock starts from the own samples with T = 0.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. The model test ``test_seed_is_own_sample_plus_trend`` runs this case with the means as the model holds them.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. The model test ``test_seed_is_own_sample_plus_trend`` runs this case.
 
 Timing
 ------
