@@ -233,7 +233,7 @@ The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`
 Results
 -------
 
-The unit testbenches run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows. The figures below were measured with the lane-mean seed and the input regressor of C. The RTL does not yet implement the per-lane seed and the decision regressor, so these cases now fail against the model.
+The unit testbenches run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows. The figures below were measured with the lane-mean seed and the input regressor of C. The RTL does not yet implement the per-lane seed and the decision regressor, so these cases cannot pass against the current model. They were not rerun.
 
 .. list-table::
    :header-rows: 1
