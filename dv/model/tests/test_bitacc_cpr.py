@@ -5,7 +5,9 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from bitacc import fixed, pll, skew  # noqa: E402
+import channel  # noqa: E402
+import float_model  # noqa: E402
+from bitacc import fixed, foe, fsync, pll, regs, skew, top, xpose_in  # noqa: E402
 
 
 def run_silent(model, lanes, s, first_after_lock, foe_delta):
@@ -97,3 +99,23 @@ def test_skew_centre_tap_is_not_shrunk_by_noise():
         model.run(value, np.zeros((2, lanes * s), dtype=bool), cfg, lanes)
     centre = model.acc[..., 3] / (1024 * 256)
     assert np.all(np.abs(centre - 1) < 0.01)
+
+
+def test_c_reaches_the_float_model_in_2_18_symbols():
+    # five superframes reach the lanes, the fourth ends at 2^18 symbols per polarization
+    case = channel.Case.load("qam16_impaired", superframes=6, tone_cross=3 * 65536)
+    received = channel.run(case)
+    cfg = regs.config_from_case(case, 512)
+    records = fsync.run(received.beats, cfg, case.lanes, 512, ())
+    foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), case.lanes, 512)
+    frames = top.superframes(records, np.flatnonzero(received.valid), case.lanes, 512)
+    back = top.Back(case.lanes)
+    for frame in xpose_in.accept(frames, 512)[:4]:
+        back.run(frame)
+    c = back.pll.c / 2**14
+
+    reference = channel.Case.load("qam16_impaired", superframes=12, tone_cross=6 * 65536)
+    converged = float_model.run(channel.run(reference), float_model.Settings(**reference.model)).c_final.reshape(2, 4)
+    for pol in range(2):
+        assert np.linalg.norm(c[pol] - converged[pol]) / np.linalg.norm(converged[pol]) < 0.02
+        assert np.linalg.norm(np.array([1, 0, 0, 1]) - converged[pol]) / np.linalg.norm(converged[pol]) > 0.05
