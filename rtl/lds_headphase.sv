@@ -11,7 +11,9 @@ module lds_headphase
     input  logic                                         xin_pll_next_buf,
     input  logic                                         xin_pll_accept,
     input  logic                                         read_buf,
-    output logic      [POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase
+    input  logic                                         start_buf,
+    output logic      [POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase,
+    output logic      [ SF_NUMBER_W-1:0]                 start_number
 );
 
   localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
@@ -64,6 +66,8 @@ module lds_headphase
   logic        [    POLS-1:0][PHASE_W-1:0] angle;
   logic        [         1:0]              table_bind_q;
   logic        [ PHASE_W-1:0]              phase_table_q[                  2] [POLS][LANES];
+  logic        [SF_NUMBER_W-1:0]           number_q;
+  logic        [SF_NUMBER_W-1:0]           number_table_q[2];
 
   assign tap_head = foe_pll_tap.valid && foe_pll_tap.sb_first;
   assign tap_sof  = tap_head && foe_pll_tap.sof;
@@ -176,6 +180,20 @@ module lds_headphase
       end
     end
   end
+
+  // every sof tap is numbered, dropped and abandoned superframes included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_q <= '0;
+      number_table_q[0] <= '0;
+      number_table_q[1] <= '0;
+    end else if (tap_sof) begin
+      number_q <= number_q + SF_NUMBER_W'(1);
+      number_table_q[!table_sel_q] <= number_q + SF_NUMBER_W'(1);
+    end
+  end
+
+  assign start_number = number_table_q[table_bind_q[start_buf]];
 
   // bind an accepted buffer to the table of the latest sof
   always_ff @(posedge clk or negedge rst_n) begin

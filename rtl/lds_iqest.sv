@@ -38,35 +38,24 @@ module lds_iqest
     return shifted[STEP_W-1:0];
   endfunction
 
-  function automatic logic signed [Y_W-1:0] sat_y(input logic signed [ROT_W-1:0] value);
-    if (value > ROT_W'((1 << (Y_W - 1)) - 1)) begin
-      return Y_W'((1 << (Y_W - 1)) - 1);
-    end else if (value < -ROT_W'(1 << (Y_W - 1))) begin
-      return Y_W'(-(1 << (Y_W - 1)));
-    end
-    return value[Y_W-1:0];
-  endfunction
-
   cmat_t [POLS-1:0] c_q;
   logic  [POLS-1:0] update_q;
   logic  [POLS-1:0] sat_q;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     iq_sample_t                            sample;
-    logic signed [LEVEL_W-1:0]             level_i;
-    logic signed [LEVEL_W-1:0]             level_q;
     logic signed [ ERRV_W-1:0]             err_i;
     logic signed [ ERRV_W-1:0]             err_q;
-    logic signed [  ROT_W-1:0]             y_i_raw;
-    logic signed [  ROT_W-1:0]             y_q_raw;
     logic                                  err_valid_q;
     logic        [  SYM_W-1:0]             err_j_q;
     logic        [        3:0]             err_mu_q;
     logic                                  err_freeze_q;
+    logic        [SHIFT_W-1:0]             err_shift_q;
     logic signed [ ERRV_W-1:0]             err_i_q;
     logic signed [ ERRV_W-1:0]             err_q_q;
-    logic signed [    Y_W-1:0]             y_i_q;
-    logic signed [    Y_W-1:0]             y_q_q;
+    logic signed [LEVEL_W-1:0]             level_i_q;
+    logic signed [LEVEL_W-1:0]             level_q_q;
+    logic signed [        3:0][GRAD_W-1:0] product;
     logic                                  grad_valid_q;
     logic        [  SYM_W-1:0]             grad_j_q;
     logic        [        3:0]             grad_mu_q;
@@ -89,15 +78,9 @@ module lds_iqest
 
     assign sample = pll_iq_sample[pol];
 
-    // slicer error and de-rotated input
-    assign level_i = slice_level(sample.z.i, sample.fmt);
-    assign level_q = slice_level(sample.z.q, sample.fmt);
-    assign err_i = (ERRV_W'(level_i) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.i);
-    assign err_q = (ERRV_W'(level_q) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.q);
-    assign y_i_raw = ROT_W'(sample.cos_value * sample.r.i) + ROT_W'(sample.sin_value * sample.r.q)
-        + ROT_W'(1 << (Y_SHIFT - 1));
-    assign y_q_raw = ROT_W'(sample.cos_value * sample.r.q) - ROT_W'(sample.sin_value * sample.r.i)
-        + ROT_W'(1 << (Y_SHIFT - 1));
+    // slicer error
+    assign err_i = (ERRV_W'(sample.level_i) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.i);
+    assign err_q = (ERRV_W'(sample.level_q) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -116,23 +99,28 @@ module lds_iqest
         err_j_q <= sample.j;
         err_mu_q <= sample.mu;
         err_freeze_q <= sample.freeze;
+        err_shift_q <= SHIFT_W'(grid_shift(sample.fmt) + Y_FRAC);
         err_i_q <= err_i;
         err_q_q <= err_q;
-        y_i_q <= sat_y(y_i_raw >>> Y_SHIFT);
-        y_q_q <= sat_y(y_q_raw >>> Y_SHIFT);
+        level_i_q <= sample.level_i;
+        level_q_q <= sample.level_q;
       end
     end
 
-    // gradient e y^T
+    // gradient e d^T, with the decision level as a small factor and the grid as a shift
+    assign product[0] = GRAD_W'(err_i_q * level_i_q);
+    assign product[1] = GRAD_W'(err_i_q * level_q_q);
+    assign product[2] = GRAD_W'(err_q_q * level_i_q);
+    assign product[3] = GRAD_W'(err_q_q * level_q_q);
+
     always_ff @(posedge clk) begin
       if (err_valid_q) begin
         grad_j_q <= err_j_q;
         grad_mu_q <= err_mu_q;
         grad_freeze_q <= err_freeze_q;
-        grad_q[0] <= GRAD_W'(err_i_q * y_i_q);
-        grad_q[1] <= GRAD_W'(err_i_q * y_q_q);
-        grad_q[2] <= GRAD_W'(err_q_q * y_i_q);
-        grad_q[3] <= GRAD_W'(err_q_q * y_q_q);
+        for (int unsigned n = 0; n < 4; n++) begin
+          grad_q[n] <= product[n] <<< err_shift_q;
+        end
       end
     end
 

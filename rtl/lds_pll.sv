@@ -20,8 +20,6 @@ module lds_pll
   localparam int unsigned STAGES = 6;
   localparam int unsigned OUT_STAGE = 4;
   localparam int unsigned FILTER_DELAY = 4;
-  localparam int unsigned R_DELAY = 5;
-  localparam int unsigned CS_DELAY = 2;
 
   lane_ctl_t                                         ctl_q          [  STAGES];
   stage_cfg_t                                        cfg_q          [  STAGES];
@@ -29,18 +27,16 @@ module lds_pll
   logic                                              sf_start;
   logic        [ POLS-1:0][  LANES-1:0][PHASE_W-1:0] head_phase;
   logic        [ POLS-1:0][  LANES-1:0][INTEG_W-1:0] lane_integ;
-  logic        [ POLS-1:0][INTEG_W-1:0]              seed;
+  logic        [ POLS-1:0][  LANES-1:0][INTEG_W-1:0] seed;
   logic signed [ POLS-1:0][  LANES-1:0][  ERR_W-1:0] lane_err;
-  logic signed [ POLS-1:0][  LANES-1:0][ TRIG_W-1:0] lane_cos;
-  logic signed [ POLS-1:0][  LANES-1:0][ TRIG_W-1:0] lane_sin;
   pol_pq_t     [ POLS-1:0]                           lane_pq;
   cmat_t       [ POLS-1:0]                           c_matrix;
+  logic        [SF_NUMBER_W-1:0]                     start_number;
   logic        [SYM_W-1:0]                           seed_point;
   logic                                              seed_sample;
-  iq_t         [ POLS-1:0]                           r_tap_q        [ R_DELAY];
-  logic signed [ POLS-1:0][        1:0][ TRIG_W-1:0] cs_tap_q       [CS_DELAY];
   iq_sample_t  [ POLS-1:0]                           sample_q;
   iq_sample_t  [ POLS-1:0]                           sample;
+  cplx_t       [ POLS-1:0]                           sample_z;
   logic                                              sample_valid_q;
   lane_ctl_t                                         stat_ctl_q     [       2];
   logic signed [ POLS-1:0][  ERR_W-1:0]              err_tap_q;
@@ -92,7 +88,9 @@ module lds_pll
       .xin_pll_next_buf(xin_pll_next_buf),
       .xin_pll_accept  (xin_pll_accept),
       .read_buf        (ctl_q[0].buf_id),
-      .head_phase      (head_phase)
+      .start_buf       (ctl_in.buf_id),
+      .head_phase      (head_phase),
+      .start_number    (start_number)
   );
 
   // integrator seed
@@ -105,6 +103,8 @@ module lds_pll
       .sample          (seed_sample),
       .lane_integ      (lane_integ),
       .start           (sf_start),
+      .start_number    (start_number),
+      .start_s_half    (xin_pll_tag.hdr.cfg.s_half),
       .first_after_lock(xin_pll_tag.hdr.first_after_lock),
       .foe_delta       (xin_pll_tag.hdr.foe_delta),
       .seed            (seed)
@@ -120,7 +120,7 @@ module lds_pll
           .in_c         (c_matrix[pol]),
           .load         (ctl_q[0].valid && ctl_q[0].first),
           .load_phase   (head_phase[pol][lane]),
-          .load_integ   (seed[pol]),
+          .load_integ   (seed[pol][lane]),
           .product_valid(ctl_q[0].valid),
           .table_valid  (ctl_q[1].valid),
           .filter_use   (ctl_q[1].j >= SYM_W'(FILTER_DELAY)),
@@ -135,36 +135,14 @@ module lds_pll
           .partner_err  (lane_err[POLS-1-pol][lane]),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
-          .lane_cos     (lane_cos[pol][lane]),
-          .lane_sin     (lane_sin[pol][lane]),
           .lane_integ   (lane_integ[pol][lane])
       );
     end
   end
 
   // decimated samples from lane j mod LANES
-  always_ff @(posedge clk) begin
-    if (ctl_in.valid) begin
-      r_tap_q[0][0] <= xin_pll_data.x[ctl_in.j[LANE_W-1:0]];
-      r_tap_q[0][1] <= xin_pll_data.y[ctl_in.j[LANE_W-1:0]];
-    end
-    for (int unsigned n = 1; n < R_DELAY; n++) begin
-      if (ctl_q[n-1].valid) begin
-        r_tap_q[n] <= r_tap_q[n-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ctl_q[2].valid) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        cs_tap_q[0][pol][0] <= lane_cos[pol][ctl_q[2].j[LANE_W-1:0]];
-        cs_tap_q[0][pol][1] <= lane_sin[pol][ctl_q[2].j[LANE_W-1:0]];
-      end
-    end
-    if (ctl_q[3].valid) begin
-      cs_tap_q[1] <= cs_tap_q[0];
-    end
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_sample
+    assign sample_z[pol] = lane_pq[pol][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,10 +161,9 @@ module lds_pll
         sample_q[pol].fmt <= cfg_q[OUT_STAGE].fmt;
         sample_q[pol].mu <= cfg_q[OUT_STAGE].mu;
         sample_q[pol].freeze <= cfg_q[OUT_STAGE].freeze[pol];
-        sample_q[pol].r <= r_tap_q[R_DELAY-1][pol];
-        sample_q[pol].cos_value <= cs_tap_q[CS_DELAY-1][pol][0];
-        sample_q[pol].sin_value <= cs_tap_q[CS_DELAY-1][pol][1];
-        sample_q[pol].z <= lane_pq[pol][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p;
+        sample_q[pol].z <= sample_z[pol];
+        sample_q[pol].level_i <= slice_level(sample_z[pol].i, cfg_q[OUT_STAGE].fmt);
+        sample_q[pol].level_q <= slice_level(sample_z[pol].q, cfg_q[OUT_STAGE].fmt);
       end
     end
   end

@@ -23,8 +23,6 @@ module lds_pll_lane
     input  logic signed [  ERR_W-1:0] partner_err,
     output pq_t                       lane_pq,
     output logic signed [  ERR_W-1:0] lane_err,
-    output logic signed [ TRIG_W-1:0] lane_cos,
-    output logic signed [ TRIG_W-1:0] lane_sin,
     output logic signed [INTEG_W-1:0] lane_integ
 );
   /*verilator no_inline_module*/
@@ -239,8 +237,6 @@ module lds_pll_lane
 
   assign lane_pq = out_q;
   assign lane_err = err_q;
-  assign lane_cos = cos_value;
-  assign lane_sin = sin_value;
   assign lane_integ = integ_q;
 
 endmodule

@@ -24,12 +24,13 @@ package lds_pll_pkg;
 
   // seed sample point before the end of a superframe
   localparam int unsigned SEED_LEAD = 16;
+  localparam int unsigned SF_NUMBER_W = 8;
 
   // iq estimator
   localparam int unsigned BLOCK = 16;
   localparam int unsigned ERRV_W = PQ_W + 1;
   localparam int unsigned Y_W = 16;
-  localparam int unsigned Y_SHIFT = 6;
+  localparam int unsigned Y_FRAC = 5;
   localparam int unsigned GRAD_W = ERRV_W + Y_W;
   localparam int unsigned GSUM_W = GRAD_W + 5;
   localparam int unsigned STEP_W = C_W + 1;
@@ -56,10 +57,9 @@ package lds_pll_pkg;
     fmt_e fmt;
     logic [3:0] mu;
     logic freeze;
-    iq_t r;
-    logic signed [TRIG_W-1:0] cos_value;
-    logic signed [TRIG_W-1:0] sin_value;
     cplx_t z;
+    logic signed [LEVEL_W-1:0] level_i;
+    logic signed [LEVEL_W-1:0] level_q;
   } iq_sample_t;
 
   // the lanes use a few fields of the superframe configuration

@@ -7,20 +7,41 @@ module lds_pll_seed
     input  logic                                               sample,
     input  logic        [  POLS-1:0][  LANES-1:0][INTEG_W-1:0] lane_integ,
     input  logic                                               start,
+    input  logic        [SF_NUMBER_W-1:0]                      start_number,
+    input  logic                                               start_s_half,
     input  logic                                               first_after_lock,
     input  logic signed [FREQ_W-1:0]                           foe_delta,
-    output logic        [  POLS-1:0][INTEG_W-1:0]              seed
+    output logic        [  POLS-1:0][  LANES-1:0][INTEG_W-1:0] seed
 );
 
   localparam int unsigned LEVELS = $clog2(LANES);
-  localparam int unsigned STAGES = LEVELS;
+  localparam int unsigned MEAN_STAGE = LEVELS;
+  localparam int unsigned TREND_STAGE = LEVELS + 1;
+  localparam int unsigned STAGES = LEVELS + 2;
   localparam int unsigned SUM_W = INTEG_W + LEVELS;
-  localparam int unsigned DIFF_W = INTEG_W + 2;
+  localparam int unsigned OFFSET_W = INTEG_W + 1;
+  localparam int unsigned TREND_SUM_W = INTEG_W + 2;
+  localparam int unsigned SEED_SUM_W = INTEG_W + 2;
+
+  function automatic logic signed [INTEG_W-1:0] sat_integ(input logic signed [SEED_SUM_W-1:0] value);
+    if (value > SEED_SUM_W'((1 << (INTEG_W - 1)) - 1)) begin
+      return INTEG_W'((1 << (INTEG_W - 1)) - 1);
+    end else if (value < -SEED_SUM_W'(1 << (INTEG_W - 1))) begin
+      return INTEG_W'(-(1 << (INTEG_W - 1)));
+    end
+    return value[INTEG_W-1:0];
+  endfunction
 
   logic [STAGES-1:0] sample_stage;
   logic [STAGES-1:1] sample_q;
+  logic first_q;
+  logic signed [FREQ_W-1:0] delta_q;
+  logic [SF_NUMBER_W-1:0] number_q;
+  logic s_half_q;
+  logic continues;
+  logic continues_q;
 
-  if (STAGES < 2) begin : g_size
+  if (LEVELS < 3) begin : g_size
     $error("lds_pll_seed needs LANES >= 8");
   end
 
@@ -34,13 +55,49 @@ module lds_pll_seed
 
   assign sample_stage = {sample_q, sample};
 
-  for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-    logic signed [  SUM_W-1:0] node_value[2:2*LANES-1];
-    logic signed [INTEG_W-1:0] mean_q;
-    logic signed [ DIFF_W-1:0] corrected;
+  // the trend only spans one period of the same S
+  assign continues = (start_number == number_q + SF_NUMBER_W'(1)) && (start_s_half == s_half_q);
 
+  // header of the superframe in the lanes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+      delta_q <= '0;
+      number_q <= '0;
+      s_half_q <= 1'b0;
+      continues_q <= 1'b0;
+    end else if (start) begin
+      first_q <= first_after_lock;
+      delta_q <= foe_delta;
+      number_q <= start_number;
+      s_half_q <= start_s_half;
+      continues_q <= continues;
+    end
+  end
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+    logic signed [    INTEG_W-1:0] lane_sample_q[LANES];
+    logic signed [      SUM_W-1:0] node_value   [2:2*LANES-1];
+    logic signed [    INTEG_W-1:0] mean_q;
+    logic signed [    INTEG_W-1:0] mean_prev_q;
+    logic signed [TREND_SUM_W-1:0] trend_sum;
+    logic signed [    INTEG_W-1:0] trend_q;
+    logic signed [   OFFSET_W-1:0] offset_q;
+    logic                          zero_q;
+
+    // own sample of every lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_leaf
-      assign node_value[LANES+lane] = SUM_W'($signed(lane_integ[pol][lane]));
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_sample_q[lane] <= '0;
+        end else if (sample) begin
+          lane_sample_q[lane] <= lane_integ[pol][lane];
+        end
+      end
+
+      assign node_value[LANES+lane] = SUM_W'(lane_sample_q[lane]);
+      assign seed[pol][lane] = zero_q ? '0 :
+          sat_integ(SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q));
     end
 
     // adder tree, one registered level per cycle
@@ -49,7 +106,7 @@ module lds_pll_seed
       logic signed [SUM_W-1:0] sum_q;
 
       always_ff @(posedge clk) begin
-        if (sample_stage[LEVEL-1]) begin
+        if (sample_stage[LEVEL]) begin
           sum_q <= node_value[2*node] + node_value[2*node+1];
         end
       end
@@ -57,28 +114,33 @@ module lds_pll_seed
       assign node_value[node] = sum_q;
     end
 
+    // mean and trend
+    assign trend_sum = TREND_SUM_W'(mean_q) - TREND_SUM_W'(mean_prev_q) + (TREND_SUM_W'(delta_q) <<< 8);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         mean_q <= '0;
-      end else if (sample_stage[STAGES-1]) begin
-        mean_q <= INTEG_W'((node_value[2] + node_value[3]) >>> LEVELS);
+        mean_prev_q <= '0;
+        trend_q <= '0;
+      end else begin
+        if (sample_stage[MEAN_STAGE]) begin
+          mean_q <= INTEG_W'((node_value[2] + node_value[3]) >>> LEVELS);
+          mean_prev_q <= mean_q;
+        end
+        if (sample_stage[TREND_STAGE]) begin
+          trend_q <= (first_q || !continues_q) ? '0 : sat_integ(trend_sum);
+        end
       end
     end
 
-    // seed of the next superframe
-    assign corrected = DIFF_W'(mean_q) - (DIFF_W'(foe_delta) <<< 8);
-
-    always_ff @(posedge clk) begin
-      if (start) begin
-        if (first_after_lock) begin
-          seed[pol] <= '0;
-        end else if (corrected > DIFF_W'((1 << (INTEG_W - 1)) - 1)) begin
-          seed[pol] <= INTEG_W'((1 << (INTEG_W - 1)) - 1);
-        end else if (corrected < -DIFF_W'(1 << (INTEG_W - 1))) begin
-          seed[pol] <= INTEG_W'(-(1 << (INTEG_W - 1)));
-        end else begin
-          seed[pol] <= corrected[INTEG_W-1:0];
-        end
+    // trend less the FOE change of the new superframe
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offset_q <= '0;
+        zero_q <= 1'b0;
+      end else if (start) begin
+        offset_q <= (continues ? OFFSET_W'(trend_q) : '0) - (OFFSET_W'(foe_delta) <<< 8);
+        zero_q <= first_after_lock;
       end
     end
   end

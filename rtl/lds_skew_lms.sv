@@ -24,13 +24,14 @@ module lds_skew_lms
   logic [SKEW_LMS_DEPTH-1:0] valid_q;
   fmt_e fmt_q[SKEW_LMS_DEPTH-2];
   logic [3:0] mu_q[SKEW_LMS_DEPTH-1];
-  logic signed [PQ_W-1:0] window_q[SKEW_LMS_DEPTH-1][SKEW_TAPS];
+  logic signed [PQ_W-1:0] window_q[SKEW_LMS_DEPTH-2][SKEW_TAPS];
 
   logic signed [TAP_W-1:0] ch1_tap_q[SKEW_TAPS];
   logic signed [PROD_W-1:0] ch2_product_q[SKEW_TAPS];
   logic signed [FIR_SUM_W-1:0] ch3_half_q[2];
   logic signed [PQ_W-1:0] ch4_y_q;
   logic signed [1:0] ch5_sign_q;
+  logic signed [PQ_W-1:0] ch5_decision_q[SKEW_TAPS];
   logic signed [STEP_W-1:0] ch6_step_q[SKEW_TAPS];
 
   logic [SKEW_TAPS-1:0] tap_clamped;
@@ -61,10 +62,10 @@ module lds_skew_lms
       end
       for (int unsigned stage = 1; stage < SKEW_LMS_DEPTH - 2; stage++) begin
         fmt_q[stage] <= fmt_q[stage-1];
+        window_q[stage] <= window_q[stage-1];
       end
       for (int unsigned stage = 1; stage < SKEW_LMS_DEPTH - 1; stage++) begin
         mu_q[stage] <= mu_q[stage-1];
-        window_q[stage] <= window_q[stage-1];
       end
     end
   end
@@ -83,7 +84,8 @@ module lds_skew_lms
       ch4_y_q <= saturate_y(ch3_half_q[0] + ch3_half_q[1]);
       ch5_sign_q <= error_sign(ch4_y_q, fmt_q[3]);
       for (int unsigned tap = 0; tap < SKEW_TAPS; tap++) begin
-        ch6_step_q[tap] <= step(ch5_sign_q, window_q[4][tap], mu_q[4]);
+        ch5_decision_q[tap] <= slice(window_q[3][tap], fmt_q[3]);
+        ch6_step_q[tap] <= step(ch5_sign_q, ch5_decision_q[tap], mu_q[4]);
       end
     end
   end
@@ -149,7 +151,7 @@ module lds_skew_lms
     return 2'sd0;
   endfunction
 
-  // rnd(sign x 256, mu)
+  // rnd(sign v 256, mu) with v the decision of the window input
   function automatic logic signed [STEP_W-1:0] step(
       input logic signed [1:0] sign, input logic signed [PQ_W-1:0] x, input logic [3:0] mu);
     logic signed [STEP_W:0] scaled;

@@ -11,6 +11,12 @@ module lds_pll_chk
     input lane_ctl_t                                  ctl_table,
     input lane_ctl_t                                  ctl_error,
     input logic        [PHASE_W-1:0]                  lane_phase,
+    input logic        [INTEG_W-1:0]                  lane_integ,
+    input logic        [INTEG_W-1:0]                  seed_entry,
+    input logic        [INTEG_W-1:0]                  last_lane_integ,
+    input logic        [INTEG_W-1:0]                  last_seed_entry,
+    input logic                                       first_after_lock,
+    input logic                                       seed_busy,
     input logic        [PHASE_W-1:0]                  head_entry,
     input logic                                       head_sof,
     input logic                                       head_table,
@@ -88,6 +94,24 @@ module lds_pll_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ctl_load.valid && ctl_load.first |-> written_q[head_bind[ctl_load.buf_id]] == '1);
 
+  // the seed of every lane is complete before the next superframe starts
+  seed_settled_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xin_pll_ctl.valid && xin_pll_ctl.first |-> !seed_busy);
+
+  seed_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_load.valid && ctl_load.first |=> lane_integ == $past(
+      seed_entry
+  ) && last_lane_integ == $past(
+      last_seed_entry
+  ));
+
+  first_after_lock_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xin_pll_ctl.valid && xin_pll_ctl.first && first_after_lock |-> ##2 lane_integ == '0 &&
+      last_lane_integ == '0);
+
   one_accept_per_sof :
   assert property (@(posedge clk) disable iff (!rst_n) xin_pll_accept |-> !accepted_q || head_sof);
 
@@ -120,6 +144,12 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .ctl_table(ctl_q[1]),
     .ctl_error(ctl_q[5]),
     .lane_phase(g_pol[0].g_lane[0].u_lane.phase_q),
+    .lane_integ(g_pol[0].g_lane[0].u_lane.integ_q),
+    .seed_entry(seed[0][0]),
+    .last_lane_integ(g_pol[POLS-1].g_lane[LANES-1].u_lane.integ_q),
+    .last_seed_entry(seed[POLS-1][LANES-1]),
+    .first_after_lock(xin_pll_tag.hdr.first_after_lock),
+    .seed_busy(|u_seed.sample_stage),
     .head_entry(head_phase[0][0]),
     .head_sof(u_headphase.tap_sof),
     .head_table(u_headphase.table_sel_q),

@@ -6,6 +6,7 @@ from .fixed import PHASE_MOD, PQ_W, lfsr_step, rnd, round_half_up, sat, sincos
 F_W = 26
 E_W = 18
 BLOCK = 16
+SF_NUMBERS = 256
 
 
 def detector_table(a, b):
@@ -47,6 +48,8 @@ class Lanes:
         self.sample = np.zeros((2, lanes), dtype=np.int64)
         self.mean = np.zeros(2, dtype=np.int64)
         self.trend = np.zeros(2, dtype=np.int64)
+        self.number = 0
+        self.s_half = 0
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
@@ -64,15 +67,23 @@ class Lanes:
             elif ready is not None and ready[pol] is not None:
                 self.c[pol] = sat(self.c[pol] + ready[pol], 16)
 
-    def run(self, r, head, cfg, s, first_after_lock, foe_delta):
-        """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; returns p', q' (POLS, LANES, S, 2)."""
+    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None):
+        """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; number: sof count since reset, the
+        next one when not given; returns p', q' (POLS, LANES, S, 2)."""
         g, m = cfg.g, cfg.m
         limit = (1 << m) - 1
         lanes = self.lanes
+
+        # the trend spans one period of the same S only
+        following = (self.number + 1) % SF_NUMBERS
+        number = following if number is None else number % SF_NUMBERS
+        continues = number == following and cfg.s_half == self.s_half
+        self.number, self.s_half = number, cfg.s_half
+        trend = self.trend if continues else np.zeros(2, dtype=np.int64)
         if first_after_lock:
             f = np.zeros((2, lanes), dtype=np.int64)
         else:
-            f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
+            f = sat(self.sample + trend[:, None] - 256 * foe_delta, F_W)
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
         out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
@@ -141,7 +152,7 @@ class Lanes:
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 
         mean = sample.sum(axis=1) >> int(np.log2(lanes))
-        if first_after_lock:
+        if first_after_lock or not continues:
             self.trend = np.zeros(2, dtype=np.int64)
         else:
             self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)

@@ -33,7 +33,7 @@ class Back:
         lanes = self.lanes
         r = frame["data"].reshape(2, lanes, s, 2)
         head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
-        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"])
+        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"))
         p2, q2, _, _ = bps.run(p1, q1, cfg)
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], s, cfg.p)
@@ -75,7 +75,8 @@ def superframes(records, cycles, lanes, s_max):
             current["eof_cycle"] = out_cycle(record, cycles)
             current = None
 
-    for frame in frames:
+    for number, frame in enumerate(frames, start=1):
+        frame["number"] = number
         if frame["eof_cycle"] is None:
             frame["abandoned"] = True
             continue

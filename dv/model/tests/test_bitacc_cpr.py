@@ -10,11 +10,12 @@ import float_model  # noqa: E402
 from bitacc import fixed, foe, fsync, pll, regs, skew, top, xpose_in  # noqa: E402
 
 
-def run_silent(model, lanes, s, first_after_lock, foe_delta):
+def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half=0):
     # zero input slices to (1, 1) with zero error, so every integrator holds its seed for the whole superframe
     r = np.zeros((2, lanes, s, 2), dtype=np.int64)
     head = np.zeros((2, lanes), dtype=np.int64)
-    model.run(r, head, fixed.Config(fmt=1, iq_freeze=(1, 1)), s, first_after_lock, foe_delta)
+    cfg = fixed.Config(fmt=1, iq_freeze=(1, 1), s_half=s_half)
+    model.run(r, head, cfg, s, first_after_lock, foe_delta, number)
 
 
 def test_seed_is_own_sample_plus_trend():
@@ -37,6 +38,44 @@ def test_seed_is_own_sample_plus_trend():
 
     run_silent(model, lanes, s, True, 0)
     assert not model.sample.any() and not model.trend.any()
+
+
+def test_trend_stops_after_a_gap_or_a_change_of_s():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
+    model.mean = np.array([450, 12])
+    model.trend = np.array([48, -3])
+    model.number = 5
+
+    # superframe 6 was dropped, so 7 starts without the trend and forms none
+    run_silent(model, lanes, s, False, 1, number=7)
+    assert model.sample.tolist() == [[-156, -56, 44, 144, 244, 344, 444, 544], [-264, -272, -256, -248, -240, -232,
+                                                                            -224, -216]]
+    assert not model.trend.any()
+
+    # 8 continues 7 with the same S
+    run_silent(model, lanes, s, False, 2, number=8)
+    assert model.sample[0, 0] == -156 - 512 and model.trend.tolist() == [0, 0]
+
+    # 9 halves S, so the trend of 8 (zero here) is ignored and 9 forms none
+    model.trend = np.array([1000, 1000])
+    run_silent(model, lanes, s // 2, False, 0, number=9, s_half=1)
+    assert model.sample[0, 0] == -668 and not model.trend.any()
+
+    # 10 continues 9, so its trend is the change of the mean
+    run_silent(model, lanes, s // 2, False, -3, number=10, s_half=1)
+    assert model.trend.tolist() == [0, 0]
+    assert model.sample[0, 0] == -668 + 768
+
+
+def test_numbers_wrap_at_256():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.trend = np.array([64, 64])
+    model.number = 255
+    run_silent(model, lanes, s, False, 0, number=256)
+    assert model.sample[0, 0] == 64 and model.number == 0
 
 
 def test_seed_saturates():

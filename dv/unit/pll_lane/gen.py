@@ -5,6 +5,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import pll_model  # noqa: E402
 import pll_stim  # noqa: E402
 
 LANES = 8
@@ -32,7 +33,11 @@ def loop_delay(outdir):
     channel = pll_stim.Channel(LANES, fmt, 7, snr_db=30.0)
     scenario = pll_stim.Scenario(LANES)
     cfg = pll_stim.default_cfg(fmt)
+
+    # lanes 0 and 1 see the same input in both superframes, so they also start from the same seed
     data, heads, _ = channel.superframe(512, 64)
+    data[:, 1] = data[:, 0]
+    heads[1] = heads[0]
     scenario.add(cfg, header(1), heads, data)
     data, heads, foe_delta = channel.superframe(512, 64)
     data[:, 1] = data[:, 0]
@@ -41,6 +46,41 @@ def loop_delay(outdir):
     scenario.add(cfg, header(0, foe_delta), heads, data)
     scenario.extra["delay_symbol"] = 200
     scenario.write(outdir)
+
+
+def seed_limits(outdir):
+    # FOE changes near the ends of the 18-bit range drive the seed and the trend into saturation
+    limit = 1 << (pll_model.INTEG_W - 1)
+    channel = pll_stim.Channel(LANES, 1, 51, snr_db=22.0)
+    scenario = pll_stim.Scenario(LANES)
+    for number, delta in enumerate((0, 131071, 131071, -131072, 131071, -131072, -131072, 0)):
+        cfg = pll_stim.default_cfg(1, s_half=1)
+        cfg["joint"] = number % 2
+        data, heads, _ = channel.superframe(256, 64)
+        scenario.add(cfg, header(int(number == 0), delta), heads, data)
+    scenario.write(outdir)
+    starts = np.array([start for start, _ in scenario.history])
+    trends = np.array([trend for _, trend in scenario.history])
+    for name, values in (("seed", starts), ("trend", trends)):
+        if not ((values == limit - 1).any() and (values == -limit).any()):
+            raise SystemExit(f"seed_limits: the {name} does not reach both limits")
+
+
+def trend_gap(outdir):
+    # a dropped superframe and changes of S stop the trend, and the next superframe of the same S restarts it
+    channel = pll_stim.Channel(LANES, 1, 61, snr_db=24.0)
+    scenario = pll_stim.Scenario(LANES)
+    plan = [(0, 1, False, 0), (0, 0, False, 200), (0, 0, True, 150), (1, 0, False, -180), (1, 0, False, 90),
+            (1, 0, False, 120), (0, 0, False, -60), (0, 0, False, 40)]
+    for s_half, first_after_lock, drop, word_step in plan:
+        cfg = pll_stim.default_cfg(1, s_half=s_half)
+        data, heads, foe_delta = channel.superframe(pll_stim.S_MAX >> s_half, 64, word_step)
+        scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, drop_after=drop)
+    scenario.write(outdir)
+    trends = [trend for _, trend in scenario.history]
+    stopped = [index for index, trend in enumerate(trends) if not trend.any()]
+    if stopped != [0, 3, 6]:
+        raise SystemExit(f"trend_gap: the trend is zero after superframes {stopped}, expected 0, 3 and 6")
 
 
 def main():
@@ -72,6 +112,8 @@ def main():
         ({"s_half": 1}, 0, 0, False, 0),
     ], snr_db=32.0, w=w_small)
     loop_delay(out / "delay")
+    seed_limits(out / "seed_limits")
+    trend_gap(out / "trend_gap")
     stream(out / "reset", 1, 41, [
         ({}, 1, 0, False, 0),
         ({"joint": 1}, 0, 0, False, 0),

@@ -9,6 +9,7 @@ INTEG_W = 26
 ERR_W = 18
 BLOCK = 16
 SEED_LEAD = 16
+SF_NUMBERS = 256
 GRID_SHIFT = {0: 6, 1: 5, 2: 4}
 BITS_PER_DIM = {0: 1, 1: 2, 2: 3}
 IDENTITY = (0x4000, 0, 0, 0x4000)
@@ -141,15 +142,15 @@ class Estimator:
             flags.append((update, clipped))
         return flags
 
-    def sample(self, pol, j, r, c, s, z, cfg):
+    def sample(self, pol, j, z, cfg):
         fmt = cfg["fmt"]
         g = GRID_SHIFT[fmt]
-        d_i = int(slice_level(np.int64(z[0]), fmt)) << g
-        d_q = int(slice_level(np.int64(z[1]), fmt)) << g
-        e_i = d_i - z[0]
-        e_q = d_q - z[1]
-        y_i = sat_scalar(rnd(c * r[0] + s * r[1], 6), 16)
-        y_q = sat_scalar(rnd(c * r[1] - s * r[0], 6), 16)
+        a = int(slice_level(np.int64(z[0]), fmt))
+        b = int(slice_level(np.int64(z[1]), fmt))
+        e_i = (a << g) - z[0]
+        e_q = (b << g) - z[1]
+        y_i = a << (g + 5)
+        y_q = b << (g + 5)
         grad = (e_i * y_i, e_i * y_q, e_q * y_i, e_q * y_q)
         if j % BLOCK == 0:
             self.acc[pol] = list(grad)
@@ -171,10 +172,14 @@ class Pll:
 
     def __init__(self, lanes):
         self.lanes = lanes
+        self.sample = np.zeros((2, lanes), dtype=np.int64)
         self.mean = np.zeros(2, dtype=np.int64)
+        self.trend = np.zeros(2, dtype=np.int64)
+        self.number = 0
+        self.s_half = 0
         self.est = Estimator()
 
-    def superframe(self, cfg, hdr, heads, data, trace=None):
+    def superframe(self, cfg, hdr, heads, data, number, trace=None):
         """Run one superframe.
 
         heads[k] = (head[pol][i], phase, freq, lfsr); data[pol, k, j, 2] lane inputs.
@@ -193,11 +198,16 @@ class Pll:
             phases = head_phase(*heads[k])
             theta[0, k] = phases[0]
             theta[1, k] = phases[1]
+        # the trend applies only over one period of the same S
+        continues = number == (self.number + 1) % SF_NUMBERS and cfg["s_half"] == self.s_half
+        self.number = number
+        self.s_half = cfg["s_half"]
+        trend = self.trend if continues else np.zeros(2, dtype=np.int64)
         if hdr["first_after_lock"]:
             integ = np.zeros((2, lanes), dtype=np.int64)
         else:
-            seed = sat(self.mean - 256 * hdr["foe_delta"], INTEG_W)
-            integ = np.repeat(seed[:, None], lanes, axis=1)
+            integ = sat(self.sample + trend[:, None] - 256 * hdr["foe_delta"], INTEG_W)
+        self.start = integ.copy()
 
         out = np.zeros((2, lanes, size, 4), dtype=np.int64)
         errors = np.zeros((size, 2, lanes), dtype=np.int64)
@@ -237,11 +247,10 @@ class Pll:
             k = j % lanes
             for pol in range(2):
                 err_sq[pol] += int(e[pol, k]) ** 2
-                self.est.sample(pol, j, (int(r_i[pol, k]), int(r_q[pol, k])), int(cos_v[pol, k]),
-                                int(sin_v[pol, k]), (int(z_i[pol, k]), int(z_q[pol, k])), cfg)
+                self.est.sample(pol, j, (int(z_i[pol, k]), int(z_q[pol, k])), cfg)
 
             if j == size - SEED_LEAD:
-                self.mean = integ.sum(axis=1) >> int(math.log2(lanes))
+                sample = integ.copy()
 
             if j >= 4:
                 old = errors[j - 4]
@@ -258,6 +267,15 @@ class Pll:
                 step = filt << (7 - ki)
             theta = (theta + (integ >> 8) + prop) % PHASE_MOD
             integ = sat(integ + step, INTEG_W)
+
+        # seed samples, mean and trend for the next superframe
+        mean = sample.sum(axis=1) >> int(math.log2(lanes))
+        if hdr["first_after_lock"] or not continues:
+            self.trend = np.zeros(2, dtype=np.int64)
+        else:
+            self.trend = sat(mean - self.mean + 256 * hdr["foe_delta"], INTEG_W)
+        self.sample = sample
+        self.mean = mean
 
         stats = (err_sq, size)
         return out, blocks, stats

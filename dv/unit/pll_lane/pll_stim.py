@@ -155,6 +155,7 @@ class Scenario:
         self.frames = []
         self.model = pll_model.Pll(lanes)
         self.extra = {}
+        self.history = []
 
     def add(self, cfg, hdr, heads, data, gap=0, drop_after=False, reset_before=False):
         self.frames.append({"cfg": cfg, "hdr": hdr, "heads": heads, "data": data,
@@ -221,6 +222,8 @@ class Scenario:
                 word |= 1 << 48
             sched_lines.append(hexline(word, 64))
 
+        # sof taps are numbered from reset, dropped superframes included
+        sof_number = 0
         frame_lines = []
         data_lines = []
         exp_lines = []
@@ -240,9 +243,14 @@ class Scenario:
 
             if frame["reset"]:
                 self.model = pll_model.Pll(lanes)
+                sof_number = 0
+            sof_number += 1
             trace = [] if trace_frame == number else None
             out_pq, blocks, stats = self.model.superframe(cfg, hdr, frame["heads"], frame["data"],
-                                                          trace)
+                                                          sof_number % pll_model.SF_NUMBERS, trace)
+            if frame["drop"]:
+                sof_number += 1
+            self.history.append((self.model.start.copy(), self.model.trend.copy()))
             if trace is not None:
                 self.extra["trace"] = trace
             size = frame["data"].shape[2]

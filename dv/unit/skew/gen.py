@@ -73,8 +73,8 @@ class SkewModel:
                     yv = int(y[pol, dim, n])
                     e = slicer(yv, cfg["fmt"]) - yv
                     sgn = (e > 0) - (e < 0)
-                    step = [rnd(sgn * int(pad[pol, dim, n + CENTRE + CENTRE - t]) * 256, cfg["mu"])
-                            for t in range(TAPS)]
+                    step = [rnd(sgn * slicer(int(pad[pol, dim, n + CENTRE + CENTRE - t]), cfg["fmt"]) * 256,
+                                cfg["mu"]) for t in range(TAPS)]
                     update[(pol, dim)] = step
             self.pending.append(update)
             if len(self.pending) > LMS_DELAY:
