@@ -113,3 +113,58 @@ Second review
      - high
      - The last segment takes its opening pilot's turn and is erased when that turn differs from the previous segment's, so a slip is corrected and a noise error is flagged, never left as unflagged garbage.
      - ``dv/unit/slip`` case ``last_segment``
+
+Carrier-recovery rules
+----------------------
+
+The PLL seed, the C update and the skew update were changed after the first RTL, together with the register settings of the acceptance cases. The first four rows give the fault each change removes. The changed rules were then read by a reviewer who had only the requirements and the specification and worked concrete cases through them. Rows CR5 to CR8 are that reviewer's findings on these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR1
+     - Every lane starts from the lane mean of the previous superframe. On the steepest slope of the 140 MHz tone the mean is up to about 60 MHz stale for the last sub-blocks, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model.
+     - high
+     - Each lane starts from its own integrator sample plus the change of the lane mean over one superframe period, corrected by the FOE change.
+     - ``test_seed_is_own_sample_plus_trend``, ``test_seed_saturates``, ``dv/unit/pll_lane`` (every lane against the model, case ``seed_limits`` at both limits)
+   * - CR2
+     - C is updated with the de-rotated input as regressor, so it settles at the minimum mean-square C, whose diagonal is 0.980 in 16-QAM at 16.5 dB. With that rule and the lane-mean seed, imbalance of 0.2 and 20 degrees diverges (C 39% from its target after 12 superframes, 66% of the slots erased).
+     - high
+     - The slicer decision is the regressor, so each gradient term is the error times an odd level and a shift.
+     - ``test_c_is_not_shrunk_by_noise``, ``dv/unit/iqest`` (every C against the model), convergence-range table of the lds_iqest chapter
+   * - CR3
+     - The sign-error skew update with the input as regressor pulls the centre tap about 1% below 1024 in 16-QAM at 16.5 dB.
+     - medium
+     - The decisions of the window inputs are the regressor.
+     - ``test_skew_update_uses_neighbour_decisions``, ``test_skew_centre_tap_is_not_shrunk_by_noise``, ``dv/unit/skew`` (every tap against the model)
+   * - CR4
+     - At the register defaults (PLL.KP = 4, PLL.KI = 10, separate detectors) the floating-point model is 1.216 times the closed-form 16-QAM BER in AWGN.
+     - medium
+     - The acceptance cases set PLL.KP = 5, PLL.KI = 11, PLL.JOINT, BPS.NARROW, B = 32 and M = 48, which give 1.081 over 8 superframes.
+     - ``python3 dv/model/loss_budget.py``, ``test_awgn_at_acceptance_settings``, which still fails (known issue)
+   * - CR5
+     - Lanes process superframe n at S = 512, n + 1 and n + 2 are dropped by a commit that halves S, and n + 3 runs at S = 256. The trend formed at n + 3 spans 114,560 symbols and misses two FOE changes, and the seed of n + 4 applies it over 32,528 symbols, about 49 MHz too much on the steepest slope.
+     - medium
+     - Every ``sof`` tap is numbered modulo 256 and the number travels with the head table. The trend is applied and formed only when a superframe's number follows the previous processed one and S is unchanged. Otherwise the seed is the own sample with the FOE correction and T is 0.
+     - ``test_trend_stops_after_a_gap_or_a_change_of_s``, ``test_numbers_wrap_at_256``, ``dv/unit/pll_lane`` case ``trend_gap``. A top-level 64-QAM run that halves S on the steepest slope was not run.
+   * - CR6
+     - The seed text said that a lane's own sample lags its next start by one period less 16 symbols. The lag is one period less S - 16 symbols (3600 at LANES = 8 and S = 512).
+     - low
+     - Sentence corrected. The rule was right.
+     - none needed
+   * - CR7
+     - The skew chapter said the decisions of the unequalized window inputs lie well inside the decision regions at 0.2T. In 64-QAM about 19% of them are wrong at 22.5 dB.
+     - low
+     - The claim is replaced by measured figures: 2.4% wrong in 16-QAM at 17.17 dB and 17.3% in 64-QAM at 25.58 dB, with convergence to within 0.025 of the least-squares taps.
+     - ``test_skew_converges_in_64qam_at_0_2t``
+   * - CR8
+     - The convergence-range table of lds_iqest compares C with the analytical target at 22 dB, while the requirement compares it with the floating-point model's converged C at the acceptance SNR, which the chapter did not show.
+     - ambiguity
+     - The chapter states the acceptance measure: 0.36% (X) and 1.16% (Y) after 2^18 symbols per polarization in ``qam16_impaired``.
+     - ``test_c_reaches_the_float_model_in_2_18_symbols``

@@ -35,7 +35,7 @@ Ports
    * - ``pll_iq_sample``
      - in
      - lds_pll_pkg::iq_sample_t [POLS-1:0]
-     - Decimated sample per polarization, with its block parity and configuration.
+     - Decimated loop output z and decision levels (a, b) per polarization, with the lane index and configuration.
    * - ``iq_pll_c``
      - out
      - cmat_t [POLS-1:0]
@@ -137,6 +137,8 @@ The table gives the distance of C from the symmetric factor of the inverse of th
      - 0.7%
 
 C therefore reaches 2% of its target within 2^18 symbols per polarization for \|eps_g\| up to 0.2 with \|phi_e\| up to 15 degrees and for \|eps_g\| up to 0.15 with \|phi_e\| up to 20 degrees. It converges from the identity for \|eps_g\| up to 0.25 with \|phi_e\| up to 25 degrees. At 0.3 it is still converging after 12 superframes. With the de-rotated input as the regressor of C and of the skew taps, and every lane seeded from the lane mean, the same settings diverge at 0.2 and 20 degrees (C 39% and 38% from its target after 12 superframes, 66% of the slots erased). Beyond the range, software loads a starting C with ``COMMIT.LOAD_C``. Only the points of the table were run, all with the imbalance of both polarizations equal.
+
+The table measures the range against the analytical target at 22 dB. The acceptance measure of the requirements is a different one, the distance from the floating-point model's converged C at the acceptance SNR. In the ``qam16_impaired`` case at 17.17 dB (eps_g = 0.05, phi_e = 5 degrees), the bit-accurate C is 0.36% (X) and 1.16% (Y) from the floating-point model's C after 12 superframes once 2^18 symbols per polarization have passed the lanes, while the identity is 6.5% away. The model test ``test_c_reaches_the_float_model_in_2_18_symbols`` asserts the 2% limit in this case.
 
 Status
 ------

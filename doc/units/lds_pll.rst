@@ -154,7 +154,7 @@ which is the sum of r_i a_i* in units of the pilot amplitude (14 bits). The angl
 
 with ``phase`` and ``freq`` the fields of the same tap. This removes the de-rotation of lane 0 and the mean advance of 1.5 words over the four pilots, which leaves the phase of the de-rotated stream at the head.
 
-Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``, up to k = LANES - 1. Taps after that and before the next ``sof`` are ignored. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes.
+Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``, up to k = LANES - 1. Taps after that and before the next ``sof`` are ignored. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes. Each table also holds the number of its ``sof`` (see the integrator seed).
 
 The head of sub-block k is in the table 9 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 2 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 5 cycles of slack at LANES = 128 and S = 256.
 
@@ -165,23 +165,30 @@ Every lane keeps its own seed sample. In every superframe lane k of polarization
 
 ``F = (sum over the LANES lanes of g[k]) >>> log2(LANES)``,
 
-formed by a pipelined adder tree. When the mean of a superframe is formed, the trend of polarization P becomes
+formed by a pipelined adder tree.
 
-- ``T = 0`` when that superframe carried ``hdr.first_after_lock``,
+Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whether its superframe is later accepted, dropped or abandoned. The number goes with the head table of that ``sof`` and reaches the lanes with it. A superframe continues the previous one when its number is one more than the number of the superframe the lanes processed last and both have the same S. After reset the lanes count as having processed number 0 with S = S_MAX.
+
+When the mean of a superframe is formed, the trend of polarization P becomes
+
+- ``T = 0`` when that superframe carried ``hdr.first_after_lock`` or does not continue the previous one,
 - ``T = sat(F - F_prev + 256 foe_delta, 26)`` otherwise,
 
-where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean from one superframe to the next, expressed in the FOE frame of the newer one. A superframe starts lane k of polarization P with
+where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
 - ``f_0 = 0`` when ``hdr.first_after_lock`` is set,
-- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise,
+- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` when it continues the previous one,
+- ``f_0 = sat(g[k] - 256 foe_delta, 26)`` otherwise,
 
 where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
 
-Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
+Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
-A superframe dropped at the input transposer is not seen by the lanes, so a word change made at its start is not applied to the seed, and T then spans more than one superframe period. The PLL tracks that residual. The second superframe after a lock starts from the own samples with T = 0.
+The trend is only applied across one period of the same S. After a dropped or abandoned superframe, T would span several periods and would miss the FOE changes of the superframes the lanes never saw. After a change of S, lane k no longer starts one period after its own sample. In both cases the seed is the own sample with the FOE correction, and the next trend is formed only when two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual. The second superframe after a lock starts from the own samples with T = 0.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. The model test ``test_seed_is_own_sample_plus_trend`` runs this case.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, every lane would start from g[k] - 256 and the new T would be 0. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_stops_after_a_gap_or_a_change_of_s`` run these cases.
+
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean is registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta`` (or ``-256 foe_delta`` when the superframe does not continue), and in the next cycle every lane loads the saturated sum of its own g and that offset.
 
 Timing
 ------
@@ -228,12 +235,12 @@ Reset clears the control pipeline, the head-table selection and bindings, the se
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds and start from zero after a lock, that no superframe starts while a seed sample is still being summed, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
 
 Results
 -------
 
-The unit testbenches run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows. The figures below were measured with the lane-mean seed and the input regressor of C. The RTL does not yet implement the per-lane seed and the decision regressor, so these cases cannot pass against the current model. They were not rerun.
+The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/iqest``) run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows.
 
 .. list-table::
    :header-rows: 1
@@ -257,16 +264,22 @@ The unit testbenches run lds_pll at LANES = 8 against a bit-accurate model writt
    * - pll_lane/reset
      - reset in the middle of a superframe, then a superframe from the identity C
      - bit-exact
+   * - pll_lane/seed_limits
+     - FOE changes of +131071 and -131072 word units, which drive seeds and trends to both limits
+     - bit-exact
+   * - pll_lane/trend_gap
+     - a dropped superframe, S halved after it, S doubled later, frequency steps
+     - bit-exact, and the model's trend is 0 exactly after the first superframe, the one after the drop and the one after the doubling
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
-     - C within 1.13% (X) and 1.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
+     - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
    * - iqest/saturate
      - one rail at 0.43 of its level, which asks for an element of 2.3
-     - 140 saturated updates over both polarizations, C held at 32767 and never wrapped
+     - 210 saturated updates over both polarizations, C held at 32767 and never wrapped
    * - iqest/freeze_load
      - freeze of X, a load, freeze of Y, a load of the identity with both frozen
      - bit-exact
 
 A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.
 
-One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew.
+These figures come from the RTL with the per-lane seed and the decision regressor. One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew. That run predates the per-lane seed, which adds a 28-bit adder and saturation per lane outside ``lds_pll_lane``, and was not repeated.

@@ -61,7 +61,7 @@ The beats that leave the unit are counted in one sequence that runs on across su
 - ``delta[t] = rnd(sgn v[t] 256, MU)`` with MU = ``skew_mu`` of the superframe;
 - ``A[t] = sat(A[t] + delta[t], 20)``.
 
-The regressor is the decided input, not the input itself. With x as regressor the update settles where the sign of the error is uncorrelated with the noisy input, which pulls the centre tap below 1024 by about 1% in 16-QAM at 16.5 dB. With decisions it settles where the error sign is uncorrelated with the symbols, which forces the residual intersymbol interference to zero and leaves the gain alone. The decisions of the seven window inputs are taken on the unequalized input, so they carry the skew that the taps remove. At 0.2T this is well inside the decision regions.
+The regressor is the decided input, not the input itself. With x as regressor the update settles where the sign of the error is uncorrelated with the noisy input, which pulls the centre tap below 1024 by about 1% in 16-QAM at 16.5 dB. With decisions it settles where the error sign is uncorrelated with the symbols, which forces the residual intersymbol interference to zero and leaves the gain alone. The decisions of the seven window inputs are taken on the unequalized input, so they carry the skew that the taps remove. At 0.2T, 2.4% of these component decisions are wrong in 16-QAM at 17.17 dB and 17.3% in 64-QAM at 25.58 dB (19.3% at 22.5 dB). The update converges nevertheless. In the bit-accurate model at LANES = 8 with MU = 6, after 24 superframes of 4096 symbols, the symbol error rate is 2.6e-3 in 16-QAM and 6.7e-4 in 64-QAM at those SNRs, against 2.9e-3 and 6.4e-4 with x as the regressor, and the 64-QAM taps lie within 0.025 of the 7-tap least-squares inverse. The model test ``test_skew_converges_in_64qam_at_0_2t`` checks the 64-QAM case.
 
 Example, LANES = 8, 16-QAM (g = 5), MU = 4, reset taps: beat 0 holds I components (-70, 5, 40, -100, 34, 96, -2, 66) and Q components (20, 90, -33, 1, 30, -97, 64, 0). Slot 4 gives y = (34, 30) and d = (32, 32), so sgn is -1 on I and +1 on Q. The decisions of x[7] down to x[1] are (96, -32, 96, 32, -96, 32, 32) on I and (32, 96, -96, 32, 32, -32, 96) on Q, so delta on I is (-1536, 512, -1536, -512, 1536, -512, -512) and on Q (512, 1536, -1536, 512, 512, -512, 1536). The model test ``test_skew_update_uses_neighbour_decisions`` checks this case.
 

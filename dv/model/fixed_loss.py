@@ -129,24 +129,47 @@ class Back(top.Back):
         return dict(s=s, hard=hard, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"])
 
 
-def measure(case, received, floating, skip=1):
+def measure(case, received, floating, skip=1, reference=None):
+    """Errors and bits of the unerased data slots after the first skip superframes; with a floating-point result as
+    reference, also its errors on the same slots and the number of data slots."""
     cfg = regs.config_from_case(case, S_MAX)
     records = top.fsync.run(received.beats, cfg, case.lanes, S_MAX, ())
     top.foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), case.lanes, S_MAX)
     frames = xpose_in.accept(top.superframes(records, np.flatnonzero(received.valid), case.lanes, S_MAX), S_MAX)
     back = Back(case.lanes, floating)
-    errors = counted = 0
+    errors = counted = same = slots = 0
     for index, frame in enumerate(frames):
         result = back.run(frame)
         if index < skip:
             continue
         start = result["stream_symbol"]
-        sent = received.bits[:, start:start + case.lanes * result["s"], :2 * cfg.m]
+        span = slice(start, start + case.lanes * result["s"])
+        sent = received.bits[:, span, :2 * cfg.m]
         wrong = (result["hard"] != sent).sum(axis=-1)
-        keep = ~result["pilot"][None] & ~result["erase"]
+        data = ~result["pilot"][None]
+        keep = data & ~result["erase"]
         errors += int(wrong[keep].sum())
         counted += int(keep.sum()) * 2 * cfg.m
+        if reference is not None:
+            offset = slice(span.start - received.offset, span.stop - received.offset)
+            same += int((reference.bits[:, offset] != sent).sum(axis=-1)[keep].sum())
+            slots += int(data.sum()) * 2
+    if reference is not None:
+        return errors, counted, same, slots
     return errors, counted
+
+
+def ratio(name, superframes):
+    overrides = {"superframes": superframes} if superframes else {}
+    case = channel.Case.load(name, **overrides)
+    received = channel.run(case)
+    whole = float_model.run(received, float_model.Settings(**case.model), skip=1)
+    errors, counted, same, slots = measure(case, received, frozenset(), reference=whole)
+    print(f"{case.name} at {case.snr_db:.2f} dB, LANES = {case.lanes}, {case.superframes} superframes: "
+          f"floating-point BER {whole.ber:.4e} after one superframe, bit-accurate BER {errors / counted:.4e} on its "
+          f"unerased data slots ({errors} of {counted}), ratio {errors / counted / whole.ber:.3f}; floating-point BER "
+          f"on the same slots {same / counted:.4e}, ratio {errors / max(same, 1):.3f}; bit-accurate erased "
+          f"{1 - counted / (slots * 2 * regs.config_from_case(case, S_MAX).m):.4f} of the data slots", flush=True)
 
 
 def main():
@@ -155,7 +178,11 @@ def main():
     parser.add_argument("--superframes", type=int)
     parser.add_argument("--snr", type=float)
     parser.add_argument("--rows", default="fixed,float,one-fixed,one-float")
+    parser.add_argument("--ratio", action="store_true", help="bit-accurate against floating-point BER only")
     args = parser.parse_args()
+    if args.ratio:
+        ratio(args.case, args.superframes)
+        return
     overrides = {key: value for key, value in (("superframes", args.superframes), ("snr_db", args.snr))
                  if value is not None}
     case = channel.Case.load(args.case, **overrides)

@@ -158,3 +158,28 @@ def test_c_reaches_the_float_model_in_2_18_symbols():
     for pol in range(2):
         assert np.linalg.norm(c[pol] - converged[pol]) / np.linalg.norm(converged[pol]) < 0.02
         assert np.linalg.norm(np.array([1, 0, 0, 1]) - converged[pol]) / np.linalg.norm(converged[pol]) > 0.05
+
+
+def test_skew_converges_in_64qam_at_0_2t():
+    # about 17% of the decided window inputs are wrong here, and the update still reaches the least-squares taps
+    lanes, s, frames, g = 8, 512, 24, 4
+    rng = np.random.default_rng(5)
+    count = lanes * s * frames
+    levels = np.arange(-7, 8, 2)
+    sent = rng.choice(levels, count) + 1j * rng.choice(levels, count)
+    sigma = np.sqrt(42 / 10 ** (25.58 / 10) / 2)
+    received = channel.apply_skew(sent, 0.2) + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    value = np.round(np.stack([received.real, received.imag], axis=-1) * 2**g).astype(np.int64)
+    value = np.stack([value, value])
+    truth = np.stack([sent.real, sent.imag], axis=-1) * 2**g
+    assert 0.15 < np.mean(fixed.slicer(value[0], 2) != truth) < 0.2
+
+    model = skew.Skew()
+    cfg = fixed.Config(fmt=2, skew_mu=6)
+    errors = []
+    for index in range(frames):
+        part = slice(index * lanes * s, (index + 1) * lanes * s)
+        out = model.run(value[:, part], np.zeros((2, lanes * s), dtype=bool), cfg, lanes)
+        errors.append(np.mean(np.any(fixed.slicer(out[0], 2) != truth[part], axis=-1)))
+    assert errors[0] > 0.05 and np.mean(errors[-8:]) < 1.5e-3
+    assert np.abs(model.acc[0] / 2**18 - float_model.skew_inverse(0.2)).max() < 0.025
