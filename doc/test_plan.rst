@@ -63,6 +63,9 @@ Features
    * - Joint phase detector
      - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``)
      - ``pll_joint``
+   * - Integrator seed from the own sample and the trend, trend stopped after a drop or a change of S, seed and trend at their limits
+     - ``pll_lane`` (``trend_gap``, ``seed_limits``, ``reset``)
+     - ``-``
    * - Estimation of C, freeze and load
      - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``)
      - ``-``
@@ -228,8 +231,8 @@ Missed branches
      - Reason
    * - ``rtl/lib/lds_pilot_gen.sv`` 91 and 93, ``rtl/lds_skew.sv`` 157, ``rtl/lds_fsync_hunt.sv`` 132, ``rtl/lds_demap.sv`` 41
      - Reached only when LANES is at least 16 or 32. The unit tests run at 2 to 8 lanes, and the 128-lane top folder is too slow to build with coverage.
-   * - ``rtl/lds_pll_lane.sv`` 230 and 232, ``rtl/lds_pll_seed.sv`` 75 and 77
-     - The PLL integrator and its seed never reach their clamp.
+   * - ``rtl/lds_pll_lane.sv`` 230 and 232
+     - The PLL integrator never reached its clamp in the last coverage run. That run predates the per-lane seed and the ``pll_lane/seed_limits`` case, which drives seeds and trends to both limits, and coverage was not rerun since.
    * - ``rtl/lds_fsync_check.sv`` 31, 43, 64 and 97
      - The head-check stages never see a cycle without a beat.
    * - ``rtl/lds_foe_angle.sv`` 87

@@ -2,18 +2,18 @@ module lds_headphase
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // sub-blocks are counted from sof, so the beat number is not needed
-    input  head_tap_t                                    foe_pll_tap,
+    input  head_tap_t                                           foe_pll_tap,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                         xin_pll_next_buf,
-    input  logic                                         xin_pll_accept,
-    input  logic                                         read_buf,
-    input  logic                                         start_buf,
-    output logic      [POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase,
-    output logic      [ SF_NUMBER_W-1:0]                 start_number
+    input  logic                                                xin_pll_next_buf,
+    input  logic                                                xin_pll_accept,
+    input  logic                                                read_buf,
+    input  logic                                                start_buf,
+    output logic      [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase,
+    output logic      [SF_NUMBER_W-1:0]                         start_number
 );
 
   localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
@@ -50,24 +50,24 @@ module lds_headphase
     return result;
   endfunction
 
-  logic        [PILOT_BITS:1]              pilot_bits;
-  logic                                    tap_head;
-  logic                                    tap_sof;
-  logic                                    table_sel_q;
-  logic        [  LANE_W-1:0]              sub_block_q;
-  logic                                    counting_q;
-  logic                                    pair_valid_q;
-  head_tag_t                               pair_tag_q;
-  pair_t       [    POLS-1:0][        1:0] pair_q;
-  logic        [ PHASE_W-1:0]              offset_next;
-  logic signed [  FREQ_W+1:0]              advance;
-  head_tag_t                               tag_pipe_q   [HEAD_CORDIC_LATENCY];
-  logic        [    POLS-1:0]              angle_valid;
-  logic        [    POLS-1:0][PHASE_W-1:0] angle;
-  logic        [         1:0]              table_bind_q;
-  logic        [ PHASE_W-1:0]              phase_table_q[                  2] [POLS][LANES];
-  logic        [SF_NUMBER_W-1:0]           number_q;
-  logic        [SF_NUMBER_W-1:0]           number_table_q[2];
+  logic        [   PILOT_BITS:1]              pilot_bits;
+  logic                                       tap_head;
+  logic                                       tap_sof;
+  logic                                       table_sel_q;
+  logic        [     LANE_W-1:0]              sub_block_q;
+  logic                                       counting_q;
+  logic                                       pair_valid_q;
+  head_tag_t                                  pair_tag_q;
+  pair_t       [       POLS-1:0][        1:0] pair_q;
+  logic        [    PHASE_W-1:0]              offset_next;
+  logic signed [     FREQ_W+1:0]              advance;
+  head_tag_t                                  tag_pipe_q    [HEAD_CORDIC_LATENCY];
+  logic        [       POLS-1:0]              angle_valid;
+  logic        [       POLS-1:0][PHASE_W-1:0] angle;
+  logic        [            1:0]              table_bind_q;
+  logic        [    PHASE_W-1:0]              phase_table_q [                  2] [POLS][LANES];
+  logic        [SF_NUMBER_W-1:0]              number_q;
+  logic        [SF_NUMBER_W-1:0]              number_table_q[                  2];
 
   assign tap_head = foe_pll_tap.valid && foe_pll_tap.sb_first;
   assign tap_sof  = tap_head && foe_pll_tap.sof;

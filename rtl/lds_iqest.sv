@@ -79,8 +79,8 @@ module lds_iqest
     assign sample = pll_iq_sample[pol];
 
     // slicer error
-    assign err_i = (ERRV_W'(sample.level_i) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.i);
-    assign err_q = (ERRV_W'(sample.level_q) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.q);
+    assign err_i  = (ERRV_W'(sample.level_i) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.i);
+    assign err_q  = (ERRV_W'(sample.level_q) <<< grid_shift(sample.fmt)) - ERRV_W'(sample.z.q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -2,16 +2,16 @@ module lds_pll_seed
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               sample,
-    input  logic        [  POLS-1:0][  LANES-1:0][INTEG_W-1:0] lane_integ,
-    input  logic                                               start,
-    input  logic        [SF_NUMBER_W-1:0]                      start_number,
-    input  logic                                               start_s_half,
-    input  logic                                               first_after_lock,
-    input  logic signed [FREQ_W-1:0]                           foe_delta,
-    output logic        [  POLS-1:0][  LANES-1:0][INTEG_W-1:0] seed
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  sample,
+    input  logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] lane_integ,
+    input  logic                                                  start,
+    input  logic        [SF_NUMBER_W-1:0]                         start_number,
+    input  logic                                                  start_s_half,
+    input  logic                                                  first_after_lock,
+    input  logic signed [     FREQ_W-1:0]                         foe_delta,
+    output logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed
 );
 
   localparam int unsigned LEVELS = $clog2(LANES);
@@ -23,7 +23,8 @@ module lds_pll_seed
   localparam int unsigned TREND_SUM_W = INTEG_W + 2;
   localparam int unsigned SEED_SUM_W = INTEG_W + 2;
 
-  function automatic logic signed [INTEG_W-1:0] sat_integ(input logic signed [SEED_SUM_W-1:0] value);
+  function automatic logic signed [INTEG_W-1:0] sat_integ(
+      input logic signed [SEED_SUM_W-1:0] value);
     if (value > SEED_SUM_W'((1 << (INTEG_W - 1)) - 1)) begin
       return INTEG_W'((1 << (INTEG_W - 1)) - 1);
     end else if (value < -SEED_SUM_W'(1 << (INTEG_W - 1))) begin
@@ -76,7 +77,7 @@ module lds_pll_seed
   end
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-    logic signed [    INTEG_W-1:0] lane_sample_q[LANES];
+    logic signed [    INTEG_W-1:0] lane_sample_q[      LANES];
     logic signed [      SUM_W-1:0] node_value   [2:2*LANES-1];
     logic signed [    INTEG_W-1:0] mean_q;
     logic signed [    INTEG_W-1:0] mean_prev_q;
@@ -96,8 +97,9 @@ module lds_pll_seed
       end
 
       assign node_value[LANES+lane] = SUM_W'(lane_sample_q[lane]);
-      assign seed[pol][lane] = zero_q ? '0 :
-          sat_integ(SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q));
+      assign seed[pol][lane] = zero_q ? '0 : sat_integ(
+          SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q)
+      );
     end
 
     // adder tree, one registered level per cycle
@@ -137,10 +139,10 @@ module lds_pll_seed
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         offset_q <= '0;
-        zero_q <= 1'b0;
+        zero_q   <= 1'b0;
       end else if (start) begin
         offset_q <= (continues ? OFFSET_W'(trend_q) : '0) - (OFFSET_W'(foe_delta) <<< 8);
-        zero_q <= first_after_lock;
+        zero_q   <= first_after_lock;
       end
     end
   end
