@@ -18,20 +18,22 @@ def test_awgn_matches_closed_form():
     assert abs(result.ber / ber.closed_form("16qam", snr) - 1) < 0.1
 
 
-def test_awgn_at_acceptance_settings():
+@pytest.fixture(scope="module")
+def acceptance_awgn():
     # the register values of the impaired acceptance case, with C and skew adapting
     snr = ber.closed_form_snr("16qam")
     accept = channel.Case.load("qam16_impaired")
     received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
-    result = float_model.run(received, float_model.Settings(**accept.model), skip=1)
+    return snr, float_model.run(received, float_model.Settings(**accept.model), skip=1)
+
+
+def test_awgn_at_acceptance_settings(acceptance_awgn):
+    snr, result = acceptance_awgn
     assert abs(result.ber / ber.closed_form("16qam", snr) - 1) < 0.1
 
 
-def test_adaptation_keeps_the_gain_in_awgn():
-    snr = ber.closed_form_snr("16qam")
-    accept = channel.Case.load("qam16_impaired")
-    received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
-    result = float_model.run(received, float_model.Settings(**accept.model), skip=1)
+def test_adaptation_keeps_the_gain_in_awgn(acceptance_awgn):
+    _, result = acceptance_awgn
     assert abs(result.c_final[:, [0, 1], [0, 1]].mean() - 1) < 0.004
     assert abs(result.taps[..., 3].mean() - 1) < 0.004
 
