@@ -159,15 +159,15 @@ def measure(case, received, floating, skip=1, reference=None):
     return errors, counted
 
 
-def ratio(name, superframes):
+def ratio(name, superframes, skip):
     overrides = {"superframes": superframes} if superframes else {}
     case = channel.Case.load(name, **overrides)
     received = channel.run(case)
     whole = float_model.run(received, float_model.Settings(**case.model), skip=1)
-    errors, counted, same, slots = measure(case, received, frozenset(), reference=whole)
+    errors, counted, same, slots = measure(case, received, frozenset(), skip=skip, reference=whole)
     print(f"{case.name} at {case.snr_db:.2f} dB, LANES = {case.lanes}, {case.superframes} superframes: "
           f"floating-point BER {whole.ber:.4e} after one superframe, bit-accurate BER {errors / counted:.4e} on its "
-          f"unerased data slots ({errors} of {counted}), ratio {errors / counted / whole.ber:.3f}; floating-point BER "
+          f"unerased data slots after {skip} output superframes ({errors} of {counted}), ratio {errors / counted / whole.ber:.3f}; floating-point BER "
           f"on the same slots {same / counted:.4e}, ratio {errors / max(same, 1):.3f}; bit-accurate erased "
           f"{1 - counted / (slots * 2 * regs.config_from_case(case, S_MAX).m):.4f} of the data slots", flush=True)
 
@@ -179,9 +179,10 @@ def main():
     parser.add_argument("--snr", type=float)
     parser.add_argument("--rows", default="fixed,float,one-fixed,one-float")
     parser.add_argument("--ratio", action="store_true", help="bit-accurate against floating-point BER only")
+    parser.add_argument("--skip", type=int, default=1, help="output superframes left out of the bit-accurate count")
     args = parser.parse_args()
     if args.ratio:
-        ratio(args.case, args.superframes)
+        ratio(args.case, args.superframes, args.skip)
         return
     overrides = {key: value for key, value in (("superframes", args.superframes), ("snr_db", args.snr))
                  if value is not None}

@@ -1,0 +1,147 @@
+Fixed-point loss
+================
+
+The bit-accurate model, which the RTL equals slot for slot, loses a few percent of BER against the floating-point model. The loss is located by running the bit-accurate front end (frame sync, FOE and the de-rotator) and then the back-end stages (PLL lanes with C, BPS, skew equalizer, demapper) either bit-accurate or in floating point, in every combination with one stage changed. A floating-point stage takes the unrounded output of a floating-point stage before it, and a bit-accurate stage behind a floating-point one takes its input rounded to the integer grid. The floating-point stages follow the floating-point model, with the PLL seed and the C update driven by the same head phases and FOE changes as the bit-accurate lanes. In the floating-point demapper the hard decision is the slicer decision, and in the bit-accurate one it is the sign of the LLR.
+
+The BER counts the unerased data slots of every output superframe after the first. The tables were written from the output of ``python3 dv/model/fixed_loss.py``, with the case and the number of superframes given below. A difference of 1% in these tables is about two to three standard deviations of the noise that near-threshold decisions add when any stage changes slightly, so only the larger differences locate a loss.
+
+16-QAM in AWGN
+--------------
+
+The ``qam16_awgn`` case at 16.54 dB with the acceptance settings, LANES = 128, 65 superframes (``python3 dv/model/fixed_loss.py qam16_awgn --superframes 65``). The closed-form BER is 1.003e-03 and the floating-point model gives 1.106e-03 over the same stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - BER
+     - Errors
+     - Ratio to every stage in floating point
+   * - every stage bit-accurate
+     - 1.152e-03
+     - 37245
+     - 1.036
+   * - every stage in floating point
+     - 1.112e-03
+     - 35952
+     - 1.000
+   * - only the PLL bit-accurate
+     - 1.120e-03
+     - 36197
+     - 1.007
+   * - only the BPS bit-accurate
+     - 1.139e-03
+     - 36809
+     - 1.024
+   * - only the skew equalizer bit-accurate
+     - 1.123e-03
+     - 36309
+     - 1.010
+   * - only the demapper bit-accurate
+     - 1.120e-03
+     - 36209
+     - 1.007
+   * - only the PLL in floating point
+     - 1.144e-03
+     - 36985
+     - 1.029
+   * - only the BPS in floating point
+     - 1.129e-03
+     - 36481
+     - 1.015
+   * - only the skew equalizer in floating point
+     - 1.152e-03
+     - 37236
+     - 1.036
+   * - only the demapper in floating point
+     - 1.151e-03
+     - 37214
+     - 1.035
+
+The BPS is the only stage whose loss stands clearly above the noise, 2.4% when it alone is bit-accurate and 2.1% when it alone is in floating point. Its distances are quantized to a sixteenth of the grid unit per component and to 5 bits after squaring (lds_bps chapter). With the distances computed exactly from the same rounded test vectors, the whole bit-accurate chain makes 1.7% fewer errors over 17 superframes (8633 instead of 8780). The PLL lanes cost 0.7% in both directions, about two standard deviations. Turning the skew equalizer or the demapper to floating point in the bit-accurate chain changes nothing, and their 0.7% to 1% as the only bit-accurate stage lies within the noise. No width or rounding in the PLL lanes, the skew equalizer or the demapper was found to cause a loss, and their widths were left unchanged. Every stage in floating point behind the bit-accurate front end gives 1.112e-03, against 1.106e-03 for the floating-point model, which also counts its first superframe.
+
+Impaired 64-QAM
+---------------
+
+The ``qam64_impaired`` case at 25.58 dB, LANES = 128, 17 superframes (``python3 dv/model/fixed_loss.py qam64_impaired --rows fixed,float,one-float``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - BER
+     - Errors
+     - Ratio to every stage bit-accurate
+   * - every stage bit-accurate
+     - 1.044e-03
+     - 12043
+     - 1.000
+   * - every stage in floating point
+     - 8.49e-04
+     - 9803
+     - 0.814
+   * - only the PLL in floating point
+     - 1.027e-03
+     - 11858
+     - 0.985
+   * - only the BPS in floating point
+     - 9.36e-04
+     - 10808
+     - 0.897
+   * - only the skew equalizer in floating point
+     - 1.032e-03
+     - 11910
+     - 0.989
+   * - only the demapper in floating point
+     - 1.029e-03
+     - 11877
+     - 0.986
+   * - every stage bit-accurate, exact BPS distances
+     - 9.42e-04
+     - 10873
+     - 0.903
+
+In 64-QAM the mean squared distance at 25.58 dB is about 1.9 units of the 5-bit BPS distance, so the quantized distances lose about 10% of BER. Exact distances recover nearly all of the BPS share.
+
+Bit-accurate against floating-point model
+-----------------------------------------
+
+The impaired cases at the SNR where the floating-point model gives a BER of 1e-3, LANES = 128, 17 superframes (2^20 symbols per polarization), from ``python3 dv/model/fixed_loss.py CASE --ratio --skip N``. The floating-point BER counts every data slot after its first superframe, as the ``top_lanes128`` testbench does. The bit-accurate BER counts the unerased data slots, either of every output superframe (N = 0) or after the first (N = 1). The last column compares both models on exactly the bit-accurate model's counted slots, which leaves out the floating-point model's first two superframes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Floating-point BER
+     - Bit-accurate BER, every output superframe
+     - Ratio
+     - Bit-accurate BER, after the first output superframe
+     - Ratio
+     - Ratio on the same slots
+     - Limit
+   * - ``qam16_impaired``, 17.17 dB
+     - 1.001e-03
+     - 1.192e-03
+     - 1.190
+     - 1.076e-03
+     - 1.075
+     - 1.139
+     - 1.2
+   * - ``qam64_impaired``, 25.58 dB
+     - 1.044e-03
+     - 1.971e-03
+     - 1.888
+     - 1.044e-03
+     - 1.000
+     - 1.484
+     - 1.35
+   * - ``qpsk_impaired``, 10.43 dB
+     - 9.90e-04
+     - 9.06e-04
+     - 0.916
+     - 8.92e-04
+     - 0.901
+     - 1.063
+     - 1.2
+
+The first output superframe of the bit-accurate model is the first superframe after lock, which starts every integrator from zero and, in 64-QAM, carries about 12,000 of the 24,257 errors. The interface erases that superframe, which the demapper does not yet do. The floating-point model has no lock and starts its trend one superframe earlier, so on the same slots the bit-accurate 64-QAM run also pays for its first superframe without a trend.
