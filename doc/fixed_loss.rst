@@ -8,7 +8,7 @@ The BER counts the unerased data slots of every output superframe after the firs
 16-QAM in AWGN
 --------------
 
-The ``qam16_awgn`` case at 16.54 dB with the acceptance settings, LANES = 128, 65 superframes (``python3 dv/model/fixed_loss.py qam16_awgn --superframes 65``). The closed-form BER is 1.003e-03 and the floating-point model gives 1.106e-03 over the same stream.
+The ``qam16_awgn`` case at 16.54 dB with the acceptance settings, LANES = 128, 65 superframes (``python3 dv/model/fixed_loss.py qam16_awgn --superframes 65``). The closed-form BER is 1.003e-03, and the floating-point model gives 1.106e-03 over the same stream, 1.102 times the closed form.
 
 .. list-table::
    :header-rows: 1
@@ -144,4 +144,4 @@ The impaired cases at the SNR where the floating-point model gives a BER of 1e-3
      - 1.063
      - 1.2
 
-The first output superframe of the bit-accurate model is the first superframe after lock, which starts every integrator from zero and, in 64-QAM, carries about 12,000 of the 24,257 errors. The interface erases that superframe, which the demapper does not yet do. The floating-point model has no lock and starts its trend one superframe earlier, so on the same slots the bit-accurate 64-QAM run also pays for its first superframe without a trend.
+The first output superframe of the bit-accurate model is the first superframe after lock, which starts every integrator from zero and, in 64-QAM, carries 12,214 of the 24,257 errors. The interface erases that superframe, which the demapper does not yet do. The floating-point model has no lock and starts its trend one superframe earlier, so on the same slots the bit-accurate 64-QAM run also pays for its first superframe without a trend.
