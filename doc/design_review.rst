@@ -151,8 +151,8 @@ The PLL seed, the C update and the skew update were changed after the first RTL,
    * - CR5
      - Lanes process superframe n at S = 512, n + 1 and n + 2 are dropped by a commit that halves S, and n + 3 runs at S = 256. The trend formed at n + 3 spans 114,560 symbols and misses two FOE changes, and the seed of n + 4 applies it over 32,528 symbols, about 49 MHz too much on the steepest slope.
      - medium
-     - Every ``sof`` tap is numbered modulo 256 and the number travels with the head table. The trend is applied and formed only when a superframe's number follows the previous processed one and S is unchanged. Otherwise the seed is the own sample with the FOE correction and T is 0.
-     - ``test_trend_stops_after_a_gap_or_a_change_of_s``, ``test_numbers_wrap_at_256``, ``dv/unit/pll_lane`` case ``trend_gap``. A top-level 64-QAM run that halves S on the steepest slope was not run.
+     - Every ``sof`` tap is numbered modulo 256 and the number travels with the head table. A trend is formed only when a superframe's number follows the previous processed one and S is unchanged. Otherwise T is kept, halved or doubled with S. Setting T to 0 instead, as the finding proposed, was worse in the bit-accurate model (1.8e-2 against 4.8e-4 in n + 4, table in the lds_pll chapter).
+     - ``test_trend_is_held_across_a_gap_or_a_change_of_s``, ``test_numbers_wrap_at_256``, ``dv/unit/pll_lane`` case ``trend_gap``, bit-accurate 64-QAM run at LANES = 128 with S halved at the steepest slope. The RTL was not run at that size.
    * - CR6
      - The seed text said that a lane's own sample lags its next start by one period less 16 symbols. The lag is one period less S - 16 symbols (3600 at LANES = 8 and S = 512).
      - low

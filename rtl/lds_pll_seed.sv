@@ -41,6 +41,8 @@ module lds_pll_seed
   logic s_half_q;
   logic continues;
   logic continues_q;
+  logic halved_q;
+  logic doubled_q;
 
   if (LEVELS < 3) begin : g_size
     $error("lds_pll_seed needs LANES >= 8");
@@ -56,7 +58,7 @@ module lds_pll_seed
 
   assign sample_stage = {sample_q, sample};
 
-  // the trend only spans one period of the same S
+  // the means of two superframes are only one period apart when they follow each other with the same S
   assign continues = (start_number == number_q + SF_NUMBER_W'(1)) && (start_s_half == s_half_q);
 
   // header of the superframe in the lanes
@@ -67,12 +69,16 @@ module lds_pll_seed
       number_q <= '0;
       s_half_q <= 1'b0;
       continues_q <= 1'b0;
+      halved_q <= 1'b0;
+      doubled_q <= 1'b0;
     end else if (start) begin
       first_q <= first_after_lock;
       delta_q <= foe_delta;
       number_q <= start_number;
       s_half_q <= start_s_half;
       continues_q <= continues;
+      halved_q <= start_s_half && !s_half_q;
+      doubled_q <= !start_s_half && s_half_q;
     end
   end
 
@@ -130,7 +136,15 @@ module lds_pll_seed
           mean_prev_q <= mean_q;
         end
         if (sample_stage[TREND_STAGE]) begin
-          trend_q <= (first_q || !continues_q) ? '0 : sat_integ(trend_sum);
+          if (first_q) begin
+            trend_q <= '0;
+          end else if (continues_q) begin
+            trend_q <= sat_integ(trend_sum);
+          end else if (halved_q) begin
+            trend_q <= trend_q >>> 1;
+          end else if (doubled_q) begin
+            trend_q <= sat_integ(SEED_SUM_W'(trend_q) <<< 1);
+          end
         end
       end
     end
@@ -141,7 +155,7 @@ module lds_pll_seed
         offset_q <= '0;
         zero_q   <= 1'b0;
       end else if (start) begin
-        offset_q <= (continues ? OFFSET_W'(trend_q) : '0) - (OFFSET_W'(foe_delta) <<< 8);
+        offset_q <= OFFSET_W'(trend_q) - (OFFSET_W'(foe_delta) <<< 8);
         zero_q   <= first_after_lock;
       end
     end

@@ -171,24 +171,54 @@ Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whet
 
 When the mean of a superframe is formed, the trend of polarization P becomes
 
-- ``T = 0`` when that superframe carried ``hdr.first_after_lock`` or does not continue the previous one,
-- ``T = sat(F - F_prev + 256 foe_delta, 26)`` otherwise,
+- ``T = 0`` when that superframe carried ``hdr.first_after_lock``,
+- ``T = sat(F - F_prev + 256 foe_delta, 26)`` when it continues the previous one,
+- ``T >>> 1`` when it does not continue the previous one and halved S,
+- ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
+- T unchanged otherwise,
 
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
 - ``f_0 = 0`` when ``hdr.first_after_lock`` is set,
-- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` when it continues the previous one,
-- ``f_0 = sat(g[k] - 256 foe_delta, 26)`` otherwise,
+- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise,
 
 where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
-The trend is only applied across one period of the same S. After a dropped or abandoned superframe, T would span several periods and would miss the FOE changes of the superframes the lanes never saw. After a change of S, lane k no longer starts one period after its own sample. In both cases the seed is the own sample with the FOE correction, and the next trend is formed only when two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual. The second superframe after a lock starts from the own samples with T = 0.
+A trend is only formed from two means one period apart. After a dropped or abandoned superframe, the means would span several periods and miss the FOE changes of the superframes the lanes never saw, and the next seed would apply all of that over one period. After a change of S the period itself changes. In both cases the superframe still starts from g[k] + T, and T is kept, scaled to the new period, until two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual. The second superframe after a lock starts from the own samples with T = 0.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, every lane would start from g[k] - 256 and the new T would be 0. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_stops_after_a_gap_or_a_change_of_s`` run these cases.
+In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean is registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta`` (or ``-256 foe_delta`` when the superframe does not continue), and in the next cycle every lane loads the saturated sum of its own g and that offset.
+.. list-table::
+   :header-rows: 1
+
+   * - Rule for T across a drop or a change of S
+     - n + 3
+     - n + 4
+     - n + 5
+     - n + 6
+   * - formed from the means as usual
+     - 1.0e-03
+     - 3.4e-03
+     - 1.7e-03
+     - 1.1e-03
+   * - set to 0
+     - 1.5e-02
+     - 1.8e-02
+     - 1.0e-02
+     - 6.8e-03
+   * - kept and scaled (the rule above)
+     - 1.0e-03
+     - 4.8e-04
+     - 5.2e-04
+     - 5.1e-04
+
+The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A trend of 0 is worse than a stale one because every lane starts from its own sample, so a seed error carries on through the samples of later superframes.
+
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases.
+
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean is registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta``, and in the next cycle every lane loads the saturated sum of its own g and that offset.
 
 Timing
 ------
@@ -268,8 +298,8 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - FOE changes of +131071 and -131072 word units, which drive seeds and trends to both limits
      - bit-exact
    * - pll_lane/trend_gap
-     - a dropped superframe, S halved after it, S doubled later, frequency steps
-     - bit-exact, and the model's trend is 0 exactly after the first superframe, the one after the drop and the one after the doubling
+     - two dropped superframes, the first followed by S halved, S doubled later, frequency steps
+     - bit-exact, and the model's trend is halved after the halving, held after the drop and doubled after the doubling
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128

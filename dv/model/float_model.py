@@ -378,9 +378,10 @@ def run(received, settings=None, skip=0):
             head_phase = np.angle(np.sum(derotated[..., :tx.HEAD_PILOTS] * np.conj(head_pilots), axis=-1))
         else:
             head_phase = raw_angle - phase_lanes[:, 0] - 1.5 * frequency
-        # each lane from its own sample plus the trend of the lane mean, which spans one period of the same S
+        # each lane from its own sample plus the trend of the lane mean over one period
         continues = index > 0 and s == configs[index - 1].s
-        trend = trend if continues else np.zeros(2)
+        if index > 0 and not continues:
+            trend = trend * s / configs[index - 1].s
         seed = np.zeros((2, lanes)) if index == 0 else lane_sample + trend[:, None] - change
         previous_mean = integrator_mean - change
 
@@ -392,7 +393,10 @@ def run(received, settings=None, skip=0):
 
         y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta)
         integrator_mean = lane_sample.mean(axis=1)
-        trend = integrator_mean - previous_mean if continues else np.zeros(2)
+        if continues:
+            trend = integrator_mean - previous_mean
+        elif index == 0:
+            trend = np.zeros(2)
 
         # phase search and slips
         c_lanes = np.moveaxis(c_symbol, 0, 1)[:, None]

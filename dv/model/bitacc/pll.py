@@ -74,16 +74,16 @@ class Lanes:
         limit = (1 << m) - 1
         lanes = self.lanes
 
-        # the trend spans one period of the same S only
+        # means one period apart only when the superframe follows the previous one with the same S
         following = (self.number + 1) % SF_NUMBERS
         number = following if number is None else number % SF_NUMBERS
         continues = number == following and cfg.s_half == self.s_half
+        resized = cfg.s_half - self.s_half
         self.number, self.s_half = number, cfg.s_half
-        trend = self.trend if continues else np.zeros(2, dtype=np.int64)
         if first_after_lock:
             f = np.zeros((2, lanes), dtype=np.int64)
         else:
-            f = sat(self.sample + trend[:, None] - 256 * foe_delta, F_W)
+            f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
         out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
@@ -152,10 +152,14 @@ class Lanes:
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 
         mean = sample.sum(axis=1) >> int(np.log2(lanes))
-        if first_after_lock or not continues:
+        if first_after_lock:
             self.trend = np.zeros(2, dtype=np.int64)
-        else:
+        elif continues:
             self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)
+        elif resized > 0:
+            self.trend = self.trend >> 1
+        elif resized < 0:
+            self.trend = sat(self.trend << 1, F_W)
         self.sample = sample
         self.mean = mean
         return out_p, out_q

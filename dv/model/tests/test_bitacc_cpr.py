@@ -40,7 +40,7 @@ def test_seed_is_own_sample_plus_trend():
     assert not model.sample.any() and not model.trend.any()
 
 
-def test_trend_stops_after_a_gap_or_a_change_of_s():
+def test_trend_is_held_across_a_gap_or_a_change_of_s():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)
     model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
@@ -48,25 +48,23 @@ def test_trend_stops_after_a_gap_or_a_change_of_s():
     model.trend = np.array([48, -3])
     model.number = 5
 
-    # superframe 6 was dropped, so 7 starts without the trend and forms none
+    # superframe 6 was dropped, so 7 starts with the trend and keeps it instead of forming one over two periods
     run_silent(model, lanes, s, False, 1, number=7)
-    assert model.sample.tolist() == [[-156, -56, 44, 144, 244, 344, 444, 544], [-264, -272, -256, -248, -240, -232,
-                                                                            -224, -216]]
-    assert not model.trend.any()
+    assert model.sample.tolist() == [[-108, -8, 92, 192, 292, 392, 492, 592], [-267, -275, -259, -251, -243, -235,
+                                                                            -227, -219]]
+    assert model.trend.tolist() == [48, -3]
 
-    # 8 continues 7 with the same S
-    run_silent(model, lanes, s, False, 2, number=8)
-    assert model.sample[0, 0] == -156 - 512 and model.trend.tolist() == [0, 0]
+    # 8 halves S, so the trend is halved with the period
+    run_silent(model, lanes, s // 2, False, 0, number=8, s_half=1)
+    assert model.sample[0, 0] == -60 and model.trend.tolist() == [24, -2]
 
-    # 9 halves S, so the trend of 8 (zero here) is ignored and 9 forms none
-    model.trend = np.array([1000, 1000])
-    run_silent(model, lanes, s // 2, False, 0, number=9, s_half=1)
-    assert model.sample[0, 0] == -668 and not model.trend.any()
+    # 9 continues 8, so its trend comes from the means again
+    run_silent(model, lanes, s // 2, False, 2, number=9, s_half=1)
+    assert model.sample[0, 0] == -60 + 24 - 512 and model.trend.tolist() == [24, -2]
 
-    # 10 continues 9, so its trend is the change of the mean
-    run_silent(model, lanes, s // 2, False, -3, number=10, s_half=1)
-    assert model.trend.tolist() == [0, 0]
-    assert model.sample[0, 0] == -668 + 768
+    # 10 doubles S
+    run_silent(model, lanes, s, False, 0, number=10)
+    assert model.trend.tolist() == [48, -4]
 
 
 def test_numbers_wrap_at_256():

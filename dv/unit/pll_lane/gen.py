@@ -67,10 +67,11 @@ def seed_limits(outdir):
 
 
 def trend_gap(outdir):
-    # a dropped superframe and changes of S stop the trend, and the next superframe of the same S restarts it
+    # a drop or a change of S holds the trend, halved or doubled with S, and the next pair of superframes forms it
+    limit = 1 << (pll_model.INTEG_W - 1)
     channel = pll_stim.Channel(LANES, 1, 61, snr_db=24.0)
     scenario = pll_stim.Scenario(LANES)
-    plan = [(0, 1, False, 0), (0, 0, False, 200), (0, 0, True, 150), (1, 0, False, -180), (1, 0, False, 90),
+    plan = [(0, 1, False, 0), (0, 0, False, 200), (0, 0, True, 150), (1, 0, False, -180), (1, 0, True, 90),
             (1, 0, False, 120), (0, 0, False, -60), (0, 0, False, 40)]
     for s_half, first_after_lock, drop, word_step in plan:
         cfg = pll_stim.default_cfg(1, s_half=s_half)
@@ -78,9 +79,11 @@ def trend_gap(outdir):
         scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, drop_after=drop)
     scenario.write(outdir)
     trends = [trend for _, trend in scenario.history]
-    stopped = [index for index, trend in enumerate(trends) if not trend.any()]
-    if stopped != [0, 3, 6]:
-        raise SystemExit(f"trend_gap: the trend is zero after superframes {stopped}, expected 0, 3 and 6")
+    held = (trends[3].tolist() == (trends[2] >> 1).tolist() and trends[5].tolist() == trends[4].tolist()
+            and trends[6].tolist() == np.clip(trends[5] << 1, -limit, limit - 1).tolist())
+    formed = all(trends[index].any() for index in (1, 2, 4, 7)) and not trends[0].any()
+    if not (held and formed):
+        raise SystemExit(f"trend_gap: unexpected trends {[trend.tolist() for trend in trends]}")
 
 
 def main():

@@ -198,15 +198,15 @@ class Pll:
             phases = head_phase(*heads[k])
             theta[0, k] = phases[0]
             theta[1, k] = phases[1]
-        # the trend applies only over one period of the same S
+        # a new trend needs two means one period apart
         continues = number == (self.number + 1) % SF_NUMBERS and cfg["s_half"] == self.s_half
+        resized = cfg["s_half"] - self.s_half
         self.number = number
         self.s_half = cfg["s_half"]
-        trend = self.trend if continues else np.zeros(2, dtype=np.int64)
         if hdr["first_after_lock"]:
             integ = np.zeros((2, lanes), dtype=np.int64)
         else:
-            integ = sat(self.sample + trend[:, None] - 256 * hdr["foe_delta"], INTEG_W)
+            integ = sat(self.sample + self.trend[:, None] - 256 * hdr["foe_delta"], INTEG_W)
         self.start = integ.copy()
 
         out = np.zeros((2, lanes, size, 4), dtype=np.int64)
@@ -270,10 +270,14 @@ class Pll:
 
         # seed samples, mean and trend for the next superframe
         mean = sample.sum(axis=1) >> int(math.log2(lanes))
-        if hdr["first_after_lock"] or not continues:
+        if hdr["first_after_lock"]:
             self.trend = np.zeros(2, dtype=np.int64)
-        else:
+        elif continues:
             self.trend = sat(mean - self.mean + 256 * hdr["foe_delta"], INTEG_W)
+        elif resized > 0:
+            self.trend = self.trend >> 1
+        elif resized < 0:
+            self.trend = sat(self.trend << 1, INTEG_W)
         self.sample = sample
         self.mean = mean
 
