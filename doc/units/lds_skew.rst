@@ -94,3 +94,8 @@ At full rate every beat leaves exactly 5 cycles after it enters. The unit never 
 The header is stored when the sof beat enters and copied to ``skew_demap_hdr`` when the sof beat leaves. S is at least 256, so the stored header is never overwritten before it is copied.
 
 ``skew_mon_stat.taps`` shows the 12-bit taps h in the layout of ``cfg_t.skew_taps`` and follows every update.
+
+Checks
+------
+
+The bound checker ``lds_skew_chk`` asserts the superframe framing at the input and the output. ``lds_skew_lms_chk`` asserts that every regressor value of an update is an odd multiple of the grid step inside the constellation of its beat's format.

@@ -17,6 +17,7 @@ module lds_pll_chk
     input logic        [INTEG_W-1:0]                  last_seed_entry,
     input logic                                       first_after_lock,
     input logic                                       seed_busy,
+    input iq_sample_t  [   POLS-1:0]                  iq_sample,
     input logic        [PHASE_W-1:0]                  head_entry,
     input logic                                       head_sof,
     input logic                                       head_table,
@@ -112,6 +113,22 @@ module lds_pll_chk
     xin_pll_ctl.valid && xin_pll_ctl.first && first_after_lock |-> ##2 lane_integ == '0 &&
       last_lane_integ == '0);
 
+  // decision levels of the decimated samples
+  function automatic logic level_ok(input logic signed [LEVEL_W-1:0] level, input fmt_e fmt);
+    int limit;
+    limit = (1 << bits_per_dim(fmt)) - 1;
+    return level[0] && int'(level) <= limit && int'(level) >= -limit;
+  endfunction
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_level
+    iq_levels_odd_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) iq_sample[pol].valid |-> level_ok(
+        iq_sample[pol].level_i, iq_sample[pol].fmt
+    ) && level_ok(
+        iq_sample[pol].level_q, iq_sample[pol].fmt
+    ));
+  end
+
   one_accept_per_sof :
   assert property (@(posedge clk) disable iff (!rst_n) xin_pll_accept |-> !accepted_q || head_sof);
 
@@ -150,6 +167,7 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .last_seed_entry(seed[POLS-1][LANES-1]),
     .first_after_lock(xin_pll_tag.hdr.first_after_lock),
     .seed_busy(|u_seed.sample_stage),
+    .iq_sample(sample),
     .head_entry(head_phase[0][0]),
     .head_sof(u_headphase.tap_sof),
     .head_table(u_headphase.table_sel_q),

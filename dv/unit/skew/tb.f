@@ -6,3 +6,4 @@ rtl/lds_skew_lms.sv
 rtl/lds_skew.sv
 dv/sva/lds_skew_chk.sv
 dv/unit/skew/tb.sv
+dv/sva/lds_skew_lms_chk.sv
