@@ -98,4 +98,4 @@ The header is stored when the sof beat enters and copied to ``skew_demap_hdr`` w
 Checks
 ------
 
-The bound checker ``lds_skew_chk`` asserts the superframe framing at the input and the output. ``lds_skew_lms_chk`` asserts that every regressor value of an update is an odd multiple of the grid step inside the constellation of its beat's format.
+The bound checker ``lds_skew_chk`` asserts the superframe framing at the input and the output, the look-ahead rules and the exit of the last beat 5 cycles after it enters. ``lds_skew_lms_chk`` asserts that every regressor value of an update is an odd multiple of the grid step inside the constellation of its beat's format.
