@@ -380,8 +380,6 @@ def run(received, settings=None, skip=0):
             head_phase = raw_angle - phase_lanes[:, 0] - 1.5 * frequency
         # each lane from its own sample plus the trend of the lane mean over one period
         continues = index > 0 and s == configs[index - 1].s
-        if index > 0 and not continues:
-            trend = trend * s / configs[index - 1].s
         seed = np.zeros((2, lanes)) if index == 0 else lane_sample + trend[:, None] - change
         previous_mean = integrator_mean - change
 
@@ -395,8 +393,8 @@ def run(received, settings=None, skip=0):
         integrator_mean = lane_sample.mean(axis=1)
         if continues:
             trend = integrator_mean - previous_mean
-        elif index == 0:
-            trend = np.zeros(2)
+        elif index > 0:
+            trend = trend * s / configs[index - 1].s
 
         # phase search and slips
         c_lanes = np.moveaxis(c_symbol, 0, 1)[:, None]
