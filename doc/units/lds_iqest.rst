@@ -35,7 +35,7 @@ Ports
    * - ``pll_iq_sample``
      - in
      - lds_pll_pkg::iq_sample_t [POLS-1:0]
-     - Decimated sample per polarization, with its block parity and configuration.
+     - Decimated loop output z and decision levels (a, b) per polarization, with the lane index and configuration.
    * - ``iq_pll_c``
      - out
      - cmat_t [POLS-1:0]
@@ -48,12 +48,14 @@ Ports
 Gradient
 --------
 
-For symbol j of a superframe the sample of polarization P is taken from lane j mod LANES. With its input r, the table values c and s of its phase, its loop output z and its decision d (the slicer of the lds_pll chapter),
+For symbol j of a superframe the sample of polarization P is taken from lane j mod LANES. With its loop output z and its decision d = 2^g (a, b) (the slicer of the lds_pll chapter),
 
 - ``e_I = d_I - z_I`` and ``e_Q = d_Q - z_Q`` (13 bits),
-- ``y_I = sat(rnd(c r_I + s r_Q, 6), 16)`` and ``y_Q = sat(rnd(c r_Q - s r_I, 6), 16)``,
+- ``y_I = a 2^(g + 5)`` and ``y_Q = b 2^(g + 5)``,
 
-so y = R(-theta) r with 5 fraction bits. The gradient of the sample is G = e y^T, that is ``G00 = e_I y_I``, ``G01 = e_I y_Q``, ``G10 = e_Q y_I`` and ``G11 = e_Q y_Q``.
+so y is the decision with 5 fraction bits. The gradient of the sample is G = e y^T, that is ``G00 = e_I y_I``, ``G01 = e_I y_Q``, ``G10 = e_Q y_I`` and ``G11 = e_Q y_Q``. Because a and b are odd and at most 7 in magnitude, each product is e times a small constant and a shift.
+
+The regressor is the decision and not the de-rotated input. With the input as regressor the update settles at the minimum mean-square C, which is the inverse of W scaled by SNR / (1 + SNR) and loses about 2% of the gain of 16-QAM at 16.5 dB. With the decision the update settles where the error is uncorrelated with the symbols, which is the inverse of W itself when decisions are right. The model test ``test_c_is_not_shrunk_by_noise`` checks that the mean diagonal stays within 0.4% of the identity in 16-QAM at 16.5 dB, where the input regressor gives 0.980.
 
 Update blocks
 -------------
@@ -84,6 +86,59 @@ At the start of block n, that is with its first symbol on ``xin_pll_ctl``, C of 
      - unchanged
 
 The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
+
+Convergence range
+-----------------
+
+The table gives the distance of C from the symmetric factor of the inverse of the effective W (Frobenius norm, relative) when C starts from the identity. The channel is the impaired 16-QAM case (skew 0.1T, 1 MHz linewidth, the 140 MHz tone, 300 MHz offset) at 22 dB with the same imbalance on both polarizations, 12 superframes of 128 x 512 symbols, the tone's steepest slope in superframe 6, and the acceptance settings (PLL.KP = 5, PLL.KI = 11, PLL.JOINT set, BPS.NARROW set, B = 32, M = 48, IQ.MU = 8). The figures come from ``python3 dv/model/iq_range.py``, which runs the floating-point model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - eps_g, phi_e
+     - After 2^18 symbols, X and Y
+     - After 12 superframes, X and Y
+     - Erased in the last superframe
+   * - 0.15, 15 degrees
+     - 0.8%, 0.8%
+     - 0.3%, 0.4%
+     - 0
+   * - 0.15, 20 degrees
+     - 1.3%, 1.2%
+     - 0.3%, 0.3%
+     - 0
+   * - 0.2, 15 degrees
+     - 1.5%, 1.2%
+     - 0.8%, 0.7%
+     - 0
+   * - 0.2, 20 degrees
+     - 2.8%, 2.0%
+     - 1.2%, 0.6%
+     - 0
+   * - -0.2, -20 degrees
+     - 2.6%, 2.8%
+     - 0.4%, 0.7%
+     - 0
+   * - 0.25, 20 degrees
+     - 9.0%, 6.9%
+     - 1.7%, 1.2%
+     - 0
+   * - 0.25, 25 degrees
+     - 24%, 20%
+     - 1.9%, 1.4%
+     - 0.1%
+   * - 0.3, 25 degrees
+     - 31%, 29%
+     - 3.5%, 2.7%
+     - 0.1%
+   * - 0.3, 30 degrees
+     - 35%, 35%
+     - 8.3%, 6.6%
+     - 0.7%
+
+C therefore reaches 2% of its target within 2^18 symbols per polarization for \|eps_g\| up to 0.2 with \|phi_e\| up to 15 degrees and for \|eps_g\| up to 0.15 with \|phi_e\| up to 20 degrees. It converges from the identity for \|eps_g\| up to 0.25 with \|phi_e\| up to 25 degrees. At 0.3 it is still converging after 12 superframes. With the de-rotated input as the regressor of C and of the skew taps, and every lane seeded from the lane mean, the same settings diverge at 0.2 and 20 degrees (C 39% and 38% from its target after 12 superframes, 66% of the slots erased). Beyond the range, software loads a starting C with ``COMMIT.LOAD_C``. Only the points of the table were run, all with the imbalance of both polarizations equal.
+
+The table measures the range against the analytical target at 22 dB. The acceptance measure of the requirements is a different one, the distance from the floating-point model's converged C at the acceptance SNR. In the ``qam16_impaired`` case at 17.17 dB (eps_g = 0.05, phi_e = 5 degrees), the bit-accurate C is 0.36% (X) and 1.16% (Y) from the floating-point model's C after 12 superframes once 2^18 symbols per polarization have passed the lanes, while the identity is 6.5% away. The model test ``test_c_reaches_the_float_model_in_2_18_symbols`` asserts the 2% limit in this case.
 
 Status
 ------

@@ -6,6 +6,7 @@ from .fixed import PHASE_MOD, PQ_W, lfsr_step, rnd, round_half_up, sat, sincos
 F_W = 26
 E_W = 18
 BLOCK = 16
+SF_NUMBERS = 256
 
 
 def detector_table(a, b):
@@ -44,7 +45,11 @@ class Lanes:
 
     def __init__(self, lanes):
         self.lanes = lanes
+        self.sample = np.zeros((2, lanes), dtype=np.int64)
         self.mean = np.zeros(2, dtype=np.int64)
+        self.trend = np.zeros(2, dtype=np.int64)
+        self.number = 0
+        self.s_half = 0
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
@@ -62,15 +67,23 @@ class Lanes:
             elif ready is not None and ready[pol] is not None:
                 self.c[pol] = sat(self.c[pol] + ready[pol], 16)
 
-    def run(self, r, head, cfg, s, first_after_lock, foe_delta):
-        """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; returns p', q' (POLS, LANES, S, 2)."""
+    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None):
+        """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; number: sof count since reset, the
+        next one when not given; returns p', q' (POLS, LANES, S, 2)."""
         g, m = cfg.g, cfg.m
         limit = (1 << m) - 1
         lanes = self.lanes
+
+        # means one period apart only when the superframe follows the previous one with the same S
+        following = (self.number + 1) % SF_NUMBERS
+        number = following if number is None else number % SF_NUMBERS
+        continues = number == following and cfg.s_half == self.s_half
+        resized = cfg.s_half - self.s_half
+        self.number, self.s_half = number, cfg.s_half
         if first_after_lock:
             f = np.zeros((2, lanes), dtype=np.int64)
         else:
-            f = np.repeat(sat(self.mean - 256 * foe_delta, F_W)[:, None], lanes, axis=1)
+            f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
         out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
@@ -111,8 +124,8 @@ class Lanes:
             lane = j % lanes
             e_i = (a[:, lane] << g) - z_i[:, lane]
             e_q = (b[:, lane] << g) - z_q[:, lane]
-            y_i = sat(rnd(cos_t[:, lane] * r_i[:, lane] + sin_t[:, lane] * r_q[:, lane], 6), 16)
-            y_q = sat(rnd(cos_t[:, lane] * r_q[:, lane] - sin_t[:, lane] * r_i[:, lane], 6), 16)
+            y_i = a[:, lane] << (g + 5)
+            y_q = b[:, lane] << (g + 5)
             gradient += np.stack([e_i * y_i, e_i * y_q, e_q * y_i, e_q * y_q], axis=-1)
             if j % BLOCK == BLOCK - 1:
                 step = []
@@ -138,5 +151,15 @@ class Lanes:
             theta = (theta + (f >> 8) + (old >> (cfg.pll_kp + 1))) % PHASE_MOD
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 
-        self.mean = sample.sum(axis=1) >> int(np.log2(lanes))
+        mean = sample.sum(axis=1) >> int(np.log2(lanes))
+        if first_after_lock:
+            self.trend = np.zeros(2, dtype=np.int64)
+        elif continues:
+            self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)
+        elif resized > 0:
+            self.trend = self.trend >> 1
+        elif resized < 0:
+            self.trend = sat(self.trend << 1, F_W)
+        self.sample = sample
+        self.mean = mean
         return out_p, out_q

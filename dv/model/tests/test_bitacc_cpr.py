@@ -1,0 +1,183 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import channel  # noqa: E402
+import float_model  # noqa: E402
+from bitacc import fixed, foe, fsync, pll, regs, skew, top, xpose_in  # noqa: E402
+
+
+def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half=0):
+    # zero input slices to (1, 1) with zero error, so every integrator holds its seed for the whole superframe
+    r = np.zeros((2, lanes, s, 2), dtype=np.int64)
+    head = np.zeros((2, lanes), dtype=np.int64)
+    cfg = fixed.Config(fmt=1, iq_freeze=(1, 1), s_half=s_half)
+    model.run(r, head, cfg, s, first_after_lock, foe_delta, number)
+
+
+def test_seed_is_own_sample_plus_trend():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 5)
+    assert not model.sample.any() and not model.trend.any() and not model.mean.any()
+
+    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
+    model.mean = np.array([450, 12])
+    model.trend = np.array([48, -3])
+    run_silent(model, lanes, s, False, 1)
+    assert model.sample.tolist() == [[-108, -8, 92, 192, 292, 392, 492, 592], [-267, -275, -259, -251, -243, -235,
+                                                                            -227, -219]]
+    assert model.mean.tolist() == [242, -247]
+    assert model.trend.tolist() == [48, -3]
+
+    run_silent(model, lanes, s, False, 0)
+    assert model.sample[0, 0] == -108 + 48 and model.sample[1, 7] == -219 - 3
+
+    run_silent(model, lanes, s, True, 0)
+    assert not model.sample.any() and not model.trend.any()
+
+
+def test_trend_is_held_across_a_gap_or_a_change_of_s():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
+    model.mean = np.array([450, 12])
+    model.trend = np.array([48, -3])
+    model.number = 5
+
+    # superframe 6 was dropped, so 7 starts with the trend and keeps it instead of forming one over two periods
+    run_silent(model, lanes, s, False, 1, number=7)
+    assert model.sample.tolist() == [[-108, -8, 92, 192, 292, 392, 492, 592], [-267, -275, -259, -251, -243, -235,
+                                                                            -227, -219]]
+    assert model.trend.tolist() == [48, -3]
+
+    # 8 halves S, so the trend is halved with the period
+    run_silent(model, lanes, s // 2, False, 0, number=8, s_half=1)
+    assert model.sample[0, 0] == -60 and model.trend.tolist() == [24, -2]
+
+    # 9 continues 8, so its trend comes from the means again
+    run_silent(model, lanes, s // 2, False, 2, number=9, s_half=1)
+    assert model.sample[0, 0] == -60 + 24 - 512 and model.trend.tolist() == [24, -2]
+
+    # 10 doubles S
+    run_silent(model, lanes, s, False, 0, number=10)
+    assert model.trend.tolist() == [48, -4]
+
+
+def test_numbers_wrap_at_256():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.trend = np.array([64, 64])
+    model.number = 255
+    run_silent(model, lanes, s, False, 0, number=256)
+    assert model.sample[0, 0] == 64 and model.number == 0
+
+
+def test_seed_saturates():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.sample = np.full((2, lanes), 2**25 - 10)
+    model.trend = np.array([100, -100])
+    run_silent(model, lanes, s, False, 0)
+    assert np.all(model.sample[0] == 2**25 - 1) and np.all(model.sample[1] == 2**25 - 110)
+
+
+def awgn_16qam(rng, shape, snr_db):
+    level = 2 * rng.integers(0, 4, size=shape + (2,)) - 3
+    sigma = np.sqrt(10 / 10 ** (snr_db / 10) / 2)
+    return np.round((level + sigma * rng.standard_normal(level.shape)) * 32).astype(np.int64)
+
+
+def test_c_is_not_shrunk_by_noise():
+    lanes, s = 8, 512
+    rng = np.random.default_rng(11)
+    model = pll.Lanes(lanes)
+    head = np.zeros((2, lanes), dtype=np.int64)
+    cfg = fixed.Config(fmt=1, pll_kp=6, pll_ki=12)
+    for index in range(6):
+        model.run(awgn_16qam(rng, (2, lanes, s), 16.5), head, cfg, s, index == 0, 0)
+
+    # a regressor of y would settle near 0.978 of identity at this SNR
+    diagonal = model.c[:, [0, 3]] / 0x4000
+    assert abs(diagonal.mean() - 1) < 0.004
+    assert np.all(np.abs(diagonal - 1) < 0.015)
+    assert np.all(np.abs(model.c[:, 1:3]) < 0.015 * 0x4000)
+
+
+def test_skew_update_uses_neighbour_decisions():
+    lanes = 8
+    value = np.zeros((2, lanes * 256, 2), dtype=np.int64)
+    value[:, :lanes] = [[-70, 20], [5, 90], [40, -33], [-100, 1], [34, 30], [96, -97], [-2, 64], [66, 0]]
+    erase = np.zeros((2, lanes * 256), dtype=bool)
+    model = skew.Skew()
+    model.run(value[:, :lanes], erase[:, :lanes], fixed.Config(fmt=1, skew_mu=4), lanes)
+    issued, update = model.pending[0]
+    assert issued == 0
+
+    # slot 4 is (34, 30), decided to (32, 32), so e_I < 0 and e_Q > 0
+    decisions_i = [32, 32, -96, 32, 96, -32, 96]
+    decisions_q = [96, -32, 32, 32, -96, 96, 32]
+    expected_i = [fixed.rnd(-d * 256, 4) for d in decisions_i[::-1]]
+    expected_q = [fixed.rnd(d * 256, 4) for d in decisions_q[::-1]]
+    assert update[0, 0].tolist() == expected_i
+    assert update[0, 1].tolist() == expected_q
+
+
+def test_skew_centre_tap_is_not_shrunk_by_noise():
+    lanes, s = 8, 256
+    rng = np.random.default_rng(4)
+    model = skew.Skew()
+    cfg = fixed.Config(fmt=1)
+    for _ in range(8):
+        value = awgn_16qam(rng, (2, lanes * s), 16.5)
+        model.run(value, np.zeros((2, lanes * s), dtype=bool), cfg, lanes)
+    centre = model.acc[..., 3] / (1024 * 256)
+    assert np.all(np.abs(centre - 1) < 0.01)
+
+
+def test_c_reaches_the_float_model_in_2_18_symbols():
+    # five superframes reach the lanes, the fourth ends at 2^18 symbols per polarization
+    case = channel.Case.load("qam16_impaired", superframes=6, tone_cross=3 * 65536)
+    received = channel.run(case)
+    cfg = regs.config_from_case(case, 512)
+    records = fsync.run(received.beats, cfg, case.lanes, 512, ())
+    foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), case.lanes, 512)
+    frames = top.superframes(records, np.flatnonzero(received.valid), case.lanes, 512)
+    back = top.Back(case.lanes)
+    for frame in xpose_in.accept(frames, 512)[:4]:
+        back.run(frame)
+    c = back.pll.c / 2**14
+
+    reference = channel.Case.load("qam16_impaired", superframes=12, tone_cross=6 * 65536)
+    converged = float_model.run(channel.run(reference), float_model.Settings(**reference.model)).c_final.reshape(2, 4)
+    for pol in range(2):
+        assert np.linalg.norm(c[pol] - converged[pol]) / np.linalg.norm(converged[pol]) < 0.02
+        assert np.linalg.norm(np.array([1, 0, 0, 1]) - converged[pol]) / np.linalg.norm(converged[pol]) > 0.05
+
+
+def test_skew_converges_in_64qam_at_0_2t():
+    # about 17% of the decided window inputs are wrong here, and the update still reaches the least-squares taps
+    lanes, s, frames, g = 8, 512, 24, 4
+    rng = np.random.default_rng(5)
+    count = lanes * s * frames
+    levels = np.arange(-7, 8, 2)
+    sent = rng.choice(levels, count) + 1j * rng.choice(levels, count)
+    sigma = np.sqrt(42 / 10 ** (25.58 / 10) / 2)
+    received = channel.apply_skew(sent, 0.2) + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    value = np.round(np.stack([received.real, received.imag], axis=-1) * 2**g).astype(np.int64)
+    value = np.stack([value, value])
+    truth = np.stack([sent.real, sent.imag], axis=-1) * 2**g
+    assert 0.15 < np.mean(fixed.slicer(value[0], 2) != truth) < 0.2
+
+    model = skew.Skew()
+    cfg = fixed.Config(fmt=2, skew_mu=6)
+    errors = []
+    for index in range(frames):
+        part = slice(index * lanes * s, (index + 1) * lanes * s)
+        out = model.run(value[:, part], np.zeros((2, lanes * s), dtype=bool), cfg, lanes)
+        errors.append(np.mean(np.any(fixed.slicer(out[0], 2) != truth[part], axis=-1)))
+    assert errors[0] > 0.05 and np.mean(errors[-8:]) < 1.5e-3
+    assert np.abs(model.acc[0] / 2**18 - float_model.skew_inverse(0.2)).max() < 0.025
