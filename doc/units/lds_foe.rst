@@ -92,18 +92,18 @@ where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)``.
 
 Na and Nb count the products added to Za and Zb of the polarization, and H counts the heads added to the window.
 
-The far product of a polarization is ``T_((k_0 - k_F) mod 4)(r_F r_0*)``, with r_0 the pilot 0 sample of the head and r_F the far pilot sample. The far pilot is lane ``P mod LANES`` of the valid beat whose ``beat`` is the head beat plus ``P / LANES`` (the head beat itself when P < LANES), where P is that of the head beat. At LANES = 8 it is lane 0 of the fourth, eighth or sixteenth beat after the head for P = 32, 64 and 128. At LANES = 128 it is lane 32 or 64 of the head beat for P = 32 and 64, and lane 0 of the next beat for P = 128. The far products of both polarizations are added to the complex sum Zp in the beat that carries the far pilot, and J counts the heads whose far products were added. Pilot 0 and k_0, k_F of a head are held from the head beat to its far beat. A sub-block is longer than P, so at most one head is held, and the next head replaces it. A hit discards a held head, so a far product is only added to the window that holds its head.
+The far product of a polarization is ``T_((k_0 - k_F) mod 4)(r_F r_0*)``, with r_0 the pilot 0 sample of the head and r_F the far pilot sample. Far products are taken only from the first valid sof beat after a hit onwards, and P is then that of ``fsync_foe_hdr``, which is loaded with every sof. The heads between a hit and the first sof after it add no far product, because lds_foe does not know the configuration of those beats. The far pilot is lane ``P mod LANES`` of the valid beat whose ``beat`` is the head beat plus ``P / LANES`` (the head beat itself when P < LANES). At LANES = 8 it is lane 0 of the fourth, eighth or sixteenth beat after the head for P = 32, 64 and 128. At LANES = 128 it is lane 32 or 64 of the head beat for P = 32 and 64, and lane 0 of the next beat for P = 128. The far products of both polarizations are added to the complex sum Zp in the beat that carries the far pilot, and J counts the heads whose far products were added. Pilot 0 and k_0, k_F of a head are held from the head beat to its far beat. A sub-block is longer than P, so at most one head is held, and the next head replaces it. A hit discards a held head, so a far product is only added to the window that holds its head. An acquisition ends at the boundary that ends the superframe of the first sof, and a tracking window is one superframe, so Zp never mixes two values of P.
 
 Because a noiseless even-even or odd-odd product turns by the carrier alone for any transmitter imbalance, and Za and Zb products turn by equal and opposite errors, the coarse sum
 
 ``Zc = sum_pol ((Na + Nb + 1) Zeq + 2 Nb Za + 2 Na Zb)``
 
-has no angle error from imbalance. The counts and sums are those of each polarization. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc.
+has no angle error from imbalance. The counts and sums are those of each polarization. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. It is 163 words or less in the runs of the Results section (10 % and -8 % gain imbalance), and its bound for a window whose far pairs all fall into one mixed class is 521 words at P = 64.
 
 Window
 ~~~~~~
 
-The sums Zeq, Za, Zb and Zp, the counts Na, Nb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. A boundary beat whose P differs from that of the previous valid beat also clears Zp and J, so Zp never mixes two lags. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
+The sums Zeq, Za, Zb and Zp, the counts Na, Nb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
 
 A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so there J = H - 1.
 
@@ -140,32 +140,32 @@ The widths below follow from H < 4 LANES. Each component of a product is at most
 Angles and refinement
 ~~~~~~~~~~~~~~~~~~~~~
 
-The coarse angle A_c is the angle of the copied Zc (IN_W = 29 + 2 log2(LANES)), and the far angle F is the angle of the copied Zp (IN_W = 23 + log2(LANES)). Both use the arithmetic of the lds_cordic chapter with N = 20 micro-rotations and are taken as 20-bit two's complement values. A_c is in words. F is the phase turned over P symbols, modulo 2^20.
+The coarse angle A_c is the angle of the copied Zc (IN_W = 29 + 2 log2(LANES)), and the far angle F is the angle of the copied Zp (IN_W = 23 + log2(LANES)). Both use the arithmetic of the lds_cordic chapter with N = 20 micro-rotations, in two sequential units of one micro-rotation per cycle that start together, and are taken as 20-bit two's complement values. A_c is in words. F is the phase turned over P symbols, modulo 2^20.
 
 For a reference word v, on 21 bits,
 
 ``refine(v) = v + rnd(wrap(F - (v << log2 P), 20), log2 P)``,
 
-which is the word nearest to v whose phase over P symbols is F. rnd adds half and shifts right arithmetically, and wrap keeps the low 20 bits as two's complement. refine(v) is the true word when the true word is within 2^19/P of v (16384, 8192 and 4096 words for P = 32, 64 and 128), and otherwise it is off by a multiple of 2^20/P.
+which is the word nearest to v whose phase over P symbols is F. rnd adds half and shifts right arithmetically, and wrap keeps the low 20 bits as two's complement. refine(v) is the true word f when f - v lies in the half-open interval [-2^19/P, 2^19/P) (16384, 8192 and 4096 words for P = 32, 64 and 128), and otherwise it is off by a multiple of 2^20/P.
 
 Word updates
 ------------
 
-lds_foe holds two 18-bit words, the coarse word c and the word w. Only w de-rotates and is reported, and both reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. The format and P of an update are those of the last valid beat before the boundary beat, which belongs to the superframe that ends. FOE.TRACK and SHIFT come from the header of that superframe. At every boundary beat, with A_c, F and J from the latest copy made since the last boundary or hit:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, and an age count of the tracked updates since the last acquisition, saturated at 2^16. All reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- if an acquisition is pending and a copy with at least one head exists, ``c = clamp(A_c)``, and ``w = clamp(refine(A_c))`` when ``J G >= P^2``, else ``w = c``, with G = 80 for QPSK and G = 640 for 16-QAM and 64-QAM,
-- else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, ``c = clamp(c + rnd(wrap(A_c - c, 21), SHIFT))`` first, then ``T = refine(c)`` with this new c when ``1024 J >= P^2``, else ``T = A_c``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``,
-- else c and w are unchanged.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = A_c``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(A_c))`` when R is set, else ``w = clamp(A_c)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1`` and ``1024 H >= P^2``, else ``T = A_c``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
+- **Otherwise** c, w, R and the age are unchanged.
 
-The gates give the smallest J for which the refined word is used:
+The step of c lies between the old c and A_c, so c stays a 20-bit value. The smallest head counts for which the gates pass are:
 
 .. list-table::
    :header-rows: 1
 
    * - P
-     - Acquisition, QPSK
-     - Acquisition, 16-QAM and 64-QAM
-     - Tracking
+     - ``H G >= P^2``, QPSK
+     - ``H G >= P^2``, 16-QAM and 64-QAM
+     - ``1024 H >= P^2``
    * - 32
      - 13
      - 2
@@ -179,13 +179,19 @@ The gates give the smallest J for which the refined word is used:
      - 26
      - 16
 
-The refined word is used only where the reference is safely within the alias limit. In acquisition the reference is the coarse angle of one window, whose noise falls with the number of heads and rises at low SNR, hence G. In tracking the reference is c, averaged over about 2^(SHIFT+1) windows, and its remaining error is the skew error of the coarse sum. A tracking window at LANES = 8 holds 7 or 8 heads, so at LANES = 8 with P = 128 the tracking gate never opens and w follows the coarse path. There the acquisition gate opens only for 16-QAM and 64-QAM windows of at least 26 far products, which needs K large enough for the verify to cross a boundary. When neither gate opens, w = c at every update.
+A refinement is only as good as its reference, which must lie within the alias limit. In acquisition the reference is the coarse angle of one window of H heads, whose noise falls with H and rises at low SNR, hence G. In tracking the reference is c, an exponential average whose noise at steady state is that of about (2^(SHIFT+1) - 1) windows. R is kept while that steady state passes the acquisition gate, and a reference that failed the gate at acquisition becomes usable after 2^(SHIFT+1) tracked updates, when less than 2 % of the acquisition noise power remains. The tracking gate on 1024 H is a margin for the transmitter skew error of the coarse sum, which does not average out. With SHIFT = 0, c is the coarse angle of each window and R follows the acquisition gate of that window.
 
-An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
+Some consequences of the gates:
+
+- At LANES = 8 with P = 128 the tracking gate never opens, because a tracking window holds 7 or 8 heads, so w follows the coarse path. The acquisition gate opens there only for 16-QAM and 64-QAM windows of at least 26 heads, which needs the verify to cross two boundaries (K >= 13).
+- At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition.
+- Beyond the capture range c follows the true offset, so T does too, and every update limits w and sets ``out_of_range``.
+
+An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
-The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes at most 33 cycles: 3 for the head pipeline, 3 to weight and add the coarse sum, 21 for the two angles computed in parallel, and 6 for the coarse update, the refinement and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H for each polarization, that J <= H and that H < 4 LANES.
+The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse sum, 21 for the two angles, and 7 for the update of c, the refinement and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H for each polarization, that J <= H and that H < 4 LANES.
 
 Header and tap
 --------------
@@ -197,7 +203,58 @@ For a sof beat, ``foe_xin_hdr`` is ``fsync_foe_hdr`` with ``foe_delta`` set to t
 Status
 ------
 
-``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which an update rule applied. The word and out_of_range reset to 0.
+``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which the acquisition or the tracking rule applied. The word and out_of_range reset to 0.
+
+Estimate error
+--------------
+
+The table gives the error of the words in the bit-accurate model against the carrier frequency of their window (offset and tone, without the laser walk), as rms / maximum in words, at S = 512 and P = 64. The first and second words are those of the acquisition. The tracked window is the estimate of one tracked window refined around the true word, which is the value that tracking settles on. The previous sum is the unbalanced sum of all lag-1 products of the same windows, without a refinement. The full transmitter set is 10 % and -8 % gain imbalance, 5 and -3 degrees of phase imbalance and a skew of 0.1T and 0.2T. The channel rows add 1 MHz linewidth and the 140 MHz tone at 35 kHz, at offsets of 0 and plus or minus 1 GHz. Seeds are SEED 32767 and further seeds from a fixed generator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES, channel
+     - Runs
+     - First word, previous / new
+     - Second word, previous / new
+     - Tracked window, previous / new
+   * - 8, gain imbalance only, 16-QAM, noiseless, 0 Hz
+     - 8
+     - 2527 / 4917, 0 / 0
+     - 2479 / 3668, 94 / 163
+     - 2752 / 4341, 94 / 163
+   * - 8, full transmitter set, 16-QAM, noiseless, 0 Hz
+     - 16
+     - 3366 / 8355, 3073 / 7923
+     - 3175 / 6468, 118 / 227
+     - 3078 / 6718, 119 / 304
+   * - 8, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 24
+     - 5014 / 10717, 4518 / 8475
+     - 3877 / 7929, 148 / 324
+     - 3804 / 7906, 175 / 446
+   * - 8, full transmitter set and channel, QPSK, 10.4 dB
+     - 24
+     - 8339 / 15455, 9011 / 16940
+     - 5459 / 10315, 4405 / 10352
+     - 6184 / 17387, 235 / 602
+   * - 128, gain imbalance only, 16-QAM, noiseless, 0 Hz
+     - 2
+     - 641 / 906, 0 / 0
+     - 725 / 1022, 22 / 23
+     - 831 / 1168, 22 / 23
+   * - 128, full transmitter set, 16-QAM, noiseless, 0 Hz
+     - 4
+     - 878 / 1184, 598 / 1080
+     - 872 / 1014, 25 / 32
+     - 1352 / 1753, 38 / 50
+   * - 128, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 6
+     - 816 / 1549, 774 / 1473
+     - 699 / 1378, 99 / 125
+     - 1216 / 1773, 72 / 78
+
+The rows were measured with ``dv/model/foe_bias.py``, for example ``python3 dv/model/foe_bias.py --lanes 8 --seeds 4 --superframes 8 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the third row. The first word has no far products and keeps the skew error of the coarse sum, but its superframe is erased. At LANES = 8 in QPSK the second word is not refined, because twelve heads fail the QPSK gate, and its error is the noise of twelve heads. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). The seeds are few, so the maxima are sample maxima and not bounds.
 
 Verification
 ------------
@@ -211,15 +268,23 @@ The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LA
      - Final word
      - True offset (words)
    * - ``edge_plus``
-     - 40389
+     - 40819
      - 40922
    * - ``edge_minus``
-     - -40350
+     - -40816
      - -40741
    * - ``clamp`` (2.6 GHz)
      - 40960, out of range
      - 53248
 
-The estimate rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_foe.py``. With transmitter gain and phase imbalance alone, noiseless and at 0 Hz, the coarse path gives exactly the word 0 at several SEED values and both LANES, while the previous unbalanced sum is off by hundreds to thousands of words in the same cases. The refinement is checked against the alias limit of every P, the gates against the table above, and a worked window against values computed by hand from this chapter.
+The estimate rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_foe.py``:
 
-The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word and the angle budget.
+- With transmitter gain and phase imbalance alone, noiseless and at 0 Hz, the coarse word is exactly 0 at several SEED values and both LANES, while the unbalanced sum of the same windows is off by up to 4917 words (SEED 24826, LANES = 8).
+- The refined word under the same imbalance stays within the bound of the far-pair bias, and under the full transmitter set a tracked window is within 400 words where its coarse angle is more than 1000 words off.
+- refine() holds over the half-open alias interval of every P and selects the neighbouring alias just outside it, and the gates pass at the head counts of the table above.
+- A worked window (one head, both parities, a far pilot) matches sums computed by hand, and random windows match an independent sum in complex arithmetic.
+- The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
+- Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
+- In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
+
+The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result and the update budget.
