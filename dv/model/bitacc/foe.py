@@ -1,3 +1,5 @@
+from dataclasses import dataclass, field
+
 import numpy as np
 
 from .cordic import angle
@@ -5,23 +7,92 @@ from .fixed import PHASE_MOD, rnd, sat, sincos, wrap
 from .fsync import quarters, turn
 
 LIMIT = 40960
+POLS = 2
+ACQUIRE_GATE = {0: 80, 1: 640, 2: 640}
+TRACK_GATE = 1024
+AGE_LIMIT = 1 << 16
 
 
 def clamp(value):
     return max(-LIMIT, min(LIMIT, value))
 
 
-def head_product(head, state):
-    """Zf of one head: head (POLS, 4, 2) raw symbols, state the sub-block LFSR state."""
-    k = quarters(state, 4)
-    total = np.zeros(2, dtype=np.int64)
-    for n in range(3):
-        for pol in range(2):
-            a = head[pol, n]
-            b = head[pol, n + 1]
-            product = np.array([b[0] * a[0] + b[1] * a[1], b[1] * a[0] - b[0] * a[1]])
-            total += turn(product, (k[n, pol] - k[n + 1, pol]) % 4)
-    return total
+def signed_angle(vector):
+    a = int(angle(int(vector[0]), int(vector[1]), 20))
+    return a - PHASE_MOD if a >= PHASE_MOD // 2 else a
+
+
+def p_of(cfg):
+    return 32 << cfg.p_sel
+
+
+def stripped(later, earlier, k_earlier, k_later):
+    product = np.array([int(later[0]) * int(earlier[0]) + int(later[1]) * int(earlier[1]),
+                        int(later[1]) * int(earlier[0]) - int(later[0]) * int(earlier[1])], dtype=np.int64)
+    return turn(product, (int(k_earlier) - int(k_later)) % 4)
+
+
+@dataclass
+class Window:
+    zeq: np.ndarray = field(default_factory=lambda: np.zeros((POLS, 2), dtype=np.int64))
+    za: np.ndarray = field(default_factory=lambda: np.zeros((POLS, 2), dtype=np.int64))
+    zb: np.ndarray = field(default_factory=lambda: np.zeros((POLS, 2), dtype=np.int64))
+    na: np.ndarray = field(default_factory=lambda: np.zeros(POLS, dtype=np.int64))
+    nb: np.ndarray = field(default_factory=lambda: np.zeros(POLS, dtype=np.int64))
+    heads: int = 0
+    zp: np.ndarray = field(default_factory=lambda: np.zeros(2, dtype=np.int64))
+    far: int = 0
+
+    def copy(self):
+        return Window(self.zeq.copy(), self.za.copy(), self.zb.copy(), self.na.copy(), self.nb.copy(), self.heads,
+                      self.zp.copy(), self.far)
+
+    def add_head(self, head, k):
+        """head (POLS, 4, 2) raw samples, k (5, POLS) quarter indices of the head and far pilot."""
+        for pol in range(POLS):
+            for n in range(3):
+                u = stripped(head[pol, n + 1], head[pol, n], k[n, pol], k[n + 1, pol])
+                odd, odd_next = k[n, pol] & 1, k[n + 1, pol] & 1
+                if odd == odd_next:
+                    self.zeq[pol] += u
+                elif not odd:
+                    self.za[pol] += u
+                    self.na[pol] += 1
+                else:
+                    self.zb[pol] += u
+                    self.nb[pol] += 1
+        self.heads += 1
+
+    def add_far(self, first, far, k):
+        """first, far (POLS, 2) pilot 0 and far pilot samples."""
+        for pol in range(POLS):
+            self.zp += stripped(far[pol], first[pol], k[0, pol], k[4, pol])
+        self.far += 1
+
+    def coarse_sum(self):
+        total = np.zeros(2, dtype=object)
+        for pol in range(POLS):
+            na, nb = int(self.na[pol]), int(self.nb[pol])
+            total += (na + nb + 1) * self.zeq[pol].astype(object) + 2 * nb * self.za[pol].astype(object) \
+                + 2 * na * self.zb[pol].astype(object)
+        return total
+
+
+def refine(reference, far_angle, p):
+    shift = p.bit_length() - 1
+    return reference + int(rnd(wrap(far_angle - (reference << shift), 20), shift))
+
+
+def acquire_gate(window, fmt, p):
+    return window.far > 0 and window.heads * ACQUIRE_GATE[fmt] >= p * p
+
+
+def steady_gate(window, fmt, p, shift):
+    return ((1 << (shift + 1)) - 1) * window.heads * ACQUIRE_GATE[fmt] >= p * p
+
+
+def track_gate(window, p):
+    return window.far > 0 and window.heads * TRACK_GATE >= p * p
 
 
 def derotate(symbols, phase):
@@ -34,17 +105,23 @@ def derotate(symbols, phase):
 def run(records, symbols, lanes, s_max):
     """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats.
 
-    symbols: (POLS, M, 2) raw stream."""
+    symbols: (POLS, M, 2) raw stream. Returns one entry per boundary at which a rule applied: the record index,
+    the rule, the coarse word, the word, the copy and its two angles."""
+    coarse = 0
+    ready = False
+    age = 0
     word = 0
     base = 0
     previous_word = 0
-    acc = np.zeros(2, dtype=np.int64)
-    heads = 0
+    window = Window()
+    held = None
+    far_enabled = False
     copy = None
     acquire = False
     tracked = False
     tracked_cfg = None
-    for record in records:
+    updates = []
+    for index, record in enumerate(records):
         if record["abandon"]:
             tracked = False
         if not record["valid"]:
@@ -52,41 +129,77 @@ def run(records, symbols, lanes, s_max):
         cfg = record["cfg"]
         if record["hit"]:
             base = 0
-            acc[:] = 0
-            heads = 0
+            window = Window()
+            held = None
+            far_enabled = False
             copy = None
             acquire = True
             tracked = False
         if record["beat"] == 0:
-            if copy is not None and copy[1] > 0:
-                a = int(angle(copy[0][0], copy[0][1], 20))
-                a = a - PHASE_MOD if a >= PHASE_MOD // 2 else a
+            if copy is not None and copy.heads > 0:
+                coarse_angle = signed_angle(copy.coarse_sum())
+                far_angle = signed_angle(copy.zp)
+                # a window with far products always belongs to a superframe that started with sof
+                p = p_of(tracked_cfg) if copy.far else None
+                rule = None
+                refined = False
                 if acquire:
-                    word = clamp(a)
+                    rule = "acquire"
+                    coarse = coarse_angle
+                    ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
+                    age = 0
+                    refined = ready
+                    word = clamp(refine(coarse_angle, far_angle, p) if ready else coarse_angle)
                 elif tracked and tracked_cfg.foe_track:
-                    word = clamp(word + int(rnd(wrap(a - word, 21), tracked_cfg.foe_shift)))
+                    rule = "track"
+                    shift = tracked_cfg.foe_shift
+                    coarse = coarse + int(rnd(wrap(coarse_angle - coarse, 21), shift))
+                    age = min(age + 1, AGE_LIMIT)
+                    ready = steady_gate(copy, tracked_cfg.fmt, p_of(tracked_cfg), shift) and \
+                        (ready or age >= 1 << (shift + 1))
+                    refined = ready and bool(copy.far) and track_gate(copy, p)
+                    target = refine(coarse, far_angle, p) if refined else coarse_angle
+                    word = clamp(word + int(rnd(wrap(target - word, 21), shift)))
+                if rule:
+                    updates.append(dict(index=index, rule=rule, coarse=coarse, word=word, window=copy, ready=ready,
+                                        refined=refined, coarse_angle=coarse_angle, far_angle=far_angle))
 
             # acquisition keeps every head from the hit to the end of the first tracked superframe
             if acquire and tracked:
                 acquire = False
             if not acquire:
-                acc[:] = 0
-                heads = 0
+                window = Window()
             copy = None
             tracked = record["sof"]
             tracked_cfg = cfg
         if record["beat"] in (s_max // 2 - 48, s_max - 48):
-            copy = (acc.copy(), heads)
+            copy = window.copy()
+
+        # the configuration of the beats before the first sof after a hit is not known to the block
+        if record["sof"]:
+            far_enabled = True
 
         raw = symbols[:, record["start"]:record["start"] + lanes]
+        if held is not None and record["beat"] == held[0]:
+            window.add_far(held[2], raw[:, held[1]], held[3])
+            held = None
         if record["sb_first"]:
             record["head"] = raw[:, :4].copy()
-            acc += head_product(raw[:, :4], record["sb_lfsr"])
-            heads += 1
+            k = quarters(record["sb_lfsr"], 5)
+            window.add_head(raw[:, :4], k)
+            held = None
+            if far_enabled:
+                p = p_of(cfg)
+                held = (record["beat"] + p // lanes, p % lanes, raw[:, 0].copy(), k)
+                if p < lanes:
+                    window.add_far(held[2], raw[:, held[1]], k)
+                    held = None
         record["phase"] = base
         record["freq"] = word
+        record["coarse"] = coarse
         if record["sof"]:
             record["foe_delta"] = word - previous_word
         record["data"] = derotate(raw, (base + np.arange(lanes) * word) % PHASE_MOD)
         base = (base + lanes * word) % PHASE_MOD
         previous_word = word
+    return updates

@@ -11,7 +11,7 @@ import directed  # noqa: E402
 import false_lock  # noqa: E402
 from bitacc import foe, fsync, regs, top  # noqa: E402
 from bitacc.fixed import Config  # noqa: E402
-from bitacc.cordic import angle  # noqa: E402
+from test_bitacc_foe import acquisition_reference  # noqa: E402
 from test_bitacc_front import clean_stream  # noqa: E402
 
 LANES = 8
@@ -99,18 +99,16 @@ def acquisition_run(cfg, s, word, superframes, seed):
     hit = next(index for index, record in enumerate(records) if record["hit"])
     sof = [index for index, record in enumerate(records) if record["sof"]]
     close = next(index for index in range(sof[0], len(records)) if records[index]["beat"] == s - 48)
-    heads = [record for record in records[hit:close] if record["valid"] and record["sb_first"]]
-    total = sum(foe.head_product(record["head"], record["sb_lfsr"]) for record in heads)
-    expected = int(angle(total[0], total[1], 20))
-    expected = expected - 2**20 if expected >= 2**19 else expected
-    return records, heads, total, foe.clamp(expected), sof
+    symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
+    expected, heads, coarse, far_sum, widest = acquisition_reference(records, symbols, LANES, cfg.p, hit, close)
+    return records, heads, (coarse, far_sum, widest), expected, sof
 
 
 def test_acquisition_spans_the_first_superframe_after_lock():
     cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357)
     records, heads, _, expected, sof = acquisition_run(cfg, 512, 3000, 4, 4)
     assert records[sof[1]]["freq"] == expected
-    assert len(heads) == 12
+    assert heads == 12
 
 
 def test_false_lock_bound_holds_where_events_count():
@@ -185,9 +183,12 @@ def test_lock_is_gained_at_the_stated_beat(lanes, s, beat):
 def test_acquisition_with_the_largest_k_fits_the_accumulator():
     cfg = Config(fmt=1, s_half=0, p_sel=1, seed=0x1357, sync_k=15)
     records, heads, total, expected, sof = acquisition_run(cfg, 512, -2500, 6, 6)
-    assert len(heads) == 28 and len(heads) < 4 * LANES
+    assert heads == 28 and heads < 4 * LANES
     assert records[sof[1]]["freq"] == expected
-    assert max(abs(int(total[0])), abs(int(total[1]))) < 2 ** (24 + 3)
+    coarse, far_sum, widest = total
+    assert widest < 2 ** (23 + 3)
+    assert max(abs(coarse.real), abs(coarse.imag)) < 2 ** (28 + 6)
+    assert max(abs(far_sum.real), abs(far_sum.imag)) < 2 ** (22 + 3)
 
 
 RECOVERY = ["top_dir_commit_m_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",

@@ -1,0 +1,350 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import channel  # noqa: E402
+import directed  # noqa: E402
+from bitacc import foe, fsync, regs  # noqa: E402
+from bitacc.cordic import angle  # noqa: E402
+from bitacc.fixed import Config, lfsr_step  # noqa: E402
+from test_bitacc_front import clean_stream  # noqa: E402
+
+S_MAX = 512
+QUARTER = {(1, 1): 0, (0, 1): 1, (0, 0): 2, (1, 0): 3}
+
+
+# independent reference, complex arithmetic
+
+def pilot_quarters(state):
+    """Quarters [pol][n] of the head pilots (n = 0 to 3) and the far pilot (n = 4)."""
+    bits = []
+    for _ in range(20):
+        state = lfsr_step(state)
+        bits.append(state & 1)
+    return [[QUARTER[(bits[4 * n + 2 * pol], bits[4 * n + 2 * pol + 1])] for n in range(5)] for pol in range(2)]
+
+
+def strip(later, earlier, k_earlier, k_later):
+    return later * earlier.conjugate() * 1j ** ((k_earlier - k_later) % 4)
+
+
+def reference_sums(heads):
+    """heads: list of (samples[pol][n] complex for n = 0 to 3 and far, quarters[pol][n]); far may be None."""
+    coarse = 0j
+    far_sum = 0j
+    widest = 0
+    for pol in range(2):
+        classes = {"eq": 0j, "a": 0j, "b": 0j}
+        counts = {"eq": 0, "a": 0, "b": 0}
+        for samples, k, far in heads:
+            for n in range(3):
+                parity = (k[pol][n] % 2, k[pol][n + 1] % 2)
+                name = "eq" if parity[0] == parity[1] else ("a" if parity == (0, 1) else "b")
+                classes[name] += strip(samples[pol][n + 1], samples[pol][n], k[pol][n], k[pol][n + 1])
+                counts[name] += 1
+        na, nb = counts["a"], counts["b"]
+        coarse += (na + nb + 1) * classes["eq"] + 2 * nb * classes["a"] + 2 * na * classes["b"]
+        widest = max([widest] + [abs(part) for value in classes.values() for part in (value.real, value.imag)])
+    for samples, k, far in heads:
+        if far is not None:
+            for pol in range(2):
+                far_sum += strip(far[pol], samples[pol][0], k[pol][0], k[pol][4])
+    return coarse, far_sum, widest
+
+
+def signed(value):
+    return value - 2**20 if value >= 2**19 else value
+
+
+def reference_refine(reference, far_angle, p):
+    difference = (far_angle - reference * p) % 2**20
+    if difference >= 2**19:
+        difference -= 2**20
+    return reference + (difference + p // 2) // p
+
+
+def clamp(value):
+    return max(-40960, min(40960, value))
+
+
+def as_complex(pair):
+    return complex(int(pair[0]), int(pair[1]))
+
+
+# worked window
+
+def test_worked_window():
+    # pol X pilots k = 0, 1, 1, 2 and far k = 3; pol Y k = 2, 2, 3, 0 and far k = 0
+    k = np.array([[0, 2], [1, 2], [1, 3], [2, 0], [3, 0]])
+    head = np.array([[[110, 90], [-95, 105], [-90, 110], [-105, -100]],
+                     [[-100, -100], [-98, -102], [101, -99], [100, 100]]])
+    window = foe.Window()
+    window.add_head(head, k)
+    window.add_far(head[:, 0], np.array([[99, -101], [97, 103]]), k)
+
+    # X: u0 even-odd T3(-1000, 20100), u1 odd-odd T0(20100, -1000), u2 odd-even T3(-1550, 20550)
+    # Y: u0 even-even T0(20000, 400), u1 even-odd T3(200, 20004), u2 odd-even T3(200, 20000)
+    assert window.zeq.tolist() == [[20100, -1000], [20000, 400]]
+    assert window.za.tolist() == [[20100, 1000], [20004, -200]]
+    assert window.zb.tolist() == [[20550, 1550], [20000, -200]]
+    assert window.na.tolist() == [1, 1] and window.nb.tolist() == [1, 1]
+
+    # 3 Zeq + 2 Za + 2 Zb per polarization
+    total = window.coarse_sum()
+    assert [int(total[0]), int(total[1])] == [141600 + 140008, 2100 + 400]
+
+    # far: X T1(1800, -20020), Y T2(-20000, -600)
+    assert window.zp.tolist() == [20020 + 20000, 1800 + 600]
+    expected, far_sum, _ = reference_sums([(
+        [[as_complex(head[pol, n]) for n in range(4)] for pol in range(2)],
+        [[int(k[n, pol]) for n in range(5)] for pol in range(2)],
+        [99 - 101j, 97 + 103j])])
+    assert complex(int(total[0]), int(total[1])) == expected
+    assert complex(int(window.zp[0]), int(window.zp[1])) == far_sum
+    assert window.heads == 1 and window.far == 1
+
+    # refinement at P = 64: a far angle of 64 x 1000 selects 1000 from any reference within 8191 words
+    assert foe.refine(1000 + 8191, 64 * 1000, 64) == 1000
+    assert foe.refine(1000 - 8191, 64 * 1000, 64) == 1000
+    assert foe.refine(1000 + 8193, 64 * 1000, 64) == 1000 + 16384
+
+
+def test_window_sums_match_complex_arithmetic():
+    rng = np.random.default_rng(17)
+    for _ in range(200):
+        heads = []
+        window = foe.Window()
+        for _ in range(int(rng.integers(1, 6))):
+            head = rng.integers(-512, 512, size=(2, 4, 2))
+            far = rng.integers(-512, 512, size=(2, 2))
+            k = rng.integers(0, 4, size=(5, 2))
+            window.add_head(head, k)
+            window.add_far(head[:, 0], far, k)
+            heads.append(([[as_complex(head[pol, n]) for n in range(4)] for pol in range(2)],
+                          [[int(k[n, pol]) for n in range(5)] for pol in range(2)],
+                          [as_complex(far[pol]) for pol in range(2)]))
+        expected, far_sum, _ = reference_sums(heads)
+        total = window.coarse_sum()
+        assert complex(int(total[0]), int(total[1])) == expected
+        assert complex(int(window.zp[0]), int(window.zp[1])) == far_sum
+
+
+# refinement and gates
+
+@pytest.mark.parametrize("p", [32, 64, 128])
+def test_refinement_holds_within_the_alias_limit(p):
+    limit = 2**19 // p
+    rng = np.random.default_rng(p)
+    for true in list(rng.integers(-40960, 40961, 300)) + [-40960, 40960, 0]:
+        true = int(true)
+        far_angle = signed((true * p) % 2**20)
+        for offset in (-limit + 1, -limit // 2, -1, 0, 1, limit // 3, limit - 1):
+            assert foe.refine(true + offset, far_angle, p) == true
+        # one alias away beyond the limit
+        assert foe.refine(true + limit + 1, far_angle, p) == true + 2**20 // p
+        assert foe.refine(true - limit - 1, far_angle, p) == true - 2**20 // p
+        for reference in rng.integers(-60000, 60000, 20):
+            reference = int(reference)
+            assert foe.refine(reference, far_angle, p) == reference_refine(reference, far_angle, p)
+
+
+def counted(heads, far):
+    window = foe.Window()
+    window.heads, window.far = heads, far
+    return window
+
+
+@pytest.mark.parametrize("p, qpsk, other, track", [(32, 13, 2, 1), (64, 52, 7, 4), (128, 205, 26, 16)])
+def test_gates_open_at_the_stated_counts(p, qpsk, other, track):
+    for fmt, smallest in ((0, qpsk), (1, other), (2, other)):
+        assert foe.acquire_gate(counted(smallest, 1), fmt, p)
+        assert not foe.acquire_gate(counted(smallest - 1, smallest - 1), fmt, p)
+        assert not foe.acquire_gate(counted(4 * 128 - 1, 0), fmt, p)
+    assert foe.track_gate(counted(track, 1), p) and not foe.track_gate(counted(track - 1, track - 1), p)
+    assert not foe.track_gate(counted(4 * 128 - 1, 0), p)
+    # the steady state of c holds about 2^(SHIFT+1) - 1 windows
+    for shift in range(8):
+        windows = (1 << (shift + 1)) - 1
+        heads = -(-qpsk // windows)
+        assert foe.steady_gate(counted(heads, 0), 0, p, shift)
+        assert heads == 1 or not foe.steady_gate(counted(heads - 1, 0), 0, p, shift)
+
+
+# channel runs
+
+def channel_run(lanes, seed, superframes, p=64, fmt="16qam", **impairments):
+    case = channel.Case(fmt=fmt, lanes=lanes, s=512, p=p, seed=seed, superframes=superframes, stream_offset=500,
+                        data_seed=seed + 11, noise_seed=seed + 12, phase_seed=seed + 13, **impairments)
+    received = directed.transmit(case, {})
+    records = fsync.run(received.beats, regs.config_from_case(case, S_MAX), lanes, S_MAX)
+    symbols = np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2)
+    return records, foe.run(records, symbols, lanes, S_MAX)
+
+
+def previous_word(window):
+    total = (window.zeq + window.za + window.zb).sum(axis=0)
+    return foe.clamp(foe.signed_angle(total))
+
+
+@pytest.mark.parametrize("lanes, seed", [(8, 32767), (8, 24826), (8, 31397), (8, 16582), (128, 32767)])
+def test_coarse_word_is_exact_under_imbalance(lanes, seed):
+    # noiseless, 0 Hz, gain and phase imbalance of both polarizations
+    records, updates = channel_run(lanes, seed, 4, gain_imbalance=[0.10, -0.08], phase_imbalance_deg=[5, -3])
+    assert [update["rule"] for update in updates][:3] == ["acquire", "acquire", "track"]
+    assert all(update["coarse"] == 0 for update in updates)
+    # the sum of every product without the parity weights is off in the same windows
+    assert max(abs(previous_word(update["window"])) for update in updates) > 100
+
+
+def test_unbalanced_sum_fails_by_thousands_of_words():
+    _, updates = channel_run(8, 24826, 3, gain_imbalance=[0.10, -0.08])
+    assert previous_word(updates[0]["window"]) < -4000
+    assert updates[0]["coarse"] == 0 and updates[0]["word"] == 0
+
+
+def test_refined_word_removes_skew_error():
+    # full transmitter impairments without noise; a tracked window refined around the true word
+    errors_refined = []
+    errors_coarse = []
+    for seed in (32767, 31397, 16582, 24826):
+        _, updates = channel_run(8, seed, 5, gain_imbalance=[0.10, -0.08], phase_imbalance_deg=[5, -3], skew=0.2)
+        for update in updates[2:]:
+            assert update["window"].far == update["window"].heads == 8
+            errors_refined.append(foe.refine(0, update["far_angle"], 64))
+            errors_coarse.append(update["coarse_angle"])
+    assert max(abs(error) for error in errors_refined) <= 400
+    assert max(abs(error) for error in errors_coarse) > 1000
+
+
+def test_far_pilot_on_the_close_beat_is_left_out():
+    # LANES = 8 with P = 128: the far pilot of the last head before the close point is the close beat itself
+    _, updates = channel_run(8, 32767, 4, p=128, gain_imbalance=[0.10, -0.08])
+    tracked = [update for update in updates if update["rule"] == "track"]
+    assert tracked
+    for update in tracked:
+        assert update["window"].heads == 8 and update["window"].far == 7
+        assert update["word"] == update["coarse"]
+
+
+# acquisition window from the hit to the close point
+
+def acquisition_reference(records, symbols, lanes, p, hit, close):
+    """Word of an acquisition from every head between the hit and the close beat, by the chapter's rule."""
+    heads = []
+    locked = False
+    for index in range(hit, close):
+        record = records[index]
+        locked = locked or (record["valid"] and record["sof"])
+        if not (record["valid"] and record["sb_first"]):
+            continue
+        samples = [[as_complex(symbols[pol, record["start"] + n]) for n in range(4)] for pol in range(2)]
+        target = record["beat"] + p // lanes
+        far_index = next((later for later in range(index, close)
+                          if records[later]["valid"] and records[later]["beat"] == target), None)
+        far = None
+        if locked and far_index is not None:
+            far = [as_complex(symbols[pol, records[far_index]["start"] + p % lanes]) for pol in range(2)]
+        heads.append((samples, pilot_quarters(record["sb_lfsr"]), far))
+    coarse, far_sum, widest = reference_sums(heads)
+    coarse_angle = signed(int(angle(int(coarse.real), int(coarse.imag), 20)))
+    far_angle = signed(int(angle(int(far_sum.real), int(far_sum.imag), 20)))
+    count = sum(far is not None for _, _, far in heads)
+    if count > 0 and len(heads) * 640 >= p * p:
+        word = clamp(reference_refine(coarse_angle, far_angle, p))
+    else:
+        word = clamp(coarse_angle)
+    return word, len(heads), coarse, far_sum, widest
+
+
+@pytest.mark.parametrize("p, hz", [(64, 2.6e9), (128, 2.6e9), (64, -2.6e9), (32, -2.6e9)])
+def test_offset_beyond_the_capture_range_stays_limited(p, hz):
+    # the coarse word is not limited, so the refined target keeps the true alias past 2 GHz
+    records, updates = channel_run(8, 32767, 8, p=p, freq_offset_hz=hz)
+    assert len(updates) >= 6
+    for update in updates:
+        assert update["word"] == (foe.LIMIT if hz > 0 else -foe.LIMIT)
+        assert abs(update["coarse"] - hz / channel.BAUD * 2**20) < 3000
+    assert any(update["refined"] for update in updates) == (p < 128)
+
+
+def test_first_window_has_no_far_products():
+    # LANES = 128: the heads before the first sof give no far product, so the first word is not refined
+    _, updates = channel_run(128, 32767, 3, gain_imbalance=[0.10, -0.08])
+    first, second = updates[0], updates[1]
+    assert first["rule"] == second["rule"] == "acquire"
+    assert first["window"].heads == 110 and first["window"].far == 0
+    assert not first["refined"] and first["word"] == foe.clamp(first["coarse_angle"])
+    assert second["window"].heads == 238 and second["window"].far == 116 and second["refined"]
+
+
+@pytest.mark.parametrize("lanes, p, fmt", [(8, 64, "16qam"), (8, 32, "16qam"), (128, 64, "qpsk")])
+def test_refined_word_bias_under_imbalance_is_bounded(lanes, p, fmt):
+    # noiseless, 0 Hz, 10 % and -8 % gain: the far pairs are not balanced, so the bias is at most the
+    # mixed-pair angle (0.2 rad) divided by P
+    bound = 0.2 * 2**20 / (2 * np.pi) / p
+    seeds = (32767, 31397, 16582) if lanes == 8 else (32767,)
+    for seed in seeds:
+        _, updates = channel_run(lanes, seed, 4, p=p, fmt=fmt, gain_imbalance=[0.10, -0.08])
+        refined = [update for update in updates if update["refined"]]
+        assert refined
+        assert all(abs(update["word"]) <= bound for update in refined)
+        assert all(update["coarse"] == 0 for update in updates)
+
+
+def alias_errors(lanes, p, shift, seeds, superframes, s=512):
+    """Tracked updates of QPSK at the acceptance SNR under the impairment set: the error of every refined target
+    against the carrier frequency of its window, in units of the alias spacing."""
+    spacing = 2**20 // p
+    errors = []
+    ready = []
+    for seed in seeds:
+        case = channel.Case(fmt="qpsk", lanes=lanes, s=s, p=p, seed=seed, superframes=superframes,
+                            stream_offset=500, snr_db=10.4, gain_imbalance=[0.10, -0.08], phase_imbalance_deg=[5, -3],
+                            skew=0.1, linewidth_hz=1e6, tone_hz=140e6, freq_offset_hz=1e9, data_seed=seed + 11,
+                            noise_seed=seed + 12, phase_seed=seed + 13, model={"foe_shift": shift})
+        received = directed.transmit(case, {})
+        records = fsync.run(received.beats, regs.config_from_case(case, S_MAX), lanes, S_MAX)
+        symbols = np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2)
+        updates = foe.run(records, symbols, lanes, S_MAX)
+        true = 1e9 / channel.BAUD * 2**20
+        ready.append([])
+        for update in updates:
+            if update["rule"] != "track":
+                continue
+            ready[-1].append(update["ready"])
+            if update["refined"]:
+                target = foe.refine(update["coarse"], update["far_angle"], p)
+                errors.append(round((target - true) / spacing))
+    return errors, ready
+
+
+def test_tracking_refinement_waits_for_a_settled_coarse_word():
+    # LANES = 8, P = 64, SHIFT = 4: the acquisition of 12 QPSK heads fails its gate, so the refinement starts
+    # after 32 tracked updates, and no refined target is an alias
+    errors, ready = alias_errors(8, 64, 4, (32767, 31397), 44)
+    for run in ready:
+        assert not any(run[:31]) and all(run[31:])
+    assert len(errors) >= 20 and all(error == 0 for error in errors)
+
+
+def test_tracking_refinement_is_off_with_an_unaveraged_coarse_word():
+    # LANES = 128, P = 128, S = 256, SHIFT = 0: c is one window of 104 heads, below the QPSK gate of 205
+    errors, ready = alias_errors(128, 128, 0, (32767,), 5, s=256)
+    assert ready[0] and not any(ready[0]) and not errors
+
+
+@pytest.mark.parametrize("k, refined", [(12, False), (13, True)])
+def test_acquisition_gate_at_p128_needs_two_boundaries(k, refined):
+    cfg = Config(fmt=1, s_half=0, p_sel=2, seed=0x1357, sync_k=k)
+    rng = np.random.default_rng(5)
+    beats = clean_stream(cfg, 8, 512, 8 * 7, 6, rng)
+    records = fsync.run(beats, cfg, 8, S_MAX)
+    updates = foe.run(records, np.moveaxis(beats, 0, 1).reshape(2, -1, 2), 8, S_MAX)
+    acquisitions = [update for update in updates if update["rule"] == "acquire"]
+    assert acquisitions[-1]["window"].heads == (28 if k == 13 else 20)
+    assert acquisitions[-1]["refined"] == refined
