@@ -24,8 +24,26 @@ module lds_foe
 
   localparam int unsigned STAGES = 7;
   localparam int unsigned GEN_W = 3;
-  localparam int unsigned DIFF_W = PHASE_W + 1;
-  localparam int unsigned STEP_W = PHASE_W + 2;
+
+  // far pilot of a head: beat offset and lane by P
+  function automatic logic [BEAT_W-1:0] far_offset(input p_sel_e p_sel);
+    case (p_sel)
+      PSEL_64:  return BEAT_W'(64 / LANES);
+      PSEL_128: return BEAT_W'(128 / LANES);
+      default:  return BEAT_W'(32 / LANES);
+    endcase
+  endfunction
+
+  function automatic iq_t far_sample(input beat_t data, input p_sel_e p_sel,
+                                     input int unsigned pol);
+    pol_iq_t lanes;
+    lanes = pol == 0 ? data.x : data.y;
+    case (p_sel)
+      PSEL_64:  return lanes[64%LANES];
+      PSEL_128: return lanes[128%LANES];
+      default:  return lanes[32%LANES];
+    endcase
+  endfunction
 
   typedef struct packed {
     logic valid;
@@ -45,31 +63,55 @@ module lds_foe
     logic [GEN_W-1:0] gen;
   } window_t;
 
+  typedef struct packed {
+    logic   hit;
+    logic   enable;
+    p_sel_e p_sel;
+  } far_ctl_t;
+
   // word state
   logic signed [FREQ_W-1:0] word_q;
   logic signed [FREQ_W-1:0] word_next_q;
+  logic signed [PHASE_W-1:0] coarse_q;
+  logic signed [PHASE_W-1:0] coarse_next_q;
+  logic settled_q;
+  logic settled_next_q;
+  logic [FAGE_W-1:0] age_q;
+  logic [FAGE_W-1:0] age_next_q;
   logic oor_next_q;
   logic ready_q;
   logic pending_q;
   logic tracked_q;
   logic track_enable_q;
   logic [3:0] track_shift_q;
+  fmt_e frame_fmt_q;
+  p_sel_e frame_p_sel_q;
+  logic far_enable_q;
   logic oor_q;
   logic update_q;
   logic [GEN_W-1:0] gen_q;
 
   logic boundary;
   logic apply;
+  logic beat_hit;
+  logic beat_far_enable;
   logic signed [FREQ_W-1:0] beat_word;
   logic [GEN_W-1:0] beat_gen;
 
   assign boundary = fsync_foe_nat.valid && (fsync_foe_nat.beat == '0);
   assign apply = boundary && ready_q;
-  assign beat_gen = (boundary || (fsync_foe_nat.valid && fsync_foe_hit)) ? gen_q + 1'b1 : gen_q;
+  assign beat_hit = fsync_foe_nat.valid && fsync_foe_hit;
+  assign beat_gen = (boundary || beat_hit) ? gen_q + 1'b1 : gen_q;
+
+  // heads take far pilots from the first sof after a hit, where the header gives P
+  assign beat_far_enable = (fsync_foe_nat.valid && fsync_foe_nat.sof) || (far_enable_q && !beat_hit);
 
   // update result
   logic result_ready;
   logic signed [FREQ_W-1:0] result_word;
+  logic signed [PHASE_W-1:0] result_coarse;
+  logic result_settled;
+  logic [FAGE_W-1:0] result_age;
   logic result_oor;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,11 +120,20 @@ module lds_foe
       update_q <= 1'b0;
       ready_q <= 1'b0;
       word_next_q <= '0;
+      coarse_q <= '0;
+      coarse_next_q <= '0;
+      settled_q <= 1'b0;
+      settled_next_q <= 1'b0;
+      age_q <= '0;
+      age_next_q <= '0;
       oor_next_q <= 1'b0;
       pending_q <= 1'b0;
       tracked_q <= 1'b0;
       track_enable_q <= 1'b0;
       track_shift_q <= '0;
+      frame_fmt_q <= FMT_QPSK;
+      frame_p_sel_q <= PSEL_32;
+      far_enable_q <= 1'b0;
       gen_q <= '0;
     end else begin
       update_q <= apply;
@@ -90,6 +141,12 @@ module lds_foe
 
       if (apply) begin
         oor_q <= oor_next_q;
+        coarse_q <= coarse_next_q;
+        settled_q <= settled_next_q;
+        age_q <= age_next_q;
+      end
+      if (fsync_foe_nat.valid) begin
+        far_enable_q <= beat_far_enable;
       end
 
       // a result that meets a restart belongs to the closed window and is dropped
@@ -98,6 +155,9 @@ module lds_foe
       end else if (result_ready) begin
         ready_q <= 1'b1;
         word_next_q <= result_word;
+        coarse_next_q <= result_coarse;
+        settled_next_q <= result_settled;
+        age_next_q <= result_age;
         oor_next_q <= result_oor;
       end
 
@@ -106,6 +166,11 @@ module lds_foe
         pending_q <= 1'b1;
       end else if (boundary && tracked_q) begin
         pending_q <= 1'b0;
+      end
+
+      if (boundary && fsync_foe_nat.sof) begin
+        frame_fmt_q   <= fsync_foe_hdr.cfg.fmt;
+        frame_p_sel_q <= fsync_foe_hdr.cfg.p_sel;
       end
 
       if (boundary) begin
@@ -141,8 +206,9 @@ module lds_foe
       .word1     (word1_q),
       .lane_phase(lane_phase3_q)
   );
-  window_t window1_q;
-  sf_hdr_t hdr_hold_q;
+  window_t  window1_q;
+  far_ctl_t far1_q;
+  sf_hdr_t  hdr_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,6 +216,7 @@ module lds_foe
         control_q[stage] <= '0;
       end
       window1_q <= '0;
+      far1_q <= '0;
     end else begin
       control_q[0].valid <= fsync_foe_nat.valid;
       control_q[0].sof <= fsync_foe_nat.sof;
@@ -163,10 +230,13 @@ module lds_foe
         control_q[stage] <= control_q[stage-1];
       end
       window1_q.head <= fsync_foe_nat.valid && fsync_foe_nat.sb_first;
-      window1_q.restart <= (boundary && !(pending_q && !tracked_q)) || (fsync_foe_nat.valid && fsync_foe_hit);
+      window1_q.restart <= (boundary && !(pending_q && !tracked_q)) || beat_hit;
       window1_q.close <= fsync_foe_nat.valid &&
           (fsync_foe_nat.beat == BEAT_W'(S_MAX / 2 - CLOSE_BEATS) ||
            fsync_foe_nat.beat == BEAT_W'(S_MAX - CLOSE_BEATS));
+      far1_q.hit <= beat_hit;
+      far1_q.enable <= beat_far_enable;
+      far1_q.p_sel <= fsync_foe_hdr.cfg.p_sel;
       window1_q.gen <= beat_gen;
     end
   end
@@ -243,147 +313,223 @@ module lds_foe
 
   assign foe_xin_hdr = out_hdr_q;
 
-  // head products
+  // pilot quarters of the head and its far pilot
+  logic [POLS-1:0][FOE_PILOTS-1:0][1:0] quarter1;
+  logic head1;
+  logic far_same1;
+  logic far_held1;
+  iq_t [POLS-1:0] far_pilot1;
+  iq_t [POLS-1:0] far_first1;
+  logic [POLS-1:0][1:0] far_strip1;
+
+  assign quarter1 = foe_quarters(foe_bits(control_q[0].sb_lfsr));
+  assign head1 = control_q[0].valid && control_q[0].sb_first;
+
+  // far pilot on the head beat itself, or held until its beat
+  logic hold_valid_q;
+  logic [BEAT_W-1:0] hold_beat_q;
+  iq_t [POLS-1:0] hold_first_q;
+  logic [POLS-1:0][1:0] hold_strip_q;
+
+  assign far_same1 = head1 && far1_q.enable && (far_offset(far1_q.p_sel) == '0);
+  assign far_held1 = hold_valid_q && control_q[0].valid && !far1_q.hit &&
+      (control_q[0].beat == hold_beat_q);
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      if (far_same1) begin
+        far_pilot1[pol] = far_sample(data1_q, far1_q.p_sel, pol);
+        far_first1[pol] = pol == 0 ? data1_q.x[0] : data1_q.y[0];
+        far_strip1[pol] = quarter1[pol][0] - quarter1[pol][FOE_PILOTS-1];
+      end else begin
+        far_pilot1[pol] = pol == 0 ? data1_q.x[0] : data1_q.y[0];
+        far_first1[pol] = hold_first_q[pol];
+        far_strip1[pol] = hold_strip_q[pol];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (far1_q.hit || head1 || far_held1) begin
+      hold_valid_q <= head1 && far1_q.enable && (far_offset(far1_q.p_sel) != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head1) begin
+      hold_beat_q <= control_q[0].beat + far_offset(far1_q.p_sel);
+      hold_first_q[0] <= data1_q.x[0];
+      hold_first_q[1] <= data1_q.y[0];
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        hold_strip_q[pol] <= quarter1[pol][0] - quarter1[pol][FOE_PILOTS-1];
+      end
+    end
+  end
+
+  // products and their strip and parity class
+  typedef enum logic [1:0] {
+    CLASS_EQ = 2'd0,
+    CLASS_A  = 2'd1,
+    CLASS_B  = 2'd2
+  } pair_class_e;
+
   prod_f_t [POLS-1:0][HEAD_PILOTS-2:0] product2_q;
   logic [POLS-1:0][HEAD_PILOTS-2:0][1:0] strip2_q;
+  pair_class_e [POLS-1:0][HEAD_PILOTS-2:0] class2_q;
+  prod_f_t [POLS-1:0] far_product2_q;
+  logic [POLS-1:0][1:0] far_strip2_q;
+  logic far2_q;
+  logic far3_q;
   window_t window2_q;
-  logic signed [FHEAD_W-1:0] head3_i_q;
-  logic signed [FHEAD_W-1:0] head3_q_q;
   window_t window3_q;
+  fhead_t [POLS-1:0] sum_eq3_q;
+  fhead_t [POLS-1:0] sum_a3_q;
+  fhead_t [POLS-1:0] sum_b3_q;
+  logic [POLS-1:0][1:0] count_a3_q;
+  logic [POLS-1:0][1:0] count_b3_q;
+  fhead_t far_sum3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window2_q <= '0;
       window3_q <= '0;
+      far2_q <= 1'b0;
+      far3_q <= 1'b0;
     end else begin
       window2_q <= window1_q;
       window3_q <= window2_q;
+      far2_q <= far_same1 || far_held1;
+      far3_q <= far2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    strip2_q <= head_strip(head_bits(control_q[0].sb_lfsr));
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
+        strip2_q[pol][n] <= quarter1[pol][n] - quarter1[pol][n+1];
+        if (quarter1[pol][n][0] == quarter1[pol][n+1][0]) begin
+          class2_q[pol][n] <= CLASS_EQ;
+        end else if (quarter1[pol][n+1][0]) begin
+          class2_q[pol][n] <= CLASS_A;
+        end else begin
+          class2_q[pol][n] <= CLASS_B;
+        end
+      end
+      far_product2_q[pol] <= full_product(far_pilot1[pol], far_first1[pol]);
+      far_strip2_q[pol]   <= far_strip1[pol];
+    end
     for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
       product2_q[0][n] <= full_product(data1_q.x[n+1], data1_q.x[n]);
       product2_q[1][n] <= full_product(data1_q.y[n+1], data1_q.y[n]);
     end
   end
 
+  // sums of one head by class
   always_ff @(posedge clk) begin
-    logic signed [FHEAD_W-1:0] sum_i;
-    logic signed [FHEAD_W-1:0] sum_q;
-    sum_i = '0;
-    sum_q = '0;
+    fhead_t far_sum;
+    far_sum = '0;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
+      fhead_t sum_eq;
+      fhead_t sum_a;
+      fhead_t sum_b;
+      logic [1:0] count_a;
+      logic [1:0] count_b;
+      prod_f_t far_term;
+      sum_eq  = '0;
+      sum_a   = '0;
+      sum_b   = '0;
+      count_a = '0;
+      count_b = '0;
       for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
         prod_f_t term;
-        term  = turn_full(product2_q[pol][n], strip2_q[pol][n]);
-        sum_i = sum_i + FHEAD_W'(term.i);
-        sum_q = sum_q + FHEAD_W'(term.q);
+        term = turn_full(product2_q[pol][n], strip2_q[pol][n]);
+        case (class2_q[pol][n])
+          CLASS_A: begin
+            sum_a.i = sum_a.i + FHEAD_W'(term.i);
+            sum_a.q = sum_a.q + FHEAD_W'(term.q);
+            count_a = count_a + 1'b1;
+          end
+          CLASS_B: begin
+            sum_b.i = sum_b.i + FHEAD_W'(term.i);
+            sum_b.q = sum_b.q + FHEAD_W'(term.q);
+            count_b = count_b + 1'b1;
+          end
+          default: begin
+            sum_eq.i = sum_eq.i + FHEAD_W'(term.i);
+            sum_eq.q = sum_eq.q + FHEAD_W'(term.q);
+          end
+        endcase
       end
+      far_term  = turn_full(far_product2_q[pol], far_strip2_q[pol]);
+      far_sum.i = far_sum.i + FHEAD_W'(far_term.i);
+      far_sum.q = far_sum.q + FHEAD_W'(far_term.q);
+      sum_eq3_q[pol]  <= sum_eq;
+      sum_a3_q[pol]   <= sum_a;
+      sum_b3_q[pol]   <= sum_b;
+      count_a3_q[pol] <= count_a;
+      count_b3_q[pol] <= count_b;
     end
-    head3_i_q <= sum_i;
-    head3_q_q <= sum_q;
+    far_sum3_q <= far_sum;
   end
 
-  // window accumulator
-  logic signed [FACC_W-1:0] acc_i_q;
-  logic signed [FACC_W-1:0] acc_q_q;
-  logic acc_heads_q;
-  logic angle_start;
+  // window and update
+  foe_beat_t share;
+  foe_window_t window;
+  logic result_valid;
   logic [GEN_W-1:0] run_gen_q;
 
-  assign angle_start = window3_q.close && acc_heads_q && !window3_q.restart;
+  always_comb begin
+    share.restart = window3_q.restart;
+    share.close = window3_q.close;
+    share.head = window3_q.head;
+    share.far_valid = far3_q;
+    share.sum_eq = sum_eq3_q;
+    share.sum_a = sum_a3_q;
+    share.sum_b = sum_b3_q;
+    share.count_a = count_a3_q;
+    share.count_b = count_b3_q;
+    share.far_sum = far_sum3_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_heads_q <= 1'b0;
-      run_gen_q   <= '0;
-    end else begin
-      if (window3_q.restart) begin
-        acc_heads_q <= window3_q.head;
-      end else if (window3_q.head) begin
-        acc_heads_q <= 1'b1;
-      end
-      if (angle_start) begin
-        run_gen_q <= window3_q.gen;
-      end
+      run_gen_q <= '0;
+    end else if (window3_q.close && !window3_q.restart) begin
+      run_gen_q <= window3_q.gen;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (window3_q.restart) begin
-      acc_i_q <= window3_q.head ? FACC_W'(head3_i_q) : '0;
-      acc_q_q <= window3_q.head ? FACC_W'(head3_q_q) : '0;
-    end else if (window3_q.head) begin
-      acc_i_q <= acc_i_q + FACC_W'(head3_i_q);
-      acc_q_q <= acc_q_q + FACC_W'(head3_q_q);
-    end
-  end
-
-  // angle of the window
-  logic angle_done;
-  logic [PHASE_W-1:0] angle;
-
-  lds_foe_angle #(
-      .IN_W      (FACC_W),
-      .ITERATIONS(20)
-  ) u_angle (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (angle_start),
-      .start_x(acc_i_q),
-      .start_y(acc_q_q),
-      .done   (angle_done),
-      .angle  (angle)
+  lds_foe_window u_window (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .share (share),
+      .window(window)
   );
 
-  // word update
-  logic update1_q;
-  logic update2_q;
-  logic acquire1_q;
-  logic signed [PHASE_W-1:0] angle1_q;
-  logic signed [DIFF_W-1:0] diff1_q;
-  logic signed [STEP_W-1:0] target2_q;
+  lds_foe_update u_update (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .window        (window),
+      .acquire       (pending_q),
+      .track         (tracked_q && track_enable_q),
+      .shift         (track_shift_q),
+      .fmt           (frame_fmt_q),
+      .p_sel         (frame_p_sel_q),
+      .word          (word_q),
+      .coarse_word   (coarse_q),
+      .settled       (settled_q),
+      .age           (age_q),
+      .result_valid  (result_valid),
+      .result_word   (result_word),
+      .result_oor    (result_oor),
+      .result_coarse (result_coarse),
+      .result_settled(result_settled),
+      .result_age    (result_age)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update1_q  <= 1'b0;
-      update2_q  <= 1'b0;
-      acquire1_q <= 1'b0;
-    end else begin
-      update1_q <= angle_done && (run_gen_q == gen_q) && (pending_q || (tracked_q && track_enable_q));
-      acquire1_q <= pending_q;
-      update2_q <= update1_q && (run_gen_q == gen_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [DIFF_W:0] rounded;
-    angle1_q <= signed'(angle);
-    diff1_q  <= DIFF_W'(signed'(angle)) - DIFF_W'(word_q);
-
-    if (track_shift_q == '0) begin
-      rounded = (DIFF_W + 1)'(diff1_q);
-    end else begin
-      rounded = ((DIFF_W + 1)'(diff1_q) + ((DIFF_W + 1)'(1) <<< (track_shift_q - 1'b1))) >>> track_shift_q;
-    end
-    target2_q <= acquire1_q ? STEP_W'(angle1_q) : STEP_W'(word_q) + STEP_W'(rounded);
-  end
-
-  assign result_ready = update2_q && (run_gen_q == gen_q);
-
-  always_comb begin
-    result_oor = 1'b1;
-    if (target2_q > STEP_W'(FREQ_LIMIT)) begin
-      result_word = FREQ_W'(FREQ_LIMIT);
-    end else if (target2_q < -STEP_W'(FREQ_LIMIT)) begin
-      result_word = -FREQ_W'(FREQ_LIMIT);
-    end else begin
-      result_word = FREQ_W'(target2_q);
-      result_oor  = 1'b0;
-    end
-  end
+  assign result_ready = result_valid && (run_gen_q == gen_q);
 
   // monitor
   always_comb begin

@@ -23,11 +23,20 @@ package lds_fsync_pkg;
   localparam int unsigned HEAD_BITS = 4 * HEAD_PILOTS;
   localparam int unsigned FIRST_BEAT = 12;
 
-  // foe head sums
+  // foe window sums
   localparam int unsigned FPROD_W = 2 * IQ_W + 1;
   localparam int unsigned FHEAD_W = FPROD_W + 2;
+  localparam int unsigned FOE_PILOTS = HEAD_PILOTS + 1;
+  localparam int unsigned FOE_BITS = 4 * FOE_PILOTS;
   // an acquisition with a large K spans up to four superframes, fewer than 4 LANES heads
-  localparam int unsigned FACC_W = FHEAD_W + LANE_W + 2;
+  localparam int unsigned FHEADS_W = LANE_W + 2;
+  localparam int unsigned FCOUNT_W = LANE_W + 4;
+  localparam int unsigned FWEIGHT_W = FCOUNT_W + 1;
+  localparam int unsigned FSUM_W = FPROD_W + LANE_W + 3;
+  localparam int unsigned FFAR_W = FPROD_W + LANE_W + 2;
+  localparam int unsigned FCOARSE_W = 2 * LANE_W + 29;
+  localparam int unsigned FAGE_W = 17;
+  localparam int unsigned FAGE_LIMIT = 1 << 16;
   localparam int signed FREQ_LIMIT = 40960;
   localparam int unsigned CLOSE_BEATS = 48;
 
@@ -52,6 +61,36 @@ package lds_fsync_pkg;
     logic signed [FPROD_W-1:0] q;
     logic signed [FPROD_W-1:0] i;
   } prod_f_t;
+
+  typedef struct packed {
+    logic signed [FHEAD_W-1:0] q;
+    logic signed [FHEAD_W-1:0] i;
+  } fhead_t;
+
+  // one beat's share of the frequency window, by parity class of its pilot pairs
+  typedef struct packed {
+    logic restart;
+    logic close;
+    logic head;
+    logic far_valid;
+    fhead_t [POLS-1:0] sum_eq;
+    fhead_t [POLS-1:0] sum_a;
+    fhead_t [POLS-1:0] sum_b;
+    logic [POLS-1:0][1:0] count_a;
+    logic [POLS-1:0][1:0] count_b;
+    fhead_t far_sum;
+  } foe_beat_t;
+
+  // closed window, weighted
+  typedef struct packed {
+    logic valid;
+    logic signed [FCOARSE_W-1:0] coarse_i;
+    logic signed [FCOARSE_W-1:0] coarse_q;
+    logic signed [FFAR_W-1:0] far_i;
+    logic signed [FFAR_W-1:0] far_q;
+    logic [FHEADS_W-1:0] heads;
+    logic [FHEADS_W-1:0] far_count;
+  } foe_window_t;
 
   function automatic coarse_t coarse(input logic signed [IQ_W-1:0] value);
     logic signed [IQ_W-COARSE_SHIFT:0] rounded;
@@ -208,6 +247,47 @@ package lds_fsync_pkg;
       bits[step] = next[0];
     end
     return bits;
+  endfunction
+
+  // head pilots and the first in-body pilot
+  function automatic logic [FOE_BITS-1:0] foe_bits(input logic [LFSR_W-1:0] state);
+    logic [  LFSR_W-1:0] next;
+    logic [FOE_BITS-1:0] bits;
+    next = state;
+    for (int unsigned step = 0; step < FOE_BITS; step++) begin
+      next = lfsr_next(next);
+      bits[step] = next[0];
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [POLS-1:0][FOE_PILOTS-1:0][1:0] foe_quarters(
+      input logic [FOE_BITS-1:0] bits);
+    logic [POLS-1:0][FOE_PILOTS-1:0][1:0] result;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned n = 0; n < FOE_PILOTS; n++) begin
+        result[pol][n] = quarter(bits[4*n+2*pol], bits[4*n+2*pol+1]);
+      end
+    end
+    return result;
+  endfunction
+
+  // smallest head count of a window whose refined word is used, ceil(P^2 / G)
+  function automatic logic [7:0] foe_gate_heads(input logic acquire, input fmt_e fmt,
+                                                input p_sel_e p_sel);
+    logic [2:0][7:0] heads;
+    if (!acquire) begin
+      heads = {8'd16, 8'd4, 8'd1};
+    end else if (fmt == FMT_QPSK) begin
+      heads = {8'd205, 8'd52, 8'd13};
+    end else begin
+      heads = {8'd26, 8'd7, 8'd2};
+    end
+    case (p_sel)
+      PSEL_64:  return heads[1];
+      PSEL_128: return heads[2];
+      default:  return heads[0];
+    endcase
   endfunction
 
   // quarter turns that strip the products of pilots n and n+1, index [pol][n]

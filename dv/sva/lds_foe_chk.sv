@@ -13,12 +13,22 @@ module lds_foe_chk
     input logic [PHASE_W-1:0] phase1,
     input logic signed [FREQ_W-1:0] word1,
     input logic [LANES-1:0][PHASE_W-1:0] lane_phase,
-    input logic angle_busy,
-    input logic window_restart,
-    input logic window_head,
+    input logic combine_busy,
+    input logic coarse_busy,
+    input logic far_busy,
+    input logic update_busy,
+    input logic window_copy,
+    input logic result_valid,
+    input logic window_add,
+    input logic [FHEADS_W-1:0] window_heads,
+    input logic [FHEADS_W-1:0] window_far,
+    input logic [POLS-1:0][FCOUNT_W-1:0] window_count_a,
+    input logic [POLS-1:0][FCOUNT_W-1:0] window_count_b,
     input logic signed [FREQ_W-1:0] result_word,
     input head_tap_t tap
 );
+
+  localparam int unsigned RESULT_DELAY = 33;
 
   logic [2:0] warm_q;
   logic valid1_q;
@@ -78,25 +88,31 @@ module lds_foe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(result_word > FREQ_W'(FREQ_LIMIT) || result_word < -FREQ_W'(FREQ_LIMIT)));
 
-  // the angle of a window finishes before the next boundary
-  assert property (@(posedge clk) disable iff (!rst_n) !(boundary && angle_busy));
-
-  assert property (@(posedge clk) disable iff (!rst_n) !(tap.valid && !tap.sb_first));
-
-  // the window accumulator holds fewer than 4 LANES heads, which its width assumes
-  logic [LANE_W+2:0] window_heads_q;
+  // the estimate of a window is ready before the next boundary, a fixed time after its copy
+  logic [RESULT_DELAY:1] copy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_heads_q <= '0;
-    end else if (window_restart) begin
-      window_heads_q <= (LANE_W + 3)'(window_head);
-    end else if (window_head && window_heads_q != '1) begin
-      window_heads_q <= window_heads_q + 1'b1;
+      copy_q <= '0;
+    end else begin
+      copy_q <= {copy_q[RESULT_DELAY-1:1], window_copy};
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) window_heads_q < (LANE_W + 3)'(4 * LANES));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(boundary && (combine_busy || coarse_busy || far_busy || update_busy)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_valid && !copy_q[RESULT_DELAY]));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(tap.valid && !tap.sb_first));
+
+  // window counts within the widths of the sums, fewer than 4 LANES heads
+  assert property (@(posedge clk) disable iff (!rst_n) !(window_add && window_heads == '1));
+  assert property (@(posedge clk) disable iff (!rst_n) window_far <= window_heads);
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_count
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (FCOUNT_W + 1)'(window_count_a[pol]) + (FCOUNT_W + 1)'(window_count_b[pol]) <=
+          (FCOUNT_W + 1)'(3 * (FCOUNT_W + 1)'(window_heads)));
+  end
 
 endmodule
 
@@ -112,9 +128,17 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .phase1        (phase1_q),
     .word1         (word1_q),
     .lane_phase    (lane_phase3_q),
-    .angle_busy    (u_angle.busy_q),
-    .window_restart(window3_q.restart),
-    .window_head   (window3_q.head),
+    .combine_busy  (u_window.combine_q != '0),
+    .coarse_busy   (u_update.u_coarse_angle.busy_q),
+    .far_busy      (u_update.u_far_angle.busy_q),
+    .update_busy   (u_update.valid_q != '0),
+    .window_copy   (u_window.copy),
+    .result_valid  (u_update.result_valid),
+    .window_add    (u_window.share.head && !u_window.share.restart),
+    .window_heads  (u_window.heads_q),
+    .window_far    (u_window.far_count_q),
+    .window_count_a(u_window.count_a_q),
+    .window_count_b(u_window.count_b_q),
     .result_word   (result_word),
     .tap           (foe_pll_tap)
 );

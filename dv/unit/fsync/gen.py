@@ -242,35 +242,99 @@ def derotate(data, phase, word):
     return out
 
 
+ACQUIRE_GATE = {0: 80, 1: 640, 2: 640}
+TRACK_GATE = 1024
+
+
+def pilot_quarters(state):
+    """Quarters [pol][n] of head pilots 0 to 3 and of the far pilot (n = 4)."""
+    bits, _ = lfsr_bits(state, 20)
+    return [[quarter(bits[4 * n + 2 * pol], bits[4 * n + 2 * pol + 1]) for n in range(5)] for pol in range(2)]
+
+
+def refine(reference, far_angle, p):
+    shift = p.bit_length() - 1
+    return reference + rnd(signed(far_angle - (reference << shift), 20), shift)
+
+
 class Foe:
     def __init__(self):
         self.word = 0
+        self.coarse = 0
+        self.ready_flag = False
+        self.age = 0
         self.phase = 0
         self.oor = False
         self.pending = False
         self.tracked = False
         self.track = 0
         self.shift = 0
-        self.acc = 0j
-        self.heads = False
+        self.frame_cfg = None
+        self.far_enabled = False
+        self.held = None
         self.ready = None
         self.updates = 0
+        self.clear()
 
-    def head_sum(self, beat):
-        q = head_quarters(beat["sb_lfsr"])
-        z = 0j
+    def clear(self):
+        self.sums = {name: [0j, 0j] for name in ("eq", "a", "b")}
+        self.counts = {name: [0, 0] for name in ("a", "b")}
+        self.heads = 0
+        self.far_sum = 0j
+        self.far = 0
+
+    def add_head(self, beat):
+        q = pilot_quarters(beat["sb_lfsr"])
         for pol in range(2):
             for n in range(3):
                 r1, r0 = beat["data"][pol][n + 1], beat["data"][pol][n]
-                z += r1 * np.conj(r0) * (1j ** ((q[pol][n] - q[pol][n + 1]) % 4))
-        return complex(round(z.real), round(z.imag))
+                u = r1 * np.conj(r0) * (1j ** ((q[pol][n] - q[pol][n + 1]) % 4))
+                u = complex(round(u.real), round(u.imag))
+                odd, odd_next = q[pol][n] % 2, q[pol][n + 1] % 2
+                name = "eq" if odd == odd_next else ("a" if odd_next else "b")
+                self.sums[name][pol] += u
+                if name != "eq":
+                    self.counts[name][pol] += 1
+        self.heads += 1
+        return q
+
+    def add_far(self, first, far, q):
+        for pol in range(2):
+            u = far[pol] * np.conj(first[pol]) * (1j ** ((q[pol][0] - q[pol][4]) % 4))
+            self.far_sum += complex(round(u.real), round(u.imag))
+        self.far += 1
+
+    def result(self):
+        zc = 0j
+        for pol in range(2):
+            na, nb = self.counts["a"][pol], self.counts["b"][pol]
+            zc += (na + nb + 1) * self.sums["eq"][pol] + 2 * nb * self.sums["a"][pol] + 2 * na * self.sums["b"][pol]
+        coarse_angle = signed(cordic(int(zc.real), int(zc.imag)), 20)
+        far_angle = signed(cordic(int(self.far_sum.real), int(self.far_sum.imag)), 20)
+        p = p_len(self.frame_cfg) if self.far else 0
+        if self.pending:
+            ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
+            word, oor = clamp(refine(coarse_angle, far_angle, p) if ready else coarse_angle)
+            return True, word, oor, coarse_angle, ready, 0
+        if self.tracked and self.track:
+            gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
+            p = p_len(self.frame_cfg)
+            coarse = self.coarse + rnd(signed(coarse_angle - self.coarse, 21), self.shift)
+            age = min(self.age + 1, 1 << 16)
+            steady = ((1 << (self.shift + 1)) - 1) * self.heads * gain >= p * p
+            ready = steady and (self.ready_flag or age >= 1 << (self.shift + 1))
+            refined = ready and self.far > 0 and self.heads * TRACK_GATE >= p * p
+            target = refine(coarse, far_angle, p) if refined else coarse_angle
+            word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
+            return False, word, oor, coarse, ready, age
+        return None
 
     def step(self, beat):
         boundary = beat["beat"] == 0
         word = self.word
         delta = 0
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            _, new, oor = self.ready
+            _, new, oor, self.coarse, self.ready_flag, self.age = self.ready
             delta = new - self.word
             word = new
             self.oor = oor
@@ -290,26 +354,35 @@ class Foe:
         if beat["hit"]:
             self.pending = True
             self.tracked = False
+            self.far_enabled = False
+            self.held = None
         if boundary:
             self.tracked = beat["sof"]
             self.track = beat["cfg"]["foe_track"] if beat["sof"] else 0
             self.shift = beat["cfg"]["foe_shift"] if beat["sof"] else 0
+        if beat["sof"]:
+            self.frame_cfg = beat["cfg"]
+            self.far_enabled = True
+
         # window
         if (boundary and not keep) or beat["hit"]:
-            self.acc = 0j
-            self.heads = False
+            self.clear()
         close = beat["beat"] in (S_MAX // 2 - CLOSE_BEATS, S_MAX - CLOSE_BEATS)
         if close and self.heads:
-            angle = signed(cordic(int(self.acc.real), int(self.acc.imag)), 20)
-            if self.pending:
-                self.ready = (True,) + clamp(angle)
-            elif self.tracked and self.track:
-                self.ready = (False,) + clamp(self.word + rnd(angle - self.word, self.shift))
-            else:
-                self.ready = None
+            self.ready = self.result()
+        if self.held is not None and beat["beat"] == self.held[0]:
+            self.add_far(self.held[1], [beat["data"][0][0], beat["data"][1][0]], self.held[2])
+            self.held = None
         if beat["sb_first"]:
-            self.acc += self.head_sum(beat)
-            self.heads = True
+            q = self.add_head(beat)
+            self.held = None
+            if self.far_enabled:
+                p = p_len(self.frame_cfg)
+                first = [beat["data"][0][0], beat["data"][1][0]]
+                if p < LANES:
+                    self.add_far(first, [beat["data"][0][p], beat["data"][1][p]], q)
+                else:
+                    self.held = (beat["beat"] + p // LANES, first, q)
         return out, tap, delta
 
     def abandon(self):

@@ -1,0 +1,211 @@
+module lds_foe_update
+  import lds_pkg::*;
+  import lds_fsync_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  foe_window_t               window,
+    input  logic                      acquire,
+    input  logic                      track,
+    input  logic        [        3:0] shift,
+    input  fmt_e                      fmt,
+    input  p_sel_e                    p_sel,
+    input  logic signed [ FREQ_W-1:0] word,
+    input  logic signed [PHASE_W-1:0] coarse_word,
+    input  logic                      settled,
+    input  logic        [ FAGE_W-1:0] age,
+    output logic                      result_valid,
+    output logic signed [ FREQ_W-1:0] result_word,
+    output logic                      result_oor,
+    output logic signed [PHASE_W-1:0] result_coarse,
+    output logic                      result_settled,
+    output logic        [ FAGE_W-1:0] result_age
+);
+
+  localparam int unsigned STAGES = 6;
+  localparam int unsigned DIFF_W = PHASE_W + 1;
+  localparam int unsigned STEP_W = PHASE_W + 2;
+  localparam int unsigned P_SHIFT_MIN = 5;
+
+  function automatic logic signed [DIFF_W-1:0] round_shift(input logic signed [DIFF_W-1:0] value,
+                                                           input logic [3:0] amount);
+    logic signed [DIFF_W:0] wide;
+    wide = (DIFF_W + 1)'(value);
+    if (amount != '0) begin
+      wide = (wide + ((DIFF_W + 1)'(1) <<< (amount - 1'b1))) >>> amount;
+    end
+    return DIFF_W'(wide);
+  endfunction
+
+  // angles of both sums, in parallel
+  logic coarse_done;
+  logic far_done;
+  logic [PHASE_W-1:0] coarse_angle;
+  logic [PHASE_W-1:0] far_angle;
+
+  lds_foe_angle #(
+      .IN_W      (FCOARSE_W),
+      .ITERATIONS(20)
+  ) u_coarse_angle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (window.valid),
+      .start_x(window.coarse_i),
+      .start_y(window.coarse_q),
+      .done   (coarse_done),
+      .angle  (coarse_angle)
+  );
+
+  lds_foe_angle #(
+      .IN_W      (FFAR_W),
+      .ITERATIONS(20)
+  ) u_far_angle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (window.valid),
+      .start_x(window.far_i),
+      .start_y(window.far_q),
+      .done   (far_done),
+      .angle  (far_angle)
+  );
+
+  // stage control
+  logic [STAGES:1] valid_q;
+  logic [STAGES:1] acquire_q;
+  logic [STAGES:1][3:0] shift_q;
+  logic [STAGES:1][1:0] p_shift_q;
+  logic [STAGES:1][FAGE_W-1:0] age_q;
+  logic [STAGES:2] settled_q;
+  logic [STAGES:2] gate_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-1:1], coarse_done && far_done && (acquire || track)};
+    end
+  end
+
+  // gates on the window and on the settling of c
+  logic [31:0] acquire_heads;
+  logic [31:0] steady_heads;
+  logic acquire_gate1_q;
+  logic heads_gate1_q;
+  logic steady1_q;
+  logic aged;
+
+  assign acquire_heads = 32'(foe_gate_heads(1'b1, fmt, p_sel));
+  assign steady_heads  = (32'(window.heads) << (5'(shift) + 5'd1)) - 32'(window.heads);
+  assign aged          = 32'(age_q[1]) >= (32'(1) << (5'(shift_q[1]) + 5'd1));
+
+  always_ff @(posedge clk) begin
+    acquire_q[1] <= acquire;
+    shift_q[1] <= shift;
+    p_shift_q[1] <= p_sel;
+    acquire_gate1_q <= (window.far_count != '0) && (32'(window.heads) >= acquire_heads);
+    heads_gate1_q <= (window.far_count != '0) && (32'(window.heads) >= 32'(foe_gate_heads(
+        1'b0, fmt, p_sel
+    )));
+    steady1_q <= steady_heads >= acquire_heads;
+    if (acquire) begin
+      age_q[1] <= '0;
+    end else if (age != FAGE_W'(FAGE_LIMIT)) begin
+      age_q[1] <= age + 1'b1;
+    end else begin
+      age_q[1] <= age;
+    end
+
+    if (acquire_q[1]) begin
+      settled_q[2] <= acquire_gate1_q;
+      gate_q[2] <= acquire_gate1_q;
+    end else begin
+      settled_q[2] <= steady1_q && (settled || aged);
+      gate_q[2] <= steady1_q && (settled || aged) && heads_gate1_q;
+    end
+
+    for (int unsigned stage = 2; stage <= STAGES; stage++) begin
+      acquire_q[stage] <= acquire_q[stage-1];
+      shift_q[stage] <= shift_q[stage-1];
+      p_shift_q[stage] <= p_shift_q[stage-1];
+      age_q[stage] <= age_q[stage-1];
+    end
+    for (int unsigned stage = 3; stage <= STAGES; stage++) begin
+      settled_q[stage] <= settled_q[stage-1];
+      gate_q[stage] <= gate_q[stage-1];
+    end
+  end
+
+  // coarse word
+  logic signed [PHASE_W-1:0] angle_q[1:4];
+  logic signed [PHASE_W-1:0] far_angle_q[1:2];
+  logic signed [DIFF_W-1:0] coarse_diff1_q;
+  logic signed [PHASE_W-1:0] coarse2_q;
+
+  always_ff @(posedge clk) begin
+    angle_q[1] <= signed'(coarse_angle);
+    for (int unsigned stage = 2; stage <= 4; stage++) begin
+      angle_q[stage] <= angle_q[stage-1];
+    end
+    far_angle_q[1] <= signed'(far_angle);
+    far_angle_q[2] <= far_angle_q[1];
+    coarse_diff1_q <= DIFF_W'(signed'(coarse_angle)) - DIFF_W'(coarse_word);
+
+    // the step lies between the old word and the angle, which are both 20-bit values
+    if (acquire_q[1]) begin
+      coarse2_q <= angle_q[1];
+    end else begin
+      coarse2_q <= PHASE_W'(DIFF_W'(coarse_word) + round_shift(coarse_diff1_q, shift_q[1]));
+    end
+  end
+
+  // refinement around the coarse word
+  logic [PHASE_W-1:0] far_diff3_q;
+  logic signed [PHASE_W-1:0] coarse_q[3:STAGES];
+  logic signed [DIFF_W-1:0] refined4_q;
+
+  always_ff @(posedge clk) begin
+    far_diff3_q <= far_angle_q[2] - (coarse2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
+    coarse_q[3] <= coarse2_q;
+    for (int unsigned stage = 4; stage <= STAGES; stage++) begin
+      coarse_q[stage] <= coarse_q[stage-1];
+    end
+    refined4_q <= DIFF_W'(coarse_q[3]) + round_shift(
+        DIFF_W'(signed'(far_diff3_q)), 4'(P_SHIFT_MIN + 32'(p_shift_q[3]))
+    );
+  end
+
+  // word
+  logic signed [DIFF_W-1:0] target;
+  logic signed [DIFF_W-1:0] target5_q;
+  logic signed [DIFF_W-1:0] word_diff5_q;
+  logic signed [STEP_W-1:0] word6_q;
+
+  assign target = gate_q[4] ? refined4_q : DIFF_W'(angle_q[4]);
+
+  always_ff @(posedge clk) begin
+    target5_q <= target;
+    word_diff5_q <= target - DIFF_W'(word);
+    if (acquire_q[5]) begin
+      word6_q <= STEP_W'(target5_q);
+    end else begin
+      word6_q <= STEP_W'(word) + STEP_W'(round_shift(word_diff5_q, shift_q[5]));
+    end
+  end
+
+  always_comb begin
+    result_valid   = valid_q[STAGES];
+    result_coarse  = coarse_q[STAGES];
+    result_settled = settled_q[STAGES];
+    result_age     = age_q[STAGES];
+    result_oor     = 1'b1;
+    if (word6_q > STEP_W'(FREQ_LIMIT)) begin
+      result_word = FREQ_W'(FREQ_LIMIT);
+    end else if (word6_q < -STEP_W'(FREQ_LIMIT)) begin
+      result_word = -FREQ_W'(FREQ_LIMIT);
+    end else begin
+      result_word = FREQ_W'(word6_q);
+      result_oor  = 1'b0;
+    end
+  end
+
+endmodule
