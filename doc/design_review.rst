@@ -178,3 +178,58 @@ The changed rules of frame sync, the frequency estimate and the erasure of the f
      - low
      - Reacquired means that a superframe leaves that is not wholly erased. Erasures inside it by a head check or lds_slip are normal operation. The start event is given with RV2.
      - ``dv/top/top_directed8`` key ``clean_from_beat``, ``test_directed_recovery``
+
+Frequency estimate review
+-------------------------
+
+The coarse frequency estimate was found to be biased by transmitter imbalance and skew, and its rule was changed (the lds_foe chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and the rows after it are the review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FE1
+     - 10 % and -8 % gain imbalance, noiseless, 0 Hz, LANES = 8: the head products of mixed pilot parity carry a fixed angle error that depends only on the pilot pattern, so the acquisition word is off by up to 4917 words (SEED 24826) and tracking converges to a window error of the same size. Skew adds an error of the same order.
+     - high
+     - The coarse sum is balanced by pilot parity, which removes the imbalance error exactly, and a lag-P product with the first in-body pilot refines the word around a separate coarse word where a gate shows that the alias is safe.
+     - ``test_coarse_word_is_exact_under_imbalance``, ``test_unbalanced_sum_fails_by_thousands_of_words``, ``test_refined_word_removes_skew_error``, ``dv/unit/fsync`` (every beat and word against the reference)
+   * - FR1
+     - lds_foe sees the configuration only in ``fsync_foe_hdr``, which is loaded with sof. The beats between a hit and the first sof have no known P or format, so the far pilot lane and the gates of the first acquisition were undefined (LANES = 128, 110 heads, refined with the P of an old header).
+     - high
+     - Far products are taken only from the first sof after a hit, with P from that header, and the format and P of an update come from the header of the superframe that ends. Without far products no refinement is used. The lds_fsync interface is unchanged.
+     - ``test_first_window_has_no_far_products``, ``dv/unit/fsync`` case ``loss`` (reacquisition against the reference). No case commits P while unlocked.
+   * - FR2
+     - The tracking gate judged the reference c by one window: just after an acquisition of twelve QPSK heads (LANES = 8, P = 64), or always with SHIFT = 0 (LANES = 128, P = 128), c is one noisy window and the refined target can be an alias 800 or 400 MHz away.
+     - high
+     - A flag R marks c as settled: set at acquisition by the acquisition gate, kept while the steady state of c, about 2^(SHIFT+1) - 1 windows, passes that gate, and set after 2^(SHIFT+1) tracked updates. The tracking refinement needs R.
+     - ``test_tracking_refinement_waits_for_a_settled_coarse_word``, ``test_tracking_refinement_is_off_with_an_unaveraged_coarse_word``, ``dv/unit/fsync`` case ``hunt_qpsk``. No RTL run at SHIFT = 0.
+   * - FR3
+     - 2.6 GHz at P = 64: the clamped c is 12288 words below the true word, refine(c) picks the alias 36864, w leaves the limit and ``out_of_range`` is cleared.
+     - medium
+     - c is a 20-bit word that is not limited, so the refined target follows the true offset and every update limits w.
+     - ``test_offset_beyond_the_capture_range_stays_limited`` (P = 32, 64, 128, plus and minus 2.6 GHz), ``dv/unit/fsync`` case ``clamp``
+   * - FR4
+     - Zp is not balanced by parity, so the refined word keeps a constant bias from transmitter imbalance, up to the mixed-pair angle divided by P (521 words at P = 64 for 10 % gain imbalance).
+     - low
+     - Not balanced, because that doubles the window sums. The bias and its bound are stated, and the measured bias is 163 words or less.
+     - ``test_refined_word_bias_under_imbalance_is_bounded``, the estimate error table of the lds_foe chapter
+   * - FR5
+     - At LANES = 8 with P = 128 the acquisition gate needs 26 heads, which a verify crossing one boundary (K = 5 to 12) does not reach.
+     - low
+     - The chapter says two boundaries (K >= 13).
+     - ``test_acquisition_gate_at_p128_needs_two_boundaries``
+   * - FA1
+     - The alias interval of refine() was given as "within 2^19/P" but is half open.
+     - low
+     - Stated as [-2^19/P, 2^19/P).
+     - ``test_refinement_holds_within_the_alias_limit``
+   * - FA2
+     - The update pulse could be read to include the rule that changes nothing, the CORDIC latency was not tied to a configuration, and the format of an update had no source.
+     - low
+     - The pulse is for the acquisition and tracking rules. The angles are two sequential units started together, and the format comes with P from the header.
+     - ``dv/unit/fsync`` (the word of every head tap and sof against the reference). No test checks the update pulse, and the lds_cordic instance table does not list the two lds_foe units.
