@@ -98,14 +98,14 @@ Because a noiseless even-even or odd-odd product turns by the carrier alone for 
 
 ``Zc = sum_pol ((Na + Nb + 1) Zeq + 2 Nb Za + 2 Na Zb)``
 
-has no angle error from imbalance. The counts and sums are those of each polarization. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. It is 163 words or less in the runs of the Results section (10 % and -8 % gain imbalance), and its bound for a window whose far pairs all fall into one mixed class is 521 words at P = 64.
+has no angle error from imbalance. The counts and sums are those of each polarization. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. With 10 % and -8 % gain imbalance it is 163 words or less in the runs of the Estimate error section, and 521 words at P = 64 for a window whose far pairs all fall into one mixed class.
 
 Window
 ~~~~~~
 
 The sums Zeq, Za, Zb and Zp, the counts Na, Nb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
 
-A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so there J = H - 1.
+A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
 
 The widths below follow from H < 4 LANES. Each component of a product is at most 2^19 in magnitude, and a polarization has at most 3 H < 12 LANES lag-1 products in a window. The weighted sum of one polarization is at most 2^19 n^2 for n lag-1 products, so each component of Zc is below 2^20 (12 LANES)^2 < 2^28 LANES^2.
 
