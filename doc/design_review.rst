@@ -207,7 +207,7 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
      - The tracking gate judged the reference c by one window: just after an acquisition of twelve QPSK heads (LANES = 8, P = 64), or always with SHIFT = 0 (LANES = 128, P = 128), c is one noisy window and the refined target can be an alias 800 or 400 MHz away.
      - high
      - A flag R marks c as settled: set at acquisition by the acquisition gate, kept while the steady state of c, about 2^(SHIFT+1) - 1 windows, passes that gate, and set after 2^(SHIFT+1) tracked updates. The tracking refinement needs R.
-     - ``test_tracking_refinement_waits_for_a_settled_coarse_word``, ``test_tracking_refinement_is_off_with_an_unaveraged_coarse_word``, ``dv/unit/fsync`` case ``hunt_qpsk``. No RTL run at SHIFT = 0.
+     - ``test_tracking_refinement_waits_for_a_settled_coarse_word``, ``test_tracking_refinement_is_off_with_an_unaveraged_coarse_word``, ``dv/unit/fsync`` cases ``hunt_qpsk`` (R not set) and ``track_off`` (SHIFT = 0, LANES = 8). The LANES = 128 case was run on the model only.
    * - FR3
      - 2.6 GHz at P = 64: the clamped c is 12288 words below the true word, refine(c) picks the alias 36864, w leaves the limit and ``out_of_range`` is cleared.
      - medium
