@@ -1,7 +1,7 @@
 lds_foe
 =======
 
-lds_foe estimates the carrier frequency offset from the pilot heads of the aligned stream and turns every symbol back by the phase that the offset has accumulated. The estimate is an 18-bit frequency word w in units of 2^-20 turn per symbol, limited to the capture range of plus or minus 40960 (2 GHz at 51.2 GBd). It changes only at superframe boundaries, and the phase of every symbol is exact modular arithmetic on 20 bits across beats and gaps.
+lds_foe estimates the carrier frequency offset from the pilot heads of the aligned stream and turns every symbol back by the phase that the offset has accumulated. The estimate is an 18-bit frequency word w in units of 2^-20 turn per symbol, limited to the capture range of plus or minus 40960 (2 GHz at 51.2 GBd). It combines a coarse estimate from the lag-1 products of the heads, balanced so that transmitter I/Q imbalance does not bias it, with a finer one from the lag-P product of every head with the first in-body pilot of its sub-block. It changes only at superframe boundaries, and the phase of every symbol is exact modular arithmetic on 20 bits across beats and gaps.
 
 Unlike lds_fsync, lds_foe runs every cycle. A beat on ``fsync_foe_nat`` in cycle t leaves on ``foe_xin_nat`` in cycle t + 7, together with ``foe_xin_abandon`` and, for a sof beat, ``foe_xin_hdr``.
 
@@ -60,30 +60,138 @@ which is ``R(-phi)`` applied to (x, y) with the table's quantized phase.
 Frequency estimate
 ------------------
 
-The estimate uses the raw, not de-rotated, heads. For every valid beat with ``sb_first``, the 16 head bits are derived from ``sb_lfsr`` as in the lds_fsync chapter, and the quarter indices k_n of pilots n = 0 to 3 follow from them per polarization. With the full 10-bit head samples r_n,
+The estimate uses the raw, not de-rotated, heads and the first in-body pilot of every sub-block, called the far pilot, at symbol P of the sub-block. For every valid beat with ``sb_first`` the 16 head bits and the four bits of the far pilot are derived from ``sb_lfsr``. The far pilot takes steps 17 and 18 for I and Q of X and steps 19 and 20 for Y, continuing the head numbering of the lds_fsync chapter. The quarter indices k_0 to k_3 of the head and k_F of the far pilot follow per polarization, and T is the quarter turn of that chapter. A pilot is even when k is 0 or 2 (bI = bQ) and odd when k is 1 or 3.
 
-``Zf = sum_(n=0..2) sum_pol T_((k_n - k_(n+1)) mod 4)(r_(n+1) r_n*)``,
+Head products
+~~~~~~~~~~~~~
 
-where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)`` and T is the quarter turn of the lds_fsync chapter. Zf fits in 23 bits.
+For the full 10-bit head samples r_n of a polarization the stripped lag-1 product of pilots n and n + 1 (n = 0 to 2) is
 
-A window accumulator A_acc adds Zf of every head. It is cleared by a beat with ``fsync_foe_hit``, and by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat, before that beat's own head is added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the sum holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so it holds fewer than 4 LANES heads of at most 2^22 each, and A_acc holds 25 + log2(LANES) bits and never overflows. The bound checker asserts the head count.
+``u_n = T_((k_n - k_(n+1)) mod 4)(r_(n+1) r_n*)``,
 
-A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the accumulator is copied, without that beat's own head, and the angle of the copy is computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. The angle A (20 bits, taken as two's complement) is computed with the arithmetic of the lds_cordic chapter, with IN_W = 25 + log2(LANES) and N = 20 micro-rotations, one per cycle in a sequential unit.
+where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)``. Each polarization has three sums, and u_n is added to exactly one sum of its own polarization:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pilot n
+     - Pilot n + 1
+     - Sum
+   * - even
+     - even
+     - Zeq
+   * - odd
+     - odd
+     - Zeq
+   * - even
+     - odd
+     - Za
+   * - odd
+     - even
+     - Zb
+
+Na and Nb count the products added to Za and Zb of the polarization, and H counts the heads added to the window.
+
+The far product of a polarization is ``T_((k_0 - k_F) mod 4)(r_F r_0*)``, with r_0 the pilot 0 sample of the head and r_F the far pilot sample. Far products are taken only from the first valid sof beat after a hit onwards, and P is then that of ``fsync_foe_hdr``, which is loaded with every sof. The heads between a hit and the first sof after it add no far product, because lds_foe does not know the configuration of those beats. The far pilot is lane ``P mod LANES`` of the valid beat whose ``beat`` is the head beat plus ``P / LANES`` (the head beat itself when P < LANES). At LANES = 8 it is lane 0 of the fourth, eighth or sixteenth beat after the head for P = 32, 64 and 128. At LANES = 128 it is lane 32 or 64 of the head beat for P = 32 and 64, and lane 0 of the next beat for P = 128. The far products of both polarizations are added to the complex sum Zp in the beat that carries the far pilot, and J counts the heads whose far products were added. Pilot 0 and k_0, k_F of a head are held from the head beat to its far beat. A sub-block is longer than P, so at most one head is held, and the next head replaces it. A hit discards a held head, so a far product is only added to the window that holds its head. An acquisition ends at the boundary that ends the superframe of the first sof, and a tracking window is one superframe, so Zp never mixes two values of P.
+
+Because a noiseless even-even or odd-odd product turns by the carrier alone for any transmitter imbalance, and Za and Zb products turn by equal and opposite errors, the coarse sum
+
+``Zc = sum_pol ((Na + Nb + 1) Zeq + 2 Nb Za + 2 Na Zb)``
+
+has no angle error from imbalance. The counts and sums are those of each polarization. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. With 10 % and -8 % gain imbalance it is 163 words or less in the runs of the Estimate error section, and 521 words at P = 64 for a window whose far pairs all fall into one mixed class.
+
+Window
+~~~~~~
+
+The sums Zeq, Za, Zb and Zp, the counts Na, Nb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
+
+A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
+
+The widths below follow from H < 4 LANES. Each component of a product is at most 2^19 in magnitude, and a polarization has at most 3 H < 12 LANES lag-1 products in a window. The weighted sum of one polarization is at most 2^19 n^2 for n lag-1 products, so each component of Zc is below 2^20 (12 LANES)^2 < 2^28 LANES^2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Width (bits)
+     - LANES = 8
+     - LANES = 128
+   * - Zeq, Za, Zb (each component, signed)
+     - 24 + log2(LANES)
+     - 27
+     - 31
+   * - Na, Nb (unsigned)
+     - 4 + log2(LANES)
+     - 7
+     - 11
+   * - H, J (unsigned)
+     - 2 + log2(LANES)
+     - 5
+     - 9
+   * - Zp (each component, signed)
+     - 23 + log2(LANES)
+     - 26
+     - 30
+   * - Zc (each component, signed)
+     - 29 + 2 log2(LANES)
+     - 35
+     - 43
+
+Angles and refinement
+~~~~~~~~~~~~~~~~~~~~~
+
+The coarse angle A_c is the angle of the copied Zc (IN_W = 29 + 2 log2(LANES)), and the far angle F is the angle of the copied Zp (IN_W = 23 + log2(LANES)). Both use the arithmetic of the lds_cordic chapter with N = 20 micro-rotations, in two sequential units of one micro-rotation per cycle that start together, and are taken as 20-bit two's complement values. A_c is in words. F is the phase turned over P symbols, modulo 2^20.
+
+For a reference word v, on 21 bits,
+
+``refine(v) = v + rnd(wrap(F - (v << log2 P), 20), log2 P)``,
+
+which is the word nearest to v whose phase over P symbols is F. rnd adds half and shifts right arithmetically, and wrap keeps the low 20 bits as two's complement. refine(v) is the true word f when f - v lies in the half-open interval [-2^19/P, 2^19/P) (16384, 8192 and 4096 words for P = 32, 64 and 128), and otherwise it is off by a multiple of 2^20/P.
 
 Word updates
 ------------
 
-A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. At every boundary beat, with A from the latest copy made since the last boundary or hit:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, and an age count of the tracked updates since the last acquisition, saturated at 2^16. All reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- if an acquisition is pending and a copy with at least one head exists, ``w = clamp(A)``,
-- else, if the superframe that ends was tracked, its header has FOE.TRACK set, and a copy with at least one head exists, ``w = clamp(w + rnd(A - w, SHIFT))`` with SHIFT from the same header,
-- else w is unchanged.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = A_c``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(A_c))`` when R is set, else ``w = clamp(A_c)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1`` and ``1024 H >= P^2``, else ``T = A_c``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
+- **Otherwise** c, w, R and the age are unchanged.
 
-An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the word twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. At LANES = 8 under the impairment set the second word was still 2,000 to 3,000 words (100 to 150 MHz) from the true offset in the directed cases, and the PLL integrators of the second superframe, seeded from the lanes of the erased one, must take up that error. Tracking then follows at the rate set by SHIFT.
+The step of c lies between the old c and A_c, so c stays a 20-bit value. The smallest head counts for which the gates pass are:
 
-``clamp(v)`` limits v to -40960 to 40960, and ``out_of_range`` is set by an update that limits its value and cleared by an update that does not. The difference A - w is formed on 21 bits. The new word is the word of the boundary beat itself.
+.. list-table::
+   :header-rows: 1
 
-The update is prepared between the close beat and the boundary. From the close beat at the input to the new word being ready takes 27 cycles (3 for the head pipeline, 21 for the angle and 3 for the update). A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle is being computed when a boundary arrives.
+   * - P
+     - ``H G >= P^2``, QPSK
+     - ``H G >= P^2``, 16-QAM and 64-QAM
+     - ``1024 H >= P^2``
+   * - 32
+     - 13
+     - 2
+     - 1
+   * - 64
+     - 52
+     - 7
+     - 4
+   * - 128
+     - 205
+     - 26
+     - 16
+
+A refinement is only as good as its reference, which must lie within the alias limit. In acquisition the reference is the coarse angle of one window of H heads, whose noise falls with H and rises at low SNR, hence G. In tracking the reference is c, an exponential average whose noise at steady state is that of about (2^(SHIFT+1) - 1) windows. R is kept while that steady state passes the acquisition gate, and a reference that failed the gate at acquisition becomes usable after 2^(SHIFT+1) tracked updates, when less than 2 % of the acquisition noise power remains. The tracking gate on 1024 H is a margin for the transmitter skew error of the coarse sum, which does not average out. With SHIFT = 0, c is the coarse angle of each window and R follows the acquisition gate of that window.
+
+Some consequences of the gates:
+
+- At LANES = 8 with P = 128 the tracking gate never opens, because a tracking window holds 7 or 8 heads, so w follows the coarse path. The acquisition gate opens there only for 16-QAM and 64-QAM windows of at least 26 heads, which needs the verify to cross two boundaries (K >= 13).
+- At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition.
+- Beyond the capture range c follows the true offset, so T does too, and every update limits w and sets ``out_of_range``.
+
+An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
+
+``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
+
+The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse sum, 21 for the two angles, and 7 for the update of c, the refinement and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H for each polarization, that J <= H and that H < 4 LANES.
 
 Header and tap
 --------------
@@ -95,7 +203,58 @@ For a sof beat, ``foe_xin_hdr`` is ``fsync_foe_hdr`` with ``foe_delta`` set to t
 Status
 ------
 
-``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which an update rule applied. The word and out_of_range reset to 0.
+``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which the acquisition or the tracking rule applied. The word and out_of_range reset to 0.
+
+Estimate error
+--------------
+
+The table gives the error of the words in the bit-accurate model against the carrier frequency of their window (offset and tone, without the laser walk), as rms / maximum in words, at S = 512 and P = 64. The first and second words are those of the acquisition. The tracked window is the estimate of one tracked window refined around the true word, which is the value that tracking settles on. The previous sum is the unbalanced sum of all lag-1 products of the same windows, without a refinement. The full transmitter set is 10 % and -8 % gain imbalance, 5 and -3 degrees of phase imbalance and a skew of 0.1T and 0.2T. The channel rows add 1 MHz linewidth and the 140 MHz tone at 35 kHz, at offsets of 0 and plus or minus 1 GHz. Seeds are SEED 32767 and further seeds from a fixed generator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES, channel
+     - Runs
+     - First word, previous / new
+     - Second word, previous / new
+     - Tracked window, previous / new
+   * - 8, gain imbalance only, 16-QAM, noiseless, 0 Hz
+     - 8
+     - 2527 / 4917, 0 / 0
+     - 2479 / 3668, 94 / 163
+     - 2752 / 4341, 94 / 163
+   * - 8, full transmitter set, 16-QAM, noiseless, 0 Hz
+     - 16
+     - 3366 / 8355, 3073 / 7923
+     - 3175 / 6468, 118 / 227
+     - 3078 / 6718, 119 / 304
+   * - 8, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 24
+     - 5014 / 10717, 4518 / 8475
+     - 3877 / 7929, 148 / 324
+     - 3804 / 7906, 175 / 446
+   * - 8, full transmitter set and channel, QPSK, 10.4 dB
+     - 24
+     - 8339 / 15455, 9011 / 16940
+     - 5459 / 10315, 4405 / 10352
+     - 6184 / 17387, 235 / 602
+   * - 128, gain imbalance only, 16-QAM, noiseless, 0 Hz
+     - 2
+     - 641 / 906, 0 / 0
+     - 725 / 1022, 22 / 23
+     - 831 / 1168, 22 / 23
+   * - 128, full transmitter set, 16-QAM, noiseless, 0 Hz
+     - 4
+     - 878 / 1184, 598 / 1080
+     - 872 / 1014, 25 / 32
+     - 1352 / 1753, 38 / 50
+   * - 128, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 6
+     - 816 / 1549, 774 / 1473
+     - 699 / 1378, 99 / 125
+     - 1216 / 1773, 72 / 78
+
+The rows were measured with ``dv/model/foe_bias.py``, for example ``python3 dv/model/foe_bias.py --lanes 8 --seeds 4 --superframes 8 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the third row. The first word has no far products and keeps the skew error of the coarse sum, but its superframe is erased. At LANES = 8 in QPSK the second word is not refined, because twelve heads fail the QPSK gate, and its error is the noise of twelve heads. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). The seeds are few, so the maxima are sample maxima and not bounds.
 
 Verification
 ------------
@@ -109,13 +268,23 @@ The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LA
      - Final word
      - True offset (words)
    * - ``edge_plus``
-     - 40389
+     - 40819
      - 40922
    * - ``edge_minus``
-     - -40350
+     - -40816
      - -40741
    * - ``clamp`` (2.6 GHz)
      - 40960, out of range
      - 53248
 
-The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word and the angle budget.
+The estimate rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_foe.py``:
+
+- With transmitter gain and phase imbalance alone, noiseless and at 0 Hz, the coarse word is exactly 0 at several SEED values and both LANES, while the unbalanced sum of the same windows is off by up to 4917 words (SEED 24826, LANES = 8).
+- The refined word under the same imbalance stays within the bound of the far-pair bias, and under the full transmitter set a tracked window is within 400 words where its coarse angle is more than 1000 words off.
+- refine() holds over the half-open alias interval of every P and selects the neighbouring alias just outside it, and the gates pass at the head counts of the table above.
+- A worked window (one head, both parities, a far pilot) matches sums computed by hand, and random windows match an independent sum in complex arithmetic.
+- The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
+- Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
+- In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
+
+The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result and the update budget.
