@@ -139,8 +139,11 @@ def run(beats, cfg, lanes, s_max, commits=()):
         if u == beats.shape[0] and lane != 0:
             break
 
+        # a commit still pending when the lock is lost applies at once, as any commit while unlocked
+        arrived = []
         while commits and commits[0][0] <= u:
-            pending_cfg = commits.pop(0)[1]
+            arrived.append(commits.pop(0)[1])
+        for pending_cfg in ([pending_cfg] if pending_cfg is not None else []) + arrived:
             if state != LOCK:
                 if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
                                                                                    active.p_sel):
