@@ -94,6 +94,20 @@ module lds_bps_lane
 
   typedef logic signed [PROD_W-1:0] prod_t;
 
+  // shift-add product with a constant, the digits fold away at elaboration
+  function automatic prod_t times(input logic signed [PQ_W-1:0] value, input csd_t digits);
+    prod_t result;
+    result = '0;
+    for (int position = 0; position < CSD_W; position++) begin
+      if (digits.plus[position]) begin
+        result = result + (prod_t'(value) <<< position);
+      end
+      if (digits.minus[position]) begin
+        result = result - (prod_t'(value) <<< position);
+      end
+    end
+    return result;
+  endfunction
 
   // input register, with a local copy of the mode to keep the wide fanout off the global command
   pq_t pq_s1;
@@ -112,27 +126,32 @@ module lds_bps_lane
     end
   end
 
-  // test rotations, shared between +phi and -phi
+  // test rotations
   z_t [PHASES-1:0] test_i_s2;
   z_t [PHASES-1:0] test_q_s2;
 
-  always_ff @(posedge clk) begin
-    if (ctl_lane_cmd.test_en) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        coef_t c;
-        prod_t cos_i;
-        prod_t cos_q;
-        prod_t sin_i;
-        prod_t sin_q;
-        c = SLOT_COEF[shift_s1][slot];
-        cos_i = prod_t'(pq_s1.p.i) * prod_t'(signed'({1'b0, c.cos_value}));
-        cos_q = prod_t'(pq_s1.p.q) * prod_t'(signed'({1'b0, c.cos_value}));
-        sin_i = prod_t'(pq_s1.q.i) * prod_t'(signed'({1'b0, c.sin_value}));
-        sin_q = prod_t'(pq_s1.q.q) * prod_t'(signed'({1'b0, c.sin_value}));
-        test_i_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_i) + MAC_W'(sin_i));
-        test_q_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_q) + MAC_W'(sin_q));
-        test_i_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_i) - MAC_W'(sin_i));
-        test_q_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_q) - MAC_W'(sin_q));
+  // Every slot forms the constant products of each of its phase sets and the mode picks one. Phases
+  // +phi and -phi of a slot share cos(phi) p' and sin(phi) q'. The 16-phase narrow set is the first
+  // half of the 32-phase wide set, so it needs no products of its own.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    prod_t [SHIFTS-1:0] cos_i;
+    prod_t [SHIFTS-1:0] cos_q;
+    prod_t [SHIFTS-1:0] sin_i;
+    prod_t [SHIFTS-1:0] sin_q;
+
+    for (genvar shift = 0; shift < SHIFTS; shift++) begin : g_shift
+      assign cos_i[shift] = times(pq_s1.p.i, SLOT_CSD[shift][slot].cos_digits);
+      assign cos_q[shift] = times(pq_s1.p.q, SLOT_CSD[shift][slot].cos_digits);
+      assign sin_i[shift] = times(pq_s1.q.i, SLOT_CSD[shift][slot].sin_digits);
+      assign sin_q[shift] = times(pq_s1.q.q, SLOT_CSD[shift][slot].sin_digits);
+    end
+
+    always_ff @(posedge clk) begin
+      if (ctl_lane_cmd.test_en) begin
+        test_i_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_i[shift_s1]) + MAC_W'(sin_i[shift_s1]));
+        test_q_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_q[shift_s1]) + MAC_W'(sin_q[shift_s1]));
+        test_i_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_i[shift_s1]) - MAC_W'(sin_i[shift_s1]));
+        test_q_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_q[shift_s1]) - MAC_W'(sin_q[shift_s1]));
       end
     end
   end

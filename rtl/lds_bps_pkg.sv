@@ -136,6 +136,52 @@ package lds_bps_pkg;
   endfunction
 
   localparam slot_coef_t [SHIFTS-1:0] SLOT_COEF = slot_table();
+
+  // canonical signed digits of a test coefficient, one position above its top bit
+  localparam int unsigned CSD_W = COEF_W + 1;
+
+  typedef struct packed {
+    logic [CSD_W-1:0] plus;
+    logic [CSD_W-1:0] minus;
+  } csd_t;
+
+  typedef struct packed {
+    csd_t cos_digits;
+    csd_t sin_digits;
+  } coef_csd_t;
+
+  typedef coef_csd_t [SLOTS-1:0] slot_csd_t;
+
+  function automatic csd_t csd(input logic [COEF_W-1:0] value);
+    csd_t digits;
+    logic [CSD_W:0] rest;
+    digits = '0;
+    rest   = (CSD_W + 1)'(value);
+    for (int position = 0; position < CSD_W; position++) begin
+      if (rest[1:0] == 2'b11) begin
+        digits.minus[position] = 1'b1;
+        rest = rest + 1'b1;
+      end else if (rest[0]) begin
+        digits.plus[position] = 1'b1;
+        rest = rest - 1'b1;
+      end
+      rest = rest >> 1;
+    end
+    return digits;
+  endfunction
+
+  function automatic slot_csd_t [SHIFTS-1:0] slot_csd_table();
+    slot_csd_t [SHIFTS-1:0] table_value;
+    for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        table_value[shift][slot].cos_digits = csd(SLOT_COEF[shift][slot].cos_value);
+        table_value[shift][slot].sin_digits = csd(SLOT_COEF[shift][slot].sin_value);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam slot_csd_t [SHIFTS-1:0] SLOT_CSD = slot_csd_table();
   localparam coef_table_t COEF_TABLE = coef_table();
 
   function automatic logic [1:0] phase_shift(input logic b16, input logic narrow);
