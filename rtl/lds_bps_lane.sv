@@ -10,68 +10,100 @@ module lds_bps_lane
 
   /*verilator no_inline_module*/
 
+  typedef logic signed [TEST_W-1:0] test_t;
   typedef logic signed [Z_W-1:0] z_t;
-  typedef logic [DIST_W-1:0] err_t;
+  typedef logic [ERR_W-1:0] err_t;
+  typedef logic [DIST_W-1:0] dist_t;
   typedef logic [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    test_t q;
+    test_t i;
+  } test_cplx_t;
+
+  typedef struct packed {
+    test_cplx_t q;
+    test_cplx_t p;
+  } test_pq_t;
 
   localparam int unsigned PROD_W = PQ_W + COEF_W + 1;
   localparam int unsigned MAC_W = PROD_W + 1;
-  localparam int unsigned GRID_TOP = 6;
-  localparam int unsigned N_W = Z_W + 3;
-  localparam int unsigned NEAR_W = 11;
-  localparam int unsigned SQ_W = 2 * DIST_W + 1;
+  localparam int unsigned TEST_PROD_W = TEST_W + TEST_COEF_W;
+  localparam int unsigned TEST_MAC_W = TEST_PROD_W + 1;
+  localparam int unsigned ERR_SHIFT = TEST_FRAC - ERR_FRAC;
+  localparam int unsigned SQ_W = 2 * ERR_W + 1;
+  localparam int unsigned DIST_SHIFT = 2 * ERR_FRAC - DIST_FRAC;
   localparam logic signed [MAC_W-1:0] MAC_HI = MAC_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [MAC_W-1:0] MAC_LO = -MAC_W'(2 ** (PQ_W - 1));
   localparam logic signed [PQ_W-1:0] PQ_HI = PQ_W'(2 ** (PQ_W - 1) - 1);
   localparam logic signed [PQ_W-1:0] PQ_LO = -PQ_W'(2 ** (PQ_W - 1));
+  localparam logic signed [PQ_W:0] TEST_HI = (PQ_W + 1)'(2 ** (TEST_W - 1) - 1);
+  localparam logic signed [PQ_W:0] TEST_LO = -(PQ_W + 1)'(2 ** (TEST_W - 1));
+  localparam logic signed [TEST_MAC_W-1:0] TEST_ROUND = TEST_MAC_W'(1 << (TEST_COEF_FRAC - 1));
+  localparam logic [SQ_W-1:0] DIST_ROUND = (DIST_SHIFT > 0) ? SQ_W'(1 << (DIST_SHIFT - 1)) : '0;
 
-  // slicer error in sixteenths of the grid unit, clipped to 31. z is first scaled to the coarsest
-  // grid so that every shift is constant, and past the outer decision only the distance to the
-  // outer level matters, so a saturated copy of z gives the same clipped result.
-  function automatic err_t err_mag(input z_t z, input fmt_e fmt);
-    logic signed [N_W-1:0] scaled;
-    logic [NEAR_W-1:0] limit;
-    logic signed [NEAR_W-1:0] near;
-    logic [NEAR_W-1:0] size;
-    logic signed [NEAR_W:0] excess;
-    logic [GRID_TOP:0] inner;
-    logic [GRID_TOP:0] magnitude;
-    logic [GRID_TOP:0] rounded;
+  // one component on the test grid, rounded and saturated
+  function automatic test_t test_value(input logic signed [PQ_W-1:0] value, input fmt_e fmt);
+    logic signed [PQ_W:0] rounded;
     case (fmt)
-      FMT_QAM16: begin
-        scaled = N_W'(z) <<< 1;
-        limit  = NEAR_W'(3 << GRID_TOP);
-      end
-      FMT_QAM64: begin
-        scaled = N_W'(z) <<< 2;
-        limit  = NEAR_W'(7 << GRID_TOP);
-      end
-      default: begin
-        scaled = N_W'(z);
-        limit  = NEAR_W'(1 << GRID_TOP);
-      end
+      FMT_QPSK:  rounded = ((PQ_W + 1)'(value) + (PQ_W + 1)'(2)) >>> 2;
+      FMT_QAM16: rounded = ((PQ_W + 1)'(value) + (PQ_W + 1)'(1)) >>> 1;
+      default:   rounded = (PQ_W + 1)'(value);
     endcase
-    if (!scaled[N_W-1] && |scaled[N_W-2:NEAR_W-1]) begin
-      near = {1'b0, {(NEAR_W - 1) {1'b1}}};
-    end else if (scaled[N_W-1] && !(&scaled[N_W-2:NEAR_W-1])) begin
-      near = {1'b1, {(NEAR_W - 1) {1'b0}}};
-    end else begin
-      near = scaled[NEAR_W-1:0];
+    if (rounded > TEST_HI) begin
+      return TEST_HI[TEST_W-1:0];
+    end else if (rounded < TEST_LO) begin
+      return TEST_LO[TEST_W-1:0];
     end
-    size = near[NEAR_W-1] ? NEAR_W'(-near) : NEAR_W'(near);
-    excess = signed'({1'b0, size}) - signed'({1'b0, limit});
-    inner = scaled[GRID_TOP] ? {1'b0, scaled[GRID_TOP-1:0]} : (GRID_TOP + 1)'(1 << GRID_TOP) - {1'b0, scaled[GRID_TOP-1:0]};
-    if (!excess[NEAR_W] && |excess[NEAR_W-1:GRID_TOP]) begin
-      magnitude = |excess[NEAR_W-1:GRID_TOP+1] ? '1 : excess[GRID_TOP:0];
-    end else begin
-      magnitude = inner;
-    end
-    rounded = (magnitude >> (GRID_TOP - ERR_FRAC)) + (GRID_TOP + 1)'(magnitude[GRID_TOP-ERR_FRAC-1]);
-    return (rounded > (GRID_TOP + 1)'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
+    return rounded[TEST_W-1:0];
   endfunction
 
-  function automatic logic signed [Z_W-1:0] round_z(input logic signed [MAC_W-1:0] acc);
-    return Z_W'((acc + MAC_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
+  function automatic test_pq_t test_input(input pq_t value, input fmt_e fmt);
+    test_pq_t result;
+    result.p.i = test_value(value.p.i, fmt);
+    result.p.q = test_value(value.p.q, fmt);
+    result.q.i = test_value(value.q.i, fmt);
+    result.q.q = test_value(value.q.q, fmt);
+    return result;
+  endfunction
+
+  // shift-add product with a constant, the digits fold away at elaboration
+  function automatic logic signed [TEST_PROD_W-1:0] times(input test_t value, input csd_t digits);
+    logic signed [TEST_PROD_W-1:0] result;
+    result = '0;
+    for (int position = 0; position < CSD_W; position++) begin
+      if (digits.plus[position]) begin
+        result = result + (TEST_PROD_W'(value) <<< position);
+      end
+      if (digits.minus[position]) begin
+        result = result - (TEST_PROD_W'(value) <<< position);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic z_t round_z(input logic signed [TEST_MAC_W-1:0] acc);
+    return Z_W'((acc + TEST_ROUND) >>> TEST_COEF_FRAC);
+  endfunction
+
+  // slicer error on the test grid, rounded to ERR_FRAC fraction bits and clipped
+  function automatic err_t err_mag(input z_t z, input fmt_e fmt);
+    logic signed [Z_W:0] level;
+    logic signed [Z_W:0] limit;
+    logic signed [Z_W+1:0] diff;
+    logic [Z_W+1:0] size;
+    logic [Z_W+1:0] rounded;
+    limit = (Z_W + 1)'(outer_level(fmt) << TEST_FRAC);
+    level = (Z_W + 1)'(signed'({z[Z_W-1:TEST_FRAC+1], 1'b1, TEST_FRAC'(0)}));
+    if (level > limit) begin
+      level = limit;
+    end else if (level < -limit) begin
+      level = -limit;
+    end
+    diff = (Z_W + 2)'(z) - (Z_W + 2)'(level);
+    size = diff[Z_W+1] ? (Z_W + 2)'(-diff) : (Z_W + 2)'(diff);
+    rounded = (ERR_SHIFT > 0) ? (size + (Z_W + 2)'(1 << ERR_SHIFT >> 1)) >> ERR_SHIFT : size;
+    return (rounded > (Z_W + 2)'((1 << ERR_W) - 1)) ? '1 : err_t'(rounded);
   endfunction
 
   function automatic logic signed [PQ_W-1:0] sat_pq(input logic signed [MAC_W-1:0] acc);
@@ -92,25 +124,9 @@ module lds_bps_lane
     return result;
   endfunction
 
-  typedef logic signed [PROD_W-1:0] prod_t;
-
-  // shift-add product with a constant, the digits fold away at elaboration
-  function automatic prod_t times(input logic signed [PQ_W-1:0] value, input csd_t digits);
-    prod_t result;
-    result = '0;
-    for (int position = 0; position < CSD_W; position++) begin
-      if (digits.plus[position]) begin
-        result = result + (prod_t'(value) <<< position);
-      end
-      if (digits.minus[position]) begin
-        result = result - (prod_t'(value) <<< position);
-      end
-    end
-    return result;
-  endfunction
-
-  // input register, with a local copy of the mode to keep the wide fanout off the global command
+  // input register
   pq_t pq_s1;
+  test_pq_t test_s1;
   logic [1:0] shift_s1;
   fmt_e fmt_s1;
   fmt_e fmt_s2;
@@ -118,6 +134,7 @@ module lds_bps_lane
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.load_en) begin
       pq_s1 <= pll_lane_pq;
+      test_s1 <= test_input(pll_lane_pq, ctl_lane_cmd.load_fmt);
       shift_s1 <= ctl_lane_cmd.load_shift;
       fmt_s1 <= ctl_lane_cmd.load_fmt;
     end
@@ -134,24 +151,32 @@ module lds_bps_lane
   // +phi and -phi of a slot share cos(phi) p' and sin(phi) q'. The 16-phase narrow set is the first
   // half of the 32-phase wide set, so it needs no products of its own.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    prod_t [SHIFTS-1:0] cos_i;
-    prod_t [SHIFTS-1:0] cos_q;
-    prod_t [SHIFTS-1:0] sin_i;
-    prod_t [SHIFTS-1:0] sin_q;
+    logic signed [SHIFTS-1:0][TEST_PROD_W-1:0] cos_i;
+    logic signed [SHIFTS-1:0][TEST_PROD_W-1:0] cos_q;
+    logic signed [SHIFTS-1:0][TEST_PROD_W-1:0] sin_i;
+    logic signed [SHIFTS-1:0][TEST_PROD_W-1:0] sin_q;
 
     for (genvar shift = 0; shift < SHIFTS; shift++) begin : g_shift
-      assign cos_i[shift] = times(pq_s1.p.i, SLOT_CSD[shift][slot].cos_digits);
-      assign cos_q[shift] = times(pq_s1.p.q, SLOT_CSD[shift][slot].cos_digits);
-      assign sin_i[shift] = times(pq_s1.q.i, SLOT_CSD[shift][slot].sin_digits);
-      assign sin_q[shift] = times(pq_s1.q.q, SLOT_CSD[shift][slot].sin_digits);
+      assign cos_i[shift] = times(test_s1.p.i, SLOT_CSD[shift][slot].cos_digits);
+      assign cos_q[shift] = times(test_s1.p.q, SLOT_CSD[shift][slot].cos_digits);
+      assign sin_i[shift] = times(test_s1.q.i, SLOT_CSD[shift][slot].sin_digits);
+      assign sin_q[shift] = times(test_s1.q.q, SLOT_CSD[shift][slot].sin_digits);
     end
 
     always_ff @(posedge clk) begin
       if (ctl_lane_cmd.test_en) begin
-        test_i_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_i[shift_s1]) + MAC_W'(sin_i[shift_s1]));
-        test_q_s2[SLOTS+slot]   <= round_z(MAC_W'(cos_q[shift_s1]) + MAC_W'(sin_q[shift_s1]));
-        test_i_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_i[shift_s1]) - MAC_W'(sin_i[shift_s1]));
-        test_q_s2[SLOTS-1-slot] <= round_z(MAC_W'(cos_q[shift_s1]) - MAC_W'(sin_q[shift_s1]));
+        test_i_s2[SLOTS+slot] <= round_z(
+            TEST_MAC_W'(signed'(cos_i[shift_s1])) + TEST_MAC_W'(signed'(sin_i[shift_s1]))
+        );
+        test_q_s2[SLOTS+slot] <= round_z(
+            TEST_MAC_W'(signed'(cos_q[shift_s1])) + TEST_MAC_W'(signed'(sin_q[shift_s1]))
+        );
+        test_i_s2[SLOTS-1-slot] <= round_z(
+            TEST_MAC_W'(signed'(cos_i[shift_s1])) - TEST_MAC_W'(signed'(sin_i[shift_s1]))
+        );
+        test_q_s2[SLOTS-1-slot] <= round_z(
+            TEST_MAC_W'(signed'(cos_q[shift_s1])) - TEST_MAC_W'(signed'(sin_q[shift_s1]))
+        );
       end
     end
   end
@@ -170,7 +195,7 @@ module lds_bps_lane
   end
 
   // quantized distance
-  err_t [PHASES-1:0] dist_s4;
+  dist_t [PHASES-1:0] dist_s4;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.dist_en) begin
@@ -178,15 +203,15 @@ module lds_bps_lane
         logic [SQ_W-1:0] square;
         logic [SQ_W-1:0] rounded;
         square  = SQ_W'(err_i_s3[b]) * SQ_W'(err_i_s3[b]) + SQ_W'(err_q_s3[b]) * SQ_W'(err_q_s3[b]);
-        rounded = (square + SQ_W'(8)) >> 4;
-        dist_s4[b] <= (rounded > SQ_W'(DIST_MAX)) ? err_t'(DIST_MAX) : err_t'(rounded);
+        rounded = (square + DIST_ROUND) >> DIST_SHIFT;
+        dist_s4[b] <= (rounded > SQ_W'(DIST_MAX)) ? dist_t'(DIST_MAX) : dist_t'(rounded);
       end
     end
   end
 
   // window ram, one row of distances per symbol
-  err_t [PHASES-1:0] drop_rdata;
-  err_t [PHASES-1:0] drop_s4;
+  dist_t [PHASES-1:0] drop_rdata;
+  dist_t [PHASES-1:0] drop_s4;
 
   lds_ram_1r1w #(
       .DEPTH(M_MAX),

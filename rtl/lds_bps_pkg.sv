@@ -8,13 +8,21 @@ package lds_bps_pkg;
   localparam int unsigned M_MAX = 48;
   localparam int unsigned HALF_W = 5;
   localparam int unsigned ROW_W = $clog2(M_MAX);
-  localparam int unsigned DIST_W = 5;
-  localparam int unsigned DIST_MAX = (1 << DIST_W) - 1;
-  localparam int unsigned SUM_W = 11;
   localparam int unsigned COEF_W = 11;
   localparam int unsigned COEF_FRAC = 10;
-  localparam int unsigned Z_W = 13;
+
+  // test arithmetic, grid unit 2^TEST_FRAC
+  localparam int unsigned TEST_FRAC = 4;
+  localparam int unsigned TEST_W = 9;
+  localparam int unsigned TEST_COEF_FRAC = 8;
+  localparam int unsigned TEST_COEF_W = TEST_COEF_FRAC + 1;
+  localparam int unsigned Z_W = TEST_W + 1;
   localparam int unsigned ERR_FRAC = 4;
+  localparam int unsigned ERR_W = 5;
+  localparam int unsigned DIST_FRAC = 4;
+  localparam int unsigned DIST_W = 6;
+  localparam int unsigned DIST_MAX = (1 << DIST_W) - 1;
+  localparam int unsigned SUM_W = $clog2(M_MAX * DIST_MAX + 1);
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned DELAY_MAX = M_MAX / 2 - 8;
   localparam int unsigned DELAY_TAP_W = $clog2(DELAY_MAX + 1);
@@ -110,36 +118,14 @@ package lds_bps_pkg;
   endfunction
 
   localparam int unsigned SHIFTS = 3;
+  localparam int unsigned CSD_W = TEST_COEF_W + 1;
 
-  typedef coef_t [SLOTS-1:0] slot_coef_t;
-  typedef coef_t [(1 << INDEX_W)-1:0] coef_table_t;
+  typedef struct packed {
+    logic [TEST_COEF_W-1:0] cos_value;
+    logic [TEST_COEF_W-1:0] sin_value;
+  } test_coef_t;
 
-  // slot i tests the magnitude (2 i + 1) 2^shift pi/256, zero where unused
-  function automatic slot_coef_t [SHIFTS-1:0] slot_table();
-    slot_coef_t [SHIFTS-1:0] table_value;
-    for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        int unsigned index;
-        index = (2 * slot + 1) << shift;
-        table_value[shift][slot] = (index < (1 << INDEX_W)) ? coef(INDEX_W'(index)) : '0;
-      end
-    end
-    return table_value;
-  endfunction
-
-  function automatic coef_table_t coef_table();
-    coef_table_t table_value;
-    for (int unsigned index = 0; index < (1 << INDEX_W); index++) begin
-      table_value[index] = coef(INDEX_W'(index));
-    end
-    return table_value;
-  endfunction
-
-  localparam slot_coef_t [SHIFTS-1:0] SLOT_COEF = slot_table();
-
-  // canonical signed digits of a test coefficient, one position above its top bit
-  localparam int unsigned CSD_W = COEF_W + 1;
-
+  // canonical signed digits, one position more than the value
   typedef struct packed {
     logic [CSD_W-1:0] plus;
     logic [CSD_W-1:0] minus;
@@ -151,8 +137,21 @@ package lds_bps_pkg;
   } coef_csd_t;
 
   typedef coef_csd_t [SLOTS-1:0] slot_csd_t;
+  typedef coef_t [(1 << INDEX_W)-1:0] coef_table_t;
 
-  function automatic csd_t csd(input logic [COEF_W-1:0] value);
+  // test coefficients are the table values rounded to TEST_COEF_FRAC fraction bits
+  function automatic test_coef_t test_coef(input logic [INDEX_W-1:0] index);
+    coef_t full;
+    test_coef_t result;
+    full = coef(index);
+    result.cos_value = TEST_COEF_W'((COEF_W'(1 << (COEF_FRAC - TEST_COEF_FRAC - 1)) + full.cos_value)
+                                    >> (COEF_FRAC - TEST_COEF_FRAC));
+    result.sin_value = TEST_COEF_W'((COEF_W'(1 << (COEF_FRAC - TEST_COEF_FRAC - 1)) + full.sin_value)
+                                    >> (COEF_FRAC - TEST_COEF_FRAC));
+    return result;
+  endfunction
+
+  function automatic csd_t csd(input logic [TEST_COEF_W-1:0] value);
     csd_t digits;
     logic [CSD_W:0] rest;
     digits = '0;
@@ -170,13 +169,26 @@ package lds_bps_pkg;
     return digits;
   endfunction
 
+  // slot i tests the magnitude (2 i + 1) 2^shift pi/256, zero where unused
   function automatic slot_csd_t [SHIFTS-1:0] slot_csd_table();
     slot_csd_t [SHIFTS-1:0] table_value;
     for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        table_value[shift][slot].cos_digits = csd(SLOT_COEF[shift][slot].cos_value);
-        table_value[shift][slot].sin_digits = csd(SLOT_COEF[shift][slot].sin_value);
+        int unsigned index;
+        test_coef_t  value;
+        index = (2 * slot + 1) << shift;
+        value = (index < (1 << INDEX_W)) ? test_coef(INDEX_W'(index)) : '0;
+        table_value[shift][slot].cos_digits = csd(value.cos_value);
+        table_value[shift][slot].sin_digits = csd(value.sin_value);
       end
+    end
+    return table_value;
+  endfunction
+
+  function automatic coef_table_t coef_table();
+    coef_table_t table_value;
+    for (int unsigned index = 0; index < (1 << INDEX_W); index++) begin
+      table_value[index] = coef(INDEX_W'(index));
     end
     return table_value;
   endfunction

@@ -1,15 +1,40 @@
+from dataclasses import dataclass, replace
+
 import numpy as np
 
-from .fixed import GRID_SHIFT, PQ_W, rnd, round_half_up, sat, slicer
+from .fixed import BITS_PER_DIM, GRID_SHIFT, PQ_W, rnd, round_half_up, sat
+
+
+@dataclass(frozen=True)
+class Widths:
+    """Arithmetic of the test phases. None in test_frac keeps p' and q' at full input resolution."""
+    test_frac: int | None = 4
+    test_w: int | None = 9
+    coef_frac: int = 8
+    err_frac: int = 4
+    err_w: int = 5
+    dist_frac: int = 4
+    dist_w: int = 6
+
+    def copy(self, **changes):
+        return replace(self, **changes)
+
+    def sum_w(self, m_max=48):
+        return int(m_max * ((1 << self.dist_w) - 1)).bit_length()
+
+
+WIDTHS = Widths()
 
 _K = np.arange(64)
 COS_COEF = round_half_up(1024 * np.cos(_K * np.pi / 256))
 SIN_COEF = round_half_up(1024 * np.sin(_K * np.pi / 256))
 
 
-def coefficients(k):
+def coefficients(k, frac=10):
+    """COS(k) and SIN(k), rounded from 10 to frac fraction bits for the tests."""
     k = np.asarray(k, dtype=np.int64)
-    return COS_COEF[np.abs(k)], np.sign(k) * SIN_COEF[np.abs(k)]
+    cos_k, sin_k = rnd(COS_COEF[np.abs(k)], 10 - frac), rnd(SIN_COEF[np.abs(k)], 10 - frac)
+    return cos_k, np.sign(k) * sin_k
 
 
 def test_phases(b16, narrow):
@@ -30,14 +55,29 @@ def quarter_turn(p, q, turns):
     return out_p, out_q
 
 
-def distances(p, q, k, fmt):
+def test_input(x, fmt, widths=WIDTHS):
+    """p' or q' as the test rotations see it, with its own grid shift."""
     g = GRID_SHIFT[fmt]
-    cos_k, sin_k = coefficients(k)
+    if widths.test_frac is None:
+        return np.asarray(x, dtype=np.int64), g
+    x = rnd(x, g - widths.test_frac)
+    if widths.test_w is not None:
+        x = sat(x, widths.test_w)
+    return x, widths.test_frac
+
+
+def distances(p, q, k, fmt, widths=WIDTHS):
+    p, g = test_input(p, fmt, widths)
+    q, _ = test_input(q, fmt, widths)
+    cos_k, sin_k = coefficients(k, widths.coef_frac)
     cos_k = cos_k.reshape((-1,) + (1,) * p.ndim)
     sin_k = sin_k.reshape((-1,) + (1,) * p.ndim)
-    z = rnd(cos_k * p + sin_k * q, 10)
-    a = np.minimum(31, rnd(np.abs(z - slicer(z, fmt)), g - 4))
-    return np.minimum(31, rnd(a[..., 0] ** 2 + a[..., 1] ** 2, 4))
+    z = rnd(cos_k * p + sin_k * q, widths.coef_frac)
+    limit = ((1 << BITS_PER_DIM[fmt]) - 1) << g
+    d = np.clip((2 * (z >> (g + 1)) + 1) << g, -limit, limit)
+    a = np.minimum((1 << widths.err_w) - 1, rnd(np.abs(z - d), g - widths.err_frac))
+    square = a[..., 0] ** 2 + a[..., 1] ** 2
+    return np.minimum((1 << widths.dist_w) - 1, rnd(square, 2 * widths.err_frac - widths.dist_frac))
 
 
 def window_sums(d, m):
@@ -49,11 +89,11 @@ def window_sums(d, m):
     return padded[..., high + 1] - padded[..., low]
 
 
-def run(p, q, cfg):
+def run(p, q, cfg, widths=WIDTHS):
     """p, q: (..., S, 2) lane pairs of one superframe, S along the symbol axis; returns p'', q'' and the decisions."""
     k = test_phases(cfg.bps_b16, cfg.bps_narrow)
     count = k.size
-    d = distances(p, q, k, cfg.fmt)
+    d = distances(p, q, k, cfg.fmt, widths)
     sums = window_sums(d, cfg.bps_m)
     best = np.argmin(sums, axis=0)
 

@@ -14,6 +14,12 @@ PQ_W = 12
 M_MAX = 48
 HALF_SPLIT = 8
 
+TEST_FRAC = 4
+TEST_W = 9
+ERR_MAX = 31
+DIST_SHIFT = 4
+DIST_MAX = 63
+
 GRID = {0: 6, 1: 5, 2: 4}
 BITS = {0: 1, 1: 2, 2: 3}
 
@@ -53,16 +59,25 @@ def slicer(z, fmt):
     return np.clip(d, -lim, lim)
 
 
+def test_grid(x, fmt):
+    """p' or q' on the test grid of 16 steps per grid unit, saturated to 9 bits."""
+    return sat(rnd(x, GRID[fmt] - TEST_FRAC), TEST_W)
+
+
 def distances(p, q, fmt, phases, narrow):
     """p, q: int arrays (S, 2) of (I, Q). Returns (phases, S) distances."""
-    g = GRID[fmt]
+    tp = test_grid(p, fmt)
+    tq = test_grid(q, fmt)
+    lim = ((1 << BITS[fmt]) - 1) << TEST_FRAC
     out = np.zeros((phases, p.shape[0]), dtype=np.int64)
     for b in range(phases):
         c, s = coef(phase_index(b, phases, narrow))
-        z = rnd(c * p + s * q, 10)
-        e = np.abs(z - slicer(z, fmt))
-        a = np.minimum(31, rnd(e, g - 4))
-        out[b] = np.minimum(31, rnd(a[:, 0] ** 2 + a[:, 1] ** 2, 4))
+        c8 = rnd(c, 2)
+        s8 = -rnd(-s, 2) if s < 0 else rnd(s, 2)
+        z = rnd(c8 * tp + s8 * tq, 8)
+        d = np.clip(((z >> (TEST_FRAC + 1)) * 2 + 1) << TEST_FRAC, -lim, lim)
+        a = np.minimum(ERR_MAX, np.abs(z - d))
+        out[b] = np.minimum(DIST_MAX, rnd(a[:, 0] ** 2 + a[:, 1] ** 2, DIST_SHIFT))
     return out
 
 
