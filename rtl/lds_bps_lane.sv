@@ -30,6 +30,8 @@ module lds_bps_lane
   localparam int unsigned MAC_W = PROD_W + 1;
   localparam int unsigned TEST_PROD_W = TEST_W + TEST_COEF_W;
   localparam int unsigned TEST_MAC_W = TEST_PROD_W + 1;
+  localparam int unsigned QPSK_DROP = grid_shift(FMT_QPSK) - TEST_FRAC;
+  localparam int unsigned QAM16_DROP = grid_shift(FMT_QAM16) - TEST_FRAC;
   localparam int unsigned ERR_SHIFT = TEST_FRAC - ERR_FRAC;
   localparam int unsigned SQ_W = 2 * ERR_W + 1;
   localparam int unsigned DIST_SHIFT = 2 * ERR_FRAC - DIST_FRAC;
@@ -46,8 +48,8 @@ module lds_bps_lane
   function automatic test_t test_value(input logic signed [PQ_W-1:0] value, input fmt_e fmt);
     logic signed [PQ_W:0] rounded;
     case (fmt)
-      FMT_QPSK:  rounded = ((PQ_W + 1)'(value) + (PQ_W + 1)'(2)) >>> 2;
-      FMT_QAM16: rounded = ((PQ_W + 1)'(value) + (PQ_W + 1)'(1)) >>> 1;
+      FMT_QPSK:  rounded = ((PQ_W + 1)'(value) + (PQ_W + 1)'(1 << QPSK_DROP >> 1)) >>> QPSK_DROP;
+      FMT_QAM16: rounded = ((PQ_W + 1)'(value) + (PQ_W + 1)'(1 << QAM16_DROP >> 1)) >>> QAM16_DROP;
       default:   rounded = (PQ_W + 1)'(value);
     endcase
     if (rounded > TEST_HI) begin

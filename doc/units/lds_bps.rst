@@ -71,24 +71,30 @@ The rotation coefficients are ``COS(k) = round(1024 cos(k pi/256))`` and ``SIN(k
  11   1015  138   22    987  273   36    926  438   62    742  706
 ====  ====  ===  ====  ====  ===  ====  ====  ===  ====  ====  ===
 
-The lane evaluates 32 test rotations in every mode, each a product of p' and q' with a coefficient pair that the mode selects from this table. Rotations b and B - 1 - b share the products ``COS(k) p'`` and ``SIN(k) q'`` and differ only in the sign of the second term. With B = 16 the 16 rotations that are not test phases are left out of the decision.
+The output rotation uses these values. The test rotations use them rounded to 8 fraction bits, ``C8(k) = rnd(COS(k), 2)`` and ``S8(k) = rnd(SIN(k), 2)`` for k >= 0, with ``C8(-k) = C8(k)`` and ``S8(-k) = -S8(k)``.
 
 Test rotation and distance
 --------------------------
 
-For one symbol with p' = (p_I, p_Q) and q' = (q_I, q_Q), test phase b with k = k_b gives
+The tests work on a grid of 16 steps per grid unit. Each component x of p' = (p_I, p_Q) and q' = (q_I, q_Q) is first rounded to that grid and saturated to 9 bits,
 
-``z_I = rnd(COS(k) p_I + SIN(k) q_I, 10)`` and ``z_Q = rnd(COS(k) p_Q + SIN(k) q_Q, 10)``,
+``t(x) = sat(rnd(x, g - 4), 9)``,
 
-computed without saturation. Each component is sliced as in the datapath chapter with the grid shift g and the bits per component of the superframe's format, giving d_I and d_Q. The error magnitude is quantized to a sixteenth of the grid unit and clipped,
+with g the grid shift of the superframe's format, so 64-QAM keeps every bit and 16-QAM and QPSK lose one and two. Test phase b with k = k_b gives
 
-``a_I = min(31, rnd(|z_I - d_I|, g - 4))``, and likewise a_Q,
+``z_I = rnd(C8(k) t(p_I) + S8(k) t(q_I), 8)`` and ``z_Q = rnd(C8(k) t(p_Q) + S8(k) t(q_Q), 8)``,
+
+computed without saturation (10 bits are enough). Each component is sliced as in the datapath chapter with grid shift 4 and the bits per component of the format, giving d_I and d_Q. The error magnitude is clipped,
+
+``a_I = min(31, |z_I - d_I|)``, and likewise a_Q,
 
 and the distance is
 
-``D_b = min(31, rnd(a_I^2 + a_Q^2, 4))``,
+``D_b = min(63, rnd(a_I^2 + a_Q^2, 4))``,
 
-a 5-bit number in units of 1/16 of the squared grid unit. For 64-QAM (g = 4) the first rounding is the identity.
+a 6-bit number in units of 1/16 of the squared grid unit. These widths were chosen with the bit-accurate model, and the loss budget chapter lists the BER of each choice.
+
+The lane has no multiplier in the tests. Slot i (0 to 15) holds the phases of magnitude (2 i + 1) 2^h pi/256 and forms ``C8 t(p')`` and ``S8 t(q')`` as shift-and-add sums over the canonical signed digits of every constant that it can need, and h picks one set. Slots 0 to 7 hold the sets for h = 0, 1 and 2 and slots 8 to 15 those for h = 0 and 1, which makes 40 constant pairs. The 16-phase set over +/-pi/8 equals the first half of the 32-phase set over +/-pi/4, so it adds no products. The 16-phase set over +/-pi/4 (odd multiples of 4) shares no angle with either 32-phase set. Rotations b and B - 1 - b share both products and differ only in the sign of the second term. With B = 16 the 16 rotations that are not test phases are left out of the decision.
 
 Window and decision
 -------------------
@@ -97,7 +103,7 @@ For output symbol j of a sub-block of S symbols the window sum of test phase b i
 
 ``T_b(j) = sum of D_b(i) for i = max(0, j - M/2) to min(S - 1, j + M/2 - 1)``,
 
-so the window holds M symbols in the middle of the sub-block and fewer near its edges, and it never reaches into another sub-block. The sums are exact (at most 31 x 48 = 1488, 11 bits).
+so the window holds M symbols in the middle of the sub-block and fewer near its edges, and it never reaches into another sub-block. The sums are exact (at most 63 x 48 = 3024, 12 bits).
 
 The winning index b*(j) is the b in 0 to B - 1 with the smallest ``T_b(j)``. Among equal sums the lowest b wins.
 
@@ -151,7 +157,7 @@ Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was pres
    * - Cycle
      - Step
    * - 1
-     - input register
+     - input register, p' and q' on the test grid
    * - 2
      - 32 test rotations
    * - 3
@@ -173,7 +179,7 @@ Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was pres
    * - 35
      - quarter turn, output register
 
-Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane. Its pointer advances in every cycle while symbols are in flight, the pair is written in cycle 1 and read 30 cycles later.
+Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane. Its pointer advances in every cycle while symbols are in flight, the pair is written in cycle 1 and read 30 cycles later.
 
 .. list-table::
    :header-rows: 1
@@ -181,15 +187,15 @@ Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 5 bits, 
    * - Storage per lane
      - Size
    * - window RAM
-     - 48 x 160 bits
+     - 48 x 192 bits
    * - p' and q' delay RAM
      - 32 x 48 bits
    * - running sums
-     - 2 banks x 32 x 11 flops
-   * - test rotations, errors, distances and drop
-     - 1,520 flops
+     - 2 banks x 32 x 12 flops
+   * - input, test rotations, errors, distances and drop
+     - 1,428 flops
    * - argmin stages
-     - 139 flops
+     - 149 flops
    * - winning index delay
      - 16 x 5 flops
 

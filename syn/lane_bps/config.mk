@@ -12,7 +12,7 @@ export VERILOG_FILES = $(addprefix $(LDS_ROOT)/, \
     syn/wrappers/lds_bps_lane_timing.sv)
 export VERILOG_DEFINES = -D LDS_ASAP7_MACROS
 
-# the 48 x 160 window takes three fakeregfile_64x64
+# the 48 x 192 window takes three fakeregfile_64x64
 export ADDITIONAL_LEFS = $(call lds_macro_lefs,fakeregfile_64x64)
 export ADDITIONAL_LIBS = $(call lds_macro_libs,fakeregfile_64x64)
 
