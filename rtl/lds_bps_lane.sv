@@ -366,9 +366,12 @@ module lds_bps_lane
   pq_t hold_rdata;
   pq_t pq_c;
 
+  // The delay sits in a macro although it is below the flop limit, because 2 x LANES copies of
+  // 1,536 flops and their read multiplexers cost more area than the macros.
   lds_ram_1r1w #(
-      .DEPTH(HOLD_DEPTH),
-      .WIDTH($bits(pq_t))
+      .DEPTH      (HOLD_DEPTH),
+      .WIDTH      ($bits(pq_t)),
+      .SMALL_MACRO(1'b1)
   ) u_hold (
       .clk  (clk),
       .we   (ctl_lane_cmd.hold_we),

@@ -1,7 +1,8 @@
 module lds_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH       = 64,
+    parameter  int unsigned WIDTH       = 64,
+    parameter  bit          SMALL_MACRO = 1'b0,
+    localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              we,
@@ -63,7 +64,7 @@ module lds_ram_1r1w #(
 `ifdef LDS_RAM_BEHAVIOURAL
   localparam bit USE_MACRO = 1'b0;
 `elsif LDS_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACRO = SMALL_MACRO || (DEPTH * WIDTH > 4096);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
