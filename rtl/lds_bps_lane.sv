@@ -69,21 +69,6 @@ module lds_bps_lane
     return result;
   endfunction
 
-  // shift-add product with a constant, the digits fold away at elaboration
-  function automatic logic signed [TEST_PROD_W-1:0] times(input test_t value, input csd_t digits);
-    logic signed [TEST_PROD_W-1:0] result;
-    result = '0;
-    for (int position = 0; position < CSD_W; position++) begin
-      if (digits.plus[position]) begin
-        result = result + (TEST_PROD_W'(value) <<< position);
-      end
-      if (digits.minus[position]) begin
-        result = result - (TEST_PROD_W'(value) <<< position);
-      end
-    end
-    return result;
-  endfunction
-
   function automatic z_t round_z(input logic signed [TEST_MAC_W-1:0] acc);
     return Z_W'((acc + TEST_ROUND) >>> TEST_COEF_FRAC);
   endfunction
@@ -146,8 +131,11 @@ module lds_bps_lane
   end
 
   // test rotations
+  test_t [3:0] operand;
   z_t [PHASES-1:0] test_i_s2;
   z_t [PHASES-1:0] test_q_s2;
+
+  assign operand = {test_s1.q.q, test_s1.q.i, test_s1.p.q, test_s1.p.i};
 
   // Every slot forms the constant products of each of its phase sets and the mode picks one. Phases
   // +phi and -phi of a slot share cos(phi) p' and sin(phi) q'. The 16-phase narrow set is the first
@@ -159,10 +147,33 @@ module lds_bps_lane
     logic signed [SHIFTS-1:0][TEST_PROD_W-1:0] sin_q;
 
     for (genvar shift = 0; shift < SHIFTS; shift++) begin : g_shift
-      assign cos_i[shift] = times(test_s1.p.i, SLOT_CSD[shift][slot].cos_digits);
-      assign cos_q[shift] = times(test_s1.p.q, SLOT_CSD[shift][slot].cos_digits);
-      assign sin_i[shift] = times(test_s1.q.i, SLOT_CSD[shift][slot].sin_digits);
-      assign sin_q[shift] = times(test_s1.q.q, SLOT_CSD[shift][slot].sin_digits);
+      logic signed [3:0][TEST_PROD_W-1:0] product;
+
+      // shift-add over the nonzero digits of the constant
+      for (genvar index = 0; index < 4; index++) begin : g_product
+        localparam csd_terms_t TERMS = (index < 2) ? SLOT_CSD[shift][slot].cos_terms :
+            SLOT_CSD[shift][slot].sin_terms;
+        logic signed [TERMS_MAX:0][TEST_PROD_W-1:0] partial;
+
+        assign partial[0] = '0;
+
+        for (genvar term = 0; term < TERMS_MAX; term++) begin : g_term
+          if (term >= TERMS.count) begin : g_none
+            assign partial[term+1] = partial[term];
+          end else if (TERMS.minus[term]) begin : g_minus
+            assign partial[term+1] = partial[term] - (TEST_PROD_W'(operand[index]) <<< TERMS.position[term]);
+          end else begin : g_plus
+            assign partial[term+1] = partial[term] + (TEST_PROD_W'(operand[index]) <<< TERMS.position[term]);
+          end
+        end
+
+        assign product[index] = partial[TERMS_MAX];
+      end
+
+      assign cos_i[shift] = product[0];
+      assign cos_q[shift] = product[1];
+      assign sin_i[shift] = product[2];
+      assign sin_q[shift] = product[3];
     end
 
     always_ff @(posedge clk) begin

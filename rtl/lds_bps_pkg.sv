@@ -131,9 +131,19 @@ package lds_bps_pkg;
     logic [CSD_W-1:0] minus;
   } csd_t;
 
+  // nonzero digits only, lowest position first
+  localparam int unsigned TERMS_MAX = (CSD_W + 1) / 2;
+  localparam int unsigned TERM_POS_W = $clog2(CSD_W);
+
   typedef struct packed {
-    csd_t cos_digits;
-    csd_t sin_digits;
+    logic [TERMS_MAX-1:0][TERM_POS_W-1:0] position;
+    logic [TERMS_MAX-1:0] minus;
+    logic [$clog2(TERMS_MAX+1)-1:0] count;
+  } csd_terms_t;
+
+  typedef struct packed {
+    csd_terms_t cos_terms;
+    csd_terms_t sin_terms;
   } coef_csd_t;
 
   typedef coef_csd_t [SLOTS-1:0] slot_csd_t;
@@ -169,6 +179,21 @@ package lds_bps_pkg;
     return digits;
   endfunction
 
+  function automatic csd_terms_t csd_terms(input logic [TEST_COEF_W-1:0] value);
+    csd_t digits;
+    csd_terms_t terms;
+    digits = csd(value);
+    terms  = '0;
+    for (int position = 0; position < CSD_W; position++) begin
+      if (digits.plus[position] || digits.minus[position]) begin
+        terms.position[terms.count] = TERM_POS_W'(position);
+        terms.minus[terms.count] = digits.minus[position];
+        terms.count = terms.count + 1'b1;
+      end
+    end
+    return terms;
+  endfunction
+
   // slot i tests the magnitude (2 i + 1) 2^shift pi/256, zero where unused
   function automatic slot_csd_t [SHIFTS-1:0] slot_csd_table();
     slot_csd_t [SHIFTS-1:0] table_value;
@@ -178,8 +203,8 @@ package lds_bps_pkg;
         test_coef_t  value;
         index = (2 * slot + 1) << shift;
         value = (index < (1 << INDEX_W)) ? test_coef(INDEX_W'(index)) : '0;
-        table_value[shift][slot].cos_digits = csd(value.cos_value);
-        table_value[shift][slot].sin_digits = csd(value.sin_value);
+        table_value[shift][slot].cos_terms = csd_terms(value.cos_value);
+        table_value[shift][slot].sin_terms = csd_terms(value.sin_value);
       end
     end
     return table_value;
