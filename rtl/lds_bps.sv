@@ -254,6 +254,7 @@ module lds_bps
     lane_cmd.load_en = pll_bps_ctl.valid;
     lane_cmd.load_shift = phase_shift(symbol_in.b16, symbol_in.narrow);
     lane_cmd.load_fmt = fmt_in;
+    lane_cmd.load_narrow = symbol_in.narrow;
     lane_cmd.test_en = pipe_q[STAGE_TEST].ctl.valid;
     lane_cmd.err_en = pipe_q[STAGE_ERR].ctl.valid;
     lane_cmd.dist_en = pipe_q[STAGE_DIST].ctl.valid;

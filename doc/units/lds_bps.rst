@@ -90,9 +90,9 @@ computed without saturation (10 bits are enough). Each component is sliced as in
 
 and the distance is
 
-``D_b = min(63, rnd(a_I^2 + a_Q^2, 4))``,
+``D_b = min(D_MAX, rnd(a_I^2 + a_Q^2, 4))``,
 
-a 6-bit number in units of 1/16 of the squared grid unit. These widths were chosen with the bit-accurate model, and the loss budget chapter lists the BER of each choice.
+a 6-bit number in units of 1/16 of the squared grid unit, with D_MAX = 63 when ``bps_narrow`` is clear and 31 when it is set. These widths were chosen with the bit-accurate model, and the loss budget chapter lists the BER of each choice. The two limits differ because the higher one lowers the 64-QAM BER over +/-pi/4 and raises it over +/-pi/8.
 
 The lane has no multiplier in the tests. Slot i (0 to 15) holds the phases of magnitude (2 i + 1) 2^h pi/256 and forms ``C8 t(p')`` and ``S8 t(q')`` as shift-and-add sums over the canonical signed digits of every constant that it can need, and h picks one set. Slots 0 to 7 hold the sets for h = 0, 1 and 2 and slots 8 to 15 those for h = 0 and 1, which makes 40 constant pairs. The 16-phase set over +/-pi/8 equals the first half of the 32-phase set over +/-pi/4, so it adds no products. The 16-phase set over +/-pi/4 (odd multiples of 4) shares no angle with either 32-phase set. Rotations b and B - 1 - b share both products and differ only in the sign of the second term. With B = 16 the 16 rotations that are not test phases are left out of the decision.
 

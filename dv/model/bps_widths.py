@@ -22,7 +22,8 @@ MODES = {
     "B = 16, +/-pi/8": dict(bps_b16=1, bps_narrow=1),
 }
 
-PRESENT = bps.Widths(test_frac=None, test_w=None, coef_frac=10, err_frac=4, err_w=5, dist_frac=4, dist_w=5)
+PRESENT = bps.Widths(test_frac=None, test_w=None, coef_frac=10, err_frac=4, err_w=5, dist_frac=4, dist_w=5,
+                     narrow_dist_w=5)
 CHOSEN = bps.WIDTHS
 STEPS = [
     ("p' and q' rounded to 1/16 grid unit", PRESENT.copy(test_frac=4)),
@@ -32,10 +33,12 @@ STEPS = [
                                                                       dist_w=4)),
     ("coefficients with 8 fraction bits", PRESENT.copy(coef_frac=8)),
     ("coefficients with 7 fraction bits", PRESENT.copy(coef_frac=7)),
-    ("distance clipped at 63/16 (6 bits)", PRESENT.copy(dist_w=6)),
-    ("distance in 1/8, clipped at 31/8 (5 bits)", PRESENT.copy(dist_frac=3)),
-    ("distance in 1/8, clipped at 15/8 (4 bits)", PRESENT.copy(dist_frac=3, dist_w=4)),
-    ("error in 1/8 (4 bits), distance clipped at 63/16", PRESENT.copy(err_frac=3, err_w=4, dist_w=6)),
+    ("distance clipped at 63/16 (6 bits)", PRESENT.copy(dist_w=6, narrow_dist_w=6)),
+    ("distance clipped at 63/16 over +/-pi/4 only", PRESENT.copy(dist_w=6)),
+    ("distance in 1/8, clipped at 31/8 (5 bits)", PRESENT.copy(dist_frac=3, narrow_dist_w=5)),
+    ("distance in 1/8, clipped at 15/8 (4 bits)", PRESENT.copy(dist_frac=3, dist_w=4, narrow_dist_w=4)),
+    ("error in 1/8 (4 bits), distance clipped at 63/16", PRESENT.copy(err_frac=3, err_w=4, dist_w=6,
+                                                                      narrow_dist_w=6)),
     ("error in 1/8 (4 bits), distance in 1/8 (5 bits)", PRESENT.copy(err_frac=3, err_w=4, dist_frac=3)),
     ("chosen set", CHOSEN),
 ]
@@ -157,8 +160,9 @@ def section(results, cases, superframes, command):
         ["test coefficients", "10 fraction bits", f"{chosen.coef_frac} fraction bits"],
         ["test vector z", "13 bits", f"{chosen.test_w + 1} bits"],
         ["slicer error", "1/16 grid unit, 5 bits", f"1/{1 << chosen.err_frac} grid unit, {chosen.err_w} bits"],
-        ["distance", "1/16 grid unit squared, 5 bits", f"1/{1 << chosen.dist_frac} grid unit squared, "
-         f"{chosen.dist_w} bits"],
+        ["distance", "1/16 grid unit squared, clipped at 31/16",
+         f"1/{1 << chosen.dist_frac} grid unit squared, clipped at {(1 << chosen.dist_w) - 1}/16 over +/-pi/4"
+         f" and {(1 << chosen.narrow_dist_w) - 1}/16 over +/-pi/8"],
         ["window RAM word", "160 bits", f"{32 * chosen.dist_w} bits"],
         ["running sums and argmin", "11 bits", f"{chosen.sum_w()} bits"],
     ]

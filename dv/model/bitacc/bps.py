@@ -15,6 +15,7 @@ class Widths:
     err_w: int = 5
     dist_frac: int = 4
     dist_w: int = 6
+    narrow_dist_w: int = 5
 
     def copy(self, **changes):
         return replace(self, **changes)
@@ -66,7 +67,7 @@ def test_input(x, fmt, widths=WIDTHS):
     return x, widths.test_frac
 
 
-def distances(p, q, k, fmt, widths=WIDTHS):
+def distances(p, q, k, fmt, widths=WIDTHS, narrow=0):
     p, g = test_input(p, fmt, widths)
     q, _ = test_input(q, fmt, widths)
     cos_k, sin_k = coefficients(k, widths.coef_frac)
@@ -77,7 +78,8 @@ def distances(p, q, k, fmt, widths=WIDTHS):
     d = np.clip((2 * (z >> (g + 1)) + 1) << g, -limit, limit)
     a = np.minimum((1 << widths.err_w) - 1, rnd(np.abs(z - d), g - widths.err_frac))
     square = a[..., 0] ** 2 + a[..., 1] ** 2
-    return np.minimum((1 << widths.dist_w) - 1, rnd(square, 2 * widths.err_frac - widths.dist_frac))
+    limit = (1 << (widths.narrow_dist_w if narrow else widths.dist_w)) - 1
+    return np.minimum(limit, rnd(square, 2 * widths.err_frac - widths.dist_frac))
 
 
 def window_sums(d, m):
@@ -93,7 +95,7 @@ def run(p, q, cfg, widths=WIDTHS):
     """p, q: (..., S, 2) lane pairs of one superframe, S along the symbol axis; returns p'', q'' and the decisions."""
     k = test_phases(cfg.bps_b16, cfg.bps_narrow)
     count = k.size
-    d = distances(p, q, k, cfg.fmt, widths)
+    d = distances(p, q, k, cfg.fmt, widths, cfg.bps_narrow)
     sums = window_sums(d, cfg.bps_m)
     best = np.argmin(sums, axis=0)
 

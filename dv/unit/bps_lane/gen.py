@@ -19,6 +19,7 @@ TEST_W = 9
 ERR_MAX = 31
 DIST_SHIFT = 4
 DIST_MAX = 63
+NARROW_DIST_MAX = 31
 
 GRID = {0: 6, 1: 5, 2: 4}
 BITS = {0: 1, 1: 2, 2: 3}
@@ -77,7 +78,7 @@ def distances(p, q, fmt, phases, narrow):
         z = rnd(c8 * tp + s8 * tq, 8)
         d = np.clip(((z >> (TEST_FRAC + 1)) * 2 + 1) << TEST_FRAC, -lim, lim)
         a = np.minimum(ERR_MAX, np.abs(z - d))
-        out[b] = np.minimum(DIST_MAX, rnd(a[:, 0] ** 2 + a[:, 1] ** 2, DIST_SHIFT))
+        out[b] = np.minimum(NARROW_DIST_MAX if narrow else DIST_MAX, rnd(a[:, 0] ** 2 + a[:, 1] ** 2, DIST_SHIFT))
     return out
 
 
