@@ -179,7 +179,7 @@ Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was pres
    * - 35
      - quarter turn, output register
 
-Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane. Its pointer advances in every cycle while symbols are in flight, the pair is written in cycle 1 and read 30 cycles later.
+Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, written once per symbol at a pointer that advances with every input symbol. Two banks of running sums alternate at every sub-block start. A bank adds the newest distance, and from symbol M on drops the distance read from the row M symbols older. After the last symbol of its sub-block it keeps dropping for M/2 - 1 cycles, which produces the last M/2 - 1 outputs, while the other bank fills with the next sub-block. Only one bank drops and only one bank produces an output in any cycle. The drop is read two cycles before it is used. Because that read lies M - 2 rows behind the write of the same cycle, the RAM is never read and written at the same row in one cycle. The pair p' and q' waits in a second 1R1W RAM of 32 rows of 48 bits per lane. Its pointer advances in every cycle while symbols are in flight, the pair is written in cycle 1 and read 30 cycles later. In the ASAP7 build both RAMs are register-file macros, the delay RAM too although it holds only 1,536 bits, because 1,536 flops and their read multiplexer take more area than one macro.
 
 .. list-table::
    :header-rows: 1

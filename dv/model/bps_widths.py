@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import channel  # noqa: E402
 from bitacc import bps, regs, top  # noqa: E402
 from bitacc.fixed import BITS_PER_DIM  # noqa: E402
+from loss_budget import SECTION, table  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 S_MAX = 512
@@ -30,7 +31,7 @@ STEPS = [
     ("p' and q' rounded to 1/16 grid unit, 9 bits", PRESENT.copy(test_frac=4, test_w=9)),
     ("p' and q' rounded to 1/16 grid unit, 8 bits", PRESENT.copy(test_frac=4, test_w=8)),
     ("p' and q' rounded to 1/8 grid unit, error in 1/8", PRESENT.copy(test_frac=3, err_frac=3, err_w=4, dist_frac=3,
-                                                                      dist_w=4)),
+                                                                      dist_w=4, narrow_dist_w=4)),
     ("coefficients with 8 fraction bits", PRESENT.copy(coef_frac=8)),
     ("coefficients with 7 fraction bits", PRESENT.copy(coef_frac=7)),
     ("distance clipped at 63/16 (6 bits)", PRESENT.copy(dist_w=6, narrow_dist_w=6)),
@@ -44,7 +45,6 @@ STEPS = [
 ]
 STEP_MODES = ("B = 32, +/-pi/4", "B = 32, +/-pi/8")
 NAMES = {"qam16_impaired": "16-QAM", "qam64_impaired": "64-QAM", "qpsk_impaired": "QPSK"}
-SECTION = "BPS arithmetic"
 
 
 class Back(top.Back):
@@ -123,15 +123,6 @@ def measure(name, superframes, lanes):
         for label, widths in (STEPS if mode_name in STEP_MODES else STEPS[-1:]):
             results[mode_name, label] = study.ber(widths, mode)
     return name, study.case, results
-
-
-def table(rows, header):
-    widths = [max(len(str(row[index])) for row in rows + [header]) for index in range(len(header))]
-    rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(str(value).ljust(width) for value, width in zip(header, widths)).rstrip(), rule]
-    lines += ["  ".join(str(value).ljust(width) for value, width in zip(row, widths)).rstrip() for row in rows]
-    lines.append(rule)
-    return lines
 
 
 def section(results, cases, superframes, command):

@@ -2,11 +2,11 @@ import argparse
 from pathlib import Path
 
 import ber
-import bps_widths
 import channel
 import float_model
 
 ROOT = Path(__file__).resolve().parents[2]
+SECTION = "BPS arithmetic"
 STAGES = ("foe", "pll", "c", "bps", "skew")
 STAGE_NAMES = {
     "foe": "frequency estimate (true offset and tone removed)",
@@ -113,9 +113,9 @@ def main():
     # the BPS arithmetic section has its own generator
     output = Path(args.output)
     kept = ""
-    if output.exists() and f"\n{bps_widths.SECTION}\n" in output.read_text():
+    if output.exists() and f"\n{SECTION}\n" in output.read_text():
         previous = output.read_text()
-        kept = "\n" + previous[previous.index(f"\n{bps_widths.SECTION}\n") + 1:]
+        kept = "\n" + previous[previous.index(f"\n{SECTION}\n") + 1:]
     output.write_text("\n".join(lines) + "\n" + kept)
 
 
