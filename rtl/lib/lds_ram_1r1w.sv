@@ -62,12 +62,13 @@ module lds_ram_1r1w #(
   endfunction
 
 `ifdef LDS_RAM_BEHAVIOURAL
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACROS = 1'b0;
 `elsif LDS_ASAP7_MACROS
-  localparam bit USE_MACRO = SMALL_MACRO || (DEPTH * WIDTH > 4096);
+  localparam bit MACROS = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACROS = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACROS && (SMALL_MACRO || (DEPTH * WIDTH > 4096));
 
   if (!USE_MACRO) begin : g_array
     logic [WIDTH-1:0] mem[DEPTH];
