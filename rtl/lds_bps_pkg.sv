@@ -8,13 +8,22 @@ package lds_bps_pkg;
   localparam int unsigned M_MAX = 48;
   localparam int unsigned HALF_W = 5;
   localparam int unsigned ROW_W = $clog2(M_MAX);
-  localparam int unsigned DIST_W = 5;
-  localparam int unsigned DIST_MAX = (1 << DIST_W) - 1;
-  localparam int unsigned SUM_W = 11;
   localparam int unsigned COEF_W = 11;
   localparam int unsigned COEF_FRAC = 10;
-  localparam int unsigned Z_W = 13;
+
+  // test arithmetic, grid unit 2^TEST_FRAC
+  localparam int unsigned TEST_FRAC = 4;
+  localparam int unsigned TEST_W = 9;
+  localparam int unsigned TEST_COEF_FRAC = 8;
+  localparam int unsigned TEST_COEF_W = TEST_COEF_FRAC + 1;
+  localparam int unsigned Z_W = TEST_W + 1;
   localparam int unsigned ERR_FRAC = 4;
+  localparam int unsigned ERR_W = 5;
+  localparam int unsigned DIST_FRAC = 4;
+  localparam int unsigned DIST_W = 6;
+  localparam int unsigned DIST_MAX = (1 << DIST_W) - 1;
+  localparam int unsigned NARROW_DIST_MAX = (1 << (DIST_W - 1)) - 1;
+  localparam int unsigned SUM_W = $clog2(M_MAX * DIST_MAX + 1);
   localparam int unsigned INDEX_W = 6;
   localparam int unsigned DELAY_MAX = M_MAX / 2 - 8;
   localparam int unsigned DELAY_TAP_W = $clog2(DELAY_MAX + 1);
@@ -110,18 +119,93 @@ package lds_bps_pkg;
   endfunction
 
   localparam int unsigned SHIFTS = 3;
+  localparam int unsigned CSD_W = TEST_COEF_W + 1;
 
-  typedef coef_t [SLOTS-1:0] slot_coef_t;
+  typedef struct packed {
+    logic [TEST_COEF_W-1:0] cos_value;
+    logic [TEST_COEF_W-1:0] sin_value;
+  } test_coef_t;
+
+  // canonical signed digits, one position more than the value
+  typedef struct packed {
+    logic [CSD_W-1:0] plus;
+    logic [CSD_W-1:0] minus;
+  } csd_t;
+
+  // nonzero digits only, lowest position first
+  localparam int unsigned TERMS_MAX = (CSD_W + 1) / 2;
+  localparam int unsigned TERM_POS_W = $clog2(CSD_W);
+
+  typedef struct packed {
+    logic [TERMS_MAX-1:0][TERM_POS_W-1:0] position;
+    logic [TERMS_MAX-1:0] minus;
+    logic [$clog2(TERMS_MAX+1)-1:0] count;
+  } csd_terms_t;
+
+  typedef struct packed {
+    csd_terms_t cos_terms;
+    csd_terms_t sin_terms;
+  } coef_csd_t;
+
+  typedef coef_csd_t [SLOTS-1:0] slot_csd_t;
   typedef coef_t [(1 << INDEX_W)-1:0] coef_table_t;
 
+  // test coefficients are the table values rounded to TEST_COEF_FRAC fraction bits
+  function automatic test_coef_t test_coef(input logic [INDEX_W-1:0] index);
+    coef_t full;
+    test_coef_t result;
+    full = coef(index);
+    result.cos_value = TEST_COEF_W'((COEF_W'(1 << (COEF_FRAC - TEST_COEF_FRAC - 1)) + full.cos_value)
+                                    >> (COEF_FRAC - TEST_COEF_FRAC));
+    result.sin_value = TEST_COEF_W'((COEF_W'(1 << (COEF_FRAC - TEST_COEF_FRAC - 1)) + full.sin_value)
+                                    >> (COEF_FRAC - TEST_COEF_FRAC));
+    return result;
+  endfunction
+
+  function automatic csd_t csd(input logic [TEST_COEF_W-1:0] value);
+    csd_t digits;
+    logic [CSD_W:0] rest;
+    digits = '0;
+    rest   = (CSD_W + 1)'(value);
+    for (int position = 0; position < CSD_W; position++) begin
+      if (rest[1:0] == 2'b11) begin
+        digits.minus[position] = 1'b1;
+        rest = rest + 1'b1;
+      end else if (rest[0]) begin
+        digits.plus[position] = 1'b1;
+        rest = rest - 1'b1;
+      end
+      rest = rest >> 1;
+    end
+    return digits;
+  endfunction
+
+  function automatic csd_terms_t csd_terms(input logic [TEST_COEF_W-1:0] value);
+    csd_t digits;
+    csd_terms_t terms;
+    digits = csd(value);
+    terms  = '0;
+    for (int position = 0; position < CSD_W; position++) begin
+      if (digits.plus[position] || digits.minus[position]) begin
+        terms.position[terms.count] = TERM_POS_W'(position);
+        terms.minus[terms.count] = digits.minus[position];
+        terms.count = terms.count + 1'b1;
+      end
+    end
+    return terms;
+  endfunction
+
   // slot i tests the magnitude (2 i + 1) 2^shift pi/256, zero where unused
-  function automatic slot_coef_t [SHIFTS-1:0] slot_table();
-    slot_coef_t [SHIFTS-1:0] table_value;
+  function automatic slot_csd_t [SHIFTS-1:0] slot_csd_table();
+    slot_csd_t [SHIFTS-1:0] table_value;
     for (int unsigned shift = 0; shift < SHIFTS; shift++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         int unsigned index;
+        test_coef_t  value;
         index = (2 * slot + 1) << shift;
-        table_value[shift][slot] = (index < (1 << INDEX_W)) ? coef(INDEX_W'(index)) : '0;
+        value = (index < (1 << INDEX_W)) ? test_coef(INDEX_W'(index)) : '0;
+        table_value[shift][slot].cos_terms = csd_terms(value.cos_value);
+        table_value[shift][slot].sin_terms = csd_terms(value.sin_value);
       end
     end
     return table_value;
@@ -135,7 +219,7 @@ package lds_bps_pkg;
     return table_value;
   endfunction
 
-  localparam slot_coef_t [SHIFTS-1:0] SLOT_COEF = slot_table();
+  localparam slot_csd_t [SHIFTS-1:0] SLOT_CSD = slot_csd_table();
   localparam coef_table_t COEF_TABLE = coef_table();
 
   function automatic logic [1:0] phase_shift(input logic b16, input logic narrow);
@@ -147,6 +231,7 @@ package lds_bps_pkg;
     logic load_en;
     logic [1:0] load_shift;
     fmt_e load_fmt;
+    logic load_narrow;
     logic test_en;
     logic err_en;
     logic dist_en;

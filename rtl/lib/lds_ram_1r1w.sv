@@ -1,7 +1,8 @@
 module lds_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH       = 64,
+    parameter  int unsigned WIDTH       = 64,
+    parameter  bit          SMALL_MACRO = 1'b0,
+    localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              we,
@@ -61,12 +62,13 @@ module lds_ram_1r1w #(
   endfunction
 
 `ifdef LDS_RAM_BEHAVIOURAL
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACROS = 1'b0;
 `elsif LDS_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit MACROS = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACROS = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACROS && (SMALL_MACRO || (DEPTH * WIDTH > 4096));
 
   if (!USE_MACRO) begin : g_array
     logic [WIDTH-1:0] mem[DEPTH];
