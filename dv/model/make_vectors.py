@@ -83,13 +83,17 @@ def simulate(case, received, cfg, lanes):
         received.beats = received.beats[:keep]
         valid = valid[:int(np.flatnonzero(valid)[keep - 1]) + 1]
 
-    # reset in the middle of a superframe after the one before it has drained
+    # reset in the middle of a superframe after the one before it has drained, or at a given beat before the first
+    # lock, when nothing is in flight
     segments = [(0, received.beats.shape[0], valid)]
-    if "reset_superframe" in case.model:
+    if "reset_superframe" in case.model or "reset_beat" in case.model:
         length = int(case.model.get("reset_len", 4))
-        first = first_beat(case.model["reset_superframe"])
-        valid = insert_gap(valid, int(np.flatnonzero(valid)[first + 8]), 3 * S_MAX + 400)
-        reset_beat = first + s // 2
+        if "reset_beat" in case.model:
+            reset_beat = int(case.model["reset_beat"])
+        else:
+            first = first_beat(case.model["reset_superframe"])
+            valid = insert_gap(valid, int(np.flatnonzero(valid)[first + 8]), 3 * S_MAX + 400)
+            reset_beat = first + s // 2
         reset_cycle = int(np.flatnonzero(valid)[reset_beat])
         valid = insert_gap(valid, reset_cycle + length, 2 * len(writes) + 16)
         cycles = np.flatnonzero(valid)

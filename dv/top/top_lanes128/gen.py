@@ -1,28 +1,98 @@
 #!/usr/bin/env python3
-import subprocess
+import json
+import math
+import os
 import sys
+import time
 from pathlib import Path
+
+import numpy as np
 
 root = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(root / "dv/model"))
 
 import ber  # noqa: E402
 import channel  # noqa: E402
+import directed  # noqa: E402
 import float_model  # noqa: E402
+import make_vectors  # noqa: E402
 import tx  # noqa: E402
+from bitacc import fsync, regs  # noqa: E402
 
 LANES = 128
+S_MAX = make_vectors.S_MAX
+TARGET_BER = 1e-3
 
-# acceptance limits on the errors of the unerased data slots
-CASES = {
-    "accept16": ("qam16_impaired", "model", 1.2),
-    "awgn": ("qam16_awgn", "closed_form", 1.1),
+# the case's SNR is the operating point when the full-length model is this close to the target
+OPERATING_TOLERANCE = 0.1
+
+# CI runs the acceptance channels over four counted superframes (2^18 symbols per polarization), the full
+# length is 16 counted superframes (2^20) behind LDS_LANES128_FULL=1
+SHORT_SUPERFRAMES = 5
+
+AWGN_TOLERANCE = 0.1
+C_LIMIT_PERMILLE = 20
+C_SUPERFRAMES = 4
+PENALTY_MIN_PERCENT = 200
+MODEL_C_ONE = 2**20
+
+# name: (case, ratio of the RTL BER to the floating-point model's)
+ACCEPTANCE = {
+    "accept16": ("qam16_impaired", 1.2),
+    "accept64": ("qam64_impaired", 1.35),
+    "accept_qpsk": ("qpsk_impaired", 1.2),
 }
+
+AWGN_SOURCE = "qam16_impaired"
+AWGN_CLEAN = dict(gain_imbalance=0.0, phase_imbalance_deg=0.0, skew=0.0, linewidth_hz=0.0, tone_hz=0.0,
+                  freq_offset_hz=0.0)
+
+DIRECTED = {
+    "foe_plus2g_16qam": "top128_foe_plus2g_16qam",
+    "foe_minus2g_16qam": "top128_foe_minus2g_16qam",
+    "foe_plus2g_64qam": "top128_foe_plus2g_64qam",
+    "foe_minus2g_64qam": "top128_foe_minus2g_64qam",
+    "iq_adaptive": "top128_iq_adaptive_16qam",
+    "iq_frozen": "top128_iq_frozen_16qam",
+    "reset_traffic": "top128_reset_traffic_16qam",
+    "reset_hunt": "top128_reset_hunt_16qam",
+    "reset_verify": "top128_reset_verify_16qam",
+}
+
+# the frozen-C run is judged against the adaptive run
+REFERENCE = {"iq_frozen": "iq_adaptive"}
+
+RESET_STATES = {"hunt": fsync.HUNT, "verify": fsync.VERIFY}
 
 
 def read_rows(path):
     with open(path) as handle:
         return [int(line, 16) for line in handle if line.strip()]
+
+
+def read_meta(folder):
+    meta = {}
+    with open(folder / "meta.txt") as handle:
+        for line in handle:
+            key, value = line.split()
+            meta[key] = int(value)
+    return meta
+
+
+def write_meta(folder, meta):
+    with open(folder / "meta.txt", "w") as handle:
+        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
+
+
+def add_keys(folder, keys):
+    meta = read_meta(folder)
+    meta.update(keys)
+    write_meta(folder, meta)
+
+
+def valid_cycles(folder):
+    with open(folder / "in_valid.hex") as handle:
+        return np.flatnonzero([line.strip() == "1" for line in handle])
 
 
 def counted_bits(folder, bits_per_symbol):
@@ -36,21 +106,149 @@ def counted_bits(folder, bits_per_symbol):
     return slots * bits_per_symbol
 
 
-out = Path(sys.argv[1])
-for name, (case_name, reference, ratio) in CASES.items():
-    folder = out / name
-    command = [sys.executable, str(root / "dv/model/make_vectors.py"), case_name, str(folder), "--lanes", str(LANES)]
-    if subprocess.call(command):
-        sys.exit(1)
+def generate(case, folder):
+    received = channel.run(case)
+    cfg = regs.config_from_case(case, S_MAX)
+    writes, frames, events = make_vectors.simulate(case, received, cfg, LANES)
+    return make_vectors.write(folder, case, received, cfg, writes, frames, events, LANES)
 
+
+def length_overrides(full, s=512):
+    superframes = 17 if full else SHORT_SUPERFRAMES
+    # the tone crosses zero on its steepest slope in the middle of the counted superframes
+    return dict(superframes=superframes, tone_cross=(superframes + 1) // 2 * s * LANES)
+
+
+def operating_point(case_name):
+    """BER of the floating-point model over 2^20 symbols at the case's SNR."""
     case = channel.Case.load(case_name, lanes=LANES)
-    if reference == "model":
-        settings = float_model.Settings(**case.model)
-        rate, _ = ber.model_ber(case, case.snr_db, settings, skip=1)
-    else:
-        rate = ber.closed_form(case.fmt, case.snr_db)
+    rate, _ = ber.model_ber(case, case.snr_db, float_model.Settings(**case.model), skip=1)
+    return rate, case.snr_db
+
+
+def acceptance(name, case_name, ratio, out, full):
+    folder = out / name
+    case = channel.Case.load(case_name, lanes=LANES, **length_overrides(full))
+    generate(case, folder)
+    rate, _ = ber.model_ber(case, case.snr_db, float_model.Settings(**case.model), skip=1)
     bits = counted_bits(folder, 2 * tx.bits_per_dim(case.fmt))
-    limit = int(ratio * rate * bits)
-    print(f"{name}: reference BER {rate:.4e} ({reference}), {bits} counted bits, limit {limit} errors")
-    with open(folder / "meta.txt", "a") as handle:
-        handle.write(f"ber_max_errors {limit}\n")
+    keys = {"ber_max_errors": int(ratio * rate * bits)}
+
+    point, snr = (rate, case.snr_db) if full else operating_point(case_name)
+    if abs(point / TARGET_BER - 1) > OPERATING_TOLERANCE:
+        keys.update(no_reference=1, model_ber_e9=round(point * 1e9), model_snr_cdb=round(snr * 100))
+    print(f"{name}: {case.superframes} superframes at {case.snr_db} dB, model BER {rate:.4e} over this run and "
+          f"{point:.4e} over 2^20 symbols, {bits} counted bits, at most {keys['ber_max_errors']} errors"
+          + (", no operating point" if "no_reference" in keys else ""))
+    add_keys(folder, keys)
+
+
+def awgn(out, full):
+    folder = out / "awgn"
+    snr = ber.closed_form_snr("16qam", TARGET_BER)
+    overrides = dict(length_overrides(full), snr_db=snr, **AWGN_CLEAN)
+    case = channel.Case.load(AWGN_SOURCE, lanes=LANES, **overrides)
+    accept = channel.Case.load(AWGN_SOURCE, lanes=LANES)
+    if regs.config_from_case(case, S_MAX) != regs.config_from_case(accept, S_MAX):
+        raise SystemExit("awgn: registers differ from the acceptance case")
+    generate(case, folder)
+    rate = float(ber.closed_form(case.fmt, snr))
+    bits = counted_bits(folder, 2 * tx.bits_per_dim(case.fmt))
+    keys = {"ber_max_errors": int((1 + AWGN_TOLERANCE) * rate * bits),
+            "ber_min_errors": math.ceil((1 - AWGN_TOLERANCE) * rate * bits)}
+    print(f"awgn: {case.superframes} superframes at {snr:.2f} dB, closed form {rate:.4e}, {bits} counted bits, "
+          f"{keys['ber_min_errors']} to {keys['ber_max_errors']} errors")
+    add_keys(folder, keys)
+
+
+def reset_beat(case_name, state):
+    """Input beat inside the first stretch of the given sync state, from the model's frame sync."""
+    case, events = directed.load(case_name, LANES)
+    case.superframes = 2
+    received = directed.transmit(case, events)
+    records = fsync.run(received.beats, regs.config_from_case(case, S_MAX), LANES, S_MAX)
+    beats = []
+    for record in records:
+        if record["state"] == fsync.LOCK:
+            break
+        if record["state"] == RESET_STATES[state]:
+            if beats and record["u"] != beats[-1] + 1:
+                break
+            beats.append(record["u"])
+        elif beats:
+            break
+    if len(beats) < 16:
+        raise SystemExit(f"{case_name}: {len(beats)} beats in {state}, too few to place a reset")
+    # hunt: late enough that the true candidate is half summed; verify: a few beats past the middle
+    return beats[-12] if state == "hunt" else beats[len(beats) // 2 + 3], beats
+
+
+def directed_case(name, case_name, out, metas):
+    folder = out / name
+    source = case_name
+    values = json.loads((channel.CASE_DIR / f"{case_name}.json").read_text())
+    state = values.get("directed", {}).get("reset_state")
+    if state:
+        beat, beats = reset_beat(case_name, state)
+        values["model"]["reset_beat"] = beat
+        source = out / f"{case_name}.json"
+        source.write_text(json.dumps(values, indent=2))
+        print(f"{name}: {state} from input beat {beats[0]} to {beats[-1]}, reset at {beat}")
+    meta = directed.build(str(source), folder, LANES, metas.get(REFERENCE.get(name)))
+    keys = {}
+
+    # reacquisition counted from the first beat after the reset
+    if "reset_cycle" in meta:
+        cycles = valid_cycles(folder)
+        keys["clean_from_beat"] = int(np.searchsorted(cycles, meta["reset_cycle"] + meta["reset_len"]))
+        if state:
+            keys["status_check_cycle"] = meta["reset_cycle"] - 6
+            keys["status_expect"] = RESET_STATES[state]
+
+    if name in ("iq_adaptive", "iq_frozen"):
+        case, events = directed.load(case_name, LANES)
+        received = directed.transmit(case, events)
+        result = float_model.run(received, float_model.Settings(**case.model))
+        if name == "iq_adaptive":
+            if meta.get("latency_out_beat") != 0:
+                raise SystemExit("iq_adaptive: the first output superframe is not gapless")
+            first = meta["latency_in_beat"]
+            cycles = valid_cycles(folder)
+            keys["c_read_cycle"] = int(cycles[first + (C_SUPERFRAMES + 1) * case.s])
+            keys["c_limit_permille"] = C_LIMIT_PERMILLE
+            for index, value in enumerate(result.c_final.ravel()):
+                keys[f"c_model_{index}"] = int(round(value * MODEL_C_ONE))
+            settle = np.abs(np.diff(result.c_history[-64:], axis=0)).max()
+            print(f"{name}: model C X {result.c_final[0].ravel().round(5)}, Y {result.c_final[1].ravel().round(5)}, "
+                  f"largest step over the last 64 updates {settle:.2e}")
+        else:
+            keys["penalty_min_percent"] = PENALTY_MIN_PERCENT
+        print(f"{name}: floating-point model BER {result.ber:.4e}")
+
+    meta.update(keys)
+    write_meta(folder, meta)
+    metas[name] = meta
+    print(name, " ".join(f"{key}={value}" for key, value in meta.items() if not key.startswith("c_model")))
+
+
+def main():
+    out = Path(sys.argv[1])
+    wanted = set(sys.argv[2:])
+    wanted |= {REFERENCE[name] for name in wanted if name in REFERENCE}
+    full = os.environ.get("LDS_LANES128_FULL", "0") == "1"
+    out.mkdir(parents=True, exist_ok=True)
+    metas = {}
+
+    jobs = {name: (acceptance, (name, case, ratio, out, full)) for name, (case, ratio) in ACCEPTANCE.items()}
+    jobs["awgn"] = (awgn, (out, full))
+    jobs.update({name: (directed_case, (name, case, out, metas)) for name, case in DIRECTED.items()})
+    for name, (job, args) in jobs.items():
+        if wanted and name not in wanted:
+            continue
+        start = time.monotonic()
+        job(*args)
+        print(f"{name}: generated in {time.monotonic() - start:.0f} s", flush=True)
+
+
+if __name__ == "__main__":
+    main()
