@@ -126,6 +126,28 @@ Corner cases
      - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``)
      - ``-``
 
+Product size
+------------
+
+The use cases are measured at LANES = 128 by ``dv/top/top_lanes128``, whose README gives the stimulus and limits of each case. Every case also compares every LLR and flag with the bit-accurate model. ``make test`` runs ``accept64`` and ``accept_qpsk`` over 2^18 symbols per polarization, and ``dv/top/top_lanes128/run_full.sh`` runs every acceptance case over the 2^20 symbols that the requirements state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requirement
+     - Case
+   * - Use case 1, BER at the model's 1e-3 SNR and AWGN
+     - ``accept16``, ``awgn``
+   * - Use case 2
+     - ``accept64``, ``accept_qpsk``
+   * - Use case 3, C and the frozen-C penalty
+     - ``iq_adaptive``, ``iq_frozen``
+   * - Use case 4 and frequency offset at the edge of capture
+     - ``foe_plus2g_16qam``, ``foe_minus2g_16qam``, ``foe_plus2g_64qam``, ``foe_minus2g_64qam``
+   * - Use case 6, reset under traffic, during hunt and during verify
+     - ``reset_traffic``, ``reset_hunt``, ``reset_verify``
+
 Excluded lines
 --------------
 

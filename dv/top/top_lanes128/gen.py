@@ -26,9 +26,11 @@ TARGET_BER = 1e-3
 # the case's SNR is the operating point when the full-length model is this close to the target
 OPERATING_TOLERANCE = 0.1
 
-# CI runs the acceptance channels over four counted superframes (2^18 symbols per polarization), the full
-# length is 16 counted superframes (2^20) behind LDS_LANES128_FULL=1
+# the acceptance channels count 16 superframes (2^20 symbols per polarization), and those not named here
+# count four (2^18) unless LDS_LANES128_FULL=1
+FULL_SUPERFRAMES = 17
 SHORT_SUPERFRAMES = 5
+ALWAYS_FULL = {"accept16", "awgn"}
 
 AWGN_TOLERANCE = 0.1
 C_LIMIT_PERMILLE = 20
@@ -114,7 +116,7 @@ def generate(case, folder):
 
 
 def length_overrides(full, s=512):
-    superframes = 17 if full else SHORT_SUPERFRAMES
+    superframes = FULL_SUPERFRAMES if full else SHORT_SUPERFRAMES
     # the tone crosses zero on its steepest slope in the middle of the counted superframes
     return dict(superframes=superframes, tone_cross=(superframes + 1) // 2 * s * LANES)
 
@@ -239,8 +241,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     metas = {}
 
-    jobs = {name: (acceptance, (name, case, ratio, out, full)) for name, (case, ratio) in ACCEPTANCE.items()}
-    jobs["awgn"] = (awgn, (out, full))
+    jobs = {name: (acceptance, (name, case, ratio, out, full or name in ALWAYS_FULL))
+            for name, (case, ratio) in ACCEPTANCE.items()}
+    jobs["awgn"] = (awgn, (out, full or "awgn" in ALWAYS_FULL))
     jobs.update({name: (directed_case, (name, case, out, metas)) for name, case in DIRECTED.items()})
     for name, (job, args) in jobs.items():
         if wanted and name not in wanted:
