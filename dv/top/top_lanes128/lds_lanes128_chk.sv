@@ -90,11 +90,11 @@ module lds_lanes128_chk;
       end
       distance = $sqrt(distance);
       norm = $sqrt(norm);
-      $display("C %s at input cycle %0d: (%.5f %.5f %.5f %.5f), model (%.5f %.5f %.5f %.5f), distance %.2f%%, limit %.1f%%",
+      $display("C %s at input cycle %0d: (%.5f %.5f %.5f %.5f), model (%.5f %.5f %.5f %.5f)",
                (pol == 1) ? "Y" : "X", tb.in_cycle, seen[4*pol], seen[4*pol+1], seen[4*pol+2], seen[4*pol+3],
                real'(c_model[4*pol]) / MODEL_C_ONE, real'(c_model[4*pol+1]) / MODEL_C_ONE,
-               real'(c_model[4*pol+2]) / MODEL_C_ONE, real'(c_model[4*pol+3]) / MODEL_C_ONE,
-               100.0 * distance / norm, 100.0 * limit);
+               real'(c_model[4*pol+2]) / MODEL_C_ONE, real'(c_model[4*pol+3]) / MODEL_C_ONE);
+      $display("C %s distance %.2f%%, limit %.1f%%", (pol == 1) ? "Y" : "X", 100.0 * distance / norm, 100.0 * limit);
       if (norm == 0.0 || distance > limit * norm)
         tb.fail($sformatf("C of %s is %.2f%% from the model's converged C, limit %.1f%%", (pol == 1) ? "Y" : "X",
                           100.0 * distance / norm, 100.0 * limit));
@@ -150,7 +150,8 @@ module lds_lanes128_chk;
                real'(penalty_min_percent) / 100.0);
       if (reference_ber_bits <= 0 || tb.ber_bits == 0) tb.fail("penalty not measured: no reference or no bits");
       else if (100.0 * rtl_ber < real'(penalty_min_percent) * reference_ber)
-        tb.fail($sformatf("penalty ratio %.2f below %.2f", rtl_ber / reference_ber, real'(penalty_min_percent) / 100.0));
+        tb.fail($sformatf("penalty ratio %.2f below %.2f", rtl_ber / reference_ber,
+                          real'(penalty_min_percent) / 100.0));
     end
     checks_done = 1'b1;
   endtask
