@@ -216,6 +216,8 @@ def directed_case(name, case_name, out, metas):
                 raise SystemExit("iq_adaptive: the first output superframe is not gapless")
             first = meta["latency_in_beat"]
             cycles = valid_cycles(folder)
+            # the lanes work on a superframe while the next one enters, so when output superframe 5 starts to
+            # enter, superframe 3 has almost passed them
             keys["c_read_cycle"] = int(cycles[first + (C_SUPERFRAMES + 1) * case.s])
             keys["c_limit_permille"] = C_LIMIT_PERMILLE
             for index, value in enumerate(result.c_final.ravel()):
