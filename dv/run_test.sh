@@ -2,49 +2,137 @@
 # build and run one test folder; prints one PASS or FAIL line per case
 set -u
 dir=${1%/}
-build=${2:-build}/$(basename "$dir")
+out=${2:-build}
 name=$(basename "$dir")
+build=$out/$name
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
 mkdir -p "$build"
+rm -f "$build/times.tsv" "$build"/*.status
 
-if [ -f "$dir/gen.py" ]; then
-  if ! python3 "$dir/gen.py" "$build/vec" > "$build/gen.log" 2>&1; then
-    echo "FAIL $name (vector generation, see $build/gen.log)"
-    exit 1
+# shellcheck source=../scripts/common.sh
+source "$root/scripts/common.sh"
+jobserver_init "${VERILATOR_JOBS:-2}"
+trap jobserver_done EXIT
+
+times=$build/times.tsv
+
+# build flavour
+# The product size is built plain with its own compiler flags. Every other folder carries line and
+# cover-point counters when COVERAGE=1, so that one run gives the test results and the coverage data.
+product=0
+grep -q '^-f rtl/lds.f' "$dir/tb.f" && ! grep -q '^+define+LDS_LANES=' "$dir/tb.f" && product=1
+flags=(${VERILATOR_EXTRA:-})
+coverage=0
+if [ $product -eq 1 ]; then
+  flags+=(${PRODUCT_EXTRA:-})
+  make_flags=(${PRODUCT_MAKEFLAGS:-})
+else
+  make_flags=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    coverage=1
+    flags+=(--coverage-line --coverage-user)
+    grep -q '^-f rtl/lds.f' "$dir/tb.f" && flags+=(dv/sva/lds_cover.sv)
   fi
 fi
 
-# folders with the same file list share one build
-extra=${VERILATOR_EXTRA:-}
-key=$( (cat "$dir/tb.f"; echo "$extra") | md5sum | cut -c1-12)
-obj=${2:-build}/obj_$key
-if ! flock "$obj.lock" verilator --binary -j "${VERILATOR_JOBS:-$(nproc)}" --assert -Wno-fatal -Wno-lint -Wno-style \
+# vectors, made while the model builds
+rm -rf "$build/cov"
+echo "$dir" > "$build/folder.txt"
+echo "${LDS_RUN_ID:-}" > "$build/run.id"
+gen_pid=
+if [ -f "$dir/gen.py" ]; then
+  rm -rf "$build/vec" "$build/vec.key"
+  (
+    slot_take
+    timed "$times" "$name gen" python3 "$dir/gen.py" "$build/vec" > "$build/gen.log" 2>&1
+    rc=$?
+    slot_give
+    [ $rc -eq 0 ] && vector_key "$dir" > "$build/vec.key"
+    exit $rc
+  ) &
+  gen_pid=$!
+fi
+
+# folders with the same file list and flags share one build, made once per run
+key=$( (cat "$dir/tb.f"; echo "${flags[*]} ${make_flags[*]}") | md5sum | cut -c1-12)
+obj=$out/obj_$key
+run_id=${LDS_RUN_ID:-$$}
+compile() (
+  exec {lock}> "$obj.lock"
+  flock "$lock"
+  if [ "$(cat "$obj.run" 2> /dev/null)" = "$run_id" ] && [ -x "$obj/sim" ]; then
+    exit 0
+  fi
+  rm -f "$obj.run"
+
+  slot_take
+  trap slot_give EXIT
+  # shellcheck disable=SC2068
+  timed "$times" "$name verilate" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module tb \
-    -Mdir "$obj" -o sim $extra -f "$dir/tb.f" > "$build/build.log" 2>&1; then
+    -Mdir "$obj" -o sim ${flags[@]} -f "$dir/tb.f" > "$build/build.log" 2>&1 || exit 1
+
+  timed "$times" "$name compile" make -C "$obj" -f Vtb.mk "${make_flags[@]}" >> "$build/build.log" 2>&1 || exit 1
+  echo "$run_id" > "$obj.run"
+)
+
+build_ok=1
+compile || build_ok=0
+gen_ok=1
+if [ -n "$gen_pid" ]; then
+  wait "$gen_pid" || gen_ok=0
+fi
+if [ $gen_ok -eq 0 ]; then
+  echo "FAIL $name (vector generation, see $build/gen.log)"
+  exit 1
+fi
+if [ $build_ok -eq 0 ]; then
   echo "FAIL $name (build, see $build/build.log)"
   exit 1
 fi
 
-status=0
-cases="$dir/cases"
-if [ -f "$cases" ]; then
-  mapfile -t lines < <(grep -v '^\s*#' "$cases" | grep -v '^\s*$')
+# cases side by side, one slot each
+run_case() {
+  local cname=$1 args=$2 log=$build/$1.log rc
+  local extra=()
+  [ $coverage -eq 1 ] && extra=(+verilator+coverage+file+"$build/cov/$cname.dat")
+  slot_take
+  # shellcheck disable=SC2086
+  timed "$times" "$name/$cname" timeout "${TEST_TIMEOUT:-1200}" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+${SEED:-1} \
+    "${extra[@]}" +vec="$build/vec" $args > "$log" 2>&1
+  rc=$?
+  slot_give
+
+  # data of a failing case is kept apart and not merged
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '%Error' -e '%Fatal' -e '^FAIL' "$log"; then
+    echo "PASS $name/$cname"
+    echo 0 > "$build/$cname.status"
+  else
+    if [ -f "$build/cov/$cname.dat" ]; then
+      mkdir -p "$build/cov/failed"
+      mv "$build/cov/$cname.dat" "$build/cov/failed/"
+    fi
+    echo "FAIL $name/$cname (rc $rc, see $log)"
+    echo 1 > "$build/$cname.status"
+  fi
+}
+
+[ $coverage -eq 1 ] && mkdir -p "$build/cov"
+if [ -f "$dir/cases" ]; then
+  mapfile -t lines < <(grep -v '^\s*#' "$dir/cases" | grep -v '^\s*$')
 else
   lines=("default")
 fi
 for line in "${lines[@]}"; do
   read -r cname args <<< "$line"
-  log="$build/$cname.log"
-  # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1200}" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+${SEED:-1} \
-    +vec="$build/vec" $args > "$log" 2>&1
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '%Error' -e '%Fatal' -e '^FAIL' "$log"; then
-    echo "PASS $name/$cname"
-  else
-    echo "FAIL $name/$cname (rc $rc, see $log)"
-    status=1
-  fi
+  run_case "$cname" "$args" &
+done
+wait
+
+status=0
+for line in "${lines[@]}"; do
+  read -r cname _ <<< "$line"
+  [ "$(cat "$build/$cname.status" 2> /dev/null)" = 0 ] || status=1
 done
 exit $status

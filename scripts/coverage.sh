@@ -12,86 +12,36 @@ if [ ! -f "$exclusions" ]; then
   exit 1
 fi
 
-# one test folder
-# The build mirrors dv/run_test.sh. Cases run here rather than through it because each case must
-# write its own data file, and run_test.sh leaves every case writing coverage.dat in the root.
-if [ "${1:-}" = "--folder" ]; then
-  dir=${2%/}
-  name=$(basename "$dir")
-  work=$out/$name
-  rm -rf "$work/dat"
-  mkdir -p "$work/dat"
-  echo "$dir" > "$work/folder.txt"
-
-  if [ -f "$dir/gen.py" ]; then
-    if ! python3 "$dir/gen.py" "$work/vec" > "$work/gen.log" 2>&1; then
-      echo "FAIL $name (vector generation, see $work/gen.log)"
-      exit 1
-    fi
-  fi
-
-  # cover points are bound to lds_top
-  cover=()
-  grep -q '^-f rtl/lds.f' "$dir/tb.f" && cover=(dv/sva/lds_cover.sv)
-
-  # shellcheck disable=SC2086
-  if ! verilator --binary -j "${VERILATOR_JOBS:-2}" --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique --top-module tb \
-      --coverage-line --coverage-user \
-      -Mdir "$work/obj" -o sim ${VERILATOR_EXTRA:-} -f "$dir/tb.f" "${cover[@]}" \
-      > "$work/build.log" 2>&1; then
-    echo "FAIL $name (coverage build, see $work/build.log)"
-    exit 1
-  fi
-
-  status=0
-  if [ -f "$dir/cases" ]; then
-    mapfile -t lines < <(grep -v '^\s*#' "$dir/cases" | grep -v '^\s*$')
-  else
-    lines=("default")
-  fi
-  for line in "${lines[@]}"; do
-    read -r cname args <<< "$line"
-    log=$work/$cname.log
-    # shellcheck disable=SC2086
-    timeout "${TEST_TIMEOUT:-1200}" "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+${SEED:-1} \
-      +verilator+coverage+file+"$work/dat/$cname.dat" +vec="$work/vec" $args > "$log" 2>&1
-    rc=$?
-
-    # data of a failing case is kept apart and not merged
-    if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '%Error' -e '%Fatal' -e '^FAIL' "$log"; then
-      echo "PASS $name/$cname"
-    else
-      [ -f "$work/dat/$cname.dat" ] && mv "$work/dat/$cname.dat" "$work/$cname.failed.dat"
-      echo "FAIL $name/$cname (rc $rc, see $log)"
-      status=1
-    fi
-  done
-  exit $status
-fi
-
-# run the folders side by side, or only merge what earlier runs left with --merge
+# run the folders with counters, or only merge what an earlier run left with --merge
+# Every folder but the product size is counted. Data of a failing case is kept apart by
+# dv/run_test.sh and is not merged.
 if [ "${1:-}" != "--merge" ]; then
   if [ $# -gt 0 ]; then
     tests=("$@")
   else
-    # top folders at a reduced lane count only, the product size is too slow with coverage
-    mapfile -t tests < <(ls -d dv/unit/*/)
-    for dir in dv/top/*/; do
-      grep -q '^+define+LDS_LANES=' "$dir/tb.f" && tests+=("$dir")
+    tests=()
+    for dir in dv/unit/*/ dv/top/*/; do
+      grep -q '^-f rtl/lds.f' "$dir/tb.f" && ! grep -q '^+define+LDS_LANES=' "$dir/tb.f" && continue
+      tests+=("$dir")
     done
   fi
-  cores=$(nproc)
-  jobs=${TEST_JOBS:-$((cores > 3 ? cores / 2 : 1))}
-  printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} "$0" --folder {}
+  COVERAGE=1 dv/run_tests.sh "${tests[@]}"
 fi
 
-# merge
-mapfile -t dats < <(find "$out" -path '*/dat/*.dat' | sort)
+# merge the folders of this run, or of any run when no run is named
+dats=()
+for folder in "${BUILD:-build}"/*/; do
+  [ -d "$folder/cov" ] || continue
+  if [ -n "${LDS_RUN_ID:-}" ] && [ "$(cat "$folder/run.id" 2> /dev/null)" != "$LDS_RUN_ID" ]; then
+    continue
+  fi
+  mapfile -t -O ${#dats[@]} dats < <(find "$folder/cov" -maxdepth 1 -name '*.dat' | sort)
+done
 if [ ${#dats[@]} -eq 0 ]; then
-  echo "FAIL coverage/data (no coverage data under $out)"
+  echo "FAIL coverage/data (no coverage data under ${BUILD:-build})"
   exit 1
 fi
+rm -f "$out/report.txt"
 if ! verilator_coverage --write "$out/merged.dat" "${dats[@]}" > "$out/merge.log" 2>&1 ||
   ! verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" >> "$out/merge.log" 2>&1; then
   echo "FAIL coverage/merge (see $out/merge.log)"
@@ -119,7 +69,7 @@ expand rtl/lds.f | grep -v '_pkg\.sv$' | sort -u > "$out/shipped.txt"
 
 # files compiled by a folder with a passing case, so that a file without coverage points is told
 # apart from a file that no passing case ran
-for folder in $(printf '%s\n' "${dats[@]}" | sed 's|/dat/[^/]*$||' | sort -u); do
+for folder in $(printf '%s\n' "${dats[@]}" | sed 's|/cov/[^/]*$||' | sort -u); do
   [ -f "$folder/folder.txt" ] && expand "$(cat "$folder/folder.txt")/tb.f"
 done | sort -u > "$out/built.txt"
 sed -nE 's/^ *([a-z0-9_]+): cover property.*/\1/p' dv/sva/lds_cover.sv > "$out/covers.txt"
@@ -149,6 +99,7 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
   # exclusions: file, line or first-last, reason
   FILENAME == ARGV[1] {
     if ($0 ~ /^[ \t]*(#|$)/) next
+    if (NF < 3) printf "FAIL coverage/exclusions (no reason given for %s %s)\n", $1, $2
     split($2, span, "-")
     excl_file[++excls] = $1
     excl_first[excls] = span[1]
@@ -255,11 +206,10 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
       }
 
     printf "\ncover points\n" > report
-    n = asorti(cover, order)
-    for (k = 1; k <= n; k++) {
-      printf "%-20s %d\n", order[k], cover[order[k]] > report
-      covers++
-      if (cover[order[k]] > 0) covers_hit++
+    covers = asorti(cover, cover_order)
+    for (k = 1; k <= covers; k++) {
+      printf "%-20s %d\n", cover_order[k], cover[cover_order[k]] > report
+      if (cover[cover_order[k]] > 0) covers_hit++
     }
 
     n = asorti(units, order)
@@ -276,7 +226,11 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     else printf "FAIL coverage/branch (%.1f%% of %d branches)\n", branch_pct, total_branches
     if (!unmeasured) print "PASS coverage/measured"
     else printf "FAIL coverage/measured (%d shipped files without data, see %s)\n", unmeasured, report
-    if (covers && covers_hit == covers) print "PASS coverage/cover_points"
-    else printf "FAIL coverage/cover_points (%d of %d hit)\n", covers_hit, covers
+    if (!covers) print "FAIL coverage/cover_points (no cover points found)"
+    for (k = 1; k <= covers; k++) {
+      if (cover[cover_order[k]] > 0) printf "PASS coverage/cover/%s\n", cover_order[k]
+      else printf "FAIL coverage/cover/%s (not hit, %d of %d cover points hit)\n", cover_order[k], covers_hit, covers
+    }
   }
 ' "$exclusions" "$out/shipped.txt" "$out/covers.txt" "$out/built.txt" "$out/merged.info" "$out/merged.dat"
+[ -s "$out/report.txt" ] || echo "FAIL coverage/report (no report written, see $out/merge.log)"

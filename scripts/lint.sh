@@ -1,23 +1,41 @@
 #!/usr/bin/env bash
 # lint every shipped build with verilator and slang; prints one PASS or FAIL line per check
 set -u
-cd "$(dirname "$0")/.."
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root" || exit 2
 build=${BUILD:-build}/lint
 mkdir -p "$build"
-status=0
+# shellcheck source=common.sh
+source scripts/common.sh
+jobserver_init "${JOBS:-2}"
+trap jobserver_done EXIT
+
+check() {
+  local name=$1
+  shift
+  slot_take
+  timed "$build/times.tsv" "lint/$name" "$@" > "$build/$name.log" 2>&1
+  local rc=$?
+  slot_give
+  if [ $rc -eq 0 ]; then
+    echo "PASS lint/$name"
+  else
+    echo "FAIL lint/$name (see $build/$name.log)"
+    return 1
+  fi
+}
+
+rm -f "$build/times.tsv"
+pids=()
 for list in rtl/lds.f rtl/lds_l8.f; do
   name=$(basename "$list" .f)
-  if verilator --lint-only -Wall --top-module lds_top scripts/lint/waivers.vlt -f "$list" > "$build/verilator_$name.log" 2>&1; then
-    echo "PASS lint/verilator_$name"
-  else
-    echo "FAIL lint/verilator_$name (see $build/verilator_$name.log)"
-    status=1
-  fi
-  if slang --top lds_top -f "$list" > "$build/slang_$name.log" 2>&1; then
-    echo "PASS lint/slang_$name"
-  else
-    echo "FAIL lint/slang_$name (see $build/slang_$name.log)"
-    status=1
-  fi
+  check "verilator_$name" verilator --lint-only -Wall --top-module lds_top scripts/lint/waivers.vlt -f "$list" &
+  pids+=($!)
+  check "slang_$name" slang --top lds_top -f "$list" &
+  pids+=($!)
+done
+status=0
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
 done
 exit $status

@@ -5,13 +5,20 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 table=dv/mutants/table.tsv
-work=$root/${BUILD:-build}/mutants
-jobs=${JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-900}
+out=$root/${BUILD:-build}
+work=$out/mutants
+limit=${MUTANT_TIMEOUT:-3600}
 export TEST_TIMEOUT=${TEST_TIMEOUT:-300}
 
-# the simulations are short, so compile time is what counts, and rows already run side by side
-export VERILATOR_JOBS=${VERILATOR_JOBS:-2}
+# rows share the job slots of the run, or a pool of their own
+# shellcheck source=../common.sh
+source "$root/scripts/common.sh"
+jobserver_init "${JOBS:-$(nproc)}"
+trap jobserver_done EXIT
+rows_at_once=${MUTANT_ROWS:-$(nproc)}
+
+# the simulations are short, so compile time is what counts
+unset COVERAGE
 export VERILATOR_EXTRA="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
 
 if [ ! -f "$table" ]; then
@@ -31,6 +38,8 @@ if [ -n "${REV:-}" ]; then
 else
   cp -r rtl dv "$source/"
 fi
+mkdir -p "$source/scripts"
+cp scripts/common.sh "$source/scripts/"
 
 # rows to run, tests without vector generation first so that they overlap it
 mapfile -t rows < <(grep -v -e '^#' -e '^id	' -e '^\s*$' "$table")
@@ -47,7 +56,8 @@ mapfile -t selected < <(for row in "${selected[@]}"; do
   printf '%s\t%s\n' "$rank" "$row"
 done | sort -s -t $'\t' -k1,1n | cut -f2-)
 
-# vectors do not depend on the RTL and are generated once per test
+# vectors do not depend on the RTL and are made once per test, or taken from the test run when their
+# inputs have not changed since
 tests=$(for row in "${selected[@]}"; do
   IFS=$'\t' read -r _ _ _ _ _ _ test _ <<< "$row"
   echo "$test"
@@ -55,17 +65,22 @@ done | sort -u)
 for test in $tests; do
   name=$(basename "$test")
   rm -rf "$work/vec/$name" "$work/vec/$name.done" "$work/vec/$name.failed"
-  if [ -f "$source/$test/gen.py" ]; then
+  if [ ! -f "$source/$test/gen.py" ]; then
+    mkdir -p "$work/vec/$name"
+    touch "$work/vec/$name.done"
+  elif [ -f "$out/$name/vec.key" ] && [ "$(cat "$out/$name/vec.key")" = "$(cd "$source" && vector_key "$test")" ]; then
+    ln -s "$out/$name/vec" "$work/vec/$name"
+    touch "$work/vec/$name.done"
+  else
     (
+      slot_take
       if (cd "$source" && python3 "$test/gen.py" "$work/vec/$name") > "$work/vec/$name.log" 2>&1; then
         touch "$work/vec/$name.done"
       else
         touch "$work/vec/$name.failed"
       fi
+      slot_give
     ) &
-  else
-    mkdir -p "$work/vec/$name"
-    touch "$work/vec/$name.done"
   fi
 done
 
@@ -134,7 +149,7 @@ run_row() {
 
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$source/rtl" "$source/dv" "$dir/"
+  cp -r "$source/rtl" "$source/dv" "$source/scripts" "$dir/"
   if ! apply "$dir/$file" "$line" "$old" "$new"; then
     echo "FAIL mutant/$id (old text not found on $file:$line)"
     echo "$id	line gone" > "$result"
@@ -154,7 +169,7 @@ run_row() {
   ln -s "$work/vec/$name" "$dir/build/$name/vec"
 
   local rc outcome
-  timeout "$limit" "$dir/dv/run_test.sh" "$test" build > "$dir/test.out" 2>&1
+  timed "$work/times.tsv" "$id" timeout "$limit" "$dir/dv/run_test.sh" "$test" build > "$dir/test.out" 2>&1
   rc=$?
   outcome=$(cd "$dir" && verdict test.out "$rc")
   case "$outcome" in
@@ -166,7 +181,8 @@ run_row() {
   echo "$id	$outcome" > "$result"
 }
 
-# at most one row per core, vector generation aside
+# rows side by side, their builds and cases in the shared slots
+rm -f "$work/times.tsv"
 pids=()
 for row in "${selected[@]}"; do
   while :; do
@@ -175,7 +191,7 @@ for row in "${selected[@]}"; do
       kill -0 "$pid" 2> /dev/null && live+=("$pid")
     done
     pids=("${live[@]}")
-    [ "${#pids[@]}" -lt "$jobs" ] && break
+    [ "${#pids[@]}" -lt "$rows_at_once" ] && break
     sleep 1
   done
   run_row "$row" &
