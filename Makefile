@@ -6,22 +6,22 @@ export BUILD
 all: lint elab test
 
 lint:
-	@scripts/lint.sh | scripts/tally.sh
+	+@scripts/lint.sh | scripts/tally.sh
 
 elab:
-	@scripts/elab.sh | scripts/tally.sh
+	+@scripts/elab.sh | scripts/tally.sh
 
 test:
-	@scripts/test.sh | scripts/tally.sh
+	+@scripts/test.sh | scripts/tally.sh
 
 formal:
-	@scripts/formal.sh | scripts/tally.sh
+	+@scripts/formal.sh | scripts/tally.sh
 
 coverage:
-	@scripts/coverage.sh | scripts/tally.sh
+	+@scripts/coverage.sh | scripts/tally.sh
 
 mutants:
-	@scripts/mutants/run.sh | scripts/tally.sh
+	+@scripts/mutants/run.sh | scripts/tally.sh
 
 synth:
 	@syn/run_synth.sh

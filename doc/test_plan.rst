@@ -6,7 +6,7 @@ The block is verified by unit testbenches under ``dv/unit`` and by the top-level
 Coverage
 --------
 
-``make coverage`` runs ``scripts/coverage.sh``. It builds every folder under ``dv/unit`` and every folder under ``dv/top`` whose file list sets a reduced LANES (``top_lanes8`` and ``top_directed8``) with the flags of ``dv/run_test.sh`` plus ``--coverage-line --coverage-user``, runs every case with its own data file, merges the data of the passing cases with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
+Coverage is counted in the test run itself. With ``COVERAGE=1``, ``dv/run_test.sh`` builds every folder under ``dv/unit`` and every top-level folder whose file list sets a reduced LANES with ``--coverage-line --coverage-user``, adds ``dv/sva/lds_cover.sv`` to the top-level builds and gives every case its own data file. ``.ci/run`` sets it for those folders, so their PASS and FAIL lines and the coverage data come from one build and one run per case. The product-size folder is built without counters. ``make coverage`` runs the same folders the same way and then ``scripts/coverage.sh --merge``, which merges the data of the passing cases of the run with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +21,7 @@ Coverage
    * - Cover point
      - A ``cover property`` in ``dv/sva/lds_cover.sv`` is hit when its count in the merged data is at least 1.
 
-The target is 90% for line and for branch coverage over the whole of ``rtl/``, and every cover point must be hit. Data from a failing case is not merged. Excluded lines are listed in ``dv/coverage/exclusions.txt``, one range per row with its reason, and are left out of both figures.
+The target is 90% for line and for branch coverage over the whole of ``rtl/``, and every cover point must be hit. Each figure gives one PASS or FAIL line (``coverage/line``, ``coverage/branch``, ``coverage/measured`` for shipped files without data) and each cover point one line of its own (``coverage/cover/<name>``). A missing report, an exclusion without a reason or a run without data is a FAIL line. Data from a failing case is not merged. Excluded lines are listed in ``dv/coverage/exclusions.txt``, one range per row with its reason, and are left out of both figures.
 
 Features
 --------

@@ -20,21 +20,30 @@ times=$build/times.tsv
 # build flavour
 # The product size is built plain with its own compiler flags. Every other folder carries line and
 # cover-point counters when COVERAGE=1, so that one run gives the test results and the coverage data.
+product_default="--hierarchical scripts/hier_blocks.vlt --verilate-jobs 4"
 product=0
 grep -q '^-f rtl/lds.f' "$dir/tb.f" && ! grep -q '^+define+LDS_LANES=' "$dir/tb.f" && product=1
-flags=(${VERILATOR_EXTRA:-})
+extra=(${VERILATOR_EXTRA:-})
+[ $product -eq 1 ] && extra+=(${PRODUCT_EXTRA-$product_default})
 coverage=0
-if [ $product -eq 1 ]; then
-  flags+=(${PRODUCT_EXTRA:-})
-  make_flags=(${PRODUCT_MAKEFLAGS:-})
-else
-  make_flags=()
-  if [ "${COVERAGE:-0}" = 1 ]; then
-    coverage=1
-    flags+=(--coverage-line --coverage-user)
-    grep -q '^-f rtl/lds.f' "$dir/tb.f" && flags+=(dv/sva/lds_cover.sv)
-  fi
+after=()
+if [ $product -eq 0 ] && [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=1
+  extra+=(--coverage-line --coverage-user)
+  grep -q '^-f rtl/lds.f' "$dir/tb.f" && after=(dv/sva/lds_cover.sv)
 fi
+
+# -MAKEFLAGS pairs go to the make of the model, since the build is not run by verilator
+flags=()
+make_flags=()
+for ((i = 0; i < ${#extra[@]}; i++)); do
+  if [ "${extra[i]}" = -MAKEFLAGS ]; then
+    make_flags+=("${extra[i + 1]}")
+    i=$((i + 1))
+  else
+    flags+=("${extra[i]}")
+  fi
+done
 
 # vectors, made while the model builds
 rm -rf "$build/cov"
@@ -55,7 +64,7 @@ if [ -f "$dir/gen.py" ]; then
 fi
 
 # folders with the same file list and flags share one build, made once per run
-key=$( (cat "$dir/tb.f"; echo "${flags[*]} ${make_flags[*]}") | md5sum | cut -c1-12)
+key=$( (cat "$dir/tb.f"; echo "${flags[*]} ${make_flags[*]} ${after[*]}") | md5sum | cut -c1-12)
 obj=$out/obj_$key
 run_id=${LDS_RUN_ID:-$$}
 compile() (
@@ -66,12 +75,21 @@ compile() (
   fi
   rm -f "$obj.run"
 
-  slot_take
-  trap slot_give EXIT
+  # verilator threads hold a slot each
+  threads=1
+  [[ " ${flags[*]} " =~ " --verilate-jobs "([0-9]+)" " ]] && threads=${BASH_REMATCH[1]}
+  held=0
+  trap 'for ((; held > 0; held--)); do slot_give; done' EXIT
+  for ((; held < threads; held++)); do
+    slot_take
+  done
   # shellcheck disable=SC2068
   timed "$times" "$name verilate" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module tb \
-    -Mdir "$obj" -o sim ${flags[@]} -f "$dir/tb.f" > "$build/build.log" 2>&1 || exit 1
+    -Mdir "$obj" -o sim ${flags[@]} -f "$dir/tb.f" ${after[@]} > "$build/build.log" 2>&1 || exit 1
+  for ((; held > 1; held--)); do
+    slot_give
+  done
 
   timed "$times" "$name compile" make -C "$obj" -f Vtb.mk "${make_flags[@]}" >> "$build/build.log" 2>&1 || exit 1
   echo "$run_id" > "$obj.run"

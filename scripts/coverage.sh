@@ -25,6 +25,7 @@ if [ "${1:-}" != "--merge" ]; then
       tests+=("$dir")
     done
   fi
+  export LDS_RUN_ID=${LDS_RUN_ID:-coverage-$$}
   COVERAGE=1 dv/run_tests.sh "${tests[@]}"
 fi
 

@@ -5,7 +5,8 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 table=dv/mutants/table.tsv
-out=$root/${BUILD:-build}
+out=${BUILD:-build}
+[[ $out == /* ]] || out=$root/$out
 work=$out/mutants
 limit=${MUTANT_TIMEOUT:-3600}
 export TEST_TIMEOUT=${TEST_TIMEOUT:-300}
