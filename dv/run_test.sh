@@ -8,7 +8,7 @@ build=$out/$name
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
 mkdir -p "$build"
-rm -f "$build/times.tsv" "$build"/*.status
+rm -f "$build/times.tsv" "$build/build.done" "$build"/*.status
 
 # shellcheck source=../scripts/common.sh
 source "$root/scripts/common.sh"
@@ -97,6 +97,7 @@ compile() (
 
 build_ok=1
 compile || build_ok=0
+touch "$build/build.done"
 gen_ok=1
 if [ -n "$gen_pid" ]; then
   wait "$gen_pid" || gen_ok=0
