@@ -240,3 +240,18 @@ Missed branches
      - No test rotation reads past the end of the coefficient table.
 
 Code inside generate branches that are not elaborated at the tested sizes is not counted at all, so the figures describe the design at 2 to 8 lanes.
+
+CI time
+-------
+
+``.ci/run`` runs lint, elab, test, coverage, formal and mutants side by side in one pool of job slots, one per core (``CI_JOBS`` sets another size). The pool follows the job-server protocol of GNU make, so every compiler job of a Verilator makefile, every case, vector generator, lint check and proof holds exactly one slot, and ``sby`` draws from it as well. ``make test`` and the other targets make a pool of their own (``JOBS``, or ``TEST_JOBS`` times ``VERILATOR_JOBS``) unless they are started from a make that has one.
+
+Within a folder the vectors are made while the model is built, and the cases then run side by side. Folders with the same file list and flags share one build, which is made once per run. The product-size folder starts first. Lint, elab and formal wait until its model is built, because they would otherwise hold slots on the longest path. The folders at reduced size run with coverage counters, so the coverage merge follows them without a build of its own, and the mutants follow the merge and take the vectors of the test run when the generator and the model are unchanged.
+
+Every step adds its wall and CPU seconds and the load average to ``times.tsv`` in its build folder (``build/<folder>``, ``build/lint``, ``build/elab``, ``build/formal``, ``build/mutants``), and ``.ci/run`` writes the step totals to ``build/ci_times.tsv``. The machine was shared with other builds while the figures below were taken, so the wall times are inflated by the load average given with them (8 means a fully used machine). The CPU seconds are the better guide.
+
+Product-size build
+~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` and holds four slots while it does. Both product-size cases give the same bit-error counts as the flat build.
+

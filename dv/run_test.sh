@@ -75,21 +75,14 @@ compile() (
   fi
   rm -f "$obj.run"
 
-  # verilator threads hold a slot each
-  threads=1
-  [[ " ${flags[*]} " =~ " --verilate-jobs "([0-9]+)" " ]] && threads=${BASH_REMATCH[1]}
-  held=0
-  trap 'for ((; held > 0; held--)); do slot_give; done' EXIT
-  for ((; held < threads; held++)); do
-    slot_take
-  done
+  # Verilation holds one slot even with --verilate-jobs, whose threads run only in short phases. A
+  # step that gathers several slots one by one can wait behind every smaller job of the run.
+  slot_take
+  trap slot_give EXIT
   # shellcheck disable=SC2068
   timed "$times" "$name verilate" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module tb \
     -Mdir "$obj" -o sim ${flags[@]} -f "$dir/tb.f" ${after[@]} > "$build/build.log" 2>&1 || exit 1
-  for ((; held > 1; held--)); do
-    slot_give
-  done
 
   timed "$times" "$name compile" make -C "$obj" -f Vtb.mk "${make_flags[@]}" >> "$build/build.log" 2>&1 || exit 1
   echo "$run_id" > "$obj.run"
