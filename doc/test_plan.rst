@@ -6,7 +6,7 @@ The block is verified by unit testbenches under ``dv/unit`` and by the top-level
 Coverage
 --------
 
-Coverage is counted in the test run itself. With ``COVERAGE=1``, ``dv/run_test.sh`` builds every folder under ``dv/unit`` and every top-level folder whose file list sets a reduced LANES with ``--coverage-line --coverage-user``, adds ``dv/sva/lds_cover.sv`` to the top-level builds and gives every case its own data file. ``.ci/run`` sets it for those folders, so their PASS and FAIL lines and the coverage data come from one build and one run per case. The product-size folder is built without counters. ``make coverage`` runs the same folders the same way and then ``scripts/coverage.sh --merge``, which merges the data of the passing cases of the run with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
+Coverage is counted in the test run itself. With ``COVERAGE=1``, ``dv/run_test.sh`` builds every folder under ``dv/unit`` and every top-level folder whose file list sets a reduced LANES with ``--coverage-line --coverage-user``, adds ``dv/sva/lds_cover.sv`` to the top-level builds and gives every case its own data file. The product-size folder carries the cover points only (``--coverage-user`` and ``lds_cover.sv``), because line counters in its 256 lanes would slow its build and runs. ``.ci/run`` sets ``COVERAGE=1`` for every folder, so the PASS and FAIL lines and the coverage data come from one build and one run per case. ``make coverage`` runs the same folders the same way and then ``scripts/coverage.sh --merge``, which merges the data of the passing cases of the run with ``verilator_coverage`` and counts the files under ``rtl/`` only. Results and lists of missed lines and branches are written to ``build/coverage`` (``report.txt``, ``missed.txt``, ``merged.info``).
 
 .. list-table::
    :header-rows: 1
@@ -254,4 +254,115 @@ Product-size build
 ~~~~~~~~~~~~~~~~~~
 
 Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` and holds four slots while it does. Both product-size cases give the same bit-error counts as the flat build.
+
+The choices were measured on ``dv/top/top_lanes128`` by running the verilator command of ``dv/run_test.sh`` without ``--build`` and then ``/usr/bin/time make -f Vtb.mk -j4``, and by running the case binary under ``/usr/bin/time``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C++ files
+     - Verilation (wall)
+     - Compile, 4 jobs (wall, CPU)
+     - Case ``accept16`` (wall, CPU)
+     - Load
+   * - flat, ``-Os`` (before)
+     - 363 files, 302 MB
+     - 222 s
+     - stopped after 348 s, 302 s, with 52 of 363 objects built
+     - not run
+     - 14 to 21
+   * - lanes as blocks, ``-Os``
+     - 106 files, 92 MB
+     - 259 s
+     - 433 s, 371 s
+     - 54 s, 28 s
+     - 21 to 23
+   * - lanes as blocks, ``--verilate-jobs 4``, ``-O1``
+     - 106 files, 92 MB
+     - 84 s
+     - 438 s, 352 s
+     - 114 s, 31 s
+     - 12 to 28
+
+``-O1`` saves 5% of the compile and costs 10% of every run, so the C++ optimization stays at the Verilator default (``-Os``). On the largest file of the model (``Vtb___024root__3.cpp``, 4.4 MB) ``-O0`` takes 6.1 s of CPU against 11.5 s at ``-O1`` and 20.1 s at ``-Os``. A full build at ``-O0`` and ``--output-split-cfuncs`` were not measured. The plain build has no tracing and no coverage counters.
+
+Steps
+~~~~~
+
+The figures below are wall and CPU seconds of single steps, from ``times.tsv`` of a run of ``.ci/run`` from a fresh clone with an empty HOME and ``CI_JOBS=4`` unless a row says otherwise. The load average stood between 25 and 33 throughout, so a step got about a quarter of a core per slot and its wall time is three to five times its CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall
+     - CPU
+     - Note
+   * - Vectors ``top_lanes128``
+     - 294 s
+     - 73 s
+     - two cases, made while the model builds (83 s wall, 60 s CPU at load 9)
+   * - Vectors ``top_directed8``, ``top_lanes8``, ``fsync``
+     - 110 s, 41 s, 71 s
+     - 27 s, 11 s, 18 s
+     -
+   * - Vectors of the other unit folders
+     - 7 to 16 s
+     - 2 to 4 s
+     -
+   * - Verilation ``top_lanes128``
+     - 297 s
+     - 75 s
+     - lanes as blocks, four threads (flat build 222 s wall, 159 s CPU)
+   * - Verilation ``top_lanes8`` with counters
+     - 193 s
+     - 48 s
+     -
+   * - Verilation of the unit folders
+     - 1 to 98 s
+     - 0.1 to 23 s
+     - ``fsync`` the largest
+   * - Compile ``top_lanes8``
+     - 403 s
+     - 165 s
+     - plain, ``-Os``, two jobs, before the change
+   * - Compile ``top_lanes8`` with counters at ``-O0``
+     - 160 s
+     - 121 s
+     - ``make test``-style run with ``JOBS=2``
+   * - Compile of the unit folders with counters
+     - 70 to 517 s
+     - 18 to 120 s
+     - ``xpose_pair`` the largest
+   * - Cases of ``top_lanes128``
+     - 54 s, 55 s
+     - 28 s, 28 s
+     - ``accept16``, ``awgn`` on the block build
+   * - Cases of ``top_lanes8``
+     - 1 to 3 s
+     - 0.2 to 0.5 s
+     - plain ``-Os`` build
+   * - Cases of ``top_lanes8`` with counters at ``-O0``
+     - 7 to 46 s
+     - 1.4 to 8.8 s
+     -
+   * - Model self-tests (pytest)
+     - 31 s
+     - 7.5 s
+     -
+   * - One mutant (``m01`` against ``dv/unit/regs``, ``-O0``)
+     - 94 s
+     - 27 s
+     - build and three cases
+   * - Lint ``lds_l8`` with Verilator, slang on both builds
+     - 94 s, 11 s, 5 s
+     - 17 s, 2.2 s, 1.0 s
+     - Verilator lint of ``lds.f`` needs 6 GB
+   * - Proofs ``fsync``, ``nco``
+     - 4 s, 6 s
+     - 0.7 s, 1.3 s
+     -
+
+The product-size acceptance cases run in full in CI, 2^20 symbols per polarization each, so every figure they measure is measured by ``make test`` and by CI alike and no stimulus is shortened. A further product-size case adds its own run of about 30 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 

@@ -18,18 +18,18 @@ trap jobserver_done EXIT
 times=$build/times.tsv
 
 # build flavour
-# The product size is built plain with its own compiler flags. Every other folder carries line and
-# cover-point counters when COVERAGE=1, so that one run gives the test results and the coverage data.
-product_default="--hierarchical scripts/hier_blocks.vlt --verilate-jobs 4"
+# With COVERAGE=1 every folder at reduced size carries line and cover-point counters, so that one run
+# gives the test results and the coverage data. The product size carries the cover points only.
 product=0
 grep -q '^-f rtl/lds.f' "$dir/tb.f" && ! grep -q '^+define+LDS_LANES=' "$dir/tb.f" && product=1
 extra=(${VERILATOR_EXTRA:-})
 [ $product -eq 1 ] && extra+=(${PRODUCT_EXTRA-$product_default})
 coverage=0
 after=()
-if [ $product -eq 0 ] && [ "${COVERAGE:-0}" = 1 ]; then
+if [ "${COVERAGE:-0}" = 1 ]; then
   coverage=1
-  extra+=(--coverage-line --coverage-user)
+  [ $product -eq 0 ] && extra+=(--coverage-line)
+  extra+=(--coverage-user)
   grep -q '^-f rtl/lds.f' "$dir/tb.f" && after=(dv/sva/lds_cover.sv)
 fi
 

@@ -71,7 +71,11 @@ expand rtl/lds.f | grep -v '_pkg\.sv$' | sort -u > "$out/shipped.txt"
 # files compiled by a folder with a passing case, so that a file without coverage points is told
 # apart from a file that no passing case ran
 for folder in $(printf '%s\n' "${dats[@]}" | sed 's|/cov/[^/]*$||' | sort -u); do
-  [ -f "$folder/folder.txt" ] && expand "$(cat "$folder/folder.txt")/tb.f"
+  [ -f "$folder/folder.txt" ] || continue
+  list=$(cat "$folder/folder.txt")/tb.f
+  # the product size has cover points but no line counters
+  grep -q '^-f rtl/lds.f' "$list" && ! grep -q '^+define+LDS_LANES=' "$list" && continue
+  expand "$list"
 done | sort -u > "$out/built.txt"
 sed -nE 's/^ *([a-z0-9_]+): cover property.*/\1/p' dv/sva/lds_cover.sv > "$out/covers.txt"
 rm -f "$out/missed.txt"
