@@ -18,12 +18,20 @@ trap jobserver_done EXIT
 times=$build/times.tsv
 
 # build flavour
+product_default="--hierarchical scripts/hier_blocks.vlt --verilate-jobs 4"
+reduced_default="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
 # With COVERAGE=1 every folder at reduced size carries line and cover-point counters, so that one run
 # gives the test results and the coverage data. The product size carries the cover points only.
 product=0
 grep -q '^-f rtl/lds.f' "$dir/tb.f" && ! grep -q '^+define+LDS_LANES=' "$dir/tb.f" && product=1
 extra=(${VERILATOR_EXTRA:-})
-[ $product -eq 1 ] && extra+=(${PRODUCT_EXTRA-$product_default})
+# The reduced sizes compile at -O0, which takes a third of the compile time and adds seconds to runs
+# that are short anyway.
+if [ $product -eq 1 ]; then
+  extra+=(${PRODUCT_EXTRA-$product_default})
+else
+  extra+=(${REDUCED_EXTRA-$reduced_default})
+fi
 coverage=0
 after=()
 if [ "${COVERAGE:-0}" = 1 ]; then
