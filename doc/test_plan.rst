@@ -134,7 +134,7 @@ Verilator 5.052 never counts an ``if`` arm or ``case`` item that leaves a functi
 Results
 -------
 
-The figures below are from one run of ``make coverage`` on the unit folders and the two 8-lane top folders, made while the top-level testbench's APB driver and the model's frame-sync timing were still being fixed. Every unit case passed. Of the top-level cases only ``top_lanes8/regs``, ``top_directed8/accept_qpsk`` and ``top_directed8/reset64`` passed in that run, so the data of the other 23 top-level cases is not merged. The top-level cases have passed since, apart from those in ``dv/known_issues.txt``, but coverage has not been measured again, so the cover-point count below is that of the earlier run.
+The figures below are from the run of ``.ci/run`` described under CI time, which merged the data of every passing case of the unit folders and of ``top_lanes8`` and ``top_directed8``. Cases listed in ``dv/known_issues.txt`` fail and their data is not merged. That run counted no cover points in the product-size folder, which now carries them.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +215,28 @@ The figures below are from one run of ``make coverage`` on the unit folders and 
      - 1132
      - 98.5%
 
-``lds_top`` has no procedural code and carries no coverage points. 10 of the 28 cover points are hit by passing cases (``hunt_hit``, ``lock_gained``, ``reset_in_traffic``, ``llr_clipped``, ``format_qpsk``, ``format_qam64``, ``s_full``, ``p_64``, ``bps_wide``, ``bps_phases_32``), so the cover-point check fails. With the data of the failing top-level cases added, 22 are reached. ``bps_narrow``, ``bps_phases_16``, ``p_128``, ``pll_joint``, ``c_saturated`` and ``skew_saturated`` are reached by no top-level case, because every top-level vector set uses P = 32 or 64, the wide 32-phase BPS, separate phase detectors and imbalance and skew that stay clear of saturation.
+``lds_top`` has no procedural code and carries no coverage points. 21 of the 28 cover points are hit. The seven others fail CI, each on its own line, until a passing top-level case reaches them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cover point
+     - Case that can reach it
+   * - ``bps_narrow``
+     - A top-level case with the BPS range at +/-pi/8. ``top_lanes128/awgn`` runs at +/-pi/8 but fails its limit, so its data is not merged.
+   * - ``bps_phases_16``
+     - A top-level case with 16 test phases, for example a mode change in ``top_modes8``.
+   * - ``p_128``
+     - A top-level case with P = 128, for example in ``top_modes8``.
+   * - ``pll_joint``
+     - A top-level case with the joint phase detector, for example in ``top_modes8``.
+   * - ``drop_commit_m``
+     - ``top_directed8/commit_m`` reaches it but fails (``dv/known_issues.txt``). A passing commit of M, for example in ``top_modes8``, would count.
+   * - ``c_saturated``
+     - A top-level case with imbalance large enough to drive C into saturation, as ``iqest/saturate`` does at unit level.
+   * - ``skew_saturated``
+     - A top-level case with skew large enough to saturate a tap, as ``skew/saturate`` does at unit level.
 
 Missed branches
 ---------------
@@ -246,14 +267,14 @@ CI time
 
 ``.ci/run`` runs lint, elab, test, coverage, formal and mutants side by side in one pool of job slots, one per core (``CI_JOBS`` sets another size). The pool follows the job-server protocol of GNU make, so every compiler job of a Verilator makefile, every case, vector generator, lint check and proof holds exactly one slot, and ``sby`` draws from it as well. ``make test`` and the other targets make a pool of their own (``JOBS``, or ``TEST_JOBS`` times ``VERILATOR_JOBS``) unless they are started from a make that has one.
 
-Within a folder the vectors are made while the model is built, and the cases then run side by side. Folders with the same file list and flags share one build, which is made once per run. The product-size folder starts first. Lint, elab and formal wait until its model is built, because they would otherwise hold slots on the longest path. The folders at reduced size run with coverage counters, so the coverage merge follows them without a build of its own, and the mutants follow the merge and take the vectors of the test run when the generator and the model are unchanged.
+Within a folder the vectors are made while the model is built, and the cases then run side by side. Folders with the same file list and flags share one build, which is made once per run. The product-size folder starts first. Lint, elab and formal wait until its model is built, because they would otherwise hold slots on the longest path. The folders at reduced size run with coverage counters and are compiled at ``-O0``, which takes less than a third of the compile time of ``-Os`` with counters and leaves their cases short. The mutants follow them and take the vectors of the test run when the generator and the model are unchanged. The coverage merge waits for every folder, the product size included.
 
 Every step adds its wall and CPU seconds and the load average to ``times.tsv`` in its build folder (``build/<folder>``, ``build/lint``, ``build/elab``, ``build/formal``, ``build/mutants``), and ``.ci/run`` writes the step totals to ``build/ci_times.tsv``. The machine was shared with other builds while the figures below were taken, so the wall times are inflated by the load average given with them (8 means a fully used machine). The CPU seconds are the better guide.
 
 Product-size build
 ~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` and holds four slots while it does. Both product-size cases give the same bit-error counts as the flat build.
+Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` but holds one slot, because a step that gathers several slots one at a time waits behind every smaller job of the run. Both product-size cases give the figures recorded for the flat build (BER 1.074e-3 with 6.1e-5 of slots erased for ``accept16``, 1.114e-3 for ``awgn``).
 
 The choices were measured on ``dv/top/top_lanes128`` by running the verilator command of ``dv/run_test.sh`` without ``--build`` and then ``/usr/bin/time make -f Vtb.mk -j4``, and by running the case binary under ``/usr/bin/time``.
 
@@ -290,7 +311,7 @@ The choices were measured on ``dv/top/top_lanes128`` by running the verilator co
 Steps
 ~~~~~
 
-The figures below are wall and CPU seconds of single steps, from ``times.tsv`` of a run of ``.ci/run`` from a fresh clone with an empty HOME and ``CI_JOBS=4`` unless a row says otherwise. The load average stood between 25 and 33 throughout, so a step got about a quarter of a core per slot and its wall time is three to five times its CPU time.
+The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.ci/run`` from a fresh clone with an empty HOME and ``CI_JOBS=4``, unless a row says otherwise. The load average stood between 14 and 33 during the run, so a slot got well under one core and wall times are two to four times the CPU times. In that run the reduced sizes were compiled at ``-Os`` and the product-size folder had no cover points. Both were changed after it, as the rows marked ``-O0`` show.
 
 .. list-table::
    :header-rows: 1
@@ -302,67 +323,89 @@ The figures below are wall and CPU seconds of single steps, from ``times.tsv`` o
    * - Vectors ``top_lanes128``
      - 294 s
      - 73 s
-     - two cases, made while the model builds (83 s wall, 60 s CPU at load 9)
-   * - Vectors ``top_directed8``, ``top_lanes8``, ``fsync``
-     - 110 s, 41 s, 71 s
-     - 27 s, 11 s, 18 s
-     -
-   * - Vectors of the other unit folders
-     - 7 to 16 s
-     - 2 to 4 s
-     -
+     - two cases, made while the model builds
    * - Verilation ``top_lanes128``
      - 297 s
      - 75 s
      - lanes as blocks, four threads (flat build 222 s wall, 159 s CPU)
-   * - Verilation ``top_lanes8`` with counters
-     - 193 s
-     - 48 s
+   * - Compile ``top_lanes128``
+     - 1554 s
+     - 454 s
+     - in the shared slots
+   * - Cases ``top_lanes128`` (``accept16``, ``awgn``)
+     - 83 s, 142 s
+     - 32 s, 41 s
      -
-   * - Verilation of the unit folders
-     - 1 to 98 s
-     - 0.1 to 23 s
-     - ``fsync`` the largest
-   * - Compile ``top_lanes8``
-     - 403 s
-     - 165 s
-     - plain, ``-Os``, two jobs, before the change
-   * - Compile ``top_lanes8`` with counters at ``-O0``
+   * - Vectors ``top_directed8``, ``top_lanes8``, ``fsync``
+     - 110 s, 41 s, 71 s
+     - 27 s, 11 s, 18 s
+     - the other unit folders 7 to 16 s wall, 2 to 4 s CPU
+   * - Verilation ``top_directed8``, ``top_lanes8`` with counters
+     - 172 s, 193 s
+     - 48 s, 48 s
+     -
+   * - Compile ``top_directed8``, ``top_lanes8`` with counters, ``-Os``
+     - 838 s, 1311 s
+     - 397 s, 407 s
+     - plain ``top_lanes8`` before the change, two jobs: 403 s, 165 s
+   * - Compile ``top_lanes8`` with counters, ``-O0``
      - 160 s
      - 121 s
-     - ``make test``-style run with ``JOBS=2``
-   * - Compile of the unit folders with counters
-     - 70 to 517 s
-     - 18 to 120 s
-     - ``xpose_pair`` the largest
-   * - Cases of ``top_lanes128``
-     - 54 s, 55 s
-     - 28 s, 28 s
-     - ``accept16``, ``awgn`` on the block build
-   * - Cases of ``top_lanes8``
-     - 1 to 3 s
-     - 0.2 to 0.5 s
-     - plain ``-Os`` build
-   * - Cases of ``top_lanes8`` with counters at ``-O0``
-     - 7 to 46 s
-     - 1.4 to 8.8 s
-     -
+     - ``COVERAGE=1 JOBS=2 dv/run_tests.sh dv/top/top_lanes8``
+   * - Cases ``top_directed8`` (16), ``top_lanes8`` (12) with counters, ``-Os``
+     - 66 s, 34 s in all
+     - 22 s, 11 s in all
+     - longest case 7 s wall
+   * - Cases ``top_lanes8`` (12) with counters, ``-O0``
+     - 409 s in all
+     - 75 s in all
+     - longest case 46 s wall
+   * - Unit folders with counters, ``-Os``
+     - 47 to 932 s per build
+     - 18 to 232 s per build
+     - ``fsync`` the largest, ``iqest`` shares the build of ``pll_lane``, cases under 2 s each
    * - Model self-tests (pytest)
      - 31 s
      - 7.5 s
      -
-   * - One mutant (``m01`` against ``dv/unit/regs``, ``-O0``)
-     - 94 s
-     - 27 s
-     - build and three cases
-   * - Lint ``lds_l8`` with Verilator, slang on both builds
-     - 94 s, 11 s, 5 s
-     - 17 s, 2.2 s, 1.0 s
-     - Verilator lint of ``lds.f`` needs 6 GB
-   * - Proofs ``fsync``, ``nco``
-     - 4 s, 6 s
-     - 0.7 s, 1.3 s
+   * - Lint (four checks)
+     - 634 s
+     - 140 s
+     - Verilator on ``lds.f`` 283 s wall, 119 s CPU
+   * - Elab
+     - 291 s
+     - 80 s
      -
+   * - Formal (four proofs)
+     - 585 s
+     - 151 s
+     - ``commit`` and ``xpose`` about 170 s wall each
+   * - Coverage merge
+     - 2 s
+     - 1 s
+     -
+   * - Mutants (30 rows, ``-O0``)
+     - 656 s
+     - 875 s
+     - 29 s of CPU per row on average, longest row 55 s wall
 
-The product-size acceptance cases run in full in CI, 2^20 symbols per polarization each, so every figure they measure is measured by ``make test`` and by CI alike and no stimulus is shortened. A further product-size case adds its own run of about 30 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
+.. list-table::
+   :header-rows: 1
+
+   * - Whole run
+     - Wall
+     - CPU
+     - Result
+   * - Former ``.ci/run``, steps one after another, no coverage
+     - 44 min
+     - not recorded
+     - as recorded in the README
+   * - ``.ci/run`` at ``CI_JOBS=4``, load 14 to 33
+     - 50 min 13 s
+     - 61 min (57 min user, 3.5 min system)
+     - 204 passed, 14 failed (7 known issues, 7 cover points)
+
+The run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
+
+The product-size acceptance cases run in full in CI, 2^20 symbols per polarization each, so every figure they measure is measured by ``make test`` and by CI alike and no stimulus is shortened. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 
