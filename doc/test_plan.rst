@@ -360,6 +360,10 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 409 s in all
      - 75 s in all
      - longest case 46 s wall
+   * - Compile ``top_directed8``, ``top_lanes8`` with counters, ``-O0``, second run
+     - 164 s, 140 s
+     - 111 s, 97 s
+     - cases 98 s and 52 s of CPU in all, longest 17 s wall
    * - Unit folders with counters, ``-Os``
      - 47 to 932 s per build
      - 18 to 232 s per build
@@ -400,14 +404,18 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 44 min
      - not recorded
      - as recorded in the README
-   * - ``.ci/run`` at ``CI_JOBS=4``, load 14 to 33
+   * - ``.ci/run`` at ``CI_JOBS=4``, load 14 to 33, reduced sizes at ``-Os``
      - 50 min 13 s
      - 61 min (57 min user, 3.5 min system)
+     - 204 passed, 14 failed (7 known issues, 7 cover points)
+   * - ``.ci/run`` at ``CI_JOBS=4``, load 8 to 16, as committed
+     - 17 min 30 s
+     - 45 min (42 min user, 3 min system)
      - 204 passed, 14 failed (7 known issues, 7 cover points)
 
 The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top/top_lanes128`` from a fresh clone at a load average of 8 to 9, took 3 min 32 s: vectors 71 s beside verilation 71 s (74 s CPU), compile 107 s (416 s CPU in four slots), then ``accept16`` 33 s and ``awgn`` 28 s side by side.
 
-The run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
+In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
 
 The product-size acceptance cases run in full in CI, 2^20 symbols per polarization each, so every figure they measure is measured by ``make test`` and by CI alike and no stimulus is shortened. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 
