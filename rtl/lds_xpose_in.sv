@@ -85,12 +85,14 @@ module lds_xpose_in
   logic rd_start;
   logic [LANES-1:0][ADDR_W-1:0] rd_addr;
 
-  // RAM ports
-  logic [BUFS-1:0] port_ce_q;
-  logic [BUFS-1:0] port_we_q;
-  logic [BUFS-1:0][LANES-1:0][ADDR_W-1:0] port_addr_q;
-  row_t port_wdata_q;
+  // banks
+  logic [LANES-1:0][ADDR_W-1:0] wr_addr;
   row_t [BUFS-1:0] port_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  logic [BUFS-1:0] bank_we;
+  logic [BUFS-1:0] bank_re;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // read pipeline
   lane_ctl_t ctl_r1;
@@ -280,50 +282,29 @@ module lds_xpose_in
     end
   end
 
-  // RAM ports, straight from flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_ce_q <= '0;
-      port_we_q <= '0;
-    end else begin
-      for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-        port_we_q[buf_index] <= wr_valid_s1 && (wr_buf_s1 == 1'(buf_index));
-        port_ce_q[buf_index] <= (wr_valid_s1 && (wr_buf_s1 == 1'(buf_index))) ||
-            (rd_act_q && (rd_buf_q == 1'(buf_index)));
-      end
+  // every bank writes the same row
+  always_comb begin
+    for (int unsigned bank = 0; bank < LANES; bank++) begin
+      wr_addr[bank] = wr_addr_s1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-      if (wr_valid_s1 && (wr_buf_s1 == 1'(buf_index))) begin
-        for (int unsigned bank = 0; bank < LANES; bank++) begin
-          port_addr_q[buf_index][bank] <= wr_addr_s1;
-        end
-      end else if (rd_act_q && (rd_buf_q == 1'(buf_index))) begin
-        port_addr_q[buf_index] <= rd_addr;
-      end
-    end
-    if (wr_valid_s1) begin
-      port_wdata_q <= wr_rotated;
-    end
-  end
-
-  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
-    for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-      lds_ram_sp #(
-          .DEPTH(S_MAX),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (port_ce_q[buf_index]),
-          .we   (port_we_q[buf_index]),
-          .addr (port_addr_q[buf_index][bank]),
-          .wdata(port_wdata_q[bank]),
-          .rdata(port_rdata[buf_index][bank])
-      );
-    end
-  end
+  lds_xpose_banks #(
+      .WIDTH(WORD_W)
+  ) u_banks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(wr_valid_s1),
+      .write_buf  (wr_buf_s1),
+      .write_addr (wr_addr),
+      .write_data (wr_rotated),
+      .read_valid (rd_act_q),
+      .read_buf   (rd_buf_q),
+      .read_addr  (rd_addr),
+      .read_data  (port_rdata),
+      .port_we    (bank_we),
+      .port_re    (bank_re)
+  );
 
   // read control pipeline
   always_ff @(posedge clk or negedge rst_n) begin

@@ -96,12 +96,14 @@ module lds_xpose_out
   logic [BEAT_W-1:0] ro_beat_q;
   logic ro_last;
 
-  // RAM ports
-  logic [BUFS-1:0] port_ce_q;
-  logic [BUFS-1:0] port_we_q;
-  logic [BUFS-1:0][LANES-1:0][ADDR_W-1:0] port_addr_q;
-  row_t port_wdata_q;
+  // banks
+  logic [LANES-1:0][ADDR_W-1:0] ro_addr;
   row_t [BUFS-1:0] port_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  logic [BUFS-1:0] bank_we;
+  logic [BUFS-1:0] bank_re;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // readout pipeline
   beat_ctl_t ctl_o1;
@@ -226,50 +228,29 @@ module lds_xpose_out
     end
   end
 
-  // RAM ports, straight from flops
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_ce_q <= '0;
-      port_we_q <= '0;
-    end else begin
-      for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-        port_we_q[buf_index] <= lane_in && (write_buf == 1'(buf_index));
-        port_ce_q[buf_index] <= (lane_in && (write_buf == 1'(buf_index))) ||
-            (ro_act_q && (ro_buf_q == 1'(buf_index)));
-      end
+  // every bank reads the same row
+  always_comb begin
+    for (int unsigned bank = 0; bank < LANES; bank++) begin
+      ro_addr[bank] = ADDR_W'(ro_beat_q);
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-      if (lane_in && (write_buf == 1'(buf_index))) begin
-        port_addr_q[buf_index] <= write_addr;
-      end else if (ro_act_q && (ro_buf_q == 1'(buf_index))) begin
-        for (int unsigned bank = 0; bank < LANES; bank++) begin
-          port_addr_q[buf_index][bank] <= ADDR_W'(ro_beat_q);
-        end
-      end
-    end
-    if (lane_in) begin
-      port_wdata_q <= write_rotated;
-    end
-  end
-
-  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
-    for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-      lds_ram_sp #(
-          .DEPTH(S_MAX),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (port_ce_q[buf_index]),
-          .we   (port_we_q[buf_index]),
-          .addr (port_addr_q[buf_index][bank]),
-          .wdata(port_wdata_q[bank]),
-          .rdata(port_rdata[buf_index][bank])
-      );
-    end
-  end
+  lds_xpose_banks #(
+      .WIDTH(WORD_W)
+  ) u_banks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(lane_in),
+      .write_buf  (write_buf),
+      .write_addr (write_addr),
+      .write_data (write_rotated),
+      .read_valid (ro_act_q),
+      .read_buf   (ro_buf_q),
+      .read_addr  (ro_addr),
+      .read_data  (port_rdata),
+      .port_we    (bank_we),
+      .port_re    (bank_re)
+  );
 
   // readout control pipeline
   always_ff @(posedge clk or negedge rst_n) begin
