@@ -1,5 +1,7 @@
 rtl/lib/lds_barrel.sv
+rtl/lib/lds_ram_pkg.sv
 rtl/lib/lds_ram_sp.sv
 rtl/lib/lds_ram_1r1w.sv
+rtl/lds_xpose_banks.sv
 rtl/lds_xpose_in.sv
 rtl/lds_xpose_out.sv

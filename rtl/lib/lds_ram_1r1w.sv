@@ -12,54 +12,6 @@ module lds_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // macro table: depth, width, area in square micrometres
-  function automatic int unsigned kind_depth(input int unsigned kind);
-    case (kind)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(input int unsigned kind);
-    case (kind)
-      0: return 46;
-      1: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_area(input int unsigned kind);
-    case (kind)
-      0: return 102;
-      1: return 234;
-      default: return 281;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(input int unsigned kind);
-    return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
-        ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
-  endfunction
-
-  // fewest tiles, then least area
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < 3; kind++) begin
-      int unsigned tiles;
-      int unsigned best_tiles;
-      tiles = tile_count(kind);
-      best_tiles = tile_count(best);
-      if (tiles < best_tiles) begin
-        best = kind;
-      end else if (tiles == best_tiles && kind_area(kind) < kind_area(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef LDS_RAM_BEHAVIOURAL
   localparam bit USE_MACRO = 1'b0;
 `elsif LDS_ASAP7_MACROS
@@ -80,9 +32,9 @@ module lds_ram_1r1w #(
       end
     end
   end else begin : g_macro
-    localparam int unsigned KIND = pick_kind();
-    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
-    localparam int unsigned TILE_WIDTH = kind_width(KIND);
+    localparam int unsigned KIND = lds_ram_pkg::pick_macro(lds_ram_pkg::PORTS_1R1W, DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = lds_ram_pkg::MACRO_TABLE[KIND].depth;
+    localparam int unsigned TILE_WIDTH = lds_ram_pkg::MACRO_TABLE[KIND].width;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -129,7 +81,7 @@ module lds_ram_1r1w #(
         assign row_rdata[row_index][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
 
         case (KIND)
-          0: begin : g_32x46
+          7: begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .wclk     (clk),
                 .rclk     (clk),
@@ -142,7 +94,7 @@ module lds_ram_1r1w #(
                 .rdata_out(tile_rdata)
             );
           end
-          1: begin : g_64x64
+          8: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .wclk     (clk),
                 .rclk     (clk),

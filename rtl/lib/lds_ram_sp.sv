@@ -11,66 +11,6 @@ module lds_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // macro table: depth, width, area in square micrometres
-  function automatic int unsigned kind_depth(input int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 2048;
-      2: return 64;
-      3: return 256;
-      4: return 256;
-      5: return 256;
-      default: return 512;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_width(input int unsigned kind);
-    case (kind)
-      0: return 32;
-      1: return 39;
-      2: return 256;
-      3: return 256;
-      4: return 64;
-      5: return 128;
-      default: return 8;
-    endcase
-  endfunction
-
-  function automatic int unsigned kind_area(input int unsigned kind);
-    case (kind)
-      0: return 351;
-      1: return 3387;
-      2: return 1556;
-      3: return 2793;
-      4: return 702;
-      5: return 1404;
-      default: return 176;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(input int unsigned kind);
-    return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
-        ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
-  endfunction
-
-  // fewest tiles, then least area
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < 7; kind++) begin
-      int unsigned tiles;
-      int unsigned best_tiles;
-      tiles = tile_count(kind);
-      best_tiles = tile_count(best);
-      if (tiles < best_tiles) begin
-        best = kind;
-      end else if (tiles == best_tiles && kind_area(kind) < kind_area(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef LDS_RAM_BEHAVIOURAL
   localparam bit USE_MACRO = 1'b0;
 `elsif LDS_ASAP7_MACROS
@@ -92,9 +32,9 @@ module lds_ram_sp #(
       end
     end
   end else begin : g_macro
-    localparam int unsigned KIND = pick_kind();
-    localparam int unsigned TILE_DEPTH = kind_depth(KIND);
-    localparam int unsigned TILE_WIDTH = kind_width(KIND);
+    localparam int unsigned KIND = lds_ram_pkg::pick_macro(lds_ram_pkg::PORTS_SP, DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = lds_ram_pkg::MACRO_TABLE[KIND].depth;
+    localparam int unsigned TILE_WIDTH = lds_ram_pkg::MACRO_TABLE[KIND].width;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

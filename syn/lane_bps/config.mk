@@ -1,15 +1,15 @@
 LDS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 include $(LDS_ROOT)/syn/common.mk
 
-export DESIGN_NAME = lds_bps_lane_timing
+export DESIGN_NAME = lds_bps_lane
 export DESIGN_NICKNAME = lane_bps
 
 export VERILOG_FILES = $(addprefix $(LDS_ROOT)/, \
     rtl/lds_pkg.sv \
     rtl/lds_bps_pkg.sv \
+    rtl/lib/lds_ram_pkg.sv \
     rtl/lib/lds_ram_1r1w.sv \
-    rtl/lds_bps_lane.sv \
-    syn/wrappers/lds_bps_lane_timing.sv)
+    rtl/lds_bps_lane.sv)
 export VERILOG_DEFINES = -D LDS_ASAP7_MACROS
 
 # the 48 x 160 window takes three fakeregfile_64x64

@@ -1,5 +1,6 @@
 +define+LDS_LANES=2
 rtl/lds_pkg.sv
+rtl/lib/lds_ram_pkg.sv
 rtl/lib/lds_ram_1r1w.sv
 -f rtl/bps.f
 dv/sva/lds_bps_chk.sv

@@ -9,6 +9,7 @@ rtl/lib/asap7/fakeram_512x8.sv
 rtl/lib/asap7/fakeregfile_32x46.sv
 rtl/lib/asap7/fakeregfile_64x64.sv
 rtl/lib/asap7/fakeregfile_128x64.sv
+rtl/lib/lds_ram_pkg.sv
 rtl/lib/lds_ram_sp.sv
 rtl/lib/lds_ram_1r1w.sv
 dv/unit/ram_wrappers/tb.sv
