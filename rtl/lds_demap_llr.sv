@@ -30,50 +30,43 @@ module lds_demap_llr
     logic signed [3:0] sigma;
   } metric_t;
 
-  // nearest levels of the two bit values, from z against even multiples of the grid
+  // nearest levels of the two bit values, indexed by format, bit and the number of even grid
+  // multiples at or below z. 16-QAM has no third bit, so its row repeats the second.
+  // verilog_format: off
+  localparam metric_t METRIC_TABLE[3][BITS][8] = '{
+      '{
+          '{'{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}},
+          '{'{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}},
+          '{'{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}}
+      },
+      '{
+          '{'{-4'sd2, -4'sd1}, '{-4'sd2, -4'sd1}, '{-4'sd2, -4'sd1}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd2, 4'sd1}, '{-4'sd2, 4'sd1}, '{-4'sd2, 4'sd1}},
+          '{'{-4'sd1, -4'sd2}, '{-4'sd1, -4'sd2}, '{-4'sd1, -4'sd2}, '{-4'sd1, -4'sd2}, '{4'sd1, 4'sd2}, '{4'sd1, 4'sd2}, '{4'sd1, 4'sd2}, '{4'sd1, 4'sd2}},
+          '{'{-4'sd1, -4'sd2}, '{-4'sd1, -4'sd2}, '{-4'sd1, -4'sd2}, '{-4'sd1, -4'sd2}, '{4'sd1, 4'sd2}, '{4'sd1, 4'sd2}, '{4'sd1, 4'sd2}, '{4'sd1, 4'sd2}}
+      },
+      '{
+          '{'{-4'sd4, -4'sd3}, '{-4'sd3, -4'sd2}, '{-4'sd2, -4'sd1}, '{-4'sd1, 4'sd0}, '{-4'sd1, 4'sd0}, '{-4'sd2, 4'sd1}, '{-4'sd3, 4'sd2}, '{-4'sd4, 4'sd3}},
+          '{'{-4'sd2, -4'sd5}, '{-4'sd1, -4'sd4}, '{-4'sd1, -4'sd4}, '{-4'sd2, -4'sd3}, '{4'sd2, 4'sd3}, '{4'sd1, 4'sd4}, '{4'sd1, 4'sd4}, '{4'sd2, 4'sd5}},
+          '{'{-4'sd1, -4'sd6}, '{-4'sd1, -4'sd6}, '{4'sd1, -4'sd2}, '{4'sd1, -4'sd2}, '{-4'sd1, 4'sd2}, '{-4'sd1, 4'sd2}, '{4'sd1, 4'sd6}, '{4'sd1, 4'sd6}}
+      }
+  };
+  // verilog_format: on
+
   function automatic metric_t metric(input logic signed [PQ_W-1:0] z, input fmt_e fmt,
-                                     input int unsigned index);
+                                     input logic [1:0] index);
     logic [6:0] ge;
     int unsigned grid;
+    logic [1:0] table_fmt;
     grid = grid_shift(fmt);
     for (int unsigned level = 0; level < 7; level++) begin
       ge[level] = z >= PQ_W'((2 * int'(level) - 6) <<< grid);
     end
     case (fmt)
-      FMT_QPSK: return '{delta: -4'sd1, sigma: 4'sd0};
-      FMT_QAM16: begin
-        if (index == 0) begin
-          if (ge[4]) return '{delta: -4'sd2, sigma: 4'sd1};
-          if (ge[2]) return '{delta: -4'sd1, sigma: 4'sd0};
-          return '{delta: -4'sd2, sigma: -4'sd1};
-        end
-        if (ge[3]) return '{delta: 4'sd1, sigma: 4'sd2};
-        return '{delta: -4'sd1, sigma: -4'sd2};
-      end
-      default: begin
-        if (index == 0) begin
-          if (ge[6]) return '{delta: -4'sd4, sigma: 4'sd3};
-          if (ge[5]) return '{delta: -4'sd3, sigma: 4'sd2};
-          if (ge[4]) return '{delta: -4'sd2, sigma: 4'sd1};
-          if (ge[2]) return '{delta: -4'sd1, sigma: 4'sd0};
-          if (ge[1]) return '{delta: -4'sd2, sigma: -4'sd1};
-          if (ge[0]) return '{delta: -4'sd3, sigma: -4'sd2};
-          return '{delta: -4'sd4, sigma: -4'sd3};
-        end
-        if (index == 1) begin
-          if (ge[6]) return '{delta: 4'sd2, sigma: 4'sd5};
-          if (ge[4]) return '{delta: 4'sd1, sigma: 4'sd4};
-          if (ge[3]) return '{delta: 4'sd2, sigma: 4'sd3};
-          if (ge[2]) return '{delta: -4'sd2, sigma: -4'sd3};
-          if (ge[0]) return '{delta: -4'sd1, sigma: -4'sd4};
-          return '{delta: -4'sd2, sigma: -4'sd5};
-        end
-        if (ge[5]) return '{delta: 4'sd1, sigma: 4'sd6};
-        if (ge[3]) return '{delta: -4'sd1, sigma: 4'sd2};
-        if (ge[1]) return '{delta: 4'sd1, sigma: -4'sd2};
-        return '{delta: -4'sd1, sigma: -4'sd6};
-      end
+      FMT_QPSK:  table_fmt = 0;
+      FMT_QAM16: table_fmt = 1;
+      default:   table_fmt = 2;
     endcase
+    return METRIC_TABLE[table_fmt][index][$countones(ge)];
   endfunction
 
   function automatic logic signed [PQ_W-1:0] component(
@@ -133,7 +126,7 @@ module lds_demap_llr
             z = component(in_data, pol, slot, dim);
             a_product_q[pol][slot][dim] <= P_W'(z) * P_W'({1'b0, scale_k[pol]});
             for (int unsigned index = 0; index < BITS; index++) begin
-              a_metric_q[pol][slot][dim][index] <= metric(z, in_fmt, index);
+              a_metric_q[pol][slot][dim][index] <= metric(z, in_fmt, 2'(index));
             end
           end
         end
