@@ -226,7 +226,7 @@ Missed branches
 
    * - Location
      - Reason
-   * - ``rtl/lib/lds_pilot_gen.sv`` 91 and 93, ``rtl/lds_skew.sv`` 157, ``rtl/lds_fsync_hunt.sv`` 132, ``rtl/lds_demap.sv`` 41
+   * - ``rtl/lib/lds_pilot_gen.sv`` 91 and 93, ``rtl/lds_skew.sv`` 157, ``rtl/lds_fsync_hunt.sv`` 132, ``rtl/lds_demap.sv`` 39
      - Reached only when LANES is at least 16 or 32. The unit tests run at 2 to 8 lanes, and the 128-lane top folder is too slow to build with coverage.
    * - ``rtl/lds_pll_lane.sv`` 230 and 232, ``rtl/lds_pll_seed.sv`` 75 and 77
      - The PLL integrator and its seed never reach their clamp.

@@ -27,7 +27,6 @@ module lds_demap
 
   // pilot candidates: the head slots and multiples of the shortest P
   localparam int unsigned CAND = (LANES > P_MIN) ? HEAD_PILOTS + LANES / P_MIN - 1 : HEAD_PILOTS;
-  localparam int unsigned NC_W = $clog2(2 * CAND * S_MAX + 1);
   localparam int unsigned NOISE_SUM_W = SQ_W + 1 + $clog2(CAND + 1);
   localparam int unsigned EVM_IN_W = SQ_W + 1;
   localparam int unsigned EVM_SUM_W = EVM_IN_W + $clog2(LANES + 1);
@@ -35,7 +34,6 @@ module lds_demap
   localparam int unsigned LANE_STAGES = (LANES <= 4) ? 1 : ($clog2(LANES) + 1) / 2;
   localparam int unsigned NOISE_STAGE = MEAS_STAGE + CAND_STAGES;
   localparam int unsigned EVM_STAGE = MEAS_STAGE + LANE_STAGES;
-  localparam int unsigned NOISE_LOW = 12;
 
   function automatic int unsigned candidate_slot(input int unsigned index);
     return (index < HEAD_PILOTS) ? index : P_MIN * (index - HEAD_PILOTS + 1);
@@ -47,15 +45,6 @@ module lds_demap
     cplx_t value;
     value = (pol == 0) ? beat.x[slot] : beat.y[slot];
     return (dim == 0) ? value.i : value.q;
-  endfunction
-
-  function automatic logic [3:0] top_one(input logic [NOISE_W-1:0] value);
-    logic [3:0] index;
-    index = '0;
-    for (int unsigned bit_index = 0; bit_index < NOISE_W; bit_index++) begin
-      if (value[bit_index]) index = 4'(bit_index);
-    end
-    return index;
   endfunction
 
   function automatic logic [SQ_W:0] square(input logic signed [ERR_W-1:0] value);
@@ -160,103 +149,39 @@ module lds_demap
       .out_sb_lfsr (pilot_sb_lfsr)
   );
 
-  // noise variance in use, chosen at the sof beat
+  // noise variance in use and llr scale, both chosen at the sof beat
   logic sof_in;
-  logic [POLS-1:0] est_valid_q;
-  logic [POLS-1:0][NOISE_W-1:0] est_q;
-  logic [POLS-1:0][NOISE_W-1:0] noise_used_q;
-  logic [POLS-1:0][NOISE_W-1:0] norm_den_q;
-  logic [POLS-1:0][NOISE_W-1:0] norm_rem_q;
-  logic [POLS-1:0][SHIFT_W-1:0] norm_shift_q;
-  logic scale_start_q;
-  fmt_e scale_fmt_q;
-
-  assign sof_in = skew_demap_out.valid && skew_demap_out.sof;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scale_start_q <= 1'b0;
-    end else begin
-      scale_start_q <= sof_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sof_in) begin
-      logic [7:0] scale;
-      logic [2:0] scale_top;
-      scale = skew_demap_hdr.cfg.llr_scale;
-      scale_top = '0;
-      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-        if (scale[bit_index]) scale_top = 3'(bit_index);
-      end
-      scale_fmt_q <= skew_demap_hdr.cfg.fmt;
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        logic [NOISE_W-1:0] noise;
-        logic [3:0] noise_top;
-        if (est_valid_q[pol] && !skew_demap_hdr.first_after_lock) begin
-          noise = est_q[pol];
-        end else if (skew_demap_hdr.cfg.noise_default < NOISE_W'(NOISE_MIN)) begin
-          noise = NOISE_W'(NOISE_MIN);
-        end else begin
-          noise = skew_demap_hdr.cfg.noise_default;
-        end
-        noise_top = top_one(noise);
-        noise_used_q[pol] <= noise;
-        norm_den_q[pol]   <= noise << (4'(NOISE_W - 1) - noise_top);
-        norm_rem_q[pol]   <= NOISE_W'({scale << (3'd7 - scale_top), 6'd0});
-        if (scale == '0) begin
-          norm_shift_q[pol] <= SHIFT_W'(15);
-        end else begin
-          norm_shift_q[pol] <= SHIFT_W'(noise_top) - SHIFT_W'(scale_top) + SHIFT_W'(15);
-        end
-      end
-    end
-  end
-
-  // scale per polarization
+  logic [POLS-1:0] est_valid;
+  logic [POLS-1:0][NOISE_W-1:0] est;
+  logic [POLS-1:0][NOISE_W-1:0] noise_used;
   logic [POLS-1:0][SCALE_W-1:0] scale_k;
-  logic [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m_q;
-  logic [POLS-1:0][SHIFT_W-1:0] scale_shift_q;
-  logic [POLS-1:0] scale_done;
+  logic [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m;
+  logic [POLS-1:0][SHIFT_W-1:0] scale_shift;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
   logic [POLS-1:0] scale_busy;
+  logic [POLS-1:0] scale_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar pol = 0; pol < POLS; pol++) begin : g_scale
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the top quotient bit is always zero because l_n 2^7 < n_n
-    logic [SCALE_W:0] quotient;
-    /* verilator lint_on UNUSEDSIGNAL */
+  assign sof_in = skew_demap_out.valid && skew_demap_out.sof;
 
-    lds_recip #(
-        .DEN_W(NOISE_W),
-        .QUO_W(SCALE_W + 1)
-    ) u_recip (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .start    (scale_start_q),
-        .start_rem(norm_rem_q[pol]),
-        .start_low('0),
-        .start_den(norm_den_q[pol]),
-        .busy     (scale_busy[pol]),
-        .done     (scale_done[pol]),
-        .quotient (quotient)
-    );
-
-    assign scale_k[pol] = quotient[SCALE_W-1:0];
-
-    always_ff @(posedge clk) begin
-      if (scale_done[pol]) begin
-        for (int unsigned sigma = 1; sigma <= SIGMA_MAX; sigma++) begin
-          scale_m_q[pol][sigma] <= (MULT_W'(sigma) * MULT_W'(scale_k[pol])) <<
-              grid_shift(scale_fmt_q);
-        end
-        scale_shift_q[pol] <= norm_shift_q[pol] - SHIFT_W'(grid_shift(scale_fmt_q)) - SHIFT_W'(2);
-      end
-    end
-  end
+  lds_demap_scale u_scale (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start                 (sof_in),
+      .start_fmt             (skew_demap_hdr.cfg.fmt),
+      .start_llr_scale       (skew_demap_hdr.cfg.llr_scale),
+      .start_noise_default   (skew_demap_hdr.cfg.noise_default),
+      .start_first_after_lock(skew_demap_hdr.first_after_lock),
+      .est_valid             (est_valid),
+      .est                   (est),
+      .noise_used            (noise_used),
+      .scale_k               (scale_k),
+      .scale_m               (scale_m),
+      .scale_shift           (scale_shift),
+      .scale_busy            (scale_busy),
+      .scale_done            (scale_done)
+  );
 
   // llrs
   logic [POLS-1:0][LANES-1:0][LLR_N-1:0][LLR_W-1:0] llr;
@@ -277,8 +202,8 @@ module lds_demap
       .in_zero    (llr_zero),
       .in_data    (data_q[DATA_DELAY]),
       .scale_k    (scale_k),
-      .scale_m    (scale_m_q),
-      .scale_shift(scale_shift_q),
+      .scale_m    (scale_m),
+      .scale_shift(scale_shift),
       .out_llr    (llr),
       .out_clip   (llr_clip)
   );
@@ -506,110 +431,28 @@ module lds_demap
   end
 
   // noise estimate over the first half of the superframe
-  logic [POLS-1:0][ACC_W-1:0] noise_acc_q;
-  logic [POLS-1:0][NC_W-1:0] noise_n_q;
-  logic noise_close_q;
-  logic [POLS-1:0] est_done;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
   logic [POLS-1:0] est_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [POLS-1:0][NOISE_W-1:0] est_quotient;
-  logic noise_last;
 
-  always_comb begin
-    if (flags_q[NOISE_STAGE].s_half) begin
-      noise_last = flags_q[NOISE_STAGE].beat == BEAT_W'(S_MAX / 4 - 1);
-    end else begin
-      noise_last = flags_q[NOISE_STAGE].beat == BEAT_W'(S_MAX / 2 - 1);
-    end
-    noise_last = noise_last && valid_q[NOISE_STAGE];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_close_q <= 1'b0;
-    end else begin
-      noise_close_q <= noise_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[NOISE_STAGE]) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        if (flags_q[NOISE_STAGE].sof) begin
-          noise_acc_q[pol] <= ACC_W'(noise_sum[pol]);
-          noise_n_q[pol]   <= NC_W'(noise_count_sum[pol]);
-        end else begin
-          noise_acc_q[pol] <= noise_acc_q[pol] + ACC_W'(noise_sum[pol]);
-          noise_n_q[pol]   <= noise_n_q[pol] + NC_W'(noise_count_sum[pol]);
-        end
-      end
-    end
-  end
-
-  for (genvar pol = 0; pol < POLS; pol++) begin : g_estimate
-    logic [ACC_W-NOISE_LOW-1:0] high;
-    logic overflow;
-    logic start_q;
-    logic overflow_q;
-    logic [NC_W-1:0] rem_q;
-    logic [NOISE_W-1:0] low_q;
-    logic [NC_W-1:0] den_q;
-
-    assign high = noise_acc_q[pol][ACC_W-1:NOISE_LOW];
-    assign overflow = high >= (ACC_W - NOISE_LOW)'(noise_n_q[pol]);
-
-    // the division starts one cycle after the window closes, to keep the wide compare off its path
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        start_q <= 1'b0;
-        overflow_q <= 1'b0;
-      end else begin
-        start_q <= noise_close_q && noise_n_q[pol] != '0 && !overflow;
-        overflow_q <= noise_close_q && noise_n_q[pol] != '0 && overflow;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (noise_close_q) begin
-        rem_q <= high[NC_W-1:0];
-        low_q <= {noise_acc_q[pol][NOISE_LOW-1:0], 4'd0};
-        den_q <= noise_n_q[pol];
-      end
-    end
-
-
-    lds_recip #(
-        .DEN_W(NC_W),
-        .QUO_W(NOISE_W)
-    ) u_recip (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .start    (start_q),
-        .start_rem(rem_q),
-        .start_low(low_q),
-        .start_den(den_q),
-        .busy     (est_busy[pol]),
-        .done     (est_done[pol]),
-        .quotient (est_quotient[pol])
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        est_valid_q[pol] <= 1'b0;
-        est_q[pol] <= '0;
-      end else if (sof_in && skew_demap_hdr.first_after_lock) begin
-        est_valid_q[pol] <= 1'b0;
-      end else if (overflow_q) begin
-        est_valid_q[pol] <= 1'b1;
-        est_q[pol] <= '1;
-      end else if (est_done[pol]) begin
-        est_valid_q[pol] <= 1'b1;
-        est_q[pol] <= (est_quotient[pol] < NOISE_W'(NOISE_MIN)) ? NOISE_W'(NOISE_MIN) : est_quotient[pol];
-      end
-    end
-  end
+  lds_demap_noise #(
+      .CAND (CAND),
+      .SUM_W(NOISE_SUM_W)
+  ) u_noise (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_q[NOISE_STAGE]),
+      .in_sof   (flags_q[NOISE_STAGE].sof),
+      .in_s_half(flags_q[NOISE_STAGE].s_half),
+      .in_beat  (flags_q[NOISE_STAGE].beat),
+      .in_sum   (noise_sum),
+      .in_count (noise_count_sum),
+      .restart  (sof_in && skew_demap_hdr.first_after_lock),
+      .est_valid(est_valid),
+      .est      (est),
+      .est_busy (est_busy)
+  );
 
   // monitor, every field four cycles after its beat leaves
   logic [POLS-1:0][2*EVM_SUM_W-1:0] evm_late;
@@ -670,7 +513,7 @@ module lds_demap
     if (!rst_n) begin
       stat_noise_q <= '0;
     end else if (stat_valid && stat_sof) begin
-      stat_noise_q <= noise_used_q;
+      stat_noise_q <= noise_used;
     end
   end
 

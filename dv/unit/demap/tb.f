@@ -6,6 +6,8 @@ rtl/lds_recip.sv
 rtl/lds_sum_tree.sv
 rtl/lds_delay.sv
 rtl/lds_demap_llr.sv
+rtl/lds_demap_scale.sv
+rtl/lds_demap_noise.sv
 rtl/lds_demap.sv
 dv/sva/lds_demap_chk.sv
 dv/unit/demap/tb.sv
