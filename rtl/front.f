@@ -1,4 +1,5 @@
 rtl/lds_fsync_pkg.sv
+rtl/lib/lds_delay_line.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
 rtl/lds_fsync_state.sv

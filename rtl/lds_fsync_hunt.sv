@@ -15,7 +15,6 @@ module lds_fsync_hunt
     output logic   [LANE_W-1:0] hunt_lane
 );
 
-  localparam int unsigned STAGES = 3 * B_MAX + 1;
   localparam int unsigned BACK_BEATS = (P_MAX >= LANES) ? P_MAX / LANES : 1;
   localparam int unsigned HISTORY = BACK_BEATS + 2;
   localparam int unsigned WINDOW = LANES + HEAD_PILOTS - 1;
@@ -190,10 +189,11 @@ module lds_fsync_hunt
     end
   end
 
-  // candidate chain, stage i holds the candidate that started i beats ago
-  metric_t [STAGES-1:0][LANES-1:0] chain_q;
+  // candidate chain, stage i holds the candidate that started i beats ago. pilots of sub-block 0
+  // are added up to stage B_MAX, and past it only the heads of sub-blocks 1 to 3.
+  metric_t [B_MAX:0][LANES-1:0] chain_q;
 
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+  for (genvar stage = 0; stage <= B_MAX; stage++) begin : g_stage
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       metric_t previous;
       metric_t next;
@@ -239,6 +239,56 @@ module lds_fsync_hunt
     end
   end
 
+  // later heads, with plain delays between them, so each head is added at the same beat as in a
+  // chain of flops
+  metric_t [2:0][LANES-1:0] late_q;
+  logic [2:0] late_add;
+
+  assign late_add = {!cfg_s_half, !cfg_s_half, cfg_s_half};
+
+  for (genvar step = 0; step < 3; step++) begin : g_late
+    localparam int unsigned GAP = (step == 2) ? B_MAX - 1 : B_MAX / 2 - 1;
+    localparam int unsigned HEAD = (step == 1) ? 2 : 3;
+
+    metric_t [LANES-1:0] line_in;
+    metric_t [LANES-1:0] line_out;
+    metric_t [LANES-1:0] next;
+
+    if (step == 0) begin : g_first
+      assign line_in = chain_q[B_MAX];
+    end else begin : g_follow
+      assign line_in = late_q[step-1];
+    end
+
+    lds_delay_line #(
+        .WIDTH($bits(metric_t) * LANES),
+        .DEPTH(GAP)
+    ) u_line (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .enable  (beat_valid),
+        .in_data (line_in),
+        .out_data(line_out)
+    );
+
+    always_comb begin
+      next = line_out;
+      if (late_add[step]) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          next[lane].zh.i = next[lane].zh.i + head_sum[HEAD][lane].i;
+          next[lane].zh.q = next[lane].zh.q + head_sum[HEAD][lane].q;
+          next[lane].e = next[lane].e + head_energy[lane];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (beat_valid) begin
+        late_q[step] <= next;
+      end
+    end
+  end
+
   // threshold test
   logic [LANES-1:0][3:0][SUM_W-1:0] abs_q;
   logic [LANES-1:0][METRIC_W-1:0] limit_q;
@@ -252,7 +302,7 @@ module lds_fsync_hunt
     if (beat_valid) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         metric_t final_metric;
-        final_metric = cfg_s_half ? chain_q[3*(B_MAX/2)][lane] : chain_q[3*B_MAX][lane];
+        final_metric = cfg_s_half ? late_q[0][lane] : late_q[2][lane];
         abs_q[lane][0] <= final_metric.zh.i < 0 ? SUM_W'(-final_metric.zh.i) : SUM_W'(final_metric.zh.i);
         abs_q[lane][1] <= final_metric.zh.q < 0 ? SUM_W'(-final_metric.zh.q) : SUM_W'(final_metric.zh.q);
         abs_q[lane][2] <= final_metric.w.i < 0 ? SUM_W'(-final_metric.w.i) : SUM_W'(final_metric.w.i);

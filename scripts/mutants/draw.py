@@ -20,7 +20,7 @@ UNITS = [
                         "rtl/lds_fsync_state.sv"]),
     ("foe", "fsync", ["rtl/lds_foe.sv", "rtl/lds_foe_angle.sv", "rtl/lds_foe_lane.sv",
                       "rtl/lds_foe_nco.sv"]),
-    ("xpose_in", "xpose_pair", ["rtl/lds_xpose_in.sv"]),
+    ("xpose_in", "xpose_pair", ["rtl/lds_xpose_in.sv", "rtl/lds_xpose_banks.sv"]),
     ("pll", "pll_lane", ["rtl/lds_pll.sv", "rtl/lds_pll_lane.sv", "rtl/lds_pll_seed.sv",
                          "rtl/lds_headphase.sv"]),
     ("iqest", "iqest", ["rtl/lds_iqest.sv"]),
@@ -28,10 +28,12 @@ UNITS = [
     ("slip", "slip", ["rtl/lds_slip.sv", "rtl/lds_slip_lane.sv"]),
     ("xpose_out", "xpose_pair", ["rtl/lds_xpose_out.sv"]),
     ("skew", "skew", ["rtl/lds_skew.sv", "rtl/lds_skew_fir.sv", "rtl/lds_skew_lms.sv"]),
-    ("demap", "demap", ["rtl/lds_demap.sv", "rtl/lds_demap_llr.sv", "rtl/lds_recip.sv",
+    ("demap", "demap", ["rtl/lds_demap.sv", "rtl/lds_demap_llr.sv", "rtl/lds_demap_scale.sv",
+                        "rtl/lds_demap_noise.sv", "rtl/lds_recip.sv",
                         "rtl/lds_sum_tree.sv", "rtl/lds_delay.sv"]),
     ("mon", "regs", ["rtl/lds_mon.sv"]),
-    ("lib", None, ["rtl/lib/lds_barrel.sv", "rtl/lib/lds_cordic.sv", "rtl/lib/lds_pilot_gen.sv",
+    ("lib", None, ["rtl/lib/lds_barrel.sv", "rtl/lib/lds_cordic.sv", "rtl/lib/lds_delay_line.sv",
+                   "rtl/lib/lds_pilot_gen.sv",
                    "rtl/lib/lds_ram_1r1w.sv", "rtl/lib/lds_ram_sp.sv", "rtl/lib/lds_sincos.sv"]),
 ]
 
@@ -39,6 +41,7 @@ UNITS = [
 LIB_TESTS = {
     "rtl/lib/lds_barrel.sv": "xpose_pair",
     "rtl/lib/lds_cordic.sv": "pll_lane",
+    "rtl/lib/lds_delay_line.sv": "fsync",
     "rtl/lib/lds_pilot_gen.sv": "demap",
     "rtl/lib/lds_ram_1r1w.sv": "bps_lane",
     "rtl/lib/lds_ram_sp.sv": "xpose_pair",

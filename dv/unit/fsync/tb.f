@@ -3,6 +3,9 @@ rtl/lds_pkg.sv
 rtl/lib/lds_sincos_table_pkg.sv
 rtl/lib/lds_sincos.sv
 rtl/lds_fsync_pkg.sv
+rtl/lib/lds_ram_pkg.sv
+rtl/lib/lds_ram_1r1w.sv
+rtl/lib/lds_delay_line.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
 rtl/lds_fsync_state.sv
