@@ -143,24 +143,11 @@ package lds_fsync_pkg;
     endcase
   endfunction
 
+  // the wide turn truncates to the same bits as a narrow one, so the coarse products share it
   function automatic prod_t turn(input prod_t value, input logic [1:0] quarters);
-    prod_t result;
-    case (quarters)
-      2'd0: result = value;
-      2'd1: begin
-        result.i = -value.q;
-        result.q = value.i;
-      end
-      2'd2: begin
-        result.i = -value.i;
-        result.q = -value.q;
-      end
-      default: begin
-        result.i = value.q;
-        result.q = -value.i;
-      end
-    endcase
-    return result;
+    prod_f_t wide;
+    wide = turn_full('{q: FPROD_W'(value.q), i: FPROD_W'(value.i)}, quarters);
+    return '{q: PROD_W'(wide.q), i: PROD_W'(wide.i)};
   endfunction
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [SUM_W-1:0] value_i,
