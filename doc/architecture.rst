@@ -72,5 +72,8 @@ Memories
    * - BPS delay of p' and q'
      - 256 lanes
      - 16 lanes
+   * - fsync hunt candidates between the later heads
+     - flops (1, 1 and 3 beats of 9,728 bits)
+     - 1R1W, 30, 30 and 62 x 608
 
-Every array above 4,096 bits goes through ``lds_ram_sp`` or ``lds_ram_1r1w``, which map to the ASAP7 fakeram (single port, no write mask) and fakeregfile (1R1W) macros under synthesis.
+Every array above 4,096 bits that is read one word at a time goes through ``lds_ram_sp`` or ``lds_ram_1r1w``, which map to the ASAP7 fakeram (single port, no write mask) and fakeregfile (1R1W) macros under synthesis. The wider arrays that stay in flops are listed with their reasons in ``doc/synthesis.rst``.
