@@ -58,3 +58,9 @@ The arrays below stay in flops at LANES = 128.
    * - ``lds_xpose_in`` superframe tags
      - 5,268
      - Each buffer's tag is read whole at the first lane beat.
+   * - ``lds_headphase`` head phase tables
+     - 10,240
+     - Both tables hold one phase per lane, and a table is read for every lane in the same beat.
+   * - ``lds_xpose_out`` side table
+     - 24,576
+     - A segment is written across every lane in one beat and a lane's row is read in another. The single-port macros have no write mask, so a RAM would need a read-modify-write of each row.
