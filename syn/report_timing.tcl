@@ -68,11 +68,23 @@ set cells 0
 set flops 0
 set macros 0
 set area 0.0
+set abstracts [dict create]
+foreach module [split [string trim [expr { [info exists ::env(LDS_ABSTRACTS)] ? $::env(LDS_ABSTRACTS) : "" }]]] {
+  if { $module != "" } {
+    dict set abstracts $module 0
+  }
+}
 
 foreach instance [$block getInsts] {
   set master [$instance getMaster]
   set name [$master getName]
   if { [$master isFiller] || [string match "TAPCELL*" $name] || [string match "DECAP*" $name] } {
+    continue
+  }
+
+  # blocks synthesized on their own are counted by their own runs
+  if { [dict exists $abstracts $name] } {
+    dict incr abstracts $name
     continue
   }
   incr cells
@@ -114,6 +126,9 @@ puts $report "cells $cells"
 puts $report "flops $flops"
 puts $report "macros $macros"
 puts $report "area_um2 [format %.1f $area]"
+dict for {module count} $abstracts {
+  puts $report "abstract $module $count"
+}
 if { $routed } {
   puts $report "unrouted_nets $unrouted"
 }

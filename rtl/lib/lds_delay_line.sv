@@ -4,7 +4,7 @@ module lds_delay_line #(
     parameter int unsigned RAM_DEPTH = 16
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    // a zero-depth line is a wire
+    // only the RAM form uses the reset, and a zero-depth line is a wire
     input  logic             clk,
     input  logic             rst_n,
     input  logic             enable,
