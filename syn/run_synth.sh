@@ -175,7 +175,7 @@ for run in $runs; do
   fi
   if [ "$module" != lds_top ]; then
     cp "$work/summary.txt" "$own_dir/$module.txt"
-    if ! LDS_STAGE=$stage LDS_ABSTRACT_DIR="$own_dir" "${orfs[@]}" run \
+    if ! LDS_STAGE=$stage LDS_ABSTRACT_OUT="$own_dir" "${orfs[@]}" run \
       RUN_SCRIPT="$root/syn/write_abstract.tcl" RUN_LOG_NAME_STEM=lds_abstract \
       >> "$work/flow.log" 2>&1; then
       echo "FAIL synth/$run (abstract, see $work/flow.log)"
