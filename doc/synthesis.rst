@@ -20,6 +20,9 @@ The full-size design (LANES = 128) is built the same way with one more level. Ea
    * - ``make synth``
      - LANES = 8
      - ``lane_pll``, ``lane_bps``, the twelve units, and ``top_l8`` (``lds_top`` around the lane abstracts)
+   * - ``make synth SYN_RUNS=top_l8_units``
+     - LANES = 8
+     - ``lds_top`` around the unit abstracts of an earlier ``make synth``, which times the paths between units in minutes
    * - ``make synth SYN_RUNS=full``
      - LANES = 128
      - ``lane_pll``, ``lane_bps``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)

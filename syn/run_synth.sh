@@ -25,6 +25,7 @@ skew          lds_skew      rtl/lds_l8.f -
 demap         lds_demap     rtl/lds_l8.f -
 mon           lds_mon       rtl/lds_l8.f -
 top_l8        lds_top       rtl/lds_l8.f lds_pll_lane,lds_bps_lane
+top_l8_units  lds_top       rtl/lds_l8.f lds_regs,lds_mon,lds_fsync,lds_foe,lds_xpose_in,lds_pll,lds_bps,lds_slip,lds_xpose_out,lds_skew,lds_demap
 full_regs     lds_regs      rtl/lds.f    -
 full_fsync    lds_fsync     rtl/lds.f    -
 full_foe      lds_foe       rtl/lds.f    -
