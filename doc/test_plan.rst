@@ -287,7 +287,7 @@ Missed branches
 
    * - Location
      - Reason
-   * - ``rtl/lib/lds_pilot_gen.sv`` 91 and 93, ``rtl/lds_skew.sv`` 157, ``rtl/lds_fsync_hunt.sv`` 132, ``rtl/lds_demap.sv`` 41
+   * - ``rtl/lib/lds_pilot_gen.sv`` 91 and 93, ``rtl/lds_skew.sv`` 157, ``rtl/lds_fsync_hunt.sv`` 132, ``rtl/lds_demap.sv`` 39
      - Reached only when LANES is at least 16 or 32. The unit tests run at 2 to 8 lanes, and the 128-lane top folder is too slow to build with coverage.
    * - ``rtl/lds_pll_lane.sv`` 230 and 232
      - The PLL integrator never reached its clamp in the last coverage run. That run predates the per-lane seed and the ``pll_lane/seed_limits`` case, which drives seeds and trends to both limits, and coverage was not rerun since.
