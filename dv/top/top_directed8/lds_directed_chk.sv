@@ -175,7 +175,7 @@ module lds_directed_chk;
         if (int'(superframe) == blank_superframe) begin
           blank_seen  = 1'b1;
           blank_taps  = tb.dut.u_skew.taps;
-          blank_noise = tb.dut.u_demap.est_q;
+          blank_noise = tb.dut.u_demap.u_noise.est_q;
         end
       end
       if (erasure_count != 0 && meta_s > 0 && meta_p > 0) sf_erased_segments += count_erased();
@@ -185,7 +185,7 @@ module lds_directed_chk;
         if (tb.m_axis_tdata != '0) blank_llrs++;
         if (tb.m_axis_tlast) begin
           blank_taps_moved  = tb.dut.u_skew.taps != blank_taps;
-          blank_noise_moved = tb.dut.u_demap.est_q != blank_noise;
+          blank_noise_moved = tb.dut.u_demap.u_noise.est_q != blank_noise;
         end
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
