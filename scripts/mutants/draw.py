@@ -19,7 +19,7 @@ UNITS = [
     ("fsync", "fsync", ["rtl/lds_fsync.sv", "rtl/lds_fsync_hunt.sv", "rtl/lds_fsync_check.sv",
                         "rtl/lds_fsync_state.sv"]),
     ("foe", "fsync", ["rtl/lds_foe.sv", "rtl/lds_foe_angle.sv", "rtl/lds_foe_lane.sv",
-                      "rtl/lds_foe_nco.sv"]),
+                      "rtl/lds_foe_nco.sv", "rtl/lds_foe_window.sv", "rtl/lds_foe_update.sv"]),
     ("xpose_in", "xpose_pair", ["rtl/lds_xpose_in.sv", "rtl/lds_xpose_banks.sv"]),
     ("pll", "pll_lane", ["rtl/lds_pll.sv", "rtl/lds_pll_lane.sv", "rtl/lds_pll_seed.sv",
                          "rtl/lds_headphase.sv"]),
