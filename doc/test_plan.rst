@@ -97,7 +97,7 @@ Features
      - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``)
      - ``-``
    * - Skew tap saturation
-     - ``skew/saturate``, ``top_modes8`` (``skew_saturate``, ``skew_saturate_level``)
+     - ``skew/saturate``, ``top_modes8`` (``skew_saturate``, ``skew_saturate_level``, ``skew_saturate_20db``, ``skew_saturate_level_20db``)
      - ``skew_saturated``
    * - LLRs of every format, scaling and clipping
      - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``), ``top_modes8/llr_scale``

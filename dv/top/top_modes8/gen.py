@@ -42,6 +42,8 @@ CASES = [
     "skew_saturate",
     "c_saturate_level",
     "skew_saturate_level",
+    "skew_saturate_20db",
+    "skew_saturate_level_20db",
     "lock_imbalance",
 ]
 
