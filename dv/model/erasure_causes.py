@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+"""Erased segments of a directed case by cause, per output superframe, from the bit-accurate model."""
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import directed  # noqa: E402
+from bitacc import fsync, regs, slip, xpose_out  # noqa: E402
+from bitacc.fixed import HEAD_PILOTS  # noqa: E402
+
+CAUSES = ("head", "segment", "tail", "edge")
+
+
+class Recorder:
+    """Keeps the slip outcomes and the readout inputs of every superframe that reaches lds_xpose_out."""
+
+    def __init__(self):
+        self.frames = []
+        self.head_ratios = []
+        self.slip_run = slip.run
+        self.readout = xpose_out.readout
+        self.head_check = fsync.head_check
+        slip.run = self.record_slip
+        xpose_out.readout = self.record_readout
+        fsync.head_check = self.record_head
+
+    def restore(self):
+        slip.run = self.slip_run
+        xpose_out.readout = self.readout
+        fsync.head_check = self.head_check
+
+    def record_head(self, symbols, start, state, threshold):
+        head = fsync.quarters(state, 4)
+        zc = np.zeros(2, dtype=np.int64)
+        ec = 0
+        for n in range(3):
+            for pol in range(2):
+                a = symbols[pol, start + n]
+                b = symbols[pol, start + n + 1]
+                product = np.array([b[0] * a[0] + b[1] * a[1], b[1] * a[0] - b[0] * a[1]])
+                zc += fsync.turn(product, (head[n, pol] - head[n + 1, pol]) % 4)
+                ec += int((a * a).sum() + (b * b).sum())
+        self.head_ratios.append(256 * int(fsync.mag(zc)) / ec if ec else 0.0)
+        return self.head_check(symbols, start, state, threshold)
+
+    def record_slip(self, p, q, sb_lfsr, cfg, s):
+        positions, reference = slip.pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
+        turn, passed = slip.pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
+        votes = np.stack([((turn[..., :HEAD_PILOTS] == k) & passed[..., :HEAD_PILOTS]).sum(axis=-1)
+                          for k in range(4)])
+        opening_turn = np.concatenate([np.argmax(votes, axis=0)[..., None], turn[..., HEAD_PILOTS:]], axis=-1)
+        opening_pass = np.concatenate([(votes.max(axis=0) >= 3)[..., None], passed[..., HEAD_PILOTS:]], axis=-1)
+        _, segment_erase = slip.segment_turns(opening_turn, opening_pass)
+        cut = slip.tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
+        self.frames.append(dict(segment=segment_erase.astype(bool), cut=cut,
+                                failed=int((~opening_pass[..., 1:]).sum()),
+                                pilots=opening_pass[..., 1:].size))
+        return self.slip_run(p, q, sb_lfsr, cfg, s)
+
+    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len):
+        miss = np.asarray(sb_miss, dtype=bool)
+        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len)
+        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len)
+
+
+def causes(frame):
+    """Per segment (POLS, LANES, N) flags of each cause, judged by the opening slot as the testbench does."""
+    segments = frame["s"] // frame["p"]
+    miss = frame["miss"]
+    head = miss | np.concatenate([miss[1:], [frame["next_miss"]]])
+    return dict(head=np.broadcast_to(head[None, :, None], frame["segment"].shape),
+                segment=frame["segment"],
+                tail=np.arange(segments) >= frame["cut"][..., None],
+                edge=xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]])
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case", nargs="?", default="top_dir_qpsk_erasure")
+    parser.add_argument("--snr", type=float)
+    parser.add_argument("--superframes", type=int)
+    parser.add_argument("--seed", type=int, help="data seed; the noise and phase seeds follow it")
+    parser.add_argument("--lanes", type=int, default=8)
+    args = parser.parse_args(argv)
+
+    case, events = directed.load(args.case, args.lanes)
+    if args.snr is not None:
+        case.snr_db = args.snr
+    if args.superframes is not None:
+        case.superframes = args.superframes
+    if args.seed is not None:
+        case.data_seed, case.noise_seed, case.phase_seed = args.seed, args.seed + 1, args.seed + 2
+
+    recorder = Recorder()
+    try:
+        received = directed.transmit(case, events)
+        cfg = regs.config_from_case(case, directed.S_MAX)
+        _, frames, _, _ = directed.simulate(case, received, cfg, args.lanes)
+    finally:
+        recorder.restore()
+    records = recorder.frames[-len(frames):] if frames else []
+
+    # head: a missed check of the own or the next head, or the tail status
+    print("superframe erased head segment tail edge head_only slip_only heads_missed pilots_failed")
+    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "misses", "heads", "failed", "pilots"), 0)
+    counted = 0
+    for index, (frame, record) in enumerate(zip(frames, records)):
+        flags = causes(record)
+        erased = frame["erase"].reshape(2, args.lanes, frame["s"])[..., ::case.p].astype(bool)
+        slip_any = flags["segment"] | flags["tail"]
+        head_only = erased & flags["head"] & ~slip_any
+        slip_only = erased & slip_any & ~flags["head"]
+        edge_only = erased & flags["edge"] & ~slip_any & ~flags["head"]
+        misses = int(record["miss"].sum())
+        print(index, int(erased.sum()), *(int((erased & flags[name]).sum()) for name in CAUSES),
+              int(head_only.sum()), int(slip_only.sum()), f"{misses}+{int(record['next_miss'])}", record["failed"])
+        # the first output superframe follows lock and the last has no next head
+        if 0 < index < len(frames) - 1:
+            totals["erased"] += int(erased.sum())
+            totals["head_only"] += int(head_only.sum())
+            totals["slip_only"] += int(slip_only.sum())
+            totals["edge_only"] += int(edge_only.sum())
+            totals["misses"] += misses
+            totals["heads"] += args.lanes
+            totals["failed"] += record["failed"]
+            totals["pilots"] += record["pilots"]
+            counted += erased.size
+
+    both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"]
+    print(f"counted superframes 1 to {len(frames) - 2}: {totals['erased']} of {counted} segments erased "
+          f"({100 * totals['erased'] / max(counted, 1):.2f}%), head checks only {totals['head_only']}, "
+          f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, several causes {both}")
+    print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
+          f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
+          f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")
+
+
+if __name__ == "__main__":
+    main()
