@@ -1,7 +1,7 @@
 BUILD ?= build
 export BUILD
 
-.PHONY: all lint test elab formal coverage mutants synth pnr clean
+.PHONY: all lint test elab formal coverage mutants accept synth pnr clean
 
 all: lint elab test
 
@@ -22,6 +22,9 @@ coverage:
 
 mutants:
 	+@scripts/mutants/run.sh | scripts/tally.sh
+
+accept:
+	+@dv/top/top_lanes128/run_full.sh | scripts/tally.sh
 
 synth:
 	@syn/run_synth.sh
