@@ -307,7 +307,7 @@ The PLL seed, the C update and the skew update were changed after the first RTL,
 Frequency estimate review
 -------------------------
 
-The coarse frequency estimate was found to be biased by transmitter imbalance and skew, and its rule was changed (the lds_foe chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and the rows after it are the review's findings.
+The coarse frequency estimate was found to be biased by transmitter imbalance and skew, and its rule was changed (the lds_foe chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and the rows FR1 to FA2 are the review's findings. Row FE2 is a fault of the PLL seed that the changed estimate brought out.
 
 .. list-table::
    :header-rows: 1
@@ -358,3 +358,8 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
      - low
      - The pulse is for the acquisition and tracking rules. The angles are two sequential units started together, and the format comes with P from the header.
      - ``dv/unit/fsync`` (the word of every head tap and sof against the reference). No test checks the update pulse, and the lds_cordic instance table does not list the two lds_foe units.
+   * - FE2
+     - LANES = 8, a lock inside the hunted superframe: the first word after lock comes from the few heads before it and can be 3000 to 5000 words off, and its superframe runs from zero integrators that do not follow that error. The acquisition corrects the word at the end of that superframe, but the second superframe was seeded from those integrators less 256 foe_delta, thousands of words off. Segments of the second superframe were wrong or erased (``top_directed8/commit_m``, and 453 erased slots in the second output superframe of ``top_modes8/s_double``).
+     - high
+     - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed (the lds_pll chapter).
+     - ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``second_after_lock_from_zero``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)

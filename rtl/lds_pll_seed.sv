@@ -36,6 +36,9 @@ module lds_pll_seed
   logic [STAGES-1:0] sample_stage;
   logic [STAGES-1:1] sample_q;
   logic first_q;
+  logic from_zero;
+  logic from_zero_q;
+  logic follows_zero_q;
   logic signed [FREQ_W-1:0] delta_q;
   logic [SF_NUMBER_W-1:0] number_q;
   logic s_half_q;
@@ -61,10 +64,15 @@ module lds_pll_seed
   // the means of two superframes are only one period apart when they follow each other with the same S
   assign continues = (start_number == number_q + SF_NUMBER_W'(1)) && (start_s_half == s_half_q);
 
+  // the first and the second superframe in the lanes after a lock start from zero
+  assign from_zero = first_after_lock || first_q;
+
   // header of the superframe in the lanes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q <= 1'b0;
+      from_zero_q <= 1'b0;
+      follows_zero_q <= 1'b0;
       delta_q <= '0;
       number_q <= '0;
       s_half_q <= 1'b0;
@@ -73,6 +81,8 @@ module lds_pll_seed
       doubled_q <= 1'b0;
     end else if (start) begin
       first_q <= first_after_lock;
+      from_zero_q <= from_zero;
+      follows_zero_q <= from_zero_q;
       delta_q <= foe_delta;
       number_q <= start_number;
       s_half_q <= start_s_half;
@@ -136,7 +146,7 @@ module lds_pll_seed
           mean_prev_q <= mean_q;
         end
         if (sample_stage[TREND_STAGE]) begin
-          if (first_q) begin
+          if (from_zero_q || follows_zero_q) begin
             trend_q <= '0;
           end else if (continues_q) begin
             trend_q <= sat_integ(trend_sum);
@@ -156,7 +166,7 @@ module lds_pll_seed
         zero_q   <= 1'b0;
       end else if (start) begin
         offset_q <= OFFSET_W'(trend_q) - (OFFSET_W'(foe_delta) <<< 8);
-        zero_q   <= first_after_lock;
+        zero_q   <= from_zero;
       end
     end
   end

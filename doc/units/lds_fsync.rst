@@ -380,12 +380,12 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
      - 1536
    * - ``foe_minus2g``
      - 8
-     - 1 (known issue)
+     - 0
      -
      -
    * - ``accept64``
      - 8
-     - 98 (known issue)
+     - 0
      -
      -
    * - ``relock_noise``
@@ -399,7 +399,7 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
      - 1023
      - 1536
 
-The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump, for which only the bound from the drop is guaranteed, so that case checks more than the specification guarantees. In ``foe_minus2g`` at LANES = 8 the word of the second superframe after lock, taken from twelve heads, is 2,964 words (145 MHz) off and one segment of it slips without erasure. The same case at LANES = 128 has no wrong segment. ``accept64`` slips in later superframes also with an exact word. Both are failing model tests in the known-issues list.
+The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump, for which only the bound from the drop is guaranteed, so that case checks more than the specification guarantees.
 
 The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results, their framing tags, the hunt hit, the beat strobe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts of the results of the current framing: consecutive matches in VERIFY, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
 

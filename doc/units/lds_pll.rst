@@ -171,7 +171,7 @@ Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whet
 
 When the mean of a superframe is formed, the trend of polarization P becomes
 
-- ``T = 0`` when that superframe carried ``hdr.first_after_lock``,
+- ``T = 0`` when that superframe or the superframe the lanes processed before it started from zero,
 - ``T = sat(F - F_prev + 256 foe_delta, 26)`` when it continues the previous one,
 - ``T >>> 1`` when it does not continue the previous one and halved S,
 - ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
@@ -179,14 +179,18 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
-- ``f_0 = 0`` when ``hdr.first_after_lock`` is set,
+- ``f_0 = 0`` when it carries ``hdr.first_after_lock`` or the superframe the lanes processed before it carried ``hdr.first_after_lock``,
 - ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise,
 
 where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
-A trend is only formed from two means one period apart. After a dropped or abandoned superframe, the means would span several periods and miss the FOE changes of the superframes the lanes never saw, and the next seed would apply all of that over one period. After a change of S the period itself changes. In both cases the superframe still starts from g[k] + T, and T is kept, scaled to the new period, until two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual. The second superframe after a lock starts from the own samples with T = 0.
+A trend is only formed from two means one period apart. After a dropped or abandoned superframe, the means would span several periods and miss the FOE changes of the superframes the lanes never saw, and the next seed would apply all of that over one period. After a change of S the period itself changes. In both cases the superframe still starts from g[k] + T, and T is kept, scaled to the new period, until two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual.
+
+The first two superframes in the lanes after a lock start from zero. The first runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8, and its lanes have not followed that error when they are sampled. The word is corrected at its end, so a seed of ``g[k] - 256 foe_delta`` would start the second superframe thousands of words away from the corrected word. A trend also needs two consecutive superframes that both started from a seed. The third superframe after a lock therefore starts from its own samples with T = 0, and the fourth forms the first trend.
+
+The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is 0 when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
@@ -216,7 +220,7 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
 
 The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A trend of 0 is worse than a stale one because every lane starts from its own sample, so a seed error carries on through the samples of later superframes.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them among the first three superframes after a lock, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_two_superframes_after_a_lock_start_from_zero`` and ``test_second_superframe_dropped_after_a_lock`` run the rules after a lock.
 
 The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean is registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta``, and in the next cycle every lane loads the saturated sum of its own g and that offset.
 
@@ -265,7 +269,7 @@ Reset clears the control pipeline, the head-table selection and bindings, the ``
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds and start from zero after a lock, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds and start from zero in the first and the second superframe after a lock, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
 
 Results
 -------
@@ -298,8 +302,8 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - FOE changes of +131071 and -131072 word units, which drive seeds and trends to both limits
      - bit-exact
    * - pll_lane/trend_gap
-     - two dropped superframes, the first followed by S halved, S doubled later, frequency steps
-     - bit-exact, and the model's trend is halved after the halving, held after the drop and doubled after the doubling
+     - a dropped superframe after the first superframe after lock, two further dropped superframes, the first followed by S halved, S doubled later, frequency steps
+     - bit-exact, and in the model the two superframes after the lock start from zero, no trend is formed before the fourth, and the trend is halved after the halving, held after the drop and doubled after the doubling
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128

@@ -21,6 +21,8 @@ class FloatLanes:
         self.sample = np.zeros((2, lanes))
         self.mean = np.zeros(2)
         self.trend = np.zeros(2)
+        self.after_lock = False
+        self.from_zero = False
         self.iq = {"c": np.stack([np.eye(2)] * 2), "steps": [None, None], "history": []}
 
     def run(self, r, head, cfg, s, first_after_lock, foe_delta, number):
@@ -29,13 +31,16 @@ class FloatLanes:
         settings = float_model.Settings(kp_shift=cfg.pll_kp, ki_shift=cfg.pll_ki, joint=bool(cfg.pll_joint),
                                         iq_mu_shift=cfg.iq_mu, iq_freeze=bool(cfg.iq_freeze[0]))
         config = SimpleNamespace(m=cfg.m, fmt=cfg.fmt)
-        seed = np.zeros((2, self.lanes)) if first_after_lock else self.sample + self.trend[:, None] - change
+        from_zero = bool(first_after_lock) or self.after_lock
+        follows_zero = self.from_zero
+        self.after_lock, self.from_zero = bool(first_after_lock), from_zero
+        seed = np.zeros((2, self.lanes)) if from_zero else self.sample + self.trend[:, None] - change
         previous = self.mean - change
         head_phase = 2 * np.pi * np.asarray(head, dtype=float) / PHASE_MOD
         x = (r[..., 0] + 1j * r[..., 1]) / grid
         y, c_symbol, self.sample = float_model.run_pll(x, head_phase, seed, self.iq, settings, config)
         self.mean = self.sample.mean(axis=1)
-        self.trend = np.zeros(2) if first_after_lock else self.mean - previous
+        self.trend = np.zeros(2) if from_zero or follows_zero else self.mean - previous
         c = np.moveaxis(c_symbol, 0, 1)[:, None]
         p = float_model.apply_c(c, y) * grid
         q = float_model.apply_c(c, 1j * y) * grid

@@ -69,6 +69,17 @@ module lds_pll_chk
     end
   end
 
+  // lock flag of the superframe the lanes started last
+  logic lock_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_start_q <= 1'b0;
+    end else if (xin_pll_ctl.valid && xin_pll_ctl.first) begin
+      lock_start_q <= first_after_lock;
+    end
+  end
+
   fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     filled_q[LATENCY] |-> pll_bps_ctl == history_q[LATENCY]);
@@ -111,6 +122,11 @@ module lds_pll_chk
   first_after_lock_from_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     xin_pll_ctl.valid && xin_pll_ctl.first && first_after_lock |-> ##2 lane_integ == '0 &&
+      last_lane_integ == '0);
+
+  second_after_lock_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xin_pll_ctl.valid && xin_pll_ctl.first && lock_start_q |-> ##2 lane_integ == '0 &&
       last_lane_integ == '0);
 
   // decision levels of the decimated samples

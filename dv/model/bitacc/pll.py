@@ -50,6 +50,8 @@ class Lanes:
         self.trend = np.zeros(2, dtype=np.int64)
         self.number = 0
         self.s_half = 0
+        self.after_lock = False
+        self.from_zero = False
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
@@ -80,7 +82,12 @@ class Lanes:
         continues = number == following and cfg.s_half == self.s_half
         resized = cfg.s_half - self.s_half
         self.number, self.s_half = number, cfg.s_half
-        if first_after_lock:
+
+        # the first and the second superframe the lanes see after a lock start from zero
+        from_zero = bool(first_after_lock) or self.after_lock
+        follows_zero = self.from_zero
+        self.after_lock, self.from_zero = bool(first_after_lock), from_zero
+        if from_zero:
             f = np.zeros((2, lanes), dtype=np.int64)
         else:
             f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
@@ -152,7 +159,7 @@ class Lanes:
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 
         mean = sample.sum(axis=1) >> int(np.log2(lanes))
-        if first_after_lock:
+        if from_zero or follows_zero:
             self.trend = np.zeros(2, dtype=np.int64)
         elif continues:
             self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)

@@ -21,9 +21,6 @@ def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half
 def test_seed_is_own_sample_plus_trend():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)
-    run_silent(model, lanes, s, True, 5)
-    assert not model.sample.any() and not model.trend.any() and not model.mean.any()
-
     model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
     model.mean = np.array([450, 12])
     model.trend = np.array([48, -3])
@@ -36,8 +33,49 @@ def test_seed_is_own_sample_plus_trend():
     run_silent(model, lanes, s, False, 0)
     assert model.sample[0, 0] == -108 + 48 and model.sample[1, 7] == -219 - 3
 
+
+def test_two_superframes_after_a_lock_start_from_zero():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.sample = np.full((2, lanes), 700)
+    model.mean = np.array([700, 700])
+    model.trend = np.array([48, -3])
+    run_silent(model, lanes, s, True, 5)
+    assert not model.sample.any() and not model.trend.any() and not model.mean.any()
+
+    # the second still starts from zero although its number follows the first
+    model.sample = np.full((2, lanes), 900)
+    run_silent(model, lanes, s, False, 3)
+    assert not model.sample.any() and not model.trend.any()
+
+    # the third is seeded, but its trend would be formed from the mean of the second
+    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
+    model.mean = np.array([0, 0])
+    run_silent(model, lanes, s, False, 1)
+    assert model.sample[0].tolist() == [-156, -56, 44, 144, 244, 344, 444, 544]
+    assert model.mean.tolist() == [194, -244] and not model.trend.any()
+
+    # the fourth forms the trend from the means of the third and the fourth
+    model.mean = model.mean - 10
+    run_silent(model, lanes, s, False, 0)
+    assert model.sample[0, 0] == -156 and model.trend.tolist() == [10, 10]
+
     run_silent(model, lanes, s, True, 0)
     assert not model.sample.any() and not model.trend.any()
+
+
+def test_second_superframe_dropped_after_a_lock():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 0, number=1)
+
+    # 2 was dropped, so 3 is the second superframe in the lanes and starts from zero
+    model.sample = np.full((2, lanes), 900)
+    run_silent(model, lanes, s, False, 2, number=3)
+    assert not model.sample.any() and not model.trend.any()
+
+    run_silent(model, lanes, s, False, 1, number=4)
+    assert np.all(model.sample == -256) and not model.trend.any()
 
 
 def test_trend_is_held_across_a_gap_or_a_change_of_s():

@@ -49,11 +49,12 @@ def loop_delay(outdir):
 
 
 def seed_limits(outdir):
-    # FOE changes near the ends of the 18-bit range drive the seed and the trend into saturation
+    # FOE changes near the ends of the 18-bit range drive the seed and the trend into saturation, from the fourth
+    # superframe after the lock on, where the trend is first formed
     limit = 1 << (pll_model.INTEG_W - 1)
     channel = pll_stim.Channel(LANES, 1, 51, snr_db=22.0)
     scenario = pll_stim.Scenario(LANES)
-    for number, delta in enumerate((0, 131071, 131071, -131072, 131071, -131072, -131072, 0)):
+    for number, delta in enumerate((0, 0, 0, 131071, 131071, -131072, 131071, -131072, -131072, 0)):
         cfg = pll_stim.default_cfg(1, s_half=1)
         cfg["joint"] = number % 2
         data, heads, _ = channel.superframe(256, 64)
@@ -67,23 +68,26 @@ def seed_limits(outdir):
 
 
 def trend_gap(outdir):
-    # a drop or a change of S holds the trend, halved or doubled with S, and the next pair of superframes forms it
+    # the superframe after a lock is followed by a drop, so the next one in the lanes is the second and starts from
+    # zero, then a drop or a change of S holds the trend, halved or doubled with S, and the next pair forms it
     limit = 1 << (pll_model.INTEG_W - 1)
     channel = pll_stim.Channel(LANES, 1, 61, snr_db=24.0)
     scenario = pll_stim.Scenario(LANES)
-    plan = [(0, 1, False, 0), (0, 0, False, 200), (0, 0, True, 150), (1, 0, False, -180), (1, 0, True, 90),
-            (1, 0, False, 120), (0, 0, False, -60), (0, 0, False, 40)]
+    plan = [(0, 1, True, 0), (0, 0, False, 200), (0, 0, False, 120), (0, 0, True, 150), (1, 0, False, -180),
+            (1, 0, True, 90), (1, 0, False, 120), (0, 0, False, -60), (0, 0, False, 40)]
     for s_half, first_after_lock, drop, word_step in plan:
         cfg = pll_stim.default_cfg(1, s_half=s_half)
         data, heads, foe_delta = channel.superframe(pll_stim.S_MAX >> s_half, 64, word_step)
         scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, drop_after=drop)
     scenario.write(outdir)
+    starts = [start for start, _ in scenario.history]
     trends = [trend for _, trend in scenario.history]
-    held = (trends[3].tolist() == (trends[2] >> 1).tolist() and trends[5].tolist() == trends[4].tolist()
-            and trends[6].tolist() == np.clip(trends[5] << 1, -limit, limit - 1).tolist())
-    formed = all(trends[index].any() for index in (1, 2, 4, 7)) and not trends[0].any()
-    if not (held and formed):
-        raise SystemExit(f"trend_gap: unexpected trends {[trend.tolist() for trend in trends]}")
+    zero = not starts[0].any() and not starts[1].any() and starts[2].any()
+    held = (trends[4].tolist() == (trends[3] >> 1).tolist() and trends[6].tolist() == trends[5].tolist()
+            and trends[7].tolist() == np.clip(trends[6] << 1, -limit, limit - 1).tolist())
+    formed = all(trends[index].any() for index in (3, 5, 8)) and not any(trends[index].any() for index in range(3))
+    if not (zero and held and formed):
+        raise SystemExit(f"trend_gap: unexpected seeds or trends {[trend.tolist() for trend in trends]}")
 
 
 def main():

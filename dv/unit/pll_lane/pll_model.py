@@ -177,6 +177,8 @@ class Pll:
         self.trend = np.zeros(2, dtype=np.int64)
         self.number = 0
         self.s_half = 0
+        self.after_lock = False
+        self.from_zero = False
         self.est = Estimator()
 
     def superframe(self, cfg, hdr, heads, data, number, trace=None):
@@ -203,7 +205,13 @@ class Pll:
         resized = cfg["s_half"] - self.s_half
         self.number = number
         self.s_half = cfg["s_half"]
-        if hdr["first_after_lock"]:
+
+        # zero start for the first two superframes in the lanes after a lock
+        from_zero = bool(hdr["first_after_lock"]) or self.after_lock
+        follows_zero = self.from_zero
+        self.after_lock = bool(hdr["first_after_lock"])
+        self.from_zero = from_zero
+        if from_zero:
             integ = np.zeros((2, lanes), dtype=np.int64)
         else:
             integ = sat(self.sample + self.trend[:, None] - 256 * hdr["foe_delta"], INTEG_W)
@@ -270,7 +278,7 @@ class Pll:
 
         # seed samples, mean and trend for the next superframe
         mean = sample.sum(axis=1) >> int(math.log2(lanes))
-        if hdr["first_after_lock"]:
+        if from_zero or follows_zero:
             self.trend = np.zeros(2, dtype=np.int64)
         elif continues:
             self.trend = sat(mean - self.mean + 256 * hdr["foe_delta"], INTEG_W)
