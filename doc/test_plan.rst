@@ -174,7 +174,7 @@ Verilator 5.052 never counts an ``if`` arm or ``case`` item that leaves a functi
 Results
 -------
 
-The figures below are from the run of ``.ci/run`` described under CI time, which merged the data of every passing case of the unit folders and of ``top_lanes8`` and ``top_directed8``. Cases listed in ``dv/known_issues.txt`` fail and their data is not merged. That run counted no cover points in the product-size folder, which now carries them.
+The figures below are from one run of ``.ci/run`` from a fresh clone with an empty HOME, which merged the data of every passing case of the unit folders, of ``top_lanes8``, ``top_directed8`` and ``top_modes8``, and the cover points of the passing product-size cases. Cases listed in ``dv/known_issues.txt`` fail and their data is not merged.
 
 .. list-table::
    :header-rows: 1
@@ -186,100 +186,86 @@ The figures below are from the run of ``.ci/run`` described under CI time, which
      - Branch coverage
    * - lds_bps
      - 362
-     - 100.0%
-     - 139
-     - 99.3%
+     - 98.3%
+     - 143
+     - 95.8%
    * - lds_demap
-     - 418
+     - 434
      - 100.0%
-     - 151
-     - 99.3%
+     - 164
+     - 99.4%
    * - lds_foe
-     - 240
-     - 98.8%
-     - 68
-     - 98.5%
+     - 483
+     - 96.9%
+     - 128
+     - 90.6%
    * - lds_fsync
-     - 455
+     - 467
      - 100.0%
-     - 174
-     - 97.1%
+     - 180
+     - 97.2%
    * - lds_iqest
-     - 91
+     - 87
      - 100.0%
      - 27
      - 100.0%
+   * - rtl/lib
+     - 172
+     - 98.3%
+     - 77
+     - 96.1%
    * - lds_mon
      - 111
      - 100.0%
      - 34
      - 100.0%
    * - lds_pll
-     - 280
-     - 97.9%
-     - 119
-     - 95.8%
+     - 319
+     - 98.4%
+     - 131
+     - 96.9%
    * - lds_regs
      - 223
      - 100.0%
      - 92
      - 100.0%
    * - lds_skew
-     - 208
-     - 100.0%
-     - 66
-     - 98.5%
+     - 209
+     - 99.0%
+     - 70
+     - 95.7%
    * - lds_slip
-     - 179
+     - 241
+     - 100.0%
+     - 86
+     - 100.0%
+   * - lds_xpose_banks
+     - 16
+     - 100.0%
+     - 7
+     - 100.0%
+   * - lds_xpose_in
+     - 150
      - 100.0%
      - 69
      - 100.0%
-   * - lds_xpose_in
-     - 144
-     - 100.0%
-     - 66
-     - 100.0%
    * - lds_xpose_out
-     - 154
-     - 100.0%
-     - 55
-     - 100.0%
-   * - rtl/lib
-     - 167
-     - 98.2%
-     - 72
-     - 95.8%
+     - 197
+     - 99.5%
+     - 71
+     - 98.6%
    * - Total
-     - 3032
-     - 99.6%
-     - 1132
-     - 98.5%
+     - 3471
+     - 99.1%
+     - 1279
+     - 97.3%
 
-``lds_top`` has no procedural code and carries no coverage points. 21 of the 28 cover points are hit. The seven others fail CI, each on its own line, until a passing top-level case reaches them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Cover point
-     - Case that can reach it
-   * - ``bps_narrow``
-     - A top-level case with the BPS range at +/-pi/8. ``top_lanes128/awgn`` runs at +/-pi/8 but fails its limit, so its data is not merged.
-   * - ``bps_phases_16``
-     - A top-level case with 16 test phases, for example a mode change in ``top_modes8``.
-   * - ``p_128``
-     - A top-level case with P = 128, for example in ``top_modes8``.
-   * - ``pll_joint``
-     - A top-level case with the joint phase detector, for example in ``top_modes8``.
-   * - ``drop_commit_m``
-     - ``top_directed8/commit_m`` reaches it but fails (``dv/known_issues.txt``). A passing commit of M, for example in ``top_modes8``, would count.
-   * - ``c_saturated``
-     - A top-level case with imbalance large enough to drive C into saturation, as ``iqest/saturate`` does at unit level.
-   * - ``skew_saturated``
-     - A top-level case with skew large enough to saturate a tap, as ``skew/saturate`` does at unit level.
+``lds_top`` has no procedural code and carries no coverage points. All 28 cover points of ``dv/sva/lds_cover.sv`` are hit by passing cases. An unhit cover point fails CI on its own line.
 
 Missed branches
 ---------------
+
+The table below was written for an earlier coverage run and names the misses found then. The list of the run above is ``build/coverage/missed.txt`` (67 lines and branches), which includes the new FOE and PLL seed logic, and its entries were not yet reviewed one by one.
 
 .. list-table::
    :header-rows: 1
@@ -448,14 +434,18 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 50 min 13 s
      - 61 min (57 min user, 3.5 min system)
      - 204 passed, 14 failed (7 known issues, 7 cover points)
-   * - ``.ci/run`` at ``CI_JOBS=4``, load 8 to 16, as committed
+   * - ``.ci/run`` at ``CI_JOBS=4``, load 8 to 16
      - 17 min 30 s
      - 45 min (42 min user, 3 min system)
      - 204 passed, 14 failed (7 known issues, 7 cover points)
+   * - ``.ci/run`` at its default of 8 slots, load about 5 to 10, after the merge of every unit change and the mode-change folder
+     - 10 min 21 s
+     - 55 min (51.5 min user, 3.5 min system)
+     - 369 passed, 5 failed (5 known issues)
 
 The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top/top_lanes128`` from a fresh clone at a load average of 8 to 9, took 3 min 32 s: vectors 71 s beside verilation 71 s (74 s CPU), compile 107 s (416 s CPU in four slots), then ``accept16`` 33 s and ``awgn`` 28 s side by side.
 
 In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
 
-The product-size acceptance cases run in full in CI, 2^20 symbols per polarization each, so every figure they measure is measured by ``make test`` and by CI alike and no stimulus is shortened. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
+``accept16`` and ``awgn`` run in full in CI, 2^20 symbols per polarization each. ``accept64`` and ``accept_qpsk`` run over 2^18 symbols per polarization in ``make test`` and CI, and ``make accept`` runs every product-size case with those two at 2^20 symbols per polarization. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 
