@@ -447,5 +447,5 @@ The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top
 
 In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
 
-``accept16`` and ``awgn`` run in full in CI, 2^20 symbols per polarization each. ``accept64`` and ``accept_qpsk`` run over 2^18 symbols per polarization in ``make test`` and CI, and ``make accept`` runs every product-size case with those two at 2^20 symbols per polarization. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
+``accept16``, ``awgn``, ``accept64_full`` and ``accept_qpsk_full`` run in full in CI, 2^20 symbols per polarization each. ``accept64`` and ``accept_qpsk`` run the same channels over 2^18 symbols per polarization, and ``make accept`` runs every product-size case with those two at 2^20 symbols per polarization as well. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 

@@ -30,7 +30,7 @@ OPERATING_TOLERANCE = 0.1
 # count four (2^18) unless LDS_LANES128_FULL=1
 FULL_SUPERFRAMES = 17
 SHORT_SUPERFRAMES = 5
-ALWAYS_FULL = {"accept16", "awgn"}
+ALWAYS_FULL = {"accept16", "awgn", "accept64_full", "accept_qpsk_full"}
 
 AWGN_TOLERANCE = 0.1
 C_LIMIT_PERMILLE = 20
@@ -43,6 +43,8 @@ ACCEPTANCE = {
     "accept16": ("qam16_impaired", 1.2),
     "accept64": ("qam64_impaired", 1.35),
     "accept_qpsk": ("qpsk_impaired", 1.2),
+    "accept64_full": ("qam64_impaired", 1.35),
+    "accept_qpsk_full": ("qpsk_impaired", 1.2),
 }
 
 AWGN_SOURCE = "qam16_impaired"

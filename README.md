@@ -5,23 +5,23 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 ```
              natural order                 lane order (lane k = sub-block k)               natural order
  s_axis -> fsync -> foe -> xpose_in ==> pll ==> bps ==> slip ==> xpose_out -> skew -> demap -> m_axis
-                      |                 ^ |               |
-                      +-- head tap -----+ +-> iqest (C)   +-> side table
+                      |                 ^ |               |          ^
+                      +-- head tap -----+ +-> iqest (C)   +-> side   +-- tail status of the next head
  APB <-> regs <-- mon <-- statistics of every unit                                        irq <-
 ```
 
 ## Features
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
-- Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states and lane-word alignment.
-- Pilot-aided coarse frequency estimate over +/-2 GHz with slow tracking and an exact LANES-wide de-rotator.
+- Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, a leaky loss count and lane-word alignment.
+- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, refines the word over a lag of P symbols and tracks slow drift, with an exact LANES-wide de-rotator.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
-- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, seeded integrators and an optional joint phase detector.
-- Per-polarization LMS estimate of a symmetric C, with freeze, load and readback.
-- 2 x LANES BPS lanes with 16 or 32 test phases over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
-- Pilot-based slip correction with segment erasure, applied on readout.
+- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector.
+- Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback.
+- 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
+- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, and the last sub-block of a superframe confirmed by the next superframe's first head.
 - Two 7-tap baud-rate real FIRs per polarization with sign-error LMS for transmitter skew.
-- Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping.
+- Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping. The first superframe after a lock leaves erased.
 - APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot.
 
 The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapath.rst` and each unit in `doc/units/`. The C register header is `sw/lds_regs.h`.
@@ -31,8 +31,8 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog sources; `rtl/lds.f` is the product build (LANES = 128) and `rtl/lds_l8.f` the layout build (LANES = 8) |
-| `dv/` | bound checkers (`sva/`), unit and top-level tests (`unit/`, `top/`, `tb/`), proofs (`formal/`), Python models (`model/`), case definitions (`tests/cases/`) |
-| `doc/` | specification, architecture, design review and loss budget |
+| `dv/` | bound checkers (`sva/`), unit and top-level tests (`unit/`, `top/`, `tb/`), proofs (`formal/`), Python models (`model/`), case definitions (`tests/cases/`), mutant table |
+| `doc/` | specification, design review, test plan, loss budget, fixed-point loss and synthesis |
 | `syn/` | synthesis and layout configuration for the ASAP7 flow |
 | `sw/` | register header |
 | `scripts/` | lint, elaboration, test, formal, coverage and mutant scripts, and the generator of the sine table |
@@ -43,55 +43,57 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 |---|---|
 | `make lint` | Verilator -Wall and slang on both shipped builds |
 | `make elab` | Yosys elaboration of the layout build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | model self-tests, unit tests and top-level tests (`TESTS=dv/unit/regs` runs one folder) |
+| `make test` | unit tests and top-level tests (`TESTS=dv/unit/regs` runs one folder, `PYTEST=1` adds the model self-tests) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` |
 | `make mutants` | the 30 mutants of `dv/mutants/table.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs |
-| `make synth` | synthesis and timing at the ASAP7 slow corner |
+| `make accept` | the product-size cases with accept64 and accept_qpsk at 2^20 symbols per polarization |
+| `make synth` | hierarchical synthesis and timing at the ASAP7 slow corner (`SYN_RUNS=full` for LANES = 128) |
 | `make pnr` | the OpenROAD flow at LANES = 8 from the same configuration |
 
-CI runs `bash .ci/run`, which installs NumPy, SciPy and pytest and runs the scripts behind `make lint`, `make elab`, `make test`, `make formal` and `make mutants`, closing with one line of passed and failed checks. Failing cases listed in `dv/known_issues.txt` are counted as failed but do not fail the run. `make coverage` is run outside CI.
+CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model self-tests and the scripts behind `make lint`, `make elab`, `make test` with coverage counters, `make coverage`, `make formal` and `make mutants` side by side in one pool of job slots, and closes with one line of passed and failed checks. Failing cases listed in `dv/known_issues.txt` are counted as failed but do not fail the run. A coverage figure below 90% and an unhit cover point fail the run.
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | PLL loop delay | at most 5 cycles | 5 cycles (a phase step at symbol 200 first changes the lane phase at symbol 205) | `make test`, `dv/unit/pll_lane` case `delay` |
-| End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, `dv/top/top_lanes8` |
-| End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_lanes8` case `smoke` |
+| End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, every case of `dv/top/top_lanes128` |
+| End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_modes8` case `s_double` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
-| DP-16QAM acceptance at LANES = 128, impairment set with imbalance and skew 0.1T, 17.39 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.074e-3 over unerased slots against the model's 9.99e-4, ratio 1.075 (1.106 with each erased bit counted as an error with probability one half, 6.1e-5 of slots erased), every LLR equal to the bit-accurate model, latency 1110 cycles | `make test`, `dv/top/top_lanes128` case `accept16` |
-| AWGN only at LANES = 128, +/-pi/8, B = 32, M = 48, 16.54 dB | within 10% of the closed-form 16-QAM BER | 1.114e-3 against 1.003e-3, 11.0% above (the floating-point model alone is 7.0% above), every LLR equal to the bit-accurate model | `make test`, `dv/top/top_lanes128` case `awgn` |
-| LLRs and flags against the bit-accurate model, LANES = 8 | every slot | every slot of the default-framing smoke, acceptance (imbalance, skew 0.1T, phase noise, tone, offset), gap and reset cases, and of the 16 directed cases | `make test`, `dv/top/top_lanes8`, `dv/top/top_directed8` |
-| C-frozen penalty, 16-QAM, LANES = 8 | a penalty is shown | BER 1.773e-2 frozen at identity against 2.684e-3 adaptive, the same in the RTL and the model | `make test`, `dv/top/top_directed8` cases `iq_frozen`, `iq_adaptive` |
-| C convergence, unit level | within 2% of the model's C in 2^18 symbols | 1.13% (X) and 1.38% (Y) of the symmetric factor of the inverse of W after 128 updates | `make test`, `dv/unit/iqest` case `converge` |
-| Floating-point model in AWGN, +/-pi/8, B = 32, M = 48 | within 10% of the closed form | 1.054 with PLL.KP = 6, PLL.KI = 12 and C and skew frozen, 1.291 at register defaults | `python3 dv/model/loss_budget.py`, `doc/loss_budget.rst` |
-| Model 1e-3 SNR, 16-QAM impaired | | 17.38 dB (closed form 16.54 dB) | `python3 dv/model/ber.py qam16_impaired` |
-| Model 1e-3 SNR, QPSK impaired | | 10.43 dB (closed form 9.80 dB) | `python3 dv/model/ber.py qpsk_impaired` |
-| Model 1e-3 SNR, 64-QAM impaired | | not reached, BER floor near 2e-3 | `python3 dv/model/ber.py qam64_impaired` |
-| PLL lane, ASAP7 slow corner, 2.5 ns | no negative slack | +793 ps setup after floorplan, 22,523 cells, 2,698 um2 | `make synth` |
-| BPS lane, ASAP7 slow corner, 2.5 ns | no negative slack | +820 ps setup after floorplan, 94,965 cells, 11,687 um2 | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 99.6% line, 98.5% branch (passing cases only), 10 of 28 cover points | `make coverage` |
-| Mutants | every one killed, at most two waived | 30 of 30 killed (27 in the full run, the three survivors killed after new checks) | `make mutants`, `dv/mutants/table.tsv` |
-| Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine (unbounded), shadow commit (k-induction, depth 10), NCO (unbounded) | `make formal` |
+| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.082e-3 over unerased slots against the model's 1.001e-3, ratio 1.08 | `make test`, `dv/top/top_lanes128` case `accept16` |
+| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.92e-4 against the model's 9.76e-4, ratio 0.91 (0.92 over the 2^18 symbols of `accept_qpsk`) | `make test`, case `accept_qpsk_full` |
+| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 9.50e-4 against the model's 1.044e-3, ratio 0.91; the 2^18 symbols of `accept64`, which start with the second superframe after the lock, give 3.8 and fail | `make test`, cases `accept64_full` and `accept64` |
+| AWGN only at LANES = 128, the registers of `accept16` with adaptation on, 16.54 dB | within 10% of the closed-form 16-QAM BER | not met after two attempts: 1.134e-3 against 1.000e-3, 13.4% above (best figure); the floating-point model alone is 8.1% to 10.2% above | `make test`, case `awgn` |
+| C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 1.04% (X) and 0.79% (Y), read back through APB | `make test`, case `iq_adaptive` |
+| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.632e-2 against 2.550e-3 adaptive, 6.4 times | `make test`, case `iq_frozen` |
+| +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM at both signs and 64-QAM at -2 GHz pass, first superframe with data 1029 cycles after the start; 64-QAM at +2 GHz leaves one wrong segment (the listed residual) | `make test`, cases `foe_*` |
+| Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
+| Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 37 of 37 cases pass | `make test`, `dv/top/top_modes8` |
+| Recovery at LANES = 8 (slips, deletion, relock, noise cut, seed change, commits, +/-2 GHz, resets) | no unflagged wrong segment, data within three superframes | 16 of 17 cases pass; `qpsk_erasure` exceeds its erasure-rate limit | `make test`, `dv/top/top_directed8` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% lines, 97.3% branches, 28 of 28 cover points | `make coverage` (in CI) |
+| Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
+| Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
+| CI time | within half an hour on 8 cores | 10 min 21 s from a fresh clone with an empty HOME, 369 passed, 5 failed (all listed) | `bash .ci/run` |
+| PLL lane, ASAP7 slow corner, 2.5 ns | no negative slack | +459.7 ps, 22,260 cells, 2,608 um2 | `make synth SYN_RUNS=lane_pll` |
+| BPS lane, ASAP7 slow corner, 2.5 ns | no negative slack | +621.9 ps, 54,479 cells, 7,260 um2, 4 macros | `make synth SYN_RUNS=lane_bps` |
+SYNTH_ROWS
 
-`make pnr` runs the stock OpenROAD flow at LANES = 8 from `syn/l8/config.mk`, the same configuration and SDC as the rest of `syn/`. It was not run: the 8-lane design is estimated at 1.9 million cells from the lane figures above, and its synthesis did not finish in 32 minutes on this machine. A single PLL lane was taken through clock-tree synthesis (+565 ps setup, +0.19 ps hold) and global routing (+495 ps setup, +21 ps hold) before detailed routing was stopped for lack of memory. The full-size design (`make synth SYN_RUNS=full`, about 30 million cells) was not synthesized.
+Synthesis stops after the floorplan, so no wire parasitics or buffering are in these figures (`doc/synthesis.rst`). The full-size design was not synthesized as a whole. Of its runs, `full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) pass, and `full_xpose_in` misses by -69.5 ps: at 128 lanes synthesis merges the identical low address registers of every bank into one flop that drives 257 loads, and the floorplan stage does not buffer. `full_xpose_out` and the other full-size units were stopped or not started, because at about 16 times their 8-lane size they do not finish on this machine in a session. `make pnr` was not run. The 8-lane design is about 3.1 million cells, far beyond what the flow routes here, and the BPS lane alone, at 54,479 cells, is near the 60,000 cells that take 18 GB.
 
 ## Known issues
 
-- 64-QAM under the 140 MHz tone: every lane's integrator starts from the lane mean of the previous superframe, as specified, which is up to about 60 MHz stale for the last sub-blocks on the tone's steepest slope. The floating-point model then has a BER floor near 2e-3, so 64-QAM has no 1e-3 operating point and use case 2 for 64-QAM is unmet. A per-lane seed with the superframe-to-superframe trend removes the floor in a model experiment; it is not built.
-- The first superframe after a lock can carry wrong segments without the erasure flag under the full impairment set at LANES = 8, where the FOE acquires from few heads. Directed cases `commit_m`, `foe_minus2g` and `accept64` fail on this, and use case 6 is unmet for them.
-- A QPSK symbol deletion whose next head check passes by chance lets wrong segments through (`deletion`). A noise-only cut can keep lock through chance head matches (`relock_noise`). A transmitter seed change without a commit reacquires in four superframes instead of three (`seed_foreign`).
-- Large imbalance (eps_g of 0.2 and phi_e of 20 degrees or more) with phase noise and the tone does not converge from C = identity. Software must load a starting C (C_X0 to C_Y1 with COMMIT.LOAD_C).
-- In the floating-point model the AWGN figure is 1.054 only with the adaptive C and skew frozen and smaller PLL gains. At register defaults the model is 1.291 of the closed form, because the C and skew updates shrink the gain by about 2% under AWGN.
-- The AWGN acceptance at LANES = 128 misses its target: the RTL is 11.0% above the closed form, against 10%. The RTL equals the bit-accurate model, and the floating-point model alone is 7.0% above, so the rest is fixed-point loss in the chain. The case `top_lanes128/awgn` asserts the limit and is listed in `dv/known_issues.txt`.
-- The BPS test rotations use a multiplier by a mode-selected coefficient, not the shared shift-add constants of the plan, because the constant form made the Verilator model five times larger. The BPS lane is 95k cells.
-- The hunt delay lines of lds_fsync are flops (about 3 S_MAX x 76 bits), not RAM.
-- At the reset value of CHECK_THR about one false QPSK hunt hit in 64 survives verify, and some sub-blocks then leave unflagged until lock is lost.
-- The segment between a slip and the next pilot leaves unflagged in the wrong quadrant, which use case 4 allows. A symbol shift after the last pilot of a sub-block, or in the last sub-block of a superframe, is the residual listed in `doc/interface.rst`.
-- Coverage is not yet in CI, because its builds double the CI time. Six cover points (narrow BPS range, 16 phases, P = 128, joint PLL mode, C and skew saturation) are reached by no top-level case.
-- The CI run is longer than the ten-minute aim and the half-hour aim: one run of `.ci/run` from a fresh clone took 44 minutes on this 8-core machine, most of it Verilator builds of the top level (the 128-lane build alone takes about 25 minutes).
+- The AWGN acceptance misses after two attempts: the RTL is 13.4% above the closed-form 16-QAM curve at the acceptance registers, against 10%. The floating-point model alone is 8.1% to 10.2% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
+- DP-64QAM at product size meets its ratio over the 2^20 symbols of the requirement (0.91), but the short case `accept64`, whose 2^18 symbols start with the second superframe after the lock, gives 3.8 against 1.35. The RTL equals the bit-accurate model there, and the cause of the early excess is not yet located.
+- A slip after the last in-body pilot of a sub-block is read by no pilot of its lane, and its slots leave in the wrong quarter up to the next head (`top_lanes128/foe_plus2g_64qam` shows one such segment). Two slips that cancel inside one segment, and a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), are the other residuals listed in `doc/interface.rst`. A comparison of each lane's final phase with the next lane's head phase could close the first one and is not built.
+- At the new CHECK_THR of 96 the head check misses 2.8e-3 of true QPSK heads at 10.43 dB and 7.1e-3 at 9.8 dB under the impairment set, against the 1.2e-3 of the fsync chapter, and each miss erases two sub-blocks. With the slip rules, QPSK erases 1.5% of segments at 10.43 dB and 3.2% at 9.8 dB. `top_directed8/qpsk_erasure` (9.8 dB, limit 2%) fails and is listed.
+- Reacquisition is stated from the later of the return of the signal and the loss of lock. Counted from a transmitter change while the old framing is still locked, it can take up to 3S + (L - 3) S/LANES beats plus two heads per chance match, 0.63 S beyond three superframes at LANES = 8 and L = 8.
+- If the superframe that carries the first-after-lock flag is itself dropped at the input transposer (an S or M commit made while unlocked), the next superframe is neither erased nor started from zero. This was found by reasoning and is not tested.
+- The FOE acquisition word at LANES = 8 in QPSK is noise-limited (about 3,600 words rms from twelve heads), and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
+- Skew taps adapt only on unerased slots. At 14 dB with the input at 0.2 of its level, lds_slip erases nearly every slot and the taps never saturate. At 15 to 17 dB with that level the model leaves 13 to 25 wrong segments without erasure, and after such a run the C of one polarization can end rank one. Found with the model and not covered by a failing case.
+- Synthesis figures of the units that were changed after their run (lds_foe, lds_fsync, lds_pll, lds_slip, lds_xpose_in, lds_xpose_out, lds_demap and the 8-lane top) are from the RTL before the last merges unless the table marks them as rerun. The full-size design has no synthesis figure, and `full_xpose_in` misses timing at floorplan by 69.5 ps.
+- The BPS lane is 54,479 cells, and the lane command fans out to 18 loads per lane at LANES = 8 with +303.6 ps, the path most at risk after placement and at LANES = 128.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
