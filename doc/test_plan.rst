@@ -438,10 +438,10 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 17 min 30 s
      - 45 min (42 min user, 3 min system)
      - 204 passed, 14 failed (7 known issues, 7 cover points)
-   * - ``.ci/run`` at its default of 8 slots, load about 5 to 10, after the merge of every unit change and the mode-change folder
-     - 10 min 21 s
-     - 55 min (51.5 min user, 3.5 min system)
-     - 369 passed, 5 failed (5 known issues)
+   * - ``.ci/run`` at its default of 8 slots, load about 6 to 9, after the merge of every unit change and the mode-change folder
+     - 9 min 24 s
+     - 53 min (49.6 min user, 3.3 min system)
+     - 371 passed, 5 failed (5 known issues)
 
 The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top/top_lanes128`` from a fresh clone at a load average of 8 to 9, took 3 min 32 s: vectors 71 s beside verilation 71 s (74 s CPU), compile 107 s (416 s CPU in four slots), then ``accept16`` 33 s and ``awgn`` 28 s side by side.
 
