@@ -85,7 +85,8 @@ Every figure below names the make target that measured it. Targets are the requi
 | lds_xpose_out alone at LANES = 8 | no negative slack | +1473.8 ps, 46,553 cells, 50,877 um2, 32 macros | `make synth SYN_RUNS=xpose_out` |
 | lds_regs, lds_mon, lds_iqest, lds_skew at LANES = 8 | no negative slack | +1074.6, +357.8, +623.2 and +771.6 ps; 9,165, 15,052, 27,261 and 305,806 cells | `make synth`, before the last merges |
 | lds_fsync, lds_demap at LANES = 8 | no negative slack | +434.4 ps, 395,356 cells, 30 macros; +797.9 ps, 247,724 cells | `make synth`, before the last merges |
-| lds_pll and lds_bps at LANES = 8 around 16 lane abstracts each | no negative slack | +393.4 ps, 412,265 cells; +303.6 ps, 1,492,277 cells, 48 macros (with the former 92,900-cell BPS lane) | `make synth`, before the last merges |
+| lds_pll (with lds_iqest) at LANES = 8 around 16 lane abstracts | no negative slack | +459.7 ps, 403,458 cells, 47,791 um2 | `make synth SYN_RUNS=pll` |
+| lds_bps at LANES = 8 around 16 lane abstracts | no negative slack | +303.6 ps, 1,492,277 cells, 48 macros (with the former 92,900-cell BPS lane) | `make synth`, before the last merges |
 | 8-lane top around the unit abstracts | no negative slack | +285.6 ps, 3,075,789 cells, 456,898 um2, 142 macros | `make synth SYN_RUNS=top_l8_units`, before the last merges |
 
 Synthesis stops after the floorplan, so no wire parasitics or buffering are in these figures (`doc/synthesis.rst`). The full-size design was not synthesized as a whole. Of its runs, `full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) pass, and `full_xpose_in` misses by -69.5 ps: at 128 lanes synthesis merges the identical low address registers of every bank into one flop that drives 257 loads, and the floorplan stage does not buffer. `full_xpose_out` and the other full-size units were stopped or not started, because at about 16 times their 8-lane size they do not finish on this machine in a session. `make pnr` was not run. The 8-lane design is about 3.1 million cells, far beyond what the flow routes here, and the BPS lane alone, at 54,479 cells, is near the 60,000 cells that take 18 GB.
@@ -100,7 +101,7 @@ Synthesis stops after the floorplan, so no wire parasitics or buffering are in t
 - If the superframe that carries the first-after-lock flag is itself dropped at the input transposer (an S or M commit made while unlocked), the next superframe is neither erased nor started from zero. This was found by reasoning and is not tested.
 - The FOE acquisition word at LANES = 8 in QPSK is noise-limited (about 3,600 words rms from twelve heads), and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
 - Skew taps adapt only on unerased slots. At 14 dB with the input at 0.2 of its level, lds_slip erases nearly every slot and the taps never saturate. At 15 to 17 dB with that level the model leaves 13 to 25 wrong segments without erasure, and after such a run the C of one polarization can end rank one. Found with the model and not covered by a failing case.
-- The synthesis rows marked "before the last merges" were run on the RTL before the slip, frame sync, FOE, PLL seed and BPS changes were merged, and lds_fsync, lds_demap, lds_pll, lds_bps and the 8-lane top were not rerun since. The full-size design has no synthesis figure, and `full_xpose_in` misses timing at floorplan by 69.5 ps.
+- The synthesis rows marked "before the last merges" were run on the RTL before the slip, frame sync, FOE, PLL seed and BPS changes were merged, and lds_regs, lds_mon, lds_iqest, lds_skew, lds_fsync, lds_demap, lds_bps and the 8-lane top were not rerun since. The full-size design has no synthesis figure, and `full_xpose_in` misses timing at floorplan by 69.5 ps.
 - The BPS lane is 54,479 cells, and the lane command fans out to 18 loads per lane at LANES = 8 with +303.6 ps, the path most at risk after placement and at LANES = 128.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
