@@ -100,7 +100,7 @@ Synthesis stops after the floorplan, so no wire parasitics or buffering are in t
 - Reacquisition is stated from the later of the return of the signal and the loss of lock. Counted from a transmitter change while the old framing is still locked, it can take up to 3S + (L - 3) S/LANES beats plus two heads per chance match, 0.63 S beyond three superframes at LANES = 8 and L = 8.
 - If the superframe that carries the first-after-lock flag is itself dropped at the input transposer (an S or M commit made while unlocked), the next superframe is neither erased nor started from zero. This was found by reasoning and is not tested.
 - The FOE acquisition word at LANES = 8 in QPSK is noise-limited (about 3,600 words rms from twelve heads), and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
-- Skew taps adapt only on unerased slots. At 14 dB with the input at 0.2 of its level, lds_slip erases nearly every slot and the taps never saturate. At 15 to 17 dB with that level the model leaves 13 to 25 wrong segments without erasure, and after such a run the C of one polarization can end rank one. Found with the model and not covered by a failing case.
+- With the input at 0.2 of its level, a model probe made before the PLL seed change of the two superframes after a lock found 13 to 25 wrong segments without erasure at 15 to 17 dB, and after a 14 dB run the C of one polarization ended rank one. With the present design the 14 dB cases `skew_saturate` and `skew_saturate_level` pass, and the 15 to 17 dB probe was not repeated.
 - The synthesis rows marked "before the last merges" were run on the RTL before the slip, frame sync, FOE, PLL seed and BPS changes were merged, and lds_regs, lds_mon, lds_iqest, lds_skew, lds_fsync, lds_demap, lds_bps and the 8-lane top were not rerun since. The full-size design has no synthesis figure, and `full_xpose_in` misses timing at floorplan by 69.5 ps.
 - The BPS lane is 54,479 cells, and the lane command fans out to 18 loads per lane at LANES = 8 with +303.6 ps, the path most at risk after placement and at LANES = 128.
 
