@@ -43,7 +43,7 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 |---|---|
 | `make lint` | Verilator -Wall and slang on both shipped builds |
 | `make elab` | Yosys elaboration of the layout build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | unit tests and top-level tests (`TESTS=dv/unit/regs` runs one folder, `PYTEST=1` adds the model self-tests) |
+| `make test` | model self-tests, unit tests and top-level tests (`TESTS=dv/unit/regs` runs one folder without the model self-tests, and `PYTEST=1` adds them) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` |
 | `make mutants` | the 30 mutants of `dv/mutants/table.tsv`, each against its test |
 | `make formal` | SymbiYosys proofs |
