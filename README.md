@@ -76,7 +76,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% lines, 97.3% branches, 28 of 28 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 9 min 24 s from a fresh clone with an empty HOME, 371 passed, 5 failed (all listed in `dv/known_issues.txt`) | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 9 min 24 s and 10 min 23 s in two runs from fresh clones with an empty HOME, each 371 passed, 5 failed (all listed in `dv/known_issues.txt`) | `bash .ci/run` |
 | PLL lane, ASAP7 slow corner, 2.5 ns | no negative slack | +459.7 ps, 22,260 cells, 2,608 um2 | `make synth SYN_RUNS=lane_pll` |
 | BPS lane, ASAP7 slow corner, 2.5 ns | no negative slack | +621.9 ps, 54,479 cells, 7,260 um2, 4 macros | `make synth SYN_RUNS=lane_bps` |
 | lds_foe alone at LANES = 8 | no negative slack | +576.0 ps, 129,658 cells, 16,571 um2 | `make synth SYN_RUNS=foe` |
