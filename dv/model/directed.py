@@ -244,8 +244,7 @@ def build(name, out, lanes, reference=None):
         keys["reference_ber_bits"] = reference["model_ber_bits"]
 
     meta.update(keys)
-    with open(Path(out) / "meta.txt", "w") as handle:
-        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
+    make_vectors.write_meta(out, meta)
     return meta
 
 

@@ -27,6 +27,20 @@ def hex_rows(values, width):
     return ["".join(row) for row in digits]
 
 
+def read_meta(folder):
+    meta = {}
+    with open(Path(folder) / "meta.txt") as handle:
+        for line in handle:
+            key, value = line.split()
+            meta[key] = int(value)
+    return meta
+
+
+def write_meta(folder, meta):
+    with open(Path(folder) / "meta.txt", "w") as handle:
+        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
+
+
 def write_rows(path, rows):
     with open(path, "w") as handle:
         handle.writelines(row + "\n" for row in rows)
@@ -155,8 +169,7 @@ def write(directory, case, received, cfg, writes, frames, events, lanes):
             break
         out_beat += frame["s"]
     meta.update(events)
-    with open(directory / "meta.txt", "w") as handle:
-        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
+    write_meta(directory, meta)
     return meta
 
 

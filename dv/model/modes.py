@@ -300,8 +300,7 @@ def build(name, out, lanes):
         keys["watch_period"] = int(plan["watch_period"])
     keys.update({f"model_{name}": value for name, value in counts.items()})
     meta.update(keys)
-    with open(Path(out) / "meta.txt", "w") as handle:
-        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
+    make_vectors.write_meta(out, meta)
     return meta
 
 

@@ -74,24 +74,10 @@ def read_rows(path):
         return [int(line, 16) for line in handle if line.strip()]
 
 
-def read_meta(folder):
-    meta = {}
-    with open(folder / "meta.txt") as handle:
-        for line in handle:
-            key, value = line.split()
-            meta[key] = int(value)
-    return meta
-
-
-def write_meta(folder, meta):
-    with open(folder / "meta.txt", "w") as handle:
-        handle.writelines(f"{key} {value}\n" for key, value in meta.items())
-
-
 def add_keys(folder, keys):
-    meta = read_meta(folder)
+    meta = make_vectors.read_meta(folder)
     meta.update(keys)
-    write_meta(folder, meta)
+    make_vectors.write_meta(folder, meta)
 
 
 def valid_cycles(folder):
@@ -232,7 +218,7 @@ def directed_case(name, case_name, out, metas):
         print(f"{name}: floating-point model BER {result.ber:.4e}")
 
     meta.update(keys)
-    write_meta(folder, meta)
+    make_vectors.write_meta(folder, meta)
     metas[name] = meta
     print(name, " ".join(f"{key}={value}" for key, value in meta.items() if not key.startswith("c_model")))
 
