@@ -69,23 +69,24 @@ module tb;
   int unsigned max_reports = 8;
 
   // case description
-  int meta_lanes = -1;
-  int meta_s_max = -1;
-  int meta_s = -1;
-  int meta_fmt = -1;
-  int meta_cycles = -1;
-  int meta_in_beats = -1;
-  int meta_out_beats = -1;
-  int meta_latency_in_beat = -1;
-  int meta_latency_out_beat = 0;
-  int meta_latency_s = -1;
-  int meta_reset_cycle = -1;
-  int meta_reset_len = 4;
-  int meta_late_regs_from = -1;
-  int meta_late_regs_cycle = -1;
-  int meta_ber_max_errors = -1;
-  int meta_clean_superframe = -1;
-  int meta_watch_period = 0;
+  int meta_keys[string];
+  int meta_lanes;
+  int meta_s_max;
+  int meta_s;
+  int meta_fmt;
+  int meta_cycles;
+  int meta_in_beats;
+  int meta_out_beats;
+  int meta_latency_in_beat;
+  int meta_latency_out_beat;
+  int meta_latency_s;
+  int meta_reset_cycle;
+  int meta_reset_len;
+  int meta_late_regs_from;
+  int meta_late_regs_cycle;
+  int meta_ber_max_errors;
+  int meta_clean_superframe;
+  int meta_watch_period;
 
   // vectors
   logic [63:0] regs_mem[int];
@@ -142,9 +143,13 @@ module tb;
   endfunction
 
   // vector loading
+  function automatic int meta_key(input string key, input int absent);
+    return meta_keys.exists(key) ? meta_keys[key] : absent;
+  endfunction
+
+  // every "key value" line of meta.txt, also read by the bound checkers
   task automatic read_meta(input string path);
     int fd;
-    int n;
     int value;
     string line;
     string key;
@@ -152,32 +157,28 @@ module tb;
     if (fd == 0) $fatal(1, "FAIL cannot open %s", path);
     while (!$feof(fd)) begin
       line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      n = $sscanf(line, "%s %d", key, value);
-      if (n != 2) continue;
-      case (key)
-        "lanes": meta_lanes = value;
-        "s_max": meta_s_max = value;
-        "s": meta_s = value;
-        "fmt": meta_fmt = value;
-        "cycles": meta_cycles = value;
-        "in_beats": meta_in_beats = value;
-        "out_beats": meta_out_beats = value;
-        "latency_in_beat": meta_latency_in_beat = value;
-        "latency_out_beat": meta_latency_out_beat = value;
-        "latency_s": meta_latency_s = value;
-        "reset_cycle": meta_reset_cycle = value;
-        "reset_len": meta_reset_len = value;
-        "late_regs_from": meta_late_regs_from = value;
-        "late_regs_cycle": meta_late_regs_cycle = value;
-        "ber_max_errors": meta_ber_max_errors = value;
-        "clean_superframe": meta_clean_superframe = value;
-        "watch_period": meta_watch_period = value;
-        default: ;
-      endcase
+      if ($fgets(line, fd) <= 0) continue;
+      if ($sscanf(line, "%s %d", key, value) == 2) meta_keys[key] = value;
     end
     $fclose(fd);
+
+    meta_lanes = meta_key("lanes", -1);
+    meta_s_max = meta_key("s_max", -1);
+    meta_s = meta_key("s", -1);
+    meta_fmt = meta_key("fmt", -1);
+    meta_cycles = meta_key("cycles", -1);
+    meta_in_beats = meta_key("in_beats", -1);
+    meta_out_beats = meta_key("out_beats", -1);
+    meta_latency_in_beat = meta_key("latency_in_beat", -1);
+    meta_latency_out_beat = meta_key("latency_out_beat", 0);
+    meta_latency_s = meta_key("latency_s", -1);
+    meta_reset_cycle = meta_key("reset_cycle", -1);
+    meta_reset_len = meta_key("reset_len", 4);
+    meta_late_regs_from = meta_key("late_regs_from", -1);
+    meta_late_regs_cycle = meta_key("late_regs_cycle", -1);
+    meta_ber_max_errors = meta_key("ber_max_errors", -1);
+    meta_clean_superframe = meta_key("clean_superframe", -1);
+    meta_watch_period = meta_key("watch_period", 0);
   endtask
 
   function automatic bit file_exists(input string path);

@@ -6,21 +6,21 @@ module lds_directed_chk;
   localparam int unsigned SETTLE_CYCLES = 3 * S_MAX + 300;
 
   // case keys
-  int min_out_beats = -1;
-  int segment_check = 0;
-  int clean_from_beat = -1;
-  int blank_superframe = -1;
-  int expect_dropped = -1;
-  int model_ber_errors = -1;
-  int model_ber_bits = -1;
-  int reference_ber_errors = -1;
-  int reference_ber_bits = -1;
-  int erasure_count = 0;
-  int erasure_limit_permille = -1;
-  int model_erased_segments = -1;
-  int model_counted_segments = -1;
-  int meta_s = 0;
-  int meta_p = 0;
+  int min_out_beats;
+  int segment_check;
+  int clean_from_beat;
+  int blank_superframe;
+  int expect_dropped;
+  int model_ber_errors;
+  int model_ber_bits;
+  int reference_ber_errors;
+  int reference_ber_bits;
+  int erasure_count;
+  int erasure_limit_permille;
+  int model_erased_segments;
+  int model_counted_segments;
+  int meta_s;
+  int meta_p;
 
   // progress
   int unsigned beat = 0;
@@ -51,45 +51,24 @@ module lds_directed_chk;
   bit blank_taps_moved = 1'b0;
   bit blank_noise_moved = 1'b0;
 
-  task automatic read_keys();
-    int fd;
-    int n;
-    int value;
-    string line;
-    string key;
-    fd = $fopen({tb.vec_dir, "/meta.txt"}, "r");
-    if (fd == 0) begin
-      tb.fail("directed checks: meta.txt not readable");
-      return;
-    end
-    while (!$feof(fd)) begin
-      line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      n = $sscanf(line, "%s %d", key, value);
-      if (n != 2) continue;
-      case (key)
-        "s": meta_s = value;
-        "p": meta_p = value;
-        "min_out_beats": min_out_beats = value;
-        "segment_check": segment_check = value;
-        "clean_from_beat": clean_from_beat = value;
-        "blank_superframe": blank_superframe = value;
-        "expect_dropped": expect_dropped = value;
-        "model_ber_errors": model_ber_errors = value;
-        "model_ber_bits": model_ber_bits = value;
-        "reference_ber_errors": reference_ber_errors = value;
-        "reference_ber_bits": reference_ber_bits = value;
-        "erasure_count": erasure_count = value;
-        "erasure_limit_permille": erasure_limit_permille = value;
-        "model_erased_segments": model_erased_segments = value;
-        "model_counted_segments": model_counted_segments = value;
-        default: ;
-      endcase
-    end
-    $fclose(fd);
+  function automatic void read_keys();
+    meta_s = tb.meta_key("s", 0);
+    meta_p = tb.meta_key("p", 0);
+    min_out_beats = tb.meta_key("min_out_beats", -1);
+    segment_check = tb.meta_key("segment_check", 0);
+    clean_from_beat = tb.meta_key("clean_from_beat", -1);
+    blank_superframe = tb.meta_key("blank_superframe", -1);
+    expect_dropped = tb.meta_key("expect_dropped", -1);
+    model_ber_errors = tb.meta_key("model_ber_errors", -1);
+    model_ber_bits = tb.meta_key("model_ber_bits", -1);
+    reference_ber_errors = tb.meta_key("reference_ber_errors", -1);
+    reference_ber_bits = tb.meta_key("reference_ber_bits", -1);
+    erasure_count = tb.meta_key("erasure_count", 0);
+    erasure_limit_permille = tb.meta_key("erasure_limit_permille", -1);
+    model_erased_segments = tb.meta_key("model_erased_segments", -1);
+    model_counted_segments = tb.meta_key("model_counted_segments", -1);
     keys_read = 1'b1;
-  endtask
+  endfunction
 
   function automatic void clear_segments();
     foreach (segment_errors[pol, lane, seg]) begin

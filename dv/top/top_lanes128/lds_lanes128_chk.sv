@@ -6,64 +6,38 @@ module lds_lanes128_chk;
   localparam real MODEL_C_ONE = 1048576.0;
 
   // case keys
-  int no_reference = 0;
-  int model_ber_e9 = -1;
-  int model_snr_cdb = -1;
-  int ber_min_errors = -1;
-  int c_read_cycle = -1;
-  int c_limit_permille = -1;
+  int no_reference;
+  int model_ber_e9;
+  int model_snr_cdb;
+  int ber_min_errors;
+  int c_read_cycle;
+  int c_limit_permille;
   int c_model[8];
-  int status_check_cycle = -1;
-  int status_expect = -1;
-  int penalty_min_percent = -1;
-  int reference_ber_errors = -1;
-  int reference_ber_bits = -1;
+  int status_check_cycle;
+  int status_expect;
+  int penalty_min_percent;
+  int reference_ber_errors;
+  int reference_ber_bits;
   bit keys_read = 1'b0;
   bit status_done = 1'b0;
   bit c_done = 1'b0;
   bit checks_done = 1'b0;
 
-  task automatic read_keys();
-    int fd;
-    int n;
-    int value;
-    int index;
-    string line;
-    string key;
-    foreach (c_model[i]) c_model[i] = 0;
-    fd = $fopen({tb.vec_dir, "/meta.txt"}, "r");
-    if (fd == 0) begin
-      tb.fail("product-size checks: meta.txt not readable");
-      return;
-    end
-    while (!$feof(fd)) begin
-      line = "";
-      n = $fgets(line, fd);
-      if (n <= 0) continue;
-      n = $sscanf(line, "%s %d", key, value);
-      if (n != 2) continue;
-      if (key.len() == 9 && key.substr(0, 7) == "c_model_") begin
-        index = key.substr(8, 8).atoi();
-        if (index >= 0 && index < 8) c_model[index] = value;
-      end
-      case (key)
-        "no_reference": no_reference = value;
-        "model_ber_e9": model_ber_e9 = value;
-        "model_snr_cdb": model_snr_cdb = value;
-        "ber_min_errors": ber_min_errors = value;
-        "c_read_cycle": c_read_cycle = value;
-        "c_limit_permille": c_limit_permille = value;
-        "status_check_cycle": status_check_cycle = value;
-        "status_expect": status_expect = value;
-        "penalty_min_percent": penalty_min_percent = value;
-        "reference_ber_errors": reference_ber_errors = value;
-        "reference_ber_bits": reference_ber_bits = value;
-        default: ;
-      endcase
-    end
-    $fclose(fd);
+  function automatic void read_keys();
+    no_reference = tb.meta_key("no_reference", 0);
+    model_ber_e9 = tb.meta_key("model_ber_e9", -1);
+    model_snr_cdb = tb.meta_key("model_snr_cdb", -1);
+    ber_min_errors = tb.meta_key("ber_min_errors", -1);
+    c_read_cycle = tb.meta_key("c_read_cycle", -1);
+    c_limit_permille = tb.meta_key("c_limit_permille", -1);
+    status_check_cycle = tb.meta_key("status_check_cycle", -1);
+    status_expect = tb.meta_key("status_expect", -1);
+    penalty_min_percent = tb.meta_key("penalty_min_percent", -1);
+    reference_ber_errors = tb.meta_key("reference_ber_errors", -1);
+    reference_ber_bits = tb.meta_key("reference_ber_bits", -1);
+    foreach (c_model[i]) c_model[i] = tb.meta_key($sformatf("c_model_%0d", i), 0);
     keys_read = 1'b1;
-  endtask
+  endfunction
 
   function automatic real c_field(input logic [31:0] word, input int half);
     return real'($signed(word[16*half+:16])) / C_ONE;
