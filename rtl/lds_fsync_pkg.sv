@@ -214,11 +214,14 @@ package lds_fsync_pkg;
     return next;
   endfunction
 
-  function automatic logic [STREAM_BITS-1:0] lfsr_stream(input logic [LFSR_W-1:0] state);
+  // Stop the walk after count bits so that the head and FOE slices build only their own steps.
+  function automatic logic [STREAM_BITS-1:0] lfsr_stream(input logic [LFSR_W-1:0] state,
+                                                         input int unsigned count = STREAM_BITS);
     logic [LFSR_W-1:0] next;
     logic [STREAM_BITS-1:0] bits;
     next = state;
-    for (int unsigned step = 0; step < STREAM_BITS; step++) begin
+    bits = '0;
+    for (int unsigned step = 0; step < count; step++) begin
       next = lfsr_next(next);
       bits[step] = next[0];
     end
@@ -226,26 +229,12 @@ package lds_fsync_pkg;
   endfunction
 
   function automatic logic [HEAD_BITS-1:0] head_bits(input logic [LFSR_W-1:0] state);
-    logic [LFSR_W-1:0] next;
-    logic [HEAD_BITS-1:0] bits;
-    next = state;
-    for (int unsigned step = 0; step < HEAD_BITS; step++) begin
-      next = lfsr_next(next);
-      bits[step] = next[0];
-    end
-    return bits;
+    return HEAD_BITS'(lfsr_stream(state, HEAD_BITS));
   endfunction
 
   // head pilots and the first in-body pilot
   function automatic logic [FOE_BITS-1:0] foe_bits(input logic [LFSR_W-1:0] state);
-    logic [  LFSR_W-1:0] next;
-    logic [FOE_BITS-1:0] bits;
-    next = state;
-    for (int unsigned step = 0; step < FOE_BITS; step++) begin
-      next = lfsr_next(next);
-      bits[step] = next[0];
-    end
-    return bits;
+    return FOE_BITS'(lfsr_stream(state, FOE_BITS));
   endfunction
 
   function automatic logic [POLS-1:0][FOE_PILOTS-1:0][1:0] foe_quarters(
