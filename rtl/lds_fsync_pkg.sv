@@ -204,16 +204,6 @@ package lds_fsync_pkg;
   endfunction
 
   // lfsr walks
-  function automatic logic [LFSR_W-1:0] lfsr_advance(input logic [LFSR_W-1:0] state,
-                                                     input int unsigned steps);
-    logic [LFSR_W-1:0] next;
-    next = state;
-    for (int unsigned step = 0; step < steps; step++) begin
-      next = lfsr_next(next);
-    end
-    return next;
-  endfunction
-
   // Stop the walk after count bits so that the head and FOE slices build only their own steps.
   function automatic logic [STREAM_BITS-1:0] lfsr_stream(input logic [LFSR_W-1:0] state,
                                                          input int unsigned count = STREAM_BITS);

@@ -301,4 +301,14 @@ package lds_pkg;
     return {state[LFSR_W-2:0], state[14] ^ state[13]};
   endfunction
 
+  function automatic logic [LFSR_W-1:0] lfsr_advance(input logic [LFSR_W-1:0] state,
+                                                     input int unsigned steps);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int unsigned step = 0; step < steps; step++) begin
+      next = lfsr_next(next);
+    end
+    return next;
+  endfunction
+
 endpackage

@@ -23,15 +23,6 @@ module lds_pilot_gen
   localparam int unsigned COUNT_W = $clog2(PILOT_MAX + 1);
   localparam int unsigned STEPS = 2 * POLS;
 
-  function automatic logic [LFSR_W-1:0] advance(input logic [LFSR_W-1:0] state, input int unsigned steps);
-    logic [LFSR_W-1:0] next;
-    next = state;
-    for (int unsigned step = 0; step < steps; step++) begin
-      next = lfsr_next(next);
-    end
-    return next;
-  endfunction
-
   function automatic logic [COUNT_W-1:0] multiples_below(input int unsigned lane, input int unsigned period);
     return COUNT_W'((lane + period - 1) / period);
   endfunction
@@ -105,7 +96,7 @@ module lds_pilot_gen
 
   // lfsr states after each pilot of the beat
   for (genvar count = 0; count <= PILOT_MAX; count++) begin : g_stage
-    assign stage_state[count] = advance(cur_state, STEPS * count);
+    assign stage_state[count] = lfsr_advance(cur_state, STEPS * count);
   end
 
   assign next_state = stage_state[ahead[LANES]];
