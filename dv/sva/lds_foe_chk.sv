@@ -13,6 +13,8 @@ module lds_foe_chk
     input logic [PHASE_W-1:0] phase1,
     input logic signed [FREQ_W-1:0] word1,
     input logic [LANES-1:0][PHASE_W-1:0] lane_phase,
+    input logic [PHASE_W-1:0] nco_phase,
+    input logic signed [FREQ_W-1:0] nco_word,
     input logic combine_busy,
     input logic coarse_busy,
     input logic far_busy,
@@ -30,58 +32,23 @@ module lds_foe_chk
 
   localparam int unsigned RESULT_DELAY = 33;
 
-  logic [2:0] warm_q;
-  logic valid1_q;
-  logic hit1_q;
-  logic seen_q;
-  logic [PHASE_W-1:0] last_phase_q;
-  logic signed [FREQ_W-1:0] last_word_q;
-  logic [PHASE_W-1:0] phase2_q;
-  logic [PHASE_W-1:0] phase3_q;
-  logic signed [FREQ_W-1:0] word2_q;
-  logic signed [FREQ_W-1:0] word3_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      warm_q <= '0;
-      valid1_q <= 1'b0;
-      hit1_q <= 1'b0;
-      seen_q <= 1'b0;
-      last_phase_q <= '0;
-      last_word_q <= '0;
-    end else begin
-      warm_q   <= {warm_q[1:0], 1'b1};
-      valid1_q <= beat_valid;
-      hit1_q   <= beat_valid && beat_hit;
-      if (valid1_q) begin
-        seen_q <= 1'b1;
-        last_phase_q <= phase1;
-        last_word_q <= word1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    phase2_q <= phase1;
-    phase3_q <= phase2_q;
-    word2_q  <= word1;
-    word3_q  <= word2_q;
-  end
-
-  // base phase advances by LANES words per beat
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(valid1_q && !hit1_q && seen_q && phase1 != last_phase_q + (PHASE_W'(last_word_q) << LANE_W)));
-  assert property (@(posedge clk) disable iff (!rst_n) !(hit1_q && phase1 != '0));
-
-  // lane i is i words past the base
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(warm_q[2] && lane_phase[lane] !=
-        phase3_q + PHASE_W'(1 << (PHASE_W - TRIG_IDX_W - 1)) + PHASE_W'(lane) * PHASE_W'(word3_q)));
-  end
+  // accumulator properties, shared with the proof of dv/formal/nco
+  lds_foe_nco_chk u_nco_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (beat_valid),
+      .beat_hit   (beat_hit),
+      .apply      (apply),
+      .word       (word),
+      .beat_word  (beat_word),
+      .phase1     (phase1),
+      .word1      (word1),
+      .lane_phase (lane_phase),
+      .phase_state(nco_phase),
+      .word_state (nco_word)
+  );
 
   // the word moves only at a boundary and stays in range
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_valid && !apply && beat_word != word));
   assert property (@(posedge clk) disable iff (!rst_n) !(apply && !boundary));
   assert property (@(posedge clk) disable iff (!rst_n)
     !(word > FREQ_W'(FREQ_LIMIT) || word < -FREQ_W'(FREQ_LIMIT)));
@@ -128,6 +95,8 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .phase1        (phase1_q),
     .word1         (word1_q),
     .lane_phase    (lane_phase3_q),
+    .nco_phase     (u_nco.phase_q),
+    .nco_word      (u_nco.word_q),
     .combine_busy  (u_window.combine_q != '0),
     .coarse_busy   (u_update.u_coarse_angle.busy_q),
     .far_busy      (u_update.u_far_angle.busy_q),

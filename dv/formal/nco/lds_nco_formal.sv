@@ -41,67 +41,19 @@ module lds_nco_formal
       .lane_phase(lane_phase)
   );
 
-  // shadow of the previous beat and of the lane pipeline
-  logic [2:0] warm_q;
-  logic valid1_q;
-  logic hit1_q;
-  logic seen_q;
-  logic [PHASE_W-1:0] last_phase_q;
-  logic signed [FREQ_W-1:0] last_word_q;
-  logic [PHASE_W-1:0] phase2_q;
-  logic [PHASE_W-1:0] phase3_q;
-  logic signed [FREQ_W-1:0] word2_q;
-  logic signed [FREQ_W-1:0] word3_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      warm_q <= '0;
-      valid1_q <= 1'b0;
-      hit1_q <= 1'b0;
-      seen_q <= 1'b0;
-      last_phase_q <= '0;
-      last_word_q <= '0;
-    end else begin
-      warm_q   <= {warm_q[1:0], 1'b1};
-      valid1_q <= beat_valid;
-      hit1_q   <= beat_valid && beat_hit;
-      if (valid1_q) begin
-        seen_q <= 1'b1;
-        last_phase_q <= phase1;
-        last_word_q <= word1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    phase2_q <= phase1;
-    phase3_q <= phase2_q;
-    word2_q  <= word1;
-    word3_q  <= word2_q;
-  end
-
-  // base phase of beat t + 1 is the phase of beat t plus LANES words
-  assert property (@(posedge clk) !rst_n ||
-    !(valid1_q && !hit1_q && seen_q && phase1 != last_phase_q + (PHASE_W'(last_word_q) << LANE_W)));
-  assert property (@(posedge clk) !rst_n || !(hit1_q && phase1 != '0));
-
-  // lane i is i words past the base, with the half-step rounding offset
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assert property (@(posedge clk) !rst_n ||
-      !(warm_q[2] && lane_phase[lane] !=
-        phase3_q + PHASE_W'(1 << (PHASE_W - TRIG_IDX_W - 1)) + PHASE_W'(lane) * PHASE_W'(word3_q)));
-  end
-
-  // accumulator state between beats, needed for induction
-  assert property (@(posedge clk) !rst_n ||
-    !(valid1_q && u_nco.phase_q != phase1 + (PHASE_W'(word1) << LANE_W)));
-  assert property (@(posedge clk) !rst_n ||
-    !(!valid1_q && seen_q && u_nco.phase_q != last_phase_q + (PHASE_W'(last_word_q) << LANE_W)));
-  assert property (@(posedge clk) !rst_n || !(valid1_q && u_nco.word_q != word1));
-  assert property (@(posedge clk) !rst_n || !(!valid1_q && seen_q && u_nco.word_q != last_word_q));
-  assert property (@(posedge clk) !rst_n || !(!seen_q && !valid1_q && (u_nco.phase_q != '0 || u_nco.word_q != '0)));
-
-  // the word changes only where it is applied
-  assert property (@(posedge clk) !rst_n || !(beat_valid && !apply && beat_word != word));
+  lds_foe_nco_chk u_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (beat_valid),
+      .beat_hit   (beat_hit),
+      .apply      (apply),
+      .word       (word),
+      .beat_word  (beat_word),
+      .phase1     (phase1),
+      .word1      (word1),
+      .lane_phase (lane_phase),
+      .phase_state(u_nco.phase_q),
+      .word_state (u_nco.word_q)
+  );
 
 endmodule

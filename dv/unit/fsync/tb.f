@@ -17,5 +17,6 @@ rtl/lds_foe_window.sv
 rtl/lds_foe_update.sv
 rtl/lds_foe.sv
 dv/sva/lds_fsync_chk.sv
+dv/sva/lds_foe_nco_chk.sv
 dv/sva/lds_foe_chk.sv
 dv/unit/fsync/tb.sv
