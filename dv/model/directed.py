@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Directed top-level cases: channel events that channel.run has no key for, and the checks the testbench
 reads from meta.txt. The bit-accurate model itself is used unchanged."""
-import argparse
 import json
 import sys
 from pathlib import Path
@@ -249,13 +248,7 @@ def build(name, out, lanes, reference=None):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser()
-    parser.add_argument("case")
-    parser.add_argument("out")
-    parser.add_argument("--lanes", type=int, default=8)
-    args = parser.parse_args(argv)
-    meta = build(args.case, args.out, args.lanes)
-    print(" ".join(f"{key}={value}" for key, value in meta.items()))
+    make_vectors.case_command(build, argv)
 
 
 if __name__ == "__main__":

@@ -173,19 +173,27 @@ def write(directory, case, received, cfg, writes, frames, events, lanes):
     return meta
 
 
-def main(argv=None):
+def build(name, out, lanes):
+    case = channel.Case.load(name, lanes=lanes)
+    received = channel.run(case)
+    cfg = regs.config_from_case(case, S_MAX)
+    writes, frames, events = simulate(case, received, cfg, lanes)
+    return write(out, case, received, cfg, writes, frames, events, lanes)
+
+
+def case_command(build_case, argv=None):
+    """Command line shared by the vector writers: case, output folder and lane count."""
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
     parser.add_argument("out")
     parser.add_argument("--lanes", type=int, default=8)
     args = parser.parse_args(argv)
-
-    case = channel.Case.load(args.case, lanes=args.lanes)
-    received = channel.run(case)
-    cfg = regs.config_from_case(case, S_MAX)
-    writes, frames, events = simulate(case, received, cfg, args.lanes)
-    meta = write(args.out, case, received, cfg, writes, frames, events, args.lanes)
+    meta = build_case(args.case, args.out, args.lanes)
     print(" ".join(f"{key}={value}" for key, value in meta.items()))
+
+
+def main(argv=None):
+    case_command(build, argv)
 
 
 if __name__ == "__main__":

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Top-level cases with one run-time mode change under traffic, run through the unchanged bit-accurate model."""
-import argparse
 import json
 import sys
 from pathlib import Path
@@ -305,13 +304,7 @@ def build(name, out, lanes):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser()
-    parser.add_argument("case")
-    parser.add_argument("out")
-    parser.add_argument("--lanes", type=int, default=8)
-    args = parser.parse_args(argv)
-    meta = build(args.case, args.out, args.lanes)
-    print(" ".join(f"{key}={value}" for key, value in meta.items()))
+    make_vectors.case_command(build, argv)
 
 
 if __name__ == "__main__":
