@@ -363,3 +363,23 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
      - high
      - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed (the lds_pll chapter).
      - ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``second_after_lock_from_zero``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)
+
+Trend after a lock
+------------------
+
+The trend of the PLL seed in the superframes after a lock was changed after the RTL (the lds_pll chapter). The row below is the fault that led to the change. The changed rule is to be read by a reviewer who has only the requirements and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TL1
+     - LANES = 128, ``qam64_impaired`` over five superframes, lock in the first and the tone's steepest slope at the start of the fourth. The trend stays 0 until the fourth superframe after the lock forms it from two means, so the third and the fourth start a whole period of frequency change behind (seed errors of 45 and 57 MHz rms). Lanes that start that far off pull in late or not at all, and C stays 5% to 6% (Frobenius) from its target because the decisions are poor. The unerased BER of the second to fourth superframes after the lock is 1.29e-2, against the floating-point model's 3.41e-3 over the first to fourth (``top_lanes128/accept64``).
+     - high
+     - Until two seeded superframes have passed, T is the lane slope of the superframe just sampled, ``sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)``. The floating-point model uses the same slope in its first two superframes.
+     - ``test_trend_after_a_lock_is_the_lane_slope``, ``dv/unit/pll_lane`` (every seed and trend against the model), ``top_lanes128/accept64``

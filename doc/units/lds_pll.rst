@@ -165,13 +165,13 @@ Every lane keeps its own seed sample. In every superframe lane k of polarization
 
 ``F = (sum over the LANES lanes of g[k]) >>> log2(LANES)``,
 
-formed by a pipelined adder tree.
+formed by a pipelined adder tree. The two halves of the lanes have the sums ``G_lo`` (k < LANES/2) and ``G_hi`` (k >= LANES/2), which are the two inputs of the last level of that tree.
 
 Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whether its superframe is later accepted, dropped or abandoned. The number goes with the head table of that ``sof`` and reaches the lanes with it. A superframe continues the previous one when its number is one more than the number of the superframe the lanes processed last and both have the same S. After reset the lanes count as having processed number 0 with S = S_MAX.
 
 When the mean of a superframe is formed, the trend of polarization P becomes
 
-- ``T = 0`` when that superframe or the superframe the lanes processed before it started from zero,
+- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` when that superframe or the superframe the lanes processed before it started from zero,
 - ``T = sat(F - F_prev + 256 foe_delta, 26)`` when it continues the previous one,
 - ``T >>> 1`` when it does not continue the previous one and halved S,
 - ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
@@ -188,9 +188,31 @@ Lane k runs sub-block k of consecutive superframes, which lie exactly one superf
 
 A trend is only formed from two means one period apart. After a dropped or abandoned superframe, the means would span several periods and miss the FOE changes of the superframes the lanes never saw, and the next seed would apply all of that over one period. After a change of S the period itself changes. In both cases the superframe still starts from g[k] + T, and T is kept, scaled to the new period, until two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual.
 
-The first two superframes in the lanes after a lock start from zero. The first runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8, and its lanes have not followed that error when they are sampled. The word is corrected at its end, so a seed of ``g[k] - 256 foe_delta`` would start the second superframe thousands of words away from the corrected word. A trend also needs two consecutive superframes that both started from a seed. The third superframe after a lock therefore starts from its own samples with T = 0, and the fourth forms the first trend.
+The first two superframes in the lanes after a lock start from zero. The first runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8, and its lanes have not followed that error when they are sampled. The word is corrected at its end, so a seed of ``g[k] - 256 foe_delta`` would start the second superframe thousands of words away from the corrected word. A trend from two means also needs two consecutive superframes that both started from a seed, and the fourth superframe after a lock is the first to have them.
 
-The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is 0 when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
+Until then T is the lane slope of the superframe just sampled. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. The slope of a superframe that started from zero is biased toward zero, because its lanes have not fully pulled in when they are sampled, but it is far closer than 0 on the slope of the tone. A trend of 0 leaves the third and the fourth superframe after a lock a whole period of frequency change behind, which on the steepest slope of the 140 MHz tone is about 37 MHz at S = 512 and LANES = 128.
+
+In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set over five superframes, the lock falls in the first superframe and the tone's steepest slope at the start of the fourth. The two rules for the trend after a lock give these figures on the unerased data slots of both polarizations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trend after a lock
+     - Superframe after the lock
+     - Seed error (rms)
+     - BER
+   * - 0
+     - 2nd, 3rd, 4th
+     - 40, 45, 57 MHz
+     - 1.52e-02, 1.16e-02, 1.18e-02
+   * - lane slope (the rule above)
+     - 2nd, 3rd, 4th
+     - 40, 21, 14 MHz
+     - 1.52e-02, 6.07e-03, 1.90e-03
+
+The seed error is taken against the carrier frequency less the FOE word at each lane's first symbol. The second superframe starts from zero under both rules.
+
+The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is the lane slope when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
@@ -220,9 +242,9 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
 
 The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A trend of 0 is worse than a stale one because every lane starts from its own sample, so a seed error carries on through the samples of later superframes.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them among the first three superframes after a lock, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_two_superframes_after_a_lock_start_from_zero`` and ``test_second_superframe_dropped_after_a_lock`` run the rules after a lock.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them among the first three superframes after a lock, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean is registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta``, and in the next cycle every lane loads the saturated sum of its own g and that offset.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta``, and in the next cycle every lane loads the saturated sum of its own g and that offset.
 
 Timing
 ------
