@@ -367,7 +367,7 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
 Trend after a lock
 ------------------
 
-The trend of the PLL seed in the superframes after a lock was changed after the RTL (the lds_pll chapter). The row below is the fault that led to the change. The changed rule is to be read by a reviewer who has only the requirements and the specification.
+The trend of the PLL seed in the superframes after a lock was changed after the RTL (the lds_pll chapter). The first row is the fault that led to the change. The changed rule was then read by a reviewer who had only the requirements and the specification, and who checked it with a floating-point loop of its own. Rows AC1 to AC3 are the review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -383,3 +383,18 @@ The trend of the PLL seed in the superframes after a lock was changed after the 
      - high
      - Until two seeded superframes have passed, T is the lane slope of the superframe just sampled, ``sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)``. The floating-point model uses the same slope in its first two superframes.
      - ``test_trend_after_a_lock_is_the_lane_slope``, ``dv/unit/pll_lane`` (every seed and trend against the model), ``top_lanes128/accept64``
+   * - AC1
+     - LANES = 8, S = 512, lock on the steepest slope of the tone. The slope is the difference of two sums of four lane samples with about 9 MHz rms of jitter each, so it has about 13 MHz rms, against a change of 2.5 MHz per period (1.2 MHz at S = 256). The rule made the seeds of the third and fourth superframes after a lock worse than T = 0.
+     - medium
+     - The lane slope is used from 64 lanes on, and T = 0 stays below that. The chapter gives the crossover (near 24 lanes at S = 512 and 38 at S = 256) and the LANES = 8 figures of the bit-accurate model.
+     - ``test_trend_after_a_lock_is_the_lane_slope`` (T = 0 at LANES = 8), ``dv/unit/pll_lane`` at LANES = 8. The seed errors at LANES = 8 come from a bit-accurate run outside the test suite.
+   * - AC2
+     - The chapter gave the frequency change over one period on the steepest slope as about 37 MHz, while 2 pi x 35 kHz x 140 MHz x 1.28 us is 39.4 MHz, and the seed errors quoted for T = 0 exceed one period without a reason.
+     - low
+     - 39 MHz, and a sentence on why the seed errors grow beyond one period.
+     - none needed
+   * - AC3
+     - The slope had no worked example, so the rounding of a negative difference, the saturation and the split of the lanes were left to the reader.
+     - low
+     - The chapter splits the lanes by index and gives an example at LANES = 128 with a positive and a negative difference.
+     - ``test_trend_after_a_lock_is_the_lane_slope`` (the example values and both saturation limits in the model). The RTL slope exists only at LANES >= 64, so it is checked by the bit-exact comparison of every ``top_lanes128`` case, which all pass through a lock, and its saturation is reached by no RTL test.

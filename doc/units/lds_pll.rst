@@ -165,13 +165,13 @@ Every lane keeps its own seed sample. In every superframe lane k of polarization
 
 ``F = (sum over the LANES lanes of g[k]) >>> log2(LANES)``,
 
-formed by a pipelined adder tree. The two halves of the lanes have the sums ``G_lo`` (k < LANES/2) and ``G_hi`` (k >= LANES/2), which are the two inputs of the last level of that tree.
+formed by a pipelined adder tree. The lanes are split by index into two halves with the sums ``G_lo`` (k < LANES/2) and ``G_hi`` (k >= LANES/2), which are the two inputs of the last level of that tree.
 
 Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whether its superframe is later accepted, dropped or abandoned. The number goes with the head table of that ``sof`` and reaches the lanes with it. A superframe continues the previous one when its number is one more than the number of the superframe the lanes processed last and both have the same S. After reset the lanes count as having processed number 0 with S = S_MAX.
 
 When the mean of a superframe is formed, the trend of polarization P becomes
 
-- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` when that superframe or the superframe the lanes processed before it started from zero,
+- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` at LANES >= 64, and ``T = 0`` at fewer lanes, when that superframe or the superframe the lanes processed before it started from zero,
 - ``T = sat(F - F_prev + 256 foe_delta, 26)`` when it continues the previous one,
 - ``T >>> 1`` when it does not continue the previous one and halved S,
 - ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
@@ -190,7 +190,11 @@ A trend is only formed from two means one period apart. After a dropped or aband
 
 The first two superframes in the lanes after a lock start from zero. The first runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8, and its lanes have not followed that error when they are sampled. The word is corrected at its end, so a seed of ``g[k] - 256 foe_delta`` would start the second superframe thousands of words away from the corrected word. A trend from two means also needs two consecutive superframes that both started from a seed, and the fourth superframe after a lock is the first to have them.
 
-Until then T is the lane slope of the superframe just sampled. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. The slope of a superframe that started from zero is biased toward zero, because its lanes have not fully pulled in when they are sampled, but it is far closer than 0 on the slope of the tone. A trend of 0 leaves the third and the fourth superframe after a lock a whole period of frequency change behind, which on the steepest slope of the 140 MHz tone is about 37 MHz at S = 512 and LANES = 128.
+Until then T is the lane slope of the superframe just sampled, in builds of 64 lanes or more. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. A trend of 0 leaves the third and the fourth superframe after a lock a whole period of frequency change behind. On the steepest slope of the 140 MHz tone at 35 kHz (3.08e13 Hz/s) that is 39 MHz at S = 512 and LANES = 128, against a slope error of about 3.5 MHz rms.
+
+Every lane sample carries about 9 MHz rms of laser and noise jitter, so the slope has an error of about 37 / sqrt(LANES) MHz rms, while the change per period grows with LANES S. The two are equal near 24 lanes at S = 512 and 38 lanes at S = 256. At LANES = 8 the slope would add about 13 MHz rms to every seed against a change of 2.5 MHz per period. In the bit-accurate model at LANES = 8 (16-QAM at 17.17 dB with the impairment set, steepest slope of the tone after the lock, ten runs) the slope raised the seed error of the third and fourth superframes after a lock from 9.3 and 9.4 MHz to 15.7 and 17.9 MHz rms. Builds below 64 lanes therefore keep T = 0 there.
+
+Example, LANES = 128: with g[k] = 10 k, G_lo = 20160 and G_hi = 61120, so T = 40960 >>> 5 = 1280, which is 10 per sub-block over 128 sub-blocks. A difference G_hi - G_lo = -33 gives T = -2, because the shift rounds toward minus infinity.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set over five superframes, the lock falls in the first superframe and the tone's steepest slope at the start of the fourth. The two rules for the trend after a lock give these figures on the unerased data slots of both polarizations:
 
@@ -210,9 +214,9 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
      - 40, 21, 14 MHz
      - 1.52e-02, 6.07e-03, 1.90e-03
 
-The seed error is taken against the carrier frequency less the FOE word at each lane's first symbol. The second superframe starts from zero under both rules.
+The seed error is taken against the carrier frequency less the FOE word at each lane's first symbol. The second superframe starts from zero under both rules. The seed errors with T = 0 exceed one period of change, because a lane that starts further off than the loop can pull in before its sample is still off when it is sampled, and that sample seeds it again.
 
-The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is the lane slope when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
+The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is the lane slope (0 below 64 lanes) when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
