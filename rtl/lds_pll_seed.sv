@@ -23,6 +23,9 @@ module lds_pll_seed
   localparam int unsigned TREND_SUM_W = INTEG_W + 2;
   localparam int unsigned SEED_SUM_W = INTEG_W + 2;
 
+  // below this the lane slope is mostly noise, so the trend after a lock stays 0
+  localparam int unsigned SLOPE_LANES = 64;
+
   function automatic logic signed [INTEG_W-1:0] sat_integ(
       input logic signed [SEED_SUM_W-1:0] value);
     if (value > SEED_SUM_W'((1 << (INTEG_W - 1)) - 1)) begin
@@ -98,6 +101,7 @@ module lds_pll_seed
     logic signed [    INTEG_W-1:0] mean_q;
     logic signed [    INTEG_W-1:0] mean_prev_q;
     logic signed [TREND_SUM_W-1:0] trend_sum;
+    logic signed [    INTEG_W-1:0] slope;
     logic signed [    INTEG_W-1:0] trend_q;
     logic signed [   OFFSET_W-1:0] offset_q;
     logic                          zero_q;
@@ -132,6 +136,27 @@ module lds_pll_seed
       assign node_value[node] = sum_q;
     end
 
+    // lane slope
+    if (LANES >= SLOPE_LANES) begin : g_slope
+      logic signed [     SUM_W-1:0] slope_sum;
+      logic signed [SEED_SUM_W-1:0] slope_q;
+
+      // the halves sample half a period apart, so their difference over LANES/4 is the change over one period
+      assign slope_sum = node_value[3] - node_value[2];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slope_q <= '0;
+        end else if (sample_stage[MEAN_STAGE]) begin
+          slope_q <= SEED_SUM_W'(slope_sum >>> (LEVELS - 2));
+        end
+      end
+
+      assign slope = sat_integ(slope_q);
+    end else begin : g_flat
+      assign slope = '0;
+    end
+
     // mean and trend
     assign trend_sum = TREND_SUM_W'(mean_q) - TREND_SUM_W'(mean_prev_q) + (TREND_SUM_W'(delta_q) <<< 8);
 
@@ -147,7 +172,7 @@ module lds_pll_seed
         end
         if (sample_stage[TREND_STAGE]) begin
           if (from_zero_q || follows_zero_q) begin
-            trend_q <= '0;
+            trend_q <= slope;
           end else if (continues_q) begin
             trend_q <= sat_integ(trend_sum);
           end else if (halved_q) begin

@@ -40,7 +40,12 @@ class FloatLanes:
         x = (r[..., 0] + 1j * r[..., 1]) / grid
         y, c_symbol, self.sample = float_model.run_pll(x, head_phase, seed, self.iq, settings, config)
         self.mean = self.sample.mean(axis=1)
-        self.trend = np.zeros(2) if from_zero or follows_zero else self.mean - previous
+        half = self.lanes // 2
+        slope = 2 * (self.sample[:, half:].mean(axis=1) - self.sample[:, :half].mean(axis=1))
+        if from_zero or follows_zero:
+            self.trend = slope if self.lanes >= float_model.SLOPE_LANES else np.zeros(2)
+        else:
+            self.trend = self.mean - previous
         c = np.moveaxis(c_symbol, 0, 1)[:, None]
         p = float_model.apply_c(c, y) * grid
         q = float_model.apply_c(c, 1j * y) * grid

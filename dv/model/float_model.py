@@ -10,6 +10,7 @@ import tx
 SKEW_TAPS = 7
 SKEW_CENTER = 3
 FOE_CLOSE_BEATS = 48
+SLOPE_LANES = 64
 FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 PASS_MARGIN = (0.0, 1.5, 4.0)
 
@@ -429,7 +430,11 @@ def run(received, settings=None, skip=0):
 
         y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta)
         integrator_mean = lane_sample.mean(axis=1)
-        if continues:
+        # slope across the lanes until two seeded superframes have passed
+        if index < 2 and lanes >= SLOPE_LANES:
+            half = lanes // 2
+            trend = 2 * (lane_sample[:, half:].mean(axis=1) - lane_sample[:, :half].mean(axis=1))
+        elif continues:
             trend = integrator_mean - previous_mean
         elif index > 0:
             trend = trend * s / configs[index - 1].s

@@ -8,6 +8,9 @@ E_W = 18
 BLOCK = 16
 SF_NUMBERS = 256
 
+# below this the lane slope is mostly noise, so the trend after a lock stays 0
+SLOPE_LANES = 64
+
 
 def detector_table(a, b):
     """t(a, b) = round(4096 a / (2 pi (a^2 + b^2))), odd in a and even in b."""
@@ -158,8 +161,12 @@ class Lanes:
             theta = (theta + (f >> 8) + (old >> (cfg.pll_kp + 1))) % PHASE_MOD
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 
-        mean = sample.sum(axis=1) >> int(np.log2(lanes))
-        if from_zero or follows_zero:
+        levels = int(np.log2(lanes))
+        half = lanes // 2
+        mean = sample.sum(axis=1) >> levels
+        if (from_zero or follows_zero) and lanes >= SLOPE_LANES:
+            self.trend = sat((sample[:, half:].sum(axis=1) - sample[:, :half].sum(axis=1)) >> (levels - 2), F_W)
+        elif from_zero or follows_zero:
             self.trend = np.zeros(2, dtype=np.int64)
         elif continues:
             self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)

@@ -48,7 +48,7 @@ def test_two_superframes_after_a_lock_start_from_zero():
     run_silent(model, lanes, s, False, 3)
     assert not model.sample.any() and not model.trend.any()
 
-    # the third is seeded, but its trend would be formed from the mean of the second
+    # the third is seeded, but its trend would be formed from the mean of the second, and below 64 lanes it is 0
     model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
     model.mean = np.array([0, 0])
     run_silent(model, lanes, s, False, 1)
@@ -76,6 +76,43 @@ def test_second_superframe_dropped_after_a_lock():
 
     run_silent(model, lanes, s, False, 1, number=4)
     assert np.all(model.sample == -256) and not model.trend.any()
+
+
+def test_trend_after_a_lock_is_the_lane_slope():
+    lanes, s = 128, 256
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 0)
+    run_silent(model, lanes, s, False, 0)
+    assert not model.trend.any()
+
+    # g = 10 k: G_lo = 20160 and G_hi = 61120, so 40960 >>> 5 = 1280; Y differs by -33 and rounds down to -2
+    model.sample = np.stack([10 * np.arange(lanes), np.zeros(lanes, dtype=np.int64)])
+    model.sample[1, 0] = 33
+    run_silent(model, lanes, s, False, 0)
+    assert model.trend.tolist() == [1280, -2]
+
+    # the fourth starts with the slope and forms its trend from the means
+    run_silent(model, lanes, s, False, 0)
+    assert model.sample[0, :3].tolist() == [1280, 1290, 1300] and model.trend.tolist() == [1280, -2]
+
+    # both halves at opposite limits saturate the slope
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 0)
+    run_silent(model, lanes, s, False, 0)
+    model.sample = np.full((2, lanes), 2**25 - 1)
+    model.sample[0, lanes // 2:] = -2**25
+    model.sample[1, :lanes // 2] = -2**25
+    run_silent(model, lanes, s, False, 0)
+    assert model.trend.tolist() == [-2**25, 2**25 - 1]
+
+    # at LANES = 8 the slope is mostly noise and the trend stays 0
+    lanes = 8
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 0)
+    run_silent(model, lanes, s, False, 0)
+    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800]] * 2)
+    run_silent(model, lanes, s, False, 0)
+    assert not model.trend.any()
 
 
 def test_trend_is_held_across_a_gap_or_a_change_of_s():

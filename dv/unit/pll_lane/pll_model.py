@@ -10,6 +10,7 @@ ERR_W = 18
 BLOCK = 16
 SEED_LEAD = 16
 SF_NUMBERS = 256
+SLOPE_LANES = 64
 GRID_SHIFT = {0: 6, 1: 5, 2: 4}
 BITS_PER_DIM = {0: 1, 1: 2, 2: 3}
 IDENTITY = (0x4000, 0, 0, 0x4000)
@@ -277,8 +278,12 @@ class Pll:
             integ = sat(integ + step, INTEG_W)
 
         # seed samples, mean and trend for the next superframe
-        mean = sample.sum(axis=1) >> int(math.log2(lanes))
-        if from_zero or follows_zero:
+        levels = int(math.log2(lanes))
+        half = lanes // 2
+        mean = sample.sum(axis=1) >> levels
+        if (from_zero or follows_zero) and lanes >= SLOPE_LANES:
+            self.trend = sat((sample[:, half:].sum(axis=1) - sample[:, :half].sum(axis=1)) >> (levels - 2), INTEG_W)
+        elif from_zero or follows_zero:
             self.trend = np.zeros(2, dtype=np.int64)
         elif continues:
             self.trend = sat(mean - self.mean + 256 * hdr["foe_delta"], INTEG_W)
