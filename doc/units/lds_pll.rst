@@ -192,7 +192,7 @@ The first two superframes in the lanes after a lock start from zero. The first r
 
 Until then T is the lane slope of the superframe just sampled, in builds of 64 lanes or more. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. A trend of 0 leaves the third and the fourth superframe after a lock a whole period of frequency change behind. On the steepest slope of the 140 MHz tone at 35 kHz (3.08e13 Hz/s) that is 39 MHz at S = 512 and LANES = 128, against a slope error of about 3.5 MHz rms.
 
-Every lane sample carries about 9 MHz rms of laser and noise jitter, so the slope has an error of about 37 / sqrt(LANES) MHz rms, while the change per period grows with LANES S. The two are equal near 24 lanes at S = 512 and 38 lanes at S = 256. At LANES = 8 the slope would add about 13 MHz rms to every seed against a change of 2.5 MHz per period. In the bit-accurate model at LANES = 8 (16-QAM at 17.17 dB with the impairment set, steepest slope of the tone after the lock, ten runs) the slope raised the seed error of the third and fourth superframes after a lock from 9.3 and 9.4 MHz to 15.7 and 17.9 MHz rms. Builds below 64 lanes therefore keep T = 0 there.
+Every lane sample carries about 9 MHz rms of laser and noise jitter, so the slope has an error of about 37 / sqrt(LANES) MHz rms, while the change per period grows with LANES S. The two are equal near 24 lanes at S = 512 and 38 lanes at S = 256. At LANES = 8 the slope would add about 13 MHz rms to every seed against a change of 2.5 MHz per period. In the bit-accurate model at LANES = 8 (16-QAM at 17.17 dB with the impairment set, steepest slope of the tone after the lock, ten runs of ``python3 dv/model/seed_trend.py qam16_impaired --lanes 8 --superframes 12 --cross 5 --runs 10``) the slope raised the seed error of the third and fourth superframes after a lock from 9.3 and 9.4 MHz to 15.7 and 17.9 MHz rms, with BERs of 1.78e-03 and 1.48e-03 against 1.77e-03 and 1.42e-03. Builds below 64 lanes therefore keep T = 0 there.
 
 Example, LANES = 128: with g[k] = 10 k, G_lo = 20160 and G_hi = 61120, so T = 40960 >>> 5 = 1280, which is 10 per sub-block over 128 sub-blocks. A difference G_hi - G_lo = -33 gives T = -2, because the shift rounds toward minus infinity.
 
@@ -214,7 +214,7 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
      - 40, 21, 14 MHz
      - 1.52e-02, 6.07e-03, 1.90e-03
 
-The seed error is taken against the carrier frequency less the FOE word at each lane's first symbol. The second superframe starts from zero under both rules. The seed errors with T = 0 exceed one period of change, because a lane that starts further off than the loop can pull in before its sample is still off when it is sampled, and that sample seeds it again.
+The figures are printed by ``python3 dv/model/seed_trend.py``. The seed error is that of polarization X, taken against the carrier frequency less the FOE word at each lane's first symbol. The second superframe starts from zero under both rules. The seed errors with T = 0 exceed one period of change, because a lane that starts further off than the loop can pull in before its sample is still off when it is sampled, and that sample seeds it again.
 
 The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is the lane slope (0 below 64 lanes) when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
