@@ -26,10 +26,12 @@ TARGET_BER = 1e-3
 # the case's SNR is the operating point when the full-length model is this close to the target
 OPERATING_TOLERANCE = 0.1
 
-# the acceptance channels count 16 superframes (2^20 symbols per polarization), and those not named here
-# count four (2^18) unless LDS_LANES128_FULL=1
-FULL_SUPERFRAMES = 17
-SHORT_SUPERFRAMES = 5
+# the lock falls in the first superframe and the next one is erased, so the count starts with the third, and the
+# acceptance channels count 16 superframes (2^20 symbols per polarization), those not named here four (2^18) unless
+# LDS_LANES128_FULL=1
+FIRST_COUNTED = 2
+FULL_SUPERFRAMES = 18
+SHORT_SUPERFRAMES = 6
 ALWAYS_FULL = {"accept16", "awgn", "accept64_full", "accept_qpsk_full"}
 
 AWGN_TOLERANCE = 0.1
@@ -100,13 +102,52 @@ def generate(case, folder):
     received = channel.run(case)
     cfg = regs.config_from_case(case, S_MAX)
     writes, frames, events = make_vectors.simulate(case, received, cfg, LANES)
-    return make_vectors.write(folder, case, received, cfg, writes, frames, events, LANES)
+    make_vectors.write(folder, case, received, cfg, writes, frames, events, LANES)
+    first = frames[0]["stream_symbol"] // (case.s * LANES) + 1 if frames else None
+    if first != FIRST_COUNTED:
+        raise SystemExit(f"{case.name}: the first counted superframe is {first}, not {FIRST_COUNTED}")
+    return frames
 
 
 def length_overrides(full, s=512):
     superframes = FULL_SUPERFRAMES if full else SHORT_SUPERFRAMES
     # the tone crosses zero on its steepest slope in the middle of the counted superframes
-    return dict(superframes=superframes, tone_cross=(superframes + 1) // 2 * s * LANES)
+    return dict(superframes=superframes, tone_cross=(FIRST_COUNTED + superframes) // 2 * s * LANES)
+
+
+def design_errors(received, frames, bits_per_symbol):
+    """Hard-decision errors of the bit-accurate model, which the design must equal, on the counted slots."""
+    errors = 0
+    for frame in frames:
+        start = frame["stream_symbol"]
+        count = frame["s"] * LANES
+        keep = ~frame["pilot"][None] & ~frame["erase"]
+        decided = frame["llr"][..., :bits_per_symbol] < 0
+        errors += int((decided != received.bits[:, start:start + count, :bits_per_symbol]).sum(axis=-1)[keep].sum())
+    return errors
+
+
+def same_slot_errors(case, frames, bits_per_symbol):
+    """Hard-decision errors of the floating-point model on exactly the data slots the design counts."""
+    received = channel.run(case)
+    expected = design_errors(received, frames, bits_per_symbol)
+
+    # the model has no frame sync, so it starts on the superframe in which the design's lanes start after the lock
+    if not frames[0]["first_after_lock"]:
+        raise SystemExit(f"{case.name}: the first output superframe is not the first after the lock")
+    first = (frames[0]["stream_symbol"] - received.offset) // (case.s * LANES)
+    received.frames = received.frames[first:]
+    received.offset += first * case.s * LANES
+    result = float_model.run(received, float_model.Settings(**case.model))
+    errors = 0
+    for frame in frames:
+        start = frame["stream_symbol"]
+        count = frame["s"] * LANES
+        keep = ~frame["pilot"][None] & ~frame["erase"]
+        decided = result.bits[:, start - received.offset:start - received.offset + count]
+        wrong = (decided != received.bits[:, start:start + count, :bits_per_symbol]).sum(axis=-1)
+        errors += int(wrong[keep].sum())
+    return errors, expected
 
 
 def operating_point(case_name):
@@ -119,16 +160,18 @@ def operating_point(case_name):
 def acceptance(name, case_name, ratio, out, full):
     folder = out / name
     case = channel.Case.load(case_name, lanes=LANES, **length_overrides(full))
-    generate(case, folder)
-    rate, _ = ber.model_ber(case, case.snr_db, float_model.Settings(**case.model), skip=1)
-    bits = counted_bits(folder, 2 * tx.bits_per_dim(case.fmt))
-    keys = {"ber_max_errors": int(ratio * rate * bits)}
+    frames = generate(case, folder)
+    bits_per_symbol = 2 * tx.bits_per_dim(case.fmt)
+    bits = counted_bits(folder, bits_per_symbol)
+    errors, expected = same_slot_errors(case, frames, bits_per_symbol)
+    keys = {"ber_max_errors": int(ratio * errors)}
 
-    point, snr = (rate, case.snr_db) if full else operating_point(case_name)
+    point, snr = operating_point(case_name)
     if abs(point / TARGET_BER - 1) > OPERATING_TOLERANCE:
         keys.update(no_reference=1, model_ber_e9=round(point * 1e9), model_snr_cdb=round(snr * 100))
-    print(f"{name}: {case.superframes} superframes at {case.snr_db} dB, model BER {rate:.4e} over this run and "
-          f"{point:.4e} over 2^20 symbols, {bits} counted bits, at most {keys['ber_max_errors']} errors"
+    print(f"{name}: {case.superframes} superframes at {case.snr_db} dB, model BER {errors / bits:.4e} on the "
+          f"{bits} counted bits ({errors} errors) and {point:.4e} over 2^20 symbols, at most "
+          f"{keys['ber_max_errors']} errors, bit-accurate model {expected} errors (ratio {expected / max(errors, 1):.3f})"
           + (", no operating point" if "no_reference" in keys else ""))
     add_keys(folder, keys)
 
