@@ -382,7 +382,7 @@ The trend of the PLL seed in the superframes after a lock was changed after the 
      - LANES = 128, ``qam64_impaired`` over five superframes, lock in the first and the tone's steepest slope at the start of the fourth. The trend stays 0 until the fourth superframe after the lock forms it from two means, so the third and the fourth start a whole period of frequency change behind (seed errors of 45 and 57 MHz rms). Lanes that start that far off pull in late or not at all, and C stays 5% to 6% (Frobenius) from its target because the decisions are poor. The unerased BER of the second to fourth superframes after the lock is 1.29e-2, against the floating-point model's 3.41e-3 over the first to fourth (``top_lanes128/accept64``).
      - high
      - Until two seeded superframes have passed, T is the lane slope of the superframe just sampled, ``sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)``. The floating-point model uses the same slope in its first two superframes.
-     - ``test_trend_after_a_lock_is_the_lane_slope``, ``dv/unit/pll_lane`` (every seed and trend against the model), ``top_lanes128/accept64``
+     - ``test_trend_after_a_lock_is_the_lane_slope``, ``python3 dv/model/seed_trend.py``, the bit-exact comparison of every ``top_lanes128`` case. ``top_lanes128/accept64`` is still above its limit (known-issues list), because the second superframe after a lock starts from zero.
    * - AC1
      - LANES = 8, S = 512, lock on the steepest slope of the tone. The slope is the difference of two sums of four lane samples with about 9 MHz rms of jitter each, so it has about 13 MHz rms, against a change of 2.5 MHz per period (1.2 MHz at S = 256). The rule made the seeds of the third and fourth superframes after a lock worse than T = 0.
      - medium
