@@ -100,7 +100,7 @@ The lag-1 products all carry the same carrier rotation and are summed coherently
 
 A pass needs 81% of the ideal ratio at the reset value of HUNT_THR (104). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
 
-Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only while the state is HUNT and only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state.
+Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state. A hit starts a new framing in HUNT and a candidate framing in LOCK (see Candidate framing). It is ignored in VERIFY and while a candidate is held.
 
 Framing and alignment
 ---------------------
@@ -154,12 +154,31 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
      - miss
      - LOCK or HUNT
      - counter + 1, HUNT when it reaches L, ``lock_lost``
+   * - LOCK
+     - hit
+     - LOCK
+     - candidate taken, unless the hit names the locked framing
+   * - HUNT or LOCK
+     - switch
+     - LOCK
+     - the candidate becomes the framing, counter 0, ``lock_gained``, and ``lock_lost`` when leaving LOCK
 
 In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (at most 1.2e-3 in QPSK) is negligible.
 
-Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
+Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. A switch takes precedence over a drop made by the same decision, so the state then stays LOCK. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
-An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it. The beat formed with the transition out of HUNT is therefore not valid, because it was shifted with the old framing.
+An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it and the update is not a switch. The beat formed with the transition out of HUNT or with a switch is therefore not valid, because it was shifted with the old framing.
+
+Candidate framing
+-----------------
+
+While the state is LOCK the hunt keeps searching, so that a new framing of the transmitter is already verified when the old one fails. A hit in LOCK is taken as the candidate when no candidate is held and the hit does not name the locked framing. It names the locked framing when its lane is c, the S of the active bank is the S of the locked superframe, and the aligned beat formed with the decision of the hit is beat 3B + 11 of the locked framing.
+
+The candidate is a framing of its own. It follows the rules of the Framing and alignment section for a hit, with its first beat 3B + 12 formed with input beat t0 + 3B + 13, its own beat counter and sub-block LFSR states, and the active bank for every one of its superframes. The head of every candidate sub-block first beat is checked by a second head check with the rule and CHECK_THR of the Head check section. Its result acts when the beat formed with the input beat eight beats later is decided, the same delay as for the framing. A match adds one to the candidate count, which stops at K. A miss drops the candidate. The candidate is also dropped by a restart of the hunt.
+
+The candidate switches, that is it replaces the framing, at the first decision at which its count is K and, after the update of that decision by the result of the framing, the state is HUNT or the state is LOCK with a counter of at least 3. The new framing is in LOCK with counter 0, ``lock_gained`` pulses, and ``lock_lost`` pulses too when the state before the decision was LOCK. The beat formed with the switch is not valid, and a superframe in progress is abandoned with it as in a loss. The next formed beat is the next beat of the candidate. It carries ``fsync_foe_hit``, and the first sof of the new framing has ``first_after_lock`` set. A candidate at K that cannot switch yet stays held and checked until the condition is met or it misses. Hits are ignored while a candidate is held, also after the old lock is dropped, so the state then stays HUNT until the candidate switches or misses.
+
+A switch takes a hunt hit, K consecutive matches of the candidate and, unless the old lock has already been dropped, an excess of three misses of the locked framing at the same time. The last condition keeps a false candidate from replacing a true lock (see False lock).
 
 Reacquisition
 -------------
@@ -174,11 +193,17 @@ The block has reacquired when a superframe leaves that is not wholly erased. The
 
 Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds and the hunt and verify of the first such superframe succeed, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
-When the old framing is still locked at the return, for example after a symbol deletion or a transmitter change without a commit, R is the drop. The heads of the old framing then miss except for chance matches, and every chance match delays the drop by two heads. With c chance matches the drop acts less than (L + 2c) B + 8 beats after the return. A superframe that starts up to 3B + 11 beats before the drop is still decided after it, so counted from the return the first superframe with data starts less than
+When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 1 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E.
 
-``3 S + (L - 3 + 2c) B``
+An old head formed with an input beat after E uses new symbols only and matches only by chance. Its result acts with the decision of the beat formed eight input beats later, and candidate beat b is formed with input beat t0 + b + 1. By the decision of candidate beat S - 1 the old heads formed with input beats E + 1 to t0 + S - 8 have therefore acted, at least ``n = floor((S - 8) / B)`` of them. With c chance matches among them the counter is at least n - 2c, so the switch comes in time when
 
-input beats later. This is within three superframes only for L <= 3 and c = 0. At the reset value L = 8 it can exceed 3 S by 5 B (0.63 S at LANES = 8, 0.04 S at LANES = 128), and by 2 B more for each chance match, which occurs for about 3% of heads (QPSK at its acceptance SNR, CHECK_THR 96). The reset value of L is kept because a faster drop loses true locks under noise. A true head misses with probability p, and a lock is dropped at a rate of about p^L per head. At p = 1.2e-3 (QPSK at its acceptance SNR) and 2e8 heads per second (S = 256), L = 3 drops a true lock about every 3 s, L = 4 about every 40 minutes, and L = 8 never in practice. A link that needs the faster drop can program a smaller L.
+``n - 2c >= 3``
+
+or when the old lock has been dropped before. The first superframe with data then starts less than 3 S input beats after E. At LANES = 8, n = 7 for both S and the bound holds for up to two chance matches. At LANES = 128, n = 124 (S = 256) or 126 (S = 512), and the old lock is dropped by L long before candidate beat S - 1. Three or more chance matches among seven old heads occur with probability 8.8e-4 at the match rate measured on random QPSK data (0.0302, CHECK_THR 96) and 4.2e-3 at the approximation of the False lock section (0.0519). The switch then comes one superframe later while the candidate keeps matching, which adds S.
+
+Like every bound of this section, this one needs the hunt and verify of superframe t0 to succeed. It also needs the candidate slot to be free when the hit for t0 comes. A false candidate is held until its first head result, about (h0 - 3) B beats, so the slot is taken at a given beat with probability about LANES p_h (h0 - 3) B. By the approximation of the False lock section that is 2.7e-4 at LANES = 8 and 1.3e-3 at LANES = 128 (S = 256, P = 128). A lost candidate of t0 is not retried, and the first superframe with data then comes S later.
+
+The reset value of L is kept because a faster drop loses true locks under noise, and after a change the switch does not wait for it. A true head misses with probability p, and a lock is dropped at a rate of about p^L per head. At p = 1.2e-3 (QPSK at its acceptance SNR) and 2e8 heads per second (S = 256), L = 3 drops a true lock about every 3 s, L = 4 about every 40 minutes, and L = 8 never in practice. The drop alone, without a candidate, acts less than (L + 2c) B + 8 beats after a change, and every chance match delays it by two heads.
 
 After a loss of signal every head misses or matches by chance. The drop comes with the L-th head when none matches, and two heads later for every chance match. With chance matches at rate q the mean number of heads to the drop is L / (1 - 2q), which is 8.5 at L = 8 and q = 0.03.
 
@@ -187,7 +212,7 @@ Superframes
 
 A superframe starts while locked when its beat 0 is valid and the state after that beat is LOCK. In that cycle ``fsync_regs_sf_start`` is asserted and the stamp is taken. The beat carries ``sof`` and ``fsync_foe_hdr`` is loaded with the stamp, ``first_after_lock`` (set for the first such superframe after each transition to LOCK) and ``foe_delta = 0``. Its beat S - 1 carries ``eof`` when it is valid. A superframe that has its sof but not yet its eof is in progress.
 
-When lock is lost while a superframe is in progress, ``fsync_foe_abandon`` is asserted in the output cycle of the first beat that is no longer valid, and the superframe counts as ended. Beats of a framing that did not start locked never carry sof or eof.
+When lock is lost or a switch replaces the framing while a superframe is in progress, ``fsync_foe_abandon`` is asserted in the output cycle of the first beat that is no longer valid, and the superframe counts as ended. Beats of a framing that did not start locked never carry sof or eof.
 
 A change of S, P or SEED at a locked superframe start applies to that superframe and keeps the lock. If the transmitter did not change at the same boundary, the checks miss and the loss path reacquires.
 
@@ -203,12 +228,12 @@ Latency
 
 The beat formed with input beat u appears on ``fsync_foe_nat`` nine cycles after beat u is accepted when c is not 0, and ten cycles after beat u - 1 is accepted when c = 0. Without gaps both are cycle t + 9 for beat u accepted in cycle t. Gaps therefore move the output cycles but never the decisions. The hunt decides candidate t0 eleven beats after the last beat it uses, so the first valid beat of a framing is formed with input beat t0 + 3B + 13.
 
-The head check takes eight cycles from the cycle in which its beat is complete, the same as the output stages, so ``sb_miss`` is ready with the beat. Its result for the head in aligned beat b is held in a queue of eight entries until the decision of beat b + 8, because with gaps it returns before that decision. CHECK_THR is read by the check in the third cycle after the head's beat is complete.
+The head check takes eight cycles from the cycle in which its beat is complete, the same as the output stages, so ``sb_miss`` is ready with the beat. Its result for the head in aligned beat b is held in a queue of eight entries until the decision of beat b + 8, because with gaps it returns before that decision. CHECK_THR is read by the check in the third cycle after the head's beat is complete. The candidate check steps with the input beats instead of the cycles. Its head symbols are taken with the input beat that completes the candidate beat, and its result is ready exactly for the decision eight input beats later, with or without gaps. It reads CHECK_THR with the third input beat after the one that completes its head.
 
 Storage
 -------
 
-The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits.
+The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits. The candidate adds a framing (lane, beat counter, LFSR state and tag), its count, a second head check with its own seven stages, and a register for the four head symbols of both polarizations, taken from the two latest input beats at the candidate lane.
 
 Verification
 ------------
@@ -248,6 +273,12 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``k_max``
      - K = 15 at S = 512, 64-QAM pilots at 1.2 GHz
      - verify across two boundaries, an acquisition of 28 heads without overflow
+   * - ``jump_locked``
+     - symbols deleted while locked so that the superframe moves, QPSK at its acceptance SNR
+     - the candidate, the switch and its abandon, the first superframe with data less than 3 S beats after the deletion
+   * - ``seed_locked``
+     - SEED committed while locked, the transmitter sends part of an old superframe after the boundary that applies it and then superframes of the new SEED
+     - the candidate under the new SEED, the switch, the first superframe with data less than 3 S beats after that boundary
 
 False lock
 ~~~~~~~~~~
@@ -267,6 +298,10 @@ The head check has six products against 12 mu of energy, so a head of random dat
 A false lock therefore starts from a candidate with probability about p_h q^K. A hunt on signal examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so it ends in a false lock with probability about
 
 ``P = S_MAX LANES p_h q^K``.
+
+While locked, the hunt tests the data of the true signal, and a false candidate can switch only while the locked framing has an excess of three misses. For a true lock that excess is reached with probability about (p / (1 - p))^3 per result, with p the miss rate of a true head, so false switches occur at about LANES p_h q^K (p / (1 - p))^3 per beat. At the reset values and LANES = 128 (5.12e10 candidates per second) this is once in 45 years at p = 1.2e-3 and once in 80 days at p = 7.1e-3 (QPSK at 9.8 dB under the impairment set), and 16 times less often at LANES = 8. The estimate treats misses of true heads as independent.
+
+After a transmitter change, the candidates that can still switch are those decided from about (h0 + K - 1) B beats before the change up to the hit of the new framing, fewer than (S + (h0 + K - 1) B) LANES of them. At S = 256 that is 3,840 at LANES = 8 and 35,840 at LANES = 128, below S_MAX LANES, so P above bounds a hunt that starts while locked as well. At S = 512 the count exceeds S_MAX LANES, but J is at least 3 and p_h is 1.7e-7, which gives at most 8.7e-8 at LANES = 128.
 
 J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is about 5.2e-7 per superframe of candidates at LANES = 128 and 3.2e-8 at LANES = 8. These figures are an approximation, not a bound. E is taken at its mean, and because the tail probability is convex in the threshold, the spread of E raises the true rate above the one at the mean. The Gaussian tails are also not proven to exceed the tails of the quantized magnitude. Every measurement in the tables below stays under the approximation, by factors of 1.1 to 6.
 
@@ -343,7 +378,7 @@ A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptanc
 
 The unit testbench checks the same rates on its own reference at the reset thresholds, and ``gen.py`` fails above the specification's figures. On random QPSK data at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, no candidate passed at HUNT_THR 104 out of 2,492,280, against a limit of 1.09e-6 per candidate. Of 20,000 true QPSK heads at the acceptance SNR with 1 GHz of offset, 25 missed at CHECK_THR 96, against a limit of the specification's 1.23e-3 plus 3.3 standard deviations of the count (41). The 16-QAM and 64-QAM heads, 3,000 each at their BER 1e-3 SNR, are held to the same rate and missed none. On random QPSK data the head check matches 25% of heads at CHECK_THR 64 and 2.8% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
 
-The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``. It applies the segment check and the reacquisition limit of the directed top-level test to the model's own output, with the limit strictly below 3 S. It also checks the beat at which the lock is gained, the accumulator of an acquisition at K = 15, and both reacquisition bounds after a framing jump without a commit, with the new framing swept over a superframe at LANES = 8 (S = 256 and 512) and LANES = 128 (S = 256). In that sweep the first superframe with data came 428 to 1314 beats after the drop, within 3 S, and up to 897 beats (S = 256) and 1792 beats (S = 512) after the jump at LANES = 8, which exceeds 3 S as stated above. The 128-lane directed cases are the 8-lane ones with every event position scaled to the longer superframe.
+The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``. It applies the segment check and the reacquisition limit of the directed top-level test to the model's own output, with the limit strictly below 3 S. It also checks the beat at which the lock is gained, the accumulator of an acquisition at K = 15, and the reacquisition after a framing jump while locked, with the new framing swept over a superframe at LANES = 8 (S = 256 and 512) and LANES = 128 (S = 256). In that sweep the first superframe with data must start less than 3 S beats after the jump whenever at most (n - 3) / 2 of the old heads match by chance, and otherwise less than 4 S. The 128-lane directed cases are the 8-lane ones with every event position scaled to the longer superframe.
 
 .. list-table::
    :header-rows: 1
@@ -399,14 +434,15 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
      - 1023
      - 1536
 
-The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump, for which only the bound from the drop is guaranteed, so that case checks more than the specification guarantees.
+The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump while locked, so the bound of the Reacquisition section from the change applies.
 
-The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results, their framing tags, the hunt hit, the beat strobe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts of the results of the current framing: consecutive matches in VERIFY, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results of the framing and of the candidate, their tags, the hunt hit, whether the hit names the locked framing, the beat strobe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts: consecutive matches in VERIFY and of the candidate since it was taken, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
 
-- the state never goes to LOCK without K consecutive matches of the current framing;
-- in LOCK a miss that completes L consecutive misses always drops the lock;
-- the lock is never dropped before L misses since the lock;
-- the lock is dropped exactly with the miss that brings the excess to L, and by no other result;
-- the state never goes from HUNT straight to LOCK, never takes the unused encoding, and moves only on a beat.
+- the state never goes to LOCK, from VERIFY or by a switch, without K consecutive matches of the framing that it locks;
+- in LOCK a miss that completes L consecutive misses always ends the lock of the framing, by a drop or by a switch;
+- the lock of a framing never ends before L misses since the lock, except by a switch while the excess is at least 3;
+- the lock of a framing ends exactly with the miss that brings the excess to L or with a switch, and a switch out of LOCK needs an excess of at least 3 after the update;
+- a candidate is taken only in LOCK, only when none is held, and never from a hit that names the locked framing;
+- the state goes from HUNT to LOCK only by a switch, never takes the unused encoding, and moves only on a beat.
 
-``lds_fsync_chk`` asserts the first four properties and the ban on going from HUNT straight to LOCK in simulation, and also that a superframe starts only in LOCK, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+``lds_fsync_chk`` asserts the first four properties and the rule for going from HUNT to LOCK in simulation, and also that a superframe starts only in LOCK, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
