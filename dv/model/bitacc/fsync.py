@@ -6,6 +6,7 @@ from .fixed import lfsr_run, lfsr_step, rnd, sat
 
 HUNT, VERIFY, LOCK = 0, 1, 2
 CHECK_DELAY = 8
+SWITCH_EXCESS = 3
 QUARTER = np.array([[2, 1], [3, 0]])
 
 
@@ -108,8 +109,8 @@ def run(beats, cfg, lanes, s_max, commits=()):
 
     commits: (u, cfg) pairs, a commit that becomes pending once input beat u is accepted. Each aligned beat is a
     dict with u (the input beat that formed it), start (stream symbol of its lane 0), lane, valid, beat, cfg, sof,
-    eof, abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock and state. The beat formed with input beat U
-    uses only beat U - 1 and is in the list only when its lane is 0."""
+    eof, abandon, sb_first, sb_miss, sb_lfsr, hit, first_after_lock, state and switch. The beat formed with input
+    beat U uses only beat U - 1 and is in the list only when its lane is 0."""
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
     rough = coarse(symbols)
     hunt_cache = {}
@@ -131,6 +132,9 @@ def run(beats, cfg, lanes, s_max, commits=()):
     framing = None
     framing_id = 0
     checks = {}
+    candidate = None
+    candidate_id = 0
+    candidate_checks = {}
     in_progress = False
     first_after_lock = False
     out = []
@@ -148,16 +152,29 @@ def run(beats, cfg, lanes, s_max, commits=()):
                 if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
                                                                                    active.p_sel):
                     restart = u
+                    candidate = None
                 loads = (pending_cfg.iq_load, pending_cfg.skew_load)
                 active = pending_cfg.copy(iq_load=0, skew_load=0)
                 pending_cfg = None
 
         before = state
         beat = None
+        locked_cfg = framing["cfg"] if framing is not None else None
         if framing is not None:
             beat = framing["next"]
             framing["next"] = (beat + 1) % framing["cfg"].s(s_max)
         start = (u - 1) * lanes + lane
+
+        # the candidate framing forms its own beat and checks its own heads
+        if candidate is not None:
+            cand_beat = candidate["next"]
+            cand_s = active.s(s_max)
+            candidate["next"] = (cand_beat + 1) % cand_s
+            if cand_beat % (cand_s // lanes) == 0:
+                sb_state = sub_block_state(active.seed, cand_beat // (cand_s // lanes), cand_s, active.p)
+                cand_start = (u - 1) * lanes + candidate["lane"]
+                candidate_checks[u + CHECK_DELAY] = (candidate_id, head_check(rough, cand_start, sb_state,
+                                                                              active.check_thr))
 
         # head check of the beat formed CHECK_DELAY beats ago
         result = checks.pop(u, None)
@@ -182,24 +199,49 @@ def run(beats, cfg, lanes, s_max, commits=()):
                         state = HUNT
                         framing = None
 
+        # candidate result, and the switch once it has K matches and the old lock has failed
+        held = candidate is not None
+        switch = False
+        result = candidate_checks.pop(u, None)
+        if held and result is not None and result[0] == candidate_id:
+            if result[1]:
+                candidate["count"] = min(candidate["count"] + 1, active.sync_k)
+            else:
+                candidate = None
+        if candidate is not None and candidate["count"] >= active.sync_k and before != VERIFY and (
+                state == HUNT or counter >= SWITCH_EXCESS):
+            switch = True
+            state = LOCK
+            counter = 0
+            first_after_lock = True
+            framing_id += 1
+            framing = dict(lane=candidate["lane"], next=candidate["next"], first=True, cfg=active)
+            candidate = None
+
         # hunt hit, decided with beat t0 + 3B + 11 and acting on the next one
         b_len = active.s(s_max) // lanes
         t0 = u - 3 * b_len - 12
-        if state == HUNT and before == HUNT and t0 >= restart:
+        if not held and not switch and t0 >= restart and (before == LOCK or (state == HUNT and before == HUNT)):
             passes = passes_for(active)
             if (t0 + 1) * lanes <= passes.size:
                 passing = np.flatnonzero(passes[t0 * lanes:(t0 + 1) * lanes])
                 if passing.size:
-                    state = VERIFY
-                    counter = 0
-                    framing_id += 1
-                    framing = dict(lane=int(passing[0]), next=(3 * b_len + 12) % active.s(s_max), first=True,
-                                   cfg=active)
+                    hit_lane = int(passing[0])
+                    first_beat = (3 * b_len + 12) % active.s(s_max)
+                    if before == HUNT:
+                        state = VERIFY
+                        counter = 0
+                        framing_id += 1
+                        framing = dict(lane=hit_lane, next=first_beat, first=True, cfg=active)
+                    elif not (hit_lane == lane and beat == first_beat - 1
+                              and active.s(s_max) == locked_cfg.s(s_max)):
+                        candidate_id += 1
+                        candidate = dict(lane=hit_lane, next=first_beat, count=0)
 
-        valid = before != HUNT and state != HUNT
+        valid = before != HUNT and state != HUNT and not switch
         record = dict(u=u, start=start, lane=lane, valid=valid, beat=beat, state=state, sof=False, eof=False,
                       abandon=False, sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False,
-                      cfg=None)
+                      cfg=None, switch=switch)
         if valid:
             record["hit"] = framing.pop("first", False)
             if beat == 0:
@@ -207,6 +249,11 @@ def run(beats, cfg, lanes, s_max, commits=()):
                     stamp = pending_cfg if pending_cfg is not None else active
                     if pending_cfg is not None:
                         loads = (pending_cfg.iq_load, pending_cfg.skew_load)
+                        if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
+                                                                                           active.p_sel):
+                            # the new bank reaches the hunt two beats later
+                            restart = u + 2
+                            candidate = None
                         active = pending_cfg.copy(iq_load=0, skew_load=0)
                         pending_cfg = None
                     framing["cfg"] = stamp.copy(iq_load=loads[0], skew_load=loads[1])

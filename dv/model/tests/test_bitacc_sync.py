@@ -142,26 +142,33 @@ def framing_jump(lanes, s, delay, seed):
     return fsync.run(to_beats(symbols, lanes), cfg, lanes, 512), cfg, jump, jump + delay
 
 
-def reacquisition(records, lanes, jump):
-    """Beats of the drop, of the first superframe with data, and the chance matches of the old framing."""
-    drop = next(record["u"] for record in records if record["u"] > jump // lanes and record["state"] == fsync.HUNT)
-    chance = sum(1 for record in records
-                 if record["valid"] and record["sb_first"] and not record["sb_miss"]
-                 and jump <= record["start"] and record["u"] < drop)
-    data = next(record["start"] // lanes for record in records
-                if record["sof"] and not record["first_after_lock"] and record["u"] > drop)
-    return drop, data, chance
+def reacquisition(records, lanes, s, jump):
+    """Input beats of the change and of the first superframe with data, and the chance matches among the old heads
+    that have acted by the last beat at which a switch still lets the next superframe start locked."""
+    change = -(-jump // lanes)
+    gained = next(index for index, record in enumerate(records)
+                  if record["u"] > change and (record["switch"] or (record["state"] == fsync.LOCK
+                                                                   and records[index - 1]["state"] == fsync.VERIFY)))
+    data = next(record["start"] // lanes for record in records[gained:]
+                if record["sof"] and not record["first_after_lock"])
+    old_heads = [record for record in records[:gained]
+                 if record["valid"] and record["sb_first"] and record["start"] >= jump]
+    heads = (s - 8) // (s // lanes)
+    chance = sum(1 for record in old_heads[:heads] if not record["sb_miss"])
+    return change, data, chance, heads, records[gained]["switch"]
 
 
 @pytest.mark.parametrize("lanes, s", [(8, 256), (8, 512), (128, 256)])
 def test_reacquisition_after_a_framing_jump(lanes, s):
-    b = s // lanes
+    switches = 0
     for step in range(8):
         delay = step * lanes * s // 8 + (step * 37) % lanes
         records, cfg, jump, _ = framing_jump(lanes, s, delay, 40 + step)
-        drop, data, chance = reacquisition(records, lanes, jump)
-        assert data - max(jump // lanes, drop) < 3 * s
-        assert data - jump // lanes < 3 * s + (cfg.sync_l - 3 + 2 * chance) * b
+        change, data, chance, heads, switch = reacquisition(records, lanes, s, jump)
+        switches += switch
+        limit = 3 * s if heads - 2 * chance >= 3 else 4 * s
+        assert data - change < limit
+    assert switches > 0
 
 
 @pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),

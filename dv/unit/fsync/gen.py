@@ -413,7 +413,10 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
     first_pending = lock_new = in_progress = False
     results = {}
     formed = []
-    events = {"hits": 0, "abandons": 0, "gained": 0, "lost": 0}
+    events = {"hits": 0, "abandons": 0, "gained": 0, "lost": 0, "switches": 0, "candidates": 0}
+    cand = None
+    cand_tag = 0
+    cand_results = {}
     # the beat formed after the last input beat is complete only when its framing is not shifted
     padded = np.concatenate([raw, np.zeros((2, 1, LANES), dtype=raw.dtype)], axis=1)
     for y in range(n_beats + 1):
@@ -421,7 +424,21 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
         b_act = s_len(active) // LANES
         res = results.pop(y - CHECK_DELAY, None)
         state_before = state
-        gained = drop = hit_take = False
+        gained = drop = hit_take = switch = False
+
+        # candidate framing: its own beat, its own head check, acting eight beats later like the framing's
+        cand_beat = None
+        if cand is not None:
+            cand_beat = cand["beat"]
+            cand["beat"] = (cand_beat + 1) % s_len(active)
+            if cand_beat % b_act == 0:
+                state_sb = lfsr_advance(active["seed"], (cand_beat // b_act) * sb_steps(active))
+                data = np.concatenate([padded[:, y - 1, :], padded[:, y, :]], axis=1)
+                data = data[:, cand["lane"]:cand["lane"] + 4]
+                cand_results[y] = (cand_tag, head_check([data[0], data[1]], state_sb, active["check_thr"]))
+        cand_res = cand_results.pop(y - CHECK_DELAY, None)
+        cand_held = cand is not None
+
         if state in ("verify", "lock") and res is not None and res[0] == epoch:
             if state == "verify":
                 if res[1]:
@@ -438,17 +455,44 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                     if count >= active["l"]:
                         state, count, drop = "hunt", 0, True
                         events["lost"] += 1
-        elif state == "hunt":
-            t0 = y - 3 * b_act - FIRST_BEAT
-            if t0 >= hunt_start:
-                ok = passes(active)
-                row = ok[t0 * LANES:(t0 + 1) * LANES] if (t0 + 1) * LANES <= len(ok) else []
-                if len(row) and row.any():
+        if cand_held and cand_res is not None and cand_res[0] == cand_tag:
+            if cand_res[1]:
+                cand["count"] = min(cand["count"] + 1, active["k"])
+            else:
+                cand = None
+        if cand is not None and cand["count"] >= active["k"] and (state == "hunt" or count >= 3):
+            if state_before == "lock":
+                events["lost"] += 1
+            state, count, switch, gained = "lock", 0, True, True
+            events["switches"] += 1
+            events["switch_at"] = y
+            events["switch_locked"] = state_before == "lock"
+        t0 = y - 3 * b_act - FIRST_BEAT
+        hunt_now = state_before == "lock" or (state_before == "hunt" and state == "hunt")
+        if not cand_held and not switch and hunt_now and t0 >= hunt_start:
+            ok = passes(active)
+            row = ok[t0 * LANES:(t0 + 1) * LANES] if (t0 + 1) * LANES <= len(ok) else []
+            if len(row) and row.any():
+                hit_lane = int(np.argmax(row))
+                first_beat = 3 * b_act + FIRST_BEAT
+                if state_before == "hunt":
                     state, count, hit_take = "verify", 0, True
-                    hit_lane = int(np.argmax(row))
-        valid_beat = state_before != "hunt" and state != "hunt"
+                elif not (hit_lane == lane and beat_idx == first_beat - 1 and s_len(sf_cfg) == s_len(active)):
+                    cand_tag = (cand_tag + 1) % 4
+                    cand = {"lane": hit_lane, "beat": first_beat, "count": 0}
+                    events["candidates"] += 1
+        valid_beat = state_before != "hunt" and state != "hunt" and not switch
         rec = None
-        if hit_take:
+        if switch:
+            lane = cand["lane"]
+            beat_idx = cand["beat"]
+            epoch += 1
+            sf_cfg = dict(active)
+            k1 = -(-beat_idx // b_act)
+            tracker = lfsr_advance(active["seed"], k1 * sb_steps(active))
+            first_pending = True
+            cand = None
+        elif hit_take:
             events["hits"] += 1
             lane = hit_lane
             beat_idx = 3 * b_act + FIRST_BEAT
@@ -484,10 +528,14 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                 tracker = lfsr_advance(cfg_now["seed"], sb_steps(cfg_now))
                 if sof:
                     sof_count += 1
+                    if "switch_at" in events and "data_at" not in events and not rec["first_after_lock"]:
+                        events["data_at"] = y - 1
                     if pending is not None:
+                        if any(pending[key] != active[key] for key in ("seed", "s_half", "p_sel")):
+                            hunt_start = y + 2
+                            cand = None
                         active = dict(pending)
                         pending = None
-                        hunt_start = y + 2
                     if commit_after is not None and sof_count == commit_after:
                         pending = dict(cfg1)
             elif sb_first:
@@ -498,10 +546,10 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             events["gained"] += 1
         elif rec is not None and rec["sof"]:
             lock_new = False
-        abandon = drop and in_progress
+        abandon = (drop or switch) and in_progress
         if rec is not None and rec["sof"]:
             in_progress = True
-        elif (rec is not None and rec["eof"]) or drop:
+        elif (rec is not None and rec["eof"]) or drop or switch:
             in_progress = False
         if abandon:
             events["abandons"] += 1
@@ -670,6 +718,19 @@ def head_false_match_rate(rng, thr, count=4000):
     return matches / count
 
 
+def reacquired_within(events, cfg, change, name, from_lock):
+    """The first superframe with data after a switch starts less than 3 S beats after the change."""
+    data = events.get("data_at")
+    print(name, events, "change at beat", change, "first superframe with data at", data)
+    if events["switches"] != 1 or events["lost"] != 1 or events.get("switch_locked") != from_lock:
+        print("FAIL %s: the lock was not taken over by one switch" % name)
+        sys.exit(1)
+    if data is None or data - change >= 3 * s_len(cfg):
+        print("FAIL %s: no superframe with data within 3 S of the change" % name)
+        sys.exit(1)
+    return data - change
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -792,6 +853,43 @@ def main():
     if events["gained"] != 1 or events["lost"]:
         print("FAIL k_max: lock not gained once and kept")
         sys.exit(1)
+
+    # symbols deleted while locked, then a new SEED committed while locked, each with a new framing that starts a few
+    # beats after the change, so the candidate is taken while the old lock is still held
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x4C1D)
+    sf_symbols = LANES * s_len(cfg)
+    lead = 6 + 8 * 45
+    rng_jump = np.random.default_rng(13)
+    sym = np.concatenate([data_only(cfg, rng_jump, lead)] + [superframe(cfg, rng_jump) for _ in range(7)], axis=1)
+    cut = lead + 3 * sf_symbols - 5 * LANES - 3
+    sym = np.delete(sym, np.s_[cut:cut + 13], axis=1)
+    sym = channel(sym, rng_jump, 0.4e9, ESN0_ACCEPT_QPSK, 0)
+    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    valid = gaps(rng_jump, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "jump_locked", raw, valid, cfg)
+    reacquired_within(events, cfg, -(-cut // LANES), "jump_locked", True)
+
+    cfg0 = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x0BAD)
+    cfg1 = dict(cfg0, seed=0x5EED)
+    rng_seed = np.random.default_rng(17)
+    lead = 2 + 8 * 70
+    commit_after = 2
+    probe = np.concatenate([data_only(cfg0, rng_seed, lead)] + [superframe(cfg0, rng_seed) for _ in range(4)], axis=1)
+    probe = channel(probe, rng_seed, -0.6e9, ESN0_ACCEPT_QPSK, 0)
+    probe = probe[:, :probe.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    formed, _ = run_model(probe, cfg0)
+    first_sof = next(y for y, (rec, _, _) in enumerate(formed) if rec is not None and rec["sof"])
+    sf_index = round(((first_sof - 1) * LANES - lead) / sf_symbols)
+    boundary = lead + (sf_index + commit_after) * sf_symbols
+    parts = [data_only(cfg0, rng_seed, lead)] + [superframe(cfg0, rng_seed) for _ in range(sf_index + commit_after)]
+    parts += [superframe(cfg0, rng_seed)[:, :5 * LANES + 3]] + [superframe(cfg1, rng_seed) for _ in range(4)]
+    sym = channel(np.concatenate(parts, axis=1), rng_seed, -0.6e9, ESN0_ACCEPT_QPSK, 0)
+    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    valid = gaps(rng_seed, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "seed_locked", raw, valid, cfg0, cfg1, commit_after)
+    # The heads of the old framing miss from the boundary on, which drops the old lock before the candidate has its
+    # fourth match, so this switch comes from HUNT with the candidate that was taken while locked.
+    reacquired_within(events, cfg0, boundary // LANES, "seed_locked", False)
 
     # FOE.TRACK cleared after lock
     # A shift of 0 takes every estimate whole, which makes any update that should not happen visible in the word.
