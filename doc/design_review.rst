@@ -363,3 +363,58 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
      - high
      - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed (the lds_pll chapter).
      - ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``second_after_lock_from_zero``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)
+
+Reacquisition from a held lock
+------------------------------
+
+Counted from a transmitter change while the old framing was still locked, reacquisition could exceed three superframes, because the new framing was hunted only after the old lock was dropped by L misses. The hunt now verifies a candidate framing while locked and switches to it (the Candidate framing section of the lds_fsync chapter). The changed chapter was read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and the rows CF2 to CF8 are the review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CF1
+     - LANES = 8, S = 512, a deletion of 589 symbols just after the head of sub-block 2 of a locked superframe. The lock is dropped 520 beats after the jump, and the first superframe with data enters 1845 beats after it, against a limit below 1536. Before the change the chapter guaranteed 3 S only from the drop.
+     - high
+     - A hit in LOCK is taken as a candidate and checked by a second head check. The candidate replaces the framing after K matches while the old framing has an excess of three misses, or after the old lock is dropped. The bound from the change is stated with its arithmetic.
+     - ``dv/unit/fsync`` cases ``jump_locked`` and ``seed_locked``, ``test_reacquisition_after_a_framing_jump``, ``dv/top/top_directed8`` case ``deletion``
+   * - CF2
+     - A hit in LOCK whose decision meets a result of the locked framing (t0 - t_old = -3 mod B, one offset in two at LANES = 128 and S = 256) could be read as lost under "a check result takes precedence over a hit". With LANES = 128, S = 256 and t0 = E + 2 the next hit comes a superframe later and data start 770 beats after the change.
+     - high
+     - The hit is taken as the candidate in the same decision as a result, also a result that drops the lock, and that candidate is held into HUNT. The model and the RTL already did so. The proof states it.
+     - ``test_reacquisition_for_every_offset_of_the_old_framing`` (every residue mod B at LANES = 128 for both S, residue -3 at LANES = 8), ``dv/formal/fsync`` (a hit in LOCK is taken whatever the result)
+   * - CF3
+     - After a switch at LANES = 8 the hit comes after the close beat, so the first superframe with data runs on a word from seven or eight heads, which replaces a tracked and refined word.
+     - low
+     - Stated in the lds_foe chapter with a limit. Keeping the tracked word across a switch needs a flag to lds_foe and is not built.
+     - ``dv/unit/fsync`` case ``jump_locked`` (word within 17,300 of the true offset)
+   * - CF4
+     - The interface said the LANES = 128 bound needs nothing more, while the chapter needs a free candidate slot and a successful hunt and verify.
+     - low
+     - The interface lists the conditions with the probability of a taken slot.
+     - Text only
+   * - CF5
+     - A switch decided at candidate beat S - 1 makes the next beat a sof of the new framing. When that decision forms old beat 0, the old eof was the last valid beat, and the new head would decide the tail status of the old superframe.
+     - low
+     - No switch is made at candidate beat S - 1. The first beat after a switch is never a sof, so the tail status of an old superframe is a miss. The deadline of the bound moves to candidate beat S - 2.
+     - ``dv/formal/fsync`` (no switch at the last candidate beat), ``dv/unit/fsync`` (reference with the same rule). No case reaches that beat.
+   * - CF6
+     - The switch was stated at a count "of K", while K can change during a held candidate.
+     - low
+     - At least K.
+     - ``dv/formal/fsync`` (K free on every cycle)
+   * - CF7
+     - Reset of the candidate was not stated.
+     - low
+     - Reset clears the candidate and its count.
+     - ``dv/unit/fsync`` (every case starts from reset)
+   * - CF8
+     - A switch onto a sof would carry the hit and the sof on one beat, which lds_foe does not state.
+     - low
+     - Removed with CF5.
+     - As CF5

@@ -9,8 +9,14 @@ module lds_fsync_state
     input  logic                    result_valid,
     input  logic        [TAG_W-1:0] result_tag,
     input  logic                    result_match,
+    input  logic                    cand_result_valid,
+    input  logic        [TAG_W-1:0] cand_result_tag,
+    input  logic                    cand_result_match,
+    input  logic                    cand_clear,
+    input  logic                    cand_sf_last,
     input  logic                    hunt_hit,
     input  logic                    hunt_ready,
+    input  logic                    hunt_locked_framing,
     input  logic        [      3:0] sync_k,
     input  logic        [      3:0] sync_l,
     output sync_state_e             state,
@@ -20,42 +26,64 @@ module lds_fsync_state
     output logic                    drop,
     output logic                    gained,
     output logic                    lost,
-    output logic                    miss_event
+    output logic                    miss_event,
+    output logic                    cand_held,
+    output logic        [TAG_W-1:0] cand_epoch,
+    output logic                    cand_take,
+    output logic                    switch_take
 );
+
+  // an old lock gives way to a verified candidate only with this excess of misses
+  localparam logic [3:0] SWITCH_EXCESS = 4'd3;
 
   sync_state_e state_q;
   logic [3:0] count_q;
   logic [TAG_W-1:0] epoch_q;
+  logic cand_q;
+  logic [3:0] cand_count_q;
+  logic [TAG_W-1:0] cand_epoch_q;
+
+  sync_state_e state_result;
+  logic [3:0] count_result;
+  logic drop_result;
+  logic lost_result;
+  logic gained_result;
   logic [3:0] count_n;
   logic result_ok;
+  logic cand_ok;
+  logic cand_alive;
+  logic [3:0] cand_count_result;
+  logic cand_verified;
+  logic [3:0] cand_count_n;
+  logic cand_n;
 
   // only results of the current framing count
   assign result_ok = result_valid && (result_tag == epoch_q);
 
+  // framing result
   always_comb begin
-    state_next = state_q;
-    count_n = count_q;
-    hit_take = 1'b0;
-    drop = 1'b0;
-    gained = 1'b0;
-    lost = 1'b0;
+    state_result = state_q;
+    count_result = count_q;
+    drop_result = 1'b0;
+    lost_result = 1'b0;
+    gained_result = 1'b0;
     miss_event = 1'b0;
     case (state_q)
       SYNC_VERIFY: begin
         if (result_ok) begin
           if (result_match) begin
             if ({1'b0, count_q} + 5'd1 >= {1'b0, sync_k}) begin
-              state_next = SYNC_LOCK;
-              count_n = '0;
-              gained = 1'b1;
+              state_result  = SYNC_LOCK;
+              count_result  = '0;
+              gained_result = 1'b1;
             end else begin
-              count_n = count_q + 1'b1;
+              count_result = count_q + 1'b1;
             end
           end else begin
-            state_next = SYNC_HUNT;
-            count_n = '0;
-            drop = 1'b1;
-            miss_event = 1'b1;
+            state_result = SYNC_HUNT;
+            count_result = '0;
+            drop_result  = 1'b1;
+            miss_event   = 1'b1;
           end
         end
       end
@@ -64,29 +92,73 @@ module lds_fsync_state
           // a match takes back one miss, to keep chance matches in noise from holding the lock
           if (result_match) begin
             if (count_q != '0) begin
-              count_n = count_q - 1'b1;
+              count_result = count_q - 1'b1;
             end
           end else begin
             miss_event = 1'b1;
             if ({1'b0, count_q} + 5'd1 >= {1'b0, sync_l}) begin
-              state_next = SYNC_HUNT;
-              count_n = '0;
-              drop = 1'b1;
-              lost = 1'b1;
+              state_result = SYNC_HUNT;
+              count_result = '0;
+              drop_result  = 1'b1;
+              lost_result  = 1'b1;
             end else begin
-              count_n = count_q + 1'b1;
+              count_result = count_q + 1'b1;
             end
           end
         end
       end
       default: begin
-        if (hunt_hit && hunt_ready) begin
-          state_next = SYNC_VERIFY;
-          count_n = '0;
-          hit_take = 1'b1;
-        end
       end
     endcase
+  end
+
+  // candidate result
+  assign cand_ok = cand_q && cand_result_valid && (cand_result_tag == cand_epoch_q);
+  assign cand_alive = cand_q && !(cand_ok && !cand_result_match);
+
+  always_comb begin
+    cand_count_result = cand_count_q;
+    if (cand_ok && cand_result_match) begin
+      cand_count_result = ({1'b0, cand_count_q} + 5'd1 >= {1'b0, sync_k}) ? sync_k : cand_count_q + 1'b1;
+    end
+  end
+
+  assign cand_verified = cand_alive && !cand_clear && (cand_count_result >= sync_k);
+
+  // switch, or a hit taken as a new framing or as the candidate
+  always_comb begin
+    state_next = state_result;
+    count_n = count_result;
+    drop = drop_result;
+    lost = lost_result;
+    gained = gained_result;
+    hit_take = 1'b0;
+    cand_take = 1'b0;
+    switch_take = 1'b0;
+    cand_n = cand_alive && !cand_clear;
+    cand_count_n = cand_count_result;
+
+    // never onto a sof, which would decide the tail status of the old framing's last superframe
+    if (cand_verified && !cand_sf_last && state_q != SYNC_VERIFY &&
+        (state_result == SYNC_HUNT || count_result >= SWITCH_EXCESS)) begin
+      switch_take = 1'b1;
+      state_next = SYNC_LOCK;
+      count_n = '0;
+      drop = 1'b0;
+      lost = (state_q == SYNC_LOCK);
+      gained = 1'b1;
+      cand_n = 1'b0;
+    end else if (hunt_hit && hunt_ready && !cand_q) begin
+      if (state_q == SYNC_HUNT) begin
+        state_next = SYNC_VERIFY;
+        count_n = '0;
+        hit_take = 1'b1;
+      end else if (state_q == SYNC_LOCK && !hunt_locked_framing && !cand_clear) begin
+        cand_take = 1'b1;
+        cand_n = 1'b1;
+        cand_count_n = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,13 +169,32 @@ module lds_fsync_state
     end else if (advance) begin
       state_q <= state_next;
       count_q <= count_n;
-      if (hit_take) begin
+      if (hit_take || switch_take) begin
         epoch_q <= epoch_q + 1'b1;
       end
     end
   end
 
+  // a restart of the hunt drops the candidate in any cycle, because its pilot patterns are gone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q <= 1'b0;
+      cand_count_q <= '0;
+      cand_epoch_q <= '0;
+    end else if (advance) begin
+      cand_q <= cand_n;
+      cand_count_q <= cand_count_n;
+      if (cand_take) begin
+        cand_epoch_q <= cand_epoch_q + 1'b1;
+      end
+    end else if (cand_clear) begin
+      cand_q <= 1'b0;
+    end
+  end
+
   assign state = state_q;
   assign epoch = epoch_q;
+  assign cand_held = cand_q;
+  assign cand_epoch = cand_epoch_q;
 
 endmodule

@@ -172,11 +172,11 @@ An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VER
 Candidate framing
 -----------------
 
-While the state is LOCK the hunt keeps searching, so that a new framing of the transmitter is already verified when the old one fails. A hit in LOCK is taken as the candidate when no candidate is held and the hit does not name the locked framing. It names the locked framing when its lane is c, the S of the active bank is the S of the locked superframe, and the aligned beat formed with the decision of the hit is beat 3B + 11 of the locked framing.
+While the state is LOCK the hunt keeps searching, so that a new framing of the transmitter is already verified when the old one fails. A hit in LOCK is taken as the candidate when no candidate is held and the hit does not name the locked framing. It is taken in the same decision as a result of the framing, also when that result drops the lock, because the two update different state, and a candidate taken with a drop is held into HUNT. It names the locked framing when its lane is c, the S of the active bank is the S of the locked superframe, and the aligned beat formed with the decision of the hit is beat 3B + 11 of the locked framing.
 
-The candidate is a framing of its own. It follows the rules of the Framing and alignment section for a hit, with its first beat 3B + 12 formed with input beat t0 + 3B + 13, its own beat counter and sub-block LFSR states, and the active bank for every one of its superframes. The head of every candidate sub-block first beat is checked by a second head check with the rule and CHECK_THR of the Head check section. Its result acts when the beat formed with the input beat eight beats later is decided, the same delay as for the framing. A match adds one to the candidate count, which stops at K. A miss drops the candidate. The candidate is also dropped by a restart of the hunt.
+The candidate is a framing of its own. It follows the rules of the Framing and alignment section for a hit, with its first beat 3B + 12 formed with input beat t0 + 3B + 13, its own beat counter and sub-block LFSR states, and the active bank for every one of its superframes. The head of every candidate sub-block first beat is checked by a second head check with the rule and CHECK_THR of the Head check section. Its result acts when the beat formed with the input beat eight beats later is decided, the same delay as for the framing. A match adds one to the candidate count, which stops at K. A miss drops the candidate. The candidate is also dropped by a restart of the hunt, and reset clears it with its count.
 
-The candidate switches, that is it replaces the framing, at the first decision at which its count is K and, after the update of that decision by the result of the framing, the state is HUNT or the state is LOCK with a counter of at least 3. The new framing is in LOCK with counter 0, ``lock_gained`` pulses, and ``lock_lost`` pulses too when the state before the decision was LOCK. The beat formed with the switch is not valid, and a superframe in progress is abandoned with it as in a loss. The next formed beat is the next beat of the candidate. It carries ``fsync_foe_hit``, and the first sof of the new framing has ``first_after_lock`` set. A candidate at K that cannot switch yet stays held and checked until the condition is met or it misses. Hits are ignored while a candidate is held, also after the old lock is dropped, so the state then stays HUNT until the candidate switches or misses.
+The candidate switches, that is it replaces the framing, at the first decision at which its count is at least K, its own beat is not S - 1, and, after the update of that decision by the result of the framing, the state is HUNT or the state is LOCK with a counter of at least 3. The new framing is in LOCK with counter 0, ``lock_gained`` pulses, and ``lock_lost`` pulses too when the state before the decision was LOCK. The beat formed with the switch is not valid, and a superframe in progress is abandoned with it as in a loss. The next formed beat is the next beat of the candidate. It carries ``fsync_foe_hit`` and is never a sof, and the first sof of the new framing has ``first_after_lock`` set. A switch is not made at candidate beat S - 1, because the first valid beat after an eof decides the tail status of that superframe in lds_xpose_in, and a sof of the new framing there would give it the head of another framing. The switch then comes one decision later. A candidate at K that cannot switch yet stays held and checked until the condition is met or it misses. Hits are ignored while a candidate is held, also after the old lock is dropped, so the state then stays HUNT until the candidate switches or misses.
 
 A switch takes a hunt hit, K consecutive matches of the candidate and, unless the old lock has already been dropped, an excess of three misses of the locked framing at the same time. The last condition keeps a false candidate from replacing a true lock (see False lock).
 
@@ -193,13 +193,13 @@ The block has reacquired when a superframe leaves that is not wholly erased. The
 
 Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds and the hunt and verify of the first such superframe succeed, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
-When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 1 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E.
+When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 2 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E.
 
-An old head formed with an input beat after E uses new symbols only and matches only by chance. Its result acts with the decision of the beat formed eight input beats later, and candidate beat b is formed with input beat t0 + b + 1. By the decision of candidate beat S - 1 the old heads formed with input beats E + 1 to t0 + S - 8 have therefore acted, at least ``n = floor((S - 8) / B)`` of them. With c chance matches among them the counter is at least n - 2c, so the switch comes in time when
+An old head formed with an input beat after E uses new symbols only and matches only by chance. Its result acts with the decision of the beat formed eight input beats later, and candidate beat b is formed with input beat t0 + b + 1. By the decision of candidate beat S - 2 the old heads formed with input beats E + 1 to t0 + S - 9 have therefore acted, at least ``n = floor((S - 9) / B)`` of them. With c chance matches among them the counter is at least n - 2c, so the switch comes in time when
 
 ``n - 2c >= 3``
 
-or when the old lock has been dropped before. The first superframe with data then starts less than 3 S input beats after E. At LANES = 8, n = 7 for both S and the bound holds for up to two chance matches. At LANES = 128, n = 124 (S = 256) or 126 (S = 512), and the old lock is dropped by L long before candidate beat S - 1. Three or more chance matches among seven old heads occur with probability 8.8e-4 at the match rate measured on random QPSK data (0.0302, CHECK_THR 96) and 4.2e-3 at the approximation of the False lock section (0.0519). The switch then comes one superframe later while the candidate keeps matching, which adds S.
+or when the old lock has been dropped before. The first superframe with data then starts less than 3 S input beats after E. At LANES = 8, n = 7 for both S and the bound holds for up to two chance matches. At LANES = 128, n = 123 (S = 256) or 125 (S = 512), and the old lock is dropped by L long before candidate beat S - 2. Three or more chance matches among seven old heads occur with probability 8.8e-4 at the match rate measured on random QPSK data (0.0302, CHECK_THR 96) and 4.2e-3 at the approximation of the False lock section (0.0519). The switch then comes one superframe later while the candidate keeps matching, which adds S.
 
 Like every bound of this section, this one needs the hunt and verify of superframe t0 to succeed. It also needs the candidate slot to be free when the hit for t0 comes. A false candidate is held until its first head result, about (h0 - 3) B beats, so the slot is taken at a given beat with probability about LANES p_h (h0 - 3) B. By the approximation of the False lock section that is 2.7e-4 at LANES = 8 and 1.3e-3 at LANES = 128 (S = 256, P = 128). A lost candidate of t0 is not retried, and the first superframe with data then comes S later.
 

@@ -166,6 +166,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
         start = (u - 1) * lanes + lane
 
         # the candidate framing forms its own beat and checks its own heads
+        cand_beat = None
         if candidate is not None:
             cand_beat = candidate["next"]
             cand_s = active.s(s_max)
@@ -208,8 +209,9 @@ def run(beats, cfg, lanes, s_max, commits=()):
                 candidate["count"] = min(candidate["count"] + 1, active.sync_k)
             else:
                 candidate = None
+        # never onto a sof, which would decide the tail status of the old framing's last superframe
         if candidate is not None and candidate["count"] >= active.sync_k and before != VERIFY and (
-                state == HUNT or counter >= SWITCH_EXCESS):
+                cand_beat != active.s(s_max) - 1) and (state == HUNT or counter >= SWITCH_EXCESS):
             switch = True
             state = LOCK
             counter = 0

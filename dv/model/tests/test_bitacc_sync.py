@@ -153,7 +153,7 @@ def reacquisition(records, lanes, s, jump):
                 if record["sof"] and not record["first_after_lock"])
     old_heads = [record for record in records[:gained]
                  if record["valid"] and record["sb_first"] and record["start"] >= jump]
-    heads = (s - 8) // (s // lanes)
+    heads = (s - 9) // (s // lanes)
     chance = sum(1 for record in old_heads[:heads] if not record["sb_miss"])
     return change, data, chance, heads, records[gained]["switch"]
 
@@ -169,6 +169,29 @@ def test_reacquisition_after_a_framing_jump(lanes, s):
         limit = 3 * s if heads - 2 * chance >= 3 else 4 * s
         assert data - change < limit
     assert switches > 0
+
+
+def residue_delays(lanes, s, residues, count):
+    """Delays of the new framing for which its start beat minus the old start beat takes each residue mod B."""
+    b = s // lanes
+    first = lanes * 20 + 3
+    jump = first + 3 * lanes * s + lanes * s // 3
+    delays = []
+    for residue in residues:
+        base = next(d for d in range(0, 2 * lanes * b, lanes)
+                    if ((jump + d) // lanes - first // lanes) % b == residue % b)
+        delays += [base + lanes * b * (step * (s // b) // count) + step % lanes for step in range(count)]
+    return delays
+
+
+@pytest.mark.parametrize("lanes, s, residues, count", [(128, 256, range(2), 4), (128, 512, range(4), 3),
+                                                       (8, 256, [-3], 6), (8, 512, [-3], 6)])
+def test_reacquisition_for_every_offset_of_the_old_framing(lanes, s, residues, count):
+    # the hit of the new framing meets a result of the old one when t0 - t_old = -3 mod B
+    for index, delay in enumerate(residue_delays(lanes, s, residues, count)):
+        records, cfg, jump, _ = framing_jump(lanes, s, delay, 60 + index)
+        change, data, chance, heads, _ = reacquisition(records, lanes, s, jump)
+        assert data - change < (3 * s if heads - 2 * chance >= 3 else 4 * s)
 
 
 @pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),

@@ -460,7 +460,8 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                 cand["count"] = min(cand["count"] + 1, active["k"])
             else:
                 cand = None
-        if cand is not None and cand["count"] >= active["k"] and (state == "hunt" or count >= 3):
+        if (cand is not None and cand["count"] >= active["k"] and cand_beat != s_len(active) - 1
+                and (state == "hunt" or count >= 3)):
             if state_before == "lock":
                 events["lost"] += 1
             state, count, switch, gained = "lock", 0, True, True
@@ -680,6 +681,9 @@ ESN0_ACCEPT_QPSK = 10.43
 HEAD_MISS_SPEC = 1.23e-3
 HUNT_PASS_SPEC = 1.09e-6
 EDGE_TOLERANCE = 1500
+# the word after a switch at LANES = 8 comes from seven QPSK heads: three times the twelve-head rms of 4405 words
+# scaled by sqrt(12 / 7)
+SWITCH_TOLERANCE = 17300
 
 
 def false_hit_rate(rng):
@@ -868,6 +872,15 @@ def main():
     valid = gaps(rng_jump, raw.shape[1], 0.05)
     events, foe = write_case(outdir, "jump_locked", raw, valid, cfg)
     reacquired_within(events, cfg, -(-cut // LANES), "jump_locked", True)
+    formed, _ = run_model(raw, cfg)
+    sofs = [y for y, (rec, _, _) in enumerate(formed) if rec is not None and rec["sof"]]
+    words, _ = sof_words(raw, cfg, cfg, None)
+    word = words[sofs.index(events["data_at"] + 1)]
+    error = word - round(0.4e9 * WORD_PER_HZ)
+    print("jump_locked word of the first superframe with data %d, error %d, limit %d" % (word, error, SWITCH_TOLERANCE))
+    if abs(error) > SWITCH_TOLERANCE:
+        print("FAIL jump_locked: word after the switch outside the limit")
+        sys.exit(1)
 
     cfg0 = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x0BAD)
     cfg1 = dict(cfg0, seed=0x5EED)
