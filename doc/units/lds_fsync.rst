@@ -378,7 +378,7 @@ A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptanc
 
 The unit testbench checks the same rates on its own reference at the reset thresholds, and ``gen.py`` fails above the specification's figures. On random QPSK data at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, no candidate passed at HUNT_THR 104 out of 2,492,280, against a limit of 1.09e-6 per candidate. Of 20,000 true QPSK heads at the acceptance SNR with 1 GHz of offset, 25 missed at CHECK_THR 96, against a limit of the specification's 1.23e-3 plus 3.3 standard deviations of the count (41). The 16-QAM and 64-QAM heads, 3,000 each at their BER 1e-3 SNR, are held to the same rate and missed none. On random QPSK data the head check matches 25% of heads at CHECK_THR 64 and 2.8% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
 
-The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``. It applies the segment check and the reacquisition limit of the directed top-level test to the model's own output, with the limit strictly below 3 S. It also checks the beat at which the lock is gained, the accumulator of an acquisition at K = 15, and the reacquisition after a framing jump while locked, with the new framing swept over a superframe at LANES = 8 (S = 256 and 512) and LANES = 128 (S = 256). In that sweep the first superframe with data must start less than 3 S beats after the jump whenever at most (n - 3) / 2 of the old heads match by chance, and otherwise less than 4 S. The 128-lane directed cases are the 8-lane ones with every event position scaled to the longer superframe.
+The recovery rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_sync.py``. It applies the segment check and the reacquisition limit of the directed top-level test to the model's own output, with the limit strictly below 3 S. It also checks the beat at which the lock is gained, the accumulator of an acquisition at K = 15, and the reacquisition after a framing jump while locked, with the new framing swept over a superframe at LANES = 8 (S = 256 and 512) and LANES = 128 (S = 256). In that sweep the first superframe with data must start less than 3 S beats after the jump whenever at most (n - 3) / 2 of the old heads match by chance, and otherwise less than 4 S. It came 511 to 736 beats (S = 256) and 1024 to 1472 beats (S = 512) after the jump at LANES = 8, and 511 to 735 beats at LANES = 128. ``test_reacquisition_for_every_offset_of_the_old_framing`` repeats the check with the new framing placed so that its hit meets a result of the old framing, at every residue mod B at LANES = 128 (S = 256 and 512) and at t0 - t_old = -3 mod B at LANES = 8. The 128-lane directed cases are the 8-lane ones with every event position scaled to the longer superframe.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +443,8 @@ The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``
 - the lock of a framing never ends before L misses since the lock, except by a switch while the excess is at least 3;
 - the lock of a framing ends exactly with the miss that brings the excess to L or with a switch, and a switch out of LOCK needs an excess of at least 3 after the update;
 - a candidate is taken only in LOCK, only when none is held, and never from a hit that names the locked framing;
+- a hit in LOCK with no candidate held, outside a restart and not naming the locked framing, is taken as the candidate whatever the result of the same decision;
+- a switch is never made at the last candidate beat of a superframe;
 - the state goes from HUNT to LOCK only by a switch, never takes the unused encoding, and moves only on a beat.
 
 ``lds_fsync_chk`` asserts the first four properties and the rule for going from HUNT to LOCK in simulation, and also that a superframe starts only in LOCK, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
