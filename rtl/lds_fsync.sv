@@ -170,16 +170,10 @@ module lds_fsync
   logic [EPOCH_W-1:0] cand_epoch;
   logic cand_take;
   logic switch_take;
-  logic [LANE_W-1:0] cand_lane_q;
-  logic [BEAT_W-1:0] cand_beat_q;
-  logic [LFSR_W-1:0] cand_tracker_q;
+  logic [LANE_W-1:0] cand_lane;
+  logic cand_last;
   logic [BEAT_W-1:0] cand_beat_n;
   logic [LFSR_W-1:0] cand_tracker_n;
-  logic cand_start;
-  logic cand_last;
-  logic cand_sb_first;
-  logic [LFSR_W-1:0] cand_sb_lfsr;
-  logic [BEAT_W-1:0] cand_mask;
 
   // a hit on the superframe start of the locked framing itself is no candidate
   assign hunt_locked_framing = (hunt_lane == lane_q) && (beat_q == hit_beat - 1'b1) &&
@@ -218,43 +212,33 @@ module lds_fsync
       .switch_take        (switch_take)
   );
 
-  // candidate framing, stepped with the decisions like the framing
-  always_comb begin
-    cand_start = (cand_beat_q == '0);
-    if (regs_fsync_cfg_active.s_half) begin
-      cand_mask = BEAT_W'(B_MAX / 2 - 1);
-      cand_last = (cand_beat_q == BEAT_W'(S_MAX / 2 - 1));
-    end else begin
-      cand_mask = BEAT_W'(B_MAX - 1);
-      cand_last = (cand_beat_q == BEAT_W'(S_MAX - 1));
-    end
-    cand_sb_first = (cand_beat_q & cand_mask) == '0;
-    cand_sb_lfsr = cand_start ? regs_fsync_cfg_active.seed : cand_tracker_q;
-    cand_beat_n = cand_last ? '0 : cand_beat_q + 1'b1;
-    cand_tracker_n = cand_tracker_q;
-    if (cand_sb_first) begin
-      cand_tracker_n = regs_fsync_cfg_active.s_half ?
-          sb_jump(cand_sb_lfsr, 1'b1, regs_fsync_cfg_active.p_sel, 1) :
-          sb_jump(cand_sb_lfsr, 1'b0, regs_fsync_cfg_active.p_sel, 1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_lane_q <= '0;
-      cand_beat_q <= '0;
-      cand_tracker_q <= '0;
-    end else if (decide_q) begin
-      if (cand_take) begin
-        cand_lane_q <= hunt_lane;
-        cand_beat_q <= hit_beat;
-        cand_tracker_q <= hit_lfsr;
-      end else if (cand_held) begin
-        cand_beat_q <= cand_beat_n;
-        cand_tracker_q <= cand_tracker_n;
-      end
-    end
-  end
+  lds_fsync_cand #(
+      .TAG_W(EPOCH_W)
+  ) u_cand (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .decide      (decide_q),
+      .advance     (advance),
+      .in_data     (in_data_q),
+      .prev_data   (prev_q),
+      .cfg_s_half  (regs_fsync_cfg_active.s_half),
+      .cfg_p_sel   (regs_fsync_cfg_active.p_sel),
+      .cfg_seed    (regs_fsync_cfg_active.seed),
+      .check_thr   (regs_fsync_cfg_active.check_thr),
+      .cand_held   (cand_held),
+      .cand_take   (cand_take),
+      .cand_epoch  (cand_epoch),
+      .hit_lane    (hunt_lane),
+      .hit_beat    (hit_beat),
+      .hit_lfsr    (hit_lfsr),
+      .cand_lane   (cand_lane),
+      .cand_last   (cand_last),
+      .cand_beat_n (cand_beat_n),
+      .cand_lfsr_n (cand_tracker_n),
+      .result_valid(cand_result_valid),
+      .result_tag  (cand_result_tag),
+      .result_match(cand_result_match)
+  );
 
   // the beat formed in this cycle
   formed_t formed;
@@ -329,7 +313,7 @@ module lds_fsync
         tracker_q <= hit_lfsr;
         first_pending_q <= 1'b1;
       end else if (switch_take) begin
-        lane_q <= cand_lane_q;
+        lane_q <= cand_lane;
         beat_q <= cand_beat_n;
         sf_s_half_q <= regs_fsync_cfg_active.s_half;
         sf_p_sel_q <= regs_fsync_cfg_active.p_sel;
@@ -478,98 +462,6 @@ module lds_fsync
       .result_valid(result_valid),
       .result_tag  (result_tag),
       .result_match(result_match)
-  );
-
-  // candidate head, taken with the input beat that completes the candidate beat
-  logic cand_wait_q;
-  logic [EPOCH_W-1:0] cand_wait_tag_q;
-  logic [LFSR_W-1:0] cand_wait_lfsr_q;
-  logic [LANE_W-1:0] cand_wait_lane_q;
-  logic cand_now;
-  logic cand_complete;
-  logic [EPOCH_W-1:0] cand_complete_tag;
-  logic [LFSR_W-1:0] cand_complete_lfsr;
-  logic [LANE_W-1:0] cand_complete_lane;
-  iq_t [POLS-1:0][HEAD_PILOTS-1:0] cand_head;
-  logic cand_head_valid_q;
-  logic [EPOCH_W-1:0] cand_head_tag_q;
-  logic [LFSR_W-1:0] cand_head_lfsr_q;
-  iq_t [POLS-1:0][HEAD_PILOTS-1:0] cand_head_q;
-
-  assign cand_now = decide_q && cand_held && cand_sb_first;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_wait_q <= 1'b0;
-    end else if (decide_q) begin
-      cand_wait_q <= cand_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (decide_q) begin
-      cand_wait_tag_q  <= cand_epoch;
-      cand_wait_lfsr_q <= cand_sb_lfsr;
-      cand_wait_lane_q <= cand_lane_q;
-    end
-  end
-
-  always_comb begin
-    if (decide_q) begin
-      cand_complete = cand_now;
-      cand_complete_tag = cand_epoch;
-      cand_complete_lfsr = cand_sb_lfsr;
-      cand_complete_lane = cand_lane_q;
-    end else begin
-      cand_complete = cand_wait_q;
-      cand_complete_tag = cand_wait_tag_q;
-      cand_complete_lfsr = cand_wait_lfsr_q;
-      cand_complete_lane = cand_wait_lane_q;
-    end
-    for (int unsigned n = 0; n < HEAD_PILOTS; n++) begin
-      logic [LANE_W:0] slot;
-      slot = {1'b0, cand_complete_lane} + (LANE_W + 1)'(n);
-      if (slot[LANE_W]) begin
-        cand_head[0][n] = in_data_q.x[slot[LANE_W-1:0]];
-        cand_head[1][n] = in_data_q.y[slot[LANE_W-1:0]];
-      end else begin
-        cand_head[0][n] = prev_q.x[slot[LANE_W-1:0]];
-        cand_head[1][n] = prev_q.y[slot[LANE_W-1:0]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_head_valid_q <= 1'b0;
-    end else if (advance) begin
-      cand_head_valid_q <= cand_complete;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      cand_head_tag_q  <= cand_complete_tag;
-      cand_head_lfsr_q <= cand_complete_lfsr;
-      cand_head_q      <= cand_head;
-    end
-  end
-
-  // the candidate check steps with the input beats, so its result meets the decision eight beats later
-  lds_fsync_check #(
-      .TAG_W(EPOCH_W)
-  ) u_cand_check (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .beat_valid  (advance),
-      .head_valid  (cand_head_valid_q),
-      .head_tag    (cand_head_tag_q),
-      .head        (cand_head_q),
-      .head_lfsr   (cand_head_lfsr_q),
-      .check_thr   (regs_fsync_cfg_active.check_thr),
-      .result_valid(cand_result_valid),
-      .result_tag  (cand_result_tag),
-      .result_match(cand_result_match)
   );
 
   // head results wait for the decision of the beat eight places later

@@ -17,7 +17,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "outcome",
 UNITS = [
     ("regs", "regs", ["rtl/lds_regs.sv"]),
     ("fsync", "fsync", ["rtl/lds_fsync.sv", "rtl/lds_fsync_hunt.sv", "rtl/lds_fsync_check.sv",
-                        "rtl/lds_fsync_state.sv"]),
+                        "rtl/lds_fsync_state.sv", "rtl/lds_fsync_cand.sv"]),
     ("foe", "fsync", ["rtl/lds_foe.sv", "rtl/lds_foe_angle.sv", "rtl/lds_foe_lane.sv",
                       "rtl/lds_foe_nco.sv", "rtl/lds_foe_window.sv", "rtl/lds_foe_update.sv"]),
     ("xpose_in", "xpose_pair", ["rtl/lds_xpose_in.sv", "rtl/lds_xpose_banks.sv"]),

@@ -9,6 +9,7 @@ rtl/lib/lds_delay_line.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
 rtl/lds_fsync_state.sv
+rtl/lds_fsync_cand.sv
 rtl/lds_fsync.sv
 rtl/lds_foe_angle.sv
 rtl/lds_foe_lane.sv
