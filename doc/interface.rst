@@ -390,7 +390,7 @@ Reacquisition
 
 The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt and verify of the first superframe after that beat succeed.
 
-The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K matching heads and the old one has an excess of three misses. As for any reacquisition, the hunt and verify of the first new superframe must succeed. The candidate slot must also be free when the new framing is found, which fails with a probability of about 3e-4 at LANES = 8 and 1.3e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses both ``lock_lost`` and ``lock_gained`` and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
+The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K matching heads and the old one has an excess of three misses. As for any reacquisition, the hunt and verify of the first new superframe must succeed. The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 3e-4 at LANES = 8 and 1.3e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses both ``lock_lost`` and ``lock_gained`` and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 
 Latency
 -------
