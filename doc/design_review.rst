@@ -382,7 +382,7 @@ Counted from a transmitter change while the old framing was still locked, reacqu
      - LANES = 8, S = 512, a deletion of 589 symbols just after the head of sub-block 2 of a locked superframe. The lock is dropped 520 beats after the jump, and the first superframe with data enters 1845 beats after it, against a limit below 1536. Before the change the chapter guaranteed 3 S only from the drop.
      - high
      - A hit in LOCK is taken as a candidate and checked by a second head check. The candidate replaces the framing after K matches while the old framing has an excess of three misses, or after the old lock is dropped. The bound from the change is stated with its arithmetic.
-     - ``dv/unit/fsync`` cases ``jump_locked`` and ``seed_locked``, ``test_reacquisition_after_a_framing_jump``, ``dv/top/top_directed8`` case ``deletion``
+     - ``dv/unit/fsync`` cases ``jump_locked`` and ``seed_locked``, ``test_reacquisition_after_a_framing_jump``
    * - CF2
      - A hit in LOCK whose decision meets a result of the locked framing (t0 - t_old = -3 mod B, one offset in two at LANES = 128 and S = 256) could be read as lost under "a check result takes precedence over a hit". With LANES = 128, S = 256 and t0 = E + 2 the next hit comes a superframe later and data start 770 beats after the change.
      - high

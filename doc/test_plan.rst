@@ -43,7 +43,7 @@ Features
      - ``fsync/loss``, ``fsync/false_hit``, ``top_directed8`` (``relock``, ``relock_noise``, ``seed_foreign``, ``deletion``), ``test_bitacc_sync.py``
      - ``lock_lost``
    * - Candidate framing verified while locked, switch to it
-     - ``fsync/jump_locked`` (switch from LOCK), ``fsync/seed_locked`` (switch from HUNT after the drop), ``top_directed8/deletion``, ``test_bitacc_sync.py`` (jump swept over a superframe and over the offsets of the old framing), ``dv/formal/fsync``
+     - ``fsync/jump_locked`` (switch from LOCK), ``fsync/seed_locked`` (switch from HUNT after the drop), ``test_bitacc_sync.py`` (jump swept over a superframe and over the offsets of the old framing), ``dv/formal/fsync``
      - ``-``
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
