@@ -194,6 +194,21 @@ def test_reacquisition_for_every_offset_of_the_old_framing(lanes, s, residues, c
         assert data - change < (3 * s if heads - 2 * chance >= 3 else 4 * s)
 
 
+@pytest.mark.parametrize("seed", [0x7FFF, 0x1357, 0x2A5F])
+@pytest.mark.parametrize("s, p", [(256, 128), (512, 64), (256, 32)])
+def test_whole_sub_block_jump_matches_few_old_heads(seed, s, p):
+    # after a jump by whole sub-blocks every old head sits on a noiseless new head of another sub-block
+    states = [fsync.sub_block_state(seed, k, s, p) for k in range(LANES)]
+    for shift in range(1, LANES):
+        matches = 0
+        for k in range(LANES):
+            head = fsync.quarters(states[(k + shift) % LANES], 4)
+            turns = np.exp(0.5j * np.pi * head.T) * (1 + 1j) * 6
+            symbols = np.stack([turns.real, turns.imag], axis=-1).round().astype(np.int64)
+            matches += fsync.head_check(symbols, 0, states[k], 96)
+        assert matches <= 2
+
+
 @pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),
                                             (128, 512, 9 * 4 + 8)])
 def test_lock_is_gained_at_the_stated_beat(lanes, s, beat):
