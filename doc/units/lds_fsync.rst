@@ -199,7 +199,7 @@ An old head formed with an input beat after E uses new symbols only and matches 
 
 ``n - 2c >= 3``
 
-or when the old lock has been dropped before. The first superframe with data then starts less than 3 S input beats after E. At LANES = 8, n = 7 for both S and the bound holds for up to two chance matches. At LANES = 128, n = 123 (S = 256) or 125 (S = 512), and the old lock is dropped by L long before candidate beat S - 2. Three or more chance matches among seven old heads occur with probability 8.8e-4 at the match rate measured on random QPSK data (0.0302, CHECK_THR 96) and 4.2e-3 at the approximation of the False lock section (0.0519). The switch then comes one superframe later while the candidate keeps matching, which adds S. After a jump by whole sub-blocks the old heads fall on new heads of other sub-blocks, whose pilots are not random data. At SEED 0x7FFF, 0x1357 and 0x2A5F with S = 256 (P = 32 and 128) and S = 512 (P = 64), at most one of the eight old heads of a superframe matches them without noise (``test_whole_sub_block_jump_matches_few_old_heads``, which allows two). Other seeds were not checked.
+or when the old lock has been dropped before. The first superframe with data then starts less than 3 S input beats after E. At LANES = 8, n = 7 for both S and the bound holds for up to two chance matches. At LANES = 128, n = 123 (S = 256) or 125 (S = 512), and the old lock is dropped by L long before candidate beat S - 2. Three or more chance matches among seven old heads occur with probability 8.8e-4 at the match rate measured on random QPSK data (0.0302, CHECK_THR 96) and 4.2e-3 at the approximation of the False lock section (0.0519). The switch then comes one superframe later while the candidate keeps matching, which adds S. After a jump by whole sub-blocks the old heads fall on new heads of other sub-blocks, whose pilots are not random data. At SEED 0x7FFF, 0x1357 and 0x2A5F with S = 256 (P = 32 and 128) and S = 512 (P = 64), at most one of the eight old heads of a superframe matches them without noise (``test_whole_sub_block_jump_matches_few_old_heads``). Other seeds were not checked.
 
 Like every bound of this section, this one needs the hunt and verify of superframe t0 to succeed. It also needs the candidate slot to be free when the hit for t0 comes. A false candidate is held until its first head result, about (h0 - 3) B beats, so the slot is taken at a given beat with probability about LANES p_h (h0 - 3) B. By the approximation of the False lock section that is 2.7e-4 at LANES = 8 and 1.3e-3 at LANES = 128 (S = 256, P = 128). A lost candidate of t0 is not retried, and the first superframe with data then comes S later.
 

@@ -206,7 +206,7 @@ def test_whole_sub_block_jump_matches_few_old_heads(seed, s, p):
             turns = np.exp(0.5j * np.pi * head.T) * (1 + 1j) * 6
             symbols = np.stack([turns.real, turns.imag], axis=-1).round().astype(np.int64)
             matches += fsync.head_check(symbols, 0, states[k], 96)
-        assert matches <= 2
+        assert matches <= 1
 
 
 @pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),
