@@ -115,7 +115,8 @@ module lds_fsync
     end
   end
 
-  assign hunt_ready = hunt_age_q >= hunt_need;
+  // the hunt patterns change at the end of a restart cycle, so a pass in that cycle is stale
+  assign hunt_ready = (hunt_age_q >= hunt_need) && !hunt_restart;
   assign hunt_need = regs_fsync_cfg_active.s_half ? AGE_W'(3 * (B_MAX / 2) + FIRST_BEAT) :
       AGE_W'(3 * B_MAX + FIRST_BEAT);
 
@@ -161,28 +162,82 @@ module lds_fsync
   logic gained;
   logic lost;
   logic miss_event;
+  logic hunt_locked_framing;
+  logic cand_result_valid;
+  logic [EPOCH_W-1:0] cand_result_tag;
+  logic cand_result_match;
+  logic cand_held;
+  logic [EPOCH_W-1:0] cand_epoch;
+  logic cand_take;
+  logic switch_take;
+  logic [LANE_W-1:0] cand_lane;
+  logic cand_last;
+  logic [BEAT_W-1:0] cand_beat_n;
+  logic [LFSR_W-1:0] cand_tracker_n;
+
+  // a hit on the superframe start of the locked framing itself is no candidate
+  assign hunt_locked_framing = (hunt_lane == lane_q) && (beat_q == hit_beat - 1'b1) &&
+      (sf_s_half_q == regs_fsync_cfg_active.s_half);
 
   lds_fsync_state #(
       .TAG_W(EPOCH_W)
   ) u_state (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .advance            (decide_q),
+      .result_valid       (due_valid),
+      .result_tag         (due_tag),
+      .result_match       (due_match),
+      .cand_result_valid  (cand_result_valid),
+      .cand_result_tag    (cand_result_tag),
+      .cand_result_match  (cand_result_match),
+      .cand_clear         (hunt_restart),
+      .cand_sf_last       (cand_last),
+      .hunt_hit           (hunt_hit),
+      .hunt_ready         (hunt_ready),
+      .hunt_locked_framing(hunt_locked_framing),
+      .sync_k             (regs_fsync_cfg_active.sync_k),
+      .sync_l             (regs_fsync_cfg_active.sync_l),
+      .state              (state_q),
+      .state_next         (state_n),
+      .epoch              (epoch_q),
+      .hit_take           (hit_take),
+      .drop               (drop),
+      .gained             (gained),
+      .lost               (lost),
+      .miss_event         (miss_event),
+      .cand_held          (cand_held),
+      .cand_epoch         (cand_epoch),
+      .cand_take          (cand_take),
+      .switch_take        (switch_take)
+  );
+
+  lds_fsync_cand #(
+      .TAG_W(EPOCH_W)
+  ) u_cand (
       .clk         (clk),
       .rst_n       (rst_n),
-      .advance     (decide_q),
-      .result_valid(due_valid),
-      .result_tag  (due_tag),
-      .result_match(due_match),
-      .hunt_hit    (hunt_hit),
-      .hunt_ready  (hunt_ready),
-      .sync_k      (regs_fsync_cfg_active.sync_k),
-      .sync_l      (regs_fsync_cfg_active.sync_l),
-      .state       (state_q),
-      .state_next  (state_n),
-      .epoch       (epoch_q),
-      .hit_take    (hit_take),
-      .drop        (drop),
-      .gained      (gained),
-      .lost        (lost),
-      .miss_event  (miss_event)
+      .decide      (decide_q),
+      .advance     (advance),
+      .in_data     (in_data_q),
+      .prev_data   (prev_q),
+      .cfg_s_half  (regs_fsync_cfg_active.s_half),
+      .cfg_p_sel   (regs_fsync_cfg_active.p_sel),
+      .cfg_seed    (regs_fsync_cfg_active.seed),
+      .check_thr   (regs_fsync_cfg_active.check_thr),
+      .cand_held   (cand_held),
+      .cand_take   (cand_take),
+      .cand_epoch  (cand_epoch),
+      .hit_lane    (hunt_lane),
+      .hit_beat    (hit_beat),
+      .hit_lfsr    (hit_lfsr),
+      .cand_lane   (cand_lane),
+      .cand_last   (cand_last),
+      .cand_beat_n (cand_beat_n),
+      .cand_lfsr_n (cand_tracker_n),
+      .result_valid(cand_result_valid),
+      .result_tag  (cand_result_tag),
+      .result_match(cand_result_match)
   );
 
   // the beat formed in this cycle
@@ -204,9 +259,9 @@ module lds_fsync
 
   always_comb begin
     formed = '0;
-    formed.valid = (state_q != SYNC_HUNT) && (state_n != SYNC_HUNT);
+    formed.valid = (state_q != SYNC_HUNT) && (state_n != SYNC_HUNT) && !switch_take;
     formed.beat = beat_q;
-    formed.epoch = hit_take ? epoch_q + 1'b1 : epoch_q;
+    formed.epoch = (hit_take || switch_take) ? epoch_q + 1'b1 : epoch_q;
 
     start_beat = (beat_q == '0);
     if (state_n == SYNC_LOCK) begin
@@ -234,7 +289,7 @@ module lds_fsync
     formed.sb_first = formed.valid && sb_first;
     formed.sb_lfsr = sb_lfsr;
     formed.hit = formed.valid && first_pending_q;
-    formed.abandon = drop && in_progress_q;
+    formed.abandon = (drop || switch_take) && in_progress_q;
     formed.locked = (state_n == SYNC_LOCK);
   end
 
@@ -256,6 +311,13 @@ module lds_fsync
         sf_s_half_q <= regs_fsync_cfg_active.s_half;
         sf_p_sel_q <= regs_fsync_cfg_active.p_sel;
         tracker_q <= hit_lfsr;
+        first_pending_q <= 1'b1;
+      end else if (switch_take) begin
+        lane_q <= cand_lane;
+        beat_q <= cand_beat_n;
+        sf_s_half_q <= regs_fsync_cfg_active.s_half;
+        sf_p_sel_q <= regs_fsync_cfg_active.p_sel;
+        tracker_q <= cand_tracker_n;
         first_pending_q <= 1'b1;
       end else if (formed.valid) begin
         beat_q <= last_beat ? '0 : beat_q + 1'b1;
@@ -282,7 +344,7 @@ module lds_fsync
 
       if (sof) begin
         in_progress_q <= 1'b1;
-      end else if (formed.eof || drop) begin
+      end else if (formed.eof || drop || switch_take) begin
         in_progress_q <= 1'b0;
       end
 

@@ -142,26 +142,71 @@ def framing_jump(lanes, s, delay, seed):
     return fsync.run(to_beats(symbols, lanes), cfg, lanes, 512), cfg, jump, jump + delay
 
 
-def reacquisition(records, lanes, jump):
-    """Beats of the drop, of the first superframe with data, and the chance matches of the old framing."""
-    drop = next(record["u"] for record in records if record["u"] > jump // lanes and record["state"] == fsync.HUNT)
-    chance = sum(1 for record in records
-                 if record["valid"] and record["sb_first"] and not record["sb_miss"]
-                 and jump <= record["start"] and record["u"] < drop)
-    data = next(record["start"] // lanes for record in records
-                if record["sof"] and not record["first_after_lock"] and record["u"] > drop)
-    return drop, data, chance
+def reacquisition(records, lanes, s, jump):
+    """Input beats of the change and of the first superframe with data, and the chance matches among the old heads
+    that have acted by the last beat at which a switch still lets the next superframe start locked."""
+    change = -(-jump // lanes)
+    gained = next(index for index, record in enumerate(records)
+                  if record["u"] > change and (record["switch"] or (record["state"] == fsync.LOCK
+                                                                   and records[index - 1]["state"] == fsync.VERIFY)))
+    data = next(record["start"] // lanes for record in records[gained:]
+                if record["sof"] and not record["first_after_lock"])
+    old_heads = [record for record in records[:gained]
+                 if record["valid"] and record["sb_first"] and record["start"] >= jump]
+    heads = (s - 9) // (s // lanes)
+    chance = sum(1 for record in old_heads[:heads] if not record["sb_miss"])
+    return change, data, chance, heads, records[gained]["switch"]
 
 
 @pytest.mark.parametrize("lanes, s", [(8, 256), (8, 512), (128, 256)])
 def test_reacquisition_after_a_framing_jump(lanes, s):
-    b = s // lanes
+    switches = 0
     for step in range(8):
         delay = step * lanes * s // 8 + (step * 37) % lanes
         records, cfg, jump, _ = framing_jump(lanes, s, delay, 40 + step)
-        drop, data, chance = reacquisition(records, lanes, jump)
-        assert data - max(jump // lanes, drop) < 3 * s
-        assert data - jump // lanes < 3 * s + (cfg.sync_l - 3 + 2 * chance) * b
+        change, data, chance, heads, switch = reacquisition(records, lanes, s, jump)
+        switches += switch
+        limit = 3 * s if heads - 2 * chance >= 3 else 4 * s
+        assert data - change < limit
+    assert switches > 0
+
+
+def residue_delays(lanes, s, residues, count):
+    """Delays of the new framing for which its start beat minus the old start beat takes each residue mod B."""
+    b = s // lanes
+    first = lanes * 20 + 3
+    jump = first + 3 * lanes * s + lanes * s // 3
+    delays = []
+    for residue in residues:
+        base = next(d for d in range(0, 2 * lanes * b, lanes)
+                    if ((jump + d) // lanes - first // lanes) % b == residue % b)
+        delays += [base + lanes * b * (step * (s // b) // count) + step % lanes for step in range(count)]
+    return delays
+
+
+@pytest.mark.parametrize("lanes, s, residues, count", [(128, 256, range(2), 4), (128, 512, range(4), 3),
+                                                       (8, 256, [-3], 6), (8, 512, [-3], 6)])
+def test_reacquisition_for_every_offset_of_the_old_framing(lanes, s, residues, count):
+    # the hit of the new framing meets a result of the old one when t0 - t_old = -3 mod B
+    for index, delay in enumerate(residue_delays(lanes, s, residues, count)):
+        records, cfg, jump, _ = framing_jump(lanes, s, delay, 60 + index)
+        change, data, chance, heads, _ = reacquisition(records, lanes, s, jump)
+        assert data - change < (3 * s if heads - 2 * chance >= 3 else 4 * s)
+
+
+@pytest.mark.parametrize("seed", [0x7FFF, 0x1357, 0x2A5F])
+@pytest.mark.parametrize("s, p", [(256, 128), (512, 64), (256, 32)])
+def test_whole_sub_block_jump_matches_few_old_heads(seed, s, p):
+    # after a jump by whole sub-blocks every old head sits on a noiseless new head of another sub-block
+    states = [fsync.sub_block_state(seed, k, s, p) for k in range(LANES)]
+    for shift in range(1, LANES):
+        matches = 0
+        for k in range(LANES):
+            head = fsync.quarters(states[(k + shift) % LANES], 4)
+            turns = np.exp(0.5j * np.pi * head.T) * (1 + 1j) * 6
+            symbols = np.stack([turns.real, turns.imag], axis=-1).round().astype(np.int64)
+            matches += fsync.head_check(symbols, 0, states[k], 96)
+        assert matches <= 1
 
 
 @pytest.mark.parametrize("lanes, s, beat", [(8, 256, 7 * 32 + 8), (8, 512, 7 * 64 + 8), (128, 256, 12 * 2 + 8),
