@@ -62,7 +62,7 @@ which is positive when bit 0 is the more likely value. The LLR is
 
 with the scale mantissa k and shift sh of the polarization for the superframe, given below. Pilot slots and erased slots (``erase[pol][i]`` set) carry six zero LLRs. ``m_axis_tuser`` carries the pilot flag and the erasure flag of the slot as they arrive, except in the first superframe after a lock.
 
-A superframe whose header has ``first_after_lock`` is blanked at the output stage. Every slot of it leaves with its erasure flag set for both polarizations and six zero LLRs, pilots included, while the pilot flags are unchanged. The blanking acts behind everything else in the block. lds_skew has already filtered and adapted on the superframe with the flags from lds_xpose_out, this unit takes its noise estimate from it, and the monitor increments below count it as any other superframe.
+A superframe whose header has ``first_after_lock`` is blanked at the output stage. The flag is the one of the input transposer's tag, which moves it past a dropped superframe. Every slot of it leaves with its erasure flag set for both polarizations and six zero LLRs, pilots included, while the pilot flags are unchanged. The blanking acts behind everything else in the block. lds_skew has already filtered and adapted on the superframe with the flags from lds_xpose_out, this unit takes its noise estimate from it, and the monitor increments below count it as any other superframe.
 
 The RTL forms D_j as ``4 p 2^g (z - q 2^g)``, where 2p is the nearest level with bit value 0 minus the nearest level with bit value 1, and 2q is their sum, both in grid units. This is the same integer, so the rounding acts on the exact product.
 

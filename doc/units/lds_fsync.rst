@@ -339,7 +339,58 @@ The product form is measured directly where false locks are frequent enough to c
 
 Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
 
-A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR, so about 0.5% of true hits fail verify and the hunt takes the next superframe, and 2.5e-3 of QPSK sub-blocks are erased by a head check. The higher formats carry their pilots at far higher SNR.
+A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment, so about 0.5% of true hits fail verify and the hunt takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR three times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. The offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Channel
+     - CHECK_THR 80
+     - CHECK_THR 88
+     - CHECK_THR 96
+   * - 9.8 dB
+     - AWGN
+     - 8.0e-5
+     - 5.5e-4
+     - 4.3e-3
+   * - 9.8 dB
+     - AWGN, 1 GHz
+     - 1.1e-4
+     - 6.7e-4
+     - 3.9e-3
+   * - 9.8 dB
+     - imbalance of the acceptance cases
+     - 1.1e-4
+     - 7.3e-4
+     - 5.6e-3
+   * - 9.8 dB
+     - skew 0.1T
+     - 2.1e-4
+     - 1.3e-3
+     - 7.9e-3
+   * - 9.8 dB
+     - impairment set, 300 MHz
+     - 2.5e-4
+     - 1.5e-3
+     - 9.1e-3
+   * - 10.43 dB
+     - AWGN
+     - 1.0e-5
+     - 1.8e-4
+     - 1.6e-3
+   * - 10.43 dB
+     - AWGN, 1 GHz
+     - 2.0e-5
+     - 1.1e-4
+     - 1.3e-3
+   * - 10.43 dB
+     - impairment set, 300 MHz
+     - 6.0e-5
+     - 4.9e-4
+     - 3.9e-3
+
+The CHECK_THR of a locked framing is not lowered to meet these rates, because a lower threshold also raises the chance match of a head after a symbol shift (the random-data column of the table above), which leaves more shifted sub-blocks unerased and delays the drop of a lost lock. A missed head costs no erasure instead when the pilots of its own lane confirm the sub-block (interface chapter). The miss still counts in LOCK.
 
 The unit testbench checks the same rates on its own reference at the reset thresholds, and ``gen.py`` fails above the specification's figures. On random QPSK data at the QPSK BER 1e-3 SNR (9.8 dB Es/N0) with 0.7 GHz of offset, S = 256 and P = 128, no candidate passed at HUNT_THR 104 out of 2,492,280, against a limit of 1.09e-6 per candidate. Of 20,000 true QPSK heads at the acceptance SNR with 1 GHz of offset, 25 missed at CHECK_THR 96, against a limit of the specification's 1.23e-3 plus 3.3 standard deviations of the count (41). The 16-QAM and 64-QAM heads, 3,000 each at their BER 1e-3 SNR, are held to the same rate and missed none. On random QPSK data the head check matches 25% of heads at CHECK_THR 64 and 2.8% at 96. The ``false_hit`` case runs at HUNT_THR 64, CHECK_THR 64 and K = 3 and shows a false lock and its loss.
 

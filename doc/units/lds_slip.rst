@@ -174,7 +174,30 @@ Noise alone therefore erases more in QPSK than the segment rule would. A turned 
      - 0.2 %
      - 0.2 %
 
-These erasures are not data errors, and the FEC sees them as erased slots. At the QPSK acceptance SNR, noise alone must not erase more than 2 % of the segments at S = 512 and P = 64, counted by ``top_directed8/qpsk_erasure`` from the second output superframe to the one before the last. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
+These erasures are not data errors, and the FEC sees them as erased slots. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
+
+In QPSK at S = 512 and P = 64 with the impairment set, the erasures caused by noise through the head checks and the pilot rules together must not exceed 2 % of the segments at the QPSK acceptance SNR (10.43 dB Es/N0). ``top_directed8/qpsk_erasure`` runs at 9.8 dB, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the acceptance SNR, at LANES = 8 with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 2 % (28 segments). The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). At 9.8 dB the mean exceeds 2 %, mostly through the pilot rules, so the case holds the limit for its own seeds and not for every draw.
+
+.. list-table:: Erased segments in QPSK with the impairment set, S = 512, P = 64, LANES = 8
+   :header-rows: 1
+
+   * - Es/N0
+     - Head checks missed
+     - Erased by head checks alone
+     - Erased by pilot rules alone
+     - Erased in total
+   * - 9.8 dB
+     - 19 of 2,360
+     - 0.20 %
+     - 2.22 %
+     - 2.49 %
+   * - 10.43 dB
+     - 8 of 2,360
+     - 0.08 %
+     - 1.20 %
+     - 1.30 %
+
+Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.78 % at 9.8 dB and 1.89 % at 10.43 dB, of which 1.50 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot)
    :header-rows: 1

@@ -135,6 +135,8 @@ Tag
 
 Each buffer holds the ``sf_tag_t`` of its superframe. ``hdr`` is taken from ``foe_xin_hdr`` at the sof beat, and ``sb_miss[k]`` and ``sb_lfsr[k]`` from the first beat of sub-block k (``sb_first``). The tag is copied to ``xin_pll_tag`` in the cycle ``ctl.first`` appears and held until the next ``ctl.first``.
 
+A dropped sof beat whose header has ``first_after_lock`` sets a carry flag, and the next accepted sof beat takes ``hdr.first_after_lock`` as its own flag OR the carry flag, which it then clears. Reset clears the carry flag. An abandon leaves it as it is, because an abandon only follows a loss of lock, and the next lock sets ``first_after_lock`` itself. So the first superframe that reaches the lanes after a lock always carries the flag, also when the superframe that lds_fsync flagged was dropped, and lds_pll and lds_demap need no knowledge of drops.
+
 Tail status
 -----------
 

@@ -48,12 +48,12 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES.
 
-Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``sb_miss``). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, and a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane. It lives in flops. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``sb_miss``). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, and a clean bit for every lane. It lives in flops. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. The clean bit of a lane is set by a write of segment 0 and cleared by any write that carries an erase bit of that lane in either polarization, or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents.
 
 Tail status
 -----------
@@ -122,8 +122,8 @@ Flags
 
 The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the tag's configuration. The erasure flag of polarization pol is set when any of these holds:
 
-- ``sb_miss[k]`` of the tag;
-- k < LANES - 1 and ``sb_miss[k + 1]``;
+- ``sb_miss[k]`` of the tag and lane k is not confirmed;
+- k < LANES - 1, ``sb_miss[k + 1]`` and lane k + 1 is not confirmed;
 - k = LANES - 1 and the popped tail status is a miss;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
@@ -131,3 +131,5 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
 
 A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover a slip within two symbols after its opening pilot when its closing pilot fails too, because the turn then changes one segment later, nor the head pilots of the next sub-block, which reach the last three symbols of a sub-block. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+
+Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.
