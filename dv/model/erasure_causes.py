@@ -63,16 +63,15 @@ class Recorder:
 
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len):
         miss = np.asarray(sb_miss, dtype=bool)
-        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len)
+        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len,
+                               head=xpose_out.head_erase(miss, next_miss, erase, s, p_len))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len)
 
 
 def causes(frame):
     """Per segment (POLS, LANES, N) flags of each cause, judged by the opening slot as the testbench does."""
     segments = frame["s"] // frame["p"]
-    miss = frame["miss"]
-    head = miss | np.concatenate([miss[1:], [frame["next_miss"]]])
-    return dict(head=np.broadcast_to(head[None, :, None], frame["segment"].shape),
+    return dict(head=np.broadcast_to(frame["head"][None, :, None], frame["segment"].shape),
                 segment=frame["segment"],
                 tail=np.arange(segments) >= frame["cut"][..., None],
                 edge=xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]])
@@ -85,7 +84,11 @@ def main(argv=None):
     parser.add_argument("--superframes", type=int)
     parser.add_argument("--seed", type=int, help="data seed; the noise and phase seeds follow it")
     parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--always-erase", action="store_true",
+                        help="a missed head erases whatever the pilots of its lane show")
     args = parser.parse_args(argv)
+    if args.always_erase:
+        xpose_out.CONFIRM_MIN_SEGMENTS = directed.S_MAX + 1
 
     case, events = directed.load(args.case, args.lanes)
     if args.snr is not None:

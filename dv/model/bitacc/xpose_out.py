@@ -18,6 +18,18 @@ def turn_edges(turn, s, p_len):
     return edge
 
 
+CONFIRM_MIN_SEGMENTS = 8
+
+
+def head_erase(sb_miss, next_miss, erase, s, p_len):
+    """Sub-blocks (LANES,) erased by the head checks. A missed head is forgiven when every pilot of its own lane
+    passes with one turn in both polarizations, which lds_slip shows by erasing no segment of that lane."""
+    miss = np.asarray(sb_miss, dtype=bool)
+    confirmed = ~np.asarray(erase, dtype=bool).any(axis=(0, 2)) & (s // p_len >= CONFIRM_MIN_SEGMENTS)
+    miss = miss & ~confirmed
+    return miss | np.concatenate([miss[1:], [bool(next_miss)]])
+
+
 def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
@@ -27,9 +39,8 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
     slot_turn = turn[:, :, segment]
     value, _ = quarter_turn(p, q, slot_turn)
 
-    miss = np.asarray(sb_miss, dtype=bool)
-    miss_next = np.concatenate([miss[1:], [bool(next_miss)]])
-    slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None] | turn_edges(turn, s, p_len)
+    head = head_erase(sb_miss, next_miss, erase, s, p_len)
+    slot_erase = erase[:, :, segment] | head[None, :, None] | turn_edges(turn, s, p_len)
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)
