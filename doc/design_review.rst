@@ -363,3 +363,48 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
      - high
      - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed (the lds_pll chapter).
      - ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``second_after_lock_from_zero``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)
+
+Head-miss confirmation and the carried lock flag
+------------------------------------------------
+
+The in-lock head check missed far more true QPSK heads under the impairment set than the fsync chapter stated, and the first superframe after a lock could be dropped with its flag. The rules that replace them were read by a reviewer who had only the requirements and the specification and who worked concrete cases through them. HM1 to HM4 are that reviewer's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HM0
+     - QPSK at 9.8 dB with the impairment set, S = 512, P = 64: the head check at CHECK_THR 96 misses 9.1e-3 of true heads (skew 0.1T is the largest part), and each miss erases two sub-blocks, so ``top_directed8/qpsk_erasure`` erased 4.26 % of its segments against 2 %.
+     - medium
+     - A missed head erases nothing when N is at least 8 and every pilot of its own lane passes with one turn in both polarizations. The miss still counts in LOCK. Lowering CHECK_THR in lock was rejected because it raises the chance match of a shifted head.
+     - ``top_directed8/qpsk_erasure``, ``dv/unit/xpose_pair`` cases ``drop_first`` and ``random``, ``test_missed_head_confirmed_by_the_pilots_of_its_lane``
+   * - HM5
+     - The superframe that carries ``first_after_lock`` is dropped at the input transposer (a commit of S or M made while unlocked), so the next superframe is neither blanked nor started from zero.
+     - medium
+     - lds_xpose_in moves the flag from a dropped superframe to the next one it accepts.
+     - ``dv/unit/xpose_pair`` case ``drop_first``, ``test_dropped_first_superframe_hands_its_flag_on``
+   * - HM1
+     - LANES = 8, M committed while unlocked: the first superframe after the lock is dropped, and with the carried flag the one after it is blanked, so data comes 3 S or more after the return of the signal.
+     - medium
+     - The first superframe after a lock skips the two commit rows of lds_xpose_in when it starts at least S_MAX cycles after the last written superframe. A drop that still happens costs one superframe, as the interface states.
+     - ``dv/unit/xpose_pair`` case ``drop_first`` (a new M and a halved S taken at once, twice), ``make test`` of ``top_modes8``. No top-level case commits M while unlocked after a long loss.
+   * - HM2
+     - The slip chapter set the 2 % limit at 10.43 dB, and the only check runs at 9.8 dB, where the model's mean is 2.49 %.
+     - medium
+     - The chapter states the limit as the case measures it (its SNR, seeds and window) and gives the model's means at both SNRs. At 9.8 dB the case passes on its own seeds and not on every draw.
+     - ``top_directed8/qpsk_erasure``. No test measures the mean at 10.43 dB, which is a model figure of the slip chapter.
+   * - HM3
+     - A deletion inside the head keeps the head decision, so the in-body pilots alone confirm the shifted sub-block, with a chance of 4^-2(N-1) (3.7e-9 at N = 8) rather than 1.5e-10.
+     - low
+     - The interface gives the worse chance and words the residual for a sub-block whose in-body pilots all lie after a shift.
+     - None. The chance is computed, not measured.
+   * - HM4
+     - The clean bit had no rule for a write of segment 0 that carries an erase bit.
+     - low
+     - The bit is set only by a segment-0 write without an erase bit.
+     - ``dv/unit/xpose_pair`` (random erase bits in every segment, segment 0 included)

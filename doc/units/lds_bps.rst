@@ -204,7 +204,7 @@ The window control, the RAM addresses, the bank commands and the configuration p
 Configuration changes
 ---------------------
 
-B, the range and the format may change at any superframe start, also when the superframes follow back to back, because each bank and each pipeline stage carries the configuration of its own symbols. M must not change while symbols are in flight. A superframe with a new M is dropped by the input transposer, so the lanes are idle for at least S_MAX/2 cycles before the first superframe with the new M enters. The design needs 35 idle cycles, and a checker asserts that every first symbol whose M differs from the previous superframe's follows at least S_MAX/2 cycles without an input symbol.
+B, the range and the format may change at any superframe start, also when the superframes follow back to back, because each bank and each pipeline stage carries the configuration of its own symbols. M must not change while symbols are in flight. A superframe with a new M is dropped by the input transposer, unless it is the first superframe after a lock and follows the last written superframe by at least S_MAX cycles. Either way the lanes are idle for at least S_MAX/2 cycles before the first superframe with the new M enters. The design needs 35 idle cycles, and a checker asserts that every first symbol whose M differs from the previous superframe's follows at least S_MAX/2 cycles without an input symbol.
 
 Checks
 ------

@@ -339,7 +339,7 @@ The product form is measured directly where false locks are frequent enough to c
 
 Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
 
-A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment, so about 0.5% of true hits fail verify and the hunt takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR three times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. The offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
+A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment, so about 0.5% of true hits fail verify and the hunt takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR about 2.3 times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. At CHECK_THR 96 the offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
 
 .. list-table::
    :header-rows: 1

@@ -176,7 +176,7 @@ Noise alone therefore erases more in QPSK than the segment rule would. A turned 
 
 These erasures are not data errors, and the FEC sees them as erased slots. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
 
-In QPSK at S = 512 and P = 64 with the impairment set, the erasures caused by noise through the head checks and the pilot rules together must not exceed 2 % of the segments at the QPSK acceptance SNR (10.43 dB Es/N0). ``top_directed8/qpsk_erasure`` runs at 9.8 dB, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the acceptance SNR, at LANES = 8 with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 2 % (28 segments). The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). At 9.8 dB the mean exceeds 2 %, mostly through the pilot rules, so the case holds the limit for its own seeds and not for every draw.
+The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one window varies widely from draw to draw because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
 
 .. list-table:: Erased segments in QPSK with the impairment set, S = 512, P = 64, LANES = 8
    :header-rows: 1

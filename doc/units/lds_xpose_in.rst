@@ -114,6 +114,8 @@ Writing starts only at a sof beat. A sof beat in cycle t is accepted unless one 
 
 The reference for the first two rows is the previous sof beat whether it was accepted, dropped or abandoned, so a commit drops one superframe (two when S halves) and not every later one. The first sof after reset has no predecessor and is accepted.
 
+A sof beat whose header has ``first_after_lock`` is exempt from the first two rows when no superframe was completely written since reset, or when at least S_MAX cycles have passed since the cycle after the eof beat of the last completely written one. That is the free-buffer condition of the third row, and the lanes have then read no symbol for at least S_MAX/2 cycles when the new superframe reaches them, so a new S or M cannot meet anything of the previous superframe. An exempt sof beat is still the reference of the first two rows for the next one, and it never makes the second row drop its successor. A commit of S or M made while unlocked therefore costs no superframe once the lock has been lost for that long.
+
 The third row is the condition for a free buffer. At full rate a halving commit drops exactly two superframes of S_MAX/2, and the third superframe starts exactly S_MAX cycles after the cycle following the last long eof, so the row then drops nothing extra. It only drops when superframes after the commit were abandoned early, and it keeps the lanes and the output transposer from overlapping in that case. Without a halving, a buffer is always free at a sof because the lanes read every buffer on the fixed schedule.
 
 ``xin_pll_accept`` is high in the cycle of an accepted sof beat, and ``xin_mon_stat.sf_dropped`` in the cycle of a dropped one. Beats of a dropped superframe are ignored.
@@ -135,7 +137,7 @@ Tag
 
 Each buffer holds the ``sf_tag_t`` of its superframe. ``hdr`` is taken from ``foe_xin_hdr`` at the sof beat, and ``sb_miss[k]`` and ``sb_lfsr[k]`` from the first beat of sub-block k (``sb_first``). The tag is copied to ``xin_pll_tag`` in the cycle ``ctl.first`` appears and held until the next ``ctl.first``.
 
-A dropped sof beat whose header has ``first_after_lock`` sets a carry flag, and the next accepted sof beat takes ``hdr.first_after_lock`` as its own flag OR the carry flag, which it then clears. Reset clears the carry flag. An abandon leaves it as it is, because an abandon only follows a loss of lock, and the next lock sets ``first_after_lock`` itself. So the first superframe that reaches the lanes after a lock always carries the flag, also when the superframe that lds_fsync flagged was dropped, and lds_pll and lds_demap need no knowledge of drops.
+A dropped sof beat whose header has ``first_after_lock`` sets a carry flag, and the next accepted sof beat takes ``hdr.first_after_lock`` as its own flag OR the carry flag, which it then clears. Reset clears the carry flag. An abandon leaves it as it is, because the framing that follows an abandon flags its own first superframe. So the first superframe that reaches the lanes after a lock always carries the flag, also when the superframe that lds_fsync flagged was dropped, and lds_pll and lds_demap need no knowledge of drops.
 
 Tail status
 -----------
