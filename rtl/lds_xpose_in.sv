@@ -46,6 +46,7 @@ module lds_xpose_in
   logic changed;
   logic halved;
   logic no_buffer;
+  logic exempt;
   logic accept;
   logic next_buf;
   logic write_beat;
@@ -67,6 +68,8 @@ module lds_xpose_in
   logic done_s_half_q;
   logic [SINCE_W-1:0] since_done_q;
   logic [BUFS-1:0] full_q;
+  logic lock_carry_q;
+  sf_hdr_t accept_hdr;
   sf_tag_t tag_q[BUFS];
 
   // write pipeline
@@ -112,10 +115,13 @@ module lds_xpose_in
 
   assign changed = ref_seen_q &&
       (foe_xin_hdr.cfg.s_half != ref_s_half_q || foe_xin_hdr.cfg.bps_m != ref_m_q);
-  assign halved = changed && foe_xin_hdr.cfg.s_half && !ref_s_half_q;
+  assign halved = changed && foe_xin_hdr.cfg.s_half && !ref_s_half_q && !exempt;
   assign no_buffer = done_seen_q && foe_xin_hdr.cfg.s_half && !done_s_half_q &&
       (since_done_q < SINCE_W'(S_MAX));
-  assign accept = sof_in && !changed && !ref_halved_q && !no_buffer;
+  assign accept = sof_in && ((!changed && !ref_halved_q) || exempt) && !no_buffer;
+
+  // the first superframe of a lock, long enough after the last written one, skips the commit rows
+  assign exempt = foe_xin_hdr.first_after_lock && !(done_seen_q && (since_done_q < SINCE_W'(S_MAX)));
 
   assign next_buf = release_buf ? fill_buf_q : next_buf_q;
 
@@ -159,6 +165,20 @@ module lds_xpose_in
       ref_m_q <= foe_xin_hdr.cfg.bps_m;
       ref_halved_q <= halved;
     end
+  end
+
+  // first superframe after a lock, handed on past a drop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_carry_q <= 1'b0;
+    end else if (sof_in && (accept || foe_xin_hdr.first_after_lock)) begin
+      lock_carry_q <= !accept;
+    end
+  end
+
+  always_comb begin
+    accept_hdr = foe_xin_hdr;
+    accept_hdr.first_after_lock = foe_xin_hdr.first_after_lock || lock_carry_q;
   end
 
   // distance from the last completed superframe
@@ -227,7 +247,7 @@ module lds_xpose_in
 
     always_ff @(posedge clk) begin
       if (hdr_en) begin
-        tag_q[buf_index].hdr <= foe_xin_hdr;
+        tag_q[buf_index].hdr <= accept_hdr;
       end
       if (sb_en) begin
         tag_q[buf_index].sb_miss[write_sub_block] <= foe_xin_nat.sb_miss;

@@ -20,6 +20,8 @@ module lds_xpose_out
   localparam int unsigned ADDR_W = $clog2(S_MAX);
   localparam int unsigned BUFS = 2;
   localparam int unsigned CUT_W = SEG_W + 1;
+  // With fewer segments the pilots of a shifted QPSK sub-block pass with one turn too often to overrule a head.
+  localparam int unsigned CONFIRM_SEGMENTS = 8;
   localparam int unsigned TAIL_PTR_W = $clog2(TAIL_DEPTH);
   localparam int unsigned TAIL_COUNT_W = $clog2(TAIL_DEPTH + 1);
 
@@ -54,6 +56,16 @@ module lds_xpose_out
 
   function automatic logic [BEAT_W-1:0] last_beat(input logic s_half);
     return s_half ? BEAT_W'(S_MAX / 2 - 1) : BEAT_W'(S_MAX - 1);
+  endfunction
+
+  function automatic logic [SEG_W:0] segment_count(input logic s_half, input p_sel_e p_sel);
+    logic [SYM_W:0] length;
+    length = s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
+    case (p_sel)
+      PSEL_64:  return (SEG_W + 1)'(length >> 6);
+      PSEL_128: return (SEG_W + 1)'(length >> 7);
+      default:  return (SEG_W + 1)'(length >> 5);
+    endcase
   endfunction
 
   function automatic logic signed [PQ_W-1:0] negate(input logic signed [PQ_W-1:0] value);
@@ -92,6 +104,7 @@ module lds_xpose_out
   row_t write_rotated;
   held_tag_t held_q[BUFS];
   side_row_t side_q[BUFS][LANES];
+  logic [LANES-1:0] clean_q[BUFS];
 
   // tail status fifo
   logic [TAIL_DEPTH-1:0] tail_miss_q;
@@ -134,6 +147,7 @@ module lds_xpose_out
   logic [POLS-1:0][SEG_MAX-1:0] lead_edge_o2;
   logic [POLS-1:0][SEG_MAX-1:0] trail_edge_o2;
   logic [SYM_W-1:0] period_last_o2;
+  logic [LANES-1:0] head_erase_o1;
   logic sb_erase_o2;
   p_sel_e p_sel_o2;
   row_t rd_row_o3;
@@ -173,8 +187,13 @@ module lds_xpose_out
     logic tag_en;
     logic side_en;
 
-    assign tag_en  = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
+    logic [SEG_W:0] segments;
+
+    assign tag_en = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
     assign side_en = slip_xout_side.valid && (write_buf == 1'(buf_index));
+    assign segments = segment_count(
+        held_q[buf_index].hdr.cfg.s_half, held_q[buf_index].hdr.cfg.p_sel
+    );
 
     always_ff @(posedge clk) begin
       if (tag_en) begin
@@ -190,6 +209,21 @@ module lds_xpose_out
               side_q[buf_index][lane].cut[pol] <= slip_xout_side.cut[pol][lane];
             end
           end
+        end
+      end
+    end
+
+    // lanes whose pilots all passed with one turn
+    always_ff @(posedge clk) begin
+      if (side_en) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          logic dirty;
+          dirty = 1'b0;
+          for (int unsigned pol = 0; pol < POLS; pol++) begin
+            dirty |= slip_xout_side.erase[pol][lane] ||
+                (slip_xout_side.last && slip_xout_side.cut[pol][lane] < segments);
+          end
+          clean_q[buf_index][lane] <= (slip_xout_side.seg == '0 || clean_q[buf_index][lane]) && !dirty;
         end
       end
     end
@@ -335,15 +369,25 @@ module lds_xpose_out
     end
   end
 
+  // a missed head is forgiven where the pilots of its lane confirm the sub-block
+  always_comb begin
+    logic [SEG_W:0] segments;
+    segments =
+        segment_count(held_q[ctl_o1.buf_id].hdr.cfg.s_half, held_q[ctl_o1.buf_id].hdr.cfg.p_sel);
+    head_erase_o1 = held_q[ctl_o1.buf_id].sb_miss;
+    if (segments >= (SEG_W + 1)'(CONFIRM_SEGMENTS)) begin
+      head_erase_o1 &= ~clean_q[ctl_o1.buf_id];
+    end
+  end
+
   // side table row and sub-block erasure
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
       side_row_o2 <= side_q[ctl_o1.buf_id][sub_block_o1];
       if (sub_block_o1 == LANE_W'(LANES - 1)) begin
-        sb_erase_o2 <= held_q[ctl_o1.buf_id].sb_miss[sub_block_o1] || tail_miss;
+        sb_erase_o2 <= head_erase_o1[sub_block_o1] || tail_miss;
       end else begin
-        sb_erase_o2 <= held_q[ctl_o1.buf_id].sb_miss[sub_block_o1] ||
-            held_q[ctl_o1.buf_id].sb_miss[sub_block_o1+1'b1];
+        sb_erase_o2 <= head_erase_o1[sub_block_o1] || head_erase_o1[sub_block_o1+1'b1];
       end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
     end

@@ -85,6 +85,11 @@ module tb;
   int sf_written = 0;
   int sf_out = 0;
   int tail_misses = 0;
+  int flags_carried = 0;
+  int commits_exempted = 0;
+  int heads_forgiven = 0;
+  int erase_pct = 10;
+  int force_lock_flag = -1;
   bit expect_accept_known = 1'b0;
   bit expect_accept_flag = 1'b0;
 
@@ -97,6 +102,24 @@ module tb;
 
   function automatic int unsigned s_of(input sf_hdr_t h);
     return s_len(h.cfg.s_half);
+  endfunction
+
+  // a missed head erases unless at least 8 segments all pass in both polarizations
+  function automatic bit confirmed(input int id, input int unsigned k);
+    int unsigned segments;
+    segments = s_of(recs[id].hdr) / p_len(recs[id].hdr.cfg.p_sel);
+    if (segments < 8) return 1'b0;
+    for (int pol = 0; pol < POLS; pol++) begin
+      if (recs[id].cut[pol][k] < int'(segments)) return 1'b0;
+      for (int unsigned seg = 0; seg < segments; seg++) begin
+        if (recs[id].erase[pol][k][seg]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit head_erased(input int id, input int unsigned k);
+    return recs[id].sb_miss[k] && !confirmed(id, k);
   endfunction
 
   function automatic logic signed [PQ_W-1:0] sext(input logic signed [IQ_W-1:0] value);
@@ -150,6 +173,7 @@ module tb;
   bit m_done_s_half = 1'b0;
   longint m_done_cycle = 0;
   int m_tail_id = -1;
+  bit m_lock_carry = 1'b0;
 
   // xin-side and lane state
   int x_id = -1;
@@ -197,10 +221,13 @@ module tb;
         bit changed;
         bit halved;
         bit nobuf;
+        bit exempt;
         changed = m_prev_seen && (hdr.cfg.s_half != m_prev_s_half || hdr.cfg.bps_m != m_prev_m);
-        halved = changed && hdr.cfg.s_half && !m_prev_s_half;
+        exempt = hdr.first_after_lock && !(m_done_seen && (cycle - m_done_cycle - 1 < S_MAX));
+        halved = changed && hdr.cfg.s_half && !m_prev_s_half && !exempt;
         nobuf = m_done_seen && hdr.cfg.s_half && !m_done_s_half && (cycle - m_done_cycle - 1 < S_MAX);
-        exp_accept = !changed && !m_prev_halved && !nobuf;
+        exp_accept = ((!changed && !m_prev_halved) || exempt) && !nobuf;
+        if (exempt && (changed || m_prev_halved)) commits_exempted++;
         m_prev_seen = 1'b1;
         m_prev_s_half = hdr.cfg.s_half;
         m_prev_m = hdr.cfg.bps_m;
@@ -211,13 +238,17 @@ module tb;
         if (exp_accept) begin
           sf_rec_t rec;
           rec.hdr = hdr;
+          // a dropped first superframe after a lock hands its flag to the next accepted one
+          if (m_lock_carry && !hdr.first_after_lock) flags_carried++;
+          rec.hdr.first_after_lock = hdr.first_after_lock || m_lock_carry;
+          m_lock_carry = 1'b0;
           for (int pol = 0; pol < POLS; pol++) begin
             for (int lane = 0; lane < LANES; lane++) begin
               int unsigned segments;
               segments = s_of(hdr) / p_len(hdr.cfg.p_sel);
               for (int seg = 0; seg < SEG_MAX; seg++) begin
                 rec.turn[pol][lane][seg]  = 2'($urandom_range(3));
-                rec.erase[pol][lane][seg] = ($urandom_range(99) < 10);
+                rec.erase[pol][lane][seg] = ($urandom_range(99) < erase_pct);
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
             end
@@ -231,6 +262,7 @@ module tb;
           sf_accepted++;
         end else begin
           sf_dropped++;
+          if (hdr.first_after_lock) m_lock_carry = 1'b1;
         end
       end
       if (m_fill && nat.valid) begin
@@ -357,7 +389,7 @@ module tb;
               bit erase;
               iq_t symbol;
               cplx_t value;
-              erase = recs[id].sb_miss[k] || (k < LANES - 1 && recs[id].sb_miss[k+1]) ||
+              erase = head_erased(id, k) || (k < LANES - 1 && head_erased(id, k + 1)) ||
                   (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
                   int'(seg) >= recs[id].cut[pol][k];
               // slots next to a turn change
@@ -379,6 +411,9 @@ module tb;
         beats_checked++;
         if (b == s - 1) begin
           if (recs[id].tail_miss) tail_misses++;
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            if (recs[id].sb_miss[lane] && confirmed(id, lane)) heads_forgiven++;
+          end
           void'(out_queue.pop_front());
           sf_out++;
         end
@@ -475,6 +510,7 @@ module tb;
     s = s_len(s_half);
     per_sb = s / LANES;
     new_hdr = random_hdr(s_half, m, p_sel);
+    if (force_lock_flag >= 0) new_hdr.first_after_lock = force_lock_flag[0];
     for (int unsigned b = 0; b < s; b++) begin
       nat_t beat;
       while (b != 0 && $urandom_range(
@@ -517,6 +553,11 @@ module tb;
     send_sf(s_half, m, p_sel_e'($urandom_range(2)), 0, 5, -1, 1'b0, 1'b0);
   endtask
 
+  task automatic flagged(input bit s_half, input logic [5:0] m, input bit accepted, input bit lock_flag);
+    force_lock_flag = int'(lock_flag);
+    directed(s_half, m, accepted);
+  endtask
+
   initial begin
     int drops_before;
     nat = '0;
@@ -547,6 +588,7 @@ module tb;
         end
       end
       3: begin
+        force_lock_flag = 0;
         directed(1'b0, 6'd32, 1'b1);
         directed(1'b0, 6'd32, 1'b1);
         directed(1'b1, 6'd32, 1'b0);
@@ -575,6 +617,7 @@ module tb;
         expect_accept_known = 1'b0;
       end
       4: begin
+        force_lock_flag = 0;
         send_sf(1'b0, 6'd32, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
         send_sf(1'b0, 6'd32, PSEL_64, 0, 5, 100, 1'b1, 1'b0);
         send_sf(1'b0, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
@@ -593,6 +636,32 @@ module tb;
         idle(2, 0);
         send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
         send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
+      end
+      6: begin
+        // dropped first superframes after a lock, then missed heads on clean lanes
+        flagged(1'b0, 6'd32, 1'b1, 1'b0);
+        flagged(1'b0, 6'd32, 1'b1, 1'b0);
+        flagged(1'b0, 6'd40, 1'b0, 1'b1);
+        flagged(1'b0, 6'd40, 1'b1, 1'b0);
+        flagged(1'b0, 6'd40, 1'b1, 1'b0);
+        flagged(1'b1, 6'd40, 1'b0, 1'b1);
+        flagged(1'b1, 6'd40, 1'b0, 1'b0);
+        flagged(1'b1, 6'd40, 1'b1, 1'b0);
+        flagged(1'b1, 6'd40, 1'b1, 1'b1);
+        flagged(1'b1, 6'd40, 1'b1, 1'b0);
+        // a lock long after the last written superframe takes a new M, and then a halved S, at once
+        idle(S_MAX + 8, 0);
+        flagged(1'b1, 6'd48, 1'b1, 1'b1);
+        flagged(1'b1, 6'd48, 1'b1, 1'b0);
+        flagged(1'b0, 6'd48, 1'b0, 1'b0);
+        idle(S_MAX + 8, 0);
+        flagged(1'b1, 6'd48, 1'b1, 1'b1);
+        flagged(1'b1, 6'd48, 1'b1, 1'b0);
+        expect_accept_known = 1'b0;
+        force_lock_flag = 0;
+        erase_pct = 1;
+        for (int count = 0; count < 12; count++)
+        send_sf(count >= 6, 6'd40, p_sel_e'(count % 3), 0, 40, -1, 1'b0, 1'b0);
       end
       default: begin
         bit s_half;
@@ -619,10 +688,14 @@ module tb;
     if (mode <= 1 && sf_dropped != 0) fail("drops at a fixed S and M");
     if (mode == 2 && sf_dropped != 2) fail("a halving with gaps must drop exactly two");
     if (beats_checked == 0) fail("no output checked");
+    if (mode == 6 && flags_carried != 2) fail("a dropped first superframe after a lock must hand its flag on twice");
+    if (mode == 6 && heads_forgiven == 0) fail("no missed head on a confirmed lane");
+    if (mode == 6 && commits_exempted != 2) fail("a late first superframe after a lock must skip the commit rows twice");
     if (tail_misses == 0 || (mode != 2 && tail_misses == sf_out)) fail("tail status never or always a miss");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d beats checked",
-        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses, beats_checked);
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven",
+        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses, beats_checked,
+        flags_carried, commits_exempted, heads_forgiven);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
