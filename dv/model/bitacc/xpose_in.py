@@ -1,13 +1,20 @@
 def accept(superframes, s_max):
-    """superframes: dicts in sof order with s_half, bps_m, sof_cycle, eof_cycle and abandoned.
+    """superframes: dicts in sof order with s_half, bps_m, sof_cycle, eof_cycle, abandoned and first_after_lock.
 
-    Sets 'accepted' and 'drop_reason' on each and returns the accepted ones that were completely written."""
+    Sets 'accepted' and 'drop_reason' on each, moves first_after_lock from a dropped superframe to the next accepted
+    one, and returns the accepted ones that were completely written."""
     previous = None
     previous_halved_drop = False
     last_complete = None
+    carry = False
     for frame in superframes:
         reason = None
-        if previous is not None and (frame["s_half"] != previous["s_half"] or frame["bps_m"] != previous["bps_m"]):
+        # after a long enough loss the first superframe of a lock meets nothing of the previous one
+        exempt = bool(frame.get("first_after_lock")) and (
+            last_complete is None or frame["sof_cycle"] - (last_complete["eof_cycle"] + 1) >= s_max)
+        if exempt:
+            pass
+        elif previous is not None and (frame["s_half"] != previous["s_half"] or frame["bps_m"] != previous["bps_m"]):
             reason = "commit"
         elif previous_halved_drop:
             reason = "halved"
@@ -18,6 +25,13 @@ def accept(superframes, s_max):
         previous_halved_drop = (reason == "commit" and frame["s_half"] == 1 and previous["s_half"] == 0)
         frame["accepted"] = reason is None
         frame["drop_reason"] = reason
+
+        # the first superframe after a lock hands its flag on when it is dropped
+        if frame["accepted"]:
+            frame["first_after_lock"] = bool(frame.get("first_after_lock")) or carry
+            carry = False
+        elif frame.get("first_after_lock"):
+            carry = True
         if frame["accepted"] and not frame["abandoned"]:
             last_complete = frame
         previous = frame

@@ -5,7 +5,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from bitacc import bps, demap, fixed, pll, slip, xpose_in  # noqa: E402
+from bitacc import bps, demap, fixed, pll, slip, xpose_in, xpose_out  # noqa: E402
 
 
 def test_detector_table_matches_the_chapter():
@@ -82,6 +82,39 @@ def test_accept_rules():
                for i in range(4)]
     xpose_in.accept(frames, 512)
     assert [frame["drop_reason"] for frame in frames] == [None, None, None, "commit", "halved", None, None]
+
+
+def test_dropped_first_superframe_hands_its_flag_on():
+    frames = [dict(s_half=0, bps_m=32, sof_cycle=512 * i, eof_cycle=512 * i + 511, abandoned=False,
+                   first_after_lock=False) for i in range(2)]
+    frames += [dict(s_half=1, bps_m=32, sof_cycle=1024 + 256 * i, eof_cycle=1024 + 256 * i + 255, abandoned=False,
+                    first_after_lock=(i == 0)) for i in range(4)]
+    accepted = xpose_in.accept(frames, 512)
+    assert [frame["drop_reason"] for frame in frames] == [None, None, "commit", "halved", None, None]
+    assert [frame["first_after_lock"] for frame in accepted] == [False, False, True, False]
+
+    # an accepted superframe takes its own flag, and nothing is carried
+    frames = [dict(s_half=0, bps_m=32, sof_cycle=512 * i, eof_cycle=512 * i + 511, abandoned=False,
+                   first_after_lock=(i == 1)) for i in range(3)]
+    assert [frame["first_after_lock"] for frame in xpose_in.accept(frames, 512)] == [False, True, False]
+
+
+def test_missed_head_confirmed_by_the_pilots_of_its_lane():
+    lanes = 8
+    miss = np.zeros(lanes, dtype=bool)
+    miss[[0, 3, 5]] = True
+    for s, p_len in ((512, 64), (256, 32), (512, 32), (256, 64), (512, 128), (256, 128)):
+        segments = s // p_len
+        erase = np.zeros((2, lanes, segments), dtype=bool)
+        erase[1, 5, segments - 1] = True
+        head = xpose_out.head_erase(miss, True, erase, s, p_len)
+        if segments >= 8:
+            # lanes 0 and 3 pass every pilot, lane 5 does not, and the tail status always erases the last
+            assert np.flatnonzero(head).tolist() == [4, 5, 7]
+        else:
+            assert np.flatnonzero(head).tolist() == [0, 2, 3, 4, 5, 7]
+        assert np.flatnonzero(xpose_out.head_erase(miss, False, erase, s, p_len)).tolist() == \
+            np.flatnonzero(head).tolist()[:-1]
 
 
 def test_skew_update_delay_and_freeze():
