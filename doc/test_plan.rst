@@ -45,6 +45,9 @@ Features
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
      - ``-``
+   * - First-after-lock flag moved past a dropped superframe, and a late first superframe taking a new S or M
+     - ``xpose_pair/drop_first``, ``test_bitacc_lanes.py``
+     - ``-``
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``
      - ``sf_abandoned``
@@ -92,6 +95,9 @@ Features
      - ``-``
    * - Segments erased by noise alone in QPSK
      - ``top_directed8/qpsk_erasure``
+     - ``-``
+   * - Missed head forgiven on a lane whose pilots all pass with one turn
+     - ``xpose_pair`` (``drop_first``, ``random``), ``top_directed8/qpsk_erasure``
      - ``-``
    * - Skew equalizer adaptation, freeze and load
      - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``)
