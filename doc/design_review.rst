@@ -402,7 +402,7 @@ The in-lock head check missed far more true QPSK heads under the impairment set 
      - A deletion inside the head keeps the head decision, so the in-body pilots alone confirm the shifted sub-block, with a chance of 4^-2(N-1) (3.7e-9 at N = 8) rather than 1.5e-10.
      - low
      - The interface gives the worse chance and words the residual for a sub-block whose in-body pilots all lie after a shift.
-     - None. The chance is computed, not measured.
+     - ``test_shifted_qpsk_sub_block_confirms_by_chance`` (the head and in-body chances at N = 4 for deletions at head symbols 1, 2 and 3 and for a whole shift)
    * - HM4
      - The clean bit had no rule for a write of segment 0 that carries an erase bit.
      - low

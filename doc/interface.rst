@@ -164,7 +164,7 @@ lds_fsync sets ``first_after_lock`` in the header of the first superframe that s
 
 The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment or tail rule in either polarization. This holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1.
 
-In QPSK every pilot read at shifted positions passes with a random turn. The four head pilots give one turn with a chance of 13/64 and each in-body pilot agrees with it with a chance of 1/4, so a shifted sub-block is confirmed in both polarizations with a chance of (13/64 4^-(N-1))^2. That is 1.5e-10 at N = 8 and smaller at N = 16, whether the head check of the sub-block matches by chance or not. A shift inside the head (after head symbol 1, 2 or 3) leaves enough head pilots in place for the head decision, so only the in-body pilots read data, and the chance rises to at most 4^-2(N-1) (3.7e-9 at N = 8). Without the confirmation the chance is that times the chance match of the head check (about 0.03 at CHECK_THR 96), which is still negligible. At N = 4 (1.0e-5) and N = 2 (2.6e-3) the confirmation would be weak, so a missed head always erases there.
+In QPSK every pilot read at shifted positions passes with a random turn. The four head pilots give one turn with a chance of 13/64 and each in-body pilot agrees with it with a chance of 1/4, so a shifted sub-block is confirmed in both polarizations with a chance of (13/64 4^-(N-1))^2. That is 1.5e-10 at N = 8 and smaller at N = 16, whether the head check of the sub-block matches by chance or not. A shift that leaves head pilots 0 to 2 in place (a deletion or insertion at head symbol 3) keeps the head decision at the old turn, so only the in-body pilots read data, and the chance rises to 4^-2(N-1) (3.7e-9 at N = 8). With only pilots 0 and 1 in place the head decision keeps the old turn with a chance of 7/16 per polarization. Without the confirmation the chance is that times the chance match of the head check (about 0.03 at CHECK_THR 96), which is still negligible. At N = 4 (1.0e-5) and N = 2 (2.6e-3) the confirmation would be weak, so a missed head always erases there.
 
 The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
 

@@ -148,3 +148,33 @@ def test_turn_edges_reach_three_slots_after_and_two_before():
     assert np.array_equal(edge, expected)
     assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), s, period).any()
 
+
+
+@pytest.mark.parametrize("deleted, head_chance", [(1, 13 / 64), (2, 7 / 16), (3, 1.0), (None, 13 / 64)])
+def test_shifted_qpsk_sub_block_confirms_by_chance(deleted, head_chance):
+    """A QPSK deletion in or before the head of a sub-block at N = 4. Every in-body pilot reads data and agrees with
+    the head turn by chance (1/4 each). The head decision passes by chance (13/64) once no more than one head pilot
+    stays in place, with 7/16 when two stay, and always with turn 0 when three stay."""
+    draws, s, p_len = 6000, 256, 64
+    rng = np.random.default_rng(17)
+    seeds = rng.integers(1, 0x8000, draws)
+    positions, reference = slip.pilot_reference(seeds, s, p_len, 0, 6, 1)
+    sent = 64 * (2 * rng.integers(0, 2, (2, draws, s + 1, 2)) - 1)
+    sent[:, :, positions] = reference
+
+    # None shifts the whole sub-block by one symbol, as a deletion in the sub-block before it does
+    if deleted is None:
+        received = sent[:, :, 1:]
+    else:
+        received = np.delete(sent, deleted, axis=2)[:, :, :s]
+    q = np.stack([-received[..., 1], received[..., 0]], axis=-1)
+    turn, passed = slip.pilot_turns(received[:, :, positions], q[:, :, positions], reference, 0)
+    votes = np.stack([((turn[..., :4] == k) & passed[..., :4]).sum(axis=-1) for k in range(4)])
+    head_turn = np.argmax(votes, axis=0)
+    head_pass = votes.max(axis=0) >= 3
+    confirmed = head_pass & np.all(passed[..., 4:] & (turn[..., 4:] == head_turn[..., None]), axis=-1)
+    if head_chance == 1.0:
+        assert head_pass.all() and (head_turn == 0).all()
+
+    expected = confirmed.size * head_chance * 0.25 ** 3
+    assert abs(int(confirmed.sum()) - expected) < 4 * np.sqrt(expected) + 1
