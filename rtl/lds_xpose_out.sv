@@ -375,7 +375,7 @@ module lds_xpose_out
     segments =
         segment_count(held_q[ctl_o1.buf_id].hdr.cfg.s_half, held_q[ctl_o1.buf_id].hdr.cfg.p_sel);
     head_erase_o1 = held_q[ctl_o1.buf_id].sb_miss;
-    if (segments >= (SEG_W + 1)'(CONFIRM_SEGMENTS)) begin
+    if (int'(segments) >= int'(CONFIRM_SEGMENTS)) begin
       head_erase_o1 &= ~clean_q[ctl_o1.buf_id];
     end
   end
