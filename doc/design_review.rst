@@ -392,7 +392,7 @@ The in-lock head check missed far more true QPSK heads under the impairment set 
      - LANES = 8, M committed while unlocked: the first superframe after the lock is dropped, and with the carried flag the one after it is blanked, so data comes 3 S or more after the return of the signal.
      - medium
      - The first superframe after a lock skips the two commit rows of lds_xpose_in when it starts at least S_MAX cycles after the last written superframe. A drop that still happens costs one superframe, as the interface states.
-     - ``dv/unit/xpose_pair`` case ``drop_first`` (a new M and a halved S taken at once, twice), ``make test`` of ``top_modes8``. No top-level case commits M while unlocked after a long loss.
+     - ``dv/unit/xpose_pair`` case ``drop_first`` (a new M and a halved S taken at once, twice), ``test_dropped_first_superframe_hands_its_flag_on``. No top-level case commits M while unlocked after a long loss.
    * - HM2
      - The slip chapter set the 2 % limit at 10.43 dB, and the only check runs at 9.8 dB, where the model's mean is 2.49 %.
      - medium

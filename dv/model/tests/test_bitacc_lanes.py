@@ -93,6 +93,20 @@ def test_dropped_first_superframe_hands_its_flag_on():
     assert [frame["drop_reason"] for frame in frames] == [None, None, "commit", "halved", None, None]
     assert [frame["first_after_lock"] for frame in accepted] == [False, False, True, False]
 
+    # a lock S_MAX cycles or more after the last written superframe takes the halved S at once
+    frames = [dict(s_half=0, bps_m=32, sof_cycle=0, eof_cycle=511, abandoned=False, first_after_lock=False)]
+    frames += [dict(s_half=1, bps_m=32, sof_cycle=1024 + 256 * i, eof_cycle=1024 + 256 * i + 255, abandoned=False,
+                    first_after_lock=(i == 0)) for i in range(3)]
+    xpose_in.accept(frames, 512)
+    assert [frame["drop_reason"] for frame in frames] == [None, None, None, None]
+
+    # one cycle earlier the commit rows still drop it and the flag moves on
+    frames[1]["sof_cycle"] = 1023
+    frames[1]["first_after_lock"] = True
+    accepted = xpose_in.accept(frames, 512)
+    assert [frame["drop_reason"] for frame in frames] == [None, "commit", "halved", None]
+    assert [frame["first_after_lock"] for frame in accepted] == [False, True]
+
     # an accepted superframe takes its own flag, and nothing is carried
     frames = [dict(s_half=0, bps_m=32, sof_cycle=512 * i, eof_cycle=512 * i + 511, abandoned=False,
                    first_after_lock=(i == 1)) for i in range(3)]
