@@ -154,7 +154,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the fsync check of the head of sub-block k missed;
 - k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
 - k = LANES - 1 and the tail status of the superframe is a miss;
-- lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, or the pilots of the sub-block show a symbol shift before it (the slip chapter gives the rules);
+- lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by at least 1/8 turn (the slip chapter gives the rules);
 - the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that (the lds_xpose_out chapter gives the slots);
 - the superframe is the first after a lock (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
@@ -165,7 +165,7 @@ The head that follows sub-block LANES - 1 in the stream is the first head of the
 Apart from a false lock (about 5e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
 
 - two slips inside one segment cancel, so that both of its pilots agree;
-- a slip happens after the last in-body pilot of a sub-block, where no pilot of its lane reads it, and its slots keep the wrong quarter up to the head of the next sub-block;
+- a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well. The slip chapter gives the chance of the first part.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.

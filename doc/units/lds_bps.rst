@@ -42,6 +42,10 @@ Ports
      - out
      - sf_tag_t
      - The input tag, loaded when ``bps_slip_ctl.first`` is asserted and held until the next one.
+   * - ``bps_slip_angle``
+     - out
+     - lanes_angle_t
+     - ``(k* + 128 m(j)) mod 512`` of the pair on ``bps_slip_pq``, per lane and polarization.
 
 The configuration of a superframe (``bps_m``, ``bps_b16``, ``bps_narrow`` and ``fmt``) is taken from ``pll_bps_tag.hdr.cfg`` in the cycle of ``pll_bps_ctl.first`` and applies to every symbol of that superframe.
 
@@ -145,6 +149,8 @@ per component, so u = C R(phi*) y and v = C J R(phi*) y. It is then turned by m(
      - u
 
 Negation saturates, so -(-2048) is 2047.
+
+The lane also gives the phase it turned the pair by, ``(k* + 128 m(j)) mod 512`` in units of pi/256, on ``bps_slip_angle`` in the same cycle as the pair. lds_slip uses it for the end check.
 
 Timing
 ------

@@ -54,6 +54,14 @@ Ports
      - out
      - sf_tag_t
      - ``xin_pll_tag``, loaded in the cycle ``pll_bps_ctl.first`` is asserted and held until the next one.
+   * - ``pll_slip_end``
+     - out
+     - lanes_angle_t
+     - End phase difference D per lane and polarization, held for a superframe.
+   * - ``pll_xout_head``
+     - out
+     - sof_head_t
+     - ph(h) of the latest sof head per polarization, with a pulse when it is written.
    * - ``pll_mon_stat``
      - out
      - pll_stat_t
@@ -157,6 +165,18 @@ with ``phase`` and ``freq`` the fields of the same tap. This removes the de-rota
 Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``, up to k = LANES - 1. Taps after that and before the next ``sof`` are ignored. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes. Each table also holds the number of its ``sof`` (see the integrator seed).
 
 The head of sub-block k is in the table 9 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 2 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 5 cycles of slack at LANES = 128 and S = 256.
+
+End phase
+---------
+
+The end check of the slip chapter needs the phase of every lane at its last symbol and the head phase that follows it. With ``ph(x) = ((x + 512) mod 2^20) >> 11``, the top 9 bits of the lane phase register, the unit forms for lane k and polarization P
+
+- ``D = (ph(h[k + 1]) - ph(theta_(S-1))) mod 512`` for k < LANES - 1,
+- ``D = -ph(theta_(S-1)) mod 512`` for k = LANES - 1,
+
+where h[k + 1] is the head phase that lane k + 1 loaded as its theta_0 in the same superframe. Each lane keeps ``ph(theta_0)`` from its load until the next one. D is registered in the cycle in which symbol S - 1 is in the table stage (t + 2) and leaves on ``pll_slip_end`` from t + 3 until the same cycle of the next superframe. When the next superframe follows without a bubble, its loads of theta_0 happen in the same cycle, and D takes the values of the superframe that ends.
+
+``pll_xout_head`` holds ``ph(h)`` of sub-block 0 of the latest tap with ``sof``, written with the head table, 9 cycles after the tap, and ``valid`` is asserted in the cycle after that write. Reset clears it.
 
 Integrator seed
 ---------------

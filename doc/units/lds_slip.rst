@@ -30,6 +30,14 @@ Ports
      - in
      - sf_tag_t
      - Superframe tag, valid from ``bps_slip_ctl.first``.
+   * - ``bps_slip_angle``
+     - in
+     - lanes_angle_t
+     - Phase turned by the BPS for the pair on ``bps_slip_pq``, per lane and polarization.
+   * - ``pll_slip_end``
+     - in
+     - lanes_angle_t
+     - End phase difference of the PLL lanes, held from the last symbol of a superframe (lds_pll chapter).
    * - ``slip_xout_ctl``
      - out
      - lane_ctl_t
@@ -46,6 +54,10 @@ Ports
      - out
      - side_wr_t
      - Side-table writes, one segment of every lane and polarization per write. The last write of a superframe is marked ``last`` and carries the cut of every lane and polarization.
+   * - ``slip_xout_end``
+     - out
+     - end_wr_t
+     - Result of the end check, one write per superframe in the cycle of ``slip_xout_ctl.last``.
    * - ``slip_mon_stat``
      - out
      - slip_stat_t
@@ -94,7 +106,7 @@ Segments and turns
 
 Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-Every segment gets an applied turn T_s and an erasure flag from two rules that run per lane and polarization. The segment rule decides each segment from its own pilots, and the tail rule erases the rest of a sub-block whose pilots show a symbol shift. The erasure of a segment is the OR of both rules. lds_xpose_out adds the sub-block erasure of the interface chapter.
+Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules. lds_xpose_out adds the sub-block erasure of the interface chapter.
 
 Segment rule
 ~~~~~~~~~~~~
@@ -226,12 +238,89 @@ These erasures are not data errors, and the FEC sees them as erased slots. At th
 
 The turns and flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
 
+End check
+~~~~~~~~~
+
+A slip after the last in-body pilot at S - P is read by no pilot of its lane, but the carrier phase is continuous from symbol S - 1 of sub-block k to the head of the next sub-block, which lies in the stream right after it. The head phase of that head is absolute because its pilots are known. The end check therefore compares the phase by which lane k turned its last symbol with the head phase of the next head, and a difference near a quarter or a half turn marks a slip after the last pilot.
+
+The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(j) + T) / 4`` turns, with theta_j the PLL phase, phi*(j) the winning BPS phase, m(j) the unwrap count and T the applied turn of the segment. The check works in units of 1/512 turn, the unit of the BPS test phases (pi/256). For a phase x in PLL units let ``ph(x) = ((x + 512) >> 10 mod 1024) >> 1``, the sine table index of the datapath chapter without its lowest bit. For lane k and polarization pol:
+
+- D is formed by lds_pll. It is ``(ph(h') - ph(theta_(S-1))) mod 512`` for k < LANES - 1, with h' the head phase of sub-block k + 1 of the same superframe, and ``-ph(theta_(S-1)) mod 512`` for k = LANES - 1.
+- B is formed by lds_bps for symbol S - 1. It is ``(k* + 128 m) mod 512``, with k* the test phase index k_b of the winner in units of pi/256 and m the unwrap count.
+- ``e = (D + B + 128 T_(N-1)) mod 512``, with T_(N-1) the applied turn of the last segment.
+
+For k < LANES - 1 the end check fails when 64 <= e < 448, that is when e lies at least 1/8 turn from zero. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the head that gives the tail status (lds_xpose_out chapter). A failed end check erases segment N - 1 of the lane and polarization, and the two data slots S - P - 2 and S - P - 1 before its opening pilot, which the skew FIR reaches from a slip that closely follows that pilot. It never changes a turn, because the position of the slip inside the segment is unknown.
+
+A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes from the four head pilots of h', the BPS window at symbol S - 1, which holds only M/2 + 1 symbols, and the truncation to 9 bits. The false end checks that noise causes at the acceptance SNRs are listed in the results below.
+
+.. list-table:: End check examples (S = 512, P = 64, N = 8)
+   :header-rows: 1
+
+   * - Case
+     - ph(h')
+     - ph(theta_(S-1))
+     - k*
+     - m
+     - T_(N-1)
+     - e
+     - Check
+   * - no slip
+     - 236
+     - 230
+     - -6
+     - 0
+     - 0
+     - 0
+     - passes
+   * - PLL slip by a quarter turn at symbol 470
+     - 236
+     - 358
+     - -6
+     - 0
+     - 0
+     - 384
+     - fails, symbols 446 to 511 erased
+   * - BPS unwrap step at symbol 500
+     - 236
+     - 230
+     - 4
+     - 3
+     - 0
+     - 394
+     - fails
+   * - PLL slip at symbol 300, turned by the pilots
+     - 236
+     - 358
+     - -6
+     - 0
+     - 1
+     - 0
+     - passes
+   * - noise near the bound
+     - 236
+     - 230
+     - 57
+     - 0
+     - 0
+     - 63
+     - passes
+   * - noise at the bound
+     - 236
+     - 230
+     - 58
+     - 0
+     - 0
+     - 64
+     - fails
+
+The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
+
 Residual
 ~~~~~~~~
 
 A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
 
-A slip after the last in-body pilot at S - P is read by no pilot of its lane. The last segment then keeps the turn of its opening pilot, and the slots from the slip to the end of the sub-block leave in the wrong quarter without erasure. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
+A slip after the last in-body pilot at S - P is caught by the end check unless noise moves e back inside the bounds, or a second slip in the same segment returns the lane to the old quarter before symbol S - 1. In the second case the symbols between the two slips leave in the wrong quarter without erasure, as for two slips between two in-body pilots. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
 
 Side-table writes
 -----------------
@@ -239,6 +328,8 @@ Side-table writes
 A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``, with its turn and the erasure of the segment rule. The last segment is written one cycle after segment N - 2, with its turn, its segment-rule erasure and the cut c of every lane and polarization. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, a superframe gets exactly N writes, in segment order, and the whole side table of a superframe is written 4 cycles after its last pilot at S - P entered, which is P - 4 cycles before ``slip_xout_ctl.last``.
 
 The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
+
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]`` for k < LANES - 1, with ``fail[pol][LANES - 1]`` always 0, and ``phase[pol]``, the e of lane LANES - 1. ``pll_slip_end`` must hold the values of the superframe from that superframe's last symbol on ``bps_slip_ctl`` until the next one, which lds_pll guarantees by holding them for S cycles from 3 cycles after the last symbol in the PLL lanes, 37 cycles before it reaches lds_slip.
 
 Statistics
 ----------
@@ -260,4 +351,6 @@ Statistics
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, and that a write never happens outside a superframe.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1.
+
+The end check is not counted in ``slip_mon_stat``.

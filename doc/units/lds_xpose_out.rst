@@ -30,10 +30,18 @@ Ports
      - in
      - ``side_wr_t``
      - Side table write of one segment for all lanes and both polarizations, with the cut of every lane on the last write.
+   * - ``slip_xout_end``
+     - in
+     - ``end_wr_t``
+     - End check of every lane and both polarizations, written with ``ctl.last``.
    * - ``xin_xout_tail``
      - in
      - ``tail_t``
      - Tail status of the next superframe to be read (``valid``, ``miss``).
+   * - ``pll_xout_head``
+     - in
+     - ``sof_head_t``
+     - Head phase of the latest sof head, ``ph(h)`` per polarization, with a pulse when it changes.
    * - ``xout_skew_out``
      - out
      - ``out_t``
@@ -48,12 +56,12 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES.
 
-Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``sb_miss``). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, and a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane. It lives in flops. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table and the tag fields it needs (``hdr`` and ``sb_miss``). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, and the 9-bit end phase of lane LANES - 1 for each polarization. It lives in flops. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
 
 Tail status
 -----------
@@ -66,9 +74,13 @@ The tail status erases sub-block LANES - 1 (interface chapter). It is produced b
 
 S is that of the superframe whose eof beat was written. A sof beat leaves lds_fsync only in lock, and a new framing after a loss of lock always starts with beats in the verify state, which are valid and carry no sof. A hunt hit or a loss of lock between the eof beat and the next head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
 
-lds_xpose_out writes the pulses into a FIFO of four entries and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row, which is 4 cycles before that beat leaves (c + 2 against c + 6 in the schedule below). The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
+lds_xpose_out delays each pulse by 2 cycles and writes it into a FIFO of four entries together with the phase on ``pll_xout_head``, and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row, which is 4 cycles before that beat leaves (c + 2 against c + 6 in the schedule below). The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
 
 The pulse of a superframe always arrives before its pop. Let E be the cycle in which its eof beat leaves lds_fsync. Without gaps the first output beat leaves S + 78 cycles later (the measured latency of 2S + 86 from the first input beat, minus the S - 1 beats of the superframe and the 9 cycles of lds_fsync), and the row of sub-block LANES - 1 is selected at E + S + 78 + S - S/LANES - 4 = E + 2S - S/LANES + 74. The latest pulse concerns a beat that leaves lds_fsync at E + 2S - S/LANES, or is made by the timer one cycle later. It reaches the FIFO through the lds_foe pipeline, the pulse register of lds_xpose_in and the FIFO write, which must take less than the 74 cycles left. It does, because lds_foe and the lanes together take 67 of the 86 cycles (lds_fsync 9, the input transposer 6 after the eof beat, the output transposer S + 5 after ``ctl.first``, less the S - 1 beats of the superframe). Gaps inside the superframe delay E and the readout alike, and gaps after it only shorten the time left to the head, which the limit already covers. At most three superframes have a pulse and no pop at the same time. The end-to-end latency does not change.
+
+The head phase of a pulse without a miss is that of the sof beat that made the pulse. lds_pll takes 9 cycles from the tap of that beat to its head phase, and the tap leads the beat at ``foe_xin_nat`` by 6 cycles, so ``pll_xout_head`` changes 2 cycles after the pulse reaches lds_xpose_out. The delay of 2 cycles puts the write in the cycle in which the new phase is on ``pll_xout_head``, and it uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
+
+At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter).
 
 
 Schedule
@@ -127,6 +139,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k = LANES - 1 and the popped tail status is a miss;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
+- the end check of polarization pol and lane k failed, and s = N - 1 or n is S - P - 2 or S - P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - the turn of polarization pol and lane k changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
 - s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
 
