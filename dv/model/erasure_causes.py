@@ -12,7 +12,7 @@ import directed  # noqa: E402
 from bitacc import fsync, regs, slip, xpose_out  # noqa: E402
 from bitacc.fixed import HEAD_PILOTS  # noqa: E402
 
-CAUSES = ("head", "segment", "tail", "edge")
+CAUSES = ("head", "segment", "tail", "edge", "end")
 
 
 class Recorder:
@@ -24,6 +24,8 @@ class Recorder:
         self.slip_run = slip.run
         self.readout = xpose_out.readout
         self.head_check = fsync.head_check
+        self.end_check = slip.end_check
+        slip.end_check = self.record_end
         slip.run = self.record_slip
         xpose_out.readout = self.record_readout
         fsync.head_check = self.record_head
@@ -32,6 +34,18 @@ class Recorder:
         slip.run = self.slip_run
         xpose_out.readout = self.readout
         fsync.head_check = self.head_check
+        slip.end_check = self.end_check
+
+    def record_end(self, pll_end, bps_angle, turn, next_head):
+        e = slip.end_sum(pll_end, bps_angle, turn)
+        if next_head is not None:
+            e[:, -1] = (e[:, -1] + np.asarray(next_head)) % 512
+        signed = np.where(e >= 256, e - 512, e)
+        self.frames[-1]["e"] = signed
+        self.frames[-1]["e_valid"] = np.ones(signed.shape, dtype=bool)
+        if next_head is None:
+            self.frames[-1]["e_valid"][:, -1] = False
+        return self.end_check(pll_end, bps_angle, turn, next_head)
 
     def record_head(self, symbols, start, state, threshold):
         head = fsync.quarters(state, 4)
@@ -61,10 +75,11 @@ class Recorder:
                                 pilots=opening_pass[..., 1:].size))
         return self.slip_run(p, q, sb_lfsr, cfg, s)
 
-    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len):
+    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
         miss = np.asarray(sb_miss, dtype=bool)
-        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len)
-        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len)
+        end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
+        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy())
+        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
 
 
 def causes(frame):
@@ -75,7 +90,8 @@ def causes(frame):
     return dict(head=np.broadcast_to(head[None, :, None], frame["segment"].shape),
                 segment=frame["segment"],
                 tail=np.arange(segments) >= frame["cut"][..., None],
-                edge=xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]])
+                edge=xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]],
+                end=frame["end"][..., None] & (np.arange(segments) == segments - 1))
 
 
 def main(argv=None):
@@ -106,12 +122,14 @@ def main(argv=None):
 
     # head: a missed check of the own or the next head, or the tail status
     print("superframe erased head segment tail edge head_only slip_only heads_missed pilots_failed")
-    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "misses", "heads", "failed", "pilots"), 0)
+    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "end_checks", "misses",
+                            "heads", "failed", "pilots"), 0)
     counted = 0
+    end_clean = []
     for index, (frame, record) in enumerate(zip(frames, records)):
         flags = causes(record)
         erased = frame["erase"].reshape(2, args.lanes, frame["s"])[..., ::case.p].astype(bool)
-        slip_any = flags["segment"] | flags["tail"]
+        slip_any = flags["segment"] | flags["tail"] | flags["end"]
         head_only = erased & flags["head"] & ~slip_any
         slip_only = erased & slip_any & ~flags["head"]
         edge_only = erased & flags["edge"] & ~slip_any & ~flags["head"]
@@ -124,6 +142,13 @@ def main(argv=None):
             totals["head_only"] += int(head_only.sum())
             totals["slip_only"] += int(slip_only.sum())
             totals["edge_only"] += int(edge_only.sum())
+            end_only = erased & flags["end"] & ~(flags["segment"] | flags["tail"] | flags["head"])
+            totals["end_only"] += int(end_only.sum())
+            totals["end_checks"] += int(record["end"].sum())
+            # e of the sub-blocks whose last segment no other rule erases
+            others = flags["head"] | flags["segment"] | flags["tail"]
+            clean = record["e_valid"] & ~others[..., -1]
+            end_clean.append(record["e"][clean])
             totals["misses"] += misses
             totals["heads"] += args.lanes
             totals["failed"] += record["failed"]
@@ -134,6 +159,14 @@ def main(argv=None):
     print(f"counted superframes 1 to {len(frames) - 2}: {totals['erased']} of {counted} segments erased "
           f"({100 * totals['erased'] / max(counted, 1):.2f}%), head checks only {totals['head_only']}, "
           f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, several causes {both}")
+    print(f"end checks failed {totals['end_checks']} of {2 * totals['heads']}, segments erased by the end check "
+          f"only {totals['end_only']}")
+    if end_clean:
+        e = np.concatenate(end_clean)
+        print(f"end check e where no other rule erases the last segment, {e.size} checks, in 1/512 turn: "
+              f"mean {e.mean():.2f}, rms {np.sqrt((e * e).mean()):.2f}, largest magnitude {np.abs(e).max()}, "
+              f"at 32 or more {int((np.abs(e) >= 32).sum())}, at 48 or more {int((np.abs(e) >= 48).sum())}, "
+              f"at 64 or more {int((np.abs(e) >= 64).sum())}")
     print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")

@@ -50,6 +50,7 @@ class Result:
     taps: np.ndarray
     turns: list
     output: np.ndarray
+    end_differences: list = field(default_factory=list)
 
     @property
     def ber(self):
@@ -113,7 +114,7 @@ def foe_estimate(heads, pilots):
     return np.angle(np.sum(stripped[..., 1:] * np.conj(stripped[..., :-1])))
 
 
-def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
+def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None, end=None):
     pols, lanes, s = r.shape
     m = config.m
     theta = head_phase.copy()
@@ -149,6 +150,8 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
             errors[j] = errors[j].mean(axis=0)
         if j == s - 16:
             sample = integrator.copy()
+        if end is not None and j == s - 1:
+            end["theta"] = np.broadcast_to(theta, (pols, lanes)).copy()
         lag = settings.loop_delay - 1
         delayed = errors[j - lag] if j >= lag else 0.0
         theta = theta + integrator + 2.0**-settings.kp_shift * delayed
@@ -172,7 +175,7 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None):
     return y_out, c_symbol, sample
 
 
-def run_bps(y, c_symbol, settings, m, genie_angle=None):
+def run_bps(y, c_symbol, settings, m, genie_angle=None, end=None):
     p1 = apply_c(c_symbol, y)
     q1 = apply_c(c_symbol, 1j * y)
     pols, lanes, s = y.shape
@@ -201,6 +204,8 @@ def run_bps(y, c_symbol, settings, m, genie_angle=None):
         step = np.where(delta > settings.b // 2, -1, np.where(delta < -settings.b // 2, 1, 0))
         quarter[..., 1:] = np.cumsum(step, axis=-1)
     angle = phases[best] + quarter * np.pi / 2
+    if end is not None:
+        end["angle"] = angle[..., -1]
     return np.cos(angle) * p1 + np.sin(angle) * q1, -np.sin(angle) * p1 + np.cos(angle) * q1
 
 
@@ -291,6 +296,14 @@ def run_slip(p2, q2, pilots, config):
     return turn(p2, q2, per_symbol), slot_erase, turns
 
 
+def end_check(theta, angle, turns, next_head):
+    """Lanes whose phase at the last symbol, theta - angle - T pi/2, lies 1/8 turn or more from the head phase that
+    follows. next_head: (POLS, LANES) head phase after each lane."""
+    difference = np.angle(np.exp(1j * (next_head - theta + angle + turns[..., -1] * np.pi / 2)))
+    fail = np.abs(difference) >= np.pi / 4
+    return fail, difference
+
+
 def run_skew(x, erase, accumulators, state, settings, config):
     # one superframe of one polarization, slots filtered beat by beat with taps that lag the updates by seven beats
     lanes = config.lanes
@@ -371,7 +384,7 @@ def run(received, settings=None, skip=0):
     trend = np.zeros(2)
     lane_sample = np.zeros((2, lanes))
     variance = None
-    turns_all, outputs = [], []
+    turns_all, outputs, end_differences = [], [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
     errors = counted = kept_errors = kept = 0
     start = received.offset
@@ -427,7 +440,8 @@ def run(received, settings=None, skip=0):
                 - rotation[:, None, None]
         genie_theta = true_residual if "pll" in settings.genie else None
 
-        y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta)
+        end = {}
+        y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta, end)
         integrator_mean = lane_sample.mean(axis=1)
         if continues:
             trend = integrator_mean - previous_mean
@@ -439,12 +453,35 @@ def run(received, settings=None, skip=0):
         genie_angle = None
         if "bps" in settings.genie:
             genie_angle = np.angle(derotated * np.conj(y)) - true_residual
-        p2, q2 = run_bps(y, c_lanes, settings, m, genie_angle)
+        p2, q2 = run_bps(y, c_lanes, settings, m, genie_angle, end)
         if "bps" in settings.genie:
             corrected, erase, turns = p2, np.zeros(p2.shape, dtype=bool), None
         else:
             corrected, erase, turns = run_slip(p2, q2, pilot_grid, config)
         turns_all.append(turns)
+
+        # end check against the next head, the first head of the next superframe for the last lane
+        if turns is not None and not {"pll", "bps"} & settings.genie:
+            following = head_phase.copy()
+            following[:, :-1] = head_phase[:, 1:]
+            last_known = index + 1 < len(configs)
+            if last_known:
+                next_pilots = tx.pilot_values(configs[index + 1])[0][:, :tx.HEAD_PILOTS]
+                next_heads = x[:, start + count:start + count + tx.HEAD_PILOTS]
+                if "foe" in settings.genie:
+                    next_carrier = received.carrier[start + count:start + count + tx.HEAD_PILOTS]
+                    following[:, -1] = np.angle(np.sum(next_heads * np.exp(-1j * next_carrier)
+                                                       * np.conj(next_pilots), axis=-1))
+                else:
+                    # the word of the next superframe is not known yet, and its change moves h by 1.5 changes only
+                    following[:, -1] = np.angle(np.sum(next_heads * np.conj(next_pilots), axis=-1)) - derotation \
+                        - 1.5 * frequency
+            end_fail, difference = end_check(end["theta"], end["angle"], turns, following)
+            if not last_known:
+                end_fail[:, -1] = False
+            end_differences.append(difference)
+            slot_erase = erase.reshape(2, lanes, s)
+            slot_erase[..., s - config.p - 2:] |= end_fail[..., None]
 
         # natural order, skew equalizers
         natural = corrected.reshape(2, count)
@@ -487,7 +524,7 @@ def run(received, settings=None, skip=0):
 
     return Result(np.concatenate(bits_out, axis=1), np.concatenate(llr_out, axis=1),
                   np.concatenate(erased_out, axis=1), np.concatenate(data_out), errors, counted, kept_errors, kept,
-                  np.stack(iq["history"]), iq["c"], taps, turns_all, np.concatenate(outputs, axis=1))
+                  np.stack(iq["history"]), iq["c"], taps, turns_all, np.concatenate(outputs, axis=1), end_differences)
 
 
 def main():

@@ -91,6 +91,12 @@ def window_sums(d, m):
     return padded[..., high + 1] - padded[..., low]
 
 
+def angle(best, unwrap, cfg):
+    """(k* + 128 m) mod 512 of every output symbol, the phase the lane turned it by in units of pi/256."""
+    k = test_phases(cfg.bps_b16, cfg.bps_narrow)
+    return (k[best] + 128 * np.asarray(unwrap)) % 512
+
+
 def run(p, q, cfg, widths=WIDTHS):
     """p, q: (..., S, 2) lane pairs of one superframe, S along the symbol axis; returns p'', q'' and the decisions."""
     k = test_phases(cfg.bps_b16, cfg.bps_narrow)

@@ -17,6 +17,20 @@ def detector_table(a, b):
     return np.sign(a) * magnitude
 
 
+def end_phase(phase):
+    """ph(x): the top 9 bits of the lane phase register, which holds x + 512."""
+    return ((np.asarray(phase, dtype=np.int64) + 512) % PHASE_MOD) >> 11
+
+
+def end_difference(head, theta_last):
+    """D per (POLS, LANES): ph of the next lane's head minus ph of the own last phase, and minus ph of the own last
+    phase alone for the last lane, modulo 512."""
+    start = end_phase(head)
+    last = end_phase(theta_last)
+    following = np.concatenate([start[:, 1:], np.zeros_like(start[:, :1])], axis=1)
+    return (following - last) % 512
+
+
 def shift(value, amount):
     return value << amount if amount >= 0 else value >> -amount
 
@@ -155,6 +169,8 @@ class Lanes:
             old = errors.pop(0)
             if j == s - 16:
                 sample = f.copy()
+            if j == s - 1:
+                self.end = end_difference(head, theta)
             theta = (theta + (f >> 8) + (old >> (cfg.pll_kp + 1))) % PHASE_MOD
             f = sat(f + shift(old, 7 - cfg.pll_ki), F_W)
 

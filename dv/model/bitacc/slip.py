@@ -104,3 +104,29 @@ def run(p, q, sb_lfsr, cfg, s):
     cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
     erase |= np.arange(segments) >= cut[..., None]
     return applied, erase
+
+
+END_LOW = 64
+END_HIGH = 448
+
+
+def end_sum(pll_end, bps_angle, turn):
+    """e per (POLS, LANES) from D, B of the last symbol and the applied turn of the last segment."""
+    return (np.asarray(pll_end) + np.asarray(bps_angle) + 128 * np.asarray(turn)[..., -1]) % 512
+
+
+def end_fails(e):
+    e = np.asarray(e)
+    return (e >= END_LOW) & (e < END_HIGH)
+
+
+def end_check(pll_end, bps_angle, turn, next_head):
+    """Failed end checks per (POLS, LANES). next_head is ph of the head phase that gives the tail status, per
+    polarization, or None when there is none, in which case the last lane does not fail by this rule."""
+    e = end_sum(pll_end, bps_angle, turn)
+    fail = end_fails(e)
+    if next_head is None:
+        fail[:, -1] = False
+    else:
+        fail[:, -1] = end_fails((e[:, -1] + np.asarray(next_head)) % 512)
+    return fail

@@ -4,7 +4,7 @@ import numpy as np
 
 from . import bps, foe, fsync, slip, xpose_in, xpose_out
 from .demap import Demap
-from .pll import Lanes, head_phase
+from .pll import Lanes, end_phase, head_phase
 from .skew import Skew
 
 FSYNC_LATENCY = 9
@@ -34,10 +34,15 @@ class Back:
         r = frame["data"].reshape(2, lanes, s, 2)
         head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"))
-        p2, q2, _, _ = bps.run(p1, q1, cfg)
+        p2, q2, best, unwrap = bps.run(p1, q1, cfg)
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
+        next_head = frame.get("next_head")
+        if next_head is not None:
+            next_head = end_phase(head_phase(next_head["head"], next_head["sb_lfsr"], next_head["phase"],
+                                             next_head["freq"]))
+        end_fail = slip.end_check(self.pll.end, bps.angle(best[..., -1], unwrap[..., -1], cfg), turn, next_head)
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
-                                                     cfg.p)
+                                                     cfg.p, end_fail=end_fail)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 
@@ -57,17 +62,23 @@ def out_cycle(record, cycles):
     return int(cycles[u]) + FSYNC_LATENCY
 
 
-def next_head_miss(records, eof_index, cycles, s, lanes):
-    """Tail status of a superframe: the head check of the next superframe, if its sof beat leaves lds_fsync in lock
-    within 2 S - S/LANES cycles of this eof beat, and a miss otherwise."""
+def next_head_record(records, eof_index, cycles, s, lanes):
+    """The sof record that gives the tail status of a superframe: the first valid beat after this eof beat, when it is
+    a sof beat that leaves lds_fsync in lock within 2 S - S/LANES cycles of it, and None otherwise."""
     eof_cycle = out_cycle(records[eof_index], cycles)
     for record in records[eof_index + 1:]:
         if not record["valid"] or not record["sof"]:
-            return True
+            return None
         if out_cycle(record, cycles) - eof_cycle > 2 * s - s // lanes:
-            return True
-        return bool(record["sb_miss"])
-    return True
+            return None
+        return record
+    return None
+
+
+def next_head_miss(records, eof_index, cycles, s, lanes):
+    """Tail status of a superframe: the head check of the next superframe, and a miss when there is none."""
+    record = next_head_record(records, eof_index, cycles, s, lanes)
+    return True if record is None else bool(record["sb_miss"])
 
 
 def superframes(records, cycles, lanes, s_max):
@@ -93,6 +104,10 @@ def superframes(records, cycles, lanes, s_max):
         if record["eof"]:
             current["eof_cycle"] = out_cycle(record, cycles)
             current["next_miss"] = next_head_miss(records, index, cycles, current["s"], lanes)
+            following = next_head_record(records, index, cycles, current["s"], lanes)
+            if following is not None and not current["next_miss"]:
+                current["next_head"] = dict(head=following["head"], sb_lfsr=following["sb_lfsr"],
+                                            phase=following["phase"], freq=following["freq"])
             current = None
 
     for number, frame in enumerate(frames, start=1):

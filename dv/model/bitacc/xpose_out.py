@@ -18,7 +18,14 @@ def turn_edges(turn, s, p_len):
     return edge
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
+def end_slots(end_fail, s, p_len):
+    """Slots erased by a failed end check: the last segment and the two data slots before its opening pilot."""
+    slots = np.zeros(np.shape(end_fail) + (s,), dtype=bool)
+    slots[..., s - p_len - 2:] = np.asarray(end_fail, dtype=bool)[..., None]
+    return slots
+
+
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
@@ -30,6 +37,8 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
     miss = np.asarray(sb_miss, dtype=bool)
     miss_next = np.concatenate([miss[1:], [bool(next_miss)]])
     slot_erase = erase[:, :, segment] | (miss | miss_next)[None, :, None] | turn_edges(turn, s, p_len)
+    if end_fail is not None:
+        slot_erase |= end_slots(end_fail, s, p_len)
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)
