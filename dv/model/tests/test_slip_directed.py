@@ -72,3 +72,35 @@ def test_slots_after_a_step_are_erased_up_to_the_next_pilot(name, step):
         assert erase[:, inside].all()
         checked += int(inside.sum())
     assert checked == following - step - 1 or checked == following - step
+
+
+def stepped_case(position, angle, fmt, snr_db):
+    """The phase step case with one step at another position and format."""
+    case, events = directed.load("top_dir_phase_step_16qam", LANES)
+    case.phase_steps = [[position, angle]]
+    case.fmt = fmt
+    case.snr_db = snr_db
+    return case, events
+
+
+# steps after the last in-body pilot (448) of sub-block 3 and of sub-block 7, the last of its superframe
+@pytest.mark.parametrize("position, angle, fmt, snr_db", [
+    (10882, np.pi / 2, "16qam", 18.0),
+    (12936, -np.pi / 2, "16qam", 18.0),
+    (10882, np.pi / 2, "qpsk", 12.0),
+    (12936, -np.pi / 2, "qpsk", 12.0),
+])
+def test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block(position, angle, fmt, snr_db):
+    case, events = stepped_case(position, angle, fmt, snr_db)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    n = (position - case.stream_offset) % case.s
+    end = position - n + case.s
+    checked = 0
+    for frame in frames:
+        symbols = frame["stream_symbol"] + np.arange(frame["s"] * LANES)
+        inside = (symbols >= position) & (symbols < end)
+        assert frame["erase"].reshape(2, -1)[:, inside].all()
+        checked += int(inside.sum())
+    assert checked == end - position

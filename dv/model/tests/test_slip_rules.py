@@ -148,3 +148,42 @@ def test_turn_edges_reach_three_slots_after_and_two_before():
     assert np.array_equal(edge, expected)
     assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), s, period).any()
 
+
+
+# rows of the end check table in the slip chapter: D, B, T and the expected e
+END_EXAMPLES = [
+    ("no slip", 236 - 230, -6, 0, 0, False),
+    ("pll slip after the last pilot", 236 - 358, -6, 0, 384, True),
+    ("bps unwrap step", 236 - 230, 4 + 128 * 3, 0, 394, True),
+    ("pll slip turned by the pilots", 236 - 358, -6, 1, 0, False),
+    ("near the bound", 236 - 230, 57, 0, 63, False),
+    ("at the bound", 236 - 230, 58, 0, 64, True),
+    ("upper bound", 0, 447, 0, 447, True),
+    ("above the upper bound", 0, 448, 0, 448, False),
+]
+
+
+@pytest.mark.parametrize("name, d, b, t, e, fails", END_EXAMPLES)
+def test_end_check_examples(name, d, b, t, e, fails):
+    turn = np.full((2, 2, 8), t)
+    pll_end = np.full((2, 2), d % 512)
+    bps_angle = np.full((2, 2), b % 512)
+    assert (slip.end_sum(pll_end, bps_angle, turn) == e).all()
+    fail = slip.end_check(pll_end, bps_angle, turn, next_head=np.zeros(2, dtype=np.int64))
+    assert (fail == fails).all()
+
+
+def test_end_check_of_the_last_lane_waits_for_the_next_head():
+    turn = np.zeros((2, 3, 8), dtype=np.int64)
+    pll_end = np.array([[0, 0, (-230) % 512], [0, 0, (-230) % 512]])
+    bps_angle = np.zeros((2, 3), dtype=np.int64)
+    assert not slip.end_check(pll_end, bps_angle, turn, None)[:, -1].any()
+    assert not slip.end_check(pll_end, bps_angle, turn, np.array([230, 293]))[:, -1].any()
+    assert slip.end_check(pll_end, bps_angle, turn, np.array([358, 294]))[:, -1].all()
+
+
+def test_end_check_erases_the_last_segment_and_two_slots_before_it():
+    from bitacc import xpose_out
+    slots = xpose_out.end_slots(np.array([[True, False]]), 256, 64)
+    assert slots[0, 0].tolist() == [False] * 190 + [True] * 66
+    assert not slots[0, 1].any()
