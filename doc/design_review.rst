@@ -363,3 +363,58 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
      - high
      - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed (the lds_pll chapter).
      - ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``second_after_lock_from_zero``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)
+
+End check review
+----------------
+
+A slip after the last in-body pilot of a sub-block was read by no pilot of its lane and left its slots in the wrong quarter without erasure. The end check of the slip chapter was added for it, and the changed chapters were then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through them. The first row is the fault that led to the rule, and the rows TS1 to TA1 are the review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TE1
+     - ``top_lanes128/foe_plus2g_64qam``: output superframe 2, X, sub-block 115, segment 7 left wrong without erasure after a slip behind the last in-body pilot. In the bit-accurate model such slips occur at about 8e-4 per sub-block in 64-QAM at 25.58 dB.
+     - high
+     - The end check compares the phase of each lane at symbol S - 1 with the head phase of the next head, and a difference of 1/8 turn or more erases the last segment. The last sub-block of a superframe uses the first head of the next one, which comes with the tail status.
+     - ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` (sub-blocks 3 and 7, 16-QAM and QPSK), ``dv/unit/slip`` case ``end_check``, ``dv/unit/xpose_pair`` (random end results and head phases)
+   * - TS1
+     - The phase written with a tail pulse had no slack, and the lds_pll and lds_xpose_out chapters could be read one cycle apart. The FIFO would then take the head phase of the same superframe, 3,584 symbols away at LANES = 8, and erase the last segment of lane LANES - 1 in about three superframes of four.
+     - medium
+     - Both chapters give one cycle, τ + 9 for a tap at τ, in which the phase and ``valid`` appear on ``pll_xout_head`` and the delayed pulse is written, and a checker asserts that every write of a pulse without a miss falls in a cycle of ``valid``.
+     - the assertion in ``lds_xpose_chk``, ``dv/unit/xpose_pair`` (a new random head phase for every sof), ``test_no_false_end_check``
+   * - TS2
+     - The false end checks were promised but not given, with no limit or test.
+     - low
+     - The slip chapter gives the measured checks per format at the acceptance SNRs and a limit of 1e-4 per sub-block. M = 16 and 48 were measured in QPSK as well (the report of this change).
+     - ``test_no_false_end_check`` on the three acceptance cases at LANES = 8, which cannot resolve the limit itself
+   * - TS3
+     - The example row with e = 63 used k* = 57, which no test phase set produces.
+     - low
+     - The row uses ph(h') = 235 and k* = 58.
+     - ``test_end_check_examples``, ``dv/unit/slip`` case ``end_check`` (e = 63 and 64)
+   * - TS4
+     - A slip at S - 5 found by the end check reaches the head pilots 0 to 2 of the next sub-block through the skew FIR, and they stayed unerased for the noise estimate and the skew update.
+     - low
+     - A failed end check of lane k < LANES - 1 also erases head pilots 0, 1 and 2 of sub-block k + 1.
+     - ``dv/unit/xpose_pair``, ``test_end_check_erases_the_last_segment_and_two_slots_before_it``
+   * - TS5
+     - A slip found only by the end check left no count or interrupt.
+     - low
+     - Failed end checks of lanes 0 to LANES - 2 count in ``seg_erased``, which sets no interrupt. The check of lane LANES - 1 is not counted.
+     - ``dv/unit/slip`` (event counts against the model)
+   * - TS6
+     - The transposer proof did not say how the new inputs are driven.
+     - low
+     - The proof ties them so that every end check passes, and says that the end check is left to simulation.
+     - ``dv/formal/xpose``, ``dv/unit/xpose_pair``
+   * - TA1
+     - The bound was stated twice in different words (e = 448 passes), ph() was written with ambiguous precedence, D and its hold time were given in two chapters, and the head pulse was said to come on a change.
+     - low
+     - The bound is given once in the slip chapter, ph() and D once in the lds_pll chapter with brackets, the hold time once, and the pulse comes with every write.
+     - ``test_end_check_examples`` (e = 447, 448)

@@ -154,8 +154,8 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the fsync check of the head of sub-block k missed;
 - k < LANES - 1 and the fsync check of the head of sub-block k + 1 missed;
 - k = LANES - 1 and the tail status of the superframe is a miss;
-- lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by at least 1/8 turn (the slip chapter gives the rules);
-- the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that (the lds_xpose_out chapter gives the slots);
+- lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
+- the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that, or it is one of the two data slots before the last segment or the first three head pilots of the next sub-block after a failed end check (the lds_xpose_out chapter gives the slots);
 - the superframe is the first after a lock (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from zero. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.

@@ -169,14 +169,18 @@ The head of sub-block k is in the table 9 cycles after its tap, and the lanes re
 End phase
 ---------
 
-The end check of the slip chapter needs the phase of every lane at its last symbol and the head phase that follows it. With ``ph(x) = ((x + 512) mod 2^20) >> 11``, the top 9 bits of the lane phase register, the unit forms for lane k and polarization P
+The end check of the slip chapter needs the phase of every lane at its last symbol and the head phase that follows it, in units of 1/512 turn. For a phase x let
+
+``ph(x) = (((x + 512) mod 2^20) >> 11)``,
+
+the top 9 bits of the lane phase register. For lane k and polarization P the end phase difference is
 
 - ``D = (ph(h[k + 1]) - ph(theta_(S-1))) mod 512`` for k < LANES - 1,
-- ``D = -ph(theta_(S-1)) mod 512`` for k = LANES - 1,
+- ``D = (-ph(theta_(S-1))) mod 512`` for k = LANES - 1,
 
-where h[k + 1] is the head phase that lane k + 1 loaded as its theta_0 in the same superframe. Each lane keeps ``ph(theta_0)`` from its load until the next one. D is registered in the cycle in which symbol S - 1 is in the table stage (t + 2) and leaves on ``pll_slip_end`` from t + 3 until the same cycle of the next superframe. When the next superframe follows without a bubble, its loads of theta_0 happen in the same cycle, and D takes the values of the superframe that ends.
+where h[k + 1] is the head phase that lane k + 1 loaded as its theta_0 in the same superframe. Each lane keeps ``ph(theta_0)`` from its load until the next one. D is registered in the cycle in which symbol S - 1 is in the table stage (t + 2), leaves on ``pll_slip_end`` from t + 3, and holds until it is registered again, at least S cycles later. lds_slip reads it 37 cycles after t + 3. When the next superframe follows without a bubble, its loads of theta_0 happen in the cycle in which D is registered, and D takes the values of the superframe that ends.
 
-``pll_xout_head`` holds ``ph(h)`` of sub-block 0 of the latest tap with ``sof``, written with the head table, 9 cycles after the tap, and ``valid`` is asserted in the cycle after that write. Reset clears it.
+``pll_xout_head`` carries ``ph(h)`` of sub-block 0 of every tap with ``sof``. The phase and a one-cycle ``valid`` appear together in the first cycle in which that head-table entry can be read, 9 cycles after the tap, and the phase holds until the next one. Reset clears both.
 
 Integrator seed
 ---------------

@@ -243,15 +243,23 @@ End check
 
 A slip after the last in-body pilot at S - P is read by no pilot of its lane, but the carrier phase is continuous from symbol S - 1 of sub-block k to the head of the next sub-block, which lies in the stream right after it. The head phase of that head is absolute because its pilots are known. The end check therefore compares the phase by which lane k turned its last symbol with the head phase of the next head, and a difference near a quarter or a half turn marks a slip after the last pilot.
 
-The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(j) + T) / 4`` turns, with theta_j the PLL phase, phi*(j) the winning BPS phase, m(j) the unwrap count and T the applied turn of the segment. The check works in units of 1/512 turn, the unit of the BPS test phases (pi/256). For a phase x in PLL units let ``ph(x) = ((x + 512) >> 10 mod 1024) >> 1``, the sine table index of the datapath chapter without its lowest bit. For lane k and polarization pol:
+The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(j) + T) / 4`` turns, with theta_j the PLL phase, phi*(j) the winning BPS phase, m(j) the unwrap count and T the applied turn of the segment. The check works in units of 1/512 turn, the unit of the BPS test phases (pi/256). For lane k and polarization pol it adds three terms modulo 512:
 
-- D is formed by lds_pll. It is ``(ph(h') - ph(theta_(S-1))) mod 512`` for k < LANES - 1, with h' the head phase of sub-block k + 1 of the same superframe, and ``-ph(theta_(S-1)) mod 512`` for k = LANES - 1.
-- B is formed by lds_bps for symbol S - 1. It is ``(k* + 128 m) mod 512``, with k* the test phase index k_b of the winner in units of pi/256 and m the unwrap count.
-- ``e = (D + B + 128 T_(N-1)) mod 512``, with T_(N-1) the applied turn of the last segment.
+- D, the end phase difference of the lds_pll chapter, which is ph(h') - ph(theta_(S-1)) with h' the head phase of sub-block k + 1, and -ph(theta_(S-1)) for k = LANES - 1;
+- B, which lds_bps gives for symbol S - 1, ``(k* + 128 m) mod 512`` with k* the winning test phase k_b in units of pi/256 and m the unwrap count;
+- 128 T_(N-1), with T_(N-1) the applied turn of the last segment.
 
-For k < LANES - 1 the end check fails when 64 <= e < 448, that is when e lies at least 1/8 turn from zero. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the head that gives the tail status (lds_xpose_out chapter). A failed end check erases segment N - 1 of the lane and polarization, and the two data slots S - P - 2 and S - P - 1 before its opening pilot, which the skew FIR reaches from a slip that closely follows that pilot. It never changes a turn, because the position of the slip inside the segment is unknown.
+The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448 and passes otherwise, so e = 64 fails and e = 448 passes. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the head that gives the tail status (lds_xpose_out chapter).
 
-A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes from the four head pilots of h', the BPS window at symbol S - 1, which holds only M/2 + 1 symbols, and the truncation to 9 bits. The false end checks that noise causes at the acceptance SNRs are listed in the results below.
+A failed end check erases these slots of its lane and polarization:
+
+- segment N - 1, from the pilot at S - P to symbol S - 1;
+- the two data slots S - P - 2 and S - P - 1, which the skew FIR reaches from a slip that closely follows the last pilot;
+- for k < LANES - 1, the head pilots 0, 1 and 2 of sub-block k + 1, which the skew FIR reaches from the last symbols of sub-block k. At k = LANES - 1 the superframe edge is a FIR edge.
+
+The check never changes a turn, because the position of the slip inside the segment is unknown.
+
+A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes from the four head pilots of h', the BPS window at symbol S - 1, which holds only M/2 + 1 symbols, and the truncation to 9 bits.
 
 .. list-table:: End check examples (S = 512, P = 64, N = 8)
    :header-rows: 1
@@ -297,9 +305,9 @@ A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes fr
      - 0
      - passes
    * - noise near the bound
-     - 236
+     - 235
      - 230
-     - 57
+     - 58
      - 0
      - 0
      - 63
@@ -312,6 +320,39 @@ A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes fr
      - 0
      - 64
      - fails
+
+In the bit-accurate model at LANES = 128, S = 512 and P = 64 with the impairment set, e was measured on every sub-block of 38 to 39 superframes, from the second output superframe to the one before the last, wherever no other rule erases the last segment (``python3 dv/model/erasure_causes.py CASE --lanes 128 --superframes 42 --snr SNR --seed SEED``).
+
+.. list-table:: End check on traffic without injected slips
+   :header-rows: 1
+
+   * - Case, SNR, M, seed
+     - Checks
+     - rms of e
+     - Largest \|e\|
+     - Failed
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 32, 11
+     - 9479
+     - 11.9
+     - 48
+     - 0
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 32, 101
+     - 9751
+     - 12.2
+     - 43
+     - 0
+   * - ``top_accept_16qam``, 17.17 dB, 32, 11
+     - 9984
+     - 6.5
+     - 38
+     - 0
+   * - ``top_dir_accept_64qam``, 25.58 dB, 32, 11
+     - 9979
+     - 7.5
+     - 253
+     - 8
+
+Each of the eight failures in 64-QAM is a slip after the last pilot: the unerased output has the wrong quadrant from some symbol of the last segment to symbol S - 1, with a bit error rate of 0.23 to 0.51 over the segment in five of them and errors only in the last few symbols in the other three. Before the end check these segments left without erasure, at about 8e-4 per sub-block. No failure without a slip was seen. In QPSK, where the head pilots have the lowest SNR, a Gaussian e of the measured rms exceeds the bound once in about 1e7 checks. The rate of false end checks must stay below 1e-4 per sub-block at the acceptance SNRs. ``test_no_false_end_check`` in ``dv/model/tests/test_slip_directed.py`` runs the three acceptance cases at LANES = 8 and fails on any end check that fails while the last symbol leaves in the right quadrant. It catches a head phase taken from the wrong sub-block, but its few hundred checks cannot resolve that rate, which rests on the measurement above.
 
 The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
 
@@ -329,12 +370,12 @@ A write carries one segment number for every lane and polarization. Segment s < 
 
 The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
-The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]`` for k < LANES - 1, with ``fail[pol][LANES - 1]`` always 0, and ``phase[pol]``, the e of lane LANES - 1. ``pll_slip_end`` must hold the values of the superframe from that superframe's last symbol on ``bps_slip_ctl`` until the next one, which lds_pll guarantees by holding them for S cycles from 3 cycles after the last symbol in the PLL lanes, 37 cycles before it reaches lds_slip.
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]`` for k < LANES - 1, with ``fail[pol][LANES - 1]`` always 0, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 
 Statistics
 ----------
 
-``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
+``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write or an end write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
 
 .. list-table::
    :header-rows: 1
@@ -346,11 +387,11 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule, and at the last write of a superframe one more for every lane whose cut c is below N
+     - segments written with the erasure flag of the segment rule, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every failed end check of lanes 0 to LANES - 2
 
 Checks
 ------
 
 The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1.
 
-The end check is not counted in ``slip_mon_stat``.
+The end check of lane LANES - 1, which lds_xpose_out completes, is not counted. An end check sets no interrupt bit, because ``seg_erased`` sets none.

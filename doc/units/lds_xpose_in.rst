@@ -203,7 +203,7 @@ The checker ``lds_tail_chk`` is bound to both transposers. In lds_xpose_in it tr
 Formal proof
 ------------
 
-``dv/formal/xpose/xpose.sby`` checks the transposer pair at LANES = 4 and S_MAX = 8 with SymbiYosys. Identity lanes of two cycles connect the transposers, every side write carries turn 0, no erasure and no cut, q'' is zero, and ``xin_xout_tail`` goes straight from one transposer to the other. The environment produces any legal stream: superframes of either S and two M values that start at any time, gaps, stray beats outside superframes, sub-block misses and an abandon in any cycle. A reference of the accept rules and of the tail status, an output schedule and one tracked symbol give these assertions:
+``dv/formal/xpose/xpose.sby`` checks the transposer pair at LANES = 4 and S_MAX = 8 with SymbiYosys. Identity lanes of two cycles connect the transposers, every side write carries turn 0, no erasure and no cut, q'' is zero, and ``xin_xout_tail`` goes straight from one transposer to the other. Every end write has no fail bit and an end phase of 0, and ``pll_xout_head`` holds phase 0, so every end check passes. The proof therefore covers the timing of the delayed tail status but not the end check, which ``dv/unit/xpose_pair`` runs in simulation with random end results and head phases. The environment produces any legal stream: superframes of either S and two M values that start at any time, gaps, stray beats outside superframes, sub-block misses and an abandon in any cycle. A reference of the accept rules and of the tail status, an output schedule and one tracked symbol give these assertions:
 
 - ``xin_pll_accept`` equals the reference decision;
 - the output is valid exactly in the S cycles that start S + 13 cycles after the eof beat of every written superframe, with beats 0 to S - 1 in order and ``sof`` and ``eof`` on the first and last;

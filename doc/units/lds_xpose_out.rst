@@ -41,7 +41,7 @@ Ports
    * - ``pll_xout_head``
      - in
      - ``sof_head_t``
-     - Head phase of the latest sof head, ``ph(h)`` per polarization, with a pulse when it changes.
+     - Head phase of the latest sof head, ``ph(h)`` per polarization, with a pulse when it is written.
    * - ``xout_skew_out``
      - out
      - ``out_t``
@@ -78,7 +78,7 @@ lds_xpose_out delays each pulse by 2 cycles and writes it into a FIFO of four en
 
 The pulse of a superframe always arrives before its pop. Let E be the cycle in which its eof beat leaves lds_fsync. Without gaps the first output beat leaves S + 78 cycles later (the measured latency of 2S + 86 from the first input beat, minus the S - 1 beats of the superframe and the 9 cycles of lds_fsync), and the row of sub-block LANES - 1 is selected at E + S + 78 + S - S/LANES - 4 = E + 2S - S/LANES + 74. The latest pulse concerns a beat that leaves lds_fsync at E + 2S - S/LANES, or is made by the timer one cycle later. It reaches the FIFO through the lds_foe pipeline, the pulse register of lds_xpose_in and the FIFO write, which must take less than the 74 cycles left. It does, because lds_foe and the lanes together take 67 of the 86 cycles (lds_fsync 9, the input transposer 6 after the eof beat, the output transposer S + 5 after ``ctl.first``, less the S - 1 beats of the superframe). Gaps inside the superframe delay E and the readout alike, and gaps after it only shorten the time left to the head, which the limit already covers. At most three superframes have a pulse and no pop at the same time. The end-to-end latency does not change.
 
-The head phase of a pulse without a miss is that of the sof beat that made the pulse. lds_pll takes 9 cycles from the tap of that beat to its head phase, and the tap leads the beat at ``foe_xin_nat`` by 6 cycles, so ``pll_xout_head`` changes 2 cycles after the pulse reaches lds_xpose_out. The delay of 2 cycles puts the write in the cycle in which the new phase is on ``pll_xout_head``, and it uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
+The head phase of a pulse without a miss is that of the sof beat that made the pulse. With τ the cycle of the tap of that beat, the beat is on ``foe_xin_nat`` at τ + 6 and the pulse reaches lds_xpose_out at τ + 7. lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9, so the pulse, delayed by 2 cycles, is written in that cycle. The bound checker ``lds_xpose_chk`` asserts that every write of a pulse without a miss coincides with ``pll_xout_head.valid``. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
 At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter).
 
@@ -140,7 +140,8 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
 - the end check of polarization pol and lane k failed, and s = N - 1 or n is S - P - 2 or S - P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
+- k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
 - the turn of polarization pol and lane k changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
 - s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover a slip within two symbols after its opening pilot when its closing pilot fails too, because the turn then changes one segment later, nor the head pilots of the next sub-block, which reach the last three symbols of a sub-block. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover a slip within two symbols after its opening pilot when its closing pilot fails too, because the turn then changes one segment later, nor the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.

@@ -104,3 +104,42 @@ def test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block(positio
         assert frame["erase"].reshape(2, -1)[:, inside].all()
         checked += int(inside.sum())
     assert checked == end - position
+
+
+@pytest.mark.parametrize("name, snr_db", [("top_dir_accept_qpsk", 10.43), ("top_accept_16qam", 17.17),
+                                          ("top_dir_accept_64qam", 25.58)])
+def test_no_false_end_check(name, snr_db, monkeypatch):
+    """An end check that fails where the last symbol of the sub-block leaves in the right quadrant is false. The
+    checks are recorded but erase nothing, so that the quadrant can be read from the LLRs."""
+    from bitacc import slip
+    check = slip.end_check
+    failed = []
+
+    def record(*args):
+        fail = check(*args)
+        failed.append(fail.copy())
+        return np.zeros_like(fail)
+
+    monkeypatch.setattr(slip, "end_check", record)
+    case, events = directed.load(name, LANES)
+    case.snr_db = snr_db
+    case.superframes = 8
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    m = cfg.m
+    checked = 0
+    for frame, fail in zip(frames, failed[-len(frames):]):
+        if frame["first_after_lock"]:
+            continue
+        s = frame["s"]
+        symbols = frame["stream_symbol"] + np.arange(s * LANES)
+        llr = frame["llr"].reshape(2, LANES, s, -1)[..., :2 * m]
+        sent = received.bits[:, symbols, :2 * m].astype(bool).reshape(2, LANES, s, 2 * m)
+        wrong = (llr < 0) != sent
+        quarter = wrong[..., -1, 0] | wrong[..., -1, m]
+        erased = frame["erase"].reshape(2, LANES, s)[..., -1].astype(bool)
+        false = fail & ~quarter & ~erased
+        assert not false.any(), (name, np.argwhere(false))
+        checked += int((~erased).sum())
+    assert checked >= 64
