@@ -482,6 +482,7 @@ def run(received, settings=None, skip=0):
             end_differences.append(difference)
             slot_erase = erase.reshape(2, lanes, s)
             slot_erase[..., s - config.p - 2:] |= end_fail[..., None]
+            slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
 
         # natural order, skew equalizers
         natural = corrected.reshape(2, count)

@@ -19,9 +19,12 @@ def turn_edges(turn, s, p_len):
 
 
 def end_slots(end_fail, s, p_len):
-    """Slots erased by a failed end check: the last segment and the two data slots before its opening pilot."""
-    slots = np.zeros(np.shape(end_fail) + (s,), dtype=bool)
-    slots[..., s - p_len - 2:] = np.asarray(end_fail, dtype=bool)[..., None]
+    """Slots erased by a failed end check of (POLS, LANES): the last segment, the two data slots before its opening
+    pilot and the head pilots 0 to 2 of the next sub-block of the same superframe."""
+    end_fail = np.asarray(end_fail, dtype=bool)
+    slots = np.zeros(end_fail.shape + (s,), dtype=bool)
+    slots[..., s - p_len - 2:] = end_fail[..., None]
+    slots[..., 1:, :3] |= end_fail[..., :-1, None]
     return slots
 
 

@@ -184,6 +184,7 @@ def test_end_check_of_the_last_lane_waits_for_the_next_head():
 
 def test_end_check_erases_the_last_segment_and_two_slots_before_it():
     from bitacc import xpose_out
-    slots = xpose_out.end_slots(np.array([[True, False]]), 256, 64)
+    slots = xpose_out.end_slots(np.array([[True, False, True]]), 256, 64)
     assert slots[0, 0].tolist() == [False] * 190 + [True] * 66
-    assert not slots[0, 1].any()
+    assert slots[0, 1].tolist() == [True] * 3 + [False] * 253
+    assert slots[0, 2].tolist() == [False] * 190 + [True] * 66
