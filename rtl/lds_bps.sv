@@ -2,14 +2,15 @@ module lds_bps
   import lds_pkg::*;
   import lds_bps_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  lane_ctl_t pll_bps_ctl,
-    input  lanes_pq_t pll_bps_pq,
-    input  sf_tag_t   pll_bps_tag,
-    output lane_ctl_t bps_slip_ctl,
-    output lanes_pq_t bps_slip_pq,
-    output sf_tag_t   bps_slip_tag
+    input  logic         clk,
+    input  logic         rst_n,
+    input  lane_ctl_t    pll_bps_ctl,
+    input  lanes_pq_t    pll_bps_pq,
+    input  sf_tag_t      pll_bps_tag,
+    output lane_ctl_t    bps_slip_ctl,
+    output lanes_pq_t    bps_slip_pq,
+    output sf_tag_t      bps_slip_tag,
+    output lanes_angle_t bps_slip_angle
 );
 
   localparam int unsigned INDEX_CNT_W = SYM_W + 1;
@@ -293,17 +294,19 @@ module lds_bps
   // lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     lds_bps_lane u_lane_x (
-        .clk         (clk),
-        .ctl_lane_cmd(lane_cmd),
-        .pll_lane_pq (pll_bps_pq.x[lane]),
-        .lane_slip_pq(bps_slip_pq.x[lane])
+        .clk            (clk),
+        .ctl_lane_cmd   (lane_cmd),
+        .pll_lane_pq    (pll_bps_pq.x[lane]),
+        .lane_slip_pq   (bps_slip_pq.x[lane]),
+        .lane_slip_angle(bps_slip_angle[0][lane])
     );
 
     lds_bps_lane u_lane_y (
-        .clk         (clk),
-        .ctl_lane_cmd(lane_cmd),
-        .pll_lane_pq (pll_bps_pq.y[lane]),
-        .lane_slip_pq(bps_slip_pq.y[lane])
+        .clk            (clk),
+        .ctl_lane_cmd   (lane_cmd),
+        .pll_lane_pq    (pll_bps_pq.y[lane]),
+        .lane_slip_pq   (bps_slip_pq.y[lane]),
+        .lane_slip_angle(bps_slip_angle[1][lane])
     );
   end
 

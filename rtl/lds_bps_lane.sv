@@ -2,10 +2,11 @@ module lds_bps_lane
   import lds_pkg::*;
   import lds_bps_pkg::*;
 (
-    input  logic      clk,
-    input  lane_cmd_t ctl_lane_cmd,
-    input  pq_t       pll_lane_pq,
-    output pq_t       lane_slip_pq
+    input  logic                  clk,
+    input  lane_cmd_t             ctl_lane_cmd,
+    input  pq_t                   pll_lane_pq,
+    output pq_t                   lane_slip_pq,
+    output logic      [END_W-1:0] lane_slip_angle
 );
 
   /*verilator no_inline_module*/
@@ -408,6 +409,7 @@ module lds_bps_lane
   logic [COEF_W-1:0] cos_c;
   logic signed [COEF_W:0] sin_c;
   logic [1:0] turn_c;
+  logic [END_W-1:0] angle_c;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.coef_en) begin
@@ -417,16 +419,18 @@ module lds_bps_lane
       odd = pos_u[POS_W-1] ? {1'b0, pos_u[POS_W-2:0], 1'b1} : {1'b0, ~pos_u[POS_W-2:0], 1'b1};
       index = (INDEX_W + 1)'(odd) << ctl_lane_cmd.coef_shift;
       c = index[INDEX_W] ? coef_t'('0) : COEF_TABLE[index[INDEX_W-1:0]];
-      cos_c  <= c.cos_value;
-      sin_c  <= pos_u[POS_W-1] ? signed'({1'b0, c.sin_value}) : -signed'({1'b0, c.sin_value});
+      cos_c <= c.cos_value;
+      sin_c <= pos_u[POS_W-1] ? signed'({1'b0, c.sin_value}) : -signed'({1'b0, c.sin_value});
       turn_c <= turn_u;
-      pq_c   <= hold_rdata;
+      angle_c <= (pos_u[POS_W-1] ? END_W'(index) : END_W'(0) - END_W'(index)) + {turn_u, 7'b0};
+      pq_c <= hold_rdata;
     end
   end
 
   // output rotation
   pq_t uv_r;
   logic [1:0] turn_r;
+  logic [END_W-1:0] angle_r;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.rotate_en) begin
@@ -451,12 +455,14 @@ module lds_bps_lane
       uv_r.q.i <= sat_pq(MAC_W'(cos_q_i) - MAC_W'(sin_p_i));
       uv_r.q.q <= sat_pq(MAC_W'(cos_q_q) - MAC_W'(sin_p_q));
       turn_r   <= turn_c;
+      angle_r  <= angle_c;
     end
   end
 
   // quarter turn
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.turn_en) begin
+      lane_slip_angle <= angle_r;
       case (turn_r)
         2'd1: begin
           lane_slip_pq.p <= uv_r.q;

@@ -13,7 +13,8 @@ module lds_headphase
     input  logic                                                read_buf,
     input  logic                                                start_buf,
     output logic      [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase,
-    output logic      [SF_NUMBER_W-1:0]                         start_number
+    output logic      [SF_NUMBER_W-1:0]                         start_number,
+    output sof_head_t                                           sof_head
 );
 
   localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
@@ -180,6 +181,36 @@ module lds_headphase
       end
     end
   end
+
+  // head phase of every sof, for the end check of the last sub-block before it
+  logic sof_write;
+  logic sof_valid_q;
+  logic [POLS-1:0][END_W-1:0] sof_phase_q;
+
+  assign sof_write = &angle_valid && tag_pipe_q[HEAD_CORDIC_LATENCY-1].write &&
+      tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_valid_q <= 1'b0;
+      sof_phase_q <= '0;
+    end else begin
+      sof_valid_q <= sof_write;
+      if (sof_write) begin
+        for (int unsigned pol = 0; pol < POLS; pol++) begin
+          /* verilator lint_off UNUSEDSIGNAL */
+          // only the top bits are kept
+          logic [PHASE_W-1:0] phase;
+          /* verilator lint_on UNUSEDSIGNAL */
+          phase = angle[pol] - tag_pipe_q[HEAD_CORDIC_LATENCY-1].offset;
+          sof_phase_q[pol] <= phase[PHASE_W-1-:END_W];
+        end
+      end
+    end
+  end
+
+  assign sof_head.valid = sof_valid_q;
+  assign sof_head.phase = sof_phase_q;
 
   // every sof tap is numbered, dropped and abandoned superframes included
   always_ff @(posedge clk or negedge rst_n) begin

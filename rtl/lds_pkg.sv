@@ -30,6 +30,7 @@ package lds_pkg;
   localparam int unsigned C_W = 16;
   localparam int unsigned C_FRAC = 14;
   localparam int unsigned PHASE_W = 20;
+  localparam int unsigned END_W = 9;
   localparam int unsigned FREQ_W = 18;
   localparam int unsigned TRIG_IDX_W = 10;
   localparam int unsigned TRIG_W = 12;
@@ -190,6 +191,23 @@ package lds_pkg;
     logic valid;
     logic miss;
   } tail_t;
+
+  // end check, phases in 1/512 turn, failing from 1/8 turn on either side
+  localparam int unsigned END_LOW = 64;
+  localparam int unsigned END_HIGH = 448;
+
+  typedef logic [POLS-1:0][LANES-1:0][END_W-1:0] lanes_angle_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [POLS-1:0][LANES-1:0] fail;
+    logic [POLS-1:0][END_W-1:0] phase;
+  } end_wr_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [POLS-1:0][END_W-1:0] phase;
+  } sof_head_t;
 
   // natural-order corrected stream behind xpose_out and skew
   typedef struct packed {

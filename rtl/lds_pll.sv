@@ -2,49 +2,54 @@ module lds_pll
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  head_tap_t foe_pll_tap,
-    input  logic      xin_pll_next_buf,
-    input  logic      xin_pll_accept,
-    input  lane_ctl_t xin_pll_ctl,
-    input  beat_t     xin_pll_data,
-    input  sf_tag_t   xin_pll_tag,
-    output lane_ctl_t pll_bps_ctl,
-    output lanes_pq_t pll_bps_pq,
-    output sf_tag_t   pll_bps_tag,
-    output pll_stat_t pll_mon_stat,
-    output iq_stat_t  iq_mon_stat
+    input  logic         clk,
+    input  logic         rst_n,
+    input  head_tap_t    foe_pll_tap,
+    input  logic         xin_pll_next_buf,
+    input  logic         xin_pll_accept,
+    input  lane_ctl_t    xin_pll_ctl,
+    input  beat_t        xin_pll_data,
+    input  sf_tag_t      xin_pll_tag,
+    output lane_ctl_t    pll_bps_ctl,
+    output lanes_pq_t    pll_bps_pq,
+    output sf_tag_t      pll_bps_tag,
+    output lanes_angle_t pll_slip_end,
+    output sof_head_t    pll_xout_head,
+    output pll_stat_t    pll_mon_stat,
+    output iq_stat_t     iq_mon_stat
 );
 
   localparam int unsigned STAGES = 6;
   localparam int unsigned OUT_STAGE = 4;
   localparam int unsigned FILTER_DELAY = 4;
 
-  lane_ctl_t                                             ctl_q          [STAGES];
-  stage_cfg_t                                            cfg_q          [STAGES];
-  lane_ctl_t                                             ctl_in;
-  logic                                                  sf_start;
-  logic        [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase;
-  logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] lane_integ;
-  logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed;
-  logic signed [       POLS-1:0][LANES-1:0][  ERR_W-1:0] lane_err;
-  pol_pq_t     [       POLS-1:0]                         lane_pq;
-  cmat_t       [       POLS-1:0]                         c_matrix;
-  logic        [SF_NUMBER_W-1:0]                         start_number;
-  logic        [      SYM_W-1:0]                         seed_point;
-  logic                                                  seed_sample;
-  iq_sample_t  [       POLS-1:0]                         sample_q;
-  iq_sample_t  [       POLS-1:0]                         sample;
-  cplx_t       [       POLS-1:0]                         sample_z;
-  logic                                                  sample_valid_q;
-  lane_ctl_t                                             stat_ctl_q     [     2];
-  logic signed [       POLS-1:0][ERR_W-1:0]              err_tap_q;
-  logic        [       POLS-1:0][ SQ_W-1:0]              err_sq_q;
-  logic        [       POLS-1:0][ACC_W-1:0]              err_acc_q;
-  logic        [       POLS-1:0][ACC_W-1:0]              err_acc_next;
-  logic        [           15:0]                         count_q;
-  logic        [           15:0]                         count_next;
+  lane_ctl_t                                              ctl_q          [STAGES];
+  stage_cfg_t                                             cfg_q          [STAGES];
+  lane_ctl_t                                              ctl_in;
+  logic                                                   sf_start;
+  logic         [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase;
+  logic         [       POLS-1:0][LANES-1:0][INTEG_W-1:0] lane_integ;
+  logic         [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed;
+  logic signed  [       POLS-1:0][LANES-1:0][  ERR_W-1:0] lane_err;
+  pol_pq_t      [       POLS-1:0]                         lane_pq;
+  cmat_t        [       POLS-1:0]                         c_matrix;
+  logic         [SF_NUMBER_W-1:0]                         start_number;
+  lanes_angle_t                                           lane_phase;
+  lanes_angle_t                                           start_phase_q;
+  lanes_angle_t                                           end_phase_q;
+  logic         [      SYM_W-1:0]                         seed_point;
+  logic                                                   seed_sample;
+  iq_sample_t   [       POLS-1:0]                         sample_q;
+  iq_sample_t   [       POLS-1:0]                         sample;
+  cplx_t        [       POLS-1:0]                         sample_z;
+  logic                                                   sample_valid_q;
+  lane_ctl_t                                              stat_ctl_q     [     2];
+  logic signed  [       POLS-1:0][ERR_W-1:0]              err_tap_q;
+  logic         [       POLS-1:0][ SQ_W-1:0]              err_sq_q;
+  logic         [       POLS-1:0][ACC_W-1:0]              err_acc_q;
+  logic         [       POLS-1:0][ACC_W-1:0]              err_acc_next;
+  logic         [           15:0]                         count_q;
+  logic         [           15:0]                         count_next;
 
   assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;
@@ -90,7 +95,8 @@ module lds_pll
       .read_buf        (ctl_q[0].buf_id),
       .start_buf       (ctl_in.buf_id),
       .head_phase      (head_phase),
-      .start_number    (start_number)
+      .start_number    (start_number),
+      .sof_head        (pll_xout_head)
   );
 
   // integrator seed
@@ -135,10 +141,32 @@ module lds_pll
           .partner_err  (lane_err[POLS-1-pol][lane]),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
-          .lane_integ   (lane_integ[pol][lane])
+          .lane_integ   (lane_integ[pol][lane]),
+          .lane_phase   (lane_phase[pol][lane])
       );
     end
   end
+
+  // end phase difference to the head of the next sub-block, registered at the last symbol
+  always_ff @(posedge clk) begin
+    if (ctl_q[0].valid && ctl_q[0].first) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          start_phase_q[pol][lane] <= head_phase[pol][lane][PHASE_W-1-:END_W];
+        end
+      end
+    end
+    if (ctl_q[1].valid && ctl_q[1].last) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned lane = 0; lane + 1 < LANES; lane++) begin
+          end_phase_q[pol][lane] <= start_phase_q[pol][lane+1] - lane_phase[pol][lane];
+        end
+        end_phase_q[pol][LANES-1] <= END_W'(0) - lane_phase[pol][LANES-1];
+      end
+    end
+  end
+
+  assign pll_slip_end = end_phase_q;
 
   // decimated samples from lane j mod LANES
   for (genvar pol = 0; pol < POLS; pol++) begin : g_sample

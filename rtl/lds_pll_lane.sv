@@ -23,7 +23,8 @@ module lds_pll_lane
     input  logic signed [  ERR_W-1:0] partner_err,
     output pq_t                       lane_pq,
     output logic signed [  ERR_W-1:0] lane_err,
-    output logic signed [INTEG_W-1:0] lane_integ
+    output logic signed [INTEG_W-1:0] lane_integ,
+    output logic        [  END_W-1:0] lane_phase
 );
   /*verilator no_inline_module*/
 
@@ -238,5 +239,6 @@ module lds_pll_lane
   assign lane_pq = out_q;
   assign lane_err = err_q;
   assign lane_integ = integ_q;
+  assign lane_phase = phase_q[PHASE_W-1-:END_W];
 
 endmodule

@@ -2,16 +2,19 @@ module lds_slip
   import lds_pkg::*;
   import lds_slip_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  lane_ctl_t  bps_slip_ctl,
-    input  lanes_pq_t  bps_slip_pq,
-    input  sf_tag_t    bps_slip_tag,
-    output lane_ctl_t  slip_xout_ctl,
-    output lanes_pq_t  slip_xout_pq,
-    output sf_tag_t    slip_xout_tag,
-    output side_wr_t   slip_xout_side,
-    output slip_stat_t slip_mon_stat
+    input  logic         clk,
+    input  logic         rst_n,
+    input  lane_ctl_t    bps_slip_ctl,
+    input  lanes_pq_t    bps_slip_pq,
+    input  sf_tag_t      bps_slip_tag,
+    input  lanes_angle_t bps_slip_angle,
+    input  lanes_angle_t pll_slip_end,
+    output lane_ctl_t    slip_xout_ctl,
+    output lanes_pq_t    slip_xout_pq,
+    output sf_tag_t      slip_xout_tag,
+    output side_wr_t     slip_xout_side,
+    output end_wr_t      slip_xout_end,
+    output slip_stat_t   slip_mon_stat
 );
 
   localparam int unsigned GROUP = (LANES < 16) ? LANES : 16;
@@ -132,7 +135,8 @@ module lds_slip
           body: body_q[2],
           body_last: last_q[2],
           seg: seg_q[2],
-          last_write: last_q[3]
+          last_write: last_q[3],
+          end_check: bps_slip_ctl.valid && bps_slip_ctl.last
       };
 
   // lanes
@@ -142,6 +146,9 @@ module lds_slip
   logic [POLS-1:0][LANES-1:0] stat_slip;
   logic [POLS-1:0][LANES-1:0] stat_fail;
   logic [POLS-1:0][LANES-1:0][1:0] stat_erased;
+  logic [POLS-1:0][LANES-1:0] end_fail;
+  logic [POLS-1:0][END_W-1:0] end_sum;
+  logic end_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [POLS-1:0][1:0] turn;
@@ -150,6 +157,11 @@ module lds_slip
     logic [POLS-1:0] slip;
     logic [POLS-1:0] fail;
     logic [POLS-1:0][1:0] erased;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the last lane gives only its sum, which lds_xpose_out completes, and the others only their fail bits
+    logic [POLS-1:0] fail_end;
+    logic [POLS-1:0][END_W-1:0] sum_end;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     lds_slip_lane u_lane (
         .clk             (clk),
@@ -157,12 +169,16 @@ module lds_slip
         .ctl_lane_cmd    (lane_cmd),
         .tag_lane_lfsr   (bps_slip_tag.sb_lfsr[lane]),
         .bps_lane_pq     ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
+        .pll_lane_end    ({pll_slip_end[1][lane], pll_slip_end[0][lane]}),
+        .bps_lane_angle  ({bps_slip_angle[1][lane], bps_slip_angle[0][lane]}),
         .lane_side_turn  (turn),
         .lane_side_erase (erase),
         .lane_side_cut   (cut),
         .lane_stat_slip  (slip),
         .lane_stat_fail  (fail),
-        .lane_stat_erased(erased)
+        .lane_stat_erased(erased),
+        .lane_end_fail   (fail_end),
+        .lane_end_sum    (sum_end)
     );
 
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
@@ -171,8 +187,30 @@ module lds_slip
       assign side_cut[pol][lane]    = cut[pol];
       assign stat_slip[pol][lane]   = slip[pol];
       assign stat_fail[pol][lane]   = fail[pol];
-      assign stat_erased[pol][lane] = erased[pol];
+      assign stat_erased[pol][lane] = erased[pol] + 2'(end_q && end_fail[pol][lane]);
+
+      if (lane + 1 < LANES) begin : g_inner
+        assign end_fail[pol][lane] = fail_end[pol];
+      end else begin : g_last
+        assign end_fail[pol][lane] = 1'b0;
+        assign end_sum[pol] = sum_end[pol];
+      end
     end
+  end
+
+  // end write with the last symbol, the last lane completed in lds_xpose_out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_q <= 1'b0;
+    end else begin
+      end_q <= bps_slip_ctl.valid && bps_slip_ctl.last;
+    end
+  end
+
+  always_comb begin
+    slip_xout_end.valid = end_q;
+    slip_xout_end.fail  = end_fail;
+    slip_xout_end.phase = end_sum;
   end
 
   // side table writes

@@ -2,17 +2,21 @@ module lds_slip_lane
   import lds_pkg::*;
   import lds_slip_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  slip_cmd_t                       ctl_lane_cmd,
-    input  logic      [LFSR_W-1:0]          tag_lane_lfsr,
-    input  pq_t       [  POLS-1:0]          bps_lane_pq,
-    output logic      [  POLS-1:0][    1:0] lane_side_turn,
-    output logic      [  POLS-1:0]          lane_side_erase,
-    output logic      [  POLS-1:0][SEG_W:0] lane_side_cut,
-    output logic      [  POLS-1:0]          lane_stat_slip,
-    output logic      [  POLS-1:0]          lane_stat_fail,
-    output logic      [  POLS-1:0][    1:0] lane_stat_erased
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  slip_cmd_t                         ctl_lane_cmd,
+    input  logic      [LFSR_W-1:0]            tag_lane_lfsr,
+    input  pq_t       [  POLS-1:0]            bps_lane_pq,
+    input  logic      [  POLS-1:0][END_W-1:0] pll_lane_end,
+    input  logic      [  POLS-1:0][END_W-1:0] bps_lane_angle,
+    output logic      [  POLS-1:0][      1:0] lane_side_turn,
+    output logic      [  POLS-1:0]            lane_side_erase,
+    output logic      [  POLS-1:0][  SEG_W:0] lane_side_cut,
+    output logic      [  POLS-1:0]            lane_stat_slip,
+    output logic      [  POLS-1:0]            lane_stat_fail,
+    output logic      [  POLS-1:0][      1:0] lane_stat_erased,
+    output logic      [  POLS-1:0]            lane_end_fail,
+    output logic      [  POLS-1:0][END_W-1:0] lane_end_sum
 );
 
   /*verilator no_inline_module*/
@@ -265,6 +269,16 @@ module lds_slip_lane
           lane_stat_slip[pol] <= applied != applied_q;
           lane_stat_erased[pol] <= 2'(erase) + 2'(cut_taken);
         end
+      end
+    end
+
+    // end check of the last symbol against the next head
+    always_ff @(posedge clk) begin
+      if (ctl_lane_cmd.end_check) begin
+        logic [END_W-1:0] sum;
+        sum = pll_lane_end[pol] + bps_lane_angle[pol] + {applied_q, 7'b0};
+        lane_end_sum[pol]  <= sum;
+        lane_end_fail[pol] <= sum >= END_W'(END_LOW) && sum < END_W'(END_HIGH);
       end
     end
   end

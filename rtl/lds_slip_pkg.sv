@@ -27,6 +27,7 @@ package lds_slip_pkg;
     logic body_last;
     logic [SEG_W-1:0] seg;
     logic last_write;
+    logic end_check;
   } slip_cmd_t;
 
 endpackage

@@ -50,6 +50,10 @@ module lds_top
   beat_t       xin_pll_data;
   sf_tag_t     xin_pll_tag;
   tail_t       xin_xout_tail;
+  lanes_angle_t pll_slip_end;
+  sof_head_t   pll_xout_head;
+  lanes_angle_t bps_slip_angle;
+  end_wr_t     slip_xout_end;
   lane_ctl_t   pll_bps_ctl;
   lanes_pq_t   pll_bps_pq;
   sf_tag_t     pll_bps_tag;
@@ -192,6 +196,8 @@ module lds_top
     .pll_bps_ctl      (pll_bps_ctl),
     .pll_bps_pq       (pll_bps_pq),
     .pll_bps_tag      (pll_bps_tag),
+    .pll_slip_end     (pll_slip_end),
+    .pll_xout_head    (pll_xout_head),
     .pll_mon_stat     (pll_mon_stat),
     .iq_mon_stat      (iq_mon_stat)
   );
@@ -204,7 +210,8 @@ module lds_top
     .pll_bps_tag  (pll_bps_tag),
     .bps_slip_ctl (bps_slip_ctl),
     .bps_slip_pq  (bps_slip_pq),
-    .bps_slip_tag (bps_slip_tag)
+    .bps_slip_tag (bps_slip_tag),
+    .bps_slip_angle (bps_slip_angle)
   );
 
   lds_slip u_slip (
@@ -213,10 +220,13 @@ module lds_top
     .bps_slip_ctl   (bps_slip_ctl),
     .bps_slip_pq    (bps_slip_pq),
     .bps_slip_tag   (bps_slip_tag),
+    .bps_slip_angle (bps_slip_angle),
+    .pll_slip_end   (pll_slip_end),
     .slip_xout_ctl  (slip_xout_ctl),
     .slip_xout_pq   (slip_xout_pq),
     .slip_xout_tag  (slip_xout_tag),
     .slip_xout_side (slip_xout_side),
+    .slip_xout_end  (slip_xout_end),
     .slip_mon_stat  (slip_mon_stat)
   );
 
@@ -228,7 +238,9 @@ module lds_top
     .slip_xout_pq   (slip_xout_pq),
     .slip_xout_tag  (slip_xout_tag),
     .slip_xout_side (slip_xout_side),
+    .slip_xout_end  (slip_xout_end),
     .xin_xout_tail  (xin_xout_tail),
+    .pll_xout_head  (pll_xout_head),
     .xout_skew_out  (xout_skew_out),
     .xout_skew_hdr  (xout_skew_hdr)
   );

@@ -10,7 +10,12 @@ module lds_xpose_out
     input  sf_tag_t   slip_xout_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  side_wr_t  slip_xout_side,
+    input  end_wr_t   slip_xout_end,
     input  tail_t     xin_xout_tail,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // valid is read by the bound checker
+    input  sof_head_t pll_xout_head,
+    /* verilator lint_on UNUSEDSIGNAL */
     output out_t      xout_skew_out,
     output sf_hdr_t   xout_skew_hdr
 );
@@ -22,6 +27,7 @@ module lds_xpose_out
   localparam int unsigned CUT_W = SEG_W + 1;
   localparam int unsigned TAIL_PTR_W = $clog2(TAIL_DEPTH);
   localparam int unsigned TAIL_COUNT_W = $clog2(TAIL_DEPTH + 1);
+  localparam int unsigned HEAD_DELAY = 2;
 
   typedef struct packed {
     pq_t y;
@@ -63,6 +69,10 @@ module lds_xpose_out
     return -value;
   endfunction
 
+  function automatic logic end_fails(input logic [END_W-1:0] sum);
+    return sum >= END_W'(END_LOW) && sum < END_W'(END_HIGH);
+  endfunction
+
   function automatic cplx_t pick(input pq_t pair, input logic [1:0] turn);
     cplx_t value;
     case (turn)
@@ -92,8 +102,15 @@ module lds_xpose_out
   row_t write_rotated;
   held_tag_t held_q[BUFS];
   side_row_t side_q[BUFS][LANES];
+  logic [POLS-1:0][LANES-1:0] end_fail_q[BUFS];
+  logic [POLS-1:0][END_W-1:0] end_phase_q[BUFS];
 
-  // tail status fifo
+  // tail status fifo, written with the head phase of the sof that made the status
+  tail_t tail_delay_q[HEAD_DELAY];
+  logic tail_push;
+  logic [POLS-1:0][END_W-1:0] tail_phase_q[TAIL_DEPTH];
+  logic [POLS-1:0] tail_end;
+  logic [POLS-1:0] tail_end_held_q;
   logic [TAIL_DEPTH-1:0] tail_miss_q;
   logic [TAIL_PTR_W-1:0] tail_wr_q;
   logic [TAIL_PTR_W-1:0] tail_rd_q;
@@ -135,6 +152,9 @@ module lds_xpose_out
   logic [POLS-1:0][SEG_MAX-1:0] trail_edge_o2;
   logic [SYM_W-1:0] period_last_o2;
   logic sb_erase_o2;
+  logic [POLS-1:0] end_erase_o2;
+  logic [POLS-1:0] prev_end_o2;
+  logic [SEG_W-1:0] last_seg_o2;
   p_sel_e p_sel_o2;
   row_t rd_row_o3;
   logic [POLS-1:0][LANES-1:0][1:0] turn_o3;
@@ -173,8 +193,11 @@ module lds_xpose_out
     logic tag_en;
     logic side_en;
 
+    logic end_en;
+
     assign tag_en  = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
     assign side_en = slip_xout_side.valid && (write_buf == 1'(buf_index));
+    assign end_en  = slip_xout_end.valid && (write_buf == 1'(buf_index));
 
     always_ff @(posedge clk) begin
       if (tag_en) begin
@@ -191,6 +214,10 @@ module lds_xpose_out
             end
           end
         end
+      end
+      if (end_en) begin
+        end_fail_q[buf_index]  <= slip_xout_end.fail;
+        end_phase_q[buf_index] <= slip_xout_end.phase;
       end
     end
   end
@@ -309,9 +336,33 @@ module lds_xpose_out
     end
   end
 
+  // The pulse waits until lds_pll shows the head phase of the sof beat that made it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned n = 0; n < HEAD_DELAY; n++) begin
+        tail_delay_q[n] <= '0;
+      end
+    end else begin
+      tail_delay_q[0] <= xin_xout_tail;
+      for (int unsigned n = 1; n < HEAD_DELAY; n++) begin
+        tail_delay_q[n] <= tail_delay_q[n-1];
+      end
+    end
+  end
+
+  assign tail_push = tail_delay_q[HEAD_DELAY-1].valid;
+
   // tail status, one entry per written superframe, popped with the row of its last sub-block
   assign tail_pop  = ctl_o1.valid && tail_start_o1;
   assign tail_miss = tail_pop ? tail_miss_q[tail_rd_q] : tail_held_q;
+
+  // end check of the last lane against the first head of the next superframe
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      tail_end[pol] = tail_pop ? end_fails(
+          end_phase_q[ctl_o1.buf_id][pol] + tail_phase_q[tail_rd_q][pol]) : tail_end_held_q[pol];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,18 +371,26 @@ module lds_xpose_out
       tail_rd_q <= '0;
       tail_count_q <= '0;
       tail_held_q <= 1'b0;
+      tail_end_held_q <= '0;
     end else begin
-      if (xin_xout_tail.valid) begin
-        tail_miss_q[tail_wr_q] <= xin_xout_tail.miss;
+      if (tail_push) begin
+        tail_miss_q[tail_wr_q] <= tail_delay_q[HEAD_DELAY-1].miss;
         tail_wr_q <= tail_wr_q + 1'b1;
       end
       if (tail_pop) begin
-        tail_rd_q   <= tail_rd_q + 1'b1;
+        tail_rd_q <= tail_rd_q + 1'b1;
         tail_held_q <= tail_miss_q[tail_rd_q];
+        tail_end_held_q <= tail_end;
       end
-      if (xin_xout_tail.valid != tail_pop) begin
-        tail_count_q <= xin_xout_tail.valid ? tail_count_q + 1'b1 : tail_count_q - 1'b1;
+      if (tail_push != tail_pop) begin
+        tail_count_q <= tail_push ? tail_count_q + 1'b1 : tail_count_q - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_push) begin
+      tail_phase_q[tail_wr_q] <= pll_xout_head.phase;
     end
   end
 
@@ -346,6 +405,14 @@ module lds_xpose_out
             held_q[ctl_o1.buf_id].sb_miss[sub_block_o1+1'b1];
       end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        if (sub_block_o1 == LANE_W'(LANES - 1)) begin
+          end_erase_o2[pol] <= tail_end[pol];
+        end else begin
+          end_erase_o2[pol] <= end_fail_q[ctl_o1.buf_id][pol][sub_block_o1];
+        end
+        prev_end_o2[pol] <= (sub_block_o1 != '0) && end_fail_q[ctl_o1.buf_id][pol][sub_block_o1-1'b1];
+      end
     end
   end
 
@@ -378,6 +445,7 @@ module lds_xpose_out
         period_last_o2 = SYM_W'(31);
       end
     endcase
+    last_seg_o2 = SEG_W'(segments - 1'b1);
     change = '0;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned seg = 0; seg + 1 < SEG_MAX; seg++) begin
@@ -424,7 +492,9 @@ module lds_xpose_out
         for (int unsigned pol = 0; pol < POLS; pol++) begin
           turn_o3[pol][slot] <= side_row_o2.turn[pol][segment];
           erase_o3[pol][slot] <= sb_erase_o2 || seg_erase_o2[pol][segment] ||
-              (lead && lead_edge_o2[pol][segment]) || (trail && trail_edge_o2[pol][segment]);
+              (lead && lead_edge_o2[pol][segment]) || (trail && trail_edge_o2[pol][segment]) ||
+              (end_erase_o2[pol] && (segment == last_seg_o2 || (trail && segment + 1'b1 == last_seg_o2))) ||
+              (prev_end_o2[pol] && symbol < SYM_W'(3));
         end
       end
     end

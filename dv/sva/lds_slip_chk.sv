@@ -8,7 +8,8 @@ module lds_slip_chk
     input lane_ctl_t slip_xout_ctl,
     input lanes_pq_t slip_xout_pq,
     input sf_tag_t   slip_xout_tag,
-    input side_wr_t  slip_xout_side
+    input side_wr_t  slip_xout_side,
+    input end_wr_t   slip_xout_end
 );
 
   function automatic logic [SEG_W:0] segments(input cfg_t cfg);
@@ -89,6 +90,14 @@ module lds_slip_chk
     slip_xout_ctl.valid && slip_xout_ctl.last |-> written == segments(
       slip_xout_tag.hdr.cfg
   ));
+
+  end_write_with_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_end.valid == (slip_xout_ctl.valid && slip_xout_ctl.last));
+
+  end_last_lane_completed_later :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_end.valid |-> slip_xout_end.fail[0][LANES-1] == 1'b0 && slip_xout_end.fail[1][LANES-1] == 1'b0);
 
 endmodule
 

@@ -35,7 +35,29 @@ bind lds_xpose_out lds_tail_chk #(
 ) u_tail_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .push (xin_xout_tail.valid),
+    .push (tail_push),
     .pop  (tail_pop),
     .count(tail_count_q)
+);
+
+// a tail status without a miss is written with the head phase of its own sof
+module lds_tail_head_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic miss,
+    input logic head_valid
+);
+
+  a_tail_head_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && !miss && !head_valid));
+
+endmodule
+
+bind lds_xpose_out lds_tail_head_chk u_tail_head_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (tail_push),
+    .miss      (tail_delay_q[HEAD_DELAY-1].miss),
+    .head_valid(pll_xout_head.valid)
 );

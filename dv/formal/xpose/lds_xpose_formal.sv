@@ -134,6 +134,9 @@ module lds_xpose_formal
   sf_tag_t [LANE_LAT-1:0] lane_tag_q;
   lanes_pq_t slip_pq;
   side_wr_t slip_side;
+  end_wr_t slip_end;
+  sof_head_t head;
+  tail_t [1:0] tail_q;
   out_t out;
   sf_hdr_t out_hdr;
 
@@ -186,6 +189,22 @@ module lds_xpose_formal
     end
   end
 
+  // every end check passes, and the head phase comes with its tail status as from lds_pll
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+    end else begin
+      tail_q <= {tail_q[0], tail};
+    end
+  end
+
+  always_comb begin
+    slip_end = '0;
+    slip_end.valid = lane_ctl_q[LANE_LAT-1].valid && lane_ctl_q[LANE_LAT-1].last;
+    head = '0;
+    head.valid = tail_q[1].valid && !tail_q[1].miss;
+  end
+
   lds_xpose_out u_xout (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -193,7 +212,9 @@ module lds_xpose_formal
       .slip_xout_pq  (slip_pq),
       .slip_xout_tag (lane_tag_q[LANE_LAT-1]),
       .slip_xout_side(slip_side),
+      .slip_xout_end (slip_end),
       .xin_xout_tail (tail),
+      .pll_xout_head (head),
       .xout_skew_out (out),
       .xout_skew_hdr (out_hdr)
   );

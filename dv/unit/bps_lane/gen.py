@@ -87,12 +87,14 @@ def neg(x):
 
 
 def bps_subblock(p, q, fmt, phases, narrow, m_len):
-    """One sub-block of one lane: returns p'' and q'' as (S, 2) arrays."""
+    """One sub-block of one lane: returns p'' and q'' as (S, 2) arrays and the turned phase (k* + 128 m) mod 512 of
+    every symbol."""
     n = p.shape[0]
     dist = distances(p, q, fmt, phases, narrow)
     csum = np.concatenate([np.zeros((phases, 1), dtype=np.int64), np.cumsum(dist, axis=1)], axis=1)
     out_p = np.zeros_like(p)
     out_q = np.zeros_like(q)
+    angle = np.zeros(n, dtype=np.int64)
     turn = 0
     prev = 0
     for j in range(n):
@@ -122,7 +124,8 @@ def bps_subblock(p, q, fmt, phases, narrow, m_len):
             pp, qq = neg(v), u
         out_p[j] = pp
         out_q[j] = qq
-    return out_p, out_q
+        angle[j] = (phase_index(best, phases, narrow) + 128 * turn) % 512
+    return out_p, out_q, angle
 
 
 def make_lane(rng, n, fmt, kind):
@@ -166,6 +169,17 @@ def pack_pq(p_rows, q_rows):
 
 
 PQ_BITS = POLS * LANES * 4 * PQ_W
+ANGLE_W = 9
+ANGLE_BITS = POLS * LANES * ANGLE_W
+
+
+def pack_angle(rows):
+    """rows[pol][lane]: turned phase. Returns lanes_angle_t as an int."""
+    word = 0
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= int(rows[pol][lane]) << (ANGLE_W * (pol * LANES + lane))
+    return word
 
 
 def pack_in(valid, first, last, j, buf, fmt, b16, narrow, m_len, s_half, seed, pq, reset=0):
@@ -227,6 +241,7 @@ def build_case(name, plan, outdir):
     rng = np.random.default_rng(sum(map(ord, name)) * 7919)
     in_lines = []
     exp_lines = []
+    angle_lines = []
     seed = 1
     buf = 0
     for fmt, b16, narrow, m_len, s_half, kind, gap, *cut in plan:
@@ -246,6 +261,8 @@ def build_case(name, plan, outdir):
                           [[lanes_out[pol][lane][1][j] for lane in range(LANES)] for pol in range(POLS)])
             if not cut or j < sent - LATENCY:
                 exp_lines.append(out)
+                angle_lines.append(pack_angle([[lanes_out[pol][lane][2][j] for lane in range(LANES)]
+                                               for pol in range(POLS)]))
         for _ in range(RESET_CYCLES if cut else 0):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, reset=1))
         buf ^= 1
@@ -255,6 +272,8 @@ def build_case(name, plan, outdir):
         f.writelines("%0*x\n" % (digits_in, w) for w in in_lines)
     with open(os.path.join(outdir, name + "_exp.hex"), "w") as f:
         f.writelines("%0*x\n" % (digits_out, w) for w in exp_lines)
+    with open(os.path.join(outdir, name + "_ang.hex"), "w") as f:
+        f.writelines("%0*x\n" % ((ANGLE_BITS + 3) // 4, w) for w in angle_lines)
     with open(os.path.join(outdir, name + "_len.txt"), "w") as f:
         f.write("%d %d\n" % (len(in_lines), len(exp_lines)))
 

@@ -29,20 +29,23 @@ module tb;
   lane_ctl_t bps_slip_ctl;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
+  lanes_angle_t bps_slip_angle;
 
   lds_bps u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pll_bps_ctl (pll_bps_ctl),
-      .pll_bps_pq  (pll_bps_pq),
-      .pll_bps_tag (pll_bps_tag),
-      .bps_slip_ctl(bps_slip_ctl),
-      .bps_slip_pq (bps_slip_pq),
-      .bps_slip_tag(bps_slip_tag)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pll_bps_ctl   (pll_bps_ctl),
+      .pll_bps_pq    (pll_bps_pq),
+      .pll_bps_tag   (pll_bps_tag),
+      .bps_slip_ctl  (bps_slip_ctl),
+      .bps_slip_pq   (bps_slip_pq),
+      .bps_slip_tag  (bps_slip_tag),
+      .bps_slip_angle(bps_slip_angle)
   );
 
   in_word_t stimulus[MAX_CYCLES];
   lanes_pq_t expected[MAX_SYMBOLS];
+  lanes_angle_t expected_angle[MAX_SYMBOLS];
   lane_ctl_t sent_ctl[MAX_CYCLES];
   logic [14:0] sent_seed[MAX_CYCLES];
   int cycles;
@@ -114,6 +117,7 @@ module tb;
     end
     $readmemh({vec, "/", name, "_in.hex"}, stimulus, 0, cycles - 1);
     $readmemh({vec, "/", name, "_exp.hex"}, expected, 0, symbols - 1);
+    $readmemh({vec, "/", name, "_ang.hex"}, expected_angle, 0, symbols - 1);
 
     rst_n = 1'b0;
     pll_bps_ctl = '0;
@@ -159,6 +163,13 @@ module tb;
         if (bps_slip_pq !== expected[checked]) begin
           if (errors < 10) begin
             report_pq(index, checked);
+          end
+          errors++;
+        end
+        if (bps_slip_angle !== expected_angle[checked]) begin
+          if (errors < 10) begin
+            $display("FAIL cycle %0d symbol %0d turned phase %h, expected %h", index, checked,
+                     bps_slip_angle, expected_angle[checked]);
           end
           errors++;
         end

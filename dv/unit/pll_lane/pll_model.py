@@ -110,6 +110,11 @@ def head_phase(head, phase, freq, lfsr):
     return result
 
 
+def end_phase(phase):
+    """ph(x): the phase in units of 1/512 turn, the top 9 bits of the lane phase register."""
+    return ((phase + 512) % PHASE_MOD) >> 11
+
+
 class Estimator:
     """lds_iqest state: C per polarization and the two step registers."""
 
@@ -259,6 +264,12 @@ class Pll:
 
             if j == size - SEED_LEAD:
                 sample = integ.copy()
+            # end phase difference: the next lane's head phase, none for the last lane, less the own last phase
+            if j == size - 1:
+                following = np.zeros((2, lanes), dtype=np.int64)
+                for k in range(lanes - 1):
+                    following[:, k] = [end_phase(value) for value in head_phase(*heads[k + 1])]
+                self.end = (following - end_phase(theta)) % 512
 
             if j >= 4:
                 old = errors[j - 4]

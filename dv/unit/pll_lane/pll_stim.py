@@ -229,6 +229,7 @@ class Scenario:
         exp_lines = []
         block_lines = []
         stat_lines = []
+        end_lines = []
         for number, frame in enumerate(self.frames):
             cfg = frame["cfg"]
             hdr = frame["hdr"]
@@ -279,9 +280,17 @@ class Scenario:
                 block_lines.append(hexline(word, 136))
             err_sq, count = stats
             stat_lines.append(hexline(err_sq[0] | err_sq[1] << 48 | count << 96, 112))
+            word = 0
+            for pol in range(2):
+                for k in range(lanes):
+                    word |= int(self.model.end[pol, k]) << (9 * (pol * lanes + k))
+            end_lines.append(hexline(word, 18 * lanes))
 
         head_hex = []
+        sof_head_hex = []
         for head, phase, freq, lfsr in head_lines:
+            phases = pll_model.head_phase(head, phase, freq, lfsr)
+            sof_head_hex.append(hexline(pll_model.end_phase(phases[0]) | pll_model.end_phase(phases[1]) << 9, 18))
             word = 0
             for pol in range(2):
                 for i in range(4):
@@ -293,7 +302,8 @@ class Scenario:
         for name, lines in (("sched.hex", sched_lines), ("frame.hex", frame_lines),
                             ("head.hex", head_hex),
                             ("data.hex", data_lines), ("exp.hex", exp_lines),
-                            ("block.hex", block_lines), ("stat.hex", stat_lines)):
+                            ("block.hex", block_lines), ("stat.hex", stat_lines),
+                            ("end.hex", end_lines), ("sof_head.hex", sof_head_hex)):
             (out / name).write_text("\n".join(lines) + "\n")
 
         meta = [cycles, len(self.frames), self.extra.get("delay_symbol", 0),

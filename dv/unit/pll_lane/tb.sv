@@ -8,49 +8,59 @@ module tb;
   localparam int unsigned META = 14;
   localparam int unsigned LOOP_DELAY = 5;
 
-  logic                       clk;
-  logic                       rst_n;
-  head_tap_t                  foe_pll_tap;
-  logic                       xin_pll_next_buf;
-  logic                       xin_pll_accept;
-  lane_ctl_t                  xin_pll_ctl;
-  beat_t                      xin_pll_data;
-  sf_tag_t                    xin_pll_tag;
-  lane_ctl_t                  pll_bps_ctl;
-  lanes_pq_t                  pll_bps_pq;
-  sf_tag_t                    pll_bps_tag;
-  pll_stat_t                  pll_mon_stat;
-  iq_stat_t                   iq_mon_stat;
+  logic                        clk;
+  logic                        rst_n;
+  head_tap_t                   foe_pll_tap;
+  logic                        xin_pll_next_buf;
+  logic                        xin_pll_accept;
+  lane_ctl_t                   xin_pll_ctl;
+  beat_t                       xin_pll_data;
+  sf_tag_t                     xin_pll_tag;
+  lane_ctl_t                   pll_bps_ctl;
+  lanes_pq_t                   pll_bps_pq;
+  sf_tag_t                     pll_bps_tag;
+  pll_stat_t                   pll_mon_stat;
+  iq_stat_t                    iq_mon_stat;
+  lanes_angle_t                pll_slip_end;
+  sof_head_t                   pll_xout_head;
 
-  logic        [        63:0] sched_mem        [       MAX_CYCLES];
-  logic        [       191:0] frame_mem        [       MAX_FRAMES];
-  logic        [       215:0] head_mem         [        MAX_HEADS];
-  logic        [40*LANES-1:0] data_mem         [ MAX_FRAMES*S_MAX];
-  logic        [96*LANES-1:0] exp_mem          [ MAX_FRAMES*S_MAX];
-  logic        [       135:0] block_mem        [MAX_FRAMES*BLOCKS];
-  logic        [       111:0] stat_mem         [       MAX_FRAMES];
-  logic        [        31:0] meta_mem         [             META];
+  logic         [        63:0] sched_mem         [       MAX_CYCLES];
+  logic         [       191:0] frame_mem         [       MAX_FRAMES];
+  logic         [       215:0] head_mem          [        MAX_HEADS];
+  logic         [40*LANES-1:0] data_mem          [ MAX_FRAMES*S_MAX];
+  logic         [96*LANES-1:0] exp_mem           [ MAX_FRAMES*S_MAX];
+  logic         [       135:0] block_mem         [MAX_FRAMES*BLOCKS];
+  logic         [       111:0] stat_mem          [       MAX_FRAMES];
+  lanes_angle_t                end_mem           [       MAX_FRAMES];
+  logic         [        17:0] sof_head_mem      [        MAX_HEADS];
+  logic         [        31:0] meta_mem          [             META];
 
-  int unsigned                cycles;
-  int unsigned                frames;
-  int unsigned                errors;
-  int unsigned                symbols_checked;
-  int unsigned                blocks_checked;
-  int unsigned                stats_checked;
-  int                         out_frame;
-  int                         out_first_count;
-  int                         out_last_frame;
-  int unsigned                out_last_count;
-  int                         frame_queue      [                $];
-  int                         lane_frame;
-  int                         stat_frame;
-  int                         block_pending;
-  int unsigned                block_count;
-  int unsigned                sat_count;
-  int                         delay_found;
-  logic                       delay_armed;
-  string                      vec;
-  string                      name;
+  int unsigned                 cycles;
+  int unsigned                 frames;
+  int unsigned                 errors;
+  int unsigned                 symbols_checked;
+  int unsigned                 blocks_checked;
+  int unsigned                 stats_checked;
+  int                          out_frame;
+  int                          out_first_count;
+  int                          out_last_frame;
+  int unsigned                 out_last_count;
+  int                          frame_queue       [                $];
+  int                          lane_frame;
+  int                          stat_frame;
+  int                          block_pending;
+  int unsigned                 block_count;
+  int unsigned                 sat_count;
+  int                          delay_found;
+  logic                        delay_armed;
+  int                          sof_queue         [                $];
+  int                          sof_cycle         [                $];
+  int                          sof_delay;
+  int unsigned                 ends_checked;
+  int unsigned                 sof_heads_checked;
+  int                          now;
+  string                       vec;
+  string                       name;
 
   lds_pll dut (
       .clk             (clk),
@@ -64,6 +74,8 @@ module tb;
       .pll_bps_ctl     (pll_bps_ctl),
       .pll_bps_pq      (pll_bps_pq),
       .pll_bps_tag     (pll_bps_tag),
+      .pll_slip_end    (pll_slip_end),
+      .pll_xout_head   (pll_xout_head),
       .pll_mon_stat    (pll_mon_stat),
       .iq_mon_stat     (iq_mon_stat)
   );
@@ -138,6 +150,8 @@ module tb;
     $readmemh({vec, "/exp.hex"}, exp_mem);
     $readmemh({vec, "/block.hex"}, block_mem);
     $readmemh({vec, "/stat.hex"}, stat_mem);
+    $readmemh({vec, "/end.hex"}, end_mem);
+    $readmemh({vec, "/sof_head.hex"}, sof_head_mem);
     cycles = meta_mem[0];
     frames = meta_mem[1];
     if (cycles > MAX_CYCLES || frames > MAX_FRAMES) begin
@@ -162,6 +176,10 @@ module tb;
     sat_count = 0;
     delay_found = -1;
     delay_armed = 1'b0;
+    sof_delay = -1;
+    ends_checked = 0;
+    sof_heads_checked = 0;
+    now = 0;
     rst_n = 1'b0;
     foe_pll_tap = '0;
     xin_pll_next_buf = 1'b0;
@@ -175,6 +193,7 @@ module tb;
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       logic [63:0] event_word;
       @(negedge clk);
+      now = int'(cycle);
       check_outputs();
 
       event_word = sched_mem[cycle];
@@ -182,10 +201,16 @@ module tb;
       if (event_word[48]) begin
         frame_queue.delete();
         block_pending = -1;
+        sof_queue.delete();
+        sof_cycle.delete();
       end
       foe_pll_tap = '0;
       if (event_word[0]) begin
         foe_pll_tap = head_tap(int'(event_word[39:24]), event_word[2]);
+        if (event_word[2]) begin
+          sof_queue.push_back(int'(event_word[39:24]));
+          sof_cycle.push_back(int'(cycle));
+        end
       end
       xin_pll_accept = event_word[3];
       xin_pll_next_buf = event_word[4];
@@ -216,8 +241,21 @@ module tb;
 
     repeat (40) begin
       @(negedge clk);
+      now++;
       check_outputs();
     end
+    if (sof_queue.size() != 0 || sof_heads_checked == 0) begin
+      $display("FAIL %0d sof head phases seen, %0d not seen", sof_heads_checked, sof_queue.size());
+      errors++;
+    end
+    if (ends_checked != out_last_count) begin
+      $display("FAIL %0d end phase differences checked, %0d superframes completed", ends_checked,
+               out_last_count);
+      errors++;
+    end
+    $display(
+        "checked %0d end phase differences and %0d sof head phases, %0d cycles after their tap",
+        ends_checked, sof_heads_checked, sof_delay);
 
     if (out_first_count != int'(frames) || out_last_count != frames - meta_mem[13]) begin
       $display("FAIL %0d superframes started and %0d completed at the output, %0d expected",
@@ -295,6 +333,36 @@ module tb;
       if (pll_bps_ctl.last) begin
         out_last_frame = out_frame;
         out_last_count++;
+        if (pll_slip_end != end_mem[out_frame]) begin
+          $display("FAIL end phase difference of superframe %0d got %h expected %h", out_frame,
+                   pll_slip_end, end_mem[out_frame]);
+          errors++;
+        end
+        ends_checked++;
+      end
+    end
+
+    // head phase of every sof tap, once and in order, at one fixed delay
+    if (pll_xout_head.valid) begin
+      if (sof_queue.size() == 0) begin
+        $display("FAIL sof head phase without a sof tap");
+        errors++;
+      end else begin
+        int index;
+        int delay;
+        index = sof_queue.pop_front();
+        delay = now - sof_cycle.pop_front();
+        if (pll_xout_head.phase != sof_head_mem[index]) begin
+          $display("FAIL sof head phase of tap %0d got %h expected %h", index, pll_xout_head.phase,
+                   sof_head_mem[index]);
+          errors++;
+        end
+        if (sof_delay >= 0 && delay != sof_delay) begin
+          $display("FAIL sof head phase %0d cycles after its tap, earlier %0d", delay, sof_delay);
+          errors++;
+        end
+        sof_delay = delay;
+        sof_heads_checked++;
       end
     end
 

@@ -147,6 +147,9 @@ def quantize(v):
 #   edgepilot: component value[0] of the pilot at symbol lies value[1] LSBs beyond the pass margin, without noise
 #   pilotturn: the pilot at symbol reads the turn value
 #   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
+#   endsum: the end check of the lane and polarization sums to value (symbol unused)
+# Without endsum, the end sum is the quarter turns that the last symbol still needs after the applied turn, plus
+# noise within 40 units.
 CASES = {
     "step": [
         (1, 1, 1, 0.1, [("step", 0, 0, 100, 1), ("step", 1, 1, 40, 3), ("step", 2, 0, 150, 2)]),
@@ -204,6 +207,14 @@ CASES = {
         (1, 0, 1, 0.1, [("step", 0, 0, 230, 1), ("step", 1, 1, 224, 2), ("step", 2, 0, 200, 3)]),
         (1, 2, 1, 0.1, [("step", 3, 1, 129, 1), ("wrongpilot", 0, 0, 128, 1)]),
         (0, 1, 0, 0.2, [("step", 2, 1, 470, 2), ("step", 1, 0, 448, 1)]),
+    ],
+    "end_check": [
+        (1, 0, 1, 0.1, [("step", 0, 0, 240, 1), ("step", 2, 1, 250, 3), ("step", 3, 0, 230, 2),
+                        ("step", 1, 1, 100, 1)]),
+        (2, 1, 0, 0.05, [("endsum", 0, 0, None, 63), ("endsum", 0, 1, None, 64), ("endsum", 1, 0, None, 447),
+                         ("endsum", 1, 1, None, 448), ("endsum", 2, 0, None, 0), ("endsum", 2, 1, None, 511),
+                         ("endsum", 3, 0, None, 64), ("endsum", 3, 1, None, 448)]),
+        (0, 2, 0, 0.2, [("step", 3, 1, 500, 1), ("step", 1, 0, 390, 2), ("step", 2, 0, 511, 3)]),
     ],
 }
 
@@ -322,9 +333,22 @@ PQ_BITS = POLS * LANES * 4 * PQ_W
 LFSR_BITS = LANES * 15
 
 
-def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word):
-    word = pq_word
-    shift = PQ_BITS
+ANGLE_W = 9
+ANGLE_BITS = POLS * LANES * ANGLE_W
+
+
+def pack_angles(values):
+    """values[pol][lane] in 1/512 turn, as lanes_angle_t."""
+    word = 0
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= (int(values[pol][lane]) % 512) << (ANGLE_W * (pol * LANES + lane))
+    return word
+
+
+def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word, angle_word=0, end_word=0):
+    word = end_word | angle_word << ANGLE_BITS | pq_word << (2 * ANGLE_BITS)
+    shift = PQ_BITS + 2 * ANGLE_BITS
     lfsr_word = 0
     for lane in range(LANES):
         lfsr_word |= (lfsrs[lane] & 0x7FFF) << (15 * lane)
@@ -335,7 +359,7 @@ def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word
     return word
 
 
-IN_BITS = PQ_BITS + LFSR_BITS + 15 + 1 + 2 + 2 + 1 + 9 + 3
+IN_BITS = 2 * ANGLE_BITS + PQ_BITS + LFSR_BITS + 15 + 1 + 2 + 2 + 1 + 9 + 3
 CUT_W = SEG_W + 1
 SIDE_BITS = 16 + 1 + SEG_W + POLS * LANES * 2 + POLS * LANES + POLS * LANES * CUT_W
 
@@ -362,10 +386,49 @@ def pack_side(cycle, last, seg, turns, erases, cuts):
     return word
 
 
+END_BITS = 16 + POLS * LANES + POLS * ANGLE_W
+
+
+def pack_end(cycle, fails, phases):
+    word = 0
+    for pol in range(POLS):
+        word |= (phases[pol] % 512) << (ANGLE_W * pol)
+    shift = POLS * ANGLE_W
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= int(fails[pol][lane]) << (shift + pol * LANES + lane)
+    shift += POLS * LANES
+    return word | (cycle & 0xFFFF) << shift
+
+
+def end_plan(rng, events, per_lane, n, segs):
+    """End sum e per lane and polarization, and D and B of the last symbol that give it with the applied turn."""
+    sums = [[0] * LANES for _ in range(POLS)]
+    ends = [[0] * LANES for _ in range(POLS)]
+    angles = [[0] * LANES for _ in range(POLS)]
+    for lane in range(LANES):
+        for pol in range(POLS):
+            applied = per_lane[lane][segs - 1][pol][0]
+            need = sum(e[4] for e in events if e[0] == "step" and e[1:3] == (lane, pol) and e[3] <= n - 1) % 4
+            fixed = [e[4] for e in events if e[0] == "endsum" and e[1:3] == (lane, pol)]
+            e = fixed[0] if fixed else (128 * (applied - need) + int(rng.integers(-40, 41))) % 512
+            sums[pol][lane] = e
+            ends[pol][lane] = int(rng.integers(0, 512))
+            angles[pol][lane] = (e - ends[pol][lane] - 128 * applied) % 512
+    return sums, ends, angles
+
+
+def end_fails(e):
+    return 64 <= e < 448
+
+
 def build_case(name, plan, outdir):
     rng = np.random.default_rng(sum(map(ord, name)) * 104729)
+    # the end check draws from its own generator, so the other stimulus stays as it was
+    end_rng = np.random.default_rng(sum(map(ord, name)) * 7927)
     in_lines = []
     side_lines = []
+    end_lines = []
     totals = [[0, 0, 0] for _ in range(POLS)]
     buf = 0
     seed = 0x1234
@@ -377,8 +440,7 @@ def build_case(name, plan, outdir):
         start = len(in_lines)
         seed = (seed * 3 + 1) & 0x7FFF
         for j in range(n):
-            in_lines.append(pack_in(1, j == 0, j == n - 1, j, buf, fmt, p_sel, s_half, seed, lfsrs,
-                                    pack_pq_beat(pq, j)))
+            in_lines.append(None)
         buf ^= 1
         per_lane = []
         cuts = []
@@ -395,6 +457,27 @@ def build_case(name, plan, outdir):
                     frame_totals[pol][index] += events_out[pol][index]
                     totals[pol][index] += events_out[pol][index]
         segs = n // period
+
+        # D and B are noise except in the cycle of the last symbol, where lds_slip reads them
+        sums, ends, angles = end_plan(end_rng, events, per_lane, n, segs)
+        for j in range(n):
+            if j == n - 1:
+                angle_word, end_word = pack_angles(angles), pack_angles(ends)
+            else:
+                angle_word = pack_angles(end_rng.integers(0, 512, (POLS, LANES)))
+                end_word = pack_angles(end_rng.integers(0, 512, (POLS, LANES)))
+            in_lines[start + j] = pack_in(1, j == 0, j == n - 1, j, buf ^ 1, fmt, p_sel, s_half, seed, lfsrs,
+                                          pack_pq_beat(pq, j), angle_word, end_word)
+        fails = [[lane < LANES - 1 and end_fails(sums[pol][lane]) for lane in range(LANES)] for pol in range(POLS)]
+        end_lines.append(pack_end(start + n, fails, [sums[pol][LANES - 1] for pol in range(POLS)]))
+        for pol in range(POLS):
+            frame_totals[pol][2] += sum(fails[pol])
+            totals[pol][2] += sum(fails[pol])
+        for e in events:
+            if e[0] == "step" and e[3] > (segs - 1) * period and e[1] < LANES - 1:
+                assert fails[e[2]][e[1]], (name, "slip after the last pilot not flagged", e)
+            if e[0] == "endsum":
+                assert fails[e[2]][e[1]] == (e[1] < LANES - 1 and end_fails(e[4])), (name, e)
         for s in range(segs):
             if s < segs - 1:
                 cycle = start + (s + 1) * period + WRITE_DELAY
@@ -417,8 +500,10 @@ def build_case(name, plan, outdir):
         f.writelines("%0*x\n" % (digits_in, w) for w in in_lines)
     with open(os.path.join(outdir, name + "_side.hex"), "w") as f:
         f.writelines("%0*x\n" % (digits_side, w) for w in side_lines)
+    with open(os.path.join(outdir, name + "_end.hex"), "w") as f:
+        f.writelines("%0*x\n" % ((END_BITS + 3) // 4, w) for w in end_lines)
     with open(os.path.join(outdir, name + "_len.txt"), "w") as f:
-        f.write("%d %d\n" % (len(in_lines), len(side_lines)))
+        f.write("%d %d %d\n" % (len(in_lines), len(side_lines), len(end_lines)))
         for pol in range(POLS):
             f.write("%d %d %d\n" % tuple(totals[pol]))
 

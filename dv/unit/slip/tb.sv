@@ -17,6 +17,8 @@ module tb;
     logic [14:0] seed;
     logic [LANES-1:0][LFSR_W-1:0] lfsr;
     lanes_pq_t pq;
+    lanes_angle_t angle;
+    lanes_angle_t end_diff;
   } in_word_t;
 
   typedef struct packed {
@@ -28,15 +30,24 @@ module tb;
     logic [POLS-1:0][LANES-1:0][SEG_W:0] cut;
   } side_word_t;
 
+  typedef struct packed {
+    logic [CYCLE_W-1:0] cycle;
+    logic [POLS-1:0][LANES-1:0] fail;
+    logic [POLS-1:0][END_W-1:0] phase;
+  } end_word_t;
+
   logic clk;
   logic rst_n;
   lane_ctl_t bps_slip_ctl;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
+  lanes_angle_t bps_slip_angle;
+  lanes_angle_t pll_slip_end;
   lane_ctl_t slip_xout_ctl;
   lanes_pq_t slip_xout_pq;
   sf_tag_t slip_xout_tag;
   side_wr_t slip_xout_side;
+  end_wr_t slip_xout_end;
   slip_stat_t slip_mon_stat;
 
   lds_slip u_dut (
@@ -45,17 +56,23 @@ module tb;
       .bps_slip_ctl  (bps_slip_ctl),
       .bps_slip_pq   (bps_slip_pq),
       .bps_slip_tag  (bps_slip_tag),
+      .bps_slip_angle(bps_slip_angle),
+      .pll_slip_end  (pll_slip_end),
       .slip_xout_ctl (slip_xout_ctl),
       .slip_xout_pq  (slip_xout_pq),
       .slip_xout_tag (slip_xout_tag),
       .slip_xout_side(slip_xout_side),
+      .slip_xout_end (slip_xout_end),
       .slip_mon_stat (slip_mon_stat)
   );
 
   in_word_t stimulus[MAX_CYCLES];
   side_word_t expected[MAX_WRITES];
+  end_word_t expected_end[MAX_WRITES];
   int cycles;
   int writes;
+  int end_writes;
+  int end_seen;
   int want_stat[POLS][3];
   int got_stat[POLS][3];
   int cycle;
@@ -102,6 +119,8 @@ module tb;
     bps_slip_ctl.j <= SYM_W'(word.j);
     bps_slip_ctl.buf_id <= word.buf_id;
     bps_slip_pq <= word.pq;
+    bps_slip_angle <= word.angle;
+    pll_slip_end <= word.end_diff;
     if (word.valid && word.first) begin
       bps_slip_tag <= make_tag(word);
     end else if (tag_noise) begin
@@ -124,22 +143,27 @@ module tb;
     if (file == 0) begin
       $fatal(1, "FAIL cannot open the vectors of %s", name);
     end
-    count = $fscanf(file, "%d %d", cycles, writes);
+    count = $fscanf(file, "%d %d %d", cycles, writes, end_writes);
     for (int pol = 0; pol < POLS; pol++) begin
       count += $fscanf(file, "%d %d %d", want_stat[pol][0], want_stat[pol][1], want_stat[pol][2]);
     end
     $fclose(file);
-    if (count != 2 + 3 * POLS || cycles > MAX_CYCLES || writes > MAX_WRITES || writes == 0) begin
+    if (count != 3 + 3 * POLS || cycles > MAX_CYCLES || writes > MAX_WRITES || writes == 0 ||
+        end_writes > MAX_WRITES || end_writes == 0) begin
       $fatal(1, "FAIL bad vector length");
     end
     $readmemh({vec, "/", name, "_in.hex"}, stimulus, 0, cycles - 1);
     $readmemh({vec, "/", name, "_side.hex"}, expected, 0, writes - 1);
+    $readmemh({vec, "/", name, "_end.hex"}, expected_end, 0, end_writes - 1);
 
     rst_n = 1'b0;
     bps_slip_ctl = '0;
     bps_slip_pq = '0;
     bps_slip_tag = '0;
+    bps_slip_angle = '0;
+    pll_slip_end = '0;
     seen = 0;
+    end_seen = 0;
     errors = 0;
     previous = '0;
     tag_held = '0;
@@ -165,6 +189,10 @@ module tb;
       $display("FAIL %0d side writes seen, %0d expected", seen, writes);
       errors++;
     end
+    if (end_seen != end_writes) begin
+      $display("FAIL %0d end writes seen, %0d expected", end_seen, end_writes);
+      errors++;
+    end
     for (int pol = 0; pol < POLS; pol++) begin
       if (got_stat[pol][0] != want_stat[pol][0] || got_stat[pol][1] != want_stat[pol][1] ||
           got_stat[pol][2] != want_stat[pol][2]) begin
@@ -175,7 +203,8 @@ module tb;
       end
     end
     if (errors == 0) begin
-      $display("TEST PASSED %s: %0d side writes, %0d cycles", name, seen, cycles);
+      $display("TEST PASSED %s: %0d side writes, %0d end writes, %0d cycles", name, seen, end_seen,
+               cycles);
     end
     $finish;
   end
@@ -214,14 +243,37 @@ module tb;
             slip_xout_side.erase !== want.erase || (want.last && slip_xout_side.cut !== want.cut)) begin
           $display(
               "FAIL cycle %0d side write seg %0d last %0d turn %h erase %h cut %h, expected cycle %0d seg %0d last %0d turn %h erase %h cut %h",
-              index, slip_xout_side.seg, slip_xout_side.last, slip_xout_side.turn, slip_xout_side.erase,
-              slip_xout_side.cut, want.cycle, want.seg, want.last, want.turn, want.erase, want.cut);
+              index, slip_xout_side.seg, slip_xout_side.last, slip_xout_side.turn,
+              slip_xout_side.erase, slip_xout_side.cut, want.cycle, want.seg, want.last, want.turn,
+              want.erase, want.cut);
           errors++;
         end
         seen++;
       end
     end else if (slip_xout_side.valid !== 1'b0) begin
       $display("FAIL cycle %0d side write valid unknown", index);
+      errors++;
+    end
+
+    // end writes against the model, with the last symbol
+    if (slip_xout_end.valid === 1'b1) begin
+      if (end_seen >= end_writes) begin
+        $display("FAIL cycle %0d unexpected end write", index);
+        errors++;
+      end else begin
+        end_word_t want;
+        want = expected_end[end_seen];
+        if (index != int'(want.cycle) || slip_xout_end.fail !== want.fail ||
+            slip_xout_end.phase !== want.phase) begin
+          $display(
+              "FAIL cycle %0d end write fail %h phase %h, expected cycle %0d fail %h phase %h",
+              index, slip_xout_end.fail, slip_xout_end.phase, want.cycle, want.fail, want.phase);
+          errors++;
+        end
+        end_seen++;
+      end
+    end else if (slip_xout_end.valid !== 1'b0) begin
+      $display("FAIL cycle %0d end write valid unknown", index);
       errors++;
     end
 

@@ -14,9 +14,15 @@ module tb;
     logic [1:0] turn[POLS][LANES][SEG_MAX];
     logic erase[POLS][LANES][SEG_MAX];
     int cut[POLS][LANES];
+    bit end_fail[POLS][LANES];
+    int end_phase[POLS];
+    int next_head[POLS];
     bit tail_miss;
     longint eof_cycle;
   } sf_rec_t;
+
+  // end sums that the head phase of the next sof makes for the last lane
+  localparam int END_TARGETS[8] = '{0, 63, 64, 200, 300, 447, 448, 511};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -39,6 +45,9 @@ module tb;
   lanes_pq_t slip_pq;
   sf_tag_t slip_tag;
   side_wr_t slip_side;
+  end_wr_t slip_end;
+  sof_head_t head;
+  sof_head_t head_d[3];
   tail_t tail;
   out_t out;
   sf_hdr_t out_hdr;
@@ -65,7 +74,9 @@ module tb;
       .slip_xout_pq  (slip_pq),
       .slip_xout_tag (slip_tag),
       .slip_xout_side(slip_side),
+      .slip_xout_end (slip_end),
       .xin_xout_tail (tail),
+      .pll_xout_head (head),
       .xout_skew_out (out),
       .xout_skew_hdr (out_hdr)
   );
@@ -85,6 +96,8 @@ module tb;
   int sf_written = 0;
   int sf_out = 0;
   int tail_misses = 0;
+  int last_end_fails = 0;
+  int last_end_checks = 0;
   bit expect_accept_known = 1'b0;
   bit expect_accept_flag = 1'b0;
 
@@ -159,6 +172,7 @@ module tb;
   beat_t lane_data_d[LANE_LAT];
   sf_tag_t lane_tag_d[LANE_LAT];
   side_wr_t lane_side_d[LANE_LAT];
+  end_wr_t lane_end_d[LANE_LAT];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -168,14 +182,27 @@ module tb;
       bit exp_written;
       bit exp_next_buf;
       side_wr_t side;
+      end_wr_t end_w;
+      sof_head_t new_head;
 
       // tail status of the last written superframe, from the next head or its absence
       sof = nat.valid && nat.sof;
+      // every sof head gets a phase, which reaches lds_xpose_out two cycles after the tail status
+      new_head.valid = sof;
+      for (int pol = 0; pol < POLS; pol++) begin
+        new_head.phase[pol] = sof ? END_W'($urandom) : head_d[0].phase[pol];
+      end
       if (m_tail_id >= 0) begin
         longint limit;
         limit = 2 * s_of(recs[m_tail_id].hdr) - s_of(recs[m_tail_id].hdr) / LANES;
         if (sof && cycle - recs[m_tail_id].eof_cycle <= limit) begin
           recs[m_tail_id].tail_miss = nat.sb_miss;
+          for (int pol = 0; pol < POLS; pol++) begin
+            int target;
+            target = END_TARGETS[$urandom_range(7)];
+            new_head.phase[pol] = END_W'(target - recs[m_tail_id].end_phase[pol]);
+            recs[m_tail_id].next_head[pol] = int'(new_head.phase[pol]);
+          end
           m_tail_id = -1;
         end else if (nat.valid || cycle - recs[m_tail_id].eof_cycle > limit) begin
           recs[m_tail_id].tail_miss = 1'b1;
@@ -220,7 +247,10 @@ module tb;
                 rec.erase[pol][lane][seg] = ($urandom_range(99) < 10);
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
+              rec.end_fail[pol][lane] = (lane < LANES - 1) && ($urandom_range(99) < 20);
             end
+            rec.end_phase[pol] = $urandom_range(511);
+            rec.next_head[pol] = 0;
           end
           rec.tail_miss = 1'b0;
           recs.push_back(rec);
@@ -261,7 +291,8 @@ module tb;
       if (xin_stat.sf_written != exp_written) fail("sf_written pulse");
 
       // lane order at the xin output
-      side = '0;
+      side  = '0;
+      end_w = '0;
       if (xin_ctl.valid) begin
         if (xin_ctl.first) begin
           if (x_active) fail("ctl.first before the previous superframe ended");
@@ -307,11 +338,21 @@ module tb;
             side.seg = SEG_W'(seg);
             for (int pol = 0; pol < POLS; pol++) begin
               for (int lane = 0; lane < LANES; lane++) begin
-                side.turn[pol][lane]  = recs[x_id].turn[pol][lane][seg];
+                side.turn[pol][lane] = recs[x_id].turn[pol][lane][seg];
                 side.erase[pol][lane] = recs[x_id].erase[pol][lane][seg];
                 side.cut[pol][lane] = side.last ? (SEG_W + 1)'(recs[x_id].cut[pol][lane]) :
                     (SEG_W + 1)'($urandom);
               end
+            end
+          end
+          // end write with the last symbol
+          if (x_j == s - 1) begin
+            end_w.valid = 1'b1;
+            for (int pol = 0; pol < POLS; pol++) begin
+              for (int lane = 0; lane < LANES; lane++) begin
+                end_w.fail[pol][lane] = recs[x_id].end_fail[pol][lane];
+              end
+              end_w.phase[pol] = END_W'(recs[x_id].end_phase[pol]);
             end
           end
           x_j++;
@@ -355,11 +396,23 @@ module tb;
             if (out.pilot[slot] != pilot) fail($sformatf("pilot flag beat %0d slot %0d", b, slot));
             for (int pol = 0; pol < POLS; pol++) begin
               bit erase;
+              bit last_end_fail;
               iq_t symbol;
               cplx_t value;
               erase = recs[id].sb_miss[k] || (k < LANES - 1 && recs[id].sb_miss[k+1]) ||
                   (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
                   int'(seg) >= recs[id].cut[pol][k];
+              // end check: the last segment, the two slots before it and the head pilots of the next sub-block
+              if (k == LANES - 1) begin
+                int sum;
+                sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
+                last_end_fail = !recs[id].tail_miss && sum >= 64 && sum < 448;
+              end else begin
+                last_end_fail = recs[id].end_fail[pol][k];
+              end
+              if (last_end_fail && (seg == s / p - 1 || (seg == s / p - 2 && n % p >= p - 2)))
+                erase = 1'b1;
+              if (k > 0 && recs[id].end_fail[pol][k-1] && n < 3) erase = 1'b1;
               // slots next to a turn change
               if (seg >= 1 && n % p <= 2 &&
                   recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
@@ -368,7 +421,7 @@ module tb;
                   recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
                 erase = 1'b1;
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
-              value = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
+              value  = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
               if (out.erase[pol][slot] != erase)
                 fail($sformatf("erase flag beat %0d slot %0d pol %0d", b, slot, pol));
               if ((pol == 0 ? out.data.x[slot] : out.data.y[slot]) != value)
@@ -379,6 +432,14 @@ module tb;
         beats_checked++;
         if (b == s - 1) begin
           if (recs[id].tail_miss) tail_misses++;
+          for (int pol = 0; pol < POLS; pol++) begin
+            int sum;
+            sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
+            if (!recs[id].tail_miss) begin
+              last_end_checks++;
+              if (sum >= 64 && sum < 448) last_end_fails++;
+            end
+          end
           void'(out_queue.pop_front());
           sf_out++;
         end
@@ -387,6 +448,10 @@ module tb;
       end
 
       lane_side_d[0] <= side;
+      lane_end_d[0] <= end_w;
+      head_d[0] <= new_head;
+      head_d[1] <= head_d[0];
+      head_d[2] <= head_d[1];
       cycle++;
       if (cycle > WATCHDOG) begin
         $display("FAIL watchdog at cycle %0d", cycle);
@@ -398,7 +463,13 @@ module tb;
   // identity lanes of fixed latency
   always @(posedge clk) begin
     lane_ctl_d[0] <= rst_n ? xin_ctl : '0;
-    if (!rst_n) lane_side_d[0] <= '0;
+    if (!rst_n) begin
+      lane_side_d[0] <= '0;
+      lane_end_d[0] <= '0;
+      head_d[0] <= '0;
+      head_d[1] <= '0;
+      head_d[2] <= '0;
+    end
     lane_data_d[0] <= xin_data;
     lane_tag_d[0]  <= xin_tag;
     for (int stage = 1; stage < LANE_LAT; stage++) begin
@@ -406,6 +477,7 @@ module tb;
       lane_data_d[stage] <= lane_data_d[stage-1];
       lane_tag_d[stage]  <= lane_tag_d[stage-1];
       lane_side_d[stage] <= lane_side_d[stage-1];
+      lane_end_d[stage]  <= lane_end_d[stage-1];
     end
   end
 
@@ -413,6 +485,8 @@ module tb;
     slip_ctl  = lane_ctl_d[LANE_LAT-1];
     slip_tag  = lane_tag_d[LANE_LAT-1];
     slip_side = lane_side_d[LANE_LAT-1];
+    slip_end  = lane_end_d[LANE_LAT-1];
+    head      = head_d[2];
     for (int lane = 0; lane < LANES; lane++) begin
       slip_pq.x[lane] = lane_pq(lane_data_d[LANE_LAT-1].x[lane]);
       slip_pq.y[lane] = lane_pq(lane_data_d[LANE_LAT-1].y[lane]);
@@ -619,10 +693,15 @@ module tb;
     if (mode <= 1 && sf_dropped != 0) fail("drops at a fixed S and M");
     if (mode == 2 && sf_dropped != 2) fail("a halving with gaps must drop exactly two");
     if (beats_checked == 0) fail("no output checked");
-    if (tail_misses == 0 || (mode != 2 && tail_misses == sf_out)) fail("tail status never or always a miss");
+    if (tail_misses == 0 || (mode != 2 && tail_misses == sf_out))
+      fail("tail status never or always a miss");
+    // with gaps nearly every tail status is a miss, so the last lane is seldom checked there
+    if (mode != 2 && (last_end_fails == 0 || last_end_fails == last_end_checks))
+      fail("end check of the last lane never or always fails");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d beats checked",
-        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses, beats_checked);
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked",
+        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses,
+        last_end_fails, last_end_checks, beats_checked);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
