@@ -387,7 +387,7 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
      - The phase written with a tail pulse had no slack, and the lds_pll and lds_xpose_out chapters could be read one cycle apart. The FIFO would then take the head phase of the same superframe, 3,584 symbols away at LANES = 8, and erase the last segment of lane LANES - 1 in about three superframes of four.
      - medium
      - Both chapters give one cycle, τ + 9 for a tap at τ, in which the phase and ``valid`` appear on ``pll_xout_head`` and the delayed pulse is written, and a checker asserts that every write of a pulse without a miss falls in a cycle of ``valid``.
-     - the assertion in ``lds_xpose_chk``, ``dv/unit/xpose_pair`` (a new random head phase for every sof), ``test_no_false_end_check``
+     - the assertion ``a_tail_head_phase`` of ``lds_tail_head_chk``, ``dv/unit/xpose_pair`` (a new random head phase for every sof), ``test_no_false_end_check``
    * - TS2
      - The false end checks were promised but not given, with no limit or test.
      - low
