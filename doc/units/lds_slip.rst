@@ -341,6 +341,16 @@ In the bit-accurate model at LANES = 128, S = 512 and P = 64 with the impairment
      - 12.2
      - 43
      - 0
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 16, 21
+     - 9781
+     - 12.6
+     - 57
+     - 0
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 48, 31
+     - 9741
+     - 11.8
+     - 44
+     - 0
    * - ``top_accept_16qam``, 17.17 dB, 32, 11
      - 9984
      - 6.5
@@ -352,7 +362,7 @@ In the bit-accurate model at LANES = 128, S = 512 and P = 64 with the impairment
      - 253
      - 8
 
-Each of the eight failures in 64-QAM is a slip after the last pilot: the unerased output has the wrong quadrant from some symbol of the last segment to symbol S - 1, with a bit error rate of 0.23 to 0.51 over the segment in five of them and errors only in the last few symbols in the other three. Before the end check these segments left without erasure, at about 8e-4 per sub-block. No failure without a slip was seen. In QPSK, where the head pilots have the lowest SNR, a Gaussian e of the measured rms exceeds the bound once in about 1e7 checks. The rate of false end checks must stay below 1e-4 per sub-block at the acceptance SNRs. ``test_no_false_end_check`` in ``dv/model/tests/test_slip_directed.py`` runs the three acceptance cases at LANES = 8 and fails on any end check that fails while the last symbol leaves in the right quadrant. It catches a head phase taken from the wrong sub-block, but its few hundred checks cannot resolve that rate, which rests on the measurement above.
+Each of the eight failures in 64-QAM is a slip after the last pilot. Without the end check their output is in the wrong quadrant from some symbol of the last segment to symbol S - 1. Five of them have a bit error rate of 0.23 to 0.39 over the whole segment, and the other three have their errors in the last few symbols. These segments left without erasure before the end check was added, at about 8e-4 per sub-block. No failure without a slip was seen. In QPSK, where the head pilots have the lowest SNR, a Gaussian e of the measured rms exceeds the bound once in about 1e7 checks. The rate of false end checks must stay below 1e-4 per sub-block at the acceptance SNRs. ``test_no_false_end_check`` in ``dv/model/tests/test_slip_directed.py`` runs the three acceptance cases at LANES = 8 and fails on any end check that fails while the last symbol leaves in the right quadrant. It catches a head phase taken from the wrong sub-block, but its few hundred checks cannot resolve that rate, which rests on the measurement above.
 
 The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
 
