@@ -391,7 +391,7 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
    * - TS2
      - The false end checks were promised but not given, with no limit or test.
      - low
-     - The slip chapter gives the measured checks per format at the acceptance SNRs and a limit of 1e-4 per sub-block. M = 16 and 48 were measured in QPSK as well (the report of this change).
+     - The slip chapter gives the measured checks per format at the acceptance SNRs and a limit of 1e-4 per sub-block, with QPSK also at M = 16 and 48.
      - ``test_no_false_end_check`` on the three acceptance cases at LANES = 8, which cannot resolve the limit itself
    * - TS3
      - The example row with e = 63 used k* = 57, which no test phase set produces.
