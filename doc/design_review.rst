@@ -382,7 +382,7 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
      - ``top_lanes128/foe_plus2g_64qam``: output superframe 2, X, sub-block 115, segment 7 left wrong without erasure after a slip behind the last in-body pilot. In the bit-accurate model such slips occur at about 8e-4 per sub-block in 64-QAM at 25.58 dB.
      - high
      - The end check compares the phase of each lane at symbol S - 1 with the head phase of the next head, and a difference of 1/8 turn or more erases the last segment. The last sub-block of a superframe uses the first head of the next one, which comes with the tail status.
-     - ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` (sub-blocks 3 and 7, 16-QAM and QPSK), ``dv/unit/slip`` case ``end_check``, ``dv/unit/xpose_pair`` (random end results and head phases)
+     - ``top_lanes128/foe_plus2g_64qam`` (no wrong segment), ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` (sub-blocks 3 and 7, 16-QAM and QPSK), ``dv/unit/slip`` case ``end_check``, ``dv/unit/xpose_pair`` (random end results and head phases)
    * - TS1
      - The phase written with a tail pulse had no slack, and the lds_pll and lds_xpose_out chapters could be read one cycle apart. The FIFO would then take the head phase of the same superframe, 3,584 symbols away at LANES = 8, and erase the last segment of lane LANES - 1 in about three superframes of four.
      - medium
