@@ -78,7 +78,7 @@ lds_xpose_out delays each pulse by 2 cycles and writes it into a FIFO of four en
 
 The pulse of a superframe always arrives before its pop. Let E be the cycle in which its eof beat leaves lds_fsync. Without gaps the first output beat leaves S + 78 cycles later (the measured latency of 2S + 86 from the first input beat, minus the S - 1 beats of the superframe and the 9 cycles of lds_fsync), and the row of sub-block LANES - 1 is selected at E + S + 78 + S - S/LANES - 4 = E + 2S - S/LANES + 74. The latest pulse concerns a beat that leaves lds_fsync at E + 2S - S/LANES, or is made by the timer one cycle later. It reaches the FIFO through the lds_foe pipeline, the pulse register of lds_xpose_in and the FIFO write, which must take less than the 74 cycles left. It does, because lds_foe and the lanes together take 67 of the 86 cycles (lds_fsync 9, the input transposer 6 after the eof beat, the output transposer S + 5 after ``ctl.first``, less the S - 1 beats of the superframe). Gaps inside the superframe delay E and the readout alike, and gaps after it only shorten the time left to the head, which the limit already covers. At most three superframes have a pulse and no pop at the same time. The end-to-end latency does not change.
 
-The head phase of a pulse without a miss is that of the sof beat that made the pulse. With τ the cycle of the tap of that beat, the beat is on ``foe_xin_nat`` at τ + 6 and the pulse reaches lds_xpose_out at τ + 7. lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9, so the pulse, delayed by 2 cycles, is written in that cycle. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss coincides with ``pll_xout_head.valid``. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
+The head phase of a pulse without a miss is that of the sof beat that made the pulse. With τ the cycle of the tap of that beat, the beat is on ``foe_xin_nat`` at τ + 6 and the pulse reaches lds_xpose_out at τ + 7. lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9, so the pulse, delayed by 2 cycles, is written in that cycle. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss coincides with ``pll_xout_head.valid``, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
 At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter).
 
