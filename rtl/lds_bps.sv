@@ -2,15 +2,15 @@ module lds_bps
   import lds_pkg::*;
   import lds_bps_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  lane_ctl_t    pll_bps_ctl,
-    input  lanes_pq_t    pll_bps_pq,
-    input  sf_tag_t      pll_bps_tag,
-    output lane_ctl_t    bps_slip_ctl,
-    output lanes_pq_t    bps_slip_pq,
-    output sf_tag_t      bps_slip_tag,
-    output lanes_angle_t bps_slip_angle
+    input  logic      clk,
+    input  logic      rst_n,
+    input  lane_ctl_t pll_bps_ctl,
+    input  lanes_pq_t pll_bps_pq,
+    input  sf_tag_t   pll_bps_tag,
+    output lane_ctl_t bps_slip_ctl,
+    output lanes_pq_t bps_slip_pq,
+    output sf_tag_t   bps_slip_tag,
+    output angles_t   bps_slip_angle
 );
 
   localparam int unsigned INDEX_CNT_W = SYM_W + 1;

@@ -196,7 +196,7 @@ package lds_pkg;
   localparam int unsigned END_LOW = 64;
   localparam int unsigned END_HIGH = 448;
 
-  typedef logic [POLS-1:0][LANES-1:0][END_W-1:0] lanes_angle_t;
+  typedef logic [POLS-1:0][LANES-1:0][END_W-1:0] angles_t;
 
   typedef struct packed {
     logic valid;

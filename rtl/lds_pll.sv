@@ -2,54 +2,54 @@ module lds_pll
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  head_tap_t    foe_pll_tap,
-    input  logic         xin_pll_next_buf,
-    input  logic         xin_pll_accept,
-    input  lane_ctl_t    xin_pll_ctl,
-    input  beat_t        xin_pll_data,
-    input  sf_tag_t      xin_pll_tag,
-    output lane_ctl_t    pll_bps_ctl,
-    output lanes_pq_t    pll_bps_pq,
-    output sf_tag_t      pll_bps_tag,
-    output lanes_angle_t pll_slip_end,
-    output sof_head_t    pll_xout_head,
-    output pll_stat_t    pll_mon_stat,
-    output iq_stat_t     iq_mon_stat
+    input  logic      clk,
+    input  logic      rst_n,
+    input  head_tap_t foe_pll_tap,
+    input  logic      xin_pll_next_buf,
+    input  logic      xin_pll_accept,
+    input  lane_ctl_t xin_pll_ctl,
+    input  beat_t     xin_pll_data,
+    input  sf_tag_t   xin_pll_tag,
+    output lane_ctl_t pll_bps_ctl,
+    output lanes_pq_t pll_bps_pq,
+    output sf_tag_t   pll_bps_tag,
+    output angles_t   pll_slip_end,
+    output sof_head_t pll_xout_head,
+    output pll_stat_t pll_mon_stat,
+    output iq_stat_t  iq_mon_stat
 );
 
   localparam int unsigned STAGES = 6;
   localparam int unsigned OUT_STAGE = 4;
   localparam int unsigned FILTER_DELAY = 4;
 
-  lane_ctl_t                                              ctl_q          [STAGES];
-  stage_cfg_t                                             cfg_q          [STAGES];
-  lane_ctl_t                                              ctl_in;
-  logic                                                   sf_start;
-  logic         [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase;
-  logic         [       POLS-1:0][LANES-1:0][INTEG_W-1:0] lane_integ;
-  logic         [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed;
-  logic signed  [       POLS-1:0][LANES-1:0][  ERR_W-1:0] lane_err;
-  pol_pq_t      [       POLS-1:0]                         lane_pq;
-  cmat_t        [       POLS-1:0]                         c_matrix;
-  logic         [SF_NUMBER_W-1:0]                         start_number;
-  lanes_angle_t                                           lane_phase;
-  lanes_angle_t                                           start_phase_q;
-  lanes_angle_t                                           end_phase_q;
-  logic         [      SYM_W-1:0]                         seed_point;
-  logic                                                   seed_sample;
-  iq_sample_t   [       POLS-1:0]                         sample_q;
-  iq_sample_t   [       POLS-1:0]                         sample;
-  cplx_t        [       POLS-1:0]                         sample_z;
-  logic                                                   sample_valid_q;
-  lane_ctl_t                                              stat_ctl_q     [     2];
-  logic signed  [       POLS-1:0][ERR_W-1:0]              err_tap_q;
-  logic         [       POLS-1:0][ SQ_W-1:0]              err_sq_q;
-  logic         [       POLS-1:0][ACC_W-1:0]              err_acc_q;
-  logic         [       POLS-1:0][ACC_W-1:0]              err_acc_next;
-  logic         [           15:0]                         count_q;
-  logic         [           15:0]                         count_next;
+  lane_ctl_t                                             ctl_q          [STAGES];
+  stage_cfg_t                                            cfg_q          [STAGES];
+  lane_ctl_t                                             ctl_in;
+  logic                                                  sf_start;
+  logic        [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase;
+  logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] lane_integ;
+  logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed;
+  logic signed [       POLS-1:0][LANES-1:0][  ERR_W-1:0] lane_err;
+  pol_pq_t     [       POLS-1:0]                         lane_pq;
+  cmat_t       [       POLS-1:0]                         c_matrix;
+  logic        [SF_NUMBER_W-1:0]                         start_number;
+  angles_t                                               lane_phase;
+  angles_t                                               start_phase_q;
+  angles_t                                               end_phase_q;
+  logic        [      SYM_W-1:0]                         seed_point;
+  logic                                                  seed_sample;
+  iq_sample_t  [       POLS-1:0]                         sample_q;
+  iq_sample_t  [       POLS-1:0]                         sample;
+  cplx_t       [       POLS-1:0]                         sample_z;
+  logic                                                  sample_valid_q;
+  lane_ctl_t                                             stat_ctl_q     [     2];
+  logic signed [       POLS-1:0][ERR_W-1:0]              err_tap_q;
+  logic        [       POLS-1:0][ SQ_W-1:0]              err_sq_q;
+  logic        [       POLS-1:0][ACC_W-1:0]              err_acc_q;
+  logic        [       POLS-1:0][ACC_W-1:0]              err_acc_next;
+  logic        [           15:0]                         count_q;
+  logic        [           15:0]                         count_next;
 
   assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;

@@ -2,19 +2,19 @@ module lds_slip
   import lds_pkg::*;
   import lds_slip_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  lane_ctl_t    bps_slip_ctl,
-    input  lanes_pq_t    bps_slip_pq,
-    input  sf_tag_t      bps_slip_tag,
-    input  lanes_angle_t bps_slip_angle,
-    input  lanes_angle_t pll_slip_end,
-    output lane_ctl_t    slip_xout_ctl,
-    output lanes_pq_t    slip_xout_pq,
-    output sf_tag_t      slip_xout_tag,
-    output side_wr_t     slip_xout_side,
-    output end_wr_t      slip_xout_end,
-    output slip_stat_t   slip_mon_stat
+    input  logic       clk,
+    input  logic       rst_n,
+    input  lane_ctl_t  bps_slip_ctl,
+    input  lanes_pq_t  bps_slip_pq,
+    input  sf_tag_t    bps_slip_tag,
+    input  angles_t    bps_slip_angle,
+    input  angles_t    pll_slip_end,
+    output lane_ctl_t  slip_xout_ctl,
+    output lanes_pq_t  slip_xout_pq,
+    output sf_tag_t    slip_xout_tag,
+    output side_wr_t   slip_xout_side,
+    output end_wr_t    slip_xout_end,
+    output slip_stat_t slip_mon_stat
 );
 
   localparam int unsigned GROUP = (LANES < 16) ? LANES : 16;

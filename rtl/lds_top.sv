@@ -50,9 +50,9 @@ module lds_top
   beat_t       xin_pll_data;
   sf_tag_t     xin_pll_tag;
   tail_t       xin_xout_tail;
-  lanes_angle_t pll_slip_end;
+  angles_t     pll_slip_end;
   sof_head_t   pll_xout_head;
-  lanes_angle_t bps_slip_angle;
+  angles_t     bps_slip_angle;
   end_wr_t     slip_xout_end;
   lane_ctl_t   pll_bps_ctl;
   lanes_pq_t   pll_bps_pq;
@@ -203,14 +203,14 @@ module lds_top
   );
 
   lds_bps u_bps (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pll_bps_ctl  (pll_bps_ctl),
-    .pll_bps_pq   (pll_bps_pq),
-    .pll_bps_tag  (pll_bps_tag),
-    .bps_slip_ctl (bps_slip_ctl),
-    .bps_slip_pq  (bps_slip_pq),
-    .bps_slip_tag (bps_slip_tag),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pll_bps_ctl    (pll_bps_ctl),
+    .pll_bps_pq     (pll_bps_pq),
+    .pll_bps_tag    (pll_bps_tag),
+    .bps_slip_ctl   (bps_slip_ctl),
+    .bps_slip_pq    (bps_slip_pq),
+    .bps_slip_tag   (bps_slip_tag),
     .bps_slip_angle (bps_slip_angle)
   );
 

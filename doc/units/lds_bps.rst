@@ -44,7 +44,7 @@ Ports
      - The input tag, loaded when ``bps_slip_ctl.first`` is asserted and held until the next one.
    * - ``bps_slip_angle``
      - out
-     - lanes_angle_t
+     - angles_t
      - ``(k* + 128 m(j)) mod 512`` of the pair on ``bps_slip_pq``, per lane and polarization.
 
 The configuration of a superframe (``bps_m``, ``bps_b16``, ``bps_narrow`` and ``fmt``) is taken from ``pll_bps_tag.hdr.cfg`` in the cycle of ``pll_bps_ctl.first`` and applies to every symbol of that superframe.

@@ -56,7 +56,7 @@ Ports
      - ``xin_pll_tag``, loaded in the cycle ``pll_bps_ctl.first`` is asserted and held until the next one.
    * - ``pll_slip_end``
      - out
-     - lanes_angle_t
+     - angles_t
      - End phase difference D per lane and polarization, held for a superframe.
    * - ``pll_xout_head``
      - out

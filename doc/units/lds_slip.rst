@@ -32,11 +32,11 @@ Ports
      - Superframe tag, valid from ``bps_slip_ctl.first``.
    * - ``bps_slip_angle``
      - in
-     - lanes_angle_t
+     - angles_t
      - Phase turned by the BPS for the pair on ``bps_slip_pq``, per lane and polarization.
    * - ``pll_slip_end``
      - in
-     - lanes_angle_t
+     - angles_t
      - End phase difference of the PLL lanes, held from the last symbol of a superframe (lds_pll chapter).
    * - ``slip_xout_ctl``
      - out

@@ -174,7 +174,7 @@ ANGLE_BITS = POLS * LANES * ANGLE_W
 
 
 def pack_angle(rows):
-    """rows[pol][lane]: turned phase. Returns lanes_angle_t as an int."""
+    """rows[pol][lane]: turned phase. Returns angles_t as an int."""
     word = 0
     for pol in range(POLS):
         for lane in range(LANES):

@@ -29,7 +29,7 @@ module tb;
   lane_ctl_t bps_slip_ctl;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
-  lanes_angle_t bps_slip_angle;
+  angles_t bps_slip_angle;
 
   lds_bps u_dut (
       .clk           (clk),
@@ -45,7 +45,7 @@ module tb;
 
   in_word_t stimulus[MAX_CYCLES];
   lanes_pq_t expected[MAX_SYMBOLS];
-  lanes_angle_t expected_angle[MAX_SYMBOLS];
+  angles_t expected_angle[MAX_SYMBOLS];
   lane_ctl_t sent_ctl[MAX_CYCLES];
   logic [14:0] sent_seed[MAX_CYCLES];
   int cycles;

@@ -338,7 +338,7 @@ ANGLE_BITS = POLS * LANES * ANGLE_W
 
 
 def pack_angles(values):
-    """values[pol][lane] in 1/512 turn, as lanes_angle_t."""
+    """values[pol][lane] in 1/512 turn, as angles_t."""
     word = 0
     for pol in range(POLS):
         for lane in range(LANES):

@@ -17,8 +17,8 @@ module tb;
     logic [14:0] seed;
     logic [LANES-1:0][LFSR_W-1:0] lfsr;
     lanes_pq_t pq;
-    lanes_angle_t angle;
-    lanes_angle_t end_diff;
+    angles_t angle;
+    angles_t end_diff;
   } in_word_t;
 
   typedef struct packed {
@@ -41,8 +41,8 @@ module tb;
   lane_ctl_t bps_slip_ctl;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
-  lanes_angle_t bps_slip_angle;
-  lanes_angle_t pll_slip_end;
+  angles_t bps_slip_angle;
+  angles_t pll_slip_end;
   lane_ctl_t slip_xout_ctl;
   lanes_pq_t slip_xout_pq;
   sf_tag_t slip_xout_tag;
