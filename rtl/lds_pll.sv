@@ -13,6 +13,8 @@ module lds_pll
     output lane_ctl_t pll_bps_ctl,
     output lanes_pq_t pll_bps_pq,
     output sf_tag_t   pll_bps_tag,
+    output angles_t   pll_slip_end,
+    output sof_head_t pll_xout_head,
     output pll_stat_t pll_mon_stat,
     output iq_stat_t  iq_mon_stat
 );
@@ -32,6 +34,9 @@ module lds_pll
   pol_pq_t     [       POLS-1:0]                         lane_pq;
   cmat_t       [       POLS-1:0]                         c_matrix;
   logic        [SF_NUMBER_W-1:0]                         start_number;
+  angles_t                                               lane_phase;
+  angles_t                                               start_phase_q;
+  angles_t                                               end_phase_q;
   logic        [      SYM_W-1:0]                         seed_point;
   logic                                                  seed_sample;
   iq_sample_t  [       POLS-1:0]                         sample_q;
@@ -90,7 +95,8 @@ module lds_pll
       .read_buf        (ctl_q[0].buf_id),
       .start_buf       (ctl_in.buf_id),
       .head_phase      (head_phase),
-      .start_number    (start_number)
+      .start_number    (start_number),
+      .sof_head        (pll_xout_head)
   );
 
   // integrator seed
@@ -135,10 +141,32 @@ module lds_pll
           .partner_err  (lane_err[POLS-1-pol][lane]),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
-          .lane_integ   (lane_integ[pol][lane])
+          .lane_integ   (lane_integ[pol][lane]),
+          .lane_phase   (lane_phase[pol][lane])
       );
     end
   end
+
+  // end phase difference to the head of the next sub-block, registered at the last symbol
+  always_ff @(posedge clk) begin
+    if (ctl_q[0].valid && ctl_q[0].first) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          start_phase_q[pol][lane] <= head_phase[pol][lane][PHASE_W-1-:END_W];
+        end
+      end
+    end
+    if (ctl_q[1].valid && ctl_q[1].last) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned lane = 0; lane + 1 < LANES; lane++) begin
+          end_phase_q[pol][lane] <= start_phase_q[pol][lane+1] - lane_phase[pol][lane];
+        end
+        end_phase_q[pol][LANES-1] <= END_W'(0) - lane_phase[pol][LANES-1];
+      end
+    end
+  end
+
+  assign pll_slip_end = end_phase_q;
 
   // decimated samples from lane j mod LANES
   for (genvar pol = 0; pol < POLS; pol++) begin : g_sample

@@ -30,6 +30,14 @@ Ports
      - in
      - sf_tag_t
      - Superframe tag, valid from ``bps_slip_ctl.first``.
+   * - ``bps_slip_angle``
+     - in
+     - angles_t
+     - Phase turned by the BPS for the pair on ``bps_slip_pq``, per lane and polarization.
+   * - ``pll_slip_end``
+     - in
+     - angles_t
+     - End phase difference of the PLL lanes, held from the last symbol of a superframe (lds_pll chapter).
    * - ``slip_xout_ctl``
      - out
      - lane_ctl_t
@@ -46,6 +54,10 @@ Ports
      - out
      - side_wr_t
      - Side-table writes, one segment of every lane and polarization per write. The last write of a superframe is marked ``last`` and carries the cut of every lane and polarization.
+   * - ``slip_xout_end``
+     - out
+     - end_wr_t
+     - Result of the end check, one write per superframe in the cycle of ``slip_xout_ctl.last``.
    * - ``slip_mon_stat``
      - out
      - slip_stat_t
@@ -94,7 +106,7 @@ Segments and turns
 
 Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-Every segment gets an applied turn T_s and an erasure flag from two rules that run per lane and polarization. The segment rule decides each segment from its own pilots, and the tail rule erases the rest of a sub-block whose pilots show a symbol shift. The erasure of a segment is the OR of both rules. lds_xpose_out adds the sub-block erasure of the interface chapter.
+Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules. lds_xpose_out adds the sub-block erasure of the interface chapter.
 
 Segment rule
 ~~~~~~~~~~~~
@@ -249,12 +261,140 @@ Without the confirmation of a missed head by the pilots of its lane (interface c
 
 The turns and flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
 
+End check
+~~~~~~~~~
+
+A slip after the last in-body pilot at S - P is read by no pilot of its lane, but the carrier phase is continuous from symbol S - 1 of sub-block k to the head of the next sub-block, which lies in the stream right after it. The head phase of that head is absolute because its pilots are known. The end check therefore compares the phase by which lane k turned its last symbol with the head phase of the next head, and a difference near a quarter or a half turn marks a slip after the last pilot.
+
+The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(j) + T) / 4`` turns, with theta_j the PLL phase, phi*(j) the winning BPS phase, m(j) the unwrap count and T the applied turn of the segment. The check works in units of 1/512 turn, the unit of the BPS test phases (pi/256). For lane k and polarization pol it adds three terms modulo 512:
+
+- D, the end phase difference of the lds_pll chapter, which is ph(h') - ph(theta_(S-1)) with h' the head phase of sub-block k + 1, and -ph(theta_(S-1)) for k = LANES - 1;
+- B, which lds_bps gives for symbol S - 1, ``(k* + 128 m) mod 512`` with k* the winning test phase k_b in units of pi/256 and m the unwrap count;
+- 128 T_(N-1), with T_(N-1) the applied turn of the last segment.
+
+The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448 and passes otherwise, so e = 64 fails and e = 448 passes. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the head that gives the tail status (lds_xpose_out chapter).
+
+A failed end check erases these slots of its lane and polarization:
+
+- segment N - 1, from the pilot at S - P to symbol S - 1;
+- the two data slots S - P - 2 and S - P - 1, which the skew FIR reaches from a slip that closely follows the last pilot;
+- for k < LANES - 1, the head pilots 0, 1 and 2 of sub-block k + 1, which the skew FIR reaches from the last symbols of sub-block k. At k = LANES - 1 the superframe edge is a FIR edge.
+
+The check never changes a turn, because the position of the slip inside the segment is unknown.
+
+A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes from the four head pilots of h', the BPS window at symbol S - 1, which holds only M/2 + 1 symbols, and the truncation to 9 bits.
+
+.. list-table:: End check examples (S = 512, P = 64, N = 8)
+   :header-rows: 1
+
+   * - Case
+     - ph(h')
+     - ph(theta_(S-1))
+     - k*
+     - m
+     - T_(N-1)
+     - e
+     - Check
+   * - no slip
+     - 236
+     - 230
+     - -6
+     - 0
+     - 0
+     - 0
+     - passes
+   * - PLL slip by a quarter turn at symbol 470
+     - 236
+     - 358
+     - -6
+     - 0
+     - 0
+     - 384
+     - fails, symbols 446 to 511 erased
+   * - BPS unwrap step at symbol 500
+     - 236
+     - 230
+     - 4
+     - 3
+     - 0
+     - 394
+     - fails
+   * - PLL slip at symbol 300, turned by the pilots
+     - 236
+     - 358
+     - -6
+     - 0
+     - 1
+     - 0
+     - passes
+   * - noise near the bound
+     - 235
+     - 230
+     - 58
+     - 0
+     - 0
+     - 63
+     - passes
+   * - noise at the bound
+     - 236
+     - 230
+     - 58
+     - 0
+     - 0
+     - 64
+     - fails
+
+In the bit-accurate model at LANES = 128, S = 512 and P = 64 with the impairment set, e was measured on every sub-block of 38 to 39 superframes, from the second output superframe to the one before the last, wherever no other rule erases the last segment (``python3 dv/model/erasure_causes.py CASE --lanes 128 --superframes 42 --snr SNR --seed SEED``).
+
+.. list-table:: End check on traffic without injected slips
+   :header-rows: 1
+
+   * - Case, SNR, M, seed
+     - Checks
+     - rms of e
+     - Largest \|e\|
+     - Failed
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 32, 11
+     - 9479
+     - 11.9
+     - 48
+     - 0
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 32, 101
+     - 9751
+     - 12.2
+     - 43
+     - 0
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 16, 21
+     - 9781
+     - 12.6
+     - 57
+     - 0
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 48, 31
+     - 9741
+     - 11.8
+     - 44
+     - 0
+   * - ``top_accept_16qam``, 17.17 dB, 32, 11
+     - 9984
+     - 6.5
+     - 38
+     - 0
+   * - ``top_dir_accept_64qam``, 25.58 dB, 32, 11
+     - 9979
+     - 7.5
+     - 253
+     - 8
+
+Each of the eight failures in 64-QAM is a slip after the last pilot. Without the end check their output is in the wrong quadrant from some symbol of the last segment to symbol S - 1. Five of them have a bit error rate of 0.23 to 0.39 over the whole segment, and the other three have their errors in the last few symbols. These segments left without erasure before the end check was added, at about 8e-4 per sub-block. No failure without a slip was seen. In QPSK, where the head pilots have the lowest SNR, a Gaussian e of the measured rms exceeds the bound once in about 1e7 checks. The rate of false end checks must stay below 1e-4 per sub-block at the acceptance SNRs. ``test_no_false_end_check`` in ``dv/model/tests/test_slip_directed.py`` runs the three acceptance cases at LANES = 8 and fails on any end check that fails while the last symbol leaves in the right quadrant. It catches a head phase taken from the wrong sub-block, but its few hundred checks cannot resolve that rate, which rests on the measurement above.
+
+The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
+
 Residual
 ~~~~~~~~
 
 A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
 
-A slip after the last in-body pilot at S - P is read by no pilot of its lane. The last segment then keeps the turn of its opening pilot, and the slots from the slip to the end of the sub-block leave in the wrong quarter without erasure. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
+A slip after the last in-body pilot at S - P is caught by the end check unless noise moves e back inside the bounds, or a second slip in the same segment returns the lane to the old quarter before symbol S - 1. In the second case the symbols between the two slips leave in the wrong quarter without erasure, as for two slips between two in-body pilots. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
 
 Side-table writes
 -----------------
@@ -263,10 +403,12 @@ A write carries one segment number for every lane and polarization. Segment s < 
 
 The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]`` for k < LANES - 1, with ``fail[pol][LANES - 1]`` always 0, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
+
 Statistics
 ----------
 
-``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
+``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write or an end write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
 
 .. list-table::
    :header-rows: 1
@@ -278,9 +420,11 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule, and at the last write of a superframe one more for every lane whose cut c is below N
+     - segments written with the erasure flag of the segment rule, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every failed end check of lanes 0 to LANES - 2
 
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, and that a write never happens outside a superframe.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1.
+
+The end check of lane LANES - 1, which lds_xpose_out completes, is not counted. An end check sets no interrupt bit, because ``seg_erased`` sets none.

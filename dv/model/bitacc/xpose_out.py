@@ -30,7 +30,17 @@ def head_erase(sb_miss, next_miss, erase, s, p_len):
     return miss | np.concatenate([miss[1:], [bool(next_miss)]])
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
+def end_slots(end_fail, s, p_len):
+    """Slots erased by a failed end check of (POLS, LANES): the last segment, the two data slots before its opening
+    pilot and the head pilots 0 to 2 of the next sub-block of the same superframe."""
+    end_fail = np.asarray(end_fail, dtype=bool)
+    slots = np.zeros(end_fail.shape + (s,), dtype=bool)
+    slots[..., s - p_len - 2:] = end_fail[..., None]
+    slots[..., 1:, :3] |= end_fail[..., :-1, None]
+    return slots
+
+
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
@@ -41,6 +51,8 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len):
 
     head = head_erase(sb_miss, next_miss, erase, s, p_len)
     slot_erase = erase[:, :, segment] | head[None, :, None] | turn_edges(turn, s, p_len)
+    if end_fail is not None:
+        slot_erase |= end_slots(end_fail, s, p_len)
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)

@@ -72,3 +72,74 @@ def test_slots_after_a_step_are_erased_up_to_the_next_pilot(name, step):
         assert erase[:, inside].all()
         checked += int(inside.sum())
     assert checked == following - step - 1 or checked == following - step
+
+
+def stepped_case(position, angle, fmt, snr_db):
+    """The phase step case with one step at another position and format."""
+    case, events = directed.load("top_dir_phase_step_16qam", LANES)
+    case.phase_steps = [[position, angle]]
+    case.fmt = fmt
+    case.snr_db = snr_db
+    return case, events
+
+
+# steps after the last in-body pilot (448) of sub-block 3 and of sub-block 7, the last of its superframe
+@pytest.mark.parametrize("position, angle, fmt, snr_db", [
+    (10882, np.pi / 2, "16qam", 18.0),
+    (12936, -np.pi / 2, "16qam", 18.0),
+    (10882, np.pi / 2, "qpsk", 12.0),
+    (12936, -np.pi / 2, "qpsk", 12.0),
+])
+def test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block(position, angle, fmt, snr_db):
+    case, events = stepped_case(position, angle, fmt, snr_db)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    n = (position - case.stream_offset) % case.s
+    end = position - n + case.s
+    checked = 0
+    for frame in frames:
+        symbols = frame["stream_symbol"] + np.arange(frame["s"] * LANES)
+        inside = (symbols >= position) & (symbols < end)
+        assert frame["erase"].reshape(2, -1)[:, inside].all()
+        checked += int(inside.sum())
+    assert checked == end - position
+
+
+@pytest.mark.parametrize("name, snr_db", [("top_dir_accept_qpsk", 10.43), ("top_accept_16qam", 17.17),
+                                          ("top_dir_accept_64qam", 25.58)])
+def test_no_false_end_check(name, snr_db, monkeypatch):
+    """An end check that fails where the last symbol of the sub-block leaves in the right quadrant is false. The
+    checks are recorded but erase nothing, so that the quadrant can be read from the LLRs."""
+    from bitacc import slip
+    check = slip.end_check
+    failed = []
+
+    def record(*args):
+        fail = check(*args)
+        failed.append(fail.copy())
+        return np.zeros_like(fail)
+
+    monkeypatch.setattr(slip, "end_check", record)
+    case, events = directed.load(name, LANES)
+    case.snr_db = snr_db
+    case.superframes = 8
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    m = cfg.m
+    checked = 0
+    for frame, fail in zip(frames, failed[-len(frames):]):
+        if frame["first_after_lock"]:
+            continue
+        s = frame["s"]
+        symbols = frame["stream_symbol"] + np.arange(s * LANES)
+        llr = frame["llr"].reshape(2, LANES, s, -1)[..., :2 * m]
+        sent = received.bits[:, symbols, :2 * m].astype(bool).reshape(2, LANES, s, 2 * m)
+        wrong = (llr < 0) != sent
+        quarter = wrong[..., -1, 0] | wrong[..., -1, m]
+        erased = frame["erase"].reshape(2, LANES, s)[..., -1].astype(bool)
+        false = fail & ~quarter & ~erased
+        assert not false.any(), (name, np.argwhere(false))
+        checked += int((~erased).sum())
+    assert checked >= 64
