@@ -117,6 +117,15 @@ Features
    * - Reset under traffic
      - ``top_lanes8/reset``, ``top_directed8/reset64``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
      - ``reset_in_traffic``
+   * - Slip after the last in-body pilot of a middle and of the last sub-block
+     - ``top_directed8`` (``tail_mid``, ``tail_last``, ``tail_mid_qpsk``, ``tail_last_qpsk``)
+     - ``-``
+   * - First superframe after a lock dropped by the input transposer
+     - ``top_directed8`` (``drop_first_m``, ``drop_first_s``)
+     - ``-``
+   * - Reacquisition counted from a transmitter change while locked
+     - ``top_directed8`` (``jump``, ``seed_change``)
+     - ``-``
 
 Corner cases
 ------------
@@ -138,10 +147,10 @@ Corner cases
      - ``iqest/saturate``, ``top_modes8`` (``c_saturate``, ``c_saturate_level``)
      - ``c_saturated``
    * - Slip one symbol before a pilot
-     - ``slip/before_pilot``, ``top_directed8/slip_pilot``
+     - ``slip/before_pilot``, ``top_directed8`` (``slip_pilot``, ``slip_last_pilot_qpsk``)
      - ``slip_corrected``
    * - LFSR seed change mid-stream
-     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``)
+     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``, ``seed_change``)
      - ``-``
 
 Product size

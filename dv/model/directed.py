@@ -56,7 +56,8 @@ def transmit(case, events):
     pilot = np.concatenate([np.zeros(case.stream_offset, bool), pilot])
 
     # a deleted symbol takes its bits along, so the later slots still compare against what was sent
-    deletions = sorted(events.get("deletions", []))
+    deletions = sorted(events.get("deletions", []) + [symbol for start, length in events.get("deleted_runs", [])
+                                                       for symbol in range(start, start + length)])
     if deletions:
         symbols = np.delete(symbols, deletions, axis=1)
         bits = np.delete(bits, deletions, axis=1)
@@ -107,8 +108,8 @@ def transmit(case, events):
                             analog, iq, beats, valid)
 
 
-def simulate(case, received, cfg, lanes):
-    """make_vectors.simulate, keeping the model's superframe list for the drop count."""
+def simulate_superframes(case, received, cfg, lanes):
+    """make_vectors.simulate, keeping the model's superframe list, dropped and abandoned ones included."""
     results = []
     run = top.run
 
@@ -121,7 +122,13 @@ def simulate(case, received, cfg, lanes):
         writes, frames, events = make_vectors.simulate(case, received, cfg, lanes)
     finally:
         top.run = run
-    dropped = sum(1 for result in results for frame in result.superframes if not frame.get("accepted", True))
+    return writes, frames, events, [frame for result in results for frame in result.superframes]
+
+
+def simulate(case, received, cfg, lanes):
+    """make_vectors.simulate with the model's drop count."""
+    writes, frames, events, superframes = simulate_superframes(case, received, cfg, lanes)
+    dropped = sum(1 for frame in superframes if not frame.get("accepted", True))
     return writes, frames, events, dropped
 
 
@@ -202,7 +209,8 @@ def build(name, out, lanes, reference=None):
     case, events = load(name, lanes)
     received = transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
-    writes, frames, sim_events, dropped = simulate(case, received, cfg, lanes)
+    writes, frames, sim_events, superframes = simulate_superframes(case, received, cfg, lanes)
+    dropped = sum(1 for frame in superframes if not frame.get("accepted", True))
     meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
 
     # a slot counts when the transmitter sent data there and the block framed it as data, because a shifted
@@ -226,6 +234,18 @@ def build(name, out, lanes, reference=None):
                  if frame.get("first_after_lock") and frame["stream_symbol"] // lanes >= keys["clean_from_beat"]]
         if blank:
             keys["blank_superframe"] = blank[0]
+    # the first superframe delivered after the signal returns must leave blank whatever the model flags, and the
+    # stimulus must really drop the superframe that carries first_after_lock
+    if "blank_after_symbol" in events:
+        beat = -(-int(events["blank_after_symbol"]) // lanes)
+        dropped_first = [frame for frame in superframes if frame["first_after_lock"] and not frame["accepted"]
+                         and frame["in_beat"] >= beat]
+        if not dropped_first:
+            raise ValueError(f"{name}: the first superframe after the lock is not dropped")
+        later = [index for index, frame in enumerate(frames) if frame["stream_symbol"] // lanes >= beat]
+        if not later:
+            raise ValueError(f"{name}: no superframe is delivered after the signal returns")
+        keys["blank_superframe"] = later[0]
     if events.get("count_drops"):
         keys["expect_dropped"] = dropped
     if "ber_max_errors" in events:

@@ -80,14 +80,14 @@ def simulate(case, received, cfg, lanes):
     def first_beat(superframe):
         return (case.stream_offset + superframe * lanes * s) // lanes
 
-    # commit written in the middle of the superframe before the one it must reach
+    # commit written in the middle of the superframe before the one it must reach, or from commit_beat of it on
     if "commit_superframe" in case.model:
         new_cfg = regs.with_fields(cfg, case.model.get("commit", {}))
         late = regs.config_writes(new_cfg)
         events["late_regs_from"] = len(writes)
         writes = writes + late
         cycles = np.flatnonzero(valid)
-        cycle = int(cycles[first_beat(case.model["commit_superframe"] - 1) + s // 2])
+        cycle = int(cycles[first_beat(case.model["commit_superframe"] - 1) + case.model.get("commit_beat", s // 2)])
         events["late_regs_cycle"] = cycle
         commits.append((int(np.searchsorted(cycles, cycle + 2 * len(late))), new_cfg))
 

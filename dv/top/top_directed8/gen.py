@@ -25,6 +25,15 @@ CASES = {
     "iq_adaptive": "top_dir_iq_adaptive_16qam",
     "iq_frozen": "top_dir_iq_frozen_16qam",
     "reset64": "top_dir_reset_64qam",
+    "tail_mid": "top_dir_tail_mid_16qam",
+    "tail_last": "top_dir_tail_last_16qam",
+    "tail_mid_qpsk": "top_dir_tail_mid_qpsk",
+    "tail_last_qpsk": "top_dir_tail_last_qpsk",
+    "slip_last_pilot_qpsk": "top_dir_slip_last_pilot_qpsk",
+    "drop_first_m": "top_dir_drop_first_m_16qam",
+    "drop_first_s": "top_dir_drop_first_s_16qam",
+    "jump": "top_dir_jump_16qam",
+    "seed_change": "top_dir_seed_change_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
