@@ -95,7 +95,8 @@ def transmit(case, events):
     for start, length in events.get("silences", []):
         analog[:, start:start + length] = 0
 
-    grid = 2 ** tx.grid_shift(fmt)
+    # a wrong level from the equalizer scales signal and noise alike
+    grid = 2 ** tx.grid_shift(fmt) * float(events.get("input_level", 1.0))
     limit = 2 ** (channel.IQ_W - 1)
     scaled = np.stack([analog.real, analog.imag], axis=-1) * grid
     iq = np.clip(np.floor(scaled + 0.5), -limit, limit - 1).astype(np.int64)
