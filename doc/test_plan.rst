@@ -144,7 +144,7 @@ Corner cases
      - ``fsync/gaps_boundary``, ``top_lanes8/gaps``, ``top_modes8`` (``s_double_gaps``, ``s_halve_gaps``)
      - ``gap_at_boundary``
    * - Large imbalance driving C toward saturation
-     - ``iqest/saturate``, ``top_modes8`` (``c_saturate``, ``c_saturate_level``)
+     - ``iqest/saturate``, ``top_modes8`` (``c_saturate``, ``c_saturate_level``), ``top_directed8/level_qpsk``
      - ``c_saturated``
    * - Slip one symbol before a pilot
      - ``slip/before_pilot``, ``top_directed8`` (``slip_pilot``, ``slip_last_pilot_qpsk``)
