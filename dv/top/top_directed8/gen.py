@@ -34,6 +34,7 @@ CASES = {
     "drop_first_s": "top_dir_drop_first_s_16qam",
     "jump": "top_dir_jump_16qam",
     "seed_change": "top_dir_seed_change_16qam",
+    "seed_jump": "top_dir_seed_jump_16qam",
     "level_qpsk": "top_dir_level_qpsk",
 }
 
