@@ -227,8 +227,19 @@ def build(name, out, lanes, reference=None):
     mask_rows[:sum(frame["s"] for frame in frames[:warm_up])] = False
     make_vectors.write_rows(Path(out) / "tx_mask.hex", make_vectors.hex_rows(mask_rows.astype(np.int64), 1))
 
+    # slots after a late step, too few for a segment of their own
+    if "window_check" in events:
+        inside = np.zeros(symbols.shape, bool)
+        for start, length in events["window_check"]:
+            inside |= (symbols >= start) & (symbols < start + length)
+        window_rows = data_rows & inside
+        make_vectors.write_rows(Path(out) / "window_mask.hex",
+                                make_vectors.hex_rows(np.concatenate([window_rows, window_rows], axis=1).astype(np.int64), 1))
+
     keys = {"segment_check": int(events.get("segment_check", 0)),
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
+    if "window_check" in events:
+        keys["window_check"] = 1
     if "clean_from_symbol" in events:
         keys["clean_from_beat"] = -(-int(events["clean_from_symbol"]) // lanes)
         blank = [index for index, frame in enumerate(frames)

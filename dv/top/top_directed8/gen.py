@@ -29,6 +29,7 @@ CASES = {
     "tail_last": "top_dir_tail_last_16qam",
     "tail_mid_qpsk": "top_dir_tail_mid_qpsk",
     "tail_last_qpsk": "top_dir_tail_last_qpsk",
+    "tail_end": "top_dir_tail_end_16qam",
     "slip_last_pilot_qpsk": "top_dir_slip_last_pilot_qpsk",
     "drop_first_m": "top_dir_drop_first_m_16qam",
     "drop_first_s": "top_dir_drop_first_s_16qam",

@@ -19,6 +19,7 @@ module lds_directed_chk;
   int erasure_limit_permille = -1;
   int model_erased_segments = -1;
   int model_counted_segments = -1;
+  int window_check = 0;
   int meta_s = 0;
   int meta_p = 0;
 
@@ -41,6 +42,9 @@ module lds_directed_chk;
   int unsigned wrong_segments = 0;
   int unsigned sf_erased_segments = 0;
   int unsigned erased_segments[$];
+  logic [SLOTS-1:0] window_mem[int];
+  longint unsigned window_bits = 0;
+  longint unsigned window_errors = 0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -84,10 +88,13 @@ module lds_directed_chk;
         "erasure_limit_permille": erasure_limit_permille = value;
         "model_erased_segments": model_erased_segments = value;
         "model_counted_segments": model_counted_segments = value;
+        "window_check": window_check = value;
         default: ;
       endcase
     end
     $fclose(fd);
+    if (window_check != 0 && tb.meta_out_beats > 0)
+      $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
   endtask
 
@@ -133,6 +140,23 @@ module lds_directed_chk;
           segment_bits[pol][lane][seg]++;
           if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) segment_errors[pol][lane][seg]++;
         end
+      end
+    end
+  endfunction
+
+  // slots of the case's windows, counted one by one because a window can be too short for the segment check
+  function automatic void count_window();
+    int unsigned bits_per_symbol;
+    int unsigned slot;
+    logic signed [LLR_W-1:0] llr;
+    if (!window_mem.exists(beat)) return;
+    bits_per_symbol = 2 * ((tb.meta_fmt == 2) ? 3 : (tb.meta_fmt == 1) ? 2 : 1);
+    for (slot = 0; slot < SLOTS; slot++) begin
+      if (!window_mem[beat][slot] || tb.m_axis_tuser[2*slot+1]) continue;
+      for (int b = 0; b < int'(bits_per_symbol); b++) begin
+        llr = tb.m_axis_tdata[(slot*LLR_N+b)*LLR_W+:LLR_W];
+        window_bits++;
+        if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) window_errors++;
       end
     end
   endfunction
@@ -189,6 +213,7 @@ module lds_directed_chk;
         end
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
+      if (window_check != 0 && beat < tb.meta_out_beats) count_window();
       sf_beat++;
       if (tb.m_axis_tlast) begin
         if (segment_check != 0) judge_segments();
@@ -220,6 +245,13 @@ module lds_directed_chk;
 
     if (segment_check != 0) $display("segment check: %0d output superframes, %0d wrong segments", superframe,
                                      wrong_segments);
+
+    // a quarter or half turn gets about half of the bits wrong
+    if (window_check != 0) begin
+      $display("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits);
+      if (window_bits >= 8 && 4 * window_errors > window_bits)
+        tb.fail($sformatf("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits));
+    end
 
     if (clean_from_beat >= 0) begin
       limit = 3 * meta_s;
