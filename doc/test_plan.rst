@@ -118,7 +118,7 @@ Features
      - ``top_lanes8/reset``, ``top_directed8/reset64``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
      - ``reset_in_traffic``
    * - Slip after the last in-body pilot of a middle and of the last sub-block
-     - ``top_directed8`` (``tail_mid``, ``tail_last``, ``tail_mid_qpsk``, ``tail_last_qpsk``)
+     - ``top_directed8`` (``tail_mid``, ``tail_last``, ``tail_mid_qpsk``, ``tail_last_qpsk``, ``tail_end``)
      - ``-``
    * - First superframe after a lock dropped by the input transposer
      - ``top_directed8`` (``drop_first_m``, ``drop_first_s``)
