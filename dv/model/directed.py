@@ -232,9 +232,8 @@ def build(name, out, lanes, reference=None):
         inside = np.zeros(symbols.shape, bool)
         for start, length in events["window_check"]:
             inside |= (symbols >= start) & (symbols < start + length)
-        window_rows = data_rows & inside
-        make_vectors.write_rows(Path(out) / "window_mask.hex",
-                                make_vectors.hex_rows(np.concatenate([window_rows, window_rows], axis=1).astype(np.int64), 1))
+        window_rows = np.concatenate([data_rows & inside] * 2, axis=1).astype(np.int64)
+        make_vectors.write_rows(Path(out) / "window_mask.hex", make_vectors.hex_rows(window_rows, 1))
 
     keys = {"segment_check": int(events.get("segment_check", 0)),
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
