@@ -120,6 +120,9 @@ Features
    * - Slip after the last in-body pilot of a middle and of the last sub-block
      - ``top_directed8`` (``tail_mid``, ``tail_last``, ``tail_mid_qpsk``, ``tail_last_qpsk``, ``tail_end``)
      - ``-``
+   * - Missed head confirmed by the pilots of its lane at N = 8 and not at N = 4
+     - ``top_directed8`` (``head_confirm``, ``head_confirm_qpsk``, ``head_confirm_n4``)
+     - ``-``
    * - First superframe after a lock dropped by the input transposer
      - ``top_directed8`` (``drop_first_m``, ``drop_first_s``)
      - ``-``

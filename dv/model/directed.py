@@ -239,6 +239,20 @@ def build(name, out, lanes, reference=None):
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
     if "window_check" in events:
         keys["window_check"] = 1
+
+    # a head that misses the fsync check while the pilots of its lane all pass, erased at N below 8 only
+    if "missed_head_symbol" in events:
+        symbol = int(events["missed_head_symbol"])
+        index = next(index for index, frame in enumerate(frames)
+                     if frame["stream_symbol"] <= symbol < frame["stream_symbol"] + frame["s"] * lanes)
+        frame = frames[index]
+        sub_block, offset = divmod(symbol - frame["stream_symbol"], frame["s"])
+        model_frame = next(item for item in superframes if item["stream_symbol"] == frame["stream_symbol"])
+        if offset != 0 or not model_frame["sb_miss"][sub_block]:
+            raise ValueError(f"{name}: the fsync check of the head at symbol {symbol} does not miss")
+        keys["head_superframe"] = index
+        keys["head_sub_block"] = sub_block
+        keys["head_expect_erased"] = int(frame["s"] // model_frame["cfg"].p < 8)
     if "clean_from_symbol" in events:
         keys["clean_from_beat"] = -(-int(events["clean_from_symbol"]) // lanes)
         blank = [index for index, frame in enumerate(frames)

@@ -20,6 +20,9 @@ module lds_directed_chk;
   int model_erased_segments = -1;
   int model_counted_segments = -1;
   int window_check = 0;
+  int head_superframe = -1;
+  int head_sub_block = -1;
+  int head_expect_erased = -1;
   int meta_s = 0;
   int meta_p = 0;
 
@@ -45,6 +48,8 @@ module lds_directed_chk;
   logic [SLOTS-1:0] window_mem[int];
   longint unsigned window_bits = 0;
   longint unsigned window_errors = 0;
+  int unsigned head_slots = 0;
+  int unsigned head_erased = 0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -89,6 +94,9 @@ module lds_directed_chk;
         "model_erased_segments": model_erased_segments = value;
         "model_counted_segments": model_counted_segments = value;
         "window_check": window_check = value;
+        "head_superframe": head_superframe = value;
+        "head_sub_block": head_sub_block = value;
+        "head_expect_erased": head_expect_erased = value;
         default: ;
       endcase
     end
@@ -214,6 +222,14 @@ module lds_directed_chk;
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
       if (window_check != 0 && beat < tb.meta_out_beats) count_window();
+      // the missed head erases its own sub-block and the one before it
+      if (int'(superframe) == head_superframe && meta_s > 0 &&
+          (int'(sf_beat / (meta_s / LANES)) == head_sub_block || int'(sf_beat / (meta_s / LANES)) + 1 == head_sub_block)) begin
+        for (int slot = 0; slot < int'(SLOTS); slot++) begin
+          head_slots++;
+          if (tb.m_axis_tuser[2*slot+1]) head_erased++;
+        end
+      end
       sf_beat++;
       if (tb.m_axis_tlast) begin
         if (segment_check != 0) judge_segments();
@@ -251,6 +267,15 @@ module lds_directed_chk;
       $display("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits);
       if (window_bits >= 8 && 4 * window_errors > window_bits)
         tb.fail($sformatf("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits));
+    end
+
+    if (head_superframe >= 0) begin
+      $display("missed head: output superframe %0d sub-block %0d, %0d of %0d slots of it and the sub-block before erased, expected %s",
+               head_superframe, head_sub_block, head_erased, head_slots, (head_expect_erased != 0) ? "all" : "none");
+      if (head_slots == 0) tb.fail("the sub-blocks of the missed head never left");
+      else if ((head_expect_erased != 0) ? (head_erased != head_slots) : (head_erased != 0))
+        tb.fail($sformatf("missed head: %0d of %0d slots erased, expected %s", head_erased, head_slots,
+                          (head_expect_erased != 0) ? "all" : "none"));
     end
 
     if (clean_from_beat >= 0) begin
