@@ -127,7 +127,7 @@ Features
      - ``top_directed8`` (``drop_first_m``, ``drop_first_s``)
      - ``-``
    * - Reacquisition counted from a transmitter change while locked
-     - ``top_directed8`` (``jump``, ``seed_change``)
+     - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
      - ``-``
 
 Corner cases
@@ -153,7 +153,7 @@ Corner cases
      - ``slip/before_pilot``, ``top_directed8`` (``slip_pilot``, ``slip_last_pilot_qpsk``)
      - ``slip_corrected``
    * - LFSR seed change mid-stream
-     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``, ``seed_change``)
+     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``, ``seed_change``, ``seed_jump``)
      - ``-``
 
 Product size
