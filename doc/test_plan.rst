@@ -124,7 +124,7 @@ Features
      - ``top_directed8`` (``head_confirm``, ``head_confirm_qpsk``, ``head_confirm_n4``)
      - ``-``
    * - First superframe after a lock dropped by the input transposer
-     - ``top_directed8`` (``drop_first_m``, ``drop_first_s``)
+     - ``top_directed8`` (``drop_first``, ``unlocked_commit_m``, ``unlocked_commit_s``)
      - ``-``
    * - Reacquisition counted from a transmitter change while locked
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)

@@ -259,18 +259,16 @@ def build(name, out, lanes, reference=None):
                  if frame.get("first_after_lock") and frame["stream_symbol"] // lanes >= keys["clean_from_beat"]]
         if blank:
             keys["blank_superframe"] = blank[0]
-    # the first superframe delivered after the signal returns must leave blank whatever the model flags, and the
-    # stimulus must really drop the superframe that carries first_after_lock
+    # the first superframe delivered after the signal returns must leave blank whatever the model flags
     if "blank_after_symbol" in events:
         beat = -(-int(events["blank_after_symbol"]) // lanes)
-        dropped_first = [frame for frame in superframes if frame["first_after_lock"] and not frame["accepted"]
-                         and frame["in_beat"] >= beat]
-        if not dropped_first:
-            raise ValueError(f"{name}: the first superframe after the lock is not dropped")
         later = [index for index, frame in enumerate(frames) if frame["stream_symbol"] // lanes >= beat]
         if not later:
             raise ValueError(f"{name}: no superframe is delivered after the signal returns")
         keys["blank_superframe"] = later[0]
+        keys["first_dropped"] = int(any(frame["first_after_lock"] and not frame["accepted"] and frame["in_beat"] >= beat
+                                        for frame in superframes))
+        keys["require_first_dropped"] = int(bool(events.get("require_first_dropped")))
     if events.get("count_drops"):
         keys["expect_dropped"] = dropped
     if "ber_max_errors" in events:

@@ -23,6 +23,8 @@ module lds_directed_chk;
   int head_superframe = -1;
   int head_sub_block = -1;
   int head_expect_erased = -1;
+  int first_dropped = -1;
+  int require_first_dropped = 0;
   int meta_s = 0;
   int meta_p = 0;
 
@@ -97,6 +99,8 @@ module lds_directed_chk;
         "head_superframe": head_superframe = value;
         "head_sub_block": head_sub_block = value;
         "head_expect_erased": head_expect_erased = value;
+        "first_dropped": first_dropped = value;
+        "require_first_dropped": require_first_dropped = value;
         default: ;
       endcase
     end
@@ -311,6 +315,9 @@ module lds_directed_chk;
         tb.fail($sformatf("%0d of %0d segments erased, limit %0d per mille", erased, counted,
                           erasure_limit_permille));
     end
+
+    if (require_first_dropped != 0 && first_dropped != 1)
+      tb.fail("the stimulus no longer makes the input transposer drop the first superframe after the lock in the model");
 
     if (blank_superframe >= 0) begin
       $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d, noise estimate moved %0d",
