@@ -228,7 +228,7 @@ module lds_directed_chk;
       if (window_check != 0 && beat < tb.meta_out_beats) count_window();
       // the missed head erases its own sub-block and the one before it
       if (int'(superframe) == head_superframe && meta_s > 0 &&
-          (int'(sf_beat / (meta_s / LANES)) == head_sub_block || int'(sf_beat / (meta_s / LANES)) + 1 == head_sub_block)) begin
+          (head_sub_block - int'(sf_beat / (meta_s / LANES))) inside {0, 1}) begin
         for (int slot = 0; slot < int'(SLOTS); slot++) begin
           head_slots++;
           if (tb.m_axis_tuser[2*slot+1]) head_erased++;
