@@ -129,6 +129,18 @@ Features
    * - Reset under traffic
      - ``top_lanes8/reset``, ``top_directed8/reset64``, and the ``reset`` cases of ``pll_lane``, ``bps_lane``, ``skew`` and ``demap``
      - ``reset_in_traffic``
+   * - Slip after the last in-body pilot of a middle and of the last sub-block
+     - ``top_directed8`` (``tail_mid``, ``tail_last``, ``tail_mid_qpsk``, ``tail_last_qpsk``, ``tail_end``)
+     - ``-``
+   * - Missed head confirmed by the pilots of its lane at N = 8 and not at N = 4
+     - ``top_directed8`` (``head_confirm``, ``head_confirm_qpsk``, ``head_confirm_n4``)
+     - ``-``
+   * - First superframe after a lock dropped by the input transposer
+     - ``top_directed8`` (``drop_first``, ``unlocked_commit_m``, ``unlocked_commit_s``)
+     - ``-``
+   * - Reacquisition counted from a transmitter change while locked
+     - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
+     - ``-``
 
 Corner cases
 ------------
@@ -147,13 +159,13 @@ Corner cases
      - ``fsync/gaps_boundary``, ``top_lanes8/gaps``, ``top_modes8`` (``s_double_gaps``, ``s_halve_gaps``)
      - ``gap_at_boundary``
    * - Large imbalance driving C toward saturation
-     - ``iqest/saturate``, ``top_modes8`` (``c_saturate``, ``c_saturate_level``)
+     - ``iqest/saturate``, ``top_modes8`` (``c_saturate``, ``c_saturate_level``), ``top_directed8/level_qpsk``
      - ``c_saturated``
    * - Slip one symbol before a pilot
-     - ``slip/before_pilot``, ``top_directed8/slip_pilot``
+     - ``slip/before_pilot``, ``top_directed8`` (``slip_pilot``, ``slip_last_pilot_qpsk``)
      - ``slip_corrected``
    * - LFSR seed change mid-stream
-     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``)
+     - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``, ``seed_change``, ``seed_jump``)
      - ``-``
 
 Product size

@@ -55,7 +55,8 @@ def transmit(case, events):
     pilot = np.concatenate([np.zeros(case.stream_offset, bool), pilot])
 
     # a deleted symbol takes its bits along, so the later slots still compare against what was sent
-    deletions = sorted(events.get("deletions", []))
+    deletions = sorted(events.get("deletions", []) + [symbol for start, length in events.get("deleted_runs", [])
+                                                       for symbol in range(start, start + length)])
     if deletions:
         symbols = np.delete(symbols, deletions, axis=1)
         bits = np.delete(bits, deletions, axis=1)
@@ -93,7 +94,8 @@ def transmit(case, events):
     for start, length in events.get("silences", []):
         analog[:, start:start + length] = 0
 
-    grid = 2 ** tx.grid_shift(fmt)
+    # a wrong level from the equalizer scales signal and noise alike
+    grid = 2 ** tx.grid_shift(fmt) * float(events.get("input_level", 1.0))
     limit = 2 ** (channel.IQ_W - 1)
     scaled = np.stack([analog.real, analog.imag], axis=-1) * grid
     iq = np.clip(np.floor(scaled + 0.5), -limit, limit - 1).astype(np.int64)
@@ -106,8 +108,8 @@ def transmit(case, events):
                             analog, iq, beats, valid)
 
 
-def simulate(case, received, cfg, lanes):
-    """make_vectors.simulate, keeping the model's superframe list for the drop count."""
+def simulate_superframes(case, received, cfg, lanes):
+    """make_vectors.simulate, keeping the model's superframe list, dropped and abandoned ones included."""
     results = []
     run = top.run
 
@@ -120,7 +122,13 @@ def simulate(case, received, cfg, lanes):
         writes, frames, events = make_vectors.simulate(case, received, cfg, lanes)
     finally:
         top.run = run
-    dropped = sum(1 for result in results for frame in result.superframes if not frame.get("accepted", True))
+    return writes, frames, events, [frame for result in results for frame in result.superframes]
+
+
+def simulate(case, received, cfg, lanes):
+    """make_vectors.simulate with the model's drop count."""
+    writes, frames, events, superframes = simulate_superframes(case, received, cfg, lanes)
+    dropped = sum(1 for frame in superframes if not frame.get("accepted", True))
     return writes, frames, events, dropped
 
 
@@ -201,7 +209,8 @@ def build(name, out, lanes, reference=None):
     case, events = load(name, lanes)
     received = transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
-    writes, frames, sim_events, dropped = simulate(case, received, cfg, lanes)
+    writes, frames, sim_events, superframes = simulate_superframes(case, received, cfg, lanes)
+    dropped = sum(1 for frame in superframes if not frame.get("accepted", True))
     meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
 
     # a slot counts when the transmitter sent data there and the block framed it as data, because a shifted
@@ -217,14 +226,48 @@ def build(name, out, lanes, reference=None):
     mask_rows[:sum(frame["s"] for frame in frames[:warm_up])] = False
     make_vectors.write_rows(Path(out) / "tx_mask.hex", make_vectors.hex_rows(mask_rows.astype(np.int64), 1))
 
+    # slots after a late step, too few for a segment of their own
+    if "window_check" in events:
+        inside = np.zeros(symbols.shape, bool)
+        for start, length in events["window_check"]:
+            inside |= (symbols >= start) & (symbols < start + length)
+        window_rows = np.concatenate([data_rows & inside] * 2, axis=1).astype(np.int64)
+        make_vectors.write_rows(Path(out) / "window_mask.hex", make_vectors.hex_rows(window_rows, 1))
+
     keys = {"segment_check": int(events.get("segment_check", 0)),
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
+    if "window_check" in events:
+        keys["window_check"] = 1
+
+    # a head that misses the fsync check while the pilots of its lane all pass, erased at N below 8 only
+    if "missed_head_symbol" in events:
+        symbol = int(events["missed_head_symbol"])
+        index = next(index for index, frame in enumerate(frames)
+                     if frame["stream_symbol"] <= symbol < frame["stream_symbol"] + frame["s"] * lanes)
+        frame = frames[index]
+        sub_block, offset = divmod(symbol - frame["stream_symbol"], frame["s"])
+        model_frame = next(item for item in superframes if item["stream_symbol"] == frame["stream_symbol"])
+        if offset != 0 or not model_frame["sb_miss"][sub_block]:
+            raise ValueError(f"{name}: the fsync check of the head at symbol {symbol} does not miss")
+        keys["head_superframe"] = index
+        keys["head_sub_block"] = sub_block
+        keys["head_expect_erased"] = int(frame["s"] // model_frame["cfg"].p < 8)
     if "clean_from_symbol" in events:
         keys["clean_from_beat"] = -(-int(events["clean_from_symbol"]) // lanes)
         blank = [index for index, frame in enumerate(frames)
                  if frame.get("first_after_lock") and frame["stream_symbol"] // lanes >= keys["clean_from_beat"]]
         if blank:
             keys["blank_superframe"] = blank[0]
+    # the first superframe delivered after the signal returns must leave blank whatever the model flags
+    if "blank_after_symbol" in events:
+        beat = -(-int(events["blank_after_symbol"]) // lanes)
+        later = [index for index, frame in enumerate(frames) if frame["stream_symbol"] // lanes >= beat]
+        if not later:
+            raise ValueError(f"{name}: no superframe is delivered after the signal returns")
+        keys["blank_superframe"] = later[0]
+        keys["first_dropped"] = int(any(frame["first_after_lock"] and not frame["accepted"] and frame["in_beat"] >= beat
+                                        for frame in superframes))
+        keys["require_first_dropped"] = int(bool(events.get("require_first_dropped")))
     if events.get("count_drops"):
         keys["expect_dropped"] = dropped
     if "ber_max_errors" in events:

@@ -25,6 +25,22 @@ CASES = {
     "iq_adaptive": "top_dir_iq_adaptive_16qam",
     "iq_frozen": "top_dir_iq_frozen_16qam",
     "reset64": "top_dir_reset_64qam",
+    "tail_mid": "top_dir_tail_mid_16qam",
+    "tail_last": "top_dir_tail_last_16qam",
+    "tail_mid_qpsk": "top_dir_tail_mid_qpsk",
+    "tail_last_qpsk": "top_dir_tail_last_qpsk",
+    "tail_end": "top_dir_tail_end_16qam",
+    "slip_last_pilot_qpsk": "top_dir_slip_last_pilot_qpsk",
+    "head_confirm": "top_dir_head_confirm_16qam",
+    "head_confirm_qpsk": "top_dir_head_confirm_qpsk",
+    "head_confirm_n4": "top_dir_head_confirm_n4_16qam",
+    "drop_first": "top_dir_drop_first_16qam",
+    "unlocked_commit_m": "top_dir_unlocked_commit_m_16qam",
+    "unlocked_commit_s": "top_dir_unlocked_commit_s_16qam",
+    "jump": "top_dir_jump_16qam",
+    "seed_change": "top_dir_seed_change_16qam",
+    "seed_jump": "top_dir_seed_jump_16qam",
+    "level_qpsk": "top_dir_level_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run

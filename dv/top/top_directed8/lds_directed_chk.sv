@@ -19,6 +19,12 @@ module lds_directed_chk;
   int erasure_limit_permille;
   int model_erased_segments;
   int model_counted_segments;
+  int window_check;
+  int head_superframe;
+  int head_sub_block;
+  int head_expect_erased;
+  int first_dropped;
+  int require_first_dropped;
   int meta_s;
   int meta_p;
 
@@ -41,6 +47,11 @@ module lds_directed_chk;
   int unsigned wrong_segments = 0;
   int unsigned sf_erased_segments = 0;
   int unsigned erased_segments[$];
+  logic [SLOTS-1:0] window_mem[int];
+  longint unsigned window_bits = 0;
+  longint unsigned window_errors = 0;
+  int unsigned head_slots = 0;
+  int unsigned head_erased = 0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -67,6 +78,14 @@ module lds_directed_chk;
     erasure_limit_permille = tb.meta_key("erasure_limit_permille", -1);
     model_erased_segments = tb.meta_key("model_erased_segments", -1);
     model_counted_segments = tb.meta_key("model_counted_segments", -1);
+    window_check = tb.meta_key("window_check", 0);
+    head_superframe = tb.meta_key("head_superframe", -1);
+    head_sub_block = tb.meta_key("head_sub_block", -1);
+    head_expect_erased = tb.meta_key("head_expect_erased", -1);
+    first_dropped = tb.meta_key("first_dropped", -1);
+    require_first_dropped = tb.meta_key("require_first_dropped", 0);
+    if (window_check != 0 && tb.meta_out_beats > 0)
+      $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
   endfunction
 
@@ -112,6 +131,23 @@ module lds_directed_chk;
           segment_bits[pol][lane][seg]++;
           if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) segment_errors[pol][lane][seg]++;
         end
+      end
+    end
+  endfunction
+
+  // slots of the case's windows, counted one by one because a window can be too short for the segment check
+  function automatic void count_window();
+    int unsigned bits_per_symbol;
+    int unsigned slot;
+    logic signed [LLR_W-1:0] llr;
+    if (!window_mem.exists(beat)) return;
+    bits_per_symbol = 2 * ((tb.meta_fmt == 2) ? 3 : (tb.meta_fmt == 1) ? 2 : 1);
+    for (slot = 0; slot < SLOTS; slot++) begin
+      if (!window_mem[beat][slot] || tb.m_axis_tuser[2*slot+1]) continue;
+      for (int b = 0; b < int'(bits_per_symbol); b++) begin
+        llr = tb.m_axis_tdata[(slot*LLR_N+b)*LLR_W+:LLR_W];
+        window_bits++;
+        if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) window_errors++;
       end
     end
   endfunction
@@ -168,6 +204,15 @@ module lds_directed_chk;
         end
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
+      if (window_check != 0 && beat < tb.meta_out_beats) count_window();
+      // the missed head erases its own sub-block and the one before it
+      if (int'(superframe) == head_superframe && meta_s > 0 &&
+          (head_sub_block - int'(sf_beat / (meta_s / LANES))) inside {0, 1}) begin
+        for (int slot = 0; slot < int'(SLOTS); slot++) begin
+          head_slots++;
+          if (tb.m_axis_tuser[2*slot+1]) head_erased++;
+        end
+      end
       sf_beat++;
       if (tb.m_axis_tlast) begin
         if (segment_check != 0) judge_segments();
@@ -199,6 +244,22 @@ module lds_directed_chk;
 
     if (segment_check != 0) $display("segment check: %0d output superframes, %0d wrong segments", superframe,
                                      wrong_segments);
+
+    // a quarter or half turn gets about half of the bits wrong
+    if (window_check != 0) begin
+      $display("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits);
+      if (window_bits >= 8 && 4 * window_errors > window_bits)
+        tb.fail($sformatf("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits));
+    end
+
+    if (head_superframe >= 0) begin
+      $display("missed head: output superframe %0d sub-block %0d, %0d of %0d slots of it and the sub-block before erased, expected %s",
+               head_superframe, head_sub_block, head_erased, head_slots, (head_expect_erased != 0) ? "all" : "none");
+      if (head_slots == 0) tb.fail("the sub-blocks of the missed head never left");
+      else if ((head_expect_erased != 0) ? (head_erased != head_slots) : (head_erased != 0))
+        tb.fail($sformatf("missed head: %0d of %0d slots erased, expected %s", head_erased, head_slots,
+                          (head_expect_erased != 0) ? "all" : "none"));
+    end
 
     if (clean_from_beat >= 0) begin
       limit = 3 * meta_s;
@@ -233,6 +294,9 @@ module lds_directed_chk;
         tb.fail($sformatf("%0d of %0d segments erased, limit %0d per mille", erased, counted,
                           erasure_limit_permille));
     end
+
+    if (require_first_dropped != 0 && first_dropped != 1)
+      tb.fail("the stimulus no longer makes the input transposer drop the first superframe after the lock in the model");
 
     if (blank_superframe >= 0) begin
       $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d, noise estimate moved %0d",
