@@ -22,6 +22,10 @@ Ports
      - in
      - head_tap_t
      - Raw head pilots of every sub-block first beat, with the de-rotation phase of lane 0 and the frequency word.
+   * - ``foe_pll_correction``
+     - in
+     - logic signed [17:0]
+     - Word correction c of the superframe whose eof beat lds_foe took last (lds_foe chapter).
    * - ``xin_pll_next_buf``
      - in
      - logic
@@ -171,7 +175,7 @@ Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whet
 
 When the mean of a superframe is formed, the trend of polarization P becomes
 
-- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` at LANES >= 64, and ``T = 0`` at fewer lanes, when that superframe or the superframe the lanes processed before it started from zero,
+- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` at LANES >= 64, and ``T = 0`` at fewer lanes, when that superframe or the superframe the lanes processed before it did not start from a seed,
 - ``T = sat(F - F_prev + 256 foe_delta, 26)`` when it continues the previous one,
 - ``T >>> 1`` when it does not continue the previous one and halved S,
 - ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
@@ -179,8 +183,9 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
-- ``f_0 = 0`` when it carries ``hdr.first_after_lock`` or the superframe the lanes processed before it carried ``hdr.first_after_lock``,
-- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise,
+- ``f_0 = sat(256 c, 26)`` when it carries ``hdr.first_after_lock``, with c the word correction on ``foe_pll_correction``,
+- ``f_0 = 0`` when the superframe the lanes processed before it carried ``hdr.first_after_lock`` and the new superframe does not continue it,
+- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise, which is called a start from a seed,
 
 where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
 
@@ -188,35 +193,57 @@ Lane k runs sub-block k of consecutive superframes, which lie exactly one superf
 
 A trend is only formed from two means one period apart. After a dropped or abandoned superframe, the means would span several periods and miss the FOE changes of the superframes the lanes never saw, and the next seed would apply all of that over one period. After a change of S the period itself changes. In both cases the superframe still starts from g[k] + T, and T is kept, scaled to the new period, until two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual.
 
-The first two superframes in the lanes after a lock start from zero. The first runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8, and its lanes have not followed that error when they are sampled. The word is corrected at its end, so a seed of ``g[k] - 256 foe_delta`` would start the second superframe thousands of words away from the corrected word. A trend from two means also needs two consecutive superframes that both started from a seed, and the fourth superframe after a lock is the first to have them.
+The first superframe in the lanes after a lock runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8 and about 800 words at LANES = 128 (lds_foe chapter). lds_foe prepares the next word from these heads and the heads of the superframe itself before the superframe's eof beat, and c is that word less the word of the superframe, or 0 when no update is prepared. Every lane of the first superframe therefore starts from the frequency that the better word gives. Its samples are then close to the carrier, so the second superframe starts from them less ``256 foe_delta``, and its ``foe_delta`` equals c. On the steepest slope of the tone the residual carrier of the second superframe is 16 to 52 MHz at LANES = 128, more than the 64-QAM loop pulls in from zero (about 35 MHz), and a lane that starts too far off stays off because it seeds itself from its own sample.
 
-Until then T is the lane slope of the superframe just sampled, in builds of 64 lanes or more. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. A trend of 0 leaves the third and the fourth superframe after a lock a whole period of frequency change behind. On the steepest slope of the 140 MHz tone at 35 kHz (3.08e13 Hz/s) that is 39 MHz at S = 512 and LANES = 128, against a slope error of about 3.5 MHz rms.
+A second superframe that does not continue the first, because a superframe was dropped or abandoned in between or S changed, starts from zero. Its ``foe_delta`` does not contain the correction of the superframes the lanes never saw, which is thousands of words at LANES = 8. A trend from two means needs two consecutive superframes that both started from a seed, and the third superframe after a lock is the first whose mean is formed after two of them, so the fourth is the first that starts from such a trend.
 
-Every lane sample carries about 9 MHz rms of laser and noise jitter, so the slope has an error of about 37 / sqrt(LANES) MHz rms, while the change per period grows with LANES S. The two are equal near 24 lanes at S = 512 and 38 lanes at S = 256. At LANES = 8 the slope would add about 13 MHz rms to every seed against a change of 2.5 MHz per period. In the bit-accurate model at LANES = 8 (16-QAM at 17.17 dB with the impairment set, steepest slope of the tone after the lock, ten runs of ``python3 dv/model/seed_trend.py qam16_impaired --lanes 8 --superframes 12 --cross 5 --runs 10``) the slope raised the seed error of the third and fourth superframes after a lock from 9.3 and 9.4 MHz to 15.7 and 17.9 MHz rms, with BERs of 1.78e-03 and 1.48e-03 against 1.77e-03 and 1.42e-03. Builds below 64 lanes therefore keep T = 0 there.
+Until then T is the lane slope of the superframe just sampled, in builds of 64 lanes or more. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. A trend of 0 leaves the second and the third superframe after a lock a whole period of frequency change behind. On the steepest slope of the 140 MHz tone at 35 kHz (3.08e13 Hz/s) that is 39 MHz at S = 512 and LANES = 128, against a slope error of about 3.5 MHz rms.
+
+Every lane sample carries about 9 MHz rms of laser and noise jitter, so the slope has an error of about 37 / sqrt(LANES) MHz rms, while the change per period grows with LANES S. The two are equal near 24 lanes at S = 512 and 38 lanes at S = 256. At LANES = 8 the slope would add about 13 MHz rms to every seed against a change of 2.5 MHz per period. In the bit-accurate model at LANES = 8 (16-QAM at 17.17 dB with the impairment set, steepest slope of the tone after the lock, ten runs of ``python3 dv/model/seed_trend.py qam16_impaired --lanes 8 --superframes 12 --cross 5 --runs 10`` with and without ``--slope``) the slope raised the seed error of the second and third superframes after a lock from 8.3 and 9.3 MHz to 13.4 and 15.9 MHz rms, at the same BERs of 1.94e-03 and 1.55e-03. Builds below 64 lanes therefore keep T = 0 there.
 
 Example, LANES = 128: with g[k] = 10 k, G_lo = 20160 and G_hi = 61120, so T = 40960 >>> 5 = 1280, which is 10 per sub-block over 128 sub-blocks. A difference G_hi - G_lo = -33 gives T = -2, because the shift rounds toward minus infinity.
 
-In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set over five superframes, the lock falls in the first superframe and the tone's steepest slope at the start of the fourth. The two rules for the trend after a lock give these figures on the unerased data slots of both polarizations:
+In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set over five superframes, the lock falls in the first superframe and the tone's steepest slope at the start of the fourth. The two starts after a lock give these figures on the unerased data slots of both polarizations, over three runs of ``python3 dv/model/seed_trend.py --runs 3`` with the lane slope as the trend after a lock:
 
 .. list-table::
    :header-rows: 1
 
-   * - Trend after a lock
+   * - First two superframes after a lock
      - Superframe after the lock
      - Seed error (rms)
      - BER
-   * - 0
+   * - both from zero
      - 2nd, 3rd, 4th
-     - 40, 45, 57 MHz
-     - 1.52e-02, 1.16e-02, 1.18e-02
-   * - lane slope (the rule above)
+     - 42, 36, 33 MHz
+     - 2.12e-02, 1.38e-02, 7.64e-03
+   * - first from c, second from a seed (the rule above)
      - 2nd, 3rd, 4th
-     - 40, 21, 14 MHz
-     - 1.52e-02, 6.07e-03, 1.90e-03
+     - 9.6, 9.4, 9.4 MHz
+     - 5.05e-03, 1.79e-03, 9.86e-04
 
-The figures are printed by ``python3 dv/model/seed_trend.py``. The seed error is that of polarization X, taken against the carrier frequency less the FOE word at each lane's first symbol. The second superframe starts from zero under both rules. The seed errors with T = 0 exceed one period of change, because a lane that starts further off than the loop can pull in before its sample is still off when it is sampled, and that sample seeds it again.
+The seed error is that of polarization X, taken against the carrier frequency less the FOE word at each lane's first symbol. The seed errors of the zero start stay above one period of change, because a lane that starts further off than the loop can pull in is still off when it is sampled, and that sample seeds it again.
 
-The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second and starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it starts from zero, and whether the superframe before it started from zero. A superframe starts from zero when it carries ``hdr.first_after_lock`` or the registered ``hdr.first_after_lock`` of the previous superframe is set. Its trend is the lane slope (0 below 64 lanes) when either of the other two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
+At LANES = 8, 12 superframes with the steepest slope at the start of the fifth (``python3 dv/model/seed_trend.py CASE --lanes 8 --superframes 12 --cross 5 --runs N``), the correction helps 16-QAM and 64-QAM and leaves QPSK unchanged within the spread of the runs, so the rule is the same for every LANES:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, runs
+     - BER of the 2nd, 3rd and 4th superframe, both from zero
+     - The same, first from c
+   * - ``qam16_impaired``, 10
+     - 2.66e-03, 1.77e-03, 1.42e-03
+     - 1.94e-03, 1.55e-03, 1.29e-03
+   * - ``qam64_impaired``, 6
+     - 1.92e-02, 5.91e-03, 2.07e-03
+     - 4.67e-03, 1.86e-03, 8.25e-04
+   * - ``qpsk_impaired``, 6
+     - 1.01e-03, 8.84e-04, 1.06e-03
+     - 9.91e-04, 9.46e-04, 1.02e-03
+
+In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz off, so c removes only part of the error of the first word. The lanes of QPSK pull that in within the first superframe under both rules.
+
+The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second, and because its number does not continue the first it starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it did not start from a seed, and whether the superframe before it did not start from a seed. Its trend is the lane slope (0 below 64 lanes) when either of the last two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
@@ -246,9 +273,11 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
 
 The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A trend of 0 is worse than a stale one because every lane starts from its own sample, so a seed error carries on through the samples of later superframes.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them among the first three superframes after a lock, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, both started from a seed, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with c = -3000 starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta``, and in the next cycle every lane loads the saturated sum of its own g and that offset.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta`` and ``256 c``, and in the next cycle every lane loads the saturated sum of its own g and the offset, or the saturated ``256 c``, or zero.
+
+lds_foe registers c with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so c is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the c of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 
 Timing
 ------
@@ -295,7 +324,7 @@ Reset clears the control pipeline, the head-table selection and bindings, the ``
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds and start from zero in the first and the second superframe after a lock, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 c`` in the first superframe after a lock and from zero in a second superframe that does not continue it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
 
 Results
 -------
@@ -329,7 +358,7 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact
    * - pll_lane/trend_gap
      - a dropped superframe after the first superframe after lock, two further dropped superframes, the first followed by S halved, S doubled later, frequency steps
-     - bit-exact, and in the model the two superframes after the lock start from zero, no trend is formed before the fourth, and the trend is halved after the halving, held after the drop and doubled after the doubling
+     - bit-exact, and in the model the first superframe after the lock starts from its correction and the second, after a drop, from zero, no trend is formed before the fourth, and the trend is halved after the halving, held after the drop and doubled after the doubling
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
