@@ -158,7 +158,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that (the lds_xpose_out chapter gives the slots);
 - the superframe is the first after a lock (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
-The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from zero. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
+The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
 The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
 
