@@ -398,3 +398,23 @@ The trend of the PLL seed in the superframes after a lock was changed after the 
      - low
      - The chapter splits the lanes by index and gives an example at LANES = 128 with a positive and a negative difference.
      - ``test_trend_after_a_lock_is_the_lane_slope`` (the example values and both saturation limits in the model). The RTL slope exists only at LANES >= 64, so it is checked by the bit-exact comparison of every ``top_lanes128`` case, which all pass through a lock, and its saturation is reached by no RTL test.
+
+Start after a lock
+------------------
+
+The start of the PLL integrators in the first two superframes after a lock was changed after the RTL (the lds_pll chapter). The first row is the fault that led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SL1
+     - LANES = 128, ``top_lanes128/accept64`` (64-QAM at 25.58 dB, impairment set, 2^18 symbols per polarization from the second superframe after the lock, steepest slope of the tone in the window). The second superframe after the lock starts every integrator from zero while its residual carrier is 16 to 52 MHz, more than the 64-QAM loop pulls in. Lanes that miss stay off because each lane seeds itself from its own sample. The RTL, equal to the bit-accurate model, gives 1.30e-2 against 1.98e-3 of the floating-point model on the same slots, a ratio of 6.56 against 1.35.
+     - high
+     - The first superframe after a lock starts every integrator from 256 c, with c the word correction that lds_foe prepares by that superframe's eof beat and hands to lds_pll on ``foe_pll_correction``. The second starts from its own samples less ``256 foe_delta`` when it continues the first, and from zero otherwise (FE2 still holds for that case). The rule applies at every LANES.
+     - ``python3 dv/model/seed_trend.py``, ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``top_lanes128/accept64``
