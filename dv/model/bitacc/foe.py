@@ -102,6 +102,37 @@ def derotate(symbols, phase):
     return np.stack([sat(rnd(x * cos_t + y * sin_t, 11), 10), sat(rnd(y * cos_t - x * sin_t, 11), 10)], axis=-1)
 
 
+def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
+    """The update that the next boundary applies from the latest copy, or None when no rule applies."""
+    if copy is None or copy.heads == 0:
+        return None
+    coarse_angle = signed_angle(copy.coarse_sum())
+    far_angle = signed_angle(copy.zp)
+    # a window with far products always belongs to a superframe that started with sof
+    p = p_of(tracked_cfg) if copy.far else None
+    if acquire:
+        rule = "acquire"
+        coarse = coarse_angle
+        ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
+        age = 0
+        refined = ready
+        word = clamp(refine(coarse_angle, far_angle, p) if ready else coarse_angle)
+    elif tracked and tracked_cfg.foe_track:
+        rule = "track"
+        shift = tracked_cfg.foe_shift
+        coarse = coarse + int(rnd(wrap(coarse_angle - coarse, 21), shift))
+        age = min(age + 1, AGE_LIMIT)
+        ready = steady_gate(copy, tracked_cfg.fmt, p_of(tracked_cfg), shift) and \
+            (ready or age >= 1 << (shift + 1))
+        refined = ready and bool(copy.far) and track_gate(copy, p)
+        target = refine(coarse, far_angle, p) if refined else coarse_angle
+        word = clamp(word + int(rnd(wrap(target - word, 21), shift)))
+    else:
+        return None
+    return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, coarse_angle=coarse_angle,
+                far_angle=far_angle)
+
+
 def run(records, symbols, lanes, s_max):
     """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats.
 
@@ -136,33 +167,10 @@ def run(records, symbols, lanes, s_max):
             acquire = True
             tracked = False
         if record["beat"] == 0:
-            if copy is not None and copy.heads > 0:
-                coarse_angle = signed_angle(copy.coarse_sum())
-                far_angle = signed_angle(copy.zp)
-                # a window with far products always belongs to a superframe that started with sof
-                p = p_of(tracked_cfg) if copy.far else None
-                rule = None
-                refined = False
-                if acquire:
-                    rule = "acquire"
-                    coarse = coarse_angle
-                    ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
-                    age = 0
-                    refined = ready
-                    word = clamp(refine(coarse_angle, far_angle, p) if ready else coarse_angle)
-                elif tracked and tracked_cfg.foe_track:
-                    rule = "track"
-                    shift = tracked_cfg.foe_shift
-                    coarse = coarse + int(rnd(wrap(coarse_angle - coarse, 21), shift))
-                    age = min(age + 1, AGE_LIMIT)
-                    ready = steady_gate(copy, tracked_cfg.fmt, p_of(tracked_cfg), shift) and \
-                        (ready or age >= 1 << (shift + 1))
-                    refined = ready and bool(copy.far) and track_gate(copy, p)
-                    target = refine(coarse, far_angle, p) if refined else coarse_angle
-                    word = clamp(word + int(rnd(wrap(target - word, 21), shift)))
-                if rule:
-                    updates.append(dict(index=index, rule=rule, coarse=coarse, word=word, window=copy, ready=ready,
-                                        refined=refined, coarse_angle=coarse_angle, far_angle=far_angle))
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word)
+            if prepared is not None:
+                coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
+                updates.append(dict(index=index, window=copy, **prepared))
 
             # acquisition keeps every head from the hit to the end of the first tracked superframe
             if acquire and tracked:
@@ -196,6 +204,10 @@ def run(records, symbols, lanes, s_max):
                     held = None
         record["phase"] = base
         record["freq"] = word
+        # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
+        if record["eof"]:
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word)
+            record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
         record["coarse"] = coarse
         if record["sof"]:
             record["foe_delta"] = word - previous_word

@@ -54,7 +54,7 @@ class Lanes:
         self.number = 0
         self.s_half = 0
         self.after_lock = False
-        self.from_zero = False
+        self.unseeded = False
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
@@ -72,9 +72,10 @@ class Lanes:
             elif ready is not None and ready[pol] is not None:
                 self.c[pol] = sat(self.c[pol] + ready[pol], 16)
 
-    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None):
+    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None, correction=0):
         """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; number: sof count since reset, the
-        next one when not given; returns p', q' (POLS, LANES, S, 2)."""
+        next one when not given; correction: word change that lds_foe prepared by the eof of this superframe;
+        returns p', q' (POLS, LANES, S, 2)."""
         g, m = cfg.g, cfg.m
         limit = (1 << m) - 1
         lanes = self.lanes
@@ -86,14 +87,18 @@ class Lanes:
         resized = cfg.s_half - self.s_half
         self.number, self.s_half = number, cfg.s_half
 
-        # the first and the second superframe the lanes see after a lock start from zero
-        from_zero = bool(first_after_lock) or self.after_lock
-        follows_zero = self.from_zero
-        self.after_lock, self.from_zero = bool(first_after_lock), from_zero
-        if from_zero:
+        # the first superframe after a lock starts from its own word correction, the next from zero unless it
+        # continues the first
+        unseeded = bool(first_after_lock) or (self.after_lock and not continues)
+        follows_unseeded = self.unseeded
+        self.after_lock, self.unseeded = bool(first_after_lock), unseeded
+        if first_after_lock:
+            f = np.full((2, lanes), sat(256 * correction, F_W), dtype=np.int64)
+        elif unseeded:
             f = np.zeros((2, lanes), dtype=np.int64)
         else:
             f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
+        self.initial = f.copy()
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
         out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
@@ -164,9 +169,9 @@ class Lanes:
         levels = int(np.log2(lanes))
         half = lanes // 2
         mean = sample.sum(axis=1) >> levels
-        if (from_zero or follows_zero) and lanes >= SLOPE_LANES:
+        if (unseeded or follows_unseeded) and lanes >= SLOPE_LANES:
             self.trend = sat((sample[:, half:].sum(axis=1) - sample[:, :half].sum(axis=1)) >> (levels - 2), F_W)
-        elif from_zero or follows_zero:
+        elif unseeded or follows_unseeded:
             self.trend = np.zeros(2, dtype=np.int64)
         elif continues:
             self.trend = sat(mean - self.mean + 256 * foe_delta, F_W)

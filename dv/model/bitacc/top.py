@@ -33,7 +33,8 @@ class Back:
         lanes = self.lanes
         r = frame["data"].reshape(2, lanes, s, 2)
         head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
-        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"))
+        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
+                              frame.get("foe_correction", 0))
         p2, q2, _, _ = bps.run(p1, q1, cfg)
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
@@ -92,6 +93,7 @@ def superframes(records, cycles, lanes, s_max):
         current["beats"].append(record)
         if record["eof"]:
             current["eof_cycle"] = out_cycle(record, cycles)
+            current["foe_correction"] = record["foe_correction"]
             current["next_miss"] = next_head_miss(records, index, cycles, current["s"], lanes)
             current = None
 

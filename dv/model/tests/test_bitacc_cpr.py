@@ -10,12 +10,12 @@ import float_model  # noqa: E402
 from bitacc import fixed, foe, fsync, pll, regs, skew, top, xpose_in  # noqa: E402
 
 
-def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half=0):
+def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half=0, correction=0):
     # zero input slices to (1, 1) with zero error, so every integrator holds its seed for the whole superframe
     r = np.zeros((2, lanes, s, 2), dtype=np.int64)
     head = np.zeros((2, lanes), dtype=np.int64)
     cfg = fixed.Config(fmt=1, iq_freeze=(1, 1), s_half=s_half)
-    model.run(r, head, cfg, s, first_after_lock, foe_delta, number)
+    model.run(r, head, cfg, s, first_after_lock, foe_delta, number, correction)
 
 
 def test_seed_is_own_sample_plus_trend():
@@ -34,32 +34,33 @@ def test_seed_is_own_sample_plus_trend():
     assert model.sample[0, 0] == -108 + 48 and model.sample[1, 7] == -219 - 3
 
 
-def test_two_superframes_after_a_lock_start_from_zero():
+def test_first_superframe_after_a_lock_starts_from_its_correction():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)
     model.sample = np.full((2, lanes), 700)
     model.mean = np.array([700, 700])
     model.trend = np.array([48, -3])
-    run_silent(model, lanes, s, True, 5)
-    assert not model.sample.any() and not model.trend.any() and not model.mean.any()
+    run_silent(model, lanes, s, True, 5, correction=-3000)
+    assert np.all(model.sample == -768000) and model.mean.tolist() == [-768000, -768000] and not model.trend.any()
 
-    # the second still starts from zero although its number follows the first
-    model.sample = np.full((2, lanes), 900)
-    run_silent(model, lanes, s, False, 3)
-    assert not model.sample.any() and not model.trend.any()
+    # the second continues the first and starts from its own samples less 256 foe_delta, with T = 0 below 64 lanes
+    model.sample = -768000 + np.stack([10 * np.arange(lanes), -10 * np.arange(lanes)])
+    run_silent(model, lanes, s, False, -3000)
+    assert model.sample[0].tolist() == (10 * np.arange(lanes)).tolist() and not model.trend.any()
+    assert model.sample[1, 7] == -70 and model.mean.tolist() == [35, -35]
 
-    # the third is seeded, but its trend would be formed from the mean of the second, and below 64 lanes it is 0
-    model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800], [-8, -16, 0, 8, 16, 24, 32, 40]])
-    model.mean = np.array([0, 0])
-    run_silent(model, lanes, s, False, 1)
-    assert model.sample[0].tolist() == [-156, -56, 44, 144, 244, 344, 444, 544]
-    assert model.mean.tolist() == [194, -244] and not model.trend.any()
-
-    # the fourth forms the trend from the means of the third and the fourth
+    # the third forms the trend from the means of the second and the third
     model.mean = model.mean - 10
-    run_silent(model, lanes, s, False, 0)
-    assert model.sample[0, 0] == -156 and model.trend.tolist() == [10, 10]
+    run_silent(model, lanes, s, False, 1)
+    assert model.sample[0, 0] == -256 and model.trend.tolist() == [10, 10]
 
+    # a correction at either end of its range needs no saturation
+    run_silent(model, lanes, s, True, 0, correction=-2**17)
+    assert np.all(model.sample == -2**25)
+    run_silent(model, lanes, s, True, 0, correction=2**17 - 1)
+    assert np.all(model.sample == 256 * (2**17 - 1))
+
+    # a new lock without a prepared update starts from zero
     run_silent(model, lanes, s, True, 0)
     assert not model.sample.any() and not model.trend.any()
 
@@ -67,7 +68,8 @@ def test_two_superframes_after_a_lock_start_from_zero():
 def test_second_superframe_dropped_after_a_lock():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)
-    run_silent(model, lanes, s, True, 0, number=1)
+    run_silent(model, lanes, s, True, 0, number=1, correction=4)
+    assert np.all(model.sample == 1024)
 
     # 2 was dropped, so 3 is the second superframe in the lanes and starts from zero
     model.sample = np.full((2, lanes), 900)
@@ -82,7 +84,6 @@ def test_trend_after_a_lock_is_the_lane_slope():
     lanes, s = 128, 256
     model = pll.Lanes(lanes)
     run_silent(model, lanes, s, True, 0)
-    run_silent(model, lanes, s, False, 0)
     assert not model.trend.any()
 
     # g = 10 k: G_lo = 20160 and G_hi = 61120, so 40960 >>> 5 = 1280; Y differs by -33 and rounds down to -2
@@ -91,14 +92,13 @@ def test_trend_after_a_lock_is_the_lane_slope():
     run_silent(model, lanes, s, False, 0)
     assert model.trend.tolist() == [1280, -2]
 
-    # the fourth starts with the slope and forms its trend from the means
+    # the third starts with the slope and forms its trend from the means
     run_silent(model, lanes, s, False, 0)
     assert model.sample[0, :3].tolist() == [1280, 1290, 1300] and model.trend.tolist() == [1280, -2]
 
     # both halves at opposite limits saturate the slope
     model = pll.Lanes(lanes)
     run_silent(model, lanes, s, True, 0)
-    run_silent(model, lanes, s, False, 0)
     model.sample = np.full((2, lanes), 2**25 - 1)
     model.sample[0, lanes // 2:] = -2**25
     model.sample[1, :lanes // 2] = -2**25
@@ -109,7 +109,6 @@ def test_trend_after_a_lock_is_the_lane_slope():
     lanes = 8
     model = pll.Lanes(lanes)
     run_silent(model, lanes, s, True, 0)
-    run_silent(model, lanes, s, False, 0)
     model.sample = np.array([[100, 200, 300, 400, 500, 600, 700, 800]] * 2)
     run_silent(model, lanes, s, False, 0)
     assert not model.trend.any()

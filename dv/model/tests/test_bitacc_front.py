@@ -88,6 +88,12 @@ def test_foe_word_from_a_rotating_stream():
     assert abs(sof[0]["freq"] - word) < 120
     assert sof[0]["foe_delta"] == sof[0]["freq"]
 
+    # the correction taken at an eof beat is the word change at the boundary that follows it
+    pairs = [(record, records[index + 1]) for index, record in enumerate(records[:-1])
+             if record["valid"] and record["eof"] and records[index + 1]["valid"]]
+    assert pairs and all(end["foe_correction"] == start["foe_delta"] for end, start in pairs)
+    assert pairs[0][0]["foe_correction"] == sof[1]["freq"] - sof[0]["freq"]
+
 
 def test_output_flags():
     lanes, s, p_len = 4, 256, 64
