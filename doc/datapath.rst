@@ -40,7 +40,7 @@ Lane arithmetic
 
 The PLL folds C out of its loop. For a lane input r it forms ``p = C r`` and ``q = C J r`` before the loop. Inside the loop ``C R(-theta) r = cos(theta) p - sin(theta) q``, so one loop iteration is a table look-up, four multiplies, the slicer, the phase detector and the type-II loop filter. The loop is five clocks deep: the error of symbol n first acts on symbol n + 5. The lane hands the BPS ``p' = C y`` and ``q' = C J y`` of its de-rotated output y.
 
-Each lane starts every sub-block from the phase of its own pilot head, estimated in natural order before the superframe enters the lanes. Its integrator starts from its own integrator of the previous superframe plus the change of the lane mean from the superframe before, corrected by the FOE change at the boundary. Lane k meets sub-block k once per superframe period, so its own value is one period old and the change of the mean extrapolates it over that period. The change is only measured between superframes that follow each other in the lanes with the same S. Across a drop it is kept, and across a change of S it is halved or doubled with the period. The first superframe after a lock runs on the FOE word of the few heads before it. lds_foe prepares the corrected word before that superframe's last beat, and every integrator of the superframe starts from the difference between the two words, so its samples seed the second superframe, which runs on the corrected word. A second superframe that does not follow the first in the lanes starts from zero. The change of the mean is measured again from the second and the third superframe. Until then the change over one period is taken from the slope of the lane samples of the superframe just processed, whose two halves lie half a period apart, in builds of 64 lanes or more, and is 0 in smaller builds, where the slope is mostly noise.
+Each lane starts every sub-block from the phase of its own pilot head, estimated in natural order before the superframe enters the lanes. Its integrator starts from its own integrator of the previous superframe plus the change of the lane mean from the superframe before, corrected by the FOE change at the boundary. Lane k meets sub-block k once per superframe period, so its own value is one period old and the change of the mean extrapolates it over that period. The change is only measured between superframes that follow each other in the lanes with the same S. Across a drop it is kept, and across a change of S it is halved or doubled with the period. The first superframe after a lock runs on the FOE word of the few heads before it. lds_foe prepares the corrected word before that superframe's last beat, and every integrator of the superframe starts from the difference between the two words, so its samples seed the second superframe, which runs on the corrected word. A second superframe that does not follow the first in the lanes, because one was dropped in between, also takes out that difference, which its own FOE change lacks. The change of the mean is measured again from the second and the third superframe. Until then the change over one period is taken from the slope of the lane samples of the superframe just processed, whose two halves lie half a period apart, in builds of 64 lanes or more, and is 0 in smaller builds, where the slope is mostly noise.
 
 The BPS tests B phases ``phi_b = (2 b - B + 1) W / B`` for b = 0 to B - 1, with the half range W = pi/4 or pi/8, so the set is symmetric and every +phi has its -phi. The test vector is ``z_b = cos(phi_b) p' + sin(phi_b) q' = C R(phi_b) y``. Its quantized squared distance to the slicer decision enters a window of M symbols centered on the output symbol and clipped at the sub-block edges. The winning phase and the unwrap count m of quarter turns (range pi/4 only, restarted at every sub-block) give ``p'' = C R(phi + m pi/2) y`` and ``q'' = C J R(phi + m pi/2) y``. A further quarter turn k is then exact: turning by k maps (p'', q'') to (q'', -p''), (-p'', -q'') and (-q'', p'') for k = 1, 2 and 3.
 

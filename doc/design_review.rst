@@ -402,7 +402,7 @@ The trend of the PLL seed in the superframes after a lock was changed after the 
 Start after a lock
 ------------------
 
-The start of the PLL integrators in the first two superframes after a lock was changed after the RTL (the lds_pll chapter). The first row is the fault that led to the change.
+The start of the PLL integrators in the first two superframes after a lock was changed after the RTL (the lds_pll chapter). The first row is the fault that led to the change. The changed rule was then read by a reviewer who had only the requirements and the specification and who worked its cases by hand, without a loop simulation. Rows SB1 to SB4 are the review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -416,5 +416,25 @@ The start of the PLL integrators in the first two superframes after a lock was c
    * - SL1
      - LANES = 128, ``top_lanes128/accept64`` (64-QAM at 25.58 dB, impairment set, 2^18 symbols per polarization from the second superframe after the lock, steepest slope of the tone in the window). The second superframe after the lock starts every integrator from zero while its residual carrier is 16 to 52 MHz, more than the 64-QAM loop pulls in. Lanes that miss stay off because each lane seeds itself from its own sample. The RTL, equal to the bit-accurate model, gives 1.30e-2 against 1.98e-3 of the floating-point model on the same slots, a ratio of 6.56 against 1.35.
      - high
-     - The first superframe after a lock starts every integrator from 256 c, with c the word correction that lds_foe prepares by that superframe's eof beat and hands to lds_pll on ``foe_pll_correction``. The second starts from its own samples less ``256 foe_delta`` when it continues the first, and from zero otherwise (FE2 still holds for that case). The rule applies at every LANES.
-     - ``python3 dv/model/seed_trend.py``, ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``top_lanes128/accept64``
+     - The first superframe after a lock starts every integrator from ``256 corr``, with ``corr`` the word correction that lds_foe prepares by that superframe's eof beat and hands to lds_pll on ``foe_pll_correction``. The second starts from its own samples less ``256 foe_delta``, and less ``256 corr`` as well when a superframe was dropped in between. The rule applies at every LANES.
+     - ``python3 dv/model/seed_trend.py``, ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane``, ``top_lanes128/accept64``
+   * - SB1
+     - A first superframe after a lock that follows an abandoned superframe, whose predecessor in the lanes was itself a first superframe after a lock (loss of lock, a framing switch, or a false lock at LANES = 8). It matched both the start from the correction and the zero start of a second superframe that does not continue the first, and the chapter's sentence on abandoned superframes chose zero. Its successor would then start thousands of words from the corrected word at LANES = 8, which is FE2.
+     - medium
+     - The flag of the new superframe decides first, whatever the lanes processed before. The zero start is gone (SB2), and the chapter states that an abandoned superframe is always followed by a first superframe of a new lock.
+     - ``test_first_superframe_after_an_abandon_starts_from_its_correction``, ``dv/unit/pll_lane`` case ``qam16`` (a first superframe after lock followed by a drop and another first superframe after lock), the assertion ``first_after_lock_from_correction``
+   * - SB2
+     - LANES = 128, 64-QAM at 25.58 dB, lock on the steepest slope, a commit of M applied at the start of the second superframe after the lock, so that it is dropped. The next superframe in the lanes started from zero, which is SL1 again. In the bit-accurate model over three runs its seed error grows from 78 to 189 MHz rms over the next four superframes, with BERs of 2.9e-2 to 7.4e-2.
+     - medium
+     - lds_pll holds ``corr`` of the first superframe and takes it out, together with ``foe_delta``, from the seed of a second superframe that does not continue the first. The same case then gives seed errors of 43, 22, 17 and 15 MHz and BERs of 8.7e-3, 3.7e-3, 1.6e-3 and 1.1e-3 (the lds_pll chapter).
+     - ``python3 dv/model/seed_trend.py --commit m``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``. A commit of S could not be measured, because the channel of the script keeps S fixed, and no top-level case with a commit right after a lock was added.
+   * - SB3
+     - The correction was named c, which the lds_foe chapter uses for the coarse word and the lane arithmetic for ``cos_t``. Its value was defined by "ready", its reset value was not given, and a hit between the eof beat and the boundary was not covered.
+     - low
+     - Renamed ``corr``, defined by the update rule of the lds_foe chapter with 0 for "Otherwise" and after reset, and a sentence on the hit.
+     - ``dv/unit/fsync`` (every eof beat of every case against the reference, including ``track_off``, where it must read 0). No case resets between an eof beat and the next sof.
+   * - SB4
+     - The LANES = 128 figures of the zero start had no spread, and they differed from the figures of the single run given before. The QPSK range of the first word at LANES = 8 was missing.
+     - low
+     - The script prints the range over the runs, and the chapter gives it for six runs, where the two rules do not overlap. The first QPSK word at LANES = 8 is stated.
+     - ``python3 dv/model/seed_trend.py --runs 6``

@@ -25,7 +25,7 @@ Ports
    * - ``foe_pll_correction``
      - in
      - logic signed [17:0]
-     - Word correction c of the superframe whose eof beat lds_foe took last (lds_foe chapter).
+     - Word correction ``corr`` of the superframe whose eof beat lds_foe took last (lds_foe chapter).
    * - ``xin_pll_next_buf``
      - in
      - logic
@@ -175,7 +175,7 @@ Every tap with ``sof`` is numbered modulo 256, counting from 1 after reset, whet
 
 When the mean of a superframe is formed, the trend of polarization P becomes
 
-- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` at LANES >= 64, and ``T = 0`` at fewer lanes, when that superframe or the superframe the lanes processed before it did not start from a seed,
+- ``T = sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)`` at LANES >= 64, and ``T = 0`` at fewer lanes, when that superframe or the superframe the lanes processed before it carried ``hdr.first_after_lock``,
 - ``T = sat(F - F_prev + 256 foe_delta, 26)`` when it continues the previous one,
 - ``T >>> 1`` when it does not continue the previous one and halved S,
 - ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
@@ -183,19 +183,18 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
-- ``f_0 = sat(256 c, 26)`` when it carries ``hdr.first_after_lock``, with c the word correction on ``foe_pll_correction``,
-- ``f_0 = 0`` when the superframe the lanes processed before it carried ``hdr.first_after_lock`` and the new superframe does not continue it,
-- ``f_0 = sat(g[k] + T - 256 foe_delta, 26)`` otherwise, which is called a start from a seed,
+- ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
+- ``f_0 = sat(g[k] + T - 256 (foe_delta + M), 26)`` otherwise,
 
-where g, F and T belong to the last superframe the lanes processed, however long ago, and ``foe_delta`` is the change of the FOE word at the start of the new superframe. Reset clears every g, both means and both trends.
+where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and M is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, both means, both trends and the held ``corr``.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
 A trend is only formed from two means one period apart. After a dropped or abandoned superframe, the means would span several periods and miss the FOE changes of the superframes the lanes never saw, and the next seed would apply all of that over one period. After a change of S the period itself changes. In both cases the superframe still starts from g[k] + T, and T is kept, scaled to the new period, until two consecutive superframes of the same S have passed the lanes. The PLL tracks the residual.
 
-The first superframe in the lanes after a lock runs on the FOE word from the few heads before it, which can be 3000 to 5000 words off at LANES = 8 and about 800 words at LANES = 128 (lds_foe chapter). lds_foe prepares the next word from these heads and the heads of the superframe itself before the superframe's eof beat, and c is that word less the word of the superframe, or 0 when no update is prepared. Every lane of the first superframe therefore starts from the frequency that the better word gives. Its samples are then close to the carrier, so the second superframe starts from them less ``256 foe_delta``, and its ``foe_delta`` equals c. On the steepest slope of the tone the residual carrier of the second superframe is 16 to 52 MHz at LANES = 128, more than the 64-QAM loop pulls in from zero (about 35 MHz), and a lane that starts too far off stays off because it seeds itself from its own sample.
+The first superframe in the lanes after a lock runs on the FOE word from the few heads before it. At LANES = 8 that word can be 3000 to 5000 words off in 16-QAM and up to about 17000 words (830 MHz) in QPSK, and at LANES = 128 it is about 800 words off (lds_foe chapter). lds_foe prepares the next word from these heads and the heads of the superframe itself before the superframe's eof beat, and ``corr`` is that word less the word of the superframe. Every lane of the first superframe therefore starts from the frequency that the better word gives. Its samples are then close to the carrier, and the second superframe starts from them less ``256 foe_delta``, where ``foe_delta`` equals ``corr``. On the steepest slope of the tone the residual carrier of the second superframe is 16 to 52 MHz at LANES = 128, more than the 64-QAM loop pulls in from zero (about 35 MHz), and a lane that starts too far off stays off because it seeds itself from its own sample.
 
-A second superframe that does not continue the first, because a superframe was dropped or abandoned in between or S changed, starts from zero. Its ``foe_delta`` does not contain the correction of the superframes the lanes never saw, which is thousands of words at LANES = 8. A trend from two means needs two consecutive superframes that both started from a seed, and the third superframe after a lock is the first whose mean is formed after two of them, so the fourth is the first that starts from such a trend.
+A second superframe that does not continue the first, because a superframe was dropped in between or S changed, carries a ``foe_delta`` that lacks the acquisition's change, which is thousands of words at LANES = 8. The unit holds ``corr`` of the first superframe and takes it out as M. The tracking steps at the boundaries of the dropped superframes are missed, as after any drop. A lane of the first superframe that did not pull in has g[k] near ``256 corr``, so it starts near ``-256 foe_delta``, which is no worse than a start from zero. A trend from two means needs two consecutive superframes that did not carry the flag, so the third superframe after a lock forms the first such trend and the fourth starts from it.
 
 Until then T is the lane slope of the superframe just sampled, in builds of 64 lanes or more. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. A trend of 0 leaves the second and the third superframe after a lock a whole period of frequency change behind. On the steepest slope of the 140 MHz tone at 35 kHz (3.08e13 Hz/s) that is 39 MHz at S = 512 and LANES = 128, against a slope error of about 3.5 MHz rms.
 
@@ -203,7 +202,7 @@ Every lane sample carries about 9 MHz rms of laser and noise jitter, so the slop
 
 Example, LANES = 128: with g[k] = 10 k, G_lo = 20160 and G_hi = 61120, so T = 40960 >>> 5 = 1280, which is 10 per sub-block over 128 sub-blocks. A difference G_hi - G_lo = -33 gives T = -2, because the shift rounds toward minus infinity.
 
-In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set over five superframes, the lock falls in the first superframe and the tone's steepest slope at the start of the fourth. The two starts after a lock give these figures on the unerased data slots of both polarizations, over three runs of ``python3 dv/model/seed_trend.py --runs 3`` with the lane slope as the trend after a lock:
+The figures below come from the bit-accurate model with the tone's steepest slope after the lock, counted on the unerased data slots of both polarizations and printed by ``python3 dv/model/seed_trend.py``. The seed error is that of polarization X, taken against the carrier frequency less the FOE word at each lane's first symbol. The BER is the mean over the runs, with the smallest and largest run in parentheses. At LANES = 128 (64-QAM at 25.58 dB with the impairment set, five superframes, lock in the first, steepest slope at the start of the fourth, ``--runs 6``):
 
 .. list-table::
    :header-rows: 1
@@ -214,36 +213,57 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
      - BER
    * - both from zero
      - 2nd, 3rd, 4th
-     - 42, 36, 33 MHz
-     - 2.12e-02, 1.38e-02, 7.64e-03
-   * - first from c, second from a seed (the rule above)
+     - 42, 34, 32 MHz
+     - 1.95e-02 (1.48e-02 to 2.67e-02), 1.20e-02 (5.81e-03 to 2.10e-02), 6.50e-03 (1.90e-03 to 1.42e-02)
+   * - first from ``corr``, second from a seed (the rule above)
      - 2nd, 3rd, 4th
-     - 9.6, 9.4, 9.4 MHz
-     - 5.05e-03, 1.79e-03, 9.86e-04
+     - 10, 9.4, 9.2 MHz
+     - 4.72e-03 (4.14e-03 to 5.31e-03), 1.76e-03 (1.63e-03 to 1.92e-03), 9.54e-04 (8.63e-04 to 1.09e-03)
 
-The seed error is that of polarization X, taken against the carrier frequency less the FOE word at each lane's first symbol. The seed errors of the zero start stay above one period of change, because a lane that starts further off than the loop can pull in is still off when it is sampled, and that sample seeds it again.
+The seed errors of the zero start stay above one period of change, because a lane that starts further off than the loop can pull in is still off when it is sampled, and that sample seeds it again.
 
-At LANES = 8, 12 superframes with the steepest slope at the start of the fifth (``python3 dv/model/seed_trend.py CASE --lanes 8 --superframes 12 --cross 5 --runs N``), the correction helps 16-QAM and 64-QAM and leaves QPSK unchanged within the spread of the runs, so the rule is the same for every LANES:
+With a commit of M that takes effect at the second superframe after the lock, which the input transposer therefore drops, the same channel over seven superframes (``--commit m --superframes 7 --runs 3``) gives for the next four superframes in the lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start after a lock
+     - Seed error (rms)
+     - BER
+   * - both from zero
+     - 78, 117, 172, 218 MHz
+     - 4.10e-02, 6.51e-02, 8.38e-02, 9.17e-02
+   * - first from ``corr``, second from zero
+     - 78, 110, 155, 189 MHz
+     - 2.86e-02, 5.01e-02, 6.73e-02, 7.35e-02
+   * - first from ``corr``, second takes out M (the rule above)
+     - 43, 22, 17, 15 MHz
+     - 8.74e-03, 3.66e-03, 1.56e-03, 1.06e-03
+
+At LANES = 8, twelve superframes with the steepest slope at the start of the fifth (``python3 dv/model/seed_trend.py CASE --lanes 8 --superframes 12 --cross 5 --runs N``), the correction helps 16-QAM and 64-QAM and leaves QPSK unchanged within the spread of the runs, so the rule is the same for every LANES:
 
 .. list-table::
    :header-rows: 1
 
    * - Case, runs
      - BER of the 2nd, 3rd and 4th superframe, both from zero
-     - The same, first from c
+     - The same, the rule above
    * - ``qam16_impaired``, 10
-     - 2.66e-03, 1.77e-03, 1.42e-03
-     - 1.94e-03, 1.55e-03, 1.29e-03
+     - 2.66e-03 (1.47e-03 to 3.77e-03), 1.77e-03, 1.42e-03
+     - 1.94e-03 (1.56e-03 to 2.31e-03), 1.55e-03, 1.29e-03
    * - ``qam64_impaired``, 6
      - 1.92e-02, 5.91e-03, 2.07e-03
      - 4.67e-03, 1.86e-03, 8.25e-04
    * - ``qpsk_impaired``, 6
      - 1.01e-03, 8.84e-04, 1.06e-03
      - 9.91e-04, 9.46e-04, 1.02e-03
+   * - ``qpsk_impaired``, 6, commit of M at the second superframe
+     - 1.05e-03, 1.12e-03, 9.71e-04
+     - 9.46e-04, 9.50e-04, 9.39e-04
 
-In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz off, so c removes only part of the error of the first word. The lanes of QPSK pull that in within the first superframe under both rules.
+In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz off, so ``corr`` removes only part of the error of the first word, and the QPSK loop pulls in the rest within the first superframe. After the dropped superframe of the last row, the zero start leaves the next superframe 190 MHz off and the rule above 11 MHz, which the QPSK loop also pulls in.
 
-The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped or abandoned at the input transposer never reach the lanes, so the superframe after them takes the place of the second, and because its number does not continue the first it starts from zero. At every ``ctl.first`` the unit registers three bits for the new superframe: its ``hdr.first_after_lock``, whether it did not start from a seed, and whether the superframe before it did not start from a seed. Its trend is the lane slope (0 below 64 lanes) when either of the last two bits is set. Reset clears all three bits. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
+The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped at the input transposer never reach the lanes, so the superframe after them takes the place of the second and takes out M. An abandoned superframe is always followed by the first superframe of a new lock, which carries ``hdr.first_after_lock`` and starts from its own ``corr`` by the first rule. At every ``ctl.first`` the unit registers the ``hdr.first_after_lock`` of the new superframe, that of the superframe before it, ``256 corr`` for the lanes and ``corr`` itself when the new superframe carries the flag (0 otherwise). The trend is the lane slope (0 below 64 lanes) when either of the two flags is set. Reset clears all of them. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
@@ -273,11 +293,11 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
 
 The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A trend of 0 is worse than a stale one because every lane starts from its own sample, so a seed error carries on through the samples of later superframes.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, both started from a seed, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with c = -3000 starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, M would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 foe_delta`` and ``256 c``, and in the next cycle every lane loads the saturated sum of its own g and the offset, or the saturated ``256 c``, or zero.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + M)`` and ``256 corr``, and in the next cycle every lane loads the saturated sum of its own g and that offset, or ``256 corr``. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
 
-lds_foe registers c with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so c is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the c of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
+lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 
 Timing
 ------
@@ -324,7 +344,7 @@ Reset clears the control pipeline, the head-table selection and bindings, the ``
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 c`` in the first superframe after a lock and from zero in a second superframe that does not continue it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
 
 Results
 -------
@@ -342,7 +362,7 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - QPSK at 14 dB, S = 512, gains changed, joint mode, a dropped superframe, gaps, a frequency step of 250 word units
      - bit-exact
    * - pll_lane/qam16
-     - 16-QAM at 22 dB, S = 256, joint mode, a dropped superframe, frequency steps, a second first superframe after lock
+     - 16-QAM at 22 dB, S = 256, joint mode, a dropped superframe, frequency steps, a first superframe after lock that follows a dropped one after another first superframe after lock
      - bit-exact
    * - pll_lane/qam64
      - 64-QAM at 32 dB, S = 512 and 256 after a gap of 600 cycles, joint mode
@@ -358,7 +378,7 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact
    * - pll_lane/trend_gap
      - a dropped superframe after the first superframe after lock, two further dropped superframes, the first followed by S halved, S doubled later, frequency steps
-     - bit-exact, and in the model the first superframe after the lock starts from its correction and the second, after a drop, from zero, no trend is formed before the fourth, and the trend is halved after the halving, held after the drop and doubled after the doubling
+     - bit-exact, and in the model the first superframe after the lock starts from its correction and the second, after a drop, takes out that correction, no trend from two means is formed before the third superframe in the lanes, and the trend is halved after the halving, held after the drop and doubled after the doubling
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
