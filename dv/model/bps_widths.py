@@ -64,7 +64,8 @@ class Back(top.Back):
             r = frame["data"].reshape(2, self.lanes, s, 2)
             head = np.array([top.head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"])
                              for tap in frame["taps"]]).T
-            self.cache[index] = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"])
+            self.cache[index] = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"],
+                                             correction=frame.get("foe_correction", 0))
         p1, q1 = self.cache[index]
         cfg = frame["cfg"].copy(**self.mode)
         s = frame["s"]

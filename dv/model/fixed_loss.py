@@ -22,19 +22,29 @@ class FloatLanes:
         self.mean = np.zeros(2)
         self.trend = np.zeros(2)
         self.after_lock = False
-        self.from_zero = False
+        self.number = 0
+        self.s_half = 0
+        self.correction = 0
+        self.unseeded = False
         self.iq = {"c": np.stack([np.eye(2)] * 2), "steps": [None, None], "history": []}
 
-    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number):
+    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number, correction=0):
         grid = 2.0**cfg.g
         change = 2 * np.pi * foe_delta / PHASE_MOD
         settings = float_model.Settings(kp_shift=cfg.pll_kp, ki_shift=cfg.pll_ki, joint=bool(cfg.pll_joint),
                                         iq_mu_shift=cfg.iq_mu, iq_freeze=bool(cfg.iq_freeze[0]))
         config = SimpleNamespace(m=cfg.m, fmt=cfg.fmt)
-        from_zero = bool(first_after_lock) or self.after_lock
-        follows_zero = self.from_zero
-        self.after_lock, self.from_zero = bool(first_after_lock), from_zero
-        seed = np.zeros((2, self.lanes)) if from_zero else self.sample + self.trend[:, None] - change
+        continues = number == self.number + 1 and cfg.s_half == self.s_half
+        self.number, self.s_half = number, cfg.s_half
+        unseeded = bool(first_after_lock)
+        follows_unseeded = self.unseeded
+        missed = self.correction if self.after_lock and not continues else 0
+        self.after_lock, self.unseeded = bool(first_after_lock), unseeded
+        self.correction = correction if first_after_lock else 0
+        if first_after_lock:
+            seed = np.full((2, self.lanes), 2 * np.pi * correction / PHASE_MOD)
+        else:
+            seed = self.sample + self.trend[:, None] - change - 2 * np.pi * missed / PHASE_MOD
         previous = self.mean - change
         head_phase = 2 * np.pi * np.asarray(head, dtype=float) / PHASE_MOD
         x = (r[..., 0] + 1j * r[..., 1]) / grid
@@ -42,7 +52,7 @@ class FloatLanes:
         self.mean = self.sample.mean(axis=1)
         half = self.lanes // 2
         slope = 2 * (self.sample[:, half:].mean(axis=1) - self.sample[:, :half].mean(axis=1))
-        if from_zero or follows_zero:
+        if unseeded or follows_unseeded:
             self.trend = slope if self.lanes >= float_model.SLOPE_LANES else np.zeros(2)
         else:
             self.trend = self.mean - previous
@@ -109,7 +119,8 @@ class Back(top.Back):
         r = frame["data"].reshape(2, self.lanes, s, 2)
         head = np.array([top.head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"])
                          for tap in frame["taps"]]).T
-        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame["number"])
+        p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame["number"],
+                                frame.get("foe_correction", 0))
         if "bps" in self.floating:
             p2, q2 = float_bps(p1, q1, cfg)
         else:

@@ -14,23 +14,33 @@ S_MAX = 512
 MHZ = 51.2e9 / 2 / np.pi / 1e6
 INTEG_RAD = 2 * np.pi / 2**20 / 256
 
+RULES = {
+    "zero": "both from zero",
+    "drop_zero": "first from the correction, second from zero after a drop",
+    "model": "the rule of the model",
+}
+
 
 class Lanes(pll.Lanes):
-    """The bit-accurate lanes, with the first two superframes after a lock either by the rule of the model or both
-    from zero, and the trend after a lock by the rule of the model or forced to the lane slope, seeds logged."""
+    """The bit-accurate lanes with the start after a lock by the rule of the model or an older one, and the trend
+    after a lock by the rule of the model or forced to the lane slope, seeds logged."""
 
-    def __init__(self, lanes, zero, slope):
+    def __init__(self, lanes, rule, slope):
         super().__init__(lanes)
-        self.zero = zero
+        self.rule = rule
         self.slope = slope
         self.previous_first = False
         self.seeds = []
 
     def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None, correction=0):
-        # the second superframe starts from zero as a first one without a correction would
-        if self.zero:
-            first_after_lock, self.previous_first = first_after_lock or self.previous_first, first_after_lock
-            correction = 0
+        # an older zero start is the model's own start of a first superframe without a correction
+        continues = number == (self.number + 1) % pll.SF_NUMBERS and cfg.s_half == self.s_half
+        second = self.previous_first
+        self.previous_first = bool(first_after_lock)
+        if self.rule == "zero":
+            first_after_lock, correction = first_after_lock or second, 0
+        elif self.rule == "drop_zero" and second and not continues and not first_after_lock:
+            first_after_lock, correction = True, 0
         follows_unseeded = self.unseeded
         out = super().run(r, head, cfg, s, first_after_lock, foe_delta, number, correction)
         self.seeds.append(self.initial)
@@ -41,15 +51,27 @@ class Lanes(pll.Lanes):
         return out
 
 
-def run(case, zero, slope):
-    """Per superframe after the lock: rms seed error of X in MHz, errors and counted bits of the unerased data."""
+def commit_after_lock(received, cfg, lanes, changes):
+    """A commit of changes that becomes pending inside the first superframe after the lock, so that it applies at
+    the start of the second."""
+    records = fsync.run(received.beats, cfg, lanes, S_MAX, ())
+    first = next(record for record in records if record.get("sof") and record["first_after_lock"])
+    if "bps_m" in changes:
+        changes = dict(bps_m=32 if cfg.bps_m != 32 else 48)
+    return [(first["u"] + S_MAX // 2, cfg.copy(**changes))]
+
+
+def run(case, rule, slope, changes):
+    """Per superframe in the lanes after the lock: rms seed error of X in MHz, errors and counted bits of the
+    unerased data."""
     received = channel.run(case)
     cfg = regs.config_from_case(case, S_MAX)
-    records = fsync.run(received.beats, cfg, case.lanes, S_MAX, ())
+    commits = commit_after_lock(received, cfg, case.lanes, changes) if changes else ()
+    records = fsync.run(received.beats, cfg, case.lanes, S_MAX, commits)
     foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), case.lanes, S_MAX)
     frames = xpose_in.accept(top.superframes(records, np.flatnonzero(received.valid), case.lanes, S_MAX), S_MAX)
     back = top.Back(case.lanes)
-    back.pll = Lanes(case.lanes, zero, slope)
+    back.pll = Lanes(case.lanes, rule, slope)
     frequency = np.diff(received.carrier, append=received.carrier[-1])
 
     rows = []
@@ -82,27 +104,33 @@ def main():
     parser.add_argument("--cross", type=int, default=3, help="superframe at whose start the tone crosses zero")
     parser.add_argument("--runs", type=int, default=1)
     parser.add_argument("--slope", action="store_true", help="lane slope after a lock at every LANES")
+    parser.add_argument("--commit", choices=("m", "s"), help="commit of M or S_HALF applied at the start of the "
+                        "second superframe after the lock")
     args = parser.parse_args()
 
-    for zero in (True, False):
+    changes = {"m": {"bps_m": None}, "s": {"s_half": 1}}.get(args.commit)
+    rules = ("zero", "drop_zero", "model") if changes else ("zero", "model")
+    for rule in rules:
         totals = {}
         for trial in range(args.runs):
             seeds = dict(noise_seed=100 + trial, phase_seed=200 + trial, data_seed=300 + trial) if args.runs > 1 else {}
             case = channel.Case.load(args.case, lanes=args.lanes, superframes=args.superframes, **seeds)
             case.tone_cross = args.cross * case.s * case.lanes
-            for after, error, errors, bits in run(case, zero, args.slope):
-                entry = totals.setdefault(after, [0.0, 0, 0, 0])
+            for after, error, errors, bits in run(case, rule, args.slope, changes):
+                entry = totals.setdefault(after, [0.0, 0, 0, 0, []])
                 entry[0] += error**2
                 entry[1] += 1
                 entry[2] += errors
                 entry[3] += bits
-        label = "both from zero" if zero else "first from the word correction"
+                entry[4].append(errors / bits if bits else 0.0)
         trend = "lane slope" if args.slope else "trend of the model"
-        print(f"{args.case}, LANES = {args.lanes}, {args.runs} run(s), first two superframes after a lock {label}, "
-              f"{trend} after a lock")
-        for after, (square, count, errors, bits) in sorted(totals.items()):
-            rate = f"{errors / bits:.2e}" if bits else "erased"
-            print(f"  superframe {after} after the lock: seed error {np.sqrt(square / count):.1f} MHz rms, BER {rate}")
+        commit = f", commit of {args.commit.upper()} at the second superframe" if changes else ""
+        print(f"{args.case}, LANES = {args.lanes}, {args.runs} run(s), start after a lock {RULES[rule]}, {trend} "
+              f"after a lock{commit}")
+        for after, (square, count, errors, bits, rates) in sorted(totals.items()):
+            rate = f"{errors / bits:.2e} ({min(rates):.2e} to {max(rates):.2e})" if bits else "erased"
+            print(f"  superframe {after} in the lanes after the lock: seed error {np.sqrt(square / count):.1f} MHz "
+                  f"rms, BER {rate}")
 
 
 if __name__ == "__main__":

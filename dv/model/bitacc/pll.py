@@ -55,6 +55,7 @@ class Lanes:
         self.s_half = 0
         self.after_lock = False
         self.unseeded = False
+        self.correction = 0
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
@@ -87,17 +88,17 @@ class Lanes:
         resized = cfg.s_half - self.s_half
         self.number, self.s_half = number, cfg.s_half
 
-        # the first superframe after a lock starts from its own word correction, the next from zero unless it
-        # continues the first
-        unseeded = bool(first_after_lock) or (self.after_lock and not continues)
+        # the first superframe after a lock starts from its own word correction, and a second that does not continue
+        # it also takes out that correction, which its foe_delta lacks
+        unseeded = bool(first_after_lock)
         follows_unseeded = self.unseeded
+        missed = self.correction if self.after_lock and not continues else 0
         self.after_lock, self.unseeded = bool(first_after_lock), unseeded
+        self.correction = correction if first_after_lock else 0
         if first_after_lock:
             f = np.full((2, lanes), sat(256 * correction, F_W), dtype=np.int64)
-        elif unseeded:
-            f = np.zeros((2, lanes), dtype=np.int64)
         else:
-            f = sat(self.sample + self.trend[:, None] - 256 * foe_delta, F_W)
+            f = sat(self.sample + self.trend[:, None] - 256 * (foe_delta + missed), F_W)
         self.initial = f.copy()
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4

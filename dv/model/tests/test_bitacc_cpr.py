@@ -71,13 +71,28 @@ def test_second_superframe_dropped_after_a_lock():
     run_silent(model, lanes, s, True, 0, number=1, correction=4)
     assert np.all(model.sample == 1024)
 
-    # 2 was dropped, so 3 is the second superframe in the lanes and starts from zero
+    # 2 was dropped, so 3 is the second superframe in the lanes and also takes out the correction of 1
     model.sample = np.full((2, lanes), 900)
     run_silent(model, lanes, s, False, 2, number=3)
-    assert not model.sample.any() and not model.trend.any()
+    assert np.all(model.sample == 900 - 256 * 6) and not model.trend.any()
 
     run_silent(model, lanes, s, False, 1, number=4)
-    assert np.all(model.sample == -256) and not model.trend.any()
+    assert np.all(model.sample == 900 - 256 * 7) and not model.trend.any()
+
+
+def test_first_superframe_after_an_abandon_starts_from_its_correction():
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    run_silent(model, lanes, s, True, 0, number=1, correction=-3000)
+    assert np.all(model.sample == -768000)
+
+    # 2 was abandoned by a loss of lock, and 3 is the first of the next lock
+    run_silent(model, lanes, s, True, 2000, number=3, correction=2000)
+    assert np.all(model.sample == 512000)
+
+    model.sample = 512000 + np.stack([10 * np.arange(lanes)] * 2)
+    run_silent(model, lanes, s, False, 2000, number=4)
+    assert model.sample[0].tolist() == (10 * np.arange(lanes)).tolist() and not model.trend.any()
 
 
 def test_trend_after_a_lock_is_the_lane_slope():
