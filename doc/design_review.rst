@@ -361,8 +361,8 @@ The coarse frequency estimate was found to be biased by transmitter imbalance an
    * - FE2
      - LANES = 8, a lock inside the hunted superframe: the first word after lock comes from the few heads before it and can be 3000 to 5000 words off, and its superframe runs from zero integrators that do not follow that error. The acquisition corrects the word at the end of that superframe, but the second superframe was seeded from those integrators less 256 foe_delta, thousands of words off. Segments of the second superframe were wrong or erased (``top_directed8/commit_m``, and 453 erased slots in the second output superframe of ``top_modes8/s_double``).
      - high
-     - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed (the lds_pll chapter).
-     - ``test_two_superframes_after_a_lock_start_from_zero``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``second_after_lock_from_zero``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)
+     - The first two superframes in the lanes after a lock start from zero, and a trend is only formed from two consecutive superframes that both started from a seed. The start from the word correction (row SL1) later replaced the zero start and keeps this case covered.
+     - ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``, the assertion ``first_after_lock_from_correction``, ``make test`` cases ``top_directed8/commit_m`` and ``foe_minus2g`` (no wrong segment) and ``top_modes8/s_double`` (no erased slot in the second output superframe)
 
 Trend after a lock
 ------------------

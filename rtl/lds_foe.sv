@@ -2,24 +2,25 @@ module lds_foe
   import lds_pkg::*;
   import lds_fsync_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  nat_t      fsync_foe_nat,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  nat_t                     fsync_foe_nat,
     /* verilator lint_off UNUSEDSIGNAL */
     // foe_delta is zero at this point
-    input  sf_hdr_t   fsync_foe_hdr,
+    input  sf_hdr_t                  fsync_foe_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      fsync_foe_abandon,
-    input  logic      fsync_foe_hit,
+    input  logic                     fsync_foe_abandon,
+    input  logic                     fsync_foe_hit,
     /* verilator lint_off UNUSEDSIGNAL */
     // the window rules need only hit, abandon and sof
-    input  logic      fsync_foe_locked,
+    input  logic                     fsync_foe_locked,
     /* verilator lint_on UNUSEDSIGNAL */
-    output nat_t      foe_xin_nat,
-    output sf_hdr_t   foe_xin_hdr,
-    output logic      foe_xin_abandon,
-    output head_tap_t foe_pll_tap,
-    output foe_stat_t foe_mon_stat
+    output nat_t                     foe_xin_nat,
+    output sf_hdr_t                  foe_xin_hdr,
+    output logic                     foe_xin_abandon,
+    output head_tap_t                foe_pll_tap,
+    output logic signed [FREQ_W-1:0] foe_pll_correction,
+    output foe_stat_t                foe_mon_stat
 );
 
   localparam int unsigned STAGES = 7;
@@ -180,6 +181,15 @@ module lds_foe
       end else if (fsync_foe_abandon || (fsync_foe_nat.valid && fsync_foe_hit)) begin
         tracked_q <= 1'b0;
       end
+    end
+  end
+
+  // correction of the superframe that ends, final at its eof beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foe_pll_correction <= '0;
+    end else if (fsync_foe_nat.valid && fsync_foe_nat.eof) begin
+      foe_pll_correction <= ready_q ? word_next_q - word_q : '0;
     end
   end
 

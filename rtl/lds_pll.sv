@@ -2,19 +2,20 @@ module lds_pll
   import lds_pkg::*;
   import lds_pll_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  head_tap_t foe_pll_tap,
-    input  logic      xin_pll_next_buf,
-    input  logic      xin_pll_accept,
-    input  lane_ctl_t xin_pll_ctl,
-    input  beat_t     xin_pll_data,
-    input  sf_tag_t   xin_pll_tag,
-    output lane_ctl_t pll_bps_ctl,
-    output lanes_pq_t pll_bps_pq,
-    output sf_tag_t   pll_bps_tag,
-    output pll_stat_t pll_mon_stat,
-    output iq_stat_t  iq_mon_stat
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  head_tap_t                foe_pll_tap,
+    input  logic signed [FREQ_W-1:0] foe_pll_correction,
+    input  logic                     xin_pll_next_buf,
+    input  logic                     xin_pll_accept,
+    input  lane_ctl_t                xin_pll_ctl,
+    input  beat_t                    xin_pll_data,
+    input  sf_tag_t                  xin_pll_tag,
+    output lane_ctl_t                pll_bps_ctl,
+    output lanes_pq_t                pll_bps_pq,
+    output sf_tag_t                  pll_bps_tag,
+    output pll_stat_t                pll_mon_stat,
+    output iq_stat_t                 iq_mon_stat
 );
 
   localparam int unsigned STAGES = 6;
@@ -107,6 +108,7 @@ module lds_pll
       .start_s_half    (xin_pll_tag.hdr.cfg.s_half),
       .first_after_lock(xin_pll_tag.hdr.first_after_lock),
       .foe_delta       (xin_pll_tag.hdr.foe_delta),
+      .correction      (foe_pll_correction),
       .seed            (seed)
   );
 

@@ -11,6 +11,7 @@ module lds_pll_seed
     input  logic                                                  start_s_half,
     input  logic                                                  first_after_lock,
     input  logic signed [     FREQ_W-1:0]                         foe_delta,
+    input  logic signed [     FREQ_W-1:0]                         correction,
     output logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed
 );
 
@@ -19,9 +20,9 @@ module lds_pll_seed
   localparam int unsigned TREND_STAGE = LEVELS + 1;
   localparam int unsigned STAGES = LEVELS + 2;
   localparam int unsigned SUM_W = INTEG_W + LEVELS;
-  localparam int unsigned OFFSET_W = INTEG_W + 1;
+  localparam int unsigned OFFSET_W = INTEG_W + 2;
   localparam int unsigned TREND_SUM_W = INTEG_W + 2;
-  localparam int unsigned SEED_SUM_W = INTEG_W + 2;
+  localparam int unsigned SEED_SUM_W = INTEG_W + 3;
 
   // below this the lane slope is mostly noise, so the trend after a lock stays 0
   localparam int unsigned SLOPE_LANES = 64;
@@ -39,10 +40,11 @@ module lds_pll_seed
   logic [STAGES-1:0] sample_stage;
   logic [STAGES-1:1] sample_q;
   logic first_q;
-  logic from_zero;
-  logic from_zero_q;
-  logic follows_zero_q;
+  logic follows_first_q;
   logic signed [FREQ_W-1:0] delta_q;
+  logic signed [FREQ_W-1:0] correction_q;
+  logic signed [FREQ_W-1:0] missed;
+  logic signed [INTEG_W-1:0] lock_start_q;
   logic [SF_NUMBER_W-1:0] number_q;
   logic s_half_q;
   logic continues;
@@ -67,16 +69,17 @@ module lds_pll_seed
   // the means of two superframes are only one period apart when they follow each other with the same S
   assign continues = (start_number == number_q + SF_NUMBER_W'(1)) && (start_s_half == s_half_q);
 
-  // the first and the second superframe in the lanes after a lock start from zero
-  assign from_zero = first_after_lock || first_q;
+  // a second superframe after a lock that does not continue the first lacks its correction in foe_delta
+  assign missed = (first_q && !continues) ? correction_q : '0;
 
   // header of the superframe in the lanes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q <= 1'b0;
-      from_zero_q <= 1'b0;
-      follows_zero_q <= 1'b0;
+      follows_first_q <= 1'b0;
       delta_q <= '0;
+      correction_q <= '0;
+      lock_start_q <= '0;
       number_q <= '0;
       s_half_q <= 1'b0;
       continues_q <= 1'b0;
@@ -84,9 +87,11 @@ module lds_pll_seed
       doubled_q <= 1'b0;
     end else if (start) begin
       first_q <= first_after_lock;
-      from_zero_q <= from_zero;
-      follows_zero_q <= from_zero_q;
+      follows_first_q <= first_q;
       delta_q <= foe_delta;
+      correction_q <= first_after_lock ? correction : '0;
+      // 256 times an 18-bit correction fills the 26-bit integrator without saturation
+      lock_start_q <= {correction, 8'd0};
       number_q <= start_number;
       s_half_q <= start_s_half;
       continues_q <= continues;
@@ -104,7 +109,6 @@ module lds_pll_seed
     logic signed [    INTEG_W-1:0] slope;
     logic signed [    INTEG_W-1:0] trend_q;
     logic signed [   OFFSET_W-1:0] offset_q;
-    logic                          zero_q;
 
     // own sample of every lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_leaf
@@ -117,7 +121,7 @@ module lds_pll_seed
       end
 
       assign node_value[LANES+lane] = SUM_W'(lane_sample_q[lane]);
-      assign seed[pol][lane] = zero_q ? '0 : sat_integ(
+      assign seed[pol][lane] = first_q ? lock_start_q : sat_integ(
           SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q)
       );
     end
@@ -171,10 +175,10 @@ module lds_pll_seed
           mean_prev_q <= mean_q;
         end
         if (sample_stage[TREND_STAGE]) begin
-          if (from_zero_q || follows_zero_q) begin
+          if (first_q || follows_first_q) begin
             trend_q <= slope;
           end else if (continues_q) begin
-            trend_q <= sat_integ(trend_sum);
+            trend_q <= sat_integ(SEED_SUM_W'(trend_sum));
           end else if (halved_q) begin
             trend_q <= trend_q >>> 1;
           end else if (doubled_q) begin
@@ -188,10 +192,8 @@ module lds_pll_seed
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         offset_q <= '0;
-        zero_q   <= 1'b0;
       end else if (start) begin
-        offset_q <= OFFSET_W'(trend_q) - (OFFSET_W'(foe_delta) <<< 8);
-        zero_q   <= from_zero;
+        offset_q <= OFFSET_W'(trend_q) - ((OFFSET_W'(foe_delta) + OFFSET_W'(missed)) <<< 8);
       end
     end
   end

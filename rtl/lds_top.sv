@@ -42,6 +42,7 @@ module lds_top
   sf_hdr_t     foe_xin_hdr;
   logic        foe_xin_abandon;
   head_tap_t   foe_pll_tap;
+  logic signed [FREQ_W-1:0] foe_pll_correction;
 
   // lane order
   logic        xin_pll_next_buf;
@@ -161,6 +162,7 @@ module lds_top
     .foe_xin_hdr       (foe_xin_hdr),
     .foe_xin_abandon   (foe_xin_abandon),
     .foe_pll_tap       (foe_pll_tap),
+      .foe_pll_correction(foe_pll_correction),
     .foe_mon_stat      (foe_mon_stat)
   );
 
@@ -184,6 +186,7 @@ module lds_top
     .clk              (clk),
     .rst_n            (rst_n),
     .foe_pll_tap      (foe_pll_tap),
+      .foe_pll_correction(foe_pll_correction),
     .xin_pll_next_buf (xin_pll_next_buf),
     .xin_pll_accept   (xin_pll_accept),
     .xin_pll_ctl      (xin_pll_ctl),

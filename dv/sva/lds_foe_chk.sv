@@ -6,6 +6,7 @@ module lds_foe_chk
     input logic rst_n,
     input logic beat_valid,
     input logic beat_hit,
+    input logic beat_eof,
     input logic boundary,
     input logic apply,
     input logic signed [FREQ_W-1:0] beat_word,
@@ -68,6 +69,10 @@ module lds_foe_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !(boundary && (combine_busy || coarse_busy || far_busy || update_busy)));
+
+  // the correction taken at an eof beat is the final word of its superframe
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(beat_eof && (combine_busy || coarse_busy || far_busy || update_busy)));
   assert property (@(posedge clk) disable iff (!rst_n) !(result_valid && !copy_q[RESULT_DELAY]));
 
   assert property (@(posedge clk) disable iff (!rst_n) !(tap.valid && !tap.sb_first));
@@ -88,6 +93,7 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .rst_n         (rst_n),
     .beat_valid    (fsync_foe_nat.valid),
     .beat_hit      (fsync_foe_hit),
+    .beat_eof      (fsync_foe_nat.valid && fsync_foe_nat.eof),
     .boundary      (boundary),
     .apply         (apply),
     .beat_word     (beat_word),

@@ -16,6 +16,7 @@ module lds_pll_chk
     input logic        [INTEG_W-1:0]                  last_lane_integ,
     input logic        [INTEG_W-1:0]                  last_seed_entry,
     input logic                                       first_after_lock,
+    input logic signed [ FREQ_W-1:0]                  correction,
     input logic                                       seed_busy,
     input iq_sample_t  [   POLS-1:0]                  iq_sample,
     input logic        [PHASE_W-1:0]                  head_entry,
@@ -69,17 +70,6 @@ module lds_pll_chk
     end
   end
 
-  // lock flag of the superframe the lanes started last
-  logic lock_start_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_start_q <= 1'b0;
-    end else if (xin_pll_ctl.valid && xin_pll_ctl.first) begin
-      lock_start_q <= first_after_lock;
-    end
-  end
-
   fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     filled_q[LATENCY] |-> pll_bps_ctl == history_q[LATENCY]);
@@ -119,15 +109,15 @@ module lds_pll_chk
       last_seed_entry
   ));
 
-  first_after_lock_from_zero :
+  // every first superframe after a lock, whatever came before it, starts from 256 times its correction
+  first_after_lock_from_correction :
   assert property (@(posedge clk) disable iff (!rst_n)
-    xin_pll_ctl.valid && xin_pll_ctl.first && first_after_lock |-> ##2 lane_integ == '0 &&
-      last_lane_integ == '0);
-
-  second_after_lock_from_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    xin_pll_ctl.valid && xin_pll_ctl.first && lock_start_q |-> ##2 lane_integ == '0 &&
-      last_lane_integ == '0);
+    xin_pll_ctl.valid && xin_pll_ctl.first && first_after_lock |-> ##2
+      lane_integ == INTEG_W'($past(
+      correction, 2
+  )) <<< 8 && last_lane_integ == INTEG_W'($past(
+      correction, 2
+  )) <<< 8);
 
   // decision levels of the decimated samples
   function automatic logic level_ok(input logic signed [LEVEL_W-1:0] level, input fmt_e fmt);
@@ -182,6 +172,7 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .last_lane_integ(g_pol[POLS-1].g_lane[LANES-1].u_lane.integ_q),
     .last_seed_entry(seed[POLS-1][LANES-1]),
     .first_after_lock(xin_pll_tag.hdr.first_after_lock),
+    .correction(foe_pll_correction),
     .seed_busy(|u_seed.sample_stage),
     .iq_sample(sample),
     .head_entry(head_phase[0][0]),

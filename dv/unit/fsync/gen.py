@@ -274,6 +274,7 @@ class Foe:
         self.held = None
         self.ready = None
         self.updates = 0
+        self.correction = 0
         self.clear()
 
     def clear(self):
@@ -333,6 +334,11 @@ class Foe:
         boundary = beat["beat"] == 0
         word = self.word
         delta = 0
+
+        # correction for the lanes: the change that the next boundary makes with the result at hand
+        if beat["eof"]:
+            applies = self.ready is not None and (self.ready[0] or self.tracked)
+            self.correction = self.ready[1] - self.word if applies else 0
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
             _, new, oor, self.coarse, self.ready_flag, self.age = self.ready
             delta = new - self.word
@@ -533,7 +539,7 @@ def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, not
     os.makedirs(path, exist_ok=True)
     formed, events = run_model(raw, cfg0, cfg1, commit_after)
     foe = Foe()
-    exp_lines, tap_lines = [], []
+    exp_lines, tap_lines, eof_lines = [], [], []
     abandons = 0
     words = []
     leaving = [(rec, abandon) for rec, abandon, complete in formed if complete]
@@ -550,6 +556,8 @@ def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, not
         exp_lines.append("%x" % (flags << (40 * LANES) | hex_beat(out)))
         if rec["sb_first"]:
             tap_lines.append("%x" % (tap[0] << 18 | tap[1] % 2**18))
+        if rec["eof"]:
+            eof_lines.append("%x" % (foe.correction % 2**18))
         if rec["sof"]:
             words.append("%x" % (rec["cfg"]["seed"] << 36 | (tap[1] % 2**18) << 18 | delta % 2**18))
     beats = len(valid)
@@ -567,6 +575,8 @@ def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, not
         f.write("\n".join(exp_lines) + "\n")
     with open(os.path.join(path, "tap.hex"), "w") as f:
         f.write("\n".join(tap_lines) + "\n")
+    with open(os.path.join(path, "eof.hex"), "w") as f:
+        f.write("\n".join(eof_lines + ["0"]) + "\n")
     with open(os.path.join(path, "sof.txt"), "w") as f:
         f.write("\n".join(words) + "\n")
     with open(os.path.join(path, "cfg.hex"), "w") as f:

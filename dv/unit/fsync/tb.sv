@@ -13,6 +13,7 @@ module tb;
   logic [DATA_W:0] in_mem[MAX_LINES];
   logic [DATA_W+31:0] exp_mem[MAX_LINES];
   logic [37:0] tap_mem[MAX_LINES];
+  logic [FREQ_W-1:0] eof_mem[MAX_LINES];
   logic [50:0] sof_mem[MAX_LINES];
   logic [63:0] cfg_mem[2];
   int
@@ -68,6 +69,7 @@ module tb;
   sf_hdr_t foe_xin_hdr;
   logic foe_xin_abandon;
   head_tap_t foe_pll_tap;
+  logic signed [FREQ_W-1:0] foe_pll_correction;
   foe_stat_t foe_mon_stat;
 
   lds_fsync u_fsync (
@@ -88,24 +90,26 @@ module tb;
   );
 
   lds_foe u_foe (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .fsync_foe_nat    (fsync_foe_nat),
-      .fsync_foe_hdr    (fsync_foe_hdr),
-      .fsync_foe_abandon(fsync_foe_abandon),
-      .fsync_foe_hit    (fsync_foe_hit),
-      .fsync_foe_locked (fsync_foe_locked),
-      .foe_xin_nat      (foe_xin_nat),
-      .foe_xin_hdr      (foe_xin_hdr),
-      .foe_xin_abandon  (foe_xin_abandon),
-      .foe_pll_tap      (foe_pll_tap),
-      .foe_mon_stat     (foe_mon_stat)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fsync_foe_nat     (fsync_foe_nat),
+      .fsync_foe_hdr     (fsync_foe_hdr),
+      .fsync_foe_abandon (fsync_foe_abandon),
+      .fsync_foe_hit     (fsync_foe_hit),
+      .fsync_foe_locked  (fsync_foe_locked),
+      .foe_xin_nat       (foe_xin_nat),
+      .foe_xin_hdr       (foe_xin_hdr),
+      .foe_xin_abandon   (foe_xin_abandon),
+      .foe_pll_tap       (foe_pll_tap),
+      .foe_pll_correction(foe_pll_correction),
+      .foe_mon_stat      (foe_mon_stat)
   );
 
   // checking
   int errors = 0;
   int out_index = 0;
   int tap_index = 0;
+  int eof_index = 0;
   int sof_index = 0;
   int hits = 0;
   int abandons = 0;
@@ -189,6 +193,20 @@ module tb;
                  foe_xin_nat.data,
                  expected[DATA_W-1:0]
                  ));
+          end
+          // correction taken at the eof beat, 7 cycles earlier at the input
+          if (foe_xin_nat.eof) begin
+            if (foe_pll_correction != eof_mem[eof_index]) begin
+              fail($sformatf(
+                   "eof %0d correction %0d, expected %0d",
+                   eof_index,
+                   foe_pll_correction,
+                   $signed(
+                       eof_mem[eof_index]
+                   )
+                   ));
+            end
+            eof_index++;
           end
           if (foe_xin_nat.sof) begin
             if (foe_xin_hdr.first_after_lock != flags[31]) begin
@@ -289,6 +307,7 @@ module tb;
     $readmemh({dir, "/in.hex"}, in_mem);
     $readmemh({dir, "/exp.hex"}, exp_mem);
     $readmemh({dir, "/tap.hex"}, tap_mem);
+    $readmemh({dir, "/eof.hex"}, eof_mem);
     $readmemh({dir, "/sof.txt"}, sof_mem);
     $readmemh({dir, "/cfg.hex"}, cfg_mem);
     active = make_cfg(cfg_mem[0]);

@@ -68,24 +68,30 @@ def seed_limits(outdir):
 
 
 def trend_gap(outdir):
-    # the superframe after a lock is followed by a drop, so the next one in the lanes is the second and starts from
-    # zero, then a drop or a change of S holds the trend, halved or doubled with S, and the next pair forms it
+    # the superframe after a lock starts from its correction and is followed by a drop, so the next one in the lanes
+    # is the second and takes out that correction as well, then a drop or a change of S holds the trend, halved or
+    # doubled with S, and the next pair forms it
     limit = 1 << (pll_model.INTEG_W - 1)
     channel = pll_stim.Channel(LANES, 1, 61, snr_db=24.0)
     scenario = pll_stim.Scenario(LANES)
-    plan = [(0, 1, True, 0), (0, 0, False, 200), (0, 0, False, 120), (0, 0, True, 150), (1, 0, False, -180),
+    plan = [(0, 1, True, 300), (0, 0, False, -100), (0, 0, False, 120), (0, 0, True, 150), (1, 0, False, -180),
             (1, 0, True, 90), (1, 0, False, 120), (0, 0, False, -60), (0, 0, False, 40)]
     for s_half, first_after_lock, drop, word_step in plan:
         cfg = pll_stim.default_cfg(1, s_half=s_half)
         data, heads, foe_delta = channel.superframe(pll_stim.S_MAX >> s_half, 64, word_step)
         scenario.add(cfg, header(first_after_lock, foe_delta), heads, data, drop_after=drop)
+
+    # the word changes at the boundary of the dropped superframe, so the change is the correction and not a foe_delta
+    scenario.frames[0]["hdr"]["correction"] = scenario.frames[1]["hdr"]["foe_delta"]
+    scenario.frames[1]["hdr"]["foe_delta"] = 0
     scenario.write(outdir)
     starts = [start for start, _ in scenario.history]
     trends = [trend for _, trend in scenario.history]
-    zero = not starts[0].any() and not starts[1].any() and starts[2].any()
+    correction = scenario.frames[0]["hdr"]["correction"]
+    zero = correction != 0 and np.all(starts[0] == 256 * correction) and starts[1].any()
     held = (trends[4].tolist() == (trends[3] >> 1).tolist() and trends[6].tolist() == trends[5].tolist()
             and trends[7].tolist() == np.clip(trends[6] << 1, -limit, limit - 1).tolist())
-    formed = all(trends[index].any() for index in (3, 5, 8)) and not any(trends[index].any() for index in range(3))
+    formed = all(trends[index].any() for index in (2, 3, 5, 8)) and not any(trends[index].any() for index in range(2))
     if not (zero and held and formed):
         raise SystemExit(f"trend_gap: unexpected seeds or trends {[trend.tolist() for trend in trends]}")
 
@@ -94,25 +100,26 @@ def main():
     out = Path(sys.argv[1])
     w_small = [pll_stim.imbalance(0.03, 3), pll_stim.imbalance(-0.02, -2)]
     stream(out / "qpsk", 0, 11, [
-        ({}, 1, 0, False, 0),
-        ({"kp": 3, "ki": 9}, 0, 0, False, 0),
+        ({}, 1, 0, False, 600),
+        ({"kp": 3, "ki": 9}, 0, 0, False, -600),
         ({}, 0, 0, True, 0),
         ({}, 0, 37, False, 250),
         ({"joint": 1}, 0, 0, False, 0),
         ({"kp": 5, "ki": 12}, 0, 300, False, -120),
     ], snr_db=14.0, w=w_small)
     stream(out / "qam16", 1, 21, [
-        ({"s_half": 1}, 1, 0, False, 0),
-        ({"s_half": 1}, 0, 0, False, 0),
+        ({"s_half": 1}, 1, 0, False, 400),
+        ({"s_half": 1}, 0, 0, False, -400),
         ({"s_half": 1, "joint": 1}, 0, 0, False, 180),
         ({"s_half": 1, "joint": 1, "ki": 6}, 0, 0, True, 0),
         ({"s_half": 1}, 0, 90, False, -300),
-        ({"s_half": 1}, 1, 0, False, 0),
-        ({"s_half": 1, "kp": 2, "ki": 15}, 0, 0, False, 0),
+        ({"s_half": 1}, 1, 0, True, -300),
+        ({"s_half": 1}, 1, 0, False, 500),
+        ({"s_half": 1, "kp": 2, "ki": 15}, 0, 0, False, -200),
     ], snr_db=22.0, w=w_small)
     stream(out / "qam64", 2, 31, [
-        ({}, 1, 0, False, 0),
-        ({}, 0, 0, False, 0),
+        ({}, 1, 0, False, -500),
+        ({}, 0, 0, False, 500),
         ({"joint": 1}, 0, 0, False, 60),
         ({"kp": 5, "ki": 11}, 0, 0, False, 0),
         ({"s_half": 1}, 0, 600, False, 0),

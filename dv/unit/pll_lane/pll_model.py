@@ -179,7 +179,8 @@ class Pll:
         self.number = 0
         self.s_half = 0
         self.after_lock = False
-        self.from_zero = False
+        self.unseeded = False
+        self.correction = 0
         self.est = Estimator()
 
     def superframe(self, cfg, hdr, heads, data, number, trace=None):
@@ -207,15 +208,18 @@ class Pll:
         self.number = number
         self.s_half = cfg["s_half"]
 
-        # zero start for the first two superframes in the lanes after a lock
-        from_zero = bool(hdr["first_after_lock"]) or self.after_lock
-        follows_zero = self.from_zero
+        # first superframe after a lock from its word correction, and a second that does not continue it also takes
+        # out that correction
+        unseeded = bool(hdr["first_after_lock"])
+        follows_unseeded = self.unseeded
+        missed = self.correction if self.after_lock and not continues else 0
         self.after_lock = bool(hdr["first_after_lock"])
-        self.from_zero = from_zero
-        if from_zero:
-            integ = np.zeros((2, lanes), dtype=np.int64)
+        self.unseeded = unseeded
+        self.correction = hdr["correction"] if unseeded else 0
+        if unseeded:
+            integ = np.full((2, lanes), sat(256 * hdr["correction"], INTEG_W), dtype=np.int64)
         else:
-            integ = sat(self.sample + self.trend[:, None] - 256 * hdr["foe_delta"], INTEG_W)
+            integ = sat(self.sample + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
         self.start = integ.copy()
 
         out = np.zeros((2, lanes, size, 4), dtype=np.int64)
@@ -281,9 +285,9 @@ class Pll:
         levels = int(math.log2(lanes))
         half = lanes // 2
         mean = sample.sum(axis=1) >> levels
-        if (from_zero or follows_zero) and lanes >= SLOPE_LANES:
+        if (unseeded or follows_unseeded) and lanes >= SLOPE_LANES:
             self.trend = sat((sample[:, half:].sum(axis=1) - sample[:, :half].sum(axis=1)) >> (levels - 2), INTEG_W)
-        elif from_zero or follows_zero:
+        elif unseeded or follows_unseeded:
             self.trend = np.zeros(2, dtype=np.int64)
         elif continues:
             self.trend = sat(mean - self.mean + 256 * hdr["foe_delta"], INTEG_W)

@@ -11,6 +11,8 @@ S_MAX = 512
 LAG = 7
 SPACING = 2
 ACCEPT_DELAY = 1
+# eof beat at the lds_foe input to ctl.first
+CORRECTION_LEAD = 13
 OUTER = {0: 1, 1: 3, 2: 7}
 ENERGY = {0: 2.0, 1: 10.0, 2: 42.0}
 
@@ -166,6 +168,11 @@ class Scenario:
         out.mkdir(parents=True, exist_ok=True)
         lanes = self.lanes
 
+        # the correction lds_foe takes at the eof beat is the word change at the next boundary
+        for number, frame in enumerate(self.frames):
+            following = self.frames[number + 1]["hdr"]["foe_delta"] if number + 1 < len(self.frames) else 0
+            frame["hdr"].setdefault("correction", following)
+
         sched = {}
         head_lines = []
         start = 40 + SPACING * lanes + LAG
@@ -195,6 +202,7 @@ class Scenario:
                     sched.setdefault(cycle + ACCEPT_DELAY, {})["accept"] = buffer
             for j in range(size):
                 sched.setdefault(start + j, {})["lane"] = (number, j, size, buffer)
+            sched.setdefault(start - CORRECTION_LEAD, {})["correction"] = number
             if frame["drop"]:
                 # a superframe that the input transposer drops: heads without accept
                 for k in range(lanes):
@@ -220,6 +228,8 @@ class Scenario:
                 word |= buffer << 8 | (j << 9) | (number << 40)
             if event.get("reset"):
                 word |= 1 << 48
+            if "correction" in event:
+                word |= 1 << 49 | event["correction"] << 50
             sched_lines.append(hexline(word, 64))
 
         # sof taps are numbered from reset, dropped superframes included
@@ -235,7 +245,7 @@ class Scenario:
             word = (cfg["fmt"] | cfg["s_half"] << 2 | cfg["kp"] << 3 | cfg["ki"] << 7
                     | cfg["joint"] << 11 | cfg["mu"] << 12 | cfg["freeze"][0] << 16
                     | cfg["freeze"][1] << 17 | cfg["load"] << 18 | hdr["first_after_lock"] << 19
-                    | (hdr["foe_delta"] & 0x3FFFF) << 20)
+                    | (hdr["foe_delta"] & 0x3FFFF) << 20 | (hdr["correction"] & 0x3FFFF) << 38)
             for pol in range(2):
                 for n in range(4):
                     word |= (cfg["iq_c"][pol][n] & 0xFFFF) << (64 + 16 * (4 * pol + n))

@@ -11,6 +11,7 @@ module tb;
   logic                       clk;
   logic                       rst_n;
   head_tap_t                  foe_pll_tap;
+  logic signed [  FREQ_W-1:0] foe_pll_correction;
   logic                       xin_pll_next_buf;
   logic                       xin_pll_accept;
   lane_ctl_t                  xin_pll_ctl;
@@ -22,14 +23,14 @@ module tb;
   pll_stat_t                  pll_mon_stat;
   iq_stat_t                   iq_mon_stat;
 
-  logic        [        63:0] sched_mem        [       MAX_CYCLES];
-  logic        [       191:0] frame_mem        [       MAX_FRAMES];
-  logic        [       215:0] head_mem         [        MAX_HEADS];
-  logic        [40*LANES-1:0] data_mem         [ MAX_FRAMES*S_MAX];
-  logic        [96*LANES-1:0] exp_mem          [ MAX_FRAMES*S_MAX];
-  logic        [       135:0] block_mem        [MAX_FRAMES*BLOCKS];
-  logic        [       111:0] stat_mem         [       MAX_FRAMES];
-  logic        [        31:0] meta_mem         [             META];
+  logic        [        63:0] sched_mem          [       MAX_CYCLES];
+  logic        [       191:0] frame_mem          [       MAX_FRAMES];
+  logic        [       215:0] head_mem           [        MAX_HEADS];
+  logic        [40*LANES-1:0] data_mem           [ MAX_FRAMES*S_MAX];
+  logic        [96*LANES-1:0] exp_mem            [ MAX_FRAMES*S_MAX];
+  logic        [       135:0] block_mem          [MAX_FRAMES*BLOCKS];
+  logic        [       111:0] stat_mem           [       MAX_FRAMES];
+  logic        [        31:0] meta_mem           [             META];
 
   int unsigned                cycles;
   int unsigned                frames;
@@ -41,7 +42,7 @@ module tb;
   int                         out_first_count;
   int                         out_last_frame;
   int unsigned                out_last_count;
-  int                         frame_queue      [                $];
+  int                         frame_queue        [                $];
   int                         lane_frame;
   int                         stat_frame;
   int                         block_pending;
@@ -53,19 +54,20 @@ module tb;
   string                      name;
 
   lds_pll dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .foe_pll_tap     (foe_pll_tap),
-      .xin_pll_next_buf(xin_pll_next_buf),
-      .xin_pll_accept  (xin_pll_accept),
-      .xin_pll_ctl     (xin_pll_ctl),
-      .xin_pll_data    (xin_pll_data),
-      .xin_pll_tag     (xin_pll_tag),
-      .pll_bps_ctl     (pll_bps_ctl),
-      .pll_bps_pq      (pll_bps_pq),
-      .pll_bps_tag     (pll_bps_tag),
-      .pll_mon_stat    (pll_mon_stat),
-      .iq_mon_stat     (iq_mon_stat)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .foe_pll_tap       (foe_pll_tap),
+      .foe_pll_correction(foe_pll_correction),
+      .xin_pll_next_buf  (xin_pll_next_buf),
+      .xin_pll_accept    (xin_pll_accept),
+      .xin_pll_ctl       (xin_pll_ctl),
+      .xin_pll_data      (xin_pll_data),
+      .xin_pll_tag       (xin_pll_tag),
+      .pll_bps_ctl       (pll_bps_ctl),
+      .pll_bps_pq        (pll_bps_pq),
+      .pll_bps_tag       (pll_bps_tag),
+      .pll_mon_stat      (pll_mon_stat),
+      .iq_mon_stat       (iq_mon_stat)
   );
 
   function automatic sf_tag_t frame_tag(input int frame);
@@ -164,6 +166,7 @@ module tb;
     delay_armed = 1'b0;
     rst_n = 1'b0;
     foe_pll_tap = '0;
+    foe_pll_correction = '0;
     xin_pll_next_buf = 1'b0;
     xin_pll_accept = 1'b0;
     xin_pll_ctl = '0;
@@ -182,6 +185,10 @@ module tb;
       if (event_word[48]) begin
         frame_queue.delete();
         block_pending = -1;
+        foe_pll_correction = '0;
+      end
+      if (event_word[49]) begin
+        foe_pll_correction = frame_mem[int'(event_word[57:50])][55:38];
       end
       foe_pll_tap = '0;
       if (event_word[0]) begin
