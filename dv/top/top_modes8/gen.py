@@ -30,6 +30,7 @@ CASES = [
     "narrow_off",
     "m_16_48",
     "m_48_16",
+    "m_after_lock",
     "joint_on",
     "joint_off",
     "c_freeze",
