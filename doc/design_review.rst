@@ -427,7 +427,7 @@ The start of the PLL integrators in the first two superframes after a lock was c
      - LANES = 128, 64-QAM at 25.58 dB, lock on the steepest slope, a commit of M applied at the start of the second superframe after the lock, so that it is dropped. The next superframe in the lanes started from zero, which is SL1 again. In the bit-accurate model over three runs its seed error grows from 78 to 189 MHz rms over the next four superframes, with BERs of 2.9e-2 to 7.4e-2.
      - medium
      - lds_pll holds ``corr`` of the first superframe and takes it out, together with ``foe_delta``, from the seed of a second superframe that does not continue the first. The same case then gives seed errors of 43, 22, 17 and 15 MHz and BERs of 8.7e-3, 3.7e-3, 1.6e-3 and 1.1e-3 (the lds_pll chapter).
-     - ``python3 dv/model/seed_trend.py --commit m``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``. A commit of S could not be measured, because the channel of the script keeps S fixed, and no top-level case with a commit right after a lock was added.
+     - ``python3 dv/model/seed_trend.py --commit m``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane`` case ``trend_gap``. ``top_modes8/m_after_lock`` (bit-exact, no wrong segment). A commit of S could not be measured, because the channel of the script keeps S fixed.
    * - SB3
      - The correction was named c, which the lds_foe chapter uses for the coarse word and the lane arithmetic for ``cos_t``. Its value was defined by "ready", its reset value was not given, and a hit between the eof beat and the boundary was not covered.
      - low
