@@ -382,7 +382,7 @@ The trend of the PLL seed in the superframes after a lock was changed after the 
      - LANES = 128, ``qam64_impaired`` over five superframes, lock in the first and the tone's steepest slope at the start of the fourth. The trend stays 0 until the fourth superframe after the lock forms it from two means, so the third and the fourth start a whole period of frequency change behind (seed errors of 45 and 57 MHz rms). Lanes that start that far off pull in late or not at all, and C stays 5% to 6% (Frobenius) from its target because the decisions are poor. The unerased BER of the second to fourth superframes after the lock is 1.29e-2, against the floating-point model's 3.41e-3 over the first to fourth (``top_lanes128/accept64``).
      - high
      - Until two seeded superframes have passed, T is the lane slope of the superframe just sampled, ``sat((G_hi - G_lo) >>> (log2(LANES) - 2), 26)``. The floating-point model uses the same slope in its first two superframes.
-     - ``test_trend_after_a_lock_is_the_lane_slope``, ``python3 dv/model/seed_trend.py``, the bit-exact comparison of every ``top_lanes128`` case. ``top_lanes128/accept64`` is still above its limit (known-issues list), because the second superframe after a lock starts from zero.
+     - ``test_trend_after_a_lock_is_the_lane_slope``, ``python3 dv/model/seed_trend.py``, the bit-exact comparison of every ``top_lanes128`` case. ``top_lanes128/accept64`` stayed above its limit while the second superframe after a lock started from zero, and passes since SL1.
    * - AC1
      - LANES = 8, S = 512, lock on the steepest slope of the tone. The slope is the difference of two sums of four lane samples with about 9 MHz rms of jitter each, so it has about 13 MHz rms, against a change of 2.5 MHz per period (1.2 MHz at S = 256). The rule made the seeds of the third and fourth superframes after a lock worse than T = 0.
      - medium
@@ -417,7 +417,7 @@ The start of the PLL integrators in the first two superframes after a lock was c
      - LANES = 128, ``top_lanes128/accept64`` (64-QAM at 25.58 dB, impairment set, 2^18 symbols per polarization from the second superframe after the lock, steepest slope of the tone in the window). The second superframe after the lock starts every integrator from zero while its residual carrier is 16 to 52 MHz, more than the 64-QAM loop pulls in. Lanes that miss stay off because each lane seeds itself from its own sample. The RTL, equal to the bit-accurate model, gives 1.30e-2 against 1.98e-3 of the floating-point model on the same slots, a ratio of 6.56 against 1.35.
      - high
      - The first superframe after a lock starts every integrator from ``256 corr``, with ``corr`` the word correction that lds_foe prepares by that superframe's eof beat and hands to lds_pll on ``foe_pll_correction``. The second starts from its own samples less ``256 foe_delta``, and less ``256 corr`` as well when a superframe was dropped in between. The rule applies at every LANES.
-     - ``python3 dv/model/seed_trend.py``, ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane``, ``top_lanes128/accept64``
+     - ``python3 dv/model/seed_trend.py``, ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``dv/unit/pll_lane``, ``top_lanes128/accept64`` (RTL 6405 errors on 3072132 counted bits, 2.085e-3, against 6079 of the floating-point model, ratio 1.054)
    * - SB1
      - A first superframe after a lock that follows an abandoned superframe, whose predecessor in the lanes was itself a first superframe after a lock (loss of lock, a framing switch, or a false lock at LANES = 8). It matched both the start from the correction and the zero start of a second superframe that does not continue the first, and the chapter's sentence on abandoned superframes chose zero. Its successor would then start thousands of words from the corrected word at LANES = 8, which is FE2.
      - medium
