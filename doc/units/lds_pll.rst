@@ -184,9 +184,9 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
 - ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
-- ``f_0 = sat(g[k] + T - 256 (foe_delta + M), 26)`` otherwise,
+- ``f_0 = sat(g[k] + T - 256 (foe_delta + corr_kept), 26)`` otherwise,
 
-where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and M is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, both means, both trends and the held ``corr``.
+where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, both means, both trends and ``corr_kept``.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
@@ -194,7 +194,7 @@ A trend is only formed from two means one period apart. After a dropped or aband
 
 The first superframe in the lanes after a lock runs on the FOE word from the few heads before it. At LANES = 8 that word can be 3000 to 5000 words off in 16-QAM and up to about 17000 words (830 MHz) in QPSK, and at LANES = 128 it is about 800 words off (lds_foe chapter). lds_foe prepares the next word from these heads and the heads of the superframe itself before the superframe's eof beat, and ``corr`` is that word less the word of the superframe. Every lane of the first superframe therefore starts from the frequency that the better word gives. Its samples are then close to the carrier, and the second superframe starts from them less ``256 foe_delta``, where ``foe_delta`` equals ``corr``. On the steepest slope of the tone the residual carrier of the second superframe is 16 to 52 MHz at LANES = 128, more than the 64-QAM loop pulls in from zero (about 35 MHz), and a lane that starts too far off stays off because it seeds itself from its own sample.
 
-A second superframe that does not continue the first, because a superframe was dropped in between or S changed, carries a ``foe_delta`` that lacks the acquisition's change, which is thousands of words at LANES = 8. The unit holds ``corr`` of the first superframe and takes it out as M. The tracking steps at the boundaries of the dropped superframes are missed, as after any drop. A lane of the first superframe that did not pull in has g[k] near ``256 corr``, so it starts near ``-256 foe_delta``, which is no worse than a start from zero. A trend from two means needs two consecutive superframes that did not carry the flag, so the third superframe after a lock forms the first such trend and the fourth starts from it.
+A second superframe that does not continue the first, because a superframe was dropped in between or S changed, carries a ``foe_delta`` that lacks the acquisition's change, which is thousands of words at LANES = 8. The unit keeps ``corr`` of the first superframe and takes it out as ``corr_kept``. The tracking steps at the boundaries of the dropped superframes are missed, as after any drop. A lane of the first superframe that did not pull in has g[k] near ``256 corr``, so it starts near ``-256 foe_delta``, which is no worse than a start from zero. A trend from two means needs two consecutive superframes that did not carry the flag, so the third superframe after a lock forms the first such trend and the fourth starts from it.
 
 Until then T is the lane slope of the superframe just sampled, in builds of 64 lanes or more. Lane k samples at symbol k S + S - 16 of the superframe, so the centres of the two halves lie half a period apart, and twice the difference of their means, ``4 (G_hi - G_lo) / LANES``, is the change over one period. It needs no FOE correction because one word de-rotates the whole superframe. A trend of 0 leaves the second and the third superframe after a lock a whole period of frequency change behind. On the steepest slope of the 140 MHz tone at 35 kHz (3.08e13 Hz/s) that is 39 MHz at S = 512 and LANES = 128, against a slope error of about 3.5 MHz rms.
 
@@ -236,7 +236,7 @@ With a commit of M that takes effect at the second superframe after the lock, wh
    * - first from ``corr``, second from zero
      - 78, 110, 155, 189 MHz
      - 2.86e-02, 5.01e-02, 6.73e-02, 7.35e-02
-   * - first from ``corr``, second takes out M (the rule above)
+   * - first from ``corr``, second takes out ``corr_kept`` (the rule above)
      - 43, 22, 17, 15 MHz
      - 8.74e-03, 3.66e-03, 1.56e-03, 1.06e-03
 
@@ -263,7 +263,7 @@ At LANES = 8, twelve superframes with the steepest slope at the start of the fif
 
 In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz off, so ``corr`` removes only part of the error of the first word, and the QPSK loop pulls in the rest within the first superframe. After the dropped superframe of the last row, the zero start leaves the next superframe 190 MHz off and the rule above 11 MHz, which the QPSK loop also pulls in.
 
-The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped at the input transposer never reach the lanes, so the superframe after them takes the place of the second and takes out M. An abandoned superframe is always followed by the first superframe of a new lock, which carries ``hdr.first_after_lock`` and starts from its own ``corr`` by the first rule. At every ``ctl.first`` the unit registers the ``hdr.first_after_lock`` of the new superframe, that of the superframe before it, ``256 corr`` for the lanes and ``corr`` itself when the new superframe carries the flag (0 otherwise). The trend is the lane slope (0 below 64 lanes) when either of the two flags is set. Reset clears all of them. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
+The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped at the input transposer never reach the lanes, so the superframe after them takes the place of the second and takes out ``corr_kept``. An abandoned superframe is always followed by the first superframe of a new lock, which carries ``hdr.first_after_lock`` and starts from its own ``corr`` by the first rule. At every ``ctl.first`` the unit registers the ``hdr.first_after_lock`` of the new superframe, that of the superframe before it, ``256 corr`` for the lanes and ``corr`` itself when the new superframe carries the flag (0 otherwise). The trend is the lane slope (0 below 64 lanes) when either of the two flags is set. Reset clears all of them. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
 
@@ -293,9 +293,9 @@ In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment
 
 The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A trend of 0 is worse than a stale one because every lane starts from its own sample, so a seed error carries on through the samples of later superframes.
 
-Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, M would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
+Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, ``corr_kept`` would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + M)`` and ``256 corr``, and in the next cycle every lane loads the saturated sum of its own g and that offset, or ``256 corr``. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)`` and ``256 corr``, and in the next cycle every lane loads the saturated sum of its own g and that offset, or ``256 corr``. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
 
 lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 
