@@ -11,6 +11,7 @@ module tb;
   logic                       clk;
   logic                       rst_n;
   head_tap_t                  foe_pll_tap;
+  logic signed [  FREQ_W-1:0] foe_pll_correction;
   logic                       xin_pll_next_buf;
   logic                       xin_pll_accept;
   lane_ctl_t                  xin_pll_ctl;
@@ -66,6 +67,7 @@ module tb;
       .clk             (clk),
       .rst_n           (rst_n),
       .foe_pll_tap     (foe_pll_tap),
+      .foe_pll_correction(foe_pll_correction),
       .xin_pll_next_buf(xin_pll_next_buf),
       .xin_pll_accept  (xin_pll_accept),
       .xin_pll_ctl     (xin_pll_ctl),
@@ -182,6 +184,7 @@ module tb;
     now = 0;
     rst_n = 1'b0;
     foe_pll_tap = '0;
+    foe_pll_correction = '0;
     xin_pll_next_buf = 1'b0;
     xin_pll_accept = 1'b0;
     xin_pll_ctl = '0;
@@ -203,6 +206,10 @@ module tb;
         block_pending = -1;
         sof_queue.delete();
         sof_cycle.delete();
+        foe_pll_correction = '0;
+      end
+      if (event_word[49]) begin
+        foe_pll_correction = frame_mem[int'(event_word[57:50])][55:38];
       end
       foe_pll_tap = '0;
       if (event_word[0]) begin
