@@ -256,6 +256,17 @@ def readback(result, back, tally):
     return operations, counts
 
 
+def loaded(cfg):
+    """C_READ and TAP_READ words that a frozen estimator shows after the loads of this commit."""
+    writes = dict(regs.config_writes(cfg))
+    words = []
+    if cfg.iq_load:
+        words += [(C_READ + offset, writes[0x030 + offset], 0xFFFF_FFFF) for offset in range(0, 16, 4)]
+    if cfg.skew_load:
+        words += [(TAP_READ + offset, writes[0x080 + offset], 0x0FFF_0FFF) for offset in range(0, 56, 4)]
+    return words
+
+
 def build(name, out, lanes):
     case, plan = load(name, lanes)
     before = regs.config_from_case(case, S_MAX)
@@ -293,6 +304,9 @@ def build(name, out, lanes):
         handle.write(f"r {COUNTERS['sf_dropped']:03x} {spec_dropped:08x} ffffffff\n")
         for name in plan.get("expect_saturation", []):
             handle.write(f"m {COUNTERS[name]:03x} 00000001 ffffffff\n")
+        # a load with a freeze in the same commit must leave the programmed values, whatever the model did
+        if plan.get("expect_loaded"):
+            handle.writelines(f"r {address:03x} {value:08x} {mask:08x}\n" for address, value, mask in loaded(after))
 
     keys = {"clean_superframe": int(plan.get("clean_from", plan.get("imbalance_from", at)))}
     if "watch_period" in plan:
