@@ -208,7 +208,9 @@ Configuration
 
 Every run-time mode sits in a shadow bank of registers. Writing COMMIT makes the whole shadow bank pending. The pending bank is copied to the active bank in one cycle, either at the next superframe start that fsync makes while locked, or in the cycle after the COMMIT write while fsync is not locked. A superframe carries a copy of the active configuration from its start to its last output beat, and every unit applies the configuration of the superframe it is working on, so a mode change takes effect at exactly one superframe boundary at every unit.
 
-The two load requests of COMMIT (``LOAD_C`` and ``LOAD_SKEW``) travel with the first superframe that starts after the commit is applied. The IQ estimator loads the programmed C before the first symbol of that superframe in the lanes, and the skew equalizer loads the programmed taps before its first beat.
+The two load requests of COMMIT (``LOAD_C`` and ``LOAD_SKEW``) travel with the first superframe that starts at or after the apply. The IQ estimator loads C before the first symbol of that superframe in the lanes, and the skew equalizer loads the taps before its first beat. The values loaded are C and the taps of the configuration that the superframe carries.
+
+When the input transposer drops or abandons the superframe that holds a request, the request moves on to the next superframe that it accepts, and again from there if that one is abandoned. Every request is therefore applied exactly once, by the first superframe at or after the apply that the input transposer writes completely, also when the commit changes S or M. Requests that meet on one superframe are merged into one load of each kind. A request carried from an earlier commit and a request of a later commit thus make a single load with the values of the later commit, which that superframe carries. A carried request of one kind and a new request of the other are both applied. A reset clears every carried request.
 
 Freeze bits are configuration. A frozen estimator keeps its value and ignores its updates for every superframe that carries the bit.
 
@@ -380,6 +382,8 @@ Where requests meet
      - The snapshot holds the count before the event, and the live counter restarts at the event's increment.
    * - IRQ_ENABLE write and a set
      - The level of ``irq`` follows the new enable from the next cycle.
+   * - Load request carried past a dropped or abandoned superframe and a load of a later commit
+     - One load is made, by the first superframe at or after the later apply that the input transposer writes completely, with the values of the later commit.
 
 Counters saturate at their maximum and never wrap.
 

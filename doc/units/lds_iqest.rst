@@ -85,7 +85,7 @@ At the start of block n, that is with its first symbol on ``xin_pll_ctl``, C of 
    * - otherwise
      - unchanged
 
-The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
+The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. A superframe carries ``iq_load`` also when the request was moved to it past a dropped or abandoned superframe (lds_xpose_in chapter), and it always loads its own ``iq_c``. The elements saturate at -32768 and 32767 and never wrap. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
 
 Convergence range
 -----------------

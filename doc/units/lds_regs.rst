@@ -116,7 +116,7 @@ A COMMIT write with bit 0 set makes the shadow bank pending and records its LOAD
 
 ``regs_fsync_cfg_stamp`` is the shadow bank while a commit is pending and the active bank otherwise. A superframe that starts in the apply cycle therefore carries the new bank, and later superframes carry it from the active bank.
 
-The load bits are not part of either bank. They are set in the stamp of exactly one superframe start, the first one at or after the apply. When the apply happens at a superframe start, that start carries them. When it happens while unlocked, they wait and are handed to the next superframe start, whatever the lock state then is. Load requests of several commits that are applied before the next superframe start are combined.
+The load bits are not part of either bank. They are set in the stamp of exactly one superframe start, the first one at or after the apply. When the apply happens at a superframe start, that start carries them. When it happens while unlocked, they wait and are handed to the next superframe start, whatever the lock state then is. Load requests of several commits that are applied before the next superframe start are combined. When the input transposer drops or abandons the superframe that holds them, it moves them on to the next superframe it accepts (lds_xpose_in chapter), so lds_regs never repeats a load.
 
 The apply sets IRQ_STATUS bit 10 (commit applied) through the same one-cycle stage as the events of lds_mon, so the bit is set at the end of the cycle after the apply.
 

@@ -72,7 +72,7 @@ A polarization reports saturation (``skew_mon_stat.sat``) for one cycle when any
 Load and freeze
 ---------------
 
-When the first beat of a superframe is taken and the superframe carries ``skew_freeze`` or ``skew_load``, the updates still pending from the previous superframe are discarded. These are always exactly the updates of its last six beats (S - 6 to S - 1), because the pipeline advances only when a beat is issued. With ``skew_load`` the accumulators are then set from the header, ``A = skew_taps[pol][dim][n] x 256`` for tap n of rail dim (0 for I, 1 for Q), and every beat of that superframe is filtered with the loaded taps until its own updates arrive. A superframe with ``skew_freeze`` is filtered with the taps it found at its start and makes no update. Taps persist across superframes and across loss of lock.
+When the first beat of a superframe is taken and the superframe carries ``skew_freeze`` or ``skew_load``, the updates still pending from the previous superframe are discarded. These are always exactly the updates of its last six beats (S - 6 to S - 1), because the pipeline advances only when a beat is issued. With ``skew_load`` the accumulators are then set from the header, ``A = skew_taps[pol][dim][n] x 256`` for tap n of rail dim (0 for I, 1 for Q), and every beat of that superframe is filtered with the loaded taps until its own updates arrive. A superframe carries ``skew_load`` also when the request was moved to it past a dropped or abandoned superframe (lds_xpose_in chapter), and it always loads its own ``skew_taps``. A superframe with ``skew_freeze`` is filtered with the taps it found at its start and makes no update. Taps persist across superframes and across loss of lock.
 
 Timing
 ------

@@ -139,6 +139,26 @@ Each buffer holds the ``sf_tag_t`` of its superframe. ``hdr`` is taken from ``fo
 
 A dropped sof beat whose header has ``first_after_lock`` sets a carry flag, and the next accepted sof beat takes ``hdr.first_after_lock`` as its own flag OR the carry flag, which it then clears. Reset clears the carry flag. An abandon leaves it as it is, because the framing that follows an abandon flags its own first superframe. So the first superframe that reaches the lanes after a lock always carries the flag, also when the superframe that lds_fsync flagged was dropped, and lds_pll and lds_demap need no knowledge of drops.
 
+The load requests ``hdr.cfg.iq_load`` and ``hdr.cfg.skew_load`` are carried in the same way, each with a carry flag of its own, and also past an abandon, because nothing after an abandon repeats them. A load flag is set by a dropped sof beat whose header has the request, and by an abandon of the superframe being written when its tag has the request. The next accepted sof beat takes each request as its own bit OR the flag, and clears the flag. That includes a sof beat in the cycle of the abandon, which takes the request of the superframe it abandons. Reset clears both flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header field
+     - Dropped sof beat
+     - Abandoned superframe
+   * - ``first_after_lock``
+     - carried
+     - not carried
+   * - ``cfg.iq_load``, ``cfg.skew_load``
+     - carried
+     - carried
+   * - every other field
+     - not carried
+     - not carried
+
+Every other field of the tag comes from the accepted sof beat alone. A carried load therefore loads the ``iq_c`` or ``skew_taps`` of the superframe that it joins, which is the bank of the latest commit, and a carried request and the superframe's own request make one load. The freeze bits are levels that every superframe carries. ``foe_delta`` is not carried, and the lds_pll chapter gives the seed of the superframe after a drop.
+
 Tail status
 -----------
 
