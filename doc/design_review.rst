@@ -498,3 +498,33 @@ The in-lock head check missed far more true QPSK heads under the impairment set 
      - low
      - The bit is set only by a segment-0 write without an erase bit.
      - ``dv/unit/xpose_pair`` (random erase bits in every segment, segment 0 included)
+
+Carried load requests
+---------------------
+
+A load request of COMMIT travelled only with the first superframe that started at or after the apply, so a commit that also changed S or M lost its load when that superframe was dropped. lds_xpose_in now moves the requests past a dropped or abandoned superframe (the Tag section of its chapter). The changed rules were read by a reviewer who had only the requirements and the specification and who worked concrete cases through them. LC1 and LC2 are that reviewer's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC0
+     - LANES = 8, locked at S = 256. One commit doubles S and sets LOAD_C (or LOAD_SKEW) with the freeze bits. The first superframe that carries the request is dropped, the next one carries the active bank without it, and C_READ keeps the C adapted before the commit.
+     - high
+     - The load requests are carried to the next superframe that lds_xpose_in accepts, past drops and abandons, and merged with its own requests.
+     - ``top_modes8`` cases ``s_load_c``, ``s_load_skew``, ``m_load_both`` and ``s_halve_load`` (C_READ and TAP_READ against the loaded values and every LLR against the model), ``dv/unit/xpose_pair`` (random load bits on every header, drops and abandons)
+   * - LC1
+     - A halving commit with LOAD_C and C1 drops two superframes. A second commit without a load, which changes C to C2, is applied before the request reaches the lanes, so C2 is loaded and C1 never is. The table of meeting requests named only a later commit with a load.
+     - low
+     - The interface names the case in its table of meeting requests and tells software to keep C and the taps unchanged until C_READ or TAP_READ shows the load. Carrying the values was rejected because it costs a copy of C and of the tap bank.
+     - ``dv/unit/xpose_pair`` (a carried request merged into a header with other C and taps). No top-level case makes two commits.
+   * - LC2
+     - A superframe that holds a request is abandoned by a new sof beat without ``foe_xin_abandon``. The text named only ``foe_xin_abandon`` as setting the flag.
+     - low
+     - The Tag section names both kinds of abandon, and a dropped sof beat in the abandon cycle leaves the flag set.
+     - ``dv/unit/xpose_pair`` cases ``abandon`` and ``random`` (requests carried past both kinds of abandon)

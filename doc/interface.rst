@@ -212,6 +212,8 @@ The two load requests of COMMIT (``LOAD_C`` and ``LOAD_SKEW``) travel with the f
 
 When the input transposer drops or abandons the superframe that holds a request, the request moves on to the next superframe that it accepts, and again from there if that one is abandoned. Every request is therefore applied exactly once, by the first superframe at or after the apply that the input transposer writes completely, also when the commit changes S or M. Requests that meet on one superframe are merged into one load of each kind. A request carried from an earlier commit and a request of a later commit thus make a single load with the values of the later commit, which that superframe carries. A carried request of one kind and a new request of the other are both applied. A reset clears every carried request.
 
+A load is applied only when that superframe reaches the lanes, which for a halving commit is the third superframe that starts at or after the apply, and later when a superframe is abandoned. Its values are read from the configuration of that superframe, and the load is seen only in C_READ and TAP_READ. A later commit should therefore keep C and the skew taps of the shadow bank unchanged until these registers have moved to the loaded values, which they show exactly when the freeze bits were committed with the load.
+
 Freeze bits are configuration. A frozen estimator keeps its value and ignores its updates for every superframe that carries the bit.
 
 Register map
@@ -384,6 +386,8 @@ Where requests meet
      - The level of ``irq`` follows the new enable from the next cycle.
    * - Load request carried past a dropped or abandoned superframe and a load of a later commit
      - One load is made, by the first superframe at or after the later apply that the input transposer writes completely, with the values of the later commit.
+   * - Load request carried past a dropped or abandoned superframe and a later commit without a load
+     - The carried request loads C or the taps of the later commit.
 
 Counters saturate at their maximum and never wrap.
 

@@ -139,7 +139,7 @@ Each buffer holds the ``sf_tag_t`` of its superframe. ``hdr`` is taken from ``fo
 
 A dropped sof beat whose header has ``first_after_lock`` sets a carry flag, and the next accepted sof beat takes ``hdr.first_after_lock`` as its own flag OR the carry flag, which it then clears. Reset clears the carry flag. An abandon leaves it as it is, because the framing that follows an abandon flags its own first superframe. So the first superframe that reaches the lanes after a lock always carries the flag, also when the superframe that lds_fsync flagged was dropped, and lds_pll and lds_demap need no knowledge of drops.
 
-The load requests ``hdr.cfg.iq_load`` and ``hdr.cfg.skew_load`` are carried in the same way, each with a carry flag of its own, and also past an abandon, because nothing after an abandon repeats them. A load flag is set by a dropped sof beat whose header has the request, and by an abandon of the superframe being written when its tag has the request. The next accepted sof beat takes each request as its own bit OR the flag, and clears the flag. That includes a sof beat in the cycle of the abandon, which takes the request of the superframe it abandons. Reset clears both flags.
+The load requests ``hdr.cfg.iq_load`` and ``hdr.cfg.skew_load`` are carried in the same way, each with a carry flag of its own, and also past an abandon, because nothing after an abandon repeats them. A load flag is set by a dropped sof beat whose header has the request, and by an abandon of the superframe being written when its tag has the request, whether ``foe_xin_abandon`` or a new sof beat abandons it. The next accepted sof beat takes each request as its own bit OR the flag, and clears the flag. That includes a sof beat in the cycle of the abandon, which takes the request of the superframe it abandons. When that sof beat is dropped, the flag keeps the request for the next accepted one. Reset clears both flags.
 
 .. list-table::
    :header-rows: 1
