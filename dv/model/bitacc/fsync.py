@@ -153,7 +153,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
                                                                                    active.p_sel):
                     restart = u
                     candidate = None
-                loads = (pending_cfg.iq_load, pending_cfg.skew_load)
+                loads = (loads[0] | pending_cfg.iq_load, loads[1] | pending_cfg.skew_load)
                 active = pending_cfg.copy(iq_load=0, skew_load=0)
                 pending_cfg = None
 
@@ -250,7 +250,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
                 if state == LOCK:
                     stamp = pending_cfg if pending_cfg is not None else active
                     if pending_cfg is not None:
-                        loads = (pending_cfg.iq_load, pending_cfg.skew_load)
+                        loads = (loads[0] | pending_cfg.iq_load, loads[1] | pending_cfg.skew_load)
                         if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
                                                                                            active.p_sel):
                             # the new bank reaches the hunt two beats later

@@ -1,12 +1,14 @@
 def accept(superframes, s_max):
-    """superframes: dicts in sof order with s_half, bps_m, sof_cycle, eof_cycle, abandoned and first_after_lock.
+    """superframes: dicts in sof order with s_half, bps_m, sof_cycle, eof_cycle, abandoned, first_after_lock and cfg.
 
     Sets 'accepted' and 'drop_reason' on each, moves first_after_lock from a dropped superframe to the next accepted
-    one, and returns the accepted ones that were completely written."""
+    one, moves the load requests past dropped and abandoned ones, and returns the accepted ones that were completely
+    written."""
     previous = None
     previous_halved_drop = False
     last_complete = None
     carry = False
+    loads = (0, 0)
     for frame in superframes:
         reason = None
         # after a long enough loss the first superframe of a lock meets nothing of the previous one
@@ -32,6 +34,18 @@ def accept(superframes, s_max):
             carry = False
         elif frame.get("first_after_lock"):
             carry = True
+
+        # load requests go on to the next accepted superframe and take its values
+        cfg = frame.get("cfg")
+        own = (cfg.iq_load, cfg.skew_load) if cfg is not None else (0, 0)
+        if frame["accepted"] and cfg is not None:
+            merged = (own[0] | loads[0], own[1] | loads[1])
+            if merged != own:
+                frame["cfg"] = cfg.copy(iq_load=merged[0], skew_load=merged[1])
+            loads = merged if frame["abandoned"] else (0, 0)
+        else:
+            loads = (own[0] | loads[0], own[1] | loads[1])
+
         if frame["accepted"] and not frame["abandoned"]:
             last_complete = frame
         previous = frame

@@ -113,6 +113,36 @@ def test_dropped_first_superframe_hands_its_flag_on():
     assert [frame["first_after_lock"] for frame in xpose_in.accept(frames, 512)] == [False, True, False]
 
 
+
+def test_load_requests_move_past_a_drop_and_an_abandon():
+    c_one = ((1, 2, 3, 4), (5, 6, 7, 8))
+    c_two = ((9, 10, 11, 12), (13, 14, 15, 16))
+
+    def frame(index, s_half=0, bps_m=32, abandoned=False, **fields):
+        return dict(s_half=s_half, bps_m=bps_m, sof_cycle=512 * index, eof_cycle=512 * index + 511,
+                    abandoned=abandoned, first_after_lock=False,
+                    cfg=fixed.Config(s_half=s_half, bps_m=bps_m).copy(**fields))
+
+    # a new M drops the superframe with LOAD_C, and the next one loads its own C
+    frames = [frame(0), frame(1, bps_m=16, iq_load=1, iq_c=c_one), frame(2, bps_m=16, iq_c=c_two)]
+    accepted = xpose_in.accept(frames, 512)
+    assert [item["drop_reason"] for item in frames] == [None, "commit", None]
+    assert [(item["cfg"].iq_load, item["cfg"].iq_c) for item in accepted][1] == (1, c_two)
+    assert sum(item["cfg"].iq_load for item in accepted) == 1
+
+    # a halving commit drops two, and an abandon moves both requests once more
+    frames = [frame(0), frame(1, s_half=1, iq_load=1), frame(2, s_half=1), frame(3, s_half=1, abandoned=True),
+              frame(4, s_half=1, skew_load=1), frame(5, s_half=1)]
+    accepted = xpose_in.accept(frames, 512)
+    assert [item["drop_reason"] for item in frames] == [None, "commit", "halved", None, None, None]
+    assert [(item["cfg"].iq_load, item["cfg"].skew_load) for item in accepted] == [(0, 0), (1, 1), (0, 0)]
+
+    # with nothing dropped every superframe keeps its own bits
+    frames = [frame(0, iq_load=1), frame(1), frame(2, skew_load=1)]
+    accepted = xpose_in.accept(frames, 512)
+    assert [(item["cfg"].iq_load, item["cfg"].skew_load) for item in accepted] == [(1, 0), (0, 0), (0, 1)]
+
+
 def test_missed_head_confirmed_by_the_pilots_of_its_lane():
     lanes = 8
     miss = np.zeros(lanes, dtype=bool)
