@@ -51,14 +51,17 @@ Features
    * - First-after-lock flag moved past a dropped superframe, and a late first superframe taking a new S or M
      - ``xpose_pair/drop_first``, ``test_bitacc_lanes.py``
      - ``-``
+   * - Load requests moved past a dropped or abandoned superframe, with the C and taps of the superframe that takes them
+     - ``xpose_pair`` (``commit``, ``abandon``, ``random``), ``test_bitacc_lanes.py``, ``top_modes8`` (``s_load_c``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``)
+     - ``-``
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``
      - ``sf_abandoned``
    * - Drop of the first superframe after a commit of S
-     - ``xpose_pair/commit``, ``xpose_pair/gaps``, ``top_directed8/halve_s``, ``top_modes8`` (``s_double``, ``s_halve``, ``s_double_gaps``, ``s_halve_gaps``)
+     - ``xpose_pair/commit``, ``xpose_pair/gaps``, ``top_directed8/halve_s``, ``top_modes8`` (``s_double``, ``s_halve``, ``s_double_gaps``, ``s_halve_gaps``, ``s_load_c``, ``s_load_skew``, ``s_halve_load``)
      - ``drop_commit_s``
    * - Drop of the first superframe after a commit of M
-     - ``xpose_pair/commit``, ``bps_lane/mchange``, ``top_directed8/commit_m``, ``top_modes8`` (``m_16_48``, ``m_48_16``, ``m_load``)
+     - ``xpose_pair/commit``, ``bps_lane/mchange``, ``top_directed8/commit_m``, ``top_modes8`` (``m_16_48``, ``m_48_16``, ``m_load``, ``m_load_both``)
      - ``drop_commit_m``
    * - Coarse frequency estimate and tracking
      - ``fsync`` (``edge_plus``, ``edge_minus``), ``top_lanes8/accept16``
@@ -76,7 +79,7 @@ Features
      - ``pll_lane`` (``trend_gap``, ``seed_limits``, ``reset``)
      - ``-``
    * - Estimation of C, freeze and load
-     - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``), ``top_modes8`` (``c_freeze``, ``c_load``, ``m_load``)
+     - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``), ``top_modes8`` (``c_freeze``, ``c_load``, ``m_load``, ``s_load_c``, ``m_load_both``, ``s_halve_load``)
      - ``-``
    * - BPS with 32 and 16 test phases
      - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``), ``top_modes8`` (``b16_on``, ``b16_off``)
@@ -103,7 +106,7 @@ Features
      - ``xpose_pair`` (``drop_first``, ``random``), ``top_directed8/qpsk_erasure``
      - ``-``
    * - Skew equalizer adaptation, freeze and load
-     - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``)
+     - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``)
      - ``-``
    * - Skew tap saturation
      - ``skew/saturate``, ``top_modes8`` (``skew_saturate``, ``skew_saturate_level``, ``skew_saturate_20db``, ``skew_saturate_level_20db``)

@@ -69,6 +69,10 @@ module lds_xpose_in
   logic [SINCE_W-1:0] since_done_q;
   logic [BUFS-1:0] full_q;
   logic lock_carry_q;
+  logic iq_load_carry_q;
+  logic skew_load_carry_q;
+  logic iq_load_held;
+  logic skew_load_held;
   sf_hdr_t accept_hdr;
   sf_tag_t tag_q[BUFS];
 
@@ -176,9 +180,25 @@ module lds_xpose_in
     end
   end
 
+  // load requests, handed on past a drop or an abandon
+  assign iq_load_held = iq_load_carry_q || (release_buf && tag_q[fill_buf_q].hdr.cfg.iq_load);
+  assign skew_load_held = skew_load_carry_q || (release_buf && tag_q[fill_buf_q].hdr.cfg.skew_load);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_load_carry_q   <= 1'b0;
+      skew_load_carry_q <= 1'b0;
+    end else if (sof_in || release_buf) begin
+      iq_load_carry_q   <= !accept && (iq_load_held || (sof_in && foe_xin_hdr.cfg.iq_load));
+      skew_load_carry_q <= !accept && (skew_load_held || (sof_in && foe_xin_hdr.cfg.skew_load));
+    end
+  end
+
   always_comb begin
     accept_hdr = foe_xin_hdr;
     accept_hdr.first_after_lock = foe_xin_hdr.first_after_lock || lock_carry_q;
+    accept_hdr.cfg.iq_load = foe_xin_hdr.cfg.iq_load || iq_load_held;
+    accept_hdr.cfg.skew_load = foe_xin_hdr.cfg.skew_load || skew_load_held;
   end
 
   // distance from the last completed superframe

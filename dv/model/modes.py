@@ -177,8 +177,9 @@ class Tally:
         skew.apply_due = counted_apply_due
 
 
-def simulate(case, received, starts, before, after, at, lanes):
-    """Runs the model with the commit and keeps its final state for the register readback."""
+def simulate(case, received, starts, before, after, at, lanes, later=None, later_at=None):
+    """Runs the model with the commit, and a second one when given, and keeps its final state for the register
+    readback."""
     valid = received.valid
     cycles = np.flatnonzero(valid)
     writes = regs.config_writes(before)
@@ -193,6 +194,14 @@ def simulate(case, received, starts, before, after, at, lanes):
         cycle = int(cycles[middle])
         events["late_regs_cycle"] = cycle
         commits.append((int(np.searchsorted(cycles, cycle + 2 * len(late))), after))
+    if later is not None:
+        second = regs.config_writes(later)
+        events["second_regs_from"] = len(writes)
+        writes = writes + second
+        middle = int(starts[later_at - 1]) // lanes + after.s(S_MAX) // 2
+        cycle = int(cycles[middle])
+        events["second_regs_cycle"] = cycle
+        commits.append((int(np.searchsorted(cycles, cycle + 2 * len(second))), later))
 
     backs = []
     tally = Tally()
@@ -272,9 +281,13 @@ def build(name, out, lanes):
     before = regs.config_from_case(case, S_MAX)
     at = int(plan.get("at", case.superframes))
     after = regs.with_fields(before, register_fields(plan["commit"])) if "commit" in plan else before
+    later = None
+    if "second_commit" in plan:
+        later = regs.with_fields(after.copy(iq_load=0, skew_load=0), register_fields(plan["second_commit"]))
     configs = frame_configs(case, before, after, int(plan.get("transmitter_at", at)))
     received, starts = transmit(case, configs, plan)
-    writes, result, back, tally, events = simulate(case, received, starts, before, after, at, lanes)
+    writes, result, back, tally, events = simulate(case, received, starts, before, after, at, lanes, later,
+                                                   plan.get("second_at"))
     frames = result.frames
 
     # the vector writer takes the widest format so that every label bit is written
@@ -306,7 +319,10 @@ def build(name, out, lanes):
             handle.write(f"m {COUNTERS[name]:03x} 00000001 ffffffff\n")
         # a load with a freeze in the same commit must leave the programmed values, whatever the model did
         if plan.get("expect_loaded"):
-            handle.writelines(f"r {address:03x} {value:08x} {mask:08x}\n" for address, value, mask in loaded(after))
+            # a request still carried when a later commit is applied loads the values of that commit
+            final = after if later is None else later.copy(iq_load=after.iq_load | later.iq_load,
+                                                           skew_load=after.skew_load | later.skew_load)
+            handle.writelines(f"r {address:03x} {value:08x} {mask:08x}\n" for address, value, mask in loaded(final))
 
     keys = {"clean_superframe": int(plan.get("clean_from", plan.get("imbalance_from", at)))}
     if "watch_period" in plan:

@@ -84,6 +84,8 @@ module tb;
   int meta_reset_len;
   int meta_late_regs_from;
   int meta_late_regs_cycle;
+  int meta_second_regs_from;
+  int meta_second_regs_cycle;
   int meta_ber_max_errors;
   int meta_clean_superframe;
   int meta_watch_period;
@@ -176,6 +178,8 @@ module tb;
     meta_reset_len = meta_key("reset_len", 4);
     meta_late_regs_from = meta_key("late_regs_from", -1);
     meta_late_regs_cycle = meta_key("late_regs_cycle", -1);
+    meta_second_regs_from = meta_key("second_regs_from", -1);
+    meta_second_regs_cycle = meta_key("second_regs_cycle", -1);
     meta_ber_max_errors = meta_key("ber_max_errors", -1);
     meta_clean_superframe = meta_key("clean_superframe", -1);
     meta_watch_period = meta_key("watch_period", 0);
@@ -367,7 +371,11 @@ module tb;
   task automatic drive_late_regs();
     if (meta_late_regs_from >= 0) begin
       wait (in_cycle >= meta_late_regs_cycle);
-      write_regs(meta_late_regs_from, regs_count);
+      write_regs(meta_late_regs_from, (meta_second_regs_from >= 0) ? meta_second_regs_from : regs_count);
+    end
+    if (meta_second_regs_from >= 0) begin
+      wait (in_cycle >= meta_second_regs_cycle);
+      write_regs(meta_second_regs_from, regs_count);
     end
     if (meta_reset_cycle >= 0) begin
       wait (traffic_reset && in_cycle >= meta_reset_cycle + meta_reset_len);

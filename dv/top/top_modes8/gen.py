@@ -39,6 +39,8 @@ CASES = [
     "s_load_c",
     "s_load_skew",
     "s_halve_load",
+    "carry_commit_dropped",
+    "carry_commit_accepted",
     "skew_freeze",
     "skew_load",
     "llr_scale",

@@ -88,8 +88,12 @@ module tb;
   int flags_carried = 0;
   int commits_exempted = 0;
   int heads_forgiven = 0;
+  int loads_merged = 0;
+  int loads_left_by_abandon = 0;
+  int loads_left_by_sof = 0;
   int erase_pct = 10;
   int force_lock_flag = -1;
+  int force_loads = -1;
   bit expect_accept_known = 1'b0;
   bit expect_accept_flag = 1'b0;
 
@@ -174,6 +178,8 @@ module tb;
   longint m_done_cycle = 0;
   int m_tail_id = -1;
   bit m_lock_carry = 1'b0;
+  bit m_iq_load_carry = 1'b0;
+  bit m_skew_load_carry = 1'b0;
 
   // xin-side and lane state
   int x_id = -1;
@@ -216,6 +222,14 @@ module tb;
         m_fill = 1'b0;
         m_next_buf = m_fill_buf;
         sf_abandoned++;
+
+        // load requests of an abandoned superframe go on to the next accepted one
+        if (recs[m_id].hdr.cfg.iq_load || recs[m_id].hdr.cfg.skew_load) begin
+          if (sof) loads_left_by_sof++;
+          else loads_left_by_abandon++;
+        end
+        m_iq_load_carry   = m_iq_load_carry || recs[m_id].hdr.cfg.iq_load;
+        m_skew_load_carry = m_skew_load_carry || recs[m_id].hdr.cfg.skew_load;
       end
       if (sof) begin
         bit changed;
@@ -242,6 +256,11 @@ module tb;
           if (m_lock_carry && !hdr.first_after_lock) flags_carried++;
           rec.hdr.first_after_lock = hdr.first_after_lock || m_lock_carry;
           m_lock_carry = 1'b0;
+          rec.hdr.cfg.iq_load = hdr.cfg.iq_load || m_iq_load_carry;
+          rec.hdr.cfg.skew_load = hdr.cfg.skew_load || m_skew_load_carry;
+          if (rec.hdr != hdr && rec.hdr.first_after_lock == hdr.first_after_lock) loads_merged++;
+          m_iq_load_carry   = 1'b0;
+          m_skew_load_carry = 1'b0;
           for (int pol = 0; pol < POLS; pol++) begin
             for (int lane = 0; lane < LANES; lane++) begin
               int unsigned segments;
@@ -263,6 +282,8 @@ module tb;
         end else begin
           sf_dropped++;
           if (hdr.first_after_lock) m_lock_carry = 1'b1;
+          m_iq_load_carry   = m_iq_load_carry || hdr.cfg.iq_load;
+          m_skew_load_carry = m_skew_load_carry || hdr.cfg.skew_load;
         end
       end
       if (m_fill && nat.valid) begin
@@ -511,6 +532,10 @@ module tb;
     per_sb = s / LANES;
     new_hdr = random_hdr(s_half, m, p_sel);
     if (force_lock_flag >= 0) new_hdr.first_after_lock = force_lock_flag[0];
+    if (force_loads >= 0) begin
+      new_hdr.cfg.iq_load   = force_loads[0];
+      new_hdr.cfg.skew_load = force_loads[1];
+    end
     for (int unsigned b = 0; b < s; b++) begin
       nat_t beat;
       while (b != 0 && $urandom_range(
@@ -560,6 +585,7 @@ module tb;
 
   initial begin
     int drops_before;
+    int merged_before;
     nat = '0;
     hdr = '0;
     abandon = 1'b0;
@@ -636,6 +662,22 @@ module tb;
         idle(2, 0);
         send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
         send_sf(1'b1, 6'd32, PSEL_32, 0, 5, -1, 1'b0, 1'b0);
+
+        // a load abandoned by the next sof beat, which is accepted once and dropped once
+        merged_before = loads_merged;
+        force_loads   = 1;
+        send_sf(1'b0, 6'd32, PSEL_64, 0, 5, 50, 1'b0, 1'b0);
+        force_loads = 0;
+        send_sf(1'b0, 6'd32, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
+        force_loads = 2;
+        send_sf(1'b0, 6'd32, PSEL_64, 0, 5, 50, 1'b0, 1'b0);
+        force_loads = 0;
+        send_sf(1'b0, 6'd40, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd40, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
+        send_sf(1'b0, 6'd40, PSEL_64, 0, 5, -1, 1'b0, 1'b0);
+        if (loads_merged != merged_before + 2)
+          fail("an abandoned load must reach exactly one later superframe");
+        force_loads = -1;
       end
       6: begin
         // dropped first superframes after a lock, then missed heads on clean lanes
@@ -692,10 +734,14 @@ module tb;
     if (mode == 6 && heads_forgiven == 0) fail("no missed head on a confirmed lane");
     if (mode == 6 && commits_exempted != 2) fail("a late first superframe after a lock must skip the commit rows twice");
     if (tail_misses == 0 || (mode != 2 && tail_misses == sf_out)) fail("tail status never or always a miss");
+    if ((mode == 3 || mode == 5) && loads_merged == 0) fail("no load request carried past a drop");
+    if ((mode == 4 || mode == 5) && (loads_left_by_abandon == 0 || loads_left_by_sof == 0))
+      fail("no load request left by both kinds of abandon");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven",
-        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses, beats_checked,
-        flags_carried, commits_exempted, heads_forgiven);
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d by a sof",
+        mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses,
+        beats_checked, flags_carried, commits_exempted, heads_forgiven, loads_merged,
+        loads_left_by_abandon, loads_left_by_sof);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
