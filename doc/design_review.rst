@@ -522,9 +522,9 @@ A load request of COMMIT travelled only with the first superframe that started a
      - A halving commit with LOAD_C and C1 drops two superframes. A second commit without a load, which changes C to C2, is applied before the request reaches the lanes, so C2 is loaded and C1 never is. The table of meeting requests named only a later commit with a load.
      - low
      - The interface names the case in its table of meeting requests and tells software to keep C and the taps unchanged until C_READ or TAP_READ shows the load. Carrying the values was rejected because it costs a copy of C and of the tap bank.
-     - ``dv/unit/xpose_pair`` (a carried request merged into a header with other C and taps). No top-level case makes two commits.
+     - ``top_modes8`` cases ``carry_commit_dropped`` and ``carry_commit_accepted`` (the second commit applied at the start of the second dropped superframe and of the first accepted one, C_READ and TAP_READ against the values of the second commit), ``dv/unit/xpose_pair`` (a carried request merged into a header with other C and taps). C1 is not watched during the stream, because the watch reads cannot run beside register writes.
    * - LC2
      - A superframe that holds a request is abandoned by a new sof beat without ``foe_xin_abandon``. The text named only ``foe_xin_abandon`` as setting the flag.
      - low
      - The Tag section names both kinds of abandon, and a dropped sof beat in the abandon cycle leaves the flag set.
-     - ``dv/unit/xpose_pair`` cases ``abandon`` and ``random`` (requests carried past both kinds of abandon)
+     - ``dv/unit/xpose_pair`` case ``abandon`` (a request abandoned by a new sof beat is taken by that superframe, and once more by the next one when that superframe is dropped for a new M) and case ``random`` (requests carried past both kinds of abandon)
