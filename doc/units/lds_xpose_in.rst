@@ -236,4 +236,4 @@ Formal proof
 
 Every symbol can be the tracked one and every output slot has exactly one source position, so every symbol emerges exactly once, in order, at a fixed latency. The checkers above are part of the same proof.
 
-The proof is a bounded model check from reset in two tasks. Task ``control`` runs 48 cycles with all symbol data zero, which covers the schedule, the accept rules, the ownership checks and the positions. Task ``data`` runs 38 cycles with each symbol component drawn from -1 and 0, which is enough to tell the tracked symbol from every other and covers the output of the first superframe of S = 8 or of four back-to-back superframes of S = 4. Registers without reset and RAM words start at zero in the proof, and the checker shows that no RAM word is read before it is written. Full-width data, turns, side table erasures and cuts are covered by the transposer pair testbench, and the test ``xpose_props`` runs the proof's harness and its assertions in simulation with full-width random data for 200,000 cycles per case.
+The proof is a bounded model check from reset in two tasks. Task ``control`` runs 48 cycles with all symbol data zero, which covers the schedule, the accept rules, the ownership checks and the positions. Task ``data`` runs 38 cycles with each symbol component drawn from -1 and 0, which is enough to tell the tracked symbol from every other and covers the output of the first superframe of S = 8 or of four back-to-back superframes of S = 4. Registers without reset and RAM words start at zero in the proof, and the checker shows that no RAM word is read before it is written. Every header field other than S, M and P is zero in the proof, so the carried ``first_after_lock`` and load flags are not part of it. These, full-width data, turns, side table erasures and cuts are covered by the transposer pair testbench, and the test ``xpose_props`` runs the proof's harness and its assertions in simulation with full-width random data for 200,000 cycles per case.
