@@ -517,7 +517,7 @@ A load request of COMMIT travelled only with the first superframe that started a
      - LANES = 8, locked at S = 256. One commit doubles S and sets LOAD_C (or LOAD_SKEW) with the freeze bits. The first superframe that carries the request is dropped, the next one carries the active bank without it, and C_READ keeps the C adapted before the commit.
      - medium
      - The load requests are carried to the next superframe that lds_xpose_in accepts, past drops and abandons, and merged with its own requests.
-     - ``top_modes8`` cases ``s_load_c``, ``s_load_skew``, ``m_load_both`` and ``s_halve_load`` (C_READ and TAP_READ against the loaded values and every LLR against the model), ``dv/unit/xpose_pair`` (random load bits on every header, drops and abandons)
+     - ``top_modes8`` cases ``s_load_c``, ``s_load_skew``, ``m_load_both``, ``s_halve_load`` and ``load_abandon`` (C_READ and TAP_READ against the loaded values and every LLR against the model), ``dv/unit/xpose_pair`` (random load bits on every header, drops and abandons)
    * - LC1
      - A halving commit with LOAD_C and C1 drops two superframes. A second commit without a load, which changes C to C2, is applied before the request reaches the lanes, so C2 is loaded and C1 never is. The table of meeting requests named only a later commit with a load.
      - low

@@ -52,7 +52,7 @@ Features
      - ``xpose_pair/drop_first``, ``test_bitacc_lanes.py``
      - ``-``
    * - Load requests moved past a dropped or abandoned superframe, with the C and taps of the superframe that takes them
-     - ``xpose_pair`` (``commit``, ``abandon``, ``random``), ``test_bitacc_lanes.py``, ``top_modes8`` (``s_load_c``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``)
+     - ``xpose_pair`` (``commit``, ``abandon``, ``random``), ``test_bitacc_lanes.py``, ``top_modes8`` (``s_load_c``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``, ``carry_commit_dropped``, ``carry_commit_accepted``, ``load_abandon``)
      - ``-``
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``

@@ -41,6 +41,7 @@ CASES = [
     "s_halve_load",
     "carry_commit_dropped",
     "carry_commit_accepted",
+    "load_abandon",
     "skew_freeze",
     "skew_load",
     "llr_scale",
