@@ -251,3 +251,21 @@ def test_directed_recovery_at_128_lanes(name):
     report = directed.recovery_report(name, 128)
     assert report["superframes"] >= 2 and report["wrong"] == []
     assert report["data_after"] is not None and report["data_after"] < report["limit"]
+
+
+def test_load_requests_of_two_commits_are_combined():
+    rng = np.random.default_rng(9)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = clean_stream(cfg, LANES, S, offset, 4, rng)
+    records = fsync.run(beats, cfg, LANES, 512)
+    locked = next(record["u"] for record in records if record["state"] == fsync.LOCK)
+    first_sof = next(record["u"] for record in records if record["sof"])
+    assert locked + 2 < first_sof
+
+    # both applied while unlocked, and one applied unlocked with the other pending at the first start
+    for later in (2, locked + 1):
+        commits = [(1, cfg.copy(iq_load=1)), (later, cfg.copy(skew_load=1))]
+        records = fsync.run(beats, cfg, LANES, 512, commits)
+        loads = [(record["cfg"].iq_load, record["cfg"].skew_load) for record in records if record["sof"]]
+        assert loads[0] == (1, 1) and set(loads[1:]) == {(0, 0)}
