@@ -81,11 +81,11 @@ At the start of block n, that is with its first symbol on ``xin_pll_ctl``, C of 
    * - the superframe of block n has ``iq_freeze`` of P set
      - unchanged
    * - block n - 2 yielded a step
-     - every element ``c = sat(c + D, 16)``
+     - ``c = sat(c + D, 16)`` for c00 and c11, and for c01 and c10 unless c00 or c11 saturated in this update, in which case c01 and c10 are unchanged
    * - otherwise
      - unchanged
 
-The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
+The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap (the section on saturation below gives the reason for the held off-diagonal terms). After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
 
 Convergence range
 -----------------
@@ -140,10 +140,60 @@ C therefore reaches 2% of its target within 2^18 symbols per polarization for \|
 
 The table measures the range against the analytical target at 22 dB. The acceptance measure of the requirements is a different one, the distance from the floating-point model's converged C at the acceptance SNR. In the ``qam16_impaired`` case at 17.17 dB (eps_g = 0.05, phi_e = 5 degrees), the bit-accurate C is 0.36% (X) and 1.16% (Y) from the floating-point model's C after 12 superframes once 2^18 symbols per polarization have passed the lanes, while the identity is 6.5% away. The model test ``test_c_reaches_the_float_model_in_2_18_symbols`` asserts the 2% limit in this case.
 
+Saturation
+----------
+
+An input far below its level asks for a gain beyond the range of C. With the input at 0.2 of its level the lanes need a diagonal near 5, and c00 and c11 stay at 32767. The gain then still falls short by 60%, so the error of a sample is mostly 0.6 times its decision, and the off-diagonal step of a block follows the sum of a b over its 16 decisions rather than the imbalance. In QPSK that sum has a standard deviation of 4 per block, while the restoring force of the off-diagonal terms is scaled down with the input. At IQ MU 4, c01 and c10 then walk to a limit within a few superframes, C becomes rank one (all four elements at +/-2), and a quarter of the QPSK decisions in whole segments go wrong while the QPSK pilot checks still pass.
+
+c01 and c10 are therefore held in every update in which c00 or c11 saturates. While the diagonal is pinned the off-diagonal terms keep the value they had when it first reached its limit, and they adapt again as soon as a step moves both diagonal elements back into range. A c01 or c10 that saturates is clamped like any other element and holds nothing else. Holding the whole update instead keeps the diagonal a step below its limit (1.82 at IQ MU 4), which gives the same decisions at a lower gain.
+
+The table gives the segments with more than a quarter of their counted bits wrong and no erasure, summed over both polarizations and all output superframes, and the determinant of C of X at the end. The case is ``top_dir_level_qpsk`` (QPSK, S = 256, P = 64, imbalance 0.1 and 5 degrees on X, -0.08 and -3 degrees on Y, 12 superframes) with the input at 0.2 of its level. The figures come from ``python3 dv/model/low_level.py top_dir_level_qpsk --iq-mu <MU>``, which runs the bit-accurate model. The columns of the former rule, in which every element saturated on its own, were taken with the same probe before the change. Over the 24 superframes of ``top_dir_low_level_qpsk`` the former rule left 28, 14 and 70 such segments at IQ MU 4 and 15, 16 and 17 dB, and the present rule leaves none at IQ MU 4 or 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - IQ MU, SNR
+     - Former rule, wrong segments
+     - Former rule, det C of X
+     - Present rule, wrong segments
+     - Present rule, det C of X
+   * - 4, 15 dB
+     - 39
+     - 0.00
+     - 0
+     - 3.96
+   * - 4, 16 dB
+     - 0
+     - 4.00
+     - 0
+     - 3.98
+   * - 4, 17 dB
+     - 39
+     - 0.00
+     - 0
+     - 3.99
+   * - 8, 15 dB
+     - 0
+     - 4.00
+     - 0
+     - 4.00
+   * - 8, 16 dB
+     - 0
+     - 4.00
+     - 0
+     - 4.00
+   * - 8, 17 dB
+     - 0
+     - 4.00
+     - 0
+     - 4.00
+
+The block recovers as before when the level returns. In the ``top_modes8`` cases ``c_saturate`` and ``c_saturate_level`` (level restored in superframe 5) the bit-accurate model erases the same fraction of every output superframe under both rules, and its final C differs by at most 0.002 between them. The floating-point model applies the same limits and the same rule, so it no longer reaches the diagonal near 5 that an unbounded C takes at this level.
+
 Status
 ------
 
-``iq_mon_stat.c`` is the current C. ``update`` of P pulses in the cycle after a step is applied, and ``sat`` of P pulses with it when at least one element saturated. A load pulses neither.
+``iq_mon_stat.c`` is the current C. ``update`` of P pulses in the cycle after a step is applied, and ``sat`` of P pulses with it when at least one element saturated. Held off-diagonal terms therefore always come with a ``sat`` pulse. A load pulses neither.
 
 Timing
 ------

@@ -13,6 +13,8 @@ FOE_CLOSE_BEATS = 48
 SLOPE_LANES = 64
 FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 PASS_MARGIN = (0.0, 1.5, 4.0)
+C_LOW = -2.0
+C_HIGH = 32767 / 16384
 
 
 @dataclass
@@ -115,6 +117,17 @@ def foe_estimate(heads, pilots):
     return np.angle(np.sum(stripped[..., 1:] * np.conj(stripped[..., :-1])))
 
 
+def step_c(c, step):
+    """C of both polarizations after one step, within the range of the 16-bit elements with 14 fraction bits.
+    The off-diagonal elements of a polarization keep their value when one of its diagonal elements saturates."""
+    total = c + step
+    stepped = np.clip(total, C_LOW, C_HIGH)
+    clipped = (stepped[:, 0, 0] != total[:, 0, 0]) | (stepped[:, 1, 1] != total[:, 1, 1])
+    stepped[clipped, 0, 1] = c[clipped, 0, 1]
+    stepped[clipped, 1, 0] = c[clipped, 1, 0]
+    return stepped
+
+
 def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None, end=None):
     pols, lanes, s = r.shape
     m = config.m
@@ -133,7 +146,7 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None, end=Non
             iq["steps"].append(None)
             pending = iq["steps"].pop(0)
             if adapt and pending is not None:
-                iq["c"] = iq["c"] + pending
+                iq["c"] = step_c(iq["c"], pending)
                 iq["history"].append(iq["c"].copy())
         c = iq["c"]
         c_symbol[j] = c

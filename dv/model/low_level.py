@@ -110,6 +110,7 @@ def main(argv=None):
     parser.add_argument("--superframes", type=int)
     parser.add_argument("--m", type=int, default=32, help="BPS window of both models")
     parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--iq-mu", type=int, help="IQ MU of both models, the case's own when not given")
     args = parser.parse_args(argv)
 
     for snr in args.snr:
@@ -117,8 +118,11 @@ def main(argv=None):
         case.snr_db = snr
         if args.superframes is not None:
             case.superframes = args.superframes
+        if args.iq_mu is not None:
+            case.model["iq_mu"] = args.iq_mu
         received = scale_input(channel.run(case), args.level)
-        print(f"{case.name} at {snr} dB, input level {args.level}, {case.superframes} superframes, M {args.m}")
+        print(f"{case.name} at {snr} dB, input level {args.level}, {case.superframes} superframes, M {args.m}, "
+              f"IQ MU {regs.config_from_case(case, S_MAX).iq_mu}")
         for label, (rows, c) in (("bit-accurate", bit_accurate(case, received, args.m)),
                                  ("floating-point", floating_point(case, received, args.m))):
             total = sum(wrong for _, wrong, _ in rows)

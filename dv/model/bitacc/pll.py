@@ -1,7 +1,7 @@
 import numpy as np
 
 from .cordic import angle
-from .fixed import PHASE_MOD, PQ_W, lfsr_step, rnd, round_half_up, sat, sincos
+from .fixed import C_W, PHASE_MOD, PQ_W, lfsr_step, rnd, round_half_up, sat, sincos
 
 F_W = 26
 E_W = 18
@@ -57,6 +57,15 @@ def head_phase(head, sb_lfsr, phase, freq):
     return out
 
 
+def step_c(c, step):
+    """C after one step, c00, c01, c10, c11. c01 and c10 keep their value when c00 or c11 saturates."""
+    total = np.asarray(c, dtype=np.int64) + np.asarray(step, dtype=np.int64)
+    stepped = sat(total, C_W)
+    if stepped[0] != total[0] or stepped[3] != total[3]:
+        stepped[1:3] = c[1:3]
+    return stepped
+
+
 class Lanes:
     """The PLL lanes of both polarizations with the integrator seed and the IQ estimator."""
 
@@ -84,7 +93,7 @@ class Lanes:
             elif cfg.iq_freeze[pol]:
                 pass
             elif ready is not None and ready[pol] is not None:
-                self.c[pol] = sat(self.c[pol] + ready[pol], 16)
+                self.c[pol] = step_c(self.c[pol], ready[pol])
 
     def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None):
         """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; number: sof count since reset, the

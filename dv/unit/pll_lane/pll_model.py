@@ -140,11 +140,13 @@ class Estimator:
                 pass
             elif step is not None:
                 update = True
+                values = [self.c[pol][n] + step[n] for n in range(4)]
+                clipped = any(value != sat_scalar(value, 16) for value in values)
+                diagonal_clipped = values[0] != sat_scalar(values[0], 16) or values[3] != sat_scalar(values[3], 16)
                 for n in range(4):
-                    value = self.c[pol][n] + step[n]
-                    if value != sat_scalar(value, 16):
-                        clipped = True
-                    self.c[pol][n] = sat_scalar(value, 16)
+                    if n in (1, 2) and diagonal_clipped:
+                        continue
+                    self.c[pol][n] = sat_scalar(values[n], 16)
             flags.append((update, clipped))
         return flags
 
