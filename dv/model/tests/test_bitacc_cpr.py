@@ -6,7 +6,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import channel  # noqa: E402
+import directed  # noqa: E402
 import float_model  # noqa: E402
+import low_level  # noqa: E402
 from bitacc import fixed, foe, fsync, pll, regs, skew, top, xpose_in  # noqa: E402
 
 
@@ -256,3 +258,26 @@ def test_skew_converges_in_64qam_at_0_2t():
         errors.append(np.mean(np.any(fixed.slicer(out[0], 2) != truth[part], axis=-1)))
     assert errors[0] > 0.05 and np.mean(errors[-8:]) < 1.5e-3
     assert np.abs(model.acc[0] / 2**18 - float_model.skew_inverse(0.2)).max() < 0.025
+
+
+def test_off_diagonal_held_while_a_diagonal_term_saturates():
+    cases = [
+        ([32760, 1000, 1000, 16384], [20, 50, 50, 10], [32767, 1000, 1000, 16394]),
+        ([16384, -200, -200, -32760], [5, 40, 40, -20], [16389, -200, -200, -32768]),
+        ([32767, 500, 500, 32767], [-5, 30, 30, -5], [32762, 530, 530, 32762]),
+        ([16384, 32760, 32760, 16384], [1, 20, 20, 1], [16385, 32767, 32767, 16385]),
+        ([16384, 0, 0, 16384], [100, -30, -30, 90], [16484, -30, -30, 16474]),
+    ]
+    for c, step, expected in cases:
+        assert pll.step_c(np.array(c), np.array(step)).tolist() == expected
+
+
+def test_low_level_qpsk_keeps_c_full_rank():
+    # at 0.2 of the level the diagonal stays at its limit, and at IQ MU 4 a free off-diagonal walked to +/-2
+    case, _ = directed.load("top_dir_level_qpsk", 8)
+    case.model["iq_mu"] = 4
+    received = low_level.scale_input(channel.run(case), 0.2)
+    rows, c = low_level.bit_accurate(case, received, 32)
+    assert sum(wrong for _, wrong, _ in rows) == 0
+    assert np.all(c[:, [0, 1], [0, 1]] > 1.99)
+    assert np.all(np.linalg.det(c) > 3.5)

@@ -96,3 +96,11 @@ def test_slip_one_symbol_before_pilot():
     assert np.all(turns[:, :2] == 0) and np.all(turns[:, 2:] == 1)
     wrong = np.any(result.bits != received.bits, axis=2) & result.data
     assert np.array_equal(np.flatnonzero(wrong[0, 4096:]), [step_at - 4096])
+
+
+def test_c_step_is_bounded_and_holds_the_off_diagonal():
+    c = np.array([[[1.9, 0.1], [0.1, 1.0]], [[1.0, 0.2], [0.2, 1.0]]])
+    step = np.array([[[0.5, 0.05], [0.05, 0.01]], [[0.01, 0.05], [0.05, -0.02]]])
+    stepped = float_model.step_c(c, step)
+    assert np.allclose(stepped[0], [[32767 / 16384, 0.1], [0.1, 1.01]])
+    assert np.allclose(stepped[1], [[1.01, 0.25], [0.25, 0.98]])
