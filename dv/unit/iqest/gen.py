@@ -12,10 +12,12 @@ LANES = 8
 CHECK_BLOCK = 128
 
 
-def run(outdir, fmt, seed, w, plan, snr_db=20.0, gain=1.0, target=None, min_sat=0):
+def run(outdir, fmt, seed, w, plan, snr_db=20.0, gain=1.0, target=None, min_sat=0, min_held=0):
     channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db, w=w, gain=gain)
     scenario = pll_stim.Scenario(LANES)
     for number, changes in enumerate(plan):
+        changes = dict(changes)
+        channel.gain = changes.pop("gain", channel.gain)
         cfg = pll_stim.default_cfg(fmt)
         cfg.update(changes)
         data, heads, foe_delta = channel.superframe(512, 64)
@@ -25,6 +27,7 @@ def run(outdir, fmt, seed, w, plan, snr_db=20.0, gain=1.0, target=None, min_sat=
         scenario.extra["target"] = [list((matrix * (1 << 14)).flatten()) for matrix in target]
         scenario.extra["check_block"] = CHECK_BLOCK
     scenario.extra["min_sat"] = min_sat
+    scenario.extra["min_held"] = min_held
     scenario.write(outdir)
 
 
@@ -37,11 +40,12 @@ def main():
     run(out / "converge", 1, 3, w, [{}] * 5, target=target)
 
     # one rail at 0.43 of its level asks for an element of 2.3, beyond the range of C,
-    # and the load starts C close enough for the slicer to work
+    # and the load starts C close enough for the slicer to work. The off-diagonal terms
+    # stay held while a diagonal term saturates and adapt again once the level returns.
     w = [pll_stim.imbalance(0.3, 0), pll_stim.imbalance(-0.3, 8)]
     start = [(0x7800, 0, 0, 0x4f00), (0x4f00, 0, 0, 0x7800)]
-    run(out / "saturate", 1, 5, w, [{"load": 1, "iq_c": start}, {}, {}, {}], snr_db=26.0,
-        gain=0.62, min_sat=8)
+    run(out / "saturate", 1, 5, w, [{"load": 1, "iq_c": start}, {}, {}, {}, {"gain": 1.0}, {}, {}],
+        snr_db=26.0, gain=0.62, min_sat=8, min_held=64)
 
     # freeze of X alone, a load, then C frozen at identity
     w = [pll_stim.imbalance(0.1, 10), pll_stim.imbalance(-0.08, -6)]

@@ -132,6 +132,7 @@ class Estimator:
             self.step[pol][slot] = None
             update = False
             clipped = False
+            held = False
             if cfg["load"] and j == 0:
                 self.c[pol] = list(cfg["iq_c"][pol])
             elif cfg["load"] and j == BLOCK:
@@ -143,11 +144,12 @@ class Estimator:
                 values = [self.c[pol][n] + step[n] for n in range(4)]
                 clipped = any(value != sat_scalar(value, 16) for value in values)
                 diagonal_clipped = values[0] != sat_scalar(values[0], 16) or values[3] != sat_scalar(values[3], 16)
+                held = diagonal_clipped and step[1] != 0
                 for n in range(4):
                     if n in (1, 2) and diagonal_clipped:
                         continue
                     self.c[pol][n] = sat_scalar(values[n], 16)
-            flags.append((update, clipped))
+            flags.append((update, clipped, held))
         return flags
 
     def sample(self, pol, j, z, cfg):

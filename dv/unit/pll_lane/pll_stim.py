@@ -277,6 +277,7 @@ class Scenario:
                             word |= (matrix[pol][n] & 0xFFFF) << (16 * (4 * pol + n))
                         word |= int(flags[pol][0]) << (128 + pol)
                         word |= int(flags[pol][1]) << (130 + pol)
+                        word |= int(flags[pol][2]) << (132 + pol)
                 block_lines.append(hexline(word, 136))
             err_sq, count = stats
             stat_lines.append(hexline(err_sq[0] | err_sq[1] << 48 | count << 96, 112))
@@ -314,5 +315,6 @@ class Scenario:
                 meta.append(int(round(target[pol][n])) & 0xFFFF)
         meta.append(self.extra.get("min_sat", 0))
         meta.append(resets)
+        meta.append(self.extra.get("min_held", 0))
         (out / "meta.hex").write_text("\n".join(hexline(v, 32) for v in meta) + "\n")
         return self.model

@@ -5,7 +5,7 @@ module tb;
   localparam int unsigned MAX_FRAMES = 80;
   localparam int unsigned MAX_HEADS = MAX_FRAMES * LANES * 2;
   localparam int unsigned BLOCKS = S_MAX / 16;
-  localparam int unsigned META = 14;
+  localparam int unsigned META = 15;
   localparam int unsigned LOOP_DELAY = 5;
 
   logic                       clk;
@@ -51,6 +51,7 @@ module tb;
   int                         block_pending;
   int unsigned                block_count;
   int unsigned                sat_count;
+  int unsigned                held_count;
   int                         delay_found;
   logic                       delay_armed;
   int                         sof_queue         [                $];
@@ -174,6 +175,7 @@ module tb;
     block_pending = -1;
     block_count = 0;
     sat_count = 0;
+    held_count = 0;
     delay_found = -1;
     delay_armed = 1'b0;
     sof_delay = -1;
@@ -283,12 +285,18 @@ module tb;
       $display("FAIL convergence point not reached");
       errors++;
     end
+    if (held_count < meta_mem[14]) begin
+      $display("FAIL %0d updates with held off-diagonal terms, at least %0d expected", held_count,
+               meta_mem[14]);
+      errors++;
+    end
     if (sat_count < meta_mem[12]) begin
       $display("FAIL %0d saturated C updates, at least %0d expected", sat_count, meta_mem[12]);
       errors++;
     end
-    $display("checked %0d lane clocks, %0d block starts, %0d statistics, %0d saturated C updates",
-             symbols_checked, blocks_checked, stats_checked, sat_count);
+    $display(
+        "checked %0d lane clocks, %0d block starts, %0d statistics, %0d saturated C updates, %0d held",
+        symbols_checked, blocks_checked, stats_checked, sat_count, held_count);
     if (errors == 0 && symbols_checked > 0 && blocks_checked > 0) begin
       $display("TEST PASSED");
     end else begin
@@ -381,6 +389,7 @@ module tb;
       blocks_checked++;
       block_count++;
       sat_count += $countones(iq_mon_stat.sat);
+      held_count += $countones(line[133:132]);
       if (meta_mem[3] != 0 && block_count == meta_mem[3]) begin
         real error_x;
         real error_y;
