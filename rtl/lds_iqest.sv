@@ -178,6 +178,13 @@ module lds_iqest
           c_stepped[n] = c_sum[n][C_W-1:0];
         end
       end
+
+      // hold c01 and c10 when c00 or c11 saturates, since they otherwise walk to rank one
+      // while the gain falls short
+      if (c_clip[0] || c_clip[3]) begin
+        c_stepped[1] = c_q[pol][1];
+        c_stepped[2] = c_q[pol][2];
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -32,6 +32,15 @@ module lds_pll_chk
 
   localparam int unsigned LATENCY = 5;
 
+  function automatic logic signed [C_W:0] c_plus_step(input logic signed [C_W-1:0] c,
+                                                      input logic signed [STEP_W-1:0] step);
+    return (C_W + 1)'(c) + (C_W + 1)'(step);
+  endfunction
+
+  function automatic logic c_out_of_range(input logic signed [C_W:0] sum);
+    return sum > (C_W + 1)'((1 << (C_W - 1)) - 1) || sum < -(C_W + 1)'(1 << (C_W - 1));
+  endfunction
+
   // input history for the latency check
   lane_ctl_t [LATENCY:1] history_q;
   logic [LATENCY:1] filled_q;
@@ -149,6 +158,30 @@ module lds_pll_chk
   assert property (@(posedge clk) disable iff (!rst_n) xin_pll_accept |-> !accepted_q || head_sof);
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+    // C and step of the previous cycle, which an update pulse refers to
+    cmat_t c_last_q;
+    logic signed [2:0][STEP_W-1:0] step_last_q;
+    logic signed [3:0][C_W:0] sum;
+    logic [3:0] clip;
+
+    always_ff @(posedge clk) begin
+      c_last_q <= iq_c[pol];
+      step_last_q <= iq_step[pol];
+    end
+
+    for (genvar n = 0; n < 4; n++) begin : g_sum
+      assign sum[n]  = c_plus_step(c_last_q[n], step_last_q[(n+1)/2]);
+      assign clip[n] = c_out_of_range(sum[n]);
+    end
+
+    off_diagonal_held_on_diagonal_clip :
+    assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] && (clip[0] || clip[3]) |->
+        iq_c[pol][1] == c_last_q[1] && iq_c[pol][2] == c_last_q[2]);
+
+    off_diagonal_stepped_otherwise :
+    assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] && !clip[0] && !clip[3] |->
+        (clip[1] || iq_c[pol][1] == sum[1][C_W-1:0]) && (clip[2] || iq_c[pol][2] == sum[2][C_W-1:0]));
+
     for (genvar n = 0; n < 4; n++) begin : g_element
       c_never_wraps :
       assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] |-> ($signed(

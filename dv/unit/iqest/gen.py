@@ -10,6 +10,7 @@ import pll_stim  # noqa: E402
 
 LANES = 8
 CHECK_BLOCK = 128
+C_MAX = 32767
 
 
 def run(outdir, fmt, seed, w, plan, snr_db=20.0, gain=1.0, target=None, min_sat=0, min_held=0):
@@ -31,6 +32,35 @@ def run(outdir, fmt, seed, w, plan, snr_db=20.0, gain=1.0, target=None, min_sat=
     scenario.write(outdir)
 
 
+def limit_events(outdir, elements):
+    """Updates of the given (polarization, diagonal element) pairs at or onto the limit 32767."""
+    events = {"zero_step_at_limit": 0, "held_at_limit": 0, "left_limit": 0, "reached_without_clip": 0}
+    last = None
+    for line in (Path(outdir) / "block.hex").read_text().split():
+        word = int(line, 16)
+        c = [[(word >> (16 * (4 * pol + n))) & 0xFFFF for n in range(4)] for pol in range(2)]
+        c = [[value - 0x10000 if value & 0x8000 else value for value in row] for row in c]
+        for pol, n in elements:
+            update = (word >> (128 + pol)) & 1
+            clipped = (word >> (130 + pol)) & 1
+            if last is None or not update:
+                continue
+            before, after = last[pol][n], c[pol][n]
+            if before == C_MAX and after == C_MAX and not clipped and c[pol][1] != last[pol][1]:
+                events["zero_step_at_limit"] += 1
+            if before == C_MAX and clipped and c[pol][1] == last[pol][1]:
+                events["held_at_limit"] += 1
+            if before == C_MAX and after < C_MAX:
+                events["left_limit"] += 1
+            if before < C_MAX and after == C_MAX and not clipped:
+                events["reached_without_clip"] += 1
+        last = c
+    missing = [name for name, count in events.items() if count == 0]
+    if missing:
+        raise SystemExit(f"{outdir}: no update of the kinds {missing}")
+    return events
+
+
 def main():
     out = Path(sys.argv[1])
 
@@ -46,6 +76,14 @@ def main():
     start = [(0x7800, 0, 0, 0x4f00), (0x4f00, 0, 0, 0x7800)]
     run(out / "saturate", 1, 5, w, [{"load": 1, "iq_c": start}, {}, {}, {}, {"gain": 1.0}, {}, {}],
         snr_db=26.0, gain=0.62, min_sat=8, min_held=64)
+
+    # the rail of c00 of X and of c11 of Y asks for 2.02, just beyond the range, and the
+    # small steps of IQ MU 10 at the limit are positive, zero or negative
+    w = [pll_stim.imbalance(0.33, 6), pll_stim.imbalance(-0.33, -6)]
+    start = [(32760, 0, 0, 16384), (16384, 0, 0, 32760)]
+    run(out / "saturate_edge", 1, 7, w, [{"load": 1, "iq_c": start, "mu": 10}] + [{"mu": 10}] * 5,
+        snr_db=26.0, gain=0.74, min_sat=8, min_held=8)
+    print(limit_events(out / "saturate_edge", [(0, 0), (1, 3)]))
 
     # freeze of X alone, a load, then C frozen at identity
     w = [pll_stim.imbalance(0.1, 10), pll_stim.imbalance(-0.08, -6)]
