@@ -553,3 +553,33 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
      - low
      - The bound is given once in the slip chapter, ph() and D once in the lds_pll chapter with brackets, the hold time once, and the pulse comes with every write.
      - ``test_end_check_examples`` (e = 447, 448)
+
+C saturation review
+-------------------
+
+An input far below its level drove the diagonal of C to its limit and let the off-diagonal terms walk until C was rank one, and the update rule of lds_iqest was changed (the lds_iqest chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who checked the rule with a model of the update written from the chapter. The first row is the fault that led to the change, and the rows IQ1 and IQ2 are the review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IS1
+     - QPSK at 17 dB with the input at 0.2 of its level, IQ MU 4 and 10% imbalance. c00 and c11 stay at 32767, c01 and c10 of X walk to 32767 as well, and C ends rank one. 39 segments leave with more than a quarter of their bits wrong and no erasure, because the QPSK pilot checks still pass.
+     - high
+     - c01 and c10 are held in every update in which c00 or c11 saturates. The bit-accurate model now leaves no such segment at 15, 16 and 17 dB with IQ MU 4 or 8, with det C between 3.96 and 4.00.
+     - ``top_directed8/level_qpsk``, ``test_low_level_qpsk_keeps_c_full_rank``, ``test_off_diagonal_held_while_a_diagonal_term_saturates``, ``dv/unit/iqest`` cases ``saturate`` and ``saturate_edge``, the checker properties ``off_diagonal_held_on_diagonal_clip`` and ``off_diagonal_stepped_otherwise``
+   * - IQ1
+     - The chapter did not define when an element saturates, and its prose described a held state that lasts while the diagonal is pinned. With c00 at 32767 and a step of 0, or with c00 at 32760 and a step of +7, the two readings give different off-diagonal terms.
+     - low
+     - An element saturates when c + D lies outside the range before the clip. A step of 0 at a limit, or one that lands exactly on it, is not a saturation, and the prose now describes the same per-update rule.
+     - ``dv/unit/iqest`` case ``saturate_edge``, whose generator requires at least one step of 0 at the limit, one held step, one step back into range and one step landing exactly on the limit, with every C compared with the model
+   * - IQ2
+     - The reason given against holding the whole update (the same decisions at a lower gain) holds only for QPSK.
+     - low
+     - The chapter says that the lower gain also moves the inner thresholds of 16-QAM and 64-QAM.
+     - none needed

@@ -81,11 +81,11 @@ At the start of block n, that is with its first symbol on ``xin_pll_ctl``, C of 
    * - the superframe of block n has ``iq_freeze`` of P set
      - unchanged
    * - block n - 2 yielded a step
-     - ``c = sat(c + D, 16)`` for c00 and c11, and for c01 and c10 unless c00 or c11 saturated in this update, in which case c01 and c10 are unchanged
+     - ``c = sat(c + D, 16)`` for c00 and c11. The same for c01 and c10, unless c00 or c11 saturates in this update, in which case c01 and c10 are unchanged.
    * - otherwise
      - unchanged
 
-The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. The elements saturate at -32768 and 32767 and never wrap (the section on saturation below gives the reason for the held off-diagonal terms). After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
+The step of block n - 2 is therefore applied two blocks later, whether or not the lanes paused in between, and a step is never applied across a load. An element saturates in an update when c + D lies outside -32768 to 32767 before the clip. It is then clipped to the nearer limit and never wraps. A step of 0 at a limit, or a step that lands exactly on a limit, is not a saturation. The section on saturation below gives the reason for the held off-diagonal terms. After reset C is the identity (0x4000, 0, 0, 0x4000) for both polarizations, and the first two blocks change nothing. C persists across superframes, loss of lock and mode changes.
 
 Convergence range
 -----------------
@@ -145,7 +145,7 @@ Saturation
 
 An input far below its level asks for a gain beyond the range of C. With the input at 0.2 of its level the lanes need a diagonal near 5, and c00 and c11 stay at 32767. The gain then still falls short by 60%, so the error of a sample is mostly 0.6 times its decision, and the off-diagonal step of a block follows the sum of a b over its 16 decisions rather than the imbalance. In QPSK that sum has a standard deviation of 4 per block, while the restoring force of the off-diagonal terms is scaled down with the input. At IQ MU 4, c01 and c10 then walk to a limit within a few superframes, C becomes rank one (all four elements at +/-2), and a quarter of the QPSK decisions in whole segments go wrong while the QPSK pilot checks still pass.
 
-c01 and c10 are therefore held in every update in which c00 or c11 saturates. While the diagonal is pinned the off-diagonal terms keep the value they had when it first reached its limit, and they adapt again as soon as a step moves both diagonal elements back into range. A c01 or c10 that saturates is clamped like any other element and holds nothing else. Holding the whole update instead keeps the diagonal a step below its limit (1.82 at IQ MU 4), which gives the same decisions at a lower gain.
+c01 and c10 are therefore held in every update in which c00 or c11 saturates. As long as each step pushes a diagonal element past its limit, the off-diagonal terms keep their value. A step that leaves both diagonal elements inside the range, including a step of 0 at the limit, updates them again, so nothing is latched and the rule needs no state of its own. A c01 or c10 that saturates is clipped like any other element and holds nothing else. Holding the whole update instead keeps the diagonal a step below its limit (1.82 at IQ MU 4). That gives the same QPSK decisions at a lower gain, and worse 16-QAM and 64-QAM decisions, because their inner thresholds move with the gain.
 
 The table gives the segments with more than a quarter of their counted bits wrong and no erasure, summed over both polarizations and all output superframes, and the determinant of C of X at the end. The case is ``top_dir_level_qpsk`` (QPSK, S = 256, P = 64, imbalance 0.1 and 5 degrees on X, -0.08 and -3 degrees on Y, 12 superframes) with the input at 0.2 of its level. The figures come from ``python3 dv/model/low_level.py top_dir_level_qpsk --iq-mu <MU>``, which runs the bit-accurate model. The columns of the former rule, in which every element saturated on its own, were taken with the same probe before the change. Over the 24 superframes of ``top_dir_low_level_qpsk`` the former rule left 28, 14 and 70 such segments at IQ MU 4 and 15, 16 and 17 dB, and the present rule leaves none at IQ MU 4 or 8.
 
@@ -188,7 +188,7 @@ The table gives the segments with more than a quarter of their counted bits wron
      - 0
      - 4.00
 
-The block recovers as before when the level returns. In the ``top_modes8`` cases ``c_saturate`` and ``c_saturate_level`` (level restored in superframe 5) the bit-accurate model erases the same fraction of every output superframe under both rules, and its final C differs by at most 0.002 between them. The floating-point model applies the same limits and the same rule, so it no longer reaches the diagonal near 5 that an unbounded C takes at this level.
+The block recovers as before when the level returns. In the ``top_modes8`` cases ``c_saturate`` and ``c_saturate_level`` (level restored in superframe 5) the bit-accurate model erases the same fraction of every output superframe under both rules, and its final C differs by at most 0.002 between them. The floating-point model applies the same limits and the same rule, so it no longer reaches the diagonal near 5 that an unbounded C takes at this level. No acceptance case comes near a limit (the largest point of the convergence-range table, 0.3 and 30 degrees, asks for a diagonal of 1.62), so the limits leave the reference BERs unchanged.
 
 Status
 ------

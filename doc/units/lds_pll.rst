@@ -358,8 +358,11 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
    * - iqest/saturate
-     - one rail at 0.43 of its level, which asks for an element of 2.3
-     - 210 saturated updates over both polarizations, C held at 32767 and never wrapped
+     - one rail at 0.43 of its level, which asks for an element of 2.3, for four superframes, then the full level for three
+     - bit-exact, 214 saturated updates over both polarizations, 212 of them with a nonzero off-diagonal step held, C never wrapped
+   * - iqest/saturate_edge
+     - the rail of c00 of X and of c11 of Y at a level that asks for 2.02, C loaded 7 below the limit, IQ MU 10
+     - bit-exact, 168 saturated updates, 164 held, and at the limit of those two elements 11 steps of 0, 124 held steps, 58 steps back into range and 14 steps that land exactly on the limit
    * - iqest/freeze_load
      - freeze of X, a load, freeze of Y, a load of the identity with both frozen
      - bit-exact
