@@ -188,7 +188,7 @@ The table gives the segments with more than a quarter of their counted bits wron
      - 0
      - 4.00
 
-The block recovers as before when the level returns. In the ``top_modes8`` cases ``c_saturate`` and ``c_saturate_level`` (level restored in superframe 5) the bit-accurate model erases the same fraction of every output superframe under both rules, and its final C differs by at most 0.002 between them. The floating-point model applies the same limits and the same rule, so it no longer reaches the diagonal near 5 that an unbounded C takes at this level. The acceptance cases ask for a C near the identity, and even the largest point of the convergence-range table (0.3 and 30 degrees) asks for a diagonal of only 1.62, so the limits are not expected to act in the reference runs. The BER runs of the floating-point model were not repeated with the limits.
+The block recovers as before when the level returns. In the ``top_modes8`` cases ``c_saturate`` and ``c_saturate_level`` (level restored in superframe 5) the bit-accurate model erases the same fraction of every output superframe under both rules, and its final C differs by at most 0.002 between them. The floating-point model applies the same limits and the same rule, so it no longer reaches the diagonal near 5 that an unbounded C takes at this level. The acceptance cases ask for a C near the identity, and even the largest point of the convergence-range table (0.3 and 30 degrees) asks for a diagonal of only 1.62, so the limits are not expected to act in the reference runs. The AWGN run of ``test_awgn_at_acceptance_settings`` gives the same BER with and without them, and the other BER runs of the floating-point model were not repeated.
 
 Status
 ------
