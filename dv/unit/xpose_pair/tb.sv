@@ -784,13 +784,13 @@ module tb;
         logic [5:0] m;
         s_half = 1'b0;
         m = 6'd32;
-        for (int count = 0; count < 40; count++) begin
+        for (int count = 0; count < 64; count++) begin
           int stop_at;
           if ($urandom_range(99) < 15) s_half = !s_half;
           if ($urandom_range(99) < 10) m = 6'(16 + 2 * $urandom_range(16));
-          stop_at = ($urandom_range(99) < 12) ? $urandom_range(s_len(s_half) - 1) : -1;
+          stop_at = ($urandom_range(99) < 20) ? $urandom_range(s_len(s_half) - 1) : -1;
           send_sf(s_half, m, p_sel_e'($urandom_range(2)), $urandom_range(3) == 0 ? 20 : 0, 10,
-                  stop_at, $urandom_range(1), $urandom_range(7) == 0);
+                  stop_at, $urandom_range(1), $urandom_range(3) == 0);
           if ($urandom_range(3) == 0) idle($urandom_range(30), 30);
         end
       end
