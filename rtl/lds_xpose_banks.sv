@@ -19,25 +19,30 @@ module lds_xpose_banks
     output logic [ BUFS-1:0]                        port_re
 );
 
-  logic [BUFS-1:0] port_ce_q;
-  logic [BUFS-1:0] port_we_q;
+  logic [BUFS-1:0][LANES-1:0] port_ce_q;
+  logic [BUFS-1:0][LANES-1:0] port_we_q;
   logic [BUFS-1:0][LANES-1:0][ADDR_W-1:0] port_addr_q;
   logic [LANES-1:0][WIDTH-1:0] port_wdata_q;
 
-  // ports straight from flops, writes ahead of reads
+  // Every bank keeps its own enable and address flops, marked keep so that synthesis does
+  // not merge the identical copies. Merged, one flop drives the macro pins of every bank
+  // without a buffer and misses the macro setup at LANES = 128.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_ce_q <= '0;
       port_we_q <= '0;
     end else begin
       for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-        port_we_q[buf_index] <= write_valid && (write_buf == 1'(buf_index));
-        port_ce_q[buf_index] <= (write_valid && (write_buf == 1'(buf_index))) ||
-            (read_valid && (read_buf == 1'(buf_index)));
+        port_we_q[buf_index] <= {LANES{write_valid && (write_buf == 1'(buf_index))}};
+        port_ce_q[buf_index] <= {LANES{(write_valid && (write_buf == 1'(buf_index))) ||
+            (read_valid && (read_buf == 1'(buf_index)))}};
       end
     end
   end
 
+  // writes ahead of reads
+  (* keep *)
   always_ff @(posedge clk) begin
     for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
       if (write_valid && (write_buf == 1'(buf_index))) begin
@@ -46,6 +51,9 @@ module lds_xpose_banks
         port_addr_q[buf_index] <= read_addr;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (write_valid) begin
       port_wdata_q <= write_data;
     end
@@ -58,8 +66,8 @@ module lds_xpose_banks
           .WIDTH(WIDTH)
       ) u_ram (
           .clk  (clk),
-          .ce   (port_ce_q[buf_index]),
-          .we   (port_we_q[buf_index]),
+          .ce   (port_ce_q[buf_index][bank]),
+          .we   (port_we_q[buf_index][bank]),
           .addr (port_addr_q[buf_index][bank]),
           .wdata(port_wdata_q[bank]),
           .rdata(read_data[buf_index][bank])
@@ -67,7 +75,10 @@ module lds_xpose_banks
     end
   end
 
-  assign port_we = port_we_q;
-  assign port_re = port_ce_q & ~port_we_q;
+  // bank 0 stands for every bank in the checker
+  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_port
+    assign port_we[buf_index] = port_we_q[buf_index][0];
+    assign port_re[buf_index] = port_ce_q[buf_index][0] && !port_we_q[buf_index][0];
+  end
 
 endmodule
