@@ -12,6 +12,8 @@ export TMPDIR=/tmp
 table="
 lane_pll      lds_pll_lane  rtl/lds_l8.f -
 lane_bps      lds_bps_lane  rtl/lds_l8.f -
+lane_foe      lds_foe_lane  rtl/lds_l8.f -
+lane_slip     lds_slip_lane rtl/lds_l8.f -
 regs          lds_regs      rtl/lds_l8.f -
 fsync         lds_fsync     rtl/lds_l8.f -
 foe           lds_foe       rtl/lds_l8.f -
@@ -28,11 +30,11 @@ top_l8        lds_top       rtl/lds_l8.f lds_pll_lane,lds_bps_lane
 top_l8_units  lds_top       rtl/lds_l8.f lds_regs,lds_mon,lds_fsync,lds_foe,lds_xpose_in,lds_pll,lds_bps,lds_slip,lds_xpose_out,lds_skew,lds_demap
 full_regs     lds_regs      rtl/lds.f    -
 full_fsync    lds_fsync     rtl/lds.f    -
-full_foe      lds_foe       rtl/lds.f    -
+full_foe      lds_foe       rtl/lds.f    lds_foe_lane
 full_xpose_in lds_xpose_in  rtl/lds.f    -
 full_pll      lds_pll       rtl/lds.f    lds_pll_lane
 full_bps      lds_bps       rtl/lds.f    lds_bps_lane
-full_slip     lds_slip      rtl/lds.f    -
+full_slip     lds_slip      rtl/lds.f    lds_slip_lane
 full_xpose_out lds_xpose_out rtl/lds.f   -
 full_skew     lds_skew      rtl/lds.f    -
 full_demap    lds_demap     rtl/lds.f    -
@@ -41,7 +43,7 @@ full          lds_top       rtl/lds.f    lds_regs,lds_mon,lds_fsync,lds_foe,lds_
 "
 
 l8_runs="lane_pll lane_bps regs fsync foe xpose_in pll iqest bps slip xpose_out skew demap mon top_l8"
-full_runs="lane_pll lane_bps full_regs full_fsync full_foe full_xpose_in full_pll full_bps full_slip
+full_runs="lane_pll lane_bps lane_foe lane_slip full_regs full_fsync full_foe full_xpose_in full_pll full_bps full_slip
   full_xpose_out full_skew full_demap full_mon full"
 
 case "${SYN_RUNS:-l8}" in
