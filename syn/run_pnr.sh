@@ -99,6 +99,22 @@ for run in $runs; do
   done
   check unrouted_nets zero
   check route_drc_violations zero
+
+  # routed netlist from unknown state through reset in icarus
+  gate_list=dv/gate/${module}_gate_tb.f
+  if [ -f "$gate_list" ]; then
+    cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" \
+      "$work/results/asap7/$run/base/6_final.v" "$cells_dir"/asap7sc7p5t_*_RVT_*.v \
+      "$cells_dir/empty.v" > "$work/gate.log" 2>&1 &&
+      vvp -n "$work/gate.vvp" >> "$work/gate.log" 2>&1 &&
+      grep -q "^PASS" "$work/gate.log" && ! grep -q "^FAIL" "$work/gate.log"; then
+      echo "gate_reset pass" >> "$summary"
+    else
+      echo "gate_reset fail" >> "$summary"
+      failures="$failures gate_reset (see $work/gate.log)"
+    fi
+  fi
   if [ -n "$failures" ]; then
     result=FAIL
     status=1
