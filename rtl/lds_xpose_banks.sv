@@ -19,39 +19,7 @@ module lds_xpose_banks
     output logic [ BUFS-1:0]                        port_re
 );
 
-  logic [BUFS-1:0][LANES-1:0] port_ce_q;
-  logic [BUFS-1:0][LANES-1:0] port_we_q;
-  logic [BUFS-1:0][LANES-1:0][ADDR_W-1:0] port_addr_q;
   logic [LANES-1:0][WIDTH-1:0] port_wdata_q;
-
-  // Every bank keeps its own enable and address flops, marked keep so that synthesis does
-  // not merge the identical copies. Merged, one flop drives the macro pins of every bank
-  // without a buffer and misses the macro setup at LANES = 128.
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_ce_q <= '0;
-      port_we_q <= '0;
-    end else begin
-      for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-        port_we_q[buf_index] <= {LANES{write_valid && (write_buf == 1'(buf_index))}};
-        port_ce_q[buf_index] <= {LANES{(write_valid && (write_buf == 1'(buf_index))) ||
-            (read_valid && (read_buf == 1'(buf_index)))}};
-      end
-    end
-  end
-
-  // writes ahead of reads
-  (* keep *)
-  always_ff @(posedge clk) begin
-    for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
-      if (write_valid && (write_buf == 1'(buf_index))) begin
-        port_addr_q[buf_index] <= write_addr;
-      end else if (read_valid && (read_buf == 1'(buf_index))) begin
-        port_addr_q[buf_index] <= read_addr;
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
@@ -60,25 +28,57 @@ module lds_xpose_banks
   end
 
   for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
+    logic write_here;
+    logic read_here;
+
+    assign write_here = write_valid && (write_buf == 1'(buf_index));
+    assign read_here  = read_valid && (read_buf == 1'(buf_index));
+
     for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+      logic port_ce_q;
+      logic port_we_q;
+      logic [ADDR_W-1:0] port_addr_q;
+
+      // Every bank has its own port flops, each in its own block marked keep, so that
+      // synthesis does not merge the identical copies. Merged, one flop drives the macro
+      // pins of every bank without a buffer and misses the macro setup at LANES = 128.
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          port_ce_q <= 1'b0;
+          port_we_q <= 1'b0;
+        end else begin
+          port_ce_q <= write_here || read_here;
+          port_we_q <= write_here;
+        end
+      end
+
+      // writes ahead of reads
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (write_here) begin
+          port_addr_q <= write_addr[bank];
+        end else if (read_here) begin
+          port_addr_q <= read_addr[bank];
+        end
+      end
+
       lds_ram_sp #(
           .DEPTH(S_MAX),
           .WIDTH(WIDTH)
       ) u_ram (
           .clk  (clk),
-          .ce   (port_ce_q[buf_index][bank]),
-          .we   (port_we_q[buf_index][bank]),
-          .addr (port_addr_q[buf_index][bank]),
+          .ce   (port_ce_q),
+          .we   (port_we_q),
+          .addr (port_addr_q),
           .wdata(port_wdata_q[bank]),
           .rdata(read_data[buf_index][bank])
       );
     end
-  end
 
-  // bank 0 stands for every bank in the checker
-  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_port
-    assign port_we[buf_index] = port_we_q[buf_index][0];
-    assign port_re[buf_index] = port_ce_q[buf_index][0] && !port_we_q[buf_index][0];
+    // bank 0 stands for every bank in the checker
+    assign port_we[buf_index] = g_bank[0].port_we_q;
+    assign port_re[buf_index] = g_bank[0].port_ce_q && !g_bank[0].port_we_q;
   end
 
 endmodule
