@@ -144,4 +144,4 @@ The impaired cases at the SNR where the floating-point model gives a BER of 1e-3
      - 1.063
      - 1.2
 
-The first output superframe of the bit-accurate model is the first superframe after lock, which starts every integrator from zero and, in 64-QAM, carries 12,214 of the 24,257 errors. The interface erases that superframe, which the demapper does not yet do. The floating-point model has no lock and starts its trend one superframe earlier, so on the same slots the bit-accurate 64-QAM run also pays for its first superframe without a trend.
+These figures were measured before the start after a lock took the FOE correction (lds_pll chapter) and were not repeated since. The first output superframe of the bit-accurate model was then the first superframe after lock, which started every integrator from zero and, in 64-QAM, carried 12,214 of the 24,257 errors. The interface erases that superframe, which the demapper did not yet do. The floating-point model has no lock and starts its trend one superframe earlier, so on the same slots the bit-accurate 64-QAM run also pays for its first superframe without a trend.

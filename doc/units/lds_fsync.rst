@@ -163,7 +163,7 @@ The state is HUNT, VERIFY or LOCK, with a counter of consecutive matches in VERI
      - LOCK
      - the candidate becomes the framing, counter 0, ``lock_gained``, and ``lock_lost`` when leaving LOCK
 
-In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (at most 1.2e-3 in QPSK) is negligible.
+In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (3.9e-3 in QPSK at its acceptance SNR under the impairment set) is negligible.
 
 Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. A switch takes precedence over a drop made by the same decision, so the state then stays LOCK. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
@@ -203,7 +203,7 @@ or when the old lock has been dropped before. The first superframe with data the
 
 Like every bound of this section, this one needs the hunt and verify of superframe t0 to succeed. It also needs the candidate slot to be free when the hit for t0 comes. A false candidate is held until its first head result, about (h0 - 3) B beats, so the slot is taken at a given beat with probability about LANES p_h (h0 - 3) B. By the approximation of the False lock section that is 2.7e-4 at LANES = 8 and 1.3e-3 at LANES = 128 (S = 256, P = 128). A lost candidate of t0 is not retried, and the first superframe with data then comes S later.
 
-The reset value of L is kept because a faster drop loses true locks under noise, and after a change the switch does not wait for it. A true head misses with probability p, and a lock is dropped at a rate of about p^L per head. At p = 1.2e-3 (QPSK at its acceptance SNR) and 2e8 heads per second (S = 256), L = 3 drops a true lock about every 3 s, L = 4 about every 40 minutes, and L = 8 never in practice. The drop alone, without a candidate, acts less than (L + 2c) B + 8 beats after a change, and every chance match delays it by two heads.
+The reset value of L is kept because a faster drop loses true locks under noise, and after a change the switch does not wait for it. A true head misses with probability p, and a lock is dropped at a rate of about p^L per head. At p = 3.9e-3 (QPSK at its acceptance SNR under the impairment set) and 2e8 heads per second (S = 256), L = 3 drops a true lock about every 0.1 s, L = 4 about every 20 s, and L = 8 never in practice. The drop alone, without a candidate, acts less than (L + 2c) B + 8 beats after a change, and every chance match delays it by two heads.
 
 After a loss of signal every head misses or matches by chance. The drop comes with the L-th head when none matches, and two heads later for every chance match. With chance matches at rate q the mean number of heads to the drop is L / (1 - 2q), which is 8.5 at L = 8 and q = 0.03.
 
