@@ -41,6 +41,7 @@ CASES = {
     "seed_change": "top_dir_seed_change_16qam",
     "seed_jump": "top_dir_seed_jump_16qam",
     "level_qpsk": "top_dir_level_qpsk",
+    "stress_lock_qpsk": "top_dir_stress_lock_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
