@@ -16,7 +16,7 @@ import make_vectors  # noqa: E402
 import modes  # noqa: E402
 import tx  # noqa: E402
 from bitacc import regs, top  # noqa: E402
-from bitacc.fixed import HEAD_PILOTS  # noqa: E402
+from bitacc.fixed import HEAD_PILOTS, PHASE_MOD  # noqa: E402
 
 S_MAX = make_vectors.S_MAX
 # acceptance SNRs of the case files qpsk_impaired, qam16_impaired and qam64_impaired
@@ -343,12 +343,21 @@ def summary(paths):
         worst = max((item["data_after"] / item["limit"] for item in timed), default=0.0)
         print(f"{kind:16} {len(items):5}  {len(items) - len(timed):11}  {np.median(data) if data else 0:8.1f} "
               f"{max(data, default=0):8.1f}  {max(clean, default=0):20.1f}  {worst:.4f} of the limit")
+    # the carrier offset of every draw is 300 MHz, and the tone moves it by less than 25 MHz over a run
+    offset = IMPAIRMENTS["freq_offset_hz"] / channel.BAUD * PHASE_MOD
     for fmt in ACCEPT_SNR:
-        chosen = [line["verdict"] for line in lines if line["run"]["fmt"] == fmt]
-        erased = sum(verdict["steady_erased"] for verdict in chosen)
-        counted = sum(verdict["steady_segments"] for verdict in chosen)
-        print(f"steady state {fmt}: {erased} of {counted} segments erased"
-              + (f" ({erased / counted:.2e})" if counted else ""))
+        for p in (32, 64, 128):
+            chosen = [line for line in lines if line["run"]["fmt"] == fmt and line["run"]["p"] == p]
+            if not chosen:
+                continue
+            erased = sum(line["verdict"]["steady_erased"] for line in chosen)
+            counted = sum(line["verdict"]["steady_segments"] for line in chosen)
+            far = [line["run"]["seed"] for line in chosen
+                   if any(abs(word - offset) / PHASE_MOD * channel.BAUD > 200e6
+                          for word in line["verdict"]["foe_words"][1:])]
+            print(f"{fmt} P={p}: {len(chosen)} draws, steady state {erased} of {counted} segments erased"
+                  + (f" ({erased / counted:.2e})" if counted else "")
+                  + f", FOE word more than 200 MHz off after the first superframe in draws {far}")
 
 
 def main(argv=None):

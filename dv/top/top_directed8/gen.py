@@ -42,6 +42,7 @@ CASES = {
     "seed_jump": "top_dir_seed_jump_16qam",
     "level_qpsk": "top_dir_level_qpsk",
     "stress_lock_qpsk": "top_dir_stress_lock_qpsk",
+    "stress_step_qpsk": "top_dir_stress_step_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
