@@ -292,15 +292,15 @@ def judge(run, frames, superframes, bits, pilot, times, sent):
             item.append(cause)
             item.append(row["start"])
 
-    # steady state leaves out the first and last output superframe and three superframes after each event
+    # steady state leaves out the first and the last output superframe and every event window
     quiet = rows[1:-1]
     for recovery, at in zip(recoveries, starts_of(run, times)):
         low = at // lanes - S_MAX
         high = recovery["beat"] + recovery["limit"] + S_MAX
         quiet = [row for row in quiet if not low <= row["start"] // lanes < high]
     return dict(wrong=[item for row in rows for item in row["wrong"]], recoveries=recoveries,
-                steady_erased=sum(row["erased"] for row in quiet), steady_segments=sum(row["segments"] for row in quiet),
-                out_superframes=len(rows))
+                steady_erased=sum(row["erased"] for row in quiet),
+                steady_segments=sum(row["segments"] for row in quiet), out_superframes=len(rows))
 
 
 def one(seed, lanes):
@@ -311,10 +311,8 @@ def one(seed, lanes):
     timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
     result = top.run(beats, valid, cfg, lanes, S_MAX, timed)
     verdict = judge(run, result.frames, result.superframes, bits, pilot, times, sent)
-    late = [item for item in verdict["recoveries"] if not item["interrupted"]
-                                                         and (item["data_after"] is None
-                                                              or item["data_after"] >= item["limit"])]
-    verdict["late"] = late
+    verdict["late"] = [item for item in verdict["recoveries"] if not item["interrupted"]
+                       and (item["data_after"] is None or item["data_after"] >= item["limit"])]
     verdict["foe_words"] = [frame["taps"][0]["freq"] for frame in result.superframes if frame.get("taps")]
     verdict["times"] = times
     return run, verdict
@@ -380,7 +378,8 @@ def main(argv=None):
         print(f"seed {seed} {run['fmt']} {run['snr_db']} dB S={run['s']} P={run['p']} {kinds}: "
               f"{len(verdict['wrong'])} unflagged wrong {sorted(set(item[4] for item in verdict['wrong']))}, "
               f"{len(verdict['late'])} late, "
-              f"{verdict['out_superframes']} out, steady {verdict['steady_erased']}/{verdict['steady_segments']} erased, "
+              f"{verdict['out_superframes']} out, "
+              f"steady {verdict['steady_erased']}/{verdict['steady_segments']} erased, "
               f"recovery {[(item['data_after'], item['clean_after']) for item in verdict['recoveries']]} beats, "
               f"{line['seconds']} s", flush=True)
         if handle:
