@@ -171,6 +171,22 @@ Corner cases
      - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``, ``seed_change``, ``seed_jump``)
      - ``-``
 
+Model stress
+------------
+
+``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk`` and ``stress_step_qpsk``, which fail and are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Draws
+     - Run
+     - Found
+   * - Format, SNR from the acceptance SNR to 0.5 dB below it, S, P, offset and seeds, with one or two of these events: quarter and half turns (anywhere, at the last symbols of a sub-block, one symbol before a pilot), deletions, insertions, framing jumps, noise-only cuts, SEED commits, foreign seeds without a commit, commits of S, M, P and format, and loads of C
+     - 1,992 draws at LANES = 8, 60 at LANES = 128
+     - At LANES = 8, wrong segments without erasure in 98 draws, 90 of them with an FOE word more than 200 MHz off after the lock, and reacquisition at or beyond 3 S in 9 QPSK draws. Nothing at LANES = 128.
+
 Product size
 ------------
 
