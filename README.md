@@ -13,16 +13,16 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 ## Features
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
-- Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, a leaky loss count and lane-word alignment.
+- Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, a leaky loss count, lane-word alignment, and a candidate framing verified while locked that takes over within three superframes of a transmitter change.
 - Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, refines the word over a lag of P symbols and tracks slow drift, with an exact LANES-wide de-rotator.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
-- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector.
-- Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback.
+- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector.
+- Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback. The off-diagonal terms are held while a diagonal term saturates, so C never collapses to rank one.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
-- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, and the last sub-block of a superframe confirmed by the next superframe's first head.
+- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
 - Two 7-tap baud-rate real FIRs per polarization with sign-error LMS for transmitter skew.
 - Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping. The first superframe after a lock leaves erased.
-- APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot.
+- APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot. Load requests of C and skew taps and the first-after-lock flag are carried past a dropped or abandoned superframe.
 
 The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapath.rst` and each unit in `doc/units/`. The C register header is `sw/lds_regs.h`.
 
@@ -63,17 +63,18 @@ Every figure below names the make target that measured it. Targets are the requi
 | End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, every case of `dv/top/top_lanes128` |
 | End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_modes8` case `s_double` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
-| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.082e-3 over unerased slots against the model's 1.001e-3, ratio 1.08 | `make test`, `dv/top/top_lanes128` case `accept16` |
-| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.92e-4 against the model's 9.76e-4, ratio 0.91 (0.92 over the 2^18 symbols of `accept_qpsk`) | `make test`, case `accept_qpsk_full` |
-| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 9.50e-4 against the model's 1.044e-3, ratio 0.91; the 2^18 symbols of `accept64`, which start with the second superframe after the lock, give 3.8 and fail | `make test`, cases `accept64_full` and `accept64` |
-| AWGN only at LANES = 128, the registers of `accept16` with adaptation on, 16.54 dB | within 10% of the closed-form 16-QAM BER | not met after two attempts: 1.134e-3 against 1.000e-3, 13.4% above (best figure); the floating-point model alone is 8.1% to 10.2% above | `make test`, case `awgn` |
-| C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 1.04% (X) and 0.79% (Y), read back through APB | `make test`, case `iq_adaptive` |
-| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.632e-2 against 2.550e-3 adaptive, 6.4 times | `make test`, case `iq_frozen` |
-| +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM at both signs and 64-QAM at -2 GHz pass, first superframe with data 1029 cycles after the start; 64-QAM at +2 GHz leaves one wrong segment (the listed residual) | `make test`, cases `foe_*` |
+| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.072e-3 over unerased slots against the model's 1.001e-3 on the same slots, ratio 1.072 | `make test`, `dv/top/top_lanes128` case `accept16` |
+| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against the model's 8.10e-4, ratio 1.088 (1.057 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
+| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.84e-4 against the model's 9.78e-4, ratio 0.904; over the 2^18 symbols of `accept64`, which start with the second superframe after the lock, 2.085e-3 against 1.979e-3, ratio 1.054 | `make test`, cases `accept64_full` and `accept64` |
+| AWGN only at LANES = 128, the registers of `accept16` with adaptation on, 16.54 dB | within 10% of the closed-form 16-QAM BER | not met after two attempts: 1.146e-3 against 1.000e-3, 14.6% above (13.4% was the best figure, before the start after a lock changed); the floating-point model alone is 8.1% to 10.5% above | `make test`, case `awgn` |
+| C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.82% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
+| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.634e-2 against 2.493e-3 adaptive, 6.55 times | `make test`, case `iq_frozen` |
+| +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
-| Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 37 of 37 cases pass | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, deletion, relock, noise cut, seed change, commits, +/-2 GHz, resets) | no unflagged wrong segment, data within three superframes | 16 of 17 cases pass; `qpsk_erasure` exceeds its erasure-rate limit | `make test`, `dv/top/top_directed8` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% lines, 97.3% branches, 28 of 28 cover points | `make coverage` (in CI) |
+| Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
+| Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level) | no unflagged wrong segment, data within three superframes | 33 of 35 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; the two cases found by the random stress, `stress_lock_qpsk` and `stress_step_qpsk`, leave unflagged wrong segments and are listed | `make test`, `dv/top/top_directed8` |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 28 of 1408 (1.99%), equal to the model; the bit-accurate model's mean over five seeds is 2.49% at 9.8 dB and 1.30% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.0% lines, 97.5% branches, 28 of 28 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
 | CI time | within half an hour on 8 cores | 9 min 24 s and 10 min 23 s in two runs from fresh clones with an empty HOME, each 371 passed, 5 failed (all listed in `dv/known_issues.txt`) | `bash .ci/run` |
@@ -93,15 +94,16 @@ Synthesis stops after the floorplan, so no wire parasitics or buffering are in t
 
 ## Known issues
 
-- The AWGN acceptance misses after two attempts: the RTL is 13.4% above the closed-form 16-QAM curve at the acceptance registers, against 10%. The floating-point model alone is 8.1% to 10.2% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
-- DP-64QAM at product size meets its ratio over the 2^20 symbols of the requirement (0.91), but the short case `accept64`, whose 2^18 symbols start with the second superframe after the lock, gives 3.8 against 1.35. The RTL equals the bit-accurate model there, and the cause of the early excess is not yet located.
-- A slip after the last in-body pilot of a sub-block is read by no pilot of its lane, and its slots leave in the wrong quarter up to the next head (`top_lanes128/foe_plus2g_64qam` shows one such segment). Two slips that cancel inside one segment, and a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), are the other residuals listed in `doc/interface.rst`. A comparison of each lane's final phase with the next lane's head phase could close the first one and is not built.
-- At the new CHECK_THR of 96 the head check misses 2.8e-3 of true QPSK heads at 10.43 dB and 7.1e-3 at 9.8 dB under the impairment set, against the 1.2e-3 of the fsync chapter, and each miss erases two sub-blocks. With the slip rules, QPSK erases 1.5% of segments at 10.43 dB and 3.2% at 9.8 dB. `top_directed8/qpsk_erasure` (9.8 dB, limit 2%) fails and is listed.
-- Reacquisition is stated from the later of the return of the signal and the loss of lock. Counted from a transmitter change while the old framing is still locked, it can take up to 3S + (L - 3) S/LANES beats plus two heads per chance match, 0.63 S beyond three superframes at LANES = 8 and L = 8.
-- If the superframe that carries the first-after-lock flag is itself dropped at the input transposer (an S or M commit made while unlocked), the next superframe is neither erased nor started from zero. This was found by reasoning and is not tested.
+- The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
+- The random recovery stress (`python3 dv/model/recovery_stress.py`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found unflagged wrong segments at LANES = 8 in 98 of 1,992 draws (QPSK 73 of 661, 16-QAM 14 of 653, 64-QAM 11 of 678), and none in 60 draws at LANES = 128. In QPSK at LANES = 8 the FOE word can stay hundreds of MHz off after a lock while the lock holds, so most slots are erased and the rest carry garbage (`top_directed8/stress_lock_qpsk`, 780 MHz off, 73 wrong segments in 9 superframes, whether from head noise or an alias of the far pilot is not determined). With P = 128 in 16-QAM and 64-QAM, segment 0 of a sub-block was left wrong in about one draw in ten. A step inside a segment whose pilots disagree was once left partly wrong (`top_directed8/stress_step_qpsk`, one segment). Nine QPSK draws at LANES = 8 reacquired later than three superframes, the worst at 1.33 times the limit. Both directed cases fail and are listed. The other findings have no directed case yet and are rerun by draw number (`--first N --count 1`), for example draws 1039, 1063 and 1074 for segment 0 at P = 128 and draw 1706 for the latest reacquisition.
+- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, a slip after the last in-body pilot that noise hides from the end check (no such case and no false end check was seen in the model runs of the slip chapter), a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block).
+- `qpsk_erasure` passes on its seeds by one segment (28 of 1408 against 28 allowed). The bit-accurate model's mean at its 9.8 dB is 2.49%, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean is 1.30%. Most of the rest comes from the QPSK tail rule, and a lone QPSK pilot that the next sub-block confirms could be skipped (1.57% at 9.8 dB in a model probe, not built).
+- From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). After such a switch at LANES = 8 the FOE word comes from seven or eight heads (about 5,000 words rms) instead of the tracked word. False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested. No cover point counts switches.
 - The FOE acquisition word at LANES = 8 in QPSK is noise-limited (about 3,600 words rms from twelve heads), and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
-- With the input at 0.2 of its level, a model probe made before the PLL seed change of the two superframes after a lock found 13 to 25 wrong segments without erasure at 15 to 17 dB, and after a 14 dB run the C of one polarization ended rank one. With the present design the 14 dB cases `skew_saturate` and `skew_saturate_level` pass, and the 15 to 17 dB probe was not repeated.
-- The synthesis rows marked "before the last merges" were run on the RTL before the slip, frame sync, FOE, PLL seed and BPS changes were merged, and lds_regs, lds_mon, lds_iqest, lds_skew, lds_fsync, lds_demap, lds_bps and the 8-lane top were not rerun since. The full-size design has no synthesis figure, and `full_xpose_in` misses timing at floorplan by 69.5 ps.
-- The BPS lane is 54,479 cells, and the lane command fans out to 18 loads per lane at LANES = 8 with +303.6 ps, the path most at risk after placement and at LANES = 128.
+- When the first superframe after a lock is dropped and its flag is carried to the next accepted superframe, that superframe starts from the correction at its own end, which is a tracking step rather than the acquisition correction, and after any drop the seed misses the FOE change of the dropped superframe (43 MHz of seed error in the model with a commit of M after a lock). Both are erased or tracked out in the cases run (`drop_first`, `m_after_lock`), and neither was measured beyond them.
+- A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, which can be a later commit without a load. Software should wait until C_READ or TAP_READ shows the loaded values before the next commit.
+- While a diagonal term of C is saturated, its off-diagonal terms are held, so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
+- A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested. The end check of lane LANES - 1 is not counted in the monitor, and no cover point counts end-check failures.
+@@SYN@@
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
