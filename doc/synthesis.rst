@@ -10,6 +10,8 @@ The PLL and BPS lanes do not depend on LANES, and at LANES = 8 the design alread
 
 The full-size design (LANES = 128) is built the same way with one more level. Each unit is synthesized at LANES = 128 around the lane abstracts and is itself abstracted, and ``lds_top`` is then synthesized around the unit abstracts. The top run times the paths between units. The cells, area and macros of a run include those of every abstracted block, taken from the block's own run and multiplied by its instance count. The worst setup slack of a run is the lower of its own and that of every abstracted block.
 
+Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew``, the LLR stage of ``lds_demap``, the candidate search of ``lds_fsync`` and the barrel rotators and banks of both transposers each span every lane in one module, so these units are synthesized whole.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
@@ -25,7 +27,7 @@ The full-size design (LANES = 128) is built the same way with one more level. Ea
      - ``lds_top`` around the unit abstracts of an earlier ``make synth``, which times the paths between units in minutes
    * - ``make synth SYN_RUNS=full``
      - LANES = 128
-     - ``lane_pll``, ``lane_bps``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
    * - ``make synth SYN_RUNS="pll top_l8"``
      - as listed
      - the named runs only, which need the abstracts of their blocks from an earlier run
@@ -67,3 +69,114 @@ The arrays below stay in flops at LANES = 128.
    * - ``lds_xpose_out`` side table
      - 24,576
      - A segment is written across every lane in one beat and a lane's row is read in another. The single-port macros have no write mask, so a RAM would need a read-modify-write of each row.
+
+Transposer bank ports
+---------------------
+
+Both transposers reach their banks through ``lds_xpose_banks``, whose chip enable, write enable and address flops drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks.
+
+Results at LANES = 8
+--------------------
+
+The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_units`` on commit 1d12c96, which precedes the change to the transposer bank ports. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 10 18 20
+
+   * - Run
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+     - Run time (s)
+   * - ``lane_pll``
+     - 22,260
+     - 2,608
+     - 0
+     - +459.7
+     - 98
+   * - ``lane_bps``
+     - 54,479
+     - 7,260
+     - 4
+     - +621.9
+     - 292
+   * - ``regs``
+     - 9,165
+     - 1,143
+     - 0
+     - +1074.6
+     - 34
+   * - ``fsync``
+     - 391,397
+     - 60,537
+     - 30
+     - +438.7
+     - 1,872
+   * - ``foe``
+     - 129,658
+     - 16,571
+     - 0
+     - +576.0
+     - 825
+   * - ``xpose_in``
+     - 21,342
+     - 25,342
+     - 32
+     - +1058.4
+     - 94
+   * - ``pll``
+     - 403,458
+     - 47,791
+     - 0
+     - +459.7
+     - 382
+   * - ``iqest``
+     - 11,997
+     - 1,423
+     - 0
+     - +965.8
+     - 44
+   * - ``bps``
+     - 877,494
+     - 117,056
+     - 64
+     - +303.6
+     - 58
+   * - ``slip``
+     - 39,791
+     - 4,927
+     - 0
+     - +913.6
+     - 320
+   * - ``xpose_out``
+     - 46,553
+     - 50,877
+     - 32
+     - +1473.8
+     - 96
+   * - ``skew``
+     - 295,691
+     - 36,275
+     - 0
+     - +786.6
+     - 2,221
+   * - ``demap``
+     - 248,757
+     - 30,076
+     - 0
+     - +771.6
+     - 2,175
+   * - ``mon``
+     - 15,052
+     - 2,134
+     - 0
+     - +357.8
+     - 49
+   * - ``top_l8_units``
+     - 2,478,358
+     - 392,729
+     - 158
+     - +285.6
+     - 38
