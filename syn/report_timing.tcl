@@ -34,19 +34,14 @@ set levels 0
 if { $path_end != "" } {
   set slack [sta::format_time [$path_end slack] 1]
   set end_pin [get_full_name [$path_end pin]]
+  set start_pin [get_full_name [get_property $path_end startpoint]]
 
-  # pins run from the endpoint back to the clock source
-  set pins [[$path_end path] pins]
-  set clock_ports [get_full_name [get_ports clk]]
-  foreach pin [lreverse $pins] {
-    if { [lsearch -exact $clock_ports [get_full_name $pin]] < 0 } {
-      set start_pin [get_full_name $pin]
+  # pins run from the endpoint back to the startpoint and then along the clock tree
+  set instances [dict create]
+  foreach pin [[$path_end path] pins] {
+    if { [get_full_name $pin] == $start_pin } {
       break
     }
-  }
-
-  set instances [dict create]
-  foreach pin $pins {
     set instance [$pin instance]
     if { $instance != "NULL" && [get_full_name $instance] != "" } {
       dict set instances [get_full_name $instance] 1
