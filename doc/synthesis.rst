@@ -180,3 +180,38 @@ The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_uni
      - 158
      - +285.6
      - 38
+
+Layout
+------
+
+``make pnr`` takes units of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine, so the units below about 40,000 cells are laid out one by one: ``lds_pll_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_xpose_in`` and ``lds_slip``. ``PNR_RUNS`` selects some of them (for example ``make pnr PNR_RUNS="regs mon"``). Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``, with a core utilization of 30% and a placement density of 0.55. The SDC gives every data input and output a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period.
+
+The routed block is timed at the slow (``WC``) and fast (``BC``) corners with propagated clocks and the parasitics extracted from the routing, and the reset pins are timed as well. A run passes when every signal net is routed, the detailed router leaves no violation, and no setup or hold slack is negative at either corner. The ``lds_regs`` run also simulates its routed netlist in Icarus with the ASAP7 cell models (``dv/gate/lds_regs_gate_tb.sv``). The flops start unknown, every input but the clock and reset is held low, and every output must be known in the last cycle of reset and in each of the eight cycles after it. Each run leaves its logs and ``final.txt`` in ``build/pnr/<run>/`` and one row in ``build/pnr/report_<runs>.txt``.
+
+The figures below were measured with the transposer bank ports described above. Every run listed routed all its nets and ended with no router violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 14 14 14 14 16
+
+   * - Run
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Run time (min)
+   * - ``lane_pll``
+     - 21,953
+     - +374.6
+     - +33.0
+     - +1249.0
+     - +22.7
+     - 30
+   * - ``regs``
+     - 10,482
+     - +496.9
+     - +18.3
+     - +1207.7
+     - +21.2
+     - 18
