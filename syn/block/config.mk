@@ -18,3 +18,10 @@ export ADDITIONAL_LIBS = $(call lds_macro_libs,$(LDS_MACROS)) \
 
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
+
+# Hold repair after clock tree synthesis runs from syn/cts_repair.tcl with a budget of 50% of
+# the instances in buffers, not the stock 20%. The clock tree delays capture by more than the
+# 2% minimum input delay, so every input bit that goes straight into a flop needs a hold
+# buffer, and lds_mon has more than 3,000 of them.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
