@@ -4,6 +4,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# the slang frontend stops at 4,000 loop iterations per block, which the lane loops of
+# lds_slip pass at LANES = 128
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
+
 # yosys reads the sine table as a 512 x 12 rom, which maps to gates. raise the limit to
 # exactly that size so that a larger behavioural array still stops the run.
 export SYNTH_MEMORY_MAX_BITS = 6144
