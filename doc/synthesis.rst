@@ -181,6 +181,48 @@ The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_uni
      - +285.6
      - 38
 
+Results at LANES = 128
+----------------------
+
+The full-size runs below were made with the transposer bank ports described above and the loop limit of ``syn/common.mk``. The lane runs do not depend on LANES. ``lane_pll`` and ``lane_bps`` are the runs of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 10 18 20
+
+   * - Run
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+     - Run time (s)
+   * - ``lane_foe``
+     - 8,351
+     - 1,022
+     - 0
+     - +1118.4
+     - 45
+   * - ``lane_slip``
+     - 5,799
+     - 679
+     - 0
+     - +843.0
+     - 36
+   * - ``full_xpose_in``
+     - 277,546
+     - 393,880
+     - 512
+     - +1001.2
+     - 989
+   * - ``full_bps``
+     - 13,958,649
+     - 1,860,528
+     - 1,024
+     - -31138.2
+     - 495
+
+``full_bps`` fails. The lane command of ``lds_bps`` is formed in one place and reaches all 256 lanes, and at LANES = 128 single nets of it drive 256 to 260 lane pins with no buffer (for example ``hold_ptr_q`` through ``ctl_lane_cmd[3]`` of every X lane). The floorplan stage does not buffer, so this slack stands for an unbuffered net and not for the placed design. The fix is a registered copy of the command per group of lanes, which adds a cycle to the command and was not made.
+
 Layout
 ------
 
