@@ -221,7 +221,7 @@ The full-size runs below were made with the transposer bank ports described abov
      - -31138.2
      - 495
 
-``full_bps`` fails. The lane command of ``lds_bps`` is formed in one place and reaches all 256 lanes, and at LANES = 128 single nets of it drive 256 to 260 lane pins with no buffer (for example ``hold_ptr_q`` through ``ctl_lane_cmd[3]`` of every X lane). The floorplan stage does not buffer, so this slack stands for an unbuffered net and not for the placed design. The fix is a registered copy of the command per group of lanes, which adds a cycle to the command and was not made.
+``full_bps`` fails. The lane command of ``lds_bps`` is formed in one place and reaches all 256 lanes, and at LANES = 128 single nets of it drive 256 to 260 lane pins with no buffer (the worst path runs from ``hold_ptr_q`` to ``ctl_lane_cmd[3]`` of the lanes). The floorplan stage does not buffer, so this slack stands for an unbuffered net and not for the placed design. A registered copy of the command per group of lanes would remove it. Such a copy adds a cycle to the command and is not built.
 
 Layout
 ------
@@ -266,3 +266,5 @@ The figures below were measured with the transposer bank ports described above. 
      - +1456.5
      - +27.7
      - 19
+
+``mon`` fails. With the larger limit its hold repair closes with 6,981 buffers (22.5% more cell area), and global routing then stops with 1,588 overflows on an average use of 18% of the routing resources, so the failure is local congestion. A lower layer adjustment or core utilization for this block was not tried. ``xpose_in`` and ``slip`` have no figures yet, and ``lane_bps`` (54,479 cells) and the larger units were not laid out.
