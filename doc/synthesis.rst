@@ -238,7 +238,7 @@ Layout
 
 The routed block is timed at the slow (``WC``) and fast (``BC``) corners with propagated clocks and the parasitics extracted from the routing, and the reset pins are timed as well. A run passes when every signal net is routed, the detailed router leaves no violation, and no setup or hold slack is negative at either corner. The ``lds_regs`` run also simulates its routed netlist in Icarus with the ASAP7 cell models (``dv/gate/lds_regs_gate_tb.sv``). The flops start unknown, every input but the clock and reset is held low, and every output must be known in the last cycle of reset and in each of the eight cycles after it. Each run leaves its logs and ``final.txt`` in ``build/pnr/<run>/`` and one row in ``build/pnr/report_<runs>.txt``.
 
-The clock tree delays the capture clock by more than the 50 ps minimum input delay, so every input bit that goes straight into a flop needs a hold buffer. ``lds_mon`` registers more than 3,000 such bits and reached the stock limit of hold buffers (20% of the instances) with hold still failing by 117 ps. The repair after clock tree synthesis therefore runs from ``syn/cts_repair.tcl`` with a limit of 50%. The ``lane_pll``, ``regs`` and ``iqest`` figures below were taken before this change, and those runs stayed below the stock limit.
+The clock tree delays the capture clock by more than the 50 ps minimum input delay, so every input bit that goes straight into a flop needs a hold buffer. ``lds_mon`` has 1,155 such endpoints and reached the stock limit of hold buffers (20% of the instances) after 3,297 buffers, with hold still failing by 117 ps. The repair after clock tree synthesis therefore runs from ``syn/cts_repair.tcl`` with a limit of 50%. The ``lane_pll``, ``regs`` and ``iqest`` figures below were taken before this change, and those runs stayed below the stock limit.
 
 The figures below were measured with the transposer bank ports described above. Every run listed routed all its nets and ended with no router violation.
 
