@@ -22,6 +22,6 @@ export PLACE_DENSITY = 0.55
 # Hold repair after clock tree synthesis runs from syn/cts_repair.tcl with a budget of 50% of
 # the instances in buffers, not the stock 20%. The clock tree delays capture by more than the
 # 2% minimum input delay, so every input bit that goes straight into a flop needs a hold
-# buffer, and lds_mon needs about 7,000 for its 1,155 registered inputs.
+# buffer, and lds_mon needs about 7,000 for its 1,155 failing endpoints.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
