@@ -10,6 +10,8 @@ The PLL and BPS lanes do not depend on LANES, and at LANES = 8 the design alread
 
 The full-size design (LANES = 128) is built the same way with one more level. Each unit is synthesized at LANES = 128 around the lane abstracts and is itself abstracted, and ``lds_top`` is then synthesized around the unit abstracts. The top run times the paths between units. The cells, area and macros of a run include those of every abstracted block, taken from the block's own run and multiplied by its instance count. The worst setup slack of a run is the lower of its own and that of every abstracted block.
 
+Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew``, the LLR stage of ``lds_demap``, the candidate search of ``lds_fsync`` and the barrel rotators and banks of both transposers each span every lane in one module, so these units are synthesized whole.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 50
@@ -25,7 +27,7 @@ The full-size design (LANES = 128) is built the same way with one more level. Ea
      - ``lds_top`` around the unit abstracts of an earlier ``make synth``, which times the paths between units in minutes
    * - ``make synth SYN_RUNS=full``
      - LANES = 128
-     - ``lane_pll``, ``lane_bps``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
    * - ``make synth SYN_RUNS="pll top_l8"``
      - as listed
      - the named runs only, which need the abstracts of their blocks from an earlier run
@@ -67,3 +69,210 @@ The arrays below stay in flops at LANES = 128.
    * - ``lds_xpose_out`` side table
      - 24,576
      - A segment is written across every lane in one beat and a lane's row is read in another. The single-port macros have no write mask, so a RAM would need a read-modify-write of each row.
+
+Transposer bank ports
+---------------------
+
+Both transposers reach their banks through ``lds_xpose_banks``, whose chip enable, write enable and address flops drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks.
+
+Results at LANES = 8
+--------------------
+
+The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_units`` on commit 1d12c96, which precedes the change to the transposer bank ports. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 10 18 20
+
+   * - Run
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+     - Run time (s)
+   * - ``lane_pll``
+     - 22,260
+     - 2,608
+     - 0
+     - +459.7
+     - 98
+   * - ``lane_bps``
+     - 54,479
+     - 7,260
+     - 4
+     - +621.9
+     - 292
+   * - ``regs``
+     - 9,165
+     - 1,143
+     - 0
+     - +1074.6
+     - 34
+   * - ``fsync``
+     - 391,397
+     - 60,537
+     - 30
+     - +438.7
+     - 1,872
+   * - ``foe``
+     - 129,658
+     - 16,571
+     - 0
+     - +576.0
+     - 825
+   * - ``xpose_in``
+     - 21,342
+     - 25,342
+     - 32
+     - +1058.4
+     - 94
+   * - ``pll``
+     - 403,458
+     - 47,791
+     - 0
+     - +459.7
+     - 382
+   * - ``iqest``
+     - 11,997
+     - 1,423
+     - 0
+     - +965.8
+     - 44
+   * - ``bps``
+     - 877,494
+     - 117,056
+     - 64
+     - +303.6
+     - 58
+   * - ``slip``
+     - 39,791
+     - 4,927
+     - 0
+     - +913.6
+     - 320
+   * - ``xpose_out``
+     - 46,553
+     - 50,877
+     - 32
+     - +1473.8
+     - 96
+   * - ``skew``
+     - 295,691
+     - 36,275
+     - 0
+     - +786.6
+     - 2,221
+   * - ``demap``
+     - 248,757
+     - 30,076
+     - 0
+     - +771.6
+     - 2,175
+   * - ``mon``
+     - 15,052
+     - 2,134
+     - 0
+     - +357.8
+     - 49
+   * - ``top_l8_units``
+     - 2,478,358
+     - 392,729
+     - 158
+     - +285.6
+     - 38
+
+Results at LANES = 128
+----------------------
+
+The full-size runs below were made with the transposer bank ports described above and the loop limit of ``syn/common.mk``. The lane runs do not depend on LANES. ``lane_pll`` and ``lane_bps`` are the runs of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 10 18 20
+
+   * - Run
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+     - Run time (s)
+   * - ``lane_foe``
+     - 8,351
+     - 1,022
+     - 0
+     - +1118.4
+     - 45
+   * - ``lane_slip``
+     - 5,799
+     - 679
+     - 0
+     - +843.0
+     - 36
+   * - ``full_xpose_in``
+     - 277,546
+     - 393,880
+     - 512
+     - +1001.2
+     - 989
+   * - ``full_bps``
+     - 13,958,649
+     - 1,860,528
+     - 1,024
+     - -31138.2
+     - 495
+   * - ``full_slip``
+     - 798,751
+     - 96,197
+     - 0
+     - -1379.1
+     - 549
+
+``full_bps`` fails. The lane command of ``lds_bps`` is formed in one place and reaches all 256 lanes, and at LANES = 128 single nets of it drive 256 to 260 lane pins with no buffer (the worst path runs from ``hold_ptr_q`` to ``ctl_lane_cmd[3]`` of the lanes). The floorplan stage does not buffer, so this slack stands for an unbuffered net and not for the placed design. ``full_slip`` fails in the same way. Its lane command is decoded from the input ``bps_slip_ctl`` and one gate drives it into all 128 lanes. A registered copy of the command per group of lanes would remove both failures. Such a copy adds a cycle to the command and is not built.
+
+``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_foe``, ``full_xpose_out`` and ``full_pll`` have no figures yet, and ``full`` needs every unit abstract and was not run.
+
+Layout
+------
+
+``make pnr`` takes units of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine, so the units below about 40,000 cells are laid out one by one: ``lds_pll_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_xpose_in`` and ``lds_slip``. ``PNR_RUNS`` selects some of them (for example ``make pnr PNR_RUNS="regs mon"``). Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``, with a core utilization of 30% and a placement density of 0.55. The SDC gives every data input and output a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period.
+
+The routed block is timed at the slow (``WC``) and fast (``BC``) corners with propagated clocks and the parasitics extracted from the routing, and the reset pins are timed as well. A run passes when every signal net is routed, the detailed router leaves no violation, and no setup or hold slack is negative at either corner. The ``lds_regs`` run also simulates its routed netlist in Icarus with the ASAP7 cell models (``dv/gate/lds_regs_gate_tb.sv``). The flops start unknown, every input but the clock and reset is held low, and every output must be known in the last cycle of reset and in each of the eight cycles after it. Each run leaves its logs and ``final.txt`` in ``build/pnr/<run>/`` and one row in ``build/pnr/report_<runs>.txt``.
+
+The clock tree delays the capture clock by more than the 50 ps minimum input delay, so every input bit that goes straight into a flop needs a hold buffer. ``lds_mon`` has 1,155 such endpoints and reached the stock limit of hold buffers (20% of the instances) after 3,297 buffers, with hold still failing by 117 ps. The repair after clock tree synthesis therefore runs from ``syn/cts_repair.tcl`` with a limit of 50%. The ``lane_pll``, ``regs`` and ``iqest`` figures below were taken before this change, and those runs stayed below the stock limit.
+
+The figures below were measured with the transposer bank ports described above. Every run listed routed all its nets and ended with no router violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 14 14 14 14 16
+
+   * - Run
+     - Cells
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Run time (min)
+   * - ``lane_pll``
+     - 21,953
+     - +374.6
+     - +33.0
+     - +1249.0
+     - +22.7
+     - 30
+   * - ``regs``
+     - 10,482
+     - +496.9
+     - +18.3
+     - +1207.7
+     - +21.2
+     - 18
+   * - ``iqest``
+     - 12,250
+     - +844.9
+     - +31.9
+     - +1456.5
+     - +27.7
+     - 19
+
+``mon`` fails. With the larger limit its hold repair closes with 6,981 buffers (22.5% more cell area), and global routing then stops with 1,588 overflows on an average use of 18% of the routing resources, so the failure is local congestion. A lower layer adjustment or core utilization for this block was not tried. ``xpose_in`` fails in detailed placement, where 40 cells find no legal site among its 32 macros, and the macro placement was not tuned. ``slip`` has no figures yet, and ``lane_bps`` (54,479 cells) and the larger units were not laid out.
