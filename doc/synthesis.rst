@@ -229,7 +229,7 @@ The full-size runs below were made with the transposer bank ports described abov
 
 ``full_bps`` fails. The lane command of ``lds_bps`` is formed in one place and reaches all 256 lanes, and at LANES = 128 single nets of it drive 256 to 260 lane pins with no buffer (the worst path runs from ``hold_ptr_q`` to ``ctl_lane_cmd[3]`` of the lanes). The floorplan stage does not buffer, so this slack stands for an unbuffered net and not for the placed design. ``full_slip`` fails in the same way. Its lane command is decoded from the input ``bps_slip_ctl`` and one gate drives it into all 128 lanes. A registered copy of the command per group of lanes would remove both failures. Such a copy adds a cycle to the command and is not built.
 
-``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_foe``, ``full_xpose_out`` and ``full_pll`` have no figures yet, and ``full`` needs every unit abstract and was not run.
+``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_foe``, ``full_xpose_out`` and ``full_pll`` were started and stopped before they finished, and ``full`` needs every unit abstract and was not run.
 
 Layout
 ------
@@ -275,4 +275,4 @@ The figures below were measured with the transposer bank ports described above. 
      - +27.7
      - 19
 
-``mon`` fails. With the larger limit its hold repair closes with 6,981 buffers (22.5% more cell area), and global routing then stops with 1,588 overflows on an average use of 18% of the routing resources, so the failure is local congestion. A lower layer adjustment or core utilization for this block was not tried. ``xpose_in`` fails in detailed placement, where 40 cells find no legal site among its 32 macros, and the macro placement was not tuned. ``slip`` has no figures yet, and ``lane_bps`` (54,479 cells) and the larger units were not laid out.
+``mon`` fails. With the larger limit its hold repair closes with 6,981 buffers (22.5% more cell area), and global routing then stops with 1,588 overflows on an average use of 18% of the routing resources, so the failure is local congestion. A lower layer adjustment or core utilization for this block was not tried. ``xpose_in`` fails in detailed placement, where 40 cells find no legal site among its 32 macros, and the macro placement was not tuned. The ``slip`` run was stopped before it finished, and ``lane_bps`` (54,479 cells) and the larger units were not laid out.

@@ -49,7 +49,7 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 | `make formal` | SymbiYosys proofs |
 | `make accept` | the product-size cases with accept64 and accept_qpsk at 2^20 symbols per polarization |
 | `make synth` | hierarchical synthesis and timing at the ASAP7 slow corner (`SYN_RUNS=full` for LANES = 128) |
-| `make pnr` | the OpenROAD flow at LANES = 8 from the same configuration |
+| `make pnr` | the OpenROAD flow, unit by unit for the units of the LANES = 8 build below about 40,000 cells, from the same configuration and SDC (`PNR_RUNS` selects units) |
 
 CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model self-tests and the scripts behind `make lint`, `make elab`, `make test` with coverage counters, `make coverage`, `make formal` and `make mutants` side by side in one pool of job slots, and closes with one line of passed and failed checks. Failing cases listed in `dv/known_issues.txt` are counted as failed but do not fail the run. A coverage figure below 90% and an unhit cover point fail the run.
 
@@ -78,19 +78,46 @@ Every figure below names the make target that measured it. Targets are the requi
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
 | CI time | within half an hour on 8 cores | 9 min 24 s and 10 min 23 s in two runs from fresh clones with an empty HOME, each 371 passed, 5 failed (all listed in `dv/known_issues.txt`) | `bash .ci/run` |
-| PLL lane, ASAP7 slow corner, 2.5 ns | no negative slack | +459.7 ps, 22,260 cells, 2,608 um2 | `make synth SYN_RUNS=lane_pll` |
-| BPS lane, ASAP7 slow corner, 2.5 ns | no negative slack | +621.9 ps, 54,479 cells, 7,260 um2, 4 macros | `make synth SYN_RUNS=lane_bps` |
-| lds_foe alone at LANES = 8 | no negative slack | +576.0 ps, 129,658 cells, 16,571 um2 | `make synth SYN_RUNS=foe` |
-| lds_slip alone at LANES = 8 | no negative slack | +913.6 ps, 39,791 cells, 4,927 um2 | `make synth SYN_RUNS=slip` |
-| lds_xpose_in alone at LANES = 8 | no negative slack | +1058.4 ps, 21,342 cells, 25,342 um2, 32 macros | `make synth SYN_RUNS=xpose_in` |
-| lds_xpose_out alone at LANES = 8 | no negative slack | +1473.8 ps, 46,553 cells, 50,877 um2, 32 macros | `make synth SYN_RUNS=xpose_out` |
-| lds_regs, lds_mon, lds_iqest, lds_skew at LANES = 8 | no negative slack | +1074.6, +357.8, +623.2 and +771.6 ps; 9,165, 15,052, 27,261 and 305,806 cells | `make synth`, before the last merges |
-| lds_fsync, lds_demap at LANES = 8 | no negative slack | +434.4 ps, 395,356 cells, 30 macros; +797.9 ps, 247,724 cells | `make synth`, before the last merges |
-| lds_pll (with lds_iqest) at LANES = 8 around 16 lane abstracts | no negative slack | +459.7 ps, 403,458 cells, 47,791 um2 | `make synth SYN_RUNS=pll` |
-| lds_bps at LANES = 8 around 16 lane abstracts | no negative slack | +303.6 ps, 1,492,277 cells, 48 macros (with the former 92,900-cell BPS lane) | `make synth`, before the last merges |
-| 8-lane top around the unit abstracts | no negative slack | +285.6 ps, 3,075,789 cells, 456,898 um2, 142 macros | `make synth SYN_RUNS=top_l8_units`, before the last merges |
 
-Synthesis stops after the floorplan, so no wire parasitics or buffering are in these figures (`doc/synthesis.rst`). The full-size design was not synthesized as a whole. Of its runs, `full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) pass, and `full_xpose_in` misses by -69.5 ps: at 128 lanes synthesis merges the identical low address registers of every bank into one flop that drives 257 loads, and the floorplan stage does not buffer. `full_xpose_out` and the other full-size units were stopped or not started, because at about 16 times their 8-lane size they do not finish on this machine in a session. `make pnr` was not run. The 8-lane design is about 3.1 million cells, far beyond what the flow routes here, and the BPS lane alone, at 54,479 cells, is near the 60,000 cells that take 18 GB.
+### Synthesis and layout
+
+`make synth` synthesizes each unit and the two lanes alone at LANES = 8 and the 8-lane top around their abstracts, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). Every LANES = 8 run passes. The figures below are from commit 1d12c96, before the changes of the slip end check, the candidate framing, the missed-head rule, the carried flags, the start after a lock, the C saturation rule and the transposer bank ports; @@SYN8@@
+
+| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) |
+|---|---|---|---|---|
+| `lane_pll` | 22,260 | 2,608 | 0 | +459.7 |
+| `lane_bps` | 54,479 | 7,260 | 4 | +621.9 |
+| `regs` | 9,165 | 1,143 | 0 | +1074.6 |
+| `fsync` | 391,397 | 60,537 | 30 | +438.7 |
+| `foe` | 129,658 | 16,571 | 0 | +576.0 |
+| `xpose_in` | 21,342 | 25,342 | 32 | +1058.4 |
+| `pll (with lds_iqest, around 16 lane abstracts)` | 403,458 | 47,791 | 0 | +459.7 |
+| `iqest` | 11,997 | 1,423 | 0 | +965.8 |
+| `bps (around 16 lane abstracts)` | 877,494 | 117,056 | 64 | +303.6 |
+| `slip` | 39,791 | 4,927 | 0 | +913.6 |
+| `xpose_out` | 46,553 | 50,877 | 32 | +1473.8 |
+| `skew` | 295,691 | 36,275 | 0 | +786.6 |
+| `demap` | 248,757 | 30,076 | 0 | +771.6 |
+| `mon` | 15,052 | 2,134 | 0 | +357.8 |
+| `top_l8_units (lds_top around the unit abstracts)` | 2,478,358 | 392,729 | 158 | +285.6 |
+
+The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane type once, then each unit around the lane abstracts, then `lds_top` around the unit abstracts. This is the second attempt at it, and it misses. `full_bps` and `full_slip` fail because the lane command of each unit is formed in one place and one unbuffered net drives it into every lane (256 lane pins in `lds_bps`), which the floorplan stage does not buffer; a registered copy of the command per group of lanes would remove both and is not built. `full_fsync`, `full_skew` and `full_demap` were not started, because at LANES = 8 they already take 31 to 37 minutes each and grow with LANES. `full_foe`, `full_xpose_out` and `full_pll` were stopped before they finished, and the whole `full` run was not made, so the full-size design has no top-level figure. `full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) passed on older RTL and were not repeated.
+
+| Run | Result | Cells | Area (um2) | Macros | Worst setup slack (ps) |
+|---|---|---|---|---|---|
+| `lane_foe` | pass | 8,351 | 1,022 | 0 | +1118.4 |
+| `lane_slip` | pass | 5,799 | 679 | 0 | +843.0 |
+| `full_xpose_in` | pass | 277,546 | 393,880 | 512 | +1001.2 |
+| `full_bps` | fail | 13,958,649 | 1,860,528 | 1,024 | -31138.2 |
+| `full_slip` | fail | 798,751 | 96,197 | 0 | -1379.1 |
+
+`make pnr` lays out the units below about 40,000 cells of the LANES = 8 build one by one through the whole OpenROAD flow, from the same configuration and SDC, and times the routed block with extracted parasitics at the slow and fast corners. Three of its six runs pass. `mon` fails in global routing after hold repair (1,588 overflows, local congestion), `xpose_in` fails in detailed placement among its 32 macros, and the `slip` run was stopped before it finished. The routed `lds_regs` netlist, started from unknown state in Icarus, leaves reset with every output known. No synthesized netlist has run a top-level test, and the larger units and the BPS lane were not laid out.
+
+| Run | Cells | Setup slow / fast (ps) | Hold slow / fast (ps) | Unrouted nets | Router violations |
+|---|---|---|---|---|---|
+| `lane_pll` | 21,953 | +374.6 / +1249.0 | +33.0 / +22.7 | 0 | 0 |
+| `regs` | 10,482 | +496.9 / +1207.7 | +18.3 / +21.2 | 0 | 0 |
+| `iqest` | 12,250 | +844.9 / +1456.5 | +31.9 / +27.7 | 0 | 0 |
 
 ## Known issues
 
@@ -104,6 +131,7 @@ Synthesis stops after the floorplan, so no wire parasitics or buffering are in t
 - A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, which can be a later commit without a load. Software should wait until C_READ or TAP_READ shows the loaded values before the next commit.
 - While a diagonal term of C is saturated, its off-diagonal terms are held, so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
 - A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested. The end check of lane LANES - 1 is not counted in the monitor, and no cover point counts end-check failures.
-@@SYN@@
+- The full-size design misses timing after its second attempt: `full_bps` (-31138.2 ps) and `full_slip` (-1379.1 ps) fail on the unbuffered lane command of each unit, six full-size units and the whole `full` run have no figure, and the full-size design therefore has no top-level timing. A registered copy of the lane command per group of lanes would remove the two failures and is not built.
+- `make pnr` passes for `lane_pll`, `regs` and `iqest`. `mon` fails in global routing after hold repair, `xpose_in` fails in detailed placement, `slip` did not finish, and the BPS lane and the larger units were not laid out. No synthesized netlist has run a top-level test. A release needs all of these.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
