@@ -78,7 +78,7 @@ Both transposers reach their banks through ``lds_xpose_banks``, whose chip enabl
 Results at LANES = 8
 --------------------
 
-The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_units`` on commit 1d12c96, which precedes the change to the transposer bank ports. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+The table lists every run of ``make synth`` on commit 7c06648, except ``demap`` and ``top_l8_units``, which were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change between the two commits apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
 .. list-table::
    :header-rows: 1
@@ -91,77 +91,77 @@ The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_uni
      - Slack (ps)
      - Run time (s)
    * - ``lane_pll``
-     - 22,260
-     - 2,608
+     - 22,137
+     - 2,604
      - 0
-     - +459.7
-     - 98
+     - +490.2
+     - 239
    * - ``lane_bps``
-     - 54,479
-     - 7,260
+     - 54,410
+     - 7,264
      - 4
-     - +621.9
-     - 292
+     - +473.8
+     - 621
    * - ``regs``
      - 9,165
      - 1,143
      - 0
      - +1074.6
-     - 34
+     - 33
    * - ``fsync``
-     - 391,397
-     - 60,537
+     - 404,322
+     - 62,078
      - 30
-     - +438.7
-     - 1,872
+     - +472.1
+     - 1864
    * - ``foe``
-     - 129,658
-     - 16,571
+     - 130,055
+     - 16,626
      - 0
-     - +576.0
-     - 825
+     - +673.8
+     - 535
    * - ``xpose_in``
-     - 21,342
-     - 25,342
+     - 21,513
+     - 25,384
      - 32
-     - +1058.4
-     - 94
+     - +1041.9
+     - 42
    * - ``pll``
-     - 403,458
-     - 47,791
+     - 403,743
+     - 48,027
      - 0
-     - +459.7
-     - 382
+     - +490.2
+     - 244
    * - ``iqest``
-     - 11,997
-     - 1,423
+     - 12,047
+     - 1,430
      - 0
-     - +965.8
-     - 44
+     - +1006.4
+     - 48
    * - ``bps``
-     - 877,494
-     - 117,056
+     - 876,390
+     - 117,121
      - 64
      - +303.6
-     - 58
+     - 26
    * - ``slip``
-     - 39,791
-     - 4,927
+     - 40,735
+     - 5,064
      - 0
-     - +913.6
-     - 320
+     - +925.9
+     - 169
    * - ``xpose_out``
-     - 46,553
-     - 50,877
+     - 48,425
+     - 50,958
      - 32
-     - +1473.8
-     - 96
+     - +1440.3
+     - 92
    * - ``skew``
      - 295,691
      - 36,275
      - 0
      - +786.6
-     - 2,221
+     - 1940
    * - ``demap``
      - 248,757
      - 30,076
@@ -173,7 +173,7 @@ The table lists every run of ``make synth`` and ``make synth SYN_RUNS=top_l8_uni
      - 2,134
      - 0
      - +357.8
-     - 49
+     - 50
    * - ``top_l8_units``
      - 2,478,358
      - 392,729

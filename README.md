@@ -77,29 +77,29 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.0% lines, 97.5% branches, 28 of 28 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 9 min 24 s and 10 min 23 s in two runs from fresh clones with an empty HOME, each 371 passed, 5 failed (all listed in `dv/known_issues.txt`) | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 18 min 32 s from a fresh clone with an empty HOME at commit 7c06648 while three synthesis runs shared the cores, 446 passed, 4 failed (all listed in `dv/known_issues.txt`); 20 min 29 s in an earlier run of the merged design under the load of other jobs | `bash .ci/run` |
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit and the two lanes alone at LANES = 8 and the 8-lane top around their abstracts, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). Every LANES = 8 run passes. The figures below are from commit 1d12c96, before the changes of the slip end check, the candidate framing, the missed-head rule, the carried flags, the start after a lock, the C saturation rule and the transposer bank ports; @@SYN8@@
+`make synth` synthesizes each unit and the two lanes alone at LANES = 8 and the 8-lane top around their abstracts, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). Every LANES = 8 run passes. The figures below were measured on commit 7c06648, the present RTL, except `demap` and `top_l8_units`, which come from commit 1d12c96. The files of lds_demap did not change since, apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. The 8-lane top around the unit abstracts was not rerun on the present units, because the `demap` rerun did not finish in time.
 
-| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) |
-|---|---|---|---|---|
-| `lane_pll` | 22,260 | 2,608 | 0 | +459.7 |
-| `lane_bps` | 54,479 | 7,260 | 4 | +621.9 |
-| `regs` | 9,165 | 1,143 | 0 | +1074.6 |
-| `fsync` | 391,397 | 60,537 | 30 | +438.7 |
-| `foe` | 129,658 | 16,571 | 0 | +576.0 |
-| `xpose_in` | 21,342 | 25,342 | 32 | +1058.4 |
-| `pll (with lds_iqest, around 16 lane abstracts)` | 403,458 | 47,791 | 0 | +459.7 |
-| `iqest` | 11,997 | 1,423 | 0 | +965.8 |
-| `bps (around 16 lane abstracts)` | 877,494 | 117,056 | 64 | +303.6 |
-| `slip` | 39,791 | 4,927 | 0 | +913.6 |
-| `xpose_out` | 46,553 | 50,877 | 32 | +1473.8 |
-| `skew` | 295,691 | 36,275 | 0 | +786.6 |
-| `demap` | 248,757 | 30,076 | 0 | +771.6 |
-| `mon` | 15,052 | 2,134 | 0 | +357.8 |
-| `top_l8_units (lds_top around the unit abstracts)` | 2,478,358 | 392,729 | 158 | +285.6 |
+| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
+|---|---|---|---|---|---|
+| `lane_pll` | 22,137 | 2,604 | 0 | +490.2 | 7c06648 |
+| `lane_bps` | 54,410 | 7,264 | 4 | +473.8 | 7c06648 |
+| `regs` | 9,165 | 1,143 | 0 | +1074.6 | 7c06648 |
+| `fsync` | 404,322 | 62,078 | 30 | +472.1 | 7c06648 |
+| `foe` | 130,055 | 16,626 | 0 | +673.8 | 7c06648 |
+| `xpose_in` | 21,513 | 25,384 | 32 | +1041.9 | 7c06648 |
+| `pll` (with lds_iqest, around 16 lane abstracts) | 403,743 | 48,027 | 0 | +490.2 | 7c06648 |
+| `iqest` | 12,047 | 1,430 | 0 | +1006.4 | 7c06648 |
+| `bps` (around 16 lane abstracts) | 876,390 | 117,121 | 64 | +303.6 | 7c06648 |
+| `slip` | 40,735 | 5,064 | 0 | +925.9 | 7c06648 |
+| `xpose_out` | 48,425 | 50,958 | 32 | +1440.3 | 7c06648 |
+| `skew` | 295,691 | 36,275 | 0 | +786.6 | 7c06648 |
+| `mon` | 15,052 | 2,134 | 0 | +357.8 | 7c06648 |
+| `demap` | 248,757 | 30,076 | 0 | +771.6 | 1d12c96 |
+| `top_l8_units` (lds_top around the unit abstracts) | 2,478,358 | 392,729 | 158 | +285.6 | 1d12c96 |
 
 The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane type once, then each unit around the lane abstracts, then `lds_top` around the unit abstracts. This is the second attempt at it, and it misses. `full_bps` and `full_slip` fail because the lane command of each unit is formed in one place and one unbuffered net drives it into every lane (256 lane pins in `lds_bps`), which the floorplan stage does not buffer; a registered copy of the command per group of lanes would remove both and is not built. `full_fsync`, `full_skew` and `full_demap` were not started, because at LANES = 8 they already take 31 to 37 minutes each and grow with LANES. `full_foe`, `full_xpose_out` and `full_pll` were stopped before they finished, and the whole `full` run was not made, so the full-size design has no top-level figure. `full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) passed on older RTL and were not repeated.
 
