@@ -122,7 +122,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
-- The random recovery stress (`python3 dv/model/recovery_stress.py`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found unflagged wrong segments at LANES = 8 in 98 of 1,992 draws (QPSK 73 of 661, 16-QAM 14 of 653, 64-QAM 11 of 678), and none in 60 draws at LANES = 128. In QPSK at LANES = 8 the FOE word can stay hundreds of MHz off after a lock while the lock holds, so most slots are erased and the rest carry garbage (`top_directed8/stress_lock_qpsk`, 780 MHz off, 73 wrong segments in 9 superframes, whether from head noise or an alias of the far pilot is not determined). With P = 128 in 16-QAM and 64-QAM, segment 0 of a sub-block was left wrong in about one draw in ten. A step inside a segment whose pilots disagree was once left partly wrong (`top_directed8/stress_step_qpsk`, one segment). Nine QPSK draws at LANES = 8 reacquired later than three superframes, the worst at 1.33 times the limit. Both directed cases fail and are listed. The other findings have no directed case yet and are rerun by draw number (`--first N --count 1`), for example draws 1039, 1063 and 1074 for segment 0 at P = 128 and draw 1706 for the latest reacquisition.
+- The random recovery stress (`python3 dv/model/recovery_stress.py`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found unflagged wrong segments at LANES = 8 in 98 of 1,992 draws (QPSK 73 of 661, 16-QAM 14 of 653, 64-QAM 11 of 678), and none in 60 draws at LANES = 128. In QPSK at LANES = 8 the FOE word can stay hundreds of MHz off after a lock while the lock holds, so most slots are erased and the rest carry garbage (`top_directed8/stress_lock_qpsk`, 780 MHz off, 73 wrong segments in 9 superframes). In the model the second word after the lock comes from 11 heads and is not refined, about 6,300 words (300 MHz) rms over 40 draws of that channel, and lanes that start more than about 15,000 words off never pull in. These model runs were probes and are not part of the repository. With P = 128 in 16-QAM and 64-QAM, segment 0 of a sub-block was left wrong in about one draw in ten. A step inside a segment whose pilots disagree was once left partly wrong (`top_directed8/stress_step_qpsk`, one segment). Nine QPSK draws at LANES = 8 reacquired later than three superframes, the worst at 1.33 times the limit. Both directed cases fail and are listed. The other findings have no directed case yet and are rerun by draw number (`--first N --count 1`), for example draws 1039, 1063 and 1074 for segment 0 at P = 128 and draw 1706 for the latest reacquisition.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, a slip after the last in-body pilot that noise hides from the end check (no such case and no false end check was seen in the model runs of the slip chapter), a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block).
 - `qpsk_erasure` passes on its seeds by one segment (28 of 1408 against 28 allowed). The bit-accurate model's mean at its 9.8 dB is 2.49%, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean is 1.30%. Most of the rest comes from the QPSK tail rule, and a lone QPSK pilot that the next sub-block confirms could be skipped (1.57% at 9.8 dB in a model probe, not built).
 - From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). After such a switch at LANES = 8 the FOE word comes from seven or eight heads (about 5,000 words rms) instead of the tracked word. False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested. No cover point counts switches.
