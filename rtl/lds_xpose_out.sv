@@ -421,6 +421,13 @@ module lds_xpose_out
     end
   end
 
+  // head phase beside each tail status
+  always_ff @(posedge clk) begin
+    if (tail_push) begin
+      tail_phase_q[tail_wr_q] <= pll_xout_head.phase;
+    end
+  end
+
   // a missed head is forgiven where the pilots of its lane confirm the sub-block
   always_comb begin
     logic [SEG_W:0] segments;
@@ -429,12 +436,6 @@ module lds_xpose_out
     head_erase_o1 = held_q[ctl_o1.buf_id].sb_miss;
     if (int'(segments) >= int'(CONFIRM_SEGMENTS)) begin
       head_erase_o1 &= ~clean_q[ctl_o1.buf_id];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tail_push) begin
-      tail_phase_q[tail_wr_q] <= pll_xout_head.phase;
     end
   end
 
@@ -470,23 +471,13 @@ module lds_xpose_out
 
   // turn changes inside the superframe, and the segments whose edge slots the skew fir reaches from them
   always_comb begin
-    logic [SYM_W:0] length;
     logic [SEG_W:0] segments;
     logic [POLS-1:0][SEG_MAX:0] change;
-    length = ctl_o2.s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
+    segments = segment_count(ctl_o2.s_half, p_sel_o2);
     case (p_sel_o2)
-      PSEL_64: begin
-        segments = (SEG_W + 1)'(length >> 6);
-        period_last_o2 = SYM_W'(63);
-      end
-      PSEL_128: begin
-        segments = (SEG_W + 1)'(length >> 7);
-        period_last_o2 = SYM_W'(127);
-      end
-      default: begin
-        segments = (SEG_W + 1)'(length >> 5);
-        period_last_o2 = SYM_W'(31);
-      end
+      PSEL_64:  period_last_o2 = SYM_W'(63);
+      PSEL_128: period_last_o2 = SYM_W'(127);
+      default:  period_last_o2 = SYM_W'(31);
     endcase
     last_seg_o2 = SEG_W'(segments - 1'b1);
     change = '0;
