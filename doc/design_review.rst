@@ -541,8 +541,8 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
    * - TS5
      - A slip found only by the end check left no count or interrupt.
      - low
-     - Failed end checks of lanes 0 to LANES - 2 count in ``seg_erased``, which sets no interrupt. The check of lane LANES - 1 is not counted.
-     - ``dv/unit/slip`` (event counts against the model)
+     - Failed end checks count in SEG_ERASED, which sets no interrupt. lds_slip counts lanes 0 to LANES - 2 in ``seg_erased``, and lds_xpose_out counts lane LANES - 1 in ``xout_mon_stat`` when the tail status is not a miss.
+     - ``dv/unit/slip`` (event counts against the model), ``dv/unit/xpose_pair`` (last-lane count), ``dv/unit/regs`` (SEG_ERASED increment)
    * - TS6
      - The transposer proof did not say how the new inputs are driven.
      - low

@@ -42,6 +42,10 @@ Ports
      - in
      - slip_stat_t
      - Slip, pilot failure and erased-segment counts per cycle.
+   * - ``xout_mon_stat``
+     - in
+     - xout_stat_t
+     - Failed end checks of the last lane per polarization.
    * - ``skew_mon_stat``
      - in
      - skew_stat_t
@@ -123,7 +127,7 @@ Every counter is 32 bits wide and every accumulator 48 bits. All are unsigned, s
      - ``slip_mon_stat.pilot_fail[1]``
    * - 0x1B0
      - SEG_ERASED
-     - ``slip_mon_stat.seg_erased[0] + seg_erased[1]``
+     - ``slip_mon_stat.seg_erased[0] + seg_erased[1] + xout_mon_stat.end_fail[0] + end_fail[1]``
    * - 0x1B4
      - PILOT_BIT_ERR_X
      - ``demap_mon_stat.pilot_bit_err[0]``

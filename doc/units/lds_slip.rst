@@ -427,4 +427,4 @@ Checks
 
 The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1.
 
-The end check of lane LANES - 1, which lds_xpose_out completes, is not counted. An end check sets no interrupt bit, because ``seg_erased`` sets none.
+The end check of lane LANES - 1 is completed and counted by lds_xpose_out (``xout_mon_stat``), and lds_mon adds that count to SEG_ERASED beside ``seg_erased``. An end check sets no interrupt bit, because ``seg_erased`` sets none.
