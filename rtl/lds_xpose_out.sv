@@ -49,6 +49,7 @@ module lds_xpose_out
   typedef struct packed {
     sf_hdr_t hdr;
     logic [LANES-1:0] sb_miss;
+    logic [SEG_W:0] segments;
   } held_tag_t;
 
   typedef struct packed {
@@ -170,6 +171,7 @@ module lds_xpose_out
   logic [POLS-1:0] prev_end_o2;
   logic [SEG_W-1:0] last_seg_o2;
   p_sel_e p_sel_o2;
+  logic [SEG_W:0] segments_o2;
   row_t rd_row_o3;
   logic [POLS-1:0][LANES-1:0][1:0] turn_o3;
   logic [POLS-1:0][LANES-1:0] erase_o3;
@@ -208,19 +210,18 @@ module lds_xpose_out
     logic side_en;
 
     logic end_en;
-    logic [SEG_W:0] segments;
 
     assign tag_en = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
     assign side_en = slip_xout_side.valid && (write_buf == 1'(buf_index));
     assign end_en = slip_xout_end.valid && (write_buf == 1'(buf_index));
-    assign segments = segment_count(
-        held_q[buf_index].hdr.cfg.s_half, held_q[buf_index].hdr.cfg.p_sel
-    );
 
     always_ff @(posedge clk) begin
       if (tag_en) begin
         held_q[buf_index].hdr <= slip_xout_tag.hdr;
         held_q[buf_index].sb_miss <= slip_xout_tag.sb_miss;
+        held_q[buf_index].segments <= segment_count(
+            slip_xout_tag.hdr.cfg.s_half, slip_xout_tag.hdr.cfg.p_sel
+        );
       end
       if (side_en) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -247,7 +248,7 @@ module lds_xpose_out
           dirty = 1'b0;
           for (int unsigned pol = 0; pol < POLS; pol++) begin
             dirty |= slip_xout_side.erase[pol][lane] ||
-                (slip_xout_side.last && slip_xout_side.cut[pol][lane] < segments);
+                (slip_xout_side.last && slip_xout_side.cut[pol][lane] < held_q[buf_index].segments);
           end
           clean_q[buf_index][lane] <= (slip_xout_side.seg == '0 || clean_q[buf_index][lane]) && !dirty;
         end
@@ -430,11 +431,8 @@ module lds_xpose_out
 
   // a missed head is forgiven where the pilots of its lane confirm the sub-block
   always_comb begin
-    logic [SEG_W:0] segments;
-    segments =
-        segment_count(held_q[ctl_o1.buf_id].hdr.cfg.s_half, held_q[ctl_o1.buf_id].hdr.cfg.p_sel);
     head_erase_o1 = held_q[ctl_o1.buf_id].sb_miss;
-    if (int'(segments) >= int'(CONFIRM_SEGMENTS)) begin
+    if (int'(held_q[ctl_o1.buf_id].segments) >= int'(CONFIRM_SEGMENTS)) begin
       head_erase_o1 &= ~clean_q[ctl_o1.buf_id];
     end
   end
@@ -449,6 +447,7 @@ module lds_xpose_out
         sb_erase_o2 <= head_erase_o1[sub_block_o1] || head_erase_o1[sub_block_o1+1'b1];
       end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
+      segments_o2 <= held_q[ctl_o1.buf_id].segments;
       for (int unsigned pol = 0; pol < POLS; pol++) begin
         if (sub_block_o1 == LANE_W'(LANES - 1)) begin
           end_erase_o2[pol] <= tail_end[pol];
@@ -471,20 +470,18 @@ module lds_xpose_out
 
   // turn changes inside the superframe, and the segments whose edge slots the skew fir reaches from them
   always_comb begin
-    logic [SEG_W:0] segments;
     logic [POLS-1:0][SEG_MAX:0] change;
-    segments = segment_count(ctl_o2.s_half, p_sel_o2);
     case (p_sel_o2)
       PSEL_64:  period_last_o2 = SYM_W'(63);
       PSEL_128: period_last_o2 = SYM_W'(127);
       default:  period_last_o2 = SYM_W'(31);
     endcase
-    last_seg_o2 = SEG_W'(segments - 1'b1);
+    last_seg_o2 = SEG_W'(segments_o2 - 1'b1);
     change = '0;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned seg = 0; seg + 1 < SEG_MAX; seg++) begin
         change[pol][seg] = (side_row_o2.turn[pol][seg] != side_row_o2.turn[pol][seg+1]) &&
-            ((SEG_W + 1)'(seg + 1) < segments);
+            ((SEG_W + 1)'(seg + 1) < segments_o2);
       end
       lead_edge_o2[pol]  = SEG_MAX'({change[pol], 1'b0});
       trail_edge_o2[pol] = SEG_MAX'(change[pol] >> 1);
