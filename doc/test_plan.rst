@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8``, ``dv/top/top_directed8`` and ``dv/top/top_modes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in ``dv/sva/lds_cover.sv``, bound to ``lds_top``, so they are counted in top-level runs only. A dash means that no cover point exists for the item.
+The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8``, ``dv/top/top_directed8`` and ``dv/top/top_modes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in the bound checkers of ``dv/sva``. Those of ``lds_cover.sv`` are bound to ``lds_top`` and are counted in top-level runs only. The unit checkers carry five more (``cand_switch_locked`` in ``lds_fsync_chk``, ``end_check_failed`` in ``lds_slip_chk``, ``head_miss_forgiven`` and ``load_carried_past_drop`` in ``lds_xpose_chk``, ``off_diagonal_held`` in ``lds_pll_chk``), which are counted in the unit folders that bind them, because the top-level folders do not bind those checkers. A dash means that no cover point exists for the item.
 
 Coverage
 --------
@@ -19,7 +19,7 @@ Coverage is counted in the test run itself. With ``COVERAGE=1``, ``dv/run_test.s
    * - Branch
      - Every decision outcome is one branch: the arms of ``if`` and ``else``, every ``else if`` arm, every ``case`` item and both arms of ``?:``. These are all Verilator points other than plain blocks, whether Verilator files them as line or branch points. The instances of one arm across lanes, generate blocks and builds count once and are hit when any of them is.
    * - Cover point
-     - A ``cover property`` in ``dv/sva/lds_cover.sv`` is hit when its count in the merged data is at least 1.
+     - A ``cover property`` of a checker in ``dv/sva`` is hit when its count in the merged data, summed over every instance and build, is at least 1. Every name must be unique across ``dv/sva``.
 
 The target is 90% for line and for branch coverage over the whole of ``rtl/``, and every cover point must be hit. Each figure gives one PASS or FAIL line (``coverage/line``, ``coverage/branch``, ``coverage/measured`` for shipped files without data) and each cover point one line of its own (``coverage/cover/<name>``). A missing report, an exclusion without a reason or a run without data is a FAIL line. Data from a failing case is not merged. Excluded lines are listed in ``dv/coverage/exclusions.txt``, one range per row with its reason, and are left out of both figures.
 
@@ -44,7 +44,7 @@ Features
      - ``lock_lost``
    * - Candidate framing verified while locked, switch to it
      - ``fsync/jump_locked`` (switch from LOCK), ``fsync/seed_locked`` (switch from HUNT after the drop), ``test_bitacc_sync.py`` (jump swept over a superframe and over the offsets of the old framing), ``dv/formal/fsync``
-     - ``-``
+     - ``cand_switch_locked`` (``fsync/jump_locked``)
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
      - ``-``
@@ -53,7 +53,7 @@ Features
      - ``-``
    * - Load requests moved past a dropped or abandoned superframe, with the C and taps of the superframe that takes them
      - ``xpose_pair`` (``commit``, ``abandon``, ``random``), ``test_bitacc_lanes.py``, ``top_modes8`` (``s_load_c``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``, ``carry_commit_dropped``, ``carry_commit_accepted``, ``load_abandon``)
-     - ``-``
+     - ``load_carried_past_drop`` (``xpose_pair`` ``commit``, ``abandon``, ``gaps``, ``drop_first``, ``random``)
    * - Superframe abandoned when lock is lost
      - ``fsync/loss``, ``xpose_pair/abandon``
      - ``sf_abandoned``
@@ -81,6 +81,9 @@ Features
    * - Estimation of C, freeze and load
      - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``), ``top_modes8`` (``c_freeze``, ``c_load``, ``m_load``, ``s_load_c``, ``m_load_both``, ``s_halve_load``)
      - ``-``
+   * - Off-diagonal terms of C held while a diagonal term saturates
+     - ``iqest`` (``saturate``, ``saturate_edge``), with the rule asserted in ``lds_pll_chk``
+     - ``off_diagonal_held`` (``iqest/saturate``, ``iqest/saturate_edge``)
    * - BPS with 32 and 16 test phases
      - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``), ``top_modes8`` (``b16_on``, ``b16_off``)
      - ``bps_phases_32``, ``bps_phases_16``
@@ -98,7 +101,7 @@ Features
      - ``-``
    * - Slip after the last in-body pilot (end check)
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
-     - ``-``
+     - ``end_check_failed`` (``slip`` ``end_check``, ``last_segment``, ``seam``, ``table``)
    * - Tail status of the last sub-block, FIFO and turn-edge slots
      - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``)
      - ``-``
@@ -107,7 +110,7 @@ Features
      - ``-``
    * - Missed head forgiven on a lane whose pilots all pass with one turn
      - ``xpose_pair`` (``drop_first``, ``random``), ``top_directed8/qpsk_erasure``
-     - ``-``
+     - ``head_miss_forgiven`` (``xpose_pair`` ``drop_first``, ``random``)
    * - Skew equalizer adaptation, freeze and load
      - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``)
      - ``-``
@@ -303,7 +306,7 @@ The figures below are from one run of ``.ci/run`` from a fresh clone with an emp
      - 1279
      - 97.3%
 
-``lds_top`` has no procedural code and carries no coverage points. All 28 cover points of ``dv/sva/lds_cover.sv`` are hit by passing cases. An unhit cover point fails CI on its own line.
+``lds_top`` has no procedural code and carries no coverage points. All 28 cover points of ``dv/sva/lds_cover.sv`` were hit by passing cases of that run. The five cover points of the unit checkers were added after it. Each of them was hit by the cases named in the tables above in a run of ``COVERAGE=1 dv/run_tests.sh`` over ``dv/unit/fsync``, ``dv/unit/slip``, ``dv/unit/xpose_pair`` and ``dv/unit/iqest``. An unhit cover point fails CI on its own line.
 
 Missed branches
 ---------------

@@ -77,7 +77,11 @@ for folder in $(printf '%s\n' "${dats[@]}" | sed 's|/cov/[^/]*$||' | sort -u); d
   grep -q '^-f rtl/lds.f' "$list" && ! grep -q '^+define+LDS_LANES=' "$list" && continue
   expand "$list"
 done | sort -u > "$out/built.txt"
-sed -nE 's/^ *([a-z0-9_]+): cover property.*/\1/p' dv/sva/lds_cover.sv > "$out/covers.txt"
+# cover points of every checker, lds_cover at the top and the unit checkers
+sed -nE 's/^ *([a-z0-9_]+): cover property.*/\1/p' dv/sva/*.sv | sort > "$out/covers.txt"
+if [ "$(uniq -d "$out/covers.txt")" != "" ]; then
+  echo "FAIL coverage/cover_names (a cover point name is used twice in dv/sva)"
+fi
 rm -f "$out/missed.txt"
 gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt" '
   function unit_of(file, base) {
@@ -154,7 +158,7 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     file = field["f"]
     sub(/^\.\//, "", file)
 
-    if (field["t"] == "user" && field["page"] == "v_user/lds_cover") {
+    if (field["t"] == "user" && field["page"] ~ /^v_user\/lds_/ && (field["o"] in cover)) {
       cover[field["o"]] += count
       next
     }

@@ -163,6 +163,9 @@ module lds_fsync_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(nat.eof && !in_progress_q));
   assert property (@(posedge clk) disable iff (!rst_n) !(hit && !nat.valid));
 
+  cand_switch_locked: cover property (@(posedge clk) disable iff (!rst_n)
+    advance && switch_take && state == SYNC_LOCK);
+
 endmodule
 
 bind lds_fsync lds_fsync_chk #(

@@ -168,6 +168,9 @@ module lds_pll_chk
     assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] && (clip[0] || clip[3]) |->
         iq_c[pol][1] == c_last_q[1] && iq_c[pol][2] == c_last_q[2]);
 
+    off_diagonal_held: cover property (@(posedge clk) disable iff (!rst_n)
+      iq_update[pol] && (clip[0] || clip[3]) && step_last_q[1] != '0);
+
     off_diagonal_stepped_otherwise :
     assert property (@(posedge clk) disable iff (!rst_n) iq_update[pol] && !clip[0] && !clip[3] |->
         (clip[1] || iq_c[pol][1] == sum[1][C_W-1:0]) && (clip[2] || iq_c[pol][2] == sum[2][C_W-1:0]));

@@ -99,6 +99,9 @@ module lds_slip_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     slip_xout_end.valid |-> slip_xout_end.fail[0][LANES-1] == 1'b0 && slip_xout_end.fail[1][LANES-1] == 1'b0);
 
+  end_check_failed: cover property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_end.valid && |slip_xout_end.fail);
+
 endmodule
 
 bind lds_slip lds_slip_chk u_lds_slip_chk (.*);

@@ -20,7 +20,9 @@ module lds_xpose_chk
     input logic side_buf,
     input logic [SEG_W-1:0] side_seg,
     input logic side_clear,
-    input logic side_clear_buf
+    input logic side_clear_buf,
+    input logic load_carried,
+    input logic head_forgiven
 );
 
   localparam int unsigned BUFS = 2;
@@ -174,6 +176,10 @@ module lds_xpose_chk
     end
   end
 
+  // one instance sees each, the other ties it low
+  load_carried_past_drop: cover property (@(posedge clk) disable iff (!rst_n) load_carried);
+  head_miss_forgiven: cover property (@(posedge clk) disable iff (!rst_n) head_forgiven);
+
 endmodule
 
 bind lds_xpose_in lds_xpose_chk #(
@@ -196,7 +202,10 @@ bind lds_xpose_in lds_xpose_chk #(
     .side_buf      (1'b0),
     .side_seg      ('0),
     .side_clear    (1'b0),
-    .side_clear_buf(1'b0)
+    .side_clear_buf(1'b0),
+    .load_carried  (sof_in && !accept && (iq_load_held || skew_load_held ||
+        foe_xin_hdr.cfg.iq_load || foe_xin_hdr.cfg.skew_load)),
+    .head_forgiven (1'b0)
 );
 
 bind lds_xpose_out lds_xpose_chk #(
@@ -219,5 +228,7 @@ bind lds_xpose_out lds_xpose_chk #(
     .side_buf      (write_buf),
     .side_seg      (slip_xout_side.seg),
     .side_clear    (lane_in && slip_xout_ctl.first),
-    .side_clear_buf(write_buf)
+    .side_clear_buf(write_buf),
+    .load_carried  (1'b0),
+    .head_forgiven (ctl_o1.valid && |(held_q[ctl_o1.buf_id].sb_miss & ~head_erase_o1))
 );
