@@ -1,4 +1,5 @@
 +define+LDS_LANES=8
++incdir+dv/tb
 rtl/lds_pkg.sv
 rtl/lib/lds_pilot_gen.sv
 rtl/lds_back_pkg.sv
