@@ -13,6 +13,7 @@ module lds_mon
     input pll_stat_t   pll_mon_stat,
     input iq_stat_t    iq_mon_stat,
     input slip_stat_t  slip_mon_stat,
+    input xout_stat_t  xout_mon_stat,
     input skew_stat_t  skew_mon_stat,
     input demap_stat_t demap_mon_stat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -65,7 +66,8 @@ module lds_mon
     count_inc[CNT_PILOT_FAIL_X] = widen(slip_mon_stat.pilot_fail[0]);
     count_inc[CNT_PILOT_FAIL_Y] = widen(slip_mon_stat.pilot_fail[1]);
     count_inc[CNT_SEG_ERASED] = widen(slip_mon_stat.seg_erased[0]) +
-        widen(slip_mon_stat.seg_erased[1]);
+        widen(slip_mon_stat.seg_erased[1]) + INC_W'(xout_mon_stat.end_fail[0]) +
+        INC_W'(xout_mon_stat.end_fail[1]);
     count_inc[CNT_PILOT_BIT_ERR_X] = widen(demap_mon_stat.pilot_bit_err[0]);
     count_inc[CNT_PILOT_BIT_ERR_Y] = widen(demap_mon_stat.pilot_bit_err[1]);
     count_inc[CNT_LLR_CLIP] = widen(demap_mon_stat.llr_clip[0]) + widen(demap_mon_stat.llr_clip[1]);

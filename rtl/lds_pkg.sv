@@ -263,6 +263,10 @@ package lds_pkg;
   } slip_stat_t;
 
   typedef struct packed {
+    logic [POLS-1:0] end_fail;
+  } xout_stat_t;
+
+  typedef struct packed {
     logic [POLS-1:0] sat;
     logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] taps;
   } skew_stat_t;

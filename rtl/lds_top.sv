@@ -79,6 +79,7 @@ module lds_top
   pll_stat_t   pll_mon_stat;
   iq_stat_t    iq_mon_stat;
   slip_stat_t  slip_mon_stat;
+  xout_stat_t  xout_mon_stat;
   skew_stat_t  skew_mon_stat;
   demap_stat_t demap_mon_stat;
   logic        demap_mon_sf_out;
@@ -127,6 +128,7 @@ module lds_top
     .pll_mon_stat      (pll_mon_stat),
     .iq_mon_stat       (iq_mon_stat),
     .slip_mon_stat     (slip_mon_stat),
+    .xout_mon_stat     (xout_mon_stat),
     .skew_mon_stat     (skew_mon_stat),
     .demap_mon_stat    (demap_mon_stat),
     .demap_mon_sf_out  (demap_mon_sf_out),
@@ -245,7 +247,8 @@ module lds_top
     .xin_xout_tail  (xin_xout_tail),
     .pll_xout_head  (pll_xout_head),
     .xout_skew_out  (xout_skew_out),
-    .xout_skew_hdr  (xout_skew_hdr)
+    .xout_skew_hdr  (xout_skew_hdr),
+    .xout_mon_stat  (xout_mon_stat)
   );
 
   lds_skew u_skew (

@@ -1,23 +1,24 @@
 module lds_xpose_out
   import lds_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
+    input  logic       clk,
+    input  logic       rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // buffers toggle on their own, and sb_lfsr is not needed after the lanes
-    input  lane_ctl_t slip_xout_ctl,
-    input  lanes_pq_t slip_xout_pq,
-    input  sf_tag_t   slip_xout_tag,
+    input  lane_ctl_t  slip_xout_ctl,
+    input  lanes_pq_t  slip_xout_pq,
+    input  sf_tag_t    slip_xout_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  side_wr_t  slip_xout_side,
-    input  end_wr_t   slip_xout_end,
-    input  tail_t     xin_xout_tail,
+    input  side_wr_t   slip_xout_side,
+    input  end_wr_t    slip_xout_end,
+    input  tail_t      xin_xout_tail,
     /* verilator lint_off UNUSEDSIGNAL */
     // valid is read by the bound checker
-    input  sof_head_t pll_xout_head,
+    input  sof_head_t  pll_xout_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    output out_t      xout_skew_out,
-    output sf_hdr_t   xout_skew_hdr
+    output out_t       xout_skew_out,
+    output sf_hdr_t    xout_skew_hdr,
+    output xout_stat_t xout_mon_stat
 );
 
   localparam int unsigned FULL_SHIFT = $clog2(S_MAX / LANES);
@@ -132,6 +133,7 @@ module lds_xpose_out
   logic tail_pop;
   logic tail_held_q;
   logic tail_miss;
+  logic [POLS-1:0] end_count_q;
 
   // readout sequencer
   logic ro_start;
@@ -211,9 +213,9 @@ module lds_xpose_out
 
     logic end_en;
 
-    assign tag_en = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
+    assign tag_en  = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
     assign side_en = slip_xout_side.valid && (write_buf == 1'(buf_index));
-    assign end_en = slip_xout_end.valid && (write_buf == 1'(buf_index));
+    assign end_en  = slip_xout_end.valid && (write_buf == 1'(buf_index));
 
     always_ff @(posedge clk) begin
       if (tag_en) begin
@@ -421,6 +423,17 @@ module lds_xpose_out
       end
     end
   end
+
+  // failed end checks of the last lane, none after a tail miss
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_count_q <= '0;
+    end else begin
+      end_count_q <= (tail_pop && !tail_miss) ? tail_end : '0;
+    end
+  end
+
+  assign xout_mon_stat.end_fail = end_count_q;
 
   // head phase beside each tail status
   always_ff @(posedge clk) begin

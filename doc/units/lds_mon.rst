@@ -168,6 +168,8 @@ Every counter is 32 bits wide and every accumulator 48 bits. All are unsigned, s
      - EVM_REF_Y
      - ``demap_mon_stat.evm_ref[1]``
 
+SEG_ERASED counts a failed end check of lanes 0 to LANES - 2 whatever the head that follows, and of lane LANES - 1 only when the tail status of its superframe is not a miss (lds_xpose_out chapter).
+
 The PLL phase-error variance of a polarization is PLL_ERR divided by PLL_SYM, both in the units of the PLL chapter. The EVM of a polarization is the square root of EVM_ERR divided by EVM_REF. Both sums run over the same slots, so the EVM needs no symbol count. EVM_SF counts the superframes whose EVM sums are complete.
 
 Snapshot

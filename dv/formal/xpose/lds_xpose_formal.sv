@@ -216,7 +216,8 @@ module lds_xpose_formal
       .xin_xout_tail (tail),
       .pll_xout_head (head),
       .xout_skew_out (out),
-      .xout_skew_hdr (out_hdr)
+      .xout_skew_hdr (out_hdr),
+      .xout_mon_stat ()
   );
 
   // accept rules

@@ -32,6 +32,7 @@ module tb;
   pll_stat_t pll_stat = '0;
   iq_stat_t iq_stat = '0;
   slip_stat_t slip_stat = '0;
+  xout_stat_t xout_stat = '0;
   skew_stat_t skew_stat = '0;
   demap_stat_t demap_stat = '0;
   logic sf_out = 1'b0;
@@ -80,6 +81,7 @@ module tb;
       .pll_mon_stat(pll_stat),
       .iq_mon_stat(iq_stat),
       .slip_mon_stat(slip_stat),
+      .xout_mon_stat(xout_stat),
       .skew_mon_stat(skew_stat),
       .demap_mon_stat(demap_stat),
       .demap_mon_sf_out(sf_out),
@@ -327,7 +329,8 @@ module tb;
     inc[9] = slip_stat.slips[1];
     inc[10] = slip_stat.pilot_fail[0];
     inc[11] = slip_stat.pilot_fail[1];
-    inc[12] = longint'(slip_stat.seg_erased[0]) + longint'(slip_stat.seg_erased[1]);
+    inc[12] = longint'(slip_stat.seg_erased[0]) + longint'(slip_stat.seg_erased[1]) +
+        longint'(xout_stat.end_fail[0]) + longint'(xout_stat.end_fail[1]);
     inc[13] = demap_stat.pilot_bit_err[0];
     inc[14] = demap_stat.pilot_bit_err[1];
     inc[15] = longint'(demap_stat.llr_clip[0]) + longint'(demap_stat.llr_clip[1]);
@@ -584,6 +587,7 @@ module tb;
     iq_stat.sat = ($urandom_range(0, 7) == 0) ? 2'($urandom) : 2'b00;
     iq_stat.update = 2'($urandom);
     skew_stat.sat = ($urandom_range(0, 7) == 0) ? 2'($urandom) : 2'b00;
+    xout_stat.end_fail = ($urandom_range(0, 3) == 0) ? 2'($urandom) : 2'b00;
     demap_stat.sf_done = ($urandom_range(0, 7) == 0);
     sf_out = ($urandom_range(0, 7) == 0);
   endfunction
@@ -595,6 +599,7 @@ module tb;
     pll_stat = '0;
     iq_stat = '0;
     slip_stat = '0;
+    xout_stat = '0;
     skew_stat = '0;
     demap_stat = '0;
     sf_out = 1'b0;

@@ -51,6 +51,7 @@ module tb;
   tail_t tail;
   out_t out;
   sf_hdr_t out_hdr;
+  xout_stat_t out_stat;
 
   lds_xpose_in u_xin (
       .clk             (clk),
@@ -78,7 +79,8 @@ module tb;
       .xin_xout_tail (tail),
       .pll_xout_head (head),
       .xout_skew_out (out),
-      .xout_skew_hdr (out_hdr)
+      .xout_skew_hdr (out_hdr),
+      .xout_mon_stat (out_stat)
   );
 
   // reference state
@@ -106,6 +108,7 @@ module tb;
   int force_lock_flag = -1;
   int last_end_fails = 0;
   int last_end_checks = 0;
+  int last_end_counted = 0;
   int force_loads = -1;
   bit expect_accept_known = 1'b0;
   bit expect_accept_flag = 1'b0;
@@ -214,6 +217,7 @@ module tb;
       side_wr_t side;
       end_wr_t end_w;
       sof_head_t new_head;
+      logic [POLS-1:0] expect_count;
 
       // tail status of the last written superframe, from the next head or its absence
       sof = nat.valid && nat.sof;
@@ -415,7 +419,9 @@ module tb;
         fail("bubble in the lane read");
       end
 
-      // natural order at the xout output
+      // natural order at the xout output, and the count of the last lane's end check, which shows
+      // three cycles before the first beat of sub-block LANES - 1 leaves
+      expect_count = '0;
       if (out_queue.size() != 0 &&
           cycle >= recs[out_queue[0]].eof_cycle + XIN_LAT + LANE_LAT + s_of(
               recs[out_queue[0]].hdr
@@ -432,6 +438,13 @@ module tb;
         p = p_len(recs[id].hdr.cfg.p_sel);
         b = cycle - (recs[id].eof_cycle + XIN_LAT + LANE_LAT + s - 1 + XOUT_LAT);
         k = b / per_sb;
+        if (b == (LANES - 1) * per_sb - 3 && !recs[id].tail_miss) begin
+          for (int pol = 0; pol < POLS; pol++) begin
+            int sum;
+            sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
+            expect_count[pol] = sum >= 64 && sum < 448;
+          end
+        end
         if (!out.valid) begin
           fail($sformatf("missing output beat %0d", b));
         end else begin
@@ -502,6 +515,9 @@ module tb;
       end else if (out.valid) begin
         fail("unexpected output beat");
       end
+      if (out_stat.end_fail != expect_count)
+        fail($sformatf("end check count %b, expected %b", out_stat.end_fail, expect_count));
+      last_end_counted += int'(out_stat.end_fail[0]) + int'(out_stat.end_fail[1]);
 
       lane_side_d[0] <= side;
       lane_end_d[0] <= end_w;
@@ -812,6 +828,7 @@ module tb;
     // with gaps nearly every tail status is a miss, so the last lane is seldom checked there
     if (mode != 2 && (last_end_fails == 0 || last_end_fails == last_end_checks))
       fail("end check of the last lane never or always fails");
+    if (last_end_counted != last_end_fails) fail("failed end checks of the last lane not all counted");
     if ((mode == 3 || mode == 5) && loads_merged == 0) fail("no load request carried past a drop");
     if ((mode == 4 || mode == 5) && (loads_left_by_abandon == 0 || loads_left_by_sof == 0))
       fail("no load request left by both kinds of abandon");
