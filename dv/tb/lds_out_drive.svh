@@ -1,3 +1,16 @@
+// vectors shared by every testbench of this driver
+task automatic read_beats(output string vec, output string set);
+  if (!$value$plusargs("vec=%s", vec)) $fatal(1, "FAIL no +vec");
+  if (!$value$plusargs("set=%s", set)) $fatal(1, "FAIL no +set");
+  $readmemh({vec, "/", set, "_ctl.hex"}, ctl_mem);
+  $readmemh({vec, "/", set, "_data.hex"}, data_mem);
+  $readmemh({vec, "/", set, "_hdr.hex"}, hdr_mem);
+  $readmemh({vec, "/", set, "_count.hex"}, count_mem);
+  beats = count_mem[0];
+  reset_beat = count_mem[2];
+  reset_sf = count_mem[3];
+endtask
+
 // out_t beats from ctl_mem and data_mem, with the gaps of the ctl words and the reset at reset_beat
 task automatic drive_beats();
   int unsigned sf;

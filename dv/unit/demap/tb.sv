@@ -83,19 +83,11 @@ module tb;
   initial begin
     string vec;
     string set;
-    if (!$value$plusargs("vec=%s", vec)) $fatal(1, "FAIL no +vec");
-    if (!$value$plusargs("set=%s", set)) $fatal(1, "FAIL no +set");
-    $readmemh({vec, "/", set, "_ctl.hex"}, ctl_mem);
-    $readmemh({vec, "/", set, "_data.hex"}, data_mem);
+    read_beats(vec, set);
     $readmemh({vec, "/", set, "_llr.hex"}, llr_mem);
     $readmemh({vec, "/", set, "_user.hex"}, user_mem);
     $readmemh({vec, "/", set, "_stat.hex"}, stat_mem);
-    $readmemh({vec, "/", set, "_hdr.hex"}, hdr_mem);
     $readmemh({vec, "/", set, "_noise.hex"}, noise_mem);
-    $readmemh({vec, "/", set, "_count.hex"}, count_mem);
-    beats = count_mem[0];
-    reset_beat = count_mem[2];
-    reset_sf = count_mem[3];
     drive_beats();
   end
 

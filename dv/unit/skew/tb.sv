@@ -75,18 +75,10 @@ module tb;
   initial begin
     string vec;
     string set;
-    if (!$value$plusargs("vec=%s", vec)) $fatal(1, "FAIL no +vec");
-    if (!$value$plusargs("set=%s", set)) $fatal(1, "FAIL no +set");
-    $readmemh({vec, "/", set, "_ctl.hex"}, ctl_mem);
-    $readmemh({vec, "/", set, "_data.hex"}, data_mem);
+    read_beats(vec, set);
     $readmemh({vec, "/", set, "_exp.hex"}, exp_mem);
-    $readmemh({vec, "/", set, "_hdr.hex"}, hdr_mem);
     $readmemh({vec, "/", set, "_final.hex"}, final_mem);
-    $readmemh({vec, "/", set, "_count.hex"}, count_mem);
-    beats = count_mem[0];
     superframes = count_mem[1];
-    reset_beat = count_mem[2];
-    reset_sf = count_mem[3];
     drive_beats();
   end
 
