@@ -61,7 +61,7 @@ class Recorder:
         self.head_ratios.append(256 * int(fsync.mag(zc)) / ec if ec else 0.0)
         return self.head_check(symbols, start, state, threshold)
 
-    def record_slip(self, p, q, sb_lfsr, cfg, s):
+    def record_slip(self, p, q, sb_lfsr, cfg, s, events=None):
         positions, reference = slip.pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
         turn, passed = slip.pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
         votes = np.stack([((turn[..., :HEAD_PILOTS] == k) & passed[..., :HEAD_PILOTS]).sum(axis=-1)
@@ -73,7 +73,7 @@ class Recorder:
         self.frames.append(dict(segment=segment_erase.astype(bool), cut=cut,
                                 failed=int((~opening_pass[..., 1:]).sum()),
                                 pilots=opening_pass[..., 1:].size))
-        return self.slip_run(p, q, sb_lfsr, cfg, s)
+        return self.slip_run(p, q, sb_lfsr, cfg, s, events)
 
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
         miss = np.asarray(sb_miss, dtype=bool)

@@ -24,8 +24,8 @@ SNAPSHOT = 0x110
 IRQ_STATUS = 0x108
 IRQ_C_SAT = 1 << 7
 IRQ_SKEW_SAT = 1 << 8
-COUNTERS = {"sf_written": 0x180, "sf_dropped": 0x184, "sf_out": 0x18C, "lock_lost": 0x194, "c_sat": 0x1C0,
-            "skew_sat": 0x1C4}
+COUNTERS = {"sf_written": 0x180, "sf_dropped": 0x184, "sf_out": 0x18C, "lock_lost": 0x194, "seg_erased": 0x1B0,
+            "c_sat": 0x1C0, "skew_sat": 0x1C4}
 
 
 def load(name, lanes):
@@ -248,6 +248,7 @@ def readback(result, back, tally):
         "sf_dropped": len(result.superframes) - len(accepted),
         "sf_out": len(result.frames),
         "lock_lost": lock_changes(result.records)[1],
+        "seg_erased": sum(frame["seg_erased"] for frame in result.frames),
         "c_sat": tally.c_sat,
         "skew_sat": tally.skew_sat,
     }

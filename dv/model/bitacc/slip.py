@@ -85,8 +85,10 @@ def tail_cut(turn, passed, qam):
     return np.where(found & ~confirmed, anomaly - 1, segments)
 
 
-def run(p, q, sb_lfsr, cfg, s):
-    """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment)."""
+def run(p, q, sb_lfsr, cfg, s, events=None):
+    """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment). events, when given,
+    receives seg_erased, the erasure events that lds_slip counts: segments erased by the segment rule and lanes whose
+    cut is below the segment count."""
     positions, reference = pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
     turn, passed = pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
 
@@ -102,6 +104,8 @@ def run(p, q, sb_lfsr, cfg, s):
 
     applied, erase = segment_turns(opening_turn, opening_pass)
     cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
+    if events is not None:
+        events["seg_erased"] = int(erase.sum()) + int((cut < segments).sum())
     erase |= np.arange(segments) >= cut[..., None]
     return applied, erase
 

@@ -36,7 +36,8 @@ class Back:
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
                               frame.get("foe_correction", 0))
         p2, q2, best, unwrap = bps.run(p1, q1, cfg)
-        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
+        events = {}
+        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events)
         next_head = frame.get("next_head")
         if next_head is not None:
             next_head = end_phase(head_phase(next_head["head"], next_head["sb_lfsr"], next_head["phase"],
@@ -51,8 +52,10 @@ class Back:
         if frame["first_after_lock"]:
             slot_erase = np.ones_like(slot_erase)
             llr[:] = 0
+        # SEG_ERASED adds every failed end check, that of the last lane only after a tail status that hit
+        seg_erased = events["seg_erased"] + int(end_fail.sum())
         return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
-                    value=equalized, first_after_lock=frame["first_after_lock"])
+                    value=equalized, first_after_lock=frame["first_after_lock"], seg_erased=seg_erased)
 
 
 def out_cycle(record, cycles):
