@@ -100,7 +100,7 @@ Features
      - ``slip/table``
      - ``-``
    * - Slip after the last in-body pilot (end check)
-     - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
+     - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` (SEG_ERASED against the model after every case), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``end_check_failed`` (``slip`` ``end_check``, ``last_segment``, ``seam``, ``table``)
    * - Tail status of the last sub-block, FIFO and turn-edge slots
      - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``)
@@ -306,7 +306,7 @@ The figures below are from one run of ``.ci/run`` from a fresh clone with an emp
      - 1279
      - 97.3%
 
-``lds_top`` has no procedural code and carries no coverage points. All 28 cover points of ``dv/sva/lds_cover.sv`` were hit by passing cases of that run. The five cover points of the unit checkers were added after it. Each of them was hit by the cases named in the tables above in a run of ``COVERAGE=1 dv/run_tests.sh`` over ``dv/unit/fsync``, ``dv/unit/slip``, ``dv/unit/xpose_pair`` and ``dv/unit/iqest``. An unhit cover point fails CI on its own line.
+``lds_top`` has no procedural code and carries no coverage points. All 28 cover points of ``dv/sva/lds_cover.sv`` were hit by passing cases of that run. The five cover points of the unit checkers were added after it. A later run of ``scripts/coverage.sh`` over every unit folder and the three top-level folders at LANES = 8, without the product size, merged 3,689 lines at 99.1% and 1,371 branches at 97.7%, and hit all 33 cover points, the five new ones by the cases named in the tables above. Its only failing cases were the two listed in ``dv/known_issues.txt``. An unhit cover point fails CI on its own line.
 
 Missed branches
 ---------------
