@@ -542,7 +542,7 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
      - A slip found only by the end check left no count or interrupt.
      - low
      - Failed end checks count in SEG_ERASED. lds_slip counts lanes 0 to LANES - 2 in ``seg_erased``, and lds_xpose_out counts lane LANES - 1 in ``xout_mon_stat`` when the tail status is not a miss. No interrupt is added, because a failed end check turns no segment and noise alone erases up to 2 % of the segments in QPSK, so a bit on SEG_ERASED would be set in nearly every superframe.
-     - ``dv/unit/slip`` (event counts against the model), ``dv/unit/xpose_pair`` (last-lane count in every readout), ``dv/unit/regs`` (SEG_ERASED increment, and IRQ_STATUS against the model with random SEG_ERASED increments), ``top_modes8`` (SEG_ERASED against the bit-accurate model)
+     - ``dv/unit/slip`` (event counts against the model), ``dv/unit/xpose_pair`` (last-lane count in every readout), ``dv/unit/regs`` (SEG_ERASED increment, and IRQ_STATUS against the model with random SEG_ERASED increments), ``top_modes8`` and ``top_directed8`` (SEG_ERASED against the bit-accurate model)
    * - TS6
      - The transposer proof did not say how the new inputs are driven.
      - low

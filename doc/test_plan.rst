@@ -100,7 +100,7 @@ Features
      - ``slip/table``
      - ``-``
    * - Slip after the last in-body pilot (end check)
-     - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` (SEG_ERASED against the model after every case), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
+     - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` and ``top_directed8`` (SEG_ERASED against the model after every case without a reset, with two failed end checks of the last lane in ``tail_last`` and ``tail_last_qpsk``), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``end_check_failed`` (``slip`` ``end_check``, ``last_segment``, ``seam``, ``table``)
    * - Tail status of the last sub-block, FIFO and turn-edge slots
      - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``)

@@ -16,6 +16,9 @@ from bitacc import regs, top  # noqa: E402
 from bitacc.fixed import HEAD_PILOTS  # noqa: E402
 
 S_MAX = make_vectors.S_MAX
+SNAPSHOT = 0x110
+SF_DROPPED = 0x184
+SEG_ERASED = 0x1B0
 
 
 def load(name, lanes):
@@ -205,7 +208,7 @@ def recovery_report(name, lanes):
     return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=3 * case.s)
 
 
-def build(name, out, lanes, reference=None):
+def build(name, out, lanes, reference=None, count_erasures=False):
     case, events = load(name, lanes)
     received = transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
@@ -268,8 +271,6 @@ def build(name, out, lanes, reference=None):
         keys["first_dropped"] = int(any(frame["first_after_lock"] and not frame["accepted"] and frame["in_beat"] >= beat
                                         for frame in superframes))
         keys["require_first_dropped"] = int(bool(events.get("require_first_dropped")))
-    if events.get("count_drops"):
-        keys["expect_dropped"] = dropped
     if "ber_max_errors" in events:
         keys["ber_max_errors"] = int(events["ber_max_errors"])
     if events.get("erasure_count"):
@@ -278,6 +279,17 @@ def build(name, out, lanes, reference=None):
         erased, counted = erased_segments(frames[1:-1], case.p, lanes)
         keys["model_erased_segments"] = erased
         keys["model_counted_segments"] = counted
+    # counters after the drain, behind one SNAPSHOT. A reset in the stream restarts SEG_ERASED, whose count
+    # the model keeps over the whole stream.
+    reads = []
+    if events.get("count_drops"):
+        reads.append((SF_DROPPED, dropped))
+    if count_erasures and "reset_superframe" not in case.model and "reset_beat" not in case.model:
+        reads.append((SEG_ERASED, sum(frame["seg_erased"] for frame in frames)))
+    if reads:
+        with open(Path(out) / "readback.txt", "w") as handle:
+            handle.write(f"w {SNAPSHOT:03x} 00000001 00000000\n")
+            handle.writelines(f"r {address:03x} {value:08x} ffffffff\n" for address, value in reads)
     errors, bits = hard_errors(frames, received, cfg.m, mask_rows, lanes)
     keys["model_ber_errors"] = errors
     keys["model_ber_bits"] = bits

@@ -10,7 +10,6 @@ module lds_directed_chk;
   int segment_check;
   int clean_from_beat;
   int blank_superframe;
-  int expect_dropped;
   int model_ber_errors;
   int model_ber_bits;
   int reference_ber_errors;
@@ -69,7 +68,6 @@ module lds_directed_chk;
     segment_check = tb.meta_key("segment_check", 0);
     clean_from_beat = tb.meta_key("clean_from_beat", -1);
     blank_superframe = tb.meta_key("blank_superframe", -1);
-    expect_dropped = tb.meta_key("expect_dropped", -1);
     model_ber_errors = tb.meta_key("model_ber_errors", -1);
     model_ber_bits = tb.meta_key("model_ber_bits", -1);
     reference_ber_errors = tb.meta_key("reference_ber_errors", -1);
@@ -233,7 +231,6 @@ module lds_directed_chk;
 
   // closing checks, made while the testbench drains
   task automatic final_checks();
-    logic [31:0] dropped;
     int unsigned limit;
     real rtl_ber;
     real reference_ber;
@@ -306,14 +303,6 @@ module lds_directed_chk;
         tb.fail("the first superframe after the relock left with unerased slots or nonzero LLRs");
       else if (!blank_taps_moved || !blank_noise_moved)
         tb.fail("the skew taps or the noise estimate did not move during the first superframe after the relock");
-    end
-
-    if (expect_dropped >= 0) begin
-      tb.apb_write(12'h110, 32'h1);
-      tb.apb_read(12'h184, dropped);
-      $display("SF_DROPPED %0d, model %0d", dropped, expect_dropped);
-      if (dropped != 32'(expect_dropped))
-        tb.fail($sformatf("SF_DROPPED %0d, model %0d", dropped, expect_dropped));
     end
 
     if (model_ber_bits > 0) begin
