@@ -653,3 +653,33 @@ An input far below its level drove the diagonal of C to its limit and let the of
      - low
      - The chapter says that the lower gain also moves the inner thresholds of 16-QAM and 64-QAM.
      - none needed
+
+Guard segments
+--------------
+
+A slip with a pilot turned by noise next to it left a segment in the wrong quarter without erasure, and a guard of one segment on either side of every change of turn was added to the readout of lds_xpose_out (the slip and lds_xpose_out chapters). The first row is the fault that led to the rule, and the second is its mirror case, found by working the rule through.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GS1
+     - ``top_directed8/stress_step_qpsk``: DP-QPSK at 10.41 dB, S = 512, P = 32, a -pi/2 step at symbol 218 of sub-block 4. The pilot at 192 of Y reads the new turn by a symbol error (an I component of +8 against a sent -1), so outcomes 0 to 5 show turn 0 and outcomes 6 to 15 turn 1, all passing. The segment rule erases segment 5 and turns segment 6 from symbol 192, the tail rule takes the break at 6 as a confirmed slip, and the end check passes. Symbols 195 to 217, which lie before the step, leave turned by a quarter with 23 of 58 bits wrong and no erasure.
+     - high
+     - Where the applied turn changes after segment j, lds_xpose_out erases segments j - 1 and j + 1 whole, the two data slots before segment j - 1 and the first three slots of segment j + 2. lds_slip cannot flag segment j - 1 itself, because it writes that segment before the pilot that shows the change is checked.
+     - ``top_directed8/stress_step_qpsk``, ``dv/unit/xpose_pair`` (random turns), ``test_slip_rules.py``
+   * - GS2
+     - A slip in segment s whose closing pilot at (s + 1) P reads the old turn by a symbol error. Segment s keeps the old turn without erasure, and its symbols from the slip to the closing pilot leave in the wrong quarter. This is the mirror case of GS1, with the same chance of about p/2 per slip in QPSK.
+     - high
+     - The guard segment j - 1 of GS1.
+     - ``test_slip_rules.py``, ``dv/unit/xpose_pair`` (random turns)
+   * - GS3
+     - The guard erases two more segments per slip, so the output after an injected step carries the erasure flag up to the second pilot after it, although the turn is right from the first.
+     - low
+     - None. Telling a slip from a slip with a turned pilot next to it needs more than the pilots. Noise alone changes the turn only at about p^2/2 per pair of pilots, and the guard adds 0.04 % of the segments at 9.8 dB in QPSK (slip chapter).
+     - ``top_directed8/qpsk_erasure`` (the model's count stays at 28 of 1,408)

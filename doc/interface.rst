@@ -155,7 +155,8 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k < LANES - 1, the fsync check of the head of sub-block k + 1 missed and the pilots of sub-block k + 1 do not confirm it;
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
-- the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that, or it is one of the two data slots before the last segment or the first three head pilots of the next sub-block after a failed end check (the lds_xpose_out chapter gives the slots);
+- the slot lies in a guard segment, which is the segment before or the segment after an erased segment after which the turn changes;
+- the skew FIR reaches the slot from a guard segment (the two data slots before the earlier guard, and the closing pilot and the two data slots after the later one), or it is one of the two data slots before the last segment or one of the first three head pilots of the next sub-block after a failed end check (the lds_xpose_out chapter gives the slots);
 - the superframe is the first after a lock that the input transposer accepts (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
@@ -171,6 +172,7 @@ The head that follows sub-block LANES - 1 in the stream is the first head of the
 Apart from a false lock (about 5e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
 
 - two slips inside one segment cancel, so that both of its pilots agree;
+- two neighbouring pilots on the same side of a slip are turned by noise, so that the change of turn is placed two segments away from the slip (the slip chapter gives the chance);
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.

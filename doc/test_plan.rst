@@ -99,8 +99,8 @@ Features
    * - Slip after the last in-body pilot (end check)
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``-``
-   * - Tail status of the last sub-block, FIFO and turn-edge slots
-     - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``)
+   * - Tail status of the last sub-block, FIFO, guard segments and turn-edge slots
+     - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``), ``top_directed8/stress_step_qpsk``, ``test_slip_rules.py`` (guard cases)
      - ``-``
    * - Segments erased by noise alone in QPSK
      - ``top_directed8/qpsk_erasure``
@@ -174,7 +174,7 @@ Corner cases
 Model stress
 ------------
 
-``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk`` and ``stress_step_qpsk``, which fail and are listed in ``dv/known_issues.txt``.
+``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk``, which fails and is listed in ``dv/known_issues.txt``, and ``stress_step_qpsk``, which passes since the guard segments of lds_xpose_out.
 
 .. list-table::
    :header-rows: 1

@@ -141,9 +141,18 @@ With ``T_-1 = 0``:
      - T_(N-2)
      - yes
 
-A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
+A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. The guard of lds_xpose_out erases segments s - 1 and s + 1 as well. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
 
-The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters, and ``lds_xpose_out`` also erases the slots next to it that the skew FIR reaches.
+The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters.
+
+Guard segments
+~~~~~~~~~~~~~~
+
+Where the applied turn changes between segments j and j + 1, ``lds_xpose_out`` erases the segments j - 1 and j + 1 on either side of the erased segment j, and the slots next to them that the skew FIR reaches (lds_xpose_out chapter). lds_slip writes these segments without erasure, because the flag of a segment is written when its closing pilot is checked.
+
+The change is placed by single pilots. A pilot turned by noise into the new quarter just before a slip, or back into the old quarter just after it, moves the change by one segment. The segment rule then erases the wrong segment and leaves a segment whose two pilots agree while part of its symbols are in the wrong quarter. An example in QPSK at P = 32 is a -pi/2 step at symbol 218 of a sub-block whose pilot at 192 reads the new turn by a symbol error. Outcomes 0 to 5 show the old turn, and outcomes 6 onwards show the new one. The segment rule erases segment 5 and turns segments 6 onwards, so symbols 195 to 217 of segment 6 are turned although they lie before the step. The guard erases segments 4 and 6.
+
+Either fault needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard adds little to the erasures below (0.04 % of the segments at 9.8 dB, where the turn changed after slips of the PLL lanes). A slip costs three erased segments instead of one. The turn is still applied from the first pilot after the slip, but the output carries the erasure flag up to the second pilot after it.
 
 Tail rule
 ~~~~~~~~~
@@ -197,19 +206,22 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
      - Head checks missed
      - Erased by head checks alone
      - Erased by pilot rules alone
+     - Erased by guard segments alone
      - Erased in total
    * - 9.8 dB
      - 19 of 2,360
-     - 0.20 %
-     - 2.22 %
-     - 2.49 %
+     - 0.19 %
+     - 1.85 %
+     - 0.04 %
+     - 2.13 %
    * - 10.43 dB
      - 8 of 2,360
      - 0.08 %
-     - 1.20 %
-     - 1.30 %
+     - 0.92 %
+     - 0.03 %
+     - 1.05 %
 
-Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.78 % at 9.8 dB and 1.89 % at 10.43 dB, of which 1.50 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
+Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot)
    :header-rows: 1
@@ -217,46 +229,57 @@ Without the confirmation of a missed head by the pilots of its lane (interface c
    * - Outcomes
      - Format
      - T
-     - Erased segments
+     - Erased by lds_slip
+     - Erased on readout
    * - 0 0 0 1 1 1 1 1
      - any
      - 0 0 0 1 1 1 1 1
      - 2
+     - 1 to 3
    * - 0 0 0 1 0 0 0 0
      - QPSK
      - 0 0 0 0 0 0 0 0
+     - 2 to 7
      - 2 to 7
    * - 0 0 0 1 0 0 0 0
      - 16-QAM, 64-QAM
      - 0 0 0 0 0 0 0 0
      - 2, 3
+     - 2, 3
    * - 0 0 F 0 0 0 0 0
      - QPSK
      - 0 0 0 0 0 0 0 0
+     - 1 to 7
      - 1 to 7
    * - 0 0 F 0 0 0 0 0
      - 16-QAM, 64-QAM
      - 0 0 0 0 0 0 0 0
      - 1, 2
+     - 1, 2
    * - 0 0 3 1 2 2 0 1
      - any
      - 0 0 0 0 2 2 2 1
+     - 1 to 7
      - 1 to 7
    * - 0 0 0 2 2 2 1 1
      - any
      - 0 0 0 2 2 2 1 1
      - 2 to 7
+     - 1 to 7
    * - 0 0 0 0 0 0 3 3
      - any
      - 0 0 0 0 0 0 3 3
      - 5 to 7
+     - 4 to 7
    * - 0 0 0 0 0 0 0 2
      - any
      - 0 0 0 0 0 0 0 2
      - 6, 7
+     - 5 to 7
    * - 1 1 1 1 1 1 1 F
      - any
      - 1 1 1 1 1 1 1 1
+     - 6, 7
      - 6, 7
 
 The turns and flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
@@ -392,7 +415,9 @@ The check passes for a sub-block that slipped before its last pilot and was turn
 Residual
 ~~~~~~~~
 
-A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
+A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance. The guard segments do not change this chance, because they erase only segment a, which the first pilot of the new turn opens, and segment a - 2, so the turned output starts at segment a + 1.
+
+The guard does not cover a change of turn that two neighbouring pilots on the same side of a slip move by two segments, which needs both of them turned into one given quarter, a chance of about p^2/2 per slip in QPSK.
 
 A slip after the last in-body pilot at S - P is caught by the end check unless noise moves e back inside the bounds, or a second slip in the same segment returns the lane to the old quarter before symbol S - 1. In the second case the symbols between the two slips leave in the wrong quarter without erasure, as for two slips between two in-body pilots. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
 
@@ -408,7 +433,7 @@ The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_en
 Statistics
 ----------
 
-``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write or an end write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
+``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The guard segments of lds_xpose_out are not counted. The counts of a side write or an end write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
 
 .. list-table::
    :header-rows: 1

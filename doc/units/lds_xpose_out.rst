@@ -141,9 +141,10 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - s is at least the cut of polarization pol and lane k;
 - the end check of polarization pol and lane k failed, and s = N - 1 or n is S - P - 2 or S - P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
-- the turn of polarization pol and lane k changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
-- s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
+- the turn of polarization pol and lane k changes between segments s - 1 and s, or s + 2 < N and it changes between segments s + 1 and s + 2;
+- s >= 2, the turn of polarization pol and lane k changes between segments s - 2 and s - 1, and n mod P is 0, 1 or 2;
+- s + 3 < N, the turn of polarization pol and lane k changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover a slip within two symbols after its opening pilot when its closing pilot fails too, because the turn then changes one segment later, nor the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of the segment after a guard segment. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). The pilots on either side of that segment are single symbols, and one of them turned by noise puts the change one segment early or late, so the segment before it and the segment after it (the guard segments) are erased whole. The last two rules cover the skew FIR, which reaches three symbols to each side. A slip that closely follows the opening pilot of the earlier guard reaches the last two data slots before that pilot, and one shortly before the closing pilot of the later guard reaches that pilot and the two data slots after it. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.
