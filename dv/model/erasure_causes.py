@@ -89,7 +89,8 @@ def causes(frame):
     return dict(head=np.broadcast_to(frame["head"][None, :, None], frame["segment"].shape),
                 segment=frame["segment"],
                 tail=np.arange(segments) >= frame["cut"][..., None],
-                edge=xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]],
+                edge=xpose_out.turn_guard(frame["turn"]) |
+                xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]],
                 end=frame["end"][..., None] & (np.arange(segments) == segments - 1))
 
 

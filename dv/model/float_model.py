@@ -300,13 +300,16 @@ def run_slip(p2, q2, pilots, config):
     per_symbol = np.repeat(turns, period, axis=-1)
     slot_erase = np.repeat(erase, period, axis=-1)
 
-    # the skew fir reaches three slots to each side of a segment followed by a turn change
+    # guard segments on either side of a turn change, and the slots the skew fir reaches from them
     for segment in range(segments - 1):
-        change = turns[..., segment] != turns[..., segment + 1]
-        closing = (segment + 1) * period
-        slot_erase[..., closing:closing + 3] |= change[..., None]
-        if segment:
-            slot_erase[..., segment * period - 2:segment * period] |= change[..., None]
+        change = (turns[..., segment] != turns[..., segment + 1])[..., None]
+        if segment >= 1:
+            slot_erase[..., (segment - 1) * period:segment * period] |= change
+        slot_erase[..., (segment + 1) * period:(segment + 2) * period] |= change
+        if segment + 2 < segments:
+            slot_erase[..., (segment + 2) * period:(segment + 2) * period + 3] |= change
+        if segment >= 2:
+            slot_erase[..., (segment - 1) * period - 2:(segment - 1) * period] |= change
     return turn(p2, q2, per_symbol), slot_erase, turns
 
 

@@ -4,17 +4,37 @@ from .bps import quarter_turn
 from .fixed import pilot_positions
 
 
+def turn_changes(turn):
+    """Segments after which the turn changes. turn: (..., segments); returns (..., segments)."""
+    change = np.zeros(turn.shape, dtype=bool)
+    change[..., :-1] = turn[..., :-1] != turn[..., 1:]
+    return change
+
+
+def turn_guard(turn):
+    """Segments on either side of a segment after which the turn changes, erased whole because one pilot turned by
+    noise can put the change a segment early or late."""
+    change = turn_changes(turn)
+    guard = np.zeros(turn.shape, dtype=bool)
+    guard[..., 1:] |= change[..., :-1]
+    guard[..., :-1] |= change[..., 1:]
+    return guard
+
+
 def turn_edges(turn, s, p_len):
-    """Slots the skew FIR reaches from a segment after which the turn changes: its closing pilot and the two data
-    slots after it, and the two data slots before its opening pilot. turn: (..., segments); returns (..., s)."""
+    """Slots the skew FIR reaches from the guard segments of a turn change: the opening pilot and the two data slots
+    after it of the segment after the later guard, and the two data slots before the opening pilot of the earlier
+    guard. turn: (..., segments); returns (..., s)."""
     edge = np.zeros(turn.shape[:-1] + (s,), dtype=bool)
-    for segment in range(turn.shape[-1] - 1):
-        change = (turn[..., segment] != turn[..., segment + 1])[..., None]
-        after = (segment + 1) * p_len
-        edge[..., after:after + 3] |= change
-        if segment > 0:
-            before = segment * p_len
-            edge[..., before - 2:before] |= change
+    change = turn_changes(turn)
+    for segment in range(turn.shape[-1]):
+        flag = change[..., segment][..., None]
+        after = (segment + 2) * p_len
+        if after < s:
+            edge[..., after:after + 3] |= flag
+        before = (segment - 1) * p_len
+        if before > 0:
+            edge[..., before - 2:before] |= flag
     return edge
 
 
@@ -50,7 +70,7 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     value, _ = quarter_turn(p, q, slot_turn)
 
     head = head_erase(sb_miss, next_miss, erase, s, p_len)
-    slot_erase = erase[:, :, segment] | head[None, :, None] | turn_edges(turn, s, p_len)
+    slot_erase = (erase | turn_guard(turn))[:, :, segment] | head[None, :, None] | turn_edges(turn, s, p_len)
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)
 

@@ -137,17 +137,40 @@ def test_tail_status():
     assert top.next_head_miss(records, 0, np.arange(40), 256, 8) is True
 
 
-def test_turn_edges_reach_three_slots_after_and_two_before():
+def test_turn_guard_erases_the_segment_on_either_side_of_a_change():
+    from bitacc import xpose_out
+    turn = np.array([0, 0, 0, 1, 1, 1, 1, 2])
+    # changes after segments 2 and 6
+    assert np.flatnonzero(xpose_out.turn_guard(turn)).tolist() == [1, 3, 5, 7]
+    assert np.flatnonzero(xpose_out.turn_guard(np.array([0, 1, 1, 1]))).tolist() == [1]
+    assert not xpose_out.turn_guard(np.zeros(8, dtype=np.int64)).any()
+
+
+def test_turn_edges_reach_past_the_guard_segments():
     from bitacc import xpose_out
     s, period = 256, 32
     turn = np.array([0, 0, 0, 1, 1, 1, 1, 2])
     edge = xpose_out.turn_edges(turn, s, period)
     expected = np.zeros(s, dtype=bool)
-    # a change after segment 2 and after segment 6
-    expected[[96, 97, 98, 62, 63, 224, 225, 226, 190, 191]] = True
+    # the change after segment 2 reaches the end of segment 0 and the start of segment 4, and the change after
+    # segment 6 the end of segment 4
+    expected[[30, 31, 128, 129, 130, 158, 159]] = True
     assert np.array_equal(edge, expected)
     assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), s, period).any()
 
+
+@pytest.mark.parametrize("outcomes, wrong", [
+    # a noise-turned pilot at 6 before a step in segment 6, and one at 7 after a step in segment 6
+    ([0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1], 6),
+    ([0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1], 6),
+])
+def test_guard_erases_a_step_segment_misplaced_by_one_pilot(outcomes, wrong):
+    """The segment that holds the step has two agreeing pilots, and only the guard erases it."""
+    from bitacc import xpose_out
+    for qam in (False, True):
+        turns, erase = bitacc_rules(outcomes, qam)
+        assert not erase[wrong]
+        assert xpose_out.turn_guard(np.array(turns))[wrong]
 
 
 @pytest.mark.parametrize("deleted, head_chance", [(1, 13 / 64), (2, 7 / 16), (3, 1.0), (None, 13 / 64)])

@@ -292,8 +292,10 @@ module tb;
             for (int lane = 0; lane < LANES; lane++) begin
               int unsigned segments;
               segments = s_of(hdr) / p_len(hdr.cfg.p_sel);
+              // sparse turn changes, so that the guard segments leave unerased segments between them
               for (int seg = 0; seg < SEG_MAX; seg++) begin
-                rec.turn[pol][lane][seg]  = 2'($urandom_range(3));
+                if (seg == 0 || $urandom_range(99) < 15) rec.turn[pol][lane][seg] = 2'($urandom_range(3));
+                else rec.turn[pol][lane][seg] = rec.turn[pol][lane][seg-1];
                 rec.erase[pol][lane][seg] = ($urandom_range(99) < erase_pct);
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
@@ -466,12 +468,16 @@ module tb;
               if (last_end_fail && (seg == s / p - 1 || (seg == s / p - 2 && n % p >= p - 2)))
                 erase = 1'b1;
               if (k > 0 && recs[id].end_fail[pol][k-1] && n < 3) erase = 1'b1;
-              // slots next to a turn change
-              if (seg >= 1 && n % p <= 2 &&
-                  recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
+              // guard segments of a turn change and the slots the skew fir reaches from them
+              if (seg >= 1 && recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
                 erase = 1'b1;
-              if (seg + 2 < s / p && n % p >= p - 2 &&
-                  recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
+              if (seg + 2 < s / p && recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
+                erase = 1'b1;
+              if (seg >= 2 && n % p <= 2 &&
+                  recs[id].turn[pol][k][seg-2] != recs[id].turn[pol][k][seg-1])
+                erase = 1'b1;
+              if (seg + 3 < s / p && n % p >= p - 2 &&
+                  recs[id].turn[pol][k][seg+2] != recs[id].turn[pol][k][seg+3])
                 erase = 1'b1;
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
               value  = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
