@@ -537,7 +537,7 @@ A slip after the last in-body pilot of a sub-block was read by no pilot of its l
      - A slip at S - 5 found by the end check reaches the head pilots 0 to 2 of the next sub-block through the skew FIR, and they stayed unerased for the noise estimate and the skew update.
      - low
      - A failed end check of lane k < LANES - 1 also erases head pilots 0, 1 and 2 of sub-block k + 1.
-     - ``dv/unit/xpose_pair``, ``test_end_check_erases_the_last_segment_and_two_slots_before_it``
+     - ``dv/unit/xpose_pair``, ``test_end_check_erases_the_last_two_segments_and_two_slots_before_them``
    * - TS5
      - A slip found only by the end check left no count or interrupt.
      - low
@@ -657,7 +657,7 @@ An input far below its level drove the diagonal of C to its limit and let the of
 Guard segments
 --------------
 
-A slip with a pilot turned by noise next to it left a segment in the wrong quarter without erasure, and a guard of one segment on either side of every change of turn was added to the readout of lds_xpose_out (the slip and lds_xpose_out chapters). The first row is the fault that led to the rule, and the second is its mirror case, found by working the rule through.
+A slip with a pilot turned by noise next to it left a segment in the wrong quarter without erasure, and guard segments were added on either side of every change of turn (the slip and lds_xpose_out chapters). The changed chapters were then read by a reviewer who had only the requirements and the specification, and who recomputed the worked examples with a model of the rules written from the chapters. The first two rows are the fault that led to the rule and its mirror case, and rows SS1 to SS4 are the review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -671,15 +671,30 @@ A slip with a pilot turned by noise next to it left a segment in the wrong quart
    * - GS1
      - ``top_directed8/stress_step_qpsk``: DP-QPSK at 10.41 dB, S = 512, P = 32, a -pi/2 step at symbol 218 of sub-block 4. The pilot at 192 of Y reads the new turn by a symbol error (an I component of +8 against a sent -1), so outcomes 0 to 5 show turn 0 and outcomes 6 to 15 turn 1, all passing. The segment rule erases segment 5 and turns segment 6 from symbol 192, the tail rule takes the break at 6 as a confirmed slip, and the end check passes. Symbols 195 to 217, which lie before the step, leave turned by a quarter with 23 of 58 bits wrong and no erasure.
      - high
-     - Where the applied turn changes after segment j, lds_xpose_out erases segments j - 1 and j + 1 whole, the two data slots before segment j - 1 and the first three slots of segment j + 2. lds_slip cannot flag segment j - 1 itself, because it writes that segment before the pilot that shows the change is checked.
-     - ``top_directed8/stress_step_qpsk``, ``dv/unit/xpose_pair`` (random turns), ``test_slip_rules.py``
+     - lds_slip also erases a segment after segment 0 that takes a new turn from a weak opening pilot, one that passes without the guard margin G (24 least significant bits in QPSK, the pass margin in 16-QAM and 64-QAM). The pilot at 192 is weak.
+     - ``top_directed8/stress_step_qpsk``, ``dv/unit/slip`` case ``guard``, ``test_guard_erases_a_step_segment_misplaced_by_one_pilot``, ``test_strong_first_pilot_of_a_new_turn_leaves_its_segment``
    * - GS2
-     - A slip in segment s whose closing pilot at (s + 1) P reads the old turn by a symbol error. Segment s keeps the old turn without erasure, and its symbols from the slip to the closing pilot leave in the wrong quarter. This is the mirror case of GS1, with the same chance of about p/2 per slip in QPSK.
+     - The mirror case, found by working the rule through: a slip in segment s whose closing pilot at (s + 1) P reads the old turn by a symbol error. Segment s keeps the old turn without erasure, and its symbols from the slip to the closing pilot leave in the wrong quarter, with the same chance of about p/2 per slip in QPSK.
      - high
-     - The guard segment j - 1 of GS1.
-     - ``test_slip_rules.py``, ``dv/unit/xpose_pair`` (random turns)
-   * - GS3
-     - The guard erases two more segments per slip, so the output after an injected step carries the erasure flag up to the second pilot after it, although the turn is right from the first.
+     - Where the turn changes after segment j, lds_xpose_out erases segment j - 1 whole, with the two data slots before it. lds_slip cannot flag that segment, because it writes it before the pilot that shows the change is checked.
+     - ``test_guard_erases_a_step_segment_misplaced_by_one_pilot``, ``dv/unit/xpose_pair`` (random sparse turn changes)
+   * - SS1
+     - GS2 in segment N - 2 makes no change of turn. A -pi/2 slip at symbol 400 in QPSK at P = 64 with the last pilot at 448 read as the old turn leaves every outcome at turn 0, so no guard acts, the end check erases only segment 7 and the two slots before it, and symbols 400 to 445 leave in the wrong quarter. This is 1/N of the slips, and half of them at N = 2.
+     - high
+     - A failed end check also erases segment N - 2 as its guard segment, with the two data slots before it. The extra cost is one segment per failed end check.
+     - ``test_end_check_erases_the_last_two_segments_and_two_slots_before_them``, ``dv/unit/xpose_pair`` (random end results)
+   * - SS2
+     - The first version erased the segment after the first pilot of a new turn in every case, so after an injected step no output was usable before the second pilot after it (up to 2P symbols), and the chapters did not say how use case 4 ("corrected within P symbols") is judged.
+     - medium
+     - That segment is erased only when its opening pilot is weak, so at least 94 % of the slips in QPSK at the acceptance SNR and every slip in 16-QAM and 64-QAM are usable from the next pilot. The interface chapter states the outcome of a step and the reading of use case 4.
+     - ``top_directed8/phase_step`` and ``slip_pilot`` (segment check and every LLR against the model), ``dv/unit/slip`` case ``guard``, ``test_phase_step_corrected_at_next_pilot``
+   * - SS3
+     - The refreshed erasure table fell against the old one, although the guard can only add erasures.
      - low
-     - None. Telling a slip from a slip with a turned pilot next to it needs more than the pilots. Noise alone changes the turn only at about p^2/2 per pair of pilots, and the guard adds 0.04 % of the segments at 9.8 dB in QPSK (slip chapter).
-     - ``top_directed8/qpsk_erasure`` (the model's count stays at 28 of 1,408)
+     - The old table came from an earlier version of the model. Both columns were rerun in one model with and without the guard, and the difference is the guard column alone. The chapter defines an erased segment by its opening slot, as ``qpsk_erasure`` counts it.
+     - ``python3 dv/model/erasure_causes.py`` (cause column of the guard)
+   * - SS4
+     - The guard rule had no s >= 1, and the interface list of cases left in the wrong quarter did not name a slip next to two turned pilots.
+     - low
+     - Both are stated.
+     - none needed

@@ -58,15 +58,18 @@ module lds_slip_lane
     // candidate distances
     cand_t level;
     cand_t margin;
+    cand_t guard;
     cand_t target_i;
     cand_t target_q;
     cand_t [3:0] cand_i;
     cand_t [3:0] cand_q;
     dist_t [3:0] dist_s1;
     logic [3:0] pass_s1;
+    logic [3:0] strong_s1;
 
     assign level = CAND_W'(ctl_lane_cmd.level);
     assign margin = CAND_W'(ctl_lane_cmd.margin);
+    assign guard = ctl_lane_cmd.qam ? margin : CAND_W'(GUARD_QPSK);
     assign target_i = bits[3-2*pol] ? level : -level;
     assign target_q = bits[2-2*pol] ? level : -level;
     assign cand_i[0] = CAND_W'(bps_lane_pq[pol].p.i);
@@ -87,6 +90,11 @@ module lds_slip_lane
           ) && side_ok(
               cand_q[turn], !target_q[CAND_W-1], margin
           );
+          strong_s1[turn] <= side_ok(
+              cand_i[turn], !target_i[CAND_W-1], guard
+          ) && side_ok(
+              cand_q[turn], !target_q[CAND_W-1], guard
+          );
         end
       end
     end
@@ -94,6 +102,7 @@ module lds_slip_lane
     // closest turn, lowest on ties
     logic [1:0] turn_s2;
     logic pass_s2;
+    logic strong_s2;
 
     always_ff @(posedge clk) begin
       if (ctl_lane_cmd.pick) begin
@@ -102,11 +111,13 @@ module lds_slip_lane
         low  = dist_s1[1] < dist_s1[0];
         high = dist_s1[3] < dist_s1[2];
         if (dist_s1[{1'b1, high}] < dist_s1[{1'b0, low}]) begin
-          turn_s2 <= {1'b1, high};
-          pass_s2 <= pass_s1[{1'b1, high}];
+          turn_s2   <= {1'b1, high};
+          pass_s2   <= pass_s1[{1'b1, high}];
+          strong_s2 <= strong_s1[{1'b1, high}];
         end else begin
-          turn_s2 <= {1'b0, low};
-          pass_s2 <= pass_s1[{1'b0, low}];
+          turn_s2   <= {1'b0, low};
+          pass_s2   <= pass_s1[{1'b0, low}];
+          strong_s2 <= strong_s1[{1'b0, low}];
         end
       end
     end
@@ -215,6 +226,7 @@ module lds_slip_lane
     // segment turns
     logic [1:0] open_turn_q;
     logic open_fail_q;
+    logic open_weak_q;
     logic [1:0] applied_q;
 
     assign agree_open = pass_s2 && !open_fail_q && turn_s2 == open_turn_q;
@@ -224,6 +236,7 @@ module lds_slip_lane
         votes_q <= '0;
         open_turn_q <= '0;
         open_fail_q <= 1'b0;
+        open_weak_q <= 1'b0;
         applied_q <= '0;
         lane_side_turn[pol] <= '0;
         lane_side_erase[pol] <= 1'b0;
@@ -241,20 +254,25 @@ module lds_slip_lane
         if (ctl_lane_cmd.head_end) begin
           open_turn_q <= head_turn;
           open_fail_q <= !head_pass;
+          open_weak_q <= 1'b0;
           applied_q <= '0;
           lane_stat_fail[pol] <= !head_pass;
         end
+        // a new turn from a weak opening pilot may belong to a slip later in its segment
         if (ctl_lane_cmd.body) begin
           logic [1:0] applied;
+          logic erase;
           applied = agree_open ? open_turn_q : applied_q;
+          erase   = !agree_open || (applied != applied_q && open_weak_q);
           open_turn_q <= turn_s2;
           open_fail_q <= !pass_s2;
+          open_weak_q <= !strong_s2;
           applied_q <= applied;
           lane_side_turn[pol] <= applied;
-          lane_side_erase[pol] <= !agree_open;
+          lane_side_erase[pol] <= erase;
           lane_stat_slip[pol] <= applied != applied_q;
           lane_stat_fail[pol] <= !pass_s2;
-          lane_stat_erased[pol] <= {1'b0, !agree_open};
+          lane_stat_erased[pol] <= {1'b0, erase};
         end
         // a failed last pilot keeps the previous turn, its own is arbitrary
         if (ctl_lane_cmd.last_write) begin

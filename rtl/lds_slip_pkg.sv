@@ -10,6 +10,7 @@ package lds_slip_pkg;
   localparam int unsigned WRITE_STAGE = 3;
   localparam int unsigned MARGIN_QAM16 = 48;
   localparam int unsigned MARGIN_QAM64 = 64;
+  localparam int unsigned GUARD_QPSK = 24;
 
   // commands from the shared control, each valid in the cycle it is used
   typedef struct packed {

@@ -161,6 +161,7 @@ module lds_xpose_out
   logic tail_start_o1;
   side_row_t side_row_o2;
   logic [POLS-1:0][SEG_MAX-1:0] seg_erase_o2;
+  logic [POLS-1:0][SEG_MAX-1:0] guard_o2;
   logic [POLS-1:0][SEG_MAX-1:0] lead_edge_o2;
   logic [POLS-1:0][SEG_MAX-1:0] trail_edge_o2;
   logic [SYM_W-1:0] period_last_o2;
@@ -469,7 +470,7 @@ module lds_xpose_out
     end
   end
 
-  // turn changes inside the superframe, and the segments whose edge slots the skew fir reaches from them
+  // turn changes, their guard segments and the edge slots the skew fir reaches
   always_comb begin
     logic [SEG_W:0] segments;
     logic [POLS-1:0][SEG_MAX:0] change;
@@ -486,8 +487,10 @@ module lds_xpose_out
         change[pol][seg] = (side_row_o2.turn[pol][seg] != side_row_o2.turn[pol][seg+1]) &&
             ((SEG_W + 1)'(seg + 1) < segments);
       end
-      lead_edge_o2[pol]  = SEG_MAX'({change[pol], 1'b0});
-      trail_edge_o2[pol] = SEG_MAX'(change[pol] >> 1);
+      guard_o2[pol] = SEG_MAX'(change[pol] >> 1);
+      lead_edge_o2[pol] = SEG_MAX'({change[pol], 1'b0}) |
+          (SEG_MAX'({change[pol], 2'b0}) & SEG_MAX'({seg_erase_o2[pol], 1'b0}));
+      trail_edge_o2[pol] = SEG_MAX'(change[pol] >> 2);
     end
   end
 
@@ -525,9 +528,10 @@ module lds_xpose_out
         pilot_o3[slot] <= (symbol < SYM_W'(HEAD_PILOTS)) || (in_segment == '0);
         for (int unsigned pol = 0; pol < POLS; pol++) begin
           turn_o3[pol][slot] <= side_row_o2.turn[pol][segment];
-          erase_o3[pol][slot] <= sb_erase_o2 || seg_erase_o2[pol][segment] ||
+          erase_o3[pol][slot] <= sb_erase_o2 || seg_erase_o2[pol][segment] || guard_o2[pol][segment] ||
               (lead && lead_edge_o2[pol][segment]) || (trail && trail_edge_o2[pol][segment]) ||
-              (end_erase_o2[pol] && (segment == last_seg_o2 || (trail && segment + 1'b1 == last_seg_o2))) ||
+              (end_erase_o2[pol] && (segment == last_seg_o2 || segment + 1'b1 == last_seg_o2 ||
+              (trail && segment + SEG_W'(2) == last_seg_o2))) ||
               (prev_end_o2[pol] && symbol < SYM_W'(3));
         end
       end

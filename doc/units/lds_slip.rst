@@ -85,17 +85,21 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
    * - Format
      - A in input least significant bits
      - A in grid units
+     - G in input least significant bits
    * - QPSK
      - 0
      - 0
+     - 24
    * - 16-QAM
      - 48
      - 1.5
+     - 48
    * - 64-QAM
      - 64
      - 4
+     - 64
 
-A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
+A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. A passing pilot is strong when both components of c_k also lie on the pilot's side by at least the guard margin G of the format, and weak otherwise. Only the guard segments use this. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
 
 A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below and by the head checks of lds_fsync.
 
@@ -141,18 +145,25 @@ With ``T_-1 = 0``:
      - T_(N-2)
      - yes
 
-A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. The guard of lds_xpose_out erases segments s - 1 and s + 1 as well. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
+A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. Segment s - 1, and segment s + 1 when the pilot at (s + 1) P is weak, are erased as guard segments (below). A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
 
 The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters.
 
 Guard segments
 ~~~~~~~~~~~~~~
 
-Where the applied turn changes between segments j and j + 1, ``lds_xpose_out`` erases the segments j - 1 and j + 1 on either side of the erased segment j, and the slots next to them that the skew FIR reaches (lds_xpose_out chapter). lds_slip writes these segments without erasure, because the flag of a segment is written when its closing pilot is checked.
+A change of turn is placed by single pilots. A pilot turned by noise into the new quarter just before a slip, or back into the old quarter just after it, moves the change by one segment. The segment rule then erases the wrong segment and leaves a segment whose two pilots agree while part of its symbols are in the wrong quarter. An example in QPSK at P = 32 is a -pi/2 step at symbol 218 of a sub-block whose pilot at 192 reads the new turn by a symbol error. Outcomes 0 to 5 show the old turn and outcomes 6 onwards the new one, so the segment rule erases segment 5 and turns segment 6 from symbol 192, although symbols 195 to 217 lie before the step.
 
-The change is placed by single pilots. A pilot turned by noise into the new quarter just before a slip, or back into the old quarter just after it, moves the change by one segment. The segment rule then erases the wrong segment and leaves a segment whose two pilots agree while part of its symbols are in the wrong quarter. An example in QPSK at P = 32 is a -pi/2 step at symbol 218 of a sub-block whose pilot at 192 reads the new turn by a symbol error. Outcomes 0 to 5 show the old turn, and outcomes 6 onwards show the new one. The segment rule erases segment 5 and turns segments 6 onwards, so symbols 195 to 217 of segment 6 are turned although they lie before the step. The guard erases segments 4 and 6.
+Where the applied turn changes between segments j and j + 1, two more segments are therefore erased:
 
-Either fault needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard adds little to the erasures below (0.04 % of the segments at 9.8 dB, where the turn changed after slips of the PLL lanes). A slip costs three erased segments instead of one. The turn is still applied from the first pilot after the slip, but the output carries the erasure flag up to the second pilot after it.
+- segment j + 1, the first with the new turn, when its opening pilot is weak. lds_slip sets this flag with the segment rule, so for 1 <= s < N - 1 segment s is also erased when T_s differs from T_(s-1) and outcome s is a weak pilot;
+- segment j - 1 for j >= 1, always. lds_xpose_out erases it on readout together with the slots next to it that the skew FIR reaches (lds_xpose_out chapter), because lds_slip writes segment j - 1 before the pilot that shows the change is checked.
+
+A failed end check marks a change after the last pilot, and its segment N - 2 is erased in the same way (End check below).
+
+Each fault needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis, which at the acceptance SNR is a chance below 1e-5 of the p/2. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
+
+The later guard therefore costs little. In the bit-accurate model 5.7 % of the in-body pilots of ``top_dir_accept_qpsk`` (10.43 dB) and 6.1 % of those of ``top_dir_qpsk_erasure`` (9.8 dB) that show the head turn are weak. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The earlier guard erases one segment before every slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
 
 Tail rule
 ~~~~~~~~~
@@ -197,7 +208,7 @@ Noise alone therefore erases more in QPSK than the segment rule would. A turned 
 
 These erasures are not data errors, and the FEC sees them as erased slots. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
 
-The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one window varies widely from draw to draw because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
+The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. A segment counts as erased when its opening slot carries the erasure flag, so a segment with only skew FIR slots erased counts when those include its opening pilot. The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one window varies widely from draw to draw because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
 
 .. list-table:: Erased segments in QPSK with the impairment set, S = 512, P = 64, LANES = 8
    :header-rows: 1
@@ -223,7 +234,7 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
 
 Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
-.. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot)
+.. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1
 
    * - Outcomes
@@ -235,7 +246,7 @@ Without the confirmation of a missed head by the pilots of its lane (interface c
      - any
      - 0 0 0 1 1 1 1 1
      - 2
-     - 1 to 3
+     - 1, 2
    * - 0 0 0 1 0 0 0 0
      - QPSK
      - 0 0 0 0 0 0 0 0
@@ -300,7 +311,8 @@ The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end chec
 A failed end check erases these slots of its lane and polarization:
 
 - segment N - 1, from the pilot at S - P to symbol S - 1;
-- the two data slots S - P - 2 and S - P - 1, which the skew FIR reaches from a slip that closely follows the last pilot;
+- segment N - 2, as a guard segment, because the last pilot may have read the old turn by noise after a slip in segment N - 2;
+- for N > 2, the two data slots S - 2P - 2 and S - 2P - 1, which the skew FIR reaches from a slip that closely follows the pilot at S - 2P;
 - for k < LANES - 1, the head pilots 0, 1 and 2 of sub-block k + 1, which the skew FIR reaches from the last symbols of sub-block k. At k = LANES - 1 the superframe edge is a FIR edge.
 
 The check never changes a turn, because the position of the slip inside the segment is unknown.
@@ -333,7 +345,7 @@ A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes fr
      - 0
      - 0
      - 384
-     - fails, symbols 446 to 511 erased
+     - fails, symbols 382 to 511 erased
    * - BPS unwrap step at symbol 500
      - 236
      - 230
@@ -415,7 +427,7 @@ The check passes for a sub-block that slipped before its last pilot and was turn
 Residual
 ~~~~~~~~
 
-A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance. The guard segments do not change this chance, because they erase only segment a, which the first pilot of the new turn opens, and segment a - 2, so the turned output starts at segment a + 1.
+A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance. The guard segments do not change this chance, because they erase only segment a - 2 and, when the first pilot of the new turn is weak, segment a, so the turned output starts at segment a or a + 1.
 
 The guard does not cover a change of turn that two neighbouring pilots on the same side of a slip move by two segments, which needs both of them turned into one given quarter, a chance of about p^2/2 per slip in QPSK.
 

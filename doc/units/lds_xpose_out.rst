@@ -139,12 +139,13 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k = LANES - 1 and the popped tail status is a miss;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
-- the end check of polarization pol and lane k failed, and s = N - 1 or n is S - P - 2 or S - P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
+- the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
-- the turn of polarization pol and lane k changes between segments s - 1 and s, or s + 2 < N and it changes between segments s + 1 and s + 2;
-- s >= 2, the turn of polarization pol and lane k changes between segments s - 2 and s - 1, and n mod P is 0, 1 or 2;
-- s + 3 < N, the turn of polarization pol and lane k changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1.
+- s + 2 < N and the turn of polarization pol and lane k changes between segments s + 1 and s + 2 (the guard segment);
+- s >= 1, the turn changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
+- s >= 2, the turn changes between segments s - 2 and s - 1, segment s - 1 is erased by its erase bit or the cut, and n mod P is 0, 1 or 2;
+- s + 3 < N, the turn changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of the segment after a guard segment. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). The pilots on either side of that segment are single symbols, and one of them turned by noise puts the change one segment early or late, so the segment before it and the segment after it (the guard segments) are erased whole. The last two rules cover the skew FIR, which reaches three symbols to each side. A slip that closely follows the opening pilot of the earlier guard reaches the last two data slots before that pilot, and one shortly before the closing pilot of the later guard reaches that pilot and the two data slots after it. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.

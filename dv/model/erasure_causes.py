@@ -64,11 +64,14 @@ class Recorder:
     def record_slip(self, p, q, sb_lfsr, cfg, s):
         positions, reference = slip.pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
         turn, passed = slip.pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
+        strong = slip.pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
         votes = np.stack([((turn[..., :HEAD_PILOTS] == k) & passed[..., :HEAD_PILOTS]).sum(axis=-1)
                           for k in range(4)])
         opening_turn = np.concatenate([np.argmax(votes, axis=0)[..., None], turn[..., HEAD_PILOTS:]], axis=-1)
         opening_pass = np.concatenate([(votes.max(axis=0) >= 3)[..., None], passed[..., HEAD_PILOTS:]], axis=-1)
-        _, segment_erase = slip.segment_turns(opening_turn, opening_pass)
+        opening_strong = np.concatenate([np.ones(opening_pass.shape[:-1] + (1,), dtype=bool),
+                                         strong[..., HEAD_PILOTS:]], axis=-1)
+        _, segment_erase = slip.segment_turns(opening_turn, opening_pass, opening_strong)
         cut = slip.tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
         self.frames.append(dict(segment=segment_erase.astype(bool), cut=cut,
                                 failed=int((~opening_pass[..., 1:]).sum()),
@@ -78,7 +81,7 @@ class Recorder:
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
-        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
+        self.frames[-1].update(turn=turn.copy(), erase=np.asarray(erase, dtype=bool).copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
                                head=xpose_out.head_erase(miss, next_miss, erase, s, p_len))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
 
@@ -90,7 +93,7 @@ def causes(frame):
                 segment=frame["segment"],
                 tail=np.arange(segments) >= frame["cut"][..., None],
                 edge=xpose_out.turn_guard(frame["turn"]) |
-                xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]],
+                xpose_out.turn_edges(frame["turn"], frame["erase"], frame["s"], frame["p"])[..., ::frame["p"]],
                 end=frame["end"][..., None] & (np.arange(segments) == segments - 1))
 
 

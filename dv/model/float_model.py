@@ -13,6 +13,7 @@ FOE_CLOSE_BEATS = 48
 SLOPE_LANES = 64
 FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 PASS_MARGIN = (0.0, 1.5, 4.0)
+GUARD_MARGIN = (0.375, 1.5, 4.0)
 C_LOW = -2.0
 C_HIGH = 32767 / 16384
 
@@ -224,18 +225,20 @@ def run_bps(y, c_symbol, settings, m, genie_angle=None, end=None):
 
 
 def pilot_check(p, q, target, fmt):
+    """Turn, pass and strong pass of every pilot."""
     candidates = np.stack([turn(p, q, k) for k in range(4)])
     cost = np.abs(candidates.real - target.real) + np.abs(candidates.imag - target.imag)
     best = np.argmin(cost, axis=0)
     chosen = np.take_along_axis(candidates, best[None], axis=0)[0]
-    margin = PASS_MARGIN[tx.format_code(fmt)]
-    passed = (chosen.real * np.sign(target.real) >= margin) & (chosen.imag * np.sign(target.imag) >= margin)
-    return best, passed
+    side = np.minimum(chosen.real * np.sign(target.real), chosen.imag * np.sign(target.imag))
+    return best, side >= PASS_MARGIN[tx.format_code(fmt)], side >= GUARD_MARGIN[tx.format_code(fmt)]
 
 
 def slip_decisions(outcomes, qam):
-    """outcomes: (turn, passed) of the head and of every in-body pilot of one sub-block."""
+    """outcomes: (turn, passed) or (turn, passed, strong) of the head and of every in-body pilot of one
+    sub-block."""
     count = len(outcomes)
+    strong = [item[2] if len(item) > 2 else True for item in outcomes]
 
     def agree(a, b):
         return outcomes[a][1] and outcomes[b][1] and outcomes[a][0] == outcomes[b][0]
@@ -245,10 +248,11 @@ def slip_decisions(outcomes, qam):
     for segment in range(count):
         if segment < count - 1:
             clean = agree(segment, segment + 1)
+            changed = clean and segment > 0 and outcomes[segment][0] != previous
             previous = outcomes[segment][0] if clean else previous
-            erase.append(not clean)
+            erase.append(not clean or (changed and not strong[segment]))
         else:
-            turn, passed = outcomes[segment]
+            turn, passed = outcomes[segment][:2]
             erase.append(not passed or turn != previous)
             previous = turn if passed else previous
         turns.append(previous)
@@ -282,32 +286,34 @@ def run_slip(p2, q2, pilots, config):
     # head vote, three of four passing pilots must agree
     votes = np.zeros((4, pols, lanes), dtype=np.int64)
     for position in range(tx.HEAD_PILOTS):
-        best, passed = check(position)
+        best, passed, _ = check(position)
         for k in range(4):
             votes[k] += passed & (best == k)
     head = np.argmax(votes, axis=0)
-    checks = [(head, votes.max(axis=0) < 3)]
+    checks = [(head, votes.max(axis=0) < 3, np.ones_like(head, dtype=bool))]
     for index in range(1, segments):
-        best, passed = check(index * period)
-        checks.append((best, ~passed))
+        best, passed, strong = check(index * period)
+        checks.append((best, ~passed, strong))
 
     turns = np.zeros((pols, lanes, segments), dtype=np.int64)
     erase = np.zeros((pols, lanes, segments), dtype=bool)
     for pol in range(pols):
         for lane in range(lanes):
-            outcomes = [(int(best[pol, lane]), not bool(failed[pol, lane])) for best, failed in checks]
+            outcomes = [(int(best[pol, lane]), not bool(failed[pol, lane]), bool(strong[pol, lane]))
+                        for best, failed, strong in checks]
             turns[pol, lane], erase[pol, lane] = slip_decisions(outcomes, tx.format_code(config.fmt) != 0)
     per_symbol = np.repeat(turns, period, axis=-1)
     slot_erase = np.repeat(erase, period, axis=-1)
 
-    # guard segments on either side of a turn change, and the slots the skew fir reaches from them
+    # the guard segment before a turn change, and the slots the skew fir reaches from the change
     for segment in range(segments - 1):
         change = (turns[..., segment] != turns[..., segment + 1])[..., None]
+        closing = (segment + 1) * period
         if segment >= 1:
             slot_erase[..., (segment - 1) * period:segment * period] |= change
-        slot_erase[..., (segment + 1) * period:(segment + 2) * period] |= change
+        slot_erase[..., closing:closing + 3] |= change
         if segment + 2 < segments:
-            slot_erase[..., (segment + 2) * period:(segment + 2) * period + 3] |= change
+            slot_erase[..., closing + period:closing + period + 3] |= change & erase[..., segment + 1, None]
         if segment >= 2:
             slot_erase[..., (segment - 1) * period - 2:(segment - 1) * period] |= change
     return turn(p2, q2, per_symbol), slot_erase, turns
@@ -502,7 +508,7 @@ def run(received, settings=None, skip=0):
                 end_fail[:, -1] = False
             end_differences.append(difference)
             slot_erase = erase.reshape(2, lanes, s)
-            slot_erase[..., s - config.p - 2:] |= end_fail[..., None]
+            slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
 
         # natural order, skew equalizers

@@ -4,6 +4,8 @@ from .fixed import HEAD_PILOTS, lfsr_step, pilot_positions
 
 # pass margin per format in input lsbs
 PASS_MARGIN = (0, 48, 64)
+# a passing pilot at least this far on its side cannot have been turned by noise
+GUARD_MARGIN = (24, 48, 64)
 
 
 def pilot_reference(sb_lfsr, s, p, fmt, g, outer):
@@ -20,13 +22,18 @@ def pilot_reference(sb_lfsr, s, p, fmt, g, outer):
     return positions, np.moveaxis(reference, -1, 1)
 
 
-def pilot_turns(p, q, reference, fmt):
+def pilot_turns(p, q, reference, fmt, margin=PASS_MARGIN):
     candidates = np.stack([p, q, -p, -q])
     error = np.abs(candidates - reference[None]).sum(axis=-1)
     turn = np.argmin(error, axis=0)
     chosen = np.take_along_axis(candidates, turn[None, ..., None], axis=0)[0]
-    passed = np.all(chosen * np.sign(reference) >= PASS_MARGIN[fmt], axis=-1)
+    passed = np.all(chosen * np.sign(reference) >= margin[fmt], axis=-1)
     return turn, passed
+
+
+def pilot_strong(p, q, reference, fmt):
+    """Pilots that pass with the guard margin."""
+    return pilot_turns(p, q, reference, fmt, GUARD_MARGIN)[1]
 
 
 def agree(turn, passed, first, second):
@@ -37,10 +44,12 @@ def agree(turn, passed, first, second):
     return pick(passed, first) & pick(passed, second) & (pick(turn, first) == pick(turn, second))
 
 
-def segment_turns(turn, passed):
+def segment_turns(turn, passed, strong=None):
     """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot
-    when that passes."""
+    when that passes. A segment after segment 0 that takes a new turn from a weak opening pilot is erased."""
     segments = turn.shape[-1]
+    if strong is None:
+        strong = np.ones_like(passed)
     applied = np.zeros_like(turn)
     erase = np.zeros_like(passed)
     previous = np.zeros(turn.shape[:-1], dtype=turn.dtype)
@@ -49,6 +58,8 @@ def segment_turns(turn, passed):
             clean = agree(turn, passed, segment, segment + 1)
             applied[..., segment] = np.where(clean, turn[..., segment], previous)
             erase[..., segment] = ~clean
+            if segment > 0:
+                erase[..., segment] |= (applied[..., segment] != previous) & ~strong[..., segment]
         else:
             # a failed last pilot has an arbitrary turn and keeps the previous one
             applied[..., segment] = np.where(passed[..., segment], turn[..., segment], previous)
@@ -89,6 +100,7 @@ def run(p, q, sb_lfsr, cfg, s):
     """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment)."""
     positions, reference = pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
     turn, passed = pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
+    strong = pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
 
     # head vote
     votes = np.stack([((turn[..., :HEAD_PILOTS] == k) & passed[..., :HEAD_PILOTS]).sum(axis=-1) for k in range(4)])
@@ -100,7 +112,9 @@ def run(p, q, sb_lfsr, cfg, s):
     opening_pass = np.concatenate([head_pass[..., None], passed[..., HEAD_PILOTS:]], axis=-1)
     assert opening_turn.shape[-1] == segments
 
-    applied, erase = segment_turns(opening_turn, opening_pass)
+    opening_strong = np.concatenate([np.ones_like(head_pass)[..., None], strong[..., HEAD_PILOTS:]], axis=-1)
+
+    applied, erase = segment_turns(opening_turn, opening_pass, opening_strong)
     cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
     erase |= np.arange(segments) >= cut[..., None]
     return applied, erase

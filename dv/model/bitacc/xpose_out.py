@@ -12,28 +12,29 @@ def turn_changes(turn):
 
 
 def turn_guard(turn):
-    """Segments on either side of a segment after which the turn changes, erased whole because one pilot turned by
-    noise can put the change a segment early or late."""
-    change = turn_changes(turn)
+    """Segments before the erased segment after which the turn changes, erased whole because their closing pilot
+    may have read the old turn by noise after a slip. turn: (..., segments); returns (..., segments)."""
     guard = np.zeros(turn.shape, dtype=bool)
-    guard[..., 1:] |= change[..., :-1]
-    guard[..., :-1] |= change[..., 1:]
+    guard[..., :-1] = turn_changes(turn)[..., 1:]
     return guard
 
 
-def turn_edges(turn, s, p_len):
-    """Slots the skew FIR reaches from the guard segments of a turn change: the opening pilot and the two data slots
-    after it of the segment after the later guard, and the two data slots before the opening pilot of the earlier
-    guard. turn: (..., segments); returns (..., s)."""
+def turn_edges(turn, erase, s, p_len):
+    """Slots the skew FIR reaches from a change of turn: the first three slots of the segment with the new turn,
+    of the segment after it as well when that one is erased, and the two data slots before the opening pilot of
+    the guard segment. turn, erase: (..., segments); returns (..., s)."""
     edge = np.zeros(turn.shape[:-1] + (s,), dtype=bool)
     change = turn_changes(turn)
-    for segment in range(turn.shape[-1]):
+    segments = turn.shape[-1]
+    for segment in range(segments - 1):
         flag = change[..., segment][..., None]
-        after = (segment + 2) * p_len
-        if after < s:
-            edge[..., after:after + 3] |= flag
-        before = (segment - 1) * p_len
-        if before > 0:
+        after = (segment + 1) * p_len
+        edge[..., after:after + 3] |= flag
+        if segment + 2 < segments:
+            later = flag & erase[..., segment + 1][..., None]
+            edge[..., after + p_len:after + p_len + 3] |= later
+        if segment >= 2:
+            before = (segment - 1) * p_len
             edge[..., before - 2:before] |= flag
     return edge
 
@@ -51,11 +52,12 @@ def head_erase(sb_miss, next_miss, erase, s, p_len):
 
 
 def end_slots(end_fail, s, p_len):
-    """Slots erased by a failed end check of (POLS, LANES): the last segment, the two data slots before its opening
-    pilot and the head pilots 0 to 2 of the next sub-block of the same superframe."""
+    """Slots erased by a failed end check of (POLS, LANES): the last two segments, the two data slots before the
+    opening pilot of segment N - 2 and the head pilots 0 to 2 of the next sub-block of the same superframe. Segment
+    N - 2 is a guard segment, because the last pilot may have read the old turn by noise after a slip in it."""
     end_fail = np.asarray(end_fail, dtype=bool)
     slots = np.zeros(end_fail.shape + (s,), dtype=bool)
-    slots[..., s - p_len - 2:] = end_fail[..., None]
+    slots[..., max(s - 2 * p_len - 2, 0):] = end_fail[..., None]
     slots[..., 1:, :3] |= end_fail[..., :-1, None]
     return slots
 
@@ -70,7 +72,7 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     value, _ = quarter_turn(p, q, slot_turn)
 
     head = head_erase(sb_miss, next_miss, erase, s, p_len)
-    slot_erase = (erase | turn_guard(turn))[:, :, segment] | head[None, :, None] | turn_edges(turn, s, p_len)
+    slot_erase = (erase | turn_guard(turn))[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)
 

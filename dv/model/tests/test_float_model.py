@@ -76,15 +76,14 @@ def test_phase_step_corrected_at_next_pilot():
     wrong_at = np.flatnonzero(wrong)
     assert wrong_at.size and wrong_at.min() >= step_at and wrong_at.max() < step_at - 100 + 64 + 64
 
-    # the segment holding the step is erased with a guard segment on either side, and the skew fir reaches the
-    # first three slots after the later guard
+    # the segment holding the step is erased with the guard segment before it, and the skew fir reaches the first
+    # three slots after it, because the pilot after the step passes with its full margin
     segment = np.zeros(result.erased.shape[1], dtype=bool)
     start = step_at - 100
     segment[start + 64:start + 128] = True
     guard = np.zeros_like(segment)
     guard[start:start + 64] = True
-    guard[start + 128:start + 192] = True
-    guard[start + 192:start + 195] = True
+    guard[start + 128:start + 131] = True
     assert np.array_equal(result.erased, np.stack([segment | guard] * 2))
     assert not np.any(wrong & ~segment)
 

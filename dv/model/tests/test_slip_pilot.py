@@ -20,7 +20,7 @@ def bitacc_check(points, reference, fmt):
 def float_check(points, reference, fmt):
     p = np.asarray(points, dtype=float) @ np.array([1, 1j])
     target = np.asarray(reference, dtype=float) @ np.array([1, 1j])
-    return float_model.pilot_check(p, 1j * p, target, FORMATS[fmt])
+    return float_model.pilot_check(p, 1j * p, target, FORMATS[fmt])[:2]
 
 
 def both_models(points, reference, fmt):
@@ -110,3 +110,17 @@ def test_failed_body_pilot_erases_both_segments():
     assert erase[0, 0].tolist() == [False, True, True, False]
     assert not turn.any()
     assert not erase[1].any() and not erase[0, 1].any()
+
+
+def test_qpsk_guard_margin():
+    """A QPSK pilot is strong from 3/8 of a grid unit (24 lsbs) on its side, in both models."""
+    unit = 1 << fixed.GRID_SHIFT[0]
+    points = np.array([[0.375, 1.0], [0.36, 1.0], [1.0, 0.375], [1.0, -0.1]])
+    reference = np.array([[1, 1]] * 4)
+    lsb = np.round(points * unit).astype(np.int64)
+    q = np.stack([-lsb[..., 1], lsb[..., 0]], axis=-1)
+    strong = slip.pilot_strong(lsb, q, reference * unit, 0)
+    assert strong.tolist() == [True, False, True, False]
+    p = points @ np.array([1, 1j])
+    float_strong = float_model.pilot_check(p, 1j * p, reference @ np.array([1, 1j]), FORMATS[0])[2]
+    assert float_strong.tolist() == [True, False, True, False]

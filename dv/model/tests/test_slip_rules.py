@@ -137,40 +137,73 @@ def test_tail_status():
     assert top.next_head_miss(records, 0, np.arange(40), 256, 8) is True
 
 
-def test_turn_guard_erases_the_segment_on_either_side_of_a_change():
+def test_turn_guard_erases_the_segment_before_a_change():
     from bitacc import xpose_out
     turn = np.array([0, 0, 0, 1, 1, 1, 1, 2])
     # changes after segments 2 and 6
-    assert np.flatnonzero(xpose_out.turn_guard(turn)).tolist() == [1, 3, 5, 7]
-    assert np.flatnonzero(xpose_out.turn_guard(np.array([0, 1, 1, 1]))).tolist() == [1]
+    assert np.flatnonzero(xpose_out.turn_guard(turn)).tolist() == [1, 5]
+    assert not xpose_out.turn_guard(np.array([0, 1, 1, 1])).any()
     assert not xpose_out.turn_guard(np.zeros(8, dtype=np.int64)).any()
 
 
-def test_turn_edges_reach_past_the_guard_segments():
+def test_turn_edges_reach_past_the_change_and_the_guard():
     from bitacc import xpose_out
     s, period = 256, 32
     turn = np.array([0, 0, 0, 1, 1, 1, 1, 2])
-    edge = xpose_out.turn_edges(turn, s, period)
+    erase = np.zeros(8, dtype=bool)
+    edge = xpose_out.turn_edges(turn, erase, s, period)
     expected = np.zeros(s, dtype=bool)
-    # the change after segment 2 reaches the end of segment 0 and the start of segment 4, and the change after
-    # segment 6 the end of segment 4
-    expected[[30, 31, 128, 129, 130, 158, 159]] = True
+    # the change after segment 2 reaches the start of segment 3 and the end of segment 0, the change after
+    # segment 6 the start of segment 7 and the end of segment 4
+    expected[[96, 97, 98, 30, 31, 224, 225, 226, 158, 159]] = True
     assert np.array_equal(edge, expected)
-    assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), s, period).any()
+    # an erased segment 3 after the change passes the reach on to the start of segment 4
+    erase[3] = True
+    expected[[128, 129, 130]] = True
+    assert np.array_equal(xpose_out.turn_edges(turn, erase, s, period), expected)
+    assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), erase, s, period).any()
 
 
-@pytest.mark.parametrize("outcomes, wrong", [
-    # a noise-turned pilot at 6 before a step in segment 6, and one at 7 after a step in segment 6
-    ([0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1], 6),
-    ([0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1], 6),
-])
-def test_guard_erases_a_step_segment_misplaced_by_one_pilot(outcomes, wrong):
-    """The segment that holds the step has two agreeing pilots, and only the guard erases it."""
+def guarded(outcomes, strong, qam):
+    """Erasure on readout: the rules of lds_slip with the strength of each opening pilot, and the guard segment
+    before every change of turn."""
     from bitacc import xpose_out
+    turn, passed = outcome_arrays(outcomes)
+    applied, erase = slip.segment_turns(turn[None], passed[None], np.array(strong)[None])
+    erase |= np.arange(turn.size) >= slip.tail_cut(turn[None], passed[None], qam)[..., None]
+    float_outcomes = [(0, False, s) if value is F else (value, True, s) for value, s in zip(outcomes, strong)]
+    float_turns, float_erase = float_model.slip_decisions(float_outcomes, qam)
+    assert (applied[0].tolist(), erase[0].tolist()) == (list(float_turns), list(float_erase))
+    return (erase | xpose_out.turn_guard(applied))[0]
+
+
+# a -pi/2 step in segment 6 at N = 16, with the pilot before it read as the new turn or the pilot after it read
+# as the old turn by noise; the segment that holds the step has two agreeing pilots either way
+STEP_CASES = [
+    ("early, weak", [0] * 6 + [1] * 10, 6, True),
+    ("late", [0] * 8 + [1] * 8, 6, None),
+]
+
+
+@pytest.mark.parametrize("name, outcomes, wrong, weak", STEP_CASES)
+def test_guard_erases_a_step_segment_misplaced_by_one_pilot(name, outcomes, wrong, weak):
     for qam in (False, True):
+        strong = [True] * len(outcomes)
+        if weak:
+            strong[wrong] = False
         turns, erase = bitacc_rules(outcomes, qam)
         assert not erase[wrong]
-        assert xpose_out.turn_guard(np.array(turns))[wrong]
+        assert guarded(outcomes, strong, qam)[wrong]
+
+
+def test_strong_first_pilot_of_a_new_turn_leaves_its_segment():
+    outcomes = [0, 0, 0, 1, 1, 1, 1, 1]
+    assert np.flatnonzero(guarded(outcomes, [True] * 8, False)).tolist() == [1, 2]
+    weak = [True] * 8
+    weak[3] = False
+    assert np.flatnonzero(guarded(outcomes, weak, False)).tolist() == [1, 2, 3]
+    # the head opens segment 0 and never counts as weak
+    assert not guarded([2, 2, 2, 2], [False, True, True, True], False).any()
 
 
 @pytest.mark.parametrize("deleted, head_chance", [(1, 13 / 64), (2, 7 / 16), (3, 1.0), (None, 13 / 64)])
@@ -235,9 +268,11 @@ def test_end_check_of_the_last_lane_waits_for_the_next_head():
     assert slip.end_check(pll_end, bps_angle, turn, np.array([358, 294]))[:, -1].all()
 
 
-def test_end_check_erases_the_last_segment_and_two_slots_before_it():
+def test_end_check_erases_the_last_two_segments_and_two_slots_before_them():
     from bitacc import xpose_out
     slots = xpose_out.end_slots(np.array([[True, False, True]]), 256, 64)
-    assert slots[0, 0].tolist() == [False] * 190 + [True] * 66
+    assert slots[0, 0].tolist() == [False] * 126 + [True] * 130
     assert slots[0, 1].tolist() == [True] * 3 + [False] * 253
-    assert slots[0, 2].tolist() == [False] * 190 + [True] * 66
+    assert slots[0, 2].tolist() == [False] * 126 + [True] * 130
+    # at N = 2 the guard segment is segment 0
+    assert xpose_out.end_slots(np.array([[True]]), 256, 128)[0, 0].all()

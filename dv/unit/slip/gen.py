@@ -18,6 +18,7 @@ BITS = {0: 1, 1: 2, 2: 3}
 OUTER = {0: 1, 1: 3, 2: 7}
 P_OF = {0: 32, 1: 64, 2: 128}
 PASS_MARGIN = {0: 0, 1: 48, 2: 64}
+GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 
 
 def lfsr4(state):
@@ -48,6 +49,11 @@ def check_pilot(p, q, target, fmt):
     c = cands[turn]
     ok = all(c[dim] * np.sign(target[dim]) >= PASS_MARGIN[fmt] for dim in (0, 1))
     return turn, ok, c
+
+
+def strong(c, target, fmt):
+    """The chosen candidate lies on the pilot's side by the guard margin in both components."""
+    return all(c[dim] * np.sign(target[dim]) >= GUARD_MARGIN[fmt] for dim in (0, 1))
 
 
 def slicer_match(c, target, fmt):
@@ -89,7 +95,8 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
             if s < segs - 1:
                 clean = same(opening[s], opening[s + 1])
                 applied = k_open if clean else applied_prev
-                erase = not clean
+                weak = s > 0 and not strong(*checks[(pol, s * period)][2:4], fmt)
+                erase = not clean or (applied != applied_prev and weak)
             else:
                 applied = k_open if ok_open else applied_prev
                 erase = (not ok_open) or (k_open != applied_prev)
@@ -145,6 +152,7 @@ def quantize(v):
 #   badpilot: the pilot at symbol carries the data point of magnitudes value = (I, Q) in grid units
 #   noisypilot: the pilot at symbol is pulled towards the origin by value = (I, Q) in LSBs, without further noise
 #   edgepilot: component value[0] of the pilot at symbol lies value[1] LSBs beyond the pass margin, without noise
+#   guardpilot: component value[0] of the pilot at symbol lies value[1] LSBs beyond the guard margin, without noise
 #   pilotturn: the pilot at symbol reads the turn value
 #   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
 #   endsum: the end check of the lane and polarization sums to value (symbol unused)
@@ -196,6 +204,14 @@ CASES = {
                          ("edgepilot", 2, 1, 256, (0, -1)), ("edgepilot", 3, 0, 320, (1, -1)),
                          ("edgepilot", 0, 0, 384, (1, 0)), ("edgepilot", 1, 1, 448, (0, 0)),
                          ("edgepilot", 3, 1, 64, (1, 0)), ("step", 2, 0, 300, 1)]),
+    ],
+    "guard": [
+        (0, 0, 0, 0.1, [("step", 0, 0, 100, 1), ("guardpilot", 0, 0, 128, (0, -1)),
+                        ("step", 1, 1, 200, 3), ("guardpilot", 1, 1, 224, (1, 0)),
+                        ("step", 2, 0, 40, 2), ("guardpilot", 2, 0, 64, (0, -20)),
+                        ("step", 3, 1, 300, 1), ("guardpilot", 3, 1, 320, (1, 5))]),
+        (0, 1, 1, 0.1, [("step", 0, 1, 70, 3), ("guardpilot", 0, 1, 128, (1, -10)),
+                        ("step", 1, 0, 10, 1), ("guardpilot", 1, 0, 64, (0, 0))]),
     ],
     "seam": [
         (1, 1, 1, 0.1, [("step", 0, 0, 200, 2), ("badpilot", 1, 1, 128, (1, 3))]),
@@ -305,6 +321,10 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                 elif kind == "edgepilot":
                     parts = [ring, ring]
                     parts[value[0]] = margin + value[1]
+                    exact[sym] = sign_i * parts[0] + 1j * sign_q * parts[1]
+                elif kind == "guardpilot":
+                    parts = [ring, ring]
+                    parts[value[0]] = GUARD_MARGIN[fmt] + value[1]
                     exact[sym] = sign_i * parts[0] + 1j * sign_q * parts[1]
             for j in range(n):
                 s = syms[pol][j] * (1 << g)
@@ -548,6 +568,11 @@ def scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs):
             assert chosen == need and ok and not slicer_match(cand, target, fmt), (name, "noisy pilot", sym, cand)
             seg = sym // period
             assert not erased[seg] and (sym < 4 or not erased[seg - 1]), (name, "noisy pilot erased", erased)
+        elif kind == "guardpilot":
+            # the first pilot after a step opens the first segment with the new turn
+            seg = sym // period
+            assert chosen == need and ok and applied[seg] == need != applied[seg - 1], (name, "guard pilot", sym)
+            assert erased[seg] == (value[1] < 0), (name, "guard pilot erasure", lane, pol, sym, erased)
         elif kind == "edgepilot":
             edge_seen.add((value[1] >= 0, target[value[0]] > 0))
             if fmt == 0:

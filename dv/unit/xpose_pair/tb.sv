@@ -457,7 +457,7 @@ module tb;
               erase = head_erased(id, k) || (k < LANES - 1 && head_erased(id, k + 1)) ||
                   (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
                   int'(seg) >= recs[id].cut[pol][k];
-              // end check: the last segment, the two slots before it and the head pilots of the next sub-block
+              // end check: the last two segments, the two slots before them and the next head pilots
               if (k == LANES - 1) begin
                 int sum;
                 sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
@@ -465,16 +465,18 @@ module tb;
               end else begin
                 last_end_fail = recs[id].end_fail[pol][k];
               end
-              if (last_end_fail && (seg == s / p - 1 || (seg == s / p - 2 && n % p >= p - 2)))
+              if (last_end_fail && (seg + 2 >= s / p || (seg + 3 == s / p && n % p >= p - 2)))
                 erase = 1'b1;
               if (k > 0 && recs[id].end_fail[pol][k-1] && n < 3) erase = 1'b1;
-              // guard segments of a turn change and the slots the skew fir reaches from them
-              if (seg >= 1 && recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
-                erase = 1'b1;
+              // guard segment before a turn change and the slots the skew fir reaches
               if (seg + 2 < s / p && recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
                 erase = 1'b1;
+              if (seg >= 1 && n % p <= 2 &&
+                  recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
+                erase = 1'b1;
               if (seg >= 2 && n % p <= 2 &&
-                  recs[id].turn[pol][k][seg-2] != recs[id].turn[pol][k][seg-1])
+                  recs[id].turn[pol][k][seg-2] != recs[id].turn[pol][k][seg-1] &&
+                  (recs[id].erase[pol][k][seg-1] || int'(seg) - 1 >= recs[id].cut[pol][k]))
                 erase = 1'b1;
               if (seg + 3 < s / p && n % p >= p - 2 &&
                   recs[id].turn[pol][k][seg+2] != recs[id].turn[pol][k][seg+3])
