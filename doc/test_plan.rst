@@ -87,8 +87,8 @@ Features
    * - BPS over +/-pi/4 and +/-pi/8
      - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``), ``top_modes8`` (``narrow_on``, ``narrow_off``)
      - ``bps_wide``, ``bps_narrow``
-   * - Slip corrected at the next pilot
-     - ``slip`` (``step``, ``seam``, ``last_segment``), ``top_directed8/phase_step``
+   * - Slip corrected at the next pilot, guard segments and weak pilots
+     - ``slip`` (``step``, ``seam``, ``last_segment``, ``guard``), ``top_directed8`` (``phase_step``, ``stress_step_qpsk``)
      - ``slip_corrected``
    * - Pilot failed and segment erased
      - ``slip`` (``wrong_pilot``, ``fail_pilot``), ``top_directed8/deletion``
@@ -100,7 +100,7 @@ Features
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``-``
    * - Tail status of the last sub-block, FIFO, guard segments and turn-edge slots
-     - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``), ``top_directed8/stress_step_qpsk``, ``test_slip_rules.py`` (guard cases)
+     - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``), ``test_slip_rules.py`` (guard cases)
      - ``-``
    * - Segments erased by noise alone in QPSK
      - ``top_directed8/qpsk_erasure``
