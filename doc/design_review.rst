@@ -686,7 +686,7 @@ A slip with a pilot turned by noise next to it left a segment in the wrong quart
    * - SS2
      - The first version erased the segment after the first pilot of a new turn in every case, so after an injected step no output was usable before the second pilot after it (up to 2P symbols), and the chapters did not say how use case 4 ("corrected within P symbols") is judged.
      - medium
-     - That segment is erased only when its opening pilot is weak, so at least 94 % of the slips in QPSK at the acceptance SNR and every slip in 16-QAM and 64-QAM are usable from the next pilot. The interface chapter states the outcome of a step and the reading of use case 4.
+     - That segment is erased only when its opening pilot is weak, so about 95 % of the slips in QPSK at the acceptance SNR and every slip in 16-QAM and 64-QAM are usable from the next pilot. The interface chapter states the outcome of a step and the reading of use case 4.
      - ``top_directed8/phase_step`` and ``slip_pilot`` (segment check and every LLR against the model), ``dv/unit/slip`` case ``guard``, ``test_phase_step_corrected_at_next_pilot``
    * - SS3
      - The refreshed erasure table fell against the old one, although the guard can only add erasures.

@@ -161,9 +161,9 @@ Where the applied turn changes between segments j and j + 1, two more segments a
 
 A failed end check marks a change after the last pilot, and its segment N - 2 is erased in the same way (End check below).
 
-Each fault needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis, which at the acceptance SNR is a chance below 1e-5 of the p/2. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
+Each fault needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis. At the acceptance SNR the median margin of a QPSK pilot is 52 to 53 least significant bits in the runs of the table below, so Gaussian noise that gives p/2 = 1e-3 turns a pilot and leaves it strong with a chance of about 4e-6. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
 
-The later guard therefore costs little. In the bit-accurate model 5.7 % of the in-body pilots of ``top_dir_accept_qpsk`` (10.43 dB) and 6.1 % of those of ``top_dir_qpsk_erasure`` (9.8 dB) that show the head turn are weak. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The earlier guard erases one segment before every slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
+Erasing the first segment of a new turn only behind a weak pilot keeps the cost of the guard low. In the runs of the table below, 4.4 % of the passing in-body pilots that show the head turn are weak at 10.43 dB (1,459 of 32,966) and 5.7 % at 9.8 dB (1,861 of 32,888). ``erasure_causes.py`` prints this share and the median margin. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The earlier guard erases one segment before every slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
 
 Tail rule
 ~~~~~~~~~
@@ -232,7 +232,7 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
      - 0.03 %
      - 1.05 %
 
-Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
+Without the guard segments and the guard margin the same runs erase 2.09 % at 9.8 dB and 1.03 % at 10.43 dB, and every other column is unchanged. Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1

@@ -73,9 +73,15 @@ class Recorder:
                                          strong[..., HEAD_PILOTS:]], axis=-1)
         _, segment_erase = slip.segment_turns(opening_turn, opening_pass, opening_strong)
         cut = slip.tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
+        # weak pilots among the in-body pilots that pass with the head turn, and their margins
+        steady = opening_pass[..., 1:] & (opening_turn[..., 1:] == opening_turn[..., :1])
+        pp, qq = p[:, :, positions[HEAD_PILOTS:]], q[:, :, positions[HEAD_PILOTS:]]
+        chosen = np.take_along_axis(np.stack([pp, qq, -pp, -qq]), turn[None, ..., HEAD_PILOTS:, None], axis=0)[0]
+        margins = (chosen * np.sign(reference[..., HEAD_PILOTS:, :])).min(axis=-1)[steady]
         self.frames.append(dict(segment=segment_erase.astype(bool), cut=cut,
                                 failed=int((~opening_pass[..., 1:]).sum()),
-                                pilots=opening_pass[..., 1:].size))
+                                pilots=opening_pass[..., 1:].size, steady=int(steady.sum()), margins=margins,
+                                weak=int((steady & ~opening_strong[..., 1:]).sum())))
         return self.slip_run(p, q, sb_lfsr, cfg, s)
 
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
@@ -130,9 +136,10 @@ def main(argv=None):
     # head: a missed check of the own or the next head, or the tail status
     print("superframe erased head segment tail edge head_only slip_only heads_missed pilots_failed")
     totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "end_checks", "misses",
-                            "heads", "failed", "pilots"), 0)
+                            "heads", "failed", "pilots", "steady", "weak"), 0)
     counted = 0
     end_clean = []
+    margins = []
     for index, (frame, record) in enumerate(zip(frames, records)):
         flags = causes(record)
         erased = frame["erase"].reshape(2, args.lanes, frame["s"])[..., ::case.p].astype(bool)
@@ -160,6 +167,9 @@ def main(argv=None):
             totals["heads"] += args.lanes
             totals["failed"] += record["failed"]
             totals["pilots"] += record["pilots"]
+            totals["steady"] += record["steady"]
+            totals["weak"] += record["weak"]
+            margins.append(record["margins"])
             counted += erased.size
 
     both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"]
@@ -177,6 +187,9 @@ def main(argv=None):
     print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")
+    margins = np.concatenate(margins) if margins else np.zeros(1)
+    print(f"in-body pilots with the head turn {totals['steady']}, weak {totals['weak']} "
+          f"({100 * totals['weak'] / max(totals['steady'], 1):.2f}%), median margin {np.median(margins):.1f} lsb")
 
 
 if __name__ == "__main__":
