@@ -161,9 +161,9 @@ Where the applied turn changes between segments j and j + 1, two more segments a
 
 A failed end check marks a change after the last pilot, and its segment N - 2 is erased in the same way (End check below).
 
-Each fault needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis. At the acceptance SNR the median margin of a QPSK pilot is 52 to 53 least significant bits in the runs of the table below, so Gaussian noise that gives p/2 = 1e-3 turns a pilot and leaves it strong with a chance of about 4e-6. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
+Each of these faults needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis. At the acceptance SNR the median margin of a QPSK pilot is 52 to 53 least significant bits in the runs of the table below, so Gaussian noise that gives p/2 = 1e-3 turns a pilot and leaves it strong with a chance of about 4e-6. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
 
-Erasing the first segment of a new turn only behind a weak pilot keeps the cost of the guard low. In the runs of the table below, 4.4 % of the passing in-body pilots that show the head turn are weak at 10.43 dB (1,459 of 32,966) and 5.7 % at 9.8 dB (1,861 of 32,888). ``erasure_causes.py`` prints this share and the median margin. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The earlier guard erases one segment before every slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
+Erasing the first segment of a new turn only behind a weak pilot keeps the cost of the guard low. In the runs of the table below, 4.4 % of the passing in-body pilots that show the head turn are weak at 10.43 dB (1,459 of 32,966) and 5.7 % at 9.8 dB (1,861 of 32,888). ``erasure_causes.py`` prints this share and the median margin. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The guard segment before the change costs one erased segment per slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
 
 Tail rule
 ~~~~~~~~~
