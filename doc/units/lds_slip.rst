@@ -85,17 +85,21 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
    * - Format
      - A in input least significant bits
      - A in grid units
+     - G in input least significant bits
    * - QPSK
      - 0
      - 0
+     - 24
    * - 16-QAM
      - 48
      - 1.5
+     - 48
    * - 64-QAM
      - 64
      - 4
+     - 64
 
-A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
+A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. A passing pilot is strong when both components of c_k also lie on the pilot's side by at least the guard margin G of the format, and weak otherwise. Only the guard segments use this. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
 
 A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below and by the head checks of lds_fsync.
 
@@ -141,9 +145,25 @@ With ``T_-1 = 0``:
      - T_(N-2)
      - yes
 
-A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
+A slip between the pilots s P and (s + 1) P therefore erases segment s, which holds both the old and the new quarter, and the new turn applies from the pilot at (s + 1) P on. Segment s - 1, and segment s + 1 when the pilot at (s + 1) P is weak, are erased as guard segments (below). A pilot that fails, or that disagrees with both neighbours while they agree with each other, erases the two segments it touches and turns nothing. The last segment takes the turn of its opening pilot and is erased when that turn is not the one the segment before it applied, so an unconfirmed turn in the last segment is flagged and never left as a wrong quarter. The turn of a failed pilot is arbitrary, so a failed last pilot keeps T_(N-2).
 
-The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters, and ``lds_xpose_out`` also erases the slots next to it that the skew FIR reaches.
+The turn can only change from one segment to the next after an erased segment, because two agreeing pilots give the same turn. Such a change marks the segment before it as one that may hold symbols of both quarters.
+
+Guard segments
+~~~~~~~~~~~~~~
+
+A change of turn is placed by single pilots. A pilot turned by noise into the new quarter just before a slip, or back into the old quarter just after it, moves the change by one segment. The segment rule then erases the wrong segment and leaves a segment whose two pilots agree while part of its symbols are in the wrong quarter. An example in QPSK at P = 32 is a -pi/2 step at symbol 218 of a sub-block whose pilot at 192 reads the new turn by a symbol error. Outcomes 0 to 5 show the old turn and outcomes 6 onwards the new one, so the segment rule erases segment 5 and turns segment 6 from symbol 192, although symbols 195 to 217 lie before the step.
+
+Where the applied turn changes between segments j and j + 1, two more segments are therefore erased:
+
+- segment j + 1, the first with the new turn, when its opening pilot is weak. lds_slip sets this flag with the segment rule, so for 1 <= s < N - 1 segment s is also erased when T_s differs from T_(s-1) and outcome s is a weak pilot;
+- segment j - 1 for j >= 1, always. lds_xpose_out erases it on readout together with the slots next to it that the skew FIR reaches (lds_xpose_out chapter), because lds_slip writes segment j - 1 before the pilot that shows the change is checked.
+
+A failed end check marks a change after the last pilot, and its segment N - 2 is erased in the same way (End check below).
+
+Each of these faults needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis. At the acceptance SNR the median margin of a QPSK pilot is 52 to 53 least significant bits in the runs of the table below, so Gaussian noise that gives p/2 = 1e-3 turns a pilot and leaves it strong with a chance of about 4e-6. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
+
+Erasing the first segment of a new turn only behind a weak pilot keeps the cost of the guard low. In the runs of the table below, 4.4 % of the passing in-body pilots that show the head turn are weak at 10.43 dB (1,459 of 32,966) and 5.7 % at 9.8 dB (1,861 of 32,888). ``erasure_causes.py`` prints this share and the median margin. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The guard segment before the change costs one erased segment per slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
 
 Tail rule
 ~~~~~~~~~
@@ -188,7 +208,7 @@ Noise alone therefore erases more in QPSK than the segment rule would. A turned 
 
 These erasures are not data errors, and the FEC sees them as erased slots. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
 
-The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one window varies widely from draw to draw because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
+The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. A segment counts as erased when its opening slot carries the erasure flag, so a segment with only skew FIR slots erased counts when those include its opening pilot. The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one window varies widely from draw to draw because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
 
 .. list-table:: Erased segments in QPSK with the impairment set, S = 512, P = 64, LANES = 8
    :header-rows: 1
@@ -197,66 +217,80 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
      - Head checks missed
      - Erased by head checks alone
      - Erased by pilot rules alone
+     - Erased by guard segments alone
      - Erased in total
    * - 9.8 dB
      - 19 of 2,360
-     - 0.20 %
-     - 2.22 %
-     - 2.49 %
+     - 0.19 %
+     - 1.85 %
+     - 0.04 %
+     - 2.13 %
    * - 10.43 dB
      - 8 of 2,360
      - 0.08 %
-     - 1.20 %
-     - 1.30 %
+     - 0.92 %
+     - 0.03 %
+     - 1.05 %
 
-Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.78 % at 9.8 dB and 1.89 % at 10.43 dB, of which 1.50 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
+Without the guard segments and the guard margin the same runs erase 2.09 % at 9.8 dB and 1.03 % at 10.43 dB, and every other column is unchanged. Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
-.. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot)
+.. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1
 
    * - Outcomes
      - Format
      - T
-     - Erased segments
+     - Erased by lds_slip
+     - Erased on readout
    * - 0 0 0 1 1 1 1 1
      - any
      - 0 0 0 1 1 1 1 1
      - 2
+     - 1, 2
    * - 0 0 0 1 0 0 0 0
      - QPSK
      - 0 0 0 0 0 0 0 0
+     - 2 to 7
      - 2 to 7
    * - 0 0 0 1 0 0 0 0
      - 16-QAM, 64-QAM
      - 0 0 0 0 0 0 0 0
      - 2, 3
+     - 2, 3
    * - 0 0 F 0 0 0 0 0
      - QPSK
      - 0 0 0 0 0 0 0 0
+     - 1 to 7
      - 1 to 7
    * - 0 0 F 0 0 0 0 0
      - 16-QAM, 64-QAM
      - 0 0 0 0 0 0 0 0
      - 1, 2
+     - 1, 2
    * - 0 0 3 1 2 2 0 1
      - any
      - 0 0 0 0 2 2 2 1
+     - 1 to 7
      - 1 to 7
    * - 0 0 0 2 2 2 1 1
      - any
      - 0 0 0 2 2 2 1 1
      - 2 to 7
+     - 1 to 7
    * - 0 0 0 0 0 0 3 3
      - any
      - 0 0 0 0 0 0 3 3
      - 5 to 7
+     - 4 to 7
    * - 0 0 0 0 0 0 0 2
      - any
      - 0 0 0 0 0 0 0 2
      - 6, 7
+     - 5 to 7
    * - 1 1 1 1 1 1 1 F
      - any
      - 1 1 1 1 1 1 1 1
+     - 6, 7
      - 6, 7
 
 The turns and flags are kept per lane and polarization. The turn is applied on readout by ``lds_xpose_out``, which selects p'', q'', -p'' or -q'' for T = 0, 1, 2 or 3.
@@ -277,7 +311,8 @@ The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end chec
 A failed end check erases these slots of its lane and polarization:
 
 - segment N - 1, from the pilot at S - P to symbol S - 1;
-- the two data slots S - P - 2 and S - P - 1, which the skew FIR reaches from a slip that closely follows the last pilot;
+- segment N - 2, as a guard segment, because the last pilot may have read the old turn by noise after a slip in segment N - 2;
+- for N > 2, the two data slots S - 2P - 2 and S - 2P - 1, which the skew FIR reaches from a slip that closely follows the pilot at S - 2P;
 - for k < LANES - 1, the head pilots 0, 1 and 2 of sub-block k + 1, which the skew FIR reaches from the last symbols of sub-block k. At k = LANES - 1 the superframe edge is a FIR edge.
 
 The check never changes a turn, because the position of the slip inside the segment is unknown.
@@ -310,7 +345,7 @@ A slip moves e by 128 or 256 units, and 64 lies halfway. The noise of e comes fr
      - 0
      - 0
      - 384
-     - fails, symbols 446 to 511 erased
+     - fails, symbols 382 to 511 erased
    * - BPS unwrap step at symbol 500
      - 236
      - 230
@@ -392,7 +427,9 @@ The check passes for a sub-block that slipped before its last pilot and was turn
 Residual
 ~~~~~~~~
 
-A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance.
+A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance. The guard segments do not change this chance, because they erase only segment a - 2 and, when the first pilot of the new turn is weak, segment a, so the turned output starts at segment a or a + 1.
+
+The guard does not cover a change of turn that two neighbouring pilots on the same side of a slip move by two segments, which needs both of them turned into one given quarter, a chance of about p^2/2 per slip in QPSK.
 
 A slip after the last in-body pilot at S - P is caught by the end check unless noise moves e back inside the bounds, or a second slip in the same segment returns the lane to the old quarter before symbol S - 1. In the second case the symbols between the two slips leave in the wrong quarter without erasure, as for two slips between two in-body pilots. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
 
@@ -408,7 +445,7 @@ The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_en
 Statistics
 ----------
 
-``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The counts of a side write or an end write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
+``slip_mon_stat`` gives per polarization the number of events in one cycle. A lane gives at most one event per field and cycle, except at the last write, where it can add both a segment-rule erasure and a cut to ``seg_erased``, so every field holds up to 2 LANES. ``seg_erased`` therefore counts erasure events, not erased segments, because a cut stands for every segment from c on. The guard segments of lds_xpose_out are not counted. The counts of a side write or an end write appear two cycles after the write, and a failed head is counted five cycles after its fourth pilot entered.
 
 .. list-table::
    :header-rows: 1

@@ -145,11 +145,13 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k = LANES - 1 and the popped tail status is a miss;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
-- the end check of polarization pol and lane k failed, and s = N - 1 or n is S - P - 2 or S - P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
+- the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
-- the turn of polarization pol and lane k changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
-- s + 2 < N, the turn of polarization pol and lane k changes between segments s + 1 and s + 2, and n mod P is P - 2 or P - 1.
+- s + 2 < N and the turn of polarization pol and lane k changes between segments s + 1 and s + 2 (the guard segment);
+- s >= 1, the turn changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
+- s >= 2, the turn changes between segments s - 2 and s - 1, segment s - 1 is erased by its erase bit or the cut, and n mod P is 0, 1 or 2;
+- s + 3 < N, the turn changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the closing pilot of a segment after which the turn changes. The last two rules cover the skew FIR. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter), and a 7-tap FIR reaches three symbols to each side. The wrong-quarter symbols of such a segment lie after its opening pilot and before its closing pilot, so they reach the closing pilot and the two data slots after it and, when the slip follows the opening pilot closely, the last two data slots before the opening pilot. The closing pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover a slip within two symbols after its opening pilot when its closing pilot fails too, because the turn then changes one segment later, nor the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.

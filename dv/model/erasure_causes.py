@@ -64,21 +64,30 @@ class Recorder:
     def record_slip(self, p, q, sb_lfsr, cfg, s, events=None):
         positions, reference = slip.pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
         turn, passed = slip.pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
+        strong = slip.pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
         votes = np.stack([((turn[..., :HEAD_PILOTS] == k) & passed[..., :HEAD_PILOTS]).sum(axis=-1)
                           for k in range(4)])
         opening_turn = np.concatenate([np.argmax(votes, axis=0)[..., None], turn[..., HEAD_PILOTS:]], axis=-1)
         opening_pass = np.concatenate([(votes.max(axis=0) >= 3)[..., None], passed[..., HEAD_PILOTS:]], axis=-1)
-        _, segment_erase = slip.segment_turns(opening_turn, opening_pass)
+        opening_strong = np.concatenate([np.ones(opening_pass.shape[:-1] + (1,), dtype=bool),
+                                         strong[..., HEAD_PILOTS:]], axis=-1)
+        _, segment_erase = slip.segment_turns(opening_turn, opening_pass, opening_strong)
         cut = slip.tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
+        # weak pilots among the in-body pilots that pass with the head turn, and their margins
+        steady = opening_pass[..., 1:] & (opening_turn[..., 1:] == opening_turn[..., :1])
+        pp, qq = p[:, :, positions[HEAD_PILOTS:]], q[:, :, positions[HEAD_PILOTS:]]
+        chosen = np.take_along_axis(np.stack([pp, qq, -pp, -qq]), turn[None, ..., HEAD_PILOTS:, None], axis=0)[0]
+        margins = (chosen * np.sign(reference[..., HEAD_PILOTS:, :])).min(axis=-1)[steady]
         self.frames.append(dict(segment=segment_erase.astype(bool), cut=cut,
                                 failed=int((~opening_pass[..., 1:]).sum()),
-                                pilots=opening_pass[..., 1:].size))
+                                pilots=opening_pass[..., 1:].size, steady=int(steady.sum()), margins=margins,
+                                weak=int((steady & ~opening_strong[..., 1:]).sum())))
         return self.slip_run(p, q, sb_lfsr, cfg, s, events)
 
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
-        self.frames[-1].update(turn=turn.copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
+        self.frames[-1].update(turn=turn.copy(), erase=np.asarray(erase, dtype=bool).copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
                                head=xpose_out.head_erase(miss, next_miss, erase, s, p_len))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
 
@@ -89,7 +98,8 @@ def causes(frame):
     return dict(head=np.broadcast_to(frame["head"][None, :, None], frame["segment"].shape),
                 segment=frame["segment"],
                 tail=np.arange(segments) >= frame["cut"][..., None],
-                edge=xpose_out.turn_edges(frame["turn"], frame["s"], frame["p"])[..., ::frame["p"]],
+                edge=xpose_out.turn_guard(frame["turn"]) |
+                xpose_out.turn_edges(frame["turn"], frame["erase"], frame["s"], frame["p"])[..., ::frame["p"]],
                 end=frame["end"][..., None] & (np.arange(segments) == segments - 1))
 
 
@@ -126,9 +136,10 @@ def main(argv=None):
     # head: a missed check of the own or the next head, or the tail status
     print("superframe erased head segment tail edge head_only slip_only heads_missed pilots_failed")
     totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "end_checks", "misses",
-                            "heads", "failed", "pilots"), 0)
+                            "heads", "failed", "pilots", "steady", "weak"), 0)
     counted = 0
     end_clean = []
+    margins = []
     for index, (frame, record) in enumerate(zip(frames, records)):
         flags = causes(record)
         erased = frame["erase"].reshape(2, args.lanes, frame["s"])[..., ::case.p].astype(bool)
@@ -156,6 +167,9 @@ def main(argv=None):
             totals["heads"] += args.lanes
             totals["failed"] += record["failed"]
             totals["pilots"] += record["pilots"]
+            totals["steady"] += record["steady"]
+            totals["weak"] += record["weak"]
+            margins.append(record["margins"])
             counted += erased.size
 
     both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"]
@@ -173,6 +187,9 @@ def main(argv=None):
     print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")
+    margins = np.concatenate(margins) if margins else np.zeros(1)
+    print(f"in-body pilots with the head turn {totals['steady']}, weak {totals['weak']} "
+          f"({100 * totals['weak'] / max(totals['steady'], 1):.2f}%), median margin {np.median(margins):.1f} lsb")
 
 
 if __name__ == "__main__":

@@ -296,8 +296,10 @@ module tb;
             for (int lane = 0; lane < LANES; lane++) begin
               int unsigned segments;
               segments = s_of(hdr) / p_len(hdr.cfg.p_sel);
+              // sparse turn changes, so that the guard segments leave unerased segments between them
               for (int seg = 0; seg < SEG_MAX; seg++) begin
-                rec.turn[pol][lane][seg]  = 2'($urandom_range(3));
+                if (seg == 0 || $urandom_range(99) < 15) rec.turn[pol][lane][seg] = 2'($urandom_range(3));
+                else rec.turn[pol][lane][seg] = rec.turn[pol][lane][seg-1];
                 rec.erase[pol][lane][seg] = ($urandom_range(99) < erase_pct);
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
@@ -468,7 +470,7 @@ module tb;
               erase = head_erased(id, k) || (k < LANES - 1 && head_erased(id, k + 1)) ||
                   (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
                   int'(seg) >= recs[id].cut[pol][k];
-              // end check: the last segment, the two slots before it and the head pilots of the next sub-block
+              // end check: the last two segments, the two slots before them and the next head pilots
               if (k == LANES - 1) begin
                 int sum;
                 sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
@@ -476,15 +478,21 @@ module tb;
               end else begin
                 last_end_fail = recs[id].end_fail[pol][k];
               end
-              if (last_end_fail && (seg == s / p - 1 || (seg == s / p - 2 && n % p >= p - 2)))
+              if (last_end_fail && (seg + 2 >= s / p || (seg + 3 == s / p && n % p >= p - 2)))
                 erase = 1'b1;
               if (k > 0 && recs[id].end_fail[pol][k-1] && n < 3) erase = 1'b1;
-              // slots next to a turn change
+              // guard segment before a turn change and the slots the skew fir reaches
+              if (seg + 2 < s / p && recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
+                erase = 1'b1;
               if (seg >= 1 && n % p <= 2 &&
                   recs[id].turn[pol][k][seg-1] != recs[id].turn[pol][k][seg])
                 erase = 1'b1;
-              if (seg + 2 < s / p && n % p >= p - 2 &&
-                  recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
+              if (seg >= 2 && n % p <= 2 &&
+                  recs[id].turn[pol][k][seg-2] != recs[id].turn[pol][k][seg-1] &&
+                  (recs[id].erase[pol][k][seg-1] || int'(seg) - 1 >= recs[id].cut[pol][k]))
+                erase = 1'b1;
+              if (seg + 3 < s / p && n % p >= p - 2 &&
+                  recs[id].turn[pol][k][seg+2] != recs[id].turn[pol][k][seg+3])
                 erase = 1'b1;
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
               value  = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
