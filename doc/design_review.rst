@@ -653,3 +653,23 @@ An input far below its level drove the diagonal of C to its limit and let the of
      - low
      - The chapter says that the lower gain also moves the inner thresholds of 16-QAM and 64-QAM.
      - none needed
+
+Lane lock detector
+------------------
+
+A QPSK lane that starts far from the carrier after a lock at LANES = 8 does not pull in, and where its frequency error lies near a multiple of 1/(P T) its pilots still read the right quarter while the data between them turn. The lock detector of the lds_pll chapter was added for it, together with its OR in lds_slip and in the completed end check of lds_xpose_out. The first row is the fault that led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LD1
+     - QPSK at 10.43 dB, S = 256, P = 64, LANES = 8 (``top_directed8/stress_lock_qpsk``). The second FOE word after the lock is 15,955 words off, the lanes never pull in, and 73 segments in 9 output superframes leave with more than a quarter of their bits wrong and no erasure. The recovery stress of the bit-accurate model found such segments in 98 of 1,992 draws at LANES = 8, 800 of the 1,549 segments in segment 0 of a sub-block.
+     - high
+     - Every PLL lane counts per segment the symbols with a large phase error and flags the segment at a limit per format and P. The flag is ORed into the segment erasure of lds_slip, and for the last segment into the end fail bit. In the bit-accurate model the case leaves no wrong segment, and ``top_directed8/qpsk_erasure`` keeps 28 erased segments of 1,408.
+     - ``top_directed8/stress_lock_qpsk``, ``python3 dv/model/lock_detect.py``

@@ -155,6 +155,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k < LANES - 1, the fsync check of the head of sub-block k + 1 missed and the pilots of sub-block k + 1 do not confirm it;
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
+- the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
 - the slot lies next to a segment after which the turn changes and the skew FIR reaches it from that segment, which holds the two data slots before the segment, its closing pilot and the two data slots after that, or it is one of the two data slots before the last segment or the first three head pilots of the next sub-block after a failed end check (the lds_xpose_out chapter gives the slots);
 - the superframe is the first after a lock that the input transposer accepts (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
@@ -162,7 +163,7 @@ The first superframe after a lock is erased because its frequency word comes fro
 
 lds_fsync sets ``first_after_lock`` in the header of the first superframe that starts in lock. When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when the lock comes less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below.
 
-The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment or tail rule in either polarization. This holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1.
+The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization. Without lock flags this holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1.
 
 In QPSK every pilot read at shifted positions passes with a random turn. The four head pilots give one turn with a chance of 13/64 and each in-body pilot agrees with it with a chance of 1/4, so a shifted sub-block is confirmed in both polarizations with a chance of (13/64 4^-(N-1))^2. That is 1.5e-10 at N = 8 and smaller at N = 16, whether the head check of the sub-block matches by chance or not. A shift that leaves head pilots 0 to 2 in place (a deletion or insertion at head symbol 3) keeps the head decision at the old turn, so only the in-body pilots read data, and the chance rises to 4^-2(N-1) (3.7e-9 at N = 8). With only pilots 0 and 1 in place the head decision keeps the old turn with a chance of 7/16 per polarization. Without the confirmation the chance is that times the chance match of the head check (about 0.03 at CHECK_THR 96), which is still negligible. At N = 4 (1.0e-5) and N = 2 (2.6e-3) the confirmation would be weak, so a missed head always erases there.
 
@@ -174,6 +175,8 @@ Apart from a false lock (about 5e-7 per superframe of hunting in QPSK at the acc
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.
+
+A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T), and the lock detector misses a segment in which fewer symbols than the limit have a large error, which in QPSK happens mostly at P = 32 and in 16-QAM and 64-QAM in lanes that pull in slowly with most symbols near a decision.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 

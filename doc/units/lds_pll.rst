@@ -62,6 +62,10 @@ Ports
      - out
      - angles_t
      - End phase difference D per lane and polarization, held for a superframe.
+   * - ``pll_slip_lock``
+     - out
+     - lock_flags_t
+     - Lock flags per lane and polarization, one for the even and one for the odd segments of the sub-block.
    * - ``pll_xout_head``
      - out
      - sof_head_t
@@ -152,6 +156,47 @@ so each polarization keeps its own phase and integrator while both follow the me
 - ``f_{j+1} = sat(f_j + E_{j-4} 2^(7 - KI), 26)``
 
 where ``E_{j-4}`` is taken as 0 for j < 4, KP and KI are the register fields of the superframe, and ``E 2^(7 - KI)`` means ``E >>> (KI - 7)`` when KI > 7. The error of symbol n therefore first acts on symbol n + 5, and the errors of one superframe never reach the next. A lane starts every superframe with ``theta_0 = h`` from the head-phase table and ``f_0`` from the seed.
+
+Lock detector
+-------------
+
+A lane that has not pulled in turns its data between two pilots while the pilots, P symbols apart, can still read the right quarter. A frequency error near a multiple of 1/(P T) does this, for example a QPSK lane that starts 15,955 words off at P = 64, where 2^20/P is 16,384 words. The pilot rules of lds_slip cannot see such a lane, so every lane also watches its own phase error e. In lock \|e\| is small, and in a lane that does not track the carrier it is spread over the decision region.
+
+The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization P counts the symbols whose error exceeds the bound B of the format, that is e > B or e < -B. The segment is flagged when the count reaches the limit L of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - B (phase units)
+     - B (degrees)
+     - L at P = 32
+     - L at P = 64
+     - L at P = 128
+   * - QPSK
+     - 81920
+     - 28.1
+     - 9
+     - 16
+     - 32
+   * - 16-QAM
+     - 32768
+     - 11.25
+     - 22
+     - 34
+     - 48
+   * - 64-QAM
+     - 32768
+     - 11.25
+     - 20
+     - 28
+     - 40
+
+The count saturates at 63. It is cleared for the first symbol of every segment and takes the error e_j in the cycle in which e_j is held (t + 6 in the timing table). The flag of segment s is written with the count of its last symbol j = (s + 1) P - 1 and is in its register from t + 7 of that symbol. Each lane and polarization keeps two flags, and segment s is written into flag s mod 2 of ``pll_slip_lock``, where it holds until segment s + 2 closes, at least 2 P = 64 cycles later. N = S/P is even, so the last segment N - 1 always goes into the odd flag.
+
+lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
+
+The bound and the limits come from the bit-accurate model. QPSK at the acceptance SNR has a count above B of 1.4, 3.1 and 5.7 on average at P = 32, 64 and 128, and at most 7, 12 and 17 in 4,864, 17,152 and 1,216 segments of lanes in lock. A QPSK lane that does not track counts about 0.375 P (uniform \|e\|). In 16-QAM and 64-QAM a lane pulling in slowly keeps most of its symbols near a decision, and a lane that does not track at all fails its pilots at the margin of the slip chapter, so the limits there only catch a lane that is still far from lock. The results are in the Results section.
 
 Head phase
 ----------
@@ -346,7 +391,7 @@ The pipeline never stalls and has the same latency in every mode. Cycle t is the
    * - t + 5
      - output on ``pll_bps_ctl`` and ``pll_bps_pq``, phase error e_j
    * - t + 6
-     - write of theta_{j+5} and f_{j+5} from E_j
+     - write of theta_{j+5} and f_{j+5} from E_j, and the lock count of e_j
 
 The latency from ``xin_pll_ctl`` to ``pll_bps_ctl`` is 5 cycles.
 
@@ -363,7 +408,7 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Reset
 -----
 
-Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity. Head tables and lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity. Head tables, lane registers, lock counts and lock flags are not cleared. Every lock flag is written before lds_slip reads it. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
 
 Checks
 ------
@@ -417,5 +462,21 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact
 
 A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.
+
+The lock detector was measured in the bit-accurate model at LANES = 8, with the detector on and off. The wrong segments are those of the segment check of the directed cases, with more than a quarter of their counted bits wrong and no erasure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Without the detector
+     - With the detector
+   * - ``top_dir_stress_lock_qpsk`` (``python3 dv/model/directed.py``, segment check)
+     - 73 wrong segments
+     - 0 wrong segments
+   * - ``top_dir_qpsk_erasure``, erased segments of output superframes 2 to 12
+     - 28 of 1,408
+     - 28 of 1,408
 
 These figures come from the RTL with the per-lane seed and the decision regressor. One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew. That run predates the per-lane seed, which adds a 28-bit adder and saturation per lane outside ``lds_pll_lane``, and was not repeated.

@@ -38,6 +38,10 @@ Ports
      - in
      - angles_t
      - End phase difference of the PLL lanes, held from the last symbol of a superframe (lds_pll chapter).
+   * - ``pll_slip_lock``
+     - in
+     - lock_flags_t
+     - Lock flags of the PLL lanes, one for the even and one for the odd segments (lds_pll chapter).
    * - ``slip_xout_ctl``
      - out
      - lane_ctl_t
@@ -106,7 +110,7 @@ Segments and turns
 
 Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules. lds_xpose_out adds the sub-block erasure of the interface chapter.
+Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
 
 Segment rule
 ~~~~~~~~~~~~
@@ -396,14 +400,19 @@ A shift after which at least two pilots, and every later pilot of the sub-block,
 
 A slip after the last in-body pilot at S - P is caught by the end check unless noise moves e back inside the bounds, or a second slip in the same segment returns the lane to the old quarter before symbol S - 1. In the second case the symbols between the two slips leave in the wrong quarter without erasure, as for two slips between two in-body pilots. The head checks of lds_fsync do not see a slip, because they compare the phase differences of neighbouring head symbols.
 
+Lock flags
+~~~~~~~~~~
+
+The PLL lane of a segment flags it when too many of its phase errors are large (lds_pll chapter). The flag of segment s < N - 1 is ORed into the erasure of its side write. The flag of the last segment is ORed into the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, so a flagged last segment loses the slots of a failed end check. The flags never change a turn and are no input of the segment rule, the tail rule or the end check.
+
 Side-table writes
 -----------------
 
-A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``, with its turn and the erasure of the segment rule. The last segment is written one cycle after segment N - 2, with its turn, its segment-rule erasure and the cut c of every lane and polarization. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, a superframe gets exactly N writes, in segment order, and the whole side table of a superframe is written 4 cycles after its last pilot at S - P entered, which is P - 4 cycles before ``slip_xout_ctl.last``.
+A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``, with its turn and the erasure of the segment rule ORed with flag s mod 2 of ``pll_slip_lock``. The last segment is written one cycle after segment N - 2, with its turn, its segment-rule erasure and the cut c of every lane and polarization. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, a superframe gets exactly N writes, in segment order, and the whole side table of a superframe is written 4 cycles after its last pilot at S - P entered, which is P - 4 cycles before ``slip_xout_ctl.last``.
 
 The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
-The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]`` for k < LANES - 1, with ``fail[pol][LANES - 1]`` always 0, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock``, and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 
 Statistics
 ----------
@@ -420,11 +429,11 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every failed end check of lanes 0 to LANES - 2
+     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit that is set
 
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 equal to its odd lock flag.
 
-The end check of lane LANES - 1, which lds_xpose_out completes, is not counted. An end check sets no interrupt bit, because ``seg_erased`` sets none.
+The end check of lane LANES - 1, which lds_xpose_out completes, is not counted, but its lock flag is. An end check sets no interrupt bit, because ``seg_erased`` sets none.

@@ -80,7 +80,7 @@ The pulse of a superframe always arrives before its pop. Let E be the cycle in w
 
 The head phase of a pulse without a miss is that of the sof beat that made the pulse. With τ the cycle of the tap of that beat, the beat is on ``foe_xin_nat`` at τ + 6 and the pulse reaches lds_xpose_out at τ + 7. lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9, so the pulse, delayed by 2 cycles, is written in that cycle. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss coincides with ``pll_xout_head.valid``, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
-At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter).
+At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter) or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment.
 
 
 Schedule

@@ -11,6 +11,10 @@ SF_NUMBERS = 256
 # below this the lane slope is mostly noise, so the trend after a lock stays 0
 SLOPE_LANES = 64
 
+# lock detector per format: bound on |e| and, per P, the count of symbols above it that erases a segment
+LOCK_BOUND = (81920, 32768, 32768)
+LOCK_LIMIT = ({32: 9, 64: 16, 128: 32}, {32: 22, 64: 34, 128: 48}, {32: 20, 64: 28, 128: 40})
+
 
 def detector_table(a, b):
     """t(a, b) = round(4096 a / (2 pi (a^2 + b^2))), odd in a and even in b."""
@@ -32,6 +36,14 @@ def end_difference(head, theta_last):
     last = end_phase(theta_last)
     following = np.concatenate([start[:, 1:], np.zeros_like(start[:, :1])], axis=1)
     return (following - last) % 512
+
+
+def lock_flags(error, fmt, p):
+    """Segments (POLS, LANES, S/P) in which at least the limit of the format and P of symbols have |e| above the
+    bound of the format."""
+    over = np.abs(np.asarray(error)) > LOCK_BOUND[fmt]
+    count = over.reshape(over.shape[:-1] + (-1, p)).sum(axis=-1)
+    return count >= LOCK_LIMIT[fmt][p]
 
 
 def shift(value, amount):
@@ -127,6 +139,7 @@ class Lanes:
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
         out_p = np.empty((2, lanes, s, 2), dtype=np.int64)
         out_q = np.empty_like(out_p)
+        error = np.empty((2, lanes, s), dtype=np.int64)
         gradient = np.zeros((2, 4), dtype=np.int64)
         sample_lane = None
 
@@ -158,6 +171,7 @@ class Lanes:
             u = detector_table(a, b)
             v = detector_table(b, a)
             e = sat((z_q * u - z_i * v) << (8 - g), E_W)
+            error[:, :, j] = e
 
             # decimated sample for the iq estimator
             lane = j % lanes
@@ -207,4 +221,6 @@ class Lanes:
             self.trend = sat(self.trend << 1, F_W)
         self.sample = sample
         self.mean = mean
+        self.error = error
+        self.lock = lock_flags(error, cfg.fmt, cfg.p)
         return out_p, out_q

@@ -106,6 +106,15 @@ def run(p, q, sb_lfsr, cfg, s):
     return applied, erase
 
 
+def lock_erase(erase, lock):
+    """The lock flags of the PLL lanes: segments 0 to N - 2 join the segment erasure, and the last segment goes with
+    the end write as a failed end check of its lane, the last lane included."""
+    lock = np.asarray(lock, dtype=bool)
+    erase = erase.copy()
+    erase[..., :-1] |= lock[..., :-1]
+    return erase, lock[..., -1].copy()
+
+
 END_LOW = 64
 END_HIGH = 448
 

@@ -21,6 +21,8 @@ class Result:
 class Back:
     """Everything behind the input transposer, with the state that runs on across superframes."""
 
+    lock_detect = True
+
     def __init__(self, lanes):
         self.lanes = lanes
         self.pll = Lanes(lanes)
@@ -37,11 +39,14 @@ class Back:
                               frame.get("foe_correction", 0))
         p2, q2, best, unwrap = bps.run(p1, q1, cfg)
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s)
+        erase, lock_end = slip.lock_erase(erase, self.pll.lock) if self.lock_detect else (erase, None)
         next_head = frame.get("next_head")
         if next_head is not None:
             next_head = end_phase(head_phase(next_head["head"], next_head["sb_lfsr"], next_head["phase"],
                                              next_head["freq"]))
         end_fail = slip.end_check(self.pll.end, bps.angle(best[..., -1], unwrap[..., -1], cfg), turn, next_head)
+        if lock_end is not None:
+            end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
                                                      cfg.p, end_fail=end_fail)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Segments that the lane lock detector erases, measured through the bit-accurate model with the detector on and off:
+the erasures it adds on clean traffic, and the unflagged wrong segments of the recovery stress draws."""
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import directed  # noqa: E402
+import recovery_stress  # noqa: E402
+from bitacc import regs, top  # noqa: E402
+
+CASES = {"qpsk": "top_dir_accept_qpsk", "16qam": "top_accept_16qam", "64qam": "top_dir_accept_64qam"}
+# output superframes before this one still hold lanes that pull in after the lock
+STEADY_FROM = 4
+
+
+def clean_frames(name, lanes, detect, **changes):
+    case, events = directed.load(name, lanes)
+    for key, value in changes.items():
+        setattr(case, key, value)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    top.Back.lock_detect = detect
+    try:
+        _, frames, _, _ = directed.simulate(case, received, cfg, lanes)
+    finally:
+        top.Back.lock_detect = True
+    return case, frames
+
+
+def opening_erased(frame, p, lanes):
+    return frame["erase"].reshape(2, lanes, frame["s"])[..., ::p].astype(bool)
+
+
+def added(name, lanes, **changes):
+    """Segments erased with the detector and not without it, in steady state and in the pull-in after the lock."""
+    case, on = clean_frames(name, lanes, True, **changes)
+    _, off = clean_frames(name, lanes, False, **changes)
+    result = dict(steady=0, steady_segments=0, pull_in=0, pull_in_segments=0, removed=0)
+    for index, (with_detector, without) in enumerate(zip(on, off)):
+        if with_detector["first_after_lock"]:
+            continue
+        erased_on = opening_erased(with_detector, case.p, lanes)
+        erased_off = opening_erased(without, case.p, lanes)
+        part = "steady" if index >= STEADY_FROM else "pull_in"
+        result[part] += int((erased_on & ~erased_off).sum())
+        result[part + "_segments"] += int((~erased_off).sum())
+        result["removed"] += int((erased_off & ~erased_on).sum())
+    return result
+
+
+def false_erasures(args):
+    """Clean traffic at the acceptance SNR and 0.5 dB below, every format and P."""
+    for fmt, name in CASES.items():
+        for p in (32, 64, 128):
+            for margin in (0.0, 0.5):
+                snr = round(recovery_stress.ACCEPT_SNR[fmt] - margin, 2)
+                totals = dict(steady=0, steady_segments=0, pull_in=0, pull_in_segments=0, removed=0)
+                for seed in args.seeds:
+                    result = added(name, args.lanes, superframes=args.superframes, p=p, snr_db=snr,
+                                   data_seed=seed, noise_seed=seed + 1, phase_seed=seed + 2)
+                    for key in totals:
+                        totals[key] += result[key]
+                print(f"{fmt} P={p} {snr} dB: steady state {totals['steady']} added of "
+                      f"{totals['steady_segments']} unerased segments, pull-in {totals['pull_in']} of "
+                      f"{totals['pull_in_segments']}, {totals['removed']} erasures removed", flush=True)
+    case, on = clean_frames("top_dir_qpsk_erasure", 8, True)
+    _, off = clean_frames("top_dir_qpsk_erasure", 8, False)
+    print(f"top_dir_qpsk_erasure: {directed.erased_segments(on[1:-1], case.p, 8)} erased with the detector, "
+          f"{directed.erased_segments(off[1:-1], case.p, 8)} without", flush=True)
+
+
+def stress(args):
+    handle = open(args.out, "a") if args.out else None
+    for seed in range(args.first, args.first + args.count):
+        counts = {}
+        for detect in (False, True):
+            top.Back.lock_detect = detect
+            try:
+                run, verdict = recovery_stress.one(seed, args.lanes)
+            finally:
+                top.Back.lock_detect = True
+            counts["on" if detect else "off"] = verdict["wrong"]
+        line = dict(seed=seed, fmt=run["fmt"], p=run["p"], s=run["s"], off=counts["off"], on=counts["on"])
+        print(f"seed {seed} {run['fmt']} P={run['p']}: {len(counts['off'])} unflagged wrong without the detector, "
+              f"{len(counts['on'])} with it", flush=True)
+        if handle:
+            handle.write(json.dumps(line) + "\n")
+            handle.flush()
+
+
+def summary(paths):
+    lines = [json.loads(line) for path in paths for line in open(path)]
+    print(f"{len(lines)} draws")
+    for fmt in CASES:
+        for p in (32, 64, 128):
+            chosen = [line for line in lines if line["fmt"] == fmt and line["p"] == p]
+            if not chosen:
+                continue
+            off = [item for line in chosen for item in line["off"]]
+            on = [item for line in chosen for item in line["on"]]
+            print(f"{fmt} P={p}: {len(chosen)} draws, without the detector {len(off)} wrong segments "
+                  f"({sum(item[3] == 0 for item in off)} of them segment 0) in "
+                  f"{sum(bool(line['off']) for line in chosen)} draws, with it {len(on)} "
+                  f"({sum(item[3] == 0 for item in on)}) in {sum(bool(line['on']) for line in chosen)} draws")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--false-erasures", action="store_true")
+    parser.add_argument("--superframes", type=int, default=24)
+    parser.add_argument("--seeds", type=int, nargs="+", default=[101])
+    parser.add_argument("--first", type=int)
+    parser.add_argument("--count", type=int, default=1)
+    parser.add_argument("--out", type=Path)
+    parser.add_argument("--summary", type=Path, nargs="+")
+    args = parser.parse_args(argv)
+    if args.summary:
+        summary(args.summary)
+    elif args.false_erasures:
+        false_erasures(args)
+    elif args.first is not None:
+        stress(args)
+    else:
+        parser.error("give --false-erasures, --first or --summary")
+
+
+if __name__ == "__main__":
+    main()
