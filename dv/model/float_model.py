@@ -160,6 +160,8 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None, end=Non
 
         # phase detector and type-II filter
         errors[j] = (z.imag * d.real - z.real * d.imag) / np.abs(d) ** 2
+        if end is not None:
+            end.setdefault("errors", np.zeros((s, pols, lanes)))[j] = errors[j]
         if settings.joint:
             errors[j] = errors[j].mean(axis=0)
         if j == s - 16:
@@ -187,6 +189,18 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None, end=Non
             iq["steps"][-1] = step * total if adapt else None
 
     return y_out, c_symbol, sample
+
+
+# lock detector: bound on the phase error in turns and the count per segment that flags it, per format and P
+LOCK_BOUND = (0.078125, 0.03125, 0.03125)
+LOCK_LIMIT = ({32: 9, 64: 16, 128: 32}, {32: 22, 64: 34, 128: 48}, {32: 20, 64: 28, 128: 40})
+
+
+def lock_flags(errors, config):
+    """Segments (POLS, LANES, S/P) of lanes that did not track, from the phase errors (S, POLS, LANES) in radians."""
+    beyond = np.abs(np.moveaxis(errors, 0, -1)) / (2 * np.pi) > LOCK_BOUND[config.fmt]
+    count = beyond.reshape(beyond.shape[:-1] + (-1, config.p)).sum(axis=-1)
+    return count >= LOCK_LIMIT[config.fmt][config.p]
 
 
 def run_bps(y, c_symbol, settings, m, genie_angle=None, end=None):
@@ -499,6 +513,9 @@ def run(received, settings=None, skip=0):
                 end_fail[:, -1] = False
             end_differences.append(difference)
             slot_erase = erase.reshape(2, lanes, s)
+            lock = lock_flags(end["errors"], config)
+            slot_erase[..., :s - config.p] |= np.repeat(lock[..., :-1], config.p, axis=-1)
+            end_fail |= lock[..., -1]
             slot_erase[..., s - config.p - 2:] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
 
