@@ -176,7 +176,7 @@ Apart from a false lock (about 5e-7 per superframe of hunting in QPSK at the acc
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.
 
-A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T), and the lock detector misses a segment in which fewer symbols than the limit have a large error, which in QPSK happens mostly at P = 32 and in 16-QAM and 64-QAM in lanes that pull in slowly with most symbols near a decision.
+A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in after a third to a half of the segment in the quarter of its opening pilot, in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 

@@ -198,6 +198,9 @@ package lds_pkg;
 
   typedef logic [POLS-1:0][LANES-1:0][END_W-1:0] angles_t;
 
+  // lock flags of the PLL lanes, one for the even and one for the odd segments
+  typedef logic [POLS-1:0][LANES-1:0][1:0] lock_flags_t;
+
   typedef struct packed {
     logic valid;
     logic [POLS-1:0][LANES-1:0] fail;

@@ -15,6 +15,7 @@ module lds_pll
     output lanes_pq_t                pll_bps_pq,
     output sf_tag_t                  pll_bps_tag,
     output angles_t                  pll_slip_end,
+    output lock_flags_t              pll_slip_lock,
     output sof_head_t                pll_xout_head,
     output pll_stat_t                pll_mon_stat,
     output iq_stat_t                 iq_mon_stat
@@ -51,6 +52,11 @@ module lds_pll
   logic        [       POLS-1:0][ACC_W-1:0]              err_acc_next;
   logic        [           15:0]                         count_q;
   logic        [           15:0]                         count_next;
+  logic        [      SYM_W-1:0]                         lock_mask;
+  logic                                                  lock_valid;
+  logic                                                  lock_restart;
+  logic                                                  lock_close;
+  logic                                                  lock_parity;
 
   assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;
@@ -118,6 +124,13 @@ module lds_pll
       .seed            (seed)
   );
 
+  // lock detector segments, at the stage in which the lane error is held
+  assign lock_mask    = SYM_W'(p_len(cfg_q[STAGES-1].p_sel) - 1);
+  assign lock_valid   = ctl_q[STAGES-1].valid;
+  assign lock_restart = (ctl_q[STAGES-1].j & lock_mask) == '0;
+  assign lock_close   = (ctl_q[STAGES-1].j & lock_mask) == lock_mask;
+  assign lock_parity  = (ctl_q[STAGES-1].j & SYM_W'(p_len(cfg_q[STAGES-1].p_sel))) != '0;
+
   // lanes
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -141,10 +154,18 @@ module lds_pll
           .detect_valid (ctl_q[4].valid),
           .detect_fmt   (cfg_q[4].fmt),
           .partner_err  (lane_err[POLS-1-pol][lane]),
+          .lock_valid   (lock_valid),
+          .lock_restart (lock_restart),
+          .lock_close   (lock_close),
+          .lock_parity  (lock_parity),
+          .lock_enable  (lock_enabled(cfg_q[STAGES-1].fmt)),
+          .lock_bound   (lock_error_bound(cfg_q[STAGES-1].fmt)),
+          .lock_limit   (lock_count_limit(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
           .lane_integ   (lane_integ[pol][lane]),
-          .lane_phase   (lane_phase[pol][lane])
+          .lane_phase   (lane_phase[pol][lane]),
+          .lane_lock    (pll_slip_lock[pol][lane])
       );
     end
   end

@@ -21,10 +21,18 @@ module lds_pll_lane
     input  logic                      detect_valid,
     input  fmt_e                      detect_fmt,
     input  logic signed [  ERR_W-1:0] partner_err,
+    input  logic                      lock_valid,
+    input  logic                      lock_restart,
+    input  logic                      lock_close,
+    input  logic                      lock_parity,
+    input  logic                      lock_enable,
+    input  logic signed [  ERR_W-1:0] lock_bound,
+    input  logic        [ LOCK_W-1:0] lock_limit,
     output pq_t                       lane_pq,
     output logic signed [  ERR_W-1:0] lane_err,
     output logic signed [INTEG_W-1:0] lane_integ,
-    output logic        [  END_W-1:0] lane_phase
+    output logic        [  END_W-1:0] lane_phase,
+    output logic        [        1:0] lane_lock
 );
   /*verilator no_inline_module*/
 
@@ -236,9 +244,34 @@ module lds_pll_lane
     end
   end
 
+  // lock detector
+  logic              beyond;
+  logic [LOCK_W-1:0] lock_count_q;
+  logic [LOCK_W-1:0] lock_count_next;
+  logic [       1:0] lock_q;
+
+  assign beyond = (err_q > lock_bound) || (err_q < -lock_bound);
+
+  always_comb begin
+    lock_count_next = lock_restart ? '0 : lock_count_q;
+    if (beyond && lock_count_next != '1) begin
+      lock_count_next = lock_count_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lock_valid) begin
+      lock_count_q <= lock_count_next;
+    end
+    if (lock_valid && lock_close) begin
+      lock_q[lock_parity] <= lock_enable && (lock_count_next >= lock_limit);
+    end
+  end
+
   assign lane_pq = out_q;
   assign lane_err = err_q;
   assign lane_integ = integ_q;
   assign lane_phase = phase_q[PHASE_W-1-:END_W];
+  assign lane_lock = lock_q;
 
 endmodule

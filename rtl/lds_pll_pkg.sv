@@ -39,10 +39,14 @@ package lds_pll_pkg;
   // statistics
   localparam int unsigned SQ_W = 2 * ERR_W;
 
+  // lock detector, a count per segment of errors beyond the bound of the format
+  localparam int unsigned LOCK_W = 6;
+
   // per-stage configuration of the lane pipeline
   typedef struct packed {
     fmt_e fmt;
     logic s_half;
+    p_sel_e p_sel;
     logic [3:0] kp;
     logic [3:0] ki;
     logic joint;
@@ -68,6 +72,7 @@ package lds_pll_pkg;
     stage_cfg_t result;
     result.fmt = cfg.fmt;
     result.s_half = cfg.s_half;
+    result.p_sel = cfg.p_sel;
     result.kp = cfg.pll_kp;
     result.ki = cfg.pll_ki;
     result.joint = cfg.pll_joint;
@@ -76,6 +81,30 @@ package lds_pll_pkg;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic signed [ERR_W-1:0] lock_error_bound(input fmt_e fmt);
+    return (fmt == FMT_QPSK) ? ERR_W'(81920) : ERR_W'(32768);
+  endfunction
+
+  // 64-QAM has no limit, because a lane that turns keeps its errors nearly as small as a lane in lock
+  function automatic logic lock_enabled(input fmt_e fmt);
+    return fmt != FMT_QAM64;
+  endfunction
+
+  function automatic logic [LOCK_W-1:0] lock_count_limit(input fmt_e fmt, input p_sel_e p_sel);
+    if (fmt == FMT_QPSK) begin
+      case (p_sel)
+        PSEL_64:  return LOCK_W'(14);
+        PSEL_128: return LOCK_W'(24);
+        default:  return LOCK_W'(9);
+      endcase
+    end
+    case (p_sel)
+      PSEL_64:  return LOCK_W'(34);
+      PSEL_128: return LOCK_W'(48);
+      default:  return LOCK_W'(22);
+    endcase
+  endfunction
 
   // odd decision level of one component, clamped to the format
   function automatic logic signed [LEVEL_W-1:0] slice_level(input logic signed [PQ_W-1:0] value,

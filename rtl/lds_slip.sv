@@ -2,19 +2,20 @@ module lds_slip
   import lds_pkg::*;
   import lds_slip_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  lane_ctl_t  bps_slip_ctl,
-    input  lanes_pq_t  bps_slip_pq,
-    input  sf_tag_t    bps_slip_tag,
-    input  angles_t    bps_slip_angle,
-    input  angles_t    pll_slip_end,
-    output lane_ctl_t  slip_xout_ctl,
-    output lanes_pq_t  slip_xout_pq,
-    output sf_tag_t    slip_xout_tag,
-    output side_wr_t   slip_xout_side,
-    output end_wr_t    slip_xout_end,
-    output slip_stat_t slip_mon_stat
+    input  logic        clk,
+    input  logic        rst_n,
+    input  lane_ctl_t   bps_slip_ctl,
+    input  lanes_pq_t   bps_slip_pq,
+    input  sf_tag_t     bps_slip_tag,
+    input  angles_t     bps_slip_angle,
+    input  angles_t     pll_slip_end,
+    input  lock_flags_t pll_slip_lock,
+    output lane_ctl_t   slip_xout_ctl,
+    output lanes_pq_t   slip_xout_pq,
+    output sf_tag_t     slip_xout_tag,
+    output side_wr_t    slip_xout_side,
+    output end_wr_t     slip_xout_end,
+    output slip_stat_t  slip_mon_stat
 );
 
   localparam int unsigned GROUP = (LANES < 16) ? LANES : 16;
@@ -147,8 +148,13 @@ module lds_slip
   logic [POLS-1:0][LANES-1:0] stat_fail;
   logic [POLS-1:0][LANES-1:0][1:0] stat_erased;
   logic [POLS-1:0][LANES-1:0] end_fail;
+  logic [POLS-1:0][LANES-1:0] lock_side;
+  logic [POLS-1:0][LANES-1:0] lock_end;
   logic [POLS-1:0][END_W-1:0] end_sum;
   logic end_q;
+  logic write_q;
+  logic write_last_q;
+  logic [SEG_W-1:0] write_seg_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [POLS-1:0][1:0] turn;
@@ -182,15 +188,18 @@ module lds_slip
     );
 
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
-      assign side_turn[pol][lane]   = turn[pol];
-      assign side_erase[pol][lane]  = erase[pol];
-      assign side_cut[pol][lane]    = cut[pol];
-      assign stat_slip[pol][lane]   = slip[pol];
-      assign stat_fail[pol][lane]   = fail[pol];
-      assign stat_erased[pol][lane] = erased[pol] + 2'(end_q && end_fail[pol][lane]);
+      assign side_turn[pol][lane] = turn[pol];
+      assign side_erase[pol][lane] = erase[pol];
+      assign side_cut[pol][lane] = cut[pol];
+      assign stat_slip[pol][lane] = slip[pol];
+      assign stat_fail[pol][lane] = fail[pol];
+      assign lock_side[pol][lane] = write_q && !write_last_q && pll_slip_lock[pol][lane][write_seg_q[0]];
+      assign lock_end[pol][lane] = pll_slip_lock[pol][lane][1];
+      assign stat_erased[pol][lane] = erased[pol] + 2'(end_q && end_fail[pol][lane]) +
+          2'(lock_side[pol][lane] && !erase[pol]);
 
       if (lane + 1 < LANES) begin : g_inner
-        assign end_fail[pol][lane] = fail_end[pol];
+        assign end_fail[pol][lane] = fail_end[pol] || lock_end[pol][lane];
       end else begin : g_last
         assign end_fail[pol][lane] = 1'b0;
         assign end_sum[pol] = sum_end[pol];
@@ -209,15 +218,11 @@ module lds_slip
 
   always_comb begin
     slip_xout_end.valid = end_q;
-    slip_xout_end.fail  = end_fail;
+    slip_xout_end.fail  = end_fail | lock_end;
     slip_xout_end.phase = end_sum;
   end
 
   // side table writes
-  logic write_q;
-  logic write_last_q;
-  logic [SEG_W-1:0] write_seg_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
@@ -239,7 +244,7 @@ module lds_slip
           last: write_last_q,
           seg: write_seg_q,
           turn: side_turn,
-          erase: side_erase,
+          erase: side_erase | lock_side,
           cut: side_cut
       };
 

@@ -52,6 +52,7 @@ module lds_top
   sf_tag_t     xin_pll_tag;
   tail_t       xin_xout_tail;
   angles_t     pll_slip_end;
+  lock_flags_t pll_slip_lock;
   sof_head_t   pll_xout_head;
   angles_t     bps_slip_angle;
   end_wr_t     slip_xout_end;
@@ -200,6 +201,7 @@ module lds_top
     .pll_bps_pq       (pll_bps_pq),
     .pll_bps_tag      (pll_bps_tag),
     .pll_slip_end     (pll_slip_end),
+    .pll_slip_lock    (pll_slip_lock),
     .pll_xout_head    (pll_xout_head),
     .pll_mon_stat     (pll_mon_stat),
     .iq_mon_stat      (iq_mon_stat)
@@ -225,6 +227,7 @@ module lds_top
     .bps_slip_tag   (bps_slip_tag),
     .bps_slip_angle (bps_slip_angle),
     .pll_slip_end   (pll_slip_end),
+    .pll_slip_lock  (pll_slip_lock),
     .slip_xout_ctl  (slip_xout_ctl),
     .slip_xout_pq   (slip_xout_pq),
     .slip_xout_tag  (slip_xout_tag),

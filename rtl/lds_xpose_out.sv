@@ -451,7 +451,7 @@ module lds_xpose_out
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
       for (int unsigned pol = 0; pol < POLS; pol++) begin
         if (sub_block_o1 == LANE_W'(LANES - 1)) begin
-          end_erase_o2[pol] <= tail_end[pol];
+          end_erase_o2[pol] <= tail_end[pol] || end_fail_q[ctl_o1.buf_id][pol][LANES-1];
         end else begin
           end_erase_o2[pol] <= end_fail_q[ctl_o1.buf_id][pol][sub_block_o1];
         end

@@ -160,43 +160,41 @@ where ``E_{j-4}`` is taken as 0 for j < 4, KP and KI are the register fields of 
 Lock detector
 -------------
 
-A lane that has not pulled in turns its data between two pilots while the pilots, P symbols apart, can still read the right quarter. A frequency error near a multiple of 1/(P T) does this, for example a QPSK lane that starts 15,955 words off at P = 64, where 2^20/P is 16,384 words. The pilot rules of lds_slip cannot see such a lane, so every lane also watches its own phase error e. In lock \|e\| is small, and in a lane that does not track the carrier it is spread over the decision region.
+A lane that has not pulled in turns its data between two pilots while the pilots, P symbols apart, can still read the right quarter. A frequency error near a multiple of 1/(P T) does this, for example a QPSK lane that starts 15,955 words off at P = 64, where 2^20/P is 16,384 words. The pilot rules of lds_slip cannot see such a lane, so every lane also watches its own phase error e. In lock \|e\| is small, and in a lane that turns it follows the sine of a phase spread over the decision region.
 
-The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization P counts the symbols whose error exceeds the bound B of the format, that is e > B or e < -B. The segment is flagged when the count reaches the limit L of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop.
+The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization pol counts the symbols whose error exceeds ``LOCK_BOUND`` of the format, that is e > ``LOCK_BOUND`` or e < -``LOCK_BOUND``. The segment is flagged when the count reaches ``LOCK_LIMIT`` of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop.
 
 .. list-table::
    :header-rows: 1
 
    * - Format
-     - B (phase units)
-     - B (degrees)
-     - L at P = 32
-     - L at P = 64
-     - L at P = 128
+     - ``LOCK_BOUND`` (phase units)
+     - ``LOCK_LIMIT`` at P = 32
+     - P = 64
+     - P = 128
    * - QPSK
      - 81920
-     - 28.1
      - 9
-     - 16
-     - 32
+     - 14
+     - 24
    * - 16-QAM
      - 32768
-     - 11.25
      - 22
      - 34
      - 48
    * - 64-QAM
-     - 32768
-     - 11.25
-     - 20
-     - 28
-     - 40
+     - none
+     - never flagged
+     - never flagged
+     - never flagged
+
+A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bound is met at 29.4 degrees and a lane with a uniform phase counts about 0.34 P. In lock at the acceptance SNR the count averages 1.4, 3.1 and 5.7 at P = 32, 64 and 128. In 16-QAM a lane with a uniform phase counts about 0.45 P and a lane in lock 0.19 P. In 64-QAM a lane that turns keeps most of its symbols as close to a decision as a lane in lock does, so the count cannot tell them apart in a segment and the detector is off.
 
 The count saturates at 63. It is cleared for the first symbol of every segment and takes the error e_j in the cycle in which e_j is held (t + 6 in the timing table). The flag of segment s is written with the count of its last symbol j = (s + 1) P - 1 and is in its register from t + 7 of that symbol. Each lane and polarization keeps two flags, and segment s is written into flag s mod 2 of ``pll_slip_lock``, where it holds until segment s + 2 closes, at least 2 P = 64 cycles later. N = S/P is even, so the last segment N - 1 always goes into the odd flag.
 
 lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
 
-The bound and the limits come from the bit-accurate model. QPSK at the acceptance SNR has a count above B of 1.4, 3.1 and 5.7 on average at P = 32, 64 and 128, and at most 7, 12 and 17 in 4,864, 17,152 and 1,216 segments of lanes in lock. A QPSK lane that does not track counts about 0.375 P (uniform \|e\|). In 16-QAM and 64-QAM a lane pulling in slowly keeps most of its symbols near a decision, and a lane that does not track at all fails its pilots at the margin of the slip chapter, so the limits there only catch a lane that is still far from lock. The results are in the Results section.
+A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM about 0.99, 0.86 and 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The figures in the Results section give the rates measured in the bit-accurate model.
 
 Head phase
 ----------

@@ -403,7 +403,9 @@ A slip after the last in-body pilot at S - P is caught by the end check unless n
 Lock flags
 ~~~~~~~~~~
 
-The PLL lane of a segment flags it when too many of its phase errors are large (lds_pll chapter). The flag of segment s < N - 1 is ORed into the erasure of its side write. The flag of the last segment is ORed into the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, so a flagged last segment loses the slots of a failed end check. The flags never change a turn and are no input of the segment rule, the tail rule or the end check.
+The PLL lane of a segment flags it when too many of its phase errors are large (lds_pll chapter). The flag of segment s < N - 1 is ORed into the erasure of its side write. The flag of the last segment is ORed into the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, so a flagged last segment loses the slots of a failed end check. The end check itself stays the phase check of the section above, and its bounds and its rate of false checks concern that check alone. The flags never change a turn and are no input of the segment rule, the tail rule or the end check.
+
+A flagged segment s < N - 1 does not erase the closing pilot and the two data slots after it, which the skew FIR reaches from its last symbols, as a turn change does. The side table has one erase bit per segment, and a second bit that kept the cause would take 4,096 flops at LANES = 128. A lane that does not track flags a run of segments, so this leak falls on the three slots after the run, with the weight of the outer FIR taps.
 
 Side-table writes
 -----------------
@@ -412,7 +414,7 @@ A write carries one segment number for every lane and polarization. Segment s < 
 
 The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
-The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock``, and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 
 Statistics
 ----------
@@ -429,11 +431,11 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit that is set
+     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit of lanes 0 to LANES - 2 that is set
 
 Checks
 ------
 
 The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 equal to its odd lock flag.
 
-The end check of lane LANES - 1, which lds_xpose_out completes, is not counted, but its lock flag is. An end check sets no interrupt bit, because ``seg_erased`` sets none.
+The fail bit of lane LANES - 1 goes to lds_xpose_out, which completes the end check of that lane with it, and is not counted here. An end check sets no interrupt bit, because ``seg_erased`` sets none.

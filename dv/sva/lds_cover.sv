@@ -13,6 +13,8 @@ module lds_cover
   input xin_stat_t         xin_mon_stat,
   input foe_stat_t         foe_mon_stat,
   input slip_stat_t        slip_mon_stat,
+  input lock_flags_t       pll_slip_lock,
+  input side_wr_t          slip_xout_side,
   input logic [EVENT_W-1:0] mon_regs_event,
   input out_t              skew_demap_out,
   input sf_hdr_t           skew_demap_hdr
@@ -64,6 +66,18 @@ module lds_cover
     rst_n_q   <= rst_n;
   end
 
+  // lock flag of the segment in a side write
+  logic lock_at_write;
+
+  always_comb begin
+    lock_at_write = 1'b0;
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        lock_at_write |= pll_slip_lock[pol][lane][slip_xout_side.seg[0]];
+      end
+    end
+  end
+
   // superframe reaching the demapper
   logic sf_out;
 
@@ -86,6 +100,8 @@ module lds_cover
   // monitor events
   slip_corrected: cover property (@(posedge clk) disable iff (!rst_n) mon_regs_event[IRQ_SLIP]);
   segment_erased: cover property (@(posedge clk) disable iff (!rst_n) |slip_mon_stat.seg_erased);
+  lock_flag_erased: cover property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_side.valid && !slip_xout_side.last && lock_at_write);
   pilot_failed: cover property (@(posedge clk) disable iff (!rst_n) mon_regs_event[IRQ_PILOT_FAIL]);
   c_saturated: cover property (@(posedge clk) disable iff (!rst_n) mon_regs_event[IRQ_C_SAT]);
   skew_saturated: cover property (@(posedge clk) disable iff (!rst_n) mon_regs_event[IRQ_SKEW_SAT]);

@@ -9,7 +9,8 @@ module lds_slip_chk
     input lanes_pq_t slip_xout_pq,
     input sf_tag_t   slip_xout_tag,
     input side_wr_t  slip_xout_side,
-    input end_wr_t   slip_xout_end
+    input end_wr_t   slip_xout_end,
+    input lock_flags_t pll_slip_lock
 );
 
   function automatic logic [SEG_W:0] segments(input cfg_t cfg);
@@ -95,9 +96,11 @@ module lds_slip_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     slip_xout_end.valid == (slip_xout_ctl.valid && slip_xout_ctl.last));
 
-  end_last_lane_completed_later :
+  // the last lane carries only its lock flag, and lds_xpose_out completes its end check
+  end_last_lane_lock_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slip_xout_end.valid |-> slip_xout_end.fail[0][LANES-1] == 1'b0 && slip_xout_end.fail[1][LANES-1] == 1'b0);
+    slip_xout_end.valid |-> slip_xout_end.fail[0][LANES-1] == pll_slip_lock[0][LANES-1][1] &&
+        slip_xout_end.fail[1][LANES-1] == pll_slip_lock[1][LANES-1][1]);
 
 endmodule
 

@@ -11,9 +11,10 @@ SF_NUMBERS = 256
 # below this the lane slope is mostly noise, so the trend after a lock stays 0
 SLOPE_LANES = 64
 
-# lock detector per format: bound on |e| and, per P, the count of symbols above it that erases a segment
+# lock detector per format: bound on |e| and, per P, the count of symbols above it that erases a segment, none in
+# 64-QAM, where a lane that turns keeps its errors nearly as small as a lane in lock
 LOCK_BOUND = (81920, 32768, 32768)
-LOCK_LIMIT = ({32: 9, 64: 16, 128: 32}, {32: 22, 64: 34, 128: 48}, {32: 20, 64: 28, 128: 40})
+LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {32: 22, 64: 34, 128: 48}, None)
 
 
 def detector_table(a, b):
@@ -43,6 +44,8 @@ def lock_flags(error, fmt, p):
     bound of the format."""
     over = np.abs(np.asarray(error)) > LOCK_BOUND[fmt]
     count = over.reshape(over.shape[:-1] + (-1, p)).sum(axis=-1)
+    if LOCK_LIMIT[fmt] is None:
+        return np.zeros(count.shape, dtype=bool)
     return count >= LOCK_LIMIT[fmt][p]
 
 

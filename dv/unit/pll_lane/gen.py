@@ -96,6 +96,30 @@ def trend_gap(outdir):
         raise SystemExit(f"trend_gap: unexpected seeds or trends {[trend.tolist() for trend in trends]}")
 
 
+def lock(outdir, fmt, seed, snr_db, p_lengths):
+    # some lanes turn away from the carrier, by about 1/P turn per symbol and by less, so that their segments are
+    # flagged, in superframes of every given P
+    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
+    scenario = pll_stim.Scenario(LANES)
+    for number, p_len in enumerate(p_lengths):
+        cfg = pll_stim.default_cfg(fmt)
+        cfg["p"] = p_len
+        cfg["joint"] = number % 2
+        data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, p_len)
+        if number > 0:
+            ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
+            for pol, lane, word in ((0, 2, (1 << 20) // p_len - 300), (1, 5, 9000), (0, 6, 20000), (1, 6, 20000)):
+                turned = data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]
+                turned = turned * np.exp(1j * word * ramp)
+                data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
+                data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+        scenario.add(cfg, header(int(number == 0), foe_delta), heads, data)
+    scenario.write(outdir)
+    if scenario.flagged == 0:
+        raise SystemExit(f"{Path(outdir).name}: no segment flagged")
+    print(f"{Path(outdir).name}: {scenario.flagged} segments flagged")
+
+
 def main():
     out = Path(sys.argv[1])
     w_small = [pll_stim.imbalance(0.03, 3), pll_stim.imbalance(-0.02, -2)]
@@ -128,6 +152,8 @@ def main():
     loop_delay(out / "delay")
     seed_limits(out / "seed_limits")
     trend_gap(out / "trend_gap")
+    lock(out / "lock_qpsk", 0, 71, 12.0, [64, 32, 64, 128])
+    lock(out / "lock_qam16", 1, 73, 20.0, [128, 32, 128])
     stream(out / "reset", 1, 41, [
         ({}, 1, 0, False, 0),
         ({"joint": 1}, 0, 0, False, 0),

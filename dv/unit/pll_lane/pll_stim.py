@@ -15,11 +15,12 @@ ACCEPT_DELAY = 1
 CORRECTION_LEAD = 13
 OUTER = {0: 1, 1: 3, 2: 7}
 ENERGY = {0: 2.0, 1: 10.0, 2: 42.0}
+P_SEL = {32: 0, 64: 1, 128: 2}
 
 
 def default_cfg(fmt, s_half=0):
     return {
-        "fmt": fmt, "s_half": s_half, "kp": 4, "ki": 10, "joint": 0, "mu": 8,
+        "fmt": fmt, "s_half": s_half, "p": 64, "kp": 4, "ki": 10, "joint": 0, "mu": 8,
         "freeze": [0, 0], "load": 0, "iq_c": [pll_model.IDENTITY, pll_model.IDENTITY],
     }
 
@@ -158,6 +159,7 @@ class Scenario:
         self.model = pll_model.Pll(lanes)
         self.extra = {}
         self.history = []
+        self.flagged = 0
 
     def add(self, cfg, hdr, heads, data, gap=0, drop_after=False, reset_before=False):
         self.frames.append({"cfg": cfg, "hdr": hdr, "heads": heads, "data": data,
@@ -240,13 +242,15 @@ class Scenario:
         block_lines = []
         stat_lines = []
         end_lines = []
+        lock_lines = []
         for number, frame in enumerate(self.frames):
             cfg = frame["cfg"]
             hdr = frame["hdr"]
             word = (cfg["fmt"] | cfg["s_half"] << 2 | cfg["kp"] << 3 | cfg["ki"] << 7
                     | cfg["joint"] << 11 | cfg["mu"] << 12 | cfg["freeze"][0] << 16
                     | cfg["freeze"][1] << 17 | cfg["load"] << 18 | hdr["first_after_lock"] << 19
-                    | (hdr["foe_delta"] & 0x3FFFF) << 20 | (hdr["correction"] & 0x3FFFF) << 38)
+                    | (hdr["foe_delta"] & 0x3FFFF) << 20 | (hdr["correction"] & 0x3FFFF) << 38
+                    | P_SEL[cfg["p"]] << 56)
             for pol in range(2):
                 for n in range(4):
                     word |= (cfg["iq_c"][pol][n] & 0xFFFF) << (64 + 16 * (4 * pol + n))
@@ -262,6 +266,7 @@ class Scenario:
             if frame["drop"]:
                 sof_number += 1
             self.history.append((self.model.start.copy(), self.model.trend.copy()))
+            self.flagged += int(self.model.lock.sum())
             if trace is not None:
                 self.extra["trace"] = trace
             size = frame["data"].shape[2]
@@ -296,6 +301,13 @@ class Scenario:
                 for k in range(lanes):
                     word |= int(self.model.end[pol, k]) << (9 * (pol * lanes + k))
             end_lines.append(hexline(word, 18 * lanes))
+            for segment in range(S_MAX // 32):
+                word = 0
+                if segment < self.model.lock.shape[0]:
+                    for pol in range(2):
+                        for k in range(lanes):
+                            word |= int(self.model.lock[segment, pol, k]) << (pol * lanes + k)
+                lock_lines.append(hexline(word, 2 * lanes))
 
         head_hex = []
         sof_head_hex = []
@@ -314,7 +326,7 @@ class Scenario:
                             ("head.hex", head_hex),
                             ("data.hex", data_lines), ("exp.hex", exp_lines),
                             ("block.hex", block_lines), ("stat.hex", stat_lines),
-                            ("end.hex", end_lines), ("sof_head.hex", sof_head_hex)):
+                            ("end.hex", end_lines), ("sof_head.hex", sof_head_hex), ("lock.hex", lock_lines)):
             (out / name).write_text("\n".join(lines) + "\n")
 
         meta = [cycles, len(self.frames), self.extra.get("delay_symbol", 0),

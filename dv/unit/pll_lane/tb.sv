@@ -7,6 +7,10 @@ module tb;
   localparam int unsigned BLOCKS = S_MAX / 16;
   localparam int unsigned META = 15;
   localparam int unsigned LOOP_DELAY = 5;
+  localparam int unsigned SEGMENTS = S_MAX / 32;
+  // cycles from the first check of a lock flag to its read in lds_slip, side write and end write
+  localparam int unsigned SIDE_READ = 37;
+  localparam int unsigned END_READ = 34;
 
   logic                       clk;
   logic                       rst_n;
@@ -24,6 +28,7 @@ module tb;
   iq_stat_t                   iq_mon_stat;
   angles_t                    pll_slip_end;
   sof_head_t                  pll_xout_head;
+  lock_flags_t                pll_slip_lock;
 
   logic        [        63:0] sched_mem         [       MAX_CYCLES];
   logic        [       191:0] frame_mem         [       MAX_FRAMES];
@@ -35,6 +40,7 @@ module tb;
   angles_t                    end_mem           [       MAX_FRAMES];
   logic        [        17:0] sof_head_mem      [        MAX_HEADS];
   logic        [        31:0] meta_mem          [             META];
+  logic        [ 2*LANES-1:0] lock_mem          [MAX_FRAMES*SEGMENTS];
 
   int unsigned                cycles;
   int unsigned                frames;
@@ -60,6 +66,11 @@ module tb;
   int                         sof_delay;
   int unsigned                ends_checked;
   int unsigned                sof_heads_checked;
+  int unsigned                locks_checked;
+  int unsigned                locks_set;
+  int                         lock_due          [                $];
+  int                         lock_line         [                $];
+  int                         lock_parity       [                $];
   int                         now;
   string                      vec;
   string                      name;
@@ -78,6 +89,7 @@ module tb;
       .pll_bps_pq      (pll_bps_pq),
       .pll_bps_tag     (pll_bps_tag),
       .pll_slip_end    (pll_slip_end),
+      .pll_slip_lock   (pll_slip_lock),
       .pll_xout_head   (pll_xout_head),
       .pll_mon_stat    (pll_mon_stat),
       .iq_mon_stat     (iq_mon_stat)
@@ -99,6 +111,7 @@ module tb;
     tag.hdr.first_after_lock = line[19];
     tag.hdr.foe_delta = line[37:20];
     tag.hdr.cfg.iq_c = line[191:64];
+    tag.hdr.cfg.p_sel = p_sel_e'(line[57:56]);
     tag.hdr.cfg.seed = 15'h1ace;
     tag.sb_lfsr[0] = LFSR_W'(frame);
     return tag;
@@ -155,6 +168,7 @@ module tb;
     $readmemh({vec, "/stat.hex"}, stat_mem);
     $readmemh({vec, "/end.hex"}, end_mem);
     $readmemh({vec, "/sof_head.hex"}, sof_head_mem);
+    $readmemh({vec, "/lock.hex"}, lock_mem);
     cycles = meta_mem[0];
     frames = meta_mem[1];
     if (cycles > MAX_CYCLES || frames > MAX_FRAMES) begin
@@ -183,6 +197,8 @@ module tb;
     sof_delay = -1;
     ends_checked = 0;
     sof_heads_checked = 0;
+    locks_checked = 0;
+    locks_set = 0;
     now = 0;
     rst_n = 1'b0;
     foe_pll_tap = '0;
@@ -208,6 +224,9 @@ module tb;
         block_pending = -1;
         sof_queue.delete();
         sof_cycle.delete();
+        lock_due.delete();
+        lock_line.delete();
+        lock_parity.delete();
         foe_pll_correction = '0;
       end
       if (event_word[49]) begin
@@ -265,6 +284,11 @@ module tb;
     $display(
         "checked %0d end phase differences and %0d sof head phases, %0d cycles after their tap",
         ends_checked, sof_heads_checked, sof_delay);
+    if (lock_due.size() != 0 || locks_checked == 0) begin
+      $display("FAIL %0d lock flag checks made, %0d not made", locks_checked, lock_due.size());
+      errors++;
+    end
+    $display("checked %0d lock flag words, %0d flags set", locks_checked, locks_set);
 
     if (out_first_count != int'(frames) || out_last_count != frames - meta_mem[13]) begin
       $display("FAIL %0d superframes started and %0d completed at the output, %0d expected",
@@ -312,7 +336,45 @@ module tb;
     $finish;
   end
 
+  // a flag of segment s is first checked in the cycle in which symbol (s + 1) P + 1 leaves, or two cycles after the
+  // last symbol, and again in the cycle in which lds_slip reads it
+  task automatic schedule_lock(input int line, input int segment);
+    int first;
+    first = pll_bps_ctl.last ? now + 2 : now;
+    lock_due.push_back(first);
+    lock_line.push_back(line);
+    lock_parity.push_back(segment % 2);
+    lock_due.push_back(first + (pll_bps_ctl.last ? END_READ : SIDE_READ));
+    lock_line.push_back(line);
+    lock_parity.push_back(segment % 2);
+  endtask
+
+  task automatic check_locks();
+    for (int index = lock_due.size() - 1; index >= 0; index--) begin
+      if (lock_due[index] == now) begin
+        logic [2*LANES-1:0] got;
+        for (int pol = 0; pol < POLS; pol++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            got[pol*LANES+lane] = pll_slip_lock[pol][lane][lock_parity[index]];
+          end
+        end
+        if (got != lock_mem[lock_line[index]]) begin
+          $display("FAIL lock flags of superframe %0d segment %0d got %h expected %h",
+                   lock_line[index] / SEGMENTS, lock_line[index] % SEGMENTS, got,
+                   lock_mem[lock_line[index]]);
+          errors++;
+        end
+        locks_checked++;
+        locks_set += $countones(got);
+        lock_due.delete(index);
+        lock_line.delete(index);
+        lock_parity.delete(index);
+      end
+    end
+  endtask
+
   task automatic check_outputs();
+    check_locks();
     if (pll_bps_ctl.valid) begin
       logic [96*LANES-1:0] expected;
       if (pll_bps_ctl.first) begin
@@ -345,6 +407,19 @@ module tb;
         end
       end
       symbols_checked++;
+      begin
+        int p_len;
+        int j;
+        p_len = 32 << frame_mem[out_frame][57:56];
+        j = int'(pll_bps_ctl.j);
+        if (j > 1 && j % p_len == 1) begin
+          schedule_lock(out_frame * SEGMENTS + j / p_len - 1, j / p_len - 1);
+        end
+        if (pll_bps_ctl.last) begin
+          schedule_lock(out_frame * SEGMENTS + (j + 1) / p_len - 1, (j + 1) / p_len - 1);
+        end
+        check_locks();
+      end
       if (pll_bps_ctl.last) begin
         out_last_frame = out_frame;
         out_last_count++;

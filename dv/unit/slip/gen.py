@@ -360,6 +360,11 @@ def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word
 
 
 IN_BITS = 2 * ANGLE_BITS + PQ_BITS + LFSR_BITS + 15 + 1 + 2 + 2 + 1 + 9 + 3
+LOCK_BITS = POLS * LANES * 2
+# the PLL writes the lock flag of a segment this many cycles before its closing pilot enters lds_slip, and the flag of
+# the last segment this many cycles before the end write
+LOCK_LEAD = 34
+LOCK_RATE = 0.15
 CUT_W = SEG_W + 1
 SIDE_BITS = 16 + 1 + SEG_W + POLS * LANES * 2 + POLS * LANES + POLS * LANES * CUT_W
 
@@ -426,6 +431,8 @@ def build_case(name, plan, outdir):
     rng = np.random.default_rng(sum(map(ord, name)) * 104729)
     # the end check draws from its own generator, so the other stimulus stays as it was
     end_rng = np.random.default_rng(sum(map(ord, name)) * 7927)
+    lock_rng = np.random.default_rng(sum(map(ord, name)) * 15485863)
+    lock_writes = []
     in_lines = []
     side_lines = []
     end_lines = []
@@ -468,16 +475,26 @@ def build_case(name, plan, outdir):
                 end_word = pack_angles(end_rng.integers(0, 512, (POLS, LANES)))
             in_lines[start + j] = pack_in(1, j == 0, j == n - 1, j, buf ^ 1, fmt, p_sel, s_half, seed, lfsrs,
                                           pack_pq_beat(pq, j), angle_word, end_word)
+        # lock flags of the PLL lanes, each written into the flag of its segment parity
+        lock = lock_rng.random((segs, POLS, LANES)) < LOCK_RATE
+        for s_index in range(segs):
+            closing = start + (s_index + 1) * period if s_index < segs - 1 else start + n
+            lock_writes.append((max(0, closing - LOCK_LEAD), s_index % 2, lock[s_index]))
         fails = [[lane < LANES - 1 and end_fails(sums[pol][lane]) for lane in range(LANES)] for pol in range(POLS)]
-        end_lines.append(pack_end(start + n, fails, [sums[pol][LANES - 1] for pol in range(POLS)]))
+        checked_fails = [row[:] for row in fails]
         for pol in range(POLS):
-            frame_totals[pol][2] += sum(fails[pol])
-            totals[pol][2] += sum(fails[pol])
+            for lane in range(LANES):
+                fails[pol][lane] = fails[pol][lane] or bool(lock[segs - 1, pol, lane])
+        end_lines.append(pack_end(start + n, fails, [sums[pol][LANES - 1] for pol in range(POLS)]))
+        # the fail bit of the last lane goes to lds_xpose_out uncounted
+        for pol in range(POLS):
+            frame_totals[pol][2] += sum(fails[pol][:LANES - 1])
+            totals[pol][2] += sum(fails[pol][:LANES - 1])
         for e in events:
             if e[0] == "step" and e[3] > (segs - 1) * period and e[1] < LANES - 1:
-                assert fails[e[2]][e[1]], (name, "slip after the last pilot not flagged", e)
+                assert checked_fails[e[2]][e[1]], (name, "slip after the last pilot not flagged", e)
             if e[0] == "endsum":
-                assert fails[e[2]][e[1]] == (e[1] < LANES - 1 and end_fails(e[4])), (name, e)
+                assert checked_fails[e[2]][e[1]] == (e[1] < LANES - 1 and end_fails(e[4])), (name, e)
         for s in range(segs):
             if s < segs - 1:
                 cycle = start + (s + 1) * period + WRITE_DELAY
@@ -485,6 +502,13 @@ def build_case(name, plan, outdir):
                 cycle = start + (segs - 1) * period + WRITE_DELAY + 1
             turns = [[per_lane[lane][s][pol][0] for lane in range(LANES)] for pol in range(POLS)]
             erases = [[int(per_lane[lane][s][pol][1]) for lane in range(LANES)] for pol in range(POLS)]
+            if s < segs - 1:
+                for pol in range(POLS):
+                    for lane in range(LANES):
+                        if lock[s, pol, lane] and not erases[pol][lane]:
+                            erases[pol][lane] = 1
+                            frame_totals[pol][2] += 1
+                            totals[pol][2] += 1
             cut = [[cuts[lane][pol] if s == segs - 1 else 0 for lane in range(LANES)] for pol in range(POLS)]
             side_lines.append(pack_side(cycle, s == segs - 1, s, turns, erases, cut))
         scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs)
@@ -494,7 +518,19 @@ def build_case(name, plan, outdir):
             assert all(frame_totals[pol][1] == 0 for pol in range(POLS)), (name, "failed head", frame_totals)
     for _ in range(12):
         in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
-    digits_in = (IN_BITS + 3) // 4
+    held = np.zeros((POLS, LANES, 2), dtype=bool)
+    writes = sorted(lock_writes, key=lambda item: item[0])
+    for index in range(len(in_lines)):
+        while writes and writes[0][0] <= index:
+            _, parity, flags = writes.pop(0)
+            held[:, :, parity] = flags
+        word = 0
+        for pol in range(POLS):
+            for lane in range(LANES):
+                for parity in range(2):
+                    word |= int(held[pol, lane, parity]) << (2 * (pol * LANES + lane) + parity)
+        in_lines[index] |= word << IN_BITS
+    digits_in = (IN_BITS + LOCK_BITS + 3) // 4
     digits_side = (SIDE_BITS + 3) // 4
     with open(os.path.join(outdir, name + "_in.hex"), "w") as f:
         f.writelines("%0*x\n" % (digits_in, w) for w in in_lines)

@@ -6,6 +6,7 @@ module tb;
   localparam int unsigned CYCLE_W = 16;
 
   typedef struct packed {
+    lock_flags_t lock;
     logic valid;
     logic first;
     logic last;
@@ -43,6 +44,7 @@ module tb;
   sf_tag_t bps_slip_tag;
   angles_t bps_slip_angle;
   angles_t pll_slip_end;
+  lock_flags_t pll_slip_lock;
   lane_ctl_t slip_xout_ctl;
   lanes_pq_t slip_xout_pq;
   sf_tag_t slip_xout_tag;
@@ -58,6 +60,7 @@ module tb;
       .bps_slip_tag  (bps_slip_tag),
       .bps_slip_angle(bps_slip_angle),
       .pll_slip_end  (pll_slip_end),
+      .pll_slip_lock (pll_slip_lock),
       .slip_xout_ctl (slip_xout_ctl),
       .slip_xout_pq  (slip_xout_pq),
       .slip_xout_tag (slip_xout_tag),
@@ -121,6 +124,7 @@ module tb;
     bps_slip_pq <= word.pq;
     bps_slip_angle <= word.angle;
     pll_slip_end <= word.end_diff;
+    pll_slip_lock <= word.lock;
     if (word.valid && word.first) begin
       bps_slip_tag <= make_tag(word);
     end else if (tag_noise) begin

@@ -297,7 +297,8 @@ module tb;
                 rec.erase[pol][lane][seg] = ($urandom_range(99) < erase_pct);
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
-              rec.end_fail[pol][lane] = (lane < LANES - 1) && ($urandom_range(99) < 20);
+              // the fail bit of the last lane carries only its lock flag
+              rec.end_fail[pol][lane] = $urandom_range(99) < ((lane < LANES - 1) ? 20 : 10);
             end
             rec.end_phase[pol] = $urandom_range(511);
             rec.next_head[pol] = 0;
@@ -459,7 +460,8 @@ module tb;
               if (k == LANES - 1) begin
                 int sum;
                 sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
-                last_end_fail = !recs[id].tail_miss && sum >= 64 && sum < 448;
+                last_end_fail = (!recs[id].tail_miss && sum >= 64 && sum < 448) ||
+                    recs[id].end_fail[pol][k];
               end else begin
                 last_end_fail = recs[id].end_fail[pol][k];
               end
