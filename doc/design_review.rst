@@ -657,7 +657,7 @@ An input far below its level drove the diagonal of C to its limit and let the of
 Lane lock detector
 ------------------
 
-A QPSK lane that starts far from the carrier after a lock at LANES = 8 does not pull in, and where its frequency error lies near a multiple of 1/(P T) its pilots still read the right quarter while the data between them turn. The lock detector of the lds_pll chapter was added for it, together with its OR in lds_slip and in the completed end check of lds_xpose_out. The first row is the fault that led to the change.
+A QPSK lane that starts far from the carrier after a lock at LANES = 8 does not pull in, and where its frequency error lies near a multiple of 1/(P T) its pilots still read the right quarter while the data between them turn. The lock detector of the lds_pll chapter was added for it, together with its OR in lds_slip and in the completed end check of lds_xpose_out. The changed chapters were then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through them with scripts of its own. The first row is the fault that led to the change, and the rows LR1 to LR5 are the review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -672,4 +672,29 @@ A QPSK lane that starts far from the carrier after a lock at LANES = 8 does not 
      - QPSK at 10.43 dB, S = 256, P = 64, LANES = 8 (``top_directed8/stress_lock_qpsk``). The second FOE word after the lock is 15,955 words off, the lanes never pull in, and 73 segments in 9 output superframes leave with more than a quarter of their bits wrong and no erasure. The recovery stress of the bit-accurate model found such segments in 98 of 1,992 draws at LANES = 8, 800 of the 1,549 segments in segment 0 of a sub-block.
      - high
      - Every PLL lane counts per segment the symbols with a large phase error and flags the segment at a limit per format and P. The flag is ORed into the segment erasure of lds_slip, and for the last segment into the end fail bit. In the bit-accurate model the case leaves no wrong segment, and ``top_directed8/qpsk_erasure`` keeps 28 erased segments of 1,408.
-     - ``top_directed8/stress_lock_qpsk``, ``python3 dv/model/lock_detect.py``
+     - ``top_directed8/stress_lock_qpsk``, ``python3 dv/model/lock_detect.py``, ``dv/unit/pll_lane`` cases ``lock_qpsk`` and ``lock_qam16``
+   * - LR1
+     - QPSK at 10.43 dB, LANES = 8. A lane that turns through the first half of segment 0 and then locks in the quarter of the head leaves more than a quarter of the bits wrong while counting fewer than the limit, at every P. A wholly turning segment at P = 32 is missed about one time in six, because e follows sin(phi) and a turning lane counts 0.34 P, not 0.375 P.
+     - high
+     - The QPSK limits at P = 64 and 128 were lowered from 16 and 32 to 14 and 24, as far as the in-lock counts at 9.8 dB allow. The chapter now gives the turning count, the miss chance of a wholly turning segment per P and the turning fraction from which a pull-in segment is flagged, and the interface lists the pull-in segment as a residual. The recovery stress was rerun with the detector (lds_pll Results). The band is not closed, and no directed case of a lane that pulls in inside segment 0 was written.
+     - ``python3 dv/model/lock_detect.py`` (stress draws with and without the detector)
+   * - LR2
+     - A 64-QAM lane that turns counts e beyond 32768 in about 12% of its symbols and a 16-QAM lane in about 45%, against limits of 0.31 to 0.63 P in 64-QAM and 0.53 to 0.69 P in 16-QAM at P = 32 and 64. Near a frequency error of 2^20/P the pilots of such a lane pass, so neither rule erases it.
+     - medium
+     - The detector is off in 64-QAM and in 16-QAM at P = 32 and 64, and the interface lists these lanes as a residual. At P = 128 the 16-QAM limit of 48 stays, which flags the 12 wrong segments of the failing stress draws. No bound on the start error of a 16-QAM or 64-QAM lane is given.
+     - ``dv/unit/pll_lane/lock_qam16`` (flags at P = 128, none at P = 32)
+   * - LR3
+     - The lock flag of lane LANES - 1 was counted in ``seg_erased`` by lds_slip, and the completed end check of lds_xpose_out, which includes it, is counted again when ``xout_mon_stat.end_fail`` counts that check.
+     - low
+     - lds_slip counts the fail bits of lanes 0 to LANES - 2 only, as before the detector, so the flag of the last lane is counted once, with the completed end check.
+     - ``dv/unit/slip`` (event counts of every case, with random lock flags)
+   * - LR4
+     - The fail bit of the end write now carries the end check or the lock flag, while the bound on false end checks and ``test_no_false_end_check`` speak of the end check.
+     - low
+     - The end check stays the phase check, and the slip chapter says that its bounds and its rate of false checks concern that check alone. The lock flag of the last segment is counted with the other added erasures in the lds_pll Results.
+     - ``test_no_false_end_check`` (reads the phase check only)
+   * - LR5
+     - A flagged segment s < N - 1 does not erase the closing pilot and the two data slots after it, which the skew FIR reaches from its last symbols, while a turn change and a flagged last segment do.
+     - low
+     - None. The side table keeps one erase bit per segment, and the cause would need 4,096 more flops at LANES = 128. A lane that does not track flags a run of segments, so the leak falls on the three slots after the run, with the weight of the outer FIR taps. The slip chapter says so.
+     - none

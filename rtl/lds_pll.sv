@@ -158,7 +158,7 @@ module lds_pll
           .lock_restart (lock_restart),
           .lock_close   (lock_close),
           .lock_parity  (lock_parity),
-          .lock_enable  (lock_enabled(cfg_q[STAGES-1].fmt)),
+          .lock_enable  (lock_enabled(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
           .lock_bound   (lock_error_bound(cfg_q[STAGES-1].fmt)),
           .lock_limit   (lock_count_limit(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
           .lane_pq      (lane_pq[pol][lane]),

@@ -86,9 +86,10 @@ package lds_pll_pkg;
     return (fmt == FMT_QPSK) ? ERR_W'(81920) : ERR_W'(32768);
   endfunction
 
-  // 64-QAM has no limit, because a lane that turns keeps its errors nearly as small as a lane in lock
-  function automatic logic lock_enabled(input fmt_e fmt);
-    return fmt != FMT_QAM64;
+  // A turning lane keeps its errors nearly as small as a lane in lock in 64-QAM, and in 16-QAM at P of 32 and 64,
+  // so the detector is off there.
+  function automatic logic lock_enabled(input fmt_e fmt, input p_sel_e p_sel);
+    return fmt == FMT_QPSK || (fmt == FMT_QAM16 && p_sel == PSEL_128);
   endfunction
 
   function automatic logic [LOCK_W-1:0] lock_count_limit(input fmt_e fmt, input p_sel_e p_sel);
@@ -99,11 +100,7 @@ package lds_pll_pkg;
         default:  return LOCK_W'(9);
       endcase
     end
-    case (p_sel)
-      PSEL_64:  return LOCK_W'(34);
-      PSEL_128: return LOCK_W'(48);
-      default:  return LOCK_W'(22);
-    endcase
+    return LOCK_W'(48);
   endfunction
 
   // odd decision level of one component, clamped to the format

@@ -179,8 +179,8 @@ The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1
      - 24
    * - 16-QAM
      - 32768
-     - 22
-     - 34
+     - never flagged
+     - never flagged
      - 48
    * - 64-QAM
      - none
@@ -188,13 +188,13 @@ The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1
      - never flagged
      - never flagged
 
-A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bound is met at 29.4 degrees and a lane with a uniform phase counts about 0.34 P. In lock at the acceptance SNR the count averages 1.4, 3.1 and 5.7 at P = 32, 64 and 128. In 16-QAM a lane with a uniform phase counts about 0.45 P and a lane in lock 0.19 P. In 64-QAM a lane that turns keeps most of its symbols as close to a decision as a lane in lock does, so the count cannot tell them apart in a segment and the detector is off.
+A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bound is met at 29.4 degrees and a lane with a uniform phase counts about 0.34 P. In lock at the acceptance SNR the count averages 1.4, 3.1 and 5.7 at P = 32, 64 and 128. In 16-QAM a lane with a uniform phase counts about 0.45 P and a lane in lock 0.19 P, with a long tail. A limit of 34 at P = 64 still added 8 erased segments to the 16-QAM acceptance channel at LANES = 128 (18 superframes, ``accept16`` of ``top_lanes128``), which has no wrong segment. The two are told apart only over the 128 symbols of a segment at P = 128, so the detector is off at P = 32 and 64. In 64-QAM a lane that turns keeps most of its symbols as close to a decision as a lane in lock does, and the detector is off.
 
 The count saturates at 63. It is cleared for the first symbol of every segment and takes the error e_j in the cycle in which e_j is held (t + 6 in the timing table). The flag of segment s is written with the count of its last symbol j = (s + 1) P - 1 and is in its register from t + 7 of that symbol. Each lane and polarization keeps two flags, and segment s is written into flag s mod 2 of ``pll_slip_lock``, where it holds until segment s + 2 closes, at least 2 P = 64 cycles later. N = S/P is even, so the last segment N - 1 always goes into the odd flag.
 
 lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
 
-A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM about 0.99, 0.86 and 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The figures in the Results section give the rates measured in the bit-accurate model.
+A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The figures in the Results section give the rates measured in the bit-accurate model.
 
 Head phase
 ----------
@@ -461,7 +461,7 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
 
 A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.
 
-The lock detector was measured in the bit-accurate model at LANES = 8, with the detector on and off. The wrong segments are those of the segment check of the directed cases, with more than a quarter of their counted bits wrong and no erasure.
+The lock detector was measured in the bit-accurate model at LANES = 8 with the detector on and off (``python3 dv/model/lock_detect.py``). A wrong segment is one of the segment check of the directed cases, with more than a quarter of its counted bits wrong and no erasure. The stress draws are those of ``dv/model/recovery_stress.py`` (``--first 1000 --count 150`` and ``--first 1150 --count 150``, summed with ``--summary``), and the failing draws are the 21 draws 1017, 1021, 1039, 1048, 1063, 1074, 1121, 1192, 1253, 1358, 1374, 1706, 1739, 2118, 5003, 5012, 5014, 5019, 5057, 5355 and 5678, in which the same script found wrong segments or a late reacquisition.
 
 .. list-table::
    :header-rows: 1
@@ -472,9 +472,52 @@ The lock detector was measured in the bit-accurate model at LANES = 8, with the 
      - With the detector
    * - ``top_dir_stress_lock_qpsk`` (``python3 dv/model/directed.py``, segment check)
      - 73 wrong segments
-     - 0 wrong segments
+     - 0
+   * - 21 failing stress draws, QPSK
+     - 69 wrong segments in 10 draws, 37 of them segment 0
+     - 0
+   * - 21 failing stress draws, 16-QAM at P = 128
+     - 12 in 4 draws, 8 of them segment 0
+     - 0
+   * - 21 failing stress draws, 64-QAM at P = 128
+     - 5 in 2 draws, all segment 0
+     - 5 (the lanes are in lock, see below)
+   * - Stress draws 1000 to 1227 and 1150 to 1260, every format
+     - 22 wrong segments in 9 draws
+     - 6 in 3 draws (one QPSK segment of draw 1156 and the two 64-QAM draws above)
    * - ``top_dir_qpsk_erasure``, erased segments of output superframes 2 to 12
      - 28 of 1,408
      - 28 of 1,408
+
+The wrong segments left with the detector are not those of a lane that does not track. The QPSK segment of draw 1156 lies between a failed and a passing pilot after two phase steps (the ``stress_step_qpsk`` case of ``top_directed8``). In the two 64-QAM draws the phase errors of the lane are those of a lane in lock throughout the segment, so the wrong quarter comes after the PLL.
+
+Erasures that the detector adds to clean traffic were counted on the acceptance channels of the three formats at LANES = 8 with every P, at the acceptance SNR and 0.5 dB below, 24 superframes with two seeds each (``python3 dv/model/lock_detect.py --false-erasures --seeds 101 201``). Steady state starts with the fifth output superframe, and the second to fourth are the pull-in after the lock. At LANES = 128 the bit-accurate model gives the same erasures and hard-decision errors with the detector as without it on the QPSK acceptance channel of ``top_lanes128`` (6 superframes at P = 64, 981 errors). Its 16-QAM and 64-QAM acceptance channels run at P = 64, where the detector is off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Format
+     - P = 32
+     - P = 64
+     - P = 128
+   * - QPSK, steady state
+     - 0 of 18,779
+     - 0 of 9,539
+     - 0 of 4,725
+   * - QPSK, pull-in
+     - 0 of 3,002
+     - 0 of 1,531
+     - 0 of 736
+   * - 16-QAM, steady state
+     - off
+     - off
+     - 8 of 4,832
+   * - 16-QAM, pull-in
+     - off
+     - off
+     - 118 of 725
+
+At LANES = 8 a 16-QAM lane can take several superframes to pull in after a lock. Whether the added 16-QAM segments held wrong bits, or lay in lanes still pulling in, was not measured.
 
 These figures come from the RTL with the per-lane seed and the decision regressor. One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew. That run predates the per-lane seed, which adds a 28-bit adder and saturation per lane outside ``lds_pll_lane``, and was not repeated.

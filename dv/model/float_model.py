@@ -193,14 +193,14 @@ def run_pll(r, head_phase, seed, iq, settings, config, genie_theta=None, end=Non
 
 # lock detector: bound on the phase error in turns and the count per segment that flags it, per format and P
 LOCK_BOUND = (0.078125, 0.03125, 0.03125)
-LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {32: 22, 64: 34, 128: 48}, None)
+LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
 
 
 def lock_flags(errors, config):
     """Segments (POLS, LANES, S/P) of lanes that did not track, from the phase errors (S, POLS, LANES) in radians."""
     beyond = np.abs(np.moveaxis(errors, 0, -1)) / (2 * np.pi) > LOCK_BOUND[config.fmt]
     count = beyond.reshape(beyond.shape[:-1] + (-1, config.p)).sum(axis=-1)
-    if LOCK_LIMIT[config.fmt] is None:
+    if LOCK_LIMIT[config.fmt] is None or config.p not in LOCK_LIMIT[config.fmt]:
         return np.zeros(count.shape, dtype=bool)
     return count >= LOCK_LIMIT[config.fmt][config.p]
 

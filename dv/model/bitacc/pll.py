@@ -12,9 +12,9 @@ SF_NUMBERS = 256
 SLOPE_LANES = 64
 
 # lock detector per format: bound on |e| and, per P, the count of symbols above it that erases a segment, none in
-# 64-QAM, where a lane that turns keeps its errors nearly as small as a lane in lock
+# 64-QAM and in 16-QAM below P = 128, where a lane that turns keeps its errors nearly as small as a lane in lock
 LOCK_BOUND = (81920, 32768, 32768)
-LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {32: 22, 64: 34, 128: 48}, None)
+LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
 
 
 def detector_table(a, b):
@@ -44,7 +44,7 @@ def lock_flags(error, fmt, p):
     bound of the format."""
     over = np.abs(np.asarray(error)) > LOCK_BOUND[fmt]
     count = over.reshape(over.shape[:-1] + (-1, p)).sum(axis=-1)
-    if LOCK_LIMIT[fmt] is None:
+    if LOCK_LIMIT[fmt] is None or p not in LOCK_LIMIT[fmt]:
         return np.zeros(count.shape, dtype=bool)
     return count >= LOCK_LIMIT[fmt][p]
 

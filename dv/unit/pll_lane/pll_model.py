@@ -15,7 +15,7 @@ GRID_SHIFT = {0: 6, 1: 5, 2: 4}
 BITS_PER_DIM = {0: 1, 1: 2, 2: 3}
 IDENTITY = (0x4000, 0, 0, 0x4000)
 LOCK_BOUND = {0: 81920, 1: 32768, 2: 32768}
-LOCK_LIMIT = {0: {32: 9, 64: 14, 128: 24}, 1: {32: 22, 64: 34, 128: 48}, 2: None}
+LOCK_LIMIT = {0: {32: 9, 64: 14, 128: 24}, 1: {128: 48}, 2: None}
 
 
 def rnd(x, s):
@@ -319,7 +319,8 @@ class Pll:
         p_len = cfg.get("p", 64)
         beyond = np.abs(errors) > LOCK_BOUND[fmt]
         count = beyond.reshape(size // p_len, p_len, 2, lanes).sum(axis=1)
-        self.lock = count >= LOCK_LIMIT[fmt][p_len] if LOCK_LIMIT[fmt] is not None else np.zeros(count.shape, bool)
+        limit = (LOCK_LIMIT[fmt] or {}).get(p_len)
+        self.lock = count >= limit if limit is not None else np.zeros(count.shape, bool)
 
         stats = (err_sq, size)
         return out, blocks, stats
