@@ -177,7 +177,7 @@ Corner cases
 Model stress
 ------------
 
-``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk`` and ``stress_step_qpsk``, which fail and are listed in ``dv/known_issues.txt``.
+``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk``, which passes since the lock detector of the lds_pll chapter, and ``stress_step_qpsk``, which fails and is listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
