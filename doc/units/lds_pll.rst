@@ -188,7 +188,7 @@ The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1
      - never flagged
      - never flagged
 
-A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bound is met at 29.4 degrees and a lane with a uniform phase counts about 0.34 P. In lock at the acceptance SNR the count averages 1.4, 3.1 and 5.7 at P = 32, 64 and 128. In 16-QAM a lane with a uniform phase counts about 0.45 P and a lane in lock 0.19 P, with a long tail. A limit of 34 at P = 64 still added 8 erased segments to the 16-QAM acceptance channel at LANES = 128 (18 superframes, ``accept16`` of ``top_lanes128``), which has no wrong segment. The two are told apart only over the 128 symbols of a segment at P = 128, so the detector is off at P = 32 and 64. In 64-QAM a lane that turns keeps most of its symbols as close to a decision as a lane in lock does, and the detector is off.
+A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bound is met at 29.4 degrees and a lane with a uniform phase counts about 0.34 P. In lock at the acceptance SNR the count averages 1.4, 3.1 and 5.7 at P = 32, 64 and 128. In 16-QAM a lane with a uniform phase counts about 0.45 P and a lane in lock 0.19 P, with a long tail. A limit of 34 at P = 64 still added 517 erased slots, about 8 segments, to the 16-QAM acceptance channel at LANES = 128 in the bit-accurate model (18 superframes, ``accept16`` of ``top_lanes128``), and 10 more hard-decision errors on the slots left. The two are told apart only over the 128 symbols of a segment at P = 128, so the detector is off at P = 32 and 64. In 64-QAM a lane that turns keeps most of its symbols as close to a decision as a lane in lock does, and the detector is off.
 
 The count saturates at 63. It is cleared for the first symbol of every segment and takes the error e_j in the cycle in which e_j is held (t + 6 in the timing table). The flag of segment s is written with the count of its last symbol j = (s + 1) P - 1 and is in its register from t + 7 of that symbol. Each lane and polarization keeps two flags, and segment s is written into flag s mod 2 of ``pll_slip_lock``, where it holds until segment s + 2 closes, at least 2 P = 64 cycles later. N = S/P is even, so the last segment N - 1 always goes into the odd flag.
 
@@ -416,7 +416,7 @@ The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`
 Results
 -------
 
-The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/iqest``) run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows.
+The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/iqest``) run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, the statistics and the lock flags of every segment. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows.
 
 .. list-table::
    :header-rows: 1
@@ -446,6 +446,12 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
    * - pll_lane/trend_gap
      - a dropped superframe after the first superframe after lock, two further dropped superframes, the first followed by S halved, S doubled later, frequency steps
      - bit-exact, and in the model the first superframe after the lock starts from its correction and the second, after a drop, takes out that correction, no trend from two means is formed before the third superframe in the lanes, and the trend is halved after the halving, held after the drop and doubled after the doubling
+   * - pll_lane/lock_qpsk
+     - QPSK at 12 dB over superframes at P = 64, 32, 64 and 128, with lanes turned by 2^20/P - 300, 9,000 and 20,000 word units per symbol, joint mode in every second superframe
+     - bit-exact, and both lock flags of every lane and polarization equal to the model at the first cycle they hold and at the cycle lds_slip reads them, 246 flags set
+   * - pll_lane/lock_qam16
+     - 16-QAM at 20 dB at P = 128, 32 and 128 with the same turned lanes
+     - bit-exact, 32 flags set, none at P = 32
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
@@ -461,7 +467,7 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
 
 A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.
 
-The lock detector was measured in the bit-accurate model at LANES = 8 with the detector on and off (``python3 dv/model/lock_detect.py``). A wrong segment is one of the segment check of the directed cases, with more than a quarter of its counted bits wrong and no erasure. The stress draws are those of ``dv/model/recovery_stress.py`` (``--first 1000 --count 150`` and ``--first 1150 --count 150``, summed with ``--summary``), and the failing draws are the 21 draws 1017, 1021, 1039, 1048, 1063, 1074, 1121, 1192, 1253, 1358, 1374, 1706, 1739, 2118, 5003, 5012, 5014, 5019, 5057, 5355 and 5678, in which the same script found wrong segments or a late reacquisition.
+The lock detector was measured in the bit-accurate model at LANES = 8 with the detector on and off (``python3 dv/model/lock_detect.py``). A wrong segment is one of the segment check of the directed cases, with more than a quarter of its counted bits wrong and no erasure. The stress draws are those of ``dv/model/recovery_stress.py`` (``--first 1000 --count 150`` and ``--first 1150 --count 150``, summed with ``--summary``), and the failing draws are the 21 draws 1017, 1021, 1039, 1048, 1063, 1074, 1121, 1192, 1253, 1358, 1374, 1706, 1739, 2118, 5003, 5012, 5014, 5019, 5057, 5355 and 5678, in which the same script found wrong segments or a late reacquisition. The stress draws of 16-QAM at P = 32 and 64 ran with limits of 22 and 30, which later left the rule, and had no wrong segment with or without them.
 
 .. list-table::
    :header-rows: 1
@@ -482,8 +488,8 @@ The lock detector was measured in the bit-accurate model at LANES = 8 with the d
    * - 21 failing stress draws, 64-QAM at P = 128
      - 5 in 2 draws, all segment 0
      - 5 (the lanes are in lock, see below)
-   * - Stress draws 1000 to 1227 and 1150 to 1260, every format
-     - 22 wrong segments in 9 draws
+   * - Stress draws 1000 to 1299, every format
+     - 27 wrong segments in 12 draws, 20 of them segment 0
      - 6 in 3 draws (one QPSK segment of draw 1156 and the two 64-QAM draws above)
    * - ``top_dir_qpsk_erasure``, erased segments of output superframes 2 to 12
      - 28 of 1,408
