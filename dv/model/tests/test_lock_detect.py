@@ -1,0 +1,51 @@
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import directed  # noqa: E402
+from bitacc import pll, slip, top  # noqa: E402
+
+
+def test_flag_at_the_limit_and_not_below():
+    # QPSK at P = 64: 14 errors beyond the bound flag a segment, 13 do not, and an error at the bound does not count
+    error = np.zeros((2, 8, 256), dtype=np.int64)
+    error[0, 3, 64:78] = 81921
+    error[0, 3, 128:141] = -81921
+    error[1, 5, 192:256] = 81920
+    error[1, 5, 0:63] = -81920
+    expected = np.zeros((2, 8, 4), dtype=bool)
+    expected[0, 3, 1] = True
+    assert (pll.lock_flags(error, 0, 64) == expected).all()
+
+
+def test_off_in_64qam_and_in_16qam_below_p128():
+    error = np.full((2, 8, 256), -131072, dtype=np.int64)
+    assert not pll.lock_flags(error, 2, 64).any()
+    assert not pll.lock_flags(error, 2, 128).any()
+    assert not pll.lock_flags(error, 1, 32).any()
+    assert not pll.lock_flags(error, 1, 64).any()
+    assert pll.lock_flags(error, 1, 128).all()
+    assert pll.lock_flags(error, 0, 32).all()
+
+
+def test_last_segment_goes_with_the_end_write():
+    erase = np.zeros((2, 8, 4), dtype=bool)
+    lock = np.zeros((2, 8, 4), dtype=bool)
+    lock[0, 2, 1] = True
+    lock[1, 7, 3] = True
+    erased, end = slip.lock_erase(erase, lock)
+    assert erased[0, 2, 1] and erased.sum() == 1
+    assert end[1, 7] and end.sum() == 1
+
+
+def test_lanes_that_do_not_track_are_erased():
+    # without the detector the stream of stress_lock_qpsk leaves wrong segments, with it none
+    assert not directed.recovery_report("top_dir_stress_lock_qpsk", 8)["wrong"]
+    top.Back.lock_detect = False
+    try:
+        assert directed.recovery_report("top_dir_stress_lock_qpsk", 8)["wrong"]
+    finally:
+        top.Back.lock_detect = True
