@@ -100,7 +100,7 @@ Features
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``-``
    * - Lane lock detector, flags ORed into the side write and the end write
-     - ``pll_lane`` (``lock_qpsk``, ``lock_qam16`` and the flags of every case), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk``
+     - ``pll_lane`` (``lock_qpsk``, ``lock_qam16`` and the flags of every case), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk``, the model tests of ``dv/model/tests/test_lock_detect.py``
      - ``lock_flag_erased``
    * - Tail status of the last sub-block, FIFO and turn-edge slots
      - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``)
