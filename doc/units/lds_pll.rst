@@ -194,7 +194,7 @@ The count saturates at 63. It is cleared for the first symbol of every segment a
 
 lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
 
-A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The figures in the Results section give the rates measured in the bit-accurate model.
+A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
 
 Head phase
 ----------
