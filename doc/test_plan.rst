@@ -102,6 +102,9 @@ Features
    * - Slip after the last in-body pilot (end check)
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` and ``top_directed8`` (SEG_ERASED against the model after every case without a reset, with two failed end checks of the last lane in ``tail_last`` and ``tail_last_qpsk``), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``end_check_failed`` (``slip`` ``end_check``, ``last_segment``, ``seam``, ``table``)
+   * - Lane lock detector, flags ORed into the side write and the end write
+     - ``pll_lane`` (``lock_qpsk``, ``lock_qam16`` and the flags of every case), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk``, the model tests of ``dv/model/tests/test_lock_detect.py``
+     - ``lock_flag_erased``
    * - Tail status of the last sub-block, FIFO, guard segments and turn-edge slots
      - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``), ``test_slip_rules.py`` (guard cases)
      - ``-``
@@ -177,7 +180,7 @@ Corner cases
 Model stress
 ------------
 
-``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk``, which fails and is listed in ``dv/known_issues.txt``, and ``stress_step_qpsk``, which passes since the guard segments of lds_xpose_out.
+``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as directed cases. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, and ``stress_step_qpsk`` since the guard segments of lds_xpose_out.
 
 .. list-table::
    :header-rows: 1

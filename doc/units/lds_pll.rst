@@ -62,6 +62,10 @@ Ports
      - out
      - angles_t
      - End phase difference D per lane and polarization, held for a superframe.
+   * - ``pll_slip_lock``
+     - out
+     - lock_flags_t
+     - Lock flags per lane and polarization, one for the even and one for the odd segments of the sub-block.
    * - ``pll_xout_head``
      - out
      - sof_head_t
@@ -152,6 +156,45 @@ so each polarization keeps its own phase and integrator while both follow the me
 - ``f_{j+1} = sat(f_j + E_{j-4} 2^(7 - KI), 26)``
 
 where ``E_{j-4}`` is taken as 0 for j < 4, KP and KI are the register fields of the superframe, and ``E 2^(7 - KI)`` means ``E >>> (KI - 7)`` when KI > 7. The error of symbol n therefore first acts on symbol n + 5, and the errors of one superframe never reach the next. A lane starts every superframe with ``theta_0 = h`` from the head-phase table and ``f_0`` from the seed.
+
+Lock detector
+-------------
+
+A lane that has not pulled in turns its data between two pilots while the pilots, P symbols apart, can still read the right quarter. A frequency error near a multiple of 1/(P T) does this, for example a QPSK lane that starts 15,955 words off at P = 64, where 2^20/P is 16,384 words. The pilot rules of lds_slip cannot see such a lane, so every lane also watches its own phase error e. In lock \|e\| is small, and in a lane that turns it follows the sine of a phase spread over the decision region.
+
+The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization pol counts the symbols whose error exceeds ``LOCK_BOUND`` of the format, that is e > ``LOCK_BOUND`` or e < -``LOCK_BOUND``. The segment is flagged when the count reaches ``LOCK_LIMIT`` of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - ``LOCK_BOUND`` (phase units)
+     - ``LOCK_LIMIT`` at P = 32
+     - P = 64
+     - P = 128
+   * - QPSK
+     - 81920
+     - 9
+     - 14
+     - 24
+   * - 16-QAM
+     - 32768
+     - never flagged
+     - never flagged
+     - 48
+   * - 64-QAM
+     - none
+     - never flagged
+     - never flagged
+     - never flagged
+
+A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bound is met at 29.4 degrees and a lane with a uniform phase counts about 0.34 P. In lock at the acceptance SNR the count averages 1.4, 3.1 and 5.7 at P = 32, 64 and 128. In 16-QAM a lane with a uniform phase counts about 0.45 P and a lane in lock 0.19 P, with a long tail. A limit of 34 at P = 64 still added 517 erased slots, about 8 segments, to the 16-QAM acceptance channel at LANES = 128 in the bit-accurate model (18 superframes, ``accept16`` of ``top_lanes128``), and 10 more hard-decision errors on the slots left. The two are told apart only over the 128 symbols of a segment at P = 128, so the detector is off at P = 32 and 64. In 64-QAM a lane that turns keeps most of its symbols as close to a decision as a lane in lock does, and the detector is off.
+
+The count saturates at 63. It is cleared for the first symbol of every segment and takes the error e_j in the cycle in which e_j is held (t + 6 in the timing table). The flag of segment s is written with the count of its last symbol j = (s + 1) P - 1 and is in its register from t + 7 of that symbol. Each lane and polarization keeps two flags, and segment s is written into flag s mod 2 of ``pll_slip_lock``, where it holds until segment s + 2 closes, at least 2 P = 64 cycles later. N = S/P is even, so the last segment N - 1 always goes into the odd flag.
+
+lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
+
+A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
 
 Head phase
 ----------
@@ -346,7 +389,7 @@ The pipeline never stalls and has the same latency in every mode. Cycle t is the
    * - t + 5
      - output on ``pll_bps_ctl`` and ``pll_bps_pq``, phase error e_j
    * - t + 6
-     - write of theta_{j+5} and f_{j+5} from E_j
+     - write of theta_{j+5} and f_{j+5} from E_j, and the lock count of e_j
 
 The latency from ``xin_pll_ctl`` to ``pll_bps_ctl`` is 5 cycles.
 
@@ -363,7 +406,7 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Reset
 -----
 
-Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity. Head tables and lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity. Head tables, lane registers, lock counts and lock flags are not cleared. Every lock flag is written before lds_slip reads it. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
 
 Checks
 ------
@@ -373,7 +416,7 @@ The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`
 Results
 -------
 
-The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/iqest``) run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, and the statistics. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows.
+The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/iqest``) run lds_pll at LANES = 8 against a bit-accurate model written from this chapter and the lds_iqest chapter, and compare every p' and q', every C at every block start, the statistics and the lock flags of every segment. The head taps arrive two cycles apart, as at LANES = 128 and S = 256, with ``ctl.first`` 7 cycles after the tap of the eof beat, which is the smallest delay the budget allows.
 
 .. list-table::
    :header-rows: 1
@@ -403,6 +446,12 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
    * - pll_lane/trend_gap
      - a dropped superframe after the first superframe after lock, two further dropped superframes, the first followed by S halved, S doubled later, frequency steps
      - bit-exact, and in the model the first superframe after the lock starts from its correction and the second, after a drop, takes out that correction, no trend from two means is formed before the third superframe in the lanes, and the trend is halved after the halving, held after the drop and doubled after the doubling
+   * - pll_lane/lock_qpsk
+     - QPSK at 12 dB over superframes at P = 64, 32, 64 and 128, with lanes turned by 2^20/P - 300, 9,000 and 20,000 word units per symbol, joint mode in every second superframe
+     - bit-exact, and both lock flags of every lane and polarization equal to the model at the first cycle they hold and at the cycle lds_slip reads them, 246 flags set
+   * - pll_lane/lock_qam16
+     - 16-QAM at 20 dB at P = 128, 32 and 128 with the same turned lanes
+     - bit-exact, 32 flags set, none at P = 32
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
@@ -417,5 +466,64 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact
 
 A run with ``ctl.first`` one cycle earlier than in these cases fires the head-table assertion.
+
+The lock detector was measured in the bit-accurate model at LANES = 8 with the detector on and off (``python3 dv/model/lock_detect.py``). A wrong segment is one of the segment check of the directed cases, with more than a quarter of its counted bits wrong and no erasure. The stress draws are those of ``dv/model/recovery_stress.py`` (``--first 1000 --count 150`` and ``--first 1150 --count 150``, summed with ``--summary``), and the failing draws are the 21 draws 1017, 1021, 1039, 1048, 1063, 1074, 1121, 1192, 1253, 1358, 1374, 1706, 1739, 2118, 5003, 5012, 5014, 5019, 5057, 5355 and 5678, in which the same script found wrong segments or a late reacquisition. The stress draws of 16-QAM at P = 32 and 64 ran with limits of 22 and 30, which later left the rule, and had no wrong segment with or without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Without the detector
+     - With the detector
+   * - ``top_dir_stress_lock_qpsk`` (``python3 dv/model/directed.py``, segment check)
+     - 73 wrong segments
+     - 0
+   * - 21 failing stress draws, QPSK
+     - 69 wrong segments in 10 draws, 37 of them segment 0
+     - 0
+   * - 21 failing stress draws, 16-QAM at P = 128
+     - 12 in 4 draws, 8 of them segment 0
+     - 0
+   * - 21 failing stress draws, 64-QAM at P = 128
+     - 5 in 2 draws, all segment 0
+     - 5 (the lanes are in lock, see below)
+   * - Stress draws 1000 to 1299, every format
+     - 27 wrong segments in 12 draws, 20 of them segment 0
+     - 6 in 3 draws (one QPSK segment of draw 1156 and the two 64-QAM draws above)
+   * - ``top_dir_qpsk_erasure``, erased segments of output superframes 2 to 12
+     - 28 of 1,408
+     - 28 of 1,408
+
+The wrong segments left with the detector are not those of a lane that does not track. The QPSK segment of draw 1156 lies between a failed and a passing pilot after two phase steps (the ``stress_step_qpsk`` case of ``top_directed8``). In the two 64-QAM draws the phase errors of the lane are those of a lane in lock throughout the segment, so the wrong quarter comes after the PLL.
+
+Erasures that the detector adds to clean traffic were counted on the acceptance channels of the three formats at LANES = 8 with every P, at the acceptance SNR and 0.5 dB below, 24 superframes with two seeds each (``python3 dv/model/lock_detect.py --false-erasures --seeds 101 201``). Steady state starts with the fifth output superframe, and the second to fourth are the pull-in after the lock. At LANES = 128 the bit-accurate model gives the same erasures and hard-decision errors with the detector as without it on the QPSK acceptance channel of ``top_lanes128`` (6 superframes at P = 64, 981 errors). Its 16-QAM and 64-QAM acceptance channels run at P = 64, where the detector is off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Format
+     - P = 32
+     - P = 64
+     - P = 128
+   * - QPSK, steady state
+     - 0 of 18,779
+     - 0 of 9,539
+     - 0 of 4,725
+   * - QPSK, pull-in
+     - 0 of 3,002
+     - 0 of 1,531
+     - 0 of 736
+   * - 16-QAM, steady state
+     - off
+     - off
+     - 8 of 4,832
+   * - 16-QAM, pull-in
+     - off
+     - off
+     - 118 of 725
+
+At LANES = 8 a 16-QAM lane can take several superframes to pull in after a lock. Whether the added 16-QAM segments held wrong bits, or lay in lanes still pulling in, was not measured.
 
 These figures come from the RTL with the per-lane seed and the decision regressor. One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew. That run predates the per-lane seed, which adds a 28-bit adder and saturation per lane outside ``lds_pll_lane``, and was not repeated.

@@ -65,7 +65,7 @@ Each buffer also holds a side table and the tag fields it needs (``hdr``, ``sb_m
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
 
 Tail status
 -----------
@@ -84,7 +84,7 @@ The pulse of a superframe always arrives before its pop. Let E be the cycle in w
 
 The head phase of a pulse without a miss is that of the sof beat that made the pulse. With τ the cycle of the tap of that beat, the beat is on ``foe_xin_nat`` at τ + 6 and the pulse reaches lds_xpose_out at τ + 7. lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9, so the pulse, delayed by 2 cycles, is written in that cycle. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss coincides with ``pll_xout_head.valid``, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
-At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter).
+At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter) or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment.
 
 The completed check is counted for lds_mon. In the cycle after the pop, ``xout_mon_stat.end_fail[pol]`` is 1 when the check of polarization pol failed and the popped tail status is not a miss, and it is 0 in every other cycle. A check whose tail status is a miss is not counted. Its sub-block is erased whole, and a tail status from a timer pulse or from a beat other than a sof has no head phase of its own. lds_slip counts the failed end checks of lanes 0 to LANES - 2 whatever the head that follows, so after a missed head only the last lane goes uncounted. Each superframe read out adds at most one count per polarization.
 

@@ -21,6 +21,8 @@ class Result:
 class Back:
     """Everything behind the input transposer, with the state that runs on across superframes."""
 
+    lock_detect = True
+
     def __init__(self, lanes):
         self.lanes = lanes
         self.pll = Lanes(lanes)
@@ -38,11 +40,18 @@ class Back:
         p2, q2, best, unwrap = bps.run(p1, q1, cfg)
         events = {}
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events)
+        lock_end = None
+        if self.lock_detect:
+            locked, lock_end = slip.lock_erase(erase, self.pll.lock)
+            events["seg_erased"] += int((locked & ~erase).sum())
+            erase = locked
         next_head = frame.get("next_head")
         if next_head is not None:
             next_head = end_phase(head_phase(next_head["head"], next_head["sb_lfsr"], next_head["phase"],
                                              next_head["freq"]))
         end_fail = slip.end_check(self.pll.end, bps.angle(best[..., -1], unwrap[..., -1], cfg), turn, next_head)
+        if lock_end is not None:
+            end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
                                                      cfg.p, end_fail=end_fail)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
@@ -53,7 +62,9 @@ class Back:
             slot_erase = np.ones_like(slot_erase)
             llr[:] = 0
         # SEG_ERASED adds every failed end check, that of the last lane only after a tail status that hit
-        seg_erased = events["seg_erased"] + int(end_fail.sum())
+        seg_erased = events["seg_erased"] + int(end_fail[:, :-1].sum())
+        if next_head is not None:
+            seg_erased += int(end_fail[:, -1].sum())
         return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
                     value=equalized, first_after_lock=frame["first_after_lock"], seg_erased=seg_erased)
 
