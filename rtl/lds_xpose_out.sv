@@ -134,6 +134,7 @@ module lds_xpose_out
   logic tail_held_q;
   logic tail_miss;
   logic [POLS-1:0] end_count_q;
+  logic [POLS-1:0] last_fail;
 
   // readout sequencer
   logic ro_start;
@@ -426,11 +427,17 @@ module lds_xpose_out
   end
 
   // failed end checks of the last lane, none after a tail miss
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      last_fail[pol] = tail_end[pol] || end_fail_q[ctl_o1.buf_id][pol][LANES-1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_count_q <= '0;
     end else begin
-      end_count_q <= (tail_pop && !tail_miss) ? tail_end : '0;
+      end_count_q <= (tail_pop && !tail_miss) ? last_fail : '0;
     end
   end
 

@@ -445,7 +445,7 @@ module tb;
           for (int pol = 0; pol < POLS; pol++) begin
             int sum;
             sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
-            expect_count[pol] = sum >= 64 && sum < 448;
+            expect_count[pol] = (sum >= 64 && sum < 448) || recs[id].end_fail[pol][LANES-1];
           end
         end
         if (!out.valid) begin
@@ -516,7 +516,7 @@ module tb;
             sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
             if (!recs[id].tail_miss) begin
               last_end_checks++;
-              if (sum >= 64 && sum < 448) last_end_fails++;
+              if ((sum >= 64 && sum < 448) || recs[id].end_fail[pol][LANES-1]) last_end_fails++;
             end
           end
           void'(out_queue.pop_front());
