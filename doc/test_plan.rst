@@ -144,6 +144,9 @@ Features
    * - Reacquisition counted from a transmitter change while locked
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
      - ``-``
+   * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and a late reacquisition after a deletion)
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``
+     - ``-``
 
 Corner cases
 ------------
@@ -174,7 +177,7 @@ Corner cases
 Model stress
 ------------
 
-``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the directed cases ``stress_lock_qpsk`` and ``stress_step_qpsk``, which fail and are listed in ``dv/known_issues.txt``.
+``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the ``stress_`` cases of ``top_directed8``, which fail and are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1

@@ -43,6 +43,10 @@ CASES = {
     "level_qpsk": "top_dir_level_qpsk",
     "stress_lock_qpsk": "top_dir_stress_lock_qpsk",
     "stress_step_qpsk": "top_dir_stress_step_qpsk",
+    "stress_delete_16qam": "top_dir_stress_delete_16qam",
+    "stress_steady_64qam": "top_dir_stress_steady_64qam",
+    "stress_late_qpsk": "top_dir_stress_late_qpsk",
+    "stress_relock_qpsk": "top_dir_stress_relock_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
