@@ -144,8 +144,8 @@ Features
    * - Reacquisition counted from a transmitter change while locked
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
      - ``-``
-   * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and a late reacquisition after a deletion)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``
+   * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``
      - ``-``
 
 Corner cases

@@ -46,6 +46,7 @@ CASES = {
     "stress_delete_16qam": "top_dir_stress_delete_16qam",
     "stress_steady_64qam": "top_dir_stress_steady_64qam",
     "stress_late_qpsk": "top_dir_stress_late_qpsk",
+    "stress_jump_qpsk": "top_dir_stress_jump_qpsk",
     "stress_relock_qpsk": "top_dir_stress_relock_qpsk",
 }
 
