@@ -48,6 +48,7 @@ CASES = {
     "stress_late_qpsk": "top_dir_stress_late_qpsk",
     "stress_jump_qpsk": "top_dir_stress_jump_qpsk",
     "stress_relock_qpsk": "top_dir_stress_relock_qpsk",
+    "stress_alias_16qam": "top_dir_stress_alias_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
