@@ -150,6 +150,9 @@ Features
    * - Reacquisition counted from a transmitter change while locked
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
      - ``-``
+   * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``, ``stress_alias_16qam``), all failing and listed in ``dv/known_issues.txt``
+     - ``-``
 
 Corner cases
 ------------
@@ -180,7 +183,7 @@ Corner cases
 Model stress
 ------------
 
-``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as directed cases. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, and ``stress_step_qpsk`` since the guard segments of lds_xpose_out.
+``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter and ``stress_step_qpsk`` since the guard segments of lds_xpose_out. The cases that still fail are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1

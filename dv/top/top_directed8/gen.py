@@ -43,6 +43,12 @@ CASES = {
     "level_qpsk": "top_dir_level_qpsk",
     "stress_lock_qpsk": "top_dir_stress_lock_qpsk",
     "stress_step_qpsk": "top_dir_stress_step_qpsk",
+    "stress_delete_16qam": "top_dir_stress_delete_16qam",
+    "stress_steady_64qam": "top_dir_stress_steady_64qam",
+    "stress_late_qpsk": "top_dir_stress_late_qpsk",
+    "stress_jump_qpsk": "top_dir_stress_jump_qpsk",
+    "stress_relock_qpsk": "top_dir_stress_relock_qpsk",
+    "stress_alias_16qam": "top_dir_stress_alias_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
