@@ -99,7 +99,7 @@ def tail_cut(turn, passed, qam):
 def run(p, q, sb_lfsr, cfg, s, events=None):
     """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment). events, when given,
     receives seg_erased, the erasure events that lds_slip counts: segments erased by the segment rule and lanes whose
-    cut is below the segment count."""
+    cut is below the segment count, and segment_erase, the erasure of the segment rule alone."""
     positions, reference = pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
     turn, passed = pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
     strong = pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
@@ -120,6 +120,7 @@ def run(p, q, sb_lfsr, cfg, s, events=None):
     cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
     if events is not None:
         events["seg_erased"] = int(erase.sum()) + int((cut < segments).sum())
+        events["segment_erase"] = erase.copy()
     erase |= np.arange(segments) >= cut[..., None]
     return applied, erase
 

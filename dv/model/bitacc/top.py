@@ -43,7 +43,8 @@ class Back:
         lock_end = None
         if self.lock_detect:
             locked, lock_end = slip.lock_erase(erase, self.pll.lock)
-            events["seg_erased"] += int((locked & ~erase).sum())
+            flags = np.asarray(self.pll.lock, dtype=bool)[..., :-1]
+            events["seg_erased"] += int((flags & ~events["segment_erase"][..., :-1]).sum())
             erase = locked
         next_head = frame.get("next_head")
         if next_head is not None:
