@@ -653,3 +653,23 @@ An input far below its level drove the diagonal of C to its limit and let the of
      - low
      - The chapter says that the lower gain also moves the inner thresholds of 16-QAM and 64-QAM.
      - none needed
+
+Reacquisition word review
+-------------------------
+
+At LANES = 8 the second FOE word after a lock in QPSK was the coarse angle of about eleven heads, and its noise was of the size of the pull-in range of the lanes. The unrefined words now mix the coarse angle with the angle of a balanced span sum (the lds_foe chapter). The first row is the fault that led to the change, with the options that were weighed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FM1
+     - QPSK at 10.43 dB, LANES = 8, S = 256, P = 64, impairment set, no event (``top_directed8/stress_lock_qpsk``). The second word is 15,955 words (779 MHz) above the carrier, the lanes start there and never pull in, and 73 segments in nine superframes leave wrong without erasure with 74 to 88 % of the slots erased. Over 40 draws of that channel the second word is 6,283 words rms with 9 draws beyond 8,192 words, and over the recovery stress nine draws reacquired later than three superframes.
+     - high
+     - Unrefined words with far products are m = rnd(A_c + A_s, 2), with A_s the angle of the balanced sum of the pilot 3 and pilot 0 products. The weighed options were: the plain span sum, lower in noise but biased by the imbalance of the mixed pairs, which in the recovery stress moved the unrefined words at P = 128 by thousands of words and added wrong segments. A longer acquisition, which would erase one more superframe after every lock, while draws of the stress that are on time reacquire at up to 0.9995 of the three-superframe limit. A reseed of the lanes from a later word, which needs a word far better than the pilots of a few superframes give at LANES = 8 (refinement in QPSK at P = 64 needs 52 heads, about six superframes). Faster tracking, which does not reach lanes that seed themselves. Of the nine late draws, five reacquire at the same time with either word, because their lock itself comes late.
+     - ``top_directed8/stress_lock_qpsk``, ``test_bitacc_foe.py`` (mixed word), ``dv/unit/fsync`` (every word against the reference), ``python3 dv/model/foe_acquire.py``

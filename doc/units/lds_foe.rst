@@ -1,7 +1,7 @@
 lds_foe
 =======
 
-lds_foe estimates the carrier frequency offset from the pilot heads of the aligned stream and turns every symbol back by the phase that the offset has accumulated. The estimate is an 18-bit frequency word w in units of 2^-20 turn per symbol, limited to the capture range of plus or minus 40960 (2 GHz at 51.2 GBd). It combines a coarse estimate from the lag-1 products of the heads, balanced so that transmitter I/Q imbalance does not bias it, with a finer one from the lag-P product of every head with the first in-body pilot of its sub-block. It changes only at superframe boundaries, and the phase of every symbol is exact modular arithmetic on 20 bits across beats and gaps.
+lds_foe estimates the carrier frequency offset from the pilot heads of the aligned stream and turns every symbol back by the phase that the offset has accumulated. The estimate is an 18-bit frequency word w in units of 2^-20 turn per symbol, limited to the capture range of plus or minus 40960 (2 GHz at 51.2 GBd). It combines a coarse estimate from the lag-1 products of the heads, balanced so that transmitter I/Q imbalance does not bias it, with a finer one from the lag-P product of every head with the first in-body pilot of its sub-block. Where the finer one is not used, the coarse estimate is mixed with a span estimate from the product of the last and the first pilot of each head, balanced in the same way. It changes only at superframe boundaries, and the phase of every symbol is exact modular arithmetic on 20 bits across beats and gaps.
 
 Unlike lds_fsync, lds_foe runs every cycle. A beat on ``fsync_foe_nat`` in cycle t leaves on ``foe_xin_nat`` in cycle t + 7, together with ``foe_xin_abandon`` and, for a sof beat, ``foe_xin_hdr``.
 
@@ -102,16 +102,26 @@ Because a noiseless even-even or odd-odd product turns by the carrier alone for 
 
 ``Zc = sum_pol ((Na + Nb + 1) Zeq + 2 Nb Za + 2 Na Zb)``
 
-has no angle error from imbalance. The counts and sums are those of each polarization. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. With 10 % and -8 % gain imbalance it is 163 words or less in the runs of the Estimate error section, and 521 words at P = 64 for a window whose far pairs all fall into one mixed class.
+has no angle error from imbalance. The counts and sums are those of each polarization.
+
+The span product of a head is the stripped product of its pilots 0 and 3,
+
+``v = T_((k_0 - k_3) mod 4)(r_3 r_0*)``,
+
+and it is added to one of three span sums of its polarization, Yeq, Ya or Yb, by the parity of pilots 0 and 3 as in the table above. Ma and Mb count the products added to Ya and Yb of the polarization. For the same reason as Zc, the span sum
+
+``Zs = sum_pol ((Ma + Mb + 1) Yeq + 2 Mb Ya + 2 Ma Yb)``
+
+has no angle error from imbalance, and it turns by three symbols of the carrier. The three lag-1 products of a head add up to the span only with equal weights. The balance weights of Zc break that, so Zc also carries the noise of pilots 1 and 2, which Zs does not. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. With 10 % and -8 % gain imbalance it is 163 words or less in the runs of the Estimate error section, and 521 words at P = 64 for a window whose far pairs all fall into one mixed class.
 
 Window
 ~~~~~~
 
-The sums Zeq, Za, Zb and Zp, the counts Na, Nb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
+The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
 
 A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
 
-The widths below follow from H < 4 LANES. Each component of a product is at most 2^19 in magnitude, and a polarization has at most 3 H < 12 LANES lag-1 products in a window. The weighted sum of one polarization is at most 2^19 n^2 for n lag-1 products, so each component of Zc is below 2^20 (12 LANES)^2 < 2^28 LANES^2.
+The widths below follow from H < 4 LANES. Each component of a product is at most 2^19 in magnitude, and a polarization has at most 3 H < 12 LANES lag-1 products in a window. The weighted sum of one polarization is at most 2^19 n^2 for n lag-1 products, so each component of Zc is below 2^20 (12 LANES)^2 < 2^28 LANES^2. A polarization has at most H span products, so the span sums and Zs are kept at the widths of the lag-1 sums and Zc, which leaves them room.
 
 .. list-table::
    :header-rows: 1
@@ -120,11 +130,11 @@ The widths below follow from H < 4 LANES. Each component of a product is at most
      - Width (bits)
      - LANES = 8
      - LANES = 128
-   * - Zeq, Za, Zb (each component, signed)
+   * - Zeq, Za, Zb, Yeq, Ya, Yb (each component, signed)
      - 24 + log2(LANES)
      - 27
      - 31
-   * - Na, Nb (unsigned)
+   * - Na, Nb, Ma, Mb (unsigned)
      - 4 + log2(LANES)
      - 7
      - 11
@@ -136,7 +146,7 @@ The widths below follow from H < 4 LANES. Each component of a product is at most
      - 23 + log2(LANES)
      - 26
      - 30
-   * - Zc (each component, signed)
+   * - Zc, Zs (each component, signed)
      - 29 + 2 log2(LANES)
      - 35
      - 43
@@ -144,7 +154,13 @@ The widths below follow from H < 4 LANES. Each component of a product is at most
 Angles and refinement
 ~~~~~~~~~~~~~~~~~~~~~
 
-The coarse angle A_c is the angle of the copied Zc (IN_W = 29 + 2 log2(LANES)), and the far angle F is the angle of the copied Zp (IN_W = 23 + log2(LANES)). Both use the arithmetic of the lds_cordic chapter with N = 20 micro-rotations, in two sequential units of one micro-rotation per cycle that start together, and are taken as 20-bit two's complement values. A_c is in words. F is the phase turned over P symbols, modulo 2^20.
+The coarse angle A_c is the angle of the copied Zc (IN_W = 29 + 2 log2(LANES)), and the far angle F is the angle of the copied Zp (IN_W = 23 + log2(LANES)). The span angle A_s is the angle of the copied Zs (IN_W = 29 + 2 log2(LANES)). All three use the arithmetic of the lds_cordic chapter with N = 20 micro-rotations, in three sequential units of one micro-rotation per cycle that start together, and are taken as 20-bit two's complement values. A_c is in words. A_s is the phase turned over three symbols and F the phase turned over P symbols, both modulo 2^20.
+
+The mixed word is
+
+``m = rnd(A_c + A_s, 2)`` when J >= 1, and ``m = A_c`` when J = 0.
+
+Because A_s turns over three symbols, m is A_c weighted by 1/4 plus A_s / 3 weighted by 3/4. A_s aliases only beyond 2^19 / 3 = 174,762 words, far outside the capture range. The errors of A_c and A_s / 3 are only weakly correlated (0.18 over the 200 windows of the Reacquisition at LANES = 8 section), so the mix has less noise than either. With a ratio of about 1.4 between their noise, the weight of A_c that gives the least noise is about 0.3. A window without far products is the first window after a hit. Its word de-rotates only the first superframe after lock, which is erased and whose lanes start from the next word (lds_pll chapter), so it keeps A_c.
 
 For a reference word v, on 21 bits,
 
@@ -157,11 +173,11 @@ Word updates
 
 lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, and an age count of the tracked updates since the last acquisition, saturated at 2^16. All reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = A_c``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(A_c))`` when R is set, else ``w = clamp(A_c)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
-- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1`` and ``1024 H >= P^2``, else ``T = A_c``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = A_c``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(A_c))`` when R is set, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1`` and ``1024 H >= P^2``, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
-The step of c lies between the old c and A_c, so c stays a 20-bit value. The smallest head counts for which the gates pass are:
+The step of c lies between the old c and A_c, so c stays a 20-bit value. The mixed word never enters c, because c is the reference of the refinement and the gates below were set for the noise of A_c. A refined word depends on its reference only through the alias interval, so a refined word is the same for any reference inside it. The smallest head counts for which the gates pass are:
 
 .. list-table::
    :header-rows: 1
@@ -187,17 +203,17 @@ A refinement is only as good as its reference, which must lie within the alias l
 
 Some consequences of the gates:
 
-- At LANES = 8 with P = 128 the tracking gate never opens, because a tracking window holds 7 or 8 heads, so w follows the coarse path. The acquisition gate opens there only for 16-QAM and 64-QAM windows of at least 26 heads, which needs the verify to cross two boundaries (K >= 13).
-- At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition.
+- At LANES = 8 with P = 128 the tracking gate never opens, because a tracking window holds 7 or 8 heads, so w follows m. The acquisition gate opens there only for 16-QAM and 64-QAM windows of at least 26 heads, which needs the verify to cross two boundaries (K >= 13).
+- At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition. Until then w follows m.
 - Beyond the capture range c follows the true offset, so T does too, and every update limits w and sets ``out_of_range``.
 
 An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
 
-A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK. In QPSK this word has about sqrt(12 / 7) times the noise of the twelve-head second word, so ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 17,300 words of the true offset, three times 4,405 sqrt(12 / 7). At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
+A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m. In QPSK this word has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 17,300 words of the true offset, three times 4,405 sqrt(12 / 7), where 4,405 is the rms error of A_c for twelve heads in the Estimate error section, which m does not exceed. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
-The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse sum, 21 for the two angles, and 7 for the update of c, the refinement and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H for each polarization, that J <= H and that H < 4 LANES.
+The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse and span sums, 21 for the three angles, and 7 for the update of c, the mixed word, the refinement and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H and Ma + Mb <= H for each polarization, that J <= H and that H < 4 LANES.
 
 Header and tap
 --------------
@@ -216,53 +232,115 @@ Status
 Estimate error
 --------------
 
-The table gives the error of the words in the bit-accurate model against the carrier frequency of their window (offset and tone, without the laser walk), as rms / maximum in words, at S = 512 and P = 64. The first and second words are those of the acquisition. The tracked window is the estimate of one tracked window refined around the true word, which is the value that tracking settles on. The previous sum is the unbalanced sum of all lag-1 products of the same windows, without a refinement. The full transmitter set is 10 % and -8 % gain imbalance, 5 and -3 degrees of phase imbalance and a skew of 0.1T and 0.2T. The channel rows add 1 MHz linewidth and the 140 MHz tone at 35 kHz, at offsets of 0 and plus or minus 1 GHz. Seeds are SEED 32767 and further seeds from a fixed generator.
+The table gives the error of the words in the bit-accurate model against the carrier frequency of their window (offset and tone, without the laser walk), as rms / maximum in words, at S = 512. The first and second words are those of the acquisition. The tracked window is the estimate of one tracked window refined around the true word where the tracking gate passes, which is the value that tracking settles on, and m where it does not. The previous value of a column is the same window under the rule without m, in which an unrefined word is A_c. The first word has no far products and is A_c under both rules. The full transmitter set is 10 % and -8 % gain imbalance, 5 and -3 degrees of phase imbalance and a skew of 0.1T and 0.2T. The channel rows add 1 MHz linewidth and the 140 MHz tone at 35 kHz, at offsets of 0 and plus or minus 1 GHz. Seeds are SEED 32767 and further seeds from a fixed generator.
 
 .. list-table::
    :header-rows: 1
 
-   * - LANES, channel
+   * - LANES, P, channel
      - Runs
-     - First word, previous / new
+     - First word
      - Second word, previous / new
      - Tracked window, previous / new
-   * - 8, gain imbalance only, 16-QAM, noiseless, 0 Hz
+   * - 8, 64, gain imbalance only, 16-QAM, noiseless, 0 Hz
      - 8
-     - 2527 / 4917, 0 / 0
-     - 2479 / 3668, 94 / 163
-     - 2752 / 4341, 94 / 163
-   * - 8, full transmitter set, 16-QAM, noiseless, 0 Hz
+     - 0 / 0
+     - 94 / 163, 94 / 163
+     - 94 / 163, 94 / 163
+   * - 8, 64, full transmitter set, 16-QAM, noiseless, 0 Hz
      - 16
-     - 3366 / 8355, 3073 / 7923
-     - 3175 / 6468, 118 / 227
-     - 3078 / 6718, 119 / 304
-   * - 8, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 3073 / 7923
+     - 118 / 227, 118 / 227
+     - 128 / 402, 128 / 402
+   * - 8, 64, full transmitter set and channel, 16-QAM, 17.2 dB
      - 24
-     - 5014 / 10717, 4518 / 8475
-     - 3877 / 7929, 148 / 324
-     - 3804 / 7906, 175 / 446
-   * - 8, full transmitter set and channel, QPSK, 10.4 dB
+     - 4518 / 8475
+     - 148 / 324, 148 / 324
+     - 175 / 446, 175 / 446
+   * - 8, 64, full transmitter set and channel, QPSK, 10.4 dB
      - 24
-     - 8339 / 15455, 9011 / 16940
-     - 5459 / 10315, 4405 / 10352
-     - 6184 / 17387, 235 / 602
-   * - 128, gain imbalance only, 16-QAM, noiseless, 0 Hz
+     - 9011 / 16940
+     - 4405 / 10352, 1896 / 3904
+     - 235 / 602, 235 / 602
+   * - 8, 128, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 24
+     - 2876 / 7520
+     - 2365 / 6493, 1405 / 3219
+     - 2709 / 7837, 2076 / 5721
+   * - 8, 128, full transmitter set and channel, QPSK, 10.4 dB
+     - 24
+     - 7333 / 14753
+     - 4116 / 9367, 4070 / 9121
+     - 5424 / 14144, 5272 / 12624
+   * - 128, 64, gain imbalance only, 16-QAM, noiseless, 0 Hz
      - 2
-     - 641 / 906, 0 / 0
-     - 725 / 1022, 22 / 23
-     - 831 / 1168, 22 / 23
-   * - 128, full transmitter set, 16-QAM, noiseless, 0 Hz
+     - 0 / 0
+     - 22 / 23, 22 / 23
+     - 22 / 23, 22 / 23
+   * - 128, 64, full transmitter set, 16-QAM, noiseless, 0 Hz
      - 4
-     - 878 / 1184, 598 / 1080
-     - 872 / 1014, 25 / 32
-     - 1352 / 1753, 38 / 50
-   * - 128, full transmitter set and channel, 16-QAM, 17.2 dB
+     - 598 / 1080
+     - 25 / 32, 25 / 32
+     - 36 / 69, 36 / 69
+   * - 128, 64, full transmitter set and channel, 16-QAM, 17.2 dB
      - 6
-     - 816 / 1549, 774 / 1473
-     - 699 / 1378, 99 / 125
-     - 1216 / 1773, 72 / 78
+     - 909 / 1419
+     - 96 / 109, 96 / 109
+     - 109 / 160, 109 / 160
 
-The rows were measured with ``dv/model/foe_bias.py``, for example ``python3 dv/model/foe_bias.py --lanes 8 --seeds 4 --superframes 8 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the third row. The first word has no far products and keeps the skew error of the coarse sum, but its superframe is erased. At LANES = 8 in QPSK the second word is not refined, because twelve heads fail the QPSK gate, and its error is the noise of twelve heads. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). The seeds are few, so the maxima are sample maxima and not bounds.
+The rows were measured with ``dv/model/foe_bias.py --jobs 1 --superframes 8``, for example ``python3 dv/model/foe_bias.py --jobs 1 --superframes 8 --lanes 8 --p 128 --seeds 4 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the fifth row. At LANES = 8 in QPSK at P = 64 the second word is not refined, because twelve heads fail the QPSK gate, and it is m. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). At LANES = 8 with P = 128 every tracked window is m. Where a word is refined, both rules give the same value, so the rows at LANES = 128 and the refined rows at LANES = 8 did not change. The seeds are few, so the maxima are sample maxima and not bounds.
+
+Reacquisition at LANES = 8
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lanes of the first superframe after lock start from ``256 corr`` (lds_pll chapter), so they start with the error of the second word. Every later seed keeps a lane's error until its loop pulls it in, whatever the FOE word does after that. A QPSK lane at 10.43 dB pulls in within the first superframe from about 6000 words, over several superframes from 8000 to 14000 words, and not at all from 15000 words (``python3 dv/model/foe_acquire.py --runs 4 --force E`` sets the second word E words off the carrier). A lane that does not pull in loses its data, and when its error is near a multiple of 2^20 / P words the pilots, which lie P symbols apart, see little of it, so part of the lost segments pass the pilot checks. The second word at LANES = 8 therefore has to lie within about 8000 words.
+
+The channel of ``top_directed8/stress_lock_qpsk`` (QPSK at 10.43 dB, S = 256, P = 64, the impairment set of the directed cases, eleven heads in the second window) gives over its draws:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Second word
+     - Draws
+     - Error, rms / max (words)
+     - Draws beyond 8192 words
+     - Erased share after the first superframe, mean / max
+     - Draws with more than 10 % erased
+     - Draws (segments) wrong without erasure
+   * - A_c (previous rule)
+     - 40
+     - 6283 / 12441
+     - 9
+     - 5.5 % / 34.7 %
+     - 7
+     - 2 (3)
+   * - m (this rule)
+     - 40
+     - 4290 / 11595
+     - 2
+     - 3.2 % / 25.1 %
+     - 1
+     - 1 (2)
+   * - A_c, 10 % and -8 % gain imbalance
+     - 40
+     - 6261 / 12097
+     - 9
+     - 6.6 % / 44.4 %
+     - 8
+     - 3 (6)
+   * - m, 10 % and -8 % gain imbalance
+     - 40
+     - 4247 / 11238
+     - 2
+     - 3.5 % / 27.2 %
+     - 2
+     - 0 (0)
+
+The rows were measured with ``python3 dv/model/foe_acquire.py --runs 40`` (with ``--set '{"gain_imbalance": [0.10, -0.08]}'`` for the last two), the previous rule on the model before m was added. Over 200 draws of the second window alone (``--runs 200 --words-only``), m is 4690 words rms and 18 draws lie beyond 8192 words, against 7534 words and 59 draws for A_c and 5323 words and 21 draws for A_s / 3. The draws of the case itself (its own seeds) give a second word 4239 words below the carrier under m, no wrong segment and no erasure after the first superframe up to the last, against 15955 words above it, 73 wrong segments and 74 to 88 % erased under the previous rule.
+
+Note that the span sum keeps its balance weights although they cost noise. An unbalanced span sum carries the imbalance error of its mixed pairs, which is fixed for a given SEED, S and P and grows with the imbalance, and an unrefined word at LANES = 8 with P = 128 never averages it out.
+
+The pilots of a few heads do not remove the tail. A second word from eight heads or fewer, such as the word after a switch of lds_fsync, is still beyond the pull-in range in a few percent of the QPSK draws, and the lanes then lose several superframes of data.
 
 Verification
 ------------
@@ -287,10 +365,12 @@ The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LA
 
 The estimate rules are checked on the bit-accurate model by ``dv/model/tests/test_bitacc_foe.py``:
 
-- With transmitter gain and phase imbalance alone, noiseless and at 0 Hz, the coarse word is exactly 0 at several SEED values and both LANES, while the unbalanced sum of the same windows is off by up to 4917 words (SEED 24826, LANES = 8).
+- With transmitter gain and phase imbalance alone, noiseless and at 0 Hz, the coarse word and the span angle A_s are exactly 0 at several SEED values and both LANES, while the unbalanced sum of the same windows is off by up to 4917 words (SEED 24826, LANES = 8).
 - The refined word under the same imbalance stays within the bound of the far-pair bias, and under the full transmitter set a tracked window is within 400 words where its coarse angle is more than 1000 words off.
 - refine() holds over the half-open alias interval of every P and selects the neighbouring alias just outside it, and the gates pass at the head counts of the table above.
-- A worked window (one head, both parities, a far pilot) matches sums computed by hand, and random windows match an independent sum in complex arithmetic.
+- A worked window (one head, both parities, a far pilot) matches sums computed by hand, span sums included, and random windows match an independent sum in complex arithmetic.
+- The mixed word rounds half up: A_c = 1000 with A_s = 3010 gives m = 1003, and A_c = -1001 with A_s = -3000 gives m = -1000. An unrefined acquisition takes m when J >= 1 and A_c when J = 0, and an unrefined tracking step moves w toward m.
+- On the channel of ``top_directed8/stress_lock_qpsk`` at LANES = 8, the second word over 40 draws has less than 0.8 times the rms error of A_c of the same windows.
 - The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
 - Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.

@@ -24,12 +24,6 @@ def window_reference(received, window_starts, p):
     return (received.carrier[last] - received.carrier[first]) / (last - first) * WORDS_PER_RADIAN
 
 
-def previous_rule(window):
-    """Acquisition word of the unbalanced sum of every head product."""
-    total = (window.zeq + window.za + window.zb).sum(axis=0)
-    return foe.clamp(foe.signed_angle(total))
-
-
 def one(settings):
     case = channel.Case(**settings)
     received = directed.transmit(case, {})
@@ -57,15 +51,17 @@ def one(settings):
             # a refined word measures the heads with far products, the last ones of the window
             own = window_reference(received, heads[-window.far:], case.p) if update["refined"] else reference
             out["acquire"].append(update["word"] - own)
-            out["previous"].append(previous_rule(window) - reference)
+            # before the mixed word, an unrefined word was the coarse angle alone
+            previous = update["word"] if update["refined"] else foe.clamp(update["coarse_angle"])
+            out["previous"].append(previous - own)
         else:
             # estimate of one tracked window with the coarse word at the true value
             if foe.track_gate(window, case.p):
-                estimate = foe.refine(int(round(reference)), update["far_angle"], case.p)
+                estimate = previous = foe.refine(int(round(reference)), update["far_angle"], case.p)
             else:
-                estimate = update["coarse_angle"]
+                estimate, previous = update["mixed"], update["coarse_angle"]
             out["window"].append(estimate - reference)
-            out["previous_window"].append(previous_rule(window) - reference)
+            out["previous_window"].append(previous - reference)
     return out
 
 

@@ -42,10 +42,13 @@ class Window:
     heads: int = 0
     zp: np.ndarray = field(default_factory=lambda: np.zeros(2, dtype=np.int64))
     far: int = 0
+    # span products r_3 r_0* by the parity class of pilots 0 and 3: same parity, even to odd, odd to even
+    span: np.ndarray = field(default_factory=lambda: np.zeros((POLS, 3, 2), dtype=np.int64))
+    span_count: np.ndarray = field(default_factory=lambda: np.zeros((POLS, 3), dtype=np.int64))
 
     def copy(self):
         return Window(self.zeq.copy(), self.za.copy(), self.zb.copy(), self.na.copy(), self.nb.copy(), self.heads,
-                      self.zp.copy(), self.far)
+                      self.zp.copy(), self.far, self.span.copy(), self.span_count.copy())
 
     def add_head(self, head, k):
         """head (POLS, 4, 2) raw samples, k (5, POLS) quarter indices of the head and far pilot."""
@@ -61,6 +64,10 @@ class Window:
                 else:
                     self.zb[pol] += u
                     self.nb[pol] += 1
+            odd, odd_last = k[0, pol] & 1, k[3, pol] & 1
+            kind = 0 if odd == odd_last else (2 if odd else 1)
+            self.span[pol, kind] += stripped(head[pol, 3], head[pol, 0], k[0, pol], k[3, pol])
+            self.span_count[pol, kind] += 1
         self.heads += 1
 
     def add_far(self, first, far, k):
@@ -76,6 +83,19 @@ class Window:
             total += (na + nb + 1) * self.zeq[pol].astype(object) + 2 * nb * self.za[pol].astype(object) \
                 + 2 * na * self.zb[pol].astype(object)
         return total
+
+    def span_sum(self):
+        total = np.zeros(2, dtype=object)
+        for pol in range(POLS):
+            ma, mb = int(self.span_count[pol, 1]), int(self.span_count[pol, 2])
+            total += (ma + mb + 1) * self.span[pol, 0].astype(object) + 2 * mb * self.span[pol, 1].astype(object) \
+                + 2 * ma * self.span[pol, 2].astype(object)
+        return total
+
+
+def mixed_word(coarse_angle, span_angle):
+    """A_c turns over one symbol and A_s over three, so their sum weights the two estimates 1/4 and 3/4."""
+    return int(rnd(coarse_angle + span_angle, 2))
 
 
 def refine(reference, far_angle, p):
@@ -108,6 +128,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
         return None
     coarse_angle = signed_angle(copy.coarse_sum())
     far_angle = signed_angle(copy.zp)
+    span_angle = signed_angle(copy.span_sum())
+    mixed = mixed_word(coarse_angle, span_angle) if copy.far else coarse_angle
     # a window with far products always belongs to a superframe that started with sof
     p = p_of(tracked_cfg) if copy.far else None
     if acquire:
@@ -116,7 +138,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         age = 0
         refined = ready
-        word = clamp(refine(coarse_angle, far_angle, p) if ready else coarse_angle)
+        word = clamp(refine(coarse_angle, far_angle, p) if ready else mixed)
     elif tracked and tracked_cfg.foe_track:
         rule = "track"
         shift = tracked_cfg.foe_shift
@@ -125,12 +147,12 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
         ready = steady_gate(copy, tracked_cfg.fmt, p_of(tracked_cfg), shift) and \
             (ready or age >= 1 << (shift + 1))
         refined = ready and bool(copy.far) and track_gate(copy, p)
-        target = refine(coarse, far_angle, p) if refined else coarse_angle
+        target = refine(coarse, far_angle, p) if refined else mixed
         word = clamp(word + int(rnd(wrap(target - word, 21), shift)))
     else:
         return None
     return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, coarse_angle=coarse_angle,
-                far_angle=far_angle)
+                far_angle=far_angle, span_angle=span_angle, mixed=mixed)
 
 
 def run(records, symbols, lanes, s_max):

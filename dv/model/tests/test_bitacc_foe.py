@@ -57,6 +57,22 @@ def reference_sums(heads):
     return coarse, far_sum, widest
 
 
+def reference_span(heads):
+    """Balanced sum of the pilot 3 and pilot 0 products, with the parity classes of pilots 0 and 3."""
+    span = 0j
+    for pol in range(2):
+        classes = {"eq": 0j, "a": 0j, "b": 0j}
+        counts = {"eq": 0, "a": 0, "b": 0}
+        for samples, k, _ in heads:
+            parity = (k[pol][0] % 2, k[pol][3] % 2)
+            name = "eq" if parity[0] == parity[1] else ("a" if parity == (0, 1) else "b")
+            classes[name] += strip(samples[pol][3], samples[pol][0], k[pol][0], k[pol][3])
+            counts[name] += 1
+        ma, mb = counts["a"], counts["b"]
+        span += (ma + mb + 1) * classes["eq"] + 2 * mb * classes["a"] + 2 * ma * classes["b"]
+    return span
+
+
 def signed(value):
     return value - 2**20 if value >= 2**19 else value
 
@@ -100,6 +116,12 @@ def test_worked_window():
 
     # far: X T1(1800, -20020), Y T2(-20000, -600)
     assert window.zp.tolist() == [20020 + 20000, 1800 + 600]
+
+    # span: X pilots 0 and 3 even T2(-20550, -1550), Y even T2(-20000, 0), both in the same-parity class
+    assert window.span[:, 0].tolist() == [[20550, 1550], [20000, 0]]
+    assert window.span_count.tolist() == [[1, 0, 0], [1, 0, 0]]
+    span = window.span_sum()
+    assert [int(span[0]), int(span[1])] == [40550, 1550]
     expected, far_sum, _ = reference_sums([(
         [[as_complex(head[pol, n]) for n in range(4)] for pol in range(2)],
         [[int(k[n, pol]) for n in range(5)] for pol in range(2)],
@@ -132,6 +154,8 @@ def test_window_sums_match_complex_arithmetic():
         total = window.coarse_sum()
         assert complex(int(total[0]), int(total[1])) == expected
         assert complex(int(window.zp[0]), int(window.zp[1])) == far_sum
+        span = window.span_sum()
+        assert complex(int(span[0]), int(span[1])) == reference_span(heads)
 
 
 # refinement and gates
@@ -196,7 +220,7 @@ def test_coarse_word_is_exact_under_imbalance(lanes, seed):
     # noiseless, 0 Hz, gain and phase imbalance of both polarizations
     records, updates = channel_run(lanes, seed, 4, gain_imbalance=[0.10, -0.08], phase_imbalance_deg=[5, -3])
     assert [update["rule"] for update in updates][:3] == ["acquire", "acquire", "track"]
-    assert all(update["coarse"] == 0 for update in updates)
+    assert all(update["coarse"] == 0 and update["span_angle"] == 0 for update in updates)
     # the sum of every product without the parity weights is off in the same windows
     assert max(abs(previous_word(update["window"])) for update in updates) > 100
 
@@ -348,3 +372,40 @@ def test_acquisition_gate_at_p128_needs_two_boundaries(k, refined):
     acquisitions = [update for update in updates if update["rule"] == "acquire"]
     assert acquisitions[-1]["window"].heads == (28 if k == 13 else 20)
     assert acquisitions[-1]["refined"] == refined
+
+
+# mixed word of the unrefined updates
+
+def test_mixed_word_rounds_half_up():
+    assert foe.mixed_word(1000, 3010) == 1003
+    assert foe.mixed_word(-1001, -3000) == -1000
+    assert foe.mixed_word(0, 2) == 1 and foe.mixed_word(0, -2) == 0
+    assert foe.mixed_word(40960, 3 * 40960) == 40960
+
+
+def test_unrefined_words_are_mixed():
+    # LANES = 8, QPSK at P = 64: the first window has no far products and keeps A_c, the second fails the gate
+    # and takes m, and tracking moves w toward m until the refinement starts
+    _, updates = channel_run(8, 32767, 8, fmt="qpsk", snr_db=10.4, gain_imbalance=[0.05, -0.04],
+                             phase_imbalance_deg=[5, -3], skew=0.1, freq_offset_hz=300e6)
+    first, second = updates[0], updates[1]
+    assert first["window"].far == 0 and first["word"] == foe.clamp(first["coarse_angle"])
+    assert second["window"].far > 0 and not second["refined"]
+    assert second["word"] == foe.clamp(foe.mixed_word(second["coarse_angle"], second["span_angle"]))
+    assert second["coarse"] == second["coarse_angle"]
+    word = second["word"]
+    for update in updates[2:]:
+        assert update["rule"] == "track" and not update["refined"]
+        step = int(foe.rnd(foe.wrap(update["mixed"] - word, 21), 4))
+        assert update["word"] == foe.clamp(word + step)
+        word = update["word"]
+
+
+def test_second_word_after_a_lock_has_less_noise_than_the_coarse_angle():
+    # the channel of top_directed8/stress_lock_qpsk over 40 draws of its noise, data and phase
+    import foe_acquire
+    rows = [foe_acquire.one(("top_dir_stress_lock_qpsk", 8, index, {}, True, None)) for index in range(40)]
+    assert not any(row["refined"] for row in rows)
+    word = np.sqrt(np.mean([row["word"] ** 2 for row in rows]))
+    coarse = np.sqrt(np.mean([row["coarse"] ** 2 for row in rows]))
+    assert word < 0.8 * coarse
