@@ -427,7 +427,7 @@ Counted from a transmitter change while the old framing was still locked, reacqu
      - After a switch at LANES = 8 the hit comes after the close beat, so the first superframe with data runs on a word from seven or eight heads, which replaces a tracked and refined word.
      - low
      - Stated in the lds_foe chapter with a limit. Keeping the tracked word across a switch needs a flag to lds_foe and is not built.
-     - ``dv/unit/fsync`` case ``jump_locked`` (word within 17,300 of the true offset)
+     - ``dv/unit/fsync`` case ``jump_locked`` (word within 8,000 of the true offset, FM3)
    * - CF4
      - The interface said the LANES = 128 bound needs nothing more, while the chapter needs a free candidate slot and a successful hunt and verify.
      - low
@@ -657,7 +657,7 @@ An input far below its level drove the diagonal of C to its limit and let the of
 Reacquisition word review
 -------------------------
 
-At LANES = 8 the second FOE word after a lock in QPSK was the coarse angle of about eleven heads, and its noise was of the size of the pull-in range of the lanes. The unrefined words now mix the coarse angle with the angle of a balanced span sum (the lds_foe chapter). The first row is the fault that led to the change, with the options that were weighed.
+At LANES = 8 the second FOE word after a lock in QPSK was the coarse angle of about eleven heads, and its noise was of the size of the pull-in range of the lanes. The unrefined words now mix the coarse angle with the angle of a balanced span sum (the lds_foe chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, with the options that were weighed, and the rows FM2 to FM4 are the review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -672,4 +672,19 @@ At LANES = 8 the second FOE word after a lock in QPSK was the coarse angle of ab
      - QPSK at 10.43 dB, LANES = 8, S = 256, P = 64, impairment set, no event (``top_directed8/stress_lock_qpsk``). The second word is 15,955 words (779 MHz) above the carrier, the lanes start there and never pull in, and 73 segments in nine superframes leave wrong without erasure with 74 to 88 % of the slots erased. Over 40 draws of that channel the second word is 6,283 words rms with 9 draws beyond 8,192 words, and over the recovery stress nine draws reacquired later than three superframes.
      - high
      - Unrefined words with far products are m = rnd(A_c + A_s, 2), with A_s the angle of the balanced sum of the pilot 3 and pilot 0 products. The weighed options were: the plain span sum, lower in noise but biased by the imbalance of the mixed pairs, which in the recovery stress moved the unrefined words at P = 128 by thousands of words and added wrong segments. A longer acquisition, which would erase one more superframe after every lock, while draws of the stress that are on time reacquire at up to 0.9995 of the three-superframe limit. A reseed of the lanes from a later word, which needs a word far better than the pilots of a few superframes give at LANES = 8 (refinement in QPSK at P = 64 needs 52 heads, about six superframes). Faster tracking, which does not reach lanes that seed themselves. Of the nine late draws, five reacquire at the same time with either word, because their lock itself comes late.
-     - ``top_directed8/stress_lock_qpsk``, ``test_bitacc_foe.py`` (mixed word), ``dv/unit/fsync`` (every word against the reference), ``python3 dv/model/foe_acquire.py``
+     - ``top_directed8/stress_lock_qpsk``, ``test_bitacc_foe.py`` (mixed word), ``dv/unit/fsync`` (every word against the reference), ``python3 dv/model/foe_acquire.py``. The fix is partial: about one QPSK lock in eleven at LANES = 8 still gives a second word beyond 8192 words (FM2).
+   * - FM2
+     - The chapter's own figures leave the failure of FM1 open at a stated rate, while FM1 cited only the directed case, whose seeds now pass. Over 200 draws of its channel 18 second words lie beyond 8192 words, and in 300 draws of the recovery stress two QPSK draws after a switch of lds_fsync carry 74 wrong segments without erasure. The lds_pll chapter gave the rms of the word as its limit.
+     - high
+     - The Reacquisition at LANES = 8 section gives the residual rate, what the output does then, the recovery stress under both rules and the nine late draws under m, and the residual is in the known-issues list. The lds_pll sentence gives the rms and the largest word. A directed case with a forced second word was not made, because the RTL word cannot be forced from the stream. The forced runs of the model are in the chapter.
+     - ``python3 dv/model/foe_acquire.py --runs 200 --words-only`` and ``--force E`` (model only), ``test_second_word_after_a_lock_has_less_noise_than_the_coarse_angle``. No test bounds the residual rate.
+   * - FM3
+     - The ``jump_locked`` limit of 17,300 words allows a word after a switch from which the chapter says the lanes never pull in (15,000 words), and the chapter called the switch case "a few percent" without a figure.
+     - medium
+     - The limit is the pull-in bound of the chapter, 8,000 words, and the chapter gives the noise of a seven-head word relative to the eleven-head figure.
+     - ``dv/unit/fsync`` case ``jump_locked``
+   * - FM4
+     - The chapter said that rows of the Estimate error table where the rule does not act did not change, while they differ from the earlier table because the table was measured again with eight superframes per channel.
+     - low
+     - The chapter says that the whole table was measured again with the stated command and that such rows differ from earlier runs for that reason.
+     - Text only

@@ -379,15 +379,12 @@ module lds_foe
   end
 
   // products and their strip and parity class
-  typedef enum logic [1:0] {
-    CLASS_EQ = 2'd0,
-    CLASS_A  = 2'd1,
-    CLASS_B  = 2'd2
-  } pair_class_e;
-
   prod_f_t [POLS-1:0][HEAD_PILOTS-2:0] product2_q;
   logic [POLS-1:0][HEAD_PILOTS-2:0][1:0] strip2_q;
   pair_class_e [POLS-1:0][HEAD_PILOTS-2:0] class2_q;
+  prod_f_t [POLS-1:0] span_product2_q;
+  logic [POLS-1:0][1:0] span_strip2_q;
+  pair_class_e [POLS-1:0] span_class2_q;
   prod_f_t [POLS-1:0] far_product2_q;
   logic [POLS-1:0][1:0] far_strip2_q;
   logic far2_q;
@@ -399,6 +396,8 @@ module lds_foe
   fhead_t [POLS-1:0] sum_b3_q;
   logic [POLS-1:0][1:0] count_a3_q;
   logic [POLS-1:0][1:0] count_b3_q;
+  fhead_t [POLS-1:0] span3_q;
+  pair_class_e [POLS-1:0] span_class3_q;
   fhead_t far_sum3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,6 +426,14 @@ module lds_foe
           class2_q[pol][n] <= CLASS_B;
         end
       end
+      span_strip2_q[pol] <= quarter1[pol][0] - quarter1[pol][HEAD_PILOTS-1];
+      if (quarter1[pol][0][0] == quarter1[pol][HEAD_PILOTS-1][0]) begin
+        span_class2_q[pol] <= CLASS_EQ;
+      end else if (quarter1[pol][HEAD_PILOTS-1][0]) begin
+        span_class2_q[pol] <= CLASS_A;
+      end else begin
+        span_class2_q[pol] <= CLASS_B;
+      end
       far_product2_q[pol] <= full_product(far_pilot1[pol], far_first1[pol]);
       far_strip2_q[pol]   <= far_strip1[pol];
     end
@@ -434,6 +441,8 @@ module lds_foe
       product2_q[0][n] <= full_product(data1_q.x[n+1], data1_q.x[n]);
       product2_q[1][n] <= full_product(data1_q.y[n+1], data1_q.y[n]);
     end
+    span_product2_q[0] <= full_product(data1_q.x[HEAD_PILOTS-1], data1_q.x[0]);
+    span_product2_q[1] <= full_product(data1_q.y[HEAD_PILOTS-1], data1_q.y[0]);
   end
 
   // sums of one head by class
@@ -446,6 +455,7 @@ module lds_foe
       fhead_t sum_b;
       logic [1:0] count_a;
       logic [1:0] count_b;
+      prod_f_t span_term;
       prod_f_t far_term;
       sum_eq  = '0;
       sum_a   = '0;
@@ -472,14 +482,18 @@ module lds_foe
           end
         endcase
       end
+      span_term = turn_full(span_product2_q[pol], span_strip2_q[pol]);
       far_term  = turn_full(far_product2_q[pol], far_strip2_q[pol]);
       far_sum.i = far_sum.i + FHEAD_W'(far_term.i);
       far_sum.q = far_sum.q + FHEAD_W'(far_term.q);
-      sum_eq3_q[pol]  <= sum_eq;
-      sum_a3_q[pol]   <= sum_a;
-      sum_b3_q[pol]   <= sum_b;
+      sum_eq3_q[pol] <= sum_eq;
+      sum_a3_q[pol] <= sum_a;
+      sum_b3_q[pol] <= sum_b;
       count_a3_q[pol] <= count_a;
       count_b3_q[pol] <= count_b;
+      span3_q[pol].i <= FHEAD_W'(span_term.i);
+      span3_q[pol].q <= FHEAD_W'(span_term.q);
+      span_class3_q[pol] <= span_class2_q[pol];
     end
     far_sum3_q <= far_sum;
   end
@@ -500,6 +514,8 @@ module lds_foe
     share.sum_b = sum_b3_q;
     share.count_a = count_a3_q;
     share.count_b = count_b3_q;
+    share.span = span3_q;
+    share.span_class = span_class3_q;
     share.far_sum = far_sum3_q;
   end
 

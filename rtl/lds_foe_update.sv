@@ -37,10 +37,12 @@ module lds_foe_update
     return DIFF_W'(wide);
   endfunction
 
-  // angles of both sums, in parallel
+  // angles of the three sums, in parallel
   logic coarse_done;
+  logic span_done;
   logic far_done;
   logic [PHASE_W-1:0] coarse_angle;
+  logic [PHASE_W-1:0] span_angle;
   logic [PHASE_W-1:0] far_angle;
 
   lds_foe_angle #(
@@ -54,6 +56,19 @@ module lds_foe_update
       .start_y(window.coarse_q),
       .done   (coarse_done),
       .angle  (coarse_angle)
+  );
+
+  lds_foe_angle #(
+      .IN_W      (FCOARSE_W),
+      .ITERATIONS(20)
+  ) u_span_angle (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (window.valid),
+      .start_x(window.span_i),
+      .start_y(window.span_q),
+      .done   (span_done),
+      .angle  (span_angle)
   );
 
   lds_foe_angle #(
@@ -82,7 +97,7 @@ module lds_foe_update
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[STAGES-1:1], coarse_done && far_done && (acquire || track)};
+      valid_q <= {valid_q[STAGES-1:1], coarse_done && span_done && far_done && (acquire || track)};
     end
   end
 
@@ -135,16 +150,26 @@ module lds_foe_update
     end
   end
 
-  // coarse word
-  logic signed [PHASE_W-1:0] angle_q[1:4];
+  // coarse word and the word of an unrefined update
+  logic signed [PHASE_W-1:0] angle1_q;
+  logic signed [DIFF_W-1:0] mixed_q[1:4];
   logic signed [PHASE_W-1:0] far_angle_q[1:2];
   logic signed [DIFF_W-1:0] coarse_diff1_q;
   logic signed [PHASE_W-1:0] coarse2_q;
+  logic signed [DIFF_W+1:0] mixed_sum;
+
+  // A_s turns over three symbols, so the rounded quarter of A_c + A_s weights them 1/4 and 3/4
+  assign mixed_sum = (DIFF_W + 2)'(signed'(coarse_angle)) + (DIFF_W + 2)'(signed'(span_angle)) + (DIFF_W + 2)'(2);
 
   always_ff @(posedge clk) begin
-    angle_q[1] <= signed'(coarse_angle);
+    angle1_q <= signed'(coarse_angle);
+    if (window.far_count != '0) begin
+      mixed_q[1] <= DIFF_W'(mixed_sum >>> 2);
+    end else begin
+      mixed_q[1] <= DIFF_W'(signed'(coarse_angle));
+    end
     for (int unsigned stage = 2; stage <= 4; stage++) begin
-      angle_q[stage] <= angle_q[stage-1];
+      mixed_q[stage] <= mixed_q[stage-1];
     end
     far_angle_q[1] <= signed'(far_angle);
     far_angle_q[2] <= far_angle_q[1];
@@ -152,7 +177,7 @@ module lds_foe_update
 
     // the step lies between the old word and the angle, which are both 20-bit values
     if (acquire_q[1]) begin
-      coarse2_q <= angle_q[1];
+      coarse2_q <= angle1_q;
     end else begin
       coarse2_q <= PHASE_W'(DIFF_W'(coarse_word) + round_shift(coarse_diff1_q, shift_q[1]));
     end
@@ -180,7 +205,7 @@ module lds_foe_update
   logic signed [DIFF_W-1:0] word_diff5_q;
   logic signed [STEP_W-1:0] word6_q;
 
-  assign target = gate_q[4] ? refined4_q : DIFF_W'(angle_q[4]);
+  assign target = gate_q[4] ? refined4_q : mixed_q[4];
 
   always_ff @(posedge clk) begin
     target5_q <= target;

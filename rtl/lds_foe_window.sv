@@ -58,13 +58,31 @@ module lds_foe_window
   logic signed [FFAR_W-1:0] far_q_q;
   logic [POLS-1:0][FCOUNT_W-1:0] count_a_q;
   logic [POLS-1:0][FCOUNT_W-1:0] count_b_q;
+  window_sum_t [POLS-1:0] span_eq_q;
+  window_sum_t [POLS-1:0] span_a_q;
+  window_sum_t [POLS-1:0] span_b_q;
+  logic [POLS-1:0][FCOUNT_W-1:0] span_count_a_q;
+  logic [POLS-1:0][FCOUNT_W-1:0] span_count_b_q;
   logic [FHEADS_W-1:0] heads_q;
   logic [FHEADS_W-1:0] far_count_q;
+  logic [POLS-1:0] head_eq;
+  logic [POLS-1:0] head_a;
+  logic [POLS-1:0] head_b;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      head_eq[pol] = share.head && (share.span_class[pol] == CLASS_EQ);
+      head_a[pol]  = share.head && (share.span_class[pol] == CLASS_A);
+      head_b[pol]  = share.head && (share.span_class[pol] == CLASS_B);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_a_q <= '0;
       count_b_q <= '0;
+      span_count_a_q <= '0;
+      span_count_b_q <= '0;
       heads_q <= '0;
       far_count_q <= '0;
     end else begin
@@ -83,6 +101,13 @@ module lds_foe_window
           count_a_q[pol] <= count_a_q[pol] + FCOUNT_W'(share.count_a[pol]);
           count_b_q[pol] <= count_b_q[pol] + FCOUNT_W'(share.count_b[pol]);
         end
+        if (share.restart) begin
+          span_count_a_q[pol] <= FCOUNT_W'(head_a[pol]);
+          span_count_b_q[pol] <= FCOUNT_W'(head_b[pol]);
+        end else begin
+          span_count_a_q[pol] <= span_count_a_q[pol] + FCOUNT_W'(head_a[pol]);
+          span_count_b_q[pol] <= span_count_b_q[pol] + FCOUNT_W'(head_b[pol]);
+        end
       end
     end
   end
@@ -97,6 +122,21 @@ module lds_foe_window
         sum_eq_q[pol] <= add(sum_eq_q[pol], share.sum_eq[pol]);
         sum_a_q[pol]  <= add(sum_a_q[pol], share.sum_a[pol]);
         sum_b_q[pol]  <= add(sum_b_q[pol], share.sum_b[pol]);
+      end
+      if (share.restart) begin
+        span_eq_q[pol] <= head_eq[pol] ? widen(share.span[pol]) : '0;
+        span_a_q[pol]  <= head_a[pol] ? widen(share.span[pol]) : '0;
+        span_b_q[pol]  <= head_b[pol] ? widen(share.span[pol]) : '0;
+      end else begin
+        if (head_eq[pol]) begin
+          span_eq_q[pol] <= add(span_eq_q[pol], share.span[pol]);
+        end
+        if (head_a[pol]) begin
+          span_a_q[pol] <= add(span_a_q[pol], share.span[pol]);
+        end
+        if (head_b[pol]) begin
+          span_b_q[pol] <= add(span_b_q[pol], share.span[pol]);
+        end
       end
     end
     if (share.restart) begin
@@ -116,6 +156,11 @@ module lds_foe_window
   window_sum_t [POLS-1:0] copy_b_q;
   logic [POLS-1:0][FCOUNT_W-1:0] copy_count_a_q;
   logic [POLS-1:0][FCOUNT_W-1:0] copy_count_b_q;
+  window_sum_t [POLS-1:0] copy_span_eq_q;
+  window_sum_t [POLS-1:0] copy_span_a_q;
+  window_sum_t [POLS-1:0] copy_span_b_q;
+  logic [POLS-1:0][FCOUNT_W-1:0] copy_span_count_a_q;
+  logic [POLS-1:0][FCOUNT_W-1:0] copy_span_count_b_q;
   logic [FHEADS_W-1:0] copy_heads_q;
   logic [FHEADS_W-1:0] copy_far_count_q;
   logic signed [FFAR_W-1:0] copy_far_i_q;
@@ -128,6 +173,8 @@ module lds_foe_window
       combine_q <= '0;
       copy_count_a_q <= '0;
       copy_count_b_q <= '0;
+      copy_span_count_a_q <= '0;
+      copy_span_count_b_q <= '0;
       copy_heads_q <= '0;
       copy_far_count_q <= '0;
     end else begin
@@ -135,6 +182,8 @@ module lds_foe_window
       if (copy) begin
         copy_count_a_q <= count_a_q;
         copy_count_b_q <= count_b_q;
+        copy_span_count_a_q <= span_count_a_q;
+        copy_span_count_b_q <= span_count_b_q;
         copy_heads_q <= heads_q;
         copy_far_count_q <= far_count_q;
       end
@@ -146,48 +195,78 @@ module lds_foe_window
       copy_eq_q <= sum_eq_q;
       copy_a_q <= sum_a_q;
       copy_b_q <= sum_b_q;
+      copy_span_eq_q <= span_eq_q;
+      copy_span_a_q <= span_a_q;
+      copy_span_b_q <= span_b_q;
       copy_far_i_q <= far_i_q;
       copy_far_q_q <= far_q_q;
     end
   end
 
-  // weights
-  logic [POLS-1:0][FWEIGHT_W-1:0] weight_eq_q;
-  logic [POLS-1:0][FWEIGHT_W-1:0] weight_a_q;
-  logic [POLS-1:0][FWEIGHT_W-1:0] weight_b_q;
+  // weights, the coarse sum first and the span sum second
+  localparam int unsigned KINDS = 2;
+
+  window_sum_t [KINDS-1:0][POLS-1:0][2:0] class_sum;
+  logic [KINDS-1:0][POLS-1:0][FCOUNT_W-1:0] class_count_a;
+  logic [KINDS-1:0][POLS-1:0][FCOUNT_W-1:0] class_count_b;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      class_sum[0][pol][0]  = copy_eq_q[pol];
+      class_sum[0][pol][1]  = copy_a_q[pol];
+      class_sum[0][pol][2]  = copy_b_q[pol];
+      class_sum[1][pol][0]  = copy_span_eq_q[pol];
+      class_sum[1][pol][1]  = copy_span_a_q[pol];
+      class_sum[1][pol][2]  = copy_span_b_q[pol];
+      class_count_a[0][pol] = copy_count_a_q[pol];
+      class_count_b[0][pol] = copy_count_b_q[pol];
+      class_count_a[1][pol] = copy_span_count_a_q[pol];
+      class_count_b[1][pol] = copy_span_count_b_q[pol];
+    end
+  end
+
+  logic [KINDS-1:0][POLS-1:0][2:0][FWEIGHT_W-1:0] weight_q;
 
   always_ff @(posedge clk) begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      weight_eq_q[pol] <= FWEIGHT_W'(copy_count_a_q[pol]) + FWEIGHT_W'(copy_count_b_q[pol]) + 1'b1;
-      weight_a_q[pol]  <= FWEIGHT_W'(copy_count_b_q[pol]) << 1;
-      weight_b_q[pol]  <= FWEIGHT_W'(copy_count_a_q[pol]) << 1;
+    for (int unsigned kind = 0; kind < KINDS; kind++) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        weight_q[kind][pol][0] <= FWEIGHT_W'(class_count_a[kind][pol]) +
+            FWEIGHT_W'(class_count_b[kind][pol]) + 1'b1;
+        weight_q[kind][pol][1] <= FWEIGHT_W'(class_count_b[kind][pol]) << 1;
+        weight_q[kind][pol][2] <= FWEIGHT_W'(class_count_a[kind][pol]) << 1;
+      end
     end
   end
 
   // weighted terms and their sum
-  coarse_sum_t [POLS-1:0][2:0] term_q;
-  coarse_sum_t [2:0] pair_q;
-  coarse_sum_t [1:0] half_q;
-  coarse_sum_t coarse_q;
+  coarse_sum_t [KINDS-1:0][POLS-1:0][2:0] term_q;
+  coarse_sum_t [KINDS-1:0][2:0] pair_q;
+  coarse_sum_t [KINDS-1:0][1:0] half_q;
+  coarse_sum_t [KINDS-1:0] total_q;
 
   always_ff @(posedge clk) begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      term_q[pol][0] <= scale(copy_eq_q[pol], weight_eq_q[pol]);
-      term_q[pol][1] <= scale(copy_a_q[pol], weight_a_q[pol]);
-      term_q[pol][2] <= scale(copy_b_q[pol], weight_b_q[pol]);
+    for (int unsigned kind = 0; kind < KINDS; kind++) begin
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned index = 0; index < 3; index++) begin
+          term_q[kind][pol][index] <=
+              scale(class_sum[kind][pol][index], weight_q[kind][pol][index]);
+        end
+      end
+      pair_q[kind][0] <= plus(term_q[kind][0][0], term_q[kind][0][1]);
+      pair_q[kind][1] <= plus(term_q[kind][0][2], term_q[kind][1][0]);
+      pair_q[kind][2] <= plus(term_q[kind][1][1], term_q[kind][1][2]);
+      half_q[kind][0] <= plus(pair_q[kind][0], pair_q[kind][1]);
+      half_q[kind][1] <= pair_q[kind][2];
+      total_q[kind]   <= plus(half_q[kind][0], half_q[kind][1]);
     end
-    pair_q[0] <= plus(term_q[0][0], term_q[0][1]);
-    pair_q[1] <= plus(term_q[0][2], term_q[1][0]);
-    pair_q[2] <= plus(term_q[1][1], term_q[1][2]);
-    half_q[0] <= plus(pair_q[0], pair_q[1]);
-    half_q[1] <= pair_q[2];
-    coarse_q  <= plus(half_q[0], half_q[1]);
   end
 
   always_comb begin
     window.valid = combine_q[COMBINE_STAGES];
-    window.coarse_i = coarse_q.i;
-    window.coarse_q = coarse_q.q;
+    window.coarse_i = total_q[0].i;
+    window.coarse_q = total_q[0].q;
+    window.span_i = total_q[1].i;
+    window.span_q = total_q[1].q;
     window.far_i = copy_far_i_q;
     window.far_q = copy_far_q_q;
     window.heads = copy_heads_q;

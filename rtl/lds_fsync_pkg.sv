@@ -67,6 +67,13 @@ package lds_fsync_pkg;
     logic signed [FHEAD_W-1:0] i;
   } fhead_t;
 
+  // parity of a pilot pair: both alike, even to odd, odd to even
+  typedef enum logic [1:0] {
+    CLASS_EQ = 2'd0,
+    CLASS_A  = 2'd1,
+    CLASS_B  = 2'd2
+  } pair_class_e;
+
   // one beat's share of the frequency window, by parity class of its pilot pairs
   typedef struct packed {
     logic restart;
@@ -78,6 +85,8 @@ package lds_fsync_pkg;
     fhead_t [POLS-1:0] sum_b;
     logic [POLS-1:0][1:0] count_a;
     logic [POLS-1:0][1:0] count_b;
+    fhead_t [POLS-1:0] span;
+    pair_class_e [POLS-1:0] span_class;
     fhead_t far_sum;
   } foe_beat_t;
 
@@ -86,6 +95,8 @@ package lds_fsync_pkg;
     logic valid;
     logic signed [FCOARSE_W-1:0] coarse_i;
     logic signed [FCOARSE_W-1:0] coarse_q;
+    logic signed [FCOARSE_W-1:0] span_i;
+    logic signed [FCOARSE_W-1:0] span_q;
     logic signed [FFAR_W-1:0] far_i;
     logic signed [FFAR_W-1:0] far_q;
     logic [FHEADS_W-1:0] heads;

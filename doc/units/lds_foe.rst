@@ -160,7 +160,7 @@ The mixed word is
 
 ``m = rnd(A_c + A_s, 2)`` when J >= 1, and ``m = A_c`` when J = 0.
 
-Because A_s turns over three symbols, m is A_c weighted by 1/4 plus A_s / 3 weighted by 3/4. A_s aliases only beyond 2^19 / 3 = 174,762 words, far outside the capture range. The errors of A_c and A_s / 3 are only weakly correlated (0.18 over the 200 windows of the Reacquisition at LANES = 8 section), so the mix has less noise than either. With a ratio of about 1.4 between their noise, the weight of A_c that gives the least noise is about 0.3. A window without far products is the first window after a hit. Its word de-rotates only the first superframe after lock, which is erased and whose lanes start from the next word (lds_pll chapter), so it keeps A_c.
+Because A_s turns over three symbols, m is A_c weighted by 1/4 plus A_s / 3 weighted by 3/4. A_s aliases only beyond 2^19 / 3 = 174,762 words, far outside the capture range. Where the balance weights of Zc cost much noise, the errors of A_c and A_s / 3 are only weakly correlated (0.18 over the 200 windows at S = 256 of the Reacquisition at LANES = 8 section), so the mix has less noise than either. With a ratio of about 1.4 between their noise, the weight of A_c that gives the least noise is then about 0.3. Where they cost little, the two errors are strongly correlated and m is close to both. A window without far products is the first window after a hit. Its word de-rotates only the first superframe after lock, which is erased and whose lanes start from the next word (lds_pll chapter), so it keeps A_c.
 
 For a reference word v, on 21 bits,
 
@@ -209,7 +209,7 @@ Some consequences of the gates:
 
 An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
 
-A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m. In QPSK this word has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 17,300 words of the true offset, three times 4,405 sqrt(12 / 7), where 4,405 is the rms error of A_c for twelve heads in the Estimate error section, which m does not exceed. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
+A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m. In QPSK this word has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
@@ -288,12 +288,12 @@ The table gives the error of the words in the bit-accurate model against the car
      - 96 / 109, 96 / 109
      - 109 / 160, 109 / 160
 
-The rows were measured with ``dv/model/foe_bias.py --jobs 1 --superframes 8``, for example ``python3 dv/model/foe_bias.py --jobs 1 --superframes 8 --lanes 8 --p 128 --seeds 4 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the fifth row. At LANES = 8 in QPSK at P = 64 the second word is not refined, because twelve heads fail the QPSK gate, and it is m. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). At LANES = 8 with P = 128 every tracked window is m. Where a word is refined, both rules give the same value, so the rows at LANES = 128 and the refined rows at LANES = 8 did not change. The seeds are few, so the maxima are sample maxima and not bounds.
+The whole table was measured again for m with ``dv/model/foe_bias.py --jobs 1 --superframes 8``, which runs eight superframes per channel, and the rows where the rule does not act therefore differ somewhat from earlier runs of the same channels with fewer superframes. An example is ``python3 dv/model/foe_bias.py --jobs 1 --superframes 8 --lanes 8 --p 128 --seeds 4 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the fifth row. At LANES = 8 in QPSK at P = 64 the second word is not refined, because twelve heads fail the QPSK gate, and it is m. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). At LANES = 8 with P = 128 every tracked window is m. Where a word is refined, both rules give the same value within one run, which holds for the rows at LANES = 128 and the refined rows at LANES = 8. The gain of m depends on the pilot pattern, that is on SEED, S and P, and it is largest where the balance weights of Zc cost most. The QPSK row at P = 64 gains more than the channel of the Reacquisition at LANES = 8 section, and that channel at S = 512 gains little (next section). The seeds are few, so the maxima are sample maxima and not bounds.
 
 Reacquisition at LANES = 8
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The lanes of the first superframe after lock start from ``256 corr`` (lds_pll chapter), so they start with the error of the second word. Every later seed keeps a lane's error until its loop pulls it in, whatever the FOE word does after that. A QPSK lane at 10.43 dB pulls in within the first superframe from about 6000 words, over several superframes from 8000 to 14000 words, and not at all from 15000 words (``python3 dv/model/foe_acquire.py --runs 4 --force E`` sets the second word E words off the carrier). A lane that does not pull in loses its data, and when its error is near a multiple of 2^20 / P words the pilots, which lie P symbols apart, see little of it, so part of the lost segments pass the pilot checks. The second word at LANES = 8 therefore has to lie within about 8000 words.
+The lanes of the first superframe after lock start from ``256 corr`` (lds_pll chapter), so they start with the error of the second word. Every later seed keeps a lane's error until its loop pulls it in, whatever the FOE word does after that. A QPSK lane at 10.43 dB pulls in within the first superframe from about 6000 words, over several superframes from about 10000 words, and not at all from 15000 words. With the second word forced E words above the carrier (``python3 dv/model/foe_acquire.py --runs 4 --force E``), the later superframes of four draws are 2.6 % erased with no wrong segment at E = 6000, 14 % erased with one wrong segment at E = 10000, and 73 % erased with 204 wrong segments at E = 15000. A lane that does not pull in loses its data, and when its error is near a multiple of 2^20 / P words the pilots, which lie P symbols apart, see little of it, so part of the lost segments pass the pilot checks. The second word at LANES = 8 therefore has to lie within about 8000 words.
 
 The channel of ``top_directed8/stress_lock_qpsk`` (QPSK at 10.43 dB, S = 256, P = 64, the impairment set of the directed cases, eleven heads in the second window) gives over its draws:
 
@@ -336,11 +336,34 @@ The channel of ``top_directed8/stress_lock_qpsk`` (QPSK at 10.43 dB, S = 256, P 
      - 2
      - 0 (0)
 
-The rows were measured with ``python3 dv/model/foe_acquire.py --runs 40`` (with ``--set '{"gain_imbalance": [0.10, -0.08]}'`` for the last two), the previous rule on the model before m was added. Over 200 draws of the second window alone (``--runs 200 --words-only``), m is 4690 words rms and 18 draws lie beyond 8192 words, against 7534 words and 59 draws for A_c and 5323 words and 21 draws for A_s / 3. The draws of the case itself (its own seeds) give a second word 4239 words below the carrier under m, no wrong segment and no erasure after the first superframe up to the last, against 15955 words above it, 73 wrong segments and 74 to 88 % erased under the previous rule.
+The rows were measured with ``python3 dv/model/foe_acquire.py --runs 40`` (with ``--set '{"gain_imbalance": [0.10, -0.08]}'`` for the last two), the previous rule on the model before m was added. Over 200 draws of the second window alone (``--runs 200 --words-only``), m is 4690 words rms and 18 draws lie beyond 8192 words, against 7534 words and 59 draws for A_c and 5323 words and 21 draws for A_s / 3. The same channel at S = 512 (``--set '{"s": 512}'``), with twelve heads and another pilot pattern, gives 3920 words and 6 draws for m, 4228 words and 12 draws for A_c and 3917 words and 6 draws for A_s / 3, with a correlation of 0.90 between the errors of A_c and A_s / 3. The draws of the case itself (its own seeds) give a second word 4239 words below the carrier under m, no wrong segment and no erasure after the first superframe up to the last, against 15955 words above it, 73 wrong segments and 74 to 88 % erased under the previous rule.
 
 Note that the span sum keeps its balance weights although they cost noise. An unbalanced span sum carries the imbalance error of its mixed pairs, which is fixed for a given SEED, S and P and grows with the imbalance, and an unrefined word at LANES = 8 with P = 128 never averages it out.
 
-The pilots of a few heads do not remove the tail. A second word from eight heads or fewer, such as the word after a switch of lds_fsync, is still beyond the pull-in range in a few percent of the QPSK draws, and the lanes then lose several superframes of data.
+The pilots of a few heads do not remove the tail. At LANES = 8 in QPSK about one second word in eleven (18 of the 200 draws above) still lies beyond 8192 words. Its lanes then pull in over several superframes, with erasures and some wrong segments without erasure, and from 15000 words they do not pull in, so the data is lost and part of it leaves wrong without erasure until the next lock. A word from seven or eight heads, such as the word after a switch of lds_fsync, has about sqrt(11 / 7) times this noise. This is a known issue.
+
+The recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --lanes 8 --first 1000 --count 300``, all three formats) gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Draws with wrong segments without erasure (segments)
+     - QPSK, 16-QAM, 64-QAM
+     - Reacquisitions later than three superframes
+     - Steady-state segments erased
+   * - A_c (previous rule)
+     - 12 (27)
+     - 7, 3, 2
+     - 2 (draws 1021 and 1297)
+     - 2.68 %
+   * - m (this rule)
+     - 7 (86)
+     - 7, 0, 0
+     - 0
+     - 2.34 %
+
+The QPSK draws with wrong segments are not fewer, and two of them (1021 and 1079, each after a switch of lds_fsync with a second word 590 to 780 MHz off under m) carry 74 of the 86 segments. The gain is in 16-QAM and 64-QAM at P = 128, whose second words fall from 2457 and 1864 words rms to 1465 and 799 words in these draws, and in the two late QPSK reacquisitions. Among the nine late draws found earlier in the recovery stress, 1021, 1297, 1739 and 5355 are on time under m. The other five (1358, 1374, 1706, 2118 and 5678) reacquire at exactly the same time with either word, because their lock itself comes late.
 
 Verification
 ------------

@@ -18,6 +18,7 @@ module lds_foe_chk
     input logic signed [FREQ_W-1:0] nco_word,
     input logic combine_busy,
     input logic coarse_busy,
+    input logic span_busy,
     input logic far_busy,
     input logic update_busy,
     input logic window_copy,
@@ -27,6 +28,8 @@ module lds_foe_chk
     input logic [FHEADS_W-1:0] window_far,
     input logic [POLS-1:0][FCOUNT_W-1:0] window_count_a,
     input logic [POLS-1:0][FCOUNT_W-1:0] window_count_b,
+    input logic [POLS-1:0][FCOUNT_W-1:0] window_span_count_a,
+    input logic [POLS-1:0][FCOUNT_W-1:0] window_span_count_b,
     input logic signed [FREQ_W-1:0] result_word,
     input head_tap_t tap
 );
@@ -68,11 +71,11 @@ module lds_foe_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(boundary && (combine_busy || coarse_busy || far_busy || update_busy)));
+    !(boundary && (combine_busy || coarse_busy || span_busy || far_busy || update_busy)));
 
   // the correction taken at an eof beat is the final word of its superframe
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(beat_eof && (combine_busy || coarse_busy || far_busy || update_busy)));
+    !(beat_eof && (combine_busy || coarse_busy || span_busy || far_busy || update_busy)));
   assert property (@(posedge clk) disable iff (!rst_n) !(result_valid && !copy_q[RESULT_DELAY]));
 
   assert property (@(posedge clk) disable iff (!rst_n) !(tap.valid && !tap.sb_first));
@@ -84,36 +87,42 @@ module lds_foe_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       (FCOUNT_W + 1)'(window_count_a[pol]) + (FCOUNT_W + 1)'(window_count_b[pol]) <=
           (FCOUNT_W + 1)'(3 * (FCOUNT_W + 1)'(window_heads)));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (FCOUNT_W + 1)'(window_span_count_a[pol]) + (FCOUNT_W + 1)'(window_span_count_b[pol]) <=
+          (FCOUNT_W + 1)'(window_heads));
   end
 
 endmodule
 
 bind lds_foe lds_foe_chk u_foe_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .beat_valid    (fsync_foe_nat.valid),
-    .beat_hit      (fsync_foe_hit),
-    .beat_eof      (fsync_foe_nat.valid && fsync_foe_nat.eof),
-    .boundary      (boundary),
-    .apply         (apply),
-    .beat_word     (beat_word),
-    .word          (word_q),
-    .phase1        (phase1_q),
-    .word1         (word1_q),
-    .lane_phase    (lane_phase3_q),
-    .nco_phase     (u_nco.phase_q),
-    .nco_word      (u_nco.word_q),
-    .combine_busy  (u_window.combine_q != '0),
-    .coarse_busy   (u_update.u_coarse_angle.busy_q),
-    .far_busy      (u_update.u_far_angle.busy_q),
-    .update_busy   (u_update.valid_q != '0),
-    .window_copy   (u_window.copy),
-    .result_valid  (u_update.result_valid),
-    .window_add    (u_window.share.head && !u_window.share.restart),
-    .window_heads  (u_window.heads_q),
-    .window_far    (u_window.far_count_q),
-    .window_count_a(u_window.count_a_q),
-    .window_count_b(u_window.count_b_q),
-    .result_word   (result_word),
-    .tap           (foe_pll_tap)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .beat_valid         (fsync_foe_nat.valid),
+    .beat_hit           (fsync_foe_hit),
+    .beat_eof           (fsync_foe_nat.valid && fsync_foe_nat.eof),
+    .boundary           (boundary),
+    .apply              (apply),
+    .beat_word          (beat_word),
+    .word               (word_q),
+    .phase1             (phase1_q),
+    .word1              (word1_q),
+    .lane_phase         (lane_phase3_q),
+    .nco_phase          (u_nco.phase_q),
+    .nco_word           (u_nco.word_q),
+    .combine_busy       (u_window.combine_q != '0),
+    .coarse_busy        (u_update.u_coarse_angle.busy_q),
+    .span_busy          (u_update.u_span_angle.busy_q),
+    .far_busy           (u_update.u_far_angle.busy_q),
+    .update_busy        (u_update.valid_q != '0),
+    .window_copy        (u_window.copy),
+    .result_valid       (u_update.result_valid),
+    .window_add         (u_window.share.head && !u_window.share.restart),
+    .window_heads       (u_window.heads_q),
+    .window_far         (u_window.far_count_q),
+    .window_count_a     (u_window.count_a_q),
+    .window_count_b     (u_window.count_b_q),
+    .window_span_count_a(u_window.span_count_a_q),
+    .window_span_count_b(u_window.span_count_b_q),
+    .result_word        (result_word),
+    .tap                (foe_pll_tap)
 );

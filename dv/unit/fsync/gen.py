@@ -280,6 +280,8 @@ class Foe:
     def clear(self):
         self.sums = {name: [0j, 0j] for name in ("eq", "a", "b")}
         self.counts = {name: [0, 0] for name in ("a", "b")}
+        self.spans = {name: [0j, 0j] for name in ("eq", "a", "b")}
+        self.span_counts = {name: [0, 0] for name in ("a", "b")}
         self.heads = 0
         self.far_sum = 0j
         self.far = 0
@@ -296,6 +298,15 @@ class Foe:
                 self.sums[name][pol] += u
                 if name != "eq":
                     self.counts[name][pol] += 1
+            # span product of pilots 0 and 3, classed by their parity
+            r3, r0 = beat["data"][pol][3], beat["data"][pol][0]
+            v = r3 * np.conj(r0) * (1j ** ((q[pol][0] - q[pol][3]) % 4))
+            v = complex(round(v.real), round(v.imag))
+            odd, odd_last = q[pol][0] % 2, q[pol][3] % 2
+            name = "eq" if odd == odd_last else ("a" if odd_last else "b")
+            self.spans[name][pol] += v
+            if name != "eq":
+                self.span_counts[name][pol] += 1
         self.heads += 1
         return q
 
@@ -310,12 +321,18 @@ class Foe:
         for pol in range(2):
             na, nb = self.counts["a"][pol], self.counts["b"][pol]
             zc += (na + nb + 1) * self.sums["eq"][pol] + 2 * nb * self.sums["a"][pol] + 2 * na * self.sums["b"][pol]
+        zs = 0j
+        for pol in range(2):
+            ma, mb = self.span_counts["a"][pol], self.span_counts["b"][pol]
+            zs += (ma + mb + 1) * self.spans["eq"][pol] + 2 * mb * self.spans["a"][pol] + 2 * ma * self.spans["b"][pol]
         coarse_angle = signed(cordic(int(zc.real), int(zc.imag)), 20)
         far_angle = signed(cordic(int(self.far_sum.real), int(self.far_sum.imag)), 20)
+        span_angle = signed(cordic(int(zs.real), int(zs.imag)), 20)
+        mixed = rnd(coarse_angle + span_angle, 2) if self.far else coarse_angle
         p = p_len(self.frame_cfg) if self.far else 0
         if self.pending:
             ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
-            word, oor = clamp(refine(coarse_angle, far_angle, p) if ready else coarse_angle)
+            word, oor = clamp(refine(coarse_angle, far_angle, p) if ready else mixed)
             return True, word, oor, coarse_angle, ready, 0
         if self.tracked and self.track:
             gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
@@ -325,7 +342,7 @@ class Foe:
             steady = ((1 << (self.shift + 1)) - 1) * self.heads * gain >= p * p
             ready = steady and (self.ready_flag or age >= 1 << (self.shift + 1))
             refined = ready and self.far > 0 and self.heads * TRACK_GATE >= p * p
-            target = refine(coarse, far_angle, p) if refined else coarse_angle
+            target = refine(coarse, far_angle, p) if refined else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
             return False, word, oor, coarse, ready, age
         return None
@@ -691,9 +708,8 @@ ESN0_ACCEPT_QPSK = 10.43
 HEAD_MISS_SPEC = 1.23e-3
 HUNT_PASS_SPEC = 1.09e-6
 EDGE_TOLERANCE = 1500
-# the word after a switch at LANES = 8 comes from seven QPSK heads: three times the twelve-head rms of 4405 words
-# scaled by sqrt(12 / 7)
-SWITCH_TOLERANCE = 17300
+# the word after a switch at LANES = 8 must lie within the pull-in range of the QPSK lanes
+SWITCH_TOLERANCE = 8000
 
 
 def false_hit_rate(rng):
