@@ -336,11 +336,11 @@ The channel of ``top_directed8/stress_lock_qpsk`` (QPSK at 10.43 dB, S = 256, P 
      - 2
      - 0 (0)
 
-The rows were measured with ``python3 dv/model/foe_acquire.py --runs 40`` (with ``--set '{"gain_imbalance": [0.10, -0.08]}'`` for the last two), the previous rule on the model before m was added. Over 200 draws of the second window alone (``--runs 200 --words-only``), m is 4690 words rms and 18 draws lie beyond 8192 words, against 7534 words and 59 draws for A_c and 5323 words and 21 draws for A_s / 3. The same channel at S = 512 (``--set '{"s": 512}'``), with twelve heads and another pilot pattern, gives 3920 words and 6 draws for m, 4228 words and 12 draws for A_c and 3917 words and 6 draws for A_s / 3, with a correlation of 0.90 between the errors of A_c and A_s / 3. The draws of the case itself (its own seeds) give a second word 4239 words below the carrier under m, no wrong segment and no erasure after the first superframe up to the last, against 15955 words above it, 73 wrong segments and 74 to 88 % erased under the previous rule.
+The rows were measured with ``python3 dv/model/foe_acquire.py --runs 40`` (with ``--set '{"gain_imbalance": [0.10, -0.08]}'`` for the last two), the previous rule on the model before m was added. Over 200 draws of the second window alone (``--runs 200 --words-only``), m is 4690 words rms and 18 draws lie beyond 8192 words, against 7534 words and 59 draws for A_c and 5323 words and 21 draws for A_s / 3. The same channel at S = 512 (``--set '{"s": 512}'``), with twelve heads and another pilot pattern, gives 3920 words and 6 draws for m, 4228 words and 12 draws for A_c and 3917 words and 6 draws for A_s / 3, with a correlation of 0.90 between the errors of A_c and A_s / 3. The draws of the case itself (its own seeds) give a second word 4239 words below the carrier under m, no wrong segment, and no erasure in the seven superframes after the first and 12.5 % in the last, against 15955 words above it, 73 wrong segments and 74 to 88 % erased under the previous rule.
 
 Note that the span sum keeps its balance weights although they cost noise. An unbalanced span sum carries the imbalance error of its mixed pairs, which is fixed for a given SEED, S and P and grows with the imbalance, and an unrefined word at LANES = 8 with P = 128 never averages it out.
 
-The pilots of a few heads do not remove the tail. At LANES = 8 in QPSK about one second word in eleven (18 of the 200 draws above) still lies beyond 8192 words. Its lanes then pull in over several superframes, with erasures and some wrong segments without erasure, and from 15000 words they do not pull in, so the data is lost and part of it leaves wrong without erasure until the next lock. A word from seven or eight heads, such as the word after a switch of lds_fsync, has about sqrt(11 / 7) times this noise. This is a known issue.
+The pilots of a few heads do not remove the tail. At LANES = 8 in QPSK about one second word in eleven (18 of the 200 draws above) still lies beyond 8192 words. Its lanes then pull in over several superframes, with erasures and some wrong segments without erasure, and from 15000 words they do not pull in, so the data is lost and part of it leaves wrong without erasure for as long as the lock holds. A word from seven or eight heads, such as the word after a switch of lds_fsync, has about sqrt(11 / 7) times this noise. This is a known issue.
 
 The recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --lanes 8 --first 1000 --count 300``, all three formats) gives:
 
