@@ -671,7 +671,7 @@ At LANES = 8 the second FOE word after a lock in QPSK was the coarse angle of ab
    * - FM1
      - QPSK at 10.43 dB, LANES = 8, S = 256, P = 64, impairment set, no event (``top_directed8/stress_lock_qpsk``). The second word is 15,955 words (779 MHz) above the carrier, the lanes start there and never pull in, and 73 segments in nine superframes leave wrong without erasure with 74 to 88 % of the slots erased. Over 40 draws of that channel the second word is 6,283 words rms with 9 draws beyond 8,192 words, and over the recovery stress nine draws reacquired later than three superframes.
      - high
-     - Unrefined words with far products are m = rnd(A_c + A_s, 2), with A_s the angle of the balanced sum of the pilot 3 and pilot 0 products. The weighed options were: the plain span sum, lower in noise but biased by the imbalance of the mixed pairs, which in the recovery stress moved the unrefined words at P = 128 by thousands of words and added wrong segments. A longer acquisition, which would erase one more superframe after every lock, while draws of the stress that are on time reacquire at up to 0.9995 of the three-superframe limit. A reseed of the lanes from a later word, which needs a word far better than the pilots of a few superframes give at LANES = 8 (refinement in QPSK at P = 64 needs 52 heads, about six superframes). Faster tracking, which does not reach lanes that seed themselves. Of the nine late draws, five reacquire at the same time with either word, because their lock itself comes late.
+     - Unrefined words with far products are m = rnd(A_c + A_s, 2), with A_s the angle of the balanced sum of the pilot 3 and pilot 0 products. A plain span sum has less noise but carries the imbalance error of its mixed pairs, which in the recovery stress moved the unrefined words at P = 128 by thousands of words and added wrong segments. A longer acquisition would erase one more superframe after every lock, while draws of the stress that are on time reacquire at up to 0.9995 of the three-superframe limit. A reseed of the lanes from a later word needs a word far better than the pilots of a few superframes give at LANES = 8, because refinement in QPSK at P = 64 needs 52 heads, about six superframes. Faster tracking does not reach lanes that seed themselves. Of the nine late draws, five reacquire at the same time with either word, because their lock itself comes late.
      - ``top_directed8/stress_lock_qpsk``, ``test_bitacc_foe.py`` (mixed word), ``dv/unit/fsync`` (every word against the reference), ``python3 dv/model/foe_acquire.py``. The fix is partial: about one QPSK lock in eleven at LANES = 8 still gives a second word beyond 8192 words (FM2).
    * - FM2
      - The chapter's own figures leave the failure of FM1 open at a stated rate, while FM1 cited only the directed case, whose seeds now pass. Over 200 draws of its channel 18 second words lie beyond 8192 words, and in 300 draws of the recovery stress two QPSK draws after a switch of lds_fsync carry 74 wrong segments without erasure. The lds_pll chapter gave the rms of the word as its limit.
@@ -684,7 +684,7 @@ At LANES = 8 the second FOE word after a lock in QPSK was the coarse angle of ab
      - The limit is the pull-in bound of the chapter, 8,000 words, and the chapter gives the noise of a seven-head word relative to the eleven-head figure.
      - ``dv/unit/fsync`` case ``jump_locked``
    * - FM4
-     - The chapter said that rows of the Estimate error table where the rule does not act did not change, while they differ from the earlier table because the table was measured again with eight superframes per channel.
+     - The chapter said that rows of the Estimate error table where the rule does not act did not change, while they differ from the earlier table (the first word at LANES = 128 with the channel was 774 / 1473 and is now 909 / 1419).
      - low
-     - The chapter says that the whole table was measured again with the stated command and that such rows differ from earlier runs for that reason.
-     - Text only
+     - The earlier table had been measured on an earlier state of the model. The model just before m gives the new figures with the same command, and the chapter says so.
+     - ``dv/model/foe_bias.py`` with the stated command, run on the model before and after m for that row

@@ -288,7 +288,7 @@ The table gives the error of the words in the bit-accurate model against the car
      - 96 / 109, 96 / 109
      - 109 / 160, 109 / 160
 
-The whole table was measured again for m with ``dv/model/foe_bias.py --jobs 1 --superframes 8``, which runs eight superframes per channel, and the rows where the rule does not act therefore differ somewhat from earlier runs of the same channels with fewer superframes. An example is ``python3 dv/model/foe_bias.py --jobs 1 --superframes 8 --lanes 8 --p 128 --seeds 4 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the fifth row. At LANES = 8 in QPSK at P = 64 the second word is not refined, because twelve heads fail the QPSK gate, and it is m. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). At LANES = 8 with P = 128 every tracked window is m. Where a word is refined, both rules give the same value within one run, which holds for the rows at LANES = 128 and the refined rows at LANES = 8. The gain of m depends on the pilot pattern, that is on SEED, S and P, and it is largest where the balance weights of Zc cost most. The QPSK row at P = 64 gains more than the channel of the Reacquisition at LANES = 8 section, and that channel at S = 512 gains little (next section). The seeds are few, so the maxima are sample maxima and not bounds.
+The whole table was measured again for m with ``dv/model/foe_bias.py --jobs 1 --superframes 8``. The rows where the rule does not act differ somewhat from the earlier table, which had been measured on an earlier state of the model. The model just before m gives the new figures for those rows with the same command (the first word at LANES = 128 with the channel, for example, is 909 / 1419 there as well). An example is ``python3 dv/model/foe_bias.py --jobs 1 --superframes 8 --lanes 8 --p 128 --seeds 4 --snr 17.2 --phase [5,-3] --skews 0.1 0.2 --linewidth 1e6 --tone 140e6 --offsets=0,1e9,-1e9`` for the fifth row. At LANES = 8 in QPSK at P = 64 the second word is not refined, because twelve heads fail the QPSK gate, and it is m. Tracking reaches the refined value there only after 32 tracked updates (SHIFT = 4). At LANES = 8 with P = 128 every tracked window is m. Where a word is refined, both rules give the same value within one run, which holds for the rows at LANES = 128 and the refined rows at LANES = 8. The gain of m depends on the pilot pattern, that is on SEED, S and P, and it is largest where the balance weights of Zc cost most. The QPSK row at P = 64 gains more than the channel of the Reacquisition at LANES = 8 section, and that channel at S = 512 gains little (next section). The seeds are few, so the maxima are sample maxima and not bounds.
 
 Reacquisition at LANES = 8
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
