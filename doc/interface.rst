@@ -162,7 +162,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 
 A phase step of a quarter or half turn at a symbol of segment s (a slip) is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin.
 
-The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
+The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, the skew equalizer and the noise estimate on the slots that lds_slip and lds_xpose_out leave unerased, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
 lds_fsync sets ``first_after_lock`` in the header of the first superframe that starts in lock. When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when the lock comes less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below.
 

@@ -261,6 +261,9 @@ def build(name, out, lanes, reference=None, count_erasures=False):
                  if frame.get("first_after_lock") and frame["stream_symbol"] // lanes >= keys["clean_from_beat"]]
         if blank:
             keys["blank_superframe"] = blank[0]
+            # the estimators adapt only on slots that lds_slip and lds_xpose_out leave unerased
+            keys["blank_taps_expected"] = int(frames[blank[0]].get("skew_updates", 1) > 0)
+            keys["blank_noise_expected"] = int(frames[blank[0]].get("noise_pilots", 1) > 0)
     # the first superframe delivered after the signal returns must leave blank whatever the model flags
     if "blank_after_symbol" in events:
         beat = -(-int(events["blank_after_symbol"]) // lanes)

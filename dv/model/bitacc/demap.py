@@ -55,6 +55,7 @@ class Demap:
 
         llr = np.zeros(value.shape[:2] + (LLR_N,), dtype=np.int64)
         lanes = value.shape[1] // s
+        self.pilots_used = 0
         bits = superframe_pilot_bits(cfg.seed, pilot)
         pilot_index = np.flatnonzero(pilot)
         window = pilot_index < (s // 2) * lanes
@@ -71,6 +72,7 @@ class Demap:
             error = value[pol, pilot_index[used]] - reference
             energy = int((error ** 2).sum())
             n_c = 2 * int(used.sum())
+            self.pilots_used += n_c
             if n_c:
                 self.estimate[pol] = min(65535, max(8, (16 * energy) // n_c))
                 self.valid[pol] = True

@@ -29,6 +29,7 @@ class Skew:
             self.acc = np.asarray(cfg.skew_taps, dtype=np.int64) * 256
 
         count = value.shape[1]
+        self.updates_used = 0
         x = np.moveaxis(value, -1, 1).astype(np.int64)
         padded = np.concatenate([np.zeros((2, 2, 3), np.int64), x, np.zeros((2, 2, 3), np.int64)], axis=-1)
         out = np.empty_like(x)
@@ -49,6 +50,7 @@ class Skew:
                 neighbours = slicer(window[:, :, slot, :], cfg.fmt)
                 update = rnd(sign[..., None] * neighbours * 256, cfg.skew_mu)
                 update[erase[:, start + slot]] = 0
+                self.updates_used += int((~erase[:, start + slot]).sum())
                 self.pending.append((self.issued, update))
             self.issued += 1
         return np.moveaxis(out, 1, -1)

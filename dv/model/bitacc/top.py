@@ -67,7 +67,8 @@ class Back:
         if next_head is not None:
             seg_erased += int(end_fail[:, -1].sum())
         return dict(s=s, llr=llr, pilot=pilot, erase=slot_erase, stream_symbol=frame["stream_symbol"],
-                    value=equalized, first_after_lock=frame["first_after_lock"], seg_erased=seg_erased)
+                    value=equalized, first_after_lock=frame["first_after_lock"], seg_erased=seg_erased,
+                    skew_updates=self.skew.updates_used, noise_pilots=self.demap.pilots_used)
 
 
 def out_cycle(record, cycles):

@@ -10,6 +10,8 @@ module lds_directed_chk;
   int segment_check;
   int clean_from_beat;
   int blank_superframe;
+  int blank_taps_expected;
+  int blank_noise_expected;
   int model_ber_errors;
   int model_ber_bits;
   int reference_ber_errors;
@@ -68,6 +70,8 @@ module lds_directed_chk;
     segment_check = tb.meta_key("segment_check", 0);
     clean_from_beat = tb.meta_key("clean_from_beat", -1);
     blank_superframe = tb.meta_key("blank_superframe", -1);
+    blank_taps_expected = tb.meta_key("blank_taps_expected", 1);
+    blank_noise_expected = tb.meta_key("blank_noise_expected", 1);
     model_ber_errors = tb.meta_key("model_ber_errors", -1);
     model_ber_bits = tb.meta_key("model_ber_bits", -1);
     reference_ber_errors = tb.meta_key("reference_ber_errors", -1);
@@ -296,12 +300,13 @@ module lds_directed_chk;
       tb.fail("the stimulus no longer makes the input transposer drop the first superframe after the lock in the model");
 
     if (blank_superframe >= 0) begin
-      $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d, noise estimate moved %0d",
-               blank_superframe, blank_unerased, blank_llrs, blank_taps_moved, blank_noise_moved);
+      $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d (model %0d), noise estimate moved %0d (model %0d)",
+               blank_superframe, blank_unerased, blank_llrs, blank_taps_moved, blank_taps_expected,
+               blank_noise_moved, blank_noise_expected);
       if (!blank_seen) tb.fail("the first superframe after the relock never left");
       else if (blank_unerased != 0 || blank_llrs != 0)
         tb.fail("the first superframe after the relock left with unerased slots or nonzero LLRs");
-      else if (!blank_taps_moved || !blank_noise_moved)
+      else if ((blank_taps_expected != 0 && !blank_taps_moved) || (blank_noise_expected != 0 && !blank_noise_moved))
         tb.fail("the skew taps or the noise estimate did not move during the first superframe after the relock");
     end
 
