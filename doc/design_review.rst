@@ -653,3 +653,23 @@ An input far below its level drove the diagonal of C to its limit and let the of
      - low
      - The chapter says that the lower gain also moves the inner thresholds of 16-QAM and 64-QAM.
      - none needed
+
+Verify with one miss
+--------------------
+
+A single missed head check dropped a framing in VERIFY, and a candidate framing while locked, so a QPSK reacquisition at LANES = 8 came one superframe late whenever one of its checks missed. A framing and a candidate now need K matches, or K + 1 after one miss, and a second miss drops them. A superframe can start in VERIFY, and a candidate can switch into VERIFY at its beat S - 2, so that the lock delayed by the miss still falls in the first superframe after the hunted one (the State machine, Candidate framing and Superframes sections of the lds_fsync chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VM1
+     - QPSK at 0.4 dB below the acceptance SNR, S = 256, P = 64, LANES = 8, 62 symbols deleted while locked. The lock is lost, the hunt hits at the next superframe start and verify passes two head checks and misses the third. The framing is dropped, the next hit comes one superframe later, and the first superframe with data starts 1,020 beats after the deletion against a limit of 768.
+     - medium
+     - The rule with one miss above. Its false-lock rate at the reset values is 6.2e-7 per superframe of hunting at LANES = 128 by the approximation of the False lock section, below one in a million, so no reset value changes. The requirement's proof of K consecutive matches now holds for locks without a miss, and the proof states the new rule.
+     - ``dv/unit/fsync`` cases ``verify_miss``, ``verify_abandon`` and ``jump_locked_miss``, ``dv/formal/fsync``, ``lds_fsync_chk``, ``dv/top/top_directed8`` case ``stress_late_qpsk``

@@ -72,7 +72,7 @@ The tail status erases sub-block LANES - 1 (interface chapter). It is produced b
 - when it is any other valid beat, the pulse comes with it and ``miss`` is set;
 - when no valid beat arrives within 2S - S/LANES cycles, the pulse comes 2S - S/LANES + 1 cycles after the eof beat with ``miss`` set.
 
-S is that of the superframe whose eof beat was written. A sof beat leaves lds_fsync only in lock, and a new framing after a loss of lock always starts with beats in the verify state, which are valid and carry no sof. A hunt hit or a loss of lock between the eof beat and the next head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
+S is that of the superframe whose eof beat was written. A sof beat is never the first valid beat of a framing in lds_fsync, because a new framing always starts with valid beats that carry no sof, whether it comes from a hunt hit or from a switch. A hunt hit or a loss of lock between the eof beat and the next head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
 
 lds_xpose_out delays each pulse by 2 cycles and writes it into a FIFO of four entries together with the phase on ``pll_xout_head``, and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row, which is 4 cycles before that beat leaves (c + 2 against c + 6 in the schedule below). The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
 
