@@ -245,7 +245,7 @@ The head check takes eight cycles from the cycle in which its beat is complete, 
 Storage
 -------
 
-The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits. The candidate adds a framing (lane, beat counter, LFSR state and tag), its count, a second head check with its own seven stages, and a register for the four head symbols of both polarizations, taken from the two latest input beats at the candidate lane.
+The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 76 bits. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits. The candidate adds a framing (lane, beat counter, LFSR state and tag), its count and miss, a second head check with its own seven stages, and a register for the four head symbols of both polarizations, taken from the two latest input beats at the candidate lane.
 
 Verification
 ------------
@@ -330,7 +330,7 @@ J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the res
 
 A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.48 false locks per second of such hunting at the reset values by the approximation, and 0.030 per second at LANES = 8. On noise alone the head check matches less often than the approximation says. ``python3 dv/model/false_lock.py --noise --heads 1000000 --candidates 2000000 --seed 5`` measured a match rate of 0.0141 at CHECK_THR 96 (approximation 0.0519) and hunt pass rates below the approximation at every HUNT_THR from 64 to 88, with none at 96 and 104. With the measured match rate and the hunt approximation, noise alone gives about 4.5e-4 false locks per 1e10 candidates, or 2.3e-3 per second at LANES = 128. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
 
-``python3 dv/model/false_lock.py`` checks the approximation against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104.
+``python3 dv/model/false_lock.py`` checks the approximation against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104. The HUNT_THR 112 row is from ``python3 dv/model/false_lock.py --heads 200000 --candidates 2000000 --seed 11``, whose other rows agree with this table within their counts.
 
 .. list-table::
    :header-rows: 1
@@ -363,8 +363,12 @@ A hunt without the programmed framing, on noise or under a foreign seed, examine
      - 0
      - 1.09e-6
      - 5e-6
+   * - HUNT_THR 112
+     - 0
+     - 1.05e-7
+     - 5.0e-3
 
-The product form is measured directly where false locks are frequent enough to count:
+The product form is measured directly where false locks are frequent enough to count, with the rule of the State machine section (``python3 dv/model/false_lock.py --heads 200000 --candidates 2000000 --seed 11``):
 
 .. list-table::
    :header-rows: 1
@@ -373,29 +377,29 @@ The product form is measured directly where false locks are frequent enough to c
      - False hits
      - False locks
      - Per candidate
-     - Approximation p_h q^K
+     - Approximation p_h q^K (1 + K q (1 - q))
    * - 64, 64, 2
-     - 8858
-     - 577
-     - 2.89e-4
-     - 5.93e-4
+     - 9050
+     - 802
+     - 4.01e-4
+     - 8.26e-4
    * - 72, 64, 2
-     - 1551
-     - 110
-     - 5.50e-5
-     - 1.43e-4
+     - 1548
+     - 151
+     - 7.55e-5
+     - 2.00e-4
    * - 64, 80, 2
-     - 8897
-     - 90
-     - 4.50e-5
-     - 1.35e-4
+     - 9061
+     - 112
+     - 5.60e-5
+     - 1.65e-4
    * - 64, 64, 3
-     - 9068
-     - 147
-     - 7.35e-5
-     - 1.59e-4
+     - 9021
+     - 237
+     - 1.19e-4
+     - 2.53e-4
 
-Each row is 2,000,000 candidates, and every false hit is followed by K fresh heads of random data. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
+Each row is 2,000,000 candidates, and every false hit is followed by K + 2 fresh heads of random data, enough for any verify to end. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
 
 A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment, A true hit fails verify only when a second head misses before the lock, with probability about ((K + 1)(K + 2) / 2 - 1) p^2, which is 14 p^2 at K = 4 (2.0e-5 at p = 1.2e-3 and 2.1e-4 at p = 3.9e-3). The hunt then takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR about 2.3 times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. At CHECK_THR 96 the offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
 
