@@ -129,6 +129,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
 
     state = HUNT
     counter = 0
+    missed = False
     framing = None
     framing_id = 0
     checks = {}
@@ -181,12 +182,14 @@ def run(beats, cfg, lanes, s_max, commits=()):
         result = checks.pop(u, None)
         if result is not None and result[0] == framing_id and state != HUNT:
             if state == VERIFY:
+                # the first miss only raises the need to K + 1 matches, the second drops the framing
                 if result[1]:
                     counter += 1
-                    if counter >= active.sync_k:
+                    if counter >= active.sync_k + missed:
                         state = LOCK
                         counter = 0
-                        first_after_lock = True
+                elif not missed:
+                    missed = True
                 else:
                     state = HUNT
                     framing = None
@@ -206,19 +209,27 @@ def run(beats, cfg, lanes, s_max, commits=()):
         result = candidate_checks.pop(u, None)
         if held and result is not None and result[0] == candidate_id:
             if result[1]:
-                candidate["count"] = min(candidate["count"] + 1, active.sync_k)
+                candidate["count"] = min(candidate["count"] + 1, active.sync_k + 1)
+            elif not candidate["missed"]:
+                candidate["missed"] = True
             else:
                 candidate = None
         # never onto a sof, which would decide the tail status of the old framing's last superframe
-        if candidate is not None and candidate["count"] >= active.sync_k and before != VERIFY and (
-                cand_beat != active.s(s_max) - 1) and (state == HUNT or counter >= SWITCH_EXCESS):
-            switch = True
-            state = LOCK
-            counter = 0
-            first_after_lock = True
-            framing_id += 1
-            framing = dict(lane=candidate["lane"], next=candidate["next"], first=True, cfg=active)
-            candidate = None
+        if candidate is not None and before != VERIFY and cand_beat != active.s(s_max) - 1 and (
+                state == HUNT or counter >= SWITCH_EXCESS):
+            ready = candidate["count"] >= active.sync_k + candidate["missed"]
+            # a candidate whose miss pushes its lock past its superframe goes on verifying as the framing
+            late = (candidate["missed"] and candidate["count"] >= active.sync_k - 1
+                    and cand_beat == active.s(s_max) - 2)
+            if ready or late:
+                switch = True
+                state = LOCK if ready else VERIFY
+                counter = 0 if ready else candidate["count"]
+                missed = candidate["missed"]
+                first_after_lock = True
+                framing_id += 1
+                framing = dict(lane=candidate["lane"], next=candidate["next"], first=True, cfg=active)
+                candidate = None
 
         # hunt hit, decided with beat t0 + 3B + 11 and acting on the next one
         b_len = active.s(s_max) // lanes
@@ -233,21 +244,25 @@ def run(beats, cfg, lanes, s_max, commits=()):
                     if before == HUNT:
                         state = VERIFY
                         counter = 0
+                        missed = False
+                        first_after_lock = True
                         framing_id += 1
                         framing = dict(lane=hit_lane, next=first_beat, first=True, cfg=active)
                     elif not (hit_lane == lane and beat == first_beat - 1
                               and active.s(s_max) == locked_cfg.s(s_max)):
                         candidate_id += 1
-                        candidate = dict(lane=hit_lane, next=first_beat, count=0)
+                        candidate = dict(lane=hit_lane, next=first_beat, count=0, missed=False)
 
         valid = before != HUNT and state != HUNT and not switch
+        # a verify that its miss carried past the hunted superframe starts the next one
+        starts = state == LOCK or (state == VERIFY and missed and counter >= active.sync_k - 1)
         record = dict(u=u, start=start, lane=lane, valid=valid, beat=beat, state=state, sof=False, eof=False,
                       abandon=False, sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False,
                       cfg=None, switch=switch)
         if valid:
             record["hit"] = framing.pop("first", False)
             if beat == 0:
-                if state == LOCK:
+                if starts:
                     stamp = pending_cfg if pending_cfg is not None else active
                     if pending_cfg is not None:
                         loads = (loads[0] | pending_cfg.iq_load, loads[1] | pending_cfg.skew_load)
@@ -271,7 +286,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
                 match = head_check(rough, start, sb_state, active.check_thr)
                 checks[u + CHECK_DELAY] = (framing_id, match)
                 record.update(sb_first=True, sb_miss=not match, sb_lfsr=sb_state)
-            if beat == 0 and state == LOCK:
+            if beat == 0 and starts:
                 record["sof"] = True
                 record["first_after_lock"] = first_after_lock
                 first_after_lock = False
