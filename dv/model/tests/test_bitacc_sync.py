@@ -51,6 +51,44 @@ def test_lock_needs_k_matches_inside_the_hunted_superframe():
     assert sof[0]["first_after_lock"] and sof[0]["start"] == offset + LANES * S
 
 
+def verify_run(sub_blocks, superframes=5):
+    """A clean stream whose hunted superframe starts at sub-block 0, with the heads of the given sub-blocks zeroed."""
+    rng = np.random.default_rng(23)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = silence_heads(clean_stream(cfg, LANES, S, offset, superframes, rng), offset, sub_blocks)
+    return fsync.run(beats, cfg, LANES, 512), offset
+
+
+def test_one_miss_in_verify_starts_the_next_superframe():
+    records, offset = verify_run([5])
+    sof = [record for record in records if record["sof"]]
+    assert sof[0]["start"] == offset + LANES * S and sof[0]["first_after_lock"]
+    assert sof[0]["state"] == fsync.VERIFY
+    assert not any(record["abandon"] for record in records)
+    # K + 1 matches after the miss: heads 4, 6, 7, 8 and 9, the last one acting with beat 9 B + 8 - S
+    gained = next(record for record in records if record["state"] == fsync.LOCK)
+    assert gained["beat"] == 9 * 32 + 8 - S
+    assert not sof[1]["first_after_lock"] and sof[1]["start"] == offset + 2 * LANES * S
+
+
+def test_second_miss_in_verify_abandons_the_started_superframe():
+    records, offset = verify_run([5, 9])
+    started = next(index for index, record in enumerate(records) if record["sof"])
+    assert records[started]["state"] == fsync.VERIFY
+    abandon = next(index for index, record in enumerate(records) if record["abandon"])
+    assert abandon > started and records[abandon]["state"] == fsync.HUNT
+    assert not any(record["state"] == fsync.LOCK for record in records[:abandon])
+    assert any(record["state"] == fsync.LOCK for record in records[abandon:])
+
+
+def test_two_misses_before_the_boundary_drop_without_a_start():
+    records, _ = verify_run([4, 6])
+    first_sof = next(index for index, record in enumerate(records) if record["sof"])
+    assert records[first_sof]["state"] == fsync.LOCK
+    assert not any(record["abandon"] for record in records)
+
+
 def test_match_takes_back_one_miss():
     # miss, miss, match and seven misses drop the lock at the tenth head, eight in a row are not needed
     records, _, heads, offset = lock_run([1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0])
@@ -182,6 +220,33 @@ def residue_delays(lanes, s, residues, count):
                     if ((jump + d) // lanes - first // lanes) % b == residue % b)
         delays += [base + lanes * b * (step * (s // b) // count) + step % lanes for step in range(count)]
     return delays
+
+
+@pytest.mark.parametrize("lanes, s", [(8, 256), (8, 512)])
+def test_candidate_with_one_miss_switches_into_verify(lanes, s):
+    switches_into_verify = 0
+    for step in range(4):
+        delay = step * lanes * s // 4 + (step * 37) % lanes
+        rng = np.random.default_rng(80 + step)
+        cfg = Config(fmt=1, s_half=int(s == 256), p_sel=1, seed=0x1357)
+        first = lanes * 20 + 3
+        jump = first + 3 * lanes * s + lanes * s // 3
+        old = to_symbols(clean_stream(cfg, lanes, s, first, 10, rng))
+        new = to_symbols(clean_stream(cfg, lanes, s, jump + delay, 7, rng))
+        count = min(old.shape[1], new.shape[1])
+        symbols = np.concatenate([old[:, :jump], new[:, jump:count]], axis=1)
+        # the hunted new superframe is the first that starts at or after the jump
+        start = jump + delay
+        while start - s * lanes >= jump:
+            start -= s * lanes
+        head = start + 5 * s
+        symbols[:, head:head + 4] = 0
+        records = fsync.run(to_beats(symbols, lanes), cfg, lanes, 512)
+        change, data, chance, heads, _ = reacquisition(records, lanes, s, jump)
+        into_verify = [record for record in records if record["switch"] and record["state"] == fsync.VERIFY]
+        switches_into_verify += len(into_verify)
+        assert data - change < (3 * s if heads - 2 * chance >= 3 else 4 * s)
+    assert switches_into_verify > 0
 
 
 @pytest.mark.parametrize("lanes, s, residues, count", [(128, 256, range(2), 4), (128, 512, range(4), 3),
