@@ -657,7 +657,7 @@ An input far below its level drove the diagonal of C to its limit and let the of
 Verify with one miss
 --------------------
 
-A single missed head check dropped a framing in VERIFY, and a candidate framing while locked, so a QPSK reacquisition at LANES = 8 came one superframe late whenever one of its checks missed. A framing and a candidate now need K matches, or K + 1 after one miss, and a second miss drops them. A superframe can start in VERIFY, and a candidate can switch into VERIFY at its beat S - 2, so that the lock delayed by the miss still falls in the first superframe after the hunted one (the State machine, Candidate framing and Superframes sections of the lds_fsync chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification.
+A single missed head check dropped a framing in VERIFY, and a candidate framing while locked, so a QPSK reacquisition at LANES = 8 came one superframe late whenever one of its checks missed. A framing and a candidate now survive one miss at K up to 7, after which they need K + 1 consecutive matches, and a second miss drops them. A superframe can start in VERIFY after the miss, and a candidate that has missed can switch into VERIFY at its beat S - 2, so that the delayed lock still falls in the first superframe after the hunted one (the State machine, Candidate framing and Superframes sections of the lds_fsync chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification and who worked concrete cases through it. The first row is the fault that led to the change, and VM2 to VM6 are the review's findings on the first version of the rule, which needed K matches, or K + 1 with one miss, without asking them to be consecutive.
 
 .. list-table::
    :header-rows: 1
@@ -671,5 +671,30 @@ A single missed head check dropped a framing in VERIFY, and a candidate framing 
    * - VM1
      - QPSK at 0.4 dB below the acceptance SNR, S = 256, P = 64, LANES = 8, 62 symbols deleted while locked. The lock is lost, the hunt hits at the next superframe start and verify passes two head checks and misses the third. The framing is dropped, the next hit comes one superframe later, and the first superframe with data starts 1,020 beats after the deletion against a limit of 768.
      - medium
-     - The rule with one miss above. Its false-lock rate at the reset values is 6.2e-7 per superframe of hunting at LANES = 128 by the approximation of the False lock section, below one in a million, so no reset value changes. The requirement's proof of K consecutive matches now holds for locks without a miss, and the proof states the new rule.
+     - The rule with one miss above. Its false-lock rate at the reset values is 5.4e-7 per superframe of hunting at LANES = 128 by the approximation of the False lock section, below one in a million, so no reset value changes.
      - ``dv/unit/fsync`` cases ``verify_miss``, ``verify_abandon`` and ``jump_locked_miss``, ``dv/formal/fsync``, ``lds_fsync_chk``, ``dv/top/top_directed8`` case ``stress_late_qpsk``
+   * - VM2
+     - K = 4 and the results match, match, miss, match, match, match. The first rule locked here with never more than three matches in a row, against the requirement that the state machine never locks without K consecutive matches.
+     - high
+     - After its miss a framing or candidate clears its count and needs K + 1 consecutive matches, so every lock ends a run of at least K. The extra match keeps the false-lock factor at 1.05 (a restart to K would give 2, which puts P at 1.03e-6). At K of 8 or more a miss drops the framing, because a verify of up to 2K + 1 checks could then carry the acquisition of lds_foe past four superframes.
+     - ``dv/formal/fsync`` (K consecutive matches for every lock), ``test_one_miss_in_verify_starts_the_next_superframe``
+   * - VM3
+     - LANES = 8, S = 512. A superframe starts in VERIFY and the lock comes at its beat 72. A COMMIT of S_HALF at its beat 20 applied at once, because fsync was not locked, and the active bank, which the framing follows while not locked, changed S within the superframe.
+     - medium
+     - ``fsync_regs_locked`` is also asserted while a superframe is in progress, so lds_regs holds the commit pending until the next superframe start. A restart of the hunt does not drop a framing in VERIFY.
+     - ``lds_fsync_chk`` (eof only on beat S - 1 of the superframe). No case commits while a superframe started in VERIFY is in progress.
+   * - VM4
+     - A commit of K between the miss and the lock could be read against a need latched at the miss or against the current K.
+     - low
+     - The need is K, or K + 1 after the miss, with K of the active bank at each result, as for every other use of K.
+     - ``dv/formal/fsync`` (K free on every cycle). No case changes K during a verify.
+   * - VM5
+     - At p = 7.1e-3 and LANES = 8 a false candidate switches into VERIFY and replaces a true lock with an excess of three misses about once in 17 days, which costs a reacquisition. The rate was stated for S = 256 only and was missing from this table.
+     - low
+     - The chapter gives the rate for both S and states its cost. It is the price of keeping the bound from a transmitter change when a head of the new framing misses. Allowing the switch into VERIFY only from HUNT would need the old lock dropped by candidate beat S - 2, which L = 8 does not give.
+     - Estimate in the False lock section only. No measurement of this rate was made.
+   * - VM6
+     - A sentence of the False lock section lost its end, and the interface tied the commit drop of the first superframe after a lock to the lock instead of the start of that superframe.
+     - low
+     - Both sentences corrected.
+     - none needed

@@ -160,7 +160,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
-lds_fsync sets ``first_after_lock`` in the header of the first superframe that it starts in each framing. That superframe normally starts in lock, and at LANES = 8 it starts while fsync still verifies when a missed head has delayed the lock (fsync chapter). When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when the lock comes less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below.
+lds_fsync sets ``first_after_lock`` in the header of the first superframe that it starts in each framing. That superframe normally starts in lock, and at LANES = 8 it starts while fsync still verifies when a missed head has delayed the lock (fsync chapter). When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when that superframe starts less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below.
 
 The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment or tail rule in either polarization. This holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1.
 
@@ -180,7 +180,7 @@ A slot that only moved by a shift and kept its quarter carries the symbol that a
 Which superframes are output
 ----------------------------
 
-The block outputs a superframe when fsync starts it (in lock, or in verify one or two matches short of the lock, see the fsync chapter), the input transposer accepts it and fsync keeps the framing until its last beat has entered. Everything else is counted, never output:
+The block outputs a superframe when fsync starts it (in lock, or in verify after a missed head, see the fsync chapter), the input transposer accepts it and fsync keeps the framing until its last beat has entered. Everything else is counted, never output:
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +206,7 @@ With a fixed S and M, full-rate input without gaps drops nothing. The two commit
 Configuration
 -------------
 
-Every run-time mode sits in a shadow bank of registers. Writing COMMIT makes the whole shadow bank pending. The pending bank is copied to the active bank in one cycle, either at the next superframe start that fsync makes while locked, or in the cycle after the COMMIT write while fsync is not locked. A superframe carries a copy of the active configuration from its start to its last output beat, and every unit applies the configuration of the superframe it is working on, so a mode change takes effect at exactly one superframe boundary at every unit.
+Every run-time mode sits in a shadow bank of registers. Writing COMMIT makes the whole shadow bank pending. The pending bank is copied to the active bank in one cycle. While fsync is locked or has a superframe in progress, that is the next superframe start that fsync makes, and otherwise it is the cycle after the COMMIT write. A superframe carries a copy of the active configuration from its start to its last output beat, and every unit applies the configuration of the superframe it is working on, so a mode change takes effect at exactly one superframe boundary at every unit.
 
 The two load requests of COMMIT (``LOAD_C`` and ``LOAD_SKEW``) travel with the first superframe that starts at or after the apply. The IQ estimator loads C before the first symbol of that superframe in the lanes, and the skew equalizer loads the taps before its first beat. The values loaded are C and the taps of the configuration that the superframe carries.
 
@@ -377,7 +377,7 @@ Where requests meet
    * - Shadow write and the commit taking effect
      - The write is refused with PSLVERR, because the commit is pending in that cycle.
    * - COMMIT write and a superframe start
-     - The commit becomes pending and takes effect at the next superframe start, or in the next cycle while fsync is not locked.
+     - The commit becomes pending and takes effect at the next superframe start, or in the next cycle while fsync is neither locked nor has a superframe in progress.
    * - W1C of a status bit and an event that sets it
      - The bit stays set.
    * - SNAPSHOT write and a counting event
@@ -403,9 +403,9 @@ A reset in mid-traffic loses every superframe in flight without output. Reacquis
 Reacquisition
 -------------
 
-The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses. A lock needs K matching heads, or K + 1 after one miss, and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual.
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual.
 
-The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss. The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
+The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss. The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 
 Latency
 -------

@@ -170,8 +170,10 @@ module lds_fsync
   logic [EPOCH_W-1:0] cand_epoch;
   logic cand_take;
   logic switch_take;
+  logic start_ok;
   logic [LANE_W-1:0] cand_lane;
   logic cand_last;
+  logic cand_penult;
   logic [BEAT_W-1:0] cand_beat_n;
   logic [LFSR_W-1:0] cand_tracker_n;
 
@@ -193,6 +195,7 @@ module lds_fsync
       .cand_result_match  (cand_result_match),
       .cand_clear         (hunt_restart),
       .cand_sf_last       (cand_last),
+      .cand_sf_penult     (cand_penult),
       .hunt_hit           (hunt_hit),
       .hunt_ready         (hunt_ready),
       .hunt_locked_framing(hunt_locked_framing),
@@ -200,6 +203,7 @@ module lds_fsync
       .sync_l             (regs_fsync_cfg_active.sync_l),
       .state              (state_q),
       .state_next         (state_n),
+      .start_ok           (start_ok),
       .epoch              (epoch_q),
       .hit_take           (hit_take),
       .drop               (drop),
@@ -233,6 +237,7 @@ module lds_fsync
       .hit_lfsr    (hit_lfsr),
       .cand_lane   (cand_lane),
       .cand_last   (cand_last),
+      .cand_penult (cand_penult),
       .cand_beat_n (cand_beat_n),
       .cand_lfsr_n (cand_tracker_n),
       .result_valid(cand_result_valid),
@@ -264,7 +269,7 @@ module lds_fsync
     formed.epoch = (hit_take || switch_take) ? epoch_q + 1'b1 : epoch_q;
 
     start_beat = (beat_q == '0);
-    if (state_n == SYNC_LOCK) begin
+    if (start_ok) begin
       sf_cfg_s_half = regs_fsync_cfg_stamp.s_half;
       sf_cfg_p_sel  = regs_fsync_cfg_stamp.p_sel;
       sf_cfg_seed   = regs_fsync_cfg_stamp.seed;
@@ -282,7 +287,7 @@ module lds_fsync
     end
     sb_first = (beat_q & sb_mask) == '0;
     sb_lfsr = start_beat ? sf_cfg_seed : tracker_q;
-    sof = formed.valid && start_beat && (state_n == SYNC_LOCK);
+    sof = formed.valid && start_beat && start_ok;
 
     formed.sof = sof;
     formed.eof = formed.valid && last_beat && in_progress_q;
@@ -336,7 +341,8 @@ module lds_fsync
         end
       end
 
-      if (gained) begin
+      // the first superframe that a framing starts is the first after lock, also when it starts in VERIFY
+      if (hit_take || switch_take) begin
         lock_new_q <= 1'b1;
       end else if (sof) begin
         lock_new_q <= 1'b0;
@@ -355,14 +361,15 @@ module lds_fsync
   end
 
   assign fsync_regs_sf_start = decide_q && sof;
-  assign fsync_regs_locked   = (state_q == SYNC_LOCK);
+  // a superframe started in VERIFY holds a commit back as in lock
+  assign fsync_regs_locked   = (state_q == SYNC_LOCK) || in_progress_q;
 
   // header of the formed beat
   sf_hdr_t formed_hdr;
 
   always_comb begin
     formed_hdr.cfg = regs_fsync_cfg_stamp;
-    formed_hdr.first_after_lock = lock_new_q || gained;
+    formed_hdr.first_after_lock = lock_new_q;
     formed_hdr.foe_delta = '0;
   end
 

@@ -22,6 +22,7 @@ module lds_fsync_cand
     input  logic   [LFSR_W-1:0] hit_lfsr,
     output logic   [LANE_W-1:0] cand_lane,
     output logic                cand_last,
+    output logic                cand_penult,
     output logic   [BEAT_W-1:0] cand_beat_n,
     output logic   [LFSR_W-1:0] cand_lfsr_n,
     output logic                result_valid,
@@ -41,11 +42,13 @@ module lds_fsync_cand
   always_comb begin
     start = (beat_q == '0);
     if (cfg_s_half) begin
-      sb_mask   = BEAT_W'(B_MAX / 2 - 1);
-      cand_last = (beat_q == BEAT_W'(S_MAX / 2 - 1));
+      sb_mask     = BEAT_W'(B_MAX / 2 - 1);
+      cand_last   = (beat_q == BEAT_W'(S_MAX / 2 - 1));
+      cand_penult = (beat_q == BEAT_W'(S_MAX / 2 - 2));
     end else begin
-      sb_mask   = BEAT_W'(B_MAX - 1);
-      cand_last = (beat_q == BEAT_W'(S_MAX - 1));
+      sb_mask     = BEAT_W'(B_MAX - 1);
+      cand_last   = (beat_q == BEAT_W'(S_MAX - 1));
+      cand_penult = (beat_q == BEAT_W'(S_MAX - 2));
     end
     sb_first = (beat_q & sb_mask) == '0;
     sb_lfsr = start ? cfg_seed : tracker_q;

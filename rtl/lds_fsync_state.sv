@@ -14,6 +14,7 @@ module lds_fsync_state
     input  logic                    cand_result_match,
     input  logic                    cand_clear,
     input  logic                    cand_sf_last,
+    input  logic                    cand_sf_penult,
     input  logic                    hunt_hit,
     input  logic                    hunt_ready,
     input  logic                    hunt_locked_framing,
@@ -21,6 +22,7 @@ module lds_fsync_state
     input  logic        [      3:0] sync_l,
     output sync_state_e             state,
     output sync_state_e             state_next,
+    output logic                    start_ok,
     output logic        [TAG_W-1:0] epoch,
     output logic                    hit_take,
     output logic                    drop,
@@ -35,16 +37,22 @@ module lds_fsync_state
 
   // an old lock gives way to a verified candidate only with this excess of misses
   localparam logic [3:0] SWITCH_EXCESS = 4'd3;
+  // a verify with a miss lasts up to 2K + 1 heads, which the lds_foe acquisition spans only up to this K
+  localparam logic [3:0] TOLERANT_K_MAX = 4'd7;
 
   sync_state_e state_q;
   logic [3:0] count_q;
+  logic missed_q;
   logic [TAG_W-1:0] epoch_q;
   logic cand_q;
   logic [3:0] cand_count_q;
+  logic cand_missed_q;
   logic [TAG_W-1:0] cand_epoch_q;
 
   sync_state_e state_result;
   logic [3:0] count_result;
+  logic missed_result;
+  logic tolerant;
   logic drop_result;
   logic lost_result;
   logic gained_result;
@@ -53,17 +61,23 @@ module lds_fsync_state
   logic cand_ok;
   logic cand_alive;
   logic [3:0] cand_count_result;
+  logic cand_missed_result;
   logic cand_verified;
+  logic cand_late;
   logic [3:0] cand_count_n;
+  logic cand_missed_n;
   logic cand_n;
+  logic missed_n;
 
   // only results of the current framing count
   assign result_ok = result_valid && (result_tag == epoch_q);
+  assign tolerant  = (sync_k <= TOLERANT_K_MAX);
 
   // framing result
   always_comb begin
     state_result = state_q;
     count_result = count_q;
+    missed_result = missed_q;
     drop_result = 1'b0;
     lost_result = 1'b0;
     gained_result = 1'b0;
@@ -72,13 +86,18 @@ module lds_fsync_state
       SYNC_VERIFY: begin
         if (result_ok) begin
           if (result_match) begin
-            if ({1'b0, count_q} + 5'd1 >= {1'b0, sync_k}) begin
+            if ({1'b0, count_q} + 5'd1 >= {1'b0, sync_k} + 5'(missed_q)) begin
               state_result  = SYNC_LOCK;
               count_result  = '0;
               gained_result = 1'b1;
             end else begin
               count_result = count_q + 1'b1;
             end
+          end else if (!missed_q && tolerant) begin
+            // one miss restarts the run, which must then reach K + 1
+            count_result  = '0;
+            missed_result = 1'b1;
+            miss_event    = 1'b1;
           end else begin
             state_result = SYNC_HUNT;
             count_result = '0;
@@ -113,22 +132,33 @@ module lds_fsync_state
   end
 
   // candidate result
+  logic [4:0] cand_need;
+
   assign cand_ok = cand_q && cand_result_valid && (cand_result_tag == cand_epoch_q);
-  assign cand_alive = cand_q && !(cand_ok && !cand_result_match);
+  assign cand_alive = cand_q && !(cand_ok && !cand_result_match && (cand_missed_q || !tolerant));
 
   always_comb begin
-    cand_count_result = cand_count_q;
+    cand_count_result  = cand_count_q;
+    cand_missed_result = cand_missed_q;
     if (cand_ok && cand_result_match) begin
-      cand_count_result = ({1'b0, cand_count_q} + 5'd1 >= {1'b0, sync_k}) ? sync_k : cand_count_q + 1'b1;
+      cand_count_result = (cand_count_q == 4'hf) ? cand_count_q : cand_count_q + 1'b1;
+    end else if (cand_ok) begin
+      cand_count_result  = '0;
+      cand_missed_result = 1'b1;
     end
   end
 
-  assign cand_verified = cand_alive && !cand_clear && (cand_count_result >= sync_k);
+  assign cand_need = {1'b0, sync_k} + 5'(cand_missed_result);
+  assign cand_verified = cand_alive && !cand_clear && ({1'b0, cand_count_result} >= cand_need);
+
+  // a candidate whose miss pushes its lock past its superframe goes on verifying as the framing
+  assign cand_late = cand_alive && !cand_clear && cand_missed_result && cand_sf_penult;
 
   // switch, or a hit taken as a new framing or as the candidate
   always_comb begin
     state_next = state_result;
     count_n = count_result;
+    missed_n = missed_result;
     drop = drop_result;
     lost = lost_result;
     gained = gained_result;
@@ -137,38 +167,54 @@ module lds_fsync_state
     switch_take = 1'b0;
     cand_n = cand_alive && !cand_clear;
     cand_count_n = cand_count_result;
+    cand_missed_n = cand_missed_result;
 
     // never onto a sof, which would decide the tail status of the old framing's last superframe
-    if (cand_verified && !cand_sf_last && state_q != SYNC_VERIFY &&
+    if ((cand_verified || cand_late) && !cand_sf_last && state_q != SYNC_VERIFY &&
         (state_result == SYNC_HUNT || count_result >= SWITCH_EXCESS)) begin
       switch_take = 1'b1;
-      state_next = SYNC_LOCK;
-      count_n = '0;
       drop = 1'b0;
       lost = (state_q == SYNC_LOCK);
-      gained = 1'b1;
       cand_n = 1'b0;
+      if (cand_verified) begin
+        state_next = SYNC_LOCK;
+        count_n = '0;
+        missed_n = 1'b0;
+        gained = 1'b1;
+      end else begin
+        state_next = SYNC_VERIFY;
+        count_n = cand_count_result;
+        missed_n = 1'b1;
+        gained = 1'b0;
+      end
     end else if (hunt_hit && hunt_ready && !cand_q) begin
       if (state_q == SYNC_HUNT) begin
         state_next = SYNC_VERIFY;
         count_n = '0;
+        missed_n = 1'b0;
         hit_take = 1'b1;
       end else if (state_q == SYNC_LOCK && !hunt_locked_framing && !cand_clear) begin
         cand_take = 1'b1;
         cand_n = 1'b1;
         cand_count_n = '0;
+        cand_missed_n = 1'b0;
       end
     end
   end
 
+  // a verify that its miss carried past the hunted superframe may start a superframe
+  assign start_ok = (state_next == SYNC_LOCK) || (state_next == SYNC_VERIFY && missed_n);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= SYNC_HUNT;
-      count_q <= '0;
-      epoch_q <= '0;
+      state_q  <= SYNC_HUNT;
+      count_q  <= '0;
+      missed_q <= 1'b0;
+      epoch_q  <= '0;
     end else if (advance) begin
-      state_q <= state_next;
-      count_q <= count_n;
+      state_q  <= state_next;
+      count_q  <= count_n;
+      missed_q <= missed_n;
       if (hit_take || switch_take) begin
         epoch_q <= epoch_q + 1'b1;
       end
@@ -180,10 +226,12 @@ module lds_fsync_state
     if (!rst_n) begin
       cand_q <= 1'b0;
       cand_count_q <= '0;
+      cand_missed_q <= 1'b0;
       cand_epoch_q <= '0;
     end else if (advance) begin
       cand_q <= cand_n;
       cand_count_q <= cand_count_n;
+      cand_missed_q <= cand_missed_n;
       if (cand_take) begin
         cand_epoch_q <= cand_epoch_q + 1'b1;
       end

@@ -35,7 +35,7 @@ Ports
    * - ``fsync_regs_locked``
      - out
      - ``logic``
-     - State is LOCK.
+     - State is LOCK, or a superframe is in progress.
    * - ``fsync_foe_nat``
      - out
      - ``nat_t``
@@ -124,7 +124,7 @@ The head matches when ``256 mag(Zc) > CHECK_THR Ec`` and misses otherwise. Note 
 State machine
 -------------
 
-The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of matches, the number of matches the framing needs (K, or K + 1 after its miss) and whether it has missed. LOCK keeps a miss count. The check of the head in aligned beat b acts when aligned beat b + 8 is formed. All thresholds, K and L come from the active bank at that time.
+The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of consecutive matches and whether the framing has missed. The framing needs K consecutive matches, or K + 1 once it has missed, with K from the active bank at each result. LOCK keeps a miss count. The check of the head in aligned beat b acts when aligned beat b + 8 is formed. All thresholds, K and L come from the active bank at that time.
 
 .. list-table::
    :header-rows: 1
@@ -143,11 +143,11 @@ The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of matches, the number o
      - VERIFY or LOCK
      - counter + 1, and when it reaches the need: LOCK, counter 0, ``lock_gained``
    * - VERIFY
-     - first miss
+     - first miss, K up to 7
      - VERIFY
-     - need K + 1
+     - counter 0, need K + 1
    * - VERIFY
-     - second miss
+     - second miss, or a miss at K of 8 or more
      - HUNT
      - framing dropped
    * - LOCK
@@ -167,11 +167,11 @@ The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of matches, the number o
      - LOCK or VERIFY
      - the candidate becomes the framing (see Candidate framing), ``lock_lost`` when leaving LOCK
 
-A lock therefore needs K matches of the framing without a miss, or K + 1 matches with one miss, and a verify ends after at most K + 2 checks. One miss is tolerated because a true QPSK head misses at a rate of a few in a thousand at the acceptance SNR, and a drop in VERIFY costs a whole superframe, since the hunt can hit only at the next superframe start. The match that a miss adds keeps the false-lock rate close to that of K matches in a row (see False lock). Note that the matches of a lock need not be consecutive. At K = 4, for example, match, miss and four more matches lock the framing.
+Every lock therefore ends a run of at least K consecutive matches of the framing. One miss is tolerated because a true QPSK head misses at a rate of a few in a thousand at the acceptance SNR, and a drop in VERIFY costs a whole superframe, since the hunt can hit only at the next superframe start. The match that a miss adds keeps the false-lock rate within a few percent of that of the rule without a second chance (see False lock). A verify ends after at most 2K + 1 checks. At K of 8 or more a miss still drops the framing, because a verify that long could carry the acquisition of lds_foe past four superframes at LANES = 8, which its sums do not allow (lds_foe chapter).
 
 In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (3.9e-3 in QPSK at its acceptance SNR under the impairment set) is negligible.
 
-Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. A switch takes precedence over a drop made by the same decision, so the state then stays LOCK or goes to VERIFY with the candidate. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
+Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. A switch takes precedence over a drop made by the same decision, so the state then stays LOCK or goes to VERIFY with the candidate. A restart of the hunt does not drop a framing in VERIFY. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
 An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it and the update is not a switch. The beat formed with the transition out of HUNT or with a switch is therefore not valid, because it was shifted with the old framing.
 
@@ -180,15 +180,15 @@ Candidate framing
 
 While the state is LOCK the hunt keeps searching, so that a new framing of the transmitter is already verified when the old one fails. A hit in LOCK is taken as the candidate when no candidate is held and the hit does not name the locked framing. It is taken in the same decision as a result of the framing, also when that result drops the lock, because the two update different state, and a candidate taken with a drop is held into HUNT. It names the locked framing when its lane is c, the S of the active bank is the S of the locked superframe, and the aligned beat formed with the decision of the hit is beat 3B + 11 of the locked framing.
 
-The candidate is a framing of its own. It follows the rules of the Framing and alignment section for a hit, with its first beat 3B + 12 formed with input beat t0 + 3B + 13, its own beat counter and sub-block LFSR states, and the active bank for every one of its superframes. The head of every candidate sub-block first beat is checked by a second head check with the rule and CHECK_THR of the Head check section. Its result acts when the beat formed with the input beat eight beats later is decided, the same delay as for the framing. The candidate counts matches and needs K of them, like a framing in VERIFY. A match adds one to the candidate count, which stops at K + 1. The first miss raises the need to K + 1 and a second miss drops the candidate. The candidate is also dropped by a restart of the hunt, and reset clears it with its count and its miss.
+The candidate is a framing of its own. It follows the rules of the Framing and alignment section for a hit, with its first beat 3B + 12 formed with input beat t0 + 3B + 13, its own beat counter and sub-block LFSR states, and the active bank for every one of its superframes. The head of every candidate sub-block first beat is checked by a second head check with the rule and CHECK_THR of the Head check section. Its result acts when the beat formed with the input beat eight beats later is decided, the same delay as for the framing. The candidate counts consecutive matches and needs K of them, like a framing in VERIFY. A match adds one to the candidate count, which stops at 15. At K up to 7 the first miss clears the count and raises the need to K + 1, and a second miss drops the candidate. At K of 8 or more a miss drops it. The candidate is also dropped by a restart of the hunt, and reset clears it with its count and its miss.
 
 The candidate switches, that is it replaces the framing, at the first decision at which its count has reached its need, its own beat is not S - 1, and, after the update of that decision by the result of the framing, the state is HUNT or the state is LOCK with a counter of at least 3. The new framing is in LOCK with counter 0, ``lock_gained`` pulses, and ``lock_lost`` pulses too when the state before the decision was LOCK.
 
-After a miss the last match of a candidate can fall past the end of its first superframe (at LANES = 8 and K = 4), and a switch into LOCK would then come too late for its next superframe to start. A candidate with a miss and at least K - 1 matches therefore switches into VERIFY at its own beat S - 2, under the same condition on the state. The new framing keeps the count, the need of K + 1 and the miss of the candidate, so its next superframe starts in VERIFY (see Superframes) and it locks or is dropped by the results of that superframe. ``lock_lost`` pulses when the state before the decision was LOCK, and ``lock_gained`` only with the lock. A switch into LOCK takes precedence in the same decision.
+After a miss the last match of a candidate can fall past the end of its first superframe (at LANES = 8 and K = 4), and a switch into LOCK would then come too late for its next superframe to start. A candidate that has missed and has not reached its need therefore switches into VERIFY at its own beat S - 2, under the same condition on the state. The new framing keeps the count, the need of K + 1 and the miss of the candidate, so its next superframe starts in VERIFY (see Superframes) and it locks or is dropped by the results of that superframe. ``lock_lost`` pulses when the state before the decision was LOCK, and ``lock_gained`` only with the lock. A switch into LOCK takes precedence in the same decision.
 
 The beat formed with a switch is not valid, and a superframe in progress is abandoned with it as in a loss. The next formed beat is the next beat of the candidate. It carries ``fsync_foe_hit`` and is never a sof, and the first sof of the new framing has ``first_after_lock`` set. A switch is not made at candidate beat S - 1, because the first valid beat after an eof decides the tail status of that superframe in lds_xpose_in, and a sof of the new framing there would give it the head of another framing. A switch into LOCK then comes one decision later. A candidate that has reached its need but cannot switch yet stays held and checked until the condition is met or it is dropped. Hits are ignored while a candidate is held, also after the old lock is dropped, so the state then stays HUNT until the candidate switches or is dropped.
 
-A switch into LOCK takes a hunt hit, K matches of the candidate (K + 1 after a miss) and, unless the old lock has already been dropped, an excess of three misses of the locked framing at the same time. A switch into VERIFY takes the same excess, and the new framing still needs K + 1 matches to lock. The condition on the excess keeps a false candidate from replacing a true lock (see False lock).
+A switch into LOCK takes a hunt hit, K consecutive matches of the candidate (K + 1 after a miss) and, unless the old lock has already been dropped, an excess of three misses of the locked framing at the same time. A switch into VERIFY takes the same excess, and the new framing still needs its K + 1 consecutive matches to lock. The condition on the excess keeps a false candidate from replacing a true lock (see False lock).
 
 Reacquisition
 -------------
@@ -199,13 +199,13 @@ Let B = S / LANES and h0 = max(4, 3 + ceil(12 / B)). The first valid beat of a n
 
 At LANES = 8 this holds for K up to 4 at both S. At LANES = 128 it holds for every K (up to 115 at S = 256 and 120 at S = 512).
 
-A miss among these checks makes the lock wait for heads h0 + K and h0 + K + 1, so it comes with aligned beat (h0 + K + 1) B + 8. At LANES = 128 that is still inside the hunted superframe for every K. At LANES = 8 and K = 4 it is beat B + 8 of the next superframe (40 at S = 256 and 72 at S = 512). Under the lock condition all K checks have acted before that superframe starts, so the framing then has its miss and K - 1 matches, and the superframe starts in VERIFY (see Superframes). It leaves wholly erased as the first after lock, exactly as after a lock inside the hunted superframe. A second miss drops the framing, and a superframe already started is abandoned.
+A miss at check i of these restarts the count, so the lock waits for heads h0 + i to h0 + i + K and comes with aligned beat (h0 + i + K) B + 8, at the latest (h0 + 2K) B + 8. At LANES = 128 that is still inside the hunted superframe for every K up to 7. At LANES = 8 and K = 4 it is beat 40 to 136 of the next superframe at S = 256 and beat 72 to 264 at S = 512. Under the lock condition all K checks have acted before that superframe starts, so the framing then has its miss, and the superframe starts in VERIFY (see Superframes). It leaves wholly erased as the first after lock, exactly as after a lock inside the hunted superframe. A second miss drops the framing, and a superframe already started is abandoned.
 
 The block has reacquired when a superframe leaves that is not wholly erased. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it is the first that carries data. Erasures inside it by a head check or by lds_slip are normal operation and are not part of the reacquisition.
 
 Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
-When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 2 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E. With one miss among its first K checks the candidate has K - 1 matches or more at its beat S - 2. It then switches into LOCK if its K + 1 matches have come, and into VERIFY otherwise, so superframe t0 + S starts either way.
+When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 2 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E. With one miss among its first K checks the candidate has missed by its beat S - 2. It then switches into LOCK if its K + 1 matches have come, and into VERIFY otherwise, so superframe t0 + S starts either way.
 
 An old head formed with an input beat after E uses new symbols only and matches only by chance. Its result acts with the decision of the beat formed eight input beats later, and candidate beat b is formed with input beat t0 + b + 1. By the decision of candidate beat S - 2 the old heads formed with input beats E + 1 to t0 + S - 9 have therefore acted, at least ``n = floor((S - 9) / B)`` of them. With c chance matches among them the counter is at least n - 2c, so the switch comes in time when
 
@@ -222,7 +222,7 @@ After a loss of signal every head misses or matches by chance. The drop comes wi
 Superframes
 -----------
 
-A superframe starts when its beat 0 is valid and the state after that beat is LOCK. It also starts when that state is VERIFY and the framing has its miss and at least K - 1 matches, which is a verify that its miss has carried past the end of the hunted superframe. Such a framing needs at most two more matches, from the heads of beats 0 and B, so it is locked or dropped before the last beat of the superframe. In the cycle of a start ``fsync_regs_sf_start`` is asserted and the stamp is taken. The beat carries ``sof`` and ``fsync_foe_hdr`` is loaded with the stamp, ``first_after_lock`` (set for the first superframe that starts in each framing) and ``foe_delta = 0``. Its beat S - 1 carries ``eof`` when it is valid. A superframe that has its sof but not yet its eof is in progress.
+A superframe starts when its beat 0 is valid and the state after that beat is LOCK. It also starts when that state is VERIFY and the framing has missed, which is a verify that its miss has carried past the end of the hunted superframe. Such a framing needs at most K + 1 more matches, no more than eight, and the heads of the superframe give their results before its last beat, so it is locked or dropped by then. While a superframe started in VERIFY is in progress, ``fsync_regs_locked`` is asserted as in LOCK, so that lds_regs holds a commit pending until the next superframe start. S, P and SEED therefore never change within a superframe. In the cycle of a start ``fsync_regs_sf_start`` is asserted and the stamp is taken. The beat carries ``sof`` and ``fsync_foe_hdr`` is loaded with the stamp, ``first_after_lock`` (set for the first superframe that starts in each framing) and ``foe_delta = 0``. Its beat S - 1 carries ``eof`` when it is valid. A superframe that has its sof but not yet its eof is in progress.
 
 When the framing is dropped, or a switch replaces it, while a superframe is in progress, ``fsync_foe_abandon`` is asserted in the output cycle of the first beat that is no longer valid, and the superframe counts as ended. Beats of a superframe that did not start never carry sof or eof.
 
@@ -299,12 +299,12 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
      - the second miss drops the framing, the superframe started in VERIFY is abandoned, and a later superframe is hunted and locked
    * - ``jump_locked_miss``
      - as ``jump_locked``, with the head of sub-block 5 of the first new superframe set to zero
-     - the candidate keeps its miss, switches into VERIFY at its beat S - 2 and locks in the next superframe, which starts in VERIFY, and the first superframe with data starts less than 3 S beats after the deletion
+     - the candidate keeps its miss, the old lock is dropped by L misses, the candidate switches into VERIFY at its beat S - 2 and locks in the next superframe, which starts in VERIFY, and the first superframe with data starts less than 3 S beats after the deletion
 
 False lock
 ~~~~~~~~~~
 
-A false lock takes a false hunt hit followed by K chance matches of the heads of its framing, or K + 1 chance matches and one miss. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The estimate below treats Zh and W as circular Gaussian with ``E|Zh|^2 = 24 mu^2`` and ``E|W|^2 = 2 J mu^2``, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound ``1.068 |z|``. With
+A false lock takes a false hunt hit followed by K consecutive chance matches of the heads of its framing, or by a miss and then K + 1 consecutive chance matches. On random QPSK data every stripped product is a random quarter turn, so Zh and W are sums of uncorrelated terms with zero mean. Let mu be the mean coarse symbol energy. The estimate below treats Zh and W as circular Gaussian with ``E|Zh|^2 = 24 mu^2`` and ``E|W|^2 = 2 J mu^2``, takes E at its mean (48 + 4 J) mu, and replaces mag(z) by its upper bound ``1.068 |z|``. With
 
 ``c = HUNT_THR (48 + 4 J) / (256 x 1.068)``
 
@@ -316,19 +316,21 @@ The head check has six products against 12 mu of energy, so a head of random dat
 
 ``q = exp(-(12 CHECK_THR / (256 x 1.068))^2 / 6)``.
 
-A false framing locks without a miss when its first K heads match, with probability q^K. With one miss, the miss must be one of its first K checks (a miss after K matches comes too late) and the next K + 1 - (i - 1) heads after a miss at check i must all match, so every one of the K positions of the miss gives q^(K+1) (1 - q). A false lock therefore starts from a candidate with probability about p_h q^K (1 + K q (1 - q)). A hunt on signal examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so it ends in a false lock with probability about
+A false framing locks without a miss when its first K heads match, with probability q^K. Otherwise it misses once, with probability 1 - q^K, and then locks only when the next K + 1 heads all match. A false lock therefore starts from a candidate with probability about p_h q^K (1 + q (1 - q^K)). A hunt on signal examines at most one superframe of candidates, S_MAX LANES of them, before the true frame, so it ends in a false lock with probability about
 
-``P = S_MAX LANES p_h q^K (1 + K q (1 - q))``.
+``P = S_MAX LANES p_h q^K (1 + q (1 - q^K))``.
 
-The factor for the miss is 1.20 at the reset values, against 2 for a count that restarts after a miss and 4.8 for K matches before a second miss.
+The factor for the miss is 1.05 at the reset values. A count that needed only K matches again after the miss would double P.
 
-While locked, the hunt tests the data of the true signal, and a false candidate can switch only while the locked framing has an excess of three misses. For a true lock that excess is reached with probability about (p / (1 - p))^3 per result, with p the miss rate of a true head, so false switches into LOCK occur at about LANES p_h q^K (1 + K q (1 - q)) (p / (1 - p))^3 per beat. At the reset values and LANES = 128 (5.12e10 candidates per second) this is once in 38 years at p = 1.2e-3 and once in 66 days at p = 7.1e-3 (QPSK at 9.8 dB under the impairment set), and 16 times less often at LANES = 8. A false candidate can also switch into VERIFY at its beat S - 2. At LANES = 128 it is dropped long before that beat. At LANES = 8 and S = 256 it needs three matches and a miss among its four checks, 4 q^3 (1 - q) = 5.3e-4, which gives once in 17 days at p = 7.1e-3 and once in 10 years at p = 1.2e-3. Such a framing locks only with two more chance matches and is otherwise dropped, which costs a reacquisition. The estimate treats misses of true heads as independent.
+While locked, the hunt tests the data of the true signal, and a false candidate can switch only while the locked framing has an excess of three misses. For a true lock that excess is reached with probability about (p / (1 - p))^3 per result, with p the miss rate of a true head, so false switches into LOCK occur at about LANES p_h q^K (1 + q (1 - q^K)) (p / (1 - p))^3 per beat. At the reset values and LANES = 128 (5.12e10 candidates per second) this is once in 43 years at p = 1.2e-3 and once in 75 days at p = 7.1e-3 (QPSK at 9.8 dB under the impairment set), and 16 times less often at LANES = 8.
 
-After a transmitter change, the candidates that can still switch are those decided from about (h0 + K + 1) B beats before the change up to the hit of the new framing, fewer than (S + (h0 + K + 1) B) LANES of them. At S = 256 that is 36,352 at LANES = 128, below S_MAX LANES, so P above bounds a hunt that starts while locked as well. At LANES = 8 it is 4,352, which gives 4.1e-8. At S = 512 the count exceeds S_MAX LANES, but J is at least 3 and p_h is 1.7e-7, which gives at most 1.3e-8 at LANES = 8 and 1.1e-7 at LANES = 128.
+A false candidate can also switch into VERIFY at its beat S - 2 and replace a true lock that has an excess of three misses. At LANES = 128 it is dropped long before that beat. At LANES = 8 it has had four checks by then at both S and must have exactly one miss among them, 4 q^3 (1 - q) = 5.3e-4. With P = 128 at S = 256 this gives once in 17 days at p = 7.1e-3 and once in 10 years at p = 1.2e-3. At S = 512, and with shorter P, J is at least 3 and these switches are at least 6.4 times rarer. Such a framing locks only with K + 1 more chance matches and is otherwise dropped, so a false switch into VERIFY costs a reacquisition of the true framing. This is the price of keeping the bound of the Reacquisition section after a transmitter change when a head of the new framing misses. The estimate treats misses of true heads as independent.
 
-J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is about 6.2e-7 per superframe of candidates at LANES = 128 and 3.9e-8 at LANES = 8. This is below one in a million hunts at both sizes, so no reset value was changed for the rule with one miss. A higher HUNT_THR would cost true frames: at 112 the hunt misses 5.0e-3 of true QPSK frames at the acceptance SNR (table below). These figures are an approximation, not a bound. E is taken at its mean, and because the tail probability is convex in the threshold, the spread of E raises the true rate above the one at the mean. The Gaussian tails are also not proven to exceed the tails of the quantized magnitude. Every measurement in the tables below stays under the approximation, by factors of 1.1 to 6.
+After a transmitter change, the candidates that can still switch are those decided from about (h0 + 2K) B beats before the change up to the hit of the new framing, fewer than (S + (h0 + 2K) B) LANES of them. At S = 256 that is 37,120 at LANES = 128, below S_MAX LANES, so P above bounds a hunt that starts while locked as well. At LANES = 8 it is 5,120, which gives 4.2e-8. At S = 512 the count exceeds S_MAX LANES, but J is at least 3 and p_h is 1.7e-7, which gives at most 1.3e-8 at LANES = 8 and 9.4e-8 at LANES = 128.
 
-A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.48 false locks per second of such hunting at the reset values by the approximation, and 0.030 per second at LANES = 8. On noise alone the head check matches less often than the approximation says. ``python3 dv/model/false_lock.py --noise --heads 1000000 --candidates 2000000 --seed 5`` measured a match rate of 0.0141 at CHECK_THR 96 (approximation 0.0519) and hunt pass rates below the approximation at every HUNT_THR from 64 to 88, with none at 96 and 104. With the measured match rate and the hunt approximation, noise alone gives about 4.5e-4 false locks per 1e10 candidates, or 2.3e-3 per second at LANES = 128. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
+J = 1 (S = 256, P = 128) has the fewest pilots and is the worst case. At the reset values (HUNT_THR 104, CHECK_THR 96, K 4) p_h = 1.09e-6 and q = 0.0519, so P is about 5.4e-7 per superframe of candidates at LANES = 128 and 3.4e-8 at LANES = 8. This is below one in a million hunts at both sizes, so no reset value was changed for the rule with one miss. A higher HUNT_THR would cost true frames: at 112 the hunt misses 5.0e-3 of true QPSK frames at the acceptance SNR (table below). These figures are an approximation, not a bound. E is taken at its mean, and because the tail probability is convex in the threshold, the spread of E raises the true rate above the one at the mean. The Gaussian tails are also not proven to exceed the tails of the quantized magnitude. Every measurement in the tables below stays under the approximation, by factors of 1.1 to 6.
+
+A hunt without the programmed framing, on noise or under a foreign seed, examines LANES candidates per input beat for as long as it lasts. At 400 MHz that is 5.12e10 candidates per second at LANES = 128, or about 0.42 false locks per second of such hunting at the reset values by the approximation, and 0.026 per second at LANES = 8. On noise alone the head check matches less often than the approximation says. ``python3 dv/model/false_lock.py --noise --heads 1000000 --candidates 2000000 --seed 5`` measured a match rate of 0.0141 at CHECK_THR 96 (approximation 0.0519) and hunt pass rates below the approximation at every HUNT_THR from 64 to 88, with none at 96 and 104. With the measured match rate and the hunt approximation, noise alone gives about 4.3e-4 false locks per 1e10 candidates, or 2.2e-3 per second at LANES = 128. A false lock in noise is dropped after about L / (1 - 2q) heads (9 at the reset values). At LANES = 128 this is long before the end of its first superframe after lock, which is abandoned and never output. At LANES = 8 that superframe holds only eight heads and can reach the output, where it leaves wholly erased.
 
 ``python3 dv/model/false_lock.py`` checks the approximation against the model's hunt metric and head check on random QPSK data at 10.43 dB Es/N0, the QPSK acceptance SNR, with true heads at 1 GHz of offset. The table below is from 2,000,000 heads, 2,000,000 candidates and 200,000 true frames. No random candidate passed at HUNT_THR 104. The HUNT_THR 112 row is from ``python3 dv/model/false_lock.py --heads 200000 --candidates 2000000 --seed 11``, whose other rows agree with this table within their counts.
 
@@ -377,31 +379,31 @@ The product form is measured directly where false locks are frequent enough to c
      - False hits
      - False locks
      - Per candidate
-     - Approximation p_h q^K (1 + K q (1 - q))
+     - Approximation p_h q^K (1 + q (1 - q^K))
    * - 64, 64, 2
-     - 9050
-     - 802
-     - 4.01e-4
-     - 8.26e-4
+     - 8991
+     - 688
+     - 3.44e-4
+     - 7.41e-4
    * - 72, 64, 2
-     - 1548
-     - 151
-     - 7.55e-5
-     - 2.00e-4
+     - 1554
+     - 135
+     - 6.75e-5
+     - 1.79e-4
    * - 64, 80, 2
-     - 9061
-     - 112
-     - 5.60e-5
-     - 1.65e-4
+     - 8786
+     - 93
+     - 4.65e-5
+     - 1.52e-4
    * - 64, 64, 3
-     - 9021
-     - 237
-     - 1.19e-4
-     - 2.53e-4
+     - 9163
+     - 193
+     - 9.65e-5
+     - 2.01e-4
 
-Each row is 2,000,000 candidates, and every false hit is followed by K + 2 fresh heads of random data, enough for any verify to end. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
+Each row is 2,000,000 candidates, and every false hit is followed by 2K + 1 fresh heads of random data, enough for any verify to end. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave one false hit (2.4e-8 per candidate against the approximation of 1.09e-6) and no false lock.
 
-A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment, A true hit fails verify only when a second head misses before the lock, with probability about ((K + 1)(K + 2) / 2 - 1) p^2, which is 14 p^2 at K = 4 (2.0e-5 at p = 1.2e-3 and 2.1e-4 at p = 3.9e-3). The hunt then takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR about 2.3 times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. At CHECK_THR 96 the offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
+A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment. A true hit fails verify only when a second head misses before the lock, which needs a miss among the first K checks and another among the K + 1 after it, with probability about K (K + 1) p^2. That is 20 p^2 at K = 4 (2.9e-5 at p = 1.2e-3 and 3.0e-4 at p = 3.9e-3), and the hunt then takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR about 2.3 times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. At CHECK_THR 96 the offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
 
 .. list-table::
    :header-rows: 1
@@ -514,13 +516,13 @@ The recovery rules are checked on the bit-accurate model by ``dv/model/tests/tes
 
 The reference beat is the return of the signal in ``relock`` and ``relock_noise``, the return to the programmed seed in ``seed_foreign``, and the deletion itself in ``deletion``. The deletion is a framing jump while locked, so the bound of the Reacquisition section from the change applies.
 
-The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results of the framing and of the candidate, their tags, the hunt hit, whether the hit names the locked framing, the beat strobe, the last two candidate beats of a superframe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts: the matches and misses of the framing since its hit, which for a framing taken by a switch include those of the candidate, the matches and misses of the candidate since it was taken, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
+The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``dv/formal/fsync``, an unbounded proof). The check results of the framing and of the candidate, their tags, the hunt hit, whether the hit names the locked framing, the beat strobe, the last two candidate beats of a superframe and K and L are left free, and K and L may change on any cycle. The harness keeps its own counts: the consecutive matches and the misses of the framing since its hit, which for a framing taken by a switch continue those of the candidate, the consecutive matches and misses of the candidate since it was taken, and in LOCK consecutive misses, all misses since the lock, and the excess of misses over matches by the rule of the State machine section. It proves that
 
-- the state never goes to LOCK, from VERIFY or by a switch, unless the framing that it locks has K matches and no miss, or K + 1 matches and one miss, since its hit;
-- a framing in VERIFY never has two misses, and is dropped exactly by the result that would be its second;
-- a candidate never has two misses, and is dropped by the result that would be its second;
-- a switch into VERIFY is made only at the candidate beat S - 2, by a candidate with one miss and at least K - 1 matches;
-- a superframe may start in VERIFY only when the framing has one miss and at least K - 1 matches;
+- the state never goes to LOCK, from VERIFY or by a switch, without K consecutive matches of the framing that it locks, and K + 1 when the framing has missed;
+- a framing in VERIFY never has two misses, and is dropped exactly by its second miss or by a miss at K of 8 or more;
+- a candidate never has two misses, and is dropped exactly by its second miss or by a miss at K of 8 or more;
+- a switch into VERIFY is made only at the candidate beat S - 2, by a candidate that has missed;
+- a superframe may start in VERIFY only when the framing has missed;
 - in LOCK a miss that completes L consecutive misses always ends the lock of the framing, by a drop or by a switch;
 - the lock of a framing never ends before L misses since the lock, except by a switch while the excess is at least 3;
 - the lock of a framing ends exactly with the miss that brings the excess to L or with a switch, and a switch out of LOCK needs an excess of at least 3 after the update;
@@ -529,6 +531,4 @@ The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``
 - a switch is never made at the last candidate beat of a superframe;
 - the state goes from HUNT to LOCK only by a switch, never takes the unused encoding, and moves only on a beat.
 
-The requirements ask for a proof that the state machine never locks without K consecutive matches. The first property is that proof for the rule of the State machine section, which allows one miss among the matches of a lock. It proves K consecutive matches for every lock made without a miss.
-
-``lds_fsync_chk`` asserts the first five properties, the lock-end properties and the rule for going from HUNT to LOCK in simulation, and also that a superframe starts only in LOCK or in VERIFY with the framing one or two matches from its lock, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+``lds_fsync_chk`` asserts the first five properties, the lock-end properties and the rule for going from HUNT to LOCK in simulation, and also that a superframe starts only in LOCK or in VERIFY after a miss, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.

@@ -53,7 +53,7 @@ Ports
    * - ``fsync_regs_locked``
      - in
      - logic
-     - fsync is locked.
+     - fsync is locked or has a superframe in progress (fsync chapter).
    * - ``fsync_regs_stat``
      - in
      - fsync_stat_t
@@ -112,7 +112,7 @@ A read of SNAPSHOT returns zero without an error. A write to SNAPSHOT or COMMIT 
 Commit
 ------
 
-A COMMIT write with bit 0 set makes the shadow bank pending and records its LOAD_C and LOAD_SKEW bits. The commit is applied in the first cycle in which it is pending and either ``fsync_regs_sf_start`` is high or ``fsync_regs_locked`` is low. While unlocked this is the cycle after the access phase of the COMMIT write. In the apply cycle the whole shadow bank is copied to the active bank and pending clears, both at the same clock edge. The shadow bank cannot change while pending, so the active bank always receives exactly the bank that was written before the commit.
+A COMMIT write with bit 0 set makes the shadow bank pending and records its LOAD_C and LOAD_SKEW bits. The commit is applied in the first cycle in which it is pending and either ``fsync_regs_sf_start`` is high or ``fsync_regs_locked`` is low. While ``fsync_regs_locked`` is low this is the cycle after the access phase of the COMMIT write. In the apply cycle the whole shadow bank is copied to the active bank and pending clears, both at the same clock edge. The shadow bank cannot change while pending, so the active bank always receives exactly the bank that was written before the commit.
 
 ``regs_fsync_cfg_stamp`` is the shadow bank while a commit is pending and the active bank otherwise. A superframe that starts in the apply cycle therefore carries the new bank, and later superframes carry it from the active bank.
 

@@ -141,15 +141,24 @@ def measure_hunt(rng, snr_db, count, thresholds, j, kind, freq_hz=0.7e9, p=128):
 
 
 def verified(match, k):
-    """Verify of rows of head results: k matches without a miss, or k + 1 with one miss, before a second miss."""
-    misses = np.cumsum(~match, axis=1)
-    matches = np.cumsum(match, axis=1)
-    need = np.where(misses == 0, k, k + 1)
-    locked = (matches >= need) & (misses <= 1)
-    dropped = misses >= 2
-    first_lock = np.where(locked.any(axis=1), locked.argmax(axis=1), match.shape[1])
-    first_drop = np.where(dropped.any(axis=1), dropped.argmax(axis=1), match.shape[1])
-    return first_lock < first_drop
+    """Verify of rows of head results: k consecutive matches, or k + 1 after one miss (k up to 7), before a second
+    miss."""
+    passed = np.zeros(match.shape[0], dtype=bool)
+    for row in range(match.shape[0]):
+        run = 0
+        missed = False
+        for result in match[row]:
+            if result:
+                run += 1
+                if run >= k + missed:
+                    passed[row] = True
+                    break
+            elif missed or k >= 8:
+                break
+            else:
+                missed = True
+                run = 0
+    return passed
 
 
 def chain(rng, snr_db, candidates, hunt_thr, check_thr, k, j=1):
@@ -162,10 +171,10 @@ def chain(rng, snr_db, candidates, hunt_thr, check_thr, k, j=1):
         count = int(passed.sum())
         hits += count
         if count:
-            heads = received(qpsk((count * (k + 2), 2, 4), rng), snr_db, rng)
+            heads = received(qpsk((count * (2 * k + 1), 2, 4), rng), snr_db, rng)
             ratio, empty = head_ratio(heads, head_pattern)
             match = (ratio > check_thr) & ~empty
-            passes += int(verified(match.reshape(count, k + 2), k).sum())
+            passes += int(verified(match.reshape(count, 2 * k + 1), k).sum())
     return hits, passes
 
 
@@ -180,7 +189,7 @@ def measure_hunt_ratio(rng, snr_db, n, j):
 
 def false_lock_bound(hunt_thr, check_thr, k, candidates, j=1):
     q = tail_gauss(check_thr, HEAD_PRODUCTS, 12)
-    return candidates * hunt_tail_gauss(hunt_thr, j) * q ** k * (1 + k * q * (1 - q))
+    return candidates * hunt_tail_gauss(hunt_thr, j) * q ** k * (1 + q * (1 - q ** k))
 
 
 def main(argv=None):
@@ -208,7 +217,7 @@ def main(argv=None):
             print(f"HUNT_THR  {thr:3d}  pass  {passes[thr] / args.candidates:10.3e}  approximation "
                   f"{hunt_tail_gauss(thr, 1):10.3e}")
         q = heads[RESET_CHECK_THR] / args.heads
-        rate = 1e10 * hunt_tail_gauss(RESET_HUNT_THR, 1) * q ** RESET_K * (1 + RESET_K * q * (1 - q))
+        rate = 1e10 * hunt_tail_gauss(RESET_HUNT_THR, 1) * q ** RESET_K * (1 + q * (1 - q ** RESET_K))
         print(f"reset values: false locks per 1e10 candidates {rate:.3g}, with the measured head match rate and "
               f"the hunt approximation")
         return

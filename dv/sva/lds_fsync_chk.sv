@@ -22,6 +22,8 @@ module lds_fsync_chk
     input logic cand_result_match,
     input logic cand_take,
     input logic switch_take,
+    input logic start_ok,
+    input logic cand_penult,
     input logic due_take,
     input logic due_ready,
     input nat_t nat,
@@ -33,20 +35,53 @@ module lds_fsync_chk
   logic result_ok;
   logic result_miss;
   logic cand_ok;
-  logic [4:0] matches_q;
+  logic tolerant;
+  logic [4:0] run_q;
+  logic [1:0] fails_q;
+  logic [4:0] run_now;
+  logic [1:0] fails_now;
   logic [4:0] misses_q;
   logic [4:0] lock_misses_q;
   logic [4:0] excess_q;
   logic [4:0] excess_after;
-  logic [4:0] cand_matches_q;
-  logic [5:0] cand_matches_now;
+  logic [4:0] cand_run_q;
+  logic [1:0] cand_fails_q;
+  logic [4:0] cand_run_now;
+  logic [1:0] cand_fails_now;
+  logic [1:0] fails_after;
   logic lock_ends;
 
   assign result_ok = result_valid && (result_tag == epoch);
   assign result_miss = result_ok && !result_match;
   assign cand_ok = cand_held && cand_result_valid && (cand_result_tag == cand_epoch);
-  assign cand_matches_now = 6'(cand_matches_q) + 6'(cand_ok && cand_result_match);
+  assign tolerant = sync_k <= 4'd7;
   assign lock_ends = state == SYNC_LOCK && (state_next != SYNC_LOCK || switch_take);
+
+  always_comb begin
+    run_now = run_q;
+    fails_now = fails_q;
+    if (result_ok && result_match) begin
+      run_now = (run_q == '1) ? run_q : run_q + 1'b1;
+    end else if (result_ok) begin
+      run_now = '0;
+      fails_now = (fails_q == '1) ? fails_q : fails_q + 1'b1;
+    end
+    cand_run_now = cand_run_q;
+    cand_fails_now = cand_fails_q;
+    if (cand_ok && cand_result_match) begin
+      cand_run_now = (cand_run_q == '1) ? cand_run_q : cand_run_q + 1'b1;
+    end else if (cand_ok) begin
+      cand_run_now = '0;
+      cand_fails_now = (cand_fails_q == '1) ? cand_fails_q : cand_fails_q + 1'b1;
+    end
+    if (hit_take) begin
+      fails_after = '0;
+    end else if (switch_take) begin
+      fails_after = cand_fails_now;
+    end else begin
+      fails_after = fails_now;
+    end
+  end
 
   always_comb begin
     excess_after = excess_q;
@@ -60,16 +95,23 @@ module lds_fsync_chk
   // results of the current framing since the hit and since the lock, and of the candidate since it was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      matches_q <= '0;
+      run_q <= '0;
+      fails_q <= '0;
       misses_q <= '0;
       lock_misses_q <= '0;
       excess_q <= '0;
-      cand_matches_q <= '0;
+      cand_run_q <= '0;
+      cand_fails_q <= '0;
     end else if (advance) begin
-      if (hit_take || state != SYNC_VERIFY) begin
-        matches_q <= '0;
-      end else if (result_ok) begin
-        matches_q <= result_match ? matches_q + 1'b1 : '0;
+      if (hit_take) begin
+        run_q   <= '0;
+        fails_q <= '0;
+      end else if (switch_take) begin
+        run_q   <= cand_run_now;
+        fails_q <= cand_fails_now;
+      end else begin
+        run_q   <= run_now;
+        fails_q <= fails_now;
       end
       if (state != SYNC_LOCK || switch_take) begin
         misses_q <= '0;
@@ -87,19 +129,34 @@ module lds_fsync_chk
         excess_q <= excess_after;
       end
       if (cand_take || !cand_held) begin
-        cand_matches_q <= '0;
-      end else if (cand_ok && cand_result_match && cand_matches_q != '1) begin
-        cand_matches_q <= cand_matches_q + 1'b1;
+        cand_run_q   <= '0;
+        cand_fails_q <= '0;
+      end else begin
+        cand_run_q   <= cand_run_now;
+        cand_fails_q <= cand_fails_now;
       end
     end
   end
 
-  // lock needs K consecutive matches of the framing that it locks
+  // every lock needs K consecutive matches of the framing that it locks, and K + 1 after its miss
   assert property (@(posedge clk) disable iff (!rst_n)
     !(advance && state == SYNC_VERIFY && state_next == SYNC_LOCK &&
-      !(result_ok && result_match && matches_q + 5'd1 >= {1'b0, sync_k})));
+      !(run_now >= 5'(sync_k) + 5'(fails_now != '0) && fails_now <= 2'd1)));
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(advance && switch_take && !(cand_matches_now >= {2'b0, sync_k})));
+    !(advance && switch_take && state_next == SYNC_LOCK &&
+      !(cand_run_now >= 5'(sync_k) + 5'(cand_fails_now != '0) && cand_fails_now <= 2'd1)));
+
+  // VERIFY ends with the second miss, or with the first at K of 8 or more
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(advance && state == SYNC_VERIFY &&
+      ((state_next == SYNC_HUNT) != (result_miss && (fails_q != '0 || !tolerant)))));
+  assert property (@(posedge clk) disable iff (!rst_n) !(cand_held && cand_fails_q > 2'd1));
+
+  // a switch into VERIFY only at the candidate beat S - 2 after its miss, and a start in VERIFY only after a miss
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(advance && switch_take && state_next == SYNC_VERIFY && !(cand_penult && cand_fails_now == 2'd1)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(advance && start_ok && state_next == SYNC_VERIFY && fails_after != 2'd1));
 
   // L consecutive misses always end the lock
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,7 +176,8 @@ module lds_fsync_chk
   // no lock from the hunt except by a switch
   assert property (@(posedge clk) disable iff (!rst_n)
     !(state == SYNC_HUNT && state_next == SYNC_LOCK && !switch_take));
-  assert property (@(posedge clk) disable iff (!rst_n) !(sf_start && state_next != SYNC_LOCK));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(sf_start && !(state_next == SYNC_LOCK || (state_next == SYNC_VERIFY && fails_after == 2'd1))));
 
   // a head result is always back before the decision that uses it
   assert property (@(posedge clk) disable iff (!rst_n) !(due_take && !due_ready));
@@ -187,6 +245,8 @@ bind lds_fsync lds_fsync_chk #(
     .cand_result_match(cand_result_match),
     .cand_take        (cand_take),
     .switch_take      (switch_take),
+    .start_ok         (start_ok),
+    .cand_penult      (cand_penult),
     .due_take         (due_take),
     .due_ready        (!queue_bypass || result_valid),
     .nat              (fsync_foe_nat),

@@ -11,6 +11,7 @@ module lds_fsync_formal
     input logic       cand_result_match,
     input logic       cand_clear,
     input logic       cand_sf_last,
+    input logic       cand_sf_penult,
     input logic       hunt_hit,
     input logic       hunt_ready,
     input logic       hunt_locked_framing,
@@ -30,6 +31,7 @@ module lds_fsync_formal
 
   sync_state_e state;
   sync_state_e state_next;
+  logic start_ok;
   logic [1:0] epoch;
   logic hit_take;
   logic drop;
@@ -55,6 +57,7 @@ module lds_fsync_formal
       .cand_result_match  (cand_result_match),
       .cand_clear         (cand_clear),
       .cand_sf_last       (cand_sf_last),
+      .cand_sf_penult     (cand_sf_penult),
       .hunt_hit           (hunt_hit),
       .hunt_ready         (hunt_ready),
       .hunt_locked_framing(hunt_locked_framing),
@@ -62,6 +65,7 @@ module lds_fsync_formal
       .sync_l             (sync_l),
       .state              (state),
       .state_next         (state_next),
+      .start_ok           (start_ok),
       .epoch              (epoch),
       .hit_take           (hit_take),
       .drop               (drop),
@@ -78,20 +82,54 @@ module lds_fsync_formal
   logic result_ok;
   logic result_miss;
   logic cand_ok;
-  logic [4:0] matches_q;
+  logic tolerant;
+  logic [4:0] run_q;
+  logic [1:0] fails_q;
+  logic [4:0] run_now;
+  logic [1:0] fails_now;
   logic [4:0] misses_q;
   logic [4:0] lock_misses_q;
   logic [4:0] excess_q;
   logic [4:0] excess_after;
-  logic [4:0] cand_matches_q;
-  logic [5:0] cand_matches_now;
+  logic [4:0] cand_run_q;
+  logic [1:0] cand_fails_q;
+  logic [4:0] cand_run_now;
+  logic [1:0] cand_fails_now;
+  logic [1:0] fails_after;
   logic lock_ends;
 
   assign result_ok = result_valid && (result_tag == epoch);
   assign result_miss = result_ok && !result_match;
   assign cand_ok = cand_held && cand_result_valid && (cand_result_tag == cand_epoch);
-  assign cand_matches_now = 6'(cand_matches_q) + 6'(cand_ok && cand_result_match);
+  assign tolerant = sync_k <= 4'd7;
   assign lock_ends = state == SYNC_LOCK && (state_next != SYNC_LOCK || switch_take);
+
+  // consecutive matches and misses, with the result of this decision
+  always_comb begin
+    run_now = run_q;
+    fails_now = fails_q;
+    if (result_ok && result_match) begin
+      run_now = (run_q == '1) ? run_q : run_q + 1'b1;
+    end else if (result_ok) begin
+      run_now = '0;
+      fails_now = (fails_q == '1) ? fails_q : fails_q + 1'b1;
+    end
+    cand_run_now = cand_run_q;
+    cand_fails_now = cand_fails_q;
+    if (cand_ok && cand_result_match) begin
+      cand_run_now = (cand_run_q == '1) ? cand_run_q : cand_run_q + 1'b1;
+    end else if (cand_ok) begin
+      cand_run_now = '0;
+      cand_fails_now = (cand_fails_q == '1) ? cand_fails_q : cand_fails_q + 1'b1;
+    end
+    if (hit_take) begin
+      fails_after = '0;
+    end else if (switch_take) begin
+      fails_after = cand_fails_now;
+    end else begin
+      fails_after = fails_now;
+    end
+  end
 
   always_comb begin
     excess_after = excess_q;
@@ -104,16 +142,23 @@ module lds_fsync_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      matches_q <= '0;
+      run_q <= '0;
+      fails_q <= '0;
       misses_q <= '0;
       lock_misses_q <= '0;
       excess_q <= '0;
-      cand_matches_q <= '0;
+      cand_run_q <= '0;
+      cand_fails_q <= '0;
     end else if (advance) begin
-      if (hit_take || state != SYNC_VERIFY) begin
-        matches_q <= '0;
-      end else if (result_ok) begin
-        matches_q <= result_match ? matches_q + 1'b1 : '0;
+      if (hit_take) begin
+        run_q   <= '0;
+        fails_q <= '0;
+      end else if (switch_take) begin
+        run_q   <= cand_run_now;
+        fails_q <= cand_fails_now;
+      end else begin
+        run_q   <= run_now;
+        fails_q <= fails_now;
       end
       if (state != SYNC_LOCK || switch_take) begin
         misses_q <= '0;
@@ -131,21 +176,55 @@ module lds_fsync_formal
         excess_q <= excess_after;
       end
       if (cand_take || !cand_held) begin
-        cand_matches_q <= '0;
-      end else if (cand_ok && cand_result_match && cand_matches_q != '1) begin
-        cand_matches_q <= cand_matches_q + 1'b1;
+        cand_run_q   <= '0;
+        cand_fails_q <= '0;
+      end else begin
+        cand_run_q   <= cand_run_now;
+        cand_fails_q <= cand_fails_now;
       end
     end
   end
 
-  // lock needs K consecutive matches of the framing that it locks
+  // every lock needs K consecutive matches of the framing that it locks, and K + 1 after its miss
   assert property (@(posedge clk) !rst_n ||
     !(advance && state == SYNC_VERIFY && state_next == SYNC_LOCK &&
-      !(result_ok && result_match && matches_q + 5'd1 >= {1'b0, sync_k})));
+      !(run_now >= 5'(sync_k) + 5'(fails_now != '0) && fails_now <= 2'd1)));
   assert property (@(posedge clk) !rst_n ||
-    !(advance && switch_take && !(cand_matches_now >= {2'b0, sync_k})));
+    !(advance && switch_take && state_next == SYNC_LOCK &&
+      !(cand_run_now >= 5'(sync_k) + 5'(cand_fails_now != '0) && cand_fails_now <= 2'd1)));
   assert property (@(posedge clk) !rst_n ||
     !(advance && state != SYNC_LOCK && state_next == SYNC_LOCK && state != SYNC_VERIFY && !switch_take));
+
+  // VERIFY ends with the second miss, or with the first at K of 8 or more
+  assert property (@(posedge clk) !rst_n ||
+    !(advance && state == SYNC_VERIFY &&
+      ((state_next == SYNC_HUNT) != (result_miss && (fails_q != '0 || !tolerant)))));
+  assert property (@(posedge clk) !rst_n || !(state == SYNC_VERIFY && fails_q > 2'd1));
+
+  // the candidate likewise
+  logic cand_keep_q;
+  logic cand_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_keep_q <= 1'b0;
+      cand_end_q  <= 1'b0;
+    end else begin
+      cand_keep_q <= advance && cand_ok && !cand_result_match && !switch_take && !cand_clear &&
+          cand_fails_q == '0 && tolerant;
+      cand_end_q <= advance && cand_ok && !cand_result_match && (cand_fails_q != '0 || !tolerant);
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || !(cand_keep_q && !cand_held));
+  assert property (@(posedge clk) !rst_n || !(cand_end_q && cand_held));
+  assert property (@(posedge clk) !rst_n || !(cand_held && cand_fails_q > 2'd1));
+
+  // a switch into VERIFY only at the candidate beat S - 2 after its miss, and a start in VERIFY only after a miss
+  assert property (@(posedge clk) !rst_n ||
+    !(advance && switch_take && state_next == SYNC_VERIFY && !(cand_sf_penult && cand_fails_now == 2'd1)));
+  assert property (@(posedge clk) !rst_n ||
+    !(advance && start_ok && state_next == SYNC_VERIFY && fails_after != 2'd1));
 
   // L consecutive misses always end the lock
   assert property (@(posedge clk) !rst_n ||

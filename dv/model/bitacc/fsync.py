@@ -7,6 +7,8 @@ from .fixed import lfsr_run, lfsr_step, rnd, sat
 HUNT, VERIFY, LOCK = 0, 1, 2
 CHECK_DELAY = 8
 SWITCH_EXCESS = 3
+# a verify with a miss may last 2K + 1 checks, which lds_foe can only span up to this K at LANES = 8
+TOLERANT_K_MAX = 7
 QUARTER = np.array([[2, 1], [3, 0]])
 
 
@@ -149,7 +151,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
         while commits and commits[0][0] <= u:
             arrived.append(commits.pop(0)[1])
         for pending_cfg in ([pending_cfg] if pending_cfg is not None else []) + arrived:
-            if state != LOCK:
+            if state != LOCK and not in_progress:
                 if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
                                                                                    active.p_sel):
                     restart = u
@@ -182,14 +184,15 @@ def run(beats, cfg, lanes, s_max, commits=()):
         result = checks.pop(u, None)
         if result is not None and result[0] == framing_id and state != HUNT:
             if state == VERIFY:
-                # the first miss only raises the need to K + 1 matches, the second drops the framing
+                # the first miss restarts the count and raises the need to K + 1, the second drops the framing
                 if result[1]:
                     counter += 1
                     if counter >= active.sync_k + missed:
                         state = LOCK
                         counter = 0
-                elif not missed:
+                elif not missed and active.sync_k <= TOLERANT_K_MAX:
                     missed = True
+                    counter = 0
                 else:
                     state = HUNT
                     framing = None
@@ -210,8 +213,9 @@ def run(beats, cfg, lanes, s_max, commits=()):
         if held and result is not None and result[0] == candidate_id:
             if result[1]:
                 candidate["count"] = min(candidate["count"] + 1, active.sync_k + 1)
-            elif not candidate["missed"]:
+            elif not candidate["missed"] and active.sync_k <= TOLERANT_K_MAX:
                 candidate["missed"] = True
+                candidate["count"] = 0
             else:
                 candidate = None
         # never onto a sof, which would decide the tail status of the old framing's last superframe
@@ -219,8 +223,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
                 state == HUNT or counter >= SWITCH_EXCESS):
             ready = candidate["count"] >= active.sync_k + candidate["missed"]
             # a candidate whose miss pushes its lock past its superframe goes on verifying as the framing
-            late = (candidate["missed"] and candidate["count"] >= active.sync_k - 1
-                    and cand_beat == active.s(s_max) - 2)
+            late = candidate["missed"] and cand_beat == active.s(s_max) - 2
             if ready or late:
                 switch = True
                 state = LOCK if ready else VERIFY
@@ -255,7 +258,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
 
         valid = before != HUNT and state != HUNT and not switch
         # a verify that its miss carried past the hunted superframe starts the next one
-        starts = state == LOCK or (state == VERIFY and missed and counter >= active.sync_k - 1)
+        starts = state == LOCK or (state == VERIFY and missed)
         record = dict(u=u, start=start, lane=lane, valid=valid, beat=beat, state=state, sof=False, eof=False,
                       abandon=False, sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False,
                       cfg=None, switch=switch)

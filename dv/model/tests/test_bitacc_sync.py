@@ -66,9 +66,9 @@ def test_one_miss_in_verify_starts_the_next_superframe():
     assert sof[0]["start"] == offset + LANES * S and sof[0]["first_after_lock"]
     assert sof[0]["state"] == fsync.VERIFY
     assert not any(record["abandon"] for record in records)
-    # K + 1 matches after the miss: heads 4, 6, 7, 8 and 9, the last one acting with beat 9 B + 8 - S
+    # K + 1 consecutive matches after the miss at head 5: heads 6 to 10, the last acting with beat 10 B + 8 - S
     gained = next(record for record in records if record["state"] == fsync.LOCK)
-    assert gained["beat"] == 9 * 32 + 8 - S
+    assert gained["beat"] == 10 * 32 + 8 - S
     assert not sof[1]["first_after_lock"] and sof[1]["start"] == offset + 2 * LANES * S
 
 
@@ -80,6 +80,31 @@ def test_second_miss_in_verify_abandons_the_started_superframe():
     assert abandon > started and records[abandon]["state"] == fsync.HUNT
     assert not any(record["state"] == fsync.LOCK for record in records[:abandon])
     assert any(record["state"] == fsync.LOCK for record in records[abandon:])
+
+
+def test_a_miss_at_k_of_eight_drops_the_framing():
+    rng = np.random.default_rng(23)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357, sync_k=8)
+    offset = LANES * 20 + 3
+    beats = silence_heads(clean_stream(cfg, LANES, S, offset, 5, rng), offset, [5])
+    records = fsync.run(beats, cfg, LANES, 512)
+    hit = next(index for index, record in enumerate(records) if record["state"] == fsync.VERIFY)
+    drop = next(index for index in range(hit, len(records)) if records[index]["state"] == fsync.HUNT)
+    assert not any(record["sof"] for record in records[:drop])
+
+
+def test_commit_waits_for_the_end_of_a_superframe_started_in_verify():
+    # a CHECK_THR that no head passes would drop the framing if it applied before the next superframe start
+    rng = np.random.default_rng(23)
+    cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357)
+    offset = LANES * 20 + 3
+    beats = silence_heads(clean_stream(cfg, LANES, S, offset, 5, rng), offset, [5])
+    start = (offset + LANES * S) // LANES
+    records = fsync.run(beats, cfg, LANES, 512, commits=[(start + 3, cfg.copy(check_thr=255))])
+    sof = [index for index, record in enumerate(records) if record["sof"]]
+    assert records[sof[0]]["state"] == fsync.VERIFY
+    assert not any(record["abandon"] for record in records[:sof[1]])
+    assert records[sof[1]]["state"] == fsync.LOCK and records[sof[1]]["cfg"].check_thr == 255
 
 
 def test_two_misses_before_the_boundary_drop_without_a_start():

@@ -414,6 +414,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
     sof_count = 0
     hunt_start = 0
     state, count, lane, beat_idx, epoch = "hunt", 0, 0, 0, 0
+    missed = False
     sf_cfg = dict(active)
     tracker = 0
     first_pending = lock_new = in_progress = False
@@ -449,8 +450,10 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             if state == "verify":
                 if res[1]:
                     count += 1
-                    if count >= active["k"]:
+                    if count >= active["k"] + missed:
                         state, count, gained = "lock", 0, True
+                elif not missed and active["k"] <= 7:
+                    missed, count = True, 0
                 else:
                     state, count, drop = "hunt", 0, True
             else:
@@ -463,17 +466,26 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                         events["lost"] += 1
         if cand_held and cand_res is not None and cand_res[0] == cand_tag:
             if cand_res[1]:
-                cand["count"] = min(cand["count"] + 1, active["k"])
+                cand["count"] = min(cand["count"] + 1, active["k"] + 1)
+            elif not cand["missed"] and active["k"] <= 7:
+                cand["missed"], cand["count"] = True, 0
             else:
                 cand = None
-        if (cand is not None and cand["count"] >= active["k"] and cand_beat != s_len(active) - 1
-                and (state == "hunt" or count >= 3)):
-            if state_before == "lock":
-                events["lost"] += 1
-            state, count, switch, gained = "lock", 0, True, True
-            events["switches"] += 1
-            events["switch_at"] = y
-            events["switch_locked"] = state_before == "lock"
+        if cand is not None and cand_beat != s_len(active) - 1 and (state == "hunt" or count >= 3):
+            ready = cand["count"] >= active["k"] + cand["missed"]
+            late = cand["missed"] and cand_beat == s_len(active) - 2
+            if ready or late:
+                if state_before == "lock":
+                    events["lost"] += 1
+                if ready:
+                    state, count, switch, gained = "lock", 0, True, True
+                else:
+                    state, count, switch = "verify", cand["count"], True
+                    events["verify_switches"] = events.get("verify_switches", 0) + 1
+                missed = cand["missed"]
+                events["switches"] += 1
+                events["switch_at"] = y
+                events["switch_locked"] = state_before == "lock"
         t0 = y - 3 * b_act - FIRST_BEAT
         hunt_now = state_before == "lock" or (state_before == "hunt" and state == "hunt")
         if not cand_held and not switch and hunt_now and t0 >= hunt_start:
@@ -483,12 +495,13 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                 hit_lane = int(np.argmax(row))
                 first_beat = 3 * b_act + FIRST_BEAT
                 if state_before == "hunt":
-                    state, count, hit_take = "verify", 0, True
+                    state, count, hit_take, missed = "verify", 0, True, False
                 elif not (hit_lane == lane and beat_idx == first_beat - 1 and s_len(sf_cfg) == s_len(active)):
                     cand_tag = (cand_tag + 1) % 4
-                    cand = {"lane": hit_lane, "beat": first_beat, "count": 0}
+                    cand = {"lane": hit_lane, "beat": first_beat, "count": 0, "missed": False}
                     events["candidates"] += 1
         valid_beat = state_before != "hunt" and state != "hunt" and not switch
+        starts = state == "lock" or (state == "verify" and missed)
         rec = None
         if switch:
             lane = cand["lane"]
@@ -514,7 +527,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             sof = False
             if start:
                 cfg_now = dict(pending if (state == "lock" and pending is not None) else active)
-                sof = state == "lock"
+                sof = starts
             b_now = s_len(cfg_now) // LANES
             last = (not start) and beat_idx == s_len(sf_cfg) - 1
             sb_first = beat_idx % b_now == 0
@@ -522,7 +535,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             data = np.concatenate([padded[:, y - 1, :], padded[:, y, :]], axis=1)[:, lane:lane + LANES]
             rec = {"beat": beat_idx, "sof": sof, "eof": last and in_progress, "sb_first": sb_first,
                    "sb_lfsr": sb_lfsr, "data": [data[0], data[1]], "hit": first_pending,
-                   "cfg": cfg_now, "first_after_lock": lock_new or gained}
+                   "cfg": cfg_now, "first_after_lock": lock_new}
             if sb_first:
                 match = head_check([data[0][:4], data[1][:4]], sb_lfsr, active["check_thr"])
                 results[y] = (epoch, match)
@@ -535,6 +548,10 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                 tracker = lfsr_advance(cfg_now["seed"], sb_steps(cfg_now))
                 if sof:
                     sof_count += 1
+                    if state == "verify":
+                        events["verify_sofs"] = events.get("verify_sofs", 0) + 1
+                    if not rec["first_after_lock"] and "first_data_at" not in events:
+                        events["first_data_at"] = y - 1
                     if "switch_at" in events and "data_at" not in events and not rec["first_after_lock"]:
                         events["data_at"] = y - 1
                     if pending is not None:
@@ -549,10 +566,11 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                 tracker = lfsr_advance(tracker, sb_steps(sf_cfg))
             beat_idx = 0 if last else beat_idx + 1
         if gained:
-            lock_new = True
             events["gained"] += 1
-        elif rec is not None and rec["sof"]:
+        if rec is not None and rec["sof"]:
             lock_new = False
+        if hit_take or switch:
+            lock_new = True
         abandon = (drop or switch) and in_progress
         if rec is not None and rec["sof"]:
             in_progress = True
@@ -935,6 +953,48 @@ def main():
         sys.exit(1)
     if len(set(words_on[commit_after:])) < 2:
         print("FAIL track_off: tracking would not move the word, the case cannot fail")
+        sys.exit(1)
+
+    # one head of the hunted superframe missed, then a second one in the superframe started in VERIFY
+    for name, sub_blocks in (("verify_miss", (5,)), ("verify_abandon", (5, LANES + 1))):
+        cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x3C3C)
+        rng_miss = np.random.default_rng(29)
+        lead = 4 + 8 * 30
+        raw = build_stream(rng_miss, cfg, 5, lead, 0.3e9, ESN0_ACCEPT_QPSK)
+        stream = raw.reshape(2, -1)
+        for k in sub_blocks:
+            stream[:, lead + k * s_len(cfg):lead + k * s_len(cfg) + 4] = 0
+        raw = stream.reshape(2, -1, LANES)
+        valid = gaps(rng_miss, raw.shape[1], 0.05)
+        events, foe = write_case(outdir, name, raw, valid, cfg)
+        print(name, events)
+        if name == "verify_miss":
+            ok = (events.get("verify_sofs") == 1 and events["gained"] == 1 and not events["lost"]
+                  and not events["abandons"] and events.get("first_data_at", 3 * s_len(cfg)) < 3 * s_len(cfg))
+        else:
+            ok = events.get("verify_sofs") == 1 and events["abandons"] == 1 and events["gained"] == 1
+        if not ok:
+            print("FAIL %s: events differ from the rule with one miss" % name)
+            sys.exit(1)
+
+    # jump_locked with a missed head of the new framing, which then switches into VERIFY
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x4C1D)
+    sf_symbols = LANES * s_len(cfg)
+    lead = 6 + 8 * 45
+    rng_jump = np.random.default_rng(13)
+    sym = np.concatenate([data_only(cfg, rng_jump, lead)] + [superframe(cfg, rng_jump) for _ in range(7)], axis=1)
+    cut = lead + 3 * sf_symbols - 5 * LANES - 3
+    sym = np.delete(sym, np.s_[cut:cut + 13], axis=1)
+    head = lead + 3 * sf_symbols - 13 + 5 * s_len(cfg)
+    sym = channel(sym, rng_jump, 0.4e9, ESN0_ACCEPT_QPSK, 0)
+    sym[:, head:head + 4] = 0
+    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    valid = gaps(rng_jump, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "jump_locked_miss", raw, valid, cfg)
+    # L misses of the old framing drop its lock two beats before candidate beat S - 2, so this switch comes from HUNT
+    reacquired_within(events, cfg, -(-cut // LANES), "jump_locked_miss", False)
+    if events.get("verify_switches") != 1 or events.get("verify_sofs") != 1:
+        print("FAIL jump_locked_miss: no switch into VERIFY")
         sys.exit(1)
 
 
