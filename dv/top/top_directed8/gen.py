@@ -43,6 +43,7 @@ CASES = {
     "level_qpsk": "top_dir_level_qpsk",
     "stress_lock_qpsk": "top_dir_stress_lock_qpsk",
     "stress_step_qpsk": "top_dir_stress_step_qpsk",
+    "stress_late_qpsk": "top_dir_stress_late_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
