@@ -45,6 +45,9 @@ Features
    * - Candidate framing verified while locked, switch to it
      - ``fsync/jump_locked`` (switch from LOCK), ``fsync/seed_locked`` (switch from HUNT after the drop), ``test_bitacc_sync.py`` (jump swept over a superframe and over the offsets of the old framing), ``dv/formal/fsync``
      - ``-``
+   * - One missed head in verify, superframe start in VERIFY, switch into VERIFY
+     - ``fsync`` (``verify_miss``, ``verify_abandon``, ``jump_locked_miss``), ``top_directed8/stress_late_qpsk``, ``test_bitacc_sync.py``, ``dv/formal/fsync``
+     - ``-``
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
      - ``-``
