@@ -531,4 +531,4 @@ The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``
 - a switch is never made at the last candidate beat of a superframe;
 - the state goes from HUNT to LOCK only by a switch, never takes the unused encoding, and moves only on a beat.
 
-``lds_fsync_chk`` asserts the first five properties, the lock-end properties and the rule for going from HUNT to LOCK in simulation, and also that a superframe starts only in LOCK or in VERIFY after a miss, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
+``lds_fsync_chk`` asserts in simulation the first, second, fourth and fifth properties, that a candidate never has two misses, the three properties of the end of a lock and the rule for going from HUNT to LOCK, and also that a superframe starts only in LOCK or in VERIFY after a miss, that every head result is back before the decision that uses it, and the stream rules: beats follow one another, sof only on beat 0, eof only on beat S - 1, sof and eof in pairs, abandon only for a superframe in progress and never with a valid beat.
