@@ -677,12 +677,12 @@ A single missed head check dropped a framing in VERIFY, and a candidate framing 
      - K = 4 and the results match, match, miss, match, match, match. The first rule locked here with never more than three matches in a row, against the requirement that the state machine never locks without K consecutive matches.
      - high
      - After its miss a framing or candidate clears its count and needs K + 1 consecutive matches, so every lock ends a run of at least K. The extra match keeps the false-lock factor at 1.05 (a restart to K would give 2, which puts P at 1.03e-6). At K of 8 or more a miss drops the framing, because a verify of up to 2K + 1 checks could then carry the acquisition of lds_foe past four superframes.
-     - ``dv/formal/fsync`` (K consecutive matches for every lock), ``test_one_miss_in_verify_starts_the_next_superframe``
+     - ``dv/formal/fsync`` (K consecutive matches for every lock), ``test_one_miss_in_verify_starts_the_next_superframe``, ``test_a_miss_at_k_of_eight_drops_the_framing``
    * - VM3
      - LANES = 8, S = 512. A superframe starts in VERIFY and the lock comes at its beat 72. A COMMIT of S_HALF at its beat 20 applied at once, because fsync was not locked, and the active bank, which the framing follows while not locked, changed S within the superframe.
      - medium
      - ``fsync_regs_locked`` is also asserted while a superframe is in progress, so lds_regs holds the commit pending until the next superframe start. A restart of the hunt does not drop a framing in VERIFY.
-     - ``lds_fsync_chk`` (eof only on beat S - 1 of the superframe). No case commits while a superframe started in VERIFY is in progress.
+     - ``test_commit_waits_for_the_end_of_a_superframe_started_in_verify`` on the bit-accurate model. No RTL case commits while a superframe started in VERIFY is in progress.
    * - VM4
      - A commit of K between the miss and the lock could be read against a need latched at the miss or against the current K.
      - low
