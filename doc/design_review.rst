@@ -657,7 +657,7 @@ An input far below its level drove the diagonal of C to its limit and let the of
 Verify with one miss
 --------------------
 
-A single missed head check dropped a framing in VERIFY, and a candidate framing while locked, so a QPSK reacquisition at LANES = 8 came one superframe late whenever one of its checks missed. A framing and a candidate now survive one miss at K up to 7, after which they need K + 1 consecutive matches, and a second miss drops them. A superframe can start in VERIFY after the miss, and a candidate that has missed can switch into VERIFY at its beat S - 2, so that the delayed lock still falls in the first superframe after the hunted one (the State machine, Candidate framing and Superframes sections of the lds_fsync chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification and who worked concrete cases through it. The first row is the fault that led to the change, and VM2 to VM6 are the review's findings on the first version of the rule, which needed K matches, or K + 1 with one miss, without asking them to be consecutive.
+A single missed head check dropped a framing in VERIFY, and a candidate framing while locked, so a QPSK reacquisition at LANES = 8 came one superframe late whenever one of its checks missed. A framing and a candidate now survive one miss at K up to 7, after which they need K + 1 consecutive matches, and a second miss drops them. A superframe can start in VERIFY after the miss, and a candidate that has missed can switch into VERIFY at its beat S - 2, so that the delayed lock still falls in the first superframe after the hunted one (the State machine, Candidate framing and Superframes sections of the lds_fsync chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification and who worked concrete cases through it. The first row is the fault that led to the change, VM2 to VM6 are the review's findings on the first version of the rule, which needed K matches, or K + 1 with one miss, without asking them to be consecutive, and VM7 was found afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -693,6 +693,11 @@ A single missed head check dropped a framing in VERIFY, and a candidate framing 
      - low
      - The chapter gives the rate for both S and states its cost. It is the price of keeping the bound from a transmitter change when a head of the new framing misses. Allowing the switch into VERIFY only from HUNT would need the old lock dropped by candidate beat S - 2, which L = 8 does not give.
      - Estimate in the False lock section only. No measurement of this rate was made.
+   * - VM7
+     - ``top_modes8/load_abandon`` (16-QAM, S = 256, a cut of 1,536 symbols). After the signal returns, a hunt hit on another framing enters VERIFY and misses its first check. With hits ignored in VERIFY, the true hit 70 beats later was lost, the false framing was dropped by its second miss, and the lock came one superframe late, so no superframe from sent superframe 5 on left unerased. This was found by the top-level test after the review, not by the reviewer.
+     - medium
+     - A hit replaces a framing in VERIFY that has missed, unless it names that framing (State machine section).
+     - ``top_modes8/load_abandon``, ``test_hit_on_the_verifying_framing_does_not_restart_it``, ``dv/formal/fsync``
    * - VM6
      - A sentence of the False lock section lost its end, and the interface tied the commit drop of the first superframe after a lock to the lock instead of the start of that superframe.
      - low

@@ -264,7 +264,7 @@ module lds_fsync
 
   always_comb begin
     formed = '0;
-    formed.valid = (state_q != SYNC_HUNT) && (state_n != SYNC_HUNT) && !switch_take;
+    formed.valid = (state_q != SYNC_HUNT) && (state_n != SYNC_HUNT) && !switch_take && !hit_take;
     formed.beat = beat_q;
     formed.epoch = (hit_take || switch_take) ? epoch_q + 1'b1 : epoch_q;
 
@@ -294,7 +294,7 @@ module lds_fsync
     formed.sb_first = formed.valid && sb_first;
     formed.sb_lfsr = sb_lfsr;
     formed.hit = formed.valid && first_pending_q;
-    formed.abandon = (drop || switch_take) && in_progress_q;
+    formed.abandon = (drop || switch_take || hit_take) && in_progress_q;
     formed.locked = (state_n == SYNC_LOCK);
   end
 
@@ -350,7 +350,7 @@ module lds_fsync
 
       if (sof) begin
         in_progress_q <= 1'b1;
-      end else if (formed.eof || drop || switch_take) begin
+      end else if (formed.eof || drop || switch_take || hit_take) begin
         in_progress_q <= 1'b0;
       end
 

@@ -100,7 +100,7 @@ The lag-1 products all carry the same carrier rotation and are summed coherently
 
 A pass needs 81% of the ideal ratio at the reset value of HUNT_THR (104). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
 
-Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state. A hit starts a new framing in HUNT and a candidate framing in LOCK (see Candidate framing). It is ignored in VERIFY and while a candidate is held.
+Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state. A hit starts a new framing in HUNT, replaces a framing in VERIFY that has missed, and starts a candidate framing in LOCK (see State machine and Candidate framing). It is ignored in VERIFY before a miss and while a candidate is held.
 
 Framing and alignment
 ---------------------
@@ -150,6 +150,10 @@ The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of consecutive matches a
      - second miss, or a miss at K of 8 or more
      - HUNT
      - framing dropped
+   * - VERIFY, after a miss
+     - hit
+     - VERIFY
+     - new framing, counter 0, no miss, unless the hit names the framing
    * - LOCK
      - match
      - LOCK
@@ -169,11 +173,13 @@ The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of consecutive matches a
 
 Every lock therefore ends a run of at least K consecutive matches of the framing. One miss is tolerated because a true QPSK head misses at a rate of a few in a thousand at the acceptance SNR, and a drop in VERIFY costs a whole superframe, since the hunt can hit only at the next superframe start. The match that a miss adds keeps the false-lock rate within a few percent of that of the rule without a second chance (see False lock). A verify ends after at most 2K + 1 checks. At K of 8 or more a miss still drops the framing, because a verify that long could carry the acquisition of lds_foe past four superframes at LANES = 8, which its sums do not allow (lds_foe chapter).
 
+A framing that has missed gives way to a new hit, which starts a new framing as in HUNT. Without this, a false framing would hold VERIFY until its second miss and hide a true hit that came in the meantime, which costs a superframe. The hit must not name the framing itself, by the rule for naming the locked framing in the Candidate framing section, because at LANES = 8 a verify after a miss can outlast the hunt of the next start of the same framing. A true framing that has missed is replaced by a false hit with probability about LANES p_h (K + 1) B over its remaining checks, 1.4e-3 at both sizes (S = 256, P = 128), and that costs the superframe that the tolerated miss saves.
+
 In LOCK a match takes back one miss instead of clearing the count, because in noise or under a foreign seed chance matches would otherwise restart the count and hold the lock indefinitely. The count is 0 when the lock is gained. After each result it is therefore the largest excess of misses over matches in any run of consecutive results of the framing that ends with that result, counted since the lock. The lock is dropped at the first result for which that excess reaches L. L consecutive misses always drop it, and so can fewer interleaved with matches (at L = 8 for example miss, miss, match and seven more misses), but never fewer than L misses since the lock. Under signal a loss still needs an excess of L misses, which at the true-head miss rates of the Verification section (3.9e-3 in QPSK at its acceptance SNR under the impairment set) is negligible.
 
 Only the heads of the current framing are counted, and the head that produced the hit is not one of them. There is at most one transition per aligned beat, and a check result takes precedence over a hit. A switch takes precedence over a drop made by the same decision, so the state then stays LOCK or goes to VERIFY with the candidate. A restart of the hunt does not drop a framing in VERIFY. Because the result arrives eight beats late, the aligned beats b + 1 to b + 7 of a dropped framing are still output. The beat formed when the framing is dropped, and every later one, is not.
 
-An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it and the update is not a switch. The beat formed with the transition out of HUNT or with a switch is therefore not valid, because it was shifted with the old framing.
+An aligned beat is valid, and leaves on ``fsync_foe_nat``, when the state is VERIFY or LOCK both before and after the update made with it and the update is not a switch. The beat formed with the transition out of HUNT, with a switch or with a hit that replaces a framing in VERIFY is therefore not valid, because it was shifted with the old framing.
 
 Candidate framing
 -----------------
@@ -224,7 +230,7 @@ Superframes
 
 A superframe starts when its beat 0 is valid and the state after that beat is LOCK. It also starts when that state is VERIFY and the framing has missed, which is a verify that its miss has carried past the end of the hunted superframe. Such a framing needs at most K + 1 more matches, no more than eight, and the heads of the superframe give their results before its last beat, so it is locked or dropped by then. While a superframe started in VERIFY is in progress, ``fsync_regs_locked`` is asserted as in LOCK, so that lds_regs holds a commit pending until the next superframe start. S, P and SEED therefore never change within a superframe. In the cycle of a start ``fsync_regs_sf_start`` is asserted and the stamp is taken. The beat carries ``sof`` and ``fsync_foe_hdr`` is loaded with the stamp, ``first_after_lock`` (set for the first superframe that starts in each framing) and ``foe_delta = 0``. Its beat S - 1 carries ``eof`` when it is valid. A superframe that has its sof but not yet its eof is in progress.
 
-When the framing is dropped, or a switch replaces it, while a superframe is in progress, ``fsync_foe_abandon`` is asserted in the output cycle of the first beat that is no longer valid, and the superframe counts as ended. Beats of a superframe that did not start never carry sof or eof.
+When the framing is dropped, or a switch or a hit replaces it, while a superframe is in progress, ``fsync_foe_abandon`` is asserted in the output cycle of the first beat that is no longer valid, and the superframe counts as ended. Beats of a superframe that did not start never carry sof or eof.
 
 A change of S, P or SEED at a locked superframe start applies to that superframe and keeps the lock. If the transmitter did not change at the same boundary, the checks miss and the loss path reacquires.
 
@@ -522,6 +528,7 @@ The state machine (``lds_fsync_state``) is proven by SymbiYosys with abc pdr (``
 - a framing in VERIFY never has two misses, and is dropped exactly by its second miss or by a miss at K of 8 or more;
 - a candidate never has two misses, and is dropped exactly by its second miss or by a miss at K of 8 or more;
 - a switch into VERIFY is made only at the candidate beat S - 2, by a candidate that has missed;
+- a hit replaces a framing in VERIFY only after its miss, never one that it names, and never a framing in LOCK;
 - a superframe may start in VERIFY only when the framing has missed;
 - in LOCK a miss that completes L consecutive misses always ends the lock of the framing, by a drop or by a switch;
 - the lock of a framing never ends before L misses since the lock, except by a switch while the excess is at least 3;

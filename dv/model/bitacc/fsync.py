@@ -237,26 +237,32 @@ def run(beats, cfg, lanes, s_max, commits=()):
         # hunt hit, decided with beat t0 + 3B + 11 and acting on the next one
         b_len = active.s(s_max) // lanes
         t0 = u - 3 * b_len - 12
-        if not held and not switch and t0 >= restart and (before == LOCK or (state == HUNT and before == HUNT)):
+        # a framing in VERIFY that has missed gives way to a new hit
+        renewed = False
+        open_verify = before == VERIFY and state == VERIFY and missed
+        if not held and not switch and t0 >= restart and (before == LOCK or (state == HUNT and before == HUNT)
+                                                          or open_verify):
             passes = passes_for(active)
             if (t0 + 1) * lanes <= passes.size:
                 passing = np.flatnonzero(passes[t0 * lanes:(t0 + 1) * lanes])
                 if passing.size:
                     hit_lane = int(passing[0])
                     first_beat = (3 * b_len + 12) % active.s(s_max)
-                    if before == HUNT:
+                    names_framing = (framing is not None and hit_lane == lane and beat == first_beat - 1
+                                     and active.s(s_max) == locked_cfg.s(s_max))
+                    if before == HUNT or (open_verify and not names_framing):
+                        renewed = before == VERIFY
                         state = VERIFY
                         counter = 0
                         missed = False
                         first_after_lock = True
                         framing_id += 1
                         framing = dict(lane=hit_lane, next=first_beat, first=True, cfg=active)
-                    elif not (hit_lane == lane and beat == first_beat - 1
-                              and active.s(s_max) == locked_cfg.s(s_max)):
+                    elif before == LOCK and not names_framing:
                         candidate_id += 1
                         candidate = dict(lane=hit_lane, next=first_beat, count=0, missed=False)
 
-        valid = before != HUNT and state != HUNT and not switch
+        valid = before != HUNT and state != HUNT and not switch and not renewed
         # a verify that its miss carried past the hunted superframe starts the next one
         starts = state == LOCK or (state == VERIFY and missed)
         record = dict(u=u, start=start, lane=lane, valid=valid, beat=beat, state=state, sof=False, eof=False,

@@ -82,6 +82,15 @@ def test_second_miss_in_verify_abandons_the_started_superframe():
     assert any(record["state"] == fsync.LOCK for record in records[abandon:])
 
 
+def test_hit_on_the_verifying_framing_does_not_restart_it():
+    # a miss at head 7 puts the lock at head 12, after the hunt has passed the next start of the same framing
+    records, offset = verify_run([7])
+    assert sum(record["hit"] for record in records) == 1
+    assert not any(record["abandon"] for record in records)
+    gained = next(record for record in records if record["state"] == fsync.LOCK)
+    assert gained["beat"] == 12 * 32 + 8 - S
+
+
 def test_a_miss_at_k_of_eight_drops_the_framing():
     rng = np.random.default_rng(23)
     cfg = Config(fmt=1, s_half=1, p_sel=1, seed=0x1357, sync_k=8)

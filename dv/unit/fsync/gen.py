@@ -487,20 +487,24 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
                 events["switch_at"] = y
                 events["switch_locked"] = state_before == "lock"
         t0 = y - 3 * b_act - FIRST_BEAT
-        hunt_now = state_before == "lock" or (state_before == "hunt" and state == "hunt")
+        open_verify = state_before == "verify" and state == "verify" and missed
+        hunt_now = state_before == "lock" or (state_before == "hunt" and state == "hunt") or open_verify
+        renewed = False
         if not cand_held and not switch and hunt_now and t0 >= hunt_start:
             ok = passes(active)
             row = ok[t0 * LANES:(t0 + 1) * LANES] if (t0 + 1) * LANES <= len(ok) else []
             if len(row) and row.any():
                 hit_lane = int(np.argmax(row))
                 first_beat = 3 * b_act + FIRST_BEAT
-                if state_before == "hunt":
+                names = hit_lane == lane and beat_idx == first_beat - 1 and s_len(sf_cfg) == s_len(active)
+                if state_before == "hunt" or (open_verify and not names):
+                    renewed = state_before == "verify"
                     state, count, hit_take, missed = "verify", 0, True, False
-                elif not (hit_lane == lane and beat_idx == first_beat - 1 and s_len(sf_cfg) == s_len(active)):
+                elif state_before == "lock" and not names:
                     cand_tag = (cand_tag + 1) % 4
                     cand = {"lane": hit_lane, "beat": first_beat, "count": 0, "missed": False}
                     events["candidates"] += 1
-        valid_beat = state_before != "hunt" and state != "hunt" and not switch
+        valid_beat = state_before != "hunt" and state != "hunt" and not switch and not renewed
         starts = state == "lock" or (state == "verify" and missed)
         rec = None
         if switch:
@@ -571,10 +575,10 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             lock_new = False
         if hit_take or switch:
             lock_new = True
-        abandon = (drop or switch) and in_progress
+        abandon = (drop or switch or renewed) and in_progress
         if rec is not None and rec["sof"]:
             in_progress = True
-        elif (rec is not None and rec["eof"]) or drop or switch:
+        elif (rec is not None and rec["eof"]) or drop or switch or renewed:
             in_progress = False
         if abandon:
             events["abandons"] += 1
