@@ -407,7 +407,7 @@ The product form is measured directly where false locks are frequent enough to c
      - 9.65e-5
      - 2.01e-4
 
-Each row is 2,000,000 candidates, and every false hit is followed by 2K + 1 fresh heads of random data, enough for any verify to end. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --hunts 10000 --lanes 8 --seed 7``, about eight minutes) gave no false hit (the approximation of 1.09e-6 per candidate would give 45) and no false lock.
+Each row is 2,000,000 candidates, and every false hit is followed by 2K + 1 fresh heads of random data, enough for any verify to end. At the reset values, 10,000 hunts of 4,096 candidates each (``python3 dv/model/false_lock.py --heads 20000 --candidates 20000 --hunts 10000 --lanes 8 --seed 7``) gave no false hit (the approximation of 1.09e-6 per candidate would give 45) and no false lock.
 
 A true QPSK head misses at CHECK_THR 96 with probability 1.2e-3 at the acceptance SNR with 1 GHz of offset and no other impairment. A true hit fails verify only when a second head misses before the lock, which needs a miss among the first K checks and another among the K + 1 after it, with probability about K (K + 1) p^2. That is 20 p^2 at K = 4 (2.9e-5 at p = 1.2e-3 and 3.0e-4 at p = 3.9e-3), and the hunt then takes the next superframe. The higher formats carry their pilots at far higher SNR. Under the impairment set a head misses about three times as often, and 0.63 dB below the acceptance SNR about 2.3 times as often again. Most of the increase comes from the skew of 0.1T, which leaks the data symbols on either side of the head into its first and last pilots. At CHECK_THR 96 the offset of the table above lowers the miss rate slightly, because the magnitude approximation reads a vector 7 degrees off an axis about 4% high. ``python3 dv/model/head_miss.py --heads 200000 --seed 1`` gives the following misses of true QPSK heads, each row from 200,000 heads with random pilots and random data on both sides.
 
