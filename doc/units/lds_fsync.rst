@@ -299,7 +299,7 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
      - the candidate under the new SEED, the switch, the first superframe with data less than 3 S beats after that boundary
    * - ``verify_miss``
      - QPSK at its acceptance SNR, S = 256, the head of sub-block 5 of the hunted superframe set to zero
-     - one miss in VERIFY, the next superframe starts in VERIFY with ``first_after_lock``, the lock with its second head, and the superframe after it carries data
+     - one miss in VERIFY, the next superframe starts in VERIFY with ``first_after_lock``, the lock comes with the head of its sub-block 2, and the superframe after it carries data
    * - ``verify_abandon``
      - as ``verify_miss``, with the head of sub-block 1 of the next superframe set to zero as well
      - the second miss drops the framing, the superframe started in VERIFY is abandoned, and a later superframe is hunted and locked
