@@ -140,8 +140,29 @@ def measure_hunt(rng, snr_db, count, thresholds, j, kind, freq_hz=0.7e9, p=128):
     return passes
 
 
+def verified(match, k):
+    """Verify of rows of head results: k consecutive matches, or k + 1 after one miss (k up to 7), before a second
+    miss."""
+    passed = np.zeros(match.shape[0], dtype=bool)
+    for row in range(match.shape[0]):
+        run = 0
+        missed = False
+        for result in match[row]:
+            if result:
+                run += 1
+                if run >= k + missed:
+                    passed[row] = True
+                    break
+            elif missed or k >= 8:
+                break
+            else:
+                missed = True
+                run = 0
+    return passed
+
+
 def chain(rng, snr_db, candidates, hunt_thr, check_thr, k, j=1):
-    """False hits among random-data candidates, and how many of them pass k further head checks."""
+    """False hits among random-data candidates, and how many of them pass the verify on further heads."""
     hits = passes = 0
     head_pattern = qpsk((2, 4), rng)
     for start in range(0, candidates, 100_000):
@@ -150,10 +171,10 @@ def chain(rng, snr_db, candidates, hunt_thr, check_thr, k, j=1):
         count = int(passed.sum())
         hits += count
         if count:
-            heads = received(qpsk((count * k, 2, 4), rng), snr_db, rng)
+            heads = received(qpsk((count * (2 * k + 1), 2, 4), rng), snr_db, rng)
             ratio, empty = head_ratio(heads, head_pattern)
             match = (ratio > check_thr) & ~empty
-            passes += int(match.reshape(count, k).all(axis=1).sum())
+            passes += int(verified(match.reshape(count, 2 * k + 1), k).sum())
     return hits, passes
 
 
@@ -167,7 +188,8 @@ def measure_hunt_ratio(rng, snr_db, n, j):
 
 
 def false_lock_bound(hunt_thr, check_thr, k, candidates, j=1):
-    return candidates * hunt_tail_gauss(hunt_thr, j) * tail_gauss(check_thr, HEAD_PRODUCTS, 12) ** k
+    q = tail_gauss(check_thr, HEAD_PRODUCTS, 12)
+    return candidates * hunt_tail_gauss(hunt_thr, j) * q ** k * (1 + q * (1 - q ** k))
 
 
 def main(argv=None):
@@ -195,7 +217,7 @@ def main(argv=None):
             print(f"HUNT_THR  {thr:3d}  pass  {passes[thr] / args.candidates:10.3e}  approximation "
                   f"{hunt_tail_gauss(thr, 1):10.3e}")
         q = heads[RESET_CHECK_THR] / args.heads
-        rate = 1e10 * hunt_tail_gauss(RESET_HUNT_THR, 1) * q ** RESET_K
+        rate = 1e10 * hunt_tail_gauss(RESET_HUNT_THR, 1) * q ** RESET_K * (1 + q * (1 - q ** RESET_K))
         print(f"reset values: false locks per 1e10 candidates {rate:.3g}, with the measured head match rate and "
               f"the hunt approximation")
         return

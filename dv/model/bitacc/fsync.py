@@ -7,6 +7,8 @@ from .fixed import lfsr_run, lfsr_step, rnd, sat
 HUNT, VERIFY, LOCK = 0, 1, 2
 CHECK_DELAY = 8
 SWITCH_EXCESS = 3
+# a verify with a miss may last 2K + 1 checks, which lds_foe can only span up to this K at LANES = 8
+TOLERANT_K_MAX = 7
 QUARTER = np.array([[2, 1], [3, 0]])
 
 
@@ -129,6 +131,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
 
     state = HUNT
     counter = 0
+    missed = False
     framing = None
     framing_id = 0
     checks = {}
@@ -148,7 +151,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
         while commits and commits[0][0] <= u:
             arrived.append(commits.pop(0)[1])
         for pending_cfg in ([pending_cfg] if pending_cfg is not None else []) + arrived:
-            if state != LOCK:
+            if state != LOCK and not in_progress:
                 if (pending_cfg.seed, pending_cfg.s_half, pending_cfg.p_sel) != (active.seed, active.s_half,
                                                                                    active.p_sel):
                     restart = u
@@ -181,12 +184,15 @@ def run(beats, cfg, lanes, s_max, commits=()):
         result = checks.pop(u, None)
         if result is not None and result[0] == framing_id and state != HUNT:
             if state == VERIFY:
+                # the first miss restarts the count and raises the need to K + 1, the second drops the framing
                 if result[1]:
                     counter += 1
-                    if counter >= active.sync_k:
+                    if counter >= active.sync_k + missed:
                         state = LOCK
                         counter = 0
-                        first_after_lock = True
+                elif not missed and active.sync_k <= TOLERANT_K_MAX:
+                    missed = True
+                    counter = 0
                 else:
                     state = HUNT
                     framing = None
@@ -206,48 +212,66 @@ def run(beats, cfg, lanes, s_max, commits=()):
         result = candidate_checks.pop(u, None)
         if held and result is not None and result[0] == candidate_id:
             if result[1]:
-                candidate["count"] = min(candidate["count"] + 1, active.sync_k)
+                candidate["count"] = min(candidate["count"] + 1, active.sync_k + 1)
+            elif not candidate["missed"] and active.sync_k <= TOLERANT_K_MAX:
+                candidate["missed"] = True
+                candidate["count"] = 0
             else:
                 candidate = None
         # never onto a sof, which would decide the tail status of the old framing's last superframe
-        if candidate is not None and candidate["count"] >= active.sync_k and before != VERIFY and (
-                cand_beat != active.s(s_max) - 1) and (state == HUNT or counter >= SWITCH_EXCESS):
-            switch = True
-            state = LOCK
-            counter = 0
-            first_after_lock = True
-            framing_id += 1
-            framing = dict(lane=candidate["lane"], next=candidate["next"], first=True, cfg=active)
-            candidate = None
+        if candidate is not None and before != VERIFY and cand_beat != active.s(s_max) - 1 and (
+                state == HUNT or counter >= SWITCH_EXCESS):
+            ready = candidate["count"] >= active.sync_k + candidate["missed"]
+            # a candidate whose miss pushes its lock past its superframe goes on verifying as the framing
+            late = candidate["missed"] and cand_beat == active.s(s_max) - 2
+            if ready or late:
+                switch = True
+                state = LOCK if ready else VERIFY
+                counter = 0 if ready else candidate["count"]
+                missed = candidate["missed"]
+                first_after_lock = True
+                framing_id += 1
+                framing = dict(lane=candidate["lane"], next=candidate["next"], first=True, cfg=active)
+                candidate = None
 
         # hunt hit, decided with beat t0 + 3B + 11 and acting on the next one
         b_len = active.s(s_max) // lanes
         t0 = u - 3 * b_len - 12
-        if not held and not switch and t0 >= restart and (before == LOCK or (state == HUNT and before == HUNT)):
+        # a framing in VERIFY that has missed gives way to a new hit
+        renewed = False
+        open_verify = before == VERIFY and state == VERIFY and missed
+        if not held and not switch and t0 >= restart and (before == LOCK or (state == HUNT and before == HUNT)
+                                                          or open_verify):
             passes = passes_for(active)
             if (t0 + 1) * lanes <= passes.size:
                 passing = np.flatnonzero(passes[t0 * lanes:(t0 + 1) * lanes])
                 if passing.size:
                     hit_lane = int(passing[0])
                     first_beat = (3 * b_len + 12) % active.s(s_max)
-                    if before == HUNT:
+                    names_framing = (framing is not None and hit_lane == lane and beat == first_beat - 1
+                                     and active.s(s_max) == locked_cfg.s(s_max))
+                    if before == HUNT or (open_verify and not names_framing):
+                        renewed = before == VERIFY
                         state = VERIFY
                         counter = 0
+                        missed = False
+                        first_after_lock = True
                         framing_id += 1
                         framing = dict(lane=hit_lane, next=first_beat, first=True, cfg=active)
-                    elif not (hit_lane == lane and beat == first_beat - 1
-                              and active.s(s_max) == locked_cfg.s(s_max)):
+                    elif before == LOCK and not names_framing:
                         candidate_id += 1
-                        candidate = dict(lane=hit_lane, next=first_beat, count=0)
+                        candidate = dict(lane=hit_lane, next=first_beat, count=0, missed=False)
 
-        valid = before != HUNT and state != HUNT and not switch
+        valid = before != HUNT and state != HUNT and not switch and not renewed
+        # a verify that its miss carried past the hunted superframe starts the next one
+        starts = state == LOCK or (state == VERIFY and missed)
         record = dict(u=u, start=start, lane=lane, valid=valid, beat=beat, state=state, sof=False, eof=False,
                       abandon=False, sb_first=False, sb_miss=False, sb_lfsr=0, hit=False, first_after_lock=False,
                       cfg=None, switch=switch)
         if valid:
             record["hit"] = framing.pop("first", False)
             if beat == 0:
-                if state == LOCK:
+                if starts:
                     stamp = pending_cfg if pending_cfg is not None else active
                     if pending_cfg is not None:
                         loads = (loads[0] | pending_cfg.iq_load, loads[1] | pending_cfg.skew_load)
@@ -271,7 +295,7 @@ def run(beats, cfg, lanes, s_max, commits=()):
                 match = head_check(rough, start, sb_state, active.check_thr)
                 checks[u + CHECK_DELAY] = (framing_id, match)
                 record.update(sb_first=True, sb_miss=not match, sb_lfsr=sb_state)
-            if beat == 0 and state == LOCK:
+            if beat == 0 and starts:
                 record["sof"] = True
                 record["first_after_lock"] = first_after_lock
                 first_after_lock = False
