@@ -828,3 +828,93 @@ A single missed head check dropped a framing in VERIFY, and a candidate framing 
      - low
      - Both sentences corrected.
      - none needed
+
+Second review of the recovery rules
+-----------------------------------
+
+The guard segments, the lock detector, the mixed FOE word and the verify with one miss were changed after their first review, and the changed chapters were read again by a reviewer who had only the requirements and the specification. The rows below are that reviewer's findings and what was done with them after the four changes were merged. The recovery stress figures quoted here are model runs of ``dv/model/recovery_stress.py`` over 403 draws at LANES = 8 (the 98 draws that failed before these changes and 300 others).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-A
+     - The interface said that every step is usable from the next pilot when that pilot is strong. A step in segment N - 3 or later is confirmed by fewer than two later pilots, so the tail rule erases the output to the end of the sub-block, and at N = 8 in QPSK only about 60 % of steps are usable from the next pilot.
+     - medium
+     - The interface states the outcome by the segment of the step, and the usable share as about 0.96 (N - 3)/N in QPSK.
+     - ``top_directed8/phase_step`` (one position). A sweep of the step over every segment was not written.
+   * - R2-B
+     - A step at a pilot symbol was described one segment off.
+     - low
+     - The interface defines the segment of a step by the first symbol in the new phase.
+     - none
+   * - R2-C
+     - A pilot before a slip turned by noise into the new quarter that still passes with the guard margin leaves the next segment wrong without erasure, and the residual list did not name it.
+     - low
+     - Named in the interface list with its chance (about 1e-5 per slip at a symbol error rate of 2e-3, 4e-6 at the margins measured at 10.43 dB).
+     - none. A model test at the guard margin was not written.
+   * - L2-A
+     - A QPSK lane that pulls in partway through a segment in the quarter of its opening pilot can leave the segment wrong without a flag, and the band was stated three ways.
+     - high
+     - The interface refers to the band of the lds_pll chapter. The second criterion proposed by the review (a run of large errors, or a count over the first half of segment 0) was not tried. In the 403 stress draws no QPSK segment was left wrong without erasure, but the chance per pull-in is not given. Open, listed in the README.
+     - ``python3 dv/model/recovery_stress.py`` (model only). No directed pull-in case.
+   * - L2-B
+     - Two 64-QAM stress draws at P = 128 left segment 0 wrong with the lanes in lock.
+     - medium
+     - With the mixed FOE word these draws and ``top_directed8/stress_steady_64qam`` leave no wrong segment. The cause inside the lane was not traced.
+     - ``top_directed8/stress_steady_64qam``
+   * - L2-C
+     - In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and no bound keeps those lanes away from a frequency error near 2^20/P.
+     - medium
+     - Open. Three 16-QAM draws at P = 64 of the stress land near the alias after a relock and leave wrong segments (``top_directed8/stress_alias_16qam``, listed).
+     - ``top_directed8/stress_alias_16qam``
+   * - L2-D
+     - On the detector's own branch the lock flag of the last lane was counted nowhere.
+     - low
+     - Since the merge lds_xpose_out counts the completed end check of the last lane with its lock flag.
+     - ``dv/unit/xpose_pair`` (count of the last lane in every readout), SEG_ERASED readback of ``top_directed8``
+   * - L2-E
+     - A segment flagged by the detector does not erase the closing pilot and the two slots after it, which the skew FIR reaches.
+     - low
+     - None. The leak falls on the three slots after a flagged run, and its pilot enters the noise estimate of lds_demap once per run.
+     - none
+   * - F2-A
+     - With the mixed word alone the QPSK stress draws with wrong segments did not get fewer, and draw 1021 went from late to 46 wrong segments.
+     - high
+     - Together with the lock detector no QPSK draw of the 403 leaves a wrong segment without erasure. About one QPSK lock in eleven at LANES = 8 still starts from a far word and is erased until its lanes pull in.
+     - ``python3 dv/model/recovery_stress.py``, ``top_directed8/stress_jump_qpsk`` and ``stress_relock_qpsk``
+   * - F2-B
+     - No directed case held a far word after a switch.
+     - medium
+     - ``top_directed8/stress_jump_qpsk`` (draw 1739) and ``stress_relock_qpsk`` (draw 1121) replay such words.
+     - those cases
+   * - F2-C
+     - The largest second word was given as 570 MHz while the stress showed 590 to 780 MHz after a switch.
+     - low
+     - The lds_pll chapter gives both figures with their sources.
+     - none needed
+   * - F2-D
+     - The limit of ``fsync/jump_locked`` (8,000 words) is exceeded by about one switch word in six.
+     - low
+     - None. The case checks one draw whose word is 1,370 words off.
+     - ``dv/unit/fsync`` case ``jump_locked``
+   * - V2-A
+     - The reacquisition bound was promised with one miss also at K of 8 or more, where a miss drops the framing.
+     - medium
+     - The interface and the fsync chapter allow no miss at K of 8 or more.
+     - none. No case verifies at K = 8 with a miss.
+   * - V2-B
+     - "When it reaches the need" could be built as an equality, which stalls the lock after K is lowered during a verify.
+     - low
+     - The table says "at least", as the RTL compares.
+     - none. No case lowers K during a verify.
+   * - V2-C
+     - The reason given for dropping at K of 8 or more did not bind at K = 8.
+     - low
+     - The fsync chapter gives the eight heads of a superframe started in VERIFY at LANES = 8 as the reason, and the lds_foe bound from K = 10.
+     - none needed

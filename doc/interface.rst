@@ -160,7 +160,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the skew FIR reaches the slot from a change of turn, from its guard segment or from a failed end check (the lds_xpose_out chapter gives the slots);
 - the superframe is the first after a lock that the input transposer accepts (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
 
-A phase step of a quarter or half turn at a symbol of segment s (a slip) is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin.
+A phase step of a quarter or half turn (a slip) lies in segment s when the first symbol in the new phase, x, satisfies s P < x <= (s + 1) P, so a step at a pilot symbol belongs to the segment before it. For s <= N - 4 the step is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. For s = N - 3 and N - 2 the turn also applies from the next pilot, but the tail rule needs two later pilots to confirm a change, so the output is erased from segment s - 1 to the end of the sub-block. For s = N - 1 the end check erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and for a step in the first N - 3 segments the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin, so the share of steps usable from the next pilot is about 0.96 (N - 3)/N in QPSK.
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, the skew equalizer and the noise estimate on the slots that lds_slip and lds_xpose_out leave unerased, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
@@ -176,11 +176,12 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 
 - two slips inside one segment cancel, so that both of its pilots agree;
 - two neighbouring pilots on the same side of a slip are turned by noise, so that the change of turn is placed two segments away from the slip (the slip chapter gives the chance);
+- in QPSK, the pilot just before a slip is turned by noise into the new quarter and still passes with the guard margin, so the segment after it keeps its turn without erasure (about 1e-5 per slip at a symbol error rate of 2e-3, and about 4e-6 at the margins measured at 10.43 dB);
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.
 
-A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in after a third to a half of the segment in the quarter of its opening pilot, in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
+A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 
@@ -410,9 +411,9 @@ A reset in mid-traffic loses every superframe in flight without output. Reacquis
 Reacquisition
 -------------
 
-The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual.
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual.
 
-The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss. The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
+The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss (none at K of 8 or more). The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 
 Latency
 -------

@@ -141,7 +141,7 @@ The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of consecutive matches a
    * - VERIFY
      - match
      - VERIFY or LOCK
-     - counter + 1, and when it reaches the need: LOCK, counter 0, ``lock_gained``
+     - counter + 1, and when it is at least the need: LOCK, counter 0, ``lock_gained``
    * - VERIFY
      - first miss, K up to 7
      - VERIFY
@@ -171,7 +171,7 @@ The state is HUNT, VERIFY or LOCK. VERIFY keeps a count of consecutive matches a
      - LOCK or VERIFY
      - the candidate becomes the framing (see Candidate framing), ``lock_lost`` when leaving LOCK
 
-Every lock therefore ends a run of at least K consecutive matches of the framing. One miss is tolerated because a true QPSK head misses at a rate of a few in a thousand at the acceptance SNR, and a drop in VERIFY costs a whole superframe, since the hunt can hit only at the next superframe start. The match that a miss adds keeps the false-lock rate within a few percent of that of the rule without a second chance (see False lock). A verify ends after at most 2K + 1 checks. At K of 8 or more a miss still drops the framing, because a verify that long could carry the acquisition of lds_foe past four superframes at LANES = 8, which its sums do not allow (lds_foe chapter).
+Every lock therefore ends a run of at least K consecutive matches of the framing. One miss is tolerated because a true QPSK head misses at a rate of a few in a thousand at the acceptance SNR, and a drop in VERIFY costs a whole superframe, since the hunt can hit only at the next superframe start. The match that a miss adds keeps the false-lock rate within a few percent of that of the rule without a second chance (see False lock). A verify ends after at most 2K + 1 checks. At K of 8 or more a miss still drops the framing. A superframe started in VERIFY holds only eight heads at LANES = 8, so it must lock or drop before its eof, which needs K + 1 <= 8, and from K = 10 on a verify that long would also carry the acquisition of lds_foe past four superframes.
 
 A framing that has missed gives way to a new hit, which starts a new framing as in HUNT. Without this, a false framing would hold VERIFY until its second miss and hide a true hit that came in the meantime, which costs a superframe. The hit must not name the framing itself, by the rule for naming the locked framing in the Candidate framing section, because at LANES = 8 a verify after a miss can outlast the hunt of the next start of the same framing. A true framing that has missed is replaced by a false hit with probability about LANES p_h (K + 1) B over its remaining checks, 1.4e-3 at both sizes (S = 256, P = 128), and that costs the superframe that the tolerated miss saves.
 
@@ -209,7 +209,7 @@ A miss at check i of these restarts the count, so the lock waits for heads h0 + 
 
 The block has reacquired when a superframe leaves that is not wholly erased. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it is the first that carries data. Erasures inside it by a head check or by lds_slip are normal operation and are not part of the reacquisition.
 
-Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses, the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
+Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses (none at K of 8 or more, where a miss drops the framing), the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
 When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 2 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E. With one miss among its first K checks the candidate has missed by its beat S - 2. It then switches into LOCK if its K + 1 matches have come, and into VERIFY otherwise, so superframe t0 + S starts either way.
 

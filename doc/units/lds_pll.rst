@@ -328,7 +328,7 @@ At LANES = 8, twelve superframes with the steepest slope at the start of the fif
      - 1.05e-03, 1.12e-03, 9.71e-04
      - 9.46e-04, 9.50e-04, 9.39e-04
 
-In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz rms off, and up to about 570 MHz, so ``corr`` removes only part of the error of the first word, and the QPSK loop pulls in the rest within the first superframe when the second word lies within its pull-in range (the Reacquisition at LANES = 8 section of the lds_foe chapter). After the dropped superframe of the last row, the zero start leaves the next superframe 190 MHz off and the rule above 11 MHz, which the QPSK loop also pulls in.
+In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz rms off, up to about 570 MHz in 200 draws after a lock and 590 to 780 MHz in draws of the recovery stress after a switch of lds_fsync, so ``corr`` removes only part of the error of the first word, and the QPSK loop pulls in the rest within the first superframe when the second word lies within its pull-in range (the Reacquisition at LANES = 8 section of the lds_foe chapter). After the dropped superframe of the last row, the zero start leaves the next superframe 190 MHz off and the rule above 11 MHz, which the QPSK loop also pulls in.
 
 The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped at the input transposer never reach the lanes, so the superframe after them takes the place of the second and takes out ``corr_kept``. When the flagged superframe itself is dropped, lds_xpose_in moves the flag to the next superframe it accepts, which then takes the place of the first. An abandoned superframe is always followed by the first superframe of a new lock, which carries ``hdr.first_after_lock`` and starts from its own ``corr`` by the first rule. At every ``ctl.first`` the unit registers the ``hdr.first_after_lock`` of the new superframe, that of the superframe before it, ``256 corr`` for the lanes and ``corr`` itself when the new superframe carries the flag (0 otherwise). The trend is the lane slope (0 below 64 lanes) when either of the two flags is set. Reset clears all of them. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
