@@ -7,10 +7,17 @@ module lds_bps
     input  lane_ctl_t pll_bps_ctl,
     input  lanes_pq_t pll_bps_pq,
     input  sf_tag_t   pll_bps_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only valid, first, the format and the test phase fields are used here
+    input  lane_ctl_t pll_bps_next_ctl,
+    input  cfg_t      pll_bps_next_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output lane_ctl_t bps_slip_ctl,
     output lanes_pq_t bps_slip_pq,
     output sf_tag_t   bps_slip_tag,
-    output angles_t   bps_slip_angle
+    output angles_t   bps_slip_angle,
+    output lane_ctl_t bps_slip_next_ctl,
+    output cfg_t      bps_slip_next_cfg
 );
 
   localparam int unsigned INDEX_CNT_W = SYM_W + 1;
@@ -180,18 +187,15 @@ module lds_bps
   // window ram addresses
   logic win_re_q;
   logic [ROW_W-1:0] win_raddr_q;
-  logic drop_en_q;
   logic [STAGE_SUM-1:STAGE_TEST][ROW_W-1:0] win_waddr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_re_q <= 1'b0;
       win_raddr_q <= '0;
-      drop_en_q <= 1'b0;
       win_waddr_q <= '0;
     end else begin
-      win_re_q  <= |drop;
-      drop_en_q <= win_re_q;
+      win_re_q <= |drop;
       if (|drop) begin
         win_raddr_q <= drop[1] ? drop_row_q[1] : drop_row_q[0];
       end
@@ -247,55 +251,139 @@ module lds_bps
     end
   end
 
-  // lane commands
-  lane_cmd_t lane_cmd;
+  // lane commands, formed a cycle ahead from the next state of the control
+  logic advance;
+  symbol_t [LATENCY:1] pipe_next;
+  logic b16_next;
+  logic narrow_next;
+  fmt_e fmt_next;
+  logic [HALF_W-1:0] delay_half_next;
+  logic [HOLD_W-1:0] hold_ptr_next;
+  update_t [1:0] update_next;
+  logic [UPDATE_AHEAD+3:UPDATE_AHEAD+1] pick_next;
+  logic pick_bank_next;
+  logic pick_b16_next;
+  lane_cmd_t lane_cmd_next;
+
+  assign advance = pll_bps_ctl.valid || active_q;
+  assign pipe_next = advance ? {pipe_q[LATENCY-1:1], symbol_in} : pipe_q;
+  assign hold_ptr_next = advance ? hold_ptr_q + 1'b1 : hold_ptr_q;
+  assign update_next = advance ? update_q[UPDATE_AHEAD-1] : update_q[UPDATE_AHEAD];
+  assign pick_next = advance ? pick_q[UPDATE_AHEAD+2:UPDATE_AHEAD] :
+      pick_q[UPDATE_AHEAD+3:UPDATE_AHEAD+1];
+  assign pick_bank_next = advance ? pick_bank_q[UPDATE_AHEAD] : pick_bank_q[UPDATE_AHEAD+1];
+  assign pick_b16_next = advance ? pick_b16_q[UPDATE_AHEAD] : pick_b16_q[UPDATE_AHEAD+1];
+
+  assign delay_half_next = (|start) ? test_half : delay_half_q;
 
   always_comb begin
-    lane_cmd = '0;
-    lane_cmd.load_en = pll_bps_ctl.valid;
-    lane_cmd.load_shift = phase_shift(symbol_in.b16, symbol_in.narrow);
-    lane_cmd.load_fmt = fmt_in;
-    lane_cmd.load_narrow = symbol_in.narrow;
-    lane_cmd.test_en = pipe_q[STAGE_TEST].ctl.valid;
-    lane_cmd.err_en = pipe_q[STAGE_ERR].ctl.valid;
-    lane_cmd.dist_en = pipe_q[STAGE_DIST].ctl.valid;
-    lane_cmd.win_we = pipe_q[STAGE_SUM].ctl.valid;
-    lane_cmd.win_waddr = win_waddr_q[STAGE_SUM-1];
-    lane_cmd.win_re = win_re_q;
-    lane_cmd.win_raddr = win_raddr_q;
-    lane_cmd.drop_en = drop_en_q;
-    for (int bank = 0; bank < 2; bank++) begin
-      lane_cmd.bank_en[bank] = update_q[UPDATE_AHEAD][bank].en;
-      lane_cmd.bank_clear[bank] = update_q[UPDATE_AHEAD][bank].clear;
-      lane_cmd.bank_add[bank] = update_q[UPDATE_AHEAD][bank].add;
-      lane_cmd.bank_drop[bank] = update_q[UPDATE_AHEAD][bank].drop;
+    if (pll_bps_next_ctl.first) begin
+      b16_next = pll_bps_next_cfg.bps_b16;
+      narrow_next = pll_bps_next_cfg.bps_narrow;
+      fmt_next = pll_bps_next_cfg.fmt;
+    end else if (pll_bps_ctl.valid && pll_bps_ctl.first) begin
+      b16_next = symbol_in.b16;
+      narrow_next = symbol_in.narrow;
+      fmt_next = fmt_in;
+    end else begin
+      b16_next = config_q.b16;
+      narrow_next = config_q.narrow;
+      fmt_next = fmt_q;
     end
-    lane_cmd.pick_en = pick_q[UPDATE_AHEAD+1];
-    lane_cmd.pick_bank = pick_bank_q[UPDATE_AHEAD+1];
-    lane_cmd.pick_b16 = pick_b16_q[UPDATE_AHEAD+1];
-    lane_cmd.merge_en = pick_q[UPDATE_AHEAD+2];
-    lane_cmd.win_en = pick_q[UPDATE_AHEAD+3];
-    lane_cmd.delay_en = active_q;
-    lane_cmd.delay_tap = DELAY_TAP_W'(M_MAX / 2 - delay_half_q);
-    lane_cmd.unwrap_en = pipe_q[STAGE_UNWRAP].ctl.valid;
-    lane_cmd.unwrap_first = pipe_q[STAGE_UNWRAP].ctl.first;
-    lane_cmd.unwrap_narrow = pipe_q[STAGE_UNWRAP].narrow;
-    lane_cmd.unwrap_b16 = pipe_q[STAGE_UNWRAP].b16;
-    lane_cmd.coef_en = pipe_q[STAGE_COEF].ctl.valid;
-    lane_cmd.coef_shift = phase_shift(pipe_q[STAGE_COEF].b16, pipe_q[STAGE_COEF].narrow);
-    lane_cmd.rotate_en = pipe_q[STAGE_ROTATE].ctl.valid;
-    lane_cmd.turn_en = pipe_q[STAGE_TURN].ctl.valid;
-    lane_cmd.hold_we = pipe_q[STAGE_TEST].ctl.valid;
-    lane_cmd.hold_waddr = hold_ptr_q;
-    lane_cmd.hold_re = pipe_q[STAGE_UNWRAP].ctl.valid;
-    lane_cmd.hold_raddr = hold_ptr_q + HOLD_W'(HOLD_AHEAD);
+  end
+
+  always_comb begin
+    lane_cmd_next = '0;
+    lane_cmd_next.load_en = pll_bps_next_ctl.valid;
+    lane_cmd_next.load_shift = phase_shift(b16_next, narrow_next);
+    lane_cmd_next.load_fmt = fmt_next;
+    lane_cmd_next.load_narrow = narrow_next;
+    lane_cmd_next.test_en = pipe_next[STAGE_TEST].ctl.valid;
+    lane_cmd_next.err_en = pipe_next[STAGE_ERR].ctl.valid;
+    lane_cmd_next.dist_en = pipe_next[STAGE_DIST].ctl.valid;
+    lane_cmd_next.win_we = pipe_next[STAGE_SUM].ctl.valid;
+    lane_cmd_next.win_waddr = pipe_q[STAGE_SUM-1].ctl.valid ? win_waddr_q[STAGE_SUM-2] :
+        win_waddr_q[STAGE_SUM-1];
+    lane_cmd_next.win_re = |drop;
+    lane_cmd_next.win_raddr = !(|drop) ? win_raddr_q : drop[1] ? drop_row_q[1] : drop_row_q[0];
+    lane_cmd_next.drop_en = win_re_q;
+    for (int bank = 0; bank < 2; bank++) begin
+      lane_cmd_next.bank_en[bank] = update_next[bank].en;
+      lane_cmd_next.bank_clear[bank] = update_next[bank].clear;
+      lane_cmd_next.bank_add[bank] = update_next[bank].add;
+      lane_cmd_next.bank_drop[bank] = update_next[bank].drop;
+    end
+    lane_cmd_next.pick_en = pick_next[UPDATE_AHEAD+1];
+    lane_cmd_next.pick_bank = pick_bank_next;
+    lane_cmd_next.pick_b16 = pick_b16_next;
+    lane_cmd_next.merge_en = pick_next[UPDATE_AHEAD+2];
+    lane_cmd_next.win_en = pick_next[UPDATE_AHEAD+3];
+    lane_cmd_next.delay_en = pipe_busy;
+    lane_cmd_next.delay_tap = DELAY_TAP_W'(M_MAX / 2 - delay_half_next);
+    lane_cmd_next.unwrap_en = pipe_next[STAGE_UNWRAP].ctl.valid;
+    lane_cmd_next.unwrap_first = pipe_next[STAGE_UNWRAP].ctl.first;
+    lane_cmd_next.unwrap_narrow = pipe_next[STAGE_UNWRAP].narrow;
+    lane_cmd_next.unwrap_b16 = pipe_next[STAGE_UNWRAP].b16;
+    lane_cmd_next.coef_en = pipe_next[STAGE_COEF].ctl.valid;
+    lane_cmd_next.coef_shift = phase_shift(pipe_next[STAGE_COEF].b16, pipe_next[STAGE_COEF].narrow);
+    lane_cmd_next.rotate_en = pipe_next[STAGE_ROTATE].ctl.valid;
+    lane_cmd_next.turn_en = pipe_next[STAGE_TURN].ctl.valid;
+    lane_cmd_next.hold_we = pipe_next[STAGE_TEST].ctl.valid;
+    lane_cmd_next.hold_waddr = hold_ptr_next;
+    lane_cmd_next.hold_re = pipe_next[STAGE_UNWRAP].ctl.valid;
+    lane_cmd_next.hold_raddr = hold_ptr_next + HOLD_W'(HOLD_AHEAD);
+  end
+
+  // lane groups, each with its own copy of the command
+  typedef struct packed {
+    logic en;
+    logic [1:0] shift;
+    fmt_e fmt;
+    logic narrow;
+  } load_t;
+
+  localparam int unsigned CONTROL_W = $bits(lane_cmd_t) - $bits(load_t);
+  localparam lane_cmd_t CMD_RESET = '{
+      load_fmt: FMT_QPSK,
+      hold_raddr: HOLD_W'(HOLD_AHEAD),
+      default: '0
+  };
+
+  lane_cmd_t [CMD_GROUPS-1:0] lane_cmd;
+
+  for (genvar group = 0; group < CMD_GROUPS; group++) begin : g_group
+    load_t load_q;
+    logic [CONTROL_W-1:0] control_q;
+
+    // Each copy sits in its own blocks marked keep, because merged copies would drive every
+    // lane from one flop. The load fields have no reset, so that a beat in the first cycle
+    // after reset is loaded. The other fields reset to their value in the reset state.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      load_q.en <= lane_cmd_next.load_en;
+      load_q.shift <= lane_cmd_next.load_shift;
+      load_q.fmt <= lane_cmd_next.load_fmt;
+      load_q.narrow <= lane_cmd_next.load_narrow;
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        control_q <= CMD_RESET[CONTROL_W-1:0];
+      end else begin
+        control_q <= lane_cmd_next[CONTROL_W-1:0];
+      end
+    end
+
+    // the load fields lead lane_cmd_t
+    assign lane_cmd[group] = {load_q, control_q};
   end
 
   // lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     lds_bps_lane u_lane_x (
         .clk            (clk),
-        .ctl_lane_cmd   (lane_cmd),
+        .ctl_lane_cmd   (lane_cmd[lane/CMD_GROUP]),
         .pll_lane_pq    (pll_bps_pq.x[lane]),
         .lane_slip_pq   (bps_slip_pq.x[lane]),
         .lane_slip_angle(bps_slip_angle[0][lane])
@@ -303,7 +391,7 @@ module lds_bps
 
     lds_bps_lane u_lane_y (
         .clk            (clk),
-        .ctl_lane_cmd   (lane_cmd),
+        .ctl_lane_cmd   (lane_cmd[lane/CMD_GROUP]),
         .pll_lane_pq    (pll_bps_pq.y[lane]),
         .lane_slip_pq   (bps_slip_pq.y[lane]),
         .lane_slip_angle(bps_slip_angle[1][lane])
@@ -318,5 +406,10 @@ module lds_bps
       bps_slip_tag <= pll_bps_tag;
     end
   end
+
+  // control and configuration of the next cycle, for the registered lane command of lds_slip
+  assign bps_slip_next_ctl = pipe_next[LATENCY].ctl;
+  assign bps_slip_next_cfg = (pipe_q[LATENCY-1].ctl.valid && pipe_q[LATENCY-1].ctl.first) ?
+      pll_bps_tag.hdr.cfg : bps_slip_tag.hdr.cfg;
 
 endmodule

@@ -32,6 +32,10 @@ package lds_bps_pkg;
   localparam int unsigned HOLD_AHEAD = 2;
   localparam int unsigned LATENCY = 35;
 
+  // lanes per registered copy of the lane command
+  localparam int unsigned CMD_GROUP = (LANES < 8) ? LANES : 8;
+  localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
+
   // stage of each step, in cycles after the input
   localparam int unsigned STAGE_TEST = 1;
   localparam int unsigned STAGE_ERR = 2;

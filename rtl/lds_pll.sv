@@ -14,6 +14,8 @@ module lds_pll
     output lane_ctl_t                pll_bps_ctl,
     output lanes_pq_t                pll_bps_pq,
     output sf_tag_t                  pll_bps_tag,
+    output lane_ctl_t                pll_bps_next_ctl,
+    output cfg_t                     pll_bps_next_cfg,
     output angles_t                  pll_slip_end,
     output sof_head_t                pll_xout_head,
     output pll_stat_t                pll_mon_stat,
@@ -273,8 +275,13 @@ module lds_pll
     end
   end
 
-  assign pll_bps_ctl  = ctl_q[OUT_STAGE];
+  assign pll_bps_ctl = ctl_q[OUT_STAGE];
   assign pll_bps_pq.x = lane_pq[0];
   assign pll_bps_pq.y = lane_pq[1];
+
+  // control and configuration of the next cycle, for the registered lane command of lds_bps
+  assign pll_bps_next_ctl = ctl_q[OUT_STAGE-1];
+  assign pll_bps_next_cfg = (ctl_q[OUT_STAGE-1].valid && ctl_q[OUT_STAGE-1].first) ?
+      xin_pll_tag.hdr.cfg : pll_bps_tag.hdr.cfg;
 
 endmodule

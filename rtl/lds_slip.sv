@@ -9,6 +9,11 @@ module lds_slip
     input  sf_tag_t    bps_slip_tag,
     input  angles_t    bps_slip_angle,
     input  angles_t    pll_slip_end,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only valid, first, last, j and the framing fields are used here
+    input  lane_ctl_t  bps_slip_next_ctl,
+    input  cfg_t       bps_slip_next_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output lane_ctl_t  slip_xout_ctl,
     output lanes_pq_t  slip_xout_pq,
     output sf_tag_t    slip_xout_tag,
@@ -29,16 +34,17 @@ module lds_slip
     logic s_half;
   } frame_t;
 
-  // superframe framing, taken at the first symbol
+  // The framing and the pilot positions are decoded from the next-cycle ports, a cycle ahead
+  // of bps_slip_ctl, so that the lane command can leave a register.
   frame_t frame_q;
   frame_t frame;
 
   always_comb begin
     frame = frame_q;
-    if (bps_slip_ctl.first) begin
-      frame.fmt = bps_slip_tag.hdr.cfg.fmt;
-      frame.s_half = bps_slip_tag.hdr.cfg.s_half;
-      case (bps_slip_tag.hdr.cfg.p_sel)
+    if (bps_slip_next_ctl.first) begin
+      frame.fmt = bps_slip_next_cfg.fmt;
+      frame.s_half = bps_slip_next_cfg.s_half;
+      case (bps_slip_next_cfg.p_sel)
         PSEL_64:  frame.p_shift = P_SHIFT_W'(6);
         PSEL_128: frame.p_shift = P_SHIFT_W'(7);
         default:  frame.p_shift = P_SHIFT_W'(5);
@@ -49,7 +55,7 @@ module lds_slip
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0};
-    end else if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
+    end else if (bps_slip_next_ctl.valid && bps_slip_next_ctl.first) begin
       frame_q <= frame;
     end
   end
@@ -70,10 +76,11 @@ module lds_slip
     period_mask = SYM_W'((1 << frame.p_shift) - 1);
     length = frame.s_half ? (SYM_W + 1)'(S_MAX / 2) : (SYM_W + 1)'(S_MAX);
     last_pilot = length - (SYM_W + 1)'(1 << frame.p_shift);
-    is_head = bps_slip_ctl.valid && bps_slip_ctl.j < SYM_W'(HEAD_PILOTS);
-    is_body = bps_slip_ctl.valid && bps_slip_ctl.j != '0 && (bps_slip_ctl.j & period_mask) == '0;
-    is_last = is_body && (SYM_W + 1)'(bps_slip_ctl.j) == last_pilot;
-    close_seg = SEG_W'((bps_slip_ctl.j >> frame.p_shift) - 1'b1);
+    is_head = bps_slip_next_ctl.valid && bps_slip_next_ctl.j < SYM_W'(HEAD_PILOTS);
+    is_body = bps_slip_next_ctl.valid && bps_slip_next_ctl.j != '0 &&
+        (bps_slip_next_ctl.j & period_mask) == '0;
+    is_last = is_body && (SYM_W + 1)'(bps_slip_next_ctl.j) == last_pilot;
+    close_seg = SEG_W'((bps_slip_next_ctl.j >> frame.p_shift) - 1'b1);
     segments = (SEG_W + 1)'(length >> frame.p_shift);
     case (frame.fmt)
       FMT_QAM16: begin
@@ -91,13 +98,13 @@ module lds_slip
     endcase
   end
 
-  // check pipeline control
+  // check pipeline control, one stage longer for the decode ahead
   logic [DECIDE_STAGE:1] head_q;
   logic [DECIDE_STAGE:1] head_first_q;
   logic [DECIDE_STAGE:1] head_end_q;
-  logic [DECIDE_STAGE:1] body_q;
-  logic [WRITE_STAGE:1] last_q;
-  logic [WRITE_STAGE:1][SEG_W-1:0] seg_q;
+  logic [DECIDE_STAGE+1:1] body_q;
+  logic [WRITE_STAGE+1:1] last_q;
+  logic [WRITE_STAGE+1:1][SEG_W-1:0] seg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,21 +116,21 @@ module lds_slip
       seg_q <= '0;
     end else begin
       head_q <= {head_q[DECIDE_STAGE-1:1], is_head};
-      head_first_q <= {head_first_q[DECIDE_STAGE-1:1], is_head && bps_slip_ctl.j == '0};
+      head_first_q <= {head_first_q[DECIDE_STAGE-1:1], is_head && bps_slip_next_ctl.j == '0};
       head_end_q <= {
-        head_end_q[DECIDE_STAGE-1:1], is_head && bps_slip_ctl.j == SYM_W'(HEAD_PILOTS - 1)
+        head_end_q[DECIDE_STAGE-1:1], is_head && bps_slip_next_ctl.j == SYM_W'(HEAD_PILOTS - 1)
       };
-      body_q <= {body_q[DECIDE_STAGE-1:1], is_body};
-      last_q <= {last_q[WRITE_STAGE-1:1], is_last};
-      seg_q <= {seg_q[WRITE_STAGE-1:1], close_seg};
+      body_q <= {body_q[DECIDE_STAGE:1], is_body};
+      last_q <= {last_q[WRITE_STAGE:1], is_last};
+      seg_q <= {seg_q[WRITE_STAGE:1], close_seg};
     end
   end
 
-  slip_cmd_t lane_cmd;
+  slip_cmd_t lane_cmd_next;
 
-  assign lane_cmd = '{
+  assign lane_cmd_next = '{
           pilot: is_head || is_body,
-          first: bps_slip_ctl.first,
+          first: bps_slip_next_ctl.first,
           qam: frame.fmt != FMT_QPSK,
           level: level,
           margin: margin,
@@ -136,8 +143,47 @@ module lds_slip
           body_last: last_q[2],
           seg: seg_q[2],
           last_write: last_q[3],
-          end_check: bps_slip_ctl.valid && bps_slip_ctl.last
+          end_check: bps_slip_next_ctl.valid && bps_slip_next_ctl.last
       };
+
+  // lane groups, each with its own copy of the command
+  typedef struct packed {
+    logic pilot;
+    logic first;
+    logic qam;
+    logic [LEVEL_W-1:0] level;
+    logic [LEVEL_W-1:0] margin;
+    logic [SEG_W:0] segments;
+  } symbol_cmd_t;
+
+  localparam int unsigned CONTROL_W = $bits(slip_cmd_t) - $bits(symbol_cmd_t);
+
+  slip_cmd_t [CMD_GROUPS-1:0] lane_cmd;
+
+  for (genvar group = 0; group < CMD_GROUPS; group++) begin : g_group
+    symbol_cmd_t symbol_q;
+    logic [CONTROL_W-1:0] control_q;
+
+    // Each copy sits in its own blocks marked keep, because merged copies would drive every
+    // lane from one flop. The fields of the symbol itself have no reset, like the pass-through
+    // data, and the pipeline fields reset to zero.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      symbol_q <= lane_cmd_next[$bits(slip_cmd_t)-1:CONTROL_W];
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        control_q <= '0;
+      end else begin
+        control_q <= lane_cmd_next[CONTROL_W-1:0];
+      end
+    end
+
+    // the symbol fields lead slip_cmd_t
+    assign lane_cmd[group] = {symbol_q, control_q};
+  end
 
   // lanes
   logic [POLS-1:0][LANES-1:0][1:0] side_turn;
@@ -166,7 +212,7 @@ module lds_slip
     lds_slip_lane u_lane (
         .clk             (clk),
         .rst_n           (rst_n),
-        .ctl_lane_cmd    (lane_cmd),
+        .ctl_lane_cmd    (lane_cmd[lane/CMD_GROUP]),
         .tag_lane_lfsr   (bps_slip_tag.sb_lfsr[lane]),
         .bps_lane_pq     ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
         .pll_lane_end    ({pll_slip_end[1][lane], pll_slip_end[0][lane]}),
@@ -224,12 +270,12 @@ module lds_slip
       write_last_q <= 1'b0;
       write_seg_q <= '0;
     end else begin
-      write_q <= body_q[2] || last_q[3];
-      write_last_q <= last_q[3];
-      if (body_q[2]) begin
-        write_seg_q <= seg_q[2];
-      end else if (last_q[3]) begin
-        write_seg_q <= seg_q[3] + 1'b1;
+      write_q <= body_q[3] || last_q[4];
+      write_last_q <= last_q[4];
+      if (body_q[3]) begin
+        write_seg_q <= seg_q[3];
+      end else if (last_q[4]) begin
+        write_seg_q <= seg_q[4] + 1'b1;
       end
     end
   end

@@ -11,6 +11,10 @@ package lds_slip_pkg;
   localparam int unsigned MARGIN_QAM16 = 48;
   localparam int unsigned MARGIN_QAM64 = 64;
 
+  // lanes per registered copy of the lane command
+  localparam int unsigned CMD_GROUP = (LANES < 16) ? LANES : 16;
+  localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
+
   // commands from the shared control, each valid in the cycle it is used
   typedef struct packed {
     logic pilot;

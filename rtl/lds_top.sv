@@ -58,9 +58,13 @@ module lds_top
   lane_ctl_t   pll_bps_ctl;
   lanes_pq_t   pll_bps_pq;
   sf_tag_t     pll_bps_tag;
+  lane_ctl_t   pll_bps_next_ctl;
+  cfg_t        pll_bps_next_cfg;
   lane_ctl_t   bps_slip_ctl;
   lanes_pq_t   bps_slip_pq;
   sf_tag_t     bps_slip_tag;
+  lane_ctl_t   bps_slip_next_ctl;
+  cfg_t        bps_slip_next_cfg;
   lane_ctl_t   slip_xout_ctl;
   lanes_pq_t   slip_xout_pq;
   sf_tag_t     slip_xout_tag;
@@ -199,6 +203,8 @@ module lds_top
     .pll_bps_ctl      (pll_bps_ctl),
     .pll_bps_pq       (pll_bps_pq),
     .pll_bps_tag      (pll_bps_tag),
+    .pll_bps_next_ctl (pll_bps_next_ctl),
+    .pll_bps_next_cfg (pll_bps_next_cfg),
     .pll_slip_end     (pll_slip_end),
     .pll_xout_head    (pll_xout_head),
     .pll_mon_stat     (pll_mon_stat),
@@ -206,31 +212,37 @@ module lds_top
   );
 
   lds_bps u_bps (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pll_bps_ctl    (pll_bps_ctl),
-    .pll_bps_pq     (pll_bps_pq),
-    .pll_bps_tag    (pll_bps_tag),
-    .bps_slip_ctl   (bps_slip_ctl),
-    .bps_slip_pq    (bps_slip_pq),
-    .bps_slip_tag   (bps_slip_tag),
-    .bps_slip_angle (bps_slip_angle)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pll_bps_ctl       (pll_bps_ctl),
+    .pll_bps_pq        (pll_bps_pq),
+    .pll_bps_tag       (pll_bps_tag),
+    .pll_bps_next_ctl  (pll_bps_next_ctl),
+    .pll_bps_next_cfg  (pll_bps_next_cfg),
+    .bps_slip_ctl      (bps_slip_ctl),
+    .bps_slip_pq       (bps_slip_pq),
+    .bps_slip_tag      (bps_slip_tag),
+    .bps_slip_angle    (bps_slip_angle),
+    .bps_slip_next_ctl (bps_slip_next_ctl),
+    .bps_slip_next_cfg (bps_slip_next_cfg)
   );
 
   lds_slip u_slip (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .bps_slip_ctl   (bps_slip_ctl),
-    .bps_slip_pq    (bps_slip_pq),
-    .bps_slip_tag   (bps_slip_tag),
-    .bps_slip_angle (bps_slip_angle),
-    .pll_slip_end   (pll_slip_end),
-    .slip_xout_ctl  (slip_xout_ctl),
-    .slip_xout_pq   (slip_xout_pq),
-    .slip_xout_tag  (slip_xout_tag),
-    .slip_xout_side (slip_xout_side),
-    .slip_xout_end  (slip_xout_end),
-    .slip_mon_stat  (slip_mon_stat)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bps_slip_ctl      (bps_slip_ctl),
+    .bps_slip_pq       (bps_slip_pq),
+    .bps_slip_tag      (bps_slip_tag),
+    .bps_slip_angle    (bps_slip_angle),
+    .pll_slip_end      (pll_slip_end),
+    .bps_slip_next_ctl (bps_slip_next_ctl),
+    .bps_slip_next_cfg (bps_slip_next_cfg),
+    .slip_xout_ctl     (slip_xout_ctl),
+    .slip_xout_pq      (slip_xout_pq),
+    .slip_xout_tag     (slip_xout_tag),
+    .slip_xout_side    (slip_xout_side),
+    .slip_xout_end     (slip_xout_end),
+    .slip_mon_stat     (slip_mon_stat)
   );
 
   // back end

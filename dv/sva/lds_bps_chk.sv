@@ -2,15 +2,19 @@ module lds_bps_chk
   import lds_pkg::*;
   import lds_bps_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input lane_ctl_t       pll_bps_ctl,
-    input sf_tag_t         pll_bps_tag,
-    input lane_ctl_t       bps_slip_ctl,
-    input sf_tag_t         bps_slip_tag,
-    input lane_cmd_t       lane_cmd,
-    input logic      [1:0] produce,
-    input logic      [1:0] drop
+    input logic                       clk,
+    input logic                       rst_n,
+    input lane_ctl_t                  pll_bps_ctl,
+    input sf_tag_t                    pll_bps_tag,
+    input lane_ctl_t                  pll_bps_next_ctl,
+    input cfg_t                       pll_bps_next_cfg,
+    input lane_ctl_t                  bps_slip_ctl,
+    input sf_tag_t                    bps_slip_tag,
+    input lane_ctl_t                  bps_slip_next_ctl,
+    input cfg_t                       bps_slip_next_cfg,
+    input lane_cmd_t [CMD_GROUPS-1:0] lane_cmd,
+    input logic      [           1:0] produce,
+    input logic      [           1:0] drop
 );
 
   localparam int unsigned IDLE_MIN = S_MAX / 2;
@@ -58,9 +62,27 @@ module lds_bps_chk
     filled_q[LATENCY-1] |-> (bps_slip_ctl.valid == history_q[LATENCY].valid) &&
       (!bps_slip_ctl.valid || bps_slip_ctl == history_q[LATENCY]));
 
-  window_ram_port_clash :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(lane_cmd.win_we && lane_cmd.win_re && lane_cmd.win_waddr == lane_cmd.win_raddr));
+  for (genvar group = 0; group < CMD_GROUPS; group++) begin : g_group
+    window_ram_port_clash :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(lane_cmd[group].win_we && lane_cmd[group].win_re &&
+        lane_cmd[group].win_waddr == lane_cmd[group].win_raddr));
+  end
+
+  // the next-cycle ports hold what the control and configuration will be
+  input_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) filled_q[0] |-> pll_bps_ctl == $past(
+      pll_bps_next_ctl
+  ) && (!pll_bps_ctl.first || pll_bps_tag.hdr.cfg == $past(
+      pll_bps_next_cfg
+  )));
+
+  output_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) filled_q[0] |-> bps_slip_ctl == $past(
+      bps_slip_next_ctl
+  ) && (!bps_slip_ctl.first || bps_slip_tag.hdr.cfg == $past(
+      bps_slip_next_cfg
+  )));
 
   one_bank_out :
   assert property (@(posedge clk) disable iff (!rst_n) !(produce[0] && produce[1]));

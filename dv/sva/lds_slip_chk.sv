@@ -5,6 +5,9 @@ module lds_slip_chk
     input logic      rst_n,
     input lane_ctl_t bps_slip_ctl,
     input lanes_pq_t bps_slip_pq,
+    input sf_tag_t   bps_slip_tag,
+    input lane_ctl_t bps_slip_next_ctl,
+    input cfg_t      bps_slip_next_cfg,
     input lane_ctl_t slip_xout_ctl,
     input lanes_pq_t slip_xout_pq,
     input sf_tag_t   slip_xout_tag,
@@ -56,6 +59,17 @@ module lds_slip_chk
       end
     end
   end
+
+  // The lane command is decoded from the next-cycle ports and leaves a register, which is
+  // exact only while these ports lead bps_slip_ctl by one cycle and no beat enters in the
+  // first cycle after reset.
+  input_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    started_q |-> bps_slip_ctl == $past(bps_slip_next_ctl) &&
+      (!bps_slip_ctl.first || bps_slip_tag.hdr.cfg == $past(bps_slip_next_cfg)));
+
+  idle_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !started_q |-> !bps_slip_ctl.valid);
 
   fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> slip_xout_ctl.valid == $past(

@@ -26,21 +26,29 @@ module tb;
   lane_ctl_t pll_bps_ctl;
   lanes_pq_t pll_bps_pq;
   sf_tag_t pll_bps_tag;
+  lane_ctl_t pll_bps_next_ctl;
+  cfg_t pll_bps_next_cfg;
   lane_ctl_t bps_slip_ctl;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
   angles_t bps_slip_angle;
+  lane_ctl_t bps_slip_next_ctl;
+  cfg_t bps_slip_next_cfg;
 
   lds_bps u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pll_bps_ctl   (pll_bps_ctl),
-      .pll_bps_pq    (pll_bps_pq),
-      .pll_bps_tag   (pll_bps_tag),
-      .bps_slip_ctl  (bps_slip_ctl),
-      .bps_slip_pq   (bps_slip_pq),
-      .bps_slip_tag  (bps_slip_tag),
-      .bps_slip_angle(bps_slip_angle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pll_bps_ctl      (pll_bps_ctl),
+      .pll_bps_pq       (pll_bps_pq),
+      .pll_bps_tag      (pll_bps_tag),
+      .pll_bps_next_ctl (pll_bps_next_ctl),
+      .pll_bps_next_cfg (pll_bps_next_cfg),
+      .bps_slip_ctl     (bps_slip_ctl),
+      .bps_slip_pq      (bps_slip_pq),
+      .bps_slip_tag     (bps_slip_tag),
+      .bps_slip_angle   (bps_slip_angle),
+      .bps_slip_next_ctl(bps_slip_next_ctl),
+      .bps_slip_next_cfg(bps_slip_next_cfg)
   );
 
   in_word_t stimulus[MAX_CYCLES];
@@ -55,11 +63,41 @@ module tb;
   int errors;
   string vec;
   string name;
+  sf_tag_t tag_next;
 
   initial begin
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  function automatic lane_ctl_t make_ctl(input in_word_t word);
+    return
+    '{
+        valid: word.valid,
+        first: word.first,
+        last: word.last,
+        j: SYM_W'(word.j),
+        buf_id: word.buf_id
+    }
+    ;
+  endfunction
+
+  // the next-cycle ports lead the control and the tag by one cycle
+  task automatic drive_ahead(input int index);
+    in_word_t word;
+    word = (index < cycles) ? stimulus[index] : '0;
+    pll_bps_next_ctl <= make_ctl(word);
+    if (word.valid && word.first) begin
+      tag_next = '0;
+      tag_next.hdr.cfg.fmt = fmt_e'(word.fmt);
+      tag_next.hdr.cfg.bps_b16 = word.b16;
+      tag_next.hdr.cfg.bps_narrow = word.narrow;
+      tag_next.hdr.cfg.bps_m = word.m;
+      tag_next.hdr.cfg.s_half = word.s_half;
+      tag_next.hdr.cfg.seed = word.seed;
+    end
+    pll_bps_next_cfg <= tag_next.hdr.cfg;
+  endtask
 
   task automatic drive(input int index);
     in_word_t word;
@@ -70,23 +108,10 @@ module tb;
         sent_ctl[past].valid = 1'b0;
       end
     end
-    pll_bps_ctl.valid <= word.valid;
-    pll_bps_ctl.first <= word.first;
-    pll_bps_ctl.last <= word.last;
-    pll_bps_ctl.j <= SYM_W'(word.j);
-    pll_bps_ctl.buf_id <= word.buf_id;
-    pll_bps_pq <= word.pq;
-    if (word.valid && word.first) begin
-      sf_tag_t tag;
-      tag = '0;
-      tag.hdr.cfg.fmt = fmt_e'(word.fmt);
-      tag.hdr.cfg.bps_b16 = word.b16;
-      tag.hdr.cfg.bps_narrow = word.narrow;
-      tag.hdr.cfg.bps_m = word.m;
-      tag.hdr.cfg.s_half = word.s_half;
-      tag.hdr.cfg.seed = word.seed;
-      pll_bps_tag <= tag;
-    end
+    pll_bps_ctl <= make_ctl(word);
+    pll_bps_pq  <= word.pq;
+    pll_bps_tag <= tag_next;
+    drive_ahead(index + 1);
     sent_ctl[index] = '{
         valid: word.valid,
         first: word.first,
@@ -123,10 +148,14 @@ module tb;
     pll_bps_ctl = '0;
     pll_bps_pq = '0;
     pll_bps_tag = '0;
+    pll_bps_next_ctl = '0;
+    pll_bps_next_cfg = '0;
+    tag_next = '0;
     checked = 0;
     errors = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    drive_ahead(0);
     @(posedge clk);
     cycle = 0;
     drive(0);

@@ -43,6 +43,8 @@ module tb;
   sf_tag_t bps_slip_tag;
   angles_t bps_slip_angle;
   angles_t pll_slip_end;
+  lane_ctl_t bps_slip_next_ctl;
+  cfg_t bps_slip_next_cfg;
   lane_ctl_t slip_xout_ctl;
   lanes_pq_t slip_xout_pq;
   sf_tag_t slip_xout_tag;
@@ -51,19 +53,21 @@ module tb;
   slip_stat_t slip_mon_stat;
 
   lds_slip u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .bps_slip_ctl  (bps_slip_ctl),
-      .bps_slip_pq   (bps_slip_pq),
-      .bps_slip_tag  (bps_slip_tag),
-      .bps_slip_angle(bps_slip_angle),
-      .pll_slip_end  (pll_slip_end),
-      .slip_xout_ctl (slip_xout_ctl),
-      .slip_xout_pq  (slip_xout_pq),
-      .slip_xout_tag (slip_xout_tag),
-      .slip_xout_side(slip_xout_side),
-      .slip_xout_end (slip_xout_end),
-      .slip_mon_stat (slip_mon_stat)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bps_slip_ctl     (bps_slip_ctl),
+      .bps_slip_pq      (bps_slip_pq),
+      .bps_slip_tag     (bps_slip_tag),
+      .bps_slip_angle   (bps_slip_angle),
+      .pll_slip_end     (pll_slip_end),
+      .bps_slip_next_ctl(bps_slip_next_ctl),
+      .bps_slip_next_cfg(bps_slip_next_cfg),
+      .slip_xout_ctl    (slip_xout_ctl),
+      .slip_xout_pq     (slip_xout_pq),
+      .slip_xout_tag    (slip_xout_tag),
+      .slip_xout_side   (slip_xout_side),
+      .slip_xout_end    (slip_xout_end),
+      .slip_mon_stat    (slip_mon_stat)
   );
 
   in_word_t stimulus[MAX_CYCLES];
@@ -80,6 +84,7 @@ module tb;
   int errors;
   in_word_t previous;
   sf_tag_t tag_held;
+  sf_tag_t tag_next;
   logic tag_seen;
   logic tag_noise;
   string vec;
@@ -110,22 +115,40 @@ module tb;
     return sf_tag_t'(bits);
   endfunction
 
+  function automatic lane_ctl_t make_ctl(input in_word_t word);
+    return
+    '{
+        valid: word.valid,
+        first: word.first,
+        last: word.last,
+        j: SYM_W'(word.j),
+        buf_id: word.buf_id
+    }
+    ;
+  endfunction
+
+  // the next-cycle ports lead the control and the tag by one cycle
+  task automatic drive_ahead(input int index);
+    in_word_t word;
+    word = (index < cycles) ? stimulus[index] : '0;
+    bps_slip_next_ctl <= make_ctl(word);
+    if (word.valid && word.first) begin
+      tag_next = make_tag(word);
+    end else if (tag_noise) begin
+      tag_next = noise_tag();
+    end
+    bps_slip_next_cfg <= tag_next.hdr.cfg;
+  endtask
+
   task automatic drive(input int index);
     in_word_t word;
     word = (index < cycles) ? stimulus[index] : '0;
-    bps_slip_ctl.valid <= word.valid;
-    bps_slip_ctl.first <= word.first;
-    bps_slip_ctl.last <= word.last;
-    bps_slip_ctl.j <= SYM_W'(word.j);
-    bps_slip_ctl.buf_id <= word.buf_id;
+    bps_slip_ctl <= make_ctl(word);
     bps_slip_pq <= word.pq;
     bps_slip_angle <= word.angle;
     pll_slip_end <= word.end_diff;
-    if (word.valid && word.first) begin
-      bps_slip_tag <= make_tag(word);
-    end else if (tag_noise) begin
-      bps_slip_tag <= noise_tag();
-    end
+    bps_slip_tag <= tag_next;
+    drive_ahead(index + 1);
   endtask
 
   initial begin
@@ -162,6 +185,9 @@ module tb;
     bps_slip_tag = '0;
     bps_slip_angle = '0;
     pll_slip_end = '0;
+    bps_slip_next_ctl = '0;
+    bps_slip_next_cfg = '0;
+    tag_next = '0;
     seen = 0;
     end_seen = 0;
     errors = 0;
@@ -175,6 +201,7 @@ module tb;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    drive_ahead(0);
     @(posedge clk);
     cycle = 0;
     drive(0);
