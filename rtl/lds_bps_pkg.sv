@@ -1,3 +1,7 @@
+// the unit testbenches set a smaller lane group, so that they run several command copies
+`ifndef LDS_BPS_CMD_GROUP
+`define LDS_BPS_CMD_GROUP 8
+`endif
 package lds_bps_pkg;
 
   import lds_pkg::*;
@@ -33,7 +37,7 @@ package lds_bps_pkg;
   localparam int unsigned LATENCY = 35;
 
   // lanes per registered copy of the lane command
-  localparam int unsigned CMD_GROUP = (LANES < 8) ? LANES : 8;
+  localparam int unsigned CMD_GROUP = (LANES < `LDS_BPS_CMD_GROUP) ? LANES : `LDS_BPS_CMD_GROUP;
   localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
 
   // stage of each step, in cycles after the input

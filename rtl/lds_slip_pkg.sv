@@ -1,3 +1,7 @@
+// the unit testbenches set a smaller lane group, so that they run several command copies
+`ifndef LDS_SLIP_CMD_GROUP
+`define LDS_SLIP_CMD_GROUP 16
+`endif
 package lds_slip_pkg;
 
   import lds_pkg::*;
@@ -12,7 +16,7 @@ package lds_slip_pkg;
   localparam int unsigned MARGIN_QAM64 = 64;
 
   // lanes per registered copy of the lane command
-  localparam int unsigned CMD_GROUP = (LANES < 16) ? LANES : 16;
+  localparam int unsigned CMD_GROUP = (LANES < `LDS_SLIP_CMD_GROUP) ? LANES : `LDS_SLIP_CMD_GROUP;
   localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
 
   // commands from the shared control, each valid in the cycle it is used

@@ -30,6 +30,14 @@ Ports
      - in
      - sf_tag_t
      - Superframe tag, valid from ``pll_bps_ctl.first``.
+   * - ``pll_bps_next_ctl``
+     - in
+     - lane_ctl_t
+     - The value ``pll_bps_ctl`` will have in the next cycle.
+   * - ``pll_bps_next_cfg``
+     - in
+     - cfg_t
+     - The value ``pll_bps_tag.hdr.cfg`` will have in the next cycle.
    * - ``bps_slip_ctl``
      - out
      - lane_ctl_t
@@ -46,6 +54,14 @@ Ports
      - out
      - angles_t
      - ``(k* + 128 m(j)) mod 512`` of the pair on ``bps_slip_pq``, per lane and polarization.
+   * - ``bps_slip_next_ctl``
+     - out
+     - lane_ctl_t
+     - The value ``bps_slip_ctl`` will have in the next cycle.
+   * - ``bps_slip_next_cfg``
+     - out
+     - cfg_t
+     - The value ``bps_slip_tag.hdr.cfg`` will have in the next cycle.
 
 The configuration of a superframe (``bps_m``, ``bps_b16``, ``bps_narrow`` and ``fmt``) is taken from ``pll_bps_tag.hdr.cfg`` in the cycle of ``pll_bps_ctl.first`` and applies to every symbol of that superframe.
 
@@ -205,7 +221,14 @@ Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, 
    * - winning index delay
      - 16 x 5 flops
 
-The window control, the RAM addresses, the bank commands and the configuration pipeline are shared by all 2 x LANES lanes.
+Lane command
+------------
+
+The window control, the RAM addresses, the bank commands and the configuration pipeline are shared by all 2 x LANES lanes. Their command (``lane_cmd_t``) is formed once and reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 8 lanes (16 lane instances), so that no net of it drives more than 16 lane inputs at LANES = 128. Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one.
+
+The command is formed one cycle ahead of its use, from the values the control registers will take at the next clock edge, so the lanes see exactly the command of the unregistered form in every cycle and the timing above does not change. The load fields of cycle 1 depend on the symbol that is still on the input of ``lds_bps``, so they are formed from ``pll_bps_next_ctl`` and ``pll_bps_next_cfg``, which ``lds_pll`` drives from the stage before its output register. ``lds_bps`` in turn drives ``bps_slip_next_ctl`` and ``bps_slip_next_cfg`` for the lane command of ``lds_slip``.
+
+The load fields have no reset, so that they follow the next-cycle ports through reset and a symbol presented in the first cycle after reset is loaded. The other fields reset to the values they have in the reset state. The registered command therefore equals the unregistered form as long as no symbol is presented in the last cycle of reset, which holds in ``lds_top`` because ``lds_pll`` is reset at the same time.
 
 Configuration changes
 ---------------------
@@ -215,4 +238,4 @@ B, the range and the format may change at any superframe start, also when the su
 Checks
 ------
 
-The bound checker ``lds_bps_chk`` asserts the fixed latency of ``bps_slip_ctl`` against ``pll_bps_ctl``, that no window RAM is read and written at the same row in one cycle, that the two banks never produce an output in the same cycle, that a change of M follows the idle gap above, and that the tag at the output is loaded only at ``bps_slip_ctl.first``.
+The bound checker ``lds_bps_chk`` asserts the fixed latency of ``bps_slip_ctl`` against ``pll_bps_ctl``, that no window RAM is read and written at the same row in one cycle, that the two banks never produce an output in the same cycle, that a change of M follows the idle gap above, that the tag at the output is loaded only at ``bps_slip_ctl.first``, and that the two pairs of next-cycle ports lead ``pll_bps_ctl`` and ``bps_slip_ctl`` (and the configuration of a first symbol) by exactly one cycle.

@@ -58,6 +58,14 @@ Ports
      - out
      - sf_tag_t
      - ``xin_pll_tag``, loaded in the cycle ``pll_bps_ctl.first`` is asserted and held until the next one.
+   * - ``pll_bps_next_ctl``
+     - out
+     - lane_ctl_t
+     - ``xin_pll_ctl`` delayed by 4 cycles, the value of ``pll_bps_ctl`` in the next cycle.
+   * - ``pll_bps_next_cfg``
+     - out
+     - cfg_t
+     - The value of ``pll_bps_tag.hdr.cfg`` in the next cycle, for the registered lane command of lds_bps.
    * - ``pll_slip_end``
      - out
      - angles_t

@@ -1,4 +1,5 @@
 +define+LDS_LANES=2
++define+LDS_BPS_CMD_GROUP=1
 rtl/lds_pkg.sv
 rtl/lib/lds_ram_pkg.sv
 rtl/lib/lds_ram_1r1w.sv

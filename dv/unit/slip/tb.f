@@ -1,4 +1,5 @@
 +define+LDS_LANES=4
++define+LDS_SLIP_CMD_GROUP=2
 rtl/lds_pkg.sv
 rtl/lds_slip_pkg.sv
 rtl/lds_slip_lane.sv
