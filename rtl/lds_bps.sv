@@ -345,6 +345,7 @@ module lds_bps
   localparam int unsigned CONTROL_W = $bits(lane_cmd_t) - $bits(load_t);
   localparam lane_cmd_t CMD_RESET = '{
       load_fmt: FMT_QPSK,
+      coef_shift: phase_shift(1'b0, 1'b0),
       hold_raddr: HOLD_W'(HOLD_AHEAD),
       default: '0
   };

@@ -154,35 +154,77 @@ module lds_slip
     logic [LEVEL_W-1:0] level;
     logic [LEVEL_W-1:0] margin;
     logic [SEG_W:0] segments;
+    logic end_check;
   } symbol_cmd_t;
 
-  localparam int unsigned CONTROL_W = $bits(slip_cmd_t) - $bits(symbol_cmd_t);
+  typedef struct packed {
+    logic pick;
+    logic head;
+    logic head_first;
+    logic head_end;
+    logic body;
+    logic body_last;
+    logic [SEG_W-1:0] seg;
+    logic last_write;
+  } check_cmd_t;
 
   slip_cmd_t [CMD_GROUPS-1:0] lane_cmd;
 
   for (genvar group = 0; group < CMD_GROUPS; group++) begin : g_group
     symbol_cmd_t symbol_q;
-    logic [CONTROL_W-1:0] control_q;
+    check_cmd_t  check_q;
 
     // Each copy sits in its own blocks marked keep, because merged copies would drive every
-    // lane from one flop. The fields of the symbol itself have no reset, like the pass-through
-    // data, and the pipeline fields reset to zero.
+    // lane from one flop. The fields decoded from the symbol itself have no reset, so that they
+    // follow bps_slip_next_ctl through reset, and the check pipeline fields reset to zero.
     (* keep *)
     always_ff @(posedge clk) begin
-      symbol_q <= lane_cmd_next[$bits(slip_cmd_t)-1:CONTROL_W];
+      symbol_q <= '{
+          pilot: lane_cmd_next.pilot,
+          first: lane_cmd_next.first,
+          qam: lane_cmd_next.qam,
+          level: lane_cmd_next.level,
+          margin: lane_cmd_next.margin,
+          segments: lane_cmd_next.segments,
+          end_check: lane_cmd_next.end_check
+      };
     end
 
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        control_q <= '0;
+        check_q <= '0;
       end else begin
-        control_q <= lane_cmd_next[CONTROL_W-1:0];
+        check_q <= '{
+            pick: lane_cmd_next.pick,
+            head: lane_cmd_next.head,
+            head_first: lane_cmd_next.head_first,
+            head_end: lane_cmd_next.head_end,
+            body: lane_cmd_next.body,
+            body_last: lane_cmd_next.body_last,
+            seg: lane_cmd_next.seg,
+            last_write: lane_cmd_next.last_write
+        };
       end
     end
 
-    // the symbol fields lead slip_cmd_t
-    assign lane_cmd[group] = {symbol_q, control_q};
+    assign lane_cmd[group] = '{
+            pilot: symbol_q.pilot,
+            first: symbol_q.first,
+            qam: symbol_q.qam,
+            level: symbol_q.level,
+            margin: symbol_q.margin,
+            segments: symbol_q.segments,
+            pick: check_q.pick,
+            head: check_q.head,
+            head_first: check_q.head_first,
+            head_end: check_q.head_end,
+            body: check_q.body,
+            body_last: check_q.body_last,
+            seg: check_q.seg,
+            last_write: check_q.last_write,
+            end_check: symbol_q.end_check
+        };
   end
 
   // lanes

@@ -73,7 +73,7 @@ Ports
 
 The format, P and S of a superframe are taken from ``bps_slip_tag.hdr.cfg`` in the cycle of ``bps_slip_ctl.first``.
 
-The pilot positions, the segment count and the other commands of the lanes (``slip_cmd_t``) are decoded one cycle ahead, from ``bps_slip_next_ctl`` and ``bps_slip_next_cfg``, which ``lds_bps`` drives from the stage before its output register. The command reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 16 lanes, so that no net of it drives more than 16 lane inputs at LANES = 128. Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one. The lanes therefore see in every cycle the command decoded from ``bps_slip_ctl`` and ``bps_slip_tag`` of that cycle, and every cycle in this chapter counts from ``bps_slip_ctl`` as before. This holds as long as the next-cycle ports lead ``bps_slip_ctl`` by exactly one cycle and no symbol is on ``bps_slip_ctl`` in the first cycle after reset. ``lds_bps`` meets both, because its output stage is reset.
+The pilot positions, the segment count and the other commands of the lanes (``slip_cmd_t``) are decoded one cycle ahead, from ``bps_slip_next_ctl`` and ``bps_slip_next_cfg``, which ``lds_bps`` drives from the stage before its output register. The command reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 16 lanes, so that no net of it drives more than 16 lane inputs at LANES = 128. Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one. The lanes therefore see in every cycle the command decoded from ``bps_slip_ctl`` and ``bps_slip_tag`` of that cycle, and every cycle in this chapter counts from ``bps_slip_ctl`` as before. This holds as long as the next-cycle ports lead ``bps_slip_ctl`` by exactly one cycle and ``bps_slip_ctl`` is zero in the first cycle after reset. ``lds_bps`` meets both, because its output stage is reset.
 
 Pilot reference
 ---------------
@@ -435,6 +435,6 @@ Statistics
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that no symbol arrives in the first cycle after reset.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with no fail bit for lane LANES - 1, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that ``bps_slip_ctl`` is zero in the first cycle after reset.
 
 The end check of lane LANES - 1, which lds_xpose_out completes, is not counted. An end check sets no interrupt bit, because ``seg_erased`` sets none.

@@ -61,15 +61,15 @@ module lds_slip_chk
   end
 
   // The lane command is decoded from the next-cycle ports and leaves a register, which is
-  // exact only while these ports lead bps_slip_ctl by one cycle and no beat enters in the
-  // first cycle after reset.
+  // exact only while these ports lead bps_slip_ctl by one cycle and bps_slip_ctl is zero in
+  // the first cycle after reset.
   input_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     started_q |-> bps_slip_ctl == $past(bps_slip_next_ctl) &&
       (!bps_slip_ctl.first || bps_slip_tag.hdr.cfg == $past(bps_slip_next_cfg)));
 
   idle_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !started_q |-> !bps_slip_ctl.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !started_q |-> bps_slip_ctl == '0);
 
   fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n) started_q |-> slip_xout_ctl.valid == $past(
