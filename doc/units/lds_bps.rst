@@ -228,7 +228,7 @@ The window control, the RAM addresses, the bank commands and the configuration p
 
 The command is formed one cycle ahead of its use, from the values the control registers will take at the next clock edge, so the lanes see exactly the command of the unregistered form in every cycle and the timing above does not change. The load fields of cycle 1 depend on the symbol that is still on the input of ``lds_bps``, so they are formed from ``pll_bps_next_ctl`` and ``pll_bps_next_cfg``, which ``lds_pll`` drives from the stage before its output register. ``lds_bps`` in turn drives ``bps_slip_next_ctl`` and ``bps_slip_next_cfg`` for the lane command of ``lds_slip``.
 
-The load fields have no reset, so that they follow the next-cycle ports through reset and a symbol presented in the first cycle after reset is loaded. The other fields reset to the values they have in the reset state. The registered command therefore equals the unregistered form as long as no symbol is presented in the last cycle of reset, which holds in ``lds_top`` because ``lds_pll`` is reset at the same time.
+The load fields have no reset, so that they follow the next-cycle ports through reset and a symbol presented in the first cycle after reset is loaded. The other fields reset to the values they have in the reset state. Outside reset the lanes therefore see the command of the unregistered form, provided no first symbol is presented in the last cycle of reset. This holds in ``lds_top``, where ``lds_pll`` is reset at the same time. In the first cycle of a reset the load fields still hold the command of the interrupted cycle. A lane can then load its input register, which no later stage reads because their enables are reset.
 
 Configuration changes
 ---------------------
