@@ -75,10 +75,15 @@ Transposer bank ports
 
 Both transposers reach their banks through ``lds_xpose_banks``, whose chip enable, write enable and address flops drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks.
 
+Lane commands
+-------------
+
+``lds_bps`` and ``lds_slip`` each form one command for all their lanes. The command leaves registers with one copy per group of lanes, 8 lanes (16 lane instances) in ``lds_bps`` and 16 lanes in ``lds_slip``, so at LANES = 128 there are 16 and 8 copies. Every copy sits in its own ``always_ff`` blocks marked ``keep``, as the transposer bank ports do. A copy is loaded from the command of the next cycle, which each unit forms from the next state of its own control and from the next-cycle ports of the unit before it, so the lanes see the same command in the same cycle as before. The unit chapters give the details.
+
 Results at LANES = 8
 --------------------
 
-The table lists every run of ``make synth`` on commit 7c06648, except ``demap`` and ``top_l8_units``, which were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change between the two commits apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+The table lists every run of ``make synth`` on commit 7c06648, with two exceptions. ``bps`` and ``slip`` were repeated with the lane command copies (``make synth SYN_RUNS="bps slip"`` on commit 4487dbd). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change between the two commits apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
 .. list-table::
    :header-rows: 1
@@ -139,17 +144,17 @@ The table lists every run of ``make synth`` on commit 7c06648, except ``demap`` 
      - +1006.4
      - 48
    * - ``bps``
-     - 876,390
-     - 117,121
+     - 876,470
+     - 117,134
      - 64
-     - +303.6
-     - 26
+     - +304.6
+     - 34
    * - ``slip``
-     - 40,735
-     - 5,064
+     - 42,264
+     - 5,215
      - 0
-     - +925.9
-     - 169
+     - +982.9
+     - 228
    * - ``xpose_out``
      - 48,425
      - 50,958
@@ -203,11 +208,11 @@ The full-size runs below were made with the transposer bank ports described abov
      - +1118.4
      - 45
    * - ``lane_slip``
-     - 5,799
-     - 679
+     - 5,961
+     - 699
      - 0
-     - +843.0
-     - 36
+     - +845.9
+     - 90
    * - ``full_xpose_in``
      - 277,546
      - 393,880
@@ -215,19 +220,21 @@ The full-size runs below were made with the transposer bank ports described abov
      - +1001.2
      - 989
    * - ``full_bps``
-     - 13,958,649
-     - 1,860,528
+     - 13,943,792
+     - 1,862,027
      - 1,024
-     - -31138.2
-     - 495
+     - +304.6
+     - 764
    * - ``full_slip``
-     - 798,751
-     - 96,197
+     - 821,852
+     - 99,048
      - 0
-     - -1379.1
-     - 549
+     - +845.3
+     - 1,654
 
-``full_bps`` fails. The lane command of ``lds_bps`` is formed in one place and reaches all 256 lanes, and at LANES = 128 single nets of it drive 256 to 260 lane pins with no buffer (the worst path runs from ``hold_ptr_q`` to ``ctl_lane_cmd[3]`` of the lanes). The floorplan stage does not buffer, so this slack stands for an unbuffered net and not for the placed design. ``full_slip`` fails in the same way. Its lane command is decoded from the input ``bps_slip_ctl`` and one gate drives it into all 128 lanes. A registered copy of the command per group of lanes would remove both failures. Such a copy adds a cycle to the command and is not built.
+The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the lane command copies described above, ``lane_slip`` on commit 4c17473 (its files did not change since) and the two units with ``make synth SYN_RUNS=full_bps`` and ``make synth SYN_RUNS=full_slip``. Those runs shared the machine with other jobs at a load of about 20 on 8 cores, so their run times are longer than those of the other rows. The largest process of ``full_bps`` peaked at 0.63 GB of resident memory and that of ``full_slip`` at 0.85 GB (``/usr/bin/time -v``).
+
+Both units pass. The worst path of ``full_bps`` starts at a command copy that synthesis merged with the identical valid flop of a pipeline stage, so that one copy drives its 16 lane inputs and two gates of the control. The ``bps`` run at LANES = 8 ends on the same path. The worst path of ``full_slip`` is a data input of a lane abstract. Without the copies, ``full_bps`` failed by -31138.2 ps and ``full_slip`` by -1379.1 ps, because single nets of the command drove 256 to 260 and 128 lane pins with no buffer.
 
 ``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_foe``, ``full_xpose_out`` and ``full_pll`` were started and stopped before they finished, and ``full`` needs every unit abstract and was not run.
 
