@@ -224,7 +224,7 @@ Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, 
 Lane command
 ------------
 
-The window control, the RAM addresses, the bank commands and the configuration pipeline are shared by all 2 x LANES lanes. Their command (``lane_cmd_t``) is formed once and reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 8 lanes (16 lane instances), so that no net of it drives more than 16 lane inputs at LANES = 128. Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one.
+The window control, the RAM addresses, the bank commands and the configuration pipeline are shared by all 2 x LANES lanes. Their command (``lane_cmd_t``) is formed once and reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 8 lanes, so that each copy drives 16 lane instances (one group when LANES is 8 or fewer). Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one.
 
 The command is formed one cycle ahead of its use, from the values the control registers will take at the next clock edge, so the lanes see exactly the command of the unregistered form in every cycle and the timing above does not change. The load fields of cycle 1 depend on the symbol that is still on the input of ``lds_bps``, so they are formed from ``pll_bps_next_ctl`` and ``pll_bps_next_cfg``, which ``lds_pll`` drives from the stage before its output register. ``lds_bps`` in turn drives ``bps_slip_next_ctl`` and ``bps_slip_next_cfg`` for the lane command of ``lds_slip``.
 

@@ -73,7 +73,9 @@ Ports
 
 The format, P and S of a superframe are taken from ``bps_slip_tag.hdr.cfg`` in the cycle of ``bps_slip_ctl.first``.
 
-The pilot positions, the segment count and the other commands of the lanes (``slip_cmd_t``) are decoded one cycle ahead, from ``bps_slip_next_ctl`` and ``bps_slip_next_cfg``, which ``lds_bps`` drives from the stage before its output register. The command reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 16 lanes, so that no net of it drives more than 16 lane inputs at LANES = 128. Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one. The lanes therefore see in every cycle the command decoded from ``bps_slip_ctl`` and ``bps_slip_tag`` of that cycle, and every cycle in this chapter counts from ``bps_slip_ctl`` as before. This holds as long as the next-cycle ports lead ``bps_slip_ctl`` by exactly one cycle and ``bps_slip_ctl`` is zero in the first cycle after reset. ``lds_bps`` meets both, because its output stage is reset. The fields decoded from the symbol itself (``pilot``, ``first``, ``qam``, ``level``, ``margin``, ``segments`` and ``end_check``) have no reset and the check pipeline fields reset to zero. In the first cycle of a reset the symbol fields still hold the decode of the interrupted cycle, which at most loads pipeline registers of a lane that are rewritten before they are read.
+The pilot positions, the segment count and the other commands of the lanes (``slip_cmd_t``) are decoded one cycle ahead, from ``bps_slip_next_ctl`` and ``bps_slip_next_cfg``, which ``lds_bps`` drives from the stage before its output register. The command reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 16 lanes, so that each copy drives 16 lanes (one group when LANES is 16 or fewer). Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one.
+
+The lanes therefore see in every cycle the command decoded from ``bps_slip_ctl`` and ``bps_slip_tag`` of that cycle, in every field they read, and every cycle in this chapter counts from ``bps_slip_ctl`` as before. This holds as long as the next-cycle ports lead ``bps_slip_ctl`` by exactly one cycle and ``bps_slip_ctl`` is zero in the first cycle after reset. ``lds_bps`` meets both, because its output stage is reset. The fields decoded from the symbol itself (``pilot``, ``first``, ``qam``, ``level``, ``margin``, ``segments`` and ``end_check``) have no reset and the check pipeline fields reset to zero. In the first cycle of a reset the symbol fields still hold the decode of the interrupted cycle, which at most loads pipeline registers of a lane that are rewritten before they are read.
 
 Pilot reference
 ---------------
