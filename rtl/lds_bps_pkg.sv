@@ -1,3 +1,7 @@
+// the unit testbenches set a smaller lane group, so that they run several command copies
+`ifndef LDS_BPS_CMD_GROUP
+`define LDS_BPS_CMD_GROUP 8
+`endif
 package lds_bps_pkg;
 
   import lds_pkg::*;
@@ -31,6 +35,10 @@ package lds_bps_pkg;
   localparam int unsigned HOLD_W = $clog2(HOLD_DEPTH);
   localparam int unsigned HOLD_AHEAD = 2;
   localparam int unsigned LATENCY = 35;
+
+  // lanes per registered copy of the lane command
+  localparam int unsigned CMD_GROUP = (LANES < `LDS_BPS_CMD_GROUP) ? LANES : `LDS_BPS_CMD_GROUP;
+  localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
 
   // stage of each step, in cycles after the input
   localparam int unsigned STAGE_TEST = 1;

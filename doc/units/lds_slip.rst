@@ -42,6 +42,14 @@ Ports
      - in
      - lock_flags_t
      - Lock flags of the PLL lanes, one for the even and one for the odd segments (lds_pll chapter).
+   * - ``bps_slip_next_ctl``
+     - in
+     - lane_ctl_t
+     - The value ``bps_slip_ctl`` will have in the next cycle.
+   * - ``bps_slip_next_cfg``
+     - in
+     - cfg_t
+     - The value ``bps_slip_tag.hdr.cfg`` will have in the next cycle.
    * - ``slip_xout_ctl``
      - out
      - lane_ctl_t
@@ -68,6 +76,10 @@ Ports
      - Event counts per cycle and polarization.
 
 The format, P and S of a superframe are taken from ``bps_slip_tag.hdr.cfg`` in the cycle of ``bps_slip_ctl.first``.
+
+The pilot positions, the segment count and the other commands of the lanes (``slip_cmd_t``) are decoded one cycle ahead, from ``bps_slip_next_ctl`` and ``bps_slip_next_cfg``, which ``lds_bps`` drives from the stage before its output register. The command reaches the lanes from registers, one copy for every group of ``CMD_GROUP`` = 16 lanes, so that each copy drives 16 lanes (one group when LANES is 16 or fewer). Each copy sits in its own ``always_ff`` block marked ``keep``, because synthesis would otherwise merge the identical flops into one.
+
+The lanes therefore see in every cycle the command decoded from ``bps_slip_ctl`` and ``bps_slip_tag`` of that cycle, in every field they read, and every cycle in this chapter counts from ``bps_slip_ctl`` as before. This holds as long as the next-cycle ports lead ``bps_slip_ctl`` by exactly one cycle and ``bps_slip_ctl`` is zero in the first cycle after reset. ``lds_bps`` meets both, because its output stage is reset. The fields decoded from the symbol itself (``pilot``, ``first``, ``qam``, ``level``, ``margin``, ``segments`` and ``end_check``) have no reset and the check pipeline fields reset to zero. In the first cycle of a reset the symbol fields still hold the decode of the interrupted cycle, which at most loads pipeline registers of a lane that are rewritten before they are read.
 
 Pilot reference
 ---------------
@@ -473,6 +485,6 @@ Statistics
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, and that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 equal to its odd lock flag.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 equal to its odd lock flag, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that ``bps_slip_ctl`` is zero in the first cycle after reset.
 
 The fail bit of lane LANES - 1, which carries only the lock flag of its last segment, goes to lds_xpose_out. That unit completes the end check of the lane with it and counts it (``xout_mon_stat``), and lds_mon adds that count to SEG_ERASED beside ``seg_erased``. An end check sets no interrupt bit, because ``seg_erased`` sets none.
