@@ -828,3 +828,23 @@ A single missed head check dropped a framing in VERIFY, and a candidate framing 
      - low
      - Both sentences corrected.
      - none needed
+
+Acquisition reference
+---------------------
+
+At LANES = 8 the acquisition refined around the coarse angle of a window of seven to eleven heads, which in 16-QAM at P = 64 passes the gate while lying beyond the alias limit. The acquisition now refines around the mixed word (the Acquisition reference section of the lds_foe chapter). The changed chapter has not been read by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR1
+     - 16-QAM at 17.08 dB, S = 256, P = 64, LANES = 8, a framing jump of 1,178 symbols (``top_directed8/stress_alias_16qam``). The window after the switch holds seven heads and its A_c is 8,449 words above the carrier, so the refined word lands 16,384 words (800 MHz) above it. The pilots pass, the lock detector is off in 16-QAM at P = 64, and 18 segments leave wrong without erasure in the bit-accurate model. The same happens to the second word after a first lock (11 heads, 9,265 words).
+     - high
+     - The acquisition sets c to m and refines around m, whose error was -296 words in this window. Tracking still steps c toward A_c. Of the options weighed, keeping the tracked word across a switch (CF3) does not reach the second word after a first lock, and a 16-QAM lock statistic at P = 64 needs a false rate that the impairment set does not yet allow (LR2).
+     - ``top_directed8/stress_alias_16qam``, ``test_acquisition_refines_around_the_mixed_word``, ``dv/unit/fsync`` (reference with the same rule)

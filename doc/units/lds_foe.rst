@@ -173,11 +173,11 @@ Word updates
 
 lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, and an age count of the tracked updates since the last acquisition, saturated at 2^16. All reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = A_c``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(A_c))`` when R is set, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = m``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(m))`` when R is set, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1`` and ``1024 H >= P^2``, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
-The step of c lies between the old c and A_c, so c stays a 20-bit value. The mixed word never enters c, because c is the reference of the refinement and the gates below were set for the noise of A_c. A refined word depends on its reference only through the alias interval, so a refined word is the same for any reference inside it. The smallest head counts for which the gates pass are:
+The step of c lies between the old c and A_c, and m is the rounded quarter of two 20-bit angles, so c stays a 20-bit value. A tracking step moves c toward A_c and never toward m, because the tracking gates below were set for the noise of A_c. A refined word depends on its reference only through the alias interval, so a refined word is the same for any reference inside it. The smallest head counts for which the gates pass are:
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +199,7 @@ The step of c lies between the old c and A_c, so c stays a 20-bit value. The mix
      - 26
      - 16
 
-A refinement is only as good as its reference, which must lie within the alias limit. In acquisition the reference is the coarse angle of one window of H heads, whose noise falls with H and rises at low SNR, hence G. In tracking the reference is c, an exponential average whose noise at steady state is that of about (2^(SHIFT+1) - 1) windows. R is kept while that steady state passes the acquisition gate, and a reference that failed the gate at acquisition becomes usable after 2^(SHIFT+1) tracked updates, when less than 2 % of the acquisition noise power remains. The tracking gate on 1024 H is a margin for the transmitter skew error of the coarse sum, which does not average out. With SHIFT = 0, c is the coarse angle of each window and R follows the acquisition gate of that window.
+A refinement is only as good as its reference, which must lie within the alias limit. In acquisition the reference is the mixed word of one window of H heads, whose noise falls with H and rises at low SNR, hence G. The mixed word is taken rather than A_c because a short window at LANES = 8 passes the 16-QAM and 64-QAM gate with A_c outside the alias limit, and the refinement then lands a whole alias away (see Acquisition reference below). In tracking the reference is c, an exponential average whose noise at steady state is that of about (2^(SHIFT+1) - 1) windows. R is kept while that steady state passes the acquisition gate, and a reference that failed the gate at acquisition becomes usable after 2^(SHIFT+1) tracked updates, when less than 2 % of the acquisition noise power remains. The tracking gate on 1024 H is a margin for the transmitter skew error of the coarse sum, which does not average out. With SHIFT = 0, c is the coarse angle of each window and R follows the acquisition gate of that window.
 
 Some consequences of the gates:
 
@@ -364,6 +364,43 @@ The recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --lanes 
      - 2.34 %
 
 The QPSK draws with wrong segments are not fewer, and two of them (1021 and 1079, each after a switch of lds_fsync with a second word 590 to 780 MHz off under m) carry 74 of the 86 segments. The gain is in 16-QAM and 64-QAM at P = 128, whose second words fall from 2457 and 1864 words rms to 1465 and 799 words in these draws, and in the two late QPSK reacquisitions. Among the nine late draws found earlier in the recovery stress, 1021, 1297, 1739 and 5355 are on time under m. The other five (1358, 1374, 1706, 2118 and 5678) reacquire at exactly the same time with either word, because their lock itself comes late.
+
+Acquisition reference
+~~~~~~~~~~~~~~~~~~~~~
+
+At LANES = 8 and P = 64 a 16-QAM or 64-QAM window passes the acquisition gate with seven heads. The window after a switch of lds_fsync holds exactly seven at S = 256, and the second word after a first lock holds eleven. The coarse angle of such a window is sometimes more than 8,192 words off, because the balance weights of Zc carry the noise of pilots 1 and 2 and the skew error. With A_c as the reference, the refinement then lands 16,384 words (800 MHz) from the carrier. The pilots of the lanes, P symbols apart, still read the right quarter while the data between them turn, the lock detector is off in 16-QAM at P = 64, and the segments leave wrong without erasure. Tracking does not mend it soon, because c starts at the wrong A_c and moves by 2^-SHIFT of each window, so the refinement keeps the wrong alias for several superframes.
+
+The acquisition therefore refines around m and sets c to m. The table gives the draws of the recovery stress in which the coarse angle was beyond the alias limit, with the error of each reference against the refined word of the same window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw (16-QAM, S = 256, P = 64)
+     - Window
+     - Heads
+     - A_c error (words)
+     - m error (words)
+     - Wrong segments without erasure, A_c / m reference
+   * - 1519
+     - after a switch
+     - 7
+     - 8,449
+     - -296
+     - 18 / 0
+   * - 1940
+     - after a switch
+     - 7
+     - 9,396
+     - 572
+     - 39 / 0
+   * - 5380
+     - second word after the first lock
+     - 11
+     - 9,265
+     - 3,095
+     - 56 / 0
+
+Each row is ``python3 dv/model/recovery_stress.py --first N --count 1 --out FILE``, whose verdict lists every FOE update with A_c, m and the word. A refined word depends on its reference only through the alias interval, so the two references give the same word wherever both lie inside it.
 
 Verification
 ------------

@@ -134,11 +134,11 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
     p = p_of(tracked_cfg) if copy.far else None
     if acquire:
         rule = "acquire"
-        coarse = coarse_angle
+        coarse = mixed
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         age = 0
         refined = ready
-        word = clamp(refine(coarse_angle, far_angle, p) if ready else mixed)
+        word = clamp(refine(mixed, far_angle, p) if ready else mixed)
     elif tracked and tracked_cfg.foe_track:
         rule = "track"
         shift = tracked_cfg.foe_shift

@@ -16,6 +16,7 @@ class Result:
     events: dict = field(default_factory=dict)
     superframes: list = field(default_factory=list)
     records: list = field(default_factory=list)
+    foe_updates: list = field(default_factory=list)
 
 
 class Back:
@@ -149,10 +150,10 @@ def run(beats, valid, cfg, lanes, s_max, commits=()):
     cycles = np.flatnonzero(valid)
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
     records = fsync.run(beats, cfg, lanes, s_max, commits)
-    foe.run(records, symbols, lanes, s_max)
+    updates = foe.run(records, symbols, lanes, s_max)
     frames = superframes(records, cycles, lanes, s_max)
     complete = xpose_in.accept(frames, s_max)
     back = Back(lanes)
-    result = Result(superframes=frames, records=records)
+    result = Result(superframes=frames, records=records, foe_updates=updates)
     result.frames = [back.run(frame) for frame in complete]
     return result

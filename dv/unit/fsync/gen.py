@@ -332,8 +332,8 @@ class Foe:
         p = p_len(self.frame_cfg) if self.far else 0
         if self.pending:
             ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
-            word, oor = clamp(refine(coarse_angle, far_angle, p) if ready else mixed)
-            return True, word, oor, coarse_angle, ready, 0
+            word, oor = clamp(refine(mixed, far_angle, p) if ready else mixed)
+            return True, word, oor, mixed, ready, 0
         if self.tracked and self.track:
             gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
             p = p_len(self.frame_cfg)
