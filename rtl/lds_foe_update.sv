@@ -151,7 +151,6 @@ module lds_foe_update
   end
 
   // coarse word and the word of an unrefined update
-  logic signed [PHASE_W-1:0] angle1_q;
   logic signed [DIFF_W-1:0] mixed_q[1:4];
   logic signed [PHASE_W-1:0] far_angle_q[1:2];
   logic signed [DIFF_W-1:0] coarse_diff1_q;
@@ -162,7 +161,6 @@ module lds_foe_update
   assign mixed_sum = (DIFF_W + 2)'(signed'(coarse_angle)) + (DIFF_W + 2)'(signed'(span_angle)) + (DIFF_W + 2)'(2);
 
   always_ff @(posedge clk) begin
-    angle1_q <= signed'(coarse_angle);
     if (window.far_count != '0) begin
       mixed_q[1] <= DIFF_W'(mixed_sum >>> 2);
     end else begin
@@ -177,7 +175,7 @@ module lds_foe_update
 
     // the step lies between the old word and the angle, which are both 20-bit values
     if (acquire_q[1]) begin
-      coarse2_q <= angle1_q;
+      coarse2_q <= PHASE_W'(mixed_q[1]);
     end else begin
       coarse2_q <= PHASE_W'(DIFF_W'(coarse_word) + round_shift(coarse_diff1_q, shift_q[1]));
     end

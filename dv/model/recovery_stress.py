@@ -315,8 +315,9 @@ def one(seed, lanes):
                        and (item["data_after"] is None or item["data_after"] >= item["limit"])]
     verdict["foe_words"] = [frame["taps"][0]["freq"] for frame in result.superframes if frame.get("taps")]
     verdict["foe_updates"] = [dict(rule=item["rule"], heads=item["window"].heads, far=item["window"].far,
-                                   coarse_angle=item["coarse_angle"], mixed=item["mixed"], refined=item["refined"],
-                                   word=item["word"]) for item in result.foe_updates]
+                                   coarse_angle=item["coarse_angle"], mixed=item["mixed"], far_angle=item["far_angle"],
+                                   coarse=item["coarse"], refined=item["refined"], word=item["word"])
+                              for item in result.foe_updates]
     verdict["times"] = times
     return run, verdict
 

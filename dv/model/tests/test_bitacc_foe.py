@@ -392,13 +392,29 @@ def test_unrefined_words_are_mixed():
     assert first["window"].far == 0 and first["word"] == foe.clamp(first["coarse_angle"])
     assert second["window"].far > 0 and not second["refined"]
     assert second["word"] == foe.clamp(foe.mixed_word(second["coarse_angle"], second["span_angle"]))
-    assert second["coarse"] == second["coarse_angle"]
+    assert second["coarse"] == second["mixed"]
     word = second["word"]
     for update in updates[2:]:
         assert update["rule"] == "track" and not update["refined"]
         step = int(foe.rnd(foe.wrap(update["mixed"] - word, 21), 4))
         assert update["word"] == foe.clamp(word + step)
         word = update["word"]
+
+
+def test_acquisition_refines_around_the_mixed_word():
+    # draw 1519 of the recovery stress, 16-QAM at P = 64: the window after the switch holds seven heads and its
+    # coarse angle lies beyond the alias limit of 8192 words
+    import recovery_stress
+    _, verdict = recovery_stress.one(1519, 8)
+    offset = recovery_stress.IMPAIRMENTS["freq_offset_hz"] / channel.BAUD * 2**20
+    acquired = [update for update in verdict["foe_updates"] if update["rule"] == "acquire" and update["far"]]
+    assert len(acquired) == 2
+    assert abs(acquired[-1]["coarse_angle"] - offset) > 8192
+    for update in acquired:
+        assert update["refined"] and update["coarse"] == update["mixed"]
+        assert update["word"] == foe.clamp(reference_refine(update["mixed"], update["far_angle"], 64))
+        assert abs(update["word"] - offset) < 1000
+    assert not verdict["wrong"]
 
 
 def test_second_word_after_a_lock_has_less_noise_than_the_coarse_angle():
