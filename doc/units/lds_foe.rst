@@ -402,7 +402,7 @@ The acquisition therefore refines around m and sets c to m. The table gives the 
 
 Each row is ``python3 dv/model/recovery_stress.py --first N --count 1 --out FILE``, whose verdict lists every FOE update with A_c, m and the word. A refined word depends on its reference only through the alias interval, so the two references give the same word wherever both lie inside it.
 
-Over 107 draws of the recovery stress at LANES = 8 in all three formats (the three above, draws 1021, 5359, 5514 and 5571, and 99 others from 1003 to 5788), the FOE words change in those three draws only, and no other verdict changes. The wrong segments without erasure fall from 114 in four draws to one in draw 5571, where a 64-QAM lane loses its phase 26 symbols before the end of a sub-block with a correct word. Four draws (1021, 5359, 5514 and 5790) still reacquire later than three superframes. Each is QPSK with an unrefined word of seven to twelve heads that lies 12,000 to 16,000 words off, so the lanes do not pull in and the lock detector erases their data, which is the tail described in the Reacquisition at LANES = 8 section.
+Over 107 draws of the recovery stress at LANES = 8 in all three formats (the three above, draws 1021, 5359, 5514, 5571 and 5790, and 99 others from 1003 to 5788), the FOE words change in those three draws only, and no other verdict changes. The wrong segments without erasure fall from 114 in four draws to one in draw 5571, where a 64-QAM lane loses its phase 26 symbols before the end of a sub-block with a correct word. Four draws (1021, 5359, 5514 and 5790) still reacquire later than three superframes. Each is QPSK with an unrefined word of seven to twelve heads that lies 12,000 to 16,000 words off, so the lanes do not pull in and the lock detector erases their data, which is the tail described in the Reacquisition at LANES = 8 section.
 
 Verification
 ------------
