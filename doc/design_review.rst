@@ -847,4 +847,4 @@ At LANES = 8 the acquisition refined around the coarse angle of a window of seve
      - 16-QAM at 17.08 dB, S = 256, P = 64, LANES = 8, a framing jump of 1,178 symbols (``top_directed8/stress_alias_16qam``). The window after the switch holds seven heads and its A_c is 8,449 words above the carrier, so the refined word lands 16,384 words (800 MHz) above it. The pilots pass, the lock detector is off in 16-QAM at P = 64, and 18 segments leave wrong without erasure in the bit-accurate model. The same happens to the second word after a first lock (11 heads, 9,265 words).
      - high
      - The acquisition sets c to m and refines around m, whose error was -296 words in this window. Tracking still steps c toward A_c. Of the options weighed, keeping the tracked word across a switch (CF3) does not reach the second word after a first lock, and a 16-QAM lock statistic at P = 64 needs a false rate that the impairment set does not yet allow (LR2).
-     - ``top_directed8/stress_alias_16qam``, ``test_acquisition_refines_around_the_mixed_word``, ``dv/unit/fsync`` (reference with the same rule)
+     - ``top_directed8/stress_alias_16qam``, ``test_acquisition_refines_around_the_mixed_word``. The ``dv/unit/fsync`` reference follows the new rule, but its vectors are the same under either rule, so no unit case tells them apart.
