@@ -871,7 +871,7 @@ The guard segments, the lock detector, the mixed FOE word and the verify with on
    * - L2-C
      - In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and no bound keeps those lanes away from a frequency error near 2^20/P.
      - medium
-     - Open. Three 16-QAM draws at P = 64 of the stress land near the alias after a relock and leave wrong segments (``top_directed8/stress_alias_16qam``, listed).
+     - Three 16-QAM draws at P = 64 of the stress landed near the alias after a relock and left wrong segments. Their cause was the refinement around the coarse angle, fixed by AR1, and the three draws and ``top_directed8/stress_alias_16qam`` now leave none. No bound on the start error of a 16-QAM or 64-QAM lane is given, and the residual stays listed in the interface.
      - ``top_directed8/stress_alias_16qam``
    * - L2-D
      - On the detector's own branch the lock flag of the last lane was counted nowhere.
@@ -918,3 +918,23 @@ The guard segments, the lock detector, the mixed FOE word and the verify with on
      - low
      - The fsync chapter gives the eight heads of a superframe started in VERIFY at LANES = 8 as the reason, and the lds_foe bound from K = 10.
      - none needed
+
+Acquisition reference
+---------------------
+
+At LANES = 8 the acquisition refined around the coarse angle of a window of seven to eleven heads, which in 16-QAM at P = 64 passes the gate while lying beyond the alias limit. The acquisition now refines around the mixed word (the Acquisition reference section of the lds_foe chapter). The changed chapter has not been read by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR1
+     - 16-QAM at 17.08 dB, S = 256, P = 64, LANES = 8, a framing jump of 1,178 symbols (``top_directed8/stress_alias_16qam``). The window after the switch holds seven heads and its A_c is 8,449 words above the carrier, so the refined word lands 16,384 words (800 MHz) above it. The pilots pass, the lock detector is off in 16-QAM at P = 64, and 18 segments leave wrong without erasure in the bit-accurate model. The same happens to the second word after a first lock (11 heads, 9,265 words).
+     - high
+     - The acquisition sets c to m and refines around m, whose error was -296 words in this window. Tracking still steps c toward A_c. Of the options weighed, keeping the tracked word across a switch (CF3) does not reach the second word after a first lock, and a 16-QAM lock statistic at P = 64 needs a false rate that the impairment set does not yet allow (LR2).
+     - ``top_directed8/stress_alias_16qam``, ``test_acquisition_refines_around_the_mixed_word``. The ``dv/unit/fsync`` reference follows the new rule, but its vectors are the same under either rule, so no unit case tells them apart.
