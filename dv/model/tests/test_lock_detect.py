@@ -5,7 +5,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import directed  # noqa: E402
+import recovery_stress  # noqa: E402
 from bitacc import pll, slip, top  # noqa: E402
 
 
@@ -42,10 +42,11 @@ def test_last_segment_goes_with_the_end_write():
 
 
 def test_lanes_that_do_not_track_are_erased():
-    # without the detector the stream of stress_lock_qpsk leaves wrong segments, with it none
-    assert not directed.recovery_report("top_dir_stress_lock_qpsk", 8)["wrong"]
+    # draw 1021 of the recovery stress: the acquisition word after a deletion is far off, so the lanes never pull in;
+    # without the detector 31 segments leave wrong, with it none
+    assert not recovery_stress.one(1021, 8)[1]["wrong"]
     top.Back.lock_detect = False
     try:
-        assert directed.recovery_report("top_dir_stress_lock_qpsk", 8)["wrong"]
+        assert recovery_stress.one(1021, 8)[1]["wrong"]
     finally:
         top.Back.lock_detect = True
