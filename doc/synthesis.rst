@@ -224,19 +224,29 @@ The full-size runs below were made with the transposer bank ports described abov
      - 1,862,027
      - 1,024
      - +304.6
-     - 764
+     - 643
    * - ``full_slip``
      - 821,852
      - 99,048
      - 0
      - +845.3
      - 1,654
+   * - ``full_foe``
+     - 1,181,255
+     - 149,188
+     - 0
+     - +626.0
+     - 532
 
-The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the lane command copies described above, ``lane_slip`` on commit 4c17473 (its files did not change since) and the two units with ``make synth SYN_RUNS=full_bps`` and ``make synth SYN_RUNS=full_slip``. Those runs shared the machine with other jobs at a load of about 20 on 8 cores, so their run times are longer than those of the other rows. The largest process of ``full_bps`` peaked at 0.63 GB of resident memory and that of ``full_slip`` at 0.85 GB (``/usr/bin/time -v``).
+The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the lane command copies described above, ``lane_slip`` on commit 4c17473 (its files did not change since) and the two units on the RTL of commit 4487dbd with ``make synth SYN_RUNS=full_bps`` and ``make synth SYN_RUNS=full_slip``. Those runs shared the machine with other jobs at a load of about 20 on 8 cores, so their run times are longer than those of the other rows. The largest process of ``full_bps`` peaked at 0.63 GB of resident memory and that of ``full_slip`` at 0.85 GB (``/usr/bin/time -v``).
 
 Both units pass. The worst path of ``full_bps`` starts at a command copy that synthesis merged with the identical valid flop of a pipeline stage, so that one copy drives its 16 lane inputs and two gates of the control. The ``bps`` run at LANES = 8 ends on the same path. The worst path of ``full_slip`` is a data input of a lane abstract. Without the copies, ``full_bps`` failed by -31138.2 ps and ``full_slip`` by -1379.1 ps, because single nets of the command drove 256 to 260 and 128 lane pins with no buffer.
 
-``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_foe``, ``full_xpose_out`` and ``full_pll`` were started and stopped before they finished, and ``full`` needs every unit abstract and was not run.
+``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path lies inside the window sums of ``lds_foe_window``.
+
+``full_pll`` fails in synthesis (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``, on the same RTL). Yosys takes the two head phase tables of ``lds_headphase`` (``phase_table_q``, 2 x 5,120 bits at LANES = 128) as one memory, which exceeds ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits), and the run stops before mapping. A form of the tables that Yosys keeps in flops was not tried, so ``full_pll`` has no figure.
+
+``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_xpose_out`` was started and stopped before it finished, and ``full`` needs every unit abstract and was not run.
 
 Layout
 ------
