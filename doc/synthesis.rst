@@ -242,7 +242,7 @@ The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the la
 
 Both units pass. The worst path of ``full_bps`` starts at a command copy that synthesis merged with the identical valid flop of a pipeline stage, so that one copy drives its 16 lane inputs and two gates of the control. The ``bps`` run at LANES = 8 ends on the same path. The worst path of ``full_slip`` is a data input of a lane abstract. Without the copies, ``full_bps`` failed by -31138.2 ps and ``full_slip`` by -1379.1 ps, because single nets of the command drove 256 to 260 and 128 lane pins with no buffer.
 
-``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path lies inside the window sums of ``lds_foe_window``.
+``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path runs from a copied window sum to its weighted term in ``lds_foe_window``.
 
 ``full_pll`` fails in synthesis (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``, on the same RTL). Yosys takes the two head phase tables of ``lds_headphase`` (``phase_table_q``, 2 x 5,120 bits at LANES = 128) as one memory, which exceeds ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits), and the run stops before mapping. A form of the tables that Yosys keeps in flops was not tried, so ``full_pll`` has no figure.
 
