@@ -83,7 +83,7 @@ Lane commands
 Results at LANES = 8
 --------------------
 
-The table lists every run of ``make synth`` on commit 7c06648, with two exceptions. ``bps`` and ``slip`` were repeated with the lane command copies (``make synth SYN_RUNS="bps slip"`` on commit 4487dbd). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change between the two commits apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+The table lists every run of ``make synth`` on commit 7c06648, with these exceptions. ``lane_pll``, ``fsync``, ``foe``, ``pll``, ``slip``, ``xpose_out`` and ``mon`` were repeated on commit 6d27a61, which holds the recovery changes of the lock detector, the guard segments, the mixed FOE word, the verify with one miss and the lane command copies (``make synth SYN_RUNS=fsync`` and ``make synth SYN_RUNS="lane_pll slip lane_slip xpose_out mon pll foe"``, two streams side by side with other jobs, so their run times are not given). After that commit the acquisition reference and the agreement check of ``lds_foe_update`` and the restart of a lost lane in ``lds_pll_seed`` changed and were not synthesized again. ``bps`` was repeated with the lane command copies (``make synth SYN_RUNS=bps`` on commit 4487dbd). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
 .. list-table::
    :header-rows: 1
@@ -96,11 +96,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with two exceptio
      - Slack (ps)
      - Run time (s)
    * - ``lane_pll``
-     - 22,137
-     - 2,604
+     - 22,291
+     - 2,614
      - 0
-     - +490.2
-     - 239
+     - +438.3
+     - -
    * - ``lane_bps``
      - 54,410
      - 7,264
@@ -114,17 +114,17 @@ The table lists every run of ``make synth`` on commit 7c06648, with two exceptio
      - +1074.6
      - 33
    * - ``fsync``
-     - 404,322
-     - 62,078
+     - 403,087
+     - 61,822
      - 30
-     - +472.1
-     - 1864
+     - +264.0
+     - -
    * - ``foe``
-     - 130,055
-     - 16,626
+     - 161,808
+     - 20,536
      - 0
-     - +673.8
-     - 535
+     - +498.7
+     - -
    * - ``xpose_in``
      - 21,513
      - 25,384
@@ -132,11 +132,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with two exceptio
      - +1041.9
      - 42
    * - ``pll``
-     - 403,743
-     - 48,027
+     - 406,315
+     - 48,192
      - 0
-     - +490.2
-     - 244
+     - +438.3
+     - -
    * - ``iqest``
      - 12,047
      - 1,430
@@ -150,17 +150,17 @@ The table lists every run of ``make synth`` on commit 7c06648, with two exceptio
      - +304.6
      - 34
    * - ``slip``
-     - 42,264
-     - 5,215
+     - 44,520
+     - 5,460
      - 0
-     - +982.9
-     - 228
+     - +950.2
+     - -
    * - ``xpose_out``
-     - 48,425
-     - 50,958
+     - 48,591
+     - 50,973
      - 32
-     - +1440.3
-     - 92
+     - +1472.2
+     - -
    * - ``skew``
      - 295,691
      - 36,275
@@ -174,11 +174,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with two exceptio
      - +771.6
      - 2,175
    * - ``mon``
-     - 15,052
-     - 2,134
+     - 15,148
+     - 2,136
      - 0
-     - +357.8
-     - 50
+     - +350.0
+     - -
    * - ``top_l8_units``
      - 2,478,358
      - 392,729
@@ -208,11 +208,11 @@ The full-size runs below were made with the transposer bank ports described abov
      - +1118.4
      - 45
    * - ``lane_slip``
-     - 5,961
-     - 699
+     - 6,850
+     - 794
      - 0
-     - +845.9
-     - 90
+     - +887.0
+     - -
    * - ``full_xpose_in``
      - 277,546
      - 393,880
@@ -238,7 +238,7 @@ The full-size runs below were made with the transposer bank ports described abov
      - +626.0
      - 532
 
-The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the lane command copies described above, ``lane_slip`` on commit 4c17473 (its files did not change since) and the two units on the RTL of commit 4487dbd with ``make synth SYN_RUNS=full_bps`` and ``make synth SYN_RUNS=full_slip``. Those runs shared the machine with other jobs at a load of about 20 on 8 cores, so their run times are longer than those of the other rows. The largest process of ``full_bps`` peaked at 0.63 GB of resident memory and that of ``full_slip`` at 0.85 GB (``/usr/bin/time -v``).
+The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the lane command copies described above, ``lane_slip`` on commit 6d27a61 with the weak-pilot guard of the slip chapter (the ``full_slip`` run read the abstract of the lane before that rule, 5,961 cells and +845.9 ps on commit 4c17473) and the two units on the RTL of commit 4487dbd with ``make synth SYN_RUNS=full_bps`` and ``make synth SYN_RUNS=full_slip``. Those runs shared the machine with other jobs at a load of about 20 on 8 cores, so their run times are longer than those of the other rows. The largest process of ``full_bps`` peaked at 0.63 GB of resident memory and that of ``full_slip`` at 0.85 GB (``/usr/bin/time -v``).
 
 Both units pass. The worst path of ``full_bps`` starts at a command copy that synthesis merged with the identical valid flop of a pipeline stage, so that one copy drives its 16 lane inputs and two gates of the control. The ``bps`` run at LANES = 8 ends on the same path. The worst path of ``full_slip`` is a data input of a lane abstract. Without the copies, ``full_bps`` failed by -31138.2 ps and ``full_slip`` by -1379.1 ps, because single nets of the command drove 256 to 260 and 128 lane pins with no buffer.
 
