@@ -938,3 +938,35 @@ At LANES = 8 the acquisition refined around the coarse angle of a window of seve
      - high
      - The acquisition sets c to m and refines around m, whose error was -296 words in this window. Tracking still steps c toward A_c. Of the options weighed, keeping the tracked word across a switch (CF3) does not reach the second word after a first lock, and a 16-QAM lock statistic at P = 64 needs a false rate that the impairment set does not yet allow (LR2).
      - ``top_directed8/stress_alias_16qam``, ``test_acquisition_refines_around_the_mixed_word``. The ``dv/unit/fsync`` reference follows the new rule, but its vectors are the same under either rule, so no unit case tells them apart.
+
+The acquisition reference of AR1 was then read by a reviewer who had only the requirements and the specification, and who checked its figures with a model of the chapter written for the purpose (random pilot bits and its own stand-in for the transmitter skew). Its findings follow. An agreement check of the two references was measured in the bit-accurate model and is not part of the design, because it removed aliased words on one channel and none on another, where it left 12 % of the seven-head windows unrefined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-A
+     - 16-QAM at 17.2 dB, LANES = 8, S = 256, P = 64, the seven-head window after a switch of lds_fsync. In the reviewer's model m lay beyond the alias limit in 41 of 40,000 windows and A_c in 39, in 29 of them m outside while A_c was inside, so the refined word then lands 800 MHz off and the lanes leave wrong segments without erasure, because the lock detector is off in 16-QAM at P = 64.
+     - high
+     - None built. Refining only where both references give the same word cut the aliased words to 12 of 40,000 in the reviewer's model, and from 5 to 1 of 6,300 and from 2 to 2 of 8,400 windows in two channels of the bit-accurate model, the second with the skew bias of the coarse sum at 0.2T. The residual of about 1e-3 per such window is listed in the README.
+     - ``top_directed8/stress_alias_16qam`` (one window where A_c lies outside)
+   * - AR-B
+     - With SHIFT = 0 every tracked update refines around the A_c of its own window, which at seven heads can lie beyond the alias limit as above.
+     - high
+     - None. SHIFT = 0 is not the reset value, and the chapter's gates were set for SHIFT = 4. The residual is listed in the README.
+     - none
+   * - AR-C
+     - The chapter gave the slow move of c as the cause of the slow recovery after an aliased word, while c is back inside the limit after one to three updates and it is w that needs about twelve updates to come back within 8,000 words.
+     - low
+     - Not reworded in this change.
+     - none needed
+   * - AR-D
+     - The Verification section did not name the new reference, and the vectors of ``dv/unit/fsync`` are the same under either rule.
+     - low
+     - None. Only ``top_directed8/stress_alias_16qam`` tells the two rules apart.
+     - ``top_directed8/stress_alias_16qam``
