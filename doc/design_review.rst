@@ -963,7 +963,7 @@ The acquisition reference of AR1 was then read by a reviewer who had only the re
    * - AR-C
      - The chapter gave the slow move of c as the cause of the slow recovery after an aliased word, while c is back inside the limit after one to three updates and it is w that needs about twelve updates to come back within 8,000 words.
      - low
-     - Not reworded in this change.
+     - The chapter gives both times.
      - none needed
    * - AR-D
      - The Verification section did not name the new reference, and the vectors of ``dv/unit/fsync`` are the same under either rule.

@@ -368,7 +368,7 @@ The QPSK draws with wrong segments are not fewer, and two of them (1021 and 1079
 Acquisition reference
 ~~~~~~~~~~~~~~~~~~~~~
 
-At LANES = 8 and P = 64 a 16-QAM or 64-QAM window passes the acquisition gate with seven heads. The window after a switch of lds_fsync holds seven heads at S = 256, and the window of the second word after a first lock holds eleven. The coarse angle of such a window is sometimes more than 8,192 words off. With A_c as the reference, the refinement then lands 16,384 words (800 MHz) from the carrier. The pilots of the lanes, P symbols apart, still read the right quarter while the data between them turn, the lock detector is off in 16-QAM at P = 64, and the segments leave wrong without erasure. Tracking does not mend it soon, because c starts at the wrong A_c and moves by 2^-SHIFT of each window, so the refinement keeps the wrong alias for several superframes.
+At LANES = 8 and P = 64 a 16-QAM or 64-QAM window passes the acquisition gate with seven heads. The window after a switch of lds_fsync holds seven heads at S = 256, and the window of the second word after a first lock holds eleven. The coarse angle of such a window is sometimes more than 8,192 words off. With A_c as the reference, the refinement then lands 16,384 words (800 MHz) from the carrier. The pilots of the lanes, P symbols apart, still read the right quarter while the data between them turn, the lock detector is off in 16-QAM at P = 64, and the segments leave wrong without erasure. Tracking does not mend it soon. The reference c is back inside the alias limit after one to three tracked updates in these draws, while the word w moves by 2^-SHIFT of the distance in each update and needs about twelve updates to come back within 8,000 words.
 
 The acquisition therefore refines around m and sets c to m. The table gives the draws of the recovery stress in which the coarse angle was beyond the alias limit, with the error of each reference against the refined word of the same window.
 
