@@ -938,3 +938,23 @@ At LANES = 8 the acquisition refined around the coarse angle of a window of seve
      - high
      - The acquisition sets c to m and refines around m, whose error was -296 words in this window. Tracking still steps c toward A_c. Of the options weighed, keeping the tracked word across a switch (CF3) does not reach the second word after a first lock, and a 16-QAM lock statistic at P = 64 needs a false rate that the impairment set does not yet allow (LR2).
      - ``top_directed8/stress_alias_16qam``, ``test_acquisition_refines_around_the_mixed_word``. The ``dv/unit/fsync`` reference follows the new rule, but its vectors are the same under either rule, so no unit case tells them apart.
+
+Restart of a lost lane
+----------------------
+
+At LANES = 8 a QPSK acquisition word from seven to twelve heads without refinement can be 12,000 to 16,000 words off. The lanes of the superframes after it never pull in, because each seed follows the lane's own sample, and the lock detector erases their segments until tracking has moved the word close enough.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RL1
+     - Recovery stress at LANES = 8, QPSK draws 1021 (a deletion, no data afterwards), 5359 (a commit of M, 768 beats against a limit of 768), 5514 (a framing jump, 908.5 beats against 768) and 5790 (a seed commit, 1,024 beats against 768).
+     - high
+     - A lane whose lock detector flagged every segment before the last restarts the next superframe from ``256 win``, the target of the FOE update of that superframe less its word, which lds_foe supplies on ``foe_pll_window``. In the bit-accurate model 5359, 5514 and 5790 reach data within the limit, and 1021 reaches data after 843.9 beats, still beyond its limit of 768.
+     - ``test_lost_lane_restarts_from_the_window``, ``python3 dv/model/recovery_stress.py --first N --count 1`` for the four draws. Draw 1021 stays late.

@@ -26,6 +26,10 @@ Ports
      - in
      - logic signed [17:0]
      - Word correction ``corr`` of the superframe whose eof beat lds_foe took last (lds_foe chapter).
+   * - ``foe_pll_window``
+     - in
+     - logic signed [18:0]
+     - Target ``win`` of the update of that superframe less its word (lds_foe chapter).
    * - ``xin_pll_next_buf``
      - in
      - logic
@@ -170,7 +174,7 @@ Lock detector
 
 A lane that has not pulled in turns its data between two pilots while the pilots, P symbols apart, can still read the right quarter. A frequency error near a multiple of 1/(P T) does this, for example a QPSK lane that starts 15,955 words off at P = 64, where 2^20/P is 16,384 words. The pilot rules of lds_slip cannot see such a lane, so every lane also watches its own phase error e. In lock \|e\| is small, and in a lane that turns it follows the sine of a phase spread over the decision region.
 
-The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization pol counts the symbols whose error exceeds ``LOCK_BOUND`` of the format, that is e > ``LOCK_BOUND`` or e < -``LOCK_BOUND``. The segment is flagged when the count reaches ``LOCK_LIMIT`` of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop.
+The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization pol counts the symbols whose error exceeds ``LOCK_BOUND`` of the format, that is e > ``LOCK_BOUND`` or e < -``LOCK_BOUND``. The segment is flagged when the count reaches ``LOCK_LIMIT`` of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop within the superframe.
 
 .. list-table::
    :header-rows: 1
@@ -203,6 +207,8 @@ The count saturates at 63. It is cleared for the first symbol of every segment a
 lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
 
 A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
+
+Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them.
 
 Head phase
 ----------
@@ -259,6 +265,7 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
 - ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
+- ``f_0 = sat(256 win, 26)`` when it does not carry the flag and lane k of polarization P is lost, with ``win`` on ``foe_pll_window``,
 - ``f_0 = sat(g[k] + T - 256 (foe_delta + corr_kept), 26)`` otherwise,
 
 where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, both means, both trends and ``corr_kept``.
@@ -338,6 +345,39 @@ At LANES = 8, twelve superframes with the steepest slope at the start of the fif
 
 In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz rms off, up to about 570 MHz in 200 draws after a lock and 590 to 780 MHz in draws of the recovery stress after a switch of lds_fsync, so ``corr`` removes only part of the error of the first word, and the QPSK loop pulls in the rest within the first superframe when the second word lies within its pull-in range (the Reacquisition at LANES = 8 section of the lds_foe chapter). After the dropped superframe of the last row, the zero start leaves the next superframe 190 MHz off and the rule above 11 MHz, which the QPSK loop also pulls in.
 
+Restart of a lost lane
+~~~~~~~~~~~~~~~~~~~~~~
+
+A lane is lost when its lock detector flagged every segment of its sub-block before the last one in the superframe the lanes processed last (segment 0 alone when N = 2). The flag of the last segment is left out because it is written only 7 cycles after symbol S - 1, after the next seed has been registered. Reset clears every lost bit, and the format and P of the superframe that set them do not matter. 64-QAM, and 16-QAM at P = 32 and 64, never flag a segment, so their lanes are never lost.
+
+A QPSK lane at LANES = 8 pulls itself in within a superframe from about 6,000 words and never from 15,000 words or more. Its seed follows its own sample, so an error that large is kept through every change of the FOE word, while tracking moves the word only by 1/2^SHIFT of its step per superframe. A word of the recovery stress that came from seven to twelve heads without refinement left lanes 12,000 to 16,000 words off, and the lock detector then erased every segment until the word had tracked close enough. The target of each tracking update (the mixed word of one window, or the refined word) is much closer than the word itself in these draws, so a lost lane restarts from it, as every lane of the first superframe after a lock does. ``win`` belongs to the superframe in the lanes, whose eof beat reached lds_foe before its ``ctl.first``, by the same timing as ``corr``. A lane that is only pulling in still leaves some segments unflagged and keeps its own seed.
+
+In the recovery stress through the bit-accurate model at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``) the rule gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draws
+     - Own seed only
+     - With the restart
+   * - 1021, second deletion
+     - no data
+     - data after 843.9 beats (limit 768)
+   * - 5359, commit of M
+     - 768 beats (limit 768)
+     - 256 beats
+   * - 5514, framing jump
+     - 908.5 beats (limit 768)
+     - 652.5 beats
+   * - 5790, seed commit
+     - 1,024 beats (limit 768)
+     - 0 beats
+   * - The first 100 draws of the integration list
+     - 1 draw late, 686 of 24,064 segments erased in steady state, no unflagged wrong segment
+     - 1 draw late (1021), 662 of 24,064 erased, no unflagged wrong segment
+
+The restart acted on 286 lanes in 18 of the 100 draws, all of them QPSK or 16-QAM at P = 128, and changed no recovery time other than that of draw 1021. Draw 1432 (QPSK, P = 128) erased 9 more segments in steady state, and draws 1063 (16-QAM, P = 128) and 1449 (QPSK, P = 32) erased 10 and 21 fewer. A rule that restarts a lane flagged in half of its segments made draw 1432 late (1,591.8 beats against 1,536), because it also restarts lanes that are pulling in. Restarting from the word alone, or from the mean of the lanes of the polarization that were not lost, left the four draws as late as before and made draw 5790 later (2,304 beats), because in these draws every lane of a polarization is lost and the word itself is 10,000 to 16,000 words off. Draw 1021 stays late because the targets of its first two windows after the deletion are still about 8,600 and 6,500 words off.
+
 The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped at the input transposer never reach the lanes, so the superframe after them takes the place of the second and takes out ``corr_kept``. When the flagged superframe itself is dropped, lds_xpose_in moves the flag to the next superframe it accepts, which then takes the place of the first. An abandoned superframe is always followed by the first superframe of a new lock, which carries ``hdr.first_after_lock`` and starts from its own ``corr`` by the first rule. At every ``ctl.first`` the unit registers the ``hdr.first_after_lock`` of the new superframe, that of the superframe before it, ``256 corr`` for the lanes and ``corr`` itself when the new superframe carries the flag (0 otherwise). The trend is the lane slope (0 below 64 lanes) when either of the two flags is set. Reset clears all of them. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
 In the bit-accurate model at LANES = 128, 64-QAM at 25.58 dB with the impairment set, S is halved from superframe n + 1 = 9 on, so that n + 1 and n + 2 are dropped, and the tone's steepest slope falls at the start of n + 3. The three rules give these BERs on the unerased data slots:
@@ -370,7 +410,7 @@ The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A tr
 
 Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, ``corr_kept`` would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)`` and ``256 corr``, and in the next cycle every lane loads the saturated sum of its own g and that offset, or ``256 corr``. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
 
 lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 

@@ -139,6 +139,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
         age = 0
         refined = ready
         word = clamp(refine(mixed, far_angle, p) if ready else mixed)
+        target = word
     elif tracked and tracked_cfg.foe_track:
         rule = "track"
         shift = tracked_cfg.foe_shift
@@ -152,7 +153,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
     else:
         return None
     return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, coarse_angle=coarse_angle,
-                far_angle=far_angle, span_angle=span_angle, mixed=mixed)
+                far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 
 
 def run(records, symbols, lanes, s_max):
@@ -230,6 +231,7 @@ def run(records, symbols, lanes, s_max):
         if record["eof"]:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
+            record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse
         if record["sof"]:
             record["foe_delta"] = word - previous_word

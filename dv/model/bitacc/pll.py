@@ -49,6 +49,12 @@ def lock_flags(error, fmt, p):
     return count >= LOCK_LIMIT[fmt][p]
 
 
+def lost_lanes(lock):
+    """Lanes (POLS, LANES) whose lock detector flagged every segment before the last one. The flag of the last
+    segment comes too late for the next seed."""
+    return np.asarray(lock, dtype=bool)[..., :-1].all(axis=-1)
+
+
 def shift(value, amount):
     return value << amount if amount >= 0 else value >> -amount
 
@@ -97,6 +103,7 @@ class Lanes:
         self.c = np.tile(np.array([0x4000, 0, 0, 0x4000], dtype=np.int64), (2, 1))
         self.steps = [None, None]
         self.block = 0
+        self.lost = np.zeros((2, lanes), dtype=bool)
 
     def begin_block(self, index, cfg):
         ready = self.steps[0]
@@ -111,10 +118,10 @@ class Lanes:
             elif ready is not None and ready[pol] is not None:
                 self.c[pol] = step_c(self.c[pol], ready[pol])
 
-    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None, correction=0):
+    def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None, correction=0, window=0):
         """r: (POLS, LANES, S, 2) lane inputs; head: (POLS, LANES) head phases; number: sof count since reset, the
         next one when not given; correction: word change that lds_foe prepared by the eof of this superframe;
-        returns p', q' (POLS, LANES, S, 2)."""
+        window: target of that update less the word of this superframe; returns p', q' (POLS, LANES, S, 2)."""
         g, m = cfg.g, cfg.m
         limit = (1 << m) - 1
         lanes = self.lanes
@@ -137,6 +144,9 @@ class Lanes:
             f = np.full((2, lanes), sat(256 * correction, F_W), dtype=np.int64)
         else:
             f = sat(self.sample + self.trend[:, None] - 256 * (foe_delta + missed), F_W)
+            # a lane that lost most segments to its lock detector cannot pull itself in, so it restarts from the
+            # estimate of the window of its own superframe
+            f = np.where(self.lost, sat(256 * window, F_W), f)
         self.initial = f.copy()
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
@@ -226,4 +236,5 @@ class Lanes:
         self.mean = mean
         self.error = error
         self.lock = lock_flags(error, cfg.fmt, cfg.p)
+        self.lost = lost_lanes(self.lock)
         return out_p, out_q

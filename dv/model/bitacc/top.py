@@ -37,7 +37,7 @@ class Back:
         r = frame["data"].reshape(2, lanes, s, 2)
         head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
-                              frame.get("foe_correction", 0))
+                              frame.get("foe_correction", 0), frame.get("foe_window", 0))
         p2, q2, best, unwrap = bps.run(p1, q1, cfg)
         events = {}
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events)
@@ -122,6 +122,7 @@ def superframes(records, cycles, lanes, s_max):
         if record["eof"]:
             current["eof_cycle"] = out_cycle(record, cycles)
             current["foe_correction"] = record["foe_correction"]
+            current["foe_window"] = record["foe_window"]
             current["next_miss"] = next_head_miss(records, index, cycles, current["s"], lanes)
             following = next_head_record(records, index, cycles, current["s"], lanes)
             if following is not None and not current["next_miss"]:

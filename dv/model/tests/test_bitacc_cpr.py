@@ -12,12 +12,12 @@ import low_level  # noqa: E402
 from bitacc import fixed, foe, fsync, pll, regs, skew, top, xpose_in  # noqa: E402
 
 
-def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half=0, correction=0):
+def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half=0, correction=0, window=0):
     # zero input slices to (1, 1) with zero error, so every integrator holds its seed for the whole superframe
     r = np.zeros((2, lanes, s, 2), dtype=np.int64)
     head = np.zeros((2, lanes), dtype=np.int64)
     cfg = fixed.Config(fmt=1, iq_freeze=(1, 1), s_half=s_half)
-    model.run(r, head, cfg, s, first_after_lock, foe_delta, number, correction)
+    model.run(r, head, cfg, s, first_after_lock, foe_delta, number, correction, window)
 
 
 def test_seed_is_own_sample_plus_trend():
@@ -34,6 +34,38 @@ def test_seed_is_own_sample_plus_trend():
 
     run_silent(model, lanes, s, False, 0)
     assert model.sample[0, 0] == -108 + 48 and model.sample[1, 7] == -219 - 3
+
+
+def test_lost_lane_restarts_from_the_window():
+    lanes, s = 8, 256
+    lock = np.zeros((2, lanes, 4), dtype=bool)
+    lock[0, 1, :3] = True
+    lock[0, 2, 1:] = True
+    lock[0, 3, 3] = True
+    lock[1, 7, :] = True
+    lost = pll.lost_lanes(lock)
+    assert np.flatnonzero(lost[0]).tolist() == [1] and np.flatnonzero(lost[1]).tolist() == [7]
+    assert pll.lost_lanes(np.ones((2, lanes, 2), dtype=bool)).all()
+    assert not pll.lost_lanes(np.eye(2, dtype=bool)[None, None, 1].repeat(lanes, axis=1).repeat(2, axis=0)).any()
+
+    model = pll.Lanes(lanes)
+    model.sample = np.full((2, lanes), 700)
+    model.mean = np.array([700, 700])
+    model.trend = np.array([48, -3])
+    model.lost = lost
+    run_silent(model, lanes, s, False, 2, window=-12000)
+    assert model.sample[0].tolist() == [236, -3072000, 236, 236, 236, 236, 236, 236]
+    assert model.sample[1].tolist() == [185] * 7 + [-3072000]
+
+    # the first superframe after a lock starts from its correction whatever the flags
+    model.lost = np.ones((2, lanes), dtype=bool)
+    run_silent(model, lanes, s, True, 0, correction=40, window=-12000)
+    assert np.all(model.sample == 10240)
+
+    # a window at the end of its range saturates
+    model.lost = np.ones((2, lanes), dtype=bool)
+    run_silent(model, lanes, s, False, 0, window=2**18)
+    assert np.all(model.sample == 2**25 - 1)
 
 
 def test_first_superframe_after_a_lock_starts_from_its_correction():
