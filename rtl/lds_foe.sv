@@ -20,6 +20,7 @@ module lds_foe
     output logic                     foe_xin_abandon,
     output head_tap_t                foe_pll_tap,
     output logic signed [FREQ_W-1:0] foe_pll_correction,
+    output logic signed [FREQ_W-1:0] foe_pll_window,
     output foe_stat_t                foe_mon_stat
 );
 
@@ -73,6 +74,7 @@ module lds_foe
   // word state
   logic signed [FREQ_W-1:0] word_q;
   logic signed [FREQ_W-1:0] word_next_q;
+  logic signed [FREQ_W-1:0] target_next_q;
   logic signed [PHASE_W-1:0] coarse_q;
   logic signed [PHASE_W-1:0] coarse_next_q;
   logic settled_q;
@@ -110,6 +112,7 @@ module lds_foe
   // update result
   logic result_ready;
   logic signed [FREQ_W-1:0] result_word;
+  logic signed [FREQ_W-1:0] result_target;
   logic signed [PHASE_W-1:0] result_coarse;
   logic result_settled;
   logic [FAGE_W-1:0] result_age;
@@ -121,6 +124,7 @@ module lds_foe
       update_q <= 1'b0;
       ready_q <= 1'b0;
       word_next_q <= '0;
+      target_next_q <= '0;
       coarse_q <= '0;
       coarse_next_q <= '0;
       settled_q <= 1'b0;
@@ -156,6 +160,7 @@ module lds_foe
       end else if (result_ready) begin
         ready_q <= 1'b1;
         word_next_q <= result_word;
+        target_next_q <= result_target;
         coarse_next_q <= result_coarse;
         settled_next_q <= result_settled;
         age_next_q <= result_age;
@@ -188,8 +193,11 @@ module lds_foe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foe_pll_correction <= '0;
+      foe_pll_window <= '0;
     end else if (fsync_foe_nat.valid && fsync_foe_nat.eof) begin
       foe_pll_correction <= ready_q ? word_next_q - word_q : '0;
+      // both words lie within FREQ_LIMIT, so the difference needs no extra bit
+      foe_pll_window <= ready_q ? target_next_q - word_q : '0;
     end
   end
 
@@ -549,6 +557,7 @@ module lds_foe
       .age           (age_q),
       .result_valid  (result_valid),
       .result_word   (result_word),
+      .result_target (result_target),
       .result_oor    (result_oor),
       .result_coarse (result_coarse),
       .result_settled(result_settled),

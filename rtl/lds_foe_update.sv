@@ -16,6 +16,7 @@ module lds_foe_update
     input  logic        [ FAGE_W-1:0] age,
     output logic                      result_valid,
     output logic signed [ FREQ_W-1:0] result_word,
+    output logic signed [ FREQ_W-1:0] result_target,
     output logic                      result_oor,
     output logic signed [PHASE_W-1:0] result_coarse,
     output logic                      result_settled,
@@ -202,11 +203,13 @@ module lds_foe_update
   logic signed [DIFF_W-1:0] target5_q;
   logic signed [DIFF_W-1:0] word_diff5_q;
   logic signed [STEP_W-1:0] word6_q;
+  logic signed [DIFF_W-1:0] target6_q;
 
   assign target = gate_q[4] ? refined4_q : mixed_q[4];
 
   always_ff @(posedge clk) begin
     target5_q <= target;
+    target6_q <= target5_q;
     word_diff5_q <= target - DIFF_W'(word);
     if (acquire_q[5]) begin
       word6_q <= STEP_W'(target5_q);
@@ -221,6 +224,13 @@ module lds_foe_update
     result_settled = settled_q[STAGES];
     result_age     = age_q[STAGES];
     result_oor     = 1'b1;
+    if (target6_q > DIFF_W'(FREQ_LIMIT)) begin
+      result_target = FREQ_W'(FREQ_LIMIT);
+    end else if (target6_q < -DIFF_W'(FREQ_LIMIT)) begin
+      result_target = -FREQ_W'(FREQ_LIMIT);
+    end else begin
+      result_target = FREQ_W'(target6_q);
+    end
     if (word6_q > STEP_W'(FREQ_LIMIT)) begin
       result_word = FREQ_W'(FREQ_LIMIT);
     end else if (word6_q < -STEP_W'(FREQ_LIMIT)) begin

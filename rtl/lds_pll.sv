@@ -6,6 +6,7 @@ module lds_pll
     input  logic                     rst_n,
     input  head_tap_t                foe_pll_tap,
     input  logic signed [FREQ_W-1:0] foe_pll_correction,
+    input  logic signed [FREQ_W-1:0] foe_pll_window,
     input  logic                     xin_pll_next_buf,
     input  logic                     xin_pll_accept,
     input  lane_ctl_t                xin_pll_ctl,
@@ -59,6 +60,13 @@ module lds_pll
   logic                                                  lock_restart;
   logic                                                  lock_close;
   logic                                                  lock_parity;
+  logic                                                  lock_first;
+  logic        [      SYM_W-1:0]                         last_symbol;
+  logic                                                  lock_last;
+  logic                                                  lost_write_q;
+  logic                                                  lost_first_q;
+  logic                                                  lost_parity_q;
+  logic        [       POLS-1:0][LANES-1:0]              lane_lost_q;
 
   assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;
@@ -123,6 +131,8 @@ module lds_pll
       .first_after_lock(xin_pll_tag.hdr.first_after_lock),
       .foe_delta       (xin_pll_tag.hdr.foe_delta),
       .correction      (foe_pll_correction),
+      .window          (foe_pll_window),
+      .lane_lost       (lane_lost_q),
       .seed            (seed)
   );
 
@@ -132,6 +142,31 @@ module lds_pll
   assign lock_restart = (ctl_q[STAGES-1].j & lock_mask) == '0;
   assign lock_close   = (ctl_q[STAGES-1].j & lock_mask) == lock_mask;
   assign lock_parity  = (ctl_q[STAGES-1].j & SYM_W'(p_len(cfg_q[STAGES-1].p_sel))) != '0;
+  assign lock_first   = (ctl_q[STAGES-1].j & ~lock_mask) == '0;
+  assign last_symbol  = cfg_q[STAGES-1].s_half ? SYM_W'(S_MAX / 2 - 1) : SYM_W'(S_MAX - 1);
+  assign lock_last    = (ctl_q[STAGES-1].j | lock_mask) == last_symbol;
+
+  // lost lanes, from the flags of every segment but the last, which is written too late for the next seed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_write_q  <= 1'b0;
+      lost_first_q  <= 1'b0;
+      lost_parity_q <= 1'b0;
+      lane_lost_q   <= '0;
+    end else begin
+      lost_write_q  <= lock_valid && lock_close && !lock_last;
+      lost_first_q  <= lock_first;
+      lost_parity_q <= lock_parity;
+      if (lost_write_q) begin
+        for (int unsigned pol = 0; pol < POLS; pol++) begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            lane_lost_q[pol][lane] <= pll_slip_lock[pol][lane][lost_parity_q] &&
+                (lost_first_q || lane_lost_q[pol][lane]);
+          end
+        end
+      end
+    end
+  end
 
   // lanes
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol

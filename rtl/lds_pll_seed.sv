@@ -12,6 +12,8 @@ module lds_pll_seed
     input  logic                                                  first_after_lock,
     input  logic signed [     FREQ_W-1:0]                         foe_delta,
     input  logic signed [     FREQ_W-1:0]                         correction,
+    input  logic signed [     FREQ_W-1:0]                         window,
+    input  logic        [       POLS-1:0][LANES-1:0]              lane_lost,
     output logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed
 );
 
@@ -45,6 +47,7 @@ module lds_pll_seed
   logic signed [FREQ_W-1:0] correction_q;
   logic signed [FREQ_W-1:0] missed;
   logic signed [INTEG_W-1:0] lock_start_q;
+  logic signed [INTEG_W-1:0] window_start_q;
   logic [SF_NUMBER_W-1:0] number_q;
   logic s_half_q;
   logic continues;
@@ -80,6 +83,7 @@ module lds_pll_seed
       delta_q <= '0;
       correction_q <= '0;
       lock_start_q <= '0;
+      window_start_q <= '0;
       number_q <= '0;
       s_half_q <= 1'b0;
       continues_q <= 1'b0;
@@ -92,6 +96,7 @@ module lds_pll_seed
       correction_q <= first_after_lock ? correction : '0;
       // 256 times an 18-bit correction fills the 26-bit integrator without saturation
       lock_start_q <= {correction, 8'd0};
+      window_start_q <= {window, 8'd0};
       number_q <= start_number;
       s_half_q <= start_s_half;
       continues_q <= continues;
@@ -121,9 +126,15 @@ module lds_pll_seed
       end
 
       assign node_value[LANES+lane] = SUM_W'(lane_sample_q[lane]);
-      assign seed[pol][lane] = first_q ? lock_start_q : sat_integ(
-          SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q)
-      );
+      always_comb begin
+        if (first_q) begin
+          seed[pol][lane] = lock_start_q;
+        end else if (lane_lost[pol][lane]) begin
+          seed[pol][lane] = window_start_q;
+        end else begin
+          seed[pol][lane] = sat_integ(SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q));
+        end
+      end
     end
 
     // adder tree, one registered level per cycle

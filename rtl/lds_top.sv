@@ -43,6 +43,7 @@ module lds_top
   logic                                    foe_xin_abandon;
   head_tap_t                               foe_pll_tap;
   logic signed [               FREQ_W-1:0] foe_pll_correction;
+  logic signed [               FREQ_W-1:0] foe_pll_window;
 
   // lane order
   logic                                    xin_pll_next_buf;
@@ -174,6 +175,7 @@ module lds_top
       .foe_xin_abandon   (foe_xin_abandon),
       .foe_pll_tap       (foe_pll_tap),
       .foe_pll_correction(foe_pll_correction),
+      .foe_pll_window    (foe_pll_window),
       .foe_mon_stat      (foe_mon_stat)
   );
 
@@ -198,6 +200,7 @@ module lds_top
       .rst_n             (rst_n),
       .foe_pll_tap       (foe_pll_tap),
       .foe_pll_correction(foe_pll_correction),
+      .foe_pll_window    (foe_pll_window),
       .xin_pll_next_buf  (xin_pll_next_buf),
       .xin_pll_accept    (xin_pll_accept),
       .xin_pll_ctl       (xin_pll_ctl),

@@ -70,6 +70,10 @@ module tb;
   logic foe_xin_abandon;
   head_tap_t foe_pll_tap;
   logic signed [FREQ_W-1:0] foe_pll_correction;
+  // the window is checked by the top-level cases only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [FREQ_W-1:0] foe_pll_window;
+  /* verilator lint_on UNUSEDSIGNAL */
   foe_stat_t foe_mon_stat;
 
   lds_fsync u_fsync (
@@ -102,6 +106,7 @@ module tb;
       .foe_xin_abandon   (foe_xin_abandon),
       .foe_pll_tap       (foe_pll_tap),
       .foe_pll_correction(foe_pll_correction),
+      .foe_pll_window    (foe_pll_window),
       .foe_mon_stat      (foe_mon_stat)
   );
 

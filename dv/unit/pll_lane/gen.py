@@ -117,7 +117,10 @@ def lock(outdir, fmt, seed, snr_db, p_lengths):
     scenario.write(outdir)
     if scenario.flagged == 0:
         raise SystemExit(f"{Path(outdir).name}: no segment flagged")
-    print(f"{Path(outdir).name}: {scenario.flagged} segments flagged")
+    # a lane flagged in every segment but the last restarts from the window in the next superframe
+    if fmt == 0 and scenario.restarted == 0:
+        raise SystemExit(f"{Path(outdir).name}: no lane restarted")
+    print(f"{Path(outdir).name}: {scenario.flagged} segments flagged, {scenario.restarted} lane starts from the window")
 
 
 def main():

@@ -192,6 +192,7 @@ class Pll:
         self.after_lock = False
         self.unseeded = False
         self.correction = 0
+        self.lost = np.zeros((2, lanes), dtype=bool)
         self.est = Estimator()
 
     def superframe(self, cfg, hdr, heads, data, number, trace=None):
@@ -231,6 +232,9 @@ class Pll:
             integ = np.full((2, lanes), sat(256 * hdr["correction"], INTEG_W), dtype=np.int64)
         else:
             integ = sat(self.sample + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
+            # a lane flagged in every segment but the last starts from the target of the FOE update
+            integ = np.where(self.lost, sat(256 * hdr.get("window", 0), INTEG_W), integ)
+        self.restarted = 0 if unseeded else int(self.lost.sum())
         self.start = integ.copy()
 
         out = np.zeros((2, lanes, size, 4), dtype=np.int64)
@@ -321,6 +325,7 @@ class Pll:
         count = beyond.reshape(size // p_len, p_len, 2, lanes).sum(axis=1)
         limit = (LOCK_LIMIT[fmt] or {}).get(p_len)
         self.lock = count >= limit if limit is not None else np.zeros(count.shape, bool)
+        self.lost = self.lock[:-1].all(axis=0)
 
         stats = (err_sq, size)
         return out, blocks, stats

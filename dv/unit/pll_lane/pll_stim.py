@@ -158,6 +158,7 @@ class Scenario:
         self.frames = []
         self.model = pll_model.Pll(lanes)
         self.extra = {}
+        self.restarted = 0
         self.history = []
         self.flagged = 0
 
@@ -174,6 +175,8 @@ class Scenario:
         for number, frame in enumerate(self.frames):
             following = self.frames[number + 1]["hdr"]["foe_delta"] if number + 1 < len(self.frames) else 0
             frame["hdr"].setdefault("correction", following)
+            # a target beyond the step, so that a lost lane does not start from the correction
+            frame["hdr"].setdefault("window", following - 1500)
 
         sched = {}
         head_lines = []
@@ -254,7 +257,8 @@ class Scenario:
             for pol in range(2):
                 for n in range(4):
                     word |= (cfg["iq_c"][pol][n] & 0xFFFF) << (64 + 16 * (4 * pol + n))
-            frame_lines.append(hexline(word, 192))
+            word |= (hdr["window"] & 0x3FFFF) << 192
+            frame_lines.append(hexline(word, 216))
 
             if frame["reset"]:
                 self.model = pll_model.Pll(lanes)
@@ -267,6 +271,7 @@ class Scenario:
                 sof_number += 1
             self.history.append((self.model.start.copy(), self.model.trend.copy()))
             self.flagged += int(self.model.lock.sum())
+            self.restarted += self.model.restarted
             if trace is not None:
                 self.extra["trace"] = trace
             size = frame["data"].shape[2]

@@ -16,6 +16,7 @@ module tb;
   logic                       rst_n;
   head_tap_t                  foe_pll_tap;
   logic signed [  FREQ_W-1:0] foe_pll_correction;
+  logic signed [  FREQ_W-1:0] foe_pll_window;
   logic                       xin_pll_next_buf;
   logic                       xin_pll_accept;
   lane_ctl_t                  xin_pll_ctl;
@@ -31,7 +32,7 @@ module tb;
   lock_flags_t                pll_slip_lock;
 
   logic        [        63:0] sched_mem         [       MAX_CYCLES];
-  logic        [       191:0] frame_mem         [       MAX_FRAMES];
+  logic        [       215:0] frame_mem         [       MAX_FRAMES];
   logic        [       215:0] head_mem          [        MAX_HEADS];
   logic        [40*LANES-1:0] data_mem          [ MAX_FRAMES*S_MAX];
   logic        [96*LANES-1:0] exp_mem           [ MAX_FRAMES*S_MAX];
@@ -80,6 +81,7 @@ module tb;
       .rst_n           (rst_n),
       .foe_pll_tap     (foe_pll_tap),
       .foe_pll_correction(foe_pll_correction),
+      .foe_pll_window    (foe_pll_window),
       .xin_pll_next_buf(xin_pll_next_buf),
       .xin_pll_accept  (xin_pll_accept),
       .xin_pll_ctl     (xin_pll_ctl),
@@ -96,7 +98,7 @@ module tb;
   );
 
   function automatic sf_tag_t frame_tag(input int frame);
-    logic [191:0] line;
+    logic [215:0] line;
     sf_tag_t tag;
     line = frame_mem[frame];
     tag = '0;
@@ -203,6 +205,7 @@ module tb;
     rst_n = 1'b0;
     foe_pll_tap = '0;
     foe_pll_correction = '0;
+    foe_pll_window = '0;
     xin_pll_next_buf = 1'b0;
     xin_pll_accept = 1'b0;
     xin_pll_ctl = '0;
@@ -228,9 +231,11 @@ module tb;
         lock_line.delete();
         lock_parity.delete();
         foe_pll_correction = '0;
+        foe_pll_window = '0;
       end
       if (event_word[49]) begin
         foe_pll_correction = frame_mem[int'(event_word[57:50])][55:38];
+        foe_pll_window = frame_mem[int'(event_word[57:50])][209:192];
       end
       foe_pll_tap = '0;
       if (event_word[0]) begin
