@@ -42,7 +42,7 @@ Ports
      - Word correction of the superframe whose eof beat arrived last.
    * - ``foe_pll_window``
      - out
-     - ``logic signed [18:0]``
+     - ``logic signed [17:0]``
      - Target of the update of the superframe whose eof beat arrived last, less its word.
    * - ``foe_mon_stat``
      - out
@@ -226,7 +226,7 @@ For a sof beat, ``foe_xin_hdr`` is ``fsync_foe_hdr`` with ``foe_delta`` set to t
 
 ``foe_pll_correction`` (``corr`` in the lds_pll chapter) is loaded one cycle after every valid input beat with ``eof`` and held until the next one. It is the word that the rule of the Word updates section gives at the next boundary, with the latest copy, the pending acquisition and the header of the ending superframe, less the current w. It is 0 when that rule is "Otherwise" and after reset. The update of a superframe is ready by its eof beat, because the eof beat comes at least 47 cycles after the close beat and the update takes 37, so the correction of the first superframe after lock is the second acquisition word less the first. The bound checker asserts that no angle or update is in progress at an eof beat. A hit between the eof beat and the next boundary discards the update, so ``foe_delta`` of the next sof then differs from the correction. The lanes use the correction only for a superframe with ``first_after_lock`` and seed the next one from ``foe_delta`` (lds_pll chapter).
 
-``foe_pll_window`` (``win`` in the lds_pll chapter) is loaded and held with ``foe_pll_correction``. It is the target of the same update less the current w, where the target is the word that the update moves w toward (the refined word or m in tracking, the new word in an acquisition), clamped to the range of w. It is 0 whenever the correction is 0 because no rule applies. After an acquisition it equals the correction. The lanes restart a lane that lost its lock from it (lds_pll chapter).
+``foe_pll_window`` (``win`` in the lds_pll chapter) is loaded and held with ``foe_pll_correction``. It is the target of the same update less the current w, where the target is the word that the update moves w toward (the refined word or m in tracking, the new word in an acquisition), clamped to the range of w, so the difference fits the 18 bits of w. It is 0 whenever the correction is 0 because no rule applies. After an acquisition it equals the correction. The lanes restart a lane that lost its lock from it (lds_pll chapter).
 
 ``foe_pll_tap`` is valid one cycle after every input beat with ``sb_first``. It carries ``sof``, ``sb_first``, ``beat`` and ``sb_lfsr`` of the beat, ``head[pol][n]`` as the raw input symbols 0 to 3 of each polarization, ``phase`` = Phi_t (the phase of lane 0) and ``freq`` = w_t.
 

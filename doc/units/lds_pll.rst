@@ -28,7 +28,7 @@ Ports
      - Word correction ``corr`` of the superframe whose eof beat lds_foe took last (lds_foe chapter).
    * - ``foe_pll_window``
      - in
-     - logic signed [18:0]
+     - logic signed [17:0]
      - Target ``win`` of the update of that superframe less its word (lds_foe chapter).
    * - ``xin_pll_next_buf``
      - in
@@ -376,7 +376,7 @@ In the recovery stress through the bit-accurate model at LANES = 8 (``python3 dv
      - 1 draw late, 686 of 24,064 segments erased in steady state, no unflagged wrong segment
      - 1 draw late (1021), 662 of 24,064 erased, no unflagged wrong segment
 
-The restart acted on 286 lanes in 18 of the 100 draws, all of them QPSK or 16-QAM at P = 128, and changed no recovery time other than that of draw 1021. Draw 1432 (QPSK, P = 128) erased 9 more segments in steady state, and draws 1063 (16-QAM, P = 128) and 1449 (QPSK, P = 32) erased 10 and 21 fewer. A rule that restarts a lane flagged in half of its segments made draw 1432 late (1,591.8 beats against 1,536), because it also restarts lanes that are pulling in. Restarting from the word alone, or from the mean of the lanes of the polarization that were not lost, left the four draws as late as before and made draw 5790 later (2,304 beats), because in these draws every lane of a polarization is lost and the word itself is 10,000 to 16,000 words off. Draw 1021 stays late because the targets of its first two windows after the deletion are still about 8,600 and 6,500 words off.
+The restart acted on 286 lanes in 18 of the 100 draws, all of them QPSK or 16-QAM at P = 128, and changed no recovery time other than that of draw 1021. Draw 1432 (QPSK, P = 128) erased 9 more segments in steady state, and draws 1063 (16-QAM, P = 128) and 1449 (QPSK, P = 32) erased 10 and 21 fewer. A rule that restarts a lane flagged in half of its segments made draw 1432 late (1,591.8 beats against 1,536), because it also restarts lanes that are pulling in. Restarting from the word alone, or from the mean of the lanes of the polarization that were not lost, left the four draws as late as before and made draw 5790 later (2,304 beats), because in these draws every lane of a polarization is lost and the word itself is 10,000 to 16,000 words off. Draw 1021 stays late because the targets of its first two windows after the deletion are still about 8,600 and 6,500 words off. With the erasure of the lock detector switched off in the model, the same draw reaches data after 587.9 beats with no wrong segment, so the erasure of lanes that are still pulling in makes it late.
 
 The second superframe is the next one that reaches the lanes after the superframe with ``hdr.first_after_lock``. Superframes that are dropped at the input transposer never reach the lanes, so the superframe after them takes the place of the second and takes out ``corr_kept``. When the flagged superframe itself is dropped, lds_xpose_in moves the flag to the next superframe it accepts, which then takes the place of the first. An abandoned superframe is always followed by the first superframe of a new lock, which carries ``hdr.first_after_lock`` and starts from its own ``corr`` by the first rule. At every ``ctl.first`` the unit registers the ``hdr.first_after_lock`` of the new superframe, that of the superframe before it, ``256 corr`` for the lanes and ``corr`` itself when the new superframe carries the flag (0 otherwise). The trend is the lane slope (0 below 64 lanes) when either of the two flags is set. Reset clears all of them. The unit has no lock input, and a loss of lock needs no action because the first superframe of the next lock carries ``hdr.first_after_lock`` itself.
 
@@ -410,7 +410,7 @@ The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A tr
 
 Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, ``corr_kept`` would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. ``win`` lies within twice the word limit of 40,960, so ``256 win`` never saturates either. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
 
 lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 

@@ -42,11 +42,18 @@ def test_last_segment_goes_with_the_end_write():
 
 
 def test_lanes_that_do_not_track_are_erased():
-    # draw 1021 of the recovery stress: the acquisition word after a deletion is far off, so the lanes never pull in;
-    # without the detector 31 segments leave wrong, with it none
-    assert not recovery_stress.one(1021, 8)[1]["wrong"]
-    top.Back.lock_detect = False
+    # draw 1021 of the recovery stress: the acquisition word after a deletion is far off, so without the restart of
+    # lost lanes they never pull in, and without the detector 31 segments leave wrong
+    restart = pll.lost_lanes
+    pll.lost_lanes = lambda lock: np.zeros(np.shape(lock)[:-1], dtype=bool)
     try:
+        assert not recovery_stress.one(1021, 8)[1]["wrong"]
+        top.Back.lock_detect = False
         assert recovery_stress.one(1021, 8)[1]["wrong"]
     finally:
         top.Back.lock_detect = True
+        pll.lost_lanes = restart
+
+    # with the restart the lanes pull in and data follows, though later than three superframes
+    verdict = recovery_stress.one(1021, 8)[1]
+    assert not verdict["wrong"] and verdict["recoveries"][1]["data_after"] is not None
