@@ -957,4 +957,4 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
      - Recovery stress at LANES = 8, QPSK draws 1021 (a deletion, no data afterwards), 5359 (a commit of M, 768 beats against a limit of 768), 5514 (a framing jump, 908.5 beats against 768) and 5790 (a seed commit, 1,024 beats against 768).
      - high
      - A lane whose lock detector flagged every segment before the last restarts the next superframe from ``256 win``, the target of the FOE update of that superframe less its word, which lds_foe supplies on ``foe_pll_window``. In the bit-accurate model 5359, 5514 and 5790 reach data within the limit, and 1021 reaches data after 843.9 beats, still beyond its limit of 768.
-     - ``test_lost_lane_restarts_from_the_window``, ``python3 dv/model/recovery_stress.py --first N --count 1`` for the four draws. Draw 1021 stays late.
+     - ``test_lost_lane_restarts_from_the_window``, ``test_lanes_that_do_not_track_are_erased`` (draw 1021 brings data), ``dv/unit/pll_lane`` case ``lock_qpsk`` (five lane starts from the window), ``python3 dv/model/recovery_stress.py --first N --count 1`` for the four draws. No unit case checks ``foe_pll_window`` against the model, and draw 1021 stays late.
