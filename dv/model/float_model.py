@@ -422,6 +422,7 @@ def run(received, settings=None, skip=0):
     previous_mean = np.zeros(2)
     trend = np.zeros(2)
     lane_sample = np.zeros((2, lanes))
+    lost = np.zeros((2, lanes), dtype=bool)
     variance = None
     turns_all, outputs, end_differences = [], [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
@@ -471,6 +472,10 @@ def run(received, settings=None, skip=0):
         # each lane from its own sample plus the trend of the lane mean over one period
         continues = index > 0 and s == configs[index - 1].s
         seed = np.zeros((2, lanes)) if index == 0 else lane_sample + trend[:, None] - change
+        # a lane flagged in every segment but the last restarts from the estimate of its own window
+        if index > 0 and "foe" not in settings.genie:
+            target = np.clip(estimate, -FOE_LIMIT, FOE_LIMIT)
+            seed = np.where(lost, target - frequency, seed)
         previous_mean = integrator_mean - change
 
         true_residual = None
@@ -525,6 +530,7 @@ def run(received, settings=None, skip=0):
             end_differences.append(difference)
             slot_erase = erase.reshape(2, lanes, s)
             lock = lock_flags(end["errors"], config)
+            lost = lock[..., :-1].all(axis=-1)
             slot_erase[..., :s - config.p] |= np.repeat(lock[..., :-1], config.p, axis=-1)
             end_fail |= lock[..., -1]
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
