@@ -240,44 +240,44 @@ The figures below are from one run of ``.ci/run`` from a fresh clone with an emp
      - Branches
      - Branch coverage
    * - lds_bps
-     - 362
-     - 98.3%
-     - 143
-     - 95.8%
+     - 397
+     - 98.5%
+     - 170
+     - 97.1%
    * - lds_demap
      - 434
      - 100.0%
      - 164
      - 99.4%
    * - lds_foe
-     - 483
-     - 96.9%
-     - 128
-     - 90.6%
+     - 566
+     - 97.3%
+     - 159
+     - 92.5%
    * - lds_fsync
-     - 467
+     - 606
      - 100.0%
-     - 180
-     - 97.2%
+     - 229
+     - 99.1%
    * - lds_iqest
-     - 87
+     - 90
      - 100.0%
-     - 27
+     - 29
      - 100.0%
    * - rtl/lib
-     - 172
-     - 98.3%
+     - 168
+     - 97.0%
      - 77
      - 96.1%
    * - lds_mon
-     - 111
+     - 112
      - 100.0%
      - 34
      - 100.0%
    * - lds_pll
-     - 319
+     - 377
      - 98.4%
-     - 131
+     - 162
      - 96.9%
    * - lds_regs
      - 223
@@ -290,9 +290,9 @@ The figures below are from one run of ``.ci/run`` from a fresh clone with an emp
      - 70
      - 95.7%
    * - lds_slip
-     - 241
+     - 288
      - 100.0%
-     - 86
+     - 94
      - 100.0%
    * - lds_xpose_banks
      - 16
@@ -300,22 +300,22 @@ The figures below are from one run of ``.ci/run`` from a fresh clone with an emp
      - 7
      - 100.0%
    * - lds_xpose_in
-     - 150
+     - 167
      - 100.0%
-     - 69
+     - 75
      - 100.0%
    * - lds_xpose_out
-     - 197
-     - 99.5%
-     - 71
-     - 98.6%
+     - 245
+     - 100.0%
+     - 89
+     - 100.0%
    * - Total
-     - 3471
+     - 3898
      - 99.1%
-     - 1279
-     - 97.3%
+     - 1451
+     - 97.9%
 
-``lds_top`` has no procedural code and carries no coverage points. All 28 cover points of ``dv/sva/lds_cover.sv`` were hit by passing cases of that run. The five cover points of the unit checkers were added after it. A later run of ``scripts/coverage.sh`` over every unit folder and the three top-level folders at LANES = 8, without the product size, merged 3,689 lines at 99.1% and 1,371 branches at 97.7%, and hit all 33 cover points, the five new ones by the cases named in the tables above. Its only failing cases were the two listed in ``dv/known_issues.txt``. An unhit cover point fails CI on its own line.
+``lds_top`` has no procedural code and carries no coverage points. All 34 cover points of ``dv/sva/lds_cover.sv`` and of the unit checkers were hit by passing cases of that run (commit f138d74), among them ``lock_flag_erased`` of the lock detector. An unhit cover point fails CI on its own line.
 
 Missed branches
 ---------------

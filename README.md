@@ -72,46 +72,52 @@ Every figure below names the make target that measured it. Targets are the requi
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level) | no unflagged wrong segment, data within three superframes | 33 of 35 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; the two cases found by the random stress, `stress_lock_qpsk` and `stress_step_qpsk`, leave unflagged wrong segments and are listed | `make test`, `dv/top/top_directed8` |
-| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 28 of 1408 (1.99%), equal to the model; the bit-accurate model's mean over five seeds is 2.49% at 9.8 dB and 1.30% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.0% lines, 97.5% branches, 28 of 28 cover points | `make coverage` (in CI) |
+| Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, and the channels of eight draws of the random stress) | no unflagged wrong segment, data within three superframes | 41 of 42 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; one missed head check in a verify now costs no superframe (`stress_late_qpsk`, data 764 beats after the deletion against 768); `stress_drift_64qam`, a 64-QAM lane that starts a superframe 47 MHz off after a relock and leaves its last segment 33 degrees off, fails and is listed | `make test`, `dv/top/top_directed8` |
+| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; not met | `python3 dv/model/recovery_stress.py --first N --count 1` |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over five seeds, measured before the restart of lost lanes and the verify with one miss, is 2.13% at 9.8 dB and 1.05% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 3,898 lines, 97.9% of 1,451 branches, 34 of 34 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 18 min 32 s from a fresh clone with an empty HOME at commit 7c06648 while three synthesis runs shared the cores, 446 passed, 4 failed (all listed in `dv/known_issues.txt`); 20 min 29 s in an earlier run of the merged design under the load of other jobs | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 12 min 7 s from a fresh clone with an empty HOME at commit f138d74, 488 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README and documents | `bash .ci/run` |
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit and the two lanes alone at LANES = 8 and the 8-lane top around their abstracts, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). Every LANES = 8 run passes. The figures below were measured on commit 7c06648, the present RTL, except `demap` and `top_l8_units`, which come from commit 1d12c96. The files of lds_demap did not change since, apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. The 8-lane top around the unit abstracts was not rerun on the present units, because the `demap` rerun did not finish in time.
+`make synth` synthesizes each unit and the two lanes alone at LANES = 8 and the 8-lane top around their abstracts, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). Every LANES = 8 run passes. The runs of the table were made on three commits. Units changed by the recovery work (fsync, foe, pll and its lane, slip and its lane, xpose_out, mon) were run on commit 6d27a61, and `bps` on 4487dbd with the lane command copies. After 6d27a61 the acquisition reference of `lds_foe_update`, the agreement check of its two references and the restart of a lost lane in `lds_pll_seed` changed, and those files were not synthesized again. `demap` and `top_l8_units` come from commit 1d12c96 and the other units from 7c06648; the files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. The 8-lane top around the unit abstracts was not rerun.
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|
-| `lane_pll` | 22,137 | 2,604 | 0 | +490.2 | 7c06648 |
+| `lane_pll` | 22,291 | 2,614 | 0 | +438.3 | 6d27a61 |
 | `lane_bps` | 54,410 | 7,264 | 4 | +473.8 | 7c06648 |
+| `lane_slip` | 6,850 | 794 | 0 | +887.0 | 6d27a61 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 7c06648 |
-| `fsync` | 404,322 | 62,078 | 30 | +472.1 | 7c06648 |
-| `foe` | 130,055 | 16,626 | 0 | +673.8 | 7c06648 |
+| `fsync` | 403,087 | 61,822 | 30 | +264.0 | 6d27a61 |
+| `foe` | 161,808 | 20,536 | 0 | +498.7 | 6d27a61 |
 | `xpose_in` | 21,513 | 25,384 | 32 | +1041.9 | 7c06648 |
-| `pll` (with lds_iqest, around 16 lane abstracts) | 403,743 | 48,027 | 0 | +490.2 | 7c06648 |
+| `pll` (with lds_iqest, around 16 lane abstracts) | 406,315 | 48,192 | 0 | +438.3 | 6d27a61 |
 | `iqest` | 12,047 | 1,430 | 0 | +1006.4 | 7c06648 |
-| `bps` (around 16 lane abstracts) | 876,390 | 117,121 | 64 | +303.6 | 7c06648 |
-| `slip` | 40,735 | 5,064 | 0 | +925.9 | 7c06648 |
-| `xpose_out` | 48,425 | 50,958 | 32 | +1440.3 | 7c06648 |
+| `bps` (around 16 lane abstracts) | 876,470 | 117,134 | 64 | +304.6 | 4487dbd |
+| `slip` | 44,520 | 5,460 | 0 | +950.2 | 6d27a61 |
+| `xpose_out` | 48,591 | 50,973 | 32 | +1472.2 | 6d27a61 |
 | `skew` | 295,691 | 36,275 | 0 | +786.6 | 7c06648 |
-| `mon` | 15,052 | 2,134 | 0 | +357.8 | 7c06648 |
+| `mon` | 15,148 | 2,136 | 0 | +350.0 | 6d27a61 |
 | `demap` | 248,757 | 30,076 | 0 | +771.6 | 1d12c96 |
 | `top_l8_units` (lds_top around the unit abstracts) | 2,478,358 | 392,729 | 158 | +285.6 | 1d12c96 |
 
-The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane type once, then each unit around the lane abstracts, then `lds_top` around the unit abstracts. This is the second attempt at it, and it misses. `full_bps` and `full_slip` fail because the lane command of each unit is formed in one place and one unbuffered net drives it into every lane (256 lane pins in `lds_bps`), which the floorplan stage does not buffer; a registered copy of the command per group of lanes would remove both and is not built. `full_fsync`, `full_skew` and `full_demap` were not started, because at LANES = 8 they already take 31 to 37 minutes each and grow with LANES. `full_foe`, `full_xpose_out` and `full_pll` were stopped before they finished, and the whole `full` run was not made, so the full-size design has no top-level figure. `full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) passed on older RTL and were not repeated.
+The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane type once, then each unit around the lane abstracts, then `lds_top` around the unit abstracts. The lane commands of `lds_bps` and `lds_slip` now leave registers with one copy per group of 8 and 16 lanes, so no command net drives every lane, and `full_bps` and `full_slip`, which failed on that net in the second attempt (-31138.2 ps and -1379.1 ps), pass. `full_foe` passes on the RTL before the FOE changes of the recovery work. `full_pll` stops in synthesis because Yosys takes the head phase tables of `lds_headphase` (2 x 5,120 bits at LANES = 128) as one memory above `SYNTH_MEMORY_MAX_BITS`. `full_xpose_out` was stopped after 26 minutes still in the checks of the elaborated design, `full_fsync`, `full_skew` and `full_demap` were not started, and the whole `full` run was not made, so the full-size design still has no top-level figure. This misses the synthesis requirement after two attempts, and the best figures are these.
 
-| Run | Result | Cells | Area (um2) | Macros | Worst setup slack (ps) |
-|---|---|---|---|---|---|
-| `lane_foe` | pass | 8,351 | 1,022 | 0 | +1118.4 |
-| `lane_slip` | pass | 5,799 | 679 | 0 | +843.0 |
-| `full_xpose_in` | pass | 277,546 | 393,880 | 512 | +1001.2 |
-| `full_bps` | fail | 13,958,649 | 1,860,528 | 1,024 | -31138.2 |
-| `full_slip` | fail | 798,751 | 96,197 | 0 | -1379.1 |
+| Run | Result | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
+|---|---|---|---|---|---|---|
+| `lane_foe` | pass | 8,351 | 1,022 | 0 | +1118.4 | 7c06648 |
+| `lane_slip` | pass | 6,850 | 794 | 0 | +887.0 | 6d27a61 |
+| `full_xpose_in` | pass | 277,546 | 393,880 | 512 | +1001.2 | 7c06648 |
+| `full_bps` | pass | 13,943,792 | 1,862,027 | 1,024 | +304.6 | 4487dbd |
+| `full_slip` | pass | 821,852 | 99,048 | 0 | +845.3 | 2c30d66 |
+| `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
+| `full_pll` | fails in synthesis (memory inference limit) | - | - | - | - | 64f20be |
 
-`make pnr` lays out the units below about 40,000 cells of the LANES = 8 build one by one through the whole OpenROAD flow, from the same configuration and SDC, and times the routed block with extracted parasitics at the slow and fast corners. Three of its six runs pass. `mon` fails in global routing after hold repair (1,588 overflows, local congestion), `xpose_in` fails in detailed placement among its 32 macros, and the `slip` run was stopped before it finished. The routed `lds_regs` netlist, started from unknown state in Icarus, leaves reset with every output known. No synthesized netlist has run a top-level test, and the larger units and the BPS lane were not laid out.
+`full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) passed on older RTL and were not repeated.
+
+`make pnr` lays out the units below about 40,000 cells of the LANES = 8 build one by one through the whole OpenROAD flow, from the same configuration and SDC, and times the routed block with extracted parasitics at the slow and fast corners. Three of its six runs pass, on commit 7c06648, and none was repeated on the present RTL. `mon` fails in global routing after hold repair (1,588 overflows, local congestion), `xpose_in` fails in detailed placement among its 32 macros, and the `slip` run was stopped before it finished. The routed `lds_regs` netlist, started from unknown state in Icarus, leaves reset with every output known. No synthesized netlist has run a top-level test, and the larger units and the BPS lane were not laid out.
 
 | Run | Cells | Setup slow / fast (ps) | Hold slow / fast (ps) | Unrouted nets | Router violations |
 |---|---|---|---|---|---|
@@ -122,16 +128,20 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
-- The random recovery stress (`python3 dv/model/recovery_stress.py`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found unflagged wrong segments at LANES = 8 in 98 of 1,992 draws (QPSK 73 of 661, 16-QAM 14 of 653, 64-QAM 11 of 678), and none in 60 draws at LANES = 128. In QPSK at LANES = 8 the FOE word can stay hundreds of MHz off after a lock while the lock holds, so most slots are erased and the rest carry garbage (`top_directed8/stress_lock_qpsk`, 780 MHz off, 73 wrong segments in 9 superframes). In the model the second word after the lock comes from 11 heads and is not refined, about 6,300 words (300 MHz) rms over 40 draws of that channel, and lanes that start more than about 15,000 words off never pull in. These model runs were probes and are not part of the repository. With P = 128 in 16-QAM and 64-QAM, segment 0 of a sub-block was left wrong in about one draw in ten. A step inside a segment whose pilots disagree was once left partly wrong (`top_directed8/stress_step_qpsk`, one segment). Nine QPSK draws at LANES = 8 reacquired later than three superframes, the worst at 1.33 times the limit. Both directed cases fail and are listed. The other findings have no directed case yet and are rerun by draw number (`--first N --count 1`), for example draws 1039, 1063 and 1074 for segment 0 at P = 128 and draw 1706 for the latest reacquisition.
-- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, a slip after the last in-body pilot that noise hides from the end check (no such case and no false end check was seen in the model runs of the slip chapter), a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block).
-- `qpsk_erasure` passes on its seeds by one segment (28 of 1408 against 28 allowed). The bit-accurate model's mean at its 9.8 dB is 2.49%, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean is 1.30%. Most of the rest comes from the QPSK tail rule, and a lone QPSK pilot that the next sub-block confirms could be skipped (1.57% at 9.8 dB in a model probe, not built).
-- From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). After such a switch at LANES = 8 the FOE word comes from seven or eight heads (about 5,000 words rms) instead of the tracked word. False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested. No cover point counts switches.
-- The FOE acquisition word at LANES = 8 in QPSK is noise-limited (about 3,600 words rms from twelve heads), and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
+- Output during recovery can still carry unflagged garbage at LANES = 8 in 16-QAM and 64-QAM, where the lane lock detector is off because a turning lane counts about as many large phase errors as a lane in lock under the impairment set. `top_directed8/stress_drift_64qam` fails and is listed: after a relock one 64-QAM lane seeds itself 47 MHz below the others, the BPS takes a wrong test phase after the last in-body pilot, and 62 of 186 bits of the last segment leave wrong, 33 degrees off, which the end check (1/8 turn) does not flag. A second draw of the stress (2328, 64-QAM, P = 128) shows the same with no directed case. A tighter end bound would fail 1.6e-3 to 2e-2 of the good last segments in the model, against the 1e-4 of the slip chapter.
+- The random recovery stress (`python3 dv/model/recovery_stress.py --first N --count 1`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) still finds one late reacquisition in 403 draws at LANES = 8: QPSK draw 1021 brings data 844 beats after a deletion against 768, because its lanes start from a word far off and are erased by the lock detector while they pull in. No draw was run at LANES = 128 in this round (60 earlier draws found nothing).
+- The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
+- At LANES = 8 in 16-QAM at P = 64 the acquisition after a switch of lds_fsync refines around a word from seven heads, which lies beyond the alias limit about once in a thousand windows in a review model of the FOE chapter. The word then lands 800 MHz off and its segments leave wrong without erasure. With SHIFT = 0 every tracked update carries that risk. An agreement check of the two references was measured and not built (doc/design_review.rst, AR-A and AR-B).
+- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
+- `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
+- A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
+- From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested.
+- At LANES = 8 in QPSK about one second FOE word after a lock in eleven is still more than 8,192 words (400 MHz) off, more often after a switch, and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lanes of such a lock are erased until they pull in or restart. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
 - When the first superframe after a lock is dropped and its flag is carried to the next accepted superframe, that superframe starts from the correction at its own end, which is a tracking step rather than the acquisition correction, and after any drop the seed misses the FOE change of the dropped superframe (43 MHz of seed error in the model with a commit of M after a lock). Both are erased or tracked out in the cases run (`drop_first`, `m_after_lock`), and neither was measured beyond them.
 - A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, which can be a later commit without a load. Software should wait until C_READ or TAP_READ shows the loaded values before the next commit.
 - While a diagonal term of C is saturated, its off-diagonal terms are held, so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
-- A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested. The end check of lane LANES - 1 is not counted in the monitor, and no cover point counts end-check failures.
-- The full-size design misses timing after its second attempt: `full_bps` (-31138.2 ps) and `full_slip` (-1379.1 ps) fail on the unbuffered lane command of each unit, six full-size units and the whole `full` run have no figure, and the full-size design therefore has no top-level timing. A registered copy of the lane command per group of lanes would remove the two failures and is not built.
-- `make pnr` passes for `lane_pll`, `regs` and `iqest`. `mon` fails in global routing after hold repair, `xpose_in` fails in detailed placement, `slip` did not finish, and the BPS lane and the larger units were not laid out. No synthesized netlist has run a top-level test. A release needs all of these.
+- A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested.
+- The full-size design has no top-level timing after two attempts: `full_pll` stops in synthesis on the memory limit of Yosys for the head phase tables, `full_xpose_out` did not finish, `full_fsync`, `full_skew`, `full_demap` and the whole `full` run were not made, and `full_foe` was run on the RTL before the FOE changes of the recovery work.
+- `make pnr` passes for `lane_pll`, `regs` and `iqest` on older RTL. `mon` fails in global routing after hold repair, `xpose_in` fails in detailed placement, `slip` did not finish, and the BPS lane and the larger units were not laid out. No synthesized netlist has run a top-level test. A release needs all of these.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
