@@ -953,7 +953,7 @@ The acquisition reference of AR1 was then read by a reviewer who had only the re
    * - AR-A
      - 16-QAM at 17.2 dB, LANES = 8, S = 256, P = 64, the seven-head window after a switch of lds_fsync. In the reviewer's model m lay beyond the alias limit in 41 of 40,000 windows and A_c in 39, in 29 of them m outside while A_c was inside, so the refined word then lands 800 MHz off and the lanes leave wrong segments without erasure, because the lock detector is off in 16-QAM at P = 64.
      - high
-     - None built. Refining only where both references give the same word cut the aliased words to 12 of 40,000 in the reviewer's model, and from 5 to 1 of 6,300 and from 2 to 2 of 8,400 windows in two channels of the bit-accurate model, the second with the skew bias of the coarse sum at 0.2T. The residual of about 1e-3 per such window is listed in the README.
+     - None built. Refining only where both references give the same word cut the aliased words to 12 of 40,000 in the reviewer's model, and from 5 to 1 of 6,300 and from 2 to 2 of 8,400 windows in two channels of the bit-accurate model, the second with the skew bias of the coarse sum at 0.2T (a study run outside the repository). The residual of about 1e-3 per such window is listed in the README.
      - ``top_directed8/stress_alias_16qam`` (one window where A_c lies outside)
    * - AR-B
      - With SHIFT = 0 every tracked update refines around the A_c of its own window, which at seven heads can lie beyond the alias limit as above.
