@@ -143,7 +143,7 @@ module lds_pll
   assign lock_close   = (ctl_q[STAGES-1].j & lock_mask) == lock_mask;
   assign lock_parity  = (ctl_q[STAGES-1].j & SYM_W'(p_len(cfg_q[STAGES-1].p_sel))) != '0;
   assign lock_first   = (ctl_q[STAGES-1].j & ~lock_mask) == '0;
-  assign last_symbol  = cfg_q[STAGES-1].s_half ? SYM_W'(S_MAX / 2 - 1) : SYM_W'(S_MAX - 1);
+  assign last_symbol  = SYM_W'(s_len(cfg_q[STAGES-1].s_half) - 1);
   assign lock_last    = (ctl_q[STAGES-1].j | lock_mask) == last_symbol;
 
   // lost lanes, from the flags of every segment but the last, which is written too late for the next seed

@@ -471,7 +471,7 @@ module lds_xpose_out
       segments_o2 <= held_q[ctl_o1.buf_id].segments;
       for (int unsigned pol = 0; pol < POLS; pol++) begin
         if (sub_block_o1 == LANE_W'(LANES - 1)) begin
-          end_erase_o2[pol] <= tail_end[pol] || end_fail_q[ctl_o1.buf_id][pol][LANES-1];
+          end_erase_o2[pol] <= last_fail[pol];
         end else begin
           end_erase_o2[pol] <= end_fail_q[ctl_o1.buf_id][pol][sub_block_o1];
         end
