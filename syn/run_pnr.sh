@@ -10,13 +10,15 @@ export TMPDIR=/tmp
 # run, top module; every run takes the LANES = 8 build and syn/block/config.mk
 table="
 lane_pll  lds_pll_lane
+lane_foe  lds_foe_lane
+lane_slip lds_slip_lane
 regs      lds_regs
 mon       lds_mon
 iqest     lds_iqest
 xpose_in  lds_xpose_in
 slip      lds_slip
 "
-runs=${PNR_RUNS:-lane_pll regs mon iqest xpose_in slip}
+runs=${PNR_RUNS:-lane_pll lane_foe lane_slip regs mon iqest xpose_in slip}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "FAIL pnr (FLOW_HOME does not point to OpenROAD-flow-scripts)"
