@@ -953,12 +953,12 @@ The acquisition reference of AR1 was then read by a reviewer who had only the re
    * - AR-A
      - 16-QAM at 17.2 dB, LANES = 8, S = 256, P = 64, the seven-head window after a switch of lds_fsync. In the reviewer's model m lay beyond the alias limit in 41 of 40,000 windows and A_c in 39, in 29 of them m outside while A_c was inside, so the refined word then lands 800 MHz off and the lanes leave wrong segments without erasure, because the lock detector is off in 16-QAM at P = 64.
      - high
-     - None built. Refining only where both references give the same word cut the aliased words to 12 of 40,000 in the reviewer's model, and from 5 to 1 of 6,300 and from 2 to 2 of 8,400 windows in two channels of the bit-accurate model, the second with the skew bias of the coarse sum at 0.2T (a study run outside the repository). The residual of about 1e-3 per such window is listed in the README.
+     - None built at first. Refining only where both references give the same word cut the aliased words to 12 of 40,000 in the reviewer's model, and from 5 to 1 of 6,300 and from 2 to 2 of 8,400 windows in two channels of the bit-accurate model, the second with the skew bias of the coarse sum at 0.2T (a study run outside the repository). The check was built later in another form (AG1 below).
      - ``top_directed8/stress_alias_16qam`` (one window where A_c lies outside)
    * - AR-B
      - With SHIFT = 0 every tracked update refines around the A_c of its own window, which at seven heads can lie beyond the alias limit as above.
      - high
-     - None. SHIFT = 0 is not the reset value, and the chapter's gates were set for SHIFT = 4. The residual is listed in the README.
+     - None at first, because SHIFT = 0 is not the reset value and the chapter's gates were set for SHIFT = 4. The agreement check now covers these updates (AG2 below).
      - none
    * - AR-C
      - The chapter gave the slow move of c as the cause of the slow recovery after an aliased word, while c is back inside the limit after one to three updates and it is w that needs about twelve updates to come back within 8,000 words.
@@ -970,6 +970,46 @@ The acquisition reference of AR1 was then read by a reviewer who had only the re
      - low
      - None. Only ``top_directed8/stress_alias_16qam`` tells the two rules apart.
      - ``top_directed8/stress_alias_16qam``
+
+Agreement check
+---------------
+
+The agreement check of AR-A was built into the update of lds_foe and both models (the Agreement check section of the lds_foe chapter). Its form differs from the study of AR-A, for the reasons in AG3 to AG5. The changed chapter has not been read by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AG1
+     - 16-QAM at 17.2 dB, LANES = 8, S = 256, P = 64, the seven-head window after a switch of lds_fsync (AR-A). m lies beyond the alias limit, the acquisition refines around it, and the word lands 16,384 words (800 MHz) off while the lanes start from it.
+     - high
+     - A refined word of one window is used only when m lies in the inner half of its alias interval or a second word (A_c, or the current word when that is a refined word) refines to the same word, and the word of A_c is used when the current word confirms it. Otherwise the superframe is erased through ``first_after_lock`` and the word is acquired again.
+     - ``test_a_refined_current_word_decides_between_the_two_estimates``, ``test_reference_in_the_inner_half_of_its_interval_passes_alone``. No directed case, because m never lay beyond the limit in the runs of the lds_foe chapter.
+   * - AG2
+     - 16-QAM at 17.17 dB, S = 256, P = 64, LANES = 8, SHIFT = 0 (AR-B). Each tracked update refines around the coarse angle of its own seven heads, and in the bit-accurate model 15 of 1,080 tracked words landed 16,384 words off (the table of the lds_foe chapter). The lane seeds follow ``foe_delta``, so the draws run in full (15 and 45 of ``dv/model/foe_agree.py``) left no segment wrong, but the tracked word itself was wrong for a superframe.
+     - medium
+     - The current word, refined in the previous update, outvotes the aliased coarse angle, and the update takes the word of m.
+     - ``top_directed8/alias_track``, ``test_current_word_outvotes_an_aliased_coarse_angle``
+   * - AG3
+     - The check of AR-A alone (refine only where m and A_c agree, erase otherwise) fails every update in which m and A_c disagree, 16 of 1,200 on the channel of AG2 and 64 of 600 with a skew of 0.2T, where the coarse angle carries a bias of about 3,800 words. It also fails the window after the switch in ``top_directed8/stress_alias_16qam``, whose coarse angle is 8,449 words off, and with that rule the erased superframe of draw 1519 brings data 781 beats after the jump against 768.
+     - high
+     - m in the inner half of its interval (phase over P symbols within a quarter turn of F) passes alone, and the current word decides between m and A_c. ``stress_alias_16qam`` keeps its word from m.
+     - ``test_reference_in_the_inner_half_of_its_interval_passes_alone``, ``top_directed8/stress_alias_16qam``
+   * - AG4
+     - A vote of the current word without a condition: at 0.2T skew the first word of a lock, the unrefined coarse angle of some of the same heads, lay on the same alias as the coarse angle of the second window (16,189 and 9,561 words off) and outvoted a correct m (930 words off).
+     - high
+     - The current word votes only when the last applied update took a refined target.
+     - ``test_a_refined_current_word_decides_between_the_two_estimates``
+   * - AG5
+     - The inner-half rule applied to the reference of the rule, which is A_c in tracking with SHIFT = 0: at a skew of 0.2T, A_c lay 12,444 to 13,460 words off in four of 540 tracked windows, in the inner half of the next interval, and passed an aliased word although m was within 6,539 words.
+     - high
+     - The inner half is tested on m in both rules, and A_c only confirms or, with the current word, replaces it.
+     - ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --set '{"snr_db": 17.17, "skew": 0.2}'``
 
 Restart of a lost lane
 ----------------------

@@ -158,13 +158,13 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
 - the slot lies in a guard segment, which is the segment before an erased segment after which the turn changes, or segment N - 2 after a failed end check;
 - the skew FIR reaches the slot from a change of turn, from its guard segment or from a failed end check (the lds_xpose_out chapter gives the slots);
-- the superframe is the first after a lock that the input transposer accepts (``first_after_lock`` in its header). Every slot of it is erased, pilots included, and its LLRs are zero.
+- the superframe carries ``first_after_lock`` in its header, because it is the first after a lock that the input transposer accepts, or because the FOE word that de-rotates it failed the agreement check of the lds_foe chapter. Every slot of it is erased, pilots included, and its LLRs are zero.
 
 A phase step of a quarter or half turn (a slip) lies in segment s when the first symbol in the new phase, x, satisfies s P < x <= (s + 1) P, so a step at a pilot symbol belongs to the segment before it. For s <= N - 4 the step is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. For s = N - 3 and N - 2 the turn also applies from the next pilot, but the tail rule needs two later pilots to confirm a change, so the output is erased from segment s - 1 to the end of the sub-block. For s = N - 1 the end check erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and for a step in the first N - 3 segments the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin, so the share of steps usable from the next pilot is about 0.96 (N - 3)/N in QPSK.
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, the skew equalizer and the noise estimate on the slots that lds_slip and lds_xpose_out leave unerased, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
-lds_fsync sets ``first_after_lock`` in the header of the first superframe that it starts in each framing. That superframe normally starts in lock, and at LANES = 8 it starts while fsync still verifies when a missed head has delayed the lock (fsync chapter). When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when that superframe starts less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below.
+lds_fsync sets ``first_after_lock`` in the header of the first superframe that it starts in each framing, and lds_foe sets it in the header of a superframe whose FOE word failed the agreement check, so that the superframe is erased and its lanes restart as after a lock. That superframe normally starts in lock, and at LANES = 8 it starts while fsync still verifies when a missed head has delayed the lock (fsync chapter). When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when that superframe starts less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below.
 
 The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization. Without lock flags this holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1.
 
@@ -182,6 +182,8 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.
 
 A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
+
+An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. The lds_foe chapter gives the measured rates.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 
@@ -411,7 +413,7 @@ A reset in mid-traffic loses every superframe in flight without output. Reacquis
 Reacquisition
 -------------
 
-The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual.
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound.
 
 The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss (none at K of 8 or more). The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 

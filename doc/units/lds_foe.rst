@@ -27,7 +27,7 @@ Ports
    * - ``foe_xin_hdr``
      - out
      - ``sf_hdr_t``
-     - Input header with ``foe_delta`` filled, loaded with the sof beat and held until the next one.
+     - Input header with ``foe_delta`` filled and ``first_after_lock`` also set after a failed agreement check, loaded with the sof beat and held until the next one.
    * - ``foe_xin_abandon``
      - out
      - ``logic``
@@ -47,7 +47,7 @@ Ports
    * - ``foe_mon_stat``
      - out
      - ``foe_stat_t``
-     - Current word, out-of-range level, update pulse.
+     - Current word, out-of-range level, update pulse, and pulses for an update that made the agreement check and for one that failed it.
 
 De-rotation
 -----------
@@ -121,7 +121,7 @@ has no angle error from imbalance, and it turns by three symbols of the carrier.
 Window
 ~~~~~~
 
-The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) at which no acquisition is pending after the update of that beat. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
+The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
 
 A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
 
@@ -177,8 +177,8 @@ Word updates
 
 lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, and an age count of the tracked updates since the last acquisition, saturated at 2^16. All reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = m``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(m))`` when R is set, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
-- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1`` and ``1024 H >= P^2``, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = m``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
 The step of c lies between the old c and A_c, and m is the rounded quarter of two 20-bit angles, so c stays a 20-bit value. A tracking step moves c toward A_c and never toward m, because the tracking gates below were set for the noise of A_c. A refined word depends on its reference only through the alias interval, so a refined word is the same for any reference inside it. The smallest head counts for which the gates pass are:
@@ -211,18 +211,88 @@ Some consequences of the gates:
 - At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition. Until then w follows m.
 - Beyond the capture range c follows the true offset, so T does too, and every update limits w and sets ``out_of_range``.
 
-An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time. A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
+An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time unless its agreement check fails (see Agreement check below). A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
 
 A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m. In QPSK this word has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
-The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse and span sums, 21 for the three angles, and 7 for the update of c, the mixed word, the refinement and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H and Ma + Mb <= H for each polarization, that J <= H and that H < 4 LANES.
+The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse and span sums, 21 for the three angles, and 7 for the update of c, the mixed word, the refinements with their agreement check and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H and Ma + Mb <= H for each polarization, that J <= H and that H < 4 LANES.
+
+Agreement check
+~~~~~~~~~~~~~~~
+
+A refined word lies a whole alias (2^20/P words) away from the carrier when its reference lies beyond the alias limit of 2^19/P words. Where the reference is the estimate of one window, the update checks the alias interval before it uses the word. This is the case in every acquisition with R set, where the reference is m, and in every tracking update with SHIFT = 0 and a refined target, where c equals the coarse angle A_c of the window. With SHIFT of 1 or more, c averages several windows and no check is made.
+
+The check refines both estimates of the window, m and A_c, with the far angle F of the window. It also refines the current word w, which de-rotated the superframe that ends, when w is a refined word, that is, when the last update that applied took a refined target. The first word of a lock has no far products and holds the coarse error of some of the same heads, so it never takes part. The update takes
+
+- refine(m) when refine(A_c) gives the same word,
+- else refine(m) when m lies in the inner half of its alias interval, that is, when ``wrap(F - (m << log2 P), 20)``, the quantity that refine(m) rounds, lies in [-2^18, 2^18),
+- else refine(m) when refine(w) gives the same word,
+- else refine(A_c) when refine(w) gives the same word.
+
+In every other case the check fails. In tracking with SHIFT = 0 the first case gives the refined target of the rule without the check.
+
+The bound of half the alias limit (2^18/P words) comes from the noise of one window. A correct m lies near the middle of its alias interval, while an m whose error exceeds the limit by less than half of it, which covers nearly every aliased m, lies in the outer half of the neighbouring interval. The inner half is trusted alone and the outer half needs a second word. m is tested rather than A_c because A_c carries the skew error of the coarse sum, about 3,800 words on average at a skew of 0.2T at LANES = 8, which takes it past one and a half limits often enough to matter. An aliased word therefore passes only when m is off by more than one and a half limits (12,288 words at P = 64), when a second word lies on the same alias as m, or when A_c and w lie on the same wrong alias. In tracking the current word is the word of the previous update, and after a switch of lds_fsync it is the tracked word of the old framing, which still follows the carrier when only the framing has moved.
+
+An update whose check fails
+
+- takes m as its target in place of a refined word, so that w = clamp(m), with c, R and the age set as its rule gives them,
+- sets ``first_after_lock`` in ``foe_xin_hdr`` for the superframe that starts at its boundary, when the boundary beat carries sof,
+- makes an acquisition pending again.
+
+The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). Because the superframe that ended was tracked, the window is cleared at this boundary, so the acquisition at the end of the flagged superframe uses the heads of that superframe alone and is checked in turn. Its de-rotation word may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter.
+
+``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before.
+
+The table gives the checked updates of the bit-accurate model at LANES = 8, S = 256 and P = 64 under the impairment set of the directed cases, at the acceptance SNR of each format. The rows with SHIFT = 0 run draws of twelve superframes, each with the second word of a lock (eleven heads) and ten tracked windows of seven heads. The switch row runs draws of 42 superframes with a framing jump of 1,178 symbols every four superframes at the reset value SHIFT = 4, so its checked updates are the second word of the lock and the windows of seven heads after each switch. A word is aliased when it differs from the word refined around the carrier offset of the case by a multiple of 2^20/P. A failure erases a superframe, and a failure whose rule without the check would have given the right word is a false trigger.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Checked updates (acquisitions)
+     - Aliased without the check
+     - m and A_c disagree
+     - Failed (false triggers)
+     - Aliased with the check
+   * - 16-QAM, 17.17 dB, SHIFT = 0
+     - 1200 (120)
+     - 15
+     - 16
+     - 0 (0)
+     - 0
+   * - 16-QAM, 17.17 dB, skew 0.2T, SHIFT = 0
+     - 600 (60)
+     - 61
+     - 64
+     - 0 (0)
+     - 0
+   * - 64-QAM, 25.58 dB, SHIFT = 0
+     - 600 (60)
+     - 0
+     - 0
+     - 0 (0)
+     - 0
+   * - 16-QAM, 17.17 dB, a switch every four superframes
+     - 270 (270)
+     - 0
+     - 1
+     - 0 (0)
+     - 0
+   * - QPSK, 10.43 dB, SHIFT = 0
+     - 0
+     - 0
+     - 0
+     - 0 (0)
+     - 0
+
+Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, and the QPSK row used N = 2. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,670 checked updates. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
 
 Header and tap
 --------------
 
-For a sof beat, ``foe_xin_hdr`` is ``fsync_foe_hdr`` with ``foe_delta`` set to the word of that beat minus the word of the previous valid beat.
+For a sof beat, ``foe_xin_hdr`` is ``fsync_foe_hdr`` with ``foe_delta`` set to the word of that beat minus the word of the previous valid beat, and with ``first_after_lock`` also set when the update applied at that beat failed its agreement check.
 
 ``foe_pll_correction`` (``corr`` in the lds_pll chapter) is loaded one cycle after every valid input beat with ``eof`` and held until the next one. It is the word that the rule of the Word updates section gives at the next boundary, with the latest copy, the pending acquisition and the header of the ending superframe, less the current w. It is 0 when that rule is "Otherwise" and after reset. The update of a superframe is ready by its eof beat, because the eof beat comes at least 47 cycles after the close beat and the update takes 37, so the correction of the first superframe after lock is the second acquisition word less the first. The bound checker asserts that no angle or update is in progress at an eof beat. A hit between the eof beat and the next boundary discards the update, so ``foe_delta`` of the next sof then differs from the correction. The lanes use the correction only for a superframe with ``first_after_lock`` and seed the next one from ``foe_delta`` (lds_pll chapter).
 
@@ -233,7 +303,7 @@ For a sof beat, ``foe_xin_hdr`` is ``fsync_foe_hdr`` with ``foe_delta`` set to t
 Status
 ------
 
-``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which the acquisition or the tracking rule applied. The word and out_of_range reset to 0.
+``foe_mon_stat.word`` is the current word, ``out_of_range`` the level above, and ``update`` pulses once for every boundary at which the acquisition or the tracking rule applied. ``checked``, ``disagree`` and ``failed`` pulse with ``update`` as the Agreement check section gives. The word and out_of_range reset to 0.
 
 Estimate error
 --------------
@@ -413,7 +483,7 @@ Over 107 draws of the recovery stress at LANES = 8 in all three formats (the thr
 Verification
 ------------
 
-The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
+The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
 
 .. list-table::
    :header-rows: 1
@@ -442,5 +512,8 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
 - Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
+- The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, and is followed by an acquisition of the seven heads of that superframe.
+
+``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No case in the suite fails the check, so the erasure of a failed check is verified by the model test above and not in simulation.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result and the update budget.
