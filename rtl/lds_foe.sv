@@ -82,6 +82,14 @@ module lds_foe
   logic [FAGE_W-1:0] age_q;
   logic [FAGE_W-1:0] age_next_q;
   logic oor_next_q;
+  logic refined_next_q;
+  logic word_refined_q;
+  logic checked_next_q;
+  logic disagree_next_q;
+  logic failed_next_q;
+  logic checked_q;
+  logic disagree_q;
+  logic failed_q;
   logic ready_q;
   logic pending_q;
   logic tracked_q;
@@ -117,6 +125,10 @@ module lds_foe
   logic result_settled;
   logic [FAGE_W-1:0] result_age;
   logic result_oor;
+  logic result_refined;
+  logic result_checked;
+  logic result_disagree;
+  logic result_failed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,6 +144,14 @@ module lds_foe
       age_q <= '0;
       age_next_q <= '0;
       oor_next_q <= 1'b0;
+      refined_next_q <= 1'b0;
+      word_refined_q <= 1'b0;
+      checked_next_q <= 1'b0;
+      disagree_next_q <= 1'b0;
+      failed_next_q <= 1'b0;
+      checked_q <= 1'b0;
+      disagree_q <= 1'b0;
+      failed_q <= 1'b0;
       pending_q <= 1'b0;
       tracked_q <= 1'b0;
       track_enable_q <= 1'b0;
@@ -142,6 +162,9 @@ module lds_foe
       gen_q <= '0;
     end else begin
       update_q <= apply;
+      checked_q <= apply && checked_next_q;
+      disagree_q <= apply && disagree_next_q;
+      failed_q <= apply && failed_next_q;
       gen_q <= beat_gen;
 
       if (apply) begin
@@ -149,6 +172,7 @@ module lds_foe
         coarse_q <= coarse_next_q;
         settled_q <= settled_next_q;
         age_q <= age_next_q;
+        word_refined_q <= refined_next_q;
       end
       if (fsync_foe_nat.valid) begin
         far_enable_q <= beat_far_enable;
@@ -165,10 +189,16 @@ module lds_foe
         settled_next_q <= result_settled;
         age_next_q <= result_age;
         oor_next_q <= result_oor;
+        refined_next_q <= result_refined;
+        checked_next_q <= result_checked;
+        disagree_next_q <= result_disagree;
+        failed_next_q <= result_failed;
       end
 
       // an acquisition applies at every boundary up to the end of the first tracked superframe
       if (fsync_foe_nat.valid && fsync_foe_hit) begin
+        pending_q <= 1'b1;
+      end else if (apply && failed_next_q) begin
         pending_q <= 1'b1;
       end else if (boundary && tracked_q) begin
         pending_q <= 1'b0;
@@ -263,7 +293,8 @@ module lds_foe
     data1_q <= fsync_foe_nat.data;
     if (fsync_foe_nat.sof) begin
       hdr_hold_q.cfg <= fsync_foe_hdr.cfg;
-      hdr_hold_q.first_after_lock <= fsync_foe_hdr.first_after_lock;
+      // a word that failed the agreement check blanks its superframe and restarts the lanes
+      hdr_hold_q.first_after_lock <= fsync_foe_hdr.first_after_lock || (apply && failed_next_q);
       hdr_hold_q.foe_delta <= beat_word - word_q;
     end
   end
@@ -543,25 +574,30 @@ module lds_foe
   );
 
   lds_foe_update u_update (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .window        (window),
-      .acquire       (pending_q),
-      .track         (tracked_q && track_enable_q),
-      .shift         (track_shift_q),
-      .fmt           (frame_fmt_q),
-      .p_sel         (frame_p_sel_q),
-      .word          (word_q),
-      .coarse_word   (coarse_q),
-      .settled       (settled_q),
-      .age           (age_q),
-      .result_valid  (result_valid),
-      .result_word   (result_word),
-      .result_target (result_target),
-      .result_oor    (result_oor),
-      .result_coarse (result_coarse),
-      .result_settled(result_settled),
-      .result_age    (result_age)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .window         (window),
+      .acquire        (pending_q),
+      .track          (tracked_q && track_enable_q),
+      .shift          (track_shift_q),
+      .fmt            (frame_fmt_q),
+      .p_sel          (frame_p_sel_q),
+      .word           (word_q),
+      .word_refined   (word_refined_q),
+      .coarse_word    (coarse_q),
+      .settled        (settled_q),
+      .age            (age_q),
+      .result_valid   (result_valid),
+      .result_word    (result_word),
+      .result_target  (result_target),
+      .result_oor     (result_oor),
+      .result_coarse  (result_coarse),
+      .result_settled (result_settled),
+      .result_age     (result_age),
+      .result_refined (result_refined),
+      .result_checked (result_checked),
+      .result_disagree(result_disagree),
+      .result_failed  (result_failed)
   );
 
   assign result_ready = result_valid && (run_gen_q == gen_q);
@@ -571,6 +607,9 @@ module lds_foe
     foe_mon_stat.word = word_q;
     foe_mon_stat.out_of_range = oor_q;
     foe_mon_stat.update = update_q;
+    foe_mon_stat.checked = checked_q;
+    foe_mon_stat.disagree = disagree_q;
+    foe_mon_stat.failed = failed_q;
   end
 
 endmodule

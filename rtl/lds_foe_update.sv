@@ -11,6 +11,7 @@ module lds_foe_update
     input  fmt_e                      fmt,
     input  p_sel_e                    p_sel,
     input  logic signed [ FREQ_W-1:0] word,
+    input  logic                      word_refined,
     input  logic signed [PHASE_W-1:0] coarse_word,
     input  logic                      settled,
     input  logic        [ FAGE_W-1:0] age,
@@ -20,7 +21,11 @@ module lds_foe_update
     output logic                      result_oor,
     output logic signed [PHASE_W-1:0] result_coarse,
     output logic                      result_settled,
-    output logic        [ FAGE_W-1:0] result_age
+    output logic        [ FAGE_W-1:0] result_age,
+    output logic                      result_refined,
+    output logic                      result_checked,
+    output logic                      result_disagree,
+    output logic                      result_failed
 );
 
   localparam int unsigned STAGES = 6;
@@ -93,6 +98,10 @@ module lds_foe_update
   logic [STAGES:1][FAGE_W-1:0] age_q;
   logic [STAGES:2] settled_q;
   logic [STAGES:2] gate_q;
+  logic [STAGES:5] checked_q;
+  logic [STAGES:5] disagree_q;
+  logic [STAGES:5] failed_q;
+  logic [STAGES:5] refined_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,8 +163,11 @@ module lds_foe_update
   // coarse word and the word of an unrefined update
   logic signed [DIFF_W-1:0] mixed_q[1:4];
   logic signed [PHASE_W-1:0] far_angle_q[1:2];
+  logic signed [PHASE_W-1:0] coarse_angle1_q;
   logic signed [DIFF_W-1:0] coarse_diff1_q;
   logic signed [PHASE_W-1:0] coarse2_q;
+  logic signed [PHASE_W-1:0] mixed2_q;
+  logic signed [PHASE_W-1:0] coarse_angle2_q;
   logic signed [DIFF_W+1:0] mixed_sum;
 
   // A_s turns over three symbols, so the rounded quarter of A_c + A_s weights them 1/4 and 3/4
@@ -170,9 +182,10 @@ module lds_foe_update
     for (int unsigned stage = 2; stage <= 4; stage++) begin
       mixed_q[stage] <= mixed_q[stage-1];
     end
-    far_angle_q[1] <= signed'(far_angle);
-    far_angle_q[2] <= far_angle_q[1];
-    coarse_diff1_q <= DIFF_W'(signed'(coarse_angle)) - DIFF_W'(coarse_word);
+    far_angle_q[1]  <= signed'(far_angle);
+    far_angle_q[2]  <= far_angle_q[1];
+    coarse_angle1_q <= signed'(coarse_angle);
+    coarse_diff1_q  <= DIFF_W'(signed'(coarse_angle)) - DIFF_W'(coarse_word);
 
     // the step lies between the old word and the angle, which are both 20-bit values
     if (acquire_q[1]) begin
@@ -180,22 +193,95 @@ module lds_foe_update
     end else begin
       coarse2_q <= PHASE_W'(DIFF_W'(coarse_word) + round_shift(coarse_diff1_q, shift_q[1]));
     end
+
+    // both estimates of the window for the agreement check
+    mixed2_q <= PHASE_W'(mixed_q[1]);
+    coarse_angle2_q <= coarse_angle1_q;
   end
 
-  // refinement around the coarse word
+  // refinements around c, m, A_c and the current word
   logic [PHASE_W-1:0] far_diff3_q;
+  logic [PHASE_W-1:0] mixed_diff3_q;
+  logic [PHASE_W-1:0] angle_diff3_q;
+  logic [PHASE_W-1:0] current_diff3_q;
   logic signed [PHASE_W-1:0] coarse_q[3:STAGES];
+  logic signed [PHASE_W-1:0] mixed3_q;
+  logic signed [PHASE_W-1:0] angle3_q;
+  logic signed [PHASE_W-1:0] current3_q;
   logic signed [DIFF_W-1:0] refined4_q;
+  logic signed [DIFF_W-1:0] mixed_word4_q;
+  logic signed [DIFF_W-1:0] angle_word4_q;
+  logic signed [DIFF_W-1:0] current4_q;
+  logic inner4_q;
+  logic current_valid4_q;
 
   always_ff @(posedge clk) begin
     far_diff3_q <= far_angle_q[2] - (coarse2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
+    mixed_diff3_q <= far_angle_q[2] - (mixed2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
+    angle_diff3_q <= far_angle_q[2] - (coarse_angle2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
+    current_diff3_q <= far_angle_q[2] - (PHASE_W'(word) <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     coarse_q[3] <= coarse2_q;
+    mixed3_q <= mixed2_q;
+    angle3_q <= coarse_angle2_q;
+    current3_q <= PHASE_W'(word);
     for (int unsigned stage = 4; stage <= STAGES; stage++) begin
       coarse_q[stage] <= coarse_q[stage-1];
     end
     refined4_q <= DIFF_W'(coarse_q[3]) + round_shift(
         DIFF_W'(signed'(far_diff3_q)), 4'(P_SHIFT_MIN + 32'(p_shift_q[3]))
     );
+    mixed_word4_q <= DIFF_W'(mixed3_q) + round_shift(
+        DIFF_W'(signed'(mixed_diff3_q)), 4'(P_SHIFT_MIN + 32'(p_shift_q[3]))
+    );
+    angle_word4_q <= DIFF_W'(angle3_q) + round_shift(
+        DIFF_W'(signed'(angle_diff3_q)), 4'(P_SHIFT_MIN + 32'(p_shift_q[3]))
+    );
+    current4_q <= DIFF_W'(current3_q) + round_shift(
+        DIFF_W'(signed'(current_diff3_q)), 4'(P_SHIFT_MIN + 32'(p_shift_q[3]))
+    );
+
+    // m within a quarter turn of F when the two top bits of the phase difference are equal
+    inner4_q <= mixed_diff3_q[PHASE_W-1] == mixed_diff3_q[PHASE_W-2];
+    current_valid4_q <= word_refined;
+  end
+
+  // agreement check where the reference is the estimate of one window
+  logic checked;
+  logic pair_agrees;
+  logic current_mixed;
+  logic current_angle;
+  logic mixed_passes;
+  logic disagree;
+  logic failed;
+  logic signed [DIFF_W-1:0] chosen;
+
+  assign checked = gate_q[4] && (acquire_q[4] || shift_q[4] == '0);
+  assign pair_agrees = mixed_word4_q == angle_word4_q;
+  assign current_mixed = current_valid4_q && (current4_q == mixed_word4_q);
+  assign current_angle = current_valid4_q && (current4_q == angle_word4_q);
+  assign mixed_passes = pair_agrees || inner4_q || current_mixed;
+  assign disagree = checked && !pair_agrees;
+  assign failed = checked && !mixed_passes && !current_angle;
+
+  always_comb begin
+    if (!checked) begin
+      chosen = refined4_q;
+    end else if (mixed_passes) begin
+      chosen = mixed_word4_q;
+    end else begin
+      chosen = angle_word4_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    checked_q[5]  <= checked;
+    disagree_q[5] <= disagree;
+    failed_q[5]   <= failed;
+    refined_q[5]  <= gate_q[4] && !failed;
+    checked_q[6]  <= checked_q[5];
+    disagree_q[6] <= disagree_q[5];
+    failed_q[6]   <= failed_q[5];
+    refined_q[6]  <= refined_q[5];
   end
 
   // word
@@ -205,7 +291,7 @@ module lds_foe_update
   logic signed [STEP_W-1:0] word6_q;
   logic signed [DIFF_W-1:0] target6_q;
 
-  assign target = gate_q[4] ? refined4_q : mixed_q[4];
+  assign target = (gate_q[4] && !failed) ? chosen : mixed_q[4];
 
   always_ff @(posedge clk) begin
     target5_q <= target;
@@ -219,11 +305,15 @@ module lds_foe_update
   end
 
   always_comb begin
-    result_valid   = valid_q[STAGES];
-    result_coarse  = coarse_q[STAGES];
-    result_settled = settled_q[STAGES];
-    result_age     = age_q[STAGES];
-    result_oor     = 1'b1;
+    result_valid    = valid_q[STAGES];
+    result_coarse   = coarse_q[STAGES];
+    result_settled  = settled_q[STAGES];
+    result_age      = age_q[STAGES];
+    result_checked  = checked_q[STAGES];
+    result_disagree = disagree_q[STAGES];
+    result_failed   = failed_q[STAGES];
+    result_refined  = refined_q[STAGES];
+    result_oor      = 1'b1;
     if (target6_q > DIFF_W'(FREQ_LIMIT)) begin
       result_target = FREQ_W'(FREQ_LIMIT);
     end else if (target6_q < -DIFF_W'(FREQ_LIMIT)) begin

@@ -239,6 +239,9 @@ package lds_pkg;
     logic signed [FREQ_W-1:0] word;
     logic out_of_range;
     logic update;
+    logic checked;
+    logic disagree;
+    logic failed;
   } foe_stat_t;
 
   typedef struct packed {

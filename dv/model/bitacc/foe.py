@@ -11,6 +11,7 @@ POLS = 2
 ACQUIRE_GATE = {0: 80, 1: 640, 2: 640}
 TRACK_GATE = 1024
 AGE_LIMIT = 1 << 16
+QUARTER_TURN = 1 << 18
 
 
 def clamp(value):
@@ -103,6 +104,26 @@ def refine(reference, far_angle, p):
     return reference + int(rnd(wrap(far_angle - (reference << shift), 20), shift))
 
 
+def inner(reference, far_angle, p):
+    """The phase of the reference over P symbols lies within a quarter turn of the far angle."""
+    shift = p.bit_length() - 1
+    return -QUARTER_TURN <= int(wrap(far_angle - (reference << shift), 20)) < QUARTER_TURN
+
+
+def vote(mixed, coarse_angle, word, word_refined, far_angle, p):
+    """Refined word of a checked update, or None when the check fails. The word of m passes when A_c gives the same
+    word, when m lies in the inner half of its alias interval, or when the current word, itself refined, gives it.
+    Otherwise the word of A_c passes when the current word gives it."""
+    mixed_word = refine(mixed, far_angle, p)
+    coarse_word = refine(coarse_angle, far_angle, p)
+    current = refine(word, far_angle, p) if word_refined else None
+    if mixed_word in (coarse_word, current) or inner(mixed, far_angle, p):
+        return mixed_word
+    if coarse_word == current:
+        return coarse_word
+    return None
+
+
 def acquire_gate(window, fmt, p):
     return window.far > 0 and window.heads * ACQUIRE_GATE[fmt] >= p * p
 
@@ -122,7 +143,7 @@ def derotate(symbols, phase):
     return np.stack([sat(rnd(x * cos_t + y * sin_t, 11), 10), sat(rnd(y * cos_t - x * sin_t, 11), 10)], axis=-1)
 
 
-def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
+def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined):
     """The update that the next boundary applies from the latest copy, or None when no rule applies."""
     if copy is None or copy.heads == 0:
         return None
@@ -137,8 +158,12 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
         coarse = mixed
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         age = 0
-        refined = ready
-        word = clamp(refine(mixed, far_angle, p) if ready else mixed)
+        checked = ready
+        chosen = vote(mixed, coarse_angle, word, word_refined, far_angle, p) if checked else None
+        disagree = checked and refine(mixed, far_angle, p) != refine(coarse_angle, far_angle, p)
+        failed = checked and chosen is None
+        refined = ready and not failed
+        word = clamp(chosen if refined else mixed)
         target = word
     elif tracked and tracked_cfg.foe_track:
         rule = "track"
@@ -148,16 +173,24 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word):
         ready = steady_gate(copy, tracked_cfg.fmt, p_of(tracked_cfg), shift) and \
             (ready or age >= 1 << (shift + 1))
         refined = ready and bool(copy.far) and track_gate(copy, p)
-        target = refine(coarse, far_angle, p) if refined else mixed
+        # with SHIFT = 0 the reference c is the coarse angle of this window alone
+        checked = refined and shift == 0
+        chosen = vote(mixed, coarse_angle, word, word_refined, far_angle, p) if checked else refine(coarse, far_angle, p)
+        disagree = checked and refine(mixed, far_angle, p) != refine(coarse, far_angle, p)
+        failed = checked and chosen is None
+        refined = refined and not failed
+        target = chosen if refined else mixed
         word = clamp(word + int(rnd(wrap(target - word, 21), shift)))
     else:
         return None
-    return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, coarse_angle=coarse_angle,
+    return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
+                disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 
 
 def run(records, symbols, lanes, s_max):
-    """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats.
+    """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats, and
+    sets first_after_lock of the sof beat that follows a failed agreement check.
 
     symbols: (POLS, M, 2) raw stream. Returns one entry per boundary at which a rule applied: the record index,
     the rule, the coarse word, the word, the copy and its two angles."""
@@ -165,6 +198,7 @@ def run(records, symbols, lanes, s_max):
     ready = False
     age = 0
     word = 0
+    word_refined = False
     base = 0
     previous_word = 0
     window = Window()
@@ -190,16 +224,25 @@ def run(records, symbols, lanes, s_max):
             acquire = True
             tracked = False
         if record["beat"] == 0:
-            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word)
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined)
+            failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
+                failed = prepared["failed"]
+                word_refined = prepared["refined"]
                 updates.append(dict(index=index, window=copy, **prepared))
 
             # acquisition keeps every head from the hit to the end of the first tracked superframe
-            if acquire and tracked:
-                acquire = False
-            if not acquire:
+            if tracked or not acquire:
                 window = Window()
+            if tracked:
+                acquire = False
+
+            # a failed agreement check erases the superframe that starts here and acquires again at its end
+            if failed:
+                acquire = True
+                if record["sof"]:
+                    record["first_after_lock"] = True
             copy = None
             tracked = record["sof"]
             tracked_cfg = cfg
@@ -229,7 +272,7 @@ def run(records, symbols, lanes, s_max):
         record["freq"] = word
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
-            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word)
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

@@ -257,6 +257,18 @@ def refine(reference, far_angle, p):
     return reference + rnd(signed(far_angle - (reference << shift), 20), shift)
 
 
+def checked_word(mixed, coarse_angle, word, word_refined, far_angle, p):
+    mixed_word = refine(mixed, far_angle, p)
+    coarse_word = refine(coarse_angle, far_angle, p)
+    current = refine(word, far_angle, p) if word_refined else None
+    quarter = -2**18 <= signed(far_angle - mixed * p, 20) < 2**18
+    if quarter or mixed_word == coarse_word or mixed_word == current:
+        return mixed_word
+    if coarse_word == current:
+        return coarse_word
+    return None
+
+
 class Foe:
     def __init__(self):
         self.word = 0
@@ -274,6 +286,8 @@ class Foe:
         self.held = None
         self.ready = None
         self.updates = 0
+        self.failures = 0
+        self.word_refined = False
         self.correction = 0
         self.clear()
 
@@ -332,8 +346,9 @@ class Foe:
         p = p_len(self.frame_cfg) if self.far else 0
         if self.pending:
             ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
-            word, oor = clamp(refine(mixed, far_angle, p) if ready else mixed)
-            return True, word, oor, mixed, ready, 0
+            chosen = checked_word(mixed, coarse_angle, self.word, self.word_refined, far_angle, p) if ready else None
+            word, oor = clamp(chosen if chosen is not None else mixed)
+            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None
         if self.tracked and self.track:
             gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
             p = p_len(self.frame_cfg)
@@ -342,9 +357,13 @@ class Foe:
             steady = ((1 << (self.shift + 1)) - 1) * self.heads * gain >= p * p
             ready = steady and (self.ready_flag or age >= 1 << (self.shift + 1))
             refined = ready and self.far > 0 and self.heads * TRACK_GATE >= p * p
-            target = refine(coarse, far_angle, p) if refined else mixed
+            chosen = refine(coarse, far_angle, p)
+            if refined and self.shift == 0:
+                chosen = checked_word(mixed, coarse_angle, self.word, self.word_refined, far_angle, p)
+            failed = refined and chosen is None
+            target = chosen if refined and not failed else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
-            return False, word, oor, coarse, ready, age
+            return False, word, oor, coarse, ready, age, failed, refined and not failed
         return None
 
     def step(self, beat):
@@ -356,8 +375,9 @@ class Foe:
         if beat["eof"]:
             applies = self.ready is not None and (self.ready[0] or self.tracked)
             self.correction = self.ready[1] - self.word if applies else 0
+        failed = False
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            _, new, oor, self.coarse, self.ready_flag, self.age = self.ready
+            _, new, oor, self.coarse, self.ready_flag, self.age, failed, self.word_refined = self.ready
             delta = new - self.word
             word = new
             self.oor = oor
@@ -367,6 +387,13 @@ class Foe:
         keep = boundary and self.pending and not self.tracked
         if boundary and self.tracked:
             self.pending = False
+
+        # a word that fails the agreement check erases its superframe and is acquired again
+        if failed:
+            self.pending = True
+            self.failures += 1
+            if beat["sof"]:
+                beat["first_after_lock"] = True
         phase = 0 if beat["hit"] else self.phase
         tap = (phase, word)
         out = derotate(beat["data"], phase, word)
