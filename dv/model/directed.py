@@ -274,6 +274,10 @@ def build(name, out, lanes, reference=None, count_erasures=False):
         keys["first_dropped"] = int(any(frame["first_after_lock"] and not frame["accepted"] and frame["in_beat"] >= beat
                                         for frame in superframes))
         keys["require_first_dropped"] = int(bool(events.get("require_first_dropped")))
+    # the carrier word, without the tone, and the distance that a word of the FOE may keep from it
+    if "foe_limit" in events:
+        keys["foe_center"] = int(round(case.freq_offset_hz / channel.BAUD * 2**20))
+        keys["foe_limit"] = int(events["foe_limit"])
     if "ber_max_errors" in events:
         keys["ber_max_errors"] = int(events["ber_max_errors"])
     if events.get("erasure_count"):

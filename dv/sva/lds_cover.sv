@@ -56,6 +56,19 @@ module lds_cover
     end
   end
 
+  // failed FOE check waiting for the sof of its superframe at the input transposer
+  logic foe_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foe_failed_q <= 1'b0;
+    end else if (foe_mon_stat.failed) begin
+      foe_failed_q <= 1'b1;
+    end else if (sof_in) begin
+      foe_failed_q <= 1'b0;
+    end
+  end
+
   // traffic just before reset
   // Sampled without reset on purpose, so that the cycle in which rst_n falls still sees the traffic.
   logic traffic_q;
@@ -96,6 +109,15 @@ module lds_cover
     fsync_foe_nat.valid && fsync_foe_nat.sof && boundary_gap_q);
   reset_in_traffic: cover property (@(posedge clk) rst_n_q && !rst_n && traffic_q);
   foe_out_of_range: cover property (@(posedge clk) disable iff (!rst_n) foe_mon_stat.out_of_range);
+
+  // agreement check of a refined word
+  foe_check_agreed: cover property (@(posedge clk) disable iff (!rst_n)
+    foe_mon_stat.checked && !foe_mon_stat.disagree);
+  foe_check_outvoted: cover property (@(posedge clk) disable iff (!rst_n)
+    foe_mon_stat.disagree && !foe_mon_stat.failed);
+  foe_check_failed: cover property (@(posedge clk) disable iff (!rst_n) foe_mon_stat.failed);
+  foe_check_erased: cover property (@(posedge clk) disable iff (!rst_n)
+    sof_in && foe_xin_hdr.first_after_lock && foe_failed_q);
 
   // monitor events
   slip_corrected: cover property (@(posedge clk) disable iff (!rst_n) mon_regs_event[IRQ_SLIP]);

@@ -425,3 +425,92 @@ def test_second_word_after_a_lock_has_less_noise_than_the_coarse_angle():
     word = np.sqrt(np.mean([row["word"] ** 2 for row in rows]))
     coarse = np.sqrt(np.mean([row["coarse"] ** 2 for row in rows]))
     assert word < 0.8 * coarse
+
+
+# agreement check
+
+@pytest.mark.parametrize("p", [32, 64, 128])
+def test_reference_in_the_inner_half_of_its_interval_passes_alone(p):
+    carrier = 6144
+    far = (carrier * p) % 2**20
+    limit = 2**19 // p
+    away, elsewhere = carrier + 4 * limit, carrier - 4 * limit
+    assert reference_refine(carrier, far, p) == carrier
+    for offset in (-limit // 2 + 1, -1, 0, 1, limit // 2):
+        assert foe.vote(carrier + offset, away, elsewhere, True, far, p) == carrier
+    # the outer half needs a second word, and with none the check fails
+    for offset in (-limit // 2, limit // 2 + 1, limit):
+        assert reference_refine(carrier + offset, far, p) == carrier
+        assert foe.vote(carrier + offset, away, elsewhere, True, far, p) is None
+        assert foe.vote(carrier + offset, carrier - 100, elsewhere, False, far, p) == carrier
+        assert foe.vote(carrier + offset, away, carrier + 30, True, far, p) == carrier
+        assert foe.vote(carrier + offset, away, away, True, far, p) == reference_refine(away, far, p)
+    # just beyond the limit the reference refines to the next alias
+    assert reference_refine(carrier - limit, far, p) == carrier - 2 * limit
+    assert foe.vote(carrier - limit, carrier + 100, carrier - 100, True, far, p) == carrier
+    assert foe.vote(carrier - limit, carrier + 100, carrier - 100, False, far, p) is None
+
+
+def test_a_refined_current_word_decides_between_the_two_estimates():
+    p, carrier = 64, -2000
+    far = (carrier * p) % 2**20
+    # m beyond the limit, A_c and a refined w inside: the word of A_c
+    assert foe.vote(carrier + 9000, carrier + 300, carrier - 50, True, far, p) == carrier
+    # an unrefined w does not vote
+    assert foe.vote(carrier + 9000, carrier + 300, carrier - 50, False, far, p) is None
+    # two words on the same alias pass it, which is the residual of the check
+    assert foe.vote(carrier + 9000, carrier + 8300, carrier, False, far, p) == carrier + 16384
+    # an aliased reference beyond one and a half limits lies in the inner half of the next interval
+    assert foe.vote(carrier + 13000, carrier, carrier, True, far, p) == carrier + 16384
+
+
+def alias_track_run(fail_far=None):
+    case, _ = directed.load("top_dir_alias_track_16qam", 8)
+    received = directed.transmit(case, {})
+    cfg = regs.config_from_case(case, S_MAX)
+    records = fsync.run(received.beats, cfg, 8, S_MAX)
+    vote = foe.vote
+
+    # the eof beat and the boundary prepare the same update, so the window is told by its far angle
+    def forced(reference, other, word, word_refined, far_angle, p):
+        return None if far_angle == fail_far else vote(reference, other, word, word_refined, far_angle, p)
+
+    foe.vote = forced
+    try:
+        updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), 8, S_MAX)
+    finally:
+        foe.vote = vote
+    return case, records, updates
+
+
+def test_current_word_outvotes_an_aliased_coarse_angle():
+    # top_directed8/alias_track: 16-QAM at SHIFT = 0, where every tracked window is refined around its own A_c
+    case, _, updates = alias_track_run()
+    true = case.freq_offset_hz / channel.BAUD * 2**20
+    checked = [update for update in updates if update["checked"]]
+    assert len(checked) >= 8 and not any(update["failed"] for update in checked)
+    aliased = [update for update in checked
+               if abs(reference_refine(update["coarse"], update["far_angle"], 64) - true) > 8192]
+    assert aliased and all(update["rule"] == "track" and update["disagree"] for update in aliased)
+    for update in aliased:
+        assert update["word"] == foe.clamp(reference_refine(update["mixed"], update["far_angle"], 64))
+    assert all(abs(update["word"] - true) < 1000 for update in checked)
+
+
+def test_failed_check_erases_the_next_superframe_and_acquires_again():
+    # the fourth checked update is forced to fail, a copy of the rule rather than a channel that fails it
+    _, _, updates = alias_track_run()
+    fourth = [update for update in updates if update["checked"]][3]
+    _, records, updates = alias_track_run(fail_far=fourth["far_angle"])
+    failed = next(update for update in updates if update["failed"])
+    assert failed["index"] == fourth["index"]
+    assert failed["failed"] and failed["rule"] == "track" and not failed["refined"]
+    assert failed["word"] == foe.clamp(failed["mixed"])
+    record = records[failed["index"]]
+    assert record["sof"] and record["first_after_lock"]
+    flagged = [index for index, item in enumerate(records) if item["valid"] and item["sof"] and item["first_after_lock"]]
+    assert flagged == [flagged[0], failed["index"]]
+    after = updates[updates.index(failed) + 1]
+    # the window was cleared at the failed boundary, so the acquisition holds the heads of one superframe
+    assert after["rule"] == "acquire" and after["window"].heads == 7 and after["checked"]
+    assert updates[updates.index(failed) + 2]["rule"] == "track"

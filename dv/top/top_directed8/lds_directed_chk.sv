@@ -28,6 +28,8 @@ module lds_directed_chk;
   int require_first_dropped;
   int meta_s;
   int meta_p;
+  int foe_center;
+  int foe_limit;
 
   // progress
   int unsigned beat = 0;
@@ -53,6 +55,8 @@ module lds_directed_chk;
   longint unsigned window_errors = 0;
   int unsigned head_slots = 0;
   int unsigned head_erased = 0;
+  int unsigned foe_updates = 0;
+  int unsigned foe_far_words = 0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -86,6 +90,8 @@ module lds_directed_chk;
     head_expect_erased = tb.meta_key("head_expect_erased", -1);
     first_dropped = tb.meta_key("first_dropped", -1);
     require_first_dropped = tb.meta_key("require_first_dropped", 0);
+    foe_center = tb.meta_key("foe_center", 0);
+    foe_limit = tb.meta_key("foe_limit", -1);
     if (window_check != 0 && tb.meta_out_beats > 0)
       $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
@@ -176,6 +182,21 @@ module lds_directed_chk;
         recover_cycle = tb.cycle;
       end
       in_beat++;
+    end
+  end
+
+  // FOE words from the second update of each lock on, which must lie within the alias limit of the carrier
+  always @(negedge tb.clk) begin
+    if (!tb.rst_n || tb.dut.fsync_foe_hit) begin
+      foe_updates = 0;
+    end else if (keys_read && foe_limit >= 0 && tb.dut.foe_mon_stat.update) begin
+      foe_updates++;
+      if (foe_updates >= 2 && (int'(tb.dut.foe_mon_stat.word) > foe_center + foe_limit ||
+                               int'(tb.dut.foe_mon_stat.word) < foe_center - foe_limit)) begin
+        foe_far_words++;
+        tb.fail($sformatf("FOE word %0d at cycle %0d lies more than %0d words from %0d",
+                          int'(tb.dut.foe_mon_stat.word), tb.cycle, foe_limit, foe_center));
+      end
     end
   end
 

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Agreement check of the FOE references over many windows of one channel. With SHIFT = 0 (the default here) every
+tracked window is refined on its own and checked. Draw i uses the noise, data and phase seeds 1000 + i, 2000 + i and
+3000 + i."""
+import argparse
+import dataclasses
+import json
+import sys
+from multiprocessing import Pool
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import channel  # noqa: E402
+import directed  # noqa: E402
+from bitacc import foe, fsync, regs  # noqa: E402
+
+S_MAX = directed.S_MAX
+WORD_HZ = channel.BAUD / 2**20
+
+
+def keep_raw(symbols, phase):
+    # the angles use the raw heads, so the de-rotated data is not needed here
+    return symbols
+
+
+def one(job):
+    name, lanes, index, override, shift = job
+    case, events = directed.load(name, lanes)
+    model = dict(case.model)
+    model["foe_shift"] = shift
+    case = dataclasses.replace(case, noise_seed=1000 + index, data_seed=2000 + index, phase_seed=3000 + index,
+                               model=model, **override)
+    true = int(round(case.freq_offset_hz / WORD_HZ))
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, S_MAX)
+    records = fsync.run(received.beats, cfg, lanes, S_MAX)
+    derotate = foe.derotate
+    foe.derotate = keep_raw
+    try:
+        updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), lanes, S_MAX)
+    finally:
+        foe.derotate = derotate
+    rows = []
+    previous = 0
+    for update in updates:
+        current, previous = previous, update["word"]
+        if not update["checked"]:
+            continue
+        p = case.p
+        far = update["far_angle"]
+        right = foe.refine(true, far, p)
+        # the reference of the rule before the check: m in an acquisition, c = A_c in tracking
+        reference = update["mixed"] if update["rule"] == "acquire" else update["coarse"]
+        rows.append(dict(draw=index, rule=update["rule"], heads=update["window"].heads,
+                         mixed_error=update["mixed"] - true, coarse_error=update["coarse_angle"] - true,
+                         current_error=current - true,
+                         before_alias=foe.refine(reference, far, p) != right,
+                         disagree=update["disagree"], failed=update["failed"],
+                         after_alias=not update["failed"] and update["target"] != foe.clamp(right)))
+    return rows
+
+
+def summary(rows):
+    count = len(rows)
+    if count == 0:
+        print("no checked update")
+        return
+    heads = sorted({row["heads"] for row in rows})
+    rules = {rule: sum(row["rule"] == rule for row in rows) for rule in ("acquire", "track")}
+    mixed = np.array([row["mixed_error"] for row in rows], dtype=float)
+    coarse = np.array([row["coarse_error"] for row in rows], dtype=float)
+    print(f"checked updates {count} ({rules['acquire']} acquisitions), heads {heads}")
+    print(f"m error rms {np.sqrt((mixed**2).mean()):.0f}, A_c error rms {np.sqrt((coarse**2).mean()):.0f}, "
+          f"mean {coarse.mean():.0f}")
+    print(f"aliased words under the rule without the check {sum(row['before_alias'] for row in rows)}")
+    print(f"references disagree {sum(row['disagree'] for row in rows)}, "
+          f"check failed {sum(row['failed'] for row in rows)}, "
+          f"failed with a correct reference {sum(row['failed'] and not row['before_alias'] for row in rows)}")
+    print(f"aliased words passed by the check {sum(row['after_alias'] for row in rows)}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", nargs="?", default="top_dir_stress_alias_16qam")
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--runs", type=int, default=20)
+    parser.add_argument("--superframes", type=int, default=60)
+    parser.add_argument("--set", type=json.loads, default={}, help="case fields to replace, as JSON")
+    parser.add_argument("--shift", type=int, default=0, help="FOE.SHIFT of the run")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--out", type=Path)
+    args = parser.parse_args()
+
+    override = dict(superframes=args.superframes, **args.set)
+    jobs = [(args.case, args.lanes, index, override, args.shift)
+            for index in range(args.first, args.first + args.runs)]
+    rows = []
+    with Pool(args.jobs) as pool:
+        for part in pool.imap(one, jobs):
+            rows += part
+            if args.out:
+                with args.out.open("a") as handle:
+                    handle.write("".join(json.dumps(row) + "\n" for row in part))
+    summary(rows)
+
+
+if __name__ == "__main__":
+    main()
