@@ -286,8 +286,14 @@ The table gives the checked updates of the bit-accurate model at LANES = 8, S = 
      - 0
      - 0 (0)
      - 0
+   * - QPSK, 10.43 dB, LANES = 128, S = 512, SHIFT = 0
+     - 16 (4)
+     - 0
+     - 0
+     - 0 (0)
+     - 0
 
-Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, and the QPSK row used N = 2. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,670 checked updates. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
+Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, and the QPSK row used N = 2. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,670 checked updates. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
 
 Header and tap
 --------------
@@ -514,6 +520,6 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, and is followed by an acquisition of the seven heads of that superframe.
 
-``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No case in the suite fails the check, so the erasure of a failed check is verified by the model test above and not in simulation.
+``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result and the update budget.

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import channel  # noqa: E402
 import make_vectors  # noqa: E402
 import tx  # noqa: E402
-from bitacc import regs, top  # noqa: E402
+from bitacc import foe, regs, top  # noqa: E402
 from bitacc.fixed import HEAD_PILOTS  # noqa: E402
 
 S_MAX = make_vectors.S_MAX
@@ -208,11 +208,32 @@ def recovery_report(name, lanes):
     return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=3 * case.s)
 
 
+def failing_vote(window):
+    """The FOE agreement check with a failure forced on the given checked window, counted from 1. The testbench
+    forces the same window of the design to fail, so that the erasure of a failed check runs in simulation."""
+    vote = foe.vote
+    seen = []
+
+    def forced(mixed, coarse_angle, word, word_refined, far_angle, p):
+        # the eof beat and the boundary both prepare an update, so a window is known by its angles
+        key = (mixed, coarse_angle, far_angle)
+        if key not in seen:
+            seen.append(key)
+        return None if seen.index(key) + 1 == window else vote(mixed, coarse_angle, word, word_refined, far_angle, p)
+    return forced
+
+
 def build(name, out, lanes, reference=None, count_erasures=False):
     case, events = load(name, lanes)
     received = transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
-    writes, frames, sim_events, superframes = simulate_superframes(case, received, cfg, lanes)
+    vote = foe.vote
+    if "foe_fail_window" in events:
+        foe.vote = failing_vote(int(events["foe_fail_window"]))
+    try:
+        writes, frames, sim_events, superframes = simulate_superframes(case, received, cfg, lanes)
+    finally:
+        foe.vote = vote
     dropped = sum(1 for frame in superframes if not frame.get("accepted", True))
     meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
 
@@ -278,6 +299,15 @@ def build(name, out, lanes, reference=None, count_erasures=False):
     if "foe_limit" in events:
         keys["foe_center"] = int(round(case.freq_offset_hz / channel.BAUD * 2**20))
         keys["foe_limit"] = int(events["foe_limit"])
+    # the superframe after the forced failure must leave blank
+    if "foe_fail_window" in events:
+        keys["foe_fail_window"] = int(events["foe_fail_window"])
+        blank = [index for index, frame in enumerate(frames) if frame.get("first_after_lock")]
+        if len(blank) < 2:
+            raise ValueError(f"{name}: the forced failure of the FOE check flags no superframe")
+        keys["blank_superframe"] = blank[1]
+        keys["blank_taps_expected"] = int(frames[blank[1]].get("skew_updates", 1) > 0)
+        keys["blank_noise_expected"] = int(frames[blank[1]].get("noise_pilots", 1) > 0)
     if "ber_max_errors" in events:
         keys["ber_max_errors"] = int(events["ber_max_errors"])
     if events.get("erasure_count"):

@@ -50,6 +50,7 @@ CASES = {
     "stress_relock_qpsk": "top_dir_stress_relock_qpsk",
     "stress_alias_16qam": "top_dir_stress_alias_16qam",
     "alias_track": "top_dir_alias_track_16qam",
+    "alias_fail": "top_dir_alias_fail_16qam",
     "stress_drift_64qam": "top_dir_stress_drift_64qam",
 }
 

@@ -30,6 +30,7 @@ module lds_directed_chk;
   int meta_p;
   int foe_center;
   int foe_limit;
+  int foe_fail_window;
 
   // progress
   int unsigned beat = 0;
@@ -57,6 +58,8 @@ module lds_directed_chk;
   int unsigned head_erased = 0;
   int unsigned foe_updates = 0;
   int unsigned foe_far_words = 0;
+  int unsigned foe_checked_windows = 0;
+  bit foe_forced = 1'b0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -92,6 +95,7 @@ module lds_directed_chk;
     require_first_dropped = tb.meta_key("require_first_dropped", 0);
     foe_center = tb.meta_key("foe_center", 0);
     foe_limit = tb.meta_key("foe_limit", -1);
+    foe_fail_window = tb.meta_key("foe_fail_window", 0);
     if (window_check != 0 && tb.meta_out_beats > 0)
       $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
@@ -196,6 +200,22 @@ module lds_directed_chk;
         foe_far_words++;
         tb.fail($sformatf("FOE word %0d at cycle %0d lies more than %0d words from %0d",
                           int'(tb.dut.foe_mon_stat.word), tb.cycle, foe_limit, foe_center));
+      end
+    end
+  end
+
+  // the FOE check of one window forced to fail, as the model does for this case
+  always @(negedge tb.clk) begin
+    if (foe_forced) begin
+      release tb.dut.u_foe.u_update.failed;
+      foe_forced = 1'b0;
+    end
+    if (keys_read && foe_fail_window > 0 && tb.dut.u_foe.u_update.valid_q[4] &&
+        tb.dut.u_foe.u_update.checked) begin
+      foe_checked_windows++;
+      if (foe_checked_windows == foe_fail_window) begin
+        force tb.dut.u_foe.u_update.failed = 1'b1;
+        foe_forced = 1'b1;
       end
     end
   end
@@ -320,6 +340,9 @@ module lds_directed_chk;
     if (require_first_dropped != 0 && first_dropped != 1)
       tb.fail("the stimulus no longer makes the input transposer drop the first superframe after the lock in the model");
 
+    if (foe_fail_window > 0 && foe_checked_windows < foe_fail_window)
+      tb.fail($sformatf("only %0d FOE windows were checked, the failure was to be forced on window %0d",
+                        foe_checked_windows, foe_fail_window));
     if (blank_superframe >= 0) begin
       $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d (model %0d), noise estimate moved %0d (model %0d)",
                blank_superframe, blank_unerased, blank_llrs, blank_taps_moved, blank_taps_expected,

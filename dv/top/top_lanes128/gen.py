@@ -58,6 +58,7 @@ DIRECTED = {
     "foe_minus2g_16qam": "top128_foe_minus2g_16qam",
     "foe_plus2g_64qam": "top128_foe_plus2g_64qam",
     "foe_minus2g_64qam": "top128_foe_minus2g_64qam",
+    "foe_fail_16qam": "top128_foe_fail_16qam",
     "iq_adaptive": "top128_iq_adaptive_16qam",
     "iq_frozen": "top128_iq_frozen_16qam",
     "reset_traffic": "top128_reset_traffic_16qam",
