@@ -989,7 +989,7 @@ The agreement check of AR-A was built into the update of lds_foe and both models
      - 16-QAM at 17.2 dB, LANES = 8, S = 256, P = 64, the seven-head window after a switch of lds_fsync (AR-A). m lies beyond the alias limit, the acquisition refines around it, and the word lands 16,384 words (800 MHz) off while the lanes start from it.
      - high
      - A refined word of one window is used only when m lies in the inner half of its alias interval or a second word (A_c, or the current word when that is a refined word) refines to the same word, and the word of A_c is used when the current word confirms it. Otherwise the superframe is erased through ``first_after_lock`` and the word is acquired again.
-     - ``test_a_refined_current_word_decides_between_the_two_estimates``, ``test_reference_in_the_inner_half_of_its_interval_passes_alone``. No directed case, because m never lay beyond the limit in the runs of the lds_foe chapter.
+     - ``test_a_refined_current_word_decides_between_the_two_estimates``, ``test_reference_in_the_inner_half_of_its_interval_passes_alone``. No directed case holds such a window, because m never lay beyond the limit in the runs of the lds_foe chapter. The erasure after a failed check runs in ``top_directed8/alias_fail`` and ``top_lanes128/foe_fail_16qam``, which force the failure.
    * - AG2
      - 16-QAM at 17.17 dB, S = 256, P = 64, LANES = 8, SHIFT = 0 (AR-B). Each tracked update refines around the coarse angle of its own seven heads, and in the bit-accurate model 15 of 1,080 tracked words landed 16,384 words off (the table of the lds_foe chapter). The lane seeds follow ``foe_delta``, so the draws run in full (15 and 45 of ``dv/model/foe_agree.py``) left no segment wrong, but the tracked word itself was wrong for a superframe.
      - medium

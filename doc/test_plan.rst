@@ -51,6 +51,9 @@ Features
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
      - ``-``
+   * - FOE agreement check of a refined word, and the erasure and new acquisition after a failed check
+     - ``top_directed8`` (``alias_track``, ``alias_fail``, ``stress_alias_16qam``), ``top_lanes128/foe_fail_16qam``, ``test_bitacc_foe.py``, ``dv/model/foe_agree.py`` (model run outside CI)
+     - ``foe_check_agreed``, ``foe_check_outvoted``, ``foe_check_failed``, ``foe_check_erased``
    * - First-after-lock flag moved past a dropped superframe, and a late first superframe taking a new S or M
      - ``xpose_pair/drop_first``, ``test_bitacc_lanes.py``
      - ``-``

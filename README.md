@@ -14,7 +14,7 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
 - Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, a leaky loss count, lane-word alignment, and a candidate framing verified while locked that takes over within three superframes of a transmitter change. One missed head during a verify restarts the count instead of dropping the framing, so a lock still needs K consecutive matches.
-- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, refines the word over a lag of P symbols and tracks slow drift, with an exact LANES-wide de-rotator. Words that are not refined mix the coarse angle with a parity-balanced estimate over the span of each head.
+- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, refines the word over a lag of P symbols and tracks slow drift, with an exact LANES-wide de-rotator. Words that are not refined mix the coarse angle with a parity-balanced estimate over the span of each head. A word refined from one window is used only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and otherwise its superframe is erased and the word is acquired again.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
 - 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128).
 - Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback. The off-diagonal terms are held while a diagonal term saturates, so C never collapses to rank one.
@@ -131,7 +131,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - Output during recovery can still carry unflagged garbage at LANES = 8 in 16-QAM and 64-QAM, where the lane lock detector is off because a turning lane counts about as many large phase errors as a lane in lock under the impairment set. `top_directed8/stress_drift_64qam` fails and is listed: after a relock one 64-QAM lane seeds itself 47 MHz below the others, the BPS takes a wrong test phase after the last in-body pilot, and 62 of 186 bits of the last segment leave wrong, 33 degrees off, which the end check (1/8 turn) does not flag. A second draw of the stress (2328, 64-QAM, P = 128) shows the same with no directed case. A tighter end bound would fail 1.6e-3 to 2e-2 of the good last segments in the model, against the 1e-4 of the slip chapter.
 - The random recovery stress (`python3 dv/model/recovery_stress.py --first N --count 1`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) still finds one late reacquisition in 403 draws at LANES = 8: QPSK draw 1021 brings data 844 beats after a deletion against 768, because its lanes start from a word far off and are erased by the lock detector while they pull in. No draw was run at LANES = 128 in this round (60 earlier draws found nothing).
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
-- At LANES = 8 in 16-QAM at P = 64 the acquisition after a switch of lds_fsync refines around a word from seven heads, which lies beyond the alias limit about once in a thousand windows in a review model of the FOE chapter. The word then lands 800 MHz off and its segments leave wrong without erasure. With SHIFT = 0 every tracked update carries that risk. An agreement check of the two references was measured and not built (doc/design_review.rst, AR-A and AR-B).
+- The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
 - `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
