@@ -31,7 +31,8 @@ module lds_foe_chk
     input logic [POLS-1:0][FCOUNT_W-1:0] window_span_count_a,
     input logic [POLS-1:0][FCOUNT_W-1:0] window_span_count_b,
     input logic signed [FREQ_W-1:0] result_word,
-    input head_tap_t tap
+    input head_tap_t tap,
+    input foe_stat_t stat
 );
 
   localparam int unsigned RESULT_DELAY = 33;
@@ -80,6 +81,10 @@ module lds_foe_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(tap.valid && !tap.sb_first));
 
+  // outcomes of the agreement check come with an update that made the check
+  assert property (@(posedge clk) disable iff (!rst_n) !(stat.checked && !stat.update));
+  assert property (@(posedge clk) disable iff (!rst_n) !((stat.disagree || stat.failed) && !stat.checked));
+
   // window counts within the widths of the sums, fewer than 4 LANES heads
   assert property (@(posedge clk) disable iff (!rst_n) !(window_add && window_heads == '1));
   assert property (@(posedge clk) disable iff (!rst_n) window_far <= window_heads);
@@ -124,5 +129,6 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .window_span_count_a(u_window.span_count_a_q),
     .window_span_count_b(u_window.span_count_b_q),
     .result_word        (result_word),
-    .tap                (foe_pll_tap)
+    .tap                (foe_pll_tap),
+    .stat               (foe_mon_stat)
 );
