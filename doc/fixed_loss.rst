@@ -1,14 +1,37 @@
 Fixed-point loss
 ================
 
-The bit-accurate model, which the RTL equals slot for slot, loses a few percent of BER against the floating-point model. The loss is located by running the bit-accurate front end (frame sync, FOE and the de-rotator) and then the back-end stages (PLL lanes with C, BPS, skew equalizer, demapper) either bit-accurate or in floating point, in every combination with one stage changed. A floating-point stage takes the unrounded output of a floating-point stage before it, and a bit-accurate stage behind a floating-point one takes its input rounded to the integer grid. The floating-point stages follow the floating-point model, with the PLL seed and the C update driven by the same head phases and FOE changes as the bit-accurate lanes. In the floating-point demapper the hard decision is the slicer decision, and in the bit-accurate one it is the sign of the LLR.
-
-The BER counts the unerased data slots of every output superframe after the first. The tables were written from the output of ``python3 dv/model/fixed_loss.py``, with the case and the number of superframes given below. A difference of 1% in these tables is about two to three standard deviations of the noise that near-threshold decisions add when any stage changes slightly, so only the larger differences locate a loss.
+The bit-accurate model, which the RTL equals slot for slot, loses a few percent of BER against the floating-point model. ``python3 dv/model/fixed_loss.py`` runs both models on one channel and counts the hard decisions of the bit-accurate model's unerased data slots of every output superframe after the first, and the floating-point model's decisions on exactly the same slots. With ``--distance-frac N`` it runs the bit-accurate chain once more with the BPS distances kept in 2^-N of the squared grid unit, which for N = 8 is the exact square of the quantized error. In the bit-accurate demapper the hard decision is the sign of the LLR.
 
 16-QAM in AWGN
 --------------
 
-The ``qam16_awgn`` case at 16.54 dB with the acceptance settings, LANES = 128, 65 superframes (``python3 dv/model/fixed_loss.py qam16_awgn --superframes 65``). The closed-form BER is 1.003e-03, and the floating-point model gives 1.106e-03 over the same stream, 1.102 times the closed form.
+AWGN only at 16.54 dB, LANES = 128, 6 superframes with data seed 11 and noise seed 12 (``python3 dv/model/fixed_loss.py CASE --superframes 6 --data-seed 11 --noise-seed 12 --distance-frac 8``). The case ``qam16_awgn`` carries the acceptance profile and ``qam16_awgn_profile`` the profile without laser phase noise (interface chapter, section "Operating profiles"). The closed-form BER is 1.003e-03, and each row counts 2,048,088 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Floating-point model, ratio to closed form
+     - Bit-accurate model
+     - Bit-accurate model, exact BPS distances
+   * - acceptance (``qam16_awgn``)
+     - 1.115 (2291 errors)
+     - 1.157 (2378)
+     - 1.150 (2363)
+   * - without laser phase noise (``qam16_awgn_profile``)
+     - 1.086 (2232)
+     - 1.110 (2282)
+     - 1.108 (2277)
+
+With the profile the bit-accurate chain loses 2.2% against the floating-point model on the same slots, and exact BPS distances win back 0.2% of it, less than the noise of the count. The distances were therefore left at 5 bits. The loss of the acceptance profile is 3.8%, of which the exact distances win back 0.6%.
+
+Per-stage location, earlier model
+---------------------------------
+
+The tables of this section were measured with a mixed back end that ran each stage of the bit-accurate back end either bit-accurate or in floating point, before the lock detector, the end check and the start after a lock were added to the bit-accurate model. That mixed back end no longer follows the bit-accurate model and was removed from ``fixed_loss.py``, so these figures cannot be repeated. A floating-point stage took the unrounded output of a floating-point stage before it, and a bit-accurate stage behind a floating-point one took its input rounded to the integer grid. A difference of 1% is about two to three standard deviations of the noise that near-threshold decisions add when any stage changes slightly.
+
+The ``qam16_awgn`` case at 16.54 dB with the acceptance profile, LANES = 128, 65 superframes. The closed-form BER is 1.003e-03, and the floating-point model gave 1.106e-03 over the same stream, 1.102 times the closed form.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +86,7 @@ The BPS is the only stage whose loss stands clearly above the noise, 2.4% when i
 Impaired 64-QAM
 ---------------
 
-The ``qam64_impaired`` case at 25.58 dB, LANES = 128, 17 superframes (``python3 dv/model/fixed_loss.py qam64_impaired --rows fixed,float,one-float``).
+The ``qam64_impaired`` case at 25.58 dB, LANES = 128, 17 superframes, with the same mixed back end.
 
 .. list-table::
    :header-rows: 1
