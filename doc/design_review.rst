@@ -282,7 +282,7 @@ The PLL seed, the C update and the skew update were changed after the first RTL,
      - At the register defaults (PLL.KP = 4, PLL.KI = 10, separate detectors) the floating-point model is 1.216 times the closed-form 16-QAM BER in AWGN.
      - medium
      - The acceptance cases set PLL.KP = 5, PLL.KI = 11, PLL.JOINT, BPS.NARROW, B = 32 and M = 48, which give 1.081 over 8 superframes.
-     - ``python3 dv/model/loss_budget.py``, ``test_awgn_at_acceptance_settings``, which still fails (known issue)
+     - ``python3 dv/model/loss_budget.py``, ``test_awgn_with_the_profile_without_phase_noise`` (floating-point model at the profile without laser phase noise, passes), ``top_lanes128/awgn`` (fails, known issue)
    * - CR5
      - Lanes process superframe n at S = 512, n + 1 and n + 2 are dropped by a commit that halves S, and n + 3 runs at S = 256. The trend formed at n + 3 spans 114,560 symbols and misses two FOE changes, and the seed of n + 4 applies it over 32,528 symbols, about 49 MHz too much on the steepest slope.
      - medium

@@ -20,15 +20,20 @@ def test_awgn_matches_closed_form():
 
 @pytest.fixture(scope="module")
 def acceptance_awgn():
-    # the register values of the impaired acceptance case, with C and skew adapting
+    # the registers of the impaired acceptance case, with C and skew adapting
     snr = ber.closed_form_snr("16qam")
     accept = channel.Case.load("qam16_impaired")
     received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
     return snr, float_model.run(received, float_model.Settings(**accept.model), skip=1)
 
 
-def test_awgn_at_acceptance_settings(acceptance_awgn):
-    snr, result = acceptance_awgn
+def test_awgn_with_the_profile_without_phase_noise():
+    # the registers of the awgn case at LANES = 128, with C and skew adapting
+    snr = ber.closed_form_snr("16qam")
+    profile = channel.Case.load("qam16_awgn_profile")
+    received = channel.run(channel.Case(fmt="16qam", superframes=3, snr_db=snr))
+    result = float_model.run(received, float_model.Settings(**profile.model), skip=1)
+    assert not profile.model.get("iq_freeze") and not profile.model.get("skew_freeze")
     assert abs(result.ber / ber.closed_form("16qam", snr) - 1) < 0.1
 
 

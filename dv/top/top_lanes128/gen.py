@@ -50,6 +50,10 @@ ACCEPTANCE = {
 }
 
 AWGN_SOURCE = "qam16_impaired"
+AWGN_PROFILE = "qam16_awgn_profile"
+AWGN_MIN_ERRORS = 8000
+# registers that the profile without laser phase noise sets; every other register is that of accept16
+PROFILE_FIELDS = ("pll_kp", "pll_ki", "bps_b16", "bps_narrow", "bps_m", "iq_mu", "skew_mu")
 AWGN_CLEAN = dict(gain_imbalance=0.0, phase_imbalance_deg=0.0, skew=0.0, linewidth_hz=0.0, tone_hz=0.0,
                   freq_offset_hz=0.0)
 
@@ -179,18 +183,38 @@ def acceptance(name, case_name, ratio, out, full):
 def awgn(out, full):
     folder = out / "awgn"
     snr = ber.closed_form_snr("16qam", TARGET_BER)
-    overrides = dict(length_overrides(full), snr_db=snr, **AWGN_CLEAN)
-    case = channel.Case.load(AWGN_SOURCE, lanes=LANES, **overrides)
-    accept = channel.Case.load(AWGN_SOURCE, lanes=LANES)
-    if regs.config_from_case(case, S_MAX) != regs.config_from_case(accept, S_MAX):
-        raise SystemExit("awgn: registers differ from the acceptance case")
-    generate(case, folder)
+    case = channel.Case.load(AWGN_PROFILE, lanes=LANES, snr_db=snr, **length_overrides(full))
+    accept = channel.Case.load(AWGN_SOURCE, lanes=LANES, **length_overrides(full))
+    for name, value in AWGN_CLEAN.items():
+        setattr(accept, name, value)
+    accept.snr_db = snr
+    received = channel.run(case)
+    if received.iq.tobytes() != channel.run(accept).iq.tobytes():
+        raise SystemExit("awgn: the channel differs from that of the acceptance case without impairments")
+    accept_cfg = regs.config_from_case(accept, S_MAX)
+    kept = {name: getattr(accept_cfg, name) for name in PROFILE_FIELDS}
+    if regs.config_from_case(case, S_MAX).copy(**kept) != accept_cfg:
+        raise SystemExit("awgn: registers outside the profile differ from those of the acceptance case")
+    frames = generate(case, folder)
+
     rate = float(ber.closed_form(case.fmt, snr))
-    bits = counted_bits(folder, 2 * tx.bits_per_dim(case.fmt))
+    bits_per_symbol = 2 * tx.bits_per_dim(case.fmt)
+    bits = counted_bits(folder, bits_per_symbol)
+    if rate * bits < AWGN_MIN_ERRORS:
+        raise SystemExit(f"awgn: {rate * bits:.0f} errors expected at the closed form, fewer than {AWGN_MIN_ERRORS}")
     keys = {"ber_max_errors": int((1 + AWGN_TOLERANCE) * rate * bits),
             "ber_min_errors": math.ceil((1 - AWGN_TOLERANCE) * rate * bits)}
+
+    # the spread of the per-superframe counts of the bit-accurate model gives the uncertainty of the ratio
+    counts = np.array([design_errors(received, [frame], bits_per_symbol) for frame in frames
+                       if not frame["first_after_lock"]])
+    expected = int(counts.sum())
+    ratio = expected / (rate * bits)
+    spread = counts.std(ddof=1) / np.sqrt(counts.size) / counts.mean()
     print(f"awgn: {case.superframes} superframes at {snr:.2f} dB, closed form {rate:.4e}, {bits} counted bits, "
-          f"{keys['ber_min_errors']} to {keys['ber_max_errors']} errors")
+          f"{keys['ber_min_errors']} to {keys['ber_max_errors']} errors; bit-accurate model {expected} errors, ratio "
+          f"{ratio:.4f} +/- {ratio * spread:.4f} (one standard deviation from {counts.size} superframes, "
+          f"+/- {ratio / np.sqrt(expected):.4f} for independent bit errors)")
     add_keys(folder, keys)
 
 
