@@ -26,6 +26,23 @@ AWGN only at 16.54 dB, LANES = 128, 6 superframes with data seed 11 and noise se
 
 With the profile the bit-accurate chain loses 2.2% against the floating-point model on the same slots, and exact BPS distances win back 0.2% of it, less than the noise of the count. The distances were therefore left at 5 bits. The loss of the acceptance profile is 3.8%, of which the exact distances win back 0.6%.
 
+Lower loop gains
+~~~~~~~~~~~~~~~~
+
+The floating-point model cannot judge loop gains below those of the profile, because its first frequency estimate is coarser than that of lds_foe and some lanes are lost in its first superframes. These gains were therefore run in the bit-accurate model on the same channel (``python3 dv/model/fixed_loss.py qam16_awgn_profile --superframes 6 --data-seed 11 --noise-seed 12 --model kp_shift=KP --model ki_shift=KI``), with the other registers of the profile.
+
+==  ==  ======  ===================================
+KP  KI  Errors  Bit-accurate ratio to closed form
+==  ==  ======  ===================================
+7   11  2282    1.110
+6   12  2270    1.105
+7   12  2256    1.098
+8   12  2276    1.108
+8   13  2268    1.104
+==  ==  ======  ===================================
+
+The rows differ by about 1%, which one channel of five counted superframes cannot resolve, so the profile was kept. None of them would bring the bit-accurate model within 10% of the closed form on this channel with a margin for the noise of the count. The floating-point model on the same slots lies between 1.077 and 1.088 for every row but KP 8 with KI 13, whose floating-point run loses lanes.
+
 Per-stage location, earlier model
 ---------------------------------
 

@@ -83,11 +83,16 @@ def main():
     parser.add_argument("--ratio", action="store_true", help="bit-accurate against floating-point BER")
     parser.add_argument("--skip", type=int, default=1, help="output superframes left out of the bit-accurate count")
     parser.add_argument("--distance-frac", type=int, help="also run the BPS with distances in 2^-N")
+    parser.add_argument("--model", action="append", default=[], metavar="NAME=VALUE",
+                        help="replaces one integer setting of the case, for example kp_shift=7")
     args = parser.parse_args()
     overrides = {key: value for key, value in (("superframes", args.superframes), ("snr_db", args.snr),
                                                ("data_seed", args.data_seed), ("noise_seed", args.noise_seed))
                  if value is not None}
     case = channel.Case.load(args.case, **overrides)
+    for item in args.model:
+        name, value = item.split("=")
+        case.model = dict(case.model, **{name: int(value)})
     if args.ratio:
         ratio(case, args.skip)
     else:
