@@ -346,7 +346,7 @@ Two sets of loop and window registers have been characterized for 16-QAM. The ac
 
 With IQ MU 10 and SKEW MU 12, C and the skew taps move four times more slowly than with the acceptance profile, so the convergence of C within 2^18 symbols is stated for the acceptance profile only. A link that starts with a large imbalance or skew should converge with the acceptance profile first.
 
-The profile without laser phase noise was chosen on the floating-point model, with AWGN only at 16.54 dB and no carrier offset, on four channels with the data and noise seeds (11, 12), (21, 22), (31, 32) and (41, 42). The ``awgn`` case of the product-size testbench and the model tests use seeds 1 and 2, so they took no part in the choice. The figure of merit was the BER over all four channels, five superframes each after the first, divided by the closed-form 16-QAM BER. The candidates were compared in three steps, each keeping the best of the step before: 20 pairs of loop gains (KP 5 to 8, KI 11 to 15) with the acceptance BPS and step sizes, five BPS settings (B = 32 over +/-pi/8 with M = 48, 40 and 32, B = 32 over +/-pi/4 and B = 16 over +/-pi/8, with M = 48), and nine pairs of step sizes (IQ MU 8 to 10, SKEW MU 10 to 12). Every candidate and its figure is listed in the loss budget chapter, section "Profile without laser phase noise", which ``python3 dv/model/awgn_profile.py`` writes. Several of the lower gains (KP 7 with KI 13 to 15, and KP 8 with KI 11) lose lanes in the first superframes of the floating-point model, whose first frequency estimate is coarser than that of lds_foe, so five pairs of lower gains were run in the bit-accurate model instead, on the channel of seeds 11 and 12 (fixed-point loss chapter, section "Lower loop gains"). None of them was better than the profile by more than the noise of the count.
+The profile without laser phase noise was chosen on the floating-point model, with AWGN only at 16.54 dB and no carrier offset, on four channels with the data and noise seeds (11, 12), (21, 22), (31, 32) and (41, 42). The ``awgn`` case of the product-size testbench and the model tests use seeds 1 and 2, so they took no part in the choice. The figure of merit was the BER over all four channels, five superframes each after the first, divided by the closed-form 16-QAM BER. The candidates were compared in three steps, each keeping the best of the step before: 20 pairs of loop gains (KP 5 to 8, KI 11 to 15) with the acceptance BPS and step sizes, five BPS settings (B = 32 over +/-pi/8 with M = 48, 40 and 32, B = 32 over +/-pi/4 and B = 16 over +/-pi/8, with M = 48), and nine pairs of step sizes (IQ MU 8 to 10, SKEW MU 10 to 12). Every candidate and its figure is listed in the loss budget chapter, section "Profile without laser phase noise", which ``python3 dv/model/awgn_profile.py`` writes. Several of the lower gains (KP 7 with KI 13 to 15, and KP 8 with KI 11) lose lanes in the first superframes of the floating-point model, whose first frequency estimate is coarser than that of lds_foe, so four pairs of lower gains were run in the bit-accurate model instead, on the channel of seeds 11 and 12 (fixed-point loss chapter, section "Lower loop gains"). None of them was better than the profile by more than the noise of the count.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
