@@ -19,66 +19,72 @@ module lds_xpose_banks
     output logic [ BUFS-1:0]                        port_re
 );
 
-  logic [LANES-1:0][WIDTH-1:0] port_wdata_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only bank 0 reaches the checker
+  logic [LANES-1:0][BUFS-1:0] bank_we;
+  logic [LANES-1:0][BUFS-1:0] bank_re;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0][BUFS-1:0][WIDTH-1:0] bank_rdata;
 
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      port_wdata_q <= write_data;
-    end
-  end
-
-  for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
-    logic write_here;
-    logic read_here;
-
-    assign write_here = write_valid && (write_buf == 1'(buf_index));
-    assign read_here  = read_valid && (read_buf == 1'(buf_index));
-
-    for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-      logic port_ce_q;
-      logic port_we_q;
-      logic [ADDR_W-1:0] port_addr_q;
-
-      // Every bank has its own port flops, each in its own block marked keep, so that
-      // synthesis does not merge the identical copies. Merged, one flop drives the macro
-      // pins of every bank without a buffer and misses the macro setup at LANES = 128.
-      (* keep *)
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          port_ce_q <= 1'b0;
-          port_we_q <= 1'b0;
-        end else begin
-          port_ce_q <= write_here || read_here;
-          port_we_q <= write_here;
-        end
-      end
-
-      // writes ahead of reads
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (write_here) begin
-          port_addr_q <= write_addr[bank];
-        end else if (read_here) begin
-          port_addr_q <= read_addr[bank];
-        end
-      end
-
-      lds_ram_sp #(
-          .DEPTH(S_MAX),
+  // Every bank is a slice of its own with its own port flops, so that no flop drives the
+  // macro pins of more than one bank. Each width has its own slice for the abstracts.
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    if (WIDTH == 2 * $bits(iq_t)) begin : g_in
+      lds_xpose_in_bank u_bank (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .write_valid(write_valid),
+          .write_buf  (write_buf),
+          .write_addr (write_addr[bank]),
+          .write_data (write_data[bank]),
+          .read_valid (read_valid),
+          .read_buf   (read_buf),
+          .read_addr  (read_addr[bank]),
+          .read_data  (bank_rdata[bank]),
+          .port_we    (bank_we[bank]),
+          .port_re    (bank_re[bank])
+      );
+    end else if (WIDTH == 2 * $bits(pq_t)) begin : g_out
+      lds_xpose_out_bank u_bank (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .write_valid(write_valid),
+          .write_buf  (write_buf),
+          .write_addr (write_addr[bank]),
+          .write_data (write_data[bank]),
+          .read_valid (read_valid),
+          .read_buf   (read_buf),
+          .read_addr  (read_addr[bank]),
+          .read_data  (bank_rdata[bank]),
+          .port_we    (bank_we[bank]),
+          .port_re    (bank_re[bank])
+      );
+    end else begin : g_other
+      lds_xpose_bank #(
           .WIDTH(WIDTH)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (port_ce_q),
-          .we   (port_we_q),
-          .addr (port_addr_q),
-          .wdata(port_wdata_q[bank]),
-          .rdata(read_data[buf_index][bank])
+      ) u_bank (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .write_valid(write_valid),
+          .write_buf  (write_buf),
+          .write_addr (write_addr[bank]),
+          .write_data (write_data[bank]),
+          .read_valid (read_valid),
+          .read_buf   (read_buf),
+          .read_addr  (read_addr[bank]),
+          .read_data  (bank_rdata[bank]),
+          .port_we    (bank_we[bank]),
+          .port_re    (bank_re[bank])
       );
     end
 
-    // bank 0 stands for every bank in the checker
-    assign port_we[buf_index] = g_bank[0].port_we_q;
-    assign port_re[buf_index] = g_bank[0].port_ce_q && !g_bank[0].port_we_q;
+    for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
+      assign read_data[buf_index][bank] = bank_rdata[bank][buf_index];
+    end
   end
+
+  // bank 0 stands for every bank in the checker
+  assign port_we = bank_we[0];
+  assign port_re = bank_re[0];
 
 endmodule

@@ -115,8 +115,9 @@ module lds_xpose_out
   row_t lane_row;
   row_t write_rotated;
   held_tag_t held_q[BUFS];
-  side_row_t side_q[BUFS][LANES];
-  logic [LANES-1:0] clean_q[BUFS];
+  logic [LANES-1:0][BUFS-1:0][$bits(side_row_t)-1:0] lane_side;
+  logic [LANES-1:0][BUFS-1:0] lane_clean;
+  logic [BUFS-1:0][LANES-1:0] clean;
   logic [POLS-1:0][LANES-1:0] end_fail_q[BUFS];
   logic [POLS-1:0][END_W-1:0] end_phase_q[BUFS];
 
@@ -211,13 +212,10 @@ module lds_xpose_out
 
   for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_tables
     logic tag_en;
-    logic side_en;
-
     logic end_en;
 
-    assign tag_en  = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
-    assign side_en = slip_xout_side.valid && (write_buf == 1'(buf_index));
-    assign end_en  = slip_xout_end.valid && (write_buf == 1'(buf_index));
+    assign tag_en = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
+    assign end_en = slip_xout_end.valid && (write_buf == 1'(buf_index));
 
     always_ff @(posedge clk) begin
       if (tag_en) begin
@@ -227,36 +225,41 @@ module lds_xpose_out
             slip_xout_tag.hdr.cfg.s_half, slip_xout_tag.hdr.cfg.p_sel
         );
       end
-      if (side_en) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          for (int unsigned pol = 0; pol < POLS; pol++) begin
-            side_q[buf_index][lane].turn[pol][slip_xout_side.seg] <= slip_xout_side.turn[pol][lane];
-            side_q[buf_index][lane].erase[pol][slip_xout_side.seg] <= slip_xout_side.erase[pol][lane];
-            if (slip_xout_side.last) begin
-              side_q[buf_index][lane].cut[pol] <= slip_xout_side.cut[pol][lane];
-            end
-          end
-        end
-      end
       if (end_en) begin
         end_fail_q[buf_index]  <= slip_xout_end.fail;
         end_phase_q[buf_index] <= slip_xout_end.phase;
       end
     end
+  end
 
-    // lanes whose pilots all passed with one turn
-    always_ff @(posedge clk) begin
-      if (side_en) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          logic dirty;
-          dirty = 1'b0;
-          for (int unsigned pol = 0; pol < POLS; pol++) begin
-            dirty |= slip_xout_side.erase[pol][lane] ||
-                (slip_xout_side.last && slip_xout_side.cut[pol][lane] < held_q[buf_index].segments);
-          end
-          clean_q[buf_index][lane] <= (slip_xout_side.seg == '0 || clean_q[buf_index][lane]) && !dirty;
-        end
-      end
+  // side table, one slice per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_side
+    logic [POLS-1:0][1:0] lane_turn;
+    logic [POLS-1:0] lane_erase;
+    logic [POLS-1:0][CUT_W-1:0] lane_cut;
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign lane_turn[pol]  = slip_xout_side.turn[pol][lane];
+      assign lane_erase[pol] = slip_xout_side.erase[pol][lane];
+      assign lane_cut[pol]   = slip_xout_side.cut[pol][lane];
+    end
+
+    lds_xpose_side u_side (
+        .clk        (clk),
+        .write_valid(slip_xout_side.valid),
+        .write_buf  (write_buf),
+        .write_last (slip_xout_side.last),
+        .write_seg  (slip_xout_side.seg),
+        .write_turn (lane_turn),
+        .write_erase(lane_erase),
+        .write_cut  (lane_cut),
+        .segments   ({held_q[1].segments, held_q[0].segments}),
+        .row        (lane_side[lane]),
+        .clean      (lane_clean[lane])
+    );
+
+    for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
+      assign clean[buf_index][lane] = lane_clean[lane][buf_index];
     end
   end
 
@@ -454,14 +457,14 @@ module lds_xpose_out
   always_comb begin
     head_erase_o1 = held_q[ctl_o1.buf_id].sb_miss;
     if (int'(held_q[ctl_o1.buf_id].segments) >= int'(CONFIRM_SEGMENTS)) begin
-      head_erase_o1 &= ~clean_q[ctl_o1.buf_id];
+      head_erase_o1 &= ~clean[ctl_o1.buf_id];
     end
   end
 
   // side table row and sub-block erasure
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
-      side_row_o2 <= side_q[ctl_o1.buf_id][sub_block_o1];
+      side_row_o2 <= side_row_t'(lane_side[sub_block_o1][ctl_o1.buf_id]);
       if (sub_block_o1 == LANE_W'(LANES - 1)) begin
         sb_erase_o2 <= head_erase_o1[sub_block_o1] || tail_miss;
       end else begin
