@@ -1,5 +1,6 @@
 rtl/lds_fsync_pkg.sv
 rtl/lib/lds_delay_line.sv
+rtl/lds_fsync_lane.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
 rtl/lds_fsync_state.sv

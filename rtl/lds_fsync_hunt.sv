@@ -93,31 +93,16 @@ module lds_fsync_hunt
     end
   end
 
-  // products of the window of the previous beat
-  prod_t [POLS-1:0][WINDOW-2:0] lag1;
-  logic [WINDOW-2:0][PAIR_ENERGY_W-1:0] lag1_energy;
-  prod_t [POLS-1:0][LANES-1:0] lagp;
-  logic [LANES-1:0][PAIR_ENERGY_W-1:0] lagp_energy;
-  prod_t [POLS-1:0][WINDOW-2:0] lag1_q;
-  logic [WINDOW-2:0][PAIR_ENERGY_W-1:0] lag1_energy_q;
-  prod_t [POLS-1:0][LANES-1:0] lagp_q;
-  logic [LANES-1:0][PAIR_ENERGY_W-1:0] lagp_energy_q;
+  metric_t [2:0][LANES-1:0] late_q;
+
+  // window of the previous beat and the symbols one pilot period back
+  coarse_iq_t [POLS-1:0][WINDOW-1:0] window;
+  coarse_iq_t [POLS-1:0][LANES-1:0] back;
 
   always_comb begin
-    coarse_iq_t [POLS-1:0][WINDOW-1:0] window;
-    coarse_iq_t [POLS-1:0][ LANES-1:0] back;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned slot = 0; slot < WINDOW; slot++) begin
         window[pol][slot] = (slot < LANES) ? history_q[1][pol][slot] : history_q[0][pol][slot-LANES];
-      end
-    end
-
-    for (int unsigned slot = 0; slot < WINDOW - 1; slot++) begin
-      lag1_energy[slot] = '0;
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        lag1[pol][slot] = lag_product(window[pol][slot+1], window[pol][slot]);
-        lag1_energy[slot] = lag1_energy[slot] + PAIR_ENERGY_W'(energy(window[pol][slot+1])) +
-            PAIR_ENERGY_W'(energy(window[pol][slot]));
       end
     end
 
@@ -135,57 +120,88 @@ module lds_fsync_hunt
         end
       end
     end
-
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lagp_energy[lane] = '0;
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        lagp[pol][lane] = lag_product(window[pol][lane], back[pol][lane]);
-        lagp_energy[lane] = lagp_energy[lane] + PAIR_ENERGY_W'(energy(window[pol][lane])) +
-            PAIR_ENERGY_W'(energy(back[pol][lane]));
-      end
-    end
   end
+
+  // lag products of the slots past the last lane, which only the heads of the last lanes read
+  prod_t [HEAD_PILOTS-3:0][POLS-1:0] edge_lag_q;
+  logic [HEAD_PILOTS-3:0][PAIR_ENERGY_W-1:0] edge_energy_q;
 
   always_ff @(posedge clk) begin
     if (beat_valid) begin
-      lag1_q <= lag1;
-      lag1_energy_q <= lag1_energy;
-      lagp_q <= lagp;
-      lagp_energy_q <= lagp_energy;
+      for (int unsigned n = 0; n < HEAD_PILOTS - 2; n++) begin
+        logic [PAIR_ENERGY_W-1:0] pair_energy;
+        pair_energy = '0;
+        for (int unsigned pol = 0; pol < POLS; pol++) begin
+          edge_lag_q[n][pol] <= lag_product(window[pol][LANES+n+1], window[pol][LANES+n]);
+          pair_energy = pair_energy + PAIR_ENERGY_W'(energy(window[pol][LANES+n+1])) +
+              PAIR_ENERGY_W'(energy(window[pol][LANES+n]));
+        end
+        edge_energy_q[n] <= pair_energy;
+      end
     end
   end
 
-  // stripped terms shared by every stage
+  // lane slices
+  /* verilator lint_off UNUSEDSIGNAL */
+  // lane 0 reads its own product inside its slice
+  prod_t [LANES+HEAD_PILOTS-3:0][POLS-1:0] lag_q;
+  logic [LANES+HEAD_PILOTS-3:0][PAIR_ENERGY_W-1:0] lag_energy_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   sum_t [3:0][LANES-1:0] head_sum;
   logic [LANES-1:0][ESUM_W-1:0] head_energy;
   sum_t [BODY_MAX-1:0][LANES-1:0] body_sum;
+  logic [LANES-1:0][PAIR_ENERGY_W-1:0] lagp_energy_q;
+  metric_t [LANES-1:0] final_metric;
+  logic [LANES-1:0] pass_q;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      head_energy[lane] = '0;
-      for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-        head_energy[lane] = head_energy[lane] + ESUM_W'(lag1_energy_q[lane+n]);
-      end
-      for (int unsigned k = 0; k < 4; k++) begin
-        head_sum[k][lane] = '0;
-        for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-          for (int unsigned pol = 0; pol < POLS; pol++) begin
-            prod_t term;
-            term = turn(lag1_q[pol][lane+n], head_pattern_q[k][pol][n]);
-            head_sum[k][lane].i = head_sum[k][lane].i + SUM_W'(term.i);
-            head_sum[k][lane].q = head_sum[k][lane].q + SUM_W'(term.q);
-          end
-        end
-      end
-      for (int unsigned j = 0; j < BODY_MAX; j++) begin
-        body_sum[j][lane] = '0;
-        for (int unsigned pol = 0; pol < POLS; pol++) begin
-          prod_t term;
-          term = turn(lagp_q[pol][lane], body_pattern_q[j][pol]);
-          body_sum[j][lane].i = body_sum[j][lane].i + SUM_W'(term.i);
-          body_sum[j][lane].q = body_sum[j][lane].q + SUM_W'(term.q);
-        end
-      end
+  for (genvar n = 0; n < HEAD_PILOTS - 2; n++) begin : g_edge
+    assign lag_q[LANES+n] = edge_lag_q[n];
+    assign lag_energy_q[LANES+n] = edge_energy_q[n];
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    coarse_iq_t [POLS-1:0] window_here;
+    coarse_iq_t [POLS-1:0] window_next;
+    coarse_iq_t [POLS-1:0] lane_back;
+    sum_t [3:0] lane_head_sum;
+    sum_t [BODY_MAX-1:0] lane_body_sum;
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign window_here[pol] = window[pol][lane];
+      assign window_next[pol] = window[pol][lane+1];
+      assign lane_back[pol]   = back[pol][lane];
+    end
+
+    assign final_metric[lane] = cfg_s_half ? late_q[0][lane] : late_q[2][lane];
+
+    lds_fsync_lane u_lane (
+        .clk          (clk),
+        .beat_valid   (beat_valid),
+        .window_here  (window_here),
+        .window_next  (window_next),
+        .back         (lane_back),
+        .head_pattern (head_pattern_q),
+        .body_pattern (body_pattern_q),
+        .ahead_lag    (lag_q[lane+HEAD_PILOTS-2:lane+1]),
+        .ahead_energy (lag_energy_q[lane+HEAD_PILOTS-2:lane+1]),
+        .final_zh     (final_metric[lane].zh),
+        .final_w      (final_metric[lane].w),
+        .final_e      (final_metric[lane].e),
+        .cfg_hunt_thr (cfg_hunt_thr),
+        .lag_q        (lag_q[lane]),
+        .lag_energy_q (lag_energy_q[lane]),
+        .head_sum     (lane_head_sum),
+        .head_energy  (head_energy[lane]),
+        .body_sum     (lane_body_sum),
+        .body_energy_q(lagp_energy_q[lane]),
+        .pass_q       (pass_q[lane])
+    );
+
+    for (genvar k = 0; k < 4; k++) begin : g_head
+      assign head_sum[k][lane] = lane_head_sum[k];
+    end
+    for (genvar j = 0; j < BODY_MAX; j++) begin : g_body
+      assign body_sum[j][lane] = lane_body_sum[j];
     end
   end
 
@@ -241,7 +257,6 @@ module lds_fsync_hunt
 
   // later heads, with plain delays between them, so each head is added at the same beat as in a
   // chain of flops
-  metric_t [2:0][LANES-1:0] late_q;
   logic [2:0] late_add;
 
   assign late_add = {!cfg_s_half, !cfg_s_half, cfg_s_half};
@@ -285,48 +300,6 @@ module lds_fsync_hunt
     always_ff @(posedge clk) begin
       if (beat_valid) begin
         late_q[step] <= next;
-      end
-    end
-  end
-
-  // threshold test
-  logic [LANES-1:0][3:0][SUM_W-1:0] abs_q;
-  logic [LANES-1:0][METRIC_W-1:0] limit_q;
-  logic [LANES-1:0][3:0][SUM_W-1:0] order_q;
-  logic [LANES-1:0][METRIC_W-1:0] limit2_q;
-  logic [LANES-1:0][1:0][MAG_W-1:0] mag_q;
-  logic [LANES-1:0][METRIC_W-1:0] limit3_q;
-  logic [LANES-1:0] pass_q;
-
-  always_ff @(posedge clk) begin
-    if (beat_valid) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        metric_t final_metric;
-        final_metric = cfg_s_half ? late_q[0][lane] : late_q[2][lane];
-        abs_q[lane][0] <= final_metric.zh.i < 0 ? SUM_W'(-final_metric.zh.i) : SUM_W'(final_metric.zh.i);
-        abs_q[lane][1] <= final_metric.zh.q < 0 ? SUM_W'(-final_metric.zh.q) : SUM_W'(final_metric.zh.q);
-        abs_q[lane][2] <= final_metric.w.i < 0 ? SUM_W'(-final_metric.w.i) : SUM_W'(final_metric.w.i);
-        abs_q[lane][3] <= final_metric.w.q < 0 ? SUM_W'(-final_metric.w.q) : SUM_W'(final_metric.w.q);
-        limit_q[lane] <= METRIC_W'(cfg_hunt_thr) * METRIC_W'(final_metric.e);
-
-        for (int unsigned pair = 0; pair < 2; pair++) begin
-          if (abs_q[lane][2*pair] > abs_q[lane][2*pair+1]) begin
-            order_q[lane][2*pair]   <= abs_q[lane][2*pair];
-            order_q[lane][2*pair+1] <= abs_q[lane][2*pair+1];
-          end else begin
-            order_q[lane][2*pair]   <= abs_q[lane][2*pair+1];
-            order_q[lane][2*pair+1] <= abs_q[lane][2*pair];
-          end
-        end
-        limit2_q[lane] <= limit_q[lane];
-
-        for (int unsigned pair = 0; pair < 2; pair++) begin
-          mag_q[lane][pair] <= MAG_W'(order_q[lane][2*pair]) +
-              MAG_W'((3 * (MAG_W + 2)'(order_q[lane][2*pair+1])) >> 3);
-        end
-        limit3_q[lane] <= limit2_q[lane];
-
-        pass_q[lane] <= ((METRIC_W'(mag_q[lane][0]) + METRIC_W'(mag_q[lane][1])) << 8) > limit3_q[lane];
       end
     end
   end

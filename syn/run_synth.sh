@@ -14,11 +14,12 @@ lane_pll      lds_pll_lane  rtl/lds_l8.f -
 lane_bps      lds_bps_lane  rtl/lds_l8.f -
 lane_foe      lds_foe_lane  rtl/lds_l8.f -
 lane_slip     lds_slip_lane rtl/lds_l8.f -
+lane_fsync    lds_fsync_lane rtl/lds_l8.f -
 lane_xpose_in lds_xpose_in_bank rtl/lds_l8.f -
 lane_xpose_out lds_xpose_out_bank rtl/lds_l8.f -
 lane_xpose_side lds_xpose_side rtl/lds_l8.f -
 regs          lds_regs      rtl/lds_l8.f -
-fsync         lds_fsync     rtl/lds_l8.f -
+fsync         lds_fsync     rtl/lds_l8.f lds_fsync_lane
 foe           lds_foe       rtl/lds_l8.f -
 xpose_in      lds_xpose_in  rtl/lds_l8.f lds_xpose_in_bank
 pll           lds_pll       rtl/lds_l8.f lds_pll_lane
@@ -32,7 +33,7 @@ mon           lds_mon       rtl/lds_l8.f -
 top_l8        lds_top       rtl/lds_l8.f lds_pll_lane,lds_bps_lane
 top_l8_units  lds_top       rtl/lds_l8.f lds_regs,lds_mon,lds_fsync,lds_foe,lds_xpose_in,lds_pll,lds_bps,lds_slip,lds_xpose_out,lds_skew,lds_demap
 full_regs     lds_regs      rtl/lds.f    -
-full_fsync    lds_fsync     rtl/lds.f    -
+full_fsync    lds_fsync     rtl/lds.f    lds_fsync_lane
 full_foe      lds_foe       rtl/lds.f    lds_foe_lane
 full_xpose_in lds_xpose_in  rtl/lds.f    lds_xpose_in_bank
 full_pll      lds_pll       rtl/lds.f    lds_pll_lane
@@ -45,8 +46,8 @@ full_mon      lds_mon       rtl/lds.f    -
 full          lds_top       rtl/lds.f    lds_regs,lds_mon,lds_fsync,lds_foe,lds_xpose_in,lds_pll,lds_bps,lds_slip,lds_xpose_out,lds_skew,lds_demap
 "
 
-l8_runs="lane_pll lane_bps lane_xpose_in lane_xpose_out lane_xpose_side regs fsync foe xpose_in pll iqest bps slip xpose_out skew demap mon top_l8"
-full_runs="lane_pll lane_bps lane_foe lane_slip lane_xpose_in lane_xpose_out lane_xpose_side full_regs full_fsync full_foe full_xpose_in full_pll full_bps full_slip
+l8_runs="lane_pll lane_bps lane_fsync lane_xpose_in lane_xpose_out lane_xpose_side regs fsync foe xpose_in pll iqest bps slip xpose_out skew demap mon top_l8"
+full_runs="lane_pll lane_bps lane_foe lane_slip lane_fsync lane_xpose_in lane_xpose_out lane_xpose_side full_regs full_fsync full_foe full_xpose_in full_pll full_bps full_slip
   full_xpose_out full_skew full_demap full_mon full"
 
 case "${SYN_RUNS:-l8}" in
