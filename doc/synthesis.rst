@@ -10,7 +10,9 @@ The PLL and BPS lanes do not depend on LANES, and at LANES = 8 the design alread
 
 The full-size design (LANES = 128) is built the same way with one more level. Each unit is synthesized at LANES = 128 around the lane abstracts and is itself abstracted, and ``lds_top`` is then synthesized around the unit abstracts. The top run times the paths between units. The cells, area and macros of a run include those of every abstracted block, taken from the block's own run and multiplied by its instance count. The worst setup slack of a run is the lower of its own and that of every abstracted block.
 
-Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew``, the LLR stage of ``lds_demap``, the candidate search of ``lds_fsync`` and the barrel rotators and banks of both transposers each span every lane in one module, so these units are synthesized whole.
+Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew`` and the LLR stage of ``lds_demap`` each span every lane in one module, so these units are synthesized whole.
+
+``lds_fsync`` and both transposers are built around slices whose size does not depend on LANES. ``lds_fsync_lane`` holds the lag products, pattern sums and threshold test of one lane of the hunt. ``lds_xpose_in_bank`` and ``lds_xpose_out_bank`` each hold one bank of both buffers with its port flops and its four macros, and ``lds_xpose_side`` holds the side table row and clean bits of one lane of ``lds_xpose_out``. The runs ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out`` and ``lane_xpose_side`` synthesize them once, and the unit runs at both sizes read them as abstracts. A bank slice carries its macros into its abstract, because the port flops must drive the macro pins with no logic between and this path is then timed inside the slice run. The macros of a bank are counted in the macro total of every run that reads it. The candidate chain of the hunt, its coarse history and the delay lines of the later heads hold S_MAX/LANES stages per lane, and the barrel rotators and address logic of the transposers span every lane, so they stay in their units.
 
 .. list-table::
    :header-rows: 1
@@ -66,19 +68,19 @@ The arrays below stay in flops at LANES = 128.
    * - ``lds_headphase`` head phase tables
      - 10,240
      - Both tables hold one phase per lane, and a table is read for every lane in the same beat.
-   * - ``lds_xpose_out`` side table
+   * - ``lds_xpose_side`` side table, one slice per lane
      - 24,576
      - A segment is written across every lane in one beat and a lane's row is read in another. The single-port macros have no write mask, so a RAM would need a read-modify-write of each row.
 
 Transposer bank ports
 ---------------------
 
-Both transposers reach their banks through ``lds_xpose_banks``, whose chip enable, write enable and address flops drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks.
+Both transposers reach their banks through ``lds_xpose_banks``, which instantiates one bank slice per bank. The chip enable, write enable and address flops of the slice drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own slice, and inside the slice each buffer has its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks. A unit run reads the slices as abstracts and cannot merge flops across them.
 
 Lane commands
 -------------
 
-``lds_bps`` and ``lds_slip`` each form one command for all their lanes. The command leaves registers with one copy per group of lanes, 8 lanes (16 lane instances) in ``lds_bps`` and 16 lanes in ``lds_slip``, so at LANES = 128 there are 16 and 8 copies. Every copy sits in its own ``always_ff`` blocks marked ``keep``, as the transposer bank ports do. A copy is loaded from the command of the next cycle, which each unit forms from the next state of its own control and from the next-cycle ports of the unit before it, so the lanes see the same command in the same cycle as before. The unit chapters give the details.
+``lds_bps`` and ``lds_slip`` each form one command for all their lanes. The command leaves registers with one copy per group of lanes, 8 lanes (16 lane instances) in ``lds_bps`` and 16 lanes in ``lds_slip``, so at LANES = 128 there are 16 and 8 copies. Every copy sits in its own ``always_ff`` blocks marked ``keep``, as the transposer bank ports do. A copy is loaded from the command of the next cycle, which each unit forms from the next state of its own control and from the next-cycle ports of the unit before it, so the lanes see the same command in the same cycle as before. The unit chapters give the details. The hunt of ``lds_fsync`` keeps one copy of its beat strobe, its pilot patterns and HUNT_THR per group of 8 lanes in the same way (16 copies at LANES = 128). The strobe copies load from ``s_axis_tvalid``, and the threshold copy is taken in the beat of the finished metric and multiplied one stage later in the lane slice, so every lane uses the same values in the same beat.
 
 Results at LANES = 8
 --------------------

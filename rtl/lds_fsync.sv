@@ -87,17 +87,18 @@ module lds_fsync
   logic [LANE_W-1:0] hunt_lane;
 
   lds_fsync_hunt u_hunt (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .beat_valid  (advance),
-      .beat_data   (in_data_q),
-      .cfg_s_half  (regs_fsync_cfg_active.s_half),
-      .cfg_p_sel   (regs_fsync_cfg_active.p_sel),
-      .cfg_seed    (regs_fsync_cfg_active.seed),
-      .cfg_hunt_thr(regs_fsync_cfg_active.hunt_thr),
-      .hunt_restart(hunt_restart),
-      .hunt_hit    (hunt_hit),
-      .hunt_lane   (hunt_lane)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_valid     (advance),
+      .beat_valid_next(s_axis_tvalid),
+      .beat_data      (in_data_q),
+      .cfg_s_half     (regs_fsync_cfg_active.s_half),
+      .cfg_p_sel      (regs_fsync_cfg_active.p_sel),
+      .cfg_seed       (regs_fsync_cfg_active.seed),
+      .cfg_hunt_thr   (regs_fsync_cfg_active.hunt_thr),
+      .hunt_restart   (hunt_restart),
+      .hunt_hit       (hunt_hit),
+      .hunt_lane      (hunt_lane)
   );
 
   // hunt age since the last restart

@@ -5,6 +5,7 @@ module lds_fsync_hunt
     input  logic                clk,
     input  logic                rst_n,
     input  logic                beat_valid,
+    input  logic                beat_valid_next,
     input  beat_t               beat_data,
     input  logic                cfg_s_half,
     input  p_sel_e              cfg_p_sel,
@@ -22,6 +23,8 @@ module lds_fsync_hunt
   localparam int unsigned GROUPS = LANES / GROUP;
   localparam int unsigned GROUP_W = (GROUP > 1) ? $clog2(GROUP) : 1;
   localparam int unsigned PAD = 2;
+  localparam int unsigned COPY_LANES = (LANES < 8) ? LANES : 8;
+  localparam int unsigned COPIES = LANES / COPY_LANES;
 
   typedef struct packed {
     sum_t zh;
@@ -32,8 +35,6 @@ module lds_fsync_hunt
   // pilot patterns
   logic [3:0][POLS-1:0][HEAD_PILOTS-2:0][1:0] head_pattern;
   logic [BODY_MAX-1:0][POLS-1:0][1:0] body_pattern;
-  logic [3:0][POLS-1:0][HEAD_PILOTS-2:0][1:0] head_pattern_q;
-  logic [BODY_MAX-1:0][POLS-1:0][1:0] body_pattern_q;
   logic pattern_change;
   logic [LFSR_W-1:0] seed_q;
   logic s_half_q;
@@ -64,17 +65,52 @@ module lds_fsync_hunt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seed_q <= '0;
+      seed_q   <= '0;
       s_half_q <= 1'b0;
-      p_sel_q <= PSEL_32;
-      head_pattern_q <= '0;
-      body_pattern_q <= '0;
+      p_sel_q  <= PSEL_32;
     end else if (pattern_change) begin
-      seed_q <= cfg_seed;
+      seed_q   <= cfg_seed;
       s_half_q <= cfg_s_half;
-      p_sel_q <= cfg_p_sel;
-      head_pattern_q <= head_pattern;
-      body_pattern_q <= body_pattern;
+      p_sel_q  <= cfg_p_sel;
+    end
+  end
+
+  // Every group of lanes has its own copy of the beat strobe, the patterns and the threshold, each
+  // in its own blocks marked keep. A single net into every lane slice misses the clock at
+  // LANES = 128 because the floorplan adds no buffers. The strobe copies load from the next
+  // strobe, and the threshold copy is taken one stage ahead of the lane multiply, so the lanes
+  // see every value in the same beat as before.
+  logic [COPIES-1:0] copy_valid_q;
+  logic [COPIES-1:0][3:0][POLS-1:0][HEAD_PILOTS-2:0][1:0] copy_head_q;
+  logic [COPIES-1:0][BODY_MAX-1:0][POLS-1:0][1:0] copy_body_q;
+  logic [COPIES-1:0][7:0] copy_thr_q;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        copy_valid_q[copy] <= 1'b0;
+      end else begin
+        copy_valid_q[copy] <= beat_valid_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        copy_head_q[copy] <= '0;
+        copy_body_q[copy] <= '0;
+      end else if (pattern_change) begin
+        copy_head_q[copy] <= head_pattern;
+        copy_body_q[copy] <= body_pattern;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (beat_valid) begin
+        copy_thr_q[copy] <= cfg_hunt_thr;
+      end
     end
   end
 
@@ -176,18 +212,18 @@ module lds_fsync_hunt
 
     lds_fsync_lane u_lane (
         .clk          (clk),
-        .beat_valid   (beat_valid),
+        .beat_valid   (copy_valid_q[lane/COPY_LANES]),
         .window_here  (window_here),
         .window_next  (window_next),
         .back         (lane_back),
-        .head_pattern (head_pattern_q),
-        .body_pattern (body_pattern_q),
+        .head_pattern (copy_head_q[lane/COPY_LANES]),
+        .body_pattern (copy_body_q[lane/COPY_LANES]),
         .ahead_lag    (lag_q[lane+HEAD_PILOTS-2:lane+1]),
         .ahead_energy (lag_energy_q[lane+HEAD_PILOTS-2:lane+1]),
         .final_zh     (final_metric[lane].zh),
         .final_w      (final_metric[lane].w),
         .final_e      (final_metric[lane].e),
-        .cfg_hunt_thr (cfg_hunt_thr),
+        .hunt_thr     (copy_thr_q[lane/COPY_LANES]),
         .lag_q        (lag_q[lane]),
         .lag_energy_q (lag_energy_q[lane]),
         .head_sum     (lane_head_sum),

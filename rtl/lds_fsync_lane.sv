@@ -14,7 +14,7 @@ module lds_fsync_lane
     input  sum_t                                                                    final_zh,
     input  sum_t                                                                    final_w,
     input  logic       [       ESUM_W-1:0]                                          final_e,
-    input  logic       [              7:0]                                          cfg_hunt_thr,
+    input  logic       [              7:0]                                          hunt_thr,
     output prod_t      [         POLS-1:0]                                          lag_q,
     output logic       [PAIR_ENERGY_W-1:0]                                          lag_energy_q,
     output sum_t       [              3:0]                                          head_sum,
@@ -93,7 +93,7 @@ module lds_fsync_lane
 
   // threshold test
   logic [3:0][SUM_W-1:0] abs_q;
-  logic [METRIC_W-1:0] limit_q;
+  logic [ESUM_W-1:0] energy_q;
   logic [3:0][SUM_W-1:0] order_q;
   logic [METRIC_W-1:0] limit2_q;
   logic [1:0][MAG_W-1:0] mag_q;
@@ -105,7 +105,7 @@ module lds_fsync_lane
       abs_q[1] <= final_zh.q < 0 ? SUM_W'(-final_zh.q) : SUM_W'(final_zh.q);
       abs_q[2] <= final_w.i < 0 ? SUM_W'(-final_w.i) : SUM_W'(final_w.i);
       abs_q[3] <= final_w.q < 0 ? SUM_W'(-final_w.q) : SUM_W'(final_w.q);
-      limit_q  <= METRIC_W'(cfg_hunt_thr) * METRIC_W'(final_e);
+      energy_q <= final_e;
 
       for (int unsigned pair = 0; pair < 2; pair++) begin
         if (abs_q[2*pair] > abs_q[2*pair+1]) begin
@@ -116,7 +116,7 @@ module lds_fsync_lane
           order_q[2*pair+1] <= abs_q[2*pair];
         end
       end
-      limit2_q <= limit_q;
+      limit2_q <= METRIC_W'(hunt_thr) * METRIC_W'(energy_q);
 
       for (int unsigned pair = 0; pair < 2; pair++) begin
         mag_q[pair] <= MAG_W'(order_q[2*pair]) + MAG_W'((3 * (MAG_W + 2)'(order_q[2*pair+1])) >> 3);

@@ -181,7 +181,7 @@ An array of at most 4,096 bits, or any array when ``LDS_RAM_BEHAVIOURAL`` is def
    * - ``lds_ram_1r1w``
      - fakeregfile_32x46, fakeregfile_64x64, fakeregfile_128x64
 
-A bank of 512 x 40 bits becomes two fakeram_256x64, and the output transposer's 512 x 96 bits two fakeram_256x128. Behavioural models of these macros are kept under ``rtl/lib/asap7`` for simulation and are not part of the synthesis list.
+A bank of 512 x 40 bits becomes two fakeram_256x64, and the output transposer's 512 x 96 bits two fakeram_256x128. Bank b of both buffers is a slice of its own, ``lds_xpose_in_bank`` here and ``lds_xpose_out_bank`` in the output transposer, both built on ``lds_xpose_bank``. The slice holds the write data flops of the bank, the chip enable, write enable and address flops of each buffer, which drive the macro pins with no logic between, and the four macros. The unit forms the write and read address of every bank and rotates the data. Behavioural models of these macros are kept under ``rtl/lib/asap7`` for simulation and are not part of the synthesis list.
 
 Checks
 ------

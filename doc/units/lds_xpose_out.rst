@@ -58,9 +58,9 @@ Ports
 Buffer layout
 -------------
 
-Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES.
+Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES. One bank of both buffers, with its port flops, is the slice ``lds_xpose_out_bank`` (see Memories in the lds_xpose_in chapter).
 
-Each buffer also holds a side table and the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table and the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
