@@ -23,13 +23,13 @@ Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_l
      - Runs
    * - ``make synth``
      - LANES = 8
-     - ``lane_pll``, ``lane_bps``, the twelve units, and ``top_l8`` (``lds_top`` around the lane abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out``, ``lane_xpose_side``, the twelve units, and ``top_l8`` (``lds_top`` around the lane abstracts)
    * - ``make synth SYN_RUNS=top_l8_units``
      - LANES = 8
      - ``lds_top`` around the unit abstracts of an earlier ``make synth``, which times the paths between units in minutes
    * - ``make synth SYN_RUNS=full``
      - LANES = 128
-     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out``, ``lane_xpose_side``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
    * - ``make synth SYN_RUNS="pll top_l8"``
      - as listed
      - the named runs only, which need the abstracts of their blocks from an earlier run
@@ -109,6 +109,30 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - 4
      - +473.8
      - 621
+   * - ``lane_fsync``
+     - 16,947
+     - 1,926
+     - 0
+     - +356.8
+     - 180
+   * - ``lane_xpose_in``
+     - 542
+     - 2,871
+     - 4
+     - +1663.3
+     - 182
+   * - ``lane_xpose_out``
+     - 1,002
+     - 5,734
+     - 4
+     - +1663.3
+     - 214
+   * - ``lane_xpose_side``
+     - 823
+     - 132
+     - 0
+     - +1680.1
+     - 261
    * - ``regs``
      - 9,165
      - 1,143
@@ -128,11 +152,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - +498.7
      - -
    * - ``xpose_in``
-     - 21,513
-     - 25,384
+     - 22,030
+     - 25,451
      - 32
-     - +1041.9
-     - 42
+     - +1002.4
+     - 758
    * - ``pll``
      - 406,315
      - 48,192

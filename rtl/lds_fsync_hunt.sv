@@ -25,6 +25,7 @@ module lds_fsync_hunt
   localparam int unsigned PAD = 2;
   localparam int unsigned COPY_LANES = (LANES < 8) ? LANES : 8;
   localparam int unsigned COPIES = LANES / COPY_LANES;
+  localparam int unsigned BODY_SLOTS = (LANES > P_MIN) ? LANES / P_MIN : 1;
 
   typedef struct packed {
     sum_t zh;
@@ -268,18 +269,30 @@ module lds_fsync_hunt
           end
         end
 
-        // in-body pilots of sub-block 0
-        for (int unsigned option = 0; option < 3; option++) begin
-          for (int unsigned j = 1; j < S_MAX / (P_MIN << option); j++) begin
-            if ((lane + j * (P_MIN << option)) / LANES == stage) begin
-              if (cfg_p_sel == p_sel_e'(option) &&
-                  (!cfg_s_half || j < S_MAX / 2 / (P_MIN << option))) begin
-                next.w.i = next.w.i + body_sum[j-1][(lane+j*(P_MIN<<option))%LANES].i;
-                next.w.q = next.w.q + body_sum[j-1][(lane+j*(P_MIN<<option))%LANES].q;
-                next.e   = next.e + ESUM_W'(lagp_energy_q[(lane+j*(P_MIN<<option))%LANES]);
+        // in-body pilots of sub-block 0. Only one pilot period is active, so the terms of the
+        // three periods share one adder per slot of the beat.
+        for (int unsigned slot = 0; slot < BODY_SLOTS; slot++) begin
+          sum_t term;
+          logic [ESUM_W-1:0] term_energy;
+          term = '0;
+          term_energy = '0;
+          for (int unsigned option = 0; option < 3; option++) begin
+            int unsigned found;
+            found = 0;
+            for (int unsigned j = 1; j < S_MAX / (P_MIN << option); j++) begin
+              if ((lane + j * (P_MIN << option)) / LANES == stage) begin
+                if (found == slot && cfg_p_sel == p_sel_e'(option) &&
+                    (!cfg_s_half || j < S_MAX / 2 / (P_MIN << option))) begin
+                  term = body_sum[j-1][(lane+j*(P_MIN<<option))%LANES];
+                  term_energy = ESUM_W'(lagp_energy_q[(lane+j*(P_MIN<<option))%LANES]);
+                end
+                found++;
               end
             end
           end
+          next.w.i = next.w.i + term.i;
+          next.w.q = next.w.q + term.q;
+          next.e   = next.e + term_energy;
         end
       end
 
