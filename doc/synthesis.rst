@@ -272,7 +272,9 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_pll`` fails in synthesis (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``, on the same RTL). Yosys takes the two head phase tables of ``lds_headphase`` (``phase_table_q``, 2 x 5,120 bits at LANES = 128) as one memory, which exceeds ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits), and the run stops before mapping. A form of the tables that Yosys keeps in flops was not tried, so ``full_pll`` has no figure.
 
-``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_xpose_out`` was started again on the same RTL and stopped after 26 minutes, while Yosys was still checking the elaborated design, so it has no figure. ``full`` needs every unit abstract and was not run.
+``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full`` needs every unit abstract and was not run.
+
+``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain holds S_MAX/LANES stages per lane, so it cannot go into a slice whose size does not depend on LANES. A further split would put the chain of a fixed group of lanes into a block that is abstracted for each build.
 
 Layout
 ------
