@@ -12,7 +12,7 @@ The full-size design (LANES = 128) is built the same way with one more level. Ea
 
 Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew`` and the LLR stage of ``lds_demap`` each span every lane in one module, so these units are synthesized whole.
 
-``lds_fsync`` and both transposers are built around slices whose size does not depend on LANES. ``lds_fsync_lane`` holds the lag products, pattern sums and threshold test of one lane of the hunt. ``lds_xpose_in_bank`` and ``lds_xpose_out_bank`` each hold one bank of both buffers with its port flops and its four macros, and ``lds_xpose_side`` holds the side table row and clean bits of one lane of ``lds_xpose_out``. The runs ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out`` and ``lane_xpose_side`` synthesize them once, and the unit runs at both sizes read them as abstracts. A bank slice carries its macros into its abstract, because the port flops must drive the macro pins with no logic between and this path is then timed inside the slice run. The macros of a bank are counted in the macro total of every run that reads it. The candidate chain of the hunt, its coarse history and the delay lines of the later heads hold S_MAX/LANES stages per lane, and the barrel rotators and address logic of the transposers span every lane, so they stay in their units.
+``lds_fsync`` and both transposers are built around slices whose size does not depend on LANES. ``lds_fsync_lane`` holds the lag products, pattern sums and threshold test of one lane of the hunt. ``lds_xpose_in_bank`` and ``lds_xpose_out_bank`` each hold one bank of both buffers with its port flops and its four macros, and ``lds_xpose_side`` holds the side table row and clean bits of one lane of ``lds_xpose_out``. The runs ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out`` and ``lane_xpose_side`` synthesize them once, and the unit runs at both sizes read them as abstracts. A bank slice carries its macros into its abstract, because the port flops must drive the macro pins with no logic between and this path is then timed inside the slice run. The macros of a bank are counted in the macro total of every run that reads it. The candidate chain of the hunt and the delay lines of the later heads hold S_MAX/LANES stages per lane, the depth of the coarse history also depends on LANES, and the barrel rotators and address logic of the transposers span every lane, so these stay in their units.
 
 .. list-table::
    :header-rows: 1

@@ -60,22 +60,7 @@ module lds_xpose_banks
           .port_re    (bank_re[bank])
       );
     end else begin : g_other
-      lds_xpose_bank #(
-          .WIDTH(WIDTH)
-      ) u_bank (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .write_valid(write_valid),
-          .write_buf  (write_buf),
-          .write_addr (write_addr[bank]),
-          .write_data (write_data[bank]),
-          .read_valid (read_valid),
-          .read_buf   (read_buf),
-          .read_addr  (read_addr[bank]),
-          .read_data  (bank_rdata[bank]),
-          .port_we    (bank_we[bank]),
-          .port_re    (bank_re[bank])
-      );
+      $error("no bank slice for a word of %0d bits", WIDTH);
     end
 
     for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_buf
