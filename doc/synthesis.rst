@@ -182,11 +182,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - +950.2
      - -
    * - ``xpose_out``
-     - 48,591
-     - 50,973
+     - 50,704
+     - 51,199
      - 32
-     - +1472.2
-     - -
+     - +1330.6
+     - 832
    * - ``skew``
      - 295,691
      - 36,275
@@ -211,6 +211,8 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - 158
      - +285.6
      - 38
+
+The four slice runs, ``xpose_in`` and ``xpose_out`` were made with the slices, ``lane_xpose_in``, ``lane_xpose_out``, ``lane_xpose_side``, ``xpose_in`` and ``xpose_out`` on commit bc90f35 (``make synth SYN_RUNS="lane_xpose_in lane_xpose_out lane_xpose_side xpose_in xpose_out"``) and ``lane_fsync`` on commit 071d9f5 (``make synth SYN_RUNS=lane_fsync``). Their run times were measured at a load of about 34 on 8 cores and are several times those of a quiet machine. The largest process of the first command peaked at 0.50 GB and that of ``lane_fsync`` at 0.42 GB. The script of that command was edited while ``xpose_out`` ran and stopped after the summary of the run had been written, so its PASS line is missing and its figures are read from ``build/syn/xpose_out/summary.txt``. ``fsync`` was not run again with the slices, so its row is the flat run described above. The worst path of ``xpose_out`` runs from the lane control input to the buffer select of a side table slice. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through a head sum to the output, inside the 20% input and output delays of the SDC. The worst path of each bank slice runs from a macro read port to the slice output.
 
 Results at LANES = 128
 ----------------------
