@@ -278,6 +278,8 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain holds S_MAX/LANES stages per lane, so it cannot go into a slice whose size does not depend on LANES. A further split would put the chain of a fixed group of lanes into a block that is abstracted for each build.
 
+``full_xpose_out`` was started around its bank and side table slices with ``make synth SYN_RUNS=full_xpose_out`` on commit 071d9f5 (the transposer RTL of bc90f35). Yosys passed the checks of the elaborated design, where the flat run had stopped, and was still in technology mapping with ABC after an hour at a load of 20 to 35, with its largest process at 1.4 GB, so the run has no figure here. ``full_xpose_in`` was not run again with its bank slices, so its row is the flat run described above.
+
 Layout
 ------
 
