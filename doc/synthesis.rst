@@ -10,7 +10,9 @@ The PLL and BPS lanes do not depend on LANES, and at LANES = 8 the design alread
 
 The full-size design (LANES = 128) is built the same way with one more level. Each unit is synthesized at LANES = 128 around the lane abstracts and is itself abstracted, and ``lds_top`` is then synthesized around the unit abstracts. The top run times the paths between units. The cells, area and macros of a run include those of every abstracted block, taken from the block's own run and multiplied by its instance count. The worst setup slack of a run is the lower of its own and that of every abstracted block.
 
-Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew``, the LLR stage of ``lds_demap``, the candidate search of ``lds_fsync`` and the barrel rotators and banks of both transposers each span every lane in one module, so these units are synthesized whole.
+Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew`` and the LLR stage of ``lds_demap`` each span every lane in one module, so these units are synthesized whole.
+
+``lds_fsync`` and both transposers are built around slices whose size does not depend on LANES. ``lds_fsync_lane`` holds the lag products, pattern sums and threshold test of one lane of the hunt. ``lds_xpose_in_bank`` and ``lds_xpose_out_bank`` each hold one bank of both buffers with its port flops and its four macros, and ``lds_xpose_side`` holds the side table row and clean bits of one lane of ``lds_xpose_out``. The runs ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out`` and ``lane_xpose_side`` synthesize them once, and the unit runs at both sizes read them as abstracts. A bank slice carries its macros into its abstract, because the port flops must drive the macro pins with no logic between and this path is then timed inside the slice run. The macros of a bank are counted in the macro total of every run that reads it. The candidate chain of the hunt and the delay lines of the later heads hold S_MAX/LANES stages per lane, the depth of the coarse history also depends on LANES, and the barrel rotators and address logic of the transposers span every lane, so these stay in their units.
 
 .. list-table::
    :header-rows: 1
@@ -21,13 +23,13 @@ Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_l
      - Runs
    * - ``make synth``
      - LANES = 8
-     - ``lane_pll``, ``lane_bps``, the twelve units, and ``top_l8`` (``lds_top`` around the lane abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out``, ``lane_xpose_side``, the twelve units, and ``top_l8`` (``lds_top`` around the lane abstracts)
    * - ``make synth SYN_RUNS=top_l8_units``
      - LANES = 8
      - ``lds_top`` around the unit abstracts of an earlier ``make synth``, which times the paths between units in minutes
    * - ``make synth SYN_RUNS=full``
      - LANES = 128
-     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out``, ``lane_xpose_side``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
    * - ``make synth SYN_RUNS="pll top_l8"``
      - as listed
      - the named runs only, which need the abstracts of their blocks from an earlier run
@@ -66,19 +68,19 @@ The arrays below stay in flops at LANES = 128.
    * - ``lds_headphase`` head phase tables
      - 10,240
      - Both tables hold one phase per lane, and a table is read for every lane in the same beat.
-   * - ``lds_xpose_out`` side table
+   * - ``lds_xpose_side`` side table, one slice per lane
      - 24,576
      - A segment is written across every lane in one beat and a lane's row is read in another. The single-port macros have no write mask, so a RAM would need a read-modify-write of each row.
 
 Transposer bank ports
 ---------------------
 
-Both transposers reach their banks through ``lds_xpose_banks``, whose chip enable, write enable and address flops drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks.
+Both transposers reach their banks through ``lds_xpose_banks``, which instantiates one bank slice per bank. The chip enable, write enable and address flops of the slice drive the macro pins with no logic between. Many of these flops hold the same value in every bank. The enables are common to all banks of a buffer, and the low address bits (the symbol index above the lane bits) are common on writes and on reads. Synthesis merges identical flops, and at LANES = 128 a merged flop drives the pins of 256 macros without a buffer, because the floorplan stage inserts none. Each bank therefore keeps its own port flops in its own slice, and inside the slice each buffer has its own ``always_ff`` blocks marked ``keep``. Yosys leaves cells with ``keep`` apart, but it still merges identical bits of one register, so the copies must sit in separate blocks. A unit run reads the slices as abstracts and cannot merge flops across them.
 
 Lane commands
 -------------
 
-``lds_bps`` and ``lds_slip`` each form one command for all their lanes. The command leaves registers with one copy per group of lanes, 8 lanes (16 lane instances) in ``lds_bps`` and 16 lanes in ``lds_slip``, so at LANES = 128 there are 16 and 8 copies. Every copy sits in its own ``always_ff`` blocks marked ``keep``, as the transposer bank ports do. A copy is loaded from the command of the next cycle, which each unit forms from the next state of its own control and from the next-cycle ports of the unit before it, so the lanes see the same command in the same cycle as before. The unit chapters give the details.
+``lds_bps`` and ``lds_slip`` each form one command for all their lanes. The command leaves registers with one copy per group of lanes, 8 lanes (16 lane instances) in ``lds_bps`` and 16 lanes in ``lds_slip``, so at LANES = 128 there are 16 and 8 copies. Every copy sits in its own ``always_ff`` blocks marked ``keep``, as the transposer bank ports do. A copy is loaded from the command of the next cycle, which each unit forms from the next state of its own control and from the next-cycle ports of the unit before it, so the lanes see the same command in the same cycle as before. The unit chapters give the details. The hunt of ``lds_fsync`` keeps one copy of its beat strobe, its pilot patterns and HUNT_THR per group of 8 lanes in the same way (16 copies at LANES = 128). The strobe copies load from ``s_axis_tvalid``, and the threshold copy is taken in the beat of the finished metric and multiplied one stage later in the lane slice, so every lane uses the same values in the same beat.
 
 Results at LANES = 8
 --------------------
@@ -107,6 +109,30 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - 4
      - +473.8
      - 621
+   * - ``lane_fsync``
+     - 16,947
+     - 1,926
+     - 0
+     - +356.8
+     - 180
+   * - ``lane_xpose_in``
+     - 542
+     - 2,871
+     - 4
+     - +1663.3
+     - 182
+   * - ``lane_xpose_out``
+     - 1,002
+     - 5,734
+     - 4
+     - +1663.3
+     - 214
+   * - ``lane_xpose_side``
+     - 823
+     - 132
+     - 0
+     - +1680.1
+     - 261
    * - ``regs``
      - 9,165
      - 1,143
@@ -126,11 +152,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - +498.7
      - -
    * - ``xpose_in``
-     - 21,513
-     - 25,384
+     - 22,030
+     - 25,451
      - 32
-     - +1041.9
-     - 42
+     - +1002.4
+     - 758
    * - ``pll``
      - 406,315
      - 48,192
@@ -156,11 +182,11 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - +950.2
      - -
    * - ``xpose_out``
-     - 48,591
-     - 50,973
+     - 50,704
+     - 51,199
      - 32
-     - +1472.2
-     - -
+     - +1330.6
+     - 832
    * - ``skew``
      - 295,691
      - 36,275
@@ -185,6 +211,8 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - 158
      - +285.6
      - 38
+
+The four slice runs, ``xpose_in`` and ``xpose_out`` were made with the slices, ``lane_xpose_in``, ``lane_xpose_out``, ``lane_xpose_side``, ``xpose_in`` and ``xpose_out`` on commit bc90f35 (``make synth SYN_RUNS="lane_xpose_in lane_xpose_out lane_xpose_side xpose_in xpose_out"``) and ``lane_fsync`` on commit 071d9f5 (``make synth SYN_RUNS=lane_fsync``). Their run times were measured at a load of about 34 on 8 cores and are several times those of a quiet machine. The largest process of the first command peaked at 0.50 GB and that of ``lane_fsync`` at 0.42 GB. The script of that command was edited while ``xpose_out`` ran and stopped after the summary of the run had been written, so its PASS line is missing and its figures are read from ``build/syn/xpose_out/summary.txt``. ``fsync`` was not run again with the slices, so its row is the flat run described above. The worst path of ``xpose_out`` runs from the lane control input to the buffer select of a side table slice. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through a head sum to the output, inside the 20% input and output delays of the SDC. The worst path of each bank slice runs from a macro read port to the slice output.
 
 Results at LANES = 128
 ----------------------
@@ -246,7 +274,11 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_pll`` fails in synthesis (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``, on the same RTL). Yosys takes the two head phase tables of ``lds_headphase`` (``phase_table_q``, 2 x 5,120 bits at LANES = 128) as one memory, which exceeds ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits), and the run stops before mapping. A form of the tables that Yosys keeps in flops was not tried, so ``full_pll`` has no figure.
 
-``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_xpose_out`` was started again on the same RTL and stopped after 26 minutes, while Yosys was still checking the elaborated design, so it has no figure. ``full`` needs every unit abstract and was not run.
+``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full`` needs every unit abstract and was not run.
+
+``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain holds S_MAX/LANES stages per lane, so it cannot go into a slice whose size does not depend on LANES. A further split would put the chain of a fixed group of lanes into a block that is abstracted for each build.
+
+``full_xpose_out`` was started around its bank and side table slices with ``make synth SYN_RUNS=full_xpose_out`` on commit 071d9f5 (the transposer RTL of bc90f35). Yosys passed the checks of the elaborated design, where the flat run had stopped, and was still in technology mapping with ABC after an hour at a load of 20 to 35, with its largest process at 1.4 GB, so the run has no figure here. ``full_xpose_in`` was not run again with its bank slices, so its row is the flat run described above.
 
 Layout
 ------
