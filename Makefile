@@ -1,7 +1,14 @@
 BUILD ?= build
 export BUILD
 
-.PHONY: all lint test elab formal coverage mutants accept synth pnr clean
+# random recovery stress (make stress), outside CI
+FIRST ?= 10000
+COUNT ?= 100
+LANES ?= 8 128
+JOBS ?= 3
+TIMEOUT ?=
+
+.PHONY: all lint test elab formal coverage mutants accept stress synth pnr clean
 
 all: lint elab test
 
@@ -25,6 +32,9 @@ mutants:
 
 accept:
 	+@dv/top/top_lanes128/run_full.sh | scripts/tally.sh
+
+stress:
+	+@FIRST=$(FIRST) COUNT=$(COUNT) LANES="$(LANES)" JOBS=$(JOBS) TIMEOUT=$(TIMEOUT) scripts/stress.sh | scripts/tally.sh
 
 synth:
 	@syn/run_synth.sh

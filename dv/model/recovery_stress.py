@@ -362,6 +362,29 @@ def summary(paths):
                   + f", FOE word more than 200 MHz off after the first superframe in draws {far}")
 
 
+def check_line(run, verdict, seconds):
+    """One line in the form of the test scripts: the draw fails on any unflagged wrong segment and on any
+    reacquisition at or beyond its limit."""
+    kinds = ",".join(event["kind"] for event in run["events"])
+    head = f"stress{run['lanes']}/{run['seed']} {run['fmt']} {run['snr_db']} dB S={run['s']} P={run['p']} {kinds}"
+    wrong = verdict["wrong"]
+    late = verdict["late"]
+    if not wrong and not late:
+        worst = max((item["data_after"] / item["limit"] for item in verdict["recoveries"]
+                     if not item["interrupted"] and item["data_after"] is not None), default=0.0)
+        return f"PASS {head} (recovery at most {worst:.3f} of the limit, {seconds} s)"
+    found = []
+    if wrong:
+        # items are output superframe, polarization, sub-block, segment, cause, stream symbol
+        where = "; ".join(f"{item[4]}: superframe {item[0]} {'XY'[item[1]]} sub-block {item[2]} segment {item[3]}"
+                          for item in wrong[:4])
+        found.append(f"{len(wrong)} unflagged wrong ({where}{'; ...' if len(wrong) > 4 else ''})")
+    for item in late:
+        after = "no data" if item["data_after"] is None else f"data {item['data_after']} beats"
+        found.append(f"late after {item['kind']} at beat {item['beat']} ({after} against {item['limit']})")
+    return f"FAIL {head} {', '.join(found)}"
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, default=8)
@@ -369,15 +392,25 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=10)
     parser.add_argument("--out", type=Path)
     parser.add_argument("--summary", type=Path, nargs="+", help="prints the totals of earlier --out files")
+    parser.add_argument("--check", action="store_true",
+                        help="prints one PASS or FAIL line per draw and exits with 1 when any draw fails")
     args = parser.parse_args(argv)
     if args.summary:
         summary(args.summary)
-        return
+        return 0
     handle = open(args.out, "a") if args.out else None
+    failed = 0
     for seed in range(args.first, args.first + args.count):
         began = time.time()
         run, verdict = one(seed, args.lanes)
         line = dict(run=run, verdict=verdict, seconds=round(time.time() - began, 1))
+        if handle:
+            handle.write(json.dumps(line) + "\n")
+            handle.flush()
+        if args.check:
+            print(check_line(run, verdict, line["seconds"]), flush=True)
+            failed += bool(verdict["wrong"] or verdict["late"])
+            continue
         kinds = ",".join(event["kind"] for event in run["events"])
         print(f"seed {seed} {run['fmt']} {run['snr_db']} dB S={run['s']} P={run['p']} {kinds}: "
               f"{len(verdict['wrong'])} unflagged wrong {sorted(set(item[4] for item in verdict['wrong']))}, "
@@ -386,10 +419,8 @@ def main(argv=None):
               f"steady {verdict['steady_erased']}/{verdict['steady_segments']} erased, "
               f"recovery {[(item['data_after'], item['clean_after']) for item in verdict['recoveries']]} beats, "
               f"{line['seconds']} s", flush=True)
-        if handle:
-            handle.write(json.dumps(line) + "\n")
-            handle.flush()
+    return int(failed > 0)
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
