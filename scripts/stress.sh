@@ -8,6 +8,8 @@ first=${FIRST:-10000}
 count=${COUNT:-100}
 jobs=${JOBS:-3}
 status=0
+# the draws are single-threaded, and idle BLAS threads only crowd a shared host
+export OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
 
 for lanes in ${LANES:-8 128}; do
   # A LANES = 128 draw takes about ten times as long as one at LANES = 8.
