@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Wrong turns left without erasure by random QPSK symbol shifts, from the bit-accurate pilot rules of lds_slip, the
+head erasure of lds_xpose_out and the head check of lds_fsync, with the carrier recovered ideally."""
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from bitacc import fsync, slip, xpose_out  # noqa: E402
+from bitacc.fixed import HEAD_PILOTS, PHASE_MOD, PQ_W, Config, sat  # noqa: E402
+from bitacc.pll import end_phase, head_phase  # noqa: E402
+from recovery_stress import ACCEPT_SNR  # noqa: E402
+
+IQ_LIMIT = 512
+QPSK = 0
+# the stress draws shift by 1 to 64 symbols at a uniform offset
+LENGTH_MAX = 64
+
+
+def sent_stream(rng, states, s, p, g):
+    """QPSK data with the pilots of three consecutive sub-blocks: (POLS, trials, 3 S, 2)."""
+    trials = states.shape[0]
+    data = (2 * rng.integers(0, 2, size=(2, trials, 3 * s, 2)) - 1) << g
+    for block in range(3):
+        positions, reference = slip.pilot_reference(states[:, block], s, p, QPSK, g, 1)
+        data[:, :, block * s + positions] = reference
+    return data
+
+
+def receive(rng, sent, kind, at, length, g):
+    """The first two sub-blocks as the framing reads them after a deletion (kind 0) or insertion (kind 1) of length
+    symbols at at, or a quarter turn of the carrier from at on (kind 3)."""
+    trials = sent.shape[1]
+    s2 = 2 * sent.shape[2] // 3
+    out = np.empty((2, trials, s2, 2), dtype=np.int64)
+    for trial in range(trials):
+        row = sent[:, trial].copy()
+        if kind[trial] == 0:
+            row = np.delete(row, np.s_[at[trial]:at[trial] + length[trial]], axis=1)
+        elif kind[trial] == 1:
+            extra = (2 * rng.integers(0, 2, size=(2, length[trial], 2)) - 1) << g
+            row = np.insert(row, [at[trial]] * length[trial], extra, axis=1)
+        elif kind[trial] == 3:
+            row[:, at[trial]:] = np.stack([-row[:, at[trial]:, 1], row[:, at[trial]:, 0]], axis=-1)
+        out[:, trial] = row[:, :s2]
+    return out
+
+
+def judge(rng, received, states, cfg, s, threshold):
+    """Wrong segments of the first sub-block left without erasure (POLS, trials, segments) under the present rules
+    and under the two proposed rules, the same before the head erasure, and the segments that each rule erases."""
+    trials = received.shape[1]
+    segments = s // cfg.p
+
+    # A lane starts from its head phase and the decision-directed loop pulls it to the nearest quarter of the
+    # carrier, so a lane whose head holds data leaves turned by a random quarter.
+    heads = np.array([[head_phase(received[:, trial, block * s:block * s + HEAD_PILOTS], int(states[trial, block]),
+                                  0, 0) for block in range(2)] for trial in range(trials)])
+    quarter = PHASE_MOD // 4
+    start = ((heads + quarter // 2) // quarter % 4).transpose(2, 0, 1)
+    lanes = received[:, :, :2 * s].reshape(2, trials, 2, s, 2).copy()
+    for step in range(3):
+        turned = start[..., None] > step
+        lanes = np.where(turned[..., None], np.stack([lanes[..., 1], -lanes[..., 0]], axis=-1), lanes)
+    lanes = lanes.reshape(2, trials * 2, s, 2)
+    p = lanes
+    q = np.stack([sat(-lanes[..., 1], PQ_W), lanes[..., 0]], axis=-1)
+    turn, erase = slip.run(p, q, states[:, :2].reshape(-1), cfg, s)
+    turn = turn.reshape(2, trials, 2, segments)
+    erase = erase.reshape(2, trials, 2, segments)
+
+    miss = np.zeros((trials, 2), dtype=bool)
+    head = np.zeros(trials, dtype=bool)
+    for trial in range(trials):
+        for block in range(2):
+            miss[trial, block] = not fsync.head_check(received[:, trial], block * s, int(states[trial, block]),
+                                                      threshold)
+        # the second sub-block stands in for the next one, whose own erasure is not counted
+        head[trial] = xpose_out.head_erase(miss[trial], True, erase[:, trial], s, cfg.p)[0]
+
+    # The lane ends on its start quarter, because no shift moves the carrier, and the BPS of a clean lane picks one
+    # of the two test phases next to zero.
+    first_turn = turn[:, :, 0]
+    bps_angle = rng.choice([-2, 2], size=(2, trials))
+    following = heads[:, 1].T
+    e = (end_phase(following) - end_phase(start[:, :, 0] * quarter) + bps_angle + 128 * first_turn[..., -1]) % 512
+    end_fail = slip.end_fails(e)
+    segment = np.arange(segments)
+    base = erase[:, :, 0] | xpose_out.turn_guard(first_turn) | (end_fail[..., None] & (segment >= segments - 2))
+    present = base | head[None, :, None]
+
+    # proposed: a failed end check, or pilot rules that erase segment 0 of the next lane, erase the lane from its
+    # first change of turn
+    changed = np.maximum.accumulate(first_turn != first_turn[..., :1], axis=-1)
+    by_end = changed & end_fail[..., None]
+    by_next = changed & erase[:, :, 1, :1].any(axis=0)[None]
+    # the applied turn undoes the start quarter of a lane that is right
+    wrong = (first_turn - start[:, :, :1]) % 4 != 0
+    return dict(present=wrong & ~present, pilots=wrong & ~base, end_rule=wrong & ~(present | by_end),
+                next_rule=wrong & ~(present | by_next), end_cost=by_end & ~present, next_cost=by_next & ~present,
+                head_pass=~head)
+
+
+def interval(hits, total):
+    """Rate with its 95 % Wilson interval."""
+    if total == 0:
+        return 0.0, 0.0, 0.0
+    z = 1.96
+    rate = hits / total
+    centre = (rate + z * z / (2 * total)) / (1 + z * z / total)
+    half = z * np.sqrt(rate * (1 - rate) / total + z * z / (4 * total * total)) / (1 + z * z / total)
+    return rate, max(centre - half, 0.0), centre + half
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--shifts", type=int, default=20000)
+    parser.add_argument("--batch", type=int, default=2000)
+    parser.add_argument("--s", type=int, default=512)
+    parser.add_argument("--p", type=int, default=64)
+    parser.add_argument("--snr", type=float, default=ACCEPT_SNR["qpsk"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, default=128, help="sub-block indices are drawn from 0 to LANES - 3")
+    parser.add_argument("--place", choices=("inside", "whole", "none", "slip"), default="inside",
+                        help="shift inside the first sub-block or before it, no event, or a quarter turn of the "
+                        "carrier inside the first sub-block")
+    args = parser.parse_args(argv)
+
+    cfg = Config(fmt=QPSK, s_half=int(args.s != 512), p_sel={32: 0, 64: 1, 128: 2}[args.p])
+    g = cfg.g
+    s = args.s
+    segments = s // args.p
+    sigma = np.sqrt(2.0 * (1 << 2 * g) / 10 ** (args.snr / 10) / 2)
+    rng = np.random.default_rng(args.seed)
+    seed = cfg.seed
+
+    names = ("present", "pilots", "end_rule", "next_rule", "end_cost", "next_cost")
+    events = dict.fromkeys(names, 0)
+    counts = {name: np.zeros(segments, dtype=np.int64) for name in names}
+    head_passes = done = 0
+    while done < args.shifts:
+        trials = min(args.batch, args.shifts - done)
+        k = rng.integers(0, args.lanes - 2, size=trials)
+        states = np.array([[fsync.sub_block_state(seed, int(index) + block, s, args.p) for block in range(3)]
+                           for index in k], dtype=np.int64)
+        sent = sent_stream(rng, states, s, args.p, g)
+        kind = rng.integers(0, 2, size=trials)
+        length = rng.integers(1, LENGTH_MAX + 1, size=trials)
+        at = rng.integers(HEAD_PILOTS, s, size=trials)
+        if args.place == "whole":
+            at[:] = 0
+        elif args.place == "none":
+            kind[:] = 2
+        elif args.place == "slip":
+            kind[:] = 3
+        received = receive(rng, sent, kind, at, length, g)
+        noisy = received + np.floor(sigma * rng.standard_normal(received.shape) + 0.5).astype(np.int64)
+        noisy = np.clip(noisy, -IQ_LIMIT, IQ_LIMIT - 1)
+
+        result = judge(rng, noisy, states, cfg, s, cfg.check_thr)
+        for name in names:
+            events[name] += int(result[name].any(axis=(0, 2)).sum())
+            counts[name] += result[name].sum(axis=(0, 1))
+        head_passes += int(result["head_pass"].sum())
+        done += trials
+
+    print(f"QPSK at {args.snr} dB, S = {s}, P = {args.p}, {args.place}, {done} trials, seed {args.seed}")
+    labels = {"present": "wrong segment without erasure",
+              "pilots": "wrong segment left by the pilot rules and the end check, head erasure aside",
+              "end_rule": "wrong segment without erasure, failed end check erasing from the change of turn",
+              "next_rule": "wrong segment without erasure, next lane's segment 0 erasing from the change of turn",
+              "end_cost": "segments newly erased by the end-check rule",
+              "next_cost": "segments newly erased by the next-lane rule"}
+    for name in names:
+        # after a real slip the right turn is not zero, so only the cost of the rules is meaningful
+        if args.place == "slip" and not name.endswith("cost"):
+            continue
+        rate, low, high = interval(events[name], done)
+        print(f"{labels[name]}: {events[name]} trials of {done}, {rate:.2e} (95 % interval {low:.2e} to "
+              f"{high:.2e}), segments {int(counts[name].sum())} by segment {' '.join(map(str, counts[name]))}")
+    rate, low, high = interval(head_passes, done)
+    print(f"sub-block not erased by the head checks: {head_passes} of {done}, {rate:.2e} (95 % interval {low:.2e} "
+          f"to {high:.2e})")
+
+
+if __name__ == "__main__":
+    main()
