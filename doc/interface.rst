@@ -179,7 +179,33 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - in QPSK, the pilot just before a slip is turned by noise into the new quarter and still passes with the guard margin, so the segment after it keeps its turn without erasure (about 1e-5 per slip at a symbol error rate of 2e-3, and about 4e-6 at the margins measured at 10.43 dB);
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
-- at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.
+- at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
+- in QPSK, a sub-block that lies wholly after a symbol shift passes its own head check and the next one by chance, its lane starts a quarter or a half turn off from the head phase of data symbols, and its head decision and first in-body pilot agree on a turn that does not undo it. Segment 0 and sometimes a few later segments then leave in the wrong quarter.
+
+The two QPSK shift residuals were measured at the acceptance SNR of 10.43 dB, S = 512 and P = 64 (N = 8) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, either at a uniform position after the head of a sub-block or just before the sub-block, and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The pilot outcome and the chance match of the head check come from different symbols, and the product of their measured rates agrees with the joint count (2.04e-2 times 3.24e-2 gives 6.6e-4 per shift, and 5.86e-2 times 1.03e-3 gives 6.0e-5 per shifted sub-block).
+
+.. list-table:: Segments left in the wrong quarter without erasure after a random QPSK shift at N = 8
+   :header-rows: 1
+   :widths: 46 20 17 17
+
+   * - Case
+     - Trials with a wrong segment
+     - Rate
+     - 95 % interval
+   * - Shift inside the sub-block, per shift
+     - 33 of 60,000
+     - 5.5e-4
+     - 3.9e-4 to 7.7e-4
+   * - Sub-block wholly after the shift, per shifted sub-block that is output
+     - 4 of 40,000
+     - 1.0e-4
+     - 3.9e-5 to 2.6e-4
+   * - LANES = 8, per superframe that holds one shift
+     - derived
+     - 9.0e-4
+     - 5.3e-4 to 1.7e-3
+
+At LANES = 8 the framing outlasts the superframe that holds the shift, because the drop takes about L / (1 - 2q) heads (fsync chapter), so on average 3.5 wholly shifted sub-blocks follow the one that holds the shift, and the figure per superframe is the first rate plus 3.5 times the second. At LANES = 128 that superframe is output only when the framing lasts to its last beat, so most shifts leave their superframe abandoned, and no figure per superframe was measured at that size. Out of 60,000 shifts, 1,221 leave a wrong segment under the pilot rules alone, and the head checks erase all but 33 of them. The end check erases segments N - 2 and N - 1 in about three of four of the 33, but a turn that the tail rule accepts always starts before segment N - 2, so the end check does not change the rate per shift.
 
 A lane that does not track the carrier is caught by its pilots or by its lock detector. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
