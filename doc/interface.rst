@@ -180,7 +180,7 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
-- in QPSK, a sub-block that lies wholly after a symbol shift passes its own head check and the next one by chance, its lane starts a quarter or a half turn off from the head phase of data symbols, and its head decision and first in-body pilot agree on a turn that does not undo it. Segment 0 and sometimes a few later segments then leave in the wrong quarter.
+- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter (``top_directed8/stress_foreign_64qam``).
 
 The two QPSK shift residuals were measured at the acceptance SNR of 10.43 dB, S = 512 and P = 64 (N = 8) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, either at a uniform position after the head of a sub-block or just before the sub-block, and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The pilot outcome and the chance match of the head check come from different symbols, and the product of their measured rates agrees with the joint count (2.04e-2 times 3.24e-2 gives 6.6e-4 per shift, and 5.86e-2 times 1.03e-3 gives 6.0e-5 per shifted sub-block).
 

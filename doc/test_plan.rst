@@ -154,7 +154,7 @@ Features
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed
      - ``-``
 
 Corner cases
@@ -186,7 +186,32 @@ Corner cases
 Model stress
 ------------
 
-``dv/model/recovery_stress.py`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. The README of ``dv/top/top_directed8`` describes the draws and the rules, and its findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter and ``stress_step_qpsk`` since the guard segments of lds_xpose_out. The cases that still fail are listed in ``dv/known_issues.txt``.
+``make stress`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. ``scripts/stress.sh`` starts ``dv/model/recovery_stress.py --check`` once per draw, so that a crash or a time-out fails that draw alone, and prints one PASS or FAIL line per draw and a total line. A draw fails when it leaves a segment wrong without erasure, when the first superframe with data after an event enters at or beyond three superframes, when it crashes and when it runs past its time limit. The sizes in ``LANES`` run one after the other, and the totals per cause and event of each size are written beside the per-draw files in ``build/stress/lanes<LANES>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``FIRST``
+     - 10000
+     - number of the first draw
+   * - ``COUNT``
+     - 100
+     - draws at each size
+   * - ``LANES``
+     - ``8 128``
+     - sizes
+   * - ``JOBS``
+     - 3
+     - draws run at once
+   * - ``TIMEOUT``
+     - 600 at LANES = 8, 3600 above
+     - limit per draw in seconds
+
+A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter and ``stress_step_qpsk`` since the guard segments of lds_xpose_out. The cases that still fail are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1

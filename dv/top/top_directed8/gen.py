@@ -50,6 +50,7 @@ CASES = {
     "stress_relock_qpsk": "top_dir_stress_relock_qpsk",
     "stress_alias_16qam": "top_dir_stress_alias_16qam",
     "stress_drift_64qam": "top_dir_stress_drift_64qam",
+    "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
