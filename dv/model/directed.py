@@ -35,11 +35,13 @@ def load(name, lanes):
 def frame_configs(case, events):
     seed = case.seed
     s = case.s
+    p = case.p
     configs = []
     for index in range(case.superframes):
         seed = int(case.seed_changes.get(str(index), seed))
         s = int(events.get("s_changes", {}).get(str(index), s))
-        configs.append(tx.FrameConfig(case.fmt, case.lanes, s, case.p, seed))
+        p = int(events.get("p_changes", {}).get(str(index), p))
+        configs.append(tx.FrameConfig(case.fmt, case.lanes, s, p, seed))
     return configs
 
 
@@ -64,6 +66,13 @@ def transmit(case, events):
         symbols = np.delete(symbols, deletions, axis=1)
         bits = np.delete(bits, deletions, axis=1)
         pilot = np.delete(pilot, deletions)
+
+    # inserted data symbols, placed in the stream after the deletions and drawn last first as the stress does
+    for start, length in sorted(events.get("inserted_runs", []), reverse=True):
+        extra, extra_bits = tx.data_symbols(fmt, length, rng)
+        symbols = np.insert(symbols, [start] * length, extra, axis=1)
+        bits = np.insert(bits, [start] * length, extra_bits[..., :width], axis=1)
+        pilot = np.insert(pilot, [start] * length, False)
 
     tail_count = (-symbols.shape[1]) % case.lanes
     tail, tail_bits = tx.data_symbols(fmt, tail_count, rng)
