@@ -211,7 +211,7 @@ Model stress
      - 600 at LANES = 8, 3600 above
      - limit per draw in seconds
 
-A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter and ``stress_step_qpsk`` since the guard segments of lds_xpose_out. The cases that still fail are listed in ``dv/known_issues.txt``.
+A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. A draw takes about 6 s of one core at LANES = 8 and about 60 s at LANES = 128. The runs of the table below used draws 1000 to 2399, 5000 to 5799 and 10000 to 10999 at LANES = 8 and 9000 to 9059 and 10000 to 10199 at LANES = 128, so a run with fresh draws starts at 11000. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter and ``stress_step_qpsk`` since the guard segments of lds_xpose_out. The cases that still fail are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +223,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Format, SNR from the acceptance SNR to 0.5 dB below it, S, P, offset and seeds, with one or two of these events: quarter and half turns (anywhere, at the last symbols of a sub-block, one symbol before a pilot), deletions, insertions, framing jumps, noise-only cuts, SEED commits, foreign seeds without a commit, commits of S, M, P and format, and loads of C
      - 1,992 draws at LANES = 8, 60 at LANES = 128
      - At LANES = 8, wrong segments without erasure in 98 draws, 90 of them with an FOE word more than 200 MHz off after the lock, and reacquisition at or beyond 3 S in 9 QPSK draws. Nothing at LANES = 128.
+   * - The same draws on the model of commit fdc6170
+     - ``make stress``, 900 draws at LANES = 8 (10000 to 10799 and 10900 to 10999), 200 at LANES = 128 (10000 to 10199)
+     - At LANES = 8 two draws fail. Draw 10293 (64-QAM, a foreign seed kept in lock) leaves one segment wrong without erasure (``stress_foreign_64qam``), and draw 10501 (QPSK, an insertion after a commit of P = 128) brings data 857.75 beats after the insertion against 768 (``stress_insert_qpsk``). Nothing fails at LANES = 128, where the latest first superframe with data comes at 0.996 of the limit after a framing jump, and at 0.98 to 0.99 after deletions, insertions and cuts.
 
 Product size
 ------------
