@@ -52,6 +52,8 @@ CASES = {
     "alias_track": "top_dir_alias_track_16qam",
     "alias_fail": "top_dir_alias_fail_16qam",
     "stress_drift_64qam": "top_dir_stress_drift_64qam",
+    "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
+    "stress_insert_qpsk": "top_dir_stress_insert_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
