@@ -9,12 +9,27 @@ set output_min [expr {0.02 * $clk_period}]
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
-set data_inputs [all_inputs -no_clocks]
+# The flops of the neighbouring units sit on the same clock tree as this block, so after clock
+# tree synthesis syn/cts_repair.tcl reads this file again with lds_port_reference set to the
+# clock pin of the block's earliest flop, and every port delay is taken from the clock at that
+# pin. A minimum input delay taken from the ideal edge would sit below the tree latency and
+# ask for a hold buffer on every input bit. Setup at the inputs is then optimistic by at most
+# the block's own clock skew, which the setup uncertainty covers.
+set port_reference {}
+if { [info exists ::lds_port_reference] } {
+  set port_reference [list -reference_pin $::lds_port_reference]
+}
 
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+# data, apb and reset inputs
+# The reset is released by a synchronizer flop on the same clock, so rst_n takes the budget of a
+# data input and its release is timed by the recovery and removal checks.
+set_input_delay -clock clk {*}$port_reference -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock clk {*}$port_reference -min $input_min [all_inputs -no_clocks]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+# data, apb and irq outputs
+# irq is a level sampled by an interrupt controller on the same clock.
+set_output_delay -clock clk {*}$port_reference -max $output_max [all_outputs]
+set_output_delay -clock clk {*}$port_reference -min $output_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]

@@ -19,9 +19,18 @@ export ADDITIONAL_LIBS = $(call lds_macro_libs,$(LDS_MACROS)) \
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 
-# Hold repair after clock tree synthesis runs from syn/cts_repair.tcl with a budget of 50% of
-# the instances in buffers, not the stock 20%. The clock tree delays capture by more than the
-# 2% minimum input delay, so every input bit that goes straight into a flop needs a hold
-# buffer, and lds_mon needs about 7,000 for its 1,155 failing endpoints.
+# Hold repair after clock tree synthesis runs from syn/cts_repair.tcl, which first gives the
+# port clock clk_ports the insertion delay of the block's own flops (syn/constraints.sdc).
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
+
+# layout settings of single runs
+
+# The 32 bank macros of lds_xpose_in leave slivers of rows between them that global placement
+# fills and detailed placement cannot legalize. A wider halo keeps every gap between macros
+# either empty or wide enough for the port flops of the banks, and a lower density spreads
+# the rotators around the macro field.
+ifeq ($(LDS_RUN),xpose_in)
+export MACRO_PLACE_HALO = 6 6
+export PLACE_DENSITY = 0.45
+endif
