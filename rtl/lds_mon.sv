@@ -176,32 +176,29 @@ module lds_mon
   end
 
   // read data
+  // The words sit in a table indexed by the word address, so that the read on the path from
+  // regs_mon_word to prdata is a balanced mux of six levels rather than a chain of compares.
+  logic [2**INDEX_W-1:0][DATA_W-1:0] read_table;
+
   always_comb begin
-    mon_regs_rdata = '0;
+    read_table = '0;
     for (int word = 0; word < C_WORDS; word++) begin
-      if (regs_mon_word == WORD_C_READ + INDEX_W'(word)) begin
-        mon_regs_rdata = {c_q[word/2][2*(word%2)+1], c_q[word/2][2*(word%2)]};
-      end
+      read_table[WORD_C_READ+INDEX_W'(word)] = {c_q[word/2][2*(word%2)+1], c_q[word/2][2*(word%2)]};
     end
     for (int pair = 0; pair < TAP_WORDS; pair++) begin
-      if (regs_mon_word == WORD_TAP_READ + INDEX_W'(pair)) begin
-        mon_regs_rdata[TAP_W-1:0] = taps_q[2*pair];
-        mon_regs_rdata[16+:TAP_W] = taps_q[2*pair+1];
-      end
+      read_table[WORD_TAP_READ+INDEX_W'(pair)][TAP_W-1:0] = taps_q[2*pair];
+      read_table[WORD_TAP_READ+INDEX_W'(pair)][16+:TAP_W] = taps_q[2*pair+1];
     end
     for (int index = 0; index < COUNTERS; index++) begin
-      if (regs_mon_word == WORD_COUNTER + INDEX_W'(index)) begin
-        mon_regs_rdata = count_snap_q[index];
-      end
+      read_table[WORD_COUNTER+INDEX_W'(index)] = count_snap_q[index];
     end
     for (int index = 0; index < ACCS; index++) begin
-      if (regs_mon_word == WORD_COUNTER + INDEX_W'(COUNTERS + 2 * index)) begin
-        mon_regs_rdata = acc_snap_q[index][DATA_W-1:0];
-      end
-      if (regs_mon_word == WORD_COUNTER + INDEX_W'(COUNTERS + 2 * index + 1)) begin
-        mon_regs_rdata = DATA_W'(acc_snap_q[index][ACC_W-1:DATA_W]);
-      end
+      read_table[WORD_COUNTER+INDEX_W'(COUNTERS+2*index)] = acc_snap_q[index][DATA_W-1:0];
+      read_table[WORD_COUNTER+INDEX_W'(COUNTERS+2*index+1)] =
+          DATA_W'(acc_snap_q[index][ACC_W-1:DATA_W]);
     end
   end
+
+  assign mon_regs_rdata = read_table[regs_mon_word];
 
 endmodule
