@@ -173,6 +173,7 @@ module lds_pll
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lds_pll_lane u_lane (
           .clk          (clk),
+          .rst_n        (rst_n),
           .in_valid     (ctl_in.valid),
           .in_r         (pol == 0 ? xin_pll_data.x[lane] : xin_pll_data.y[lane]),
           .in_c         (c_matrix[pol]),

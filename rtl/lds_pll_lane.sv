@@ -3,6 +3,7 @@ module lds_pll_lane
   import lds_pll_pkg::*;
 (
     input  logic                      clk,
+    input  logic                      rst_n,
     input  logic                      in_valid,
     input  iq_t                       in_r,
     input  cmat_t                     in_c,
@@ -259,12 +260,17 @@ module lds_pll_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (lock_valid) begin
-      lock_count_q <= lock_count_next;
-    end
-    if (lock_valid && lock_close) begin
-      lock_q[lock_parity] <= lock_enable && (lock_count_next >= lock_limit);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_count_q <= '0;
+      lock_q <= '0;
+    end else begin
+      if (lock_valid) begin
+        lock_count_q <= lock_count_next;
+      end
+      if (lock_valid && lock_close) begin
+        lock_q[lock_parity] <= lock_enable && (lock_count_next >= lock_limit);
+      end
     end
   end
 
