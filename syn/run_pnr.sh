@@ -10,6 +10,7 @@ export TMPDIR=/tmp
 # run, top module; every run takes the LANES = 8 build and syn/block/config.mk
 table="
 lane_pll  lds_pll_lane
+lane_bps  lds_bps_lane
 lane_foe  lds_foe_lane
 lane_slip lds_slip_lane
 regs      lds_regs
@@ -17,25 +18,32 @@ mon       lds_mon
 iqest     lds_iqest
 xpose_in  lds_xpose_in
 slip      lds_slip
+xpose_out lds_xpose_out
 "
-runs=${PNR_RUNS:-lane_pll lane_foe lane_slip regs mon iqest xpose_in slip}
+runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "FAIL pnr (FLOW_HOME does not point to OpenROAD-flow-scripts)"
   exit 1
 fi
 
+field() {
+  awk -v key="$2" '$1 == key { print $2 }' "$1"
+}
+
+# last stage whose database the flow wrote
+stage_reached() {
+  local stage
+  for stage in 6_final 5_route 5_1_grt 4_cts 3_place 2_floorplan 1_synth; do
+    if [ -f "$1/$stage.odb" ]; then
+      echo "$stage"
+      return
+    fi
+  done
+  echo none
+}
+
 mkdir -p "$build"
-report=$build/report_$(echo "$runs" | tr -s ' ' '_').txt
-{
-  echo "commit $(git rev-parse --short HEAD)"
-  if [ -n "$(git status --porcelain -- rtl syn)" ]; then
-    echo "rtl and syn differ from the commit"
-  fi
-  echo
-  printf "%-9s %7s %9s %5s %9s %9s %9s %9s %8s %s\n" run cells unrouted drc setup_wc hold_wc \
-    setup_bc hold_bc time_s result
-} > "$report"
 status=0
 
 for run in $runs; do
@@ -47,27 +55,42 @@ for run in $runs; do
   fi
 
   work=$build/$run
+  results=$work/results/asap7/$run/base
+  summary=$work/final.txt
+  rm -rf "$work"
   mkdir -p "$work"
   orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
     NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
     LDS_ABSTRACTS= LDS_ABSTRACT_DIR="$work")
 
-  start=$(date +%s)
-  if ! "${orfs[@]}" finish > "$work/pnr.log" 2>&1; then
-    echo "FAIL pnr/$run (see $work/pnr.log)"
-    printf "%-9s %7s %9s %5s %9s %9s %9s %9s %8s %s\n" "$run" - - - - - - - \
-      "$(($(date +%s) - start))" FAIL >> "$report"
-    status=1
-    continue
-  fi
+  {
+    echo "commit $(git rev-parse --short HEAD)"
+    if [ -n "$(git status --porcelain -- rtl syn dv/gate)" ]; then
+      echo "tree differs_from_commit"
+    fi
+  } > "$work/status.txt"
 
-  summary=$work/final.txt
-  if ! LDS_STAGE=6_final LDS_REPORT=$summary LDS_PATHS=$work/final_path.rpt \
-    "${orfs[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=lds_final \
-    >> "$work/pnr.log" 2>&1; then
-    echo "FAIL pnr/$run (timing report, see $work/pnr.log)"
-    status=1
-    continue
+  start=$(date +%s)
+  failures=""
+  if ! "${orfs[@]}" finish > "$work/pnr.log" 2>&1; then
+    failures=" flow (see $work/pnr.log)"
+  fi
+  stage=$(stage_reached "$results")
+  {
+    echo "stage $stage"
+    echo "runtime_s $(($(date +%s) - start))"
+  } >> "$work/status.txt"
+
+  # figures of the last stage reached, so that a failed run still has some
+  if [ "$stage" != none ] && [ "$stage" != 1_synth ]; then
+    if ! LDS_STAGE=$stage LDS_REPORT=$summary LDS_PATHS=$work/final_path.rpt \
+      "${orfs[@]}" run RUN_SCRIPT="$root/syn/report_timing.tcl" RUN_LOG_NAME_STEM=lds_final \
+      >> "$work/pnr.log" 2>&1; then
+      failures="$failures timing_report"
+    fi
+  fi
+  if [ ! -f "$summary" ]; then
+    echo "stage $stage" > "$summary"
   fi
 
   # the router's report lists each violation, and its log gives the count after every pass
@@ -75,40 +98,47 @@ for run in $runs; do
   route_log=$work/logs/asap7/$run/base/5_2_route.log
   if [ -f "$drc_report" ]; then
     violations=$(grep -c "violation type" "$drc_report")
-  else
+  elif [ -f "$route_log" ]; then
     violations=$(awk '/Number of violations =/ { count = $NF } END { sub(/\.$/, "", count); print count }' \
       "$route_log")
+  else
+    violations=""
   fi
   echo "route_drc_violations ${violations:-missing}" >> "$summary"
-  echo "runtime_s $(($(date +%s) - start))" >> "$summary"
 
-  result=PASS
-  failures=""
   check() {
     local value
-    value=$(awk -v key="$1" '$1 == key { print $2 }' "$summary")
+    value=$(field "$summary" "$1")
     if [ -z "$value" ] || awk -v v="$value" 'BEGIN { exit !(v !~ /^-?[0-9.]+$/) }'; then
-      failures="$failures $1 missing"
+      failures="$failures $1 ${value:-missing}"
     elif [ "$2" = nonnegative ] && awk -v v="$value" 'BEGIN { exit !(v < 0) }'; then
       failures="$failures $1 $value"
     elif [ "$2" = zero ] && [ "$value" != 0 ]; then
       failures="$failures $1 $value"
     fi
   }
-  for corner in WC BC; do
-    check "setup_slack_ps_$corner" nonnegative
-    check "hold_slack_ps_$corner" nonnegative
-  done
-  check unrouted_nets zero
-  check route_drc_violations zero
+  if [ "$stage" = 6_final ]; then
+    for corner in WC BC; do
+      check "setup_slack_ps_$corner" nonnegative
+      check "hold_slack_ps_$corner" nonnegative
+    done
+    check unrouted_nets zero
+    check route_drc_violations zero
+  fi
 
   # routed netlist from unknown state through reset in icarus
   gate_list=dv/gate/${module}_gate_tb.f
-  if [ -f "$gate_list" ]; then
+  gate_netlist=$results/6_final.v
+  if [ ! -f "$gate_list" ]; then
+    echo "gate_reset no_testbench" >> "$summary"
+    failures="$failures gate_reset (no $gate_list)"
+  elif [ ! -f "$gate_netlist" ]; then
+    echo "gate_reset no_netlist" >> "$summary"
+    failures="$failures gate_reset (no routed netlist)"
+  else
     cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" \
-      "$work/results/asap7/$run/base/6_final.v" "$cells_dir"/asap7sc7p5t_*_RVT_*.v \
-      "$cells_dir/empty.v" > "$work/gate.log" 2>&1 &&
+    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" "$gate_netlist" \
+      "$cells_dir"/asap7sc7p5t_*_RVT_*.v "$cells_dir/empty.v" > "$work/gate.log" 2>&1 &&
       vvp -n "$work/gate.vvp" >> "$work/gate.log" 2>&1 &&
       grep -q "^PASS" "$work/gate.log" && ! grep -q "^FAIL" "$work/gate.log"; then
       echo "gate_reset pass" >> "$summary"
@@ -117,22 +147,18 @@ for run in $runs; do
       failures="$failures gate_reset (see $work/gate.log)"
     fi
   fi
+
   if [ -n "$failures" ]; then
-    result=FAIL
+    echo "result FAIL" >> "$work/status.txt"
+    echo "FAIL pnr/$run at $stage ($(echo "$failures" | sed 's/^ //'))"
     status=1
-    echo "FAIL pnr/$run ($(echo "$failures" | sed 's/^ //'))"
   else
+    echo "result PASS" >> "$work/status.txt"
     echo "PASS pnr/$run"
   fi
-
-  value() {
-    awk -v key="$1" '$1 == key { print $2 }' "$summary"
-  }
-  printf "%-9s %7s %9s %5s %9s %9s %9s %9s %8s %s\n" "$run" "$(value cells)" \
-    "$(value unrouted_nets)" "$(value route_drc_violations)" "$(value setup_slack_ps_WC)" \
-    "$(value hold_slack_ps_WC)" "$(value setup_slack_ps_BC)" "$(value hold_slack_ps_BC)" \
-    "$(value runtime_s)" "$result" >> "$report"
 done
 
-echo "report in $report"
+report=$build/table_$(echo "$runs" | xargs | tr ' ' '_').md
+scripts/pnr_table.sh "$build" $runs > "$report"
+echo "table in $report"
 exit $status

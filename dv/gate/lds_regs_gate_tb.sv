@@ -4,8 +4,6 @@ module lds_regs_gate_tb;
   import lds_pkg::*;
   import lds_regs_pkg::*;
 
-  localparam time HALF_PERIOD = 1.25ns;
-
   logic clk;
   logic rst_n;
   logic [DATA_W-1:0] prdata;
@@ -16,9 +14,7 @@ module lds_regs_gate_tb;
   logic mon_snapshot;
   logic [INDEX_W-1:0] mon_word;
   logic irq;
-  int unsigned errors;
 
-  // every input but the clock and reset stays low
   lds_regs u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -45,46 +41,17 @@ module lds_regs_gate_tb;
       .irq                  (irq)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #HALF_PERIOD clk = !clk;
-  end
+  // every output is control or configuration
+  localparam int unsigned CONTROL_W = DATA_W + 2 + 2 * $bits(cfg_t) + 1 + INDEX_W + 1;
 
-  task automatic check(input string name, input logic unknown);
-    if (unknown) begin
-      $display("FAIL %s unknown at %0t", name, $time);
-      errors++;
-    end
-  endtask
-
-  task automatic check_outputs();
-    check("prdata", $isunknown(prdata));
-    check("pready", $isunknown(pready));
-    check("pslverr", $isunknown(pslverr));
-    check("regs_fsync_cfg_active", $isunknown(cfg_active));
-    check("regs_fsync_cfg_stamp", $isunknown(cfg_stamp));
-    check("regs_mon_snapshot", $isunknown(mon_snapshot));
-    check("regs_mon_word", $isunknown(mon_word));
-    check("irq", $isunknown(irq));
-  endtask
-
-  // flops start unknown, reset is released between clock edges
-  initial begin
-    errors = 0;
-    rst_n  = 1'b0;
-    repeat (4) @(posedge clk);
-    #(HALF_PERIOD / 2);
-    check_outputs();
-    rst_n = 1'b1;
-    repeat (8) begin
-      @(posedge clk);
-      #(HALF_PERIOD / 2);
-      check_outputs();
-    end
-    if (errors == 0) begin
-      $display("PASS gate/regs_reset");
-    end
-    $finish;
-  end
+  lds_gate_check #(
+      .NAME     ("regs"),
+      .CONTROL_W(CONTROL_W)
+  ) u_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .control({prdata, pready, pslverr, cfg_active, cfg_stamp, mon_snapshot, mon_word, irq}),
+      .flushed(1'b0)
+  );
 
 endmodule
