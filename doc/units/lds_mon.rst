@@ -225,6 +225,8 @@ Readback
 
 C_READ (0x120 to 0x12C) shows ``iq_mon_stat.c`` in the layout of C_X0 to C_Y1, and TAP_READ (0x140 to 0x174) shows ``skew_mon_stat.taps`` in the layout of SKEW_TAP, both registered once. The unused upper bits of each tap field read as zero.
 
+``mon_regs_rdata`` is a combinational function of ``regs_mon_word`` and the registers behind it, so lds_regs can return the word in the access phase with no wait state. The words are selected through a table indexed by the word address, which gives a balanced mux of six levels on this path to ``prdata``.
+
 Reset
 -----
 
