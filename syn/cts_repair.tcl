@@ -16,7 +16,8 @@ puts "port delays refer to [get_full_name $reference] at $earliest ps"
 
 # port delays again, from the clock at that pin
 set ::lds_port_reference [get_full_name $reference]
-read_sdc $::env(SDC_FILE)
+# the flow drops SDC_FILE from the environment of this stage
+read_sdc [file join [file dirname [info script]] constraints.sdc]
 set_propagated_clock [all_clocks]
 
 # stock repair, skipped in cts.tcl so that it sees the port delays above

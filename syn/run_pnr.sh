@@ -57,8 +57,16 @@ for run in $runs; do
   work=$build/$run
   results=$work/results/asap7/$run/base
   summary=$work/final.txt
-  rm -rf "$work"
+  # PNR_KEEP=1 continues from the stages of an earlier run of the same tree, and its wall time
+  # adds to the earlier one
+  earlier_s=0
+  if [ "${PNR_KEEP:-0}" = 1 ] && [ -f "$work/status.txt" ]; then
+    earlier_s=$(field "$work/status.txt" runtime_s)
+  else
+    rm -rf "$work"
+  fi
   mkdir -p "$work"
+  rm -f "$summary" "$work/gate.log"
   orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
     NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
     LDS_ABSTRACTS= LDS_ABSTRACT_DIR="$work")
@@ -78,7 +86,7 @@ for run in $runs; do
   stage=$(stage_reached "$results")
   {
     echo "stage $stage"
-    echo "runtime_s $(($(date +%s) - start))"
+    echo "runtime_s $((${earlier_s:-0} + $(date +%s) - start))"
   } >> "$work/status.txt"
 
   # figures of the last stage reached, so that a failed run still has some
