@@ -251,45 +251,118 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 Layout
 ------
 
-``make pnr`` takes units of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine, so the units below about 40,000 cells are laid out one by one: ``lds_pll_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_xpose_in`` and ``lds_slip``. ``PNR_RUNS`` selects some of them (for example ``make pnr PNR_RUNS="regs mon"``). Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``, with a core utilization of 30% and a placement density of 0.55. The SDC gives every data input and output a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period.
-
-The routed block is timed at the slow (``WC``) and fast (``BC``) corners with propagated clocks and the parasitics extracted from the routing, and the reset pins are timed as well. A run passes when every signal net is routed, the detailed router leaves no violation, and no setup or hold slack is negative at either corner. The ``lds_regs`` run also simulates its routed netlist in Icarus with the ASAP7 cell models (``dv/gate/lds_regs_gate_tb.sv``). The flops start unknown, every input but the clock and reset is held low, and every output must be known in the last cycle of reset and in each of the eight cycles after it. Each run leaves its logs and ``final.txt`` in ``build/pnr/<run>/`` and one row in ``build/pnr/report_<runs>.txt``.
-
-The clock tree delays the capture clock by more than the 50 ps minimum input delay, so every input bit that goes straight into a flop needs a hold buffer. ``lds_mon`` has 1,155 such endpoints and reached the stock limit of hold buffers (20% of the instances) after 3,297 buffers, with hold still failing by 117 ps. The repair after clock tree synthesis therefore runs from ``syn/cts_repair.tcl`` with a limit of 50%. The ``lane_pll``, ``regs`` and ``iqest`` figures below were taken before this change, and those runs stayed below the stock limit.
-
-The figures below were measured with the transposer bank ports described above. Every run listed routed all its nets and ended with no router violation.
+``make pnr`` takes units of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block, and times the routed block with extracted parasitics at the slow (``WC``) and fast (``BC``) corners with propagated clocks, the reset pins included. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine. A unit is therefore laid out whole when it has below about 40,000 cells, and a larger unit is represented by its lane module. ``PNR_RUNS`` selects runs (for example ``make pnr PNR_RUNS="regs mon"``), and ``PNR_KEEP=1`` continues each named run from the stages it already has. Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 14 14 14 14 16
+   :widths: 16 20 64
 
    * - Run
-     - Cells
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - Run time (min)
+     - Module
+     - Scope
    * - ``lane_pll``
-     - 21,953
-     - +374.6
-     - +33.0
-     - +1249.0
-     - +22.7
-     - 30
-   * - ``regs``
-     - 10,482
-     - +496.9
-     - +18.3
-     - +1207.7
-     - +21.2
-     - 18
-   * - ``iqest``
-     - 12,250
-     - +844.9
-     - +31.9
-     - +1456.5
-     - +27.7
-     - 19
+     - ``lds_pll_lane``
+     - One of the 2 x LANES lanes of lds_pll.
+   * - ``lane_bps``
+     - ``lds_bps_lane``
+     - One of the 2 x LANES lanes of lds_bps. It has about 54,000 cells but no smaller part of the BPS exists.
+   * - ``lane_foe``
+     - ``lds_foe_lane``
+     - The sine lookup and de-rotator of one lane of lds_foe.
+   * - ``lane_slip``
+     - ``lds_slip_lane``
+     - The pilot checks of one lane of lds_slip.
+   * - ``regs``, ``mon``, ``iqest``, ``xpose_in``
+     - the unit
+     - Whole.
+   * - ``slip``, ``xpose_out``
+     - the unit
+     - Whole, a little above 40,000 cells. The 32 bank macros take most of the area of ``xpose_out``.
 
-``mon`` fails. With the larger limit its hold repair closes with 6,981 buffers (22.5% more cell area), and global routing then stops with 1,588 overflows on an average use of 18% of the routing resources, so the failure is local congestion. A lower layer adjustment or core utilization for this block was not tried. ``xpose_in`` fails in detailed placement, where 40 cells find no legal site among its 32 macros, and the macro placement was not tuned. The ``slip`` run was stopped before it finished, and ``lane_bps`` (54,479 cells) and the larger units were not laid out.
+The logic of lds_fsync, lds_foe, lds_pll, lds_bps, lds_skew and lds_demap outside their lanes has no run. The abstracts of ``make synth`` have no pin shapes, so a parent around them cannot be routed, and routed lane abstracts with timing models at both corners were not built. Slices of lds_headphase, lds_skew, lds_demap, lds_fsync and the transposers are not part of this tree.
+
+Constraints
+~~~~~~~~~~~
+
+The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input about 100 ps ahead of the capture flops and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the flop with the earliest clock arrival and reads the SDC again with every port delay referred to the clock at that flop's clock pin (``-reference_pin``), at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Hold at the inputs is then checked against the earliest neighbour, and setup at the inputs is optimistic by at most the clock skew of the block, which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
+
+Settings of single runs are keyed by the run name in ``syn/block/config.mk``, each with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Run
+     - Setting
+     - Reason
+   * - every run
+     - ``CORE_UTILIZATION = 30``, ``PLACE_DENSITY = 0.55``
+     - Default of the blocks.
+   * - ``xpose_in``
+     - ``MACRO_PLACE_HALO = 6 6``, ``PLACE_DENSITY = 0.45``
+     - With a halo of 2 um the macro placer leaves slivers of rows between the 32 bank macros, which global placement fills with port flops and detailed placement cannot legalize. The wider halo leaves channels that are either empty or wide enough for the port flops, and the lower density spreads the rotators around the macro field.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+A run passes when every signal net is routed, the detailed router leaves no violation, no setup or hold slack is negative at either corner, and its routed netlist passes the reset check below. Each run leaves its logs, ``status.txt`` (commit, stage reached, wall time, result) and ``final.txt`` (figures of the last stage reached) in ``build/pnr/<run>/``. The command prints one PASS or FAIL line per run and ``scripts/pnr_table.sh`` writes the table of the runs to ``build/pnr/table_<runs>.md``. A figure that a run did not reach is printed as FAIL.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run simulates its routed netlist in Icarus with the ASAP7 cell models, through ``dv/gate/<module>_gate_tb.sv`` and its file list ``dv/gate/<module>_gate_tb.f``. A run without these files fails. Each testbench holds every input but the clock and reset low, and the checker ``dv/gate/lds_gate_check.sv`` starts with every flop unknown, holds reset for four cycles, and releases it between clock edges. The control outputs must be known in the last cycle of reset and in each of the eight cycles after it. The two lanes without a reset have no control output, and their outputs must be known once the inputs have flushed through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Run
+     - Outputs checked
+     - Outputs not checked
+   * - ``regs``
+     - every output
+     -
+   * - ``mon``
+     - every output
+     -
+   * - ``iqest``
+     - every output
+     -
+   * - ``lane_pll``
+     - ``lane_lock``
+     - Lane data. The phase and integrator are loaded at the first symbol of every sub-block.
+   * - ``lane_slip``
+     - side table and statistics outputs
+     - ``lane_end_fail`` and ``lane_end_sum``, which every end check writes before lds_slip reads them with its own end valid.
+   * - ``lane_foe``
+     - ``out_data`` after 16 cycles
+     -
+   * - ``lane_bps``
+     - both outputs after 128 cycles, with every enable, clear and first flag of the command held high so that each stage loads
+     -
+   * - ``xpose_in``
+     - buffer select, accept, lane control, tail status, statistics
+     - Lane data and tag, read from the buffers under ``xin_pll_ctl.valid``.
+   * - ``slip``
+     - lane control, side table writes, end valid, statistics
+     - Symbols, tag and the end check results, which travel with their valid.
+   * - ``xpose_out``
+     - valid, sof, eof, statistics
+     - Beat index, pilot and erasure flags, symbols and header, loaded with a valid beat.
+
+Flops without reset
+~~~~~~~~~~~~~~~~~~~
+
+Control state is reset. ``lock_count_q`` and ``lock_q`` of ``lds_pll_lane`` decide the erasure flags of a superframe and are now reset, so the lane has its own ``rst_n``. The other ``always_ff`` blocks without reset in ``rtl/`` were read for registers that decide a valid, flag, ``pready``, ``irq`` or status. Each falls in one of the groups below, so that it is written before any output depends on it.
+
+- Pipeline registers written in every cycle, such as the gates and ages of ``lds_foe_update`` and the ``load_q`` copies of ``lds_bps``, hold known values a few cycles after the first clock edge in reset and are read only under a reset valid.
+- Registers loaded with their valid and read only under the reset valid that follows them, such as the block steps of ``lds_iqest`` (applied under ``step_valid_q``), the flag pipelines of ``lds_skew`` and ``lds_demap``, the pilot and erasure flags of the output stage of ``lds_xpose_out``, and the end check results of ``lds_slip_lane``.
+- Tables written while a superframe is written and read only while it is read out, such as the side table, ``clean_q``, ``end_fail_q`` and ``held_q`` of ``lds_xpose_out``, the tags of ``lds_xpose_in`` and the head phase tables of ``lds_headphase``.
+- Lane datapaths that stand still until their command enables them, such as ``lds_bps_lane``.
+
+The groups rest on reading the RTL. Only the blocks laid out here are checked in simulation from unknown state, and only with low inputs, so the tables of the transposers and the head phase tables are not checked this way.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER

@@ -7,7 +7,6 @@ module lds_xpose_out_gate_tb;
   logic rst_n;
   out_t out;
   xout_stat_t stat;
-  logic [$bits(out_t)-$bits(beat_cplx_t)-1:0] out_control;
 
   lds_xpose_out u_dut (
       .clk          (clk),
@@ -24,16 +23,14 @@ module lds_xpose_out_gate_tb;
       .xout_mon_stat(stat)
   );
 
-  // symbol data comes from the buffers and the header is taken with the sof beat
-  assign out_control = {out.valid, out.sof, out.eof, out.beat, out.pilot, out.erase};
-
+  // beat, flags, symbols and header are loaded with a valid beat
   lds_gate_check #(
       .NAME     ("xpose_out"),
-      .CONTROL_W($bits(out_control) + $bits(stat))
+      .CONTROL_W(3 + $bits(stat))
   ) u_check (
       .clk    (clk),
       .rst_n  (rst_n),
-      .control({out_control, stat}),
+      .control({out.valid, out.sof, out.eof, stat}),
       .flushed(1'b0)
   );
 
