@@ -144,11 +144,13 @@ for run in $runs; do
     echo "gate_reset no_netlist" >> "$summary"
     failures="$failures gate_reset (no routed netlist)"
   else
+    # a port of the wrong width would prune or pad the checked outputs, so its warning fails
     cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
     if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" "$gate_netlist" \
       "$cells_dir"/asap7sc7p5t_*_RVT_*.v "$cells_dir/empty.v" > "$work/gate.log" 2>&1 &&
       vvp -n "$work/gate.vvp" >> "$work/gate.log" 2>&1 &&
-      grep -q "^PASS" "$work/gate.log" && ! grep -q "^FAIL" "$work/gate.log"; then
+      grep -q "^PASS" "$work/gate.log" && ! grep -q "^FAIL" "$work/gate.log" &&
+      ! grep -q "warning: Port .* expects" "$work/gate.log"; then
       echo "gate_reset pass" >> "$summary"
     else
       echo "gate_reset fail" >> "$summary"

@@ -34,7 +34,7 @@ module lds_slip_lane_gate_tb;
   // lane_end_fail and lane_end_sum are written by every end check before lds_slip reads them
   lds_gate_check #(
       .NAME     ("lane_slip"),
-      .CONTROL_W($bits(side_turn) + 2 * POLS + $bits(side_cut) + $bits(stat_erased))
+      .CONTROL_W($bits(side_turn) + 3 * POLS + $bits(side_cut) + $bits(stat_erased))
   ) u_check (
       .clk    (clk),
       .rst_n  (rst_n),
