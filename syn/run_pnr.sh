@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
 set -u
+
+# read whole before it runs, so that an edit of this file cannot reach a run in progress
+{
 cd "$(dirname "$0")/.."
 root=$PWD
 build=$root/${BUILD:-build}/pnr
@@ -172,3 +175,4 @@ report=$build/table_$(echo "$runs" | xargs | tr ' ' '_').md
 scripts/pnr_table.sh "$build" $runs > "$report"
 echo "table in $report"
 exit $status
+}
