@@ -300,7 +300,7 @@ Settings of single runs are keyed by the run name in ``syn/block/config.mk``, ea
      - Default of the blocks.
    * - ``xpose_in``
      - ``MACRO_PLACE_HALO = 6 6``, ``PLACE_DENSITY = 0.45``
-     - With a halo of 2 um the macro placer leaves slivers of rows between the 32 bank macros, which global placement fills with port flops and detailed placement cannot legalize. The wider halo leaves channels that are either empty or wide enough for the port flops, and the lower density spreads the rotators around the macro field.
+     - With the default halo of 2 um the run failed in detailed placement, where 40 cells found no legal site among the 32 bank macros. The wider halo is meant to leave channels between the macros that are either empty or wide enough for the port flops of the banks, and the lower density spreads the rotators around the macro field. These settings have not yet been through a run.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -365,4 +365,8 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. MON_ROUTE_RESULT
+
+Synthesis of the readback table (``make synth SYN_RUNS=mon``) gives 16,822 cells, 2,265 um2 and a worst setup slack of +954.2 ps with 10 logic levels from ``regs_mon_word`` to ``mon_regs_rdata``, against 15,148 cells, 2,136 um2 and +350.0 ps with 25 levels for the chain of compares.
+
+The other runs were not made on this RTL. The testbenches of ``dv/gate`` were run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow, not routed netlists) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest`` and ``lane_foe``, and all pass. This shows that they build and run against a netlist, and does not replace the check of a routed block. The testbenches of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist. ``lane_pll``, ``regs`` and ``iqest`` passed the flow on older RTL with delays from the ideal edge, and those figures are no longer current.

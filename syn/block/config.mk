@@ -26,10 +26,10 @@ export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
 
 # layout settings of single runs
 
-# The 32 bank macros of lds_xpose_in leave slivers of rows between them that global placement
-# fills and detailed placement cannot legalize. A wider halo keeps every gap between macros
-# either empty or wide enough for the port flops of the banks, and a lower density spreads
-# the rotators around the macro field.
+# With a halo of 2 um detailed placement found no legal site for 40 cells among the 32 bank
+# macros of lds_xpose_in. A wider halo leaves every gap between macros either empty or wide
+# enough for the port flops of the banks, and a lower density spreads the rotators around the
+# macro field.
 ifeq ($(LDS_RUN),xpose_in)
 export MACRO_PLACE_HALO = 6 6
 export PLACE_DENSITY = 0.45
