@@ -454,7 +454,7 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Reset
 -----
 
-Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity. Head tables, lane registers, lock counts and lock flags are not cleared. Every lock flag is written before lds_slip reads it. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity, and the lock count and both lock flags of every lane. Head tables and the other lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
 
 Checks
 ------
