@@ -365,7 +365,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. MON_ROUTE_RESULT
+``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. When these figures were recorded the detailed router was in its first pass, 60% through with 1,185 violations still to repair, after 40 minutes of routing, so ``mon`` has no routed result, no figure at the fast corner after routing and no reset check of its routed netlist.
 
 Synthesis of the readback table (``make synth SYN_RUNS=mon``) gives 16,822 cells, 2,265 um2 and a worst setup slack of +954.2 ps with 10 logic levels from ``regs_mon_word`` to ``mon_regs_rdata``, against 15,148 cells, 2,136 um2 and +350.0 ps with 25 levels for the chain of compares.
 
