@@ -284,7 +284,7 @@ The logic of lds_fsync, lds_foe, lds_pll, lds_bps, lds_skew and lds_demap outsid
 Constraints
 ~~~~~~~~~~~
 
-The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input about 100 ps ahead of the capture flops and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the flop with the earliest clock arrival and reads the SDC again with every port delay referred to the clock at that flop's clock pin (``-reference_pin``), at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Hold at the inputs is then checked against the earliest neighbour, and setup at the inputs is optimistic by at most the clock skew of the block, which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
+The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the flop with the earliest clock arrival and reads the SDC again with every port delay referred to the clock at that flop's clock pin (``-reference_pin``), at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Hold at the inputs is then checked against the earliest neighbour, and setup at the inputs is optimistic by at most the clock skew of the block (about 25 ps in lds_regs at the slow corner), which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
 
 Settings of single runs are keyed by the run name in ``syn/block/config.mk``, each with its reason.
 
@@ -353,7 +353,7 @@ Every run simulates its routed netlist in Icarus with the ASAP7 cell models, thr
 Flops without reset
 ~~~~~~~~~~~~~~~~~~~
 
-Control state is reset. ``lock_count_q`` and ``lock_q`` of ``lds_pll_lane`` decide the erasure flags of a superframe and are now reset, so the lane has its own ``rst_n``. The other ``always_ff`` blocks without reset in ``rtl/`` were read for registers that decide a valid, flag, ``pready``, ``irq`` or status. Each falls in one of the groups below, so that it is written before any output depends on it.
+Control state is reset. ``lock_count_q`` and ``lock_q`` of ``lds_pll_lane`` decide the erasure flags of a superframe and are reset, so the lane has its own ``rst_n``. The other ``always_ff`` blocks without reset in ``rtl/`` were read for registers that decide a valid, flag, ``pready``, ``irq`` or status. Each falls in one of the groups below, so that it is written before any output depends on it.
 
 - Pipeline registers written in every cycle, such as the gates and ages of ``lds_foe_update`` and the ``load_q`` copies of ``lds_bps``, hold known values a few cycles after the first clock edge in reset and are read only under a reset valid.
 - Registers loaded with their valid and read only under the reset valid that follows them, such as the block steps of ``lds_iqest`` (applied under ``step_valid_q``), the flag pipelines of ``lds_skew`` and ``lds_demap``, the pilot and erasure flags of the output stage of ``lds_xpose_out``, and the end check results of ``lds_slip_lane``.
@@ -366,6 +366,23 @@ Results
 ~~~~~~~
 
 ``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. When these figures were recorded the detailed router was in its first pass, 60% through with 1,185 violations still to repair, after 40 minutes of routing, so ``mon`` has no routed result, no figure at the fast corner after routing and no reset check of its routed netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - Run
+     - Stage reached
+     - State
+   * - ``mon``
+     - detailed routing
+     - In progress, figures above.
+   * - ``xpose_in``, ``lane_pll``, ``slip``, ``lane_bps``, ``xpose_out``, ``lane_foe``, ``lane_slip``
+     - none
+     - Not run on this RTL and these constraints.
+   * - ``regs``, ``iqest``
+     - none
+     - Not run on these constraints. Both passed on older RTL.
 
 Synthesis of the readback table (``make synth SYN_RUNS=mon``) gives 16,822 cells, 2,265 um2 and a worst setup slack of +954.2 ps with 10 logic levels from ``regs_mon_word`` to ``mon_regs_rdata``, against 15,148 cells, 2,136 um2 and +350.0 ps with 25 levels for the chain of compares.
 
