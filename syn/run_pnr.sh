@@ -37,7 +37,7 @@ field() {
 # last stage whose database the flow wrote
 stage_reached() {
   local stage
-  for stage in 6_final 5_route 5_1_grt 4_cts 3_place 2_floorplan 1_synth; do
+  for stage in 6_final 5_route 5_2_route 5_1_grt 4_cts 3_place 2_floorplan 1_synth; do
     if [ -f "$1/$stage.odb" ]; then
       echo "$stage"
       return
