@@ -365,7 +365,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. When these figures were recorded the detailed router was in its first pass, 60% through with 1,185 violations still to repair, after 40 minutes of routing, so ``mon`` has no routed result, no figure at the fast corner after routing and no reset check of its routed netlist.
+``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. The first pass of the detailed router ended after 61 minutes with 3,442 violations, and when these figures were recorded the repair passes had begun, so ``mon`` has no routed result, no figure at the fast corner after routing and no reset check of its routed netlist.
 
 .. list-table::
    :header-rows: 1
