@@ -1,7 +1,7 @@
 BUILD ?= build
 export BUILD
 
-.PHONY: all lint test elab formal coverage mutants accept synth pnr clean
+.PHONY: all lint test elab formal coverage mutants accept synth pnr gate clean
 
 all: lint elab test
 
@@ -31,6 +31,9 @@ synth:
 
 pnr:
 	@syn/run_pnr.sh
+
+gate:
+	@scripts/gate.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,31 @@
+module fakeregfile_128x64 (
+    input  logic        wclk,
+    input  logic        rclk,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [ 6:0] raddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem[128];
+  bit scramble = $test$plusargs("ram_hold_scramble");
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // a read of the word written at the same edge returns the old word
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else if (scramble) begin
+      rdata_out <= 64'({2{$urandom}});
+    end
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+module fakeregfile_32x46 (
+    input  logic        wclk,
+    input  logic        rclk,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [ 4:0] raddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    output logic [45:0] rdata_out
+);
+
+  logic [45:0] mem[32];
+  bit scramble = $test$plusargs("ram_hold_scramble");
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // a read of the word written at the same edge returns the old word
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else if (scramble) begin
+      rdata_out <= 46'({2{$urandom}});
+    end
+  end
+
+endmodule
