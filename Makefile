@@ -8,7 +8,7 @@ LANES ?= 8 128
 JOBS ?= 3
 TIMEOUT ?=
 
-.PHONY: all lint test elab formal coverage mutants accept stress synth pnr clean
+.PHONY: all lint test elab formal coverage mutants accept stress synth pnr gate clean
 
 all: lint elab test
 
@@ -41,6 +41,9 @@ synth:
 
 pnr:
 	@syn/run_pnr.sh
+
+gate:
+	@scripts/gate.sh
 
 clean:
 	rm -rf $(BUILD)
