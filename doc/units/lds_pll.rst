@@ -208,7 +208,7 @@ lds_slip reads the flag of segment s < N - 1 with the side write of that segment
 
 A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
 
-Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them.
+Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the mean of its lane group (Departed lanes in the Integrator seed section).
 
 Head phase
 ----------
@@ -266,9 +266,10 @@ where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the
 
 - ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
 - ``f_0 = sat(256 win, 26)`` when it does not carry the flag and lane k of polarization P is lost, with ``win`` on ``foe_pll_window``,
+- ``f_0 = sat(R[k] + T - 256 (foe_delta + corr_kept), 26)`` when it does not carry the flag and lane k of polarization P departed and is not lost, with R[k] the mean of its lane group,
 - ``f_0 = sat(g[k] + T - 256 (foe_delta + corr_kept), 26)`` otherwise,
 
-where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, both means, both trends and ``corr_kept``.
+where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, every group mean, both means, both trends, every departure bit and ``corr_kept``.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
@@ -348,7 +349,7 @@ In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz 
 Restart of a lost lane
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A lane is lost when its lock detector flagged every segment of its sub-block before the last one in the superframe the lanes processed last (segment 0 alone when N = 2). The flag of the last segment is left out because it is written only 7 cycles after symbol S - 1, after the next seed has been registered. Reset clears every lost bit, and the format and P of the superframe that set them do not matter. 64-QAM, and 16-QAM at P = 32 and 64, never flag a segment, so their lanes are never lost.
+A lane is lost when its lock detector flagged every segment of its sub-block before the last one in the superframe the lanes processed last (segment 0 alone when N = 2). The flag of the last segment is left out because it is written only 7 cycles after symbol S - 1, after the next seed has been registered. Reset clears every lost bit, and the format and P of the superframe that set them do not matter. 64-QAM, and 16-QAM at P = 32 and 64, never flag a segment before the last, so their lanes are never lost.
 
 A QPSK lane at LANES = 8 pulls itself in within a superframe from about 6,000 words and never from 15,000 words or more. Its seed follows its own sample, so an error that large is kept through every change of the FOE word, while tracking moves the word only by 1/2^SHIFT of its step per superframe. A word of the recovery stress that came from seven to twelve heads without refinement left lanes 12,000 to 16,000 words off, and the lock detector then erased every segment until the word had tracked close enough. The target of each tracking update (the mixed word of one window, or the refined word) is much closer than the word itself in these draws, so a lost lane restarts from it, as every lane of the first superframe after a lock does. ``win`` belongs to the superframe in the lanes, whose eof beat reached lds_foe before its ``ctl.first``, by the same timing as ``corr``. A lane that is only pulling in still leaves some segments unflagged and keeps its own seed.
 
@@ -414,6 +415,74 @@ The sample is taken in the cycle in which symbol S - 16 is in the table stage (t
 
 lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 
+Departed lanes
+~~~~~~~~~~~~~~
+
+The lanes of one polarization see the same carrier, so their samples differ by noise and by the change of frequency across the superframe. A 64-QAM lane that starts about 35 MHz or more from the carrier can turn by a quarter or more before it settles, and the BPS follows it through its unwrap. When the BPS then settles on a wrong test phase after the last in-body pilot, the last segment leaves wrong although every pilot passes, the end check stays inside its bound of 1/8 turn and the lock detector is off. Because the lane seeds itself from its own sample, it starts off again in the next superframe. Each sample is therefore compared with the samples of its neighbours.
+
+The lanes of a polarization are split by index into groups of G = min(LANES, 16) lanes, lanes i G to i G + G - 1 forming group i. The group mean of lane k is
+
+``R[k] = (sum of g over the group of lane k) >>> log2(G)``,
+
+which is the node of the seed adder tree that covers the group (the lane mean F when LANES is 8 or 16). Lane k of polarization P departs in a 16-QAM or 64-QAM superframe when
+
+``g[k] - R[k] > DRIFT_BOUND`` or ``g[k] - R[k] < -DRIFT_BOUND``, with ``DRIFT_BOUND = 196608``,
+
+which is 768 words, or 37.5 MHz at 51.2 GBd. No lane departs in a QPSK superframe. A departed lane has the lock flag of segment N - 1 of that superframe set whatever its count, so lds_slip erases the segment with the slots of a failed end check. The next superframe that the lanes process starts the lane from R[k] by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The departure acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken.
+
+A group is used rather than the lane mean because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. A lane that departs by d moves its group mean by d/G, so the rule sees (G - 1) d/G of it, 7/8 at LANES = 8.
+
+Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = -30000 for every lane and g[3] - R = -210000, so lane 3 departs and the others do not. The flag of its last segment is set, and the next superframe starts lane 3 from -30000 + T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule.
+
+The group means are registered log2(G) cycles after the sample and the departure bits one cycle later, which is 4 cycles at LANES = 8 and 5 at 16 or more lanes. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles later. The departure bits and group means hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them. The rule costs a subtraction and a compare with a constant per lane and polarization, one flop for the departure bit, and a saturating adder per group for the restart value.
+
+The bound was set from the bit-accurate model at the acceptance SNRs with the impairment set. In lock a sample lies about 9 MHz rms from its group mean in both formats, and 64-QAM has a tail beyond the Gaussian, with single samples 40 to 48 MHz off that return to the group in the next superframe. The figures below were printed by ``python3 dv/model/lock_detect.py --departures`` (LANES = 8, ``--seeds 101 201``, 24 superframes at every P, the check on and off) and by ``--departures --case qam16_impaired`` or ``qam64_impaired --lanes 128`` with the seeds of the case file and ``--case-seeds 301 401``. Departures are counted in every superframe except the first after a lock, and each one erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block, as a failed end check does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 36
+
+   * - Channel
+     - LANES
+     - Departed sub-blocks
+     - Segments erased in addition
+   * - 16-QAM at 17.17 dB, P = 32, 64 and 128
+     - 8
+     - 0 of 2,112
+     - 0 of 19,598
+   * - 16-QAM at 17.17 dB, P = 64, two seed sets
+     - 128
+     - 0 of 7,680
+     - not counted
+   * - 64-QAM at 25.58 dB, P = 32, 64 and 128
+     - 8
+     - 2 of 2,112
+     - 6 of 19,597 (3 in steady state, 3 in the pull-in after the lock)
+   * - 64-QAM at 25.58 dB, P = 64, three seed sets
+     - 128
+     - 4 of 11,520
+     - not counted
+
+In 64-QAM the rule thus erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic (6 of 13,632), which is 0.11 per superframe at LANES = 128 and 0.007 at LANES = 8. This is above the 1e-4 per sub-block that the slip chapter allows for false end checks, and it is counted apart from that rate. Whether those segments held wrong bits was not measured. In 16-QAM no lane departed in 9,792 sub-blocks. The channels ran with the reset gains (KP = 4, KI = 10), except ``qam16_impaired`` with KP = 5 and KI = 11. A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe.
+
+On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Draw
+     - Without the check
+     - With the check
+   * - 5571, 64-QAM, P = 32, foreign seed
+     - 1 unflagged wrong segment
+     - none, 1 departed lane
+   * - 2328, 64-QAM, P = 128
+     - 1 unflagged wrong segment
+     - none, 24 departed lanes
+
+In draw 5571 lane 3 of X departs by 41 MHz in the first superframe after the relock and restarts from the group mean, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With it, the lanes of Y lie within the bound from the fourth superframe after the relock, while those of X come within it in the fourth, spread again by 30 to 84 MHz in the next three and settle from the eighth. Their last segments are erased while they are off, but the restarts do not pull in a polarization whose lanes are mostly off any faster. Neither draw reacquires later with the check.
+
 Timing
 ------
 
@@ -459,7 +528,7 @@ Reset clears the control pipeline, the head-table selection and bindings, the ``
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, and that no element of C moves against the sign of its step, which is how a wrap would show.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, and that a departed lane 0 of X has its odd flag set when its last segment closes. Its cover points ``departed_erase`` and ``departed_restart`` record a departure at the close of a last segment and a lane start from a group mean.
 
 Results
 -------
@@ -499,7 +568,13 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact, and both lock flags of every lane and polarization equal to the model at the first cycle they hold and at the cycle lds_slip reads them, 246 flags set
    * - pll_lane/lock_qam16
      - 16-QAM at 20 dB at P = 128, 32 and 128 with the same turned lanes
-     - bit-exact, 32 flags set, none at P = 32
+     - bit-exact, 36 flags set, at P = 32 only by the two departures of lane 6, and two lane starts from the group mean
+   * - pll_lane/drift_qam64
+     - 64-QAM at 30 dB, P = 64, five superframes, lane 3 of X turned by 1,000 words in the second and third, lane 4 of Y by 600 words in the third, joint mode in the fourth
+     - bit-exact, both departures of lane 3 of X flag its last segment and restart it from the group mean, lane 4 of Y does not depart
+   * - pll_lane/drift_qam16
+     - the same plan in 16-QAM at 22 dB
+     - bit-exact, as in 64-QAM
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
