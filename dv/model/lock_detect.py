@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Segments that the lane lock detector erases, measured through the bit-accurate model with the detector on and off:
-the erasures it adds on clean traffic, and the unflagged wrong segments of the recovery stress draws."""
+"""Segments that the lane lock detector and the departure check erase, measured through the bit-accurate model with
+each on and off: the erasures they add on clean traffic, and the unflagged wrong segments of the recovery stress
+draws."""
 import argparse
 import json
 import sys
@@ -12,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import directed  # noqa: E402
 import recovery_stress  # noqa: E402
-from bitacc import regs, top  # noqa: E402
+from bitacc import pll, regs, top  # noqa: E402
 
 CASES = {"qpsk": "top_dir_accept_qpsk", "16qam": "top_accept_16qam", "64qam": "top_dir_accept_64qam"}
 # output superframes before this one still hold lanes that pull in after the lock
@@ -75,6 +76,94 @@ def false_erasures(args):
           f"{directed.erased_segments(off[1:-1], case.p, 8)} without", flush=True)
 
 
+class Departures:
+    """Counts the departed lanes of every superframe that the lanes run, of the first after a lock only when asked."""
+
+    def __init__(self, after_lock=False):
+        self.after_lock = after_lock
+        self.flagged = self.sampled = 0
+        self.run = pll.Lanes.run
+
+    def __enter__(self):
+        counter = self
+
+        def run(lanes, r, head, cfg, s, first_after_lock, *rest, **named):
+            out = counter.run(lanes, r, head, cfg, s, first_after_lock, *rest, **named)
+            if counter.after_lock or not first_after_lock:
+                counter.flagged += int(lanes.departed.sum())
+                counter.sampled += lanes.departed.size
+            return out
+
+        pll.Lanes.run = run
+        return self
+
+    def __exit__(self, *exc):
+        pll.Lanes.run = self.run
+
+
+def with_drift_check(enabled, work):
+    pll.Lanes.drift_check = enabled
+    try:
+        return work()
+    finally:
+        pll.Lanes.drift_check = True
+
+
+def departures(args):
+    """Departed lanes and the erasures they add on clean 16-QAM and 64-QAM traffic at the acceptance SNR, and the
+    unflagged wrong segments of the stress draws given with --first, with and without the departure check."""
+    for fmt, name in (("16qam", "top_accept_16qam"), ("64qam", "top_dir_accept_64qam")):
+        snr = recovery_stress.ACCEPT_SNR[fmt]
+        for p in args.p:
+            counter = Departures()
+            totals = dict(steady=0, steady_segments=0, pull_in=0, pull_in_segments=0, removed=0)
+            for seed in args.seeds:
+                changes = dict(superframes=args.superframes, p=p, snr_db=snr, data_seed=seed, noise_seed=seed + 1,
+                               phase_seed=seed + 2)
+                with counter:
+                    case, on = with_drift_check(True, lambda: clean_frames(name, args.lanes, True, **changes))
+                _, off = with_drift_check(False, lambda: clean_frames(name, args.lanes, True, **changes))
+                for index, (with_check, without) in enumerate(zip(on, off)):
+                    if with_check["first_after_lock"]:
+                        continue
+                    erased_on = opening_erased(with_check, case.p, args.lanes)
+                    erased_off = opening_erased(without, case.p, args.lanes)
+                    part = "steady" if index >= STEADY_FROM else "pull_in"
+                    totals[part] += int((erased_on & ~erased_off).sum())
+                    totals[part + "_segments"] += int((~erased_off).sum())
+                    totals["removed"] += int((erased_off & ~erased_on).sum())
+            print(f"{fmt} P={p} {snr} dB: {counter.flagged} departed of {counter.sampled} sub-blocks, "
+                  f"steady state {totals['steady']} added of {totals['steady_segments']} unerased segments, pull-in "
+                  f"{totals['pull_in']} of {totals['pull_in_segments']}, {totals['removed']} erasures removed",
+                  flush=True)
+
+
+def departures_at(args):
+    """Departed lanes of one acceptance case file, as it stands or with other seeds, for LANES = 128."""
+    for seed in args.case_seeds or [None]:
+        case, events = directed.load(args.case, args.lanes)
+        if seed is not None:
+            case.data_seed, case.noise_seed, case.phase_seed = seed, seed + 1, seed + 2
+        received = directed.transmit(case, events)
+        cfg = regs.config_from_case(case, directed.S_MAX)
+        with Departures() as counter:
+            directed.simulate(case, received, cfg, args.lanes)
+        print(f"{args.case} LANES={args.lanes} seeds {case.data_seed}: {counter.flagged} departed of "
+              f"{counter.sampled} sub-blocks", flush=True)
+
+
+def drift_stress(args):
+    for seed in range(args.first, args.first + args.count):
+        found = {}
+        for enabled in (False, True):
+            with Departures(after_lock=True) as counter:
+                run, verdict = with_drift_check(enabled, lambda: recovery_stress.one(seed, args.lanes))
+            found[enabled] = (verdict["wrong"], counter.flagged, len(verdict["late"]))
+        print(f"seed {seed} {run['fmt']} P={run['p']}: without the departure check {len(found[False][0])} unflagged "
+              f"wrong, {found[False][2]} late, with it {len(found[True][0])} unflagged wrong, {found[True][2]} late, "
+              f"{found[True][1]} departed lanes", flush=True)
+
+
 def stress(args):
     handle = open(args.out, "a") if args.out else None
     for seed in range(args.first, args.first + args.count):
@@ -120,15 +209,25 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=1)
     parser.add_argument("--out", type=Path)
     parser.add_argument("--summary", type=Path, nargs="+")
+    parser.add_argument("--departures", action="store_true")
+    parser.add_argument("--case")
+    parser.add_argument("--case-seeds", type=int, nargs="+")
+    parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
     args = parser.parse_args(argv)
     if args.summary:
         summary(args.summary)
+    elif args.departures and args.case:
+        departures_at(args)
+    elif args.departures and args.first is not None:
+        drift_stress(args)
+    elif args.departures:
+        departures(args)
     elif args.false_erasures:
         false_erasures(args)
     elif args.first is not None:
         stress(args)
     else:
-        parser.error("give --false-erasures, --first or --summary")
+        parser.error("give --false-erasures, --departures, --first or --summary")
 
 
 if __name__ == "__main__":

@@ -16,6 +16,10 @@ SLOPE_LANES = 64
 LOCK_BOUND = (81920, 32768, 32768)
 LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
 
+# departure of a lane sample from the mean of its group of lanes, none in QPSK
+DRIFT_GROUP = 16
+DRIFT_BOUND = (None, 196608, 196608)
+
 
 def detector_table(a, b):
     """t(a, b) = round(4096 a / (2 pi (a^2 + b^2))), odd in a and even in b."""
@@ -55,6 +59,23 @@ def lost_lanes(lock):
     return np.asarray(lock, dtype=bool)[..., :-1].all(axis=-1)
 
 
+def group_means(sample):
+    """R per lane of (POLS, LANES) samples: the sum over its group of up to DRIFT_GROUP lanes, shifted down."""
+    sample = np.asarray(sample, dtype=np.int64)
+    pols, lanes = sample.shape
+    group = min(lanes, DRIFT_GROUP)
+    sums = sample.reshape(pols, lanes // group, group).sum(axis=-1)
+    return np.repeat(sums >> int(np.log2(group)), group, axis=-1)
+
+
+def departed_lanes(sample, group_mean, fmt):
+    """Lanes whose sample lies beyond the bound of the format from their group mean."""
+    if DRIFT_BOUND[fmt] is None:
+        return np.zeros(np.shape(sample), dtype=bool)
+    offset = np.asarray(sample, dtype=np.int64) - group_mean
+    return (offset > DRIFT_BOUND[fmt]) | (offset < -DRIFT_BOUND[fmt])
+
+
 def shift(value, amount):
     return value << amount if amount >= 0 else value >> -amount
 
@@ -90,6 +111,8 @@ def step_c(c, step):
 class Lanes:
     """The PLL lanes of both polarizations with the integrator seed and the IQ estimator."""
 
+    drift_check = True
+
     def __init__(self, lanes):
         self.lanes = lanes
         self.sample = np.zeros((2, lanes), dtype=np.int64)
@@ -104,6 +127,8 @@ class Lanes:
         self.steps = [None, None]
         self.block = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
+        self.departed = np.zeros((2, lanes), dtype=bool)
+        self.group_mean = np.zeros((2, lanes), dtype=np.int64)
 
     def begin_block(self, index, cfg):
         ready = self.steps[0]
@@ -144,8 +169,10 @@ class Lanes:
             f = np.full((2, lanes), sat(256 * correction, F_W), dtype=np.int64)
         else:
             f = sat(self.sample + self.trend[:, None] - 256 * (foe_delta + missed), F_W)
-            # a lane that lost most segments to its lock detector cannot pull itself in, so it restarts from the
-            # estimate of the window of its own superframe
+            # a lane far from its group starts from the group mean, and a lane that lost most segments to its lock
+            # detector cannot pull itself in, so it restarts from the estimate of the window of its own superframe
+            f = np.where(self.departed, sat(self.group_mean + self.trend[:, None] - 256 * (foe_delta + missed), F_W),
+                         f)
             f = np.where(self.lost, sat(256 * window, F_W), f)
         self.initial = f.copy()
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
@@ -237,4 +264,8 @@ class Lanes:
         self.error = error
         self.lock = lock_flags(error, cfg.fmt, cfg.p)
         self.lost = lost_lanes(self.lock)
+        self.group_mean = group_means(sample)
+        self.departed = departed_lanes(sample, self.group_mean, cfg.fmt) if self.drift_check \
+            else np.zeros((2, lanes), dtype=bool)
+        self.lock[..., -1] |= self.departed
         return out_p, out_q

@@ -57,3 +57,34 @@ def test_lanes_that_do_not_track_are_erased():
     # with the restart the lanes pull in and data follows, though later than three superframes
     verdict = recovery_stress.one(1021, 8)[1]
     assert not verdict["wrong"] and verdict["recoveries"][1]["data_after"] is not None
+
+
+def test_departure_from_the_group_mean():
+    # the example of the lds_pll chapter: one lane 240,000 below seven at 0 departs by 210,000 from the group mean
+    sample = np.zeros((2, 8), dtype=np.int64)
+    sample[0, 3] = -240000
+    sample[1, 5] = 224000
+    mean = pll.group_means(sample)
+    assert (mean[0] == -30000).all() and (mean[1] == 28000).all()
+    expected = np.zeros((2, 8), dtype=bool)
+    expected[0, 3] = True
+    assert (pll.departed_lanes(sample, mean, 2) == expected).all()
+    assert (pll.departed_lanes(sample, mean, 1) == expected).all()
+    assert not pll.departed_lanes(sample, mean, 0).any()
+
+    # at 128 lanes each group of 16 has its own mean, so a slope across the lanes departs no lane
+    slope = np.tile(np.arange(128, dtype=np.int64) * 4000, (2, 1))
+    assert not pll.departed_lanes(slope, pll.group_means(slope), 2).any()
+    assert pll.departed_lanes(slope, np.tile(slope.mean(axis=1, keepdims=True).astype(np.int64), 128), 2).any()
+
+
+def test_departed_lanes_are_erased_and_restarted():
+    # draws 5571 and 2328 of the recovery stress leave a 64-QAM segment wrong without erasure unless the lane whose
+    # sample left its group restarts from the group mean
+    for seed in (5571, 2328):
+        assert not recovery_stress.one(seed, 8)[1]["wrong"]
+        pll.Lanes.drift_check = False
+        try:
+            assert recovery_stress.one(seed, 8)[1]["wrong"]
+        finally:
+            pll.Lanes.drift_check = True
