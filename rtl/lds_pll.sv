@@ -67,6 +67,7 @@ module lds_pll
   logic                                                  lost_first_q;
   logic                                                  lost_parity_q;
   logic        [       POLS-1:0][LANES-1:0]              lane_lost_q;
+  logic        [       POLS-1:0][LANES-1:0]              lane_departed;
 
   assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;
@@ -133,6 +134,8 @@ module lds_pll
       .correction      (foe_pll_correction),
       .window          (foe_pll_window),
       .lane_lost       (lane_lost_q),
+      .drift_enable    (drift_enabled(cfg_q[1].fmt)),
+      .lane_departed   (lane_departed),
       .seed            (seed)
   );
 
@@ -198,6 +201,7 @@ module lds_pll
           .lock_enable  (lock_enabled(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
           .lock_bound   (lock_error_bound(cfg_q[STAGES-1].fmt)),
           .lock_limit   (lock_count_limit(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
+          .lock_force   (lock_last && lane_departed[pol][lane]),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
           .lane_integ   (lane_integ[pol][lane]),

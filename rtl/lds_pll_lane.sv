@@ -28,6 +28,7 @@ module lds_pll_lane
     input  logic                      lock_enable,
     input  logic signed [  ERR_W-1:0] lock_bound,
     input  logic        [ LOCK_W-1:0] lock_limit,
+    input  logic                      lock_force,
     output pq_t                       lane_pq,
     output logic signed [  ERR_W-1:0] lane_err,
     output logic signed [INTEG_W-1:0] lane_integ,
@@ -264,7 +265,7 @@ module lds_pll_lane
       lock_count_q <= lock_count_next;
     end
     if (lock_valid && lock_close) begin
-      lock_q[lock_parity] <= lock_enable && (lock_count_next >= lock_limit);
+      lock_q[lock_parity] <= (lock_enable && (lock_count_next >= lock_limit)) || lock_force;
     end
   end
 

@@ -42,6 +42,10 @@ package lds_pll_pkg;
   // lock detector, a count per segment of errors beyond the bound of the format
   localparam int unsigned LOCK_W = 6;
 
+  // departure of a lane sample from the mean of its lane group
+  localparam int unsigned DRIFT_GROUP = 16;
+  localparam int unsigned DRIFT_BOUND = 196608;
+
   // per-stage configuration of the lane pipeline
   typedef struct packed {
     fmt_e fmt;
@@ -90,6 +94,10 @@ package lds_pll_pkg;
   // so the detector is off there.
   function automatic logic lock_enabled(input fmt_e fmt, input p_sel_e p_sel);
     return fmt == FMT_QPSK || (fmt == FMT_QAM16 && p_sel == PSEL_128);
+  endfunction
+
+  function automatic logic drift_enabled(input fmt_e fmt);
+    return fmt != FMT_QPSK;
   endfunction
 
   function automatic logic [LOCK_W-1:0] lock_count_limit(input fmt_e fmt, input p_sel_e p_sel);

@@ -14,6 +14,8 @@ module lds_pll_seed
     input  logic signed [     FREQ_W-1:0]                         correction,
     input  logic signed [     FREQ_W-1:0]                         window,
     input  logic        [       POLS-1:0][LANES-1:0]              lane_lost,
+    input  logic                                                  drift_enable,
+    output logic        [       POLS-1:0][LANES-1:0]              lane_departed,
     output logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed
 );
 
@@ -25,6 +27,13 @@ module lds_pll_seed
   localparam int unsigned OFFSET_W = INTEG_W + 2;
   localparam int unsigned TREND_SUM_W = INTEG_W + 2;
   localparam int unsigned SEED_SUM_W = INTEG_W + 3;
+  localparam int unsigned GROUP = (LANES < DRIFT_GROUP) ? LANES : DRIFT_GROUP;
+  localparam int unsigned GROUP_LEVELS = $clog2(GROUP);
+  localparam int unsigned GROUPS = LANES / GROUP;
+  localparam int unsigned GROUP_STAGE = GROUP_LEVELS;
+  localparam int unsigned DRIFT_STAGE = GROUP_LEVELS + 1;
+  localparam int unsigned DRIFT_W = INTEG_W + 1;
+  localparam logic signed [DRIFT_W-1:0] DRIFT_LIMIT = DRIFT_W'(DRIFT_BOUND);
 
   // below this the lane slope is mostly noise, so the trend after a lock stays 0
   localparam int unsigned SLOPE_LANES = 64;
@@ -54,6 +63,7 @@ module lds_pll_seed
   logic continues_q;
   logic halved_q;
   logic doubled_q;
+  logic drift_enable_q;
 
   if (LEVELS < 3) begin : g_size
     $error("lds_pll_seed needs LANES >= 8");
@@ -68,6 +78,15 @@ module lds_pll_seed
   end
 
   assign sample_stage = {sample_q, sample};
+
+  // format of the superframe sampled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_enable_q <= 1'b0;
+    end else if (sample) begin
+      drift_enable_q <= drift_enable;
+    end
+  end
 
   // the means of two superframes are only one period apart when they follow each other with the same S
   assign continues = (start_number == number_q + SF_NUMBER_W'(1)) && (start_s_half == s_half_q);
@@ -114,6 +133,9 @@ module lds_pll_seed
     logic signed [    INTEG_W-1:0] slope;
     logic signed [    INTEG_W-1:0] trend_q;
     logic signed [   OFFSET_W-1:0] offset_q;
+    logic signed [    INTEG_W-1:0] group_mean_q [     GROUPS];
+    logic signed [    INTEG_W-1:0] group_seed   [     GROUPS];
+    logic        [      LANES-1:0] departed_q;
 
     // own sample of every lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_leaf
@@ -131,10 +153,44 @@ module lds_pll_seed
           seed[pol][lane] = lock_start_q;
         end else if (lane_lost[pol][lane]) begin
           seed[pol][lane] = window_start_q;
+        end else if (departed_q[lane]) begin
+          seed[pol][lane] = group_seed[lane/GROUP];
         end else begin
           seed[pol][lane] = sat_integ(SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q));
         end
       end
+
+      // departure from the group mean
+      logic signed [DRIFT_W-1:0] drift;
+
+      assign drift = DRIFT_W'(lane_sample_q[lane]) - DRIFT_W'(group_mean_q[lane/GROUP]);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          departed_q[lane] <= 1'b0;
+        end else if (sample_stage[DRIFT_STAGE]) begin
+          departed_q[lane] <= drift_enable_q && (drift > DRIFT_LIMIT || drift < -DRIFT_LIMIT);
+        end
+      end
+
+      assign lane_departed[pol][lane] = departed_q[lane];
+    end
+
+    // group means, each a node of the adder tree
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      localparam int unsigned NODE = GROUPS + group;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          group_mean_q[group] <= '0;
+        end else if (sample_stage[GROUP_STAGE]) begin
+          group_mean_q[group] <= INTEG_W'((node_value[2*NODE] + node_value[2*NODE+1]) >>> GROUP_LEVELS);
+        end
+      end
+
+      assign group_seed[group] = sat_integ(
+          SEED_SUM_W'(group_mean_q[group]) + SEED_SUM_W'(offset_q)
+      );
     end
 
     // adder tree, one registered level per cycle

@@ -28,7 +28,12 @@ module lds_pll_chk
     input logic        [        1:0]                  head_bind,
     input logic        [   POLS-1:0]                  iq_update,
     input cmat_t       [   POLS-1:0]                  iq_c,
-    input logic signed [   POLS-1:0][2:0][STEP_W-1:0] iq_step
+    input logic signed [   POLS-1:0][2:0][STEP_W-1:0] iq_step,
+    input logic                                       last_close,
+    input logic                                       lane_departed,
+    input logic                                       any_departed,
+    input logic        [        1:0]                  lane_lock,
+    input logic                                       any_restart
 );
 
   localparam int unsigned LATENCY = 5;
@@ -117,6 +122,14 @@ module lds_pll_chk
   ) && last_lane_integ == $past(
       last_seed_entry
   ));
+
+  // a departed lane has the flag of its last segment set, which always goes into the odd flag
+  departed_flags_last_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) last_close && lane_departed |=> lane_lock[1]);
+
+  departed_erase: cover property (@(posedge clk) disable iff (!rst_n) last_close && any_departed);
+  departed_restart: cover property (@(posedge clk) disable iff (!rst_n)
+    ctl_load.valid && ctl_load.first && any_restart);
 
   // every first superframe after a lock, whatever came before it, starts from 256 times its correction
   first_after_lock_from_correction :
@@ -222,5 +235,10 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .iq_c(iq_mon_stat.c),
     .iq_step({
       u_iqest.g_pol[1].step_q[u_iqest.g_pol[1].slot], u_iqest.g_pol[0].step_q[u_iqest.g_pol[0].slot]
-    })
+    }),
+    .last_close(lock_valid && lock_close && lock_last),
+    .lane_departed(lane_departed[0][0]),
+    .any_departed(|lane_departed),
+    .lane_lock(pll_slip_lock[0][0]),
+    .any_restart(!u_seed.first_q && |(lane_departed & ~lane_lost_q))
 );

@@ -123,6 +123,29 @@ def lock(outdir, fmt, seed, snr_db, p_lengths):
     print(f"{Path(outdir).name}: {scenario.flagged} segments flagged, {scenario.restarted} lane starts from the window")
 
 
+def drift(outdir, fmt, seed, snr_db):
+    # lane 3 of X runs 1,000 words (49 MHz) from the carrier in the second and third superframe, beyond the departure
+    # bound, and lane 4 of Y 600 words in the third, which the rule sees as 525 words, inside it
+    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
+    scenario = pll_stim.Scenario(LANES)
+    ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
+    plan = ((1, ()), (0, ((0, 3, 1000),)), (0, ((0, 3, 1000), (1, 4, 600))), (0, ()), (0, ()))
+    for number, (first_after_lock, turns) in enumerate(plan):
+        cfg = pll_stim.default_cfg(fmt)
+        cfg["joint"] = int(number == 3)
+        data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, cfg["p"])
+        for pol, lane, word in turns:
+            turned = data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]
+            turned = turned * np.exp(1j * word * ramp)
+            data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
+            data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+        scenario.add(cfg, header(first_after_lock, foe_delta), heads, data)
+    scenario.write(outdir)
+    if scenario.departed == 0 or scenario.regrouped == 0:
+        raise SystemExit(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} group starts")
+    print(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} lane starts from the group mean")
+
+
 def main():
     out = Path(sys.argv[1])
     w_small = [pll_stim.imbalance(0.03, 3), pll_stim.imbalance(-0.02, -2)]
@@ -157,6 +180,8 @@ def main():
     trend_gap(out / "trend_gap")
     lock(out / "lock_qpsk", 0, 71, 12.0, [64, 32, 64, 128])
     lock(out / "lock_qam16", 1, 73, 20.0, [128, 32, 128])
+    drift(out / "drift_qam64", 2, 77, 30.0)
+    drift(out / "drift_qam16", 1, 79, 22.0)
     stream(out / "reset", 1, 41, [
         ({}, 1, 0, False, 0),
         ({"joint": 1}, 0, 0, False, 0),

@@ -16,6 +16,8 @@ BITS_PER_DIM = {0: 1, 1: 2, 2: 3}
 IDENTITY = (0x4000, 0, 0, 0x4000)
 LOCK_BOUND = {0: 81920, 1: 32768, 2: 32768}
 LOCK_LIMIT = {0: {32: 9, 64: 14, 128: 24}, 1: {128: 48}, 2: None}
+DRIFT_GROUP = 16
+DRIFT_BOUND = {0: None, 1: 196608, 2: 196608}
 
 
 def rnd(x, s):
@@ -193,6 +195,8 @@ class Pll:
         self.unseeded = False
         self.correction = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
+        self.departed = np.zeros((2, lanes), dtype=bool)
+        self.group_mean = np.zeros((2, lanes), dtype=np.int64)
         self.est = Estimator()
 
     def superframe(self, cfg, hdr, heads, data, number, trace=None):
@@ -233,8 +237,13 @@ class Pll:
         else:
             integ = sat(self.sample + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
             # a lane flagged in every segment but the last starts from the target of the FOE update
+            # a lane far from the mean of its group starts from that mean
+            departed = self.departed & ~self.lost
+            regrouped = sat(self.group_mean + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
+            integ = np.where(departed, regrouped, integ)
             integ = np.where(self.lost, sat(256 * hdr.get("window", 0), INTEG_W), integ)
         self.restarted = 0 if unseeded else int(self.lost.sum())
+        self.regrouped = 0 if unseeded else int((self.departed & ~self.lost).sum())
         self.start = integ.copy()
 
         out = np.zeros((2, lanes, size, 4), dtype=np.int64)
@@ -326,6 +335,18 @@ class Pll:
         limit = (LOCK_LIMIT[fmt] or {}).get(p_len)
         self.lock = count >= limit if limit is not None else np.zeros(count.shape, bool)
         self.lost = self.lock[:-1].all(axis=0)
+
+        # departure of each sample from the mean of its group, which also flags the last segment
+        group = min(lanes, DRIFT_GROUP)
+        sums = sample.reshape(2, lanes // group, group).sum(axis=2)
+        self.group_mean = np.repeat(sums >> int(math.log2(group)), group, axis=1)
+        offset = sample - self.group_mean
+        bound = DRIFT_BOUND[fmt]
+        if bound is None:
+            self.departed = np.zeros((2, lanes), dtype=bool)
+        else:
+            self.departed = (offset > bound) | (offset < -bound)
+        self.lock[-1] |= self.departed
 
         stats = (err_sq, size)
         return out, blocks, stats

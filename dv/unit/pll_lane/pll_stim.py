@@ -159,6 +159,8 @@ class Scenario:
         self.model = pll_model.Pll(lanes)
         self.extra = {}
         self.restarted = 0
+        self.regrouped = 0
+        self.departed = 0
         self.history = []
         self.flagged = 0
 
@@ -272,6 +274,8 @@ class Scenario:
             self.history.append((self.model.start.copy(), self.model.trend.copy()))
             self.flagged += int(self.model.lock.sum())
             self.restarted += self.model.restarted
+            self.regrouped += self.model.regrouped
+            self.departed += int(self.model.departed.sum())
             if trace is not None:
                 self.extra["trace"] = trace
             size = frame["data"].shape[2]
