@@ -727,7 +727,7 @@ A QPSK lane that starts far from the carrier after a lock at LANES = 8 does not 
      - A 64-QAM lane that turns counts e beyond 32768 in about 12% of its symbols and a 16-QAM lane in about 45%, against limits of 0.31 to 0.63 P in 64-QAM and 0.53 to 0.69 P in 16-QAM at P = 32 and 64. Near a frequency error of 2^20/P the pilots of such a lane pass, so neither rule erases it.
      - medium
      - The detector is off in 64-QAM and in 16-QAM at P = 32 and 64, and the interface lists these lanes as a residual. At P = 128 the 16-QAM limit of 48 stays, which flags the 12 wrong segments of the failing stress draws. No bound on the start error of a 16-QAM or 64-QAM lane is given.
-     - ``dv/unit/pll_lane/lock_qam16`` (flags at P = 128, none at P = 32)
+     - ``dv/unit/pll_lane/lock_qam16`` (detector flags at P = 128, none at P = 32, where the flags come from the departure check of DL1)
    * - LR3
      - The lock flag of lane LANES - 1 was counted in ``seg_erased`` by lds_slip, and the completed end check of lds_xpose_out, which includes it, is counted again when ``xout_mon_stat.end_fail`` counts that check.
      - low
@@ -990,3 +990,23 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
      - high
      - A lane whose lock detector flagged every segment before the last restarts the next superframe from ``256 win``, the target of the FOE update of that superframe less its word, which lds_foe supplies on ``foe_pll_window``. In the bit-accurate model 5359, 5514 and 5790 reach data within the limit, and 1021 reaches data after 843.9 beats, still beyond its limit of 768.
      - ``test_lost_lane_restarts_from_the_window``, ``test_lanes_that_do_not_track_are_erased`` (draw 1021 brings data), ``dv/unit/pll_lane`` case ``lock_qpsk`` (five lane starts from the window), ``python3 dv/model/recovery_stress.py --first N --count 1`` for the four draws. No unit case checks ``foe_pll_window`` against the model, and draw 1021 stays late.
+
+Departed lanes
+--------------
+
+In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the mean of its lane group now has its last segment erased and restarts from the group mean (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter has not yet been read by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DL1
+     - 64-QAM at 25.08 dB, S = 512, P = 32, LANES = 8, a foreign seed for one superframe (``top_directed8/stress_drift_64qam``, draw 5571 of the recovery stress). After the relock lane 3 of X seeds itself 47 MHz below the other lanes, turns by more than a quarter, and the BPS takes a wrong test phase after the last in-body pilot, so segment 15 of sub-block 3 leaves 35 degrees off with 62 of 186 bits wrong and no erasure. Draw 2328 (64-QAM, P = 128) leaves a segment wrong the same way, with lanes up to 150 MHz from their mean for ten superframes. A tighter end bound would fail 1.6e-3 to 2e-2 of the good last segments.
+     - high
+     - In 16-QAM and 64-QAM a lane whose sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes has its last segment flagged and starts the next superframe from the group mean. Of the criteria weighed, this one reuses the nodes of the seed adder tree and needs no divide. The sample alone cannot separate a lane that will turn from a noisy lane in lock, so the rule also erases the last segment of 4.4e-4 of the sub-blocks of clean 64-QAM traffic at 25.58 dB (6 of 13,632 in the bit-accurate model), which is listed in the README. In the bit-accurate model both draws leave no wrong segment with the rule, and in ``top_lanes128`` the bit-accurate model gives BER ratios of 1.072 for ``accept16`` and 1.056 for ``accept64``.
+     - ``top_directed8/stress_drift_64qam``, ``dv/unit/pll_lane`` cases ``drift_qam64`` and ``drift_qam16``, cover points ``departed_erase`` and ``departed_restart``, ``python3 dv/model/lock_detect.py --departures`` (draws 5571 and 2328 and the false departures)
