@@ -463,7 +463,7 @@ The bound was set from the bit-accurate model at the acceptance SNRs with the im
      - 4 of 11,520
      - not counted
 
-In 64-QAM the rule thus erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic (6 of 13,632), which is 0.11 per superframe at LANES = 128 and 0.007 at LANES = 8. This is above the 1e-4 per sub-block that the slip chapter allows for false end checks, and it is counted apart from that rate. Whether those segments held wrong bits was not measured. In 16-QAM no lane departed in 9,792 sub-blocks. The channels ran with the reset gains (KP = 4, KI = 10), except ``qam16_impaired`` with KP = 5 and KI = 11. A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe.
+In 64-QAM the rule thus erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic (6 of 13,632), which is 0.11 per superframe at LANES = 128 and 0.007 at LANES = 8. Each departure also erases segment N - 2 and the head of the next sub-block, so at LANES = 8 the erasures it added were 3.1e-4 of the segments (6 of 19,597). This is above the 1e-4 per sub-block that the slip chapter allows for false end checks, and it is counted apart from that rate. Whether those segments held wrong bits was not measured. In 16-QAM no lane departed in 9,792 sub-blocks. The channels ran with the reset gains (KP = 4, KI = 10), except ``qam16_impaired`` with KP = 5 and KI = 11. A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe.
 
 On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
 
