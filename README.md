@@ -73,7 +73,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, and the channels of eight draws of the random stress) | no unflagged wrong segment, data within three superframes | all 42 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; one missed head check in a verify now costs no superframe (`stress_late_qpsk`, data 764 beats after the deletion against 768); `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is erased and restarted by the departure check | `make test`, `dv/top/top_directed8` |
-| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; with the departure check of the lds_pll chapter draws 5571 and 2328 leave no wrong segment, and the other draws were not rerun; not met | `python3 dv/model/recovery_stress.py --first N --count 1` |
+| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; with the departure check of the lds_pll chapter the 361 draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM (5571 and 2328 among them run on their own) leave no wrong segment and none is late, while the QPSK draws were not rerun; not met | `python3 dv/model/recovery_stress.py --first N --count 1` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over five seeds, measured before the restart of lost lanes and the verify with one miss, is 2.13% at 9.8 dB and 1.05% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 3,898 lines, 97.9% of 1,451 branches, 34 of 34 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
@@ -128,7 +128,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
-- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts, and no further stress draws were run with the check.
+- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
 - The random recovery stress (`python3 dv/model/recovery_stress.py --first N --count 1`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) still finds one late reacquisition in 403 draws at LANES = 8: QPSK draw 1021 brings data 844 beats after a deletion against 768, because its lanes start from a word far off and are erased by the lock detector while they pull in. No draw was run at LANES = 128 in this round (60 earlier draws found nothing).
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - At LANES = 8 in 16-QAM at P = 64 the acquisition after a switch of lds_fsync refines around a word from seven heads, which lies beyond the alias limit about once in a thousand windows in a review model of the FOE chapter. The word then lands 800 MHz off and its segments leave wrong without erasure. With SHIFT = 0 every tracked update carries that risk. An agreement check of the two references was measured and not built (doc/design_review.rst, AR-A and AR-B).
