@@ -73,7 +73,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, and the channels of eight draws of the random stress) | no unflagged wrong segment, data within three superframes | all 42 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; one missed head check in a verify now costs no superframe (`stress_late_qpsk`, data 764 beats after the deletion against 768); `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is erased and restarted by the departure check | `make test`, `dv/top/top_directed8` |
-| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; with the departure check of the lds_pll chapter the 361 draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM (5571 and 2328 among them run on their own) leave no wrong segment and none is late, while the QPSK draws were not rerun; not met | `python3 dv/model/recovery_stress.py --first N --count 1` |
+| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; with the departure check of the lds_pll chapter draw 5571 and the 361 draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM (2328 among them) leave no wrong segment and none is late, while the QPSK draws were not rerun; not met | `python3 dv/model/recovery_stress.py --first N --count 1` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over five seeds, measured before the restart of lost lanes and the verify with one miss, is 2.13% at 9.8 dB and 1.05% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 3,898 lines, 97.9% of 1,451 branches, 34 of 34 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
