@@ -10,7 +10,6 @@ module lds_headphase
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                xin_pll_next_buf,
     input  logic                                                xin_pll_accept,
-    input  logic                                                read_buf,
     input  logic                                                start_buf,
     output logic      [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase,
     output logic      [SF_NUMBER_W-1:0]                         start_number,
@@ -62,13 +61,13 @@ module lds_headphase
   pair_t       [       POLS-1:0][        1:0] pair_q;
   logic        [    PHASE_W-1:0]              offset_next;
   logic signed [     FREQ_W+1:0]              advance;
-  head_tag_t                                  tag_pipe_q    [HEAD_CORDIC_LATENCY];
+  head_tag_t                                  tag_pipe_q      [HEAD_CORDIC_LATENCY];
   logic        [       POLS-1:0]              angle_valid;
   logic        [       POLS-1:0][PHASE_W-1:0] angle;
   logic        [            1:0]              table_bind_q;
-  logic        [    PHASE_W-1:0]              phase_table_q [                  2] [POLS][LANES];
+  logic        [            1:0]              table_bind_next;
   logic        [SF_NUMBER_W-1:0]              number_q;
-  logic        [SF_NUMBER_W-1:0]              number_table_q[                  2];
+  logic        [SF_NUMBER_W-1:0]              number_table_q  [                  2];
 
   assign tap_head = foe_pll_tap.valid && foe_pll_tap.sb_first;
   assign tap_sof  = tap_head && foe_pll_tap.sof;
@@ -171,14 +170,41 @@ module lds_headphase
     end
   end
 
-  // head table, written when the angle leaves the cordic
-  always_ff @(posedge clk) begin
-    if (&angle_valid && tag_pipe_q[HEAD_CORDIC_LATENCY-1].write) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        phase_table_q[tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel][pol]
-            [tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block] <=
-            angle[pol] - tag_pipe_q[HEAD_CORDIC_LATENCY-1].offset;
+  // head tables, one slice per lane, written when the angle leaves the cordic
+  logic head_write;
+  logic [POLS-1:0][PHASE_W-1:0] head_write_phase;
+
+  assign head_write = &angle_valid && tag_pipe_q[HEAD_CORDIC_LATENCY-1].write;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      head_write_phase[pol] = angle[pol] - tag_pipe_q[HEAD_CORDIC_LATENCY-1].offset;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [1:0] write_table;
+    logic [POLS-1:0][PHASE_W-1:0] lane_phase;
+
+    always_comb begin
+      for (int unsigned table_index = 0; table_index < 2; table_index++) begin
+        write_table[table_index] = head_write &&
+            tag_pipe_q[HEAD_CORDIC_LATENCY-1].sub_block == LANE_W'(lane) &&
+            tag_pipe_q[HEAD_CORDIC_LATENCY-1].table_sel == 1'(table_index);
       end
+    end
+
+    lds_headphase_lane u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write_table    (write_table),
+        .write_phase    (head_write_phase),
+        .read_table_next(table_bind_next[start_buf]),
+        .head_phase     (lane_phase)
+    );
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign head_phase[pol][lane] = lane_phase[pol];
     end
   end
 
@@ -227,19 +253,20 @@ module lds_headphase
   assign start_number = number_table_q[table_bind_q[start_buf]];
 
   // bind an accepted buffer to the table of the latest sof
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_bind_q <= 2'b10;
-    end else if (xin_pll_accept) begin
-      table_bind_q[xin_pll_next_buf] <= tap_sof ? !table_sel_q : table_sel_q;
+  // The lanes read the table bound to the buffer of the previous cycle, which is start_buf
+  // registered, so each lane slice registers its own select from the next binding.
+  always_comb begin
+    table_bind_next = table_bind_q;
+    if (xin_pll_accept) begin
+      table_bind_next[xin_pll_next_buf] = tap_sof ? !table_sel_q : table_sel_q;
     end
   end
 
-  always_comb begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        head_phase[pol][lane] = phase_table_q[table_bind_q[read_buf]][pol][lane];
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_bind_q <= 2'b10;
+    end else begin
+      table_bind_q <= table_bind_next;
     end
   end
 

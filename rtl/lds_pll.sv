@@ -109,7 +109,6 @@ module lds_pll
       .foe_pll_tap     (foe_pll_tap),
       .xin_pll_next_buf(xin_pll_next_buf),
       .xin_pll_accept  (xin_pll_accept),
-      .read_buf        (ctl_q[0].buf_id),
       .start_buf       (ctl_in.buf_id),
       .head_phase      (head_phase),
       .start_number    (start_number),

@@ -92,7 +92,7 @@ gawk -v target="$target" -v report="$out/report.txt" -v missed="$out/missed.txt"
     sub(/^lds_/, "", base)
     if (base ~ /^xpose_in/) return "xpose_in"
     if (base ~ /^xpose_out/) return "xpose_out"
-    if (base == "headphase") return "pll"
+    if (base ~ /^headphase/) return "pll"
     if (base == "recip" || base == "sum_tree" || base == "delay") return "demap"
     if (base == "pkg" || base == "back_pkg") return "pkg"
     sub(/_.*$/, "", base)

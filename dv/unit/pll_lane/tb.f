@@ -4,6 +4,7 @@ rtl/lib/lds_sincos_table_pkg.sv
 rtl/lib/lds_sincos.sv
 rtl/lds_pll_pkg.sv
 rtl/lib/lds_cordic.sv
+rtl/lds_headphase_lane.sv
 rtl/lds_headphase.sv
 rtl/lds_pll_lane.sv
 rtl/lds_pll_seed.sv
