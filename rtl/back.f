@@ -1,5 +1,6 @@
 rtl/lds_back_pkg.sv
 rtl/lds_skew_fir.sv
+rtl/lds_skew_slice.sv
 rtl/lds_skew_lms.sv
 rtl/lds_skew.sv
 rtl/lds_recip.sv

@@ -10,6 +10,7 @@ package lds_back_pkg;
   localparam int unsigned PAIR_W = PROD_W + 1;
   localparam int unsigned FIR_SUM_W = PROD_W + 3;
   localparam int unsigned SKEW_LMS_DEPTH = 6;
+  localparam int unsigned SKEW_SLOTS = 4;
 
   // demapper
   localparam int unsigned NOISE_MIN = 8;

@@ -16,6 +16,8 @@ module lds_skew
   localparam int unsigned GROUPS = LANES / 8;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
+  localparam int unsigned SLICES = LANES / SKEW_SLOTS;
+
   if (LANES % 8 != 0) begin : g_lanes
     $error(
         "lds_skew adapts on one slot in every group of eight and needs LANES to be a multiple of 8"
@@ -86,6 +88,7 @@ module lds_skew
   logic [3:0] cur_mu_q;
   logic take_sof;
   logic issue;
+  logic issue_next;
   rails_t in_rails;
   rails_t cur_rails;
 
@@ -93,6 +96,8 @@ module lds_skew
   assign cur_rails = to_rails(cur_data_q);
   assign take_sof = in_valid_q && in_q.sof;
   assign issue = held_q && (in_valid_q || cur_q.eof);
+  assign issue_next = (in_valid_q || (held_q && !issue)) &&
+      (xout_skew_out.valid || (in_valid_q ? in_q.eof : cur_q.eof));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,6 +176,7 @@ module lds_skew
   logic discard;
   logic load;
   logic [POLS-1:0][DIMS-1:0][SKEW_TAPS-1:0][TAP_W-1:0] taps;
+  logic [POLS-1:0][DIMS-1:0][SKEW_TAPS-1:0][TAP_W-1:0] taps_next;
   logic [POLS-1:0][DIMS-1:0] tap_sat;
   rails_t out_rails;
 
@@ -179,15 +185,6 @@ module lds_skew
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar dim = 0; dim < DIMS; dim++) begin : g_dim
-      lds_skew_fir u_fir (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (issue),
-          .in_window(window[pol][dim]),
-          .in_taps  (taps[pol][dim]),
-          .out_y    (out_rails[pol][dim])
-      );
-
       lds_skew_lms u_lms (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -200,9 +197,31 @@ module lds_skew
           .load        (load),
           .load_taps   (hdr_in_q.cfg.skew_taps[pol][dim]),
           .taps        (taps[pol][dim]),
+          .taps_next   (taps_next[pol][dim]),
           .sat         (tap_sat[pol][dim])
       );
     end
+  end
+
+  for (genvar slice_index = 0; slice_index < SLICES; slice_index++) begin : g_slice
+    logic [POLS-1:0][DIMS-1:0][SKEW_SLOTS+2*EDGE-1:0][PQ_W-1:0] slice_window;
+    logic [POLS-1:0][DIMS-1:0][SKEW_SLOTS-1:0][PQ_W-1:0] slice_y;
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      for (genvar dim = 0; dim < DIMS; dim++) begin : g_dim
+        assign slice_window[pol][dim] = window[pol][dim][SKEW_SLOTS*slice_index+:SKEW_SLOTS+2*EDGE];
+        assign out_rails[pol][dim][SKEW_SLOTS*slice_index+:SKEW_SLOTS] = slice_y[pol][dim];
+      end
+    end
+
+    lds_skew_slice u_slice (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .issue_next(issue_next),
+        .window    (slice_window),
+        .taps_next (taps_next),
+        .out_y     (slice_y)
+    );
   end
 
   // flags alongside the filter pipeline

@@ -13,6 +13,7 @@ module lds_skew_lms
     input  logic                            load,
     input  logic [SKEW_TAPS-1:0][TAP_W-1:0] load_taps,
     output logic [SKEW_TAPS-1:0][TAP_W-1:0] taps,
+    output logic [SKEW_TAPS-1:0][TAP_W-1:0] taps_next,
     output logic                            sat
 );
 
@@ -103,6 +104,19 @@ module lds_skew_lms
       end else if (sum < -(TAP_ACC_W + 2)'(2 ** (TAP_ACC_W - 1))) begin
         tap_clamped[tap] = 1'b1;
         acc_next[tap] = {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+      end
+    end
+  end
+
+  // taps of the next cycle, for the copies in the filter slices
+  always_comb begin
+    for (int unsigned tap = 0; tap < SKEW_TAPS; tap++) begin
+      if (load) begin
+        taps_next[tap] = load_taps[tap];
+      end else if (issue && valid_q[SKEW_LMS_DEPTH-1]) begin
+        taps_next[tap] = acc_next[tap][TAP_ACC_W-1-:TAP_W];
+      end else begin
+        taps_next[tap] = taps[tap];
       end
     end
   end

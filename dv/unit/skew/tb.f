@@ -3,6 +3,7 @@
 rtl/lds_pkg.sv
 rtl/lds_back_pkg.sv
 rtl/lds_skew_fir.sv
+rtl/lds_skew_slice.sv
 rtl/lds_skew_lms.sv
 rtl/lds_skew.sv
 dv/sva/lds_skew_chk.sv
