@@ -21,6 +21,19 @@ package lds_back_pkg;
   localparam int unsigned ERR_W = PQ_W + 1;
   localparam int unsigned SQ_W = 2 * ERR_W;
   localparam int unsigned LLR_MAX = 31;
+  localparam int unsigned DEMAP_SLOTS = 4;
+  localparam int unsigned DEMAP_DATA_DELAY = 8;
+  localparam int unsigned DEMAP_LLR_STAGES = 5;
+
+  function automatic logic signed [PQ_W-1:0] component(input cplx_t value, input int unsigned dim);
+    return (dim == 0) ? value.i : value.q;
+  endfunction
+
+  function automatic logic [SQ_W:0] square(input logic signed [ERR_W-1:0] value);
+    logic signed [SQ_W:0] wide;
+    wide = (SQ_W + 1)'(value);
+    return wide * wide;
+  endfunction
 
   // slicer of the datapath chapter, per component
   function automatic logic signed [PQ_W-1:0] slice(input logic signed [PQ_W-1:0] value,

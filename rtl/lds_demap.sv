@@ -18,9 +18,7 @@ module lds_demap
 );
 
   localparam int unsigned DIMS = 2;
-  localparam int unsigned DATA_DELAY = 8;
-  localparam int unsigned LLR_STAGES = 5;
-  localparam int unsigned OUT_STAGE = DATA_DELAY + LLR_STAGES;
+  localparam int unsigned OUT_STAGE = DEMAP_DATA_DELAY + DEMAP_LLR_STAGES;
   localparam int unsigned STAT_LAG = 4;
   localparam int unsigned STAT_STAGE = OUT_STAGE + STAT_LAG;
   localparam int unsigned MEAS_STAGE = 3;
@@ -34,31 +32,20 @@ module lds_demap
   localparam int unsigned LANE_STAGES = (LANES <= 4) ? 1 : ($clog2(LANES) + 1) / 2;
   localparam int unsigned NOISE_STAGE = MEAS_STAGE + CAND_STAGES;
   localparam int unsigned EVM_STAGE = MEAS_STAGE + LANE_STAGES;
+  localparam int unsigned SLICES = LANES / DEMAP_SLOTS;
+
+  if (LANES % DEMAP_SLOTS != 0) begin : g_lanes
+    $error("lds_demap needs LANES to be a multiple of DEMAP_SLOTS");
+  end
 
   function automatic int unsigned candidate_slot(input int unsigned index);
     return (index < HEAD_PILOTS) ? index : P_MIN * (index - HEAD_PILOTS + 1);
-  endfunction
-
-  function automatic logic signed [PQ_W-1:0] component(
-      input beat_cplx_t beat, input int unsigned pol, input int unsigned slot,
-      input int unsigned dim);
-    cplx_t value;
-    value = (pol == 0) ? beat.x[slot] : beat.y[slot];
-    return (dim == 0) ? value.i : value.q;
-  endfunction
-
-  function automatic logic [SQ_W:0] square(input logic signed [ERR_W-1:0] value);
-    logic signed [SQ_W:0] wide;
-    wide = (SQ_W + 1)'(value);
-    return wide * wide;
   endfunction
 
   typedef struct packed {
     logic sof;
     logic eof;
     logic [BEAT_W-1:0] beat;
-    logic [LANES-1:0] pilot;
-    logic [POLS-1:0][LANES-1:0] erase;
     fmt_e fmt;
     logic s_half;
   } flags_t;
@@ -82,10 +69,12 @@ module lds_demap
     end
   end
 
-  // delay line, data while the scale is formed, flags to the output
+  // beat flags to the monitor, data and slot flags in the slices
   logic [STAT_STAGE:1] valid_q;
   flags_t flags_q[1:STAT_STAGE];
-  beat_cplx_t data_q[1:DATA_DELAY];
+  cplx_t [POLS-1:0][CAND-1:0] cand_data_q;
+  logic [CAND-1:0] cand_pilot_q;
+  logic [POLS-1:0][CAND-1:0] cand_erase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,21 +90,21 @@ module lds_demap
           sof: skew_demap_out.sof,
           eof: skew_demap_out.eof,
           beat: skew_demap_out.beat,
-          pilot: skew_demap_out.pilot,
-          erase: skew_demap_out.erase,
           fmt: in_fmt,
           s_half: in_s_half
       };
-      data_q[1] <= skew_demap_out.data;
+      for (int unsigned index = 0; index < CAND; index++) begin
+        cand_data_q[0][index] <= skew_demap_out.data.x[candidate_slot(index)];
+        cand_data_q[1][index] <= skew_demap_out.data.y[candidate_slot(index)];
+        cand_pilot_q[index]   <= skew_demap_out.pilot[candidate_slot(index)];
+        for (int unsigned pol = 0; pol < POLS; pol++) begin
+          cand_erase_q[pol][index] <= skew_demap_out.erase[pol][candidate_slot(index)];
+        end
+      end
     end
     for (int unsigned stage = 2; stage <= STAT_STAGE; stage++) begin
       if (valid_q[stage-1]) begin
         flags_q[stage] <= flags_q[stage-1];
-      end
-    end
-    for (int unsigned stage = 2; stage <= DATA_DELAY; stage++) begin
-      if (valid_q[stage-1]) begin
-        data_q[stage] <= data_q[stage-1];
       end
     end
   end
@@ -154,8 +143,8 @@ module lds_demap
   logic [POLS-1:0] est_valid;
   logic [POLS-1:0][NOISE_W-1:0] est;
   logic [POLS-1:0][NOISE_W-1:0] noise_used;
-  logic [POLS-1:0][SCALE_W-1:0] scale_k;
-  logic [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m;
+  logic [POLS-1:0][SCALE_W-1:0] scale_k_next;
+  logic [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m_next;
   logic [POLS-1:0][SHIFT_W-1:0] scale_shift;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
@@ -176,75 +165,103 @@ module lds_demap
       .est_valid             (est_valid),
       .est                   (est),
       .noise_used            (noise_used),
-      .scale_k               (scale_k),
-      .scale_m               (scale_m),
+      .scale_k_next          (scale_k_next),
+      .scale_m_next          (scale_m_next),
       .scale_shift           (scale_shift),
       .scale_busy            (scale_busy),
       .scale_done            (scale_done)
   );
 
-  // llrs
-  logic [POLS-1:0][LANES-1:0][LLR_N-1:0][LLR_W-1:0] llr;
-  logic [POLS-1:0][LANES-1:0] llr_clip;
-  logic [POLS-1:0][LANES-1:0] llr_zero;
-
-  always_comb begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      llr_zero[pol] = flags_q[DATA_DELAY].pilot | flags_q[DATA_DELAY].erase[pol];
-    end
-  end
-
-  lds_demap_llr u_llr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (valid_q[DATA_DELAY]),
-      .in_fmt     (flags_q[DATA_DELAY].fmt),
-      .in_zero    (llr_zero),
-      .in_data    (data_q[DATA_DELAY]),
-      .scale_k    (scale_k),
-      .scale_m    (scale_m),
-      .scale_shift(scale_shift),
-      .out_llr    (llr),
-      .out_clip   (llr_clip)
-  );
-
   // first superframe after a lock
   // Blanked here, behind the noise estimate, the skew update and the monitor counts, which take it as a normal
   // superframe. The flag taken at the input sof is still this superframe's at the output sof 13 cycles later,
-  // because the next sof comes at least S cycles after it.
+  // because the next sof comes at least S cycles after it. The slices apply it from their own copies of the
+  // blank of the next cycle.
   logic blank_in_q;
   logic blank_q;
   logic out_sof;
-  logic blank;
+  logic out_sof_next;
+  logic blank_in_next;
+  logic blank_q_next;
+  logic blank_next;
 
   assign out_sof = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].sof;
-  assign blank   = out_sof ? blank_in_q : blank_q;
+  assign out_sof_next = valid_q[OUT_STAGE-1] && flags_q[OUT_STAGE-1].sof;
+  assign blank_in_next = sof_in ? skew_demap_hdr.first_after_lock : blank_in_q;
+  assign blank_q_next = out_sof ? blank_in_q : blank_q;
+  assign blank_next = out_sof_next ? blank_in_next : blank_q_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blank_in_q <= 1'b0;
       blank_q <= 1'b0;
     end else begin
-      if (sof_in) begin
-        blank_in_q <= skew_demap_hdr.first_after_lock;
-      end
-      if (out_sof) begin
-        blank_q <= blank_in_q;
-      end
+      blank_in_q <= blank_in_next;
+      blank_q <= blank_q_next;
     end
   end
 
-  // output beat
+  // llr slices
   logic [POLS-1:0][LANES-1:0][LLR_N-1:0][LLR_W-1:0] llr_out;
+  logic [LANES-1:0] out_pilot;
+  logic [POLS-1:0][LANES-1:0] out_erase;
+  logic [POLS-1:0][LANES-1:0] llr_clip;
+  logic [POLS-1:0][LANES-1:0][EVM_IN_W-1:0] evm_err_q;
+  logic [POLS-1:0][LANES-1:0][EVM_IN_W-1:0] evm_ref_q;
 
+  for (genvar slice_index = 0; slice_index < SLICES; slice_index++) begin : g_slice
+    localparam int unsigned BASE = DEMAP_SLOTS * slice_index;
+
+    logic [POLS-1:0][DEMAP_SLOTS-1:0] slice_erase;
+    cplx_t [POLS-1:0][DEMAP_SLOTS-1:0] slice_data;
+    logic [POLS-1:0][DEMAP_SLOTS-1:0][LLR_N-1:0][LLR_W-1:0] slice_llr;
+    logic [POLS-1:0][DEMAP_SLOTS-1:0] slice_out_erase;
+    logic [POLS-1:0][DEMAP_SLOTS-1:0] slice_clip;
+    logic [POLS-1:0][DEMAP_SLOTS-1:0][EVM_IN_W-1:0] slice_evm_err;
+    logic [POLS-1:0][DEMAP_SLOTS-1:0][EVM_IN_W-1:0] slice_evm_ref;
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign slice_erase[pol] = skew_demap_out.erase[pol][BASE+:DEMAP_SLOTS];
+      for (genvar slot = 0; slot < DEMAP_SLOTS; slot++) begin : g_slot
+        assign slice_data[pol][slot] = (pol == 0) ? skew_demap_out.data.x[BASE+slot] :
+            skew_demap_out.data.y[BASE+slot];
+      end
+      assign llr_out[pol][BASE+:DEMAP_SLOTS]   = slice_llr[pol];
+      assign out_erase[pol][BASE+:DEMAP_SLOTS] = slice_out_erase[pol];
+      assign llr_clip[pol][BASE+:DEMAP_SLOTS]  = slice_clip[pol];
+      assign evm_err_q[pol][BASE+:DEMAP_SLOTS] = slice_evm_err[pol];
+      assign evm_ref_q[pol][BASE+:DEMAP_SLOTS] = slice_evm_ref[pol];
+    end
+
+    lds_demap_slice u_slice (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (skew_demap_out.valid),
+        .in_fmt      (in_fmt),
+        .in_pilot    (skew_demap_out.pilot[BASE+:DEMAP_SLOTS]),
+        .in_erase    (slice_erase),
+        .in_data     (slice_data),
+        .scale_k_next(scale_k_next),
+        .scale_m_next(scale_m_next),
+        .scale_shift (scale_shift),
+        .blank_next  (blank_next),
+        .out_llr     (slice_llr),
+        .out_pilot   (out_pilot[BASE+:DEMAP_SLOTS]),
+        .out_erase   (slice_out_erase),
+        .out_clip    (slice_clip),
+        .evm_err     (slice_evm_err),
+        .evm_ref     (slice_evm_ref)
+    );
+  end
+
+  // output beat
   always_comb begin
     m_axis_tvalid = valid_q[OUT_STAGE];
     m_axis_tlast  = valid_q[OUT_STAGE] && flags_q[OUT_STAGE].eof;
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned slot = 0; slot < LANES; slot++) begin
-        llr_out[pol][slot] = blank ? '0 : llr[pol][slot];
-        m_axis_tuser[2*(pol*LANES+slot)] = flags_q[OUT_STAGE].pilot[slot];
-        m_axis_tuser[2*(pol*LANES+slot)+1] = flags_q[OUT_STAGE].erase[pol][slot] || blank;
+        m_axis_tuser[2*(pol*LANES+slot)]   = out_pilot[slot];
+        m_axis_tuser[2*(pol*LANES+slot)+1] = out_erase[pol][slot];
       end
     end
     m_axis_tdata = llr_out;
@@ -252,16 +269,11 @@ module lds_demap
 
   assign demap_mon_sf_out = m_axis_tlast;
 
-  // per-slot measurements
+  // pilot measurements
   logic meas_valid_q;
-  logic [POLS-1:0][LANES-1:0][EVM_IN_W-1:0] evm_err_q;
-  logic [POLS-1:0][LANES-1:0][EVM_IN_W-1:0] evm_ref_q;
   logic [POLS-1:0][CAND-1:0][SQ_W:0] noise_sq_q;
   logic [POLS-1:0][CAND-1:0][1:0] noise_count_q;
   logic [POLS-1:0][CAND-1:0][1:0] bit_err_q;
-  logic signed [ERR_W-1:0] slot_err_q[POLS][LANES][DIMS];
-  logic signed [PQ_W-1:0] slot_ref_q[POLS][LANES][DIMS];
-  logic [POLS-1:0][LANES-1:0] slot_data_q;
   logic signed [ERR_W-1:0] cand_err_q[POLS][CAND][DIMS];
   logic [POLS-1:0][CAND-1:0] cand_noise_q;
   logic [POLS-1:0][CAND-1:0][1:0] cand_bit_err_q;
@@ -277,7 +289,7 @@ module lds_demap
     end
   end
 
-  // decisions and pilot errors
+  // pilot errors
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       int unsigned grid;
@@ -291,29 +303,16 @@ module lds_demap
         window = flags_q[1].beat < BEAT_W'(S_MAX / 2);
       end
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
-          slot_data_q[pol][slot] <= !flags_q[1].pilot[slot] && !flags_q[1].erase[pol][slot];
-          for (int unsigned dim = 0; dim < DIMS; dim++) begin
-            logic signed [PQ_W-1:0] z;
-            logic signed [PQ_W-1:0] decision;
-            z = component(data_q[1], pol, slot, dim);
-            decision = slice(z, flags_q[1].fmt);
-            slot_err_q[pol][slot][dim] <= ERR_W'(z) - ERR_W'(decision);
-            slot_ref_q[pol][slot][dim] <= decision;
-          end
-        end
         for (int unsigned index = 0; index < CAND; index++) begin
-          int unsigned slot;
           logic used;
           logic [1:0] wrong;
-          slot  = candidate_slot(index);
-          used  = flags_q[1].pilot[slot] && !flags_q[1].erase[pol][slot];
+          used  = cand_pilot_q[index] && !cand_erase_q[pol][index];
           wrong = '0;
           for (int unsigned dim = 0; dim < DIMS; dim++) begin
             logic signed [PQ_W-1:0] z;
             logic known;
-            z = component(data_q[1], pol, slot, dim);
-            known = pilot_bits[pol][slot][dim];
+            z = component(cand_data_q[pol][index], dim);
+            known = pilot_bits[pol][candidate_slot(index)][dim];
             cand_err_q[pol][index][dim] <= ERR_W'(z) - (known ? ERR_W'(ring) : -ERR_W'(ring));
             wrong = wrong + 2'((z >= 0) != known);
           end
@@ -328,23 +327,6 @@ module lds_demap
   always_ff @(posedge clk) begin
     if (meas1_valid_q) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
-          if (slot_data_q[pol][slot]) begin
-            evm_err_q[pol][slot] <= square(
-                slot_err_q[pol][slot][0]
-            ) + square(
-                slot_err_q[pol][slot][1]
-            );
-            evm_ref_q[pol][slot] <= square(
-                ERR_W'(slot_ref_q[pol][slot][0])
-            ) + square(
-                ERR_W'(slot_ref_q[pol][slot][1])
-            );
-          end else begin
-            evm_err_q[pol][slot] <= '0;
-            evm_ref_q[pol][slot] <= '0;
-          end
-        end
         for (int unsigned index = 0; index < CAND; index++) begin
           if (cand_noise_q[pol][index]) begin
             noise_sq_q[pol][index] <= square(

@@ -2,20 +2,18 @@ module lds_demap_llr
   import lds_pkg::*;
   import lds_back_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  logic                                                      in_valid,
-    input  fmt_e                                                      in_fmt,
-    input  logic       [POLS-1:0][  LANES-1:0]                        in_zero,
-    input  beat_cplx_t                                                in_data,
-    input  logic       [POLS-1:0][SCALE_W-1:0]                        scale_k,
-    input  logic       [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0]            scale_m,
-    input  logic       [POLS-1:0][SHIFT_W-1:0]                        scale_shift,
-    output logic       [POLS-1:0][  LANES-1:0][ LLR_N-1:0][LLR_W-1:0] out_llr,
-    output logic       [POLS-1:0][  LANES-1:0]                        out_clip
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     in_valid,
+    input  fmt_e                                                     in_fmt,
+    input  logic  [POLS-1:0][DEMAP_SLOTS-1:0]                        in_zero,
+    input  cplx_t [POLS-1:0][DEMAP_SLOTS-1:0]                        in_data,
+    input  logic  [POLS-1:0][    SCALE_W-1:0]                        scale_k,
+    input  logic  [POLS-1:0][    SIGMA_MAX:1][MULT_W-1:0]            scale_m,
+    input  logic  [POLS-1:0][    SHIFT_W-1:0]                        scale_shift,
+    output logic  [POLS-1:0][DEMAP_SLOTS-1:0][ LLR_N-1:0][LLR_W-1:0] out_llr,
+    output logic  [POLS-1:0][DEMAP_SLOTS-1:0]                        out_clip
 );
-
-  /*verilator no_inline_module*/
 
   localparam int unsigned DIMS = 2;
   localparam int unsigned BITS = 3;
@@ -69,17 +67,9 @@ module lds_demap_llr
     return METRIC_TABLE[table_fmt][index][$countones(ge)];
   endfunction
 
-  function automatic logic signed [PQ_W-1:0] component(
-      input beat_cplx_t beat, input int unsigned pol, input int unsigned slot,
-      input int unsigned dim);
-    cplx_t value;
-    value = (pol == 0) ? beat.x[slot] : beat.y[slot];
-    return (dim == 0) ? value.i : value.q;
-  endfunction
-
   logic [4:0] valid_q;
   fmt_e fmt_q[5];
-  logic [POLS-1:0][LANES-1:0] zero_q[4];
+  logic [POLS-1:0][DEMAP_SLOTS-1:0] zero_q[4];
   logic [POLS-1:0][SHIFT_W-1:0] shift_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,16 +104,16 @@ module lds_demap_llr
   end
 
   // scale and bit metrics
-  logic signed [P_W-1:0] a_product_q[POLS][LANES][DIMS];
-  metric_t a_metric_q[POLS][LANES][DIMS][BITS];
+  logic signed [P_W-1:0] a_product_q[POLS][DEMAP_SLOTS][DIMS];
+  metric_t a_metric_q[POLS][DEMAP_SLOTS][DIMS][BITS];
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
+        for (int unsigned slot = 0; slot < DEMAP_SLOTS; slot++) begin
           for (int unsigned dim = 0; dim < DIMS; dim++) begin
             logic signed [PQ_W-1:0] z;
-            z = component(in_data, pol, slot, dim);
+            z = component(in_data[pol][slot], dim);
             a_product_q[pol][slot][dim] <= P_W'(z) * P_W'({1'b0, scale_k[pol]});
             for (int unsigned index = 0; index < BITS; index++) begin
               a_metric_q[pol][slot][dim][index] <= metric(z, in_fmt, 2'(index));
@@ -135,13 +125,13 @@ module lds_demap_llr
   end
 
   // remove the level midpoint
-  logic signed [T_W-1:0] b_term_q[POLS][LANES][DIMS][BITS];
-  logic signed [3:0] b_delta_q[POLS][LANES][DIMS][BITS];
+  logic signed [T_W-1:0] b_term_q[POLS][DEMAP_SLOTS][DIMS][BITS];
+  logic signed [3:0] b_delta_q[POLS][DEMAP_SLOTS][DIMS][BITS];
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
+        for (int unsigned slot = 0; slot < DEMAP_SLOTS; slot++) begin
           for (int unsigned dim = 0; dim < DIMS; dim++) begin
             for (int unsigned index = 0; index < BITS; index++) begin
               metric_t m;
@@ -165,12 +155,12 @@ module lds_demap_llr
   end
 
   // level distance
-  logic signed [Y_W-1:0] c_value_q[POLS][LANES][DIMS][BITS];
+  logic signed [Y_W-1:0] c_value_q[POLS][DEMAP_SLOTS][DIMS][BITS];
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
+        for (int unsigned slot = 0; slot < DEMAP_SLOTS; slot++) begin
           for (int unsigned dim = 0; dim < DIMS; dim++) begin
             for (int unsigned index = 0; index < BITS; index++) begin
               logic signed [Y_W-1:0] term;
@@ -193,12 +183,12 @@ module lds_demap_llr
   end
 
   // shift to one fraction bit, saturated to a width that still shows clipping
-  logic signed [V_W-1:0] d_value_q[POLS][LANES][DIMS][BITS];
+  logic signed [V_W-1:0] d_value_q[POLS][DEMAP_SLOTS][DIMS][BITS];
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
+        for (int unsigned slot = 0; slot < DEMAP_SLOTS; slot++) begin
           for (int unsigned dim = 0; dim < DIMS; dim++) begin
             for (int unsigned index = 0; index < BITS; index++) begin
               logic signed [Y_W-1:0] shifted;
@@ -221,7 +211,7 @@ module lds_demap_llr
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned slot = 0; slot < LANES; slot++) begin
+        for (int unsigned slot = 0; slot < DEMAP_SLOTS; slot++) begin
           logic clipped;
           clipped = 1'b0;
           for (int unsigned field = 0; field < LLR_N; field++) begin

@@ -95,19 +95,25 @@ module lds_demap_noise
       end
     end
 
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the estimate is taken from the registered quotient
+    logic [NOISE_W-1:0] quotient_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     lds_recip #(
         .DEN_W(NC_W),
         .QUO_W(NOISE_W)
     ) u_recip (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .start    (start_q),
-        .start_rem(rem_q),
-        .start_low(low_q),
-        .start_den(den_q),
-        .busy     (est_busy[pol]),
-        .done     (est_done[pol]),
-        .quotient (est_quotient[pol])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start        (start_q),
+        .start_rem    (rem_q),
+        .start_low    (low_q),
+        .start_den    (den_q),
+        .busy         (est_busy[pol]),
+        .done         (est_done[pol]),
+        .quotient     (est_quotient[pol]),
+        .quotient_next(quotient_next)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -12,8 +12,8 @@ module lds_demap_scale
     input  logic [   POLS-1:0]                          est_valid,
     input  logic [   POLS-1:0][NOISE_W-1:0]             est,
     output logic [   POLS-1:0][NOISE_W-1:0]             noise_used,
-    output logic [   POLS-1:0][SCALE_W-1:0]             scale_k,
-    output logic [   POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m,
+    output logic [   POLS-1:0][SCALE_W-1:0]             scale_k_next,
+    output logic [   POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m_next,
     output logic [   POLS-1:0][SHIFT_W-1:0]             scale_shift,
     output logic [   POLS-1:0]                          scale_busy,
     output logic [   POLS-1:0]                          scale_done
@@ -80,44 +80,55 @@ module lds_demap_scale
   assign noise_used = noise_used_q;
 
   // scale per polarization
+  // The llr slices keep their own copies of k and m, loaded from the next-cycle values every
+  // cycle, so only those are output.
   logic [POLS-1:0][SIGMA_MAX:1][MULT_W-1:0] scale_m_q;
   logic [POLS-1:0][SHIFT_W-1:0] scale_shift_q;
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_scale
     /* verilator lint_off UNUSEDSIGNAL */
     // the top quotient bit is always zero because l_n 2^7 < n_n
-    logic [SCALE_W:0] quotient;
+    logic [  SCALE_W:0] quotient;
+    logic [  SCALE_W:0] quotient_next;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [SCALE_W-1:0] scale_k;
 
     lds_recip #(
         .DEN_W(NOISE_W),
         .QUO_W(SCALE_W + 1)
     ) u_recip (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .start    (scale_start_q),
-        .start_rem(norm_rem_q[pol]),
-        .start_low('0),
-        .start_den(norm_den_q[pol]),
-        .busy     (scale_busy[pol]),
-        .done     (scale_done[pol]),
-        .quotient (quotient)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start        (scale_start_q),
+        .start_rem    (norm_rem_q[pol]),
+        .start_low    ('0),
+        .start_den    (norm_den_q[pol]),
+        .busy         (scale_busy[pol]),
+        .done         (scale_done[pol]),
+        .quotient     (quotient),
+        .quotient_next(quotient_next)
     );
 
-    assign scale_k[pol] = quotient[SCALE_W-1:0];
+    assign scale_k = quotient[SCALE_W-1:0];
+    assign scale_k_next[pol] = quotient_next[SCALE_W-1:0];
 
-    always_ff @(posedge clk) begin
+    always_comb begin
+      scale_m_next[pol] = scale_m_q[pol];
       if (scale_done[pol]) begin
         for (int unsigned sigma = 1; sigma <= SIGMA_MAX; sigma++) begin
-          scale_m_q[pol][sigma] <= (MULT_W'(sigma) * MULT_W'(scale_k[pol])) <<
-              grid_shift(scale_fmt_q);
+          scale_m_next[pol][sigma] = (MULT_W'(sigma) * MULT_W'(scale_k)) << grid_shift(scale_fmt_q);
         end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      scale_m_q[pol] <= scale_m_next[pol];
+      if (scale_done[pol]) begin
         scale_shift_q[pol] <= norm_shift_q[pol] - SHIFT_W'(grid_shift(scale_fmt_q)) - SHIFT_W'(2);
       end
     end
   end
 
-  assign scale_m = scale_m_q;
   assign scale_shift = scale_shift_q;
 
 endmodule

@@ -10,7 +10,8 @@ module lds_recip #(
     input  logic [DEN_W-1:0] start_den,
     output logic             busy,
     output logic             done,
-    output logic [QUO_W-1:0] quotient
+    output logic [QUO_W-1:0] quotient,
+    output logic [QUO_W-1:0] quotient_next
 );
 
   localparam int unsigned STEPS = QUO_W / 2;
@@ -97,11 +98,13 @@ module lds_recip #(
     end
   end
 
+  assign quotient_next = ((start || busy) && last) ? work_next : quotient;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quotient <= '0;
-    end else if ((start || busy) && last) begin
-      quotient <= work_next;
+    end else begin
+      quotient <= quotient_next;
     end
   end
 

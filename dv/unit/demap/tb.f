@@ -7,6 +7,7 @@ rtl/lds_recip.sv
 rtl/lds_sum_tree.sv
 rtl/lds_delay.sv
 rtl/lds_demap_llr.sv
+rtl/lds_demap_slice.sv
 rtl/lds_demap_scale.sv
 rtl/lds_demap_noise.sv
 rtl/lds_demap.sv
