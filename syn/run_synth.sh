@@ -14,36 +14,39 @@ lane_pll      lds_pll_lane  rtl/lds_l8.f -
 lane_bps      lds_bps_lane  rtl/lds_l8.f -
 lane_foe      lds_foe_lane  rtl/lds_l8.f -
 lane_slip     lds_slip_lane rtl/lds_l8.f -
+lane_headphase lds_headphase_lane rtl/lds_l8.f -
+lane_skew     lds_skew_slice rtl/lds_l8.f -
+lane_demap    lds_demap_slice rtl/lds_l8.f -
 regs          lds_regs      rtl/lds_l8.f -
 fsync         lds_fsync     rtl/lds_l8.f -
 foe           lds_foe       rtl/lds_l8.f -
 xpose_in      lds_xpose_in  rtl/lds_l8.f -
-pll           lds_pll       rtl/lds_l8.f lds_pll_lane
+pll           lds_pll       rtl/lds_l8.f lds_pll_lane,lds_headphase_lane
 iqest         lds_iqest     rtl/lds_l8.f -
 bps           lds_bps       rtl/lds_l8.f lds_bps_lane
 slip          lds_slip      rtl/lds_l8.f -
 xpose_out     lds_xpose_out rtl/lds_l8.f -
-skew          lds_skew      rtl/lds_l8.f -
-demap         lds_demap     rtl/lds_l8.f -
+skew          lds_skew      rtl/lds_l8.f lds_skew_slice
+demap         lds_demap     rtl/lds_l8.f lds_demap_slice
 mon           lds_mon       rtl/lds_l8.f -
-top_l8        lds_top       rtl/lds_l8.f lds_pll_lane,lds_bps_lane
+top_l8        lds_top       rtl/lds_l8.f lds_pll_lane,lds_bps_lane,lds_headphase_lane,lds_skew_slice,lds_demap_slice
 top_l8_units  lds_top       rtl/lds_l8.f lds_regs,lds_mon,lds_fsync,lds_foe,lds_xpose_in,lds_pll,lds_bps,lds_slip,lds_xpose_out,lds_skew,lds_demap
 full_regs     lds_regs      rtl/lds.f    -
 full_fsync    lds_fsync     rtl/lds.f    -
 full_foe      lds_foe       rtl/lds.f    lds_foe_lane
 full_xpose_in lds_xpose_in  rtl/lds.f    -
-full_pll      lds_pll       rtl/lds.f    lds_pll_lane
+full_pll      lds_pll       rtl/lds.f    lds_pll_lane,lds_headphase_lane
 full_bps      lds_bps       rtl/lds.f    lds_bps_lane
 full_slip     lds_slip      rtl/lds.f    lds_slip_lane
 full_xpose_out lds_xpose_out rtl/lds.f   -
-full_skew     lds_skew      rtl/lds.f    -
-full_demap    lds_demap     rtl/lds.f    -
+full_skew     lds_skew      rtl/lds.f    lds_skew_slice
+full_demap    lds_demap     rtl/lds.f    lds_demap_slice
 full_mon      lds_mon       rtl/lds.f    -
 full          lds_top       rtl/lds.f    lds_regs,lds_mon,lds_fsync,lds_foe,lds_xpose_in,lds_pll,lds_bps,lds_slip,lds_xpose_out,lds_skew,lds_demap
 "
 
-l8_runs="lane_pll lane_bps regs fsync foe xpose_in pll iqest bps slip xpose_out skew demap mon top_l8"
-full_runs="lane_pll lane_bps lane_foe lane_slip full_regs full_fsync full_foe full_xpose_in full_pll full_bps full_slip
+l8_runs="lane_pll lane_bps lane_headphase lane_skew lane_demap regs fsync foe xpose_in pll iqest bps slip xpose_out skew demap mon top_l8"
+full_runs="lane_pll lane_bps lane_foe lane_slip lane_headphase lane_skew lane_demap full_regs full_fsync full_foe full_xpose_in full_pll full_bps full_slip
   full_xpose_out full_skew full_demap full_mon full"
 
 case "${SYN_RUNS:-l8}" in
