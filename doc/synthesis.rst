@@ -10,7 +10,34 @@ The PLL and BPS lanes do not depend on LANES, and at LANES = 8 the design alread
 
 The full-size design (LANES = 128) is built the same way with one more level. Each unit is synthesized at LANES = 128 around the lane abstracts and is itself abstracted, and ``lds_top`` is then synthesized around the unit abstracts. The top run times the paths between units. The cells, area and macros of a run include those of every abstracted block, taken from the block's own run and multiplied by its instance count. The worst setup slack of a run is the lower of its own and that of every abstracted block.
 
-Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts. The other units have no such sub-module. The FIRs of ``lds_skew``, the LLR stage of ``lds_demap``, the candidate search of ``lds_fsync`` and the barrel rotators and banks of both transposers each span every lane in one module, so these units are synthesized whole.
+Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_lane`` holds the sine lookup and de-rotator of one lane and ``lds_slip_lane`` the pilot checks of one lane. The runs ``lane_foe`` and ``lane_slip`` synthesize them once, and ``full_foe`` and ``full_slip`` read them as abstracts.
+
+Three more units keep their per-lane state in slices of fixed size, which are synthesized once and read as abstracts at both sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 48
+
+   * - Slice
+     - Run
+     - Instances at LANES = 128
+     - Contents
+   * - ``lds_headphase_lane``
+     - ``lane_headphase``
+     - 128 in ``lds_pll``
+     - The entries of one lane in both head phase tables, for both polarizations.
+   * - ``lds_skew_slice``
+     - ``lane_skew``
+     - 32 in ``lds_skew``
+     - The four FIRs (X I, X Q, Y I, Y Q) of four slots.
+   * - ``lds_demap_slice``
+     - ``lane_demap``
+     - 32 in ``lds_demap``
+     - The data delay, slot flags, LLRs, blanking and EVM terms of four slots.
+
+Logic that spans the lanes stays in the unit: the head pilot sums and their angle, the tap adaptation, the look-ahead window, the LLR scale, the noise estimate and the sums over the beat. A signal that the unit forms once for all its slices (the head table select, the taps, the FIR issue strobe, the LLR scale and the blanking flag) is passed as its value for the next cycle, and every slice registers its own copy. A unit net therefore drives one flop per slice and never the datapath of a slice, and the slices see the same values in the same cycles as before. The first stage of the demap slice is loaded in every cycle and read only under its valid bit, so that the input valid of the unit drives no data enables.
+
+The candidate search of ``lds_fsync`` and the barrel rotators and banks of both transposers each span every lane in one module, so these units are synthesized whole.
 
 .. list-table::
    :header-rows: 1
@@ -21,13 +48,13 @@ Two units are arrays of a lane module that does not depend on LANES. ``lds_foe_l
      - Runs
    * - ``make synth``
      - LANES = 8
-     - ``lane_pll``, ``lane_bps``, the twelve units, and ``top_l8`` (``lds_top`` around the lane abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_headphase``, ``lane_skew``, ``lane_demap``, the twelve units, and ``top_l8`` (``lds_top`` around the lane and slice abstracts)
    * - ``make synth SYN_RUNS=top_l8_units``
      - LANES = 8
      - ``lds_top`` around the unit abstracts of an earlier ``make synth``, which times the paths between units in minutes
    * - ``make synth SYN_RUNS=full``
      - LANES = 128
-     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
+     - ``lane_pll``, ``lane_bps``, ``lane_foe``, ``lane_slip``, ``lane_headphase``, ``lane_skew``, ``lane_demap``, the units with the prefix ``full_`` (``lds_iqest`` inside ``full_pll``), and ``full`` (``lds_top`` around the unit abstracts)
    * - ``make synth SYN_RUNS="pll top_l8"``
      - as listed
      - the named runs only, which need the abstracts of their blocks from an earlier run
@@ -54,18 +81,15 @@ The arrays below stay in flops at LANES = 128.
    * - ``lds_fsync_hunt`` coarse history
      - 7,680
      - Every age is read in the same beat to form the lag products.
-   * - ``lds_demap`` data delay
-     - 49,152
-     - Eight beats of 6,144 bits. A 1R1W RAM of that shape would take 134 macros at a quarter of their depth.
-   * - ``lds_demap`` flags delay
-     - 6,766
-     - Seventeen stages of 398 bits, each advanced by its own valid bit.
+   * - ``lds_demap_slice`` data delay and slot flags
+     - 54,144 (1,692 per slice)
+     - Eight beats of 1,536 data bits and thirteen stages of 12 flag bits in each slice, each stage advanced by its own valid bit. One 1R1W RAM for the data of all slices would take 134 macros at a quarter of their depth.
    * - ``lds_xpose_in`` superframe tags
      - 5,268
      - Each buffer's tag is read whole at the first lane beat.
-   * - ``lds_headphase`` head phase tables
-     - 10,240
-     - Both tables hold one phase per lane, and a table is read for every lane in the same beat.
+   * - ``lds_headphase_lane`` head phase tables
+     - 10,240 (80 per lane)
+     - Both tables hold one phase per lane, and a table is read for every lane in the same beat. Each lane keeps its entries in its own flops with explicit write enables, so synthesis infers no memory.
    * - ``lds_xpose_out`` side table
      - 24,576
      - A segment is written across every lane in one beat and a lane's row is read in another. The single-port macros have no write mask, so a RAM would need a read-modify-write of each row.
@@ -84,6 +108,8 @@ Results at LANES = 8
 --------------------
 
 The table lists every run of ``make synth`` on commit 7c06648, with these exceptions. ``lane_pll``, ``fsync``, ``foe``, ``pll``, ``slip``, ``xpose_out`` and ``mon`` were repeated on commit 6d27a61, which holds the recovery changes of the lock detector, the guard segments, the mixed FOE word, the verify with one miss and the lane command copies (``make synth SYN_RUNS=fsync`` and ``make synth SYN_RUNS="lane_pll slip lane_slip xpose_out mon pll foe"``, two streams side by side with other jobs, so their run times are not given). After that commit the acquisition reference and the agreement check of ``lds_foe_update`` and the restart of a lost lane in ``lds_pll_seed`` changed and were not synthesized again. ``bps`` was repeated with the lane command copies (``make synth SYN_RUNS=bps`` on commit 4487dbd). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+
+The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tables, the skew FIRs and the demap datapath moved into their slices, and these units were not synthesized again around the slice abstracts. The slice runs ``lane_headphase`` and ``lane_skew`` were made on commit bb2e681 (``make synth SYN_RUNS="lane_pll lane_headphase lane_skew lane_demap pll skew demap"`` with ``NUM_CORES=2``, stopped after ``lane_skew``), beside other jobs at a load of about 35 on 8 cores, so the run time of ``lane_skew`` is long. That stream also repeated ``lane_pll`` with the figures of the table, and its largest process peaked at 1.06 GB (``/usr/bin/time -v``). The worst path of ``lane_skew`` runs from a window input through a product and the first pair sum of a FIR. ``lane_demap`` has no figure yet.
 
 .. list-table::
    :header-rows: 1
@@ -107,6 +133,18 @@ The table lists every run of ``make synth`` on commit 7c06648, with these except
      - 4
      - +473.8
      - 621
+   * - ``lane_headphase``
+     - 349
+     - 54
+     - 0
+     - +1718.0
+     - 197
+   * - ``lane_skew``
+     - 123,876
+     - 14,951
+     - 0
+     - +412.6
+     - 2,920
    * - ``regs``
      - 9,165
      - 1,143
@@ -244,9 +282,9 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path runs from a copied window sum to its weighted term in ``lds_foe_window``.
 
-``full_pll`` fails in synthesis (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``, on the same RTL). Yosys takes the two head phase tables of ``lds_headphase`` (``phase_table_q``, 2 x 5,120 bits at LANES = 128) as one memory, which exceeds ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits), and the run stops before mapping. A form of the tables that Yosys keeps in flops was not tried, so ``full_pll`` has no figure.
+``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was started again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts and passed the point where the earlier run stopped, but it has no figure yet.
 
-``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync``, ``full_skew`` and ``full_demap`` were not started, because at LANES = 8 they already take 31 to 37 minutes each and their logic grows with LANES. ``full_xpose_out`` was started again on the same RTL and stopped after 26 minutes, while Yosys was still checking the elaborated design, so it has no figure. ``full`` needs every unit abstract and was not run.
+``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync`` was not started, because at LANES = 8 it already takes 31 minutes and its logic grows with LANES. ``full_skew`` and ``full_demap`` now read the slice abstracts, so their own logic is the part that spans the lanes, and they have no figure yet. ``full_xpose_out`` was started again on the same RTL and stopped after 26 minutes, while Yosys was still checking the elaborated design, so it has no figure. ``full`` needs every unit abstract and was not run.
 
 Layout
 ------

@@ -121,3 +121,5 @@ Timing
 ------
 
 A beat on ``skew_demap_out`` in cycle c leaves on ``m_axis`` in cycle c + 13, whatever the gaps. The first eight cycles hold the data while the scale of the superframe is computed (one cycle to normalize N and LS, seven cycles of division), and the next five form and clip the LLRs. The noise estimate of a superframe is stored at most 16 cycles after beat S/2 - 1 enters, well ahead of the next sof beat, which comes at least S/2 + 1 cycles later. The pilot references come from an instance of lds_pilot_gen driven by ``skew_demap_out`` and its header.
+
+The data delay, the pilot and erasure flags of each slot, the LLRs, the blanking and the EVM terms of four consecutive slots are held in one ``lds_demap_slice``, LANES/4 instances in all. lds_demap keeps the superframe settings, the pilot measurements of the candidate slots, the scale, the noise estimate and the sums over the beat. It passes k, the offsets of the scale and the blanking flag to the slices as their values for the next cycle, and each slice registers its own copies, so the LLRs are formed with the same values in the same cycles.

@@ -225,6 +225,8 @@ with ``phase`` and ``freq`` the fields of the same tap. This removes the de-rota
 
 Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``, up to k = LANES - 1. Taps after that and before the next ``sof`` are ignored. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes. Each table also holds the number of its ``sof`` (see the integrator seed).
 
+The two entries of lane k, for both polarizations, are held in its own ``lds_headphase_lane``, which is written only when the head of sub-block k leaves the angle pipeline. The selection of the table to read is formed in lds_headphase for the next cycle, from the binding after this cycle's accept and ``xin_pll_ctl.buf_id``, and every lane registers its own copy. The lanes therefore read the table bound to ``ctl.buf_id`` of the previous cycle, as before, while no select net spans the lanes.
+
 The head of sub-block k is in the table 9 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 2 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 5 cycles of slack at LANES = 128 and S = 256.
 
 End phase

@@ -48,6 +48,8 @@ Within one superframe the slots are numbered n = b LANES + i for beat b and slot
 
 so h[3] is the centre tap and identity is h[3] = 1024 with the other taps zero. The sum is exact. Every slot is filtered, whatever its flags.
 
+The filters are built from LANES/4 instances of ``lds_skew_slice``, each of which filters four consecutive slots on all four rails from a window of ten inputs per rail. lds_skew forms the taps and the issue strobe of the next cycle, and each slice registers its own copies, which reset to the reset taps. A slice therefore filters with the same taps in the same cycle as the adaptation below defines.
+
 Adaptation
 ----------
 
