@@ -109,7 +109,7 @@ Results at LANES = 8
 
 The table lists every run of ``make synth`` on commit 7c06648, with these exceptions. ``lane_pll``, ``fsync``, ``foe``, ``pll``, ``slip``, ``xpose_out`` and ``mon`` were repeated on commit 6d27a61, which holds the recovery changes of the lock detector, the guard segments, the mixed FOE word, the verify with one miss and the lane command copies (``make synth SYN_RUNS=fsync`` and ``make synth SYN_RUNS="lane_pll slip lane_slip xpose_out mon pll foe"``, two streams side by side with other jobs, so their run times are not given). After that commit the acquisition reference and the agreement check of ``lds_foe_update`` and the restart of a lost lane in ``lds_pll_seed`` changed and were not synthesized again. ``bps`` was repeated with the lane command copies (``make synth SYN_RUNS=bps`` on commit 4487dbd). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
-The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tables, the skew FIRs and the demap datapath moved into their slices, and these units were not synthesized again around the slice abstracts. The slice runs ``lane_headphase`` and ``lane_skew`` were made on commit bb2e681 (``make synth SYN_RUNS="lane_pll lane_headphase lane_skew lane_demap pll skew demap"`` with ``NUM_CORES=2``, stopped after ``lane_skew``), beside other jobs at a load of about 35 on 8 cores, so the run time of ``lane_skew`` is long. That stream also repeated ``lane_pll`` with the figures of the table, and its largest process peaked at 1.06 GB (``/usr/bin/time -v``). The worst path of ``lane_skew`` runs from a window input through a product and the first pair sum of a FIR. ``lane_demap`` has no figure yet.
+The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tables, the skew FIRs and the demap datapath moved into their slices, and these units were not synthesized again around the slice abstracts. The slice runs ``lane_headphase`` and ``lane_skew`` were made on commit bb2e681 (``make synth SYN_RUNS="lane_pll lane_headphase lane_skew lane_demap pll skew demap"`` with ``NUM_CORES=2``, stopped after ``lane_skew``), beside other jobs at a load of about 35 on 8 cores, so the run time of ``lane_skew`` is long. That stream also repeated ``lane_pll`` with the figures of the table, and its largest process peaked at 1.06 GB (``/usr/bin/time -v``). ``lane_demap`` was run on the same commit as a stream of its own (``make synth SYN_RUNS=lane_demap``) beside that one. The worst path of ``lane_skew`` runs from a window input through a product and the first pair sum of a FIR, and that of ``lane_demap`` from a slot error to its square in the EVM terms. The largest process of the ``lane_demap`` stream peaked at 0.90 GB.
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +145,12 @@ The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tab
      - 0
      - +412.6
      - 2,920
+   * - ``lane_demap``
+     - 114,840
+     - 13,687
+     - 0
+     - +803.6
+     - 3,917
    * - ``regs``
      - 9,165
      - 1,143
