@@ -288,7 +288,7 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path runs from a copied window sum to its weighted term in ``lds_foe_window``.
 
-``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was started again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts and passed the point where the earlier run stopped, but it has no figure yet.
+``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was run again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts (``make synth SYN_RUNS=full_pll`` with ``NUM_CORES=2``). It now completes and fails timing with a worst setup slack of -7982.5 ps, with 5,969,064 cells and 704,703 um2 in all (217,896 cells and 28,632 um2 of its own), no macros and a run time of 5,517 s beside other jobs. Yosys peaked at 1.65 GB. The worst path runs from the configuration pipeline of ``lds_pll`` to the ``lock_bound`` input of every PLL lane, through one gate that drives 771 pins and one that drives 512 pins with no buffer. The control and configuration inputs of the PLL lanes need copies per group of lanes, as the lane commands of ``lds_bps`` and ``lds_slip`` have, and that change was not made.
 
 ``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_fsync`` was not started, because at LANES = 8 it already takes 31 minutes and its logic grows with LANES. ``full_skew`` and ``full_demap`` now read the slice abstracts, so their own logic is the part that spans the lanes, and they have no figure yet. ``full_xpose_out`` was started again on the same RTL and stopped after 26 minutes, while Yosys was still checking the elaborated design, so it has no figure. ``full`` needs every unit abstract and was not run.
 
