@@ -121,7 +121,7 @@ has no angle error from imbalance, and it turns by three symbols of the carrier.
 Window
 ~~~~~~
 
-The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES.
+The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. A boundary beat whose update fails the agreement check does not clear them when it carries sof with the S and P of the superframe that ends and the copy of the failed update holds fewer than 2 LANES heads (see Agreement check). Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES. A window kept across a failed check had fewer than 2 LANES heads at its close point, and it gains at most the heads after that close point and one superframe, so it also stays below 4 LANES.
 
 A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
 
@@ -175,7 +175,7 @@ which is the word nearest to v whose phase over P symbols is F. rnd adds half an
 Word updates
 ------------
 
-lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, and an age count of the tracked updates since the last acquisition, saturated at 2^16. All reset to 0. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, and the second word of the agreement check, an 18-bit word v2 with a flag V. All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
 - **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = m``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
@@ -224,16 +224,16 @@ Agreement check
 
 A refined word lies a whole alias (2^20/P words) away from the carrier when its reference lies beyond the alias limit of 2^19/P words. Where the reference is the estimate of one window, the update checks the alias interval before it uses the word. This is the case in every acquisition with R set, where the reference is m, and in every tracking update with SHIFT = 0 and a refined target, where c equals the coarse angle A_c of the window. With SHIFT of 1 or more, c averages several windows and no check is made.
 
-The check refines both estimates of the window, m and A_c, with the far angle F of the window. It also refines the current word w, which de-rotated the superframe that ends, when w is a refined word, that is, when the last update that applied took a refined target. The first word of a lock has no far products and holds the coarse error of some of the same heads, so it never takes part. The update takes
+The check refines both estimates of the window, m and A_c, with the far angle F of the window. When V is set it also refines the second word v2 (see Word updates). After a tracked update v2 is the current word w, which de-rotated the superframe that ends. After a failed check it is the refined m of the failed update. The first word of a lock has no far products and holds the coarse error of some of the same heads, so it never takes part. A hit clears V because the word of the old lock may follow another carrier. After a transmitter switch with a new SEED the carrier can move by 8,192 to 24,576 words at P = 64, and refine(w) of the old word then lies exactly one alias off and would confirm an aliased A_c. The update takes
 
 - refine(m) when refine(A_c) gives the same word,
 - else refine(m) when m lies in the inner half of its alias interval, that is, when ``wrap(F - (m << log2 P), 20)``, the quantity that refine(m) rounds, lies in [-2^18, 2^18),
-- else refine(m) when refine(w) gives the same word,
-- else refine(A_c) when refine(w) gives the same word.
+- else refine(m) when refine(v2) gives the same word,
+- else refine(A_c) when refine(v2) gives the same word.
 
 In every other case the check fails. In tracking with SHIFT = 0 the first case gives the refined target of the rule without the check.
 
-The bound of half the alias limit (2^18/P words) comes from the noise of one window. A correct m lies near the middle of its alias interval, while an m whose error exceeds the limit by less than half of it, which covers nearly every aliased m, lies in the outer half of the neighbouring interval. The inner half is trusted alone and the outer half needs a second word. m is tested rather than A_c because A_c carries the skew error of the coarse sum, about 3,800 words on average at a skew of 0.2T at LANES = 8, which takes it past one and a half limits often enough to matter. An aliased word therefore passes only when m is off by more than one and a half limits (12,288 words at P = 64), when a second word lies on the same alias as m, or when A_c and w lie on the same wrong alias. In tracking the current word is the word of the previous update, and after a switch of lds_fsync it is the tracked word of the old framing, which still follows the carrier when only the framing has moved.
+The bound of half the alias limit (2^18/P words) comes from the noise of one window. A correct m lies near the middle of its alias interval, while an m whose error exceeds the limit by less than half of it, which covers nearly every aliased m, lies in the outer half of the neighbouring interval. The inner half is trusted alone and the outer half needs a second word. m is tested rather than A_c because A_c carries the skew error of the coarse sum, about 3,800 words on average at a skew of 0.2T at LANES = 8, which takes it past one and a half limits often enough to matter. An aliased word therefore passes only when m is off by more than one and a half limits (12,288 words at P = 64), when a second word lies on the same alias as m, or when A_c and v2 lie on the same wrong alias. In tracking v2 is the word of the previous update. After a switch of lds_fsync V is clear, so the acquisition of the new framing relies on m and A_c alone.
 
 An update whose check fails
 
@@ -241,11 +241,11 @@ An update whose check fails
 - sets ``first_after_lock`` in ``foe_xin_hdr`` for the superframe that starts at its boundary, when the boundary beat carries sof,
 - makes an acquisition pending again.
 
-The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). Because the superframe that ended was tracked, the window is cleared at this boundary, so the acquisition at the end of the flagged superframe uses the heads of that superframe alone and is checked in turn. Its de-rotation word may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter.
+The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is kept when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2. A second failure in a row clears the window, because the kept window has at least 2 LANES heads or changed S or P. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. Nothing in the design bounds the number of repeats, so no reacquisition time is guaranteed after a failure. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased.
 
 ``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before.
 
-The table gives the checked updates of the bit-accurate model at LANES = 8, S = 256 and P = 64 under the impairment set of the directed cases, at the acceptance SNR of each format. The rows with SHIFT = 0 run draws of twelve superframes, each with the second word of a lock (eleven heads) and ten tracked windows of seven heads. The switch row runs draws of 42 superframes with a framing jump of 1,178 symbols every four superframes at the reset value SHIFT = 4, so its checked updates are the second word of the lock and the windows of seven heads after each switch. A word is aliased when it differs from the word refined around the carrier offset of the case by a multiple of 2^20/P. A failure erases a superframe, and a failure whose rule without the check would have given the right word is a false trigger.
+The table gives the checked updates of the bit-accurate model at LANES = 8, S = 256 and P = 64 under the impairment set of the directed cases, at the acceptance SNR of each format. The rows with SHIFT = 0 run draws of twelve superframes, each with the second word of a lock (eleven heads, the acquisition) and nine tracked windows of seven heads. The switch row runs draws of 42 superframes with a framing jump of 1,178 symbols every four superframes at the reset value SHIFT = 4, so its checked updates are the second word of the lock and the windows of seven heads after each switch. A word is aliased when it differs from the word refined around the carrier offset of the case by a multiple of 2^20/P. A failure erases a superframe, and a failure whose rule without the check would have given the right word is a false trigger.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +293,7 @@ The table gives the checked updates of the bit-accurate model at LANES = 8, S = 
      - 0 (0)
      - 0
 
-Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, and the QPSK row used N = 2. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,670 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4), 42 updates were checked, none disagreed, and the verdicts show no wrong segment and only the late reacquisition of draw 1021 that the README lists. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
+Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, measured again after the hit was made to clear V with the same figures, and the QPSK row used N = 2. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,686 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4), 42 updates were checked, none disagreed, and the verdicts show no wrong segment and only the late reacquisition of draw 1021 that the README lists. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
 
 Header and tap
 --------------
