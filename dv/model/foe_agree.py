@@ -27,7 +27,7 @@ def keep_raw(symbols, phase):
 
 
 def one(job):
-    name, lanes, index, override, shift = job
+    name, lanes, index, override, shift, force = job
     case, events = directed.load(name, lanes)
     model = dict(case.model)
     model["foe_shift"] = shift
@@ -38,17 +38,23 @@ def one(job):
     cfg = regs.config_from_case(case, S_MAX)
     records = fsync.run(received.beats, cfg, lanes, S_MAX)
     derotate = foe.derotate
+    vote = foe.vote
     foe.derotate = keep_raw
+    if force:
+        foe.vote = directed.failing_vote(force)
     try:
         updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), lanes, S_MAX)
     finally:
         foe.derotate = derotate
+        foe.vote = vote
     rows = []
     previous = 0
+    checked = 0
     for update in updates:
         current, previous = previous, update["word"]
         if not update["checked"]:
             continue
+        checked += 1
         p = case.p
         far = update["far_angle"]
         right = foe.refine(true, far, p)
@@ -58,7 +64,7 @@ def one(job):
                          mixed_error=update["mixed"] - true, coarse_error=update["coarse_angle"] - true,
                          current_error=current - true,
                          before_alias=foe.refine(reference, far, p) != right,
-                         disagree=update["disagree"], failed=update["failed"],
+                         disagree=update["disagree"], failed=update["failed"], forced=checked == force,
                          after_alias=not update["failed"] and update["target"] != foe.clamp(right)))
     return rows
 
@@ -80,6 +86,15 @@ def summary(rows):
           f"check failed {sum(row['failed'] for row in rows)}, "
           f"failed with a correct reference {sum(row['failed'] and not row['before_alias'] for row in rows)}")
     print(f"aliased words passed by the check {sum(row['after_alias'] for row in rows)}")
+    forced = [index for index, row in enumerate(rows) if row.get("forced")]
+    if forced:
+        # the check that follows a forced failure in the same draw
+        after = [rows[index + 1] for index in forced
+                 if index + 1 < len(rows) and rows[index + 1]["draw"] == rows[index]["draw"]]
+        print(f"forced failures {len(forced)}, checked next {len(after)}, "
+              f"failed again {sum(row['failed'] for row in after)}, "
+              f"heads of the next check {sorted({row['heads'] for row in after})}, "
+              f"aliased next {sum(row['after_alias'] for row in after)}")
 
 
 def main():
@@ -91,12 +106,14 @@ def main():
     parser.add_argument("--superframes", type=int, default=60)
     parser.add_argument("--set", type=json.loads, default={}, help="case fields to replace, as JSON")
     parser.add_argument("--shift", type=int, default=0, help="FOE.SHIFT of the run")
+    parser.add_argument("--force-fail", type=int, default=0,
+                        help="force the check of this checked window of every draw to fail, counted from 1")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", type=Path)
     args = parser.parse_args()
 
     override = dict(superframes=args.superframes, **args.set)
-    jobs = [(args.case, args.lanes, index, override, args.shift)
+    jobs = [(args.case, args.lanes, index, override, args.shift, args.force_fail)
             for index in range(args.first, args.first + args.runs)]
     rows = []
     with Pool(args.jobs) as pool:

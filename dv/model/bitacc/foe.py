@@ -143,10 +143,13 @@ def derotate(symbols, phase):
     return np.stack([sat(rnd(x * cos_t + y * sin_t, 11), 10), sat(rnd(y * cos_t - x * sin_t, 11), 10)], axis=-1)
 
 
-def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined):
-    """The update that the next boundary applies from the latest copy, or None when no rule applies."""
+def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None):
+    """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
+    second word of the agreement check, the current word unless a failed check left its own refined m."""
     if copy is None or copy.heads == 0:
         return None
+    if confirm is None:
+        confirm = word
     coarse_angle = signed_angle(copy.coarse_sum())
     far_angle = signed_angle(copy.zp)
     span_angle = signed_angle(copy.span_sum())
@@ -159,7 +162,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         age = 0
         checked = ready
-        chosen = vote(mixed, coarse_angle, word, word_refined, far_angle, p) if checked else None
+        chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked else None
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse_angle, far_angle, p)
         failed = checked and chosen is None
         refined = ready and not failed
@@ -175,7 +178,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         refined = ready and bool(copy.far) and track_gate(copy, p)
         # with SHIFT = 0 the reference c is the coarse angle of this window alone
         checked = refined and shift == 0
-        chosen = vote(mixed, coarse_angle, word, word_refined, far_angle, p) if checked else refine(coarse, far_angle, p)
+        chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked \
+            else refine(coarse, far_angle, p)
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse, far_angle, p)
         failed = checked and chosen is None
         refined = refined and not failed
@@ -183,7 +187,9 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         word = clamp(word + int(rnd(wrap(target - word, 21), shift)))
     else:
         return None
+    second = clamp(refine(mixed, far_angle, p)) if failed else None
     return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
+                second=second,
                 disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 
@@ -199,6 +205,7 @@ def run(records, symbols, lanes, s_max):
     age = 0
     word = 0
     word_refined = False
+    confirm = 0
     base = 0
     previous_word = 0
     window = Window()
@@ -223,17 +230,23 @@ def run(records, symbols, lanes, s_max):
             copy = None
             acquire = True
             tracked = False
+            word_refined = False
         if record["beat"] == 0:
-            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined)
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
                 failed = prepared["failed"]
-                word_refined = prepared["refined"]
+                word_refined = prepared["refined"] or failed
+                confirm = prepared["second"] if failed else word
                 updates.append(dict(index=index, window=copy, **prepared))
 
+            # a failed check keeps a short window for the next acquisition unless S or P changes here
+            keep = failed and copy.heads < 2 * lanes and record["sof"] and \
+                cfg.s_half == tracked_cfg.s_half and cfg.p_sel == tracked_cfg.p_sel
+
             # acquisition keeps every head from the hit to the end of the first tracked superframe
-            if tracked or not acquire:
+            if (tracked or not acquire) and not keep:
                 window = Window()
             if tracked:
                 acquire = False
@@ -272,7 +285,7 @@ def run(records, symbols, lanes, s_max):
         record["freq"] = word
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
-            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined)
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

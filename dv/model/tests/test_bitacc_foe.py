@@ -511,6 +511,31 @@ def test_failed_check_erases_the_next_superframe_and_acquires_again():
     flagged = [index for index, item in enumerate(records) if item["valid"] and item["sof"] and item["first_after_lock"]]
     assert flagged == [flagged[0], failed["index"]]
     after = updates[updates.index(failed) + 1]
-    # the window was cleared at the failed boundary, so the acquisition holds the heads of one superframe
-    assert after["rule"] == "acquire" and after["window"].heads == 7 and after["checked"]
+    # the failed window is kept, so the acquisition sums the heads of both superframes
+    assert after["rule"] == "acquire" and after["checked"]
+    assert after["window"].heads > 2 * failed["window"].heads
+    assert failed["second"] == foe.clamp(reference_refine(failed["mixed"], failed["far_angle"], 64))
     assert updates[updates.index(failed) + 2]["rule"] == "track"
+
+
+def test_hit_clears_the_second_word():
+    # after every switch of lds_fsync the acquisition is checked without the word of the old lock
+    case, events = directed.load("foe_switch_16qam", 8)
+    received = directed.transmit(case, events)
+    records = fsync.run(received.beats, regs.config_from_case(case, S_MAX), 8, S_MAX)
+    vote = foe.vote
+    calls = []
+
+    def recorded(reference, other, word, word_refined, far_angle, p):
+        calls.append(word_refined)
+        return vote(reference, other, word, word_refined, far_angle, p)
+
+    foe.vote = recorded
+    try:
+        updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), 8, S_MAX)
+    finally:
+        foe.vote = vote
+    hits = sum(1 for record in records if record["valid"] and record["hit"])
+    acquisitions = [update for update in updates if update["rule"] == "acquire" and update["checked"]]
+    assert hits >= 3 and len(acquisitions) >= 2
+    assert calls and not any(calls)
