@@ -84,6 +84,10 @@ module lds_foe
   logic oor_next_q;
   logic refined_next_q;
   logic word_refined_q;
+  logic signed [FREQ_W-1:0] confirm_q;
+  logic signed [FREQ_W-1:0] second_next_q;
+  logic short_next_q;
+  logic frame_s_half_q;
   logic checked_next_q;
   logic disagree_next_q;
   logic failed_next_q;
@@ -104,6 +108,8 @@ module lds_foe
 
   logic boundary;
   logic apply;
+  logic keep_failed;
+  foe_window_t window;
   logic beat_hit;
   logic beat_far_enable;
   logic signed [FREQ_W-1:0] beat_word;
@@ -113,6 +119,10 @@ module lds_foe
   assign apply = boundary && ready_q;
   assign beat_hit = fsync_foe_nat.valid && fsync_foe_hit;
   assign beat_gen = (boundary || beat_hit) ? gen_q + 1'b1 : gen_q;
+
+  // a failed check keeps a short window for the next acquisition unless S or P changes here
+  assign keep_failed = apply && failed_next_q && short_next_q && fsync_foe_nat.sof &&
+      (fsync_foe_hdr.cfg.s_half == frame_s_half_q) && (fsync_foe_hdr.cfg.p_sel == frame_p_sel_q);
 
   // heads take far pilots from the first sof after a hit, where the header gives P
   assign beat_far_enable = (fsync_foe_nat.valid && fsync_foe_nat.sof) || (far_enable_q && !beat_hit);
@@ -129,6 +139,7 @@ module lds_foe
   logic result_checked;
   logic result_disagree;
   logic result_failed;
+  logic signed [FREQ_W-1:0] result_second;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +157,10 @@ module lds_foe
       oor_next_q <= 1'b0;
       refined_next_q <= 1'b0;
       word_refined_q <= 1'b0;
+      confirm_q <= '0;
+      second_next_q <= '0;
+      short_next_q <= 1'b0;
+      frame_s_half_q <= 1'b0;
       checked_next_q <= 1'b0;
       disagree_next_q <= 1'b0;
       failed_next_q <= 1'b0;
@@ -172,7 +187,14 @@ module lds_foe
         coarse_q <= coarse_next_q;
         settled_q <= settled_next_q;
         age_q <= age_next_q;
-        word_refined_q <= refined_next_q;
+        confirm_q <= failed_next_q ? second_next_q : word_next_q;
+      end
+
+      // a hit leaves no refined word, a failed check leaves its own refined m
+      if (beat_hit) begin
+        word_refined_q <= 1'b0;
+      end else if (apply) begin
+        word_refined_q <= refined_next_q || failed_next_q;
       end
       if (fsync_foe_nat.valid) begin
         far_enable_q <= beat_far_enable;
@@ -193,6 +215,8 @@ module lds_foe
         checked_next_q <= result_checked;
         disagree_next_q <= result_disagree;
         failed_next_q <= result_failed;
+        second_next_q <= result_second;
+        short_next_q <= 32'(window.heads) < 2 * LANES;
       end
 
       // an acquisition applies at every boundary up to the end of the first tracked superframe
@@ -207,6 +231,7 @@ module lds_foe
       if (boundary && fsync_foe_nat.sof) begin
         frame_fmt_q   <= fsync_foe_hdr.cfg.fmt;
         frame_p_sel_q <= fsync_foe_hdr.cfg.p_sel;
+        frame_s_half_q <= fsync_foe_hdr.cfg.s_half;
       end
 
       if (boundary) begin
@@ -278,7 +303,7 @@ module lds_foe
         control_q[stage] <= control_q[stage-1];
       end
       window1_q.head <= fsync_foe_nat.valid && fsync_foe_nat.sb_first;
-      window1_q.restart <= (boundary && !(pending_q && !tracked_q)) || beat_hit;
+      window1_q.restart <= (boundary && !(pending_q && !tracked_q) && !keep_failed) || beat_hit;
       window1_q.close <= fsync_foe_nat.valid &&
           (fsync_foe_nat.beat == BEAT_W'(S_MAX / 2 - CLOSE_BEATS) ||
            fsync_foe_nat.beat == BEAT_W'(S_MAX - CLOSE_BEATS));
@@ -539,7 +564,6 @@ module lds_foe
 
   // window and update
   foe_beat_t share;
-  foe_window_t window;
   logic result_valid;
   logic [GEN_W-1:0] run_gen_q;
 
@@ -584,6 +608,7 @@ module lds_foe
       .p_sel          (frame_p_sel_q),
       .word           (word_q),
       .word_refined   (word_refined_q),
+      .confirm        (confirm_q),
       .coarse_word    (coarse_q),
       .settled        (settled_q),
       .age            (age_q),
@@ -597,7 +622,8 @@ module lds_foe
       .result_refined (result_refined),
       .result_checked (result_checked),
       .result_disagree(result_disagree),
-      .result_failed  (result_failed)
+      .result_failed  (result_failed),
+      .result_second  (result_second)
   );
 
   assign result_ready = result_valid && (run_gen_q == gen_q);

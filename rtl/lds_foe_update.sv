@@ -12,6 +12,7 @@ module lds_foe_update
     input  p_sel_e                    p_sel,
     input  logic signed [ FREQ_W-1:0] word,
     input  logic                      word_refined,
+    input  logic signed [ FREQ_W-1:0] confirm,
     input  logic signed [PHASE_W-1:0] coarse_word,
     input  logic                      settled,
     input  logic        [ FAGE_W-1:0] age,
@@ -25,7 +26,8 @@ module lds_foe_update
     output logic                      result_refined,
     output logic                      result_checked,
     output logic                      result_disagree,
-    output logic                      result_failed
+    output logic                      result_failed,
+    output logic signed [ FREQ_W-1:0] result_second
 );
 
   localparam int unsigned STAGES = 6;
@@ -219,11 +221,11 @@ module lds_foe_update
     far_diff3_q <= far_angle_q[2] - (coarse2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     mixed_diff3_q <= far_angle_q[2] - (mixed2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     angle_diff3_q <= far_angle_q[2] - (coarse_angle2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
-    current_diff3_q <= far_angle_q[2] - (PHASE_W'(word) <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
+    current_diff3_q <= far_angle_q[2] - (PHASE_W'(confirm) <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     coarse_q[3] <= coarse2_q;
     mixed3_q <= mixed2_q;
     angle3_q <= coarse_angle2_q;
-    current3_q <= PHASE_W'(word);
+    current3_q <= PHASE_W'(confirm);
     for (int unsigned stage = 4; stage <= STAGES; stage++) begin
       coarse_q[stage] <= coarse_q[stage-1];
     end
@@ -273,7 +275,12 @@ module lds_foe_update
     end
   end
 
+  logic signed [DIFF_W-1:0] second5_q;
+  logic signed [DIFF_W-1:0] second6_q;
+
   always_ff @(posedge clk) begin
+    second5_q <= mixed_word4_q;
+    second6_q <= second5_q;
     checked_q[5]  <= checked;
     disagree_q[5] <= disagree;
     failed_q[5]   <= failed;
@@ -314,6 +321,13 @@ module lds_foe_update
     result_failed   = failed_q[STAGES];
     result_refined  = refined_q[STAGES];
     result_oor      = 1'b1;
+    if (second6_q > DIFF_W'(FREQ_LIMIT)) begin
+      result_second = FREQ_W'(FREQ_LIMIT);
+    end else if (second6_q < -DIFF_W'(FREQ_LIMIT)) begin
+      result_second = -FREQ_W'(FREQ_LIMIT);
+    end else begin
+      result_second = FREQ_W'(second6_q);
+    end
     if (target6_q > DIFF_W'(FREQ_LIMIT)) begin
       result_target = FREQ_W'(FREQ_LIMIT);
     end else if (target6_q < -DIFF_W'(FREQ_LIMIT)) begin

@@ -288,6 +288,7 @@ class Foe:
         self.updates = 0
         self.failures = 0
         self.word_refined = False
+        self.confirm = 0
         self.correction = 0
         self.clear()
 
@@ -344,11 +345,13 @@ class Foe:
         span_angle = signed(cordic(int(zs.real), int(zs.imag)), 20)
         mixed = rnd(coarse_angle + span_angle, 2) if self.far else coarse_angle
         p = p_len(self.frame_cfg) if self.far else 0
+        short = self.heads < 2 * LANES
         if self.pending:
             ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
-            chosen = checked_word(mixed, coarse_angle, self.word, self.word_refined, far_angle, p) if ready else None
+            chosen = checked_word(mixed, coarse_angle, self.confirm, self.word_refined, far_angle, p) if ready else None
             word, oor = clamp(chosen if chosen is not None else mixed)
-            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None
+            second = clamp(refine(mixed, far_angle, p))[0] if ready else 0
+            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None, second, short
         if self.tracked and self.track:
             gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
             p = p_len(self.frame_cfg)
@@ -359,11 +362,12 @@ class Foe:
             refined = ready and self.far > 0 and self.heads * TRACK_GATE >= p * p
             chosen = refine(coarse, far_angle, p)
             if refined and self.shift == 0:
-                chosen = checked_word(mixed, coarse_angle, self.word, self.word_refined, far_angle, p)
+                chosen = checked_word(mixed, coarse_angle, self.confirm, self.word_refined, far_angle, p)
             failed = refined and chosen is None
             target = chosen if refined and not failed else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
-            return False, word, oor, coarse, ready, age, failed, refined and not failed
+            second = clamp(refine(mixed, far_angle, p))[0] if failed else 0
+            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short
         return None
 
     def step(self, beat):
@@ -376,8 +380,12 @@ class Foe:
             applies = self.ready is not None and (self.ready[0] or self.tracked)
             self.correction = self.ready[1] - self.word if applies else 0
         failed = False
+        short = False
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            _, new, oor, self.coarse, self.ready_flag, self.age, failed, self.word_refined = self.ready
+            _, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short = self.ready
+            # a failed check leaves its own refined m as the second word of the next check
+            self.word_refined = refined or failed
+            self.confirm = second if failed else new
             delta = new - self.word
             word = new
             self.oor = oor
@@ -385,6 +393,9 @@ class Foe:
 
         # an acquisition keeps its heads until the end of the first tracked superframe
         keep = boundary and self.pending and not self.tracked
+        # and a failed check keeps a short window unless S or P changes
+        if boundary and failed and short and beat["sof"]:
+            keep = keep or all(beat["cfg"][key] == self.frame_cfg[key] for key in ("s_half", "p_sel"))
         if boundary and self.tracked:
             self.pending = False
 
@@ -403,6 +414,7 @@ class Foe:
             self.ready = None
         if beat["hit"]:
             self.pending = True
+            self.word_refined = False
             self.tracked = False
             self.far_enabled = False
             self.held = None
