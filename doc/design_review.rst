@@ -974,7 +974,7 @@ The acquisition reference of AR1 was then read by a reviewer who had only the re
 Agreement check
 ---------------
 
-The agreement check of AR-A was built into the update of lds_foe and both models (the Agreement check section of the lds_foe chapter). Its form differs from the study of AR-A, for the reasons in AG3 to AG5. The changed chapter has not been read by a reviewer who had no part in it.
+The agreement check of AR-A was built into the update of lds_foe and both models (the Agreement check section of the lds_foe chapter). Its form differs from the study of AR-A, for the reasons in AG3 to AG5. A reviewer who read only the requirements and the specification then found AG6 to AG8. The chapter as changed for them has not been read again by a reviewer.
 
 .. list-table::
    :header-rows: 1
@@ -1010,6 +1010,21 @@ The agreement check of AR-A was built into the update of lds_foe and both models
      - high
      - The inner half is tested on m in both rules, and A_c only confirms or, with the current word, replaces it.
      - ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --set '{"snr_db": 17.17, "skew": 0.2}'``
+   * - AG6
+     - 16-QAM, LANES = 8, P = 64, skew 0.2T. A transmitter switch with a new SEED while locked moves the carrier from -8,000 to +8,384 words. The switch kept the refined word -8,000 through the first superframe after lock, and refine(w) at its end lay exactly one alias off. With m off by -8,192 to -4,096 words and A_c more than 8,192 words below the carrier, the first three cases failed and the fourth took refine(A_c), the aliased word, on an unflagged superframe. Every move of 8,192 to 24,576 words (0.4 to 1.2 GHz) at P = 64 puts refine(w) one alias off, about 5 % per such switch in the reviewer's estimate. The chapter did not say whether reset or a hit cleared the flag of a refined word.
+     - high (data corruption)
+     - The flag V of the second word is cleared at reset and by every hit, a switch of lds_fsync included, and the Word updates section says so. On the switch row of the lds_foe chapter the check still failed none of 270 updates and passed no aliased word, so the change cost no false trigger there.
+     - ``test_hit_clears_the_second_word`` (fails on the model without the change), ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``. No directed case moves the carrier at a SEED switch.
+   * - AG7
+     - A failed check could repeat, so reacquisition had no bound. After a failed check of the second word of a lock the window was cleared, and the next acquisition used the seven heads of the flagged superframe with no refined second word, which fails again with a chance near 0.11 at 0.2T skew (64 of 600 disagreeing updates in the lds_foe chapter). One repeat already misses the three superframes of use case 6.
+     - high
+     - The window of a failed update is kept when the flagged superframe has the same S and P and the copy held fewer than 2 LANES heads, and the refined m of the failed update becomes the second word of the next check. With the check of the second word forced to fail in 60 draws at 0.2T skew, the next acquisition held 19 heads and passed in all 60 with no aliased word. The design gives no bound on repeats, so the miss against use case 6 is listed in ``dv/known_issues.txt`` and the README.
+     - ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``, ``test_failed_check_erases_the_next_superframe_and_acquires_again``, ``top_directed8/alias_fail``
+   * - AG8
+     - The lds_foe chapter gave ten tracked windows per draw where the rows count one acquisition and nine tracked windows, and 2,670 checked updates where its table sums to 2,686.
+     - low
+     - Both figures corrected.
+     - none
 
 Restart of a lost lane
 ----------------------
