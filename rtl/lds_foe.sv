@@ -229,7 +229,7 @@ module lds_foe
       end
 
       if (boundary && fsync_foe_nat.sof) begin
-        frame_fmt_q   <= fsync_foe_hdr.cfg.fmt;
+        frame_fmt_q <= fsync_foe_hdr.cfg.fmt;
         frame_p_sel_q <= fsync_foe_hdr.cfg.p_sel;
         frame_s_half_q <= fsync_foe_hdr.cfg.s_half;
       end

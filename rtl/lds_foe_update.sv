@@ -281,14 +281,14 @@ module lds_foe_update
   always_ff @(posedge clk) begin
     second5_q <= mixed_word4_q;
     second6_q <= second5_q;
-    checked_q[5]  <= checked;
+    checked_q[5] <= checked;
     disagree_q[5] <= disagree;
-    failed_q[5]   <= failed;
-    refined_q[5]  <= gate_q[4] && !failed;
-    checked_q[6]  <= checked_q[5];
+    failed_q[5] <= failed;
+    refined_q[5] <= gate_q[4] && !failed;
+    checked_q[6] <= checked_q[5];
     disagree_q[6] <= disagree_q[5];
-    failed_q[6]   <= failed_q[5];
-    refined_q[6]  <= refined_q[5];
+    failed_q[6] <= failed_q[5];
+    refined_q[6] <= refined_q[5];
   end
 
   // word
