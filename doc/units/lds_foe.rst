@@ -241,7 +241,7 @@ An update whose check fails
 - sets ``first_after_lock`` in ``foe_xin_hdr`` for the superframe that starts at its boundary, when the boundary beat carries sof,
 - makes an acquisition pending again.
 
-The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is kept when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2. A second failure in a row clears the window, because the kept window has at least 2 LANES heads or changed S or P. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. Nothing in the design bounds the number of repeats, so no reacquisition time is guaranteed after a failure. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased.
+The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is kept when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2. A second failure in a row clears the window, because the kept window has at least 2 LANES heads or changed S or P. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. Nothing in the design bounds the number of repeats, so no reacquisition time is guaranteed after a failure. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the kept window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update. The forced failures above had a correct m, so this case was not measured.
 
 ``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before.
 
