@@ -182,7 +182,7 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above.
 
-A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group mean. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check erases only the last segment of the superframe in which it sees the lane and restarts the lane from its group mean, so it misses a lane whose sample at symbol S - 16 stays within 37.5 MHz of its group mean (7/8 of the departure at LANES = 8), a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound, at the rates given in the lds_pll chapter. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
+A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group mean. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check erases only the last segment of the superframe in which it sees the lane and restarts the lane from its group mean, so it misses a lane whose sample at symbol S - 16 stays within 37.5 MHz of its group mean, which is 42.9 MHz from the mean of the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes. A 64-QAM lane that starts between about 35 MHz (the pull-in limit) and that bound from the other lanes is therefore not flagged and can leave its last segment wrong. The check also misses a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound, at the rates given in the lds_pll chapter. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
 A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 

@@ -432,6 +432,8 @@ which is 768 words, or 37.5 MHz at 51.2 GBd. No lane departs in a QPSK superfram
 
 A group is used rather than the lane mean because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. A lane that departs by d moves its group mean by d/G, so the rule sees (G - 1) d/G of it, 7/8 at LANES = 8.
 
+Measured against the mean of the other G - 1 lanes of its group, the bound is 768 G/(G - 1) words. A lane is therefore caught only when it lies more than 878 words (42.9 MHz) from the other seven lanes at LANES = 8, or more than 819 words (40.0 MHz) from the other fifteen at 16 or more lanes. A 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong, as listed among the residuals of the interface chapter.
+
 Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = -30000 for every lane and g[3] - R = -210000, so lane 3 departs and the others do not. The flag of its last segment is set, and the next superframe starts lane 3 from -30000 + T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule.
 
 The group means are registered log2(G) cycles after the sample and the departure bits one cycle later, which is 4 cycles at LANES = 8 and 5 at 16 or more lanes. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles later. The departure bits and group means hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them. The rule costs a subtraction and a compare with a constant per lane and polarization, one flop for the departure bit, and a saturating adder per group for the restart value.
@@ -463,7 +465,7 @@ The bound was set from the bit-accurate model at the acceptance SNRs with the im
      - 4 of 11,520
      - not counted
 
-In 64-QAM the rule thus erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic (6 of 13,632), which is 0.11 per superframe at LANES = 128 and 0.007 at LANES = 8. Each departure also erases segment N - 2 and the head of the next sub-block, so at LANES = 8 the erasures it added were 3.1e-4 of the segments (6 of 19,597). This is above the 1e-4 per sub-block that the slip chapter allows for false end checks, and it is counted apart from that rate. Whether those segments held wrong bits was not measured. In 16-QAM no lane departed in 9,792 sub-blocks. The channels ran with the reset gains (KP = 4, KI = 10), except ``qam16_impaired`` with KP = 5 and KI = 11. A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe.
+In 64-QAM the rule thus erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic (6 of 13,632), which is 0.11 per superframe at LANES = 128 and 0.007 at LANES = 8. Each departure also erases segment N - 2 and the head of the next sub-block, so at LANES = 8 the erasures it added were 3.1e-4 of the segments (6 of 19,597). This is above the 1e-4 per sub-block that the slip chapter allows for false end checks, and it is counted apart from that rate. Whether those segments held wrong bits was not measured. In 16-QAM no lane departed in 9,792 sub-blocks. The channels ran with the reset gains (KP = 4, KI = 10), except ``qam16_impaired`` with KP = 5 and KI = 11. A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe. The bound is therefore set for KI = 10 and 11 only. Its rate of false departures at other values of KI was not measured, and it is an open item of the design review (row DL3).
 
 On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
 
