@@ -994,7 +994,7 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
 Departed lanes
 --------------
 
-In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the mean of its lane group now has its last segment erased and restarts from the group mean (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter has not yet been read by a reviewer who had no part in it.
+In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the mean of its lane group now has its last segment erased and restarts from the group mean (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review.
 
 .. list-table::
    :header-rows: 1
@@ -1010,3 +1010,18 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - high
      - In 16-QAM and 64-QAM a lane whose sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes has its last segment flagged and starts the next superframe from the group mean. Of the criteria weighed, this one reuses the nodes of the seed adder tree and needs no divide. The sample alone cannot separate a lane that will turn from a noisy lane in lock, so the rule also erases the last segment of 4.4e-4 of the sub-blocks of clean 64-QAM traffic at 25.58 dB (6 of 13,632 in the bit-accurate model), which is listed in the README. In the bit-accurate model both draws leave no wrong segment with the rule, and in ``top_lanes128`` the RTL passes with BER ratios of 1.072 for ``accept16`` (8,796 errors on 8,203,380 counted bits) and 1.056 for ``accept64`` (6,418 errors on the 3,072,132 bits counted before the change).
      - ``top_directed8/stress_drift_64qam``, ``dv/unit/pll_lane`` cases ``drift_qam64`` and ``drift_qam16``, cover points ``departed_erase`` and ``departed_restart``, ``python3 dv/model/lock_detect.py --departures`` (draws 5571 and 2328 and the false departures)
+   * - DL2
+     - LANES = 8, 64-QAM, lanes 0 to 2 of X at 2,200 words (107 MHz) and lanes 3 to 7 at 0. The group mean is 825 words, so lanes 0 to 2 lie 1,375 words and lanes 3 to 7 lie 825 words (211,200, beyond 196,608) from it, and all eight depart. Five good last segments are erased, and every lane restarts 825 words (40.3 MHz) off, beyond the 64-QAM pull-in of about 35 MHz. The next superframe then holds a group that is off as a whole, which the rule never sees.
+     - high
+     - Open. A rule that keeps the own seed of every departed lane of a group in which G/2 or more lanes depart, with a registered population count and compare that leave the departure bits and the seed in time, passed ``dv/unit/pll_lane`` with this case, ``top_directed8`` and ``top_lanes8``. It was not taken, because draw 2328 of the recovery stress then leaves the last segment of lane 7 of X wrong without erasure in superframe 9 of the draw. In that draw four or five of the eight lanes of a polarization depart in three superframes while the lanes spread over more than 2,000 words, and the restarts from the group mean are what draw them together.
+     - No test. ``test_departed_lanes_are_erased_and_restarted`` (draw 2328) fails with that rule.
+   * - DL3
+     - In 64-QAM the rule erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic, above the 1e-4 per sub-block that the slip chapter allows for false end checks. The bound was measured at KI = 10 and 11 only, while KI is a field of the superframe configuration, and a smaller KI spreads the samples (15 of 16 lanes departed in one superframe of the ``qam16`` unit case at KI = 6).
+     - medium
+     - Open. The chapter states that the bound holds for KI = 10 and 11, counts the false erasures apart from the end-check rate, and gives the measured rates. No bound for other KI has been set.
+     - ``python3 dv/model/lock_detect.py --departures`` (the rates at KI = 10 and 11). No test runs the rule at other KI.
+   * - DL4
+     - A lane that departs by d moves its group mean by d/G, so at G = 8 a lane is caught only when it lies more than 768 x 8/7 words (42.9 MHz) from its seven neighbours, and at G = 16 more than 40.0 MHz from its fifteen. A 64-QAM lane 35 to 42.9 MHz off is beyond the pull-in, is not flagged, and can leave its last segment wrong.
+     - medium
+     - No change to the rule, because a tighter bound adds to the false erasures of DL3. The chapter states the bound against the other lanes of the group, and the interface chapter lists the band from 35 MHz to that bound as a residual.
+     - No test. The band is a listed residual.

@@ -128,7 +128,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
-- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
+- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. Against the other lanes of its group the bound is 42.9 MHz at LANES = 8 and 40.0 MHz at 16 or more lanes, so a 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong. When several lanes of a group are off together the mean moves toward them, and good lanes can depart and restart from it (row DL2 of the design review, open). It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11 and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
 - The random recovery stress (`python3 dv/model/recovery_stress.py --first N --count 1`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) still finds one late reacquisition in 403 draws at LANES = 8: QPSK draw 1021 brings data 844 beats after a deletion against 768, because its lanes start from a word far off and are erased by the lock detector while they pull in. No draw was run at LANES = 128 in this round (60 earlier draws found nothing).
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - At LANES = 8 in 16-QAM at P = 64 the acquisition after a switch of lds_fsync refines around a word from seven heads, which lies beyond the alias limit about once in a thousand windows in a review model of the FOE chapter. The word then lands 800 MHz off and its segments leave wrong without erasure. With SHIFT = 0 every tracked update carries that risk. An agreement check of the two references was measured and not built (doc/design_review.rst, AR-A and AR-B).
