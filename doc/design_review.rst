@@ -1080,3 +1080,8 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - medium
      - No change to the rule, because a tighter bound adds to the false erasures of DL3. The chapter states the bound against the other lanes of the group, and the interface chapter lists the band from 35 MHz to that bound as a residual.
      - No test. The band is a listed residual.
+   * - DL5
+     - The agreement check of the lds_foe chapter and the departure check were written apart, and both changed the erasure list and the residual text of the interface chapter. A merge that kept one side would have dropped the other cause of an erased superframe or segment.
+     - low
+     - The erasure list names both causes of ``first_after_lock`` (a lock and a failed agreement check) and the departure of a lane as its own item, and both residual paragraphs are kept.
+     - Every case of ``dv/top/top_directed8``, which compares every flag with the bit-accurate model that carries both rules.

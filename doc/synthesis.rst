@@ -316,7 +316,9 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was run again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts (``make synth SYN_RUNS=full_pll`` with ``NUM_CORES=2``). It now completes and fails timing with a worst setup slack of -7982.5 ps, with 5,969,064 cells and 704,703 um2 in all (217,896 cells and 28,632 um2 of its own), no macros and a run time of 5,517 s beside other jobs. Yosys peaked at 1.65 GB. The worst path runs from the configuration pipeline of ``lds_pll`` to the ``lock_bound`` input of every PLL lane, through one gate that drives 771 pins and one that drives 512 pins with no buffer. The control and configuration inputs of the PLL lanes need copies per group of lanes, as the lane commands of ``lds_bps`` and ``lds_slip`` have, and that change was not made.
 
-``full_regs`` (+1099.5 ps) and ``full_mon`` (+596.0 ps) passed in an earlier run on older RTL and were not repeated. ``full_skew`` and ``full_demap`` now read the slice abstracts, so their own logic is the part that spans the lanes. ``full`` needs every unit abstract and was not run.
+A stream on commit fdc6170, before the slices, the FOE agreement check and the departure check, repeated the lanes that did not change and three units (``make synth SYN_RUNS="lane_foe lane_slip lane_bps full_regs full_mon"`` and then ``SYN_RUNS="full_slip full_bps"``, with ``NUM_CORES=2`` beside other jobs). ``lane_foe`` (8,351 cells, +1118.4 ps), ``lane_slip`` (6,850 cells, +887.0 ps) and ``lane_bps`` (54,410 cells, +473.8 ps) gave the figures of the tables above again. ``full_regs`` passes with 9,133 cells, 1,146 um2 and +1099.5 ps, and ``full_mon`` with 15,734 cells, 2,202 um2 and +312.4 ps, on the lds_mon of that commit, which the readback table of the lds_mon chapter has since replaced. ``full_slip`` passes with 937,122 cells and 111,339 um2 in all and a worst setup slack of +879.6 ps. ``full_bps`` was still running when the machine was shut down and has no figure from that commit.
+
+``full_skew`` and ``full_demap`` read the slice abstracts, so their own logic is the part that spans the lanes. Both were started on commit bb2e681 after ``full_pll`` and were stopped unfinished, so they have no figure. ``full`` needs every unit abstract and was not run.
 
 ``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain holds S_MAX/LANES stages per lane, so it cannot go into a slice whose size does not depend on LANES. A further split would put the chain of a fixed group of lanes into a block that is abstracted for each build.
 

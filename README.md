@@ -35,7 +35,7 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 | `doc/` | specification, design review, test plan, loss budget, fixed-point loss and synthesis |
 | `syn/` | synthesis and layout configuration for the ASAP7 flow |
 | `sw/` | register header |
-| `scripts/` | lint, elaboration, test, formal, coverage and mutant scripts, and the generator of the sine table |
+| `scripts/` | lint, elaboration, test, formal, coverage, mutant, gate-level and stress scripts, and the generator of the sine table |
 
 ## Use
 
@@ -49,7 +49,9 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 | `make formal` | SymbiYosys proofs |
 | `make accept` | the product-size cases with accept64 and accept_qpsk at 2^20 symbols per polarization |
 | `make synth` | hierarchical synthesis and timing at the ASAP7 slow corner (`SYN_RUNS=full` for LANES = 128) |
-| `make pnr` | the OpenROAD flow, unit by unit for the units of the LANES = 8 build below about 40,000 cells, from the same configuration and SDC (`PNR_RUNS` selects units) |
+| `make pnr` | the OpenROAD flow, block by block for the lanes and units of the LANES = 8 build below about 40,000 cells, from the same configuration and SDC, with a reset check of each routed netlist from unknown state in Icarus (`PNR_RUNS` selects blocks) |
+| `make gate` | one LANES = 8 top-level case with the synthesized netlist of each unit swapped into the RTL top in turn, against the bit-accurate model (`GATE_RUNS` selects units) |
+| `make stress` | the random recovery stress through the bit-accurate model at LANES = 8 and 128 (`FIRST`, `COUNT`, `LANES`, `JOBS`), outside CI |
 
 CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model self-tests and the scripts behind `make lint`, `make elab`, `make test` with coverage counters, `make coverage`, `make formal` and `make mutants` side by side in one pool of job slots, and closes with one line of passed and failed checks. Failing cases listed in `dv/known_issues.txt` are counted as failed but do not fail the run. A coverage figure below 90% and an unhit cover point fail the run.
 
@@ -129,10 +131,10 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. Against the other lanes of its group the bound is 42.9 MHz at LANES = 8 and 40.0 MHz at 16 or more lanes, so a 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong. When several lanes of a group are off together the mean moves toward them, and good lanes can depart and restart from it (row DL2 of the design review, open). It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11 and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
-- The random recovery stress (`python3 dv/model/recovery_stress.py --first N --count 1`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) still finds one late reacquisition in 403 draws at LANES = 8: QPSK draw 1021 brings data 844 beats after a deletion against 768, because its lanes start from a word far off and are erased by the lock detector while they pull in. No draw was run at LANES = 128 in this round (60 earlier draws found nothing).
+- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) leaves one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip, and the end check erases only segments 2 and 3. The FOE also tracks on the heads of that superframe. Draw 10501 (QPSK, P = 128) brings data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; it belongs to the class of draw 1021, whose lanes start from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and are erased by the lock detector while they pull in. Both cases fail in the model and the RTL alike and are listed. Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted, and the stress was not rerun on the model with the departure and agreement checks.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
-- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (about 0.2% of random QPSK shifts at N = 8), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
+- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (33 of 60,000 random QPSK shifts at S = 512 and P = 64, 5.5e-4 per shift with a 95% interval of 3.9e-4 to 7.7e-4, and 1.0e-4 per sub-block that lies wholly after a shift, `python3 dv/model/shift_residual.py`; a rule that erases a lane from its first change of turn when segment 0 of the next lane was erased cut the model's rate to 1.7e-5 per shift in the same script and was not built), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
 - `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
 - From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested.
@@ -141,7 +143,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, which can be a later commit without a load. Software should wait until C_READ or TAP_READ shows the loaded values before the next commit.
 - While a diagonal term of C is saturated, its off-diagonal terms are held, so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
 - A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested.
-- The full-size design has no top-level timing after two attempts: `full_pll` stops in synthesis on the memory limit of Yosys for the head phase tables, `full_xpose_out` did not finish, `full_fsync`, `full_skew`, `full_demap` and the whole `full` run were not made, and `full_foe` was run on the RTL before the FOE changes of the recovery work.
-- `make pnr` passes for `lane_pll`, `regs` and `iqest` on older RTL. `mon` fails in global routing after hold repair, `xpose_in` fails in detailed placement, `slip` did not finish, and the BPS lane and the larger units were not laid out. No synthesized netlist has run a top-level test. A release needs all of these.
+- The full-size design has no top-level timing figure. With the slices `full_pll` completes synthesis but fails timing by -7982.5 ps on the PLL lane configuration nets, which need register copies per group of lanes; `full_fsync` ran out of memory in gate mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, `full_foe` and `full_xpose_in` were not repeated on the present RTL, and the `full` run of `lds_top` was not made. The LANES = 8 units `fsync`, `foe`, `pll`, `bps`, `slip`, `skew`, `demap` and `top_l8_units` were not synthesized again around the new slices, and the runs of the tables come from several commits.
+- `make pnr` has not passed for every block on one commit. On commit be5ea8c `regs` passes (setup +659.6 and +1209.1 ps, hold +43.5 and +28.4 ps at the slow and fast corners, every net routed, no router violation, and the reset check from unknown state passes). The other blocks were not laid out again on the present RTL, and the units above about 40,000 cells have no layout of their slices.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
