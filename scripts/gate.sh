@@ -108,7 +108,8 @@ expand() {
     done
     [ $keep -eq 1 ] && echo "$file"
   done
-  ls dv/gate/top/fake*.sv
+  echo dv/gate/top/lds_gate_macros.sv
+  echo "$work/macros.sv"
   printf '%s\n' "${netlists[@]}"
   echo dv/tb/tb_top.sv
   # the tail checkers probe nets inside the transposers
@@ -117,6 +118,30 @@ expand() {
     *) echo dv/sva/lds_tail_chk.sv ;;
   esac
 } > "$work/files.f"
+
+# one named model per macro that the RAM wrappers instantiate, sized from its name
+grep -ho 'fake[a-z0-9]*_[0-9]*x[0-9]*' rtl/lib/lds_ram_sp.sv rtl/lib/lds_ram_1r1w.sv | sort -u |
+  while read -r macro; do
+    size=${macro##*_}
+    words=${size%x*}
+    width=${size#*x}
+    address="[\$clog2($words)-1:0]"
+    data="[$width-1:0]"
+    case $macro in
+      fakeregfile_*)
+        echo "module $macro (input logic wclk, rclk, wen_in, ren_in, input logic $address waddr_in, raddr_in,"
+        echo "    input logic $data wdata_in, wmask_in, output logic $data rdata_out);"
+        echo "  lds_gate_ram_1r1w #(.WORDS($words), .WIDTH($width)) u_model (.*);"
+        ;;
+      *)
+        echo "module $macro (input logic clk, ce_in, we_in, input logic $address addr_in,"
+        echo "    input logic $data wd_in, output logic $data rd_out);"
+        echo "  lds_gate_ram_sp #(.WORDS($words), .WIDTH($width)) u_model (.*);"
+        ;;
+    esac
+    echo "endmodule"
+  done > "$work/macros.sv"
+[ -s "$work/macros.sv" ] || fail "no macro found in rtl/lib"
 
 # vectors while the model builds
 vectors=$work/vec
