@@ -172,6 +172,8 @@ module lds_xpose_out
   logic [SYM_W-1:0] period_last_o2;
   logic [LANES-1:0] head_erase_o1;
   logic sb_erase_o2;
+  logic unconfirmed_o2;
+  logic [POLS-1:0][SEG_MAX-1:0] turned_o2;
   logic [POLS-1:0] end_erase_o2;
   logic [POLS-1:0] prev_end_o2;
   logic [SEG_W-1:0] last_seg_o2;
@@ -465,10 +467,14 @@ module lds_xpose_out
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
       side_row_o2 <= side_row_t'(lane_side[sub_block_o1][ctl_o1.buf_id]);
+      // a qpsk change of turn stands only where the next lane is clean, never in the last lane
       if (sub_block_o1 == LANE_W'(LANES - 1)) begin
         sb_erase_o2 <= head_erase_o1[sub_block_o1] || tail_miss;
+        unconfirmed_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.fmt == FMT_QPSK;
       end else begin
         sb_erase_o2 <= head_erase_o1[sub_block_o1] || head_erase_o1[sub_block_o1+1'b1];
+        unconfirmed_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.fmt == FMT_QPSK &&
+            !clean[ctl_o1.buf_id][sub_block_o1+1'b1];
       end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
       segments_o2 <= held_q[ctl_o1.buf_id].segments;
@@ -511,6 +517,11 @@ module lds_xpose_out
       lead_edge_o2[pol] = SEG_MAX'({change[pol], 1'b0}) |
           (SEG_MAX'({change[pol], 2'b0}) & SEG_MAX'({seg_erase_o2[pol], 1'b0}));
       trail_edge_o2[pol] = SEG_MAX'(change[pol] >> 2);
+      turned_o2[pol] = '0;
+      for (int unsigned seg = 1; seg < SEG_MAX; seg++) begin
+        turned_o2[pol][seg] = turned_o2[pol][seg-1] || change[pol][seg-1];
+      end
+      turned_o2[pol] &= {SEG_MAX{unconfirmed_o2}};
     end
   end
 
@@ -549,6 +560,7 @@ module lds_xpose_out
         for (int unsigned pol = 0; pol < POLS; pol++) begin
           turn_o3[pol][slot] <= side_row_o2.turn[pol][segment];
           erase_o3[pol][slot] <= sb_erase_o2 || seg_erase_o2[pol][segment] || guard_o2[pol][segment] ||
+              turned_o2[pol][segment] ||
               (lead && lead_edge_o2[pol][segment]) || (trail && trail_edge_o2[pol][segment]) ||
               (end_erase_o2[pol] && (segment == last_seg_o2 || segment + 1'b1 == last_seg_o2 ||
               (trail && segment + SEG_W'(2) == last_seg_o2))) ||

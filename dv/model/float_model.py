@@ -355,6 +355,16 @@ def run_slip(p2, q2, pilots, config):
     return turn(p2, q2, per_symbol), slot_erase, turns
 
 
+def unconfirmed_turns(turns, slot_erase, period):
+    """Slots of a QPSK lane after its first change of turn unless the next lane has no erased slot, and of the last
+    lane after any change, because a symbol shift can mimic a slip in QPSK."""
+    clean = ~slot_erase.any(axis=(0, 2))
+    unconfirmed = np.concatenate([~clean[1:], [True]])
+    after = np.zeros(turns.shape, dtype=bool)
+    after[..., 1:] = np.logical_or.accumulate(turns[..., 1:] != turns[..., :-1], axis=-1)
+    return np.repeat(after & unconfirmed[None, :, None], period, axis=-1)
+
+
 def end_check(theta, angle, turns, next_head):
     """Lanes whose phase at the last symbol, theta - angle - T pi/2, lies 1/8 turn or more from the head phase that
     follows. next_head: (POLS, LANES) head phase after each lane."""
@@ -556,6 +566,8 @@ def run(received, settings=None, skip=0):
             lock = lock_flags(end["errors"], config)
             lost = lock[..., :-1].all(axis=-1)
             slot_erase[..., :s - config.p] |= np.repeat(lock[..., :-1], config.p, axis=-1)
+            if tx.format_code(config.fmt) == 0:
+                slot_erase |= unconfirmed_turns(turns, slot_erase, config.p)
             end_fail |= lock[..., -1] | departed
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]

@@ -51,6 +51,22 @@ def head_erase(sb_miss, next_miss, erase, s, p_len):
     return miss | np.concatenate([miss[1:], [bool(next_miss)]])
 
 
+def unconfirmed_turns(turn, erase, qpsk):
+    """Segments (POLS, LANES, segments) after the first change of turn of a QPSK lane whose turn the next lane does
+    not confirm. The next lane confirms it when lds_slip erased none of its segments in either polarization, as for a
+    missed head, and the last lane is never confirmed. A symbol shift makes the later pilots of its QPSK lane pass
+    with random turns, which can mimic a slip, and leaves every later lane shifted, where a clean lane is as unlikely
+    as a confirmed missed head."""
+    turn = np.asarray(turn)
+    if not qpsk:
+        return np.zeros(turn.shape, dtype=bool)
+    clean = ~np.asarray(erase, dtype=bool).any(axis=(0, 2))
+    unconfirmed = np.concatenate([~clean[1:], [True]])
+    after = np.zeros(turn.shape, dtype=bool)
+    after[..., 1:] = np.logical_or.accumulate(turn_changes(turn)[..., :-1], axis=-1)
+    return after & unconfirmed[None, :, None]
+
+
 def end_slots(end_fail, s, p_len):
     """Slots erased by a failed end check of (POLS, LANES): the last two segments, the two data slots before the
     opening pilot of segment N - 2 and the head pilots 0 to 2 of the next sub-block of the same superframe. Segment
@@ -62,7 +78,7 @@ def end_slots(end_fail, s, p_len):
     return slots
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, qpsk=False):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
@@ -72,7 +88,8 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     value, _ = quarter_turn(p, q, slot_turn)
 
     head = head_erase(sb_miss, next_miss, erase, s, p_len)
-    slot_erase = (erase | turn_guard(turn))[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
+    segment_erase = erase | turn_guard(turn) | unconfirmed_turns(turn, erase, qpsk)
+    slot_erase = segment_erase[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)
 

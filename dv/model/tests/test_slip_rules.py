@@ -164,6 +164,25 @@ def test_turn_edges_reach_past_the_change_and_the_guard():
     assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), erase, s, period).any()
 
 
+def test_unconfirmed_turns_erase_after_the_change_unless_the_next_lane_is_clean():
+    from bitacc import xpose_out
+    # three lanes, a change after segment 2 in lanes 0 and 2, the last lane never confirmed
+    turn = np.array([[[0, 0, 0, 1, 1, 1, 1, 1], [2] * 8, [0, 0, 0, 3, 3, 3, 3, 3]]] * 2)
+    erase = np.zeros(turn.shape, dtype=bool)
+    erase[:, [0, 2], 2] = True
+    assert not xpose_out.unconfirmed_turns(turn, erase, False).any()
+    period = 4
+    for next_clean in (True, False):
+        erase[1, 1, 0] = not next_clean
+        expected = np.zeros(turn.shape, dtype=bool)
+        expected[:, 0, 3:] = not next_clean
+        expected[:, 2, 3:] = True
+        assert np.array_equal(xpose_out.unconfirmed_turns(turn, erase, True), expected)
+        slots = np.repeat(erase, period, axis=-1)
+        assert np.array_equal(float_model.unconfirmed_turns(turn, slots, period),
+                              np.repeat(expected, period, axis=-1))
+
+
 def guarded(outcomes, strong, qam):
     """Erasure on readout: the rules of lds_slip with the strength of each opening pilot, and the guard segment
     before every change of turn."""

@@ -101,6 +101,8 @@ module tb;
   int flags_carried = 0;
   int commits_exempted = 0;
   int heads_forgiven = 0;
+  int turns_unconfirmed = 0;
+  int turns_confirmed = 0;
   int loads_merged = 0;
   int loads_left_by_abandon = 0;
   int loads_left_by_sof = 0;
@@ -136,6 +138,30 @@ module tb;
       end
     end
     return 1'b1;
+  endfunction
+
+  // no erase bit and no cut in either polarization
+  function automatic bit clean(input int id, input int unsigned k);
+    int unsigned segments;
+    segments = s_of(recs[id].hdr) / p_len(recs[id].hdr.cfg.p_sel);
+    for (int pol = 0; pol < POLS; pol++) begin
+      if (recs[id].cut[pol][k] < int'(segments)) return 1'b0;
+      for (int unsigned seg = 0; seg < segments; seg++) begin
+        if (recs[id].erase[pol][k][seg]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // qpsk segment after a change of turn that the next lane does not confirm
+  function automatic bit unconfirmed_turn(input int id, input int pol, input int unsigned k,
+                                          input int unsigned seg);
+    if (recs[id].hdr.cfg.fmt != FMT_QPSK) return 1'b0;
+    if (k < LANES - 1 && clean(id, k + 1)) return 1'b0;
+    for (int unsigned earlier = 0; earlier < seg; earlier++) begin
+      if (recs[id].turn[pol][k][earlier] != recs[id].turn[pol][k][earlier+1]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit head_erased(input int id, input int unsigned k);
@@ -496,6 +522,7 @@ module tb;
               if (seg + 3 < s / p && n % p >= p - 2 &&
                   recs[id].turn[pol][k][seg+2] != recs[id].turn[pol][k][seg+3])
                 erase = 1'b1;
+              if (unconfirmed_turn(id, pol, k, seg)) erase = 1'b1;
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
               value  = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
               if (out.erase[pol][slot] != erase)
@@ -510,6 +537,18 @@ module tb;
           if (recs[id].tail_miss) tail_misses++;
           for (int unsigned lane = 0; lane < LANES; lane++) begin
             if (recs[id].sb_miss[lane] && confirmed(id, lane)) heads_forgiven++;
+            // qpsk lanes with a change of turn, by the state of the next lane
+            for (int pol = 0; pol < POLS; pol++) begin
+              if (unconfirmed_turn(id, pol, lane, s / p - 1)) turns_unconfirmed++;
+              else if (recs[id].hdr.cfg.fmt == FMT_QPSK && lane < LANES - 1) begin
+                for (int unsigned seg = 0; seg + 1 < s / p; seg++) begin
+                  if (recs[id].turn[pol][lane][seg] != recs[id].turn[pol][lane][seg+1]) begin
+                    turns_confirmed++;
+                    break;
+                  end
+                end
+              end
+            end
           end
           for (int pol = 0; pol < POLS; pol++) begin
             int sum;
@@ -843,10 +882,10 @@ module tb;
     if ((mode == 4 || mode == 5) && (loads_left_by_abandon == 0 || loads_left_by_sof == 0))
       fail("no load request left by both kinds of abandon");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof",
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d QPSK lanes with an unconfirmed and %0d with a confirmed change of turn",
         mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses,
         last_end_fails, last_end_checks, beats_checked, flags_carried, commits_exempted, heads_forgiven,
-        loads_merged, loads_left_by_abandon, loads_left_by_sof);
+        loads_merged, loads_left_by_abandon, loads_left_by_sof, turns_unconfirmed, turns_confirmed);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
