@@ -12,7 +12,7 @@ import directed  # noqa: E402
 from bitacc import fsync, regs, slip, xpose_out  # noqa: E402
 from bitacc.fixed import HEAD_PILOTS  # noqa: E402
 
-CAUSES = ("head", "segment", "tail", "edge", "end")
+CAUSES = ("head", "segment", "tail", "edge", "end", "turn")
 
 
 class Recorder:
@@ -84,12 +84,13 @@ class Recorder:
                                 weak=int((steady & ~opening_strong[..., 1:]).sum())))
         return self.slip_run(p, q, sb_lfsr, cfg, s, events)
 
-    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
+    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, qpsk=False):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
         self.frames[-1].update(turn=turn.copy(), erase=np.asarray(erase, dtype=bool).copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
-                               head=xpose_out.head_erase(miss, next_miss, erase, s, p_len))
-        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
+                               head=xpose_out.head_erase(miss, next_miss, erase, s, p_len),
+                               unconfirmed=xpose_out.unconfirmed_turns(turn, erase, qpsk))
+        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail, qpsk=qpsk)
 
 
 def causes(frame):
@@ -100,7 +101,8 @@ def causes(frame):
                 tail=np.arange(segments) >= frame["cut"][..., None],
                 edge=xpose_out.turn_guard(frame["turn"]) |
                 xpose_out.turn_edges(frame["turn"], frame["erase"], frame["s"], frame["p"])[..., ::frame["p"]],
-                end=frame["end"][..., None] & (np.arange(segments) == segments - 1))
+                end=frame["end"][..., None] & (np.arange(segments) == segments - 1),
+                turn=frame["unconfirmed"])
 
 
 def main(argv=None):
@@ -134,9 +136,9 @@ def main(argv=None):
     records = recorder.frames[-len(frames):] if frames else []
 
     # head: a missed check of the own or the next head, or the tail status
-    print("superframe erased head segment tail edge head_only slip_only heads_missed pilots_failed")
-    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "end_checks", "misses",
-                            "heads", "failed", "pilots", "steady", "weak"), 0)
+    print("superframe erased head segment tail edge end turn head_only slip_only heads_missed pilots_failed")
+    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "turn_only", "end_checks",
+                            "misses", "heads", "failed", "pilots", "steady", "weak", "unclean"), 0)
     counted = 0
     end_clean = []
     margins = []
@@ -158,6 +160,8 @@ def main(argv=None):
             totals["edge_only"] += int(edge_only.sum())
             end_only = erased & flags["end"] & ~(flags["segment"] | flags["tail"] | flags["head"])
             totals["end_only"] += int(end_only.sum())
+            turn_only = erased & flags["turn"] & ~(slip_any | flags["head"] | flags["edge"])
+            totals["turn_only"] += int(turn_only.sum())
             totals["end_checks"] += int(record["end"].sum())
             # e of the sub-blocks whose last segment no other rule erases
             others = flags["head"] | flags["segment"] | flags["tail"]
@@ -165,6 +169,7 @@ def main(argv=None):
             end_clean.append(record["e"][clean])
             totals["misses"] += misses
             totals["heads"] += args.lanes
+            totals["unclean"] += int(record["erase"].any(axis=(0, 2)).sum())
             totals["failed"] += record["failed"]
             totals["pilots"] += record["pilots"]
             totals["steady"] += record["steady"]
@@ -172,10 +177,11 @@ def main(argv=None):
             margins.append(record["margins"])
             counted += erased.size
 
-    both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"]
+    both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"] - totals["turn_only"]
     print(f"counted superframes 1 to {len(frames) - 2}: {totals['erased']} of {counted} segments erased "
           f"({100 * totals['erased'] / max(counted, 1):.2f}%), head checks only {totals['head_only']}, "
-          f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, several causes {both}")
+          f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, unconfirmed turns only "
+          f"{totals['turn_only']}, several causes {both}")
     print(f"end checks failed {totals['end_checks']} of {2 * totals['heads']}, segments erased by the end check "
           f"only {totals['end_only']}")
     if end_clean:
@@ -184,6 +190,8 @@ def main(argv=None):
               f"mean {e.mean():.2f}, rms {np.sqrt((e * e).mean()):.2f}, largest magnitude {np.abs(e).max()}, "
               f"at 32 or more {int((np.abs(e) >= 32).sum())}, at 48 or more {int((np.abs(e) >= 48).sum())}, "
               f"at 64 or more {int((np.abs(e) >= 64).sum())}")
+    print(f"lanes with an erased segment, whose changes of turn the lane before them cannot confirm in QPSK, "
+          f"{totals['unclean']} of {totals['heads']}")
     print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")

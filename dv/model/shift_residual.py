@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Wrong turns left without erasure by random QPSK symbol shifts, from the bit-accurate pilot rules of lds_slip, the
-head erasure of lds_xpose_out and the head check of lds_fsync, with the carrier recovered ideally."""
+head erasure and the erasure of unconfirmed turns of lds_xpose_out and the head check of lds_fsync, with the carrier
+recovered ideally."""
 import argparse
 import sys
 from pathlib import Path
@@ -50,8 +51,9 @@ def receive(rng, sent, kind, at, length, g):
 
 
 def judge(rng, received, states, cfg, s, threshold):
-    """Wrong segments of the first sub-block left without erasure (POLS, trials, segments) under the present rules
-    and under the two proposed rules, the same before the head erasure, and the segments that each rule erases."""
+    """Wrong segments of the first sub-block left without erasure (POLS, trials, segments) with and without the
+    erasure of unconfirmed turns, the same before the head erasure, the segments that the rule erases beyond the
+    others, and the trials whose second sub-block is clean."""
     trials = received.shape[1]
     segments = s // cfg.p
 
@@ -74,12 +76,15 @@ def judge(rng, received, states, cfg, s, threshold):
 
     miss = np.zeros((trials, 2), dtype=bool)
     head = np.zeros(trials, dtype=bool)
+    rule = np.zeros((2, trials, segments), dtype=bool)
     for trial in range(trials):
         for block in range(2):
             miss[trial, block] = not fsync.head_check(received[:, trial], block * s, int(states[trial, block]),
                                                       threshold)
         # the second sub-block stands in for the next one, whose own erasure is not counted
         head[trial] = xpose_out.head_erase(miss[trial], True, erase[:, trial], s, cfg.p)[0]
+        rule[:, trial] = xpose_out.unconfirmed_turns(turn[:, trial], erase[:, trial], True)[:, 0]
+    clean_next = ~erase[:, :, 1].any(axis=(0, 2))
 
     # The lane ends on its start quarter, because no shift moves the carrier, and the BPS of a clean lane picks one
     # of the two test phases next to zero.
@@ -90,18 +95,14 @@ def judge(rng, received, states, cfg, s, threshold):
     end_fail = slip.end_fails(e)
     segment = np.arange(segments)
     base = erase[:, :, 0] | xpose_out.turn_guard(first_turn) | (end_fail[..., None] & (segment >= segments - 2))
-    present = base | head[None, :, None]
+    before = base | head[None, :, None]
+    present = before | rule
 
-    # proposed: a failed end check, or pilot rules that erase segment 0 of the next lane, erase the lane from its
-    # first change of turn
-    changed = np.maximum.accumulate(first_turn != first_turn[..., :1], axis=-1)
-    by_end = changed & end_fail[..., None]
-    by_next = changed & erase[:, :, 1, :1].any(axis=0)[None]
     # the applied turn undoes the start quarter of a lane that is right
     wrong = (first_turn - start[:, :, :1]) % 4 != 0
-    return dict(present=wrong & ~present, pilots=wrong & ~base, end_rule=wrong & ~(present | by_end),
-                next_rule=wrong & ~(present | by_next), end_cost=by_end & ~present, next_cost=by_next & ~present,
-                head_pass=~head)
+    return dict(before=wrong & ~before, present=wrong & ~present, pilots=wrong & ~base,
+                pilots_rule=wrong & ~(base | rule), cost=rule & ~before,
+                head_pass=~head, clean_next=clean_next)
 
 
 def interval(hits, total):
@@ -127,6 +128,7 @@ def main(argv=None):
     parser.add_argument("--place", choices=("inside", "whole", "none", "slip"), default="inside",
                         help="shift inside the first sub-block or before it, no event, or a quarter turn of the "
                         "carrier inside the first sub-block")
+    parser.add_argument("--verbose", action="store_true", help="list every trial that is wrong without the rule")
     args = parser.parse_args(argv)
 
     cfg = Config(fmt=QPSK, s_half=int(args.s != 512), p_sel={32: 0, 64: 1, 128: 2}[args.p])
@@ -137,10 +139,10 @@ def main(argv=None):
     rng = np.random.default_rng(args.seed)
     seed = cfg.seed
 
-    names = ("present", "pilots", "end_rule", "next_rule", "end_cost", "next_cost")
+    names = ("before", "present", "pilots", "pilots_rule", "cost")
     events = dict.fromkeys(names, 0)
     counts = {name: np.zeros(segments, dtype=np.int64) for name in names}
-    head_passes = done = 0
+    head_passes = clean_next = done = 0
     while done < args.shifts:
         trials = min(args.batch, args.shifts - done)
         k = rng.integers(0, args.lanes - 2, size=trials)
@@ -164,26 +166,34 @@ def main(argv=None):
         for name in names:
             events[name] += int(result[name].any(axis=(0, 2)).sum())
             counts[name] += result[name].sum(axis=(0, 1))
+        if args.verbose:
+            for trial in np.flatnonzero(result["before"].any(axis=(0, 2))):
+                print(f"wrong without the rule: trial {done + trial}, sub-block {k[trial]}, "
+                      f"{('deletion', 'insertion')[kind[trial]] if kind[trial] < 2 else 'none'} of "
+                      f"{length[trial]} at symbol {at[trial]}, erased by the rule "
+                      f"{not result['present'][:, trial].any()}")
         head_passes += int(result["head_pass"].sum())
+        clean_next += int(result["clean_next"].sum())
         done += trials
 
     print(f"QPSK at {args.snr} dB, S = {s}, P = {args.p}, {args.place}, {done} trials, seed {args.seed}")
-    labels = {"present": "wrong segment without erasure",
+    labels = {"before": "wrong segment without erasure, without the unconfirmed-turn rule",
+              "present": "wrong segment without erasure",
               "pilots": "wrong segment left by the pilot rules and the end check, head erasure aside",
-              "end_rule": "wrong segment without erasure, failed end check erasing from the change of turn",
-              "next_rule": "wrong segment without erasure, next lane's segment 0 erasing from the change of turn",
-              "end_cost": "segments newly erased by the end-check rule",
-              "next_cost": "segments newly erased by the next-lane rule"}
+              "pilots_rule": "wrong segment left by the pilot rules, the end check and the unconfirmed-turn rule, "
+                             "head erasure aside",
+              "cost": "segments erased by the unconfirmed-turn rule alone"}
     for name in names:
-        # after a real slip the right turn is not zero, so only the cost of the rules is meaningful
-        if args.place == "slip" and not name.endswith("cost"):
+        # after a real slip the right turn is not zero, so only the cost of the rule is meaningful
+        if args.place == "slip" and name != "cost":
             continue
         rate, low, high = interval(events[name], done)
         print(f"{labels[name]}: {events[name]} trials of {done}, {rate:.2e} (95 % interval {low:.2e} to "
               f"{high:.2e}), segments {int(counts[name].sum())} by segment {' '.join(map(str, counts[name]))}")
-    rate, low, high = interval(head_passes, done)
-    print(f"sub-block not erased by the head checks: {head_passes} of {done}, {rate:.2e} (95 % interval {low:.2e} "
-          f"to {high:.2e})")
+    for label, hits in (("sub-block not erased by the head checks", head_passes),
+                        ("next sub-block clean in both polarizations", clean_next)):
+        rate, low, high = interval(hits, done)
+        print(f"{label}: {hits} of {done}, {rate:.2e} (95 % interval {low:.2e} to {high:.2e})")
 
 
 if __name__ == "__main__":

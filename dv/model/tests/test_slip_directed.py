@@ -7,7 +7,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import directed  # noqa: E402
-from bitacc import regs  # noqa: E402
+from bitacc import regs, xpose_out  # noqa: E402
 
 LANES = 8
 
@@ -51,6 +51,13 @@ def test_no_wrong_segment_leaves_unerased(name):
     result = outcome(name)
     assert result["frames"] >= 3
     assert result["wrong_segments"] == []
+
+
+def test_chance_turns_after_a_qpsk_shift_are_erased_as_unconfirmed(monkeypatch):
+    assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == []
+    # the case holds its event only while the turned segments leave without the rule
+    monkeypatch.setattr(xpose_out, "unconfirmed_turns", lambda turn, erase, qpsk: np.zeros(np.shape(turn), bool))
+    assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == [(2, 0, 1, segment) for segment in range(3, 8)]
 
 
 def test_deletion_leaves_no_slot_in_the_wrong_quarter():
