@@ -19,7 +19,7 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 - 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128). In 16-QAM and 64-QAM a lane whose integrator sample departs from the mean of its group of lanes has its last segment erased and starts the next superframe from that mean.
 - Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback. The off-diagonal terms are held while a diagonal term saturates, so C never collapses to rank one.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
-- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, guard segments on either side of a change of turn (the later one only behind a weak pilot), an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
+- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, guard segments on either side of a change of turn (the later one only behind a weak pilot), an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. In QPSK a change of turn stands only where every pilot of the next sub-block passes with one turn, and is otherwise erased to the end of its sub-block. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
 - Two 7-tap baud-rate real FIRs per polarization with sign-error LMS for transmitter skew.
 - Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping. The first superframe after a lock leaves erased.
 - APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot. Load requests of C and skew taps and the first-after-lock flag are carried past a dropped or abandoned superframe.
@@ -134,7 +134,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) leaves one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip, and the end check erases only segments 2 and 3. The FOE also tracks on the heads of that superframe. Draw 10501 (QPSK, P = 128) brings data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; it belongs to the class of draw 1021, whose lanes start from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and are erased by the lock detector while they pull in. Both cases fail in the model and the RTL alike and are listed. Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted, and the stress was not rerun on the model with the departure and agreement checks.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
-- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (33 of 60,000 random QPSK shifts at S = 512 and P = 64, 5.5e-4 per shift with a 95% interval of 3.9e-4 to 7.7e-4, and 1.0e-4 per sub-block that lies wholly after a shift, `python3 dv/model/shift_residual.py`; a rule that erases a lane from its first change of turn when segment 0 of the next lane was erased cut the model's rate to 1.7e-5 per shift in the same script and was not built), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
+- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while every pilot of the next sub-block also passes with one turn (the erasure of unconfirmed turns, lds_xpose_out chapter: 0 of 300,000 random QPSK shifts at S = 512 and P = 64 against 166 without it, derived 3e-12 per shift, `python3 dv/model/shift_residual.py --shifts 50000 --seed N` for N = 1 to 6), a QPSK sub-block wholly after a shift whose own and next head checks both pass by chance (1 of 50,000 shifted sub-blocks, 2.0e-5 with a 95% interval of 3.5e-6 to 1.1e-4, `--place whole`, which the erasure of unconfirmed turns does not change, so at LANES = 8 a superframe that holds a shift still leaves a wrong segment with a chance of about 7e-5), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
 - `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
 - From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested.
