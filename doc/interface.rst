@@ -213,7 +213,7 @@ A sub-block that lies wholly after the shift leaves wrong in another way. Its la
 
 At LANES = 8 the framing outlasts the superframe that holds the shift, because the drop takes about L / (1 - 2q) heads (fsync chapter), so on average 3.5 wholly shifted sub-blocks follow the one that holds the shift, and the figure per superframe is the first rate plus 3.5 times the second. At LANES = 128 that superframe is output only when the framing lasts to its last beat, so most shifts leave their superframe abandoned, and no figure per superframe was measured at that size.
 
-A real quarter-turn slip (``--place slip``, 20,000 trials) loses the rest of its sub-block to the erasure of unconfirmed turns in 0.71 % of the slips at 10.43 dB and 1.5 % at 9.8 dB, where the next sub-block was not clean (1.1 % and 2.4 % of the trials), and in every slip of the last sub-block of a superframe. These runs carry no lock flags, imbalance or phase noise. In the bit-accurate model of the whole design with the impairment set at LANES = 8 (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101 and 201), 3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB have an erased segment, which is the share of slips outside the last sub-block that lose the rest of their sub-block, and the rule erases no segment of that traffic beyond the other rules (slip chapter).
+A real quarter-turn slip (``--place slip --shifts 20000`` with seed 23 at 10.43 dB and seed 24 at ``--snr 9.8``) loses the rest of its sub-block to the erasure of unconfirmed turns in 0.71 % of the slips at 10.43 dB and 1.5 % at 9.8 dB, where the next sub-block was not clean (1.1 % and 2.4 % of the trials), and in every slip of the last sub-block of a superframe. These runs carry no lock flags, imbalance or phase noise. In the bit-accurate model of the whole design with the impairment set at LANES = 8 (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101 and 201), 3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB have an erased segment, which is the share of slips outside the last sub-block that lose the rest of their sub-block, and the rule erases no segment of that traffic beyond the other rules (slip chapter).
 
 A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group mean. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check erases only the last segment of the superframe in which it sees the lane and restarts the lane from its group mean, so it misses a lane whose sample at symbol S - 16 stays within 37.5 MHz of its group mean, which is 42.9 MHz from the mean of the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes. A 64-QAM lane that starts between about 35 MHz (the pull-in limit) and that bound from the other lanes is therefore not flagged and can leave its last segment wrong. The check also misses a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound, at the rates given in the lds_pll chapter. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 

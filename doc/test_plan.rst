@@ -153,6 +153,9 @@ Features
    * - Missed head confirmed by the pilots of its lane at N = 8 and not at N = 4
      - ``top_directed8`` (``head_confirm``, ``head_confirm_qpsk``, ``head_confirm_n4``)
      - ``-``
+   * - QPSK change of turn after a symbol shift, not confirmed by the next lane
+     - ``top_directed8/shift_turn_qpsk``, ``xpose_pair`` (every case)
+     - ``-``
    * - First superframe after a lock dropped by the input transposer
      - ``top_directed8`` (``drop_first``, ``unlocked_commit_m``, ``unlocked_commit_s``)
      - ``-``

@@ -19,7 +19,7 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 - 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128). In 16-QAM and 64-QAM a lane whose integrator sample departs from the mean of its group of lanes has its last segment erased and starts the next superframe from that mean.
 - Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback. The off-diagonal terms are held while a diagonal term saturates, so C never collapses to rank one.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
-- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, guard segments on either side of a change of turn (the later one only behind a weak pilot), an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. In QPSK a change of turn stands only where every pilot of the next sub-block passes with one turn, and is otherwise erased to the end of its sub-block. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
+- Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, guard segments on either side of a change of turn (the later one only behind a weak pilot), an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. In QPSK a change of turn stands only where no segment of the next sub-block was erased, and is otherwise erased to the end of its sub-block, always in the last sub-block. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
 - Two 7-tap baud-rate real FIRs per polarization with sign-error LMS for transmitter skew.
 - Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping. The first superframe after a lock leaves erased.
 - APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot. Load requests of C and skew taps and the first-after-lock flag are carried past a dropped or abandoned superframe.
