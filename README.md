@@ -68,7 +68,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.072e-3 over unerased slots against the model's 1.001e-3 on the same slots, ratio 1.072 | `make test`, `dv/top/top_lanes128` case `accept16` |
 | DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against the model's 8.10e-4, ratio 1.088 (1.057 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
 | DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.84e-4 against the model's 9.78e-4, ratio 0.904; over the 2^18 symbols of `accept64`, which start with the second superframe after the lock, 2.085e-3 against 1.979e-3, ratio 1.054 | `make test`, cases `accept64_full` and `accept64` |
-| AWGN only at LANES = 128, the registers of `accept16` with adaptation on, 16.54 dB | within 10% of the closed-form 16-QAM BER | not met after two attempts: 1.146e-3 against 1.000e-3, 14.6% above (13.4% was the best figure, before the start after a lock changed); the floating-point model alone is 8.1% to 10.5% above | `make test`, case `awgn` |
+| AWGN only at LANES = 128, 16.54 dB, with the profile without laser phase noise (PLL.KP 7, PLL.KI 11, IQ.MU 10, SKEW.MU 12, the rest as `accept16`, adaptation on), 2^20 symbols per polarization after the first superframe after the lock | within 10% of the closed-form 16-QAM BER | not met: 9,237 errors over 8,204,376 unerased data bits, 1.126e-3 against the closed form's 1.000e-3, 12.6% above (1.126 +/- 0.010 in ratio), every LLR equal to the bit-accurate model; the floating-point model is 7.7% above on the same slots; with the acceptance registers the RTL was 14.6% above | `make test`, case `awgn` |
 | C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.82% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
 | C frozen at identity at LANES = 128 | a penalty is shown | BER 1.634e-2 against 2.493e-3 adaptive, 6.55 times | `make test`, case `iq_frozen` |
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
@@ -129,7 +129,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 ## Known issues
 
-- The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
+- The AWGN acceptance of use case 1 misses its limit after two attempts, and the best figure is 12.6% above the closed-form 16-QAM curve (1.126 +/- 0.010, `top_lanes128/awgn`, equal to the bit-accurate model) against 10%. The case runs with the profile without laser phase noise of `doc/interface.rst`, which the floating-point model chose on other seeds and which gained 2 points over the acceptance registers (14.6%). The floating-point model alone is 7.7% above on the same slots, most of it because the BPS test phases lie half a step (0.7 degrees) off zero, and the fixed-point chain adds 2% to 4.5%, which exact BPS distances do not recover (`doc/loss_budget.rst`, `doc/fixed_loss.rst`). The case asserts the limit and is listed.
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. Against the other lanes of its group the bound is 42.9 MHz at LANES = 8 and 40.0 MHz at 16 or more lanes, so a 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong. When several lanes of a group are off together the mean moves toward them, and good lanes can depart and restart from it (row DL2 of the design review, open). It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11 and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) leaves one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip, and the end check erases only segments 2 and 3. The FOE also tracks on the heads of that superframe. Draw 10501 (QPSK, P = 128) brings data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; it belongs to the class of draw 1021, whose lanes start from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and are erased by the lock detector while they pull in. Both cases fail in the model and the RTL alike and are listed. Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted, and the stress was not rerun on the model with the departure and agreement checks.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
