@@ -4,7 +4,6 @@ rtl/lds_skew_slice.sv
 rtl/lds_skew_lms.sv
 rtl/lds_skew.sv
 rtl/lds_recip.sv
-rtl/lds_sum_tree.sv
 rtl/lds_delay.sv
 rtl/lds_demap_llr.sv
 rtl/lds_demap_slice.sv

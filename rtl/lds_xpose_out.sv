@@ -28,6 +28,9 @@ module lds_xpose_out
   localparam int unsigned CUT_W = SEG_W + 1;
   // With fewer segments the pilots of a shifted QPSK sub-block pass with one turn too often to overrule a head.
   localparam int unsigned CONFIRM_SEGMENTS = 8;
+  // Unconfirmed misses that erase the whole superframe, because its pilots may carry a foreign seed.
+  localparam int unsigned MISS_LIMIT = (LANES / 8 > 2) ? LANES / 8 : 2;
+  localparam int unsigned MISS_W = $clog2(LANES + 1);
   localparam int unsigned TAIL_PTR_W = $clog2(TAIL_DEPTH);
   localparam int unsigned TAIL_COUNT_W = $clog2(TAIL_DEPTH + 1);
   localparam int unsigned HEAD_DELAY = 2;
@@ -136,6 +139,16 @@ module lds_xpose_out
   logic tail_miss;
   logic [POLS-1:0] end_count_q;
   logic [POLS-1:0] last_fail;
+
+  // unconfirmed misses of a superframe, counted after its last side write
+  logic count_start_q;
+  logic count_buf_q;
+  logic [LANES-1:0] count_miss;
+  logic count_done;
+  logic [MISS_W-1:0] count_sum;
+  logic count_erase;
+  logic [BUFS-1:0] sf_erase_q;
+  logic sf_erase_o4;
 
   // readout sequencer
   logic ro_start;
@@ -461,6 +474,53 @@ module lds_xpose_out
     end
   end
 
+  // The count starts one cycle after the last side write, when the clean bits are final. That write may come
+  // with ctl.last, so the result is applied at the output stage and taken from the tree in its last cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_start_q <= 1'b0;
+      count_buf_q   <= 1'b0;
+    end else begin
+      count_start_q <= slip_xout_side.valid && slip_xout_side.last;
+      if (slip_xout_side.valid && slip_xout_side.last) begin
+        count_buf_q <= write_buf;
+      end
+    end
+  end
+
+  always_comb begin
+    count_miss = held_q[count_buf_q].sb_miss;
+    if (int'(held_q[count_buf_q].segments) >= int'(CONFIRM_SEGMENTS)) begin
+      count_miss &= ~clean[count_buf_q];
+    end
+  end
+
+  lds_sum_tree #(
+      .N    (LANES),
+      .IN_W (1),
+      .OUT_W(MISS_W)
+  ) u_miss_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (count_start_q),
+      .in_value (count_miss),
+      .out_valid(count_done),
+      .out_sum  (count_sum)
+  );
+
+  assign count_erase = count_sum >= MISS_W'(MISS_LIMIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_erase_q <= '0;
+    end else if (count_done) begin
+      sf_erase_q[count_buf_q] <= count_erase;
+    end
+  end
+
+  assign sf_erase_o4 = (count_done && count_buf_q == ctl_o4.buf_id) ?
+      count_erase : sf_erase_q[ctl_o4.buf_id];
+
   // side table row and sub-block erasure
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
@@ -594,7 +654,7 @@ module lds_xpose_out
     if (ctl_o4.valid) begin
       out_beat_q  <= ctl_o4.beat;
       out_pilot_q <= pilot_o4;
-      out_erase_q <= erase_o4;
+      out_erase_q <= sf_erase_o4 ? '1 : erase_o4;
       for (int unsigned slot = 0; slot < LANES; slot++) begin
         out_data_q.x[slot] <= pick(slots_o4[slot].x, turn_o4[0][slot]);
         out_data_q.y[slot] <= pick(slots_o4[slot].y, turn_o4[1][slot]);

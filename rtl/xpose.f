@@ -6,6 +6,7 @@ rtl/lds_xpose_bank.sv
 rtl/lds_xpose_in_bank.sv
 rtl/lds_xpose_out_bank.sv
 rtl/lds_xpose_banks.sv
+rtl/lds_sum_tree.sv
 rtl/lds_xpose_side.sv
 rtl/lds_xpose_in.sv
 rtl/lds_xpose_out.sv

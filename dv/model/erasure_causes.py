@@ -87,8 +87,11 @@ class Recorder:
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
+        unconfirmed = xpose_out.unconfirmed(miss, erase, s, p_len)
         self.frames[-1].update(turn=turn.copy(), erase=np.asarray(erase, dtype=bool).copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
-                               head=xpose_out.head_erase(miss, next_miss, erase, s, p_len))
+                               head=xpose_out.head_erase(miss, next_miss, erase, s, p_len),
+                               unconfirmed=int(unconfirmed.sum()),
+                               whole=bool(unconfirmed.sum() >= xpose_out.miss_limit(miss.size)))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
 
 
@@ -108,19 +111,26 @@ def main(argv=None):
     parser.add_argument("case", nargs="?", default="top_dir_qpsk_erasure")
     parser.add_argument("--snr", type=float)
     parser.add_argument("--superframes", type=int)
+    parser.add_argument("--p", type=int, help="pilot spacing in place of the case's")
     parser.add_argument("--seed", type=int, help="data seed; the noise and phase seeds follow it")
     parser.add_argument("--lanes", type=int, default=8)
     parser.add_argument("--always-erase", action="store_true",
                         help="a missed head erases whatever the pilots of its lane show")
+    parser.add_argument("--miss-limit", type=int,
+                        help="unconfirmed misses that erase a superframe whole, in place of max(2, LANES/8)")
     args = parser.parse_args(argv)
     if args.always_erase:
         xpose_out.CONFIRM_MIN_SEGMENTS = directed.S_MAX + 1
+    if args.miss_limit is not None:
+        xpose_out.miss_limit = lambda lanes: args.miss_limit
 
     case, events = directed.load(args.case, args.lanes)
     if args.snr is not None:
         case.snr_db = args.snr
     if args.superframes is not None:
         case.superframes = args.superframes
+    if args.p is not None:
+        case.p = args.p
     if args.seed is not None:
         case.data_seed, case.noise_seed, case.phase_seed = args.seed, args.seed + 1, args.seed + 2
 
@@ -136,7 +146,7 @@ def main(argv=None):
     # head: a missed check of the own or the next head, or the tail status
     print("superframe erased head segment tail edge head_only slip_only heads_missed pilots_failed")
     totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "end_checks", "misses",
-                            "heads", "failed", "pilots", "steady", "weak"), 0)
+                            "unconfirmed", "whole", "heads", "failed", "pilots", "steady", "weak"), 0)
     counted = 0
     end_clean = []
     margins = []
@@ -164,6 +174,8 @@ def main(argv=None):
             clean = record["e_valid"] & ~others[..., -1]
             end_clean.append(record["e"][clean])
             totals["misses"] += misses
+            totals["unconfirmed"] += record["unconfirmed"]
+            totals["whole"] += int(record["whole"])
             totals["heads"] += args.lanes
             totals["failed"] += record["failed"]
             totals["pilots"] += record["pilots"]
@@ -184,7 +196,9 @@ def main(argv=None):
               f"mean {e.mean():.2f}, rms {np.sqrt((e * e).mean()):.2f}, largest magnitude {np.abs(e).max()}, "
               f"at 32 or more {int((np.abs(e) >= 32).sum())}, at 48 or more {int((np.abs(e) >= 48).sum())}, "
               f"at 64 or more {int((np.abs(e) >= 64).sum())}")
-    print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
+    print(f"heads missed {totals['misses']} of {totals['heads']}, not confirmed {totals['unconfirmed']}, "
+          f"superframes erased whole by the miss count {totals['whole']} of {len(frames) - 2}")
+    print(f"in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")
     margins = np.concatenate(margins) if margins else np.zeros(1)

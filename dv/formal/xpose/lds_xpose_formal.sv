@@ -433,7 +433,8 @@ module lds_xpose_formal
     symbol = exp_half ? SYM_W'({trk_beat_q, trk_slot_q} & SYM_W'(S_MAX / 2 - 1)) :
                         SYM_W'({trk_beat_q, trk_slot_q} & SYM_W'(S_MAX - 1));
     trk_pilot = symbol < SYM_W'(HEAD_PILOTS);
-    trk_erase = trk_miss_q[trk_sub_block] ||
+    trk_erase = ($countones(trk_miss_q) >= ((LANES / 8 > 2) ? LANES / 8 : 2)) ||
+        trk_miss_q[trk_sub_block] ||
         (trk_sub_block != LANE_W'(LANES - 1) && trk_miss_q[trk_sub_block+1'b1]) ||
         (trk_sub_block == LANE_W'(LANES - 1) && trk_tail_miss_q);
     trk_expect.i = PQ_W'(trk_data_q.i);

@@ -14,8 +14,8 @@ data: depth 38
 abc bmc3
 
 [script]
-control: read_slang -DLDS_LANES=4 -DLDS_S_MAX=8 -DLDS_FORMAL_DATA_BITS=0 lds_pkg.sv lds_barrel.sv lds_ram_pkg.sv lds_ram_sp.sv lds_xpose_bank.sv lds_xpose_in_bank.sv lds_xpose_out_bank.sv lds_xpose_banks.sv lds_xpose_side.sv lds_xpose_in.sv lds_xpose_out.sv lds_xpose_chk.sv lds_tail_chk.sv lds_xpose_formal.sv --top lds_xpose_formal
-data: read_slang -DLDS_LANES=4 -DLDS_S_MAX=8 -DLDS_FORMAL_DATA_BITS=1 lds_pkg.sv lds_barrel.sv lds_ram_pkg.sv lds_ram_sp.sv lds_xpose_bank.sv lds_xpose_in_bank.sv lds_xpose_out_bank.sv lds_xpose_banks.sv lds_xpose_side.sv lds_xpose_in.sv lds_xpose_out.sv lds_xpose_chk.sv lds_tail_chk.sv lds_xpose_formal.sv --top lds_xpose_formal
+control: read_slang -DLDS_LANES=4 -DLDS_S_MAX=8 -DLDS_FORMAL_DATA_BITS=0 lds_pkg.sv lds_barrel.sv lds_ram_pkg.sv lds_ram_sp.sv lds_xpose_bank.sv lds_xpose_in_bank.sv lds_xpose_out_bank.sv lds_xpose_banks.sv lds_sum_tree.sv lds_xpose_side.sv lds_xpose_in.sv lds_xpose_out.sv lds_xpose_chk.sv lds_tail_chk.sv lds_xpose_formal.sv --top lds_xpose_formal
+data: read_slang -DLDS_LANES=4 -DLDS_S_MAX=8 -DLDS_FORMAL_DATA_BITS=1 lds_pkg.sv lds_barrel.sv lds_ram_pkg.sv lds_ram_sp.sv lds_xpose_bank.sv lds_xpose_in_bank.sv lds_xpose_out_bank.sv lds_xpose_banks.sv lds_sum_tree.sv lds_xpose_side.sv lds_xpose_in.sv lds_xpose_out.sv lds_xpose_chk.sv lds_tail_chk.sv lds_xpose_formal.sv --top lds_xpose_formal
 prep -top lds_xpose_formal
 memory_map
 setundef -zero -init
@@ -31,6 +31,7 @@ opt_clean
 ../../../rtl/lds_xpose_in_bank.sv
 ../../../rtl/lds_xpose_out_bank.sv
 ../../../rtl/lds_xpose_banks.sv
+../../../rtl/lds_sum_tree.sv
 ../../../rtl/lds_xpose_side.sv
 ../../../rtl/lds_xpose_in.sv
 ../../../rtl/lds_xpose_out.sv

@@ -42,12 +42,25 @@ def turn_edges(turn, erase, s, p_len):
 CONFIRM_MIN_SEGMENTS = 8
 
 
-def head_erase(sb_miss, next_miss, erase, s, p_len):
-    """Sub-blocks (LANES,) erased by the head checks. A missed head is forgiven when every pilot of its own lane
-    passes with one turn in both polarizations, which lds_slip shows by erasing no segment of that lane."""
-    miss = np.asarray(sb_miss, dtype=bool)
+def miss_limit(lanes):
+    """Unconfirmed head misses that erase their whole superframe."""
+    return max(2, lanes // 8)
+
+
+def unconfirmed(sb_miss, erase, s, p_len):
+    """Missed heads (LANES,) that the pilots of their lane do not forgive. A miss is forgiven when every pilot of
+    its own lane passes with one turn in both polarizations, which lds_slip shows by erasing no segment of that
+    lane."""
     confirmed = ~np.asarray(erase, dtype=bool).any(axis=(0, 2)) & (s // p_len >= CONFIRM_MIN_SEGMENTS)
-    miss = miss & ~confirmed
+    return np.asarray(sb_miss, dtype=bool) & ~confirmed
+
+
+def head_erase(sb_miss, next_miss, erase, s, p_len):
+    """Sub-blocks (LANES,) erased by the head checks. A superframe with miss_limit or more unforgiven misses is
+    erased whole, because its pilots may carry a foreign seed."""
+    miss = unconfirmed(sb_miss, erase, s, p_len)
+    if miss.sum() >= miss_limit(miss.size):
+        return np.ones(miss.shape, dtype=bool)
     return miss | np.concatenate([miss[1:], [bool(next_miss)]])
 
 

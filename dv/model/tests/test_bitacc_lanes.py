@@ -2,6 +2,7 @@ import sys
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
@@ -155,10 +156,39 @@ def test_missed_head_confirmed_by_the_pilots_of_its_lane():
         if segments >= 8:
             # lanes 0 and 3 pass every pilot, lane 5 does not, and the tail status always erases the last
             assert np.flatnonzero(head).tolist() == [4, 5, 7]
+            assert np.flatnonzero(xpose_out.head_erase(miss, False, erase, s, p_len)).tolist() == [4, 5]
         else:
-            assert np.flatnonzero(head).tolist() == [0, 2, 3, 4, 5, 7]
-        assert np.flatnonzero(xpose_out.head_erase(miss, False, erase, s, p_len)).tolist() == \
-            np.flatnonzero(head).tolist()[:-1]
+            # three unconfirmed misses reach the miss count
+            assert head.all() and xpose_out.head_erase(miss, False, erase, s, p_len).all()
+        single = np.zeros(lanes, dtype=bool)
+        single[5] = True
+        assert np.flatnonzero(xpose_out.head_erase(single, False, erase, s, p_len)).tolist() == [4, 5]
+
+
+@pytest.mark.parametrize("lanes", [8, 16, 128])
+def test_miss_count_erases_the_superframe(lanes):
+    limit = max(2, lanes // 8)
+    assert xpose_out.miss_limit(lanes) == limit
+    for s, p_len in ((512, 128), (512, 64)):
+        segments = s // p_len
+        erase = np.zeros((2, lanes, segments), dtype=bool)
+        miss = np.zeros(lanes, dtype=bool)
+        miss[1:2 * limit:2] = True
+        # one short of the limit erases each missed sub-block and the one before it
+        below = miss.copy()
+        below[1] = False
+        head = xpose_out.head_erase(below, False, erase, s, p_len)
+        if segments >= 8:
+            assert not head.any()
+        else:
+            assert np.flatnonzero(head).tolist() == sorted(set(np.flatnonzero(below)) | set(np.flatnonzero(below) - 1))
+        # at the limit every sub-block goes, unless the pilots of the missed lanes confirm them
+        head = xpose_out.head_erase(miss, False, erase, s, p_len)
+        assert head.all() == (segments < 8)
+        erase[1, 1, 0] = True
+        assert xpose_out.head_erase(miss, False, erase, s, p_len).all() == (segments < 8)
+        erase[0, 1:2 * limit:2, segments - 1] = True
+        assert xpose_out.head_erase(miss, False, erase, s, p_len).all()
 
 
 def test_skew_update_delay_and_freeze():

@@ -331,7 +331,8 @@ def test_acquisition_with_the_largest_k_fits_the_accumulator():
 
 
 RECOVERY = ["top_dir_commit_m_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
-            "top_dir_relock_16qam", "top_dir_deletion_qpsk", "top_dir_foe_minus2g_16qam", "top_dir_accept_64qam"]
+            "top_dir_relock_16qam", "top_dir_deletion_qpsk", "top_dir_foe_minus2g_16qam", "top_dir_accept_64qam",
+            "top_dir_stress_foreign_64qam"]
 REACQUIRE = ("top_dir_relock_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
              "top_dir_deletion_qpsk")
 

@@ -142,6 +142,16 @@ module tb;
     return recs[id].sb_miss[k] && !confirmed(id, k);
   endfunction
 
+  // enough unconfirmed misses erase the whole superframe
+  function automatic bit superframe_erased(input int id);
+    int unsigned misses;
+    misses = 0;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      if (head_erased(id, k)) misses++;
+    end
+    return misses >= ((LANES / 8 > 2) ? LANES / 8 : 2);
+  endfunction
+
   function automatic logic signed [PQ_W-1:0] sext(input logic signed [IQ_W-1:0] value);
     return PQ_W'(value);
   endfunction
@@ -468,7 +478,8 @@ module tb;
               bit last_end_fail;
               iq_t symbol;
               cplx_t value;
-              erase = head_erased(id, k) || (k < LANES - 1 && head_erased(id, k + 1)) ||
+              erase = superframe_erased(id) || head_erased(id, k) ||
+                  (k < LANES - 1 && head_erased(id, k + 1)) ||
                   (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
                   int'(seg) >= recs[id].cut[pol][k];
               // end check: the last two segments, the two slots before them and the next head pilots
