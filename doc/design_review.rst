@@ -1085,3 +1085,23 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - low
      - The erasure list names both causes of ``first_after_lock`` (a lock and a failed agreement check) and the departure of a lane as its own item, and both residual paragraphs are kept.
      - Every case of ``dv/top/top_directed8``, which compares every flag with the bit-accurate model that carries both rules.
+
+Foreign pilots in lock
+----------------------
+
+At LANES = 8 a framing that stays locked can carry a whole superframe whose transmitter used a foreign seed. Its pilots pass with random turns, so the pilot rules decide on noise wherever the head checks of a sub-block and of the next one match by chance. A superframe with at least max(2, LANES/8) unconfirmed head misses is now erased whole by lds_xpose_out (Miss count in the lds_xpose_out chapter, Erasure in the interface chapter). The rule was not reviewed apart from this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FP1
+     - 64-QAM at 25.52 dB, S = 512, P = 128, LANES = 8, the foreign seed 0x755F for one superframe (``top_directed8/stress_foreign_64qam``, draw 10293 of the recovery stress). Heads 2 and 3 match by chance and the other six miss, so no head check erases sub-block 2, and at N = 4 no miss can be confirmed. Its three in-body pilots pass with one half turn in X, which the tail rule takes as a slip, and the end check erases segments 2 and 3 only, so segment 1 leaves with 365 of 738 bits wrong and no erasure.
+     - high
+     - Every slot of a superframe with at least max(2, LANES/8) unconfirmed misses is erased. Rules inside lds_slip were weighed first (no slip taken in a superframe with a miss, an unconfirmed half turn erased, the end check extended back to the turn), but under a foreign seed the head decision and the first in-body pilot already agree on a random turn in about 5% of sub-blocks per polarization, which no rule on the later pilots sees. A foreign superframe at LANES = 8 escapes the count with a chance of 1.8e-10 at CHECK_THR 96 (3.8e-4 at CHECK_THR 64). The count erases about 4.2e-4 of clean QPSK superframes at LANES = 8 and N of 4 or less, and fewer at N of 8 or more, where confirmed misses do not count.
+     - ``top_directed8/stress_foreign_64qam`` (RTL and model), ``test_miss_count_erases_the_superframe``, ``test_directed_recovery`` with the same case, ``lds_miss_count_chk``, ``python3 dv/model/erasure_causes.py CASE --snr SNR --p P`` (misses, unconfirmed misses and superframes erased whole)

@@ -154,6 +154,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the fsync check of the head of sub-block k missed and the pilots of sub-block k do not confirm it;
 - k < LANES - 1, the fsync check of the head of sub-block k + 1 missed and the pilots of sub-block k + 1 do not confirm it;
 - k = LANES - 1 and the tail status of the superframe is a miss;
+- the superframe holds at least max(2, LANES/8) heads whose fsync check missed and that the pilots of their own sub-block do not confirm. Every slot of the superframe is erased;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
 - in 16-QAM and 64-QAM, the segment is the last of the sub-block and the integrator sample of the lane departed from the mean of its lane group by more than the bound of the lds_pll chapter (Departed lanes). The segment is erased with the slots of a failed end check;
@@ -171,6 +172,36 @@ The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip era
 
 In QPSK every pilot read at shifted positions passes with a random turn. The four head pilots give one turn with a chance of 13/64 and each in-body pilot agrees with it with a chance of 1/4, so a shifted sub-block is confirmed in both polarizations with a chance of (13/64 4^-(N-1))^2. That is 1.5e-10 at N = 8 and smaller at N = 16, whether the head check of the sub-block matches by chance or not. A shift that leaves head pilots 0 to 2 in place (a deletion or insertion at head symbol 3) keeps the head decision at the old turn, so only the in-body pilots read data, and the chance rises to 4^-2(N-1) (3.7e-9 at N = 8). With only pilots 0 and 1 in place the head decision keeps the old turn with a chance of 7/16 per polarization. Without the confirmation the chance is that times the chance match of the head check (about 0.03 at CHECK_THR 96), which is still negligible. At N = 4 (1.0e-5) and N = 2 (2.6e-3) the confirmation would be weak, so a missed head always erases there.
 
+A transmitter that sends a foreign seed puts foreign pilots under every head and pilot position of its superframe. Every head check then matches only by chance, at q = 0.0302 per head on random QPSK symbols at CHECK_THR 96 (fsync chapter), and every pilot passes with a random turn, so a sub-block whose own head and next head both match by chance is left to pilot rules that read nothing. At LANES = 8 the framing outlasts such a superframe, because the drop needs an excess of L misses. The miss count erases it whole instead. A foreign superframe escapes the count only when at most one of its eight heads misses at LANES = 8, with a chance of q^8 + 8 q^7 (1 - q) = 1.8e-10 at CHECK_THR 96 and 3.8e-4 at CHECK_THR 64, or when its pilots confirm misses by chance, (13/64 4^-(N-1))^2 per sub-block at N of 8 or more. From LANES = 16 on it needs LANES - max(2, LANES/8) + 1 chance matches, and at LANES = 128 the lock is dropped long before the end of the superframe, which is abandoned. The count also erases a superframe that holds a symbol shift when enough of the heads after the shift miss without confirmation.
+
+On clean traffic the count erases a superframe whose heads miss at least max(2, LANES/8) times without confirmation. A true QPSK head misses at a rate p of 3.9e-3 at the acceptance SNR under the impairment set (fsync chapter). At LANES = 8 and 16 and N of 4 or less, where no miss is confirmed, about C(LANES, 2) p^2 of the superframes are therefore erased whole, 4.2e-4 at LANES = 8 and 1.8e-3 at LANES = 16. At LANES = 8 the two misses already erase 3.5 of the eight sub-blocks on average, so the count adds about 2.4e-4 of the erased segments in QPSK. At N of 8 or more only misses that the pilots do not confirm count, and in 16-QAM and 64-QAM the pilots lie at far higher SNR. At LANES = 128 the limit of 16 lies far beyond the 0.5 misses expected per superframe. The bit-accurate model gave the following on clean traffic with the impairment set at LANES = 8 and S = 512, counted over every output superframe but the first and the last (``python3 dv/model/erasure_causes.py CASE --snr SNR --p P --superframes 300 --seed 11``, 150 superframes for 16-QAM and 64-QAM).
+
+.. list-table:: Miss count on clean traffic at the acceptance SNR, LANES = 8
+   :header-rows: 1
+
+   * - Case, Es/N0, P
+     - Heads missed
+     - Not confirmed
+     - Superframes erased whole
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 128
+     - 4 of 2,376
+     - 4
+     - 0 of 297
+   * - ``top_dir_accept_qpsk``, 10.43 dB, 64
+     - 7 of 2,376
+     - 0
+     - 0 of 297
+   * - ``top_accept_16qam``, 17.17 dB, 128
+     - 0 of 1,176
+     - 0
+     - 0 of 147
+   * - ``top_dir_accept_64qam``, 25.58 dB, 128
+     - 0 of 1,176
+     - 0
+     - 0 of 147
+
+These runs are too short to show the rate of whole erasures, which rests on the miss rate above. With the 4 unconfirmed misses of 2,376 heads at P = 128 it would be 8e-5 per superframe.
+
 The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
 
 Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
@@ -181,7 +212,7 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
-- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter (``top_directed8/stress_foreign_64qam``).
+- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance, and its superframe holds fewer unconfirmed misses than the miss count needs. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter. For a foreign seed the chance is given above.
 
 The two QPSK shift residuals were measured at the acceptance SNR of 10.43 dB, S = 512 and P = 64 (N = 8) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, either at a uniform position after the head of a sub-block or just before the sub-block, and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The pilot outcome and the chance match of the head check come from different symbols, and the product of their measured rates agrees with the joint count (2.04e-2 times 3.24e-2 gives 6.6e-4 per shift, and 5.86e-2 times 1.03e-3 gives 6.0e-5 per shifted sub-block).
 

@@ -217,7 +217,7 @@ Model stress
      - 600 at LANES = 8, 3600 above
      - limit per draw in seconds
 
-A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. A draw takes about 6 s of one core at LANES = 8 and about 60 s at LANES = 128. The runs of the table below used draws 1000 to 2399, 5000 to 5799 and 10000 to 10999 at LANES = 8 and 9000 to 9059 and 10000 to 10199 at LANES = 128, so a run with fresh draws starts at 11000. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter and ``stress_step_qpsk`` since the guard segments of lds_xpose_out. The cases that still fail are listed in ``dv/known_issues.txt``.
+A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. A draw takes about 6 s of one core at LANES = 8 and about 60 s at LANES = 128. The runs of the table below used draws 1000 to 2399, 5000 to 5799 and 10000 to 10999 at LANES = 8 and 9000 to 9059 and 10000 to 10199 at LANES = 128, so a run with fresh draws starts at 11000. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, ``stress_step_qpsk`` since the guard segments of lds_xpose_out and ``stress_foreign_64qam`` since its miss count. The cases that still fail are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1

@@ -60,7 +60,7 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES. One bank of both buffers, with its port flops, is the slice ``lds_xpose_out_bank`` (see Memories in the lds_xpose_in chapter).
 
-Each buffer also holds a side table and the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
@@ -143,6 +143,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - ``sb_miss[k]`` of the tag and lane k is not confirmed;
 - k < LANES - 1, ``sb_miss[k + 1]`` and lane k + 1 is not confirmed;
 - k = LANES - 1 and the popped tail status is a miss;
+- the superframe holds at least ``MISS_LIMIT`` = max(2, LANES/8) unconfirmed misses, which are the set bits of ``sb_miss`` whose lane is not confirmed;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
 - the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
@@ -155,3 +156,8 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.
+
+Miss count
+----------
+
+The unconfirmed misses of a superframe are counted once, by a registered adder tree (``lds_sum_tree``) that starts one cycle after the side write marked ``last``, when the clean bits of the buffer are final. The result is compared with ``MISS_LIMIT`` and kept as one erase bit per buffer, which resets to zero. The tree takes 2 cycles at LANES = 8 and 4 at LANES = 128, so the result is ready 3 or 5 cycles after the last side write. Because that write may come as late as the cycle of ``ctl.last`` (c below), the bit is applied in the flag stage of c + 5, and in the cycle in which the tree ends the compare is taken from the tree directly. lds_slip writes its last segment P - 4 cycles before ``ctl.last``, so there the bit is always ready. The bound checker ``lds_miss_count_chk`` asserts that the count of a buffer has ended by the flag stage of its first beat. The tail status is not counted, because it belongs to the next superframe.
