@@ -149,6 +149,8 @@ module lds_xpose_out
   logic count_erase;
   logic [BUFS-1:0] sf_erase_q;
   logic sf_erase_o4;
+  logic sf_erase_held_q;
+  logic sf_erase_out;
 
   // readout sequencer
   logic ro_start;
@@ -521,6 +523,18 @@ module lds_xpose_out
   assign sf_erase_o4 = (count_done && count_buf_q == ctl_o4.buf_id) ?
       count_erase : sf_erase_q[ctl_o4.buf_id];
 
+  // Held from the first beat, because the lanes can count the next superframe of the buffer before the last
+  // beats of this one have left the pipeline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_erase_held_q <= 1'b0;
+    end else if (ctl_o4.valid && ctl_o4.sof) begin
+      sf_erase_held_q <= sf_erase_o4;
+    end
+  end
+
+  assign sf_erase_out = ctl_o4.sof ? sf_erase_o4 : sf_erase_held_q;
+
   // side table row and sub-block erasure
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
@@ -654,7 +668,7 @@ module lds_xpose_out
     if (ctl_o4.valid) begin
       out_beat_q  <= ctl_o4.beat;
       out_pilot_q <= pilot_o4;
-      out_erase_q <= sf_erase_o4 ? '1 : erase_o4;
+      out_erase_q <= sf_erase_out ? '1 : erase_o4;
       for (int unsigned slot = 0; slot < LANES; slot++) begin
         out_data_q.x[slot] <= pick(slots_o4[slot].x, turn_o4[0][slot]);
         out_data_q.y[slot] <= pick(slots_o4[slot].y, turn_o4[1][slot]);

@@ -160,4 +160,4 @@ Lane k is confirmed when its clean bit is set and N is at least 8, so a missed h
 Miss count
 ----------
 
-The unconfirmed misses of a superframe are counted once, by a registered adder tree (``lds_sum_tree``) that starts one cycle after the side write marked ``last``, when the clean bits of the buffer are final. The result is compared with ``MISS_LIMIT`` and kept as one erase bit per buffer, which resets to zero. The tree takes 2 cycles at LANES = 8 and 4 at LANES = 128, so the result is ready 3 or 5 cycles after the last side write. Because that write may come as late as the cycle of ``ctl.last`` (c below), the bit is applied in the flag stage of c + 5, and in the cycle in which the tree ends the compare is taken from the tree directly. lds_slip writes its last segment P - 4 cycles before ``ctl.last``, so there the bit is always ready. The bound checker ``lds_miss_count_chk`` asserts that the count of a buffer has ended by the flag stage of its first beat. The tail status is not counted, because it belongs to the next superframe.
+The unconfirmed misses of a superframe are counted once, by a registered adder tree (``lds_sum_tree``) that starts one cycle after the side write marked ``last``, when the clean bits of the buffer are final. The result is compared with ``MISS_LIMIT`` and kept as one erase bit per buffer, which resets to zero. The tree takes 2 cycles at LANES = 8 and 4 at LANES = 128, so the result is ready 3 or 5 cycles after the last side write. Because that write may come as late as the cycle of ``ctl.last`` (c below), the bit is applied in the flag stage of c + 5, and in the cycle in which the tree ends the compare is taken from the tree directly. lds_slip writes its last segment P - 4 cycles before ``ctl.last``, so there the bit is always ready. The bit is taken with the first beat of a readout and held for its other beats, because the lanes can write the next superframe into the buffer, and count it, while the last beats are still in the readout pipeline. The bound checker ``lds_miss_count_chk`` asserts that the count of a buffer has ended by the flag stage of its first beat. The tail status is not counted, because it belongs to the next superframe.
