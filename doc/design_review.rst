@@ -1105,3 +1105,23 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
      - high
      - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB in the bit-accurate model with the impairment set) or it lies in the last lane. On traffic without events the rule erased no segment beyond the other rules at either SNR. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
      - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without the rule), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_unconfirmed_turns_erase_after_the_change_unless_the_next_lane_is_clean``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
+
+Foreign pilots in lock
+----------------------
+
+At LANES = 8 a framing that stays locked can carry a whole superframe whose transmitter used a foreign seed. Its pilots pass with random turns, so the pilot rules decide on noise wherever the head checks of a sub-block and of the next one match by chance. A superframe with at least max(2, LANES/8) unconfirmed head misses is now erased whole by lds_xpose_out (Miss count in the lds_xpose_out chapter, Erasure in the interface chapter). The rule was not reviewed apart from this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FP1
+     - 64-QAM at 25.52 dB, S = 512, P = 128, LANES = 8, the foreign seed 0x755F for one superframe (``top_directed8/stress_foreign_64qam``, draw 10293 of the recovery stress). Heads 2 and 3 match by chance and the other six miss, so no head check erases sub-block 2, and at N = 4 no miss can be confirmed. Its three in-body pilots pass with one half turn in X, which the tail rule takes as a slip, and the end check erases segments 2 and 3 only, so segment 1 leaves with 365 of 738 bits wrong and no erasure.
+     - high
+     - Every slot of a superframe with at least max(2, LANES/8) unconfirmed misses is erased. Rules inside lds_slip were weighed first (no slip taken in a superframe with a miss, an unconfirmed half turn erased, the end check extended back to the turn), but under a foreign seed the head decision and the first in-body pilot already agree on a random turn in about 5% of sub-blocks per polarization, which no rule on the later pilots sees. A foreign superframe at LANES = 8 escapes the count with a chance of 1.8e-10 at CHECK_THR 96 (3.8e-4 at CHECK_THR 64). The count erases about 4.2e-4 of clean QPSK superframes at LANES = 8 and N of 4 or less, and fewer at N of 8 or more, where confirmed misses do not count.
+     - ``top_directed8/stress_foreign_64qam`` (RTL and model), ``test_miss_count_erases_the_superframe``, ``test_directed_recovery`` with the same case, ``lds_miss_count_chk``, ``python3 dv/model/erasure_causes.py CASE --snr SNR --p P`` (misses, unconfirmed misses and superframes erased whole)

@@ -60,7 +60,7 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES. One bank of both buffers, with its port flops, is the slice ``lds_xpose_out_bank`` (see Memories in the lds_xpose_in chapter).
 
-Each buffer also holds a side table and the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored). The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
@@ -143,6 +143,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - ``sb_miss[k]`` of the tag and lane k is not confirmed;
 - k < LANES - 1, ``sb_miss[k + 1]`` and lane k + 1 is not confirmed;
 - k = LANES - 1 and the popped tail status is a miss;
+- the superframe holds at least ``MISS_LIMIT`` = max(2, LANES/8) unconfirmed misses, which are the set bits of ``sb_miss`` whose lane is not confirmed;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
 - the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
@@ -165,3 +166,8 @@ In QPSK a change of turn in lane k stands only when the clean bit of lane k + 1 
 A symbol shift inside a QPSK sub-block puts data under its later in-body pilots, and data passes with a random turn. When the pilots after the shift share one turn other than the old one from some pilot on, with at least two pilots after that one, the tail rule of the slip chapter takes them for a slip. The head check of the next sub-block, which is meant to erase such a sub-block, itself matches by chance about once in 30 shifts. The shift also moves every later sub-block of the superframe, so lane k + 1 holds data under all of its pilots, and it is clean only when its head decision passes and all its N - 1 in-body pilots agree with it in both polarizations, a chance of (13/64 4^-(N-1))^2 (1.5e-10 at N = 8). A real slip in lane k leaves lane k + 1 clean unless noise or another event erased one of its segments, so the rule costs a slip the rest of its sub-block only in that case and in the last lane. The clean bit of sub-block 0 of the next superframe is written too late for the readout of lane LANES - 1, which is therefore never confirmed. The residual and the cost are given in the interface chapter. In 16-QAM and 64-QAM most pilots read at shifted positions fail, and the rule is off.
 
 The unconfirmed flag of a lane is registered with its side table row (c + 2 to c + 3 in the schedule above), and the first change of turn is found from the row in the same stage as the guard segments. Like the guard segments, these erasures are not counted in ``seg_erased``.
+
+Miss count
+----------
+
+The unconfirmed misses of a superframe are counted once, by a registered adder tree (``lds_sum_tree``) that starts one cycle after the side write marked ``last``, when the clean bits of the buffer are final. The result is compared with ``MISS_LIMIT`` and kept as one erase bit per buffer, which resets to zero. The tree takes 2 cycles at LANES = 8 and 4 at LANES = 128, so the result is ready 3 or 5 cycles after the last side write. Because that write may come as late as the cycle of ``ctl.last`` (c below), the bit is applied in the flag stage of c + 5, and in the cycle in which the tree ends the compare is taken from the tree directly. lds_slip writes its last segment P - 4 cycles before ``ctl.last``, so there the bit is always ready. The bit is taken with the first beat of a readout and held for its other beats, because the lanes can write the next superframe into the buffer, and count it, while the last beats are still in the readout pipeline. The bound checker ``lds_miss_count_chk`` asserts that the count of a buffer has ended by the flag stage of its first beat. The tail status is not counted, because it belongs to the next superframe.

@@ -87,9 +87,12 @@ class Recorder:
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, qpsk=False):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
+        unconfirmed = xpose_out.unconfirmed(miss, erase, s, p_len)
         self.frames[-1].update(turn=turn.copy(), erase=np.asarray(erase, dtype=bool).copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
                                head=xpose_out.head_erase(miss, next_miss, erase, s, p_len),
-                               unconfirmed=xpose_out.unconfirmed_turns(turn, erase, qpsk))
+                               unconfirmed=xpose_out.unconfirmed_turns(turn, erase, qpsk),
+                               misses_unconfirmed=int(unconfirmed.sum()),
+                               whole=bool(unconfirmed.sum() >= xpose_out.miss_limit(miss.size)))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail, qpsk=qpsk)
 
 
@@ -110,19 +113,26 @@ def main(argv=None):
     parser.add_argument("case", nargs="?", default="top_dir_qpsk_erasure")
     parser.add_argument("--snr", type=float)
     parser.add_argument("--superframes", type=int)
+    parser.add_argument("--p", type=int, help="pilot spacing in place of the case's")
     parser.add_argument("--seed", type=int, help="data seed; the noise and phase seeds follow it")
     parser.add_argument("--lanes", type=int, default=8)
     parser.add_argument("--always-erase", action="store_true",
                         help="a missed head erases whatever the pilots of its lane show")
+    parser.add_argument("--miss-limit", type=int,
+                        help="unconfirmed misses that erase a superframe whole, in place of max(2, LANES/8)")
     args = parser.parse_args(argv)
     if args.always_erase:
         xpose_out.CONFIRM_MIN_SEGMENTS = directed.S_MAX + 1
+    if args.miss_limit is not None:
+        xpose_out.miss_limit = lambda lanes: args.miss_limit
 
     case, events = directed.load(args.case, args.lanes)
     if args.snr is not None:
         case.snr_db = args.snr
     if args.superframes is not None:
         case.superframes = args.superframes
+    if args.p is not None:
+        case.p = args.p
     if args.seed is not None:
         case.data_seed, case.noise_seed, case.phase_seed = args.seed, args.seed + 1, args.seed + 2
 
@@ -138,7 +148,8 @@ def main(argv=None):
     # head: a missed check of the own or the next head, or the tail status
     print("superframe erased head segment tail edge end turn head_only slip_only heads_missed pilots_failed")
     totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "turn_only", "end_checks",
-                            "misses", "heads", "failed", "pilots", "steady", "weak", "unclean"), 0)
+                            "misses", "misses_unconfirmed", "whole", "heads", "failed", "pilots", "steady", "weak",
+                            "unclean"), 0)
     counted = 0
     end_clean = []
     margins = []
@@ -168,6 +179,8 @@ def main(argv=None):
             clean = record["e_valid"] & ~others[..., -1]
             end_clean.append(record["e"][clean])
             totals["misses"] += misses
+            totals["misses_unconfirmed"] += record["misses_unconfirmed"]
+            totals["whole"] += int(record["whole"])
             totals["heads"] += args.lanes
             totals["unclean"] += int(record["erase"].any(axis=(0, 2)).sum())
             totals["failed"] += record["failed"]
@@ -192,7 +205,9 @@ def main(argv=None):
               f"at 64 or more {int((np.abs(e) >= 64).sum())}")
     print(f"lanes with an erased segment, whose changes of turn the lane before them cannot confirm in QPSK, "
           f"{totals['unclean']} of {totals['heads']}")
-    print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
+    print(f"heads missed {totals['misses']} of {totals['heads']}, not confirmed {totals['misses_unconfirmed']}, "
+          f"superframes erased whole by the miss count {totals['whole']} of {len(frames) - 2}")
+    print(f"in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")
     margins = np.concatenate(margins) if margins else np.zeros(1)
