@@ -83,7 +83,10 @@ module lds_foe
   logic [FAGE_W-1:0] age_next_q;
   logic oor_next_q;
   logic refined_next_q;
+  logic kept_next_q;
   logic word_refined_q;
+  logic word_tracked_q;
+  logic [LFSR_W-1:0] tracked_seed_q;
   logic signed [FREQ_W-1:0] confirm_q;
   logic signed [FREQ_W-1:0] second_next_q;
   logic short_next_q;
@@ -101,6 +104,7 @@ module lds_foe
   logic [3:0] track_shift_q;
   fmt_e frame_fmt_q;
   p_sel_e frame_p_sel_q;
+  logic [LFSR_W-1:0] frame_seed_q;
   logic far_enable_q;
   logic oor_q;
   logic update_q;
@@ -136,6 +140,7 @@ module lds_foe
   logic [FAGE_W-1:0] result_age;
   logic result_oor;
   logic result_refined;
+  logic result_kept;
   logic result_checked;
   logic result_disagree;
   logic result_failed;
@@ -156,7 +161,10 @@ module lds_foe
       age_next_q <= '0;
       oor_next_q <= 1'b0;
       refined_next_q <= 1'b0;
+      kept_next_q <= 1'b0;
       word_refined_q <= 1'b0;
+      word_tracked_q <= 1'b0;
+      tracked_seed_q <= '0;
       confirm_q <= '0;
       second_next_q <= '0;
       short_next_q <= 1'b0;
@@ -173,6 +181,7 @@ module lds_foe
       track_shift_q <= '0;
       frame_fmt_q <= FMT_QPSK;
       frame_p_sel_q <= PSEL_32;
+      frame_seed_q <= '0;
       far_enable_q <= 1'b0;
       gen_q <= '0;
     end else begin
@@ -196,6 +205,14 @@ module lds_foe
       end else if (apply) begin
         word_refined_q <= refined_next_q || failed_next_q;
       end
+
+      // the word stays the tracked word of its SEED until an update other than a kept acquisition
+      if (apply && !pending_q && !failed_next_q) begin
+        word_tracked_q <= 1'b1;
+        tracked_seed_q <= frame_seed_q;
+      end else if (apply && !kept_next_q) begin
+        word_tracked_q <= 1'b0;
+      end
       if (fsync_foe_nat.valid) begin
         far_enable_q <= beat_far_enable;
       end
@@ -212,6 +229,7 @@ module lds_foe
         age_next_q <= result_age;
         oor_next_q <= result_oor;
         refined_next_q <= result_refined;
+        kept_next_q <= result_kept;
         checked_next_q <= result_checked;
         disagree_next_q <= result_disagree;
         failed_next_q <= result_failed;
@@ -232,6 +250,7 @@ module lds_foe
         frame_fmt_q <= fsync_foe_hdr.cfg.fmt;
         frame_p_sel_q <= fsync_foe_hdr.cfg.p_sel;
         frame_s_half_q <= fsync_foe_hdr.cfg.s_half;
+        frame_seed_q <= fsync_foe_hdr.cfg.seed;
       end
 
       if (boundary) begin
@@ -608,6 +627,7 @@ module lds_foe
       .p_sel          (frame_p_sel_q),
       .word           (word_q),
       .word_refined   (word_refined_q),
+      .word_tracked   (word_tracked_q && (tracked_seed_q == frame_seed_q)),
       .confirm        (confirm_q),
       .coarse_word    (coarse_q),
       .settled        (settled_q),
@@ -620,6 +640,7 @@ module lds_foe
       .result_settled (result_settled),
       .result_age     (result_age),
       .result_refined (result_refined),
+      .result_kept    (result_kept),
       .result_checked (result_checked),
       .result_disagree(result_disagree),
       .result_failed  (result_failed),

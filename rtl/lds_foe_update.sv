@@ -12,6 +12,7 @@ module lds_foe_update
     input  p_sel_e                    p_sel,
     input  logic signed [ FREQ_W-1:0] word,
     input  logic                      word_refined,
+    input  logic                      word_tracked,
     input  logic signed [ FREQ_W-1:0] confirm,
     input  logic signed [PHASE_W-1:0] coarse_word,
     input  logic                      settled,
@@ -24,6 +25,7 @@ module lds_foe_update
     output logic                      result_settled,
     output logic        [ FAGE_W-1:0] result_age,
     output logic                      result_refined,
+    output logic                      result_kept,
     output logic                      result_checked,
     output logic                      result_disagree,
     output logic                      result_failed,
@@ -34,6 +36,7 @@ module lds_foe_update
   localparam int unsigned DIFF_W = PHASE_W + 1;
   localparam int unsigned STEP_W = PHASE_W + 2;
   localparam int unsigned P_SHIFT_MIN = 5;
+  localparam int signed KEEP_BOUND = 3 << 13;
 
   function automatic logic signed [DIFF_W-1:0] round_shift(input logic signed [DIFF_W-1:0] value,
                                                            input logic [3:0] amount);
@@ -104,6 +107,8 @@ module lds_foe_update
   logic [STAGES:5] disagree_q;
   logic [STAGES:5] failed_q;
   logic [STAGES:5] refined_q;
+  logic [STAGES:5] kept_q;
+  logic [STAGES:1] far_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,6 +132,7 @@ module lds_foe_update
 
   always_ff @(posedge clk) begin
     acquire_q[1] <= acquire;
+    far_q[1] <= window.far_count != '0;
     shift_q[1] <= shift;
     p_shift_q[1] <= p_sel;
     acquire_gate1_q <= (window.far_count != '0) && (32'(window.heads) >= acquire_heads);
@@ -152,6 +158,7 @@ module lds_foe_update
 
     for (int unsigned stage = 2; stage <= STAGES; stage++) begin
       acquire_q[stage] <= acquire_q[stage-1];
+      far_q[stage] <= far_q[stage-1];
       shift_q[stage] <= shift_q[stage-1];
       p_shift_q[stage] <= p_shift_q[stage-1];
       age_q[stage] <= age_q[stage-1];
@@ -216,12 +223,16 @@ module lds_foe_update
   logic signed [DIFF_W-1:0] current4_q;
   logic inner4_q;
   logic current_valid4_q;
+  logic signed [DIFF_W-1:0] mixed_gap3_q;
+  logic mixed_near4_q;
+  logic word_tracked4_q;
 
   always_ff @(posedge clk) begin
     far_diff3_q <= far_angle_q[2] - (coarse2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     mixed_diff3_q <= far_angle_q[2] - (mixed2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     angle_diff3_q <= far_angle_q[2] - (coarse_angle2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
     current_diff3_q <= far_angle_q[2] - (PHASE_W'(confirm) <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
+    mixed_gap3_q <= DIFF_W'(mixed2_q) - DIFF_W'(word);
     coarse_q[3] <= coarse2_q;
     mixed3_q <= mixed2_q;
     angle3_q <= coarse_angle2_q;
@@ -245,6 +256,8 @@ module lds_foe_update
     // m within a quarter turn of F when the two top bits of the phase difference are equal
     inner4_q <= mixed_diff3_q[PHASE_W-1] == mixed_diff3_q[PHASE_W-2];
     current_valid4_q <= word_refined;
+    mixed_near4_q <= (mixed_gap3_q < DIFF_W'(KEEP_BOUND)) && (mixed_gap3_q > -DIFF_W'(KEEP_BOUND));
+    word_tracked4_q <= word_tracked && (fmt == FMT_QPSK);
   end
 
   // agreement check where the reference is the estimate of one window
@@ -255,6 +268,7 @@ module lds_foe_update
   logic mixed_passes;
   logic disagree;
   logic failed;
+  logic kept;
   logic signed [DIFF_W-1:0] chosen;
 
   assign checked = gate_q[4] && (acquire_q[4] || shift_q[4] == '0);
@@ -264,6 +278,9 @@ module lds_foe_update
   assign mixed_passes = pair_agrees || inner4_q || current_mixed;
   assign disagree = checked && !pair_agrees;
   assign failed = checked && !mixed_passes && !current_angle;
+
+  // an unrefined QPSK acquisition keeps the tracked word unless m lies far from it
+  assign kept = acquire_q[4] && far_q[4] && !gate_q[4] && word_tracked4_q && mixed_near4_q;
 
   always_comb begin
     if (!checked) begin
@@ -285,10 +302,12 @@ module lds_foe_update
     disagree_q[5] <= disagree;
     failed_q[5] <= failed;
     refined_q[5] <= gate_q[4] && !failed;
+    kept_q[5] <= kept;
     checked_q[6] <= checked_q[5];
     disagree_q[6] <= disagree_q[5];
     failed_q[6] <= failed_q[5];
     refined_q[6] <= refined_q[5];
+    kept_q[6] <= kept_q[5];
   end
 
   // word
@@ -298,7 +317,15 @@ module lds_foe_update
   logic signed [STEP_W-1:0] word6_q;
   logic signed [DIFF_W-1:0] target6_q;
 
-  assign target = (gate_q[4] && !failed) ? chosen : mixed_q[4];
+  always_comb begin
+    if (kept) begin
+      target = DIFF_W'(word);
+    end else if (gate_q[4] && !failed) begin
+      target = chosen;
+    end else begin
+      target = mixed_q[4];
+    end
+  end
 
   always_ff @(posedge clk) begin
     target5_q <= target;
@@ -313,13 +340,14 @@ module lds_foe_update
 
   always_comb begin
     result_valid    = valid_q[STAGES];
-    result_coarse   = coarse_q[STAGES];
+    result_coarse   = kept_q[STAGES] ? PHASE_W'(word) : coarse_q[STAGES];
     result_settled  = settled_q[STAGES];
     result_age      = age_q[STAGES];
     result_checked  = checked_q[STAGES];
     result_disagree = disagree_q[STAGES];
     result_failed   = failed_q[STAGES];
     result_refined  = refined_q[STAGES];
+    result_kept     = kept_q[STAGES];
     result_oor      = 1'b1;
     if (second6_q > DIFF_W'(FREQ_LIMIT)) begin
       result_second = FREQ_W'(FREQ_LIMIT);

@@ -9,6 +9,8 @@ module lds_foe_chk
     input logic beat_eof,
     input logic boundary,
     input logic apply,
+    input logic kept,
+    input logic signed [FREQ_W-1:0] word_next,
     input logic signed [FREQ_W-1:0] beat_word,
     input logic signed [FREQ_W-1:0] word,
     input logic [PHASE_W-1:0] phase1,
@@ -60,6 +62,9 @@ module lds_foe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(result_word > FREQ_W'(FREQ_LIMIT) || result_word < -FREQ_W'(FREQ_LIMIT)));
 
+  // a kept acquisition leaves the word as it is
+  assert property (@(posedge clk) disable iff (!rst_n) !(apply && kept && word_next != word));
+
   // the estimate of a window is ready before the next boundary, a fixed time after its copy
   logic [RESULT_DELAY:1] copy_q;
 
@@ -107,6 +112,8 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .beat_eof           (fsync_foe_nat.valid && fsync_foe_nat.eof),
     .boundary           (boundary),
     .apply              (apply),
+    .kept               (kept_next_q),
+    .word_next          (word_next_q),
     .beat_word          (beat_word),
     .word               (word_q),
     .phase1             (phase1_q),

@@ -12,6 +12,7 @@ ACQUIRE_GATE = {0: 80, 1: 640, 2: 640}
 TRACK_GATE = 1024
 AGE_LIMIT = 1 << 16
 QUARTER_TURN = 1 << 18
+KEEP_BOUND = 3 << 13
 
 
 def clamp(value):
@@ -143,7 +144,11 @@ def derotate(symbols, phase):
     return np.stack([sat(rnd(x * cos_t + y * sin_t, 11), 10), sat(rnd(y * cos_t - x * sin_t, 11), 10)], axis=-1)
 
 
-def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None):
+def keeps(tracked_word, mixed):
+    return abs(mixed - tracked_word) < KEEP_BOUND
+
+
+def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None):
     """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
     second word of the agreement check, the current word unless a failed check left its own refined m."""
     if copy is None or copy.heads == 0:
@@ -156,17 +161,21 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     mixed = mixed_word(coarse_angle, span_angle) if copy.far else coarse_angle
     # a window with far products always belongs to a superframe that started with sof
     p = p_of(tracked_cfg) if copy.far else None
+    kept = False
     if acquire:
         rule = "acquire"
-        coarse = mixed
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
+        # an unrefined QPSK acquisition keeps the tracked word of the same SEED unless m lies far from it
+        kept = last_track is not None and bool(copy.far) and not ready and tracked_cfg.fmt == 0 and \
+            last_track[1] == tracked_cfg.seed and keeps(last_track[0], mixed)
+        coarse = last_track[0] if kept else mixed
         age = 0
         checked = ready
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked else None
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse_angle, far_angle, p)
         failed = checked and chosen is None
         refined = ready and not failed
-        word = clamp(chosen if refined else mixed)
+        word = clamp(chosen if refined else coarse)
         target = word
     elif tracked and tracked_cfg.foe_track:
         rule = "track"
@@ -188,7 +197,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     else:
         return None
     second = clamp(refine(mixed, far_angle, p)) if failed else None
-    return dict(rule=rule, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
+    return dict(rule=rule, kept=kept, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
                 second=second,
                 disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
@@ -206,6 +215,7 @@ def run(records, symbols, lanes, s_max):
     word = 0
     word_refined = False
     confirm = 0
+    last_track = None
     base = 0
     previous_word = 0
     window = Window()
@@ -232,11 +242,16 @@ def run(records, symbols, lanes, s_max):
             tracked = False
             word_refined = False
         if record["beat"] == 0:
-            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm)
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
+                               last_track)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
                 failed = prepared["failed"]
+                if prepared["rule"] == "track" and not failed:
+                    last_track = (word, tracked_cfg.seed)
+                elif not prepared["kept"]:
+                    last_track = None
                 word_refined = prepared["refined"] or failed
                 confirm = prepared["second"] if failed else word
                 updates.append(dict(index=index, window=copy, **prepared))
@@ -285,7 +300,8 @@ def run(records, symbols, lanes, s_max):
         record["freq"] = word
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
-            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm)
+            prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
+                               last_track)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

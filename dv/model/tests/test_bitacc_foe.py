@@ -1,3 +1,4 @@
+import dataclasses
 import sys
 from pathlib import Path
 
@@ -539,3 +540,74 @@ def test_hit_clears_the_second_word():
     acquisitions = [update for update in updates if update["rule"] == "acquire" and update["checked"]]
     assert hits >= 3 and len(acquisitions) >= 2
     assert calls and not any(calls)
+
+
+# tracked word kept after a relock
+
+def insert_run():
+    # draw 10501 of the recovery stress, the channel and events of top_directed8/stress_insert_qpsk
+    import recovery_stress
+    from bitacc import top
+    run = recovery_stress.draw(10501, 8)
+    cfg, sent, commits = recovery_stress.plan_configs(run)
+    beats, _, _, _, commit_beats = recovery_stress.transmit(run, sent)
+    timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
+    result = top.run(beats, np.ones(beats.shape[0], bool), cfg, 8, S_MAX, timed)
+    return run, result.records, result.foe_updates
+
+
+def test_switch_in_qpsk_keeps_the_tracked_word():
+    # top_directed8/stress_insert_qpsk: after the switch at P = 128 the seven-head m lies about 9,400 words below
+    # the carrier, and the acquisition keeps the tracked word, which the far angle of the window still confirms
+    run, records, updates = insert_run()
+    hits = [index for index, record in enumerate(records) if record["valid"] and record["hit"]]
+    assert len(hits) == 2
+    after = [update for update in updates if update["index"] > hits[1]]
+    kept = after[0]
+    before = [update for update in updates if update["index"] < hits[1]][-1]
+    assert kept["rule"] == "acquire" and kept["kept"] and not kept["refined"] and kept["window"].far
+    assert before["rule"] == "track" and not before["failed"]
+    assert kept["word"] == kept["coarse"] == kept["target"] == before["word"]
+    assert abs(kept["mixed"] - before["word"]) > 8192
+    true = recovery_stress_offset()
+    assert abs(kept["word"] - true) < 2048 and abs(kept["mixed"] - true) > 8192
+    assert not any(update["kept"] for update in updates if update["index"] < hits[1])
+
+
+def recovery_stress_offset():
+    import recovery_stress
+    return recovery_stress.IMPAIRMENTS["freq_offset_hz"] / channel.BAUD * 2**20
+
+
+def test_keep_needs_the_same_seed_qpsk_and_an_unrefined_window():
+    _, records, updates = insert_run()
+    kept = next(update for update in updates if update["kept"])
+    cfg = records[kept["index"] - 1]["cfg"]
+    word = kept["word"]
+    arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=word, word_refined=False)
+    assert foe.prepare(kept["window"], tracked_cfg=cfg, last_track=(word, cfg.seed), **arguments)["kept"]
+    for other in (None, (word, cfg.seed ^ 1)):
+        result = foe.prepare(kept["window"], tracked_cfg=cfg, last_track=other, **arguments)
+        assert not result["kept"] and result["word"] == foe.clamp(result["mixed"])
+    for fmt in (1, 2):
+        result = foe.prepare(kept["window"], tracked_cfg=dataclasses.replace(cfg, fmt=fmt),
+                             last_track=(word, cfg.seed), **arguments)
+        assert not result["kept"]
+
+
+def test_keep_bound():
+    assert foe.KEEP_BOUND == 24576
+    for word in (-40960, 6000, 40960):
+        bound = foe.KEEP_BOUND
+        assert foe.keeps(word, word + bound - 1) and foe.keeps(word, word - bound + 1)
+        assert not foe.keeps(word, word + bound) and not foe.keeps(word, word - bound)
+
+
+def test_late_qpsk_relocks_of_the_recovery_stress_are_on_time():
+    # draws 10501 (insertion, P = 128), 1021 (deletion, P = 64) and 1079 (framing jump, P = 128, S = 512) came one
+    # superframe late with the word of m
+    import recovery_stress
+    for seed in (10501, 1021, 1079):
+        _, verdict = recovery_stress.one(seed, 8)
+        assert not verdict["late"] and not verdict["wrong"]
+        assert any(update["kept"] for update in verdict["foe_updates"])

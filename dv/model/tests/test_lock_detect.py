@@ -6,7 +6,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import recovery_stress  # noqa: E402
-from bitacc import pll, slip, top  # noqa: E402
+from bitacc import foe, pll, slip, top  # noqa: E402
 
 
 def test_flag_at_the_limit_and_not_below():
@@ -43,20 +43,26 @@ def test_last_segment_goes_with_the_end_write():
 
 def test_lanes_that_do_not_track_are_erased():
     # draw 1021 of the recovery stress: the acquisition word after a deletion is far off, so without the restart of
-    # lost lanes they never pull in, and without the detector 31 segments leave wrong
+    # lost lanes they never pull in, and without the detector 31 segments leave wrong. The tracked word that lds_foe
+    # now keeps there is set aside, so that the lanes still start from that word.
     restart = pll.lost_lanes
+    keeps = foe.keeps
     pll.lost_lanes = lambda lock: np.zeros(np.shape(lock)[:-1], dtype=bool)
+    foe.keeps = lambda tracked_word, mixed: False
     try:
         assert not recovery_stress.one(1021, 8)[1]["wrong"]
         top.Back.lock_detect = False
         assert recovery_stress.one(1021, 8)[1]["wrong"]
-    finally:
         top.Back.lock_detect = True
         pll.lost_lanes = restart
 
-    # with the restart the lanes pull in and data follows, though later than three superframes
-    verdict = recovery_stress.one(1021, 8)[1]
-    assert not verdict["wrong"] and verdict["recoveries"][1]["data_after"] is not None
+        # with the restart the lanes pull in and data follows, though later than three superframes
+        verdict = recovery_stress.one(1021, 8)[1]
+        assert not verdict["wrong"] and verdict["recoveries"][1]["data_after"] is not None
+    finally:
+        top.Back.lock_detect = True
+        pll.lost_lanes = restart
+        foe.keeps = keeps
 
 
 def test_departure_from_the_group_mean():

@@ -244,6 +244,7 @@ def derotate(data, phase, word):
 
 ACQUIRE_GATE = {0: 80, 1: 640, 2: 640}
 TRACK_GATE = 1024
+KEEP_BOUND = 3 * 2**13
 
 
 def pilot_quarters(state):
@@ -289,6 +290,8 @@ class Foe:
         self.failures = 0
         self.word_refined = False
         self.confirm = 0
+        self.tracked_seed = None
+        self.kept = 0
         self.correction = 0
         self.clear()
 
@@ -349,9 +352,14 @@ class Foe:
         if self.pending:
             ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
             chosen = checked_word(mixed, coarse_angle, self.confirm, self.word_refined, far_angle, p) if ready else None
+            # a QPSK acquisition without refinement keeps the tracked word of the same seed near its m
+            kept = self.far > 0 and not ready and self.frame_cfg["fmt"] == 0 and \
+                self.tracked_seed == self.frame_cfg["seed"] and abs(mixed - self.word) < KEEP_BOUND
+            if kept:
+                mixed = self.word
             word, oor = clamp(chosen if chosen is not None else mixed)
             second = clamp(refine(mixed, far_angle, p))[0] if ready else 0
-            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None, second, short
+            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None, second, short, kept
         if self.tracked and self.track:
             gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
             p = p_len(self.frame_cfg)
@@ -367,7 +375,7 @@ class Foe:
             target = chosen if refined and not failed else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
             second = clamp(refine(mixed, far_angle, p))[0] if failed else 0
-            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short
+            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short, False
         return None
 
     def step(self, beat):
@@ -382,7 +390,13 @@ class Foe:
         failed = False
         short = False
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            _, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short = self.ready
+            acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept = \
+                self.ready
+            if not acquired and not failed:
+                self.tracked_seed = self.frame_cfg["seed"]
+            elif not kept:
+                self.tracked_seed = None
+            self.kept += kept
             # a failed check leaves its own refined m as the second word of the next check
             self.word_refined = refined or failed
             self.confirm = second if failed else new
@@ -964,7 +978,8 @@ def main():
     words, _ = sof_words(raw, cfg, cfg, None)
     word = words[sofs.index(events["data_at"] + 1)]
     error = word - round(0.4e9 * WORD_PER_HZ)
-    print("jump_locked word of the first superframe with data %d, error %d, limit %d" % (word, error, SWITCH_TOLERANCE))
+    print("jump_locked word of the first superframe with data %d, error %d, limit %d, kept words %d"
+          % (word, error, SWITCH_TOLERANCE, foe.kept))
     if abs(error) > SWITCH_TOLERANCE:
         print("FAIL jump_locked: word after the switch outside the limit")
         sys.exit(1)
@@ -990,6 +1005,9 @@ def main():
     # The heads of the old framing miss from the boundary on, which drops the old lock before the candidate has its
     # fourth match, so this switch comes from HUNT with the candidate that was taken while locked.
     reacquired_within(events, cfg0, boundary // LANES, "seed_locked", False)
+    if foe.kept:
+        print("FAIL seed_locked: a tracked word of the old SEED was kept")
+        sys.exit(1)
 
     # FOE.TRACK cleared after lock
     # A shift of 0 takes every estimate whole, which makes any update that should not happen visible in the word.
@@ -1052,6 +1070,7 @@ def main():
     events, foe = write_case(outdir, "jump_locked_miss", raw, valid, cfg)
     # L misses of the old framing drop its lock two beats before candidate beat S - 2, so this switch comes from HUNT
     reacquired_within(events, cfg, -(-cut // LANES), "jump_locked_miss", False)
+    print("jump_locked_miss kept words %d" % foe.kept)
     if events.get("verify_switches") != 1 or events.get("verify_sofs") != 1:
         print("FAIL jump_locked_miss: no switch into VERIFY")
         sys.exit(1)
