@@ -1085,3 +1085,33 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - low
      - The erasure list names both causes of ``first_after_lock`` (a lock and a failed agreement check) and the departure of a lane as its own item, and both residual paragraphs are kept.
      - Every case of ``dv/top/top_directed8``, which compares every flag with the bit-accurate model that carries both rules.
+
+Kept word after a relock
+------------------------
+
+At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads of one superframe, and that word could lie beyond the pull-in of the lanes although the carrier had not moved. An acquisition in QPSK now keeps the tracked word of the same SEED unless m lies 24,576 words or more from it (Kept word in the lds_foe chapter). The changed chapter has not been read by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - KW1
+     - QPSK at 10.09 dB, LANES = 8, S = 256, a commit of P = 128, then 48 symbols inserted while locked (draw 10501, ``top_directed8/stress_insert_qpsk``). The acquisition after the switch takes m of seven heads, -2,709 words, about 9,400 words (460 MHz) below the carrier, the lanes of the first superframe with data do not track and are erased, and data enters 857.75 beats after the insertion against 768. Draws 1021 (a deletion, P = 64, m 15,336 words off) and 1079 (a framing jump, P = 128, S = 512) are late the same way.
+     - high
+     - An unrefined QPSK acquisition keeps w when w is the word of the last tracked update, that update had the SEED of the superframe that ends, and ``|m - w| < 24576``. Refinement was weighed and does not reach these windows: the acquisition gate needs 205 heads at P = 128 and 52 at P = 64, the tracking gate never opens at P = 128 at LANES = 8, and the tracking refinement waits 2^(SHIFT+1) updates while draw 10501 relocks eight updates after its lock. A longer acquisition would erase one more superframe. In the bit-accurate model draw 10501 brings data after 601.75 beats, 1021 after 587.9 and 1079 after 1,119.1 against 1,536, and no other verdict of draws 1000 to 1299 changes.
+     - ``top_directed8/stress_insert_qpsk`` (fails without the rule), ``test_switch_in_qpsk_keeps_the_tracked_word``, ``test_keep_needs_the_same_seed_qpsk_and_an_unrefined_window``, ``test_keep_bound``, ``test_late_qpsk_relocks_of_the_recovery_stress_are_on_time``, the assertion on a kept word in ``lds_foe_chk``
+   * - KW2
+     - A carrier that moves at a relock while SEED stays, for example a switch to another transmitter with the same SEED, by 8,000 to about 24,000 words. m sees the move, but it lies within the bound, so the old word is kept and the lanes start off by the move.
+     - medium
+     - No change of the bound, because m of seven heads has about 5,900 words rms of noise and a tighter bound drops the kept word in the draws that need it (m 15,336 words off in draw 1021). The rule is limited to QPSK, where the lock detector erases lanes that do not track, and a change of SEED disables it. The residual (reacquisition later than three superframes after such a move) is stated in the lds_foe and interface chapters.
+     - No test. No case moves the carrier at a relock.
+   * - KW3
+     - Soon after a lock the tracked word still carries most of the error of the word acquired at the lock. In draw 1270 the kept word lay 5,704 words off where m lay 1,705 words off, two tracked updates after the lock.
+     - low
+     - None. Such a tracked word already de-rotated the superframes before the relock, and the kept word was further off than m in six of 17 keeps of the stress without a change of verdict. A rule that also tested the tracked word against the far angle of the window (phase over P symbols within a quarter turn) was measured and not taken, because it rejected the tracked word of draw 1079, 2,884 words off, and that draw stayed late.
+     - ``python3 dv/model/recovery_stress.py --first 1270 --count 1``, ``dv/unit/fsync`` case ``jump_locked`` (kept word 4,370 words off, m 1,370, within the limit of 8,000)

@@ -175,9 +175,9 @@ which is the word nearest to v whose phase over P symbols is F. rnd adds half an
 Word updates
 ------------
 
-lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, and the second word of the agreement check, an 18-bit word v2 with a flag V. All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, ``c = m``, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, the age is set to 0, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
@@ -213,11 +213,29 @@ Some consequences of the gates:
 
 An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time unless its agreement check fails (see Agreement check below). A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
 
-A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m. In QPSK this word has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
+A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,370 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
 The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse and span sums, 21 for the three angles, and 7 for the update of c, the mixed word, the refinements with their agreement check and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H and Ma + Mb <= H for each polarization, that J <= H and that H < 4 LANES.
+
+Kept word
+~~~~~~~~~
+
+K is set by every applied tracking update whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word. A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
+
+- the superframe that ends is QPSK,
+- the copy holds far products (J >= 1) and R is clear, so the rule above would give the unrefined m,
+- K is set and the copied SEED equals the SEED of the superframe that ends,
+- ``|m - w| < 24576`` (1.2 GHz), with the difference taken on 21 bits.
+
+A kept acquisition is an applied update like any other acquisition. It is not checked, ``out_of_range`` is set again from the unchanged w, and its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle.
+
+At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one superframe (see the switch above), and an m of seven heads has about 5,900 words rms of noise (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section), against a pull-in of about 6,000 to 8,000 words. Refinement cannot mend this. The acquisition gate needs 13, 52 and 205 heads at P = 32, 64 and 128, and at P = 128 the tracking gate never opens. A framing slip, an insertion or a deletion leaves the carrier where it was, while the tracked word has averaged every window since the lock. With e_w the error of the tracked word and e_m that of m, the word after the relock is therefore the tracked word, within ``|e_w|`` of the carrier, whenever the carrier has not moved and ``|e_m - e_w| < 24576``. For ``|e_w|`` up to 1,000 words this holds for errors of m up to about four times its rms noise. Where the bound is exceeded, m is at least ``24576 - |e_w|`` words off and takes over as before. Note that the tracked word carries the error of the word acquired at the lock, which each tracked update reduces by 2^-SHIFT, so soon after a lock e_w can be several thousand words, and the kept word is then no better than m on average.
+
+The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes start off by the move, and the lock detector erases their segments. They restart from the window target of each later update (lds_pll chapter), and tracking moves w by 2^-SHIFT of the distance per update, so reacquisition after such a move can take longer than three superframes. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. At LANES = 128 the hit of a switch or a lock nearly always comes before the close beat of its superframe, so the first acquisition after it has no far products and clears K, and the rule acts only after a hit that comes later in the superframe.
+
+Over the 101 QPSK draws among draws 1000 to 1299 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``), 17 acquisitions kept the word, one in each of 17 draws. The late reacquisitions of draws 1021 (843.9 beats after a deletion against 768) and 1079 (1,631.1 beats after a framing jump against 1,536) come on time (587.9 and 1,119.1 beats), and no other verdict of the 300 draws changes. Against the carrier read from the far angle of each window, m lay 8,568 to 15,336 words off in five of the 17 keeps, where the kept word lay within 2,900 words. In six keeps the kept word lay further off than m, by up to 5,704 words against 1,705 (draw 1270, a tracked word two updates after a lock), without a change of verdict. Draw 10501, the draw of ``top_directed8/stress_insert_qpsk``, keeps 6,726 words where m is -2,709, and its first superframe with data enters 601.75 beats after the insertion, against 857.75 before.
 
 Agreement check
 ~~~~~~~~~~~~~~~
@@ -422,7 +440,7 @@ The rows were measured with ``python3 dv/model/foe_acquire.py --runs 40`` (with 
 
 Note that the span sum keeps its balance weights although they cost noise. An unbalanced span sum carries the imbalance error of its mixed pairs, which is fixed for a given SEED, S and P and grows with the imbalance, and an unrefined word at LANES = 8 with P = 128 never averages it out.
 
-The pilots of a few heads do not remove the tail. At LANES = 8 in QPSK about one second word in eleven (18 of the 200 draws above) still lies beyond 8192 words. Its lanes then pull in over several superframes, with erasures and some wrong segments without erasure, and from 15000 words they do not pull in, so the data is lost and part of it leaves wrong without erasure for as long as the lock holds. A word from seven or eight heads, such as the word after a switch of lds_fsync, has about sqrt(11 / 7) times this noise. This is a known issue.
+The pilots of a few heads do not remove the tail. At LANES = 8 in QPSK about one second word in eleven (18 of the 200 draws above) still lies beyond 8192 words. Its lanes then pull in over several superframes, with erasures and some wrong segments without erasure, and from 15000 words they do not pull in, so the data is lost and part of it leaves wrong without erasure for as long as the lock holds. A word from seven or eight heads, such as the word after a switch of lds_fsync, has about sqrt(11 / 7) times this noise, and after a relock without a change of SEED it is mostly replaced by the tracked word (Kept word). The tail of the second word of a first lock is a known issue.
 
 The recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --lanes 8 --first 1000 --count 300``, all three formats) gives:
 
@@ -489,7 +507,7 @@ Over 107 draws of the recovery stress at LANES = 8 in all three formats (the thr
 Verification
 ------------
 
-The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
+The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check and the kept word. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
 
 .. list-table::
    :header-rows: 1
@@ -518,8 +536,11 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
 - Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
+- After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
 
 ``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512.
+
+In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result, the update budget, and that ``disagree`` and ``failed`` pulse only with an update that made the agreement check.
