@@ -1125,3 +1125,33 @@ At LANES = 8 a framing that stays locked can carry a whole superframe whose tran
      - high
      - Every slot of a superframe with at least max(2, LANES/8) unconfirmed misses is erased. Rules inside lds_slip were weighed first (no slip taken in a superframe with a miss, an unconfirmed half turn erased, the end check extended back to the turn), but under a foreign seed the head decision and the first in-body pilot already agree on a random turn in about 5% of sub-blocks per polarization, which no rule on the later pilots sees. A foreign superframe at LANES = 8 escapes the count with a chance of 1.8e-10 at CHECK_THR 96 (3.8e-4 at CHECK_THR 64). The count erases about 4.2e-4 of clean QPSK superframes at LANES = 8 and N of 4 or less, and fewer at N of 8 or more, where confirmed misses do not count.
      - ``top_directed8/stress_foreign_64qam`` (RTL and model), ``test_miss_count_erases_the_superframe``, ``test_directed_recovery`` with the same case, ``lds_miss_count_chk``, ``python3 dv/model/erasure_causes.py CASE --snr SNR --p P`` (misses, unconfirmed misses and superframes erased whole)
+
+Kept word after a relock
+------------------------
+
+At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads of one superframe, and that word could lie beyond the pull-in of the lanes although the carrier had not moved. An acquisition in QPSK now keeps the tracked word of the same SEED unless m lies 24,576 words or more from it (Kept word in the lds_foe chapter). The changed chapter has not been read by a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - KW1
+     - QPSK at 10.09 dB, LANES = 8, S = 256, a commit of P = 128, then 48 symbols inserted while locked (draw 10501, ``top_directed8/stress_insert_qpsk``). The acquisition after the switch takes m of seven heads, -2,709 words, about 9,400 words (460 MHz) below the carrier, the lanes of the first superframe with data do not track and are erased, and data enters 857.75 beats after the insertion against 768. Draws 1021 (a deletion, P = 64, m 15,336 words off) and 1079 (a framing jump, P = 128, S = 512) are late the same way.
+     - high
+     - An unrefined QPSK acquisition keeps w when w is the word of the last tracked update, that update had the SEED of the superframe that ends, and ``|m - w| < 24576``. Refinement was weighed and does not reach these windows: the acquisition gate needs 205 heads at P = 128 and 52 at P = 64, the tracking gate never opens at P = 128 at LANES = 8, and the tracking refinement waits 2^(SHIFT+1) updates while draw 10501 relocks eight updates after its lock. A longer acquisition would erase one more superframe. In the bit-accurate model draw 10501 brings data after 601.75 beats, 1021 after 587.9 and 1079 after 1,119.1 against 1,536, and no other verdict of draws 1000 to 1299 changes.
+     - ``top_directed8/stress_insert_qpsk`` (fails without the rule), ``test_switch_in_qpsk_keeps_the_tracked_word``, ``test_keep_needs_the_same_seed_qpsk_and_an_unrefined_window``, ``test_keep_bound``, ``test_late_qpsk_relocks_of_the_recovery_stress_are_on_time``, the assertion on a kept word in ``lds_foe_chk``
+   * - KW2
+     - A carrier that moves at a relock while SEED stays, for example a switch to another transmitter with the same SEED, by 8,000 to about 24,000 words. m sees the move, but it lies within the bound, so the old word is kept and the lanes start off by the move.
+     - medium
+     - No change of the bound, because m of seven heads has about 5,900 words rms of noise and a tighter bound drops the kept word in the draws that need it (m 15,336 words off in draw 1021). The rule is limited to QPSK, where the lock detector erases lanes that do not track, and a change of SEED disables it. The residual (reacquisition later than three superframes after such a move) is stated in the lds_foe and interface chapters.
+     - No test. No case moves the carrier at a relock.
+   * - KW3
+     - Soon after a lock the tracked word still carries most of the error of the word acquired at the lock. In draw 1270 the kept word lay 5,704 words off where m lay 1,705 words off, two tracked updates after the lock.
+     - low
+     - None. Such a tracked word already de-rotated the superframes before the relock, and the kept word was further off than m in six of 17 keeps of the stress without a change of verdict. A rule that also tested the tracked word against the far angle of the window (phase over P symbols within a quarter turn) was measured and not taken, because it rejected the tracked word of draw 1079, 2,884 words off, and that draw stayed late.
+     - ``python3 dv/model/recovery_stress.py --first 1270 --count 1``, ``dv/unit/fsync`` case ``jump_locked`` (kept word 4,370 words off, m 1,370, within the limit of 8,000)
