@@ -42,9 +42,10 @@ package lds_pll_pkg;
   // lock detector, a count per segment of errors beyond the bound of the format
   localparam int unsigned LOCK_W = 6;
 
-  // departure of a lane sample from the mean of its lane group
+  // departure of a lane sample from the median of its lane group, and the offset that erases at a first departure
   localparam int unsigned DRIFT_GROUP = 16;
   localparam int unsigned DRIFT_BOUND = 196608;
+  localparam int unsigned DRIFT_ERASE = 393216;
 
   // per-stage configuration of the lane pipeline
   typedef struct packed {

@@ -22,18 +22,24 @@ module lds_pll_seed
   localparam int unsigned LEVELS = $clog2(LANES);
   localparam int unsigned MEAN_STAGE = LEVELS;
   localparam int unsigned TREND_STAGE = LEVELS + 1;
-  localparam int unsigned STAGES = LEVELS + 2;
   localparam int unsigned SUM_W = INTEG_W + LEVELS;
   localparam int unsigned OFFSET_W = INTEG_W + 2;
   localparam int unsigned TREND_SUM_W = INTEG_W + 2;
   localparam int unsigned SEED_SUM_W = INTEG_W + 3;
   localparam int unsigned GROUP = (LANES < DRIFT_GROUP) ? LANES : DRIFT_GROUP;
-  localparam int unsigned GROUP_LEVELS = $clog2(GROUP);
   localparam int unsigned GROUPS = LANES / GROUP;
-  localparam int unsigned GROUP_STAGE = GROUP_LEVELS;
-  localparam int unsigned DRIFT_STAGE = GROUP_LEVELS + 1;
+  localparam int unsigned PAIRS = GROUP * (GROUP - 1) / 2;
+  localparam int unsigned RANK_W = $clog2(GROUP);
+  localparam int unsigned ORDER_STAGE = 1;
+  localparam int unsigned RANK_STAGE = 2;
+  localparam int unsigned MIDDLE_STAGE = 3;
+  localparam int unsigned CENTRE_STAGE = 4;
+  localparam int unsigned DRIFT_STAGE = 5;
+  localparam int unsigned FLAG_STAGE = 6;
+  localparam int unsigned STAGES = (LEVELS + 2 > FLAG_STAGE + 1) ? LEVELS + 2 : FLAG_STAGE + 1;
   localparam int unsigned DRIFT_W = INTEG_W + 1;
   localparam logic signed [DRIFT_W-1:0] DRIFT_LIMIT = DRIFT_W'(DRIFT_BOUND);
+  localparam logic signed [DRIFT_W-1:0] ERASE_LIMIT = DRIFT_W'(DRIFT_ERASE);
 
   // below this the lane slope is mostly noise, so the trend after a lock stays 0
   localparam int unsigned SLOPE_LANES = 64;
@@ -133,9 +139,13 @@ module lds_pll_seed
     logic signed [    INTEG_W-1:0] slope;
     logic signed [    INTEG_W-1:0] trend_q;
     logic signed [   OFFSET_W-1:0] offset_q;
-    logic signed [    INTEG_W-1:0] group_mean_q [     GROUPS];
+    logic signed [    INTEG_W-1:0] centre_q     [     GROUPS];
     logic signed [    INTEG_W-1:0] group_seed   [     GROUPS];
+    logic        [     GROUPS-1:0] unsettled;
     logic        [      LANES-1:0] departed_q;
+    logic        [      LANES-1:0] prior_q;
+    logic        [      LANES-1:0] far_q;
+    logic        [      LANES-1:0] flagged_q;
 
     // own sample of every lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_leaf
@@ -160,37 +170,107 @@ module lds_pll_seed
         end
       end
 
-      // departure from the group mean
+      // departure from the group centre
       logic signed [DRIFT_W-1:0] drift;
 
-      assign drift = DRIFT_W'(lane_sample_q[lane]) - DRIFT_W'(group_mean_q[lane/GROUP]);
+      assign drift = DRIFT_W'(lane_sample_q[lane]) - DRIFT_W'(centre_q[lane/GROUP]);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           departed_q[lane] <= 1'b0;
+          prior_q[lane] <= 1'b0;
+          far_q[lane] <= 1'b0;
         end else if (sample_stage[DRIFT_STAGE]) begin
           departed_q[lane] <= drift_enable_q && (drift > DRIFT_LIMIT || drift < -DRIFT_LIMIT);
+          prior_q[lane] <= departed_q[lane];
+          far_q[lane] <= drift_enable_q && (drift > ERASE_LIMIT || drift < -ERASE_LIMIT);
         end
       end
 
-      assign lane_departed[pol][lane] = departed_q[lane];
+      // A lane in lock departs now and then by itself and is back in its group at the next sample. Only a second
+      // departure in a row, a far one or a group without a majority inside the bound erases the last segment.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flagged_q[lane] <= 1'b0;
+        end else if (sample_stage[FLAG_STAGE]) begin
+          flagged_q[lane] <= (departed_q[lane] && prior_q[lane]) || far_q[lane] || unsettled[lane/GROUP];
+        end
+      end
+
+      assign lane_departed[pol][lane] = flagged_q[lane];
     end
 
-    // group means, each a node of the adder tree
+    // group centres, the median of the group from the rank of every lane
     for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      localparam int unsigned NODE = GROUPS + group;
+      localparam int unsigned BASE = group * GROUP;
+      logic        [       PAIRS-1:0] order_q;
+      logic        [       GROUP-1:0] ahead       [GROUP];
+      logic        [      RANK_W-1:0] rank_q      [GROUP];
+      logic signed [     INTEG_W-1:0] lower;
+      logic signed [     INTEG_W-1:0] upper;
+      logic signed [     INTEG_W-1:0] lower_q;
+      logic signed [     INTEG_W-1:0] upper_q;
+      logic        [RANK_W:0]         departures;
+
+      // one compare per pair, the lower index first on a tie
+      for (genvar first = 0; first < GROUP; first++) begin : g_first
+        for (genvar second = first + 1; second < GROUP; second++) begin : g_second
+          localparam int unsigned PAIR = first * GROUP - first * (first + 1) / 2 + second - first - 1;
+
+          always_ff @(posedge clk) begin
+            if (sample_stage[ORDER_STAGE]) begin
+              order_q[PAIR] <= (lane_sample_q[BASE+first] <= lane_sample_q[BASE+second]);
+            end
+          end
+
+          assign ahead[second][first] = order_q[PAIR];
+          assign ahead[first][second] = !order_q[PAIR];
+        end
+        assign ahead[first][first] = 1'b0;
+      end
+
+      for (genvar lane = 0; lane < GROUP; lane++) begin : g_rank
+        always_ff @(posedge clk) begin
+          if (sample_stage[RANK_STAGE]) begin
+            rank_q[lane] <= RANK_W'($countones(ahead[lane]));
+          end
+        end
+      end
+
+      // the ranks are a permutation, so exactly one lane holds each middle rank
+      always_comb begin
+        lower = '0;
+        upper = '0;
+        for (int unsigned lane = 0; lane < GROUP; lane++) begin
+          if (rank_q[lane] == RANK_W'(GROUP / 2 - 1)) begin
+            lower = lower | lane_sample_q[BASE+lane];
+          end
+          if (rank_q[lane] == RANK_W'(GROUP / 2)) begin
+            upper = upper | lane_sample_q[BASE+lane];
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (sample_stage[MIDDLE_STAGE]) begin
+          lower_q <= lower;
+          upper_q <= upper;
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          group_mean_q[group] <= '0;
-        end else if (sample_stage[GROUP_STAGE]) begin
-          group_mean_q[group] <= INTEG_W'((node_value[2*NODE] + node_value[2*NODE+1]) >>> GROUP_LEVELS);
+          centre_q[group] <= '0;
+        end else if (sample_stage[CENTRE_STAGE]) begin
+          centre_q[group] <= INTEG_W'((DRIFT_W'(lower_q) + DRIFT_W'(upper_q)) >>> 1);
         end
       end
 
-      assign group_seed[group] = sat_integ(
-          SEED_SUM_W'(group_mean_q[group]) + SEED_SUM_W'(offset_q)
-      );
+      assign group_seed[group] = sat_integ(SEED_SUM_W'(centre_q[group]) + SEED_SUM_W'(offset_q));
+
+      // half the group or more departed
+      assign departures = (RANK_W + 1)'($countones(departed_q[BASE+:GROUP]));
+      assign unsettled[group] = departures >= (RANK_W + 1)'(GROUP / 2);
     end
 
     // adder tree, one registered level per cycle

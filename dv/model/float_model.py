@@ -206,24 +206,38 @@ def lock_flags(errors, config):
     return count >= LOCK_LIMIT[config.fmt][config.p]
 
 
-# departure of a lane sample from the mean of its group of lanes, in radians per symbol, per format
+# departure of a lane sample from the median of its group of lanes, in radians per symbol, per format
 DRIFT_GROUP = 16
 DRIFT_BOUND = (None, 2 * np.pi * 768 / 2**20, 2 * np.pi * 768 / 2**20)
+DRIFT_ERASE = 2 * np.pi * 1536 / 2**20
 
 
-def group_means(sample):
-    """Mean of the integrator samples (POLS, LANES) over each group of up to DRIFT_GROUP lanes, per lane."""
+def group_medians(sample):
+    """Median of the integrator samples (POLS, LANES) over each group of up to DRIFT_GROUP lanes, per lane."""
     pols, lanes = sample.shape
     group = min(lanes, DRIFT_GROUP)
-    return np.repeat(sample.reshape(pols, lanes // group, group).mean(axis=-1), group, axis=-1)
+    return np.repeat(np.median(sample.reshape(pols, lanes // group, group), axis=-1), group, axis=-1)
 
 
 def departed_lanes(sample, config):
-    """Lanes whose sample lies beyond the bound of the format from the mean of their group."""
+    """Lanes whose sample lies beyond the bound of the format from the median of their group."""
     bound = DRIFT_BOUND[config.fmt]
     if bound is None:
         return np.zeros(sample.shape, dtype=bool)
-    return np.abs(sample - group_means(sample)) > bound
+    return np.abs(sample - group_medians(sample)) > bound
+
+
+def far_lanes(sample):
+    """Lanes whose sample lies beyond DRIFT_ERASE from the median of their group."""
+    return np.abs(sample - group_medians(sample)) > DRIFT_ERASE
+
+
+def unsettled_lanes(departed):
+    """Lanes of the groups in which at least half the lanes departed."""
+    pols, lanes = departed.shape
+    group = min(lanes, DRIFT_GROUP)
+    count = departed.reshape(pols, lanes // group, group).sum(axis=-1)
+    return np.repeat(count >= group // 2, group, axis=-1)
 
 
 def run_bps(y, c_symbol, settings, m, genie_angle=None, end=None):
@@ -444,6 +458,7 @@ def run(received, settings=None, skip=0):
     lane_sample = np.zeros((2, lanes))
     lost = np.zeros((2, lanes), dtype=bool)
     departed = np.zeros((2, lanes), dtype=bool)
+    prior = departed
     variance = None
     turns_all, outputs, end_differences = [], [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
@@ -493,8 +508,8 @@ def run(received, settings=None, skip=0):
         # each lane from its own sample plus the trend of the lane mean over one period
         continues = index > 0 and s == configs[index - 1].s
         seed = np.zeros((2, lanes)) if index == 0 else lane_sample + trend[:, None] - change
-        # a lane far from its group starts from the group mean
-        seed = np.where(departed, group_means(lane_sample) + trend[:, None] - change, seed)
+        # a lane far from its group starts from the group median
+        seed = np.where(departed, group_medians(lane_sample) + trend[:, None] - change, seed)
         # a lane flagged in every segment but the last restarts from the estimate of its own window
         if index > 0 and "foe" not in settings.genie:
             target = np.clip(estimate, -FOE_LIMIT, FOE_LIMIT)
@@ -510,7 +525,8 @@ def run(received, settings=None, skip=0):
         end = {}
         y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta, end)
         integrator_mean = lane_sample.mean(axis=1)
-        departed = departed_lanes(lane_sample, config)
+        prior, departed = departed, departed_lanes(lane_sample, config)
+        drift_flags = (departed & prior) | (departed & far_lanes(lane_sample)) | unsettled_lanes(departed)
         # slope across the lanes until two seeded superframes have passed
         if index < 2 and lanes >= SLOPE_LANES:
             half = lanes // 2
@@ -556,7 +572,7 @@ def run(received, settings=None, skip=0):
             lock = lock_flags(end["errors"], config)
             lost = lock[..., :-1].all(axis=-1)
             slot_erase[..., :s - config.p] |= np.repeat(lock[..., :-1], config.p, axis=-1)
-            end_fail |= lock[..., -1] | departed
+            end_fail |= lock[..., -1] | drift_flags
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
 

@@ -77,11 +77,15 @@ def false_erasures(args):
 
 
 class Departures:
-    """Counts the departed lanes of every superframe that the lanes run, of the first after a lock only when asked."""
+    """Counts the departed lanes and the erased last segments of every superframe that the lanes run, of the first
+    after a lock only when asked, and keeps the offset of every sample from its group median and from the mean of
+    the other lanes of its group."""
 
     def __init__(self, after_lock=False):
         self.after_lock = after_lock
-        self.flagged = self.sampled = 0
+        self.departed = self.flagged = self.sampled = 0
+        self.median_offsets = []
+        self.others_offsets = []
         self.run = pll.Lanes.run
 
     def __enter__(self):
@@ -90,8 +94,14 @@ class Departures:
         def run(lanes, r, head, cfg, s, first_after_lock, *rest, **named):
             out = counter.run(lanes, r, head, cfg, s, first_after_lock, *rest, **named)
             if counter.after_lock or not first_after_lock:
-                counter.flagged += int(lanes.departed.sum())
+                counter.departed += int(lanes.departed.sum())
+                counter.flagged += int(lanes.flagged.sum())
                 counter.sampled += lanes.departed.size
+                sample = lanes.sample
+                group = min(lanes.lanes, pll.DRIFT_GROUP)
+                sums = np.repeat(sample.reshape(2, -1, group).sum(axis=-1), group, axis=-1)
+                counter.median_offsets.append((sample - lanes.group_centre).ravel())
+                counter.others_offsets.append((sample - (sums - sample) / (group - 1)).ravel())
             return out
 
         pll.Lanes.run = run
@@ -132,10 +142,34 @@ def departures(args):
                     totals[part] += int((erased_on & ~erased_off).sum())
                     totals[part + "_segments"] += int((~erased_off).sum())
                     totals["removed"] += int((erased_off & ~erased_on).sum())
-            print(f"{fmt} P={p} {snr} dB: {counter.flagged} departed of {counter.sampled} sub-blocks, "
-                  f"steady state {totals['steady']} added of {totals['steady_segments']} unerased segments, pull-in "
+            print(f"{fmt} P={p} {snr} dB: {counter.departed} departed and {counter.flagged} flagged of "
+                  f"{counter.sampled} sub-blocks, steady state {totals['steady']} added of {totals['steady_segments']} unerased segments, pull-in "
                   f"{totals['pull_in']} of {totals['pull_in_segments']}, {totals['removed']} erasures removed",
                   flush=True)
+
+
+def departure_rates(args):
+    """Departed lanes and erased last segments on clean traffic at the acceptance SNR, without the run with the
+    check off, and the sub-blocks whose sample lies beyond each of a few bounds in MHz from its group median and from
+    the mean of the other lanes of its group."""
+    words_per_mhz = 2**20 / 51.2e3
+    names = {"16qam": "top_accept_16qam", "64qam": "top_dir_accept_64qam"}
+    for fmt in args.fmt:
+        name = names[fmt]
+        snr = recovery_stress.ACCEPT_SNR[fmt]
+        for p in args.p:
+            counter = Departures()
+            with counter:
+                for seed in args.seeds:
+                    clean_frames(name, args.lanes, True, superframes=args.superframes, p=p, snr_db=snr,
+                                 data_seed=seed, noise_seed=seed + 1, phase_seed=seed + 2)
+            median = np.abs(np.concatenate(counter.median_offsets)) / 256 / words_per_mhz
+            others = np.abs(np.concatenate(counter.others_offsets)) / 256 / words_per_mhz
+            beyond = ", ".join(f"{bound}: {int((median > bound).sum())} / {int((others > bound).sum())}"
+                               for bound in args.bounds)
+            print(f"{fmt} P={p} {snr} dB LANES={args.lanes} seeds {len(args.seeds)}: {counter.departed} departed and "
+                  f"{counter.flagged} flagged of {counter.sampled} sub-blocks, rms offset from the median "
+                  f"{np.sqrt((median ** 2).mean()):.1f} MHz, beyond MHz (median / others) {beyond}", flush=True)
 
 
 def departures_at(args):
@@ -148,8 +182,8 @@ def departures_at(args):
         cfg = regs.config_from_case(case, directed.S_MAX)
         with Departures() as counter:
             directed.simulate(case, received, cfg, args.lanes)
-        print(f"{args.case} LANES={args.lanes} seeds {case.data_seed}: {counter.flagged} departed of "
-              f"{counter.sampled} sub-blocks", flush=True)
+        print(f"{args.case} LANES={args.lanes} seeds {case.data_seed}: {counter.departed} departed and "
+              f"{counter.flagged} flagged of {counter.sampled} sub-blocks", flush=True)
 
 
 def drift_stress(args):
@@ -158,7 +192,7 @@ def drift_stress(args):
         for enabled in (False, True):
             with Departures(after_lock=True) as counter:
                 run, verdict = with_drift_check(enabled, lambda: recovery_stress.one(seed, args.lanes))
-            found[enabled] = (verdict["wrong"], counter.flagged, len(verdict["late"]))
+            found[enabled] = (verdict["wrong"], counter.departed, len(verdict["late"]))
         print(f"seed {seed} {run['fmt']} P={run['p']}: without the departure check {len(found[False][0])} unflagged "
               f"wrong, {found[False][2]} late, with it {len(found[True][0])} unflagged wrong, {found[True][2]} late, "
               f"{found[True][1]} departed lanes", flush=True)
@@ -213,9 +247,14 @@ def main(argv=None):
     parser.add_argument("--case")
     parser.add_argument("--case-seeds", type=int, nargs="+")
     parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
+    parser.add_argument("--rates", action="store_true")
+    parser.add_argument("--fmt", nargs="+", choices=["16qam", "64qam"], default=["16qam", "64qam"])
+    parser.add_argument("--bounds", type=float, nargs="+", default=[30.0, 35.0, 37.5, 40.0, 42.9, 50.0, 60.0, 75.0, 90.0])
     args = parser.parse_args(argv)
     if args.summary:
         summary(args.summary)
+    elif args.departures and args.rates:
+        departure_rates(args)
     elif args.departures and args.case:
         departures_at(args)
     elif args.departures and args.first is not None:

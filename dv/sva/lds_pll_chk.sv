@@ -123,7 +123,7 @@ module lds_pll_chk
       last_seed_entry
   ));
 
-  // a departed lane has the flag of its last segment set, which always goes into the odd flag
+  // a lane that the departure check flags has its last segment flagged, which always goes into the odd flag
   departed_flags_last_segment :
   assert property (@(posedge clk) disable iff (!rst_n) last_close && lane_departed |=> lane_lock[1]);
 
@@ -240,5 +240,5 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .lane_departed(lane_departed[0][0]),
     .any_departed(|lane_departed),
     .lane_lock(pll_slip_lock[0][0]),
-    .any_restart(!u_seed.first_q && |(lane_departed & ~lane_lost_q))
+    .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].departed_q, u_seed.g_pol[0].departed_q} & ~lane_lost_q))
 );

@@ -16,9 +16,11 @@ SLOPE_LANES = 64
 LOCK_BOUND = (81920, 32768, 32768)
 LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
 
-# departure of a lane sample from the mean of its group of lanes, none in QPSK
+# departure of a lane sample from the median of its group of lanes, none in QPSK, and the offset that erases the
+# last segment at the first departure
 DRIFT_GROUP = 16
 DRIFT_BOUND = (None, 196608, 196608)
+DRIFT_ERASE = 393216
 
 
 def detector_table(a, b):
@@ -59,21 +61,38 @@ def lost_lanes(lock):
     return np.asarray(lock, dtype=bool)[..., :-1].all(axis=-1)
 
 
-def group_means(sample):
-    """R per lane of (POLS, LANES) samples: the sum over its group of up to DRIFT_GROUP lanes, shifted down."""
+def group_centres(sample):
+    """R per lane of (POLS, LANES) samples: the median of its group of up to DRIFT_GROUP lanes, the mean of the two
+    middle samples rounded down."""
     sample = np.asarray(sample, dtype=np.int64)
     pols, lanes = sample.shape
     group = min(lanes, DRIFT_GROUP)
-    sums = sample.reshape(pols, lanes // group, group).sum(axis=-1)
-    return np.repeat(sums >> int(np.log2(group)), group, axis=-1)
+    ordered = np.sort(sample.reshape(pols, lanes // group, group), axis=-1)
+    middle = (ordered[..., group // 2 - 1] + ordered[..., group // 2]) >> 1
+    return np.repeat(middle, group, axis=-1)
 
 
-def departed_lanes(sample, group_mean, fmt):
-    """Lanes whose sample lies beyond the bound of the format from their group mean."""
+def departed_lanes(sample, centre, fmt):
+    """Lanes whose sample lies beyond the bound of the format from their group centre."""
     if DRIFT_BOUND[fmt] is None:
         return np.zeros(np.shape(sample), dtype=bool)
-    offset = np.asarray(sample, dtype=np.int64) - group_mean
+    offset = np.asarray(sample, dtype=np.int64) - centre
     return (offset > DRIFT_BOUND[fmt]) | (offset < -DRIFT_BOUND[fmt])
+
+
+def far_lanes(sample, centre):
+    """Lanes whose sample lies beyond DRIFT_ERASE from their group centre."""
+    offset = np.asarray(sample, dtype=np.int64) - centre
+    return (offset > DRIFT_ERASE) | (offset < -DRIFT_ERASE)
+
+
+def unsettled_lanes(departed):
+    """Lanes of the groups in which at least half the lanes departed."""
+    departed = np.asarray(departed, dtype=bool)
+    pols, lanes = departed.shape
+    group = min(lanes, DRIFT_GROUP)
+    count = departed.reshape(pols, lanes // group, group).sum(axis=-1)
+    return np.repeat(count >= group // 2, group, axis=-1)
 
 
 def shift(value, amount):
@@ -128,7 +147,8 @@ class Lanes:
         self.block = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
         self.departed = np.zeros((2, lanes), dtype=bool)
-        self.group_mean = np.zeros((2, lanes), dtype=np.int64)
+        self.group_centre = np.zeros((2, lanes), dtype=np.int64)
+        self.flagged = np.zeros((2, lanes), dtype=bool)
 
     def begin_block(self, index, cfg):
         ready = self.steps[0]
@@ -169,9 +189,9 @@ class Lanes:
             f = np.full((2, lanes), sat(256 * correction, F_W), dtype=np.int64)
         else:
             f = sat(self.sample + self.trend[:, None] - 256 * (foe_delta + missed), F_W)
-            # a lane far from its group starts from the group mean, and a lane that lost most segments to its lock
+            # a lane far from its group starts from the group median, and a lane that lost most segments to its lock
             # detector cannot pull itself in, so it restarts from the estimate of the window of its own superframe
-            f = np.where(self.departed, sat(self.group_mean + self.trend[:, None] - 256 * (foe_delta + missed), F_W),
+            f = np.where(self.departed, sat(self.group_centre + self.trend[:, None] - 256 * (foe_delta + missed), F_W),
                          f)
             f = np.where(self.lost, sat(256 * window, F_W), f)
         self.initial = f.copy()
@@ -264,8 +284,13 @@ class Lanes:
         self.error = error
         self.lock = lock_flags(error, cfg.fmt, cfg.p)
         self.lost = lost_lanes(self.lock)
-        self.group_mean = group_means(sample)
-        self.departed = departed_lanes(sample, self.group_mean, cfg.fmt) if self.drift_check \
+        # a lane in lock departs now and then by itself and is back in the group at its next sample, so only a
+        # repeated departure, a far one or a group without a majority inside the bound erases the last segment
+        prior = self.departed
+        self.group_centre = group_centres(sample)
+        self.departed = departed_lanes(sample, self.group_centre, cfg.fmt) if self.drift_check \
             else np.zeros((2, lanes), dtype=bool)
-        self.lock[..., -1] |= self.departed
+        far = self.departed & far_lanes(sample, self.group_centre)
+        self.flagged = (self.departed & prior) | far | unsettled_lanes(self.departed)
+        self.lock[..., -1] |= self.flagged
         return out_p, out_q

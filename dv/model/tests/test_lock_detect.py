@@ -59,28 +59,59 @@ def test_lanes_that_do_not_track_are_erased():
     assert not verdict["wrong"] and verdict["recoveries"][1]["data_after"] is not None
 
 
-def test_departure_from_the_group_mean():
-    # the example of the lds_pll chapter: one lane 240,000 below seven at 0 departs by 210,000 from the group mean
+def test_departure_from_the_group_median():
+    # one lane 240,000 below seven at 0 departs from the median of 0, and a lane 196,608 above does not
     sample = np.zeros((2, 8), dtype=np.int64)
     sample[0, 3] = -240000
-    sample[1, 5] = 224000
-    mean = pll.group_means(sample)
-    assert (mean[0] == -30000).all() and (mean[1] == 28000).all()
+    sample[1, 5] = 196608
+    centre = pll.group_centres(sample)
+    assert (centre == 0).all()
     expected = np.zeros((2, 8), dtype=bool)
     expected[0, 3] = True
-    assert (pll.departed_lanes(sample, mean, 2) == expected).all()
-    assert (pll.departed_lanes(sample, mean, 1) == expected).all()
-    assert not pll.departed_lanes(sample, mean, 0).any()
+    assert (pll.departed_lanes(sample, centre, 2) == expected).all()
+    assert (pll.departed_lanes(sample, centre, 1) == expected).all()
+    assert not pll.departed_lanes(sample, centre, 0).any()
+    assert not pll.unsettled_lanes(expected).any()
 
-    # at 128 lanes each group of 16 has its own mean, so a slope across the lanes departs no lane
+    # the median of an even group is the mean of its two middle samples, rounded down
+    sample = np.array([[7, -3, 100, -50, 2, 9, -1000, 1]] * 2, dtype=np.int64)
+    assert (pll.group_centres(sample) == 1).all()
+    sample[1, 4] = -2
+    assert (pll.group_centres(sample)[1] == -1).all()
+
+    # three lanes 2,200 words off would move a group mean by 825 words and make the five others depart, while the
+    # median stays with the five, which neither depart nor have their last segments erased
+    sample = np.zeros((2, 8), dtype=np.int64)
+    sample[0, :3] = 2200 * 256
+    sample[1, :3] = 2200 * 256
+    sample[1, 3:] = np.arange(5) * 100 * 256
+    centre = pll.group_centres(sample)
+    departed = pll.departed_lanes(sample, centre, 2)
+    assert (centre[0] == 0).all() and (centre[1] == 350 * 256).all()
+    assert departed[:, :3].all() and not departed[:, 3:].any()
+    assert not pll.unsettled_lanes(departed).any()
+
+    # when half a group departs, every lane of the group has its last segment erased
+    sample = np.array([[1000, 1000, 1000, 0, 0, -1000, -1000, -1000]] * 2, dtype=np.int64) * 256
+    sample[1, 5:] = 0
+    departed = pll.departed_lanes(sample, pll.group_centres(sample), 2)
+    assert departed.sum(axis=1).tolist() == [6, 3]
+    assert pll.unsettled_lanes(departed)[0].all() and not pll.unsettled_lanes(departed)[1].any()
+
+    # at 128 lanes each group of 16 has its own median, so a slope across the lanes departs no lane
     slope = np.tile(np.arange(128, dtype=np.int64) * 4000, (2, 1))
-    assert not pll.departed_lanes(slope, pll.group_means(slope), 2).any()
-    assert pll.departed_lanes(slope, np.tile(slope.mean(axis=1, keepdims=True).astype(np.int64), 128), 2).any()
+    assert not pll.departed_lanes(slope, pll.group_centres(slope), 2).any()
+    assert pll.departed_lanes(slope, np.tile(np.median(slope, axis=1, keepdims=True).astype(np.int64), 128), 2).any()
+    departed = np.zeros((2, 128), dtype=bool)
+    departed[0, 16:23] = True
+    departed[1, 32:40] = True
+    unsettled = pll.unsettled_lanes(departed)
+    assert not unsettled[0].any() and unsettled[1, 32:48].all() and unsettled[1].sum() == 16
 
 
 def test_departed_lanes_are_erased_and_restarted():
     # draws 5571 and 2328 of the recovery stress leave a 64-QAM segment wrong without erasure unless the lane whose
-    # sample left its group restarts from the group mean
+    # sample left its group restarts from the group median
     for seed in (5571, 2328):
         assert not recovery_stress.one(seed, 8)[1]["wrong"]
         pll.Lanes.drift_check = False

@@ -125,7 +125,7 @@ def lock(outdir, fmt, seed, snr_db, p_lengths):
 
 def drift(outdir, fmt, seed, snr_db):
     # lane 3 of X runs 1,000 words (49 MHz) from the carrier in the second and third superframe, beyond the departure
-    # bound, and lane 4 of Y 600 words in the third, which the rule sees as 525 words, inside it
+    # bound, and lane 4 of Y 600 words in the third, inside it
     channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
     scenario = pll_stim.Scenario(LANES)
     ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
@@ -143,7 +143,30 @@ def drift(outdir, fmt, seed, snr_db):
     scenario.write(outdir)
     if scenario.departed == 0 or scenario.regrouped == 0:
         raise SystemExit(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} group starts")
-    print(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} lane starts from the group mean")
+    print(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} lane starts from the group median")
+
+
+def drift_group(outdir, fmt, seed, snr_db, plan):
+    """plan: first after lock and the (polarization, lane, words) turns of each superframe."""
+    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
+    scenario = pll_stim.Scenario(LANES)
+    ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
+    for first_after_lock, turns in plan:
+        cfg = pll_stim.default_cfg(fmt)
+        data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, cfg["p"])
+        for pol, lane, word in turns:
+            turned = data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]
+            turned = turned * np.exp(1j * word * ramp)
+            data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
+            data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+        scenario.add(cfg, header(first_after_lock, foe_delta), heads, data)
+    scenario.write(outdir)
+    counts = (f"{scenario.departed} departures, {scenario.regrouped} lane starts from the group median, "
+              f"{scenario.repeated} repeated and {scenario.far} far departures, {scenario.unsettled} lanes flagged "
+              f"with their group")
+    if min(scenario.regrouped, scenario.repeated, scenario.far, scenario.unsettled) == 0:
+        raise SystemExit(f"{Path(outdir).name}: {counts}")
+    print(f"{Path(outdir).name}: {counts}")
 
 
 def main():
@@ -182,6 +205,11 @@ def main():
     lock(out / "lock_qam16", 1, 73, 20.0, [128, 32, 128])
     drift(out / "drift_qam64", 2, 77, 30.0)
     drift(out / "drift_qam16", 1, 79, 22.0)
+    # lanes 0 to 2 of X run 2,400 words off, which would move a group mean by 900 words, and six lanes of Y split
+    # 1,000 words either side, so that half the group departs
+    far = tuple((0, lane, 2400) for lane in range(3))
+    split = tuple((1, lane, 1000 if lane < 3 else -1000) for lane in (0, 1, 2, 5, 6, 7))
+    drift_group(out / "drift_group_qam64", 2, 83, 30.0, [(1, ()), (0, far + split), (0, far), (0, ()), (0, ())])
     stream(out / "reset", 1, 41, [
         ({}, 1, 0, False, 0),
         ({"joint": 1}, 0, 0, False, 0),

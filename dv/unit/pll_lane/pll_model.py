@@ -18,6 +18,7 @@ LOCK_BOUND = {0: 81920, 1: 32768, 2: 32768}
 LOCK_LIMIT = {0: {32: 9, 64: 14, 128: 24}, 1: {128: 48}, 2: None}
 DRIFT_GROUP = 16
 DRIFT_BOUND = {0: None, 1: 196608, 2: 196608}
+DRIFT_ERASE = 393216
 
 
 def rnd(x, s):
@@ -196,7 +197,10 @@ class Pll:
         self.correction = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
         self.departed = np.zeros((2, lanes), dtype=bool)
-        self.group_mean = np.zeros((2, lanes), dtype=np.int64)
+        self.group_centre = np.zeros((2, lanes), dtype=np.int64)
+        self.unsettled = np.zeros((2, lanes), dtype=bool)
+        self.far = np.zeros((2, lanes), dtype=bool)
+        self.repeated = np.zeros((2, lanes), dtype=bool)
         self.est = Estimator()
 
     def superframe(self, cfg, hdr, heads, data, number, trace=None):
@@ -237,9 +241,9 @@ class Pll:
         else:
             integ = sat(self.sample + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
             # a lane flagged in every segment but the last starts from the target of the FOE update
-            # a lane far from the mean of its group starts from that mean
+            # a lane far from the median of its group starts from that median
             departed = self.departed & ~self.lost
-            regrouped = sat(self.group_mean + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
+            regrouped = sat(self.group_centre + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
             integ = np.where(departed, regrouped, integ)
             integ = np.where(self.lost, sat(256 * hdr.get("window", 0), INTEG_W), integ)
         self.restarted = 0 if unseeded else int(self.lost.sum())
@@ -336,17 +340,24 @@ class Pll:
         self.lock = count >= limit if limit is not None else np.zeros(count.shape, bool)
         self.lost = self.lock[:-1].all(axis=0)
 
-        # departure of each sample from the mean of its group, which also flags the last segment
+        # departure of each sample from the median of its group, and the flag of the last segment of a lane that
+        # departs twice in a row or far, and of every lane of a group in which half the lanes or more departed
+        prior = self.departed
         group = min(lanes, DRIFT_GROUP)
-        sums = sample.reshape(2, lanes // group, group).sum(axis=2)
-        self.group_mean = np.repeat(sums >> int(math.log2(group)), group, axis=1)
-        offset = sample - self.group_mean
+        ordered = np.sort(sample.reshape(2, lanes // group, group), axis=2)
+        middle = (ordered[..., group // 2 - 1] + ordered[..., group // 2]) >> 1
+        self.group_centre = np.repeat(middle, group, axis=1)
+        offset = sample - self.group_centre
         bound = DRIFT_BOUND[fmt]
         if bound is None:
             self.departed = np.zeros((2, lanes), dtype=bool)
         else:
             self.departed = (offset > bound) | (offset < -bound)
-        self.lock[-1] |= self.departed
+        self.far = self.departed & ((offset > DRIFT_ERASE) | (offset < -DRIFT_ERASE))
+        count = self.departed.reshape(2, lanes // group, group).sum(axis=2)
+        self.unsettled = np.repeat(count >= group // 2, group, axis=1)
+        self.repeated = self.departed & prior
+        self.lock[-1] |= self.repeated | self.far | self.unsettled
 
         stats = (err_sq, size)
         return out, blocks, stats

@@ -161,6 +161,9 @@ class Scenario:
         self.restarted = 0
         self.regrouped = 0
         self.departed = 0
+        self.unsettled = 0
+        self.repeated = 0
+        self.far = 0
         self.history = []
         self.flagged = 0
 
@@ -276,6 +279,9 @@ class Scenario:
             self.restarted += self.model.restarted
             self.regrouped += self.model.regrouped
             self.departed += int(self.model.departed.sum())
+            self.unsettled += int((self.model.unsettled & ~self.model.departed).sum())
+            self.far += int(self.model.far.sum())
+            self.repeated += int(self.model.repeated.sum())
             if trace is not None:
                 self.extra["trace"] = trace
             size = frame["data"].shape[2]
