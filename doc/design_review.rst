@@ -727,7 +727,7 @@ A QPSK lane that starts far from the carrier after a lock at LANES = 8 does not 
      - A 64-QAM lane that turns counts e beyond 32768 in about 12% of its symbols and a 16-QAM lane in about 45%, against limits of 0.31 to 0.63 P in 64-QAM and 0.53 to 0.69 P in 16-QAM at P = 32 and 64. Near a frequency error of 2^20/P the pilots of such a lane pass, so neither rule erases it.
      - medium
      - The detector is off in 64-QAM and in 16-QAM at P = 32 and 64, and the interface lists these lanes as a residual. At P = 128 the 16-QAM limit of 48 stays, which flags the 12 wrong segments of the failing stress draws. No bound on the start error of a 16-QAM or 64-QAM lane is given.
-     - ``dv/unit/pll_lane/lock_qam16`` (detector flags at P = 128, none at P = 32, where the flags come from the departure check of DL1)
+     - ``dv/unit/pll_lane/lock_qam16`` (detector flags at P = 128, none at P = 32, where lane 6 departs once and is restarted without a flag by the departure check of DL1)
    * - LR3
      - The lock flag of lane LANES - 1 was counted in ``seg_erased`` by lds_slip, and the completed end check of lds_xpose_out, which includes it, is counted again when ``xout_mon_stat.end_fail`` counts that check.
      - low
@@ -1049,7 +1049,7 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
 Departed lanes
 --------------
 
-In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the mean of its lane group now has its last segment erased and restarts from the group mean (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review.
+In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter.
 
 .. list-table::
    :header-rows: 1
@@ -1068,18 +1068,18 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
    * - DL2
      - LANES = 8, 64-QAM, lanes 0 to 2 of X at 2,200 words (107 MHz) and lanes 3 to 7 at 0. The group mean is 825 words, so lanes 0 to 2 lie 1,375 words and lanes 3 to 7 lie 825 words (211,200, beyond 196,608) from it, and all eight depart. Five good last segments are erased, and every lane restarts 825 words (40.3 MHz) off, beyond the 64-QAM pull-in of about 35 MHz. The next superframe then holds a group that is off as a whole, which the rule never sees.
      - high
-     - Open. A rule that keeps the own seed of every departed lane of a group in which G/2 or more lanes depart, with a registered population count and compare that leave the departure bits and the seed in time, passed ``dv/unit/pll_lane`` with this case, ``top_directed8`` and ``top_lanes8``. It was not taken, because draw 2328 of the recovery stress then leaves the last segment of lane 7 of X wrong without erasure in superframe 9 of the draw. In that draw four or five of the eight lanes of a polarization depart in three superframes while the lanes spread over more than 2,000 words, and the restarts from the group mean are what draw them together.
-     - No test. ``test_departed_lanes_are_erased_and_restarted`` (draw 2328) fails with that rule.
+     - The centre of a group is the median of its samples, the mean of the two middle ones, and every last segment of a group is erased when G/2 or more of its lanes depart. In the example the median is 0, lanes 0 to 2 depart and restart from 0, and lanes 3 to 7 keep their seeds and segments. The median stays with any majority of the group, and a group without a majority inside the bound is erased whole, because its lanes that did not depart may be off too. Its departed lanes still restart from the median. A first rule that kept the own seed of every departed lane of a group in which G/2 or more lanes depart was not taken, because draw 2328 of the recovery stress then left the last segment of lane 7 of X wrong without erasure in superframe 9, where the restarts are what draw the lanes together. With the median, draws 2328 and 5571 leave no wrong segment in the bit-accurate model. The median costs 120 compares of 26-bit samples with a flop each, 16 population counts and two 16-way selects per group of 16 lanes, and moves the departure bits to 5 cycles after the sample at every LANES.
+     - ``dv/unit/pll_lane`` case ``drift_group_qam64`` (three lanes of X 2,400 words off, six lanes of Y split 1,000 words either side), ``test_departure_from_the_group_median``, ``test_departed_lanes_are_erased_and_restarted`` (draws 5571 and 2328), ``top_directed8/stress_drift_64qam``
    * - DL3
-     - In 64-QAM the rule erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic, above the 1e-4 per sub-block that the slip chapter allows for false end checks. The bound was measured at KI = 10 and 11 only, while KI is a field of the superframe configuration, and a smaller KI spreads the samples (15 of 16 lanes departed in one superframe of the ``qam16`` unit case at KI = 6).
+     - In 64-QAM the rule erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic, above the 1e-4 per sub-block that the slip chapter allows for false end checks. The bound was measured at KI = 10 and 11 only, while KI is a field of the superframe configuration, and a smaller KI spreads the samples (15 of 16 lanes departed in one superframe of the ``qam16`` unit case at KI = 6). Measured again over 31,680 sub-blocks at LANES = 8 (30 seed sets at every P), the group mean would have erased about 3.1e-3 of them (98).
      - medium
-     - Open. The chapter states that the bound holds for KI = 10 and 11, counts the false erasures apart from the end-check rate, and gives the measured rates. No bound for other KI has been set.
-     - ``python3 dv/model/lock_detect.py --departures`` (the rates at KI = 10 and 11). No test runs the rule at other KI.
+     - A first departure restarts the lane without erasing its last segment. The segment is erased when the lane also departed in the superframe before, when it departs beyond ``DRIFT_ERASE`` (75 MHz), or when G/2 or more lanes of its group depart. On clean traffic a lane in lock is nearly always back in its group at the next sample, so the restart costs no erasure there. Over the same sub-blocks the rule restarts 130 lanes and erases 14 last segments (4.4e-4), 1 at P = 32 and 64 together and 13 at P = 128, 11 of them in the first three superframes after the lock, so 3 in 31,680 (9.5e-5) outside that pull-in. In 16-QAM at 17.17 dB no lane departed at P = 32 and 64 in 14,080 sub-blocks, and at P = 128 the check added 3 flags in 7,040 to those of the lock detector. The flags in the pull-in after a lock are counted apart from the end-check rate. The rate at KI other than 10 and 11 is still not measured, and no bound for other KI has been set.
+     - ``python3 dv/model/lock_detect.py --departures --rates`` (the rates of the lds_pll chapter), ``dv/unit/pll_lane`` cases ``drift_qam64`` (a repeated departure), ``drift_qam16`` and ``drift_group_qam64`` (far and group erasures). No test runs the rule at other KI.
    * - DL4
      - A lane that departs by d moves its group mean by d/G, so at G = 8 a lane is caught only when it lies more than 768 x 8/7 words (42.9 MHz) from its seven neighbours, and at G = 16 more than 40.0 MHz from its fifteen. A 64-QAM lane 35 to 42.9 MHz off is beyond the pull-in, is not flagged, and can leave its last segment wrong.
      - medium
-     - No change to the rule, because a tighter bound adds to the false erasures of DL3. The chapter states the bound against the other lanes of the group, and the interface chapter lists the band from 35 MHz to that bound as a residual.
-     - No test. The band is a listed residual.
+     - With the median of DL2 a lane moves the centre by at most half the gap between the two middle samples, so it restarts when it lies about 37.5 MHz from the other lanes at every G. The band from the pull-in of about 35 MHz to that bound remains and is listed as a residual in the interface chapter. Since DL3 a first departure below 75 MHz no longer erases the last segment of its own superframe. That segment is wrong only when the lane turned within it, while the wrong segments of DL1 lie in the superframe after a far-off start, which the restart prevents. In draw 2328 six first departures of 38 to 67 MHz restarted without erasure and left no wrong segment, and draws 10000 to 10059 of the recovery stress pass with the rule.
+     - ``python3 dv/model/lock_detect.py --departures --first 2328 --count 1``, ``FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh``. No directed test holds a lane that turns within the superframe of its first departure.
    * - DL5
      - The agreement check of the lds_foe chapter and the departure check were written apart, and both changed the erasure list and the residual text of the interface chapter. A merge that kept one side would have dropped the other cause of an erased superframe or segment.
      - low

@@ -156,7 +156,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
-- in 16-QAM and 64-QAM, the segment is the last of the sub-block and the integrator sample of the lane departed from the mean of its lane group by more than the bound of the lds_pll chapter (Departed lanes). The segment is erased with the slots of a failed end check;
+- in 16-QAM and 64-QAM, the segment is the last of the sub-block and the integrator sample of the lane departed from the median of its lane group in this superframe and the one before, departed beyond the far bound, or half the lanes of its group or more departed, by the rules of the lds_pll chapter (Departed lanes). The segment is erased with the slots of a failed end check;
 - the slot lies in a guard segment, which is the segment before an erased segment after which the turn changes, or segment N - 2 after a failed end check;
 - the skew FIR reaches the slot from a change of turn, from its guard segment or from a failed end check (the lds_xpose_out chapter gives the slots);
 - the superframe carries ``first_after_lock`` in its header, because it is the first after a lock that the input transposer accepts, or because the FOE word that de-rotates it failed the agreement check of the lds_foe chapter. Every slot of it is erased, pilots included, and its LLRs are zero.
@@ -208,7 +208,7 @@ The two QPSK shift residuals were measured at the acceptance SNR of 10.43 dB, S 
 
 At LANES = 8 the framing outlasts the superframe that holds the shift, because the drop takes about L / (1 - 2q) heads (fsync chapter), so on average 3.5 wholly shifted sub-blocks follow the one that holds the shift, and the figure per superframe is the first rate plus 3.5 times the second. At LANES = 128 that superframe is output only when the framing lasts to its last beat, so most shifts leave their superframe abandoned, and no figure per superframe was measured at that size. Out of 60,000 shifts, 1,221 leave a wrong segment under the pilot rules alone, and the head checks erase all but 33 of them. The end check erases segments N - 2 and N - 1 in about three of four of the 33, but a turn that the tail rule accepts always starts before segment N - 2, so the end check does not change the rate per shift.
 
-A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group mean. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check erases only the last segment of the superframe in which it sees the lane and restarts the lane from its group mean, so it misses a lane whose sample at symbol S - 16 stays within 37.5 MHz of its group mean, which is 42.9 MHz from the mean of the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes. A 64-QAM lane that starts between about 35 MHz (the pull-in limit) and that bound from the other lanes is therefore not flagged and can leave its last segment wrong. The check also misses a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound, at the rates given in the lds_pll chapter. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
+A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 37.5 MHz from its group median, and erases only the last segment of a superframe, and only when the lane departs for the second time in a row, departs by more than 75 MHz, or departs with half its group or more. It therefore misses a lane that stays within about 37.5 MHz of the other lanes of its group, so a 64-QAM lane that starts between about 35 MHz (the pull-in limit) and that bound from the other lanes is not restarted and can leave its last segment wrong. It also misses a lane that turns within the superframe of a first departure below 75 MHz, a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound twice in a row or beyond 75 MHz, at the rates given in the lds_pll chapter. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
 An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. The lds_foe chapter gives the measured rates.
 

@@ -111,8 +111,8 @@ Features
    * - Lane lock detector, flags ORed into the side write and the end write
      - ``pll_lane`` (``lock_qpsk``, ``lock_qam16`` and the flags of every case), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk``, the model tests of ``dv/model/tests/test_lock_detect.py``
      - ``lock_flag_erased``
-   * - Departure of a lane sample from its group mean, last segment flagged and restart from the group mean
-     - ``pll_lane`` (``drift_qam64``, ``drift_qam16``, ``lock_qam16``), ``top_directed8/stress_drift_64qam``, with the flag asserted in ``lds_pll_chk``, and the model tests of ``dv/model/tests/test_lock_detect.py``
+   * - Departure of a lane sample from its group median, restart from the median, last segment flagged at a repeated or far departure and in a group with half its lanes departed
+     - ``pll_lane`` (``drift_qam64``, ``drift_qam16``, ``drift_group_qam64``, ``lock_qam16``), ``top_directed8/stress_drift_64qam``, with the flag asserted in ``lds_pll_chk``, and the model tests of ``dv/model/tests/test_lock_detect.py``
      - ``departed_erase``, ``departed_restart`` (``pll_lane/drift_qam64``, ``pll_lane/drift_qam16``)
    * - Tail status of the last sub-block, FIFO, guard segments and turn-edge slots
      - ``xpose_pair``, ``xpose_props``, ``top_lanes8`` (``tail_flush``, ``tail_held``), ``test_slip_rules.py`` (guard cases)

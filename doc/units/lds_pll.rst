@@ -208,7 +208,7 @@ lds_slip reads the flag of segment s < N - 1 with the side write of that segment
 
 A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
 
-Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the mean of its lane group (Departed lanes in the Integrator seed section).
+Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the median of its lane group twice in a row or far, or when half its group departs (Departed lanes in the Integrator seed section).
 
 Head phase
 ----------
@@ -268,10 +268,10 @@ where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the
 
 - ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
 - ``f_0 = sat(256 win, 26)`` when it does not carry the flag and lane k of polarization P is lost, with ``win`` on ``foe_pll_window``,
-- ``f_0 = sat(R[k] + T - 256 (foe_delta + corr_kept), 26)`` when it does not carry the flag and lane k of polarization P departed and is not lost, with R[k] the mean of its lane group,
+- ``f_0 = sat(R[k] + T - 256 (foe_delta + corr_kept), 26)`` when it does not carry the flag and lane k of polarization P departed and is not lost, with R[k] the median of its lane group,
 - ``f_0 = sat(g[k] + T - 256 (foe_delta + corr_kept), 26)`` otherwise,
 
-where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, every group mean, both means, both trends, every departure bit and ``corr_kept``.
+where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, every group median, both means, both trends, every departure bit and ``corr_kept``.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
@@ -422,52 +422,73 @@ Departed lanes
 
 The lanes of one polarization see the same carrier, so their samples differ by noise and by the change of frequency across the superframe. A 64-QAM lane that starts about 35 MHz or more from the carrier can turn by a quarter or more before it settles, and the BPS follows it through its unwrap. When the BPS then settles on a wrong test phase after the last in-body pilot, the last segment leaves wrong although every pilot passes, the end check stays inside its bound of 1/8 turn and the lock detector is off. Because the lane seeds itself from its own sample, it starts off again in the next superframe. Each sample is therefore compared with the samples of its neighbours.
 
-The lanes of a polarization are split by index into groups of G = min(LANES, 16) lanes, lanes i G to i G + G - 1 forming group i. The group mean of lane k is
+The lanes of a polarization are split by index into groups of G = min(LANES, 16) lanes, lanes i G to i G + G - 1 forming group i. The centre of the group of lane k is its median,
 
-``R[k] = (sum of g over the group of lane k) >>> log2(G)``,
+``R[k] = (v[G/2 - 1] + v[G/2]) >>> 1``, with v the G samples of the group in ascending order.
 
-which is the node of the seed adder tree that covers the group (the lane mean F when LANES is 8 or 16). Lane k of polarization P departs in a 16-QAM or 64-QAM superframe when
+Lane k of polarization P departs in a 16-QAM or 64-QAM superframe when
 
 ``g[k] - R[k] > DRIFT_BOUND`` or ``g[k] - R[k] < -DRIFT_BOUND``, with ``DRIFT_BOUND = 196608``,
 
-which is 768 words, or 37.5 MHz at 51.2 GBd. No lane departs in a QPSK superframe. A departed lane has the lock flag of segment N - 1 of that superframe set whatever its count, so lds_slip erases the segment with the slots of a failed end check. The next superframe that the lanes process starts the lane from R[k] by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The departure acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken.
+which is 768 words, or 37.5 MHz at 51.2 GBd. No lane departs in a QPSK superframe. The next superframe that the lanes process starts a departed lane from R[k] by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
 
-A group is used rather than the lane mean because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. A lane that departs by d moves its group mean by d/G, so the rule sees (G - 1) d/G of it, 7/8 at LANES = 8.
+- lane k departs and also departed in the superframe that the lanes processed before it,
+- lane k departs by more than ``DRIFT_ERASE = 393216`` (1,536 words, 75 MHz), or
+- G/2 or more lanes of its group depart, whether lane k departs or not.
 
-Measured against the mean of the other G - 1 lanes of its group, the bound is 768 G/(G - 1) words. A lane is therefore caught only when it lies more than 878 words (42.9 MHz) from the other seven lanes at LANES = 8, or more than 819 words (40.0 MHz) from the other fifteen at 16 or more lanes. A 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong, as listed among the residuals of the interface chapter.
+lds_slip then erases the segment with the slots of a failed end check. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The check acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken.
 
-Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = -30000 for every lane and g[3] - R = -210000, so lane 3 departs and the others do not. The flag of its last segment is set, and the next superframe starts lane 3 from -30000 + T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule.
+A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock neither depart nor restart, and an off lane restarts from a value of the majority. A lane moves the median by at most half the gap between the two middle samples, so it is restarted when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. A 64-QAM lane between the pull-in limit of about 35 MHz and the bound is still not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its departed lanes still restart from the median, which in draw 2328 of the recovery stress is what draws the lanes of a polarization together again.
 
-The group means are registered log2(G) cycles after the sample and the departure bits one cycle later, which is 4 cycles at LANES = 8 and 5 at 16 or more lanes. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles later. The departure bits and group means hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them. The rule costs a subtraction and a compare with a constant per lane and polarization, one flop for the departure bit, and a saturating adder per group for the restart value.
+A first departure restarts the lane without erasing its last segment. A lane in lock has single samples far out in the tail, mostly 40 to 75 MHz from its group in 64-QAM, and is back in the group at its next sample, while a lane that starts far off turns in the superframe after its sample, which the restart prevents. A lane that stays off departs again and has its last segment erased from the second superframe on. A departure beyond ``DRIFT_ERASE``, which lies past nearly all of the tail of clean traffic (3 of 31,680 samples in the runs below), is erased at once.
 
-The bound was set from the bit-accurate model at the acceptance SNRs with the impairment set. In lock a sample lies about 9 MHz rms from its group mean in both formats, and 64-QAM has a tail beyond the Gaussian, with single samples 40 to 48 MHz off that return to the group in the next superframe. The figures below were printed by ``python3 dv/model/lock_detect.py --departures`` (LANES = 8, ``--seeds 101 201``, 24 superframes at every P, the check on and off) and by ``--departures --case qam16_impaired`` or ``qam64_impaired --lanes 128`` with the seeds of the case file and ``--case-seeds 301 401``. Departures are counted in every superframe except the first after a lock, and each one erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block, as a failed end check does.
+Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = 0 for every lane, so lane 3 departs by 240,000 and the others do not. The next superframe starts lane 3 from T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule. The last segment of lane 3 is erased only when lane 3 also departed in the superframe before. The samples g = (563200, 563200, 563200, 0, 0, 0, 0, 0) give R = 0 as well, and lanes 0 to 2 depart beyond ``DRIFT_ERASE``, so their last segments are erased and they restart from 0, while lanes 3 to 7 keep their own seeds and segments.
+
+The median is formed in four registered steps after the sample: a compare of every pair of lanes of the group, in which the lower index goes first on equal samples, the rank of every lane as the count of lanes ahead of it, the two samples of ranks G/2 - 1 and G/2, and their mean. The departure bits are registered one cycle later, 5 cycles after the sample at every LANES, and the flags of the last segment one cycle after that. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles later. The departure bits and medians hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them, the departure bits of the previous superframe and the flags. Per group the rule costs G (G - 1)/2 compares of two 26-bit samples with a flop each (120 at G = 16, 1,920 at LANES = 128 over both polarizations), G population counts of log2(G) bits, two G-way selects and an adder. Per lane and polarization it costs a subtraction, two compares with constants and three flops, and per group a saturating adder for the restart value and a count of its departed lanes.
+
+The bounds were set from the bit-accurate model at the acceptance SNRs with the impairment set. In lock a sample lies about 9 to 10 MHz rms from its group median in both formats, and 64-QAM has a tail beyond the Gaussian, with single samples up to about 75 MHz off, and rarely more, that are back in the group at the next sample. The figures below were printed by ``python3 dv/model/lock_detect.py --departures --rates --fmt F --p P --seeds N ...`` at LANES = 8 with S = 512, 24 superframes per seed set and the seed sets 3000 to 3290 in steps of 10 for 64-QAM and 3000 to 3190 for 16-QAM. The command counts every superframe except the first after a lock. A flag erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block, as a failed end check does. The last column counts the samples that lie more than 42.9 MHz from the mean of the other seven lanes of their group, which the earlier rule with the group mean would have flagged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 18 36
+   :widths: 30 14 14 24 18
 
    * - Channel
-     - LANES
-     - Departed sub-blocks
-     - Segments erased in addition
-   * - 16-QAM at 17.17 dB, P = 32, 64 and 128
-     - 8
-     - 0 of 2,112
-     - 0 of 19,598
-   * - 16-QAM at 17.17 dB, P = 64, two seed sets
-     - 128
-     - 0 of 7,680
-     - not counted
-   * - 64-QAM at 25.58 dB, P = 32, 64 and 128
-     - 8
-     - 2 of 2,112
-     - 6 of 19,597 (3 in steady state, 3 in the pull-in after the lock)
-   * - 64-QAM at 25.58 dB, P = 64, three seed sets
-     - 128
-     - 4 of 11,520
-     - not counted
+     - Sub-blocks
+     - Departed
+     - Flagged
+     - Beyond 42.9 MHz from the other lanes
+   * - 64-QAM at 25.58 dB, P = 32
+     - 10,560
+     - 44
+     - 0
+     - 27
+   * - 64-QAM at 25.58 dB, P = 64
+     - 10,560
+     - 33
+     - 1
+     - 25
+   * - 64-QAM at 25.58 dB, P = 128
+     - 10,560
+     - 53
+     - 13, 11 of them in the first three superframes after the lock
+     - 46
+   * - 16-QAM at 17.17 dB, P = 32
+     - 7,040
+     - 0
+     - 0
+     - 0
+   * - 16-QAM at 17.17 dB, P = 64
+     - 7,040
+     - 0
+     - 0
+     - 0
+   * - 16-QAM at 17.17 dB, P = 128
+     - 7,040
+     - 56
+     - 66, 3 of them in lanes without a flag of the lock detector
+     - 71
 
-In 64-QAM the rule thus erases the last segment of about 4.4e-4 of the sub-blocks of clean traffic (6 of 13,632), which is 0.11 per superframe at LANES = 128 and 0.007 at LANES = 8. Each departure also erases segment N - 2 and the head of the next sub-block, so at LANES = 8 the erasures it added were 3.1e-4 of the segments (6 of 19,597). This is above the 1e-4 per sub-block that the slip chapter allows for false end checks, and it is counted apart from that rate. Whether those segments held wrong bits was not measured. In 16-QAM no lane departed in 9,792 sub-blocks. The channels ran with the reset gains (KP = 4, KI = 10), except ``qam16_impaired`` with KP = 5 and KI = 11. A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe. The bound is therefore set for KI = 10 and 11 only. Its rate of false departures at other values of KI was not measured, and it is an open item of the design review (row DL3).
+In 64-QAM the check restarts 4.1e-3 of the lanes of clean traffic (130 of 31,680 sub-blocks) and erases the last segment of 4.4e-4 of them (14). The earlier rule would have erased about 3.1e-3 (98), which its first measurement of 6 in 13,632 sub-blocks had understated. At P = 32 and 64 the check erased 1 of 21,120 sub-blocks (4.7e-5), below the 1e-4 per sub-block that the slip chapter allows for false end checks. At P = 128, 11 of its 13 flags fall in the first three superframes after the lock, in two seed sets (3080 and 3190) whose lanes are still pulling in, so outside that pull-in the check erased 3 in 31,680 sub-blocks (9.5e-5). Whether the flagged segments held wrong bits was not measured. In 16-QAM at P = 32 and 64 no lane departed in 14,080 sub-blocks. At P = 128, where the lock detector is on, five of the twenty seed sets had lanes that lost lock, and 63 of the 66 flags fell on lanes that the detector flagged as well, so the check added 3 in 7,040 (4.3e-4). At LANES = 128 the rule was not measured again. The channels ran with the reset gains (KP = 4, KI = 10). A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe with the group mean. The bounds are therefore set for KI = 10 and 11 only, where they were measured, at KI = 11 with the earlier group mean in ``qam16_impaired`` at LANES = 128. Their rates at other values of KI were not measured, and they are an open item of the design review (row DL3).
 
 On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
 
@@ -480,12 +501,12 @@ On the recovery stress draws that left a 64-QAM segment wrong without erasure (`
      - With the check
    * - 5571, 64-QAM, P = 32, foreign seed
      - 1 unflagged wrong segment
-     - none, 1 departed lane
+     - none, 1 departed lane, no flag
    * - 2328, 64-QAM, P = 128
      - 1 unflagged wrong segment
-     - none, 24 departed lanes
+     - none, 21 departed lanes, 22 flags
 
-In draw 5571 lane 3 of X departs by 41 MHz in the first superframe after the relock and restarts from the group mean, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With it, the lanes of Y lie within the bound from the fourth superframe after the relock, while those of X come within it in the fourth, spread again by 30 to 84 MHz in the next three and settle from the eighth. Their last segments are erased while they are off, but the restarts do not pull in a polarization whose lanes are mostly off any faster. Neither draw reacquires later with the check.
+In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With it, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667).
 
 Timing
 ------
@@ -532,7 +553,7 @@ Reset clears the control pipeline, the head-table selection and bindings, the ``
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, and that a departed lane 0 of X has its odd flag set when its last segment closes. Its cover points ``departed_erase`` and ``departed_restart`` record a departure at the close of a last segment and a lane start from a group mean.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, and that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a lane start from a group median.
 
 Results
 -------
@@ -572,13 +593,16 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact, and both lock flags of every lane and polarization equal to the model at the first cycle they hold and at the cycle lds_slip reads them, 246 flags set
    * - pll_lane/lock_qam16
      - 16-QAM at 20 dB at P = 128, 32 and 128 with the same turned lanes
-     - bit-exact, 36 flags set, at P = 32 only by the two departures of lane 6, and two lane starts from the group mean
+     - bit-exact, 16 flags set, none at P = 32, where lane 6 of both polarizations departs for the first time, and two lane starts from the group median
    * - pll_lane/drift_qam64
      - 64-QAM at 30 dB, P = 64, five superframes, lane 3 of X turned by 1,000 words in the second and third, lane 4 of Y by 600 words in the third, joint mode in the fourth
-     - bit-exact, both departures of lane 3 of X flag its last segment and restart it from the group mean, lane 4 of Y does not depart
+     - bit-exact, lane 3 of X departs in the second and third superframe and restarts from the group median after each, only the second departure flags its last segment, lane 4 of Y does not depart
    * - pll_lane/drift_qam16
      - the same plan in 16-QAM at 22 dB
      - bit-exact, as in 64-QAM
+   * - pll_lane/drift_group_qam64
+     - 64-QAM at 30 dB, P = 64, five superframes, lanes 0 to 2 of X turned by 2,400 words in the second and third, lanes 0 to 2 of Y by 1,000 words and lanes 5 to 7 by -1,000 words in the second
+     - bit-exact, 9 departures, each followed by a start from the group median, X keeps its median with lanes 3 to 7 and only its turned lanes depart, 2 repeated and 3 far departures flag their last segments, and four departures in Y flag all eight lanes
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128

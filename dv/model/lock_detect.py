@@ -83,7 +83,8 @@ class Departures:
 
     def __init__(self, after_lock=False):
         self.after_lock = after_lock
-        self.departed = self.flagged = self.sampled = 0
+        self.departed = self.flagged = self.added = self.pull_in = self.sampled = 0
+        self.age = {}
         self.median_offsets = []
         self.others_offsets = []
         self.run = pll.Lanes.run
@@ -93,9 +94,14 @@ class Departures:
 
         def run(lanes, r, head, cfg, s, first_after_lock, *rest, **named):
             out = counter.run(lanes, r, head, cfg, s, first_after_lock, *rest, **named)
+            counter.age[id(lanes)] = 0 if first_after_lock else counter.age.get(id(lanes), STEADY_FROM) + 1
             if counter.after_lock or not first_after_lock:
                 counter.departed += int(lanes.departed.sum())
                 counter.flagged += int(lanes.flagged.sum())
+                detector = pll.lock_flags(lanes.error, cfg.fmt, cfg.p).any(axis=-1)
+                counter.added += int((lanes.flagged & ~detector).sum())
+                if counter.age[id(lanes)] < STEADY_FROM:
+                    counter.pull_in += int((lanes.flagged & ~detector).sum())
                 counter.sampled += lanes.departed.size
                 sample = lanes.sample
                 group = min(lanes.lanes, pll.DRIFT_GROUP)
@@ -143,7 +149,8 @@ def departures(args):
                     totals[part + "_segments"] += int((~erased_off).sum())
                     totals["removed"] += int((erased_off & ~erased_on).sum())
             print(f"{fmt} P={p} {snr} dB: {counter.departed} departed and {counter.flagged} flagged of "
-                  f"{counter.sampled} sub-blocks, steady state {totals['steady']} added of {totals['steady_segments']} unerased segments, pull-in "
+                  f"{counter.sampled} sub-blocks, steady state {totals['steady']} added of "
+                  f"{totals['steady_segments']} unerased segments, pull-in "
                   f"{totals['pull_in']} of {totals['pull_in_segments']}, {totals['removed']} erasures removed",
                   flush=True)
 
@@ -159,16 +166,23 @@ def departure_rates(args):
         snr = recovery_stress.ACCEPT_SNR[fmt]
         for p in args.p:
             counter = Departures()
+            seeds = []
             with counter:
                 for seed in args.seeds:
+                    before = counter.departed
                     clean_frames(name, args.lanes, True, superframes=args.superframes, p=p, snr_db=snr,
                                  data_seed=seed, noise_seed=seed + 1, phase_seed=seed + 2)
+                    if counter.departed > before:
+                        seeds.append(f"{seed}: {counter.departed - before}")
             median = np.abs(np.concatenate(counter.median_offsets)) / 256 / words_per_mhz
             others = np.abs(np.concatenate(counter.others_offsets)) / 256 / words_per_mhz
             beyond = ", ".join(f"{bound}: {int((median > bound).sum())} / {int((others > bound).sum())}"
                                for bound in args.bounds)
             print(f"{fmt} P={p} {snr} dB LANES={args.lanes} seeds {len(args.seeds)}: {counter.departed} departed and "
-                  f"{counter.flagged} flagged of {counter.sampled} sub-blocks, rms offset from the median "
+                  f"{counter.flagged} flagged ({counter.added} in lanes without a flag of the lock detector, "
+                  f"{counter.pull_in} of them in the first {STEADY_FROM - 1} superframes after the lock) of "
+                  f"{counter.sampled} sub-blocks, departures per seed {', '.join(seeds) or 'none'}, rms offset from the "
+                  f"median "
                   f"{np.sqrt((median ** 2).mean()):.1f} MHz, beyond MHz (median / others) {beyond}", flush=True)
 
 
@@ -192,10 +206,10 @@ def drift_stress(args):
         for enabled in (False, True):
             with Departures(after_lock=True) as counter:
                 run, verdict = with_drift_check(enabled, lambda: recovery_stress.one(seed, args.lanes))
-            found[enabled] = (verdict["wrong"], counter.departed, len(verdict["late"]))
+            found[enabled] = (verdict["wrong"], counter.departed, len(verdict["late"]), counter.flagged)
         print(f"seed {seed} {run['fmt']} P={run['p']}: without the departure check {len(found[False][0])} unflagged "
               f"wrong, {found[False][2]} late, with it {len(found[True][0])} unflagged wrong, {found[True][2]} late, "
-              f"{found[True][1]} departed lanes", flush=True)
+              f"{found[True][1]} departed lanes, {found[True][3]} last segments flagged", flush=True)
 
 
 def stress(args):
@@ -249,7 +263,8 @@ def main(argv=None):
     parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
     parser.add_argument("--rates", action="store_true")
     parser.add_argument("--fmt", nargs="+", choices=["16qam", "64qam"], default=["16qam", "64qam"])
-    parser.add_argument("--bounds", type=float, nargs="+", default=[30.0, 35.0, 37.5, 40.0, 42.9, 50.0, 60.0, 75.0, 90.0])
+    parser.add_argument("--bounds", type=float, nargs="+",
+                        default=[30.0, 35.0, 37.5, 40.0, 42.9, 50.0, 60.0, 75.0, 90.0])
     args = parser.parse_args(argv)
     if args.summary:
         summary(args.summary)

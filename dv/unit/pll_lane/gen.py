@@ -143,7 +143,8 @@ def drift(outdir, fmt, seed, snr_db):
     scenario.write(outdir)
     if scenario.departed == 0 or scenario.regrouped == 0:
         raise SystemExit(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} group starts")
-    print(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} lane starts from the group median")
+    print(f"{Path(outdir).name}: {scenario.departed} departures, {scenario.regrouped} lane starts from the group "
+          f"median")
 
 
 def drift_group(outdir, fmt, seed, snr_db, plan):

@@ -130,7 +130,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
-- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. Against the other lanes of its group the bound is 42.9 MHz at LANES = 8 and 40.0 MHz at 16 or more lanes, so a 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong. When several lanes of a group are off together the mean moves toward them, and good lanes can depart and restart from it (row DL2 of the design review, open). It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11 and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
+- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the median of its group of up to 16 lanes. The check restarts such a lane from the median and erases its last segment only when the lane departs for the second time in a row, departs by more than 75 MHz, or departs with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2 of the design review). A 64-QAM lane between the pull-in limit of about 35 MHz and the bound is not restarted and can leave its last segment wrong. The check also misses a lane that turns within the superframe of a first departure below 75 MHz, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. On clean 64-QAM traffic at 25.58 dB and LANES = 8 it erased the last segment of 1 in 21,120 sub-blocks at P = 32 and 64 and 13 in 10,560 at P = 128, 11 of them in the first three superframes after the lock, against the 1e-4 per sub-block that the slip chapter allows for false end checks (`python3 dv/model/lock_detect.py --departures --rates`). Whether those segments held wrong bits was not measured, and LANES = 128 was not measured with the median. In 16-QAM at 17.17 dB no lane departed at P = 32 and 64 (14,080 sub-blocks). The bounds were set with KI of 10 and 11 and are not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). With the rule, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`).
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) leaves one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip, and the end check erases only segments 2 and 3. The FOE also tracks on the heads of that superframe. Draw 10501 (QPSK, P = 128) brings data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; it belongs to the class of draw 1021, whose lanes start from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and are erased by the lock detector while they pull in. Both cases fail in the model and the RTL alike and are listed. Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted, and the stress was not rerun on the model with the departure and agreement checks.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
