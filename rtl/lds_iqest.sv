@@ -11,7 +11,7 @@ module lds_iqest
     input  cfg_t                   pll_iq_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  iq_sample_t [ POLS-1:0] pll_iq_sample,
-    output cmat_t      [ POLS-1:0] iq_pll_c,
+    output cmat_t      [CONTROL_COPIES-1:0][POLS-1:0] iq_pll_c,
     output iq_stat_t               iq_mon_stat
 );
 
@@ -218,9 +218,29 @@ module lds_iqest
         sat_q[pol] <= 1'b0;
       end
     end
+
+    // Each lane group of lds_pll takes C from its own copy, in its own block marked keep,
+    // because a single register drove the products of every lane. A copy loads as c_q does.
+    for (genvar copy = 0; copy < CONTROL_COPIES; copy++) begin : g_copy
+      cmat_t c_copy_q;
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          c_copy_q <= IDENTITY;
+        end else if (pll_iq_start) begin
+          if (pll_iq_j == SYM_W'(0) && pll_iq_cfg.iq_load) begin
+            c_copy_q <= pll_iq_cfg.iq_c[pol];
+          end else if (apply) begin
+            c_copy_q <= c_stepped;
+          end
+        end
+      end
+
+      assign iq_pll_c[copy][pol] = c_copy_q;
+    end
   end
 
-  assign iq_pll_c = c_q;
   assign iq_mon_stat.c = c_q;
   assign iq_mon_stat.update = update_q;
   assign iq_mon_stat.sat = sat_q;

@@ -28,8 +28,74 @@ module lds_pll
   localparam int unsigned OUT_STAGE = 4;
   localparam int unsigned FILTER_DELAY = 4;
 
-  lane_ctl_t                                             ctl_q          [STAGES];
-  stage_cfg_t                                            cfg_q          [STAGES];
+  // control of the lanes, formed from the pipeline stages in which each step uses it
+  typedef struct packed {
+    logic load;
+    logic product_valid;
+    logic table_valid;
+    logic filter_use;
+    logic [3:0] filter_kp;
+    logic [3:0] filter_ki;
+    logic filter_joint;
+    logic rotate_valid;
+    logic slice_valid;
+    fmt_e slice_fmt;
+    logic detect_valid;
+    fmt_e detect_fmt;
+    logic lock_valid;
+    logic lock_restart;
+    logic lock_close;
+    logic lock_parity;
+    logic lock_enable;
+    logic signed [ERR_W-1:0] lock_bound;
+    logic [LOCK_W-1:0] lock_limit;
+    logic lock_last;
+    logic end_write;
+  } lane_control_t;
+
+  typedef struct packed {
+    logic write;
+    logic first;
+    logic parity;
+  } lost_write_t;
+
+  function automatic lane_control_t lane_control(input lane_ctl_t [STAGES-1:0] ctl,
+                                                 input stage_cfg_t [STAGES-1:0] cfg);
+    lane_control_t result;
+    logic [SYM_W-1:0] mask;
+    mask = SYM_W'(p_len(cfg[STAGES-1].p_sel) - 1);
+    result.load = ctl[0].valid && ctl[0].first;
+    result.product_valid = ctl[0].valid;
+    result.table_valid = ctl[1].valid;
+    result.filter_use = ctl[1].j >= SYM_W'(FILTER_DELAY);
+    result.filter_kp = cfg[1].kp;
+    result.filter_ki = cfg[1].ki;
+    result.filter_joint = cfg[1].joint;
+    result.rotate_valid = ctl[2].valid;
+    result.slice_valid = ctl[3].valid;
+    result.slice_fmt = cfg[3].fmt;
+    result.detect_valid = ctl[4].valid;
+    result.detect_fmt = cfg[4].fmt;
+    result.lock_valid = ctl[STAGES-1].valid;
+    result.lock_restart = (ctl[STAGES-1].j & mask) == '0;
+    result.lock_close = (ctl[STAGES-1].j & mask) == mask;
+    result.lock_parity = (ctl[STAGES-1].j & SYM_W'(p_len(cfg[STAGES-1].p_sel))) != '0;
+    result.lock_enable = lock_enabled(cfg[STAGES-1].fmt, cfg[STAGES-1].p_sel);
+    result.lock_bound = lock_error_bound(cfg[STAGES-1].fmt);
+    result.lock_limit = lock_count_limit(cfg[STAGES-1].fmt, cfg[STAGES-1].p_sel);
+    result.lock_last = (ctl[STAGES-1].j | mask) == SYM_W'(s_len(cfg[STAGES-1].s_half) - 1);
+    result.end_write = ctl[1].valid && ctl[1].last;
+    return result;
+  endfunction
+
+  localparam lane_control_t CONTROL_RESET = lane_control('0, '0);
+
+  lane_ctl_t   [     STAGES-1:0]                         ctl_q;
+  stage_cfg_t  [     STAGES-1:0]                         cfg_q;
+  lane_ctl_t   [     STAGES-1:0]                         ctl_next;
+  stage_cfg_t  [     STAGES-1:0]                         cfg_next;
+  lane_control_t                                         control_next;
+  lane_control_t [CONTROL_COPIES-1:0]                    lane_control_q;
   lane_ctl_t                                             ctl_in;
   logic                                                  sf_start;
   logic        [       POLS-1:0][LANES-1:0][PHASE_W-1:0] head_phase;
@@ -37,7 +103,7 @@ module lds_pll
   logic        [       POLS-1:0][LANES-1:0][INTEG_W-1:0] seed;
   logic signed [       POLS-1:0][LANES-1:0][  ERR_W-1:0] lane_err;
   pol_pq_t     [       POLS-1:0]                         lane_pq;
-  cmat_t       [       POLS-1:0]                         c_matrix;
+  cmat_t       [CONTROL_COPIES-1:0][POLS-1:0]            c_matrix;
   logic        [SF_NUMBER_W-1:0]                         start_number;
   angles_t                                               lane_phase;
   angles_t                                               start_phase_q;
@@ -48,6 +114,9 @@ module lds_pll
   iq_sample_t  [       POLS-1:0]                         sample;
   cplx_t       [       POLS-1:0]                         sample_z;
   logic                                                  sample_valid_q;
+  logic        [      LANES-1:0]                         sample_pick;
+  logic        [      LANES-1:0]                         error_pick;
+  logic signed [       POLS-1:0][ERR_W-1:0]              error_tap;
   lane_ctl_t                                             stat_ctl_q     [     2];
   logic signed [       POLS-1:0][ERR_W-1:0]              err_tap_q;
   logic        [       POLS-1:0][ SQ_W-1:0]              err_sq_q;
@@ -56,16 +125,7 @@ module lds_pll
   logic        [           15:0]                         count_q;
   logic        [           15:0]                         count_next;
   logic        [      SYM_W-1:0]                         lock_mask;
-  logic                                                  lock_valid;
-  logic                                                  lock_restart;
-  logic                                                  lock_close;
-  logic                                                  lock_parity;
   logic                                                  lock_first;
-  logic        [      SYM_W-1:0]                         last_symbol;
-  logic                                                  lock_last;
-  logic                                                  lost_write_q;
-  logic                                                  lost_first_q;
-  logic                                                  lost_parity_q;
   logic        [       POLS-1:0][LANES-1:0]              lane_lost_q;
   logic        [       POLS-1:0][LANES-1:0]              lane_departed;
 
@@ -103,6 +163,18 @@ module lds_pll
     end
   end
 
+  // the same pipeline in the next cycle, for the lane group copies
+  always_comb begin
+    ctl_next[0] = ctl_in;
+    cfg_next[0] = sf_start ? stage_cfg(xin_pll_tag.hdr.cfg) : cfg_q[0];
+    for (int unsigned n = 1; n < STAGES; n++) begin
+      ctl_next[n] = ctl_q[n-1];
+      cfg_next[n] = (ctl_q[n-1].valid && ctl_q[n-1].first) ? cfg_q[n-1] : cfg_q[n];
+    end
+  end
+
+  assign control_next = lane_control(ctl_next, cfg_next);
+
   // head phases
   lds_headphase u_headphase (
       .clk             (clk),
@@ -139,69 +211,100 @@ module lds_pll
   );
 
   // lock detector segments, at the stage in which the lane error is held
-  assign lock_mask    = SYM_W'(p_len(cfg_q[STAGES-1].p_sel) - 1);
-  assign lock_valid   = ctl_q[STAGES-1].valid;
-  assign lock_restart = (ctl_q[STAGES-1].j & lock_mask) == '0;
-  assign lock_close   = (ctl_q[STAGES-1].j & lock_mask) == lock_mask;
-  assign lock_parity  = (ctl_q[STAGES-1].j & SYM_W'(p_len(cfg_q[STAGES-1].p_sel))) != '0;
-  assign lock_first   = (ctl_q[STAGES-1].j & ~lock_mask) == '0;
-  assign last_symbol  = SYM_W'(s_len(cfg_q[STAGES-1].s_half) - 1);
-  assign lock_last    = (ctl_q[STAGES-1].j | lock_mask) == last_symbol;
+  assign lock_mask  = SYM_W'(p_len(cfg_q[STAGES-1].p_sel) - 1);
+  assign lock_first = (ctl_q[STAGES-1].j & ~lock_mask) == '0;
 
-  // lost lanes, from the flags of every segment but the last, which is written too late for the next seed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_write_q  <= 1'b0;
-      lost_first_q  <= 1'b0;
-      lost_parity_q <= 1'b0;
-      lane_lost_q   <= '0;
-    end else begin
-      lost_write_q  <= lock_valid && lock_close && !lock_last;
-      lost_first_q  <= lock_first;
-      lost_parity_q <= lock_parity;
-      if (lost_write_q) begin
+  // Every group of CONTROL_LANES lanes has its own copy of the lane control, the sample picks
+  // and the lost-lane write, in its own block marked keep, because one register or decode for
+  // all lanes misses the clock at LANES = 128. The copies load the values of the next cycle.
+  for (genvar group = 0; group < CONTROL_COPIES; group++) begin : g_group
+    localparam int unsigned FIRST = group * CONTROL_LANES;
+
+    lane_control_t                                control_q;
+    logic          [CONTROL_LANES-1:0]            sample_pick_q;
+    logic          [CONTROL_LANES-1:0]            error_pick_q;
+    lost_write_t                                  lost_write_q;
+    logic          [     POLS-1:0][CONTROL_LANES-1:0] lost_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        control_q     <= CONTROL_RESET;
+        sample_pick_q <= CONTROL_LANES'(group == 0);
+        error_pick_q  <= CONTROL_LANES'(group == 0);
+        lost_write_q  <= '0;
+      end else begin
+        control_q <= control_next;
+        for (int unsigned lane = 0; lane < CONTROL_LANES; lane++) begin
+          sample_pick_q[lane] <= ctl_next[OUT_STAGE].j[LANE_W-1:0] == LANE_W'(FIRST + lane);
+          error_pick_q[lane]  <= ctl_next[STAGES-1].j[LANE_W-1:0] == LANE_W'(FIRST + lane);
+        end
+        lost_write_q <= '{
+            write: control_q.lock_valid && control_q.lock_close && !control_q.lock_last,
+            first: lock_first,
+            parity: control_q.lock_parity
+        };
+      end
+    end
+
+    // lost lanes, from the flags of every segment but the last, which is written too late for
+    // the next seed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lost_q <= '0;
+      end else if (lost_write_q.write) begin
         for (int unsigned pol = 0; pol < POLS; pol++) begin
-          for (int unsigned lane = 0; lane < LANES; lane++) begin
-            lane_lost_q[pol][lane] <= pll_slip_lock[pol][lane][lost_parity_q] &&
-                (lost_first_q || lane_lost_q[pol][lane]);
+          for (int unsigned lane = 0; lane < CONTROL_LANES; lane++) begin
+            lost_q[pol][lane] <= pll_slip_lock[pol][FIRST+lane][lost_write_q.parity] &&
+                (lost_write_q.first || lost_q[pol][lane]);
           end
         end
       end
+    end
+
+    assign lane_control_q[group] = control_q;
+    assign sample_pick[FIRST+:CONTROL_LANES] = sample_pick_q;
+    assign error_pick[FIRST+:CONTROL_LANES] = error_pick_q;
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_lost
+      assign lane_lost_q[pol][FIRST+:CONTROL_LANES] = lost_q[pol];
     end
   end
 
   // lanes
   for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned GROUP = lane / CONTROL_LANES;
+
       lds_pll_lane u_lane (
           .clk          (clk),
           .rst_n        (rst_n),
           .in_valid     (ctl_in.valid),
           .in_r         (pol == 0 ? xin_pll_data.x[lane] : xin_pll_data.y[lane]),
-          .in_c         (c_matrix[pol]),
-          .load         (ctl_q[0].valid && ctl_q[0].first),
+          .in_c         (c_matrix[GROUP][pol]),
+          .load         (lane_control_q[GROUP].load),
           .load_phase   (head_phase[pol][lane]),
           .load_integ   (seed[pol][lane]),
-          .product_valid(ctl_q[0].valid),
-          .table_valid  (ctl_q[1].valid),
-          .filter_use   (ctl_q[1].j >= SYM_W'(FILTER_DELAY)),
-          .filter_kp    (cfg_q[1].kp),
-          .filter_ki    (cfg_q[1].ki),
-          .filter_joint (cfg_q[1].joint),
-          .rotate_valid (ctl_q[2].valid),
-          .slice_valid  (ctl_q[3].valid),
-          .slice_fmt    (cfg_q[3].fmt),
-          .detect_valid (ctl_q[4].valid),
-          .detect_fmt   (cfg_q[4].fmt),
+          .product_valid(lane_control_q[GROUP].product_valid),
+          .table_valid  (lane_control_q[GROUP].table_valid),
+          .filter_use   (lane_control_q[GROUP].filter_use),
+          .filter_kp    (lane_control_q[GROUP].filter_kp),
+          .filter_ki    (lane_control_q[GROUP].filter_ki),
+          .filter_joint (lane_control_q[GROUP].filter_joint),
+          .rotate_valid (lane_control_q[GROUP].rotate_valid),
+          .slice_valid  (lane_control_q[GROUP].slice_valid),
+          .slice_fmt    (lane_control_q[GROUP].slice_fmt),
+          .detect_valid (lane_control_q[GROUP].detect_valid),
+          .detect_fmt   (lane_control_q[GROUP].detect_fmt),
           .partner_err  (lane_err[POLS-1-pol][lane]),
-          .lock_valid   (lock_valid),
-          .lock_restart (lock_restart),
-          .lock_close   (lock_close),
-          .lock_parity  (lock_parity),
-          .lock_enable  (lock_enabled(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
-          .lock_bound   (lock_error_bound(cfg_q[STAGES-1].fmt)),
-          .lock_limit   (lock_count_limit(cfg_q[STAGES-1].fmt, cfg_q[STAGES-1].p_sel)),
-          .lock_force   (lock_last && lane_departed[pol][lane]),
+          .lock_valid   (lane_control_q[GROUP].lock_valid),
+          .lock_restart (lane_control_q[GROUP].lock_restart),
+          .lock_close   (lane_control_q[GROUP].lock_close),
+          .lock_parity  (lane_control_q[GROUP].lock_parity),
+          .lock_enable  (lane_control_q[GROUP].lock_enable),
+          .lock_bound   (lane_control_q[GROUP].lock_bound),
+          .lock_limit   (lane_control_q[GROUP].lock_limit),
+          .lock_force   (lane_control_q[GROUP].lock_last && lane_departed[pol][lane]),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
           .lane_integ   (lane_integ[pol][lane]),
@@ -213,18 +316,18 @@ module lds_pll
 
   // end phase difference to the head of the next sub-block, registered at the last symbol
   always_ff @(posedge clk) begin
-    if (ctl_q[0].valid && ctl_q[0].first) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (lane_control_q[lane/CONTROL_LANES].load) begin
           start_phase_q[pol][lane] <= head_phase[pol][lane][PHASE_W-1-:END_W];
         end
       end
-    end
-    if (ctl_q[1].valid && ctl_q[1].last) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned lane = 0; lane + 1 < LANES; lane++) begin
+      for (int unsigned lane = 0; lane + 1 < LANES; lane++) begin
+        if (lane_control_q[lane/CONTROL_LANES].end_write) begin
           end_phase_q[pol][lane] <= start_phase_q[pol][lane+1] - lane_phase[pol][lane];
         end
+      end
+      if (lane_control_q[CONTROL_COPIES-1].end_write) begin
         end_phase_q[pol][LANES-1] <= END_W'(0) - lane_phase[pol][LANES-1];
       end
     end
@@ -232,9 +335,16 @@ module lds_pll
 
   assign pll_slip_end = end_phase_q;
 
-  // decimated samples from lane j mod LANES
-  for (genvar pol = 0; pol < POLS; pol++) begin : g_sample
-    assign sample_z[pol] = lane_pq[pol][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p;
+  // decimated samples from lane j mod LANES, and-or selected by the picks of the groups
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      sample_z[pol]  = '0;
+      error_tap[pol] = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        sample_z[pol] = sample_z[pol] | (lane_pq[pol][lane].p & {$bits(cplx_t){sample_pick[lane]}});
+        error_tap[pol] = error_tap[pol] | (lane_err[pol][lane] & {ERR_W{error_pick[lane]}});
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,7 +403,7 @@ module lds_pll
   always_ff @(posedge clk) begin
     if (ctl_q[STAGES-1].valid) begin
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        err_tap_q[pol] <= lane_err[pol][ctl_q[STAGES-1].j[LANE_W-1:0]];
+        err_tap_q[pol] <= error_tap[pol];
       end
     end
     if (stat_ctl_q[0].valid) begin

@@ -15,6 +15,10 @@ package lds_pll_pkg;
   // table index offset, held in the lane phase register
   localparam logic [PHASE_W-1:0] INDEX_OFFSET = PHASE_W'(1 << (PHASE_W - TRIG_IDX_W - 1));
 
+  // lanes that share one copy of the lane control and of C
+  localparam int unsigned CONTROL_LANES = (LANES < 8) ? LANES : 8;
+  localparam int unsigned CONTROL_COPIES = LANES / CONTROL_LANES;
+
   // head phase
   localparam int unsigned HEAD_SUM_W = IQ_W + 4;
   localparam int unsigned HEAD_ITERATIONS = 12;

@@ -33,7 +33,10 @@ module lds_pll_chk
     input logic                                       lane_departed,
     input logic                                       any_departed,
     input logic        [        1:0]                  lane_lock,
-    input logic                                       any_restart
+    input logic                                       any_restart,
+    input logic                                       control_copied,
+    input logic                                       c_copied,
+    input logic                                       taps_picked
 );
 
   localparam int unsigned LATENCY = 5;
@@ -83,6 +86,16 @@ module lds_pll_chk
       end
     end
   end
+
+  // every group copy holds the value of the pipeline it mirrors, in every cycle
+  lane_control_copied :
+  assert property (@(posedge clk) disable iff (!rst_n) control_copied);
+
+  c_copied_to_groups :
+  assert property (@(posedge clk) disable iff (!rst_n) c_copied);
+
+  taps_pick_lane_j :
+  assert property (@(posedge clk) disable iff (!rst_n) taps_picked);
 
   fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,9 +249,16 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .iq_step({
       u_iqest.g_pol[1].step_q[u_iqest.g_pol[1].slot], u_iqest.g_pol[0].step_q[u_iqest.g_pol[0].slot]
     }),
-    .last_close(lock_valid && lock_close && lock_last),
+    .last_close(lane_control_q[0].lock_valid && lane_control_q[0].lock_close &&
+                lane_control_q[0].lock_last),
     .lane_departed(lane_departed[0][0]),
     .any_departed(|lane_departed),
     .lane_lock(pll_slip_lock[0][0]),
-    .any_restart(!u_seed.first_q && |(lane_departed & ~lane_lost_q))
+    .any_restart(!u_seed.first_q && |(lane_departed & ~lane_lost_q)),
+    .control_copied(lane_control_q == {CONTROL_COPIES{lane_control(ctl_q, cfg_q)}}),
+    .c_copied(c_matrix == {CONTROL_COPIES{iq_mon_stat.c}}),
+    .taps_picked(sample_z[0] == lane_pq[0][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p &&
+                 sample_z[POLS-1] == lane_pq[POLS-1][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p &&
+                 error_tap[0] == lane_err[0][ctl_q[STAGES-1].j[LANE_W-1:0]] &&
+                 error_tap[POLS-1] == lane_err[POLS-1][ctl_q[STAGES-1].j[LANE_W-1:0]])
 );
