@@ -279,7 +279,6 @@ module lds_pll
       lds_pll_lane u_lane (
           .clk          (clk),
           .rst_n        (rst_n),
-          .in_valid     (ctl_in.valid),
           .in_r         (pol == 0 ? xin_pll_data.x[lane] : xin_pll_data.y[lane]),
           .in_c         (c_matrix[GROUP][pol]),
           .load         (lane_control_q[GROUP].load),

@@ -4,7 +4,6 @@ module lds_pll_lane
 (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      in_valid,
     input  iq_t                       in_r,
     input  cmat_t                     in_c,
     input  logic                      load,
@@ -121,11 +120,10 @@ module lds_pll_lane
   logic signed [           INTEG_W+1:0] integ_sum;
   logic        [           SHIFT_W-1:0] prop_shift;
 
-  // input register
+  // The input register loads in every cycle and is read only under product_valid, so that
+  // the input valid of lds_pll reaches no lane.
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      r_q <= in_r;
-    end
+    r_q <= in_r;
   end
 
   // p = C r, q = C J r

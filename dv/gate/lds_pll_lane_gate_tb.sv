@@ -11,7 +11,6 @@ module lds_pll_lane_gate_tb;
   lds_pll_lane u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (1'b0),
       .in_r         ('0),
       .in_c         ('0),
       .load         (1'b0),
