@@ -104,12 +104,37 @@ Lane commands
 
 ``lds_bps`` and ``lds_slip`` each form one command for all their lanes. The command leaves registers with one copy per group of lanes, 8 lanes (16 lane instances) in ``lds_bps`` and 16 lanes in ``lds_slip``, so at LANES = 128 there are 16 and 8 copies. Every copy sits in its own ``always_ff`` blocks marked ``keep``, as the transposer bank ports do. A copy is loaded from the command of the next cycle, which each unit forms from the next state of its own control and from the next-cycle ports of the unit before it, so the lanes see the same command in the same cycle as before. The unit chapters give the details. The hunt of ``lds_fsync`` keeps one copy of its beat strobe, its pilot patterns and HUNT_THR per group of 8 lanes in the same way (16 copies at LANES = 128). The strobe copies load from ``s_axis_tvalid``, and the threshold copy is taken in the beat of the finished metric and multiplied one stage later in the lane slice, so every lane uses the same values in the same beat.
 
+``lds_pll`` keeps one copy of its lane control, of its sample picks and of its lost-lane write per group of 8 lanes (16 lane instances, 16 copies at LANES = 128), and ``lds_iqest`` keeps one copy of C per group. The lane control holds every control and configuration input of the lanes already decoded, ``LOCK_BOUND`` and ``LOCK_LIMIT`` included, and is loaded from the value that the unit forms from the next state of its control and configuration pipeline. A copy of C takes the next value of C under its enable. The input register of every PLL lane loads in every cycle, so ``xin_pll_ctl.valid`` reaches no lane, as the input valid of ``lds_demap`` reaches no slice. The lds_pll chapter gives the details. The nets below still reach every lane or head phase slice of ``lds_pll`` at LANES = 128.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Net
+     - Reaches
+     - Reason
+   * - ``sample`` of ``lds_pll_seed``
+     - the enables of the 26-bit seed sample of every lane and polarization
+     - It is formed from the pipeline and known a cycle ahead, but its copies belong inside ``lds_pll_seed`` and were not made.
+   * - ``first_q``, ``offset_q``, ``lock_start_q`` and ``window_start_q`` of ``lds_pll_seed``
+     - the seed select and the seed adder of every lane
+     - They are registers loaded at ``ctl.first`` from the tag and the FOE ports, and could be copied per group inside ``lds_pll_seed`` in the same way. Not done.
+   * - head phase write strobe and ``write_phase``
+     - the write decode and the data inputs of every head phase slice
+     - The strobe is the output valid of ``lds_cordic`` and the phase its angle less the offset, both in the cycle of the write, so neither is known a cycle ahead outside ``lds_cordic``.
+   * - sub-block and table of the head phase write
+     - the write decode of every head phase slice, formed in ``lds_headphase``
+     - They are known a cycle ahead, but the decode also takes the strobe above, so copies of them alone would not shorten that path.
+   * - head table read select (``read_table_next``)
+     - one flop in every head phase slice
+     - It is formed from ``xin_pll_accept`` and ``xin_pll_ctl.buf_id`` of the same cycle, and drives no logic in the slice.
+
 Results at LANES = 8
 --------------------
 
-The table lists every run of ``make synth`` on commit 7c06648, with these exceptions. ``lane_pll``, ``fsync``, ``foe``, ``pll``, ``slip``, ``xpose_out`` and ``mon`` were repeated on commit 6d27a61, which holds the recovery changes of the lock detector, the guard segments, the mixed FOE word, the verify with one miss and the lane command copies (``make synth SYN_RUNS=fsync`` and ``make synth SYN_RUNS="lane_pll slip lane_slip xpose_out mon pll foe"``, two streams side by side with other jobs, so their run times are not given). After that commit the acquisition reference and the agreement check of ``lds_foe_update`` and the restart of a lost lane in ``lds_pll_seed`` changed and were not synthesized again. ``bps`` was repeated with the lane command copies (``make synth SYN_RUNS=bps`` on commit 4487dbd). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+The table lists every run of ``make synth`` on commit 7c06648, with these exceptions. ``lane_pll``, ``fsync``, ``foe``, ``pll``, ``slip``, ``xpose_out`` and ``mon`` were repeated on commit 6d27a61, which holds the recovery changes of the lock detector, the guard segments, the mixed FOE word, the verify with one miss and the lane command copies (``make synth SYN_RUNS=fsync`` and ``make synth SYN_RUNS="lane_pll slip lane_slip xpose_out mon pll foe"``, two streams side by side with other jobs, so their run times are not given). After that commit the acquisition reference and the agreement check of ``lds_foe_update`` and the restart of a lost lane in ``lds_pll_seed`` changed and were not synthesized again. ``bps`` was repeated with the lane command copies (``make synth SYN_RUNS=bps`` on commit 4487dbd). ``lane_pll``, ``lane_headphase`` and ``pll`` were repeated with the lane group copies of lds_pll on commit 2205f3a (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, beside other jobs at a load of about 40 on 8 cores, so their run times are not given). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
-The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tables, the skew FIRs and the demap datapath moved into their slices, and these units were not synthesized again around the slice abstracts. The slice runs ``lane_headphase`` and ``lane_skew`` were made on commit bb2e681 (``make synth SYN_RUNS="lane_pll lane_headphase lane_skew lane_demap pll skew demap"`` with ``NUM_CORES=2``, stopped after ``lane_skew``), beside other jobs at a load of about 35 on 8 cores, so the run time of ``lane_skew`` is long. That stream also repeated ``lane_pll`` with the figures of the table, and its largest process peaked at 1.06 GB (``/usr/bin/time -v``). ``lane_demap`` was run on the same commit as a stream of its own (``make synth SYN_RUNS=lane_demap``) beside that one. The worst path of ``lane_skew`` runs from a window input through a product and the first pair sum of a FIR, and that of ``lane_demap`` from a slot error to its square in the EVM terms. The largest process of the ``lane_demap`` stream peaked at 0.90 GB.
+The ``skew`` and ``demap`` rows were measured before the skew FIRs and the demap datapath moved into their slices, and these units were not synthesized again around the slice abstracts. The ``pll`` row was made around the ``lane_pll`` and ``lane_headphase`` abstracts. Its own logic takes 50,314 cells and 6,351 um2, and its own worst path, with a slack of +515.5 ps, runs from the buffer index on ``xin_pll_ctl`` through the superframe number test and the offset adder of ``lds_pll_seed``. The slice runs ``lane_headphase`` and ``lane_skew`` were made on commit bb2e681 (``make synth SYN_RUNS="lane_pll lane_headphase lane_skew lane_demap pll skew demap"`` with ``NUM_CORES=2``, stopped after ``lane_skew``), beside other jobs at a load of about 35 on 8 cores, so the run time of ``lane_skew`` is long. That stream also repeated ``lane_pll``, and its largest process peaked at 1.06 GB (``/usr/bin/time -v``). ``lane_demap`` was run on the same commit as a stream of its own (``make synth SYN_RUNS=lane_demap``) beside that one. The worst path of ``lane_skew`` runs from a window input through a product and the first pair sum of a FIR, and that of ``lane_demap`` from a slot error to its square in the EVM terms. The largest process of the ``lane_demap`` stream peaked at 0.90 GB.
 
 .. list-table::
    :header-rows: 1
@@ -122,10 +147,10 @@ The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tab
      - Slack (ps)
      - Run time (s)
    * - ``lane_pll``
-     - 22,291
-     - 2,614
+     - 22,388
+     - 2,630
      - 0
-     - +438.3
+     - +369.9
      - -
    * - ``lane_bps``
      - 54,410
@@ -138,7 +163,7 @@ The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tab
      - 54
      - 0
      - +1718.0
-     - 197
+     - -
    * - ``lane_skew``
      - 123,876
      - 14,951
@@ -200,10 +225,10 @@ The ``pll``, ``skew`` and ``demap`` rows were measured before the head phase tab
      - +1002.4
      - 758
    * - ``pll``
-     - 406,315
-     - 48,192
+     - 411,314
+     - 48,863
      - 0
-     - +438.3
+     - +369.9
      - -
    * - ``iqest``
      - 12,047
@@ -259,7 +284,7 @@ The four slice runs, ``xpose_in`` and ``xpose_out`` were made with the slices, `
 Results at LANES = 128
 ----------------------
 
-The full-size runs below were made with the transposer bank ports described above and the loop limit of ``syn/common.mk``. The lane runs do not depend on LANES. ``lane_pll`` and ``lane_bps`` are the runs of the table above.
+The full-size runs below were made with the transposer bank ports described above and the loop limit of ``syn/common.mk``. The lane runs do not depend on LANES. ``lane_bps`` is the run of the table above, and the full-size runs used ``lane_pll`` as it was before the lane group copies.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +339,7 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 ``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path runs from a copied window sum to its weighted term in ``lds_foe_window``.
 
-``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was run again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts (``make synth SYN_RUNS=full_pll`` with ``NUM_CORES=2``). It now completes and fails timing with a worst setup slack of -7982.5 ps, with 5,969,064 cells and 704,703 um2 in all (217,896 cells and 28,632 um2 of its own), no macros and a run time of 5,517 s beside other jobs. Yosys peaked at 1.65 GB. The worst path runs from the configuration pipeline of ``lds_pll`` to the ``lock_bound`` input of every PLL lane, through one gate that drives 771 pins and one that drives 512 pins with no buffer. The control and configuration inputs of the PLL lanes need copies per group of lanes, as the lane commands of ``lds_bps`` and ``lds_slip`` have, and that change was not made.
+``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was run again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts (``make synth SYN_RUNS=full_pll`` with ``NUM_CORES=2``). It now completes and fails timing with a worst setup slack of -7982.5 ps, with 5,969,064 cells and 704,703 um2 in all (217,896 cells and 28,632 um2 of its own), no macros and a run time of 5,517 s beside other jobs. Yosys peaked at 1.65 GB. The worst path runs from the configuration pipeline of ``lds_pll`` to the ``lock_bound`` input of every PLL lane, through one gate that drives 771 pins and one that drives 512 pins with no buffer. The control and configuration inputs of the PLL lanes now come from copies per group of lanes (Lane commands), and ``full_pll`` was not run again with them.
 
 A stream on commit fdc6170, before the slices, the FOE agreement check and the departure check, repeated the lanes that did not change and three units (``make synth SYN_RUNS="lane_foe lane_slip lane_bps full_regs full_mon"`` and then ``SYN_RUNS="full_slip full_bps"``, with ``NUM_CORES=2`` beside other jobs). ``lane_foe`` (8,351 cells, +1118.4 ps), ``lane_slip`` (6,850 cells, +887.0 ps) and ``lane_bps`` (54,410 cells, +473.8 ps) gave the figures of the tables above again. ``full_regs`` passes with 9,133 cells, 1,146 um2 and +1099.5 ps, and ``full_mon`` with 15,734 cells, 2,202 um2 and +312.4 ps, on the lds_mon of that commit, which the readback table of the lds_mon chapter has since replaced. ``full_slip`` passes with 937,122 cells and 111,339 um2 in all and a worst setup slack of +879.6 ps. ``full_bps`` was still running when the machine was shut down and has no figure from that commit.
 

@@ -220,7 +220,7 @@ module lds_iqest
     end
 
     // Each lane group of lds_pll takes C from its own copy, in its own block marked keep,
-    // because a single register drove the products of every lane. A copy loads as c_q does.
+    // because one register would drive the products of every lane. A copy loads as c_q does.
     for (genvar copy = 0; copy < CONTROL_COPIES; copy++) begin : g_copy
       cmat_t c_copy_q;
 

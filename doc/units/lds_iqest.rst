@@ -38,8 +38,8 @@ Ports
      - Decimated loop output z and decision levels (a, b) per polarization, with the lane index and configuration.
    * - ``iq_pll_c``
      - out
-     - cmat_t [POLS-1:0]
-     - C of each polarization, used by the lanes from the next cycle.
+     - cmat_t [CONTROL_COPIES-1:0][POLS-1:0]
+     - C of each polarization, used by the lanes from the next cycle, one copy per group of 8 lanes of lds_pll. Each copy is a register of its own with the next value and enable of C, so every copy equals ``iq_mon_stat.c``.
    * - ``iq_mon_stat``
      - out
      - iq_stat_t

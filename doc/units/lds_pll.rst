@@ -1,7 +1,7 @@
 lds_pll
 =======
 
-lds_pll holds 2 x LANES decision-directed PLL lanes (``lds_pll_lane``), one per lane and polarization, the head-phase estimator (``lds_headphase``), the integrator seed, and the IQ estimator (``lds_iqest``, described in its own chapter). Lane k runs sub-block k of every superframe at one symbol per clock. Every lane sees the same control word, so the control pipeline, the configuration and the seed are kept once and broadcast.
+lds_pll holds 2 x LANES decision-directed PLL lanes (``lds_pll_lane``), one per lane and polarization, the head-phase estimator (``lds_headphase``), the integrator seed, and the IQ estimator (``lds_iqest``, described in its own chapter). Lane k runs sub-block k of every superframe at one symbol per clock. Every lane sees the same control word. The control pipeline and the configuration are kept once, and each group of 8 lanes takes the values it uses from registers of its own (Lane groups below).
 
 Ports
 -----
@@ -514,6 +514,30 @@ The pipeline never stalls and has the same latency in every mode. Cycle t is the
 
 The latency from ``xin_pll_ctl`` to ``pll_bps_ctl`` is 5 cycles.
 
+Lane groups
+-----------
+
+The lanes are taken in groups of ``CONTROL_LANES`` = 8 lanes (16 lane instances), so there are ``CONTROL_COPIES`` = LANES/8 groups, 16 at LANES = 128 and one at LANES = 8. Each group holds its own copy of every value that its lanes share, so that no register or decode of the unit drives all lanes. Each copy sits in its own ``always_ff`` block marked ``keep`` (synthesis chapter, Lane commands).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Copy
+     - Content
+   * - Lane control
+     - The load strobe, the valid bits of the product, table, rotation, slicer, detector and lock stages, the test j >= 4 of the filter, KP, KI and ``pll_joint``, the formats of the slicer and the detector, the segment strobes, enable, ``LOCK_BOUND`` and ``LOCK_LIMIT`` of the lock detector, and the write strobe of the end phase differences.
+   * - Sample picks
+     - One bit per lane of the group for the decimated sample and one for the error of the statistics, set for lane j mod LANES of the output stage and of the lock stage.
+   * - Lost-lane write
+     - The write strobe, first segment and parity of the lost-lane flags of the group.
+   * - C
+     - Both matrices, held in lds_iqest (lds_iqest chapter).
+
+The lane control and the picks are loaded with the values that the control and configuration pipeline will hold in the next cycle, the lost-lane write with the lock strobes of its own group, and a copy of C with the next value and under the enable of C. Every copy therefore equals, in every cycle from reset on, the value that the unit formed once for all lanes before the copies were made. The decimated sample and the error of each polarization are the OR over the lanes of each lane output masked by its pick. The input register of every lane loads in every cycle and is read only when the product valid bit is set, so ``xin_pll_ctl.valid`` reaches no lane.
+
+The lanes, the decimated samples and the statistics are unchanged bit for bit and cycle for cycle. The loop delay stays 5 cycles (case ``pll_lane/delay``), the latency to ``pll_bps_ctl`` stays 5 cycles (assertion ``fixed_latency``), and every case of ``top_lanes8`` with output still measures an end-to-end latency of 2S + 86 cycles against the limit of 2S + 160 (598 cycles at S = 256, 1,110 at S = 512). Every top-level output of ``top_lanes8``, ``top_directed8`` and ``top_modes8`` still equals the bit-accurate model, which was not changed.
+
 Decimated samples
 -----------------
 
@@ -527,12 +551,12 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Reset
 -----
 
-Reset clears the control pipeline, the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity, and the lock count and both lock flags of every lane. Head tables and the other lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+Reset clears the control pipeline and sets the group copies to the values of the cleared pipeline. It also clears the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity, and the lock count and both lock flags of every lane. Head tables and the other lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
 
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, and that a departed lane 0 of X has its odd flag set when its last segment closes. Its cover points ``departed_erase`` and ``departed_restart`` record a departure at the close of a last segment and a lane start from a group mean.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that a departed lane 0 of X has its odd flag set when its last segment closes, that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a departure at the close of a last segment and a lane start from a group mean.
 
 Results
 -------

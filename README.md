@@ -143,7 +143,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, which can be a later commit without a load. Software should wait until C_READ or TAP_READ shows the loaded values before the next commit.
 - While a diagonal term of C is saturated, its off-diagonal terms are held, so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
 - A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested.
-- The full-size design has no top-level timing figure. With the slices `full_pll` completes synthesis but fails timing by -7982.5 ps on the PLL lane configuration nets, which need register copies per group of lanes; `full_fsync` ran out of memory in gate mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, `full_foe` and `full_xpose_in` were not repeated on the present RTL, and the `full` run of `lds_top` was not made. The LANES = 8 units `fsync`, `foe`, `pll`, `bps`, `slip`, `skew`, `demap` and `top_l8_units` were not synthesized again around the new slices, and the runs of the tables come from several commits.
+- The full-size design has no top-level timing figure. With the slices `full_pll` completes synthesis but failed timing by -7982.5 ps on the PLL lane configuration nets, which now come from register copies per group of 8 lanes, and was not run again with them; `full_fsync` ran out of memory in gate mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, `full_foe` and `full_xpose_in` were not repeated on the present RTL, and the `full` run of `lds_top` was not made. The LANES = 8 units `fsync`, `foe`, `pll`, `bps`, `slip`, `skew`, `demap` and `top_l8_units` were not synthesized again around the new slices, and the runs of the tables come from several commits.
 - `make pnr` has not passed for every block on one commit. On commit be5ea8c `regs` passes (setup +659.6 and +1209.1 ps, hold +43.5 and +28.4 ps at the slow and fast corners, every net routed, no router violation, and the reset check from unknown state passes). The other blocks were not laid out again on the present RTL, and the units above about 40,000 cells have no layout of their slices.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
