@@ -160,7 +160,7 @@ Features
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``)
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed
      - ``-``
 
 Corner cases
@@ -232,6 +232,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - The same draws on the model of commit fdc6170
      - ``make stress``, 900 draws at LANES = 8 (10000 to 10799 and 10900 to 10999), 200 at LANES = 128 (10000 to 10199)
      - At LANES = 8 two draws fail. Draw 10293 (64-QAM, a foreign seed kept in lock) leaves one segment wrong without erasure (``stress_foreign_64qam``), and draw 10501 (QPSK, an insertion after a commit of P = 128) brings data 857.75 beats after the insertion against 768 (``stress_insert_qpsk``). Nothing fails at LANES = 128, where the latest first superframe with data comes at 0.996 of the limit after a framing jump, and at 0.98 to 0.99 after deletions, insertions and cuts.
+   * - The same draws on the model of commit 78e178d, with the departure check and the FOE agreement check
+     - ``make stress``, 1,000 draws at LANES = 8 (10000 to 10999), 105 at LANES = 128 (10000 to 10104, a run of 300 stopped to fit the time)
+     - At LANES = 8 three draws fail, 10293 and 10501 as before and 10985 (16-QAM), whose acquisition word after a deletion fails the agreement check, so data comes 992.125 beats after the deletion against 768 (``stress_agree_16qam``). Nothing fails at LANES = 128.
 
 Product size
 ------------

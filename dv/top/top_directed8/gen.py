@@ -54,6 +54,7 @@ CASES = {
     "stress_drift_64qam": "top_dir_stress_drift_64qam",
     "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
     "stress_insert_qpsk": "top_dir_stress_insert_qpsk",
+    "stress_agree_16qam": "top_dir_stress_agree_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run

@@ -75,7 +75,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, and the channels of eight draws of the random stress) | no unflagged wrong segment, data within three superframes | all 42 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; one missed head check in a verify now costs no superframe (`stress_late_qpsk`, data 764 beats after the deletion against 768); `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is erased and restarted by the departure check | `make test`, `dv/top/top_directed8` |
-| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; with the departure check of the lds_pll chapter draw 5571 and the 361 draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM (2328 among them) leave no wrong segment and none is late, while the QPSK draws were not rerun; not met | `python3 dv/model/recovery_stress.py --first N --count 1` |
+| Random recovery stress at LANES = 8 (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | over 403 draws (the 98 that failed before the recovery work and 300 others) one draw leaves one wrong segment without erasure (5571, 64-QAM, the channel of `stress_drift_64qam`) and one reacquires late (1021, QPSK, data 844 beats after a deletion against 768); before the work the same draws gave 98 draws with 1,549 wrong segments and 9 late; 200 further draws (2200 to 2399, model before the restart of lost lanes) gave one wrong segment (2328, 64-QAM) and none late; with the departure check of the lds_pll chapter draw 5571 and the 361 draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM (2328 among them) leave no wrong segment and none is late, while the QPSK draws were not rerun; on the model of commit 78e178d 3 of 1,000 draws (10000 to 10999) fail, one wrong segment (10293) and two late (10501 and 10985, 1.12 and 1.29 of the limit), and none of 105 at LANES = 128 (10000 to 10104); not met | `python3 dv/model/recovery_stress.py --first N --count 1`; `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3`, stopped after 105 draws |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over five seeds, measured before the restart of lost lanes and the verify with one miss, is 2.13% at 9.8 dB and 1.05% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 3,898 lines, 97.9% of 1,451 branches, 34 of 34 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
@@ -131,9 +131,9 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 - The AWGN acceptance misses after two attempts: the RTL is 14.6% above the closed-form 16-QAM curve at the acceptance registers (13.4% was the best figure), against 10%. The floating-point model alone is 8.1% to 10.5% above, most of it loop noise of the PLL and the ideal BPS, and the 5-bit BPS distances add about 2% (`doc/fixed_loss.rst`). `top_lanes128/awgn` and the model test `test_awgn_at_acceptance_settings` assert the limit and are listed.
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. Against the other lanes of its group the bound is 42.9 MHz at LANES = 8 and 40.0 MHz at 16 or more lanes, so a 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong. When several lanes of a group are off together the mean moves toward them, and good lanes can depart and restart from it (row DL2 of the design review, open). It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11 and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
-- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) leaves one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip, and the end check erases only segments 2 and 3. The FOE also tracks on the heads of that superframe. Draw 10501 (QPSK, P = 128) brings data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; it belongs to the class of draw 1021, whose lanes start from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and are erased by the lock detector while they pull in. Both cases fail in the model and the RTL alike and are listed. Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted, and the stress was not rerun on the model with the departure and agreement checks.
+- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit 78e178d, which carries the departure check and the FOE agreement check. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` found three failing draws in 1,000 (draws 10000 to 10999), and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3`, stopped after 105 draws to fit the time, found none in draws 10000 to 10104. Draw 10293 (64-QAM, P = 128) leaves one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip, and the end check erases only segments 2 and 3. The FOE also tracks on the heads of that superframe. Draw 10501 (QPSK, P = 128) brings data 857.75 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`. It belongs to the class of draw 1021, whose lanes start from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and are erased by the lock detector while they pull in. Draw 10985 (16-QAM, S = 256, P = 64) brings data 992.125 beats after a deletion of 40 symbols against 768, and is `top_directed8/stress_agree_16qam`. The word acquired after the relock lies 237 MHz above the offset and fails the agreement check, which erases one more superframe, as `use_case_6/foe_check_repeat` states. It is the first failed check met without forcing it, and the next acquisition landed 6 MHz from the offset. The three cases fail in the model and the RTL alike and are listed. The other recoveries came in time, the latest at 0.9985 of the limit at LANES = 8 (a deletion) and 0.996 at LANES = 128 (a framing jump). The targets of the run, 1,000 draws at LANES = 8 and 300 at LANES = 128, were met only at LANES = 8, and draws 10105 to 10299 at LANES = 128 were not run on this model. None of the three failing draws is a QPSK shift residual or a crowd of departing lanes in one group (row DL2).
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
-- The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
+- The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs unforced only in `top_directed8/stress_agree_16qam` (draw 10985 of the recovery stress), and otherwise where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while the erasing head check also passes by chance (33 of 60,000 random QPSK shifts at S = 512 and P = 64, 5.5e-4 per shift with a 95% interval of 3.9e-4 to 7.7e-4, and 1.0e-4 per sub-block that lies wholly after a shift, `python3 dv/model/shift_residual.py`; a rule that erases a lane from its first change of turn when segment 0 of the next lane was erased cut the model's rate to 1.7e-5 per shift in the same script and was not built), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
 - `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
