@@ -55,6 +55,7 @@ CASES = {
     "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
     "stress_insert_qpsk": "top_dir_stress_insert_qpsk",
     "shift_turn_qpsk": "top_dir_shift_turn_qpsk",
+    "stress_agree_16qam": "top_dir_stress_agree_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
