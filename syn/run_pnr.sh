@@ -12,16 +12,21 @@ export TMPDIR=/tmp
 
 # run, top module; every run takes the LANES = 8 build and syn/block/config.mk
 table="
-lane_pll  lds_pll_lane
-lane_bps  lds_bps_lane
-lane_foe  lds_foe_lane
-lane_slip lds_slip_lane
-regs      lds_regs
-mon       lds_mon
-iqest     lds_iqest
-xpose_in  lds_xpose_in
-slip      lds_slip
-xpose_out lds_xpose_out
+lane_pll        lds_pll_lane
+lane_bps        lds_bps_lane
+lane_foe        lds_foe_lane
+lane_slip       lds_slip_lane
+lane_headphase  lds_headphase_lane
+lane_xpose_in   lds_xpose_in_bank
+lane_xpose_out  lds_xpose_out_bank
+lane_xpose_side lds_xpose_side
+lane_fsync      lds_fsync_lane
+regs            lds_regs
+mon             lds_mon
+iqest           lds_iqest
+xpose_in        lds_xpose_in
+slip            lds_slip
+xpose_out       lds_xpose_out
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
