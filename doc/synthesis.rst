@@ -348,6 +348,18 @@ Layout
    * - ``lane_slip``
      - ``lds_slip_lane``
      - The pilot checks of one lane of lds_slip.
+   * - ``lane_headphase``
+     - ``lds_headphase_lane``
+     - The two head phase tables of one lane of lds_pll.
+   * - ``lane_fsync``
+     - ``lds_fsync_lane``
+     - The lag products, pattern sums and threshold test of one lane of the lds_fsync hunt.
+   * - ``lane_xpose_in``, ``lane_xpose_out``
+     - ``lds_xpose_in_bank``, ``lds_xpose_out_bank``
+     - One bank of both buffers of the transposer, with its port flops and four macros.
+   * - ``lane_xpose_side``
+     - ``lds_xpose_side``
+     - The side table row and clean flags of one lane of lds_xpose_out.
    * - ``regs``, ``mon``, ``iqest``, ``xpose_in``
      - the unit
      - Whole.
@@ -355,7 +367,7 @@ Layout
      - the unit
      - Whole, a little above 40,000 cells. The 32 bank macros take most of the area of ``xpose_out``.
 
-The logic of lds_fsync, lds_foe, lds_pll, lds_bps, lds_skew and lds_demap outside their lanes has no run. The abstracts of ``make synth`` have no pin shapes, so a parent around them cannot be routed, and routed lane abstracts with timing models at both corners were not built. Slices of lds_headphase, lds_skew, lds_demap, lds_fsync and the transposers are not part of this tree.
+The logic of lds_fsync, lds_foe, lds_pll, lds_bps, lds_skew and lds_demap outside their lanes has no run. The abstracts of ``make synth`` have no pin shapes, so a parent around them cannot be routed, and routed lane abstracts with timing models at both corners were not built. The slices ``lds_skew_slice`` and ``lds_demap_slice`` have more than 100,000 cells each and have no run either, so the FIRs of lds_skew and the datapath of lds_demap are not laid out.
 
 Constraints
 ~~~~~~~~~~~
@@ -386,7 +398,7 @@ A run passes when every signal net is routed, the detailed router leaves no viol
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run simulates its routed netlist in Icarus with the ASAP7 cell models, through ``dv/gate/<module>_gate_tb.sv`` and its file list ``dv/gate/<module>_gate_tb.f``. A run without these files fails. Each testbench holds every input but the clock and reset low, and the checker ``dv/gate/lds_gate_check.sv`` starts with every flop unknown, holds reset for four cycles, and releases it between clock edges. The control outputs must be known in the last cycle of reset and in each of the eight cycles after it. The two lanes without a reset have no control output, and their outputs must be known once the inputs have flushed through them.
+Every run simulates its routed netlist in Icarus with the ASAP7 cell models, through ``dv/gate/<module>_gate_tb.sv`` and its file list ``dv/gate/<module>_gate_tb.f``. A run without these files fails. Each testbench holds every input but the clock and reset low, and the checker ``dv/gate/lds_gate_check.sv`` starts with every flop unknown, holds reset for four cycles, and releases it between clock edges. The control outputs must be known in the last cycle of reset and in each of the eight cycles after it. The blocks without a reset (``lane_foe``, ``lane_bps``, ``lane_fsync`` and ``lane_xpose_side``) have no control output, and their outputs must be known once the inputs have flushed through them. The testbenches of ``lane_bps``, ``lane_fsync``, ``lane_xpose_side`` and ``lane_headphase`` hold some inputs high, as listed below, because with every input low these blocks would never load.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +437,18 @@ Every run simulates its routed netlist in Icarus with the ASAP7 cell models, thr
    * - ``xpose_out``
      - valid, sof, eof, statistics
      - Beat index, pilot and erasure flags, symbols and header, loaded with a valid beat.
+   * - ``lane_headphase``
+     - ``head_phase``, with table 0 written in every cycle and table 1 never written, so that the output is known only while the reset table select points at table 0
+     -
+   * - ``lane_fsync``
+     - every output after 4 cycles, with every beat valid
+     -
+   * - ``lane_xpose_in``, ``lane_xpose_out``
+     - ``port_we``, ``port_re``
+     - ``read_data``, which comes from the macros and is read only after a write.
+   * - ``lane_xpose_side``
+     - both rows and both clean flags after 32 cycles, in which one segment is written in every cycle from the release of reset, alternating between the buffers
+     -
 
 Flops without reset
 ~~~~~~~~~~~~~~~~~~~
@@ -436,7 +460,7 @@ Control state is reset. ``lock_count_q`` and ``lock_q`` of ``lds_pll_lane`` deci
 - Tables written while a superframe is written and read only while it is read out, such as the side table, ``clean_q``, ``end_fail_q`` and ``held_q`` of ``lds_xpose_out``, the tags of ``lds_xpose_in`` and the head phase tables of ``lds_headphase``.
 - Lane datapaths that stand still until their command enables them, such as ``lds_bps_lane``.
 
-The groups rest on reading the RTL. Only the blocks laid out here are checked in simulation from unknown state, and only with low inputs, so the tables of the transposers and the head phase tables are not checked this way.
+The groups rest on reading the RTL. Only the blocks laid out here are checked in simulation from unknown state, mostly with low inputs. The head phase tables and the side table are checked only in that they become known once written, and the read of a stale entry by the unit around them is not checked this way.
 
 Results
 ~~~~~~~
@@ -463,3 +487,60 @@ Results
 Synthesis of the readback table (``make synth SYN_RUNS=mon``) gives 16,822 cells, 2,265 um2 and a worst setup slack of +954.2 ps with 10 logic levels from ``regs_mon_word`` to ``mon_regs_rdata``, against 15,148 cells, 2,136 um2 and +350.0 ps with 25 levels for the chain of compares.
 
 The other runs were not made on this RTL. The testbenches of ``dv/gate`` were run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow, not routed netlists) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest`` and ``lane_foe``, and all pass. This shows that they build and run against a netlist, and does not replace the check of a routed block. The testbenches of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist. ``lane_pll``, ``regs`` and ``iqest`` passed the flow on older RTL with delays from the ideal edge, and those figures are no longer current.
+
+The slices of the head phase tables, the transposer banks, the side table and the hunt lane were run on commit 40bf21e (``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` and, beside it, ``make pnr PNR_RUNS=lane_fsync NUM_CORES=2``) at a load of 35 to 55 on 8 cores, while other layout and simulation jobs held most of the memory of the machine. ``lane_headphase``, ``lane_xpose_in`` and ``lane_xpose_side`` pass, with every net routed, no router violation, no negative slack at either corner and a passing reset check of the routed netlist. The kernel stopped the detailed router of ``lane_xpose_out`` (at 3.7 GB) and of ``lane_fsync`` (at 4.3 GB) for lack of memory, during the first pass in both. ``lane_xpose_out`` was continued from global routing with ``PNR_KEEP=1``, so its wall time includes the first attempt. ``lane_fsync`` was not run again, and its figures are those after global routing, where its worst setup path runs through 23 logic levels from ``ahead_lag`` to ``head_sum``. The worst setup path of ``lane_xpose_in`` runs from the row flop of a macro read to ``read_data``, and that of ``lane_xpose_side`` from ``write_seg`` to a row flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 10 16 14 8 9 9 8
+
+   * - Run
+     - Result
+     - Cells
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Unrouted nets
+     - Router violations
+     - Reset check
+     - Wall time (min)
+   * - ``lane_headphase``
+     - PASS
+     - 431
+     - 59.5
+     - +1595.8 / +1792.5
+     - +26.8 / +37.1
+     - 0
+     - 0
+     - pass
+     - 6
+   * - ``lane_xpose_in``
+     - PASS
+     - 723
+     - 2,889.4
+     - +1404.7 / +1615.1
+     - +15.9 / +15.4
+     - 0
+     - 0
+     - pass
+     - 29
+   * - ``lane_xpose_side``
+     - PASS
+     - 1,067
+     - 152.2
+     - +1519.9 / +1760.6
+     - +102.2 / +51.6
+     - 0
+     - 0
+     - pass
+     - 24
+   * - ``lane_fsync``
+     - FAIL, stopped in detailed routing
+     - 16,975
+     - 1,937.6
+     - +298.2 / +899.9 after global routing
+     - +80.7 / +50.8 after global routing
+     -
+     -
+     - no netlist
+     - 62
