@@ -488,7 +488,7 @@ Synthesis of the readback table (``make synth SYN_RUNS=mon``) gives 16,822 cells
 
 The other runs were not made on this RTL. The testbenches of ``dv/gate`` were run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow, not routed netlists) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest`` and ``lane_foe``, and all pass. This shows that they build and run against a netlist, and does not replace the check of a routed block. The testbenches of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist. ``lane_pll``, ``regs`` and ``iqest`` passed the flow on older RTL with delays from the ideal edge, and those figures are no longer current.
 
-The slices of the head phase tables, the transposer banks, the side table and the hunt lane were run on commit 40bf21e (``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` and, beside it, ``make pnr PNR_RUNS=lane_fsync NUM_CORES=2``) at a load of 35 to 55 on 8 cores, while other layout and simulation jobs held most of the memory of the machine. ``lane_headphase``, ``lane_xpose_in`` and ``lane_xpose_side`` pass, with every net routed, no router violation, no negative slack at either corner and a passing reset check of the routed netlist. The kernel stopped the detailed router of ``lane_xpose_out`` (at 3.7 GB) and of ``lane_fsync`` (at 4.3 GB) for lack of memory, during the first pass in both. ``lane_xpose_out`` was continued from global routing with ``PNR_KEEP=1``, so its wall time includes the first attempt. ``lane_fsync`` was not run again, and its figures are those after global routing, where its worst setup path runs through 23 logic levels from ``ahead_lag`` to ``head_sum``. The worst setup path of ``lane_xpose_in`` runs from the row flop of a macro read to ``read_data``, and that of ``lane_xpose_side`` from ``write_seg`` to a row flop.
+The slices of the head phase tables, the transposer banks, the side table and the hunt lane were run on commit 40bf21e (``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` and, beside it, ``make pnr PNR_RUNS=lane_fsync NUM_CORES=2``) at a load of 35 to 55 on 8 cores, while other layout and simulation jobs held most of the memory of the machine. ``lane_headphase``, ``lane_xpose_in`` and ``lane_xpose_side`` pass, with every net routed, no router violation, no negative slack at either corner and a passing reset check of the routed netlist. The kernel stopped the detailed router of ``lane_xpose_out`` (at 3.7 GB) and of ``lane_fsync`` (at 4.3 GB) for lack of memory, during the first pass in both. ``lane_xpose_out`` was continued from global routing with ``PNR_KEEP=1``, so its wall time includes the first attempt. The second attempt had 297 violations after the first pass and 136 at 60% of the second, and was stopped there, so neither run has a routed netlist or a reset check of one. Their figures are those after global routing. The testbenches of both were run by hand on the synthesized netlists of these runs and pass, which does not replace the check of a routed block. The worst setup path of ``lane_fsync`` runs through 23 logic levels from ``ahead_lag`` to ``head_sum``, and ``lane_fsync`` was not run again. The worst setup path of both bank slices runs from the row flop of a macro read to ``read_data``, and that of ``lane_xpose_side`` from ``write_seg`` to a row flop.
 
 .. list-table::
    :header-rows: 1
@@ -524,6 +524,16 @@ The slices of the head phase tables, the transposer banks, the side table and th
      - 0
      - pass
      - 29
+   * - ``lane_xpose_out``
+     - FAIL, stopped in detailed routing
+     - 1,585
+     - 5,789.9
+     - +1537.5 / +1679.5 after global routing
+     - +57.3 / +4.2 after global routing
+     -
+     -
+     - no netlist
+     - 71
    * - ``lane_xpose_side``
      - PASS
      - 1,067
