@@ -1018,7 +1018,7 @@ The agreement check of AR-A was built into the update of lds_foe and both models
    * - AG7
      - A failed check could repeat, so reacquisition had no bound. After a failed check of the second word of a lock the window was cleared, and the next acquisition used the seven heads of the flagged superframe with no refined second word, which fails again with a chance near 0.11 at 0.2T skew (64 of 600 disagreeing updates in the lds_foe chapter). One repeat already misses the three superframes of use case 6.
      - high
-     - The window of a failed update is kept when the flagged superframe has the same S and P and the copy held fewer than 2 LANES heads, and the refined m of the failed update becomes the second word of the next check. With the check of the second word forced to fail in 60 draws at 0.2T skew, the next acquisition held 19 heads and passed in all 60 with no aliased word. The design gives no bound on repeats, so the miss against use case 6 is listed in ``dv/known_issues.txt`` and the README.
+     - The window of a failed update is carried over when the flagged superframe has the same S and P and the copy held fewer than 2 LANES heads, and the refined m of the failed update becomes the second word of the next check. With the check of the second word forced to fail in 60 draws at 0.2T skew, the next acquisition held 19 heads and passed in all 60 with no aliased word. The design gives no bound on repeats, so the miss against use case 6 is listed in ``dv/known_issues.txt`` and the README.
      - ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``, ``test_failed_check_erases_the_next_superframe_and_acquires_again``, ``top_directed8/alias_fail``
    * - AG8
      - The lds_foe chapter gave ten tracked windows per draw where the rows count one acquisition and nine tracked windows, and 2,670 checked updates where its table sums to 2,686.
@@ -1129,7 +1129,7 @@ At LANES = 8 a framing that stays locked can carry a whole superframe whose tran
 Kept word after a relock
 ------------------------
 
-At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads of one superframe, and that word could lie beyond the pull-in of the lanes although the carrier had not moved. An acquisition in QPSK now keeps the tracked word of the same SEED unless m lies 24,576 words or more from it (Kept word in the lds_foe chapter). The changed chapter has not been read by a reviewer who had no part in it.
+At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads of one superframe, and that word could lie beyond the pull-in of the lanes although the carrier had not moved. An acquisition in QPSK now keeps the tracked word of the same SEED unless m lies 24,576 words or more from it (Kept word in the lds_foe chapter). An independent reading of the changed chapters against the requirements and the specification alone found KW4 to KW11. The chapters as changed for them have not been read again independently.
 
 .. list-table::
    :header-rows: 1
@@ -1155,3 +1155,43 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
      - low
      - None. Such a tracked word already de-rotated the superframes before the relock, and the kept word was further off than m in six of 17 keeps of the stress without a change of verdict. A rule that also tested the tracked word against the far angle of the window (phase over P symbols within a quarter turn) was measured and not taken, because it rejected the tracked word of draw 1079, 2,884 words off, and that draw stayed late.
      - ``python3 dv/model/recovery_stress.py --first 1270 --count 1``, ``dv/unit/fsync`` case ``jump_locked`` (kept word 4,370 words off, m 1,370, within the limit of 8,000)
+   * - KW4
+     - A carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED is kept at the old word in most draws (about 76 % at 1 GHz from the noise of m), the lanes of the first superframe with data start off by the move and are erased, and data comes at least a superframe late, against the three superframes of use case 6. KW2 left this residual without a test, a rate or a known issue.
+     - high
+     - The keep probability against the size of the move is stated in the lds_foe chapter, and the interface chapter states the delay. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition keeps 6,846 with the carrier at 26,624 and m at 15,688, and data enters 857 beats after the insertion against 768 in the bit-accurate model, with and without the rule, because m is also beyond the pull-in of the lanes. The case fails and is listed in ``dv/known_issues.txt``. A decision that keeps the word only when the lane-mean frequency of the first superframe after the lock agrees with it was weighed and not built, so the residual stays open.
+     - ``top_directed8/insert_move_qpsk`` (fails, model and RTL), ``directed.recovery_report("top_dir_insert_move_qpsk", 8)`` of ``dv/model/directed.py``
+   * - KW5
+     - The interface chapter said that every QPSK relock without a change of SEED keeps the tracked word. The rule acts only when the hit comes after the close beat of its superframe, because an acquisition at the end of the superframe of the hit has no far products and clears K.
+     - medium
+     - Both chapters state the condition. At LANES = 8 the hit of every switch of lds_fsync meets it, and the hit of a lock after a hunt meets it only when the verify ends after the close beat of the hunted superframe.
+     - ``dv/unit/fsync`` case ``jump_locked`` (a switch that keeps). No case checks a hit before the close beat that does not keep, beyond the equality of model and RTL in the relock cases of ``top_directed8``.
+   * - KW6
+     - "R is clear" could be read as the flag held before the acquisition or as the value that the acquisition sets.
+     - medium
+     - The condition is written as ``J >= 1`` and ``H G < P^2`` for the window of the acquisition, which is the test on ``far_q`` and ``gate_q`` in lds_foe_update and the gate test of the model.
+     - ``test_keep_needs_the_same_seed_qpsk_and_an_unrefined_window``
+   * - KW7
+     - K never expires. With FOE.TRACK at 0 no update clears it, and a gap of ``tvalid`` of any length leaves it set, so a switch long after the last tracked update keeps a word that may no longer follow the carrier.
+     - medium
+     - Open. The chapter states that K does not expire and how gaps and FOE.TRACK = 0 act. A clear at every boundary that ends a tracked superframe without a tracking update was weighed and not made in this change. A clear at every boundary without a tracking update would not be sound, because it would clear K at the boundary between the hit of a switch and the first superframe after the lock and so disable the rule.
+     - None
+   * - KW8
+     - K and the SEED copy can be set by a tracking update whose window holds missed heads, for example data in place of heads after an early insertion, whose m is random.
+     - medium
+     - Open. The chapter states the residual. At SHIFT of 1 or more such an update moves w by at most 2^-SHIFT of the error of its m, and at SHIFT = 0 it sets w to that m. A clear of K by a tracking update whose window holds a missed head needs the miss flag of lds_fsync in the window of lds_foe and was not made in this change.
+     - None
+   * - KW9
+     - At SHIFT = 0 the tracked word is the word of one window, so keeping it gains nothing, and at SHIFT = 4 60 % of the error of the word acquired at the lock remains after eight updates.
+     - medium
+     - The chapter gives the error of the tracked word against its age, ``(1 - 2^-SHIFT)^n`` of the acquisition error plus the noise of about ``2^(SHIFT+1) - 1`` windows, and says that at SHIFT = 0 a kept word is no better on average than m. The rule was not limited to SHIFT of 1 or more.
+     - None
+   * - KW10
+     - The chapter said that a kept acquisition sets ``out_of_range`` again from the unchanged w, which can be read as clearing it or as leaving it as it was.
+     - low
+     - A kept acquisition clears ``out_of_range``, even with w at -40960 or 40960, as ``result_oor`` of lds_foe_update and the clamp of the model do.
+     - Reviewed against the RTL and the model. No case sets ``out_of_range`` before a keep.
+   * - KW11
+     - "Kept window" (the window carried across a failed agreement check, AG7) and "kept word" named two different rules.
+     - low
+     - The window across a failed check is now called the carried window in the lds_foe chapter and in AG7.
+     - None

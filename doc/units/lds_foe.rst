@@ -121,7 +121,7 @@ has no angle error from imbalance, and it turns by three symbols of the carrier.
 Window
 ~~~~~~
 
-The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. A boundary beat whose update fails the agreement check does not clear them when it carries sof with the S and P of the superframe that ends and the copy of the failed update holds fewer than 2 LANES heads (see Agreement check). Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES. A window kept across a failed check had fewer than 2 LANES heads at its close point, and it gains at most the heads after that close point and one superframe, so it also stays below 4 LANES.
+The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. A boundary beat whose update fails the agreement check does not clear them when it carries sof with the S and P of the superframe that ends and the copy of the failed update holds fewer than 2 LANES heads (see Agreement check). Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES. A window carried across a failed check had fewer than 2 LANES heads at its close point, and it gains at most the heads after that close point and one superframe, so it also stays below 4 LANES.
 
 A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
 
@@ -225,15 +225,21 @@ Kept word
 K is set by every applied tracking update whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word. A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
 
 - the superframe that ends is QPSK,
-- the copy holds far products (J >= 1) and R is clear, so the rule above would give the unrefined m,
+- the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``), so this acquisition clears R and the rule above would give the unrefined m,
 - K is set and the copied SEED equals the SEED of the superframe that ends,
 - ``|m - w| < 24576`` (1.2 GHz), with the difference taken on 21 bits.
 
-A kept acquisition is an applied update like any other acquisition. It is not checked, ``out_of_range`` is set again from the unchanged w, and its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle.
+A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle.
+
+Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt meets it only when the verify ends on a head after the close beat of the hunted superframe. A hit before the close beat, which includes a lock whose verify runs into the next superframe and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
+
+K does not expire. It is kept across boundaries at which no update applies, such as every boundary while FOE.TRACK is 0, and across gaps of ``tvalid`` of any length, because the rule counts updates, not time. With FOE.TRACK cleared after a lock, a later switch in QPSK therefore keeps the word of the last tracked update. K is also set by a tracking update whose window holds missed heads. After an insertion early in a superframe the tracked window can hold data in place of heads, and its m is then random. At SHIFT of 1 or more such an update moves w by at most 2^-SHIFT of the error of that m, but at SHIFT = 0 it sets w to that m, and a switch that follows can keep it.
+
+After n tracked updates the tracked word keeps ``(1 - 2^-SHIFT)^n`` of the error of the word acquired at the lock, 60 % after eight updates at SHIFT = 4, plus the noise of about ``2^(SHIFT+1) - 1`` windows. At SHIFT = 0 the tracked word is the word of the last window, whose head count is that of one superframe, so a kept word is no better on average than m.
 
 At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one superframe (see the switch above), and an m of seven heads has about 5,900 words rms of noise (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section), against a pull-in of about 6,000 to 8,000 words. Refinement cannot mend this. The acquisition gate needs 13, 52 and 205 heads at P = 32, 64 and 128, and at P = 128 the tracking gate never opens. A framing slip, an insertion or a deletion leaves the carrier where it was, while the tracked word has averaged every window since the lock. With e_w the error of the tracked word and e_m that of m, the word after the relock is therefore the tracked word, within ``|e_w|`` of the carrier, whenever the carrier has not moved and ``|e_m - e_w| < 24576``. For ``|e_w|`` up to 1,000 words this holds for errors of m up to about four times its rms noise. Where the bound is exceeded, m is at least ``24576 - |e_w|`` words off and takes over as before. Note that the tracked word carries the error of the word acquired at the lock, which each tracked update reduces by 2^-SHIFT, so soon after a lock e_w can be several thousand words, and the kept word is then no better than m on average.
 
-The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes start off by the move, and the lock detector erases their segments. They restart from the window target of each later update (lds_pll chapter), and tracking moves w by 2^-SHIFT of the distance per update, so reacquisition after such a move can take longer than three superframes. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. At LANES = 128 the hit of a switch or a lock nearly always comes before the close beat of its superframe, so the first acquisition after it has no far products and clears K, and the rule acts only after a hit that comes later in the superframe.
+The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes start off by the move, and the lock detector erases their segments. They restart from the window target of each later update (lds_pll chapter), and tracking moves w by 2^-SHIFT of the distance per update, so reacquisition after such a move can take longer than three superframes. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. With ``|e_w|`` small and m at its rms noise of 5,900 words, a move of d words is kept with a probability of about Phi((24576 - d) / 5900), which is above 99 % for 0.4 GHz (8,192 words), about 76 % for 1 GHz (20,480 words) and about 50 % for 1.2 GHz. These figures follow from the noise figure above and were not measured. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition after the switch keeps 6,846 where m is 15,688 and the carrier lies at 26,624, and the first superframe with data enters 857 beats after the end of the insertion against 768. Without the rule m itself lies 10,936 words below the carrier and data enters at the same beat, so the case fails with and without the keep and is listed in ``dv/known_issues.txt``.
 
 Over the 101 QPSK draws among draws 1000 to 1299 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``), 17 acquisitions kept the word, one in each of 17 draws. The late reacquisitions of draws 1021 (843.9 beats after a deletion against 768) and 1079 (1,631.1 beats after a framing jump against 1,536) come on time (587.9 and 1,119.1 beats), and no other verdict of the 300 draws changes. Against the carrier read from the far angle of each window, m lay 8,568 to 15,336 words off in five of the 17 keeps, where the kept word lay within 2,900 words. In six keeps the kept word lay further off than m, by up to 5,704 words against 1,705 (draw 1270, a tracked word two updates after a lock), without a change of verdict. Draw 10501, the draw of ``top_directed8/stress_insert_qpsk``, keeps 6,726 words where m is -2,709, and its first superframe with data enters 601.75 beats after the insertion, against 857.75 before.
 
@@ -259,7 +265,7 @@ An update whose check fails
 - sets ``first_after_lock`` in ``foe_xin_hdr`` for the superframe that starts at its boundary, when the boundary beat carries sof,
 - makes an acquisition pending again.
 
-The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is kept when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2. A second failure in a row clears the window, because the kept window has at least 2 LANES heads or changed S or P. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. Nothing in the design bounds the number of repeats, so no reacquisition time is guaranteed after a failure. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the kept window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update. The forced failures above had a correct m, so this case was not measured.
+The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is carried over when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2. A second failure in a row clears the window, because the carried window has at least 2 LANES heads or changed S or P. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. Nothing in the design bounds the number of repeats, so no reacquisition time is guaranteed after a failure. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the carried window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update. The forced failures above had a correct m, so this case was not measured.
 
 ``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before.
 
