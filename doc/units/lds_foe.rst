@@ -547,6 +547,6 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 
 ``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512.
 
-In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
+In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result, the update budget, and that ``disagree`` and ``failed`` pulse only with an update that made the agreement check.

@@ -54,6 +54,7 @@ CASES = {
     "stress_drift_64qam": "top_dir_stress_drift_64qam",
     "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
     "stress_insert_qpsk": "top_dir_stress_insert_qpsk",
+    "insert_move_qpsk": "top_dir_insert_move_qpsk",
     "shift_turn_qpsk": "top_dir_shift_turn_qpsk",
 }
 
