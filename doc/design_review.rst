@@ -1173,18 +1173,18 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
    * - KW7
      - K never expires. With FOE.TRACK at 0 no update clears it, and a gap of ``tvalid`` of any length leaves it set, so a switch long after the last tracked update keeps a word that may no longer follow the carrier.
      - medium
-     - Open. The chapter states that K does not expire and how gaps and FOE.TRACK = 0 act. A clear at every boundary that ends a tracked superframe without a tracking update was weighed and not made in this change. A clear at every boundary without a tracking update would not be sound, because it would clear K at the boundary between the hit of a switch and the first superframe after the lock and so disable the rule.
-     - None
+     - Every boundary that ends a tracked superframe without an applied update clears K, so FOE.TRACK = 0 clears it at the end of the first superframe that has it cleared. A clear at every boundary without a tracking update would not be sound, because it would clear K at the boundary between the hit of a switch and the first superframe after the lock and so disable the rule. A gap of ``tvalid`` still leaves K set, and the chapter says so.
+     - ``dv/unit/fsync`` cases ``jump_late`` (keeps) and ``jump_track_off`` (the same stream with FOE.TRACK cleared, no keep)
    * - KW8
      - K and the SEED copy can be set by a tracking update whose window holds missed heads, for example data in place of heads after an early insertion, whose m is random.
      - medium
-     - Open. The chapter states the residual. At SHIFT of 1 or more such an update moves w by at most 2^-SHIFT of the error of its m, and at SHIFT = 0 it sets w to that m. A clear of K by a tracking update whose window holds a missed head needs the miss flag of lds_fsync in the window of lds_foe and was not made in this change.
+     - Open. The chapter states the residual. Such an update moves w by at most 2^-SHIFT of the error of its m, and since KW9 no update at SHIFT = 0 sets K. A clear of K by a tracking update whose window holds a missed head needs the miss flag of lds_fsync in the window of lds_foe and was not made in this change.
      - None
    * - KW9
      - At SHIFT = 0 the tracked word is the word of one window, so keeping it gains nothing, and at SHIFT = 4 60 % of the error of the word acquired at the lock remains after eight updates.
      - medium
-     - The chapter gives the error of the tracked word against its age, ``(1 - 2^-SHIFT)^n`` of the acquisition error plus the noise of about ``2^(SHIFT+1) - 1`` windows, and says that at SHIFT = 0 a kept word is no better on average than m. The rule was not limited to SHIFT of 1 or more.
-     - None
+     - A tracking update at SHIFT = 0 clears K instead of setting it. The chapter gives the error of the tracked word against its age, ``(1 - 2^-SHIFT)^n`` of the acquisition error plus the noise of about ``2^(SHIFT+1) - 1`` windows.
+     - ``dv/unit/fsync`` case ``jump_shift0``, ``test_no_tracked_word_is_kept_at_shift_zero``
    * - KW10
      - The chapter said that a kept acquisition sets ``out_of_range`` again from the unchanged w, which can be read as clearing it or as leaving it as it was.
      - low

@@ -48,6 +48,9 @@ Features
    * - One missed head in verify, superframe start in VERIFY, switch into VERIFY
      - ``fsync`` (``verify_miss``, ``verify_abandon``, ``jump_locked_miss``), ``top_directed8/stress_late_qpsk``, ``test_bitacc_sync.py``, ``dv/formal/fsync``
      - ``-``
+   * - Kept FOE word after a switch (lds_foe chapter)
+     - ``fsync`` (``jump_locked``, ``jump_late``, ``jump_shift0``, ``jump_track_off``, ``seed_locked``), ``top_directed8/stress_insert_qpsk``, ``top_directed8/insert_move_qpsk`` (fails, listed in ``dv/known_issues.txt``), ``test_bitacc_foe.py``
+     - ``-``
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
      - ``-``

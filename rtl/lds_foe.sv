@@ -206,11 +206,11 @@ module lds_foe
         word_refined_q <= refined_next_q || failed_next_q;
       end
 
-      // the word stays the tracked word of its SEED until an update other than a kept acquisition
-      if (apply && !pending_q && !failed_next_q) begin
+      // the word stays the tracked word of its SEED until another update or a tracked superframe without one
+      if (apply && !pending_q && !failed_next_q && track_shift_q != '0) begin
         word_tracked_q <= 1'b1;
         tracked_seed_q <= frame_seed_q;
-      end else if (apply && !kept_next_q) begin
+      end else if ((apply && !kept_next_q) || (boundary && tracked_q && !apply)) begin
         word_tracked_q <= 1'b0;
       end
       if (fsync_foe_nat.valid) begin

@@ -222,7 +222,7 @@ The update is prepared between the close beat and the boundary. From the close b
 Kept word
 ~~~~~~~~~
 
-K is set by every applied tracking update whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word. A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
+K is set by every applied tracking update at SHIFT of 1 or more whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word, and so does every boundary that ends a tracked superframe without an applied update (FOE.TRACK = 0, or a copy without heads). A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
 
 - the superframe that ends is QPSK,
 - the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``), so this acquisition clears R and the rule above would give the unrefined m,
@@ -233,9 +233,9 @@ A kept acquisition is an applied update like any other acquisition. It is not ch
 
 Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt meets it only when the verify ends on a head after the close beat of the hunted superframe. A hit before the close beat, which includes a lock whose verify runs into the next superframe and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
 
-K does not expire. It is kept across boundaries at which no update applies, such as every boundary while FOE.TRACK is 0, and across gaps of ``tvalid`` of any length, because the rule counts updates, not time. With FOE.TRACK cleared after a lock, a later switch in QPSK therefore keeps the word of the last tracked update. K is also set by a tracking update whose window holds missed heads. After an insertion early in a superframe the tracked window can hold data in place of heads, and its m is then random. At SHIFT of 1 or more such an update moves w by at most 2^-SHIFT of the error of that m, but at SHIFT = 0 it sets w to that m, and a switch that follows can keep it.
+The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of ``tvalid`` does not clear K, because the rule counts superframes, not time, and a switch after a gap of any length keeps the word when the conditions above hold. K is also set by a tracking update whose window holds missed heads. After an insertion early in a superframe the tracked window can hold data in place of heads, and its m is then random, but such an update moves w by at most 2^-SHIFT of the error of that m.
 
-After n tracked updates the tracked word keeps ``(1 - 2^-SHIFT)^n`` of the error of the word acquired at the lock, 60 % after eight updates at SHIFT = 4, plus the noise of about ``2^(SHIFT+1) - 1`` windows. At SHIFT = 0 the tracked word is the word of the last window, whose head count is that of one superframe, so a kept word is no better on average than m.
+After n tracked updates the tracked word keeps ``(1 - 2^-SHIFT)^n`` of the error of the word acquired at the lock, 60 % after eight updates at SHIFT = 4, plus the noise of about ``2^(SHIFT+1) - 1`` windows. At SHIFT = 0 the tracked word is the word of the last window, whose head count is that of one superframe, and keeping it would gain nothing over m, so a tracking update at SHIFT = 0 clears K.
 
 At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one superframe (see the switch above), and an m of seven heads has about 5,900 words rms of noise (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section), against a pull-in of about 6,000 to 8,000 words. Refinement cannot mend this. The acquisition gate needs 13, 52 and 205 heads at P = 32, 64 and 128, and at P = 128 the tracking gate never opens. A framing slip, an insertion or a deletion leaves the carrier where it was, while the tracked word has averaged every window since the lock. With e_w the error of the tracked word and e_m that of m, the word after the relock is therefore the tracked word, within ``|e_w|`` of the carrier, whenever the carrier has not moved and ``|e_m - e_w| < 24576``. For ``|e_w|`` up to 1,000 words this holds for errors of m up to about four times its rms noise. Where the bound is exceeded, m is at least ``24576 - |e_w|`` words off and takes over as before. Note that the tracked word carries the error of the word acquired at the lock, which each tracked update reduces by 2^-SHIFT, so soon after a lock e_w can be several thousand words, and the kept word is then no better than m on average.
 
@@ -547,6 +547,6 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 
 ``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512.
 
-In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
+In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, the ``dv/unit/fsync`` cases ``jump_shift0`` and ``jump_track_off`` fail their reference when a word is kept at SHIFT = 0 or after a tracked superframe without an update, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result, the update budget, and that ``disagree`` and ``failed`` pulse only with an update that made the agreement check.

@@ -296,6 +296,15 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``jump_locked``
      - symbols deleted while locked so that the superframe moves, QPSK at its acceptance SNR
      - the candidate, the switch and its abandon, the first superframe with data less than 3 S beats after the deletion
+   * - ``jump_shift0``
+     - as ``jump_locked``, with FOE.SHIFT = 0
+     - no tracked word is kept at the switch
+   * - ``jump_late``
+     - as ``jump_locked``, with the deletion one superframe later
+     - the switch keeps the tracked word
+   * - ``jump_track_off``
+     - as ``jump_late``, with FOE.TRACK cleared by a commit that reaches a superframe before the one of the switch
+     - the tracked superframe without an update clears K, and no word is kept at the switch
    * - ``seed_locked``
      - SEED committed while locked, the transmitter sends part of an old superframe after the boundary that applies it and then superframes of the new SEED
      - the candidate under the new SEED, the switch, the first superframe with data less than 3 S beats after that boundary

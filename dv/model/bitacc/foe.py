@@ -248,13 +248,15 @@ def run(records, symbols, lanes, s_max):
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
                 failed = prepared["failed"]
-                if prepared["rule"] == "track" and not failed:
+                if prepared["rule"] == "track" and not failed and tracked_cfg.foe_shift > 0:
                     last_track = (word, tracked_cfg.seed)
                 elif not prepared["kept"]:
                     last_track = None
                 word_refined = prepared["refined"] or failed
                 confirm = prepared["second"] if failed else word
                 updates.append(dict(index=index, window=copy, **prepared))
+            elif tracked:
+                last_track = None
 
             # a failed check keeps a short window for the next acquisition unless S or P changes here
             keep = failed and copy.heads < 2 * lanes and record["sof"] and \

@@ -574,6 +574,24 @@ def test_switch_in_qpsk_keeps_the_tracked_word():
     assert not any(update["kept"] for update in updates if update["index"] < hits[1])
 
 
+def test_no_tracked_word_is_kept_at_shift_zero():
+    # draw 10501 with SHIFT = 0, where the tracked word is the word of one window
+    import recovery_stress
+    from bitacc import top
+    run = recovery_stress.draw(10501, 8)
+    cfg, sent, commits = recovery_stress.plan_configs(run)
+    cfg = dataclasses.replace(cfg, foe_shift=0)
+    commits = [(old, dataclasses.replace(new, foe_shift=0)) for old, new in commits]
+    beats, _, _, _, commit_beats = recovery_stress.transmit(run, sent)
+    timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
+    result = top.run(beats, np.ones(beats.shape[0], bool), cfg, 8, S_MAX, timed)
+    updates = result.foe_updates
+    tracked = [update for update in updates if update["rule"] == "track" and not update["failed"]]
+    acquired = [update for update in updates if update["rule"] == "acquire" and update["window"].far]
+    assert len(tracked) >= 4 and len(acquired) >= 2
+    assert not any(update["kept"] for update in updates)
+
+
 def recovery_stress_offset():
     import recovery_stress
     return recovery_stress.IMPAIRMENTS["freq_offset_hz"] / channel.BAUD * 2**20

@@ -392,7 +392,7 @@ class Foe:
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
             acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept = \
                 self.ready
-            if not acquired and not failed:
+            if not acquired and not failed and self.shift > 0:
                 self.tracked_seed = self.frame_cfg["seed"]
             elif not kept:
                 self.tracked_seed = None
@@ -404,6 +404,8 @@ class Foe:
             word = new
             self.oor = oor
             self.updates += 1
+        elif boundary and self.tracked:
+            self.tracked_seed = None
 
         # an acquisition keeps its heads until the end of the first tracked superframe
         keep = boundary and self.pending and not self.tracked
@@ -982,6 +984,37 @@ def main():
           % (word, error, SWITCH_TOLERANCE, foe.kept))
     if abs(error) > SWITCH_TOLERANCE:
         print("FAIL jump_locked: word after the switch outside the limit")
+        sys.exit(1)
+    kept_base = foe.kept
+
+    # jump_locked at SHIFT = 0, where no tracked word is kept, then with the switch one superframe later, where the
+    # word is kept, and again with FOE.TRACK cleared for the superframe before the switch, which clears K
+    variants = (("jump_shift0", dict(foe_shift=0), 0, None), ("jump_late", {}, 1, None),
+                ("jump_track_off", dict(foe_track=0), 1, 2))
+    kept = {"jump_locked": kept_base}
+    for name, change, later, commit in variants:
+        rng_jump = np.random.default_rng(13)
+        sym = np.concatenate([data_only(cfg, rng_jump, lead)] + [superframe(cfg, rng_jump) for _ in range(8)], axis=1)
+        moved = cut + later * sf_symbols
+        sym = np.delete(sym, np.s_[moved:moved + 13], axis=1)
+        sym = channel(sym, rng_jump, 0.4e9, ESN0_ACCEPT_QPSK, 0)
+        raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+        valid = gaps(rng_jump, raw.shape[1], 0.05)
+        changed = dict(cfg, **change)
+        if commit is None:
+            events, foe = write_case(outdir, name, raw, valid, changed)
+        else:
+            events, foe = write_case(outdir, name, raw, valid, cfg, changed, commit)
+        kept[name] = foe.kept
+        print(name, events, "kept words %d" % foe.kept)
+        if events["switches"] != 1:
+            print("FAIL %s: no switch after the lock" % name)
+            sys.exit(1)
+    if not kept["jump_locked"] or not kept["jump_late"]:
+        print("FAIL jump_late: the switch keeps no word, so jump_shift0 and jump_track_off cannot fail")
+        sys.exit(1)
+    if kept["jump_shift0"] or kept["jump_track_off"]:
+        print("FAIL jump_shift0, jump_track_off: a tracked word was kept", kept)
         sys.exit(1)
 
     cfg0 = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x0BAD)
