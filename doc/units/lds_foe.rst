@@ -241,7 +241,7 @@ At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one supe
 
 The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes start off by the move, and the lock detector erases their segments. They restart from the window target of each later update (lds_pll chapter), and tracking moves w by 2^-SHIFT of the distance per update, so reacquisition after such a move can take longer than three superframes. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. With ``|e_w|`` small and m at its rms noise of 5,900 words, a move of d words is kept with a probability of about Phi((24576 - d) / 5900), which is above 99 % for 0.4 GHz (8,192 words), about 76 % for 1 GHz (20,480 words) and about 50 % for 1.2 GHz. These figures follow from the noise figure above and were not measured. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition after the switch keeps 6,846 where m is 15,688 and the carrier lies at 26,624, and the first superframe with data enters 857 beats after the end of the insertion against 768. Without the rule m itself lies 10,936 words below the carrier and data enters at the same beat, so the case fails with and without the keep and is listed in ``dv/known_issues.txt``.
 
-Over the 101 QPSK draws among draws 1000 to 1299 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``), 17 acquisitions kept the word, one in each of 17 draws. The late reacquisitions of draws 1021 (843.9 beats after a deletion against 768) and 1079 (1,631.1 beats after a framing jump against 1,536) come on time (587.9 and 1,119.1 beats), and no other verdict of the 300 draws changes. Against the carrier read from the far angle of each window, m lay 8,568 to 15,336 words off in five of the 17 keeps, where the kept word lay within 2,900 words. In six keeps the kept word lay further off than m, by up to 5,704 words against 1,705 (draw 1270, a tracked word two updates after a lock), without a change of verdict. Draw 10501, the draw of ``top_directed8/stress_insert_qpsk``, keeps 6,726 words where m is -2,709, and its first superframe with data enters 601.75 beats after the insertion, against 857.75 before.
+The stress runs at SHIFT = 4 with FOE.TRACK set, where the rules on SHIFT = 0 and on a tracked superframe without an update do not act, and the figures below were measured before those rules. Over the 101 QPSK draws among draws 1000 to 1299 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``), 17 acquisitions kept the word, one in each of 17 draws. The late reacquisitions of draws 1021 (843.9 beats after a deletion against 768) and 1079 (1,631.1 beats after a framing jump against 1,536) come on time (587.9 and 1,119.1 beats), and no other verdict of the 300 draws changes. Against the carrier read from the far angle of each window, m lay 8,568 to 15,336 words off in five of the 17 keeps, where the kept word lay within 2,900 words. In six keeps the kept word lay further off than m, by up to 5,704 words against 1,705 (draw 1270, a tracked word two updates after a lock), without a change of verdict. Draw 10501, the draw of ``top_directed8/stress_insert_qpsk``, keeps 6,726 words where m is -2,709, and its first superframe with data enters 601.75 beats after the insertion, against 857.75 before.
 
 Agreement check
 ~~~~~~~~~~~~~~~
