@@ -1,3 +1,10 @@
+// wide enough for every macro word
+function automatic logic [255:0] lds_gate_random();
+  for (int chunk = 0; chunk < 8; chunk++) begin
+    lds_gate_random[chunk*32+:32] = $urandom;
+  end
+endfunction
+
 module lds_gate_ram_sp #(
     parameter  int unsigned WORDS  = 256,
     parameter  int unsigned WIDTH  = 32,
@@ -25,17 +32,9 @@ module lds_gate_ram_sp #(
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
     end else if (scramble) begin
-      rd_out <= random_word();
+      rd_out <= WIDTH'(lds_gate_random());
     end
   end
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [(WIDTH+31)/32*32-1:0] bits;
-    for (int chunk = 0; chunk < (WIDTH + 31) / 32; chunk++) begin
-      bits[chunk*32+:32] = $urandom;
-    end
-    return bits[WIDTH-1:0];
-  endfunction
 
 endmodule
 
@@ -69,16 +68,8 @@ module lds_gate_ram_1r1w #(
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end else if (scramble) begin
-      rdata_out <= random_word();
+      rdata_out <= WIDTH'(lds_gate_random());
     end
   end
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [(WIDTH+31)/32*32-1:0] bits;
-    for (int chunk = 0; chunk < (WIDTH + 31) / 32; chunk++) begin
-      bits[chunk*32+:32] = $urandom;
-    end
-    return bits[WIDTH-1:0];
-  endfunction
 
 endmodule
