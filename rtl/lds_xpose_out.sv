@@ -172,7 +172,7 @@ module lds_xpose_out
   logic [SYM_W-1:0] period_last_o2;
   logic [LANES-1:0] head_erase_o1;
   logic sb_erase_o2;
-  logic unconfirmed_o2;
+  logic next_unclean_o2;
   logic [POLS-1:0][SEG_MAX-1:0] turned_o2;
   logic [POLS-1:0] end_erase_o2;
   logic [POLS-1:0] prev_end_o2;
@@ -467,14 +467,13 @@ module lds_xpose_out
   always_ff @(posedge clk) begin
     if (ctl_o1.valid) begin
       side_row_o2 <= side_row_t'(lane_side[sub_block_o1][ctl_o1.buf_id]);
-      // a qpsk change of turn stands only where the next lane is clean, never in the last lane
+      // a change of turn is erased on from its new turn unless the next lane is clean, always in the last lane
       if (sub_block_o1 == LANE_W'(LANES - 1)) begin
         sb_erase_o2 <= head_erase_o1[sub_block_o1] || tail_miss;
-        unconfirmed_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.fmt == FMT_QPSK;
+        next_unclean_o2 <= 1'b1;
       end else begin
         sb_erase_o2 <= head_erase_o1[sub_block_o1] || head_erase_o1[sub_block_o1+1'b1];
-        unconfirmed_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.fmt == FMT_QPSK &&
-            !clean[ctl_o1.buf_id][sub_block_o1+1'b1];
+        next_unclean_o2 <= !clean[ctl_o1.buf_id][sub_block_o1+1'b1];
       end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;
       segments_o2 <= held_q[ctl_o1.buf_id].segments;
@@ -521,7 +520,7 @@ module lds_xpose_out
       for (int unsigned seg = 1; seg < SEG_MAX; seg++) begin
         turned_o2[pol][seg] = turned_o2[pol][seg-1] || change[pol][seg-1];
       end
-      turned_o2[pol] &= {SEG_MAX{unconfirmed_o2}};
+      turned_o2[pol] &= {SEG_MAX{next_unclean_o2}};
     end
   end
 

@@ -355,14 +355,14 @@ def run_slip(p2, q2, pilots, config):
     return turn(p2, q2, per_symbol), slot_erase, turns
 
 
-def unconfirmed_turns(turns, slot_erase, period):
-    """Slots of a QPSK lane after its first change of turn unless the next lane has no erased slot, and of the last
-    lane after any change, because a symbol shift can mimic a slip in QPSK."""
+def turns_before_unclean(turns, slot_erase, period):
+    """Slots of a lane from the new turn of its first change of turn on, unless the next lane has no erased slot, and
+    of the last lane after any change, because a symbol shift can mimic a slip."""
     clean = ~slot_erase.any(axis=(0, 2))
-    unconfirmed = np.concatenate([~clean[1:], [True]])
+    unclean_next = np.concatenate([~clean[1:], [True]])
     after = np.zeros(turns.shape, dtype=bool)
     after[..., 1:] = np.logical_or.accumulate(turns[..., 1:] != turns[..., :-1], axis=-1)
-    return np.repeat(after & unconfirmed[None, :, None], period, axis=-1)
+    return np.repeat(after & unclean_next[None, :, None], period, axis=-1)
 
 
 def end_check(theta, angle, turns, next_head):
@@ -566,8 +566,7 @@ def run(received, settings=None, skip=0):
             lock = lock_flags(end["errors"], config)
             lost = lock[..., :-1].all(axis=-1)
             slot_erase[..., :s - config.p] |= np.repeat(lock[..., :-1], config.p, axis=-1)
-            if tx.format_code(config.fmt) == 0:
-                slot_erase |= unconfirmed_turns(turns, slot_erase, config.p)
+            slot_erase |= turns_before_unclean(turns, slot_erase, config.p)
             end_fail |= lock[..., -1] | departed
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]

@@ -55,7 +55,7 @@ class Back:
         if lock_end is not None:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
-                                                     cfg.p, end_fail=end_fail, qpsk=cfg.fmt == 0)
+                                                     cfg.p, end_fail=end_fail)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 

@@ -51,20 +51,17 @@ def head_erase(sb_miss, next_miss, erase, s, p_len):
     return miss | np.concatenate([miss[1:], [bool(next_miss)]])
 
 
-def unconfirmed_turns(turn, erase, qpsk):
-    """Segments (POLS, LANES, segments) after the first change of turn of a QPSK lane whose turn the next lane does
-    not confirm. The next lane confirms it when lds_slip erased none of its segments in either polarization, as for a
-    missed head, and the last lane is never confirmed. A symbol shift makes the later pilots of its QPSK lane pass
-    with random turns, which can mimic a slip, and leaves every later lane shifted, where a clean lane is as unlikely
-    as a confirmed missed head."""
+def turns_before_unclean(turn, erase):
+    """Segments (POLS, LANES, segments) after the first change of turn of a lane whose next lane is not clean, that is
+    has a segment that lds_slip erased in either polarization. The last lane has no clean next lane. A symbol shift
+    can make the later pilots of its lane pass with one new turn, which mimics a slip, and leaves every later lane
+    shifted, where a clean lane is as unlikely as a confirmed missed head."""
     turn = np.asarray(turn)
-    if not qpsk:
-        return np.zeros(turn.shape, dtype=bool)
     clean = ~np.asarray(erase, dtype=bool).any(axis=(0, 2))
-    unconfirmed = np.concatenate([~clean[1:], [True]])
+    unclean_next = np.concatenate([~clean[1:], [True]])
     after = np.zeros(turn.shape, dtype=bool)
     after[..., 1:] = np.logical_or.accumulate(turn_changes(turn)[..., :-1], axis=-1)
-    return after & unconfirmed[None, :, None]
+    return after & unclean_next[None, :, None]
 
 
 def end_slots(end_fail, s, p_len):
@@ -78,7 +75,7 @@ def end_slots(end_fail, s, p_len):
     return slots
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, qpsk=False):
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
@@ -88,7 +85,7 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, qpsk
     value, _ = quarter_turn(p, q, slot_turn)
 
     head = head_erase(sb_miss, next_miss, erase, s, p_len)
-    segment_erase = erase | turn_guard(turn) | unconfirmed_turns(turn, erase, qpsk)
+    segment_erase = erase | turn_guard(turn) | turns_before_unclean(turn, erase)
     slot_erase = segment_erase[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)

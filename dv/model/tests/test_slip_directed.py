@@ -53,11 +53,32 @@ def test_no_wrong_segment_leaves_unerased(name):
     assert result["wrong_segments"] == []
 
 
-def test_chance_turns_after_a_qpsk_shift_are_erased_as_unconfirmed(monkeypatch):
+def test_chance_turns_after_a_qpsk_shift_are_erased_before_an_unclean_lane(monkeypatch):
     assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == []
     # the case holds its event only while the turned segments leave without the rule
-    monkeypatch.setattr(xpose_out, "unconfirmed_turns", lambda turn, erase, qpsk: np.zeros(np.shape(turn), bool))
+    monkeypatch.setattr(xpose_out, "turns_before_unclean", lambda turn, erase: np.zeros(np.shape(turn), bool))
     assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == [(2, 0, 1, segment) for segment in range(3, 8)]
+
+
+# a step at symbol 100 of a sub-block, segment 1, with segment 0 as its guard segment
+@pytest.mark.parametrize("name, step, erased_to_end", [
+    ("top_dir_phase_step_16qam", 10528, False),
+    ("top_dir_slip_last_lane_16qam", 12576, True),
+    ("top_dir_slip_unclean_next_16qam", 10528, True),
+])
+def test_a_step_without_a_clean_next_lane_is_erased_to_the_end_of_its_sub_block(name, step, erased_to_end):
+    case, events = directed.load(name, LANES)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    frame = next(frame for frame in frames
+                 if frame["stream_symbol"] <= step < frame["stream_symbol"] + frame["s"] * LANES)
+    s = frame["s"]
+    sub_block = (step - frame["stream_symbol"]) // s
+    erase = frame["erase"].reshape(2, LANES, s)[:, sub_block].astype(bool)
+    assert erase[:, :2 * cfg.p].all()
+    later = erase[:, 3 * cfg.p:]
+    assert later.all() if erased_to_end else not later.any()
 
 
 def test_deletion_leaves_no_slot_in_the_wrong_quarter():

@@ -164,22 +164,22 @@ def test_turn_edges_reach_past_the_change_and_the_guard():
     assert not xpose_out.turn_edges(np.zeros(8, dtype=np.int64), erase, s, period).any()
 
 
-def test_unconfirmed_turns_erase_after_the_change_unless_the_next_lane_is_clean():
+def test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on():
     from bitacc import xpose_out
-    # three lanes, a change after segment 2 in lanes 0 and 2, the last lane never confirmed
+    # three lanes, a change between segments 2 and 3 in lanes 0 and 2, the last lane never clean after it, and a
+    # constant turn 2 in lane 1, which is no change
     turn = np.array([[[0, 0, 0, 1, 1, 1, 1, 1], [2] * 8, [0, 0, 0, 3, 3, 3, 3, 3]]] * 2)
     erase = np.zeros(turn.shape, dtype=bool)
     erase[:, [0, 2], 2] = True
-    assert not xpose_out.unconfirmed_turns(turn, erase, False).any()
     period = 4
     for next_clean in (True, False):
         erase[1, 1, 0] = not next_clean
         expected = np.zeros(turn.shape, dtype=bool)
         expected[:, 0, 3:] = not next_clean
         expected[:, 2, 3:] = True
-        assert np.array_equal(xpose_out.unconfirmed_turns(turn, erase, True), expected)
+        assert np.array_equal(xpose_out.turns_before_unclean(turn, erase), expected)
         slots = np.repeat(erase, period, axis=-1)
-        assert np.array_equal(float_model.unconfirmed_turns(turn, slots, period),
+        assert np.array_equal(float_model.turns_before_unclean(turn, slots, period),
                               np.repeat(expected, period, axis=-1))
 
 

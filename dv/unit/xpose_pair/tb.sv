@@ -101,8 +101,8 @@ module tb;
   int flags_carried = 0;
   int commits_exempted = 0;
   int heads_forgiven = 0;
-  int turns_unconfirmed = 0;
-  int turns_confirmed = 0;
+  int turns_erased = 0;
+  int turns_kept = 0;
   int loads_merged = 0;
   int loads_left_by_abandon = 0;
   int loads_left_by_sof = 0;
@@ -153,10 +153,9 @@ module tb;
     return 1'b1;
   endfunction
 
-  // qpsk segment after a change of turn that the next lane does not confirm
-  function automatic bit unconfirmed_turn(input int id, input int pol, input int unsigned k,
-                                          input int unsigned seg);
-    if (recs[id].hdr.cfg.fmt != FMT_QPSK) return 1'b0;
+  // segment after a change of turn without a clean next lane
+  function automatic bit turn_before_unclean(input int id, input int pol, input int unsigned k,
+                                             input int unsigned seg);
     if (k < LANES - 1 && clean(id, k + 1)) return 1'b0;
     for (int unsigned earlier = 0; earlier < seg; earlier++) begin
       if (recs[id].turn[pol][k][earlier] != recs[id].turn[pol][k][earlier+1]) return 1'b1;
@@ -522,7 +521,7 @@ module tb;
               if (seg + 3 < s / p && n % p >= p - 2 &&
                   recs[id].turn[pol][k][seg+2] != recs[id].turn[pol][k][seg+3])
                 erase = 1'b1;
-              if (unconfirmed_turn(id, pol, k, seg)) erase = 1'b1;
+              if (turn_before_unclean(id, pol, k, seg)) erase = 1'b1;
               symbol = (pol == 0) ? recs[id].beats[b].x[slot] : recs[id].beats[b].y[slot];
               value  = turned(lane_pq(symbol), recs[id].turn[pol][k][seg]);
               if (out.erase[pol][slot] != erase)
@@ -537,13 +536,13 @@ module tb;
           if (recs[id].tail_miss) tail_misses++;
           for (int unsigned lane = 0; lane < LANES; lane++) begin
             if (recs[id].sb_miss[lane] && confirmed(id, lane)) heads_forgiven++;
-            // qpsk lanes with a change of turn, by the state of the next lane
+            // lanes with a change of turn, by the state of the next lane
             for (int pol = 0; pol < POLS; pol++) begin
-              if (unconfirmed_turn(id, pol, lane, s / p - 1)) turns_unconfirmed++;
-              else if (recs[id].hdr.cfg.fmt == FMT_QPSK && lane < LANES - 1) begin
+              if (turn_before_unclean(id, pol, lane, s / p - 1)) turns_erased++;
+              else if (lane < LANES - 1) begin
                 for (int unsigned seg = 0; seg + 1 < s / p; seg++) begin
                   if (recs[id].turn[pol][lane][seg] != recs[id].turn[pol][lane][seg+1]) begin
-                    turns_confirmed++;
+                    turns_kept++;
                     break;
                   end
                 end
@@ -878,14 +877,15 @@ module tb;
     if (mode != 2 && (last_end_fails == 0 || last_end_fails == last_end_checks))
       fail("end check of the last lane never or always fails");
     if (last_end_counted != last_end_fails) fail("failed end checks of the last lane not all counted");
+    if (turns_erased == 0 || turns_kept == 0) fail("no change of turn both erased on and kept");
     if ((mode == 3 || mode == 5) && loads_merged == 0) fail("no load request carried past a drop");
     if ((mode == 4 || mode == 5) && (loads_left_by_abandon == 0 || loads_left_by_sof == 0))
       fail("no load request left by both kinds of abandon");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d QPSK lanes with an unconfirmed and %0d with a confirmed change of turn",
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d lanes with a change of turn erased on and %0d kept by a clean next lane",
         mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses,
         last_end_fails, last_end_checks, beats_checked, flags_carried, commits_exempted, heads_forgiven,
-        loads_merged, loads_left_by_abandon, loads_left_by_sof, turns_unconfirmed, turns_confirmed);
+        loads_merged, loads_left_by_abandon, loads_left_by_sof, turns_erased, turns_kept);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
