@@ -84,13 +84,13 @@ class Recorder:
                                 weak=int((steady & ~opening_strong[..., 1:]).sum())))
         return self.slip_run(p, q, sb_lfsr, cfg, s, events)
 
-    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, qpsk=False):
+    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
         self.frames[-1].update(turn=turn.copy(), erase=np.asarray(erase, dtype=bool).copy(), miss=miss, next_miss=bool(next_miss), s=s, p=p_len, end=end.copy(),
                                head=xpose_out.head_erase(miss, next_miss, erase, s, p_len),
-                               unconfirmed=xpose_out.unconfirmed_turns(turn, erase, qpsk))
-        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail, qpsk=qpsk)
+                               unclean_next=xpose_out.turns_before_unclean(turn, erase))
+        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
 
 
 def causes(frame):
@@ -102,12 +102,13 @@ def causes(frame):
                 edge=xpose_out.turn_guard(frame["turn"]) |
                 xpose_out.turn_edges(frame["turn"], frame["erase"], frame["s"], frame["p"])[..., ::frame["p"]],
                 end=frame["end"][..., None] & (np.arange(segments) == segments - 1),
-                turn=frame["unconfirmed"])
+                turn=frame["unclean_next"])
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("case", nargs="?", default="top_dir_qpsk_erasure")
+    parser.add_argument("--format", choices=("qpsk", "16qam", "64qam"), help="replaces the format of the case")
     parser.add_argument("--snr", type=float)
     parser.add_argument("--superframes", type=int)
     parser.add_argument("--seed", type=int, help="data seed; the noise and phase seeds follow it")
@@ -119,6 +120,8 @@ def main(argv=None):
         xpose_out.CONFIRM_MIN_SEGMENTS = directed.S_MAX + 1
 
     case, events = directed.load(args.case, args.lanes)
+    if args.format is not None:
+        case.fmt = args.format
     if args.snr is not None:
         case.snr_db = args.snr
     if args.superframes is not None:
@@ -180,7 +183,7 @@ def main(argv=None):
     both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"] - totals["turn_only"]
     print(f"counted superframes 1 to {len(frames) - 2}: {totals['erased']} of {counted} segments erased "
           f"({100 * totals['erased'] / max(counted, 1):.2f}%), head checks only {totals['head_only']}, "
-          f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, unconfirmed turns only "
+          f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, turns without a clean next lane only "
           f"{totals['turn_only']}, several causes {both}")
     print(f"end checks failed {totals['end_checks']} of {2 * totals['heads']}, segments erased by the end check "
           f"only {totals['end_only']}")
@@ -190,8 +193,8 @@ def main(argv=None):
               f"mean {e.mean():.2f}, rms {np.sqrt((e * e).mean()):.2f}, largest magnitude {np.abs(e).max()}, "
               f"at 32 or more {int((np.abs(e) >= 32).sum())}, at 48 or more {int((np.abs(e) >= 48).sum())}, "
               f"at 64 or more {int((np.abs(e) >= 64).sum())}")
-    print(f"lanes with an erased segment, whose changes of turn the lane before them cannot confirm in QPSK, "
-          f"{totals['unclean']} of {totals['heads']}")
+    print(f"lanes not clean (a segment erased by a side write in either polarization) {totals['unclean']} of "
+          f"{totals['heads']} ({100 * totals['unclean'] / max(totals['heads'], 1):.2f}%)")
     print(f"heads missed {totals['misses']} of {totals['heads']}, in-body pilots failed {totals['failed']} of "
           f"{totals['pilots']}, head checks made {len(recorder.head_ratios)}, lowest "
           f"256 mag / E {min(recorder.head_ratios, default=0.0):.1f} against CHECK_THR {cfg.check_thr}")

@@ -55,6 +55,8 @@ CASES = {
     "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
     "stress_insert_qpsk": "top_dir_stress_insert_qpsk",
     "shift_turn_qpsk": "top_dir_shift_turn_qpsk",
+    "slip_last_lane": "top_dir_slip_last_lane_16qam",
+    "slip_unclean_next": "top_dir_slip_unclean_next_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
