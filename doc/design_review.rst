@@ -1086,10 +1086,10 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - The erasure list names both causes of ``first_after_lock`` (a lock and a failed agreement check) and the departure of a lane as its own item, and both residual paragraphs are kept.
      - Every case of ``dv/top/top_directed8``, which compares every flag with the bit-accurate model that carries both rules.
 
-Unconfirmed QPSK turns
-----------------------
+Turns without a clean next lane
+-------------------------------
 
-After a QPSK symbol shift the tail rule could take random pilot turns for a slip, and only a head check that matched by chance kept the turned segments from leaving without erasure. A change of turn in QPSK now needs the next lane to be clean (Unconfirmed turns in the lds_xpose_out chapter).
+After a QPSK symbol shift the tail rule could take random pilot turns for a slip, and only a head check that matched by chance kept the turned segments from leaving without erasure. A change of turn now needs the next lane to be clean, in every format (Turns without a clean next lane in the lds_xpose_out chapter). UT1 records the fault and the first fix. UT2 to UT9 come from an independent reading of the specification, which worked cases through the rule from the requirements and the specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -1104,4 +1104,44 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
      - QPSK at 10.43 dB, S = 512, P = 64, a deletion or insertion of 1 to 64 symbols inside a sub-block. The in-body pilots after the shift read data and pass with one turn other than the head's, which the tail rule accepts as a slip, and the head check of the next sub-block matches by chance. The turned segments leave without erasure in 166 of 300,000 shifts (5.5e-4) of ``python3 dv/model/shift_residual.py``, far above one in a million per event. Erasing a lane from its first change of turn when segment 0 of the next lane was erased still left 1.7e-5.
      - high
      - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB in the bit-accurate model with the impairment set) or it lies in the last lane. On traffic without events the rule erased no segment beyond the other rules at either SNR. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
-     - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without the rule), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_unconfirmed_turns_erase_after_the_change_unless_the_next_lane_is_clean``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
+     - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without the rule), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
+   * - UT2
+     - The flag rule said that the turn "changes between two segments before s". Read strictly, a change between segments u and u + 1 erases only from segment u + 2, so the first segment of the new turn would leave without the flag, and whether a turn of segment 0 other than 0 counts as a change from an earlier turn was not stated.
+     - high
+     - The rule now reads T_u != T_(u+1) for some u with 0 <= u < s, which is what ``turned_o2`` in the RTL, ``turns_before_unclean`` in both models and the pair testbench compute, so the erasure starts at segment u + 1. The turn of segment 0 is never compared with an earlier one, so a lane turned from segment 0 on erases nothing by this rule.
+     - ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on`` (segment 3 is the first erased, a lane with turn 2 from segment 0 erases nothing), ``dv/unit/xpose_pair`` against the testbench's own reference, ``top_directed8/slip_last_lane``.
+   * - UT3
+     - The chapter kept the rule off in 16-QAM and 64-QAM because most shifted pilots fail there. A shift of exactly P (inside the stress range of 1 to 64 symbols at P = 32 and 64) puts displaced pilots under every in-body pilot, and they pass with random turns. At S = 512, P = 64 and the acceptance SNRs a shift of 64 left turned segments without erasure in 16 of 50,000 16-QAM shifts (3.2e-4) and 13 of 50,000 64-QAM shifts (2.6e-4), about 5e-6 per random shift (``python3 dv/model/shift_residual.py --format FORMAT --length 64 --shifts 50000 --seed 3``).
+     - high
+     - The rule applies in every format, in ``lds_xpose_out``, both models, the pair testbench and the specification. The same runs leave no turned segment without erasure, and the next sub-block was clean in none of them. On traffic without events the rule erased no segment beyond the other rules at 17.17 dB in 16-QAM and 25.58 dB in 64-QAM, where 0.21 % and 0.14 % of the sub-blocks were not clean (``python3 dv/model/erasure_causes.py --superframes 62 --format FORMAT --snr SNR --seed SEED``, SEED 11, 101 and 201).
+     - ``dv/unit/xpose_pair`` (the rule in every format), ``top_directed8`` (``slip_last_lane``, ``slip_unclean_next``, both 16-QAM), ``test_a_step_without_a_clean_next_lane_is_erased_to_the_end_of_its_sub_block``, the ``shift_residual.py`` and ``erasure_causes.py`` runs above.
+   * - UT4
+     - "A change of turn stands only when" could be read as reverting the turn, while the slot value table keeps applying it.
+     - medium
+     - The chapter states that the turn is still applied to every slot and that the rule only adds the erasure flag. The design was not changed.
+     - ``dv/unit/xpose_pair``, which checks every slot value against the turn of its segment whatever its flag.
+   * - UT5
+     - Slots that a shift moved and left in the right quarter leave without erasure when the head check of the next sub-block matches by chance and the pilots around them pass with the old turn. The interface chapter said such a slot is not counted as wrong, which conflicts with use case 6, and gave no rate. Measured per random shift inside a sub-block: 9.5e-3 in QPSK, 3.9e-3 in 16-QAM and 3.4e-3 in 64-QAM (``python3 dv/model/shift_residual.py --format FORMAT --shifts 50000``).
+     - medium
+     - None in the design. The rates are given in the residual tables of the interface chapter and in the README known issues as an open data-corruption residual, far above one in a million per shift.
+     - ``shift_residual.py`` (segments with moved symbols), no test.
+   * - UT6
+     - Use case 4 asks a step corrected within P symbols, but a step in the last sub-block of a superframe or before a sub-block that is not clean is erased to the end of its sub-block instead, and the test plan did not say where the directed steps lie.
+     - medium
+     - The interface chapter states which steps are erased instead of corrected. The test plan states that ``phase_step`` lies in sub-block 3, whose next sub-block is clean, and two directed cases cover the other two places.
+     - ``top_directed8/slip_last_lane`` (step in sub-block 7), ``top_directed8/slip_unclean_next`` (step in sub-block 3, a zeroed pilot in sub-block 4), both checking every LLR and flag against the model, and ``test_a_step_without_a_clean_next_lane_is_erased_to_the_end_of_its_sub_block``.
+   * - UT7
+     - "Unconfirmed turn" already names the last-segment rule of lds_slip, and a "confirmed lane" needs N >= 8 for a missed head, while the new rule holds at every N.
+     - low
+     - The rule is named turns without a clean next lane everywhere, with ``next_unclean_o2`` in the RTL and ``turns_before_unclean`` in both models.
+     - Review of the chapters, the models and ``dv/unit/xpose_pair``.
+   * - UT8
+     - The cost figures disagreed. 3.7 % and 6.0 % counted sub-blocks with a segment erased by any cause, while the clean bit covers side-write erasures only, ``shift_residual.py --place slip`` gave 1.1 % and 2.4 %, and the runs used seeds 11, 101 and 201 only.
+     - low
+     - ``erasure_causes.py`` prints the share of sub-blocks that are not clean directly. Over SEED 11, 101, 201, 301 and 401 it is 3.2 % at 10.43 dB and 6.1 % at 9.8 dB in QPSK, and the interface chapter states this one figure with its command. The slip runs are lower because they carry no lock flags, imbalance or phase noise. The erased share of the five seeds is 1.08 % at 10.43 dB, within the 2 % of the slip chapter, and 2.08 % at 9.8 dB.
+     - ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, ``top_directed8/qpsk_erasure``.
+   * - UT9
+     - The flag rule named neither the source of the format nor the buffer whose clean bit of lane k + 1 is read.
+     - low
+     - The format no longer matters, because the rule holds in every format. The turns and the clean bit are both read from the buffer that is being read out, which the chapter now states.
+     - ``dv/unit/xpose_pair``, whose reference takes the turns and clean bits of the superframe being read out while the lanes write the next one.

@@ -158,11 +158,11 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
 - in 16-QAM and 64-QAM, the segment is the last of the sub-block and the integrator sample of the lane departed from the mean of its lane group by more than the bound of the lds_pll chapter (Departed lanes). The segment is erased with the slots of a failed end check;
 - the slot lies in a guard segment, which is the segment before an erased segment after which the turn changes, or segment N - 2 after a failed end check;
-- in QPSK, the slot lies after a change of turn in its lane and polarization, and k = LANES - 1 or lds_slip erased a segment of sub-block k + 1 by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization (the unconfirmed turns of the lds_xpose_out chapter);
+- the slot lies in segment s, the turns of its lane and polarization satisfy T_u != T_(u+1) for some u with 0 <= u < s, and k = LANES - 1 or lds_slip erased a segment of sub-block k + 1 by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization (turns without a clean next lane, lds_xpose_out chapter). The turn of segment 0 is never compared with an earlier one, and the turn is still applied to the slot;
 - the skew FIR reaches the slot from a change of turn, from its guard segment or from a failed end check (the lds_xpose_out chapter gives the slots);
 - the superframe carries ``first_after_lock`` in its header, because it is the first after a lock that the input transposer accepts, or because the FOE word that de-rotates it failed the agreement check of the lds_foe chapter. Every slot of it is erased, pilots included, and its LLRs are zero.
 
-A phase step of a quarter or half turn (a slip) lies in segment s when the first symbol in the new phase, x, satisfies s P < x <= (s + 1) P, so a step at a pilot symbol belongs to the segment before it. For s <= N - 4 the step is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. For s = N - 3 and N - 2 the turn also applies from the next pilot, but the tail rule needs two later pilots to confirm a change, so the output is erased from segment s - 1 to the end of the sub-block. For s = N - 1 the end check erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and for a step in the first N - 3 segments the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin. In QPSK a step is also erased to the end of its sub-block when it lies in the last sub-block of a superframe or the next sub-block has an erased segment (unconfirmed turns), so the share of steps usable from the next pilot is about 0.96 (N - 3)/N (LANES - 1)/LANES in QPSK, less the steps whose next sub-block is not clean.
+A phase step of a quarter or half turn (a slip) lies in segment s when the first symbol in the new phase, x, satisfies s P < x <= (s + 1) P, so a step at a pilot symbol belongs to the segment before it. For s <= N - 4 the step is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. For s = N - 3 and N - 2 the turn also applies from the next pilot, but the tail rule needs two later pilots to confirm a change, so the output is erased from segment s - 1 to the end of the sub-block. For s = N - 1 the end check erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and for a step in the first N - 3 segments the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin. In every format a step is also erased to the end of its sub-block, instead of being corrected from the next pilot, when it lies in the last sub-block of a superframe or the next sub-block has a segment erased by lds_slip (turns without a clean next lane). The share of steps usable from the next pilot is therefore about 0.96 (N - 3)/N (LANES - 1)/LANES in QPSK and (N - 3)/N (LANES - 1)/LANES in 16-QAM and 64-QAM, less the steps whose next sub-block is not clean. The directed phase-step cases place their step in a sub-block whose next sub-block is clean (test plan).
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, the skew equalizer and the noise estimate on the slots that lds_slip and lds_xpose_out leave unerased, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 
@@ -180,46 +180,91 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - two neighbouring pilots on the same side of a slip are turned by noise, so that the change of turn is placed two segments away from the slip (the slip chapter gives the chance);
 - in QPSK, the pilot just before a slip is turned by noise into the new quarter and still passes with the guard margin, so the segment after it keeps its turn without erasure (about 1e-5 per slip at a symbol error rate of 2e-3, and about 4e-6 at the margins measured at 10.43 dB);
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
-- a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part. In QPSK the turned segments are also erased as unconfirmed turns, so they leave without erasure only when the sub-block is not the last and every pilot of the next sub-block passes with one turn in both polarizations, a chance of (13/64 4^-(N-1))^2 (1.5e-10 at N = 8);
+- a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part. The turned segments are also erased as turns without a clean next lane, so they leave without erasure only when the sub-block is not the last and every pilot of the next sub-block passes with one turn in both polarizations, a chance of (13/64 4^-(N-1))^2 in QPSK (1.5e-10 at N = 8) and less in 16-QAM and 64-QAM;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
 - a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter (``top_directed8/stress_foreign_64qam``).
 
-The two QPSK shift residuals were measured at the acceptance SNR of 10.43 dB, S = 512 and P = 64 (N = 8) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure and the erasure of unconfirmed turns of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, either at a uniform position after the head of a sub-block (``--place inside``) or just before the sub-block (``--place whole``), and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The figures with the erasure of unconfirmed turns come from six runs of ``--shifts 50000`` (seeds 1 to 6) inside and two runs of ``--place whole --shifts 25000`` (seeds 11 and 12), and those without it from the same runs with that erasure left out.
+The shift residuals were measured at S = 512 and P = 64 (N = 8) and at the acceptance SNR of each format (10.43 dB in QPSK, 17.17 dB in 16-QAM and 25.58 dB in 64-QAM) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure and the erasure of turns without a clean next lane of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, or exactly ``--length`` symbols, either at a uniform position after the head of a sub-block (``--place inside``) or just before the sub-block (``--place whole``), and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The QPSK figures inside the sub-block come from six runs of ``--shifts 50000`` (seeds 1 to 6) and those of a wholly shifted sub-block from two runs of ``--place whole --shifts 25000`` (seeds 11 and 12). The 16-QAM and 64-QAM figures come from one run of ``--format FORMAT --shifts 50000`` with seed 1 and one with ``--length 64`` and seed 3. The figures without the erasure come from the same runs with that erasure left out.
 
-.. list-table:: Segments left in the wrong quarter without erasure after a random QPSK shift at N = 8
+.. list-table:: Segments left in the wrong quarter without erasure after a random shift at N = 8
    :header-rows: 1
    :widths: 34 22 22 22
 
    * - Case
-     - Without the erasure of unconfirmed turns
+     - Without the erasure of turns without a clean next lane
      - With it, measured
      - With it, derived
-   * - Shift inside the sub-block, per shift
+   * - QPSK, shift inside the sub-block, per shift
      - 166 of 300,000, 5.5e-4 (4.8e-4 to 6.4e-4)
      - 0 of 300,000, below 1.3e-5
      - 3e-12, at most 7.5e-11
-   * - Sub-block wholly after the shift, per shifted sub-block that is output
+   * - 16-QAM, shift of 64 symbols (P) inside the sub-block, per shift
+     - 16 of 50,000, 3.2e-4 (2.0e-4 to 5.2e-4)
+     - 0 of 50,000, below 7.7e-5
+     - 3e-12
+   * - 64-QAM, shift of 64 symbols (P) inside the sub-block, per shift
+     - 13 of 50,000, 2.6e-4 (1.5e-4 to 4.5e-4)
+     - 0 of 50,000, below 7.7e-5
+     - 3e-12
+   * - 16-QAM and 64-QAM, shift of 1 to 64 inside the sub-block, per shift
+     - 0 of 50,000 in each format (below 7.7e-5), about 5e-6 from the shifts of P alone
+     - 0 of 50,000 in each format
+     - below 3e-12
+   * - QPSK, sub-block wholly after the shift, per shifted sub-block that is output
      - 1 of 50,000, 2.0e-5 (3.5e-6 to 1.1e-4)
      - 1 of 50,000, the same trial
      - not derived
-   * - LANES = 8, per superframe that holds one shift
+   * - QPSK at LANES = 8, per superframe that holds one shift
      - 5.5e-4 plus 3.5 times the row above, about 6.2e-4
      - 3.5 times the row above, about 7e-5 (1.2e-5 to 4e-4)
      - not derived
 
-The 95 % intervals are given in parentheses. Inside the sub-block the pilots alone leave a wrong turn in 5,939 of the 300,000 shifts (2.0e-2). The head checks left the shifted sub-block unerased in 9,306 shifts (3.1e-2), because the head of the next sub-block matched by chance, and so left 166 of the 5,939. The erasure of unconfirmed turns erased all 5,939, with or without the head checks. It fails only when the next sub-block is clean, which needs its head decision to pass and its N - 1 in-body pilots to agree with it in both polarizations. That sub-block lies wholly after the shift and its pilot positions hold data that is independent of the pilots of the shifted sub-block, so the residual per shift is 2.0e-2 times (13/64 4^-7)^2 = 1.5e-10, and at most 2.0e-2 times 4^-14 = 3.7e-9 if the head decision always passed. The next sub-block was clean in none of the 300,000 shifts (below 1.3e-5), so the measured factors alone bound the residual per shift by 2.0e-2 times 1.3e-5 = 2.5e-7. The last sub-block of a superframe is erased from every change of turn, so it adds nothing.
+The 95 % intervals are given in parentheses. Inside a QPSK sub-block the pilots alone leave a wrong turn in 5,939 of the 300,000 shifts (2.0e-2). The head checks left the shifted sub-block unerased in 9,306 shifts (3.1e-2), because the head of the next sub-block matched by chance, and so left 166 of the 5,939. The erasure of turns without a clean next lane erased all 5,939, with or without the head checks. It fails only when the next sub-block is clean, which needs its head decision to pass and its N - 1 in-body pilots to agree with it in both polarizations. That sub-block lies wholly after the shift and its pilot positions hold data that is independent of the pilots of the shifted sub-block, so the residual per shift is 2.0e-2 times (13/64 4^-7)^2 = 1.5e-10, and at most 2.0e-2 times 4^-14 = 3.7e-9 if the head decision always passed. The next sub-block was clean in none of the 300,000 shifts (below 1.3e-5), so the measured factors alone bound the residual per shift by 2.0e-2 times 1.3e-5 = 2.5e-7. The last sub-block of a superframe is erased from every change of turn, so it adds nothing.
 
-A sub-block that lies wholly after the shift leaves wrong in another way. Its lane starts from the head phase of data, on a random quarter, and its segments before the first break of its pilots leave in that quarter when its own head check and the next one both match by chance (7.6e-4 of the shifted sub-blocks in the runs above). No change of turn is involved, so the erasure of unconfirmed turns does not change this row. The earlier measurement of 4 of 40,000 (1.0e-4) agrees with it within the interval.
+In 16-QAM and 64-QAM a shift of exactly P puts displaced pilots under every in-body pilot, and they pass with random turns as QPSK data does. The pilots alone then leave a wrong turn in 1.9e-2 of the shifts in both formats, about as often as in QPSK, and the head checks let 16 and 13 of them through. Shifts of P are one in 64 of the stress draws at P = 32 and 64 (two in 64 at P = 32, with 2P), which gives about 5e-6 per random shift without the erasure, above one in a million. The next sub-block then holds displaced pilots and data as well and was clean in none of the trials, so the derived residual is at most the QPSK one. Other shift sizes put data under the pilots, which fails in three cases out of four, and no wrong turn left the pilots and the head checks in the 50,000 random shifts of either format.
+
+A sub-block that lies wholly after the shift leaves wrong in another way. Its lane starts from the head phase of data, on a random quarter, and its segments before the first break of its pilots leave in that quarter when its own head check and the next one both match by chance (7.6e-4 of the shifted sub-blocks in the QPSK runs above). No change of turn is involved, so the erasure of turns without a clean next lane does not change this row. The earlier measurement of 4 of 40,000 (1.0e-4) agrees with it within the interval.
 
 At LANES = 8 the framing outlasts the superframe that holds the shift, because the drop takes about L / (1 - 2q) heads (fsync chapter), so on average 3.5 wholly shifted sub-blocks follow the one that holds the shift, and the figure per superframe is the first rate plus 3.5 times the second. At LANES = 128 that superframe is output only when the framing lasts to its last beat, so most shifts leave their superframe abandoned, and no figure per superframe was measured at that size.
 
-A real quarter-turn slip (``--place slip --shifts 20000`` with seed 23 at 10.43 dB and seed 24 at ``--snr 9.8``) loses the rest of its sub-block to the erasure of unconfirmed turns in 0.71 % of the slips at 10.43 dB and 1.5 % at 9.8 dB, where the next sub-block was not clean (1.1 % and 2.4 % of the trials), and in every slip of the last sub-block of a superframe. These runs carry no lock flags, imbalance or phase noise. In the bit-accurate model of the whole design with the impairment set at LANES = 8 (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101 and 201), 3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB have an erased segment, which is the share of slips outside the last sub-block that lose the rest of their sub-block, and the rule erases no segment of that traffic beyond the other rules (slip chapter).
+A slot that only moved by a shift and kept its quarter is not in the wrong quarter, so the list above does not cover it. It carries a symbol from another position, which is garbage for the FEC, and it leaves without the erasure flag when the head check of the next sub-block matches by chance and the pilots around its segment pass with the old turn or, after the last in-body pilot, the end check passes as well. The same runs count the segments that hold moved symbols and leave without erasure. They are all in the right quarter, because the erasure of turns without a clean next lane removes those in a wrong one. This is an open data-corruption residual, far above one in a million per shift, and no rule of the design removes it (README, known issues).
+
+.. list-table:: Segments with moved symbols left without erasure at N = 8
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Shifts with such a segment
+     - Segments
+   * - QPSK, shift of 1 to 64 inside the sub-block (seed 1)
+     - 473 of 50,000, 9.5e-3 (8.7e-3 to 1.0e-2)
+     - 654
+   * - 16-QAM, shift of 1 to 64 inside the sub-block
+     - 195 of 50,000, 3.9e-3 (3.4e-3 to 4.5e-3)
+     - 228
+   * - 64-QAM, shift of 1 to 64 inside the sub-block
+     - 172 of 50,000, 3.4e-3 (3.0e-3 to 4.0e-3)
+     - 200
+   * - 16-QAM, shift of 64 inside the sub-block
+     - 334 of 50,000, 6.7e-3 (6.0e-3 to 7.4e-3)
+     - 527
+   * - 64-QAM, shift of 64 inside the sub-block
+     - 318 of 50,000, 6.4e-3 (5.7e-3 to 7.1e-3)
+     - 489
+   * - QPSK, sub-block wholly after the shift (``--place whole --shifts 20000 --seed 11``)
+     - 3 of 20,000, 1.5e-4 (5.1e-5 to 4.4e-4), 2 of them in the right quarter
+     - 5
+   * - 16-QAM, sub-block wholly after the shift (``--place whole --shifts 20000 --seed 12``)
+     - 0 of 20,000, below 1.9e-4
+     - 0
+
+Inside the sub-block a fifth of these segments in QPSK and almost half in 16-QAM and 64-QAM are the last one, where a shift after the last in-body pilot is seen only by the head check of the next sub-block and the end check.
+
+A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. With SEED 11, 101, 201, 301 and 401 it is 75 of 2,360 sub-blocks (3.2 %) in QPSK at 10.43 dB and 143 of 2,360 (6.1 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 2 of 1,416 (0.14 %). A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule erased no segment beyond the other rules. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
 
 A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group mean. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check erases only the last segment of the superframe in which it sees the lane and restarts the lane from its group mean, so it misses a lane whose sample at symbol S - 16 stays within 37.5 MHz of its group mean, which is 42.9 MHz from the mean of the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes. A 64-QAM lane that starts between about 35 MHz (the pull-in limit) and that bound from the other lanes is therefore not flagged and can leave its last segment wrong. The check also misses a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound, at the rates given in the lds_pll chapter. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
 An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. The lds_foe chapter gives the measured rates.
-
-A slot that only moved by a shift and kept its quarter carries the symbol that arrived in its position and is not counted as wrong by these rules.
 
 Which superframes are output
 ----------------------------

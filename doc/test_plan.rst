@@ -96,8 +96,11 @@ Features
    * - BPS over +/-pi/4 and +/-pi/8
      - ``bps_lane`` (``wide32``, ``narrow16``, ``seam``), ``top_modes8`` (``narrow_on``, ``narrow_off``)
      - ``bps_wide``, ``bps_narrow``
-   * - Slip corrected at the next pilot, guard segments and weak pilots
+   * - Slip corrected at the next pilot, guard segments and weak pilots. ``phase_step`` places its step at symbol 100 of sub-block 3 of a superframe at LANES = 8, whose next sub-block is clean
      - ``slip`` (``step``, ``seam``, ``last_segment``, ``guard``), ``top_directed8`` (``phase_step``, ``stress_step_qpsk``)
+     - ``slip_corrected``
+   * - Step erased to the end of its sub-block instead of corrected, in the last sub-block of a superframe and before a sub-block with a segment erased by lds_slip
+     - ``top_directed8`` (``slip_last_lane``, ``slip_unclean_next``), ``xpose_pair`` (every case)
      - ``slip_corrected``
    * - Pilot failed and segment erased
      - ``slip`` (``wrong_pilot``, ``fail_pilot``), ``top_directed8/deletion``
@@ -153,7 +156,7 @@ Features
    * - Missed head confirmed by the pilots of its lane at N = 8 and not at N = 4
      - ``top_directed8`` (``head_confirm``, ``head_confirm_qpsk``, ``head_confirm_n4``)
      - ``-``
-   * - QPSK change of turn after a symbol shift, not confirmed by the next lane
+   * - Change of turn after a symbol shift without a clean next lane, in every format
      - ``top_directed8/shift_turn_qpsk``, ``xpose_pair`` (every case)
      - ``-``
    * - First superframe after a lock dropped by the input transposer

@@ -117,7 +117,7 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
 
 A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. A passing pilot is strong when both components of c_k also lie on the pilot's side by at least the guard margin G of the format, and weak otherwise. Only the guard segments use this. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
 
-A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below, by the head checks of lds_fsync and by the erasure of unconfirmed turns in lds_xpose_out.
+A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below, by the head checks of lds_fsync and by the erasure of turns without a clean next lane in lds_xpose_out.
 
 The four head pilots (n = 0 to 3) give one decision for the head. Each passing head pilot votes for its own k. The head's k is the turn with the most votes, the lowest k among equal counts, and the head passes when that turn has at least three votes. A failing head pilot does not vote.
 
@@ -248,7 +248,7 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
      - 0.03 %
      - 1.05 %
 
-Without the guard segments and the guard margin the same runs erase 2.09 % at 9.8 dB and 1.03 % at 10.43 dB, and every other column is unchanged. The erasure of unconfirmed turns of lds_xpose_out erased no segment beyond the other rules in runs with SEED 11, 101 and 201 at both SNRs (7,552 segments per run, printed as unconfirmed turns only), because without a slip a QPSK lane changes its turn only when three or more of its pilots are turned alike by noise. The table was not measured again with it. Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
+Without the guard segments and the guard margin the same runs erase 2.09 % at 9.8 dB and 1.03 % at 10.43 dB, and every other column is unchanged. The erasure of turns without a clean next lane of lds_xpose_out erased no segment beyond the other rules in runs with SEED 11, 101, 201, 301 and 401 at both SNRs (7,552 segments per run, printed as turns without a clean next lane only), because without a slip a QPSK lane changes its turn only when three or more of its pilots are turned alike by noise. A rerun of the five seeds on the present model, with that erasure, erased 2.08 % at 9.8 dB (1.62 % to 2.61 % per seed) and 1.08 % at 10.43 dB (0.62 % to 1.68 %). Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1
@@ -443,7 +443,7 @@ The check passes for a sub-block that slipped before its last pilot and was turn
 Residual
 ~~~~~~~~
 
-A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance. In QPSK, where this chance matters, lds_xpose_out also erases the segments after a change of turn that the pilots of the next sub-block do not confirm (lds_xpose_out chapter, Unconfirmed turns), so the turned segments leave without erasure only when every pilot of the next sub-block, which lies wholly after the shift, passes with one turn in both polarizations. The guard segments do not change this chance, because they erase only segment a - 2 and, when the first pilot of the new turn is weak, segment a, so the turned output starts at segment a or a + 1.
+A shift after which at least two pilots, and every later pilot of the sub-block, pass with one turn other than the old one is indistinguishable from a slip in its own lane. It is then turned by that turn without erasure unless the sub-block erasure of lds_xpose_out catches it. With m in-body pilots after the shift of a QPSK sub-block and the turns read from data equally likely, the chance is (m - 2) (3/4) (1/4)^(m-1) for m >= 3, that is 3/64 for m = 3, 3/128 for m = 4 and 9/1024 for m = 5, and zero for m < 3. The erasure from the head check of the next sub-block covers this case unless that check also passes by chance. lds_xpose_out also erases the segments from the new turn on when the next sub-block is not clean (lds_xpose_out chapter, Turns without a clean next lane), in every format, so the turned segments leave without erasure only when every pilot of the next sub-block, which lies wholly after the shift, passes with one turn in both polarizations. In 16-QAM and 64-QAM a data symbol passes with a random turn with a chance of 1/4, and after a shift of a multiple of P every in-body pilot reads a displaced pilot, which passes with a random turn as in QPSK. The guard segments do not change this chance, because they erase only segment a - 2 and, when the first pilot of the new turn is weak, segment a, so the turned output starts at segment a or a + 1.
 
 The guard does not cover a change of turn that two neighbouring pilots on the same side of a slip move by two segments, which needs both of them turned into one given quarter, a chance of about p^2/2 per slip in QPSK.
 

@@ -151,17 +151,17 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - s >= 1, the turn changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
 - s >= 2, the turn changes between segments s - 2 and s - 1, segment s - 1 is erased by its erase bit or the cut, and n mod P is 0, 1 or 2;
 - s + 3 < N, the turn changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1;
-- the format is QPSK, the turn of polarization pol and lane k changes between two segments before s, and k = LANES - 1 or the clean bit of lane k + 1 is not set (unconfirmed turn).
+- T_u differs from T_(u+1) for some u with 0 <= u < s, and k = LANES - 1 or the clean bit of lane k + 1 is not set (turn without a clean next lane). T_u is the turn of polarization pol, lane k and segment u, and both the turns and the clean bit are read from the buffer that is being read out.
 
 A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.
 
-Unconfirmed turns
------------------
+Turns without a clean next lane
+-------------------------------
 
-In QPSK a change of turn in lane k stands only when the clean bit of lane k + 1 is set. Otherwise every segment of the lane and polarization after its first change of turn is erased, and in lane LANES - 1 this happens after every change. The segment in which the turn changes and the guard segment before it are already erased, so the whole sub-block from the guard segment on is then erased, for any N.
+A change of turn in lane k is kept without further erasure only when the clean bit of lane k + 1 is set. Otherwise segment s of the lane and polarization is erased whenever T_u differs from T_(u+1) for some u with 0 <= u < s, so the erasure starts at the first segment of the new turn and runs to the end of the sub-block. Only changes between segments of the sub-block count. The turn of segment 0 comes from the head decision and is never compared with a turn before it, so a lane whose turn is not 0 from segment 0 on erases nothing by this rule. Lane LANES - 1 has no clean next lane, so every change of turn in it is erased to the end. The rule applies in every format and uses only the side table row of lane k and the clean bit of lane k + 1 in the same buffer. The turn is still applied to every slot as in the slot value table, and the rule only adds the erasure flag. Segment u, in which the turn changes, and the guard segment u - 1 are already erased by the rules above, so the whole sub-block from segment u - 1 on is then erased, for any N.
 
-A symbol shift inside a QPSK sub-block puts data under its later in-body pilots, and data passes with a random turn. When the pilots after the shift share one turn other than the old one from some pilot on, with at least two pilots after that one, the tail rule of the slip chapter takes them for a slip. The head check of the next sub-block, which is meant to erase such a sub-block, itself matches by chance about once in 30 shifts. The shift also moves every later sub-block of the superframe, so lane k + 1 holds data under all of its pilots, and it is clean only when its head decision passes and all its N - 1 in-body pilots agree with it in both polarizations, a chance of (13/64 4^-(N-1))^2 (1.5e-10 at N = 8). A real slip in lane k leaves lane k + 1 clean unless noise or another event erased one of its segments, so the rule costs a slip the rest of its sub-block only in that case and in the last lane. The clean bit of sub-block 0 of the next superframe is written too late for the readout of lane LANES - 1, which is therefore never confirmed. The residual and the cost are given in the interface chapter. In 16-QAM and 64-QAM most pilots read at shifted positions fail, and the rule is off.
+A symbol shift inside a sub-block moves data or, for a shift of a multiple of P, other pilots under its later in-body pilots. Displaced pilots and QPSK data pass with a random turn, and a 16-QAM or 64-QAM data symbol does so with a chance of 1/4, because a quarter of its points lie beyond the pass margin on both components. When the pilots after the shift share one turn other than the old one from some pilot on, with at least two pilots after that one, the tail rule of the slip chapter takes them for a slip. The head check of the next sub-block, which is meant to erase such a sub-block, itself matches by chance about once in 30 shifts. The shift also moves every later sub-block of the superframe, so lane k + 1 holds data or displaced pilots under all of its pilots. It is clean only when its head decision passes and all its N - 1 in-body pilots agree with it in both polarizations, a chance of (13/64 4^-(N-1))^2 in QPSK (1.5e-10 at N = 8) and less in 16-QAM and 64-QAM. A real slip in lane k leaves lane k + 1 clean unless noise or another event erased one of its segments, so the rule costs a slip the rest of its sub-block only in that case and in the last lane. The clean bit of sub-block 0 of the next superframe is written too late for the readout of lane LANES - 1, which therefore never has a clean next lane. The residuals and the cost are given in the interface chapter.
 
-The unconfirmed flag of a lane is registered with its side table row (c + 2 to c + 3 in the schedule above), and the first change of turn is found from the row in the same stage as the guard segments. Like the guard segments, these erasures are not counted in ``seg_erased``.
+The flag of a lane without a clean next lane is registered with its side table row (c + 2 to c + 3 in the schedule above), and the first change of turn is found from the row in the same stage as the guard segments. Like the guard segments, these erasures are not counted in ``seg_erased``.
