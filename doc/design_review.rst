@@ -1114,7 +1114,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
      - The chapter kept the rule off in 16-QAM and 64-QAM because most shifted pilots fail there. A shift of exactly P (inside the stress range of 1 to 64 symbols at P = 32 and 64) puts displaced pilots under every in-body pilot, and they pass with random turns. At S = 512, P = 64 and the acceptance SNRs a shift of 64 left turned segments without erasure in 16 of 50,000 16-QAM shifts (3.2e-4) and 13 of 50,000 64-QAM shifts (2.6e-4), about 5e-6 per random shift (``python3 dv/model/shift_residual.py --format FORMAT --length 64 --shifts 50000 --seed 3``).
      - high
      - The rule applies in every format, in ``lds_xpose_out``, both models, the pair testbench and the specification. The same runs leave no turned segment without erasure, and the next sub-block was clean in none of them. On traffic without events the rule erased no segment beyond the other rules at 17.17 dB in 16-QAM and 25.58 dB in 64-QAM, where 0.21 % and 0.14 % of the sub-blocks were not clean (``python3 dv/model/erasure_causes.py --superframes 62 --format FORMAT --snr SNR --seed SEED``, SEED 11, 101 and 201).
-     - ``dv/unit/xpose_pair`` (the rule in every format), ``top_directed8`` (``slip_last_lane``, ``slip_unclean_next``, both 16-QAM), ``test_a_step_without_a_clean_next_lane_is_erased_to_the_end_of_its_sub_block``, the ``shift_residual.py`` and ``erasure_causes.py`` runs above.
+     - ``dv/unit/xpose_pair`` (the rule in every format), ``top_directed8`` (``slip_last_lane``, ``slip_unclean_next``, both 16-QAM, and ``stress_foreign_64qam``, whose turned segment after a foreign seed is now erased and which passes), ``test_a_step_without_a_clean_next_lane_is_erased_to_the_end_of_its_sub_block``, the ``shift_residual.py`` and ``erasure_causes.py`` runs above.
    * - UT4
      - "A change of turn stands only when" could be read as reverting the turn, while the slot value table keeps applying it.
      - medium

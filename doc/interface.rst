@@ -182,7 +182,7 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part. The turned segments are also erased as turns without a clean next lane, so they leave without erasure only when the sub-block is not the last and every pilot of the next sub-block passes with one turn in both polarizations, a chance of (13/64 4^-(N-1))^2 in QPSK (1.5e-10 at N = 8) and less in 16-QAM and 64-QAM;
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
-- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter (``top_directed8/stress_foreign_64qam``).
+- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter. A change of turn among such pilots is erased as a turn without a clean next lane whenever the next sub-block is not clean (``top_directed8/stress_foreign_64qam``).
 
 The shift residuals were measured at S = 512 and P = 64 (N = 8) and at the acceptance SNR of each format (10.43 dB in QPSK, 17.17 dB in 16-QAM and 25.58 dB in 64-QAM) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure and the erasure of turns without a clean next lane of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, or exactly ``--length`` symbols, either at a uniform position after the head of a sub-block (``--place inside``) or just before the sub-block (``--place whole``), and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The QPSK figures inside the sub-block come from six runs of ``--shifts 50000`` (seeds 1 to 6) and those of a wholly shifted sub-block from two runs of ``--place whole --shifts 25000`` (seeds 11 and 12). The 16-QAM and 64-QAM figures come from one run of ``--format FORMAT --shifts 50000`` with seed 1 and one with ``--length 64`` and seed 3. The figures without the erasure come from the same runs with that erasure left out.
 

@@ -237,7 +237,7 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
      - At LANES = 8, wrong segments without erasure in 98 draws, 90 of them with an FOE word more than 200 MHz off after the lock, and reacquisition at or beyond 3 S in 9 QPSK draws. Nothing at LANES = 128.
    * - The same draws on the model of commit fdc6170
      - ``make stress``, 900 draws at LANES = 8 (10000 to 10799 and 10900 to 10999), 200 at LANES = 128 (10000 to 10199)
-     - At LANES = 8 two draws fail. Draw 10293 (64-QAM, a foreign seed kept in lock) leaves one segment wrong without erasure (``stress_foreign_64qam``), and draw 10501 (QPSK, an insertion after a commit of P = 128) brings data 857.75 beats after the insertion against 768 (``stress_insert_qpsk``). Nothing fails at LANES = 128, where the latest first superframe with data comes at 0.996 of the limit after a framing jump, and at 0.98 to 0.99 after deletions, insertions and cuts.
+     - At LANES = 8 two draws fail. Draw 10293 (64-QAM, a foreign seed kept in lock) leaves one segment wrong without erasure (``stress_foreign_64qam``, which passes since turns without a clean next lane are erased in every format), and draw 10501 (QPSK, an insertion after a commit of P = 128) brings data 857.75 beats after the insertion against 768 (``stress_insert_qpsk``). Nothing fails at LANES = 128, where the latest first superframe with data comes at 0.996 of the limit after a framing jump, and at 0.98 to 0.99 after deletions, insertions and cuts.
 
 Product size
 ------------
