@@ -221,7 +221,7 @@ The shift residuals were measured at S = 512 and P = 64 (N = 8) and at the accep
 
 The 95 % intervals are given in parentheses. Inside a QPSK sub-block the pilots alone leave a wrong turn in 5,939 of the 300,000 shifts (2.0e-2). The head checks left the shifted sub-block unerased in 9,306 shifts (3.1e-2), because the head of the next sub-block matched by chance, and so left 166 of the 5,939. The erasure of turns without a clean next lane erased all 5,939, with or without the head checks. It fails only when the next sub-block is clean, which needs its head decision to pass and its N - 1 in-body pilots to agree with it in both polarizations. That sub-block lies wholly after the shift and its pilot positions hold data that is independent of the pilots of the shifted sub-block, so the residual per shift is 2.0e-2 times (13/64 4^-7)^2 = 1.5e-10, and at most 2.0e-2 times 4^-14 = 3.7e-9 if the head decision always passed. The next sub-block was clean in none of the 300,000 shifts (below 1.3e-5), so the measured factors alone bound the residual per shift by 2.0e-2 times 1.3e-5 = 2.5e-7. The last sub-block of a superframe is erased from every change of turn, so it adds nothing.
 
-In 16-QAM and 64-QAM a shift of exactly P puts displaced pilots under every in-body pilot, and they pass with random turns as QPSK data does. The pilots alone then leave a wrong turn in 1.9e-2 of the shifts in both formats, about as often as in QPSK, and the head checks let 16 and 13 of them through. Shifts of P are one in 64 of the stress draws at P = 32 and 64 (two in 64 at P = 32, with 2P), which gives about 5e-6 per random shift without the erasure, above one in a million. The next sub-block then holds displaced pilots and data as well and was clean in none of the trials, so the derived residual is at most the QPSK one. Other shift sizes put data under the pilots, which fails in three cases out of four, and no wrong turn left the pilots and the head checks in the 50,000 random shifts of either format.
+In 16-QAM and 64-QAM a shift of exactly P puts displaced pilots under every in-body pilot, and they pass with random turns as QPSK data does. The pilots alone then leave a wrong turn in 1.9e-2 of the shifts in both formats, about as often as in QPSK, and the head checks let 16 and 13 of them through. Shifts of a multiple of P are one in 64 of the stress draws at P = 64 and two in 64 at P = 32 (32 and 64 symbols), which gives about 5e-6 per random shift without the erasure at P = 64, above one in a million, and about twice that at P = 32 if a shift of P leaves a wrong turn as often there (not measured). The next sub-block then holds displaced pilots and data as well and was clean in none of the trials, so the derived residual is at most the QPSK one. Other shift sizes put data under the pilots, which fails in three cases out of four, and no wrong turn left the pilots and the head checks in the 50,000 random shifts of either format.
 
 A sub-block that lies wholly after the shift leaves wrong in another way. Its lane starts from the head phase of data, on a random quarter, and its segments before the first break of its pilots leave in that quarter when its own head check and the next one both match by chance (7.6e-4 of the shifted sub-blocks in the QPSK runs above). No change of turn is involved, so the erasure of turns without a clean next lane does not change this row. The earlier measurement of 4 of 40,000 (1.0e-4) agrees with it within the interval.
 
