@@ -57,6 +57,8 @@ CASES = {
     "insert_move_qpsk": "top_dir_insert_move_qpsk",
     "shift_turn_qpsk": "top_dir_shift_turn_qpsk",
     "stress_agree_16qam": "top_dir_stress_agree_16qam",
+    "slip_last_lane": "top_dir_slip_last_lane_16qam",
+    "slip_unclean_next": "top_dir_slip_unclean_next_16qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
