@@ -1104,7 +1104,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
      - QPSK at 10.43 dB, S = 512, P = 64, a deletion or insertion of 1 to 64 symbols inside a sub-block. The in-body pilots after the shift read data and pass with one turn other than the head's, which the tail rule accepts as a slip, and the head check of the next sub-block matches by chance. The turned segments leave without erasure in 166 of 300,000 shifts (5.5e-4) of ``python3 dv/model/shift_residual.py``, far above one in a million per event. Erasing a lane from its first change of turn when segment 0 of the next lane was erased still left 1.7e-5.
      - high
      - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB in the bit-accurate model with the impairment set) or it lies in the last lane. On traffic without events the rule erased no segment beyond the other rules at either SNR. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
-     - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without the rule), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
+     - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without this rule and the miss count of row FP1, each of which erases the turned segments alone), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
    * - UT2
      - The flag rule said that the turn "changes between two segments before s". Read strictly, a change between segments u and u + 1 erases only from segment u + 2, so the first segment of the new turn would leave without the flag, and whether a turn of segment 0 other than 0 counts as a change from an earlier turn was not stated.
      - high

@@ -55,7 +55,12 @@ def test_no_wrong_segment_leaves_unerased(name):
 
 def test_chance_turns_after_a_qpsk_shift_are_erased_before_an_unclean_lane(monkeypatch):
     assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == []
-    # the case holds its event only while the turned segments leave without the rule
+
+    # the shift also makes the miss count erase the superframe, so the turn rule is judged without it
+    monkeypatch.setattr(xpose_out, "miss_limit", lambda lanes: lanes + 1)
+    assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == []
+
+    # the case holds its event only while the turned segments leave without either rule
     monkeypatch.setattr(xpose_out, "turns_before_unclean", lambda turn, erase: np.zeros(np.shape(turn), bool))
     assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == [(2, 0, 1, segment) for segment in range(3, 8)]
 
