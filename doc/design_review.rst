@@ -1109,7 +1109,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
 Foreign pilots in lock
 ----------------------
 
-At LANES = 8 a framing that stays locked can carry a whole superframe whose transmitter used a foreign seed. Its pilots pass with random turns, so the pilot rules decide on noise wherever the head checks of a sub-block and of the next one match by chance. A superframe with at least max(2, LANES/8) unconfirmed head misses is now erased whole by lds_xpose_out (Miss count in the lds_xpose_out chapter, Erasure in the interface chapter). The rule was not reviewed apart from this table.
+At LANES = 8 a framing that stays locked can carry a whole superframe whose transmitter used a foreign seed. Its pilots pass with random turns, so the pilot rules decide on noise wherever the head checks of a sub-block and of the next one match by chance. A superframe with at least max(2, LANES/8) unconfirmed head misses is now erased whole by lds_xpose_out (Miss count in the lds_xpose_out chapter, Erasure in the interface chapter). Rows FP2 to FP13 come from an independent reading of the requirements and the specification of the rule.
 
 .. list-table::
    :header-rows: 1
@@ -1125,6 +1125,66 @@ At LANES = 8 a framing that stays locked can carry a whole superframe whose tran
      - high
      - Every slot of a superframe with at least max(2, LANES/8) unconfirmed misses is erased. Rules inside lds_slip were weighed first (no slip taken in a superframe with a miss, an unconfirmed half turn erased, the end check extended back to the turn), but under a foreign seed the head decision and the first in-body pilot already agree on a random turn in about 5% of sub-blocks per polarization, which no rule on the later pilots sees. A foreign superframe at LANES = 8 escapes the count with a chance of 1.8e-10 at CHECK_THR 96 (3.8e-4 at CHECK_THR 64). The count erases about 4.2e-4 of clean QPSK superframes at LANES = 8 and N of 4 or less, and fewer at N of 8 or more, where confirmed misses do not count.
      - ``top_directed8/stress_foreign_64qam`` (RTL and model), ``test_miss_count_erases_the_superframe``, ``test_directed_recovery`` with the same case, ``lds_miss_count_chk``, ``python3 dv/model/erasure_causes.py CASE --snr SNR --p P`` (misses, unconfirmed misses and superframes erased whole)
+   * - FP2
+     - Two meanings of "confirmed". The Unconfirmed turns section calls lane LANES - 1 never confirmed, while the Flags section confirms a missed head of lane LANES - 1 by its own clean bit, so it was open whether ``sb_miss[LANES - 1]`` counts.
+     - medium
+     - The Flags section states that a missed head of every lane, LANES - 1 included, is confirmed by the lane's own clean bit at N of 8 or more, both in the flags and in the count, as ``head_erase_o1`` and ``count_miss`` of the RTL and ``xpose_out.unconfirmed`` of the model do, and that only a change of turn in lane LANES - 1 is never confirmed. The sentence of the Unconfirmed turns section still reads "which is therefore never confirmed" and is to say "a change of turn in lane LANES - 1 is never confirmed" when that section is next edited.
+     - ``dv/unit/xpose_pair`` (the testbench confirms every lane by its own clean bit and compares every flag), ``test_miss_count_erases_the_superframe``
+   * - FP3
+     - Which buffer the tree counts was not stated. The last side write may come at c, and the next ``ctl.first`` can switch the write buffer at c + 1 while the tree runs to c + 5.
+     - medium
+     - No hazard. The RTL stores the buffer of the write marked ``last``, the tree takes the tag and clean bits of that buffer one cycle later and writes that buffer's bit, and the compare is taken from the tree directly only when that buffer is the one being read. The chapter states this. ``lds_miss_count_chk`` now also asserts that the tree writes the buffer of the last side write and that every readout uses a count made after its own tag was stored.
+     - ``a_miss_count_buffer``, ``a_miss_count_own`` and ``a_miss_count_in_time`` in ``dv/unit/xpose_pair`` (every case writes the last segment with ``ctl.last``, and ``full_rate`` starts the next superframe in the cycle after it) and ``dv/formal/xpose``
+   * - FP4
+     - The escape chance of a foreign superframe was given per superframe. The LFSR restarts from SEED at every superframe, so at high SNR the head matches are fixed for a pair of true and foreign seed, S and P, and a pair with at most one miss escapes in every superframe.
+     - medium
+     - All 32,766 foreign seeds were enumerated without noise with the model's head check for the SEEDs of the acceptance cases (0x7FFF and 0x5555), S = 512 and P of 32, 64 and 128. At CHECK_THR 96 no pair escapes and every foreign superframe misses at least 2 heads (at least 4 at N of 8 or more). The interface chapter gives the figures per seed pair in a table.
+     - ``python3 dv/model/foreign_seeds.py --seed SEED --s 512`` (checks its table of head results against direct calls of the head check)
+   * - FP5
+     - CHECK_THR is a register, and the foreign-seed figure was stated as if it were fixed at 96. At 64 the escape chance is 3.8e-4 per superframe.
+     - medium
+     - The interface chapter states the figure for CHECK_THR 96 and above and gives the escaping pairs at 80 (up to 4 of 32,766, at N = 4) and 64 (21 to 93). The register range is not changed.
+     - ``python3 dv/model/foreign_seeds.py --seed SEED --s 512``
+   * - FP6
+     - The reacquisition rule counts the first superframe that is not wholly erased, and the count can erase the first superframe with data whole, which a stress check would report as a late reacquisition.
+     - medium
+     - The Reacquisition section of the interface chapter lists this exception with the rate of whole erasures on clean traffic.
+     - No test. The rate rests on the measurement of FP7.
+   * - FP7
+     - The cost on clean traffic was only derived.
+     - low
+     - Measured in the bit-accurate model at 9.8 dB, N = 4, LANES = 8: 3 of 2,994 superframes erased whole (1.0e-3) at a measured miss rate of 5.1e-3, against 7.4e-4 derived from that rate. The interface chapter gives both.
+     - ``python3 dv/model/erasure_causes.py top_dir_accept_qpsk --snr 9.8 --p 128 --superframes 502 --seed SEED``, six seeds
+   * - FP8
+     - Numbers were missing: the tree depth from LANES = 4 to 64, ``MISS_LIMIT`` at LANES = 4, and whether the transposer proof models the flag.
+     - low
+     - The Miss count section gives a table of tree stages, limit and result cycle for every LANES, and states that the proof models the flag at LANES = 4 with the limit of 2 but without confirmation, because N is below 8 there.
+     - ``dv/formal/xpose``
+   * - FP9
+     - The test plan had no row for the count, and no cover point showed it at the limit, one short of it, or with confirmed misses left out.
+     - low
+     - A row in the test plan and three cover points in ``lds_miss_count_chk``. The ``xpose_pair`` testbench counts these superframes and fails when ``random`` has none at or one short of the limit or ``drop_first`` none held below it by a confirmed miss.
+     - ``miss_count_at_limit``, ``miss_count_one_short``, ``miss_count_confirmed`` (``xpose_pair``)
+   * - FP10
+     - lds_mon has no counter of superframes erased whole.
+     - low
+     - Stated as a limitation in the lds_mon chapter. No register was added.
+     - No test.
+   * - FP11
+     - Interface wording. "The framing outlasts such a superframe" is false when all eight heads miss (78 % at CHECK_THR 96), "LANES - limit + 1 chance matches" ignored the earlier drop, and "2.4e-4 of the erased segments" meant all segments.
+     - low
+     - The three sentences are corrected.
+     - No test.
+   * - FP12
+     - Timing wording. It was open whether the erase bit is cleared at ``ctl.first``, and "tree ends" and "ready" had no exact cycles.
+     - low
+     - The bit is cleared only by reset and rewritten by every count. The Miss count section gives the cycle of the result for each LANES from the cycle of the last side write, and when the direct path is used.
+     - ``a_miss_count_in_time``, ``a_miss_count_own``
+   * - FP13
+     - The reason for a limit of 2 at LANES = 16 was not given, nor that the count does not act at LANES = 128.
+     - low
+     - The Miss count section gives both. A limit of 3 would cut whole erasures of clean traffic at LANES = 16 from 1.8e-3 to 3.3e-5 and lose shifts in sub-block 13 only.
+     - No test.
 
 Kept word after a relock
 ------------------------

@@ -173,9 +173,54 @@ The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip era
 
 In QPSK every pilot read at shifted positions passes with a random turn. The four head pilots give one turn with a chance of 13/64 and each in-body pilot agrees with it with a chance of 1/4, so a shifted sub-block is confirmed in both polarizations with a chance of (13/64 4^-(N-1))^2. That is 1.5e-10 at N = 8 and smaller at N = 16, whether the head check of the sub-block matches by chance or not. A shift that leaves head pilots 0 to 2 in place (a deletion or insertion at head symbol 3) keeps the head decision at the old turn, so only the in-body pilots read data, and the chance rises to 4^-2(N-1) (3.7e-9 at N = 8). With only pilots 0 and 1 in place the head decision keeps the old turn with a chance of 7/16 per polarization. Without the confirmation the chance is that times the chance match of the head check (about 0.03 at CHECK_THR 96), which is still negligible. At N = 4 (1.0e-5) and N = 2 (2.6e-3) the confirmation would be weak, so a missed head always erases there.
 
-A transmitter that sends a foreign seed puts foreign pilots under every head and pilot position of its superframe. Every head check then matches only by chance, at q = 0.0302 per head on random QPSK symbols at CHECK_THR 96 (fsync chapter), and every pilot passes with a random turn, so a sub-block whose own head and next head both match by chance is left to pilot rules that read nothing. At LANES = 8 the framing outlasts such a superframe, because the drop needs an excess of L misses. The miss count erases it whole instead. A foreign superframe escapes the count only when at most one of its eight heads misses at LANES = 8, with a chance of q^8 + 8 q^7 (1 - q) = 1.8e-10 at CHECK_THR 96 and 3.8e-4 at CHECK_THR 64, or when its pilots confirm misses by chance, (13/64 4^-(N-1))^2 per sub-block at N of 8 or more. From LANES = 16 on it needs LANES - max(2, LANES/8) + 1 chance matches, and at LANES = 128 the lock is dropped long before the end of the superframe, which is abandoned. The count also erases a superframe that holds a symbol shift when enough of the heads after the shift miss without confirmation.
+A transmitter that sends a foreign seed puts foreign pilots under every head and pilot position of its superframe. Every head check then matches only by chance, at q = 0.0302 per head on random QPSK symbols at CHECK_THR 96 (fsync chapter), and every pilot passes with a random turn, so a sub-block whose own head and next head both match by chance is left to pilot rules that read nothing. At LANES = 8 the drop needs an excess of L misses, so a lock without earlier misses is dropped with the eighth head of such a superframe when all eight miss ((1 - q)^8 = 78 % at CHECK_THR 96), and the superframe is abandoned. When at least one head matches, the framing outlasts the superframe and the miss count erases it whole instead.
 
-On clean traffic the count erases a superframe whose heads miss at least max(2, LANES/8) times without confirmation. A true QPSK head misses at a rate p of 3.9e-3 at the acceptance SNR under the impairment set (fsync chapter). At LANES = 8 and 16 and N of 4 or less, where no miss is confirmed, about C(LANES, 2) p^2 of the superframes are therefore erased whole, 4.2e-4 at LANES = 8 and 1.8e-3 at LANES = 16. At LANES = 8 the two misses already erase 3.5 of the eight sub-blocks on average, so the count adds about 2.4e-4 of the erased segments in QPSK. At N of 8 or more only misses that the pilots do not confirm count, and in 16-QAM and 64-QAM the pilots lie at far higher SNR. At LANES = 128 the limit of 16 lies far beyond the 0.5 misses expected per superframe. The bit-accurate model gave the following on clean traffic with the impairment set at LANES = 8 and S = 512, counted over every output superframe but the first and the last (``python3 dv/model/erasure_causes.py CASE --snr SNR --p P --superframes 300 --seed 11``, 150 superframes for 16-QAM and 64-QAM).
+The head pilots come from the LFSR, which restarts from SEED at every superframe, so for a given pair of SEED and foreign seed, S and P the head checks of a foreign superframe do not change from one superframe to the next, apart from heads that noise moves across the threshold. The chance of escape therefore belongs to the seed pair. A pair whose superframe has at most one miss at LANES = 8 escapes the count in every superframe it is sent, and every other pair is caught in every superframe. For independent heads the chance would be q^8 + 8 q^7 (1 - q), which is 1.8e-10 at CHECK_THR 96, 9.0e-7 at 80 and 3.9e-4 at 64 (q from the fsync chapter). The table gives the pairs that escape among all 32,766 foreign seeds, for the SEEDs of the acceptance cases at LANES = 8, from the model's head check without noise (``python3 dv/model/foreign_seeds.py --seed SEED --s 512``, which prints every P and CHECK_THR of the table). The counts depend on S/P only, so S = 256 gives the N = 8 and N = 4 rows at P = 32 and 64.
+
+.. list-table:: Foreign seeds whose superframe escapes the miss count, LANES = 8, S = 512, without noise
+   :header-rows: 1
+
+   * - SEED, P
+     - CHECK_THR 64
+     - CHECK_THR 80
+     - CHECK_THR 96
+     - Fewest misses at CHECK_THR 96
+   * - 0x7FFF, 32
+     - 21 (6.4e-4)
+     - 0
+     - 0
+     - 4
+   * - 0x7FFF, 64
+     - 26 (7.9e-4)
+     - 0
+     - 0
+     - 4
+   * - 0x7FFF, 128
+     - 93 (2.8e-3)
+     - 4 (1.2e-4)
+     - 0
+     - 2
+   * - 0x5555, 32
+     - 27 (8.2e-4)
+     - 0
+     - 0
+     - 4
+   * - 0x5555, 64
+     - 34 (1.0e-3)
+     - 0
+     - 0
+     - 4
+   * - 0x5555, 128
+     - 49 (1.5e-3)
+     - 0
+     - 0
+     - 3
+
+The protection against a foreign seed is stated for CHECK_THR 96 and above, where no foreign seed escapes for these SEEDs. At CHECK_THR 112 the fewest misses are 4 or more in every row. From CHECK_THR 128 on not even a true head without noise matches, because the comparison is strict, so the framing cannot lock. CHECK_THR is a register of 0 to 255, and at 80 or 64 the escaping pairs of the table remain, 1.2e-4 to 2.8e-3 of the foreign seeds. Noise lets a pair near the threshold escape in some superframes. The figures hold for the SEEDs of the table and were not enumerated for other SEEDs. The pilots can also confirm misses by chance, (13/64 4^-(N-1))^2 per sub-block at N of 8 or more.
+
+From LANES = 16 on a foreign superframe is output only while its misses exceed its matches by less than L, and it escapes the count only with at most max(2, LANES/8) - 1 misses, which needs at least LANES - max(2, LANES/8) + 1 chance matches (15 of 16 heads at LANES = 16, 16 q^15 = 2.5e-22 at CHECK_THR 96 for independent heads). At LANES = 128 the lock is dropped long before the end of the superframe, which is abandoned. The count also erases a superframe that holds a symbol shift when enough of the heads after the shift miss without confirmation.
+
+On clean traffic the count erases a superframe whose heads miss at least max(2, LANES/8) times without confirmation. A true QPSK head misses at a rate p of 3.9e-3 at the acceptance SNR under the impairment set (fsync chapter). At LANES = 8 and 16 and N of 4 or less, where no miss is confirmed, about C(LANES, 2) p^2 of the superframes are therefore erased whole, 4.2e-4 at LANES = 8 and 1.8e-3 at LANES = 16. At LANES = 8 the two misses already erase 3.5 of the eight sub-blocks on average, so the count erases about 2.4e-4 of all segments beyond them in QPSK. At N of 8 or more only misses that the pilots do not confirm count, and in 16-QAM and 64-QAM the pilots lie at far higher SNR. At LANES = 128 the limit of 16 lies far beyond the 0.5 misses expected per superframe. The bit-accurate model gave the following on clean traffic with the impairment set at LANES = 8 and S = 512, counted over every output superframe but the first and the last (``python3 dv/model/erasure_causes.py CASE --snr SNR --p P --superframes 300 --seed 11``, 150 superframes for 16-QAM and 64-QAM).
 
 .. list-table:: Miss count on clean traffic at the acceptance SNR, LANES = 8
    :header-rows: 1
@@ -203,6 +248,8 @@ On clean traffic the count erases a superframe whose heads miss at least max(2, 
 
 These runs are too short to show the rate of whole erasures, which rests on the miss rate above. With the 4 unconfirmed misses of 2,376 heads at P = 128 it would be 8e-5 per superframe.
 
+A longer run at 9.8 dB, below the acceptance SNR, with P = 128 (N = 4, where no miss is confirmed) measures the rate itself. Over 2,994 superframes (six runs of ``python3 dv/model/erasure_causes.py top_dir_accept_qpsk --snr 9.8 --p 128 --superframes 502 --seed SEED`` with SEED 11, 101, 201, 301, 401 and 501) 123 of 23,952 heads missed (p = 5.1e-3) and 3 superframes were erased whole, 1.0e-3 per superframe (2.1e-4 to 2.9e-3 at 95 %). C(8, 2) p^2 gives 7.4e-4 from the measured miss rate, and 2.3e-3 from the miss rate of 9.1e-3 that the fsync chapter gives at 9.8 dB and P = 64. At 10.43 dB the derived figure is the 4.2e-4 above.
+
 The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
 
 Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
@@ -213,7 +260,7 @@ Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acc
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
 - a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part. In QPSK the turned segments are also erased as unconfirmed turns, so they leave without erasure only when the sub-block is not the last and every pilot of the next sub-block passes with one turn in both polarizations, a chance of (13/64 4^-(N-1))^2 (1.5e-10 at N = 8);
 - at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
-- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance, and its superframe holds fewer unconfirmed misses than the miss count needs. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter. For a foreign seed the chance is given above.
+- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance, and its superframe holds fewer unconfirmed misses than the miss count needs. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter. For a foreign seed the chance is given above, per pair of SEED and foreign seed.
 
 The two QPSK shift residuals were measured at the acceptance SNR of 10.43 dB, S = 512 and P = 64 (N = 8) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure and the erasure of unconfirmed turns of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, either at a uniform position after the head of a sub-block (``--place inside``) or just before the sub-block (``--place whole``), and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The figures with the erasure of unconfirmed turns come from six runs of ``--shifts 50000`` (seeds 1 to 6) inside and two runs of ``--place whole --shifts 25000`` (seeds 11 and 12), and those without it from the same runs with that erasure left out.
 
@@ -512,7 +559,7 @@ A reset in mid-traffic loses every superframe in flight without output. Reacquis
 Reacquisition
 -------------
 
-The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound. In QPSK, a relock without a change of SEED keeps the tracked FOE word of the old lock (Kept word in the lds_foe chapter), so a carrier that moves at such a relock, by up to about 1.2 GHz, can delay data beyond the bound.
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound. In QPSK, a relock without a change of SEED keeps the tracked FOE word of the old lock (Kept word in the lds_foe chapter), so a carrier that moves at such a relock, by up to about 1.2 GHz, can delay data beyond the bound. The miss count (Erasure) erases the first superframe with data whole when max(2, LANES/8) or more of its heads miss without confirmation, at about the rate it has on clean traffic (4.2e-4 per superframe in QPSK at the acceptance SNR, LANES = 8 and N of 4 or less, and 1.8e-3 at LANES = 16). Data then follows one superframe later than the bound, and a check of the bound reports a late reacquisition.
 
 The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss (none at K of 8 or more). The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 

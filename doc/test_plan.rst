@@ -123,6 +123,9 @@ Features
    * - Missed head forgiven on a lane whose pilots all pass with one turn
      - ``xpose_pair`` (``drop_first``, ``random``), ``top_directed8/qpsk_erasure``
      - ``head_miss_forgiven`` (``xpose_pair`` ``drop_first``, ``random``)
+   * - Miss count: a superframe with max(2, LANES/8) or more unconfirmed misses erased whole, one short of the limit not erased, confirmed misses left out of the count at N of 8 or more
+     - ``xpose_pair`` (every case against the testbench's own count, ``random`` with counts at and one short of the limit, ``drop_first`` with a superframe held below the limit by confirmed misses), ``dv/formal/xpose`` (limit of 2 at LANES = 4), ``top_directed8/stress_foreign_64qam``, ``lds_miss_count_chk``
+     - ``miss_count_at_limit``, ``miss_count_one_short``, ``miss_count_confirmed`` (``xpose_pair``)
    * - Skew equalizer adaptation, freeze and load
      - ``skew`` (``tau10``, ``tau20``, ``qpsk``, ``qam64``, ``freeze_load``), ``top_modes8`` (``skew_freeze``, ``skew_load``, ``s_load_skew``, ``m_load_both``, ``s_halve_load``)
      - ``-``

@@ -77,6 +77,8 @@ Ports
 
 The fields ``fsync_mon_stat.state`` and ``reacquired``, ``foe_mon_stat.word`` and ``update``, ``iq_mon_stat.update`` and ``demap_mon_stat.noise_var`` have no counter and are not used.
 
+No counter shows the superframes that the miss count of lds_xpose_out erases whole. Their head misses are counted in SB_MISS, but their slots do not reach SEG_ERASED.
+
 Counters
 --------
 

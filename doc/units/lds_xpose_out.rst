@@ -156,7 +156,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 
 A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
-Lane k is confirmed when its clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). The tail status is used as it is.
+Lane k is confirmed when its own clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). This holds for lane LANES - 1 as well. Its clean bit is final with the last side write of its own superframe, so ``sb_miss[LANES - 1]`` is confirmed by that bit in the flags above and in the miss count. Only a change of turn in lane LANES - 1 is never confirmed (Unconfirmed turns), because that would take the clean bit of sub-block 0 of the next superframe. The tail status is used as it is.
 
 Unconfirmed turns
 -----------------
@@ -170,4 +170,38 @@ The unconfirmed flag of a lane is registered with its side table row (c + 2 to c
 Miss count
 ----------
 
-The unconfirmed misses of a superframe are counted once, by a registered adder tree (``lds_sum_tree``) that starts one cycle after the side write marked ``last``, when the clean bits of the buffer are final. The result is compared with ``MISS_LIMIT`` and kept as one erase bit per buffer, which resets to zero. The tree takes 2 cycles at LANES = 8 and 4 at LANES = 128, so the result is ready 3 or 5 cycles after the last side write. Because that write may come as late as the cycle of ``ctl.last`` (c below), the bit is applied in the flag stage of c + 5, and in the cycle in which the tree ends the compare is taken from the tree directly. lds_slip writes its last segment P - 4 cycles before ``ctl.last``, so there the bit is always ready. The bit is taken with the first beat of a readout and held for its other beats, because the lanes can write the next superframe into the buffer, and count it, while the last beats are still in the readout pipeline. The bound checker ``lds_miss_count_chk`` asserts that the count of a buffer has ended by the flag stage of its first beat. The tail status is not counted, because it belongs to the next superframe.
+The unconfirmed misses of a superframe are counted once, by a registered adder tree (``lds_sum_tree``) of four-input stages. A side write marked ``last`` in cycle w stores the buffer it wrote (``count_buf_q``), and in cycle w + 1, when the clean bits of that buffer are final, the tree takes its unconfirmed misses from the stored tag and clean bits of that buffer. From then on the count does not depend on the write buffer. A ``ctl.first`` in cycle w + 1 switches the lanes to the other buffer while the tree runs, but it changes neither the tag nor the clean bits that the tree counts, because both are written only to the new buffer. The tree ends in cycle w + 1 + D, its sum is compared with ``MISS_LIMIT`` in that cycle, and the result is written into the erase bit of the stored buffer at the end of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - Tree stages D
+     - ``MISS_LIMIT``
+     - Result in cycle
+   * - 4
+     - 1
+     - 2
+     - w + 2
+   * - 8, 16
+     - 2
+     - 2
+     - w + 3
+   * - 32
+     - 3
+     - 4
+     - w + 4
+   * - 64
+     - 3
+     - 8
+     - w + 4
+   * - 128
+     - 4
+     - 16
+     - w + 5
+
+There is one erase bit per buffer. It is cleared only by reset, not at ``ctl.first``, and every count rewrites the bit of its own buffer. The last side write comes no later than the cycle of ``ctl.last`` (c), and the bit is applied in the flag stage of the first beat, c + 5. The result is therefore in time at every LANES. Only at LANES = 128 with the last write at c does the tree end in the flag stage itself, and only then is the compare taken from the tree directly, on condition that the stored buffer is the one being read. lds_slip writes its last segment P - 4 cycles before ``ctl.last``, so in the whole design the bit is always stored before it is used. The bit is taken with the first beat of a readout and held for its other beats, because the lanes can write the next superframe into the buffer, and count it, while the last beats are still in the readout pipeline. The tail status is not counted, because it belongs to the next superframe.
+
+``MISS_LIMIT`` is 2 up to LANES = 16. At LANES = 16 a limit of 3 would cut the superframes of clean QPSK traffic erased whole at N of 4 or less from C(16, 2) p^2 = 1.8e-3 to C(16, 3) p^3 = 3.3e-5 (p as in the interface chapter), but a symbol shift in sub-block 13 leaves only the heads of sub-blocks 14 and 15 to miss, and the count would no longer see it. At LANES = 128 the count does not act. Clean traffic misses about 0.5 heads per superframe against a limit of 16, and a shifted or foreign superframe loses its lock after about L / (1 - 2q) heads (fsync chapter), long before its 16th miss, so it is abandoned.
+
+The bound checker ``lds_miss_count_chk`` asserts that the count of a buffer has ended by the flag stage of its first beat, that the tree writes the bit of the buffer of the last side write, and that every readout uses a count made after the tag of its own superframe was stored. Its cover points see a count at or above the limit, a count one short of it, and a count with a confirmed miss left out. The formal proof of the transposer pair (``dv/formal/xpose``, LANES = 4 and S_MAX = 8) checks the erasure of every tracked slot against the count of its superframe with the limit of 2, but N is below 8 there, so no miss is confirmed.

@@ -101,6 +101,9 @@ module tb;
   int flags_carried = 0;
   int commits_exempted = 0;
   int heads_forgiven = 0;
+  int sf_whole = 0;
+  int sf_one_short = 0;
+  int sf_kept_by_confirm = 0;
   int turns_unconfirmed = 0;
   int turns_confirmed = 0;
   int loads_merged = 0;
@@ -545,7 +548,18 @@ module tb;
         end
         beats_checked++;
         if (b == s - 1) begin
+          int unsigned misses;
+          int unsigned limit;
           if (recs[id].tail_miss) tail_misses++;
+          // miss count at, one short of and pushed below the limit by confirmed misses
+          misses = 0;
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            if (head_erased(id, lane)) misses++;
+          end
+          limit = (LANES / 8 > 2) ? LANES / 8 : 2;
+          if (misses >= limit) sf_whole++;
+          if (misses + 1 == limit) sf_one_short++;
+          if (misses < limit && $countones(recs[id].sb_miss) >= limit) sf_kept_by_confirm++;
           for (int unsigned lane = 0; lane < LANES; lane++) begin
             if (recs[id].sb_miss[lane] && confirmed(id, lane)) heads_forgiven++;
             // qpsk lanes with a change of turn, by the state of the next lane
@@ -854,6 +868,9 @@ module tb;
         erase_pct = 1;
         for (int count = 0; count < 12; count++)
         send_sf(count >= 6, 6'd40, p_sel_e'(count % 3), 0, 40, -1, 1'b0, 1'b0);
+        // clean lanes at N = 16, so that confirmed misses keep some superframes below the miss limit
+        erase_pct = 0;
+        for (int count = 0; count < 8; count++) send_sf(1'b0, 6'd40, PSEL_32, 0, 40, -1, 1'b0, 1'b0);
       end
       default: begin
         bit s_half;
@@ -882,6 +899,9 @@ module tb;
     if (beats_checked == 0) fail("no output checked");
     if (mode == 6 && flags_carried != 2) fail("a dropped first superframe after a lock must hand its flag on twice");
     if (mode == 6 && heads_forgiven == 0) fail("no missed head on a confirmed lane");
+    if (mode == 5 && (sf_whole == 0 || sf_one_short == 0))
+      fail("miss count never at or one short of the limit");
+    if (mode == 6 && sf_kept_by_confirm == 0) fail("no superframe kept below the miss limit by a confirmed miss");
     if (mode == 6 && commits_exempted != 2) fail("a late first superframe after a lock must skip the commit rows twice");
     if (tail_misses == 0 || (mode != 2 && tail_misses == sf_out))
       fail("tail status never or always a miss");
@@ -893,10 +913,11 @@ module tb;
     if ((mode == 4 || mode == 5) && (loads_left_by_abandon == 0 || loads_left_by_sof == 0))
       fail("no load request left by both kinds of abandon");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d QPSK lanes with an unconfirmed and %0d with a confirmed change of turn",
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d QPSK lanes with an unconfirmed and %0d with a confirmed change of turn, %0d superframes at the miss limit, %0d one short, %0d kept below it by confirmed misses",
         mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses,
         last_end_fails, last_end_checks, beats_checked, flags_carried, commits_exempted, heads_forgiven,
-        loads_merged, loads_left_by_abandon, loads_left_by_sof, turns_unconfirmed, turns_confirmed);
+        loads_merged, loads_left_by_abandon, loads_left_by_sof, turns_unconfirmed, turns_confirmed, sf_whole,
+        sf_one_short, sf_kept_by_confirm);
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);
       $fatal(1);
