@@ -1134,7 +1134,7 @@ At LANES = 8 a framing that stays locked can carry a whole superframe whose tran
      - Which buffer the tree counts was not stated. The last side write may come at c, and the next ``ctl.first`` can switch the write buffer at c + 1 while the tree runs to c + 5.
      - medium
      - No hazard. The RTL stores the buffer of the write marked ``last``, the tree takes the tag and clean bits of that buffer one cycle later and writes that buffer's bit, and the compare is taken from the tree directly only when that buffer is the one being read. The chapter states this. ``lds_miss_count_chk`` now also asserts that the tree writes the buffer of the last side write and that every readout uses a count made after its own tag was stored.
-     - ``a_miss_count_buffer``, ``a_miss_count_own`` and ``a_miss_count_in_time`` in ``dv/unit/xpose_pair`` (every case writes the last segment with ``ctl.last``, and ``full_rate`` starts the next superframe in the cycle after it) and ``dv/formal/xpose``
+     - ``a_miss_count_buffer``, ``a_miss_count_own`` and ``a_miss_count_in_time`` in ``dv/unit/xpose_pair`` (every case writes the last segment with ``ctl.last``, and ``full_rate`` starts the next superframe in the cycle after it) and ``dv/formal/xpose``. The direct path is used only at LANES = 128, which no test folder builds. A run of the ``xpose_pair`` testbench with ``+define+LDS_LANES=128`` (cases ``full_rate`` and ``random``, 6 superframes at the limit) passed once and is not part of the test list.
    * - FP4
      - The escape chance of a foreign superframe was given per superframe. The LFSR restarts from SEED at every superframe, so at high SNR the head matches are fixed for a pair of true and foreign seed, S and P, and a pair with at most one miss escapes in every superframe.
      - medium
