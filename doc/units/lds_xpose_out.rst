@@ -156,7 +156,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 
 A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
-Lane k is confirmed when its own clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). This holds for lane LANES - 1 as well. Its clean bit is final with the last side write of its own superframe, so ``sb_miss[LANES - 1]`` is confirmed by that bit in the flags above and in the miss count. Only a change of turn in lane LANES - 1 is never confirmed (Unconfirmed turns), because that would take the clean bit of sub-block 0 of the next superframe. The tail status is used as it is.
+Lane k is confirmed when its own clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). This holds for lane LANES - 1 as well. Its clean bit is final with the last side write of its own superframe, so ``sb_miss[LANES - 1]`` is confirmed by that bit in the flags above and in the miss count. Only a change of turn in lane LANES - 1 never has a clean next lane (Turns without a clean next lane), because that would take the clean bit of sub-block 0 of the next superframe. The tail status is used as it is.
 
 Turns without a clean next lane
 -------------------------------
