@@ -1049,7 +1049,7 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
 Departed lanes
 --------------
 
-In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter.
+In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter. Rows DL6 to DL15 come from a second independent reading of the specification against the requirements, after those fixes.
 
 .. list-table::
    :header-rows: 1
@@ -1063,7 +1063,7 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
    * - DL1
      - 64-QAM at 25.08 dB, S = 512, P = 32, LANES = 8, a foreign seed for one superframe (``top_directed8/stress_drift_64qam``, draw 5571 of the recovery stress). After the relock lane 3 of X seeds itself 47 MHz below the other lanes, turns by more than a quarter, and the BPS takes a wrong test phase after the last in-body pilot, so segment 15 of sub-block 3 leaves 35 degrees off with 62 of 186 bits wrong and no erasure. Draw 2328 (64-QAM, P = 128) leaves a segment wrong the same way, with lanes up to 150 MHz from their mean for ten superframes. A tighter end bound would fail 1.6e-3 to 2e-2 of the good last segments.
      - high
-     - In 16-QAM and 64-QAM a lane whose sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes has its last segment flagged and starts the next superframe from the group mean. Of the criteria weighed, this one reuses the nodes of the seed adder tree and needs no divide. The sample alone cannot separate a lane that will turn from a noisy lane in lock, so the rule also erases the last segment of 4.4e-4 of the sub-blocks of clean 64-QAM traffic at 25.58 dB (6 of 13,632 in the bit-accurate model), which is listed in the README. In the bit-accurate model both draws leave no wrong segment with the rule, and in ``top_lanes128`` the RTL passes with BER ratios of 1.072 for ``accept16`` (8,796 errors on 8,203,380 counted bits) and 1.056 for ``accept64`` (6,418 errors on the 3,072,132 bits counted before the change).
+     - Superseded by DL2 (the median replaces the mean) and DL3 (a first departure no longer erases). In 16-QAM and 64-QAM a lane whose sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes has its last segment flagged and starts the next superframe from the group mean. Of the criteria weighed, this one reuses the nodes of the seed adder tree and needs no divide. The sample alone cannot separate a lane that will turn from a noisy lane in lock, so the rule also erases the last segment of 4.4e-4 of the sub-blocks of clean 64-QAM traffic at 25.58 dB (6 of 13,632 in the bit-accurate model), which is listed in the README. In the bit-accurate model both draws leave no wrong segment with the rule, and in ``top_lanes128`` the RTL passes with BER ratios of 1.072 for ``accept16`` (8,796 errors on 8,203,380 counted bits) and 1.056 for ``accept64`` (6,418 errors on the 3,072,132 bits counted before the change).
      - ``top_directed8/stress_drift_64qam``, ``dv/unit/pll_lane`` cases ``drift_qam64`` and ``drift_qam16``, cover points ``departed_erase`` and ``departed_restart``, ``python3 dv/model/lock_detect.py --departures`` (draws 5571 and 2328 and the false departures)
    * - DL2
      - LANES = 8, 64-QAM, lanes 0 to 2 of X at 2,200 words (107 MHz) and lanes 3 to 7 at 0. The group mean is 825 words, so lanes 0 to 2 lie 1,375 words and lanes 3 to 7 lie 825 words (211,200, beyond 196,608) from it, and all eight depart. Five good last segments are erased, and every lane restarts 825 words (40.3 MHz) off, beyond the 64-QAM pull-in of about 35 MHz. The next superframe then holds a group that is off as a whole, which the rule never sees.
@@ -1085,6 +1085,56 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - low
      - The erasure list names both causes of ``first_after_lock`` (a lock and a failed agreement check) and the departure of a lane as its own item, and both residual paragraphs are kept.
      - Every case of ``dv/top/top_directed8``, which compares every flag with the bit-accurate model that carries both rules.
+   * - DL6
+     - When about half a group is off together, the median falls between the two clusters. With lanes 0 to 3 of eight at 360,000 and lanes 4 to 7 at 0, R is 180,000 and no lane departs, so the off lanes are never caught while the clusters lie less than 75 MHz apart. Beyond 75 MHz (lanes 0 to 3 at 700,000) every lane departs and restarts from R = 350,000, about 67 MHz from both clusters and beyond the 64-QAM pull-in.
+     - high
+     - Open. The proposed fix restarts the departed lanes of a group in which G/2 or more lanes depart from ``256 win``, the FOE target from which a lost lane restarts, instead of the median. It was not made, because the restarts from the median are what draw the lanes of draw 2328 together and the change could not be run through the unit, top-level and stress cases in the time given. The band below 75 MHz needs a centre other than the median and has no proposed fix. Listed in the README.
+     - None. ``drift_group_qam64`` splits six lanes of Y 1,000 words either side of the rest, which erases the group but does not hold two clusters of G/2.
+   * - DL7
+     - Restart and erasure share ``DRIFT_BOUND``. A 64-QAM lane that starts 35 to 37.5 MHz off is never restarted, and a lane far off whose previous sample stayed inside the bound by noise or by the bias of the median departs for the first time when it already turns, so its last segment is not erased.
+     - high
+     - Open. The proposed fix restarts a lane from a lower bound below the pull-in (about 25 MHz), because a restart from the median costs a lane in lock nothing, and keeps ``DRIFT_BOUND`` and ``DRIFT_ERASE`` for the erasure. Its rate of restarts on clean traffic was not measured, and the change was not made for the reason of DL6. Listed in the README.
+     - None.
+   * - DL8
+     - The chapter stated the bound of 37.5 MHz for any lane. It holds for one lane off only. Lanes off together in the same direction move the median toward them through the spread of the lanes in lock.
+     - medium
+     - The Departed lanes section and the interface residual give the calculated distances from which m lanes off together depart, with Gaussian samples of 9.5 MHz rms in lock: about 38, 40, 45 and 49 MHz for m = 1, 3, 6 and 7 at G = 16, about 39, 42 and 45 MHz for m = 1 to 3 at G = 8, and 75 MHz without noise at m = G/2. The residual band is widened to match.
+     - Calculation only. No test holds several lanes off by less than these distances.
+   * - DL9
+     - The false erasures of the check, 14 in 31,680 sub-blocks of 64-QAM (4.4e-4) and 3 in 7,040 of 16-QAM at P = 128 (4.3e-4), exceed the 1e-4 per sub-block that the slip chapter allows for false end checks. The figure of 9.5e-5 left out the superframes of the pull-in after a lock, for which the slip chapter makes no exception, and three events cannot show a rate below 1e-4.
+     - medium
+     - The rates are stated with exact Poisson 95 % intervals (64-QAM 2.4e-4 to 7.4e-4, 16-QAM at P = 128 8.8e-5 to 1.2e-3) as a miss of the allowance in the lds_pll chapter, the interface residuals and the README. The superframes of the pull-in are counted. The rule is not changed.
+     - ``python3 dv/model/lock_detect.py --departures --rates`` (the counts of the lds_pll chapter).
+   * - DL10
+     - The bounds were set at KI = 10 and 11 only, while KI is a field of the PLL register, and the chapter did not say which KI the check supports.
+     - medium
+     - The check is specified in 16-QAM and 64-QAM at KI = 10 and 11 only. At other KI it runs with the same bounds, and its false restarts and erasures and the lanes it catches are not specified (lds_pll chapter, interface residuals and README).
+     - None at other KI, as in DL3.
+   * - DL11
+     - A lane that turns within the superframe of its first departure below 75 MHz leaves its last segment wrong without erasure, and neither a rate nor a test covers it.
+     - medium
+     - Listed as a residual against use case 6 in the lds_pll chapter, the interface residuals and the README. Its rate was not measured.
+     - None.
+   * - DL12
+     - The chapter said that the flags of the last segment were registered one cycle after the departure bits, which reads as the lock flag itself, while the lock flag is written 19 cycles after the sample.
+     - low
+     - The text now reads that a per-lane erase bit, registered 6 cycles after the sample, is ORed into the lock flag of segment N - 1 when that flag is written with symbol S - 1, 19 cycles after the sample, which is what ``lds_pll_seed`` and ``lds_pll_lane`` do.
+     - ``dv/unit/pll_lane`` case ``drift_group_qam64`` and ``top_directed8/stress_drift_64qam`` compare the flags with the bit-accurate model.
+   * - DL13
+     - The widths of ``v[G/2 - 1] + v[G/2]`` and ``g[k] - R[k]`` were not given, and the far test was written as a departure by more than ``DRIFT_ERASE``.
+     - low
+     - Both are formed in 27 bits and cannot wrap, and the far test reads ``|g[k] - R[k]| > 393216``, as the departure test reads ``|g[k] - R[k]| > 196608``.
+     - ``dv/unit/pll_lane`` case ``drift_group_qam64`` (far departures against the model).
+   * - DL14
+     - The median of G/2 - 1 and G/2 is undefined for G of 1 or 2, and the chapter did not bound LANES.
+     - low
+     - lds_pll is built only for LANES a power of two of at least 8, and the elaboration of ``lds_pll_seed`` stops otherwise, so G is 8 or 16.
+     - Elaboration check in ``lds_pll_seed``.
+   * - DL15
+     - Wording. The interface named the superframe before as "the one before" and the lds_pll chapter as the one the lanes processed before. The overview said "half its group" where the rule is half or more. The chapters did not say that a loss of lock leaves the departure bits, and DL1 still stated the rule with the mean.
+     - low
+     - Both chapters name the superframe that the lanes processed before, the overview and the README say half or more of its group, the Departed lanes section says that neither a loss of lock nor ``hdr.first_after_lock`` clears a departure bit, and DL1 is marked superseded.
+     - Reviewed text only.
 
 Unconfirmed QPSK turns
 ----------------------

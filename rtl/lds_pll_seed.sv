@@ -71,8 +71,8 @@ module lds_pll_seed
   logic doubled_q;
   logic drift_enable_q;
 
-  if (LEVELS < 3) begin : g_size
-    $error("lds_pll_seed needs LANES >= 8");
+  if (LEVELS < 3 || LANES != (1 << LEVELS)) begin : g_size
+    $error("lds_pll_seed needs LANES to be a power of two of at least 8");
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

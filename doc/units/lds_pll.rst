@@ -208,7 +208,7 @@ lds_slip reads the flag of segment s < N - 1 with the side write of that segment
 
 A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
 
-Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the median of its lane group twice in a row or far, or when half its group departs (Departed lanes in the Integrator seed section).
+Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the median of its lane group twice in a row or far, or when half or more of its group departs (Departed lanes in the Integrator seed section).
 
 Head phase
 ----------
@@ -422,29 +422,29 @@ Departed lanes
 
 The lanes of one polarization see the same carrier, so their samples differ by noise and by the change of frequency across the superframe. A 64-QAM lane that starts about 35 MHz or more from the carrier can turn by a quarter or more before it settles, and the BPS follows it through its unwrap. When the BPS then settles on a wrong test phase after the last in-body pilot, the last segment leaves wrong although every pilot passes, the end check stays inside its bound of 1/8 turn and the lock detector is off. Because the lane seeds itself from its own sample, it starts off again in the next superframe. Each sample is therefore compared with the samples of its neighbours.
 
-The lanes of a polarization are split by index into groups of G = min(LANES, 16) lanes, lanes i G to i G + G - 1 forming group i. The centre of the group of lane k is its median,
+The lanes of a polarization are split by index into groups of G = min(LANES, 16) lanes, lanes i G to i G + G - 1 forming group i. lds_pll is built only for LANES a power of two of at least 8 (elaboration stops below 8), so G is 8 or 16. The centre of the group of lane k is its median,
 
 ``R[k] = (v[G/2 - 1] + v[G/2]) >>> 1``, with v the G samples of the group in ascending order.
 
 Lane k of polarization P departs in a 16-QAM or 64-QAM superframe when
 
-``g[k] - R[k] > DRIFT_BOUND`` or ``g[k] - R[k] < -DRIFT_BOUND``, with ``DRIFT_BOUND = 196608``,
+``|g[k] - R[k]| > DRIFT_BOUND``, with ``DRIFT_BOUND = 196608``,
 
-which is 768 words, or 37.5 MHz at 51.2 GBd. No lane departs in a QPSK superframe. The next superframe that the lanes process starts a departed lane from R[k] by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
+which is 768 words, or 37.5 MHz at 51.2 GBd. The sum ``v[G/2 - 1] + v[G/2]`` and the difference ``g[k] - R[k]`` are formed in 27 bits, so neither wraps, and R[k] fits the 26 bits of a sample. No lane departs in a QPSK superframe. The next superframe that the lanes process starts a departed lane from R[k] by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
 
 - lane k departs and also departed in the superframe that the lanes processed before it,
-- lane k departs by more than ``DRIFT_ERASE = 393216`` (1,536 words, 75 MHz), or
+- ``|g[k] - R[k]| > DRIFT_ERASE``, with ``DRIFT_ERASE = 393216`` (1,536 words, 75 MHz), or
 - G/2 or more lanes of its group depart, whether lane k departs or not.
 
-lds_slip then erases the segment with the slots of a failed end check. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The check acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken.
+lds_slip then erases the segment with the slots of a failed end check. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The check acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken. Neither a loss of lock nor ``hdr.first_after_lock`` clears a departure bit, so a lane that departed in the last superframe before a loss of lock and departs again in the first superframe after the next lock counts as departing twice in a row. That superframe is erased whole in any case.
 
-A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock neither depart nor restart, and an off lane restarts from a value of the majority. A lane moves the median by at most half the gap between the two middle samples, so it is restarted when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. A 64-QAM lane between the pull-in limit of about 35 MHz and the bound is still not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its departed lanes still restart from the median, which in draw 2328 of the recovery stress is what draws the lanes of a polarization together again.
+A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock neither depart nor restart, and an off lane restarts from a value of the majority. A single lane that is off moves the median by at most half the gap between the two middle samples, so it is restarted when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. The 37.5 MHz hold for one lane off only. When m lanes are off together in the same direction, the spread of the lanes in lock moves the median toward them. With Gaussian samples of 9.5 MHz rms in lock, the off lanes depart on average from about 38, 40, 45 and 49 MHz for m = 1, 3, 6 and 7 at G = 16, and from about 39, 42 and 45 MHz for m = 1 to 3 at G = 8 (by calculation, not measured). At m = G/2 the median lies between the two clusters, so no lane departs while they lie less than 75 MHz apart (about 85 to 89 MHz with the noise) and the off lanes are never caught. Beyond that the lanes of both clusters depart, the group is erased whole, and the departed lanes restart from the midpoint, half the gap off and beyond the 64-QAM pull-in (row DL6 of the design review, open). A 64-QAM lane between the pull-in limit of about 35 MHz and the distance at which it departs is still not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its departed lanes still restart from the median, which in draw 2328 of the recovery stress is what draws the lanes of a polarization together again.
 
-A first departure restarts the lane without erasing its last segment. A lane in lock has single samples far out in the tail, mostly 40 to 75 MHz from its group in 64-QAM, and is back in the group at its next sample, while a lane that starts far off turns in the superframe after its sample, which the restart prevents. A lane that stays off departs again and has its last segment erased from the second superframe on. A departure beyond ``DRIFT_ERASE``, which lies past nearly all of the tail of clean traffic (3 of 31,680 samples in the runs below), is erased at once.
+A first departure restarts the lane without erasing its last segment. Restart and erasure share the bound, so a lane that starts far off is erased late when its sample of the superframe before stayed inside the bound by noise or by the bias of the median, and the band from 35 to 37.5 MHz is never restarted (row DL7 of the design review, open). A lane in lock has single samples far out in the tail, mostly 40 to 75 MHz from its group in 64-QAM, and is back in the group at its next sample, while a lane that starts far off turns in the superframe after its sample, which the restart prevents. A lane that stays off departs again and has its last segment erased from the second superframe on. A departure beyond ``DRIFT_ERASE``, which lies past nearly all of the tail of clean traffic (3 of 31,680 samples in the runs below), is erased at once.
 
-Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = 0 for every lane, so lane 3 departs by 240,000 and the others do not. The next superframe starts lane 3 from T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule. The last segment of lane 3 is erased only when lane 3 also departed in the superframe before. The samples g = (563200, 563200, 563200, 0, 0, 0, 0, 0) give R = 0 as well, and lanes 0 to 2 depart beyond ``DRIFT_ERASE``, so their last segments are erased and they restart from 0, while lanes 3 to 7 keep their own seeds and segments.
+Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = 0 for every lane, so lane 3 departs by 240,000 and the others do not. The next superframe starts lane 3 from T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule. The last segment of lane 3 is erased only when lane 3 also departed in the superframe before. The samples g = (563200, 563200, 563200, 0, 0, 0, 0, 0) give R = 0 as well, and lanes 0 to 2 depart beyond ``DRIFT_ERASE``, so their last segments are erased and they restart from 0, while lanes 3 to 7 keep their own seeds and segments. With half the group off the rule fails. The samples g = (360000, 360000, 360000, 360000, 0, 0, 0, 0), lanes 0 to 3 about 69 MHz off, give R = 180000 and no departure, and the samples g = (700000, 700000, 700000, 700000, 0, 0, 0, 0) give R = 350000, so all eight lanes depart, the group is erased and every lane restarts about 67 MHz from both clusters.
 
-The median is formed in four registered steps after the sample: a compare of every pair of lanes of the group, in which the lower index goes first on equal samples, the rank of every lane as the count of lanes ahead of it, the two samples of ranks G/2 - 1 and G/2, and their mean. The departure bits are registered one cycle later, 5 cycles after the sample at every LANES, and the flags of the last segment one cycle after that. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles later. The departure bits and medians hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them, the departure bits of the previous superframe and the flags. Per group the rule costs G (G - 1)/2 compares of two 26-bit samples with a flop each (120 at G = 16, 1,920 at LANES = 128 over both polarizations), G population counts of log2(G) bits, two G-way selects and an adder. Per lane and polarization it costs a subtraction, two compares with constants and three flops, and per group a saturating adder for the restart value and a count of its departed lanes.
+The median is formed in four registered steps after the sample: a compare of every pair of lanes of the group, in which the lower index goes first on equal samples, the rank of every lane as the count of lanes ahead of it, the two samples of ranks G/2 - 1 and G/2, and their mean. The departure bits are registered one cycle later, 5 cycles after the sample at every LANES. A per-lane erase bit, registered 6 cycles after the sample, is ORed into the lock flag of segment N - 1 when that flag is written. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles after the sample. The departure bits and medians hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them, the departure bits of the previous superframe and the flags. Per group the rule costs G (G - 1)/2 compares of two 26-bit samples with a flop each (120 at G = 16, 1,920 at LANES = 128 over both polarizations), G population counts of log2(G) bits, two G-way selects and an adder. Per lane and polarization it costs a subtraction, two compares with constants and three flops, and per group a saturating adder for the restart value and a count of its departed lanes.
 
 The bounds were set from the bit-accurate model at the acceptance SNRs with the impairment set. In lock a sample lies about 9 to 10 MHz rms from its group median in both formats, and 64-QAM has a tail beyond the Gaussian, with single samples up to about 75 MHz off, and rarely more, that are back in the group at the next sample. The figures below were printed by ``python3 dv/model/lock_detect.py --departures --rates --fmt F --p P --seeds N ...`` at LANES = 8 with S = 512, 24 superframes per seed set and the seed sets 3000 to 3290 in steps of 10 for 64-QAM and 3000 to 3190 for 16-QAM. The command counts every superframe except the first after a lock. A flag erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block, as a failed end check does. The last column counts the samples that lie more than 42.9 MHz from the mean of the other seven lanes of their group, which the earlier rule with the group mean would have flagged.
 
@@ -488,7 +488,9 @@ The bounds were set from the bit-accurate model at the acceptance SNRs with the 
      - 66, 3 of them in lanes without a flag of the lock detector
      - 71
 
-In 64-QAM the check restarts 4.1e-3 of the lanes of clean traffic (130 of 31,680 sub-blocks) and erases the last segment of 4.4e-4 of them (14). The earlier rule would have erased about 3.1e-3 (98), which its first measurement of 6 in 13,632 sub-blocks had understated. At P = 32 and 64 the check erased 1 of 21,120 sub-blocks (4.7e-5), below the 1e-4 per sub-block that the slip chapter allows for false end checks. At P = 128, 11 of its 13 flags fall in the first three superframes after the lock, in two seed sets (3080 and 3190) whose lanes are still pulling in, so outside that pull-in the check erased 3 in 31,680 sub-blocks (9.5e-5). Whether the flagged segments held wrong bits was not measured. In 16-QAM at P = 32 and 64 no lane departed in 14,080 sub-blocks. At P = 128, where the lock detector is on, five of the twenty seed sets had lanes that lost lock, and 63 of the 66 flags fell on lanes that the detector flagged as well, so the check added 3 in 7,040 (4.3e-4). At LANES = 128 the rule was not measured again. The channels ran with the reset gains (KP = 4, KI = 10). A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe with the group mean. The bounds are therefore set for KI = 10 and 11 only, where they were measured, at KI = 11 with the earlier group mean in ``qam16_impaired`` at LANES = 128. Their rates at other values of KI were not measured, and they are an open item of the design review (row DL3).
+In 64-QAM the check restarts 4.1e-3 of the lanes of clean traffic (130 of 31,680 sub-blocks) and erases the last segment of 4.4e-4 of them (14, with an exact Poisson 95 % interval of 2.4e-4 to 7.4e-4). This misses the 1e-4 per sub-block that the slip chapter allows for false end checks. The earlier rule would have erased about 3.1e-3 (98), which its first measurement of 6 in 13,632 sub-blocks had understated. At P = 32 and 64 the check erased 1 of 21,120 sub-blocks (4.7e-5, interval 1.2e-6 to 2.6e-4), and at P = 128 it erased 13 of 10,560 (1.2e-3, interval 6.6e-4 to 2.1e-3). Eleven of those 13 fall in the first three superframes after the lock, in two seed sets (3080 and 3190) whose lanes are still pulling in. The slip chapter makes no exception for those superframes, so they count against the allowance. The other superframes gave 3 flags in 31,680 sub-blocks (9.5e-5, interval 2.0e-5 to 2.8e-4), too few to show whether their rate lies below 1e-4. Whether the flagged segments held wrong bits was not measured. In 16-QAM at P = 32 and 64 no lane departed in 14,080 sub-blocks (below 2.6e-4 at 95 %). At P = 128, where the lock detector is on, five of the twenty seed sets had lanes that lost lock, and 63 of the 66 flags fell on lanes that the detector flagged as well, so the check added 3 in 7,040 (4.3e-4, interval 8.8e-5 to 1.2e-3), which also misses the allowance. The rates are listed as a miss of the requirement in the README and in row DL9 of the design review. At LANES = 128 the rule was not measured again. The channels ran with the reset gains (KP = 4, KI = 10). A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe with the group mean. The check is therefore specified in 16-QAM and 64-QAM for KI = 10 and 11 only, where it was measured, at KI = 11 with the earlier group mean in ``qam16_impaired`` at LANES = 128. At other KI it runs with the same bounds, and neither its false restarts and erasures nor the lanes it catches are specified (rows DL3 and DL10 of the design review).
+
+No directed test and no rate covers a lane that turns within the superframe of its first departure below 75 MHz. Its last segment leaves wrong without erasure, which is a residual against use case 6 of the requirements (row DL11 of the design review).
 
 On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
 
