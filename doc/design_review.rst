@@ -1049,7 +1049,7 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
 Departed lanes
 --------------
 
-In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter. Rows DL6 to DL15 come from a second independent reading of the specification against the requirements, after those fixes.
+In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter. Rows DL6 to DL15 come from a second independent reading of the specification against the requirements, after those fixes. The fixes of DL6 and DL7 added a restart bound inside the pull-in and the restart of a group with half its lanes off from the FOE target.
 
 .. list-table::
    :header-rows: 1
@@ -1088,13 +1088,13 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
    * - DL6
      - When about half a group is off together, the median falls between the two clusters. With lanes 0 to 3 of eight at 360,000 and lanes 4 to 7 at 0, R is 180,000 and no lane departs, so the off lanes are never caught while the clusters lie less than 75 MHz apart. Beyond 75 MHz (lanes 0 to 3 at 700,000) every lane departs and restarts from R = 350,000, about 67 MHz from both clusters and beyond the 64-QAM pull-in.
      - high
-     - Open. The proposed fix restarts the departed lanes of a group in which G/2 or more lanes depart from ``256 win``, the FOE target from which a lost lane restarts, instead of the median. It was not made, because the restarts from the median are what draw the lanes of draw 2328 together and the change could not be run through the unit, top-level and stress cases in the time given. The band below 75 MHz needs a centre other than the median and has no proposed fix. Listed in the README.
-     - None. ``drift_group_qam64`` splits six lanes of Y 1,000 words either side of the rest, which erases the group but does not hold two clusters of G/2.
+     - When G/2 or more lanes of a group restart (by the bound of DL7), the restarting lanes start from ``256 win``, the FOE target from which a lost lane restarts, instead of the median. With the restart bound of 25 MHz this covers two clusters more than 50 MHz apart. Below 50 MHz apart no lane of such a group restarts, and up to 75 MHz no last segment is erased, which stays a residual in the interface chapter and the README. Draws 2328 and 5571 of the recovery stress still leave no wrong segment and none is late.
+     - ``dv/unit/pll_lane`` case ``drift_group_qam64`` (the six split lanes of Y restart from the window), ``test_far_lane_restarts_from_the_median_or_the_window``, ``test_restart_bound_lies_inside_the_departure_bound``, ``FIRST=2328 COUNT=1 LANES=8 scripts/stress.sh`` and ``FIRST=5571``.
    * - DL7
      - Restart and erasure share ``DRIFT_BOUND``. A 64-QAM lane that starts 35 to 37.5 MHz off is never restarted, and a lane far off whose previous sample stayed inside the bound by noise or by the bias of the median departs for the first time when it already turns, so its last segment is not erased.
      - high
-     - Open. The proposed fix restarts a lane from a lower bound below the pull-in (about 25 MHz), because a restart from the median costs a lane in lock nothing, and keeps ``DRIFT_BOUND`` and ``DRIFT_ERASE`` for the erasure. Its rate of restarts on clean traffic was not measured, and the change was not made for the reason of DL6. Listed in the README.
-     - None.
+     - A lane restarts when it lies more than ``DRIFT_RESTART = 131072`` (512 words, 25 MHz) from its median, inside the pull-in, because a restart from the median of lanes in lock costs a lane in lock nothing. ``DRIFT_BOUND`` and ``DRIFT_ERASE`` stay for the erasure. The restarts on clean traffic are counted in the lds_pll chapter. Lanes off together still raise the restart distance (DL8).
+     - ``test_restart_bound_lies_inside_the_departure_bound``, ``dv/unit/pll_lane`` cases ``drift_qam16`` (a lane that restarts without departing) and ``drift_group_qam64``, ``top_directed8/stress_drift_64qam``.
    * - DL8
      - The chapter stated the bound of 37.5 MHz for any lane. It holds for one lane off only. Lanes off together in the same direction move the median toward them through the spread of the lanes in lock.
      - medium

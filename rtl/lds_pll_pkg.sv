@@ -42,10 +42,12 @@ package lds_pll_pkg;
   // lock detector, a count per segment of errors beyond the bound of the format
   localparam int unsigned LOCK_W = 6;
 
-  // departure of a lane sample from the median of its lane group, and the offset that erases at a first departure
+  // departure of a lane sample from the median of its lane group, the offset that erases at a first departure,
+  // and the offset that restarts a lane
   localparam int unsigned DRIFT_GROUP = 16;
   localparam int unsigned DRIFT_BOUND = 196608;
   localparam int unsigned DRIFT_ERASE = 393216;
+  localparam int unsigned DRIFT_RESTART = 131072;
 
   // per-stage configuration of the lane pipeline
   typedef struct packed {

@@ -40,6 +40,7 @@ module lds_pll_seed
   localparam int unsigned DRIFT_W = INTEG_W + 1;
   localparam logic signed [DRIFT_W-1:0] DRIFT_LIMIT = DRIFT_W'(DRIFT_BOUND);
   localparam logic signed [DRIFT_W-1:0] ERASE_LIMIT = DRIFT_W'(DRIFT_ERASE);
+  localparam logic signed [DRIFT_W-1:0] RESTART_LIMIT = DRIFT_W'(DRIFT_RESTART);
 
   // below this the lane slope is mostly noise, so the trend after a lock stays 0
   localparam int unsigned SLOPE_LANES = 64;
@@ -142,7 +143,9 @@ module lds_pll_seed
     logic signed [    INTEG_W-1:0] centre_q     [     GROUPS];
     logic signed [    INTEG_W-1:0] group_seed   [     GROUPS];
     logic        [     GROUPS-1:0] unsettled;
+    logic        [     GROUPS-1:0] scattered;
     logic        [      LANES-1:0] departed_q;
+    logic        [      LANES-1:0] restart_q;
     logic        [      LANES-1:0] prior_q;
     logic        [      LANES-1:0] far_q;
     logic        [      LANES-1:0] flagged_q;
@@ -163,7 +166,9 @@ module lds_pll_seed
           seed[pol][lane] = lock_start_q;
         end else if (lane_lost[pol][lane]) begin
           seed[pol][lane] = window_start_q;
-        end else if (departed_q[lane]) begin
+        end else if (restart_q[lane] && scattered[lane/GROUP]) begin
+          seed[pol][lane] = window_start_q;
+        end else if (restart_q[lane]) begin
           seed[pol][lane] = group_seed[lane/GROUP];
         end else begin
           seed[pol][lane] = sat_integ(SEED_SUM_W'(lane_sample_q[lane]) + SEED_SUM_W'(offset_q));
@@ -178,10 +183,12 @@ module lds_pll_seed
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           departed_q[lane] <= 1'b0;
+          restart_q[lane] <= 1'b0;
           prior_q[lane] <= 1'b0;
           far_q[lane] <= 1'b0;
         end else if (sample_stage[DRIFT_STAGE]) begin
           departed_q[lane] <= drift_enable_q && (drift > DRIFT_LIMIT || drift < -DRIFT_LIMIT);
+          restart_q[lane] <= drift_enable_q && (drift > RESTART_LIMIT || drift < -RESTART_LIMIT);
           prior_q[lane] <= departed_q[lane];
           far_q[lane] <= drift_enable_q && (drift > ERASE_LIMIT || drift < -ERASE_LIMIT);
         end
@@ -211,6 +218,7 @@ module lds_pll_seed
       logic signed [     INTEG_W-1:0] lower_q;
       logic signed [     INTEG_W-1:0] upper_q;
       logic        [RANK_W:0]         departures;
+      logic        [RANK_W:0]         restarts;
 
       // one compare per pair, the lower index first on a tie
       for (genvar first = 0; first < GROUP; first++) begin : g_first
@@ -271,6 +279,11 @@ module lds_pll_seed
       // half the group or more departed
       assign departures = (RANK_W + 1)'($countones(departed_q[BASE+:GROUP]));
       assign unsettled[group] = departures >= (RANK_W + 1)'(GROUP / 2);
+
+      // With half the group off together the median lies between the clusters, so the restarted lanes of such a
+      // group start from the FOE target as a lost lane does.
+      assign restarts = (RANK_W + 1)'($countones(restart_q[BASE+:GROUP]));
+      assign scattered[group] = restarts >= (RANK_W + 1)'(GROUP / 2);
     end
 
     // adder tree, one registered level per cycle

@@ -267,11 +267,11 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
 - ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
-- ``f_0 = sat(256 win, 26)`` when it does not carry the flag and lane k of polarization P is lost, with ``win`` on ``foe_pll_window``,
-- ``f_0 = sat(R[k] + T - 256 (foe_delta + corr_kept), 26)`` when it does not carry the flag and lane k of polarization P departed and is not lost, with R[k] the median of its lane group,
+- ``f_0 = sat(256 win, 26)`` when it does not carry the flag and lane k of polarization P is lost, or restarts in a group in which G/2 or more lanes restart, with ``win`` on ``foe_pll_window``,
+- ``f_0 = sat(R[k] + T - 256 (foe_delta + corr_kept), 26)`` when it does not carry the flag, lane k of polarization P restarts and is not lost, and fewer than G/2 lanes of its group restart, with R[k] the median of its lane group,
 - ``f_0 = sat(g[k] + T - 256 (foe_delta + corr_kept), 26)`` otherwise,
 
-where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, every group median, both means, both trends, every departure bit and ``corr_kept``.
+where g, F and T belong to the last superframe the lanes processed, however long ago, ``foe_delta`` is the change of the FOE word at the start of the new superframe, and ``corr_kept`` is the ``corr`` of the superframe the lanes processed last when that superframe carried ``hdr.first_after_lock`` and the new one does not continue it, and 0 otherwise. Reset clears every g, every group median, both means, both trends, every departure and restart bit and ``corr_kept``.
 
 Lane k runs sub-block k of consecutive superframes, which lie exactly one superframe period apart, so its own sample lags its next start by one period less S - 16 symbols. T adds the frequency change over that period. Written as ``F + (g[k] - F) + T``, the seed is the lane mean of the previous superframe, which is what the requirements name as the seed, plus two terms that the requirements do not name: the lane's own offset from that mean and the trend. The mean alone is up to about 60 MHz stale for the last sub-blocks on the steepest slope of the 140 MHz tone, which leaves 64-QAM with a BER floor near 2e-3 in the floating-point model. With the offset and the trend the residual comes from the curvature of the tone. By calculation it is near zero on the steepest slope and at most about 17 MHz at the peaks of the deviation, where the curvature is largest and the mean alone would be off by up to about 12 MHz.
 
@@ -430,7 +430,11 @@ Lane k of polarization P departs in a 16-QAM or 64-QAM superframe when
 
 ``|g[k] - R[k]| > DRIFT_BOUND``, with ``DRIFT_BOUND = 196608``,
 
-which is 768 words, or 37.5 MHz at 51.2 GBd. The sum ``v[G/2 - 1] + v[G/2]`` and the difference ``g[k] - R[k]`` are formed in 27 bits, so neither wraps, and R[k] fits the 26 bits of a sample. No lane departs in a QPSK superframe. The next superframe that the lanes process starts a departed lane from R[k] by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
+which is 768 words, or 37.5 MHz at 51.2 GBd, and restarts when
+
+``|g[k] - R[k]| > DRIFT_RESTART``, with ``DRIFT_RESTART = 131072``,
+
+which is 512 words, or 25 MHz, inside the 64-QAM pull-in of about 35 MHz. Every lane that departs also restarts. The sum ``v[G/2 - 1] + v[G/2]`` and the difference ``g[k] - R[k]`` are formed in 27 bits, so neither wraps, and R[k] fits the 26 bits of a sample. No lane departs or restarts in a QPSK superframe. The next superframe that the lanes process starts a restarting lane from R[k], or from ``256 win`` when G/2 or more lanes of its group restart, by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
 
 - lane k departs and also departed in the superframe that the lanes processed before it,
 - ``|g[k] - R[k]| > DRIFT_ERASE``, with ``DRIFT_ERASE = 393216`` (1,536 words, 75 MHz), or
@@ -438,13 +442,13 @@ which is 768 words, or 37.5 MHz at 51.2 GBd. The sum ``v[G/2 - 1] + v[G/2]`` and
 
 lds_slip then erases the segment with the slots of a failed end check. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The check acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken. Neither a loss of lock nor ``hdr.first_after_lock`` clears a departure bit, so a lane that departed in the last superframe before a loss of lock and departs again in the first superframe after the next lock counts as departing twice in a row. That superframe is erased whole in any case.
 
-A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock neither depart nor restart, and an off lane restarts from a value of the majority. A single lane that is off moves the median by at most half the gap between the two middle samples, so it is restarted when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. The 37.5 MHz hold for one lane off only. When m lanes are off together in the same direction, the spread of the lanes in lock moves the median toward them. With Gaussian samples of 9.5 MHz rms in lock, the off lanes depart on average from about 38, 40, 45 and 49 MHz for m = 1, 3, 6 and 7 at G = 16, and from about 39, 42 and 45 MHz for m = 1 to 3 at G = 8 (by calculation, not measured). At m = G/2 the median lies between the two clusters, so no lane departs while they lie less than 75 MHz apart (about 85 to 89 MHz with the noise) and the off lanes are never caught. Beyond that the lanes of both clusters depart, the group is erased whole, and the departed lanes restart from the midpoint, half the gap off and beyond the 64-QAM pull-in (row DL6 of the design review, open). A 64-QAM lane between the pull-in limit of about 35 MHz and the distance at which it departs is still not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its departed lanes still restart from the median, which in draw 2328 of the recovery stress is what draws the lanes of a polarization together again.
+A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock neither depart nor restart, and an off lane restarts from a value of the majority. A single lane that is off moves the median by at most half the gap between the two middle samples, so it departs when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. The 37.5 MHz hold for one lane off only. When m lanes are off together in the same direction, the spread of the lanes in lock moves the median toward them. With Gaussian samples of 9.5 MHz rms in lock, the off lanes depart on average from about 38, 40, 45 and 49 MHz for m = 1, 3, 6 and 7 at G = 16, and from about 39, 42 and 45 MHz for m = 1 to 3 at G = 8 (by calculation, not measured). The restart distances rise by the same amounts, from 25 MHz for one lane to about 33 and 37 MHz for six and seven lanes off together at G = 16, and 33 MHz for three at G = 8. At m = G/2 the median lies between the two clusters, so no lane departs while they lie less than 75 MHz apart (about 85 to 89 MHz with the noise), and the last segments of the off lanes are not erased. Once the clusters lie more than 50 MHz apart, every lane lies more than 25 MHz from the midpoint and restarts, and because half the group or more restarts, each restarts from ``256 win``, the FOE target from which a lost lane restarts, rather than from the midpoint, which lies half the gap from both clusters (row DL6 of the design review). Below 50 MHz apart no lane of such a group restarts. A 64-QAM lane that lies beyond the pull-in of about 35 MHz but inside the distance at which it restarts, which happens only with several lanes off together, is not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its restarting lanes start from ``256 win``, because the median of such a group may lie between two clusters. Draw 2328 of the recovery stress leaves no wrong segment with the rule.
 
-A first departure restarts the lane without erasing its last segment. Restart and erasure share the bound, so a lane that starts far off is erased late when its sample of the superframe before stayed inside the bound by noise or by the bias of the median, and the band from 35 to 37.5 MHz is never restarted (row DL7 of the design review, open). A lane in lock has single samples far out in the tail, mostly 40 to 75 MHz from its group in 64-QAM, and is back in the group at its next sample, while a lane that starts far off turns in the superframe after its sample, which the restart prevents. A lane that stays off departs again and has its last segment erased from the second superframe on. A departure beyond ``DRIFT_ERASE``, which lies past nearly all of the tail of clean traffic (3 of 31,680 samples in the runs below), is erased at once.
+A restart from the median of lanes in lock costs a lane in lock nothing, so the restart bound lies below the pull-in, while the erasure keeps the wider bounds (row DL7 of the design review). A first departure restarts the lane without erasing its last segment. A lane in lock has single samples far out in the tail, mostly 40 to 75 MHz from its group in 64-QAM, and is back in the group at its next sample, while a lane that starts far off turns in the superframe after its sample, which the restart prevents. A lane that stays off departs again and has its last segment erased from the second superframe on. A departure beyond ``DRIFT_ERASE``, which lies past nearly all of the tail of clean traffic (3 of 31,680 samples in the runs below), is erased at once.
 
-Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = 0 for every lane, so lane 3 departs by 240,000 and the others do not. The next superframe starts lane 3 from T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule. The last segment of lane 3 is erased only when lane 3 also departed in the superframe before. The samples g = (563200, 563200, 563200, 0, 0, 0, 0, 0) give R = 0 as well, and lanes 0 to 2 depart beyond ``DRIFT_ERASE``, so their last segments are erased and they restart from 0, while lanes 3 to 7 keep their own seeds and segments. With half the group off the rule fails. The samples g = (360000, 360000, 360000, 360000, 0, 0, 0, 0), lanes 0 to 3 about 69 MHz off, give R = 180000 and no departure, and the samples g = (700000, 700000, 700000, 700000, 0, 0, 0, 0) give R = 350000, so all eight lanes depart, the group is erased and every lane restarts about 67 MHz from both clusters.
+Example, LANES = 8, 64-QAM: the samples g = (0, 0, 0, -240000, 0, 0, 0, 0) give R = 0 for every lane, so lane 3 departs by 240,000 and the others do not. The next superframe starts lane 3 from T - 256 (foe_delta + corr_kept) and every other lane from its own sample by the usual rule. The last segment of lane 3 is erased only when lane 3 also departed in the superframe before. The samples g = (563200, 563200, 563200, 0, 0, 0, 0, 0) give R = 0 as well, and lanes 0 to 2 depart beyond ``DRIFT_ERASE``, so their last segments are erased and they restart from 0, while lanes 3 to 7 keep their own seeds and segments. The samples g = (150000, 0, 0, 0, 0, 0, 0, 0) restart lane 0 from R = 0 without a departure. The samples g = (360000, 360000, 360000, 360000, 0, 0, 0, 0), lanes 0 to 3 about 69 MHz off, give R = 180000. No lane departs, so no segment is erased, but all eight lanes lie 180,000 from R and restart, and because half the group restarts they restart from ``256 win``. The samples g = (700000, 700000, 700000, 700000, 0, 0, 0, 0) give R = 350000, so all eight lanes also depart, and the group is erased and restarts from ``256 win``.
 
-The median is formed in four registered steps after the sample: a compare of every pair of lanes of the group, in which the lower index goes first on equal samples, the rank of every lane as the count of lanes ahead of it, the two samples of ranks G/2 - 1 and G/2, and their mean. The departure bits are registered one cycle later, 5 cycles after the sample at every LANES. A per-lane erase bit, registered 6 cycles after the sample, is ORed into the lock flag of segment N - 1 when that flag is written. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles after the sample. The departure bits and medians hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them, the departure bits of the previous superframe and the flags. Per group the rule costs G (G - 1)/2 compares of two 26-bit samples with a flop each (120 at G = 16, 1,920 at LANES = 128 over both polarizations), G population counts of log2(G) bits, two G-way selects and an adder. Per lane and polarization it costs a subtraction, two compares with constants and three flops, and per group a saturating adder for the restart value and a count of its departed lanes.
+The median is formed in four registered steps after the sample: a compare of every pair of lanes of the group, in which the lower index goes first on equal samples, the rank of every lane as the count of lanes ahead of it, the two samples of ranks G/2 - 1 and G/2, and their mean. The departure and restart bits are registered one cycle later, 5 cycles after the sample at every LANES. A per-lane erase bit, registered 6 cycles after the sample, is ORed into the lock flag of segment N - 1 when that flag is written. The sample is taken with symbol S - 16 in the table stage (t + 2), and the flag of segment N - 1 is written with symbol S - 1 at t + 6, 19 cycles after the sample. The departure and restart bits and the medians hold until the next sample, so the next ``ctl.first``, at least 14 cycles after the sample, reads them with the samples. Reset clears them, the departure bits of the previous superframe and the flags. Per group the rule costs G (G - 1)/2 compares of two 26-bit samples with a flop each (120 at G = 16, 1,920 at LANES = 128 over both polarizations), G population counts of log2(G) bits, two G-way selects and an adder. Per lane and polarization it costs a subtraction, three compares with constants and four flops, and per group a saturating adder for the restart value and counts of its departed and restarted lanes.
 
 The bounds were set from the bit-accurate model at the acceptance SNRs with the impairment set. In lock a sample lies about 9 to 10 MHz rms from its group median in both formats, and 64-QAM has a tail beyond the Gaussian, with single samples up to about 75 MHz off, and rarely more, that are back in the group at the next sample. The figures below were printed by ``python3 dv/model/lock_detect.py --departures --rates --fmt F --p P --seeds N ...`` at LANES = 8 with S = 512, 24 superframes per seed set and the seed sets 3000 to 3290 in steps of 10 for 64-QAM and 3000 to 3190 for 16-QAM. The command counts every superframe except the first after a lock. A flag erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block, as a failed end check does. The last column counts the samples that lie more than 42.9 MHz from the mean of the other seven lanes of their group, which the earlier rule with the group mean would have flagged.
 
@@ -490,6 +494,43 @@ The bounds were set from the bit-accurate model at the acceptance SNRs with the 
 
 In 64-QAM the check restarts 4.1e-3 of the lanes of clean traffic (130 of 31,680 sub-blocks) and erases the last segment of 4.4e-4 of them (14, with an exact Poisson 95 % interval of 2.4e-4 to 7.4e-4). This misses the 1e-4 per sub-block that the slip chapter allows for false end checks. The earlier rule would have erased about 3.1e-3 (98), which its first measurement of 6 in 13,632 sub-blocks had understated. At P = 32 and 64 the check erased 1 of 21,120 sub-blocks (4.7e-5, interval 1.2e-6 to 2.6e-4), and at P = 128 it erased 13 of 10,560 (1.2e-3, interval 6.6e-4 to 2.1e-3). Eleven of those 13 fall in the first three superframes after the lock, in two seed sets (3080 and 3190) whose lanes are still pulling in. The slip chapter makes no exception for those superframes, so they count against the allowance. The other superframes gave 3 flags in 31,680 sub-blocks (9.5e-5, interval 2.0e-5 to 2.8e-4), too few to show whether their rate lies below 1e-4. Whether the flagged segments held wrong bits was not measured. In 16-QAM at P = 32 and 64 no lane departed in 14,080 sub-blocks (below 2.6e-4 at 95 %). At P = 128, where the lock detector is on, five of the twenty seed sets had lanes that lost lock, and 63 of the 66 flags fell on lanes that the detector flagged as well, so the check added 3 in 7,040 (4.3e-4, interval 8.8e-5 to 1.2e-3), which also misses the allowance. The rates are listed as a miss of the requirement in the README and in row DL9 of the design review. At LANES = 128 the rule was not measured again. The channels ran with the reset gains (KP = 4, KI = 10). A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe with the group mean. The check is therefore specified in 16-QAM and 64-QAM for KI = 10 and 11 only, where it was measured, at KI = 11 with the earlier group mean in ``qam16_impaired`` at LANES = 128. At other KI it runs with the same bounds, and neither its false restarts and erasures nor the lanes it catches are specified (rows DL3 and DL10 of the design review).
 
+The table and the rates above were measured before ``DRIFT_RESTART``, when a lane restarted only when it departed. The erasure rule is unchanged, but the earlier restarts change the later samples. A shorter run with the restart bound (``python3 dv/model/lock_detect.py --departures --rates --fmt F --p P --seeds 3000 3010 ... 3090``, ten seed sets of 24 superframes and 3,520 sub-blocks per P at LANES = 8) gave the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 14 30
+
+   * - Channel
+     - Restarted (from the window)
+     - Departed
+     - Flagged
+   * - 64-QAM at 25.58 dB, P = 32
+     - 51 (0)
+     - 9
+     - 0
+   * - 64-QAM at 25.58 dB, P = 64
+     - 52 (0)
+     - 5
+     - 0
+   * - 64-QAM at 25.58 dB, P = 128
+     - 71 (4)
+     - 19
+     - 8, all in the first three superframes after the lock of seed set 3080
+   * - 16-QAM at 17.17 dB, P = 32
+     - 20 (0)
+     - 0
+     - 0
+   * - 16-QAM at 17.17 dB, P = 64
+     - 25 (0)
+     - 0
+     - 0
+   * - 16-QAM at 17.17 dB, P = 128
+     - 41 (4)
+     - 19
+     - 22, all in lanes that the lock detector flagged as well
+
+In 64-QAM 1.6e-2 of the lanes restart (174 of 10,560), four times as many as with the earlier rule, and the 8 flags in 10,560 sub-blocks (7.6e-4, interval 3.3e-4 to 1.5e-3) still miss the allowance of 1e-4. In 16-QAM the check added no flag to those of the lock detector. The run is too short to compare the erasure rates of the two rules.
+
 No directed test and no rate covers a lane that turns within the superframe of its first departure below 75 MHz. Its last segment leaves wrong without erasure, which is a residual against use case 6 of the requirements (row DL11 of the design review).
 
 On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
@@ -506,9 +547,9 @@ On the recovery stress draws that left a 64-QAM segment wrong without erasure (`
      - none, 1 departed lane, no flag
    * - 2328, 64-QAM, P = 128
      - 1 unflagged wrong segment
-     - none, 21 departed lanes, 22 flags
+     - none, 17 departed lanes, 13 flags (21 and 22 before the restart bound)
 
-In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With it, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667).
+In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With the check before the restart bound, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667).
 
 Timing
 ------
@@ -555,7 +596,7 @@ Reset clears the control pipeline, the head-table selection and bindings, the ``
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, and that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a lane start from a group median.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, and that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
 
 Results
 -------
@@ -601,10 +642,10 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - bit-exact, lane 3 of X departs in the second and third superframe and restarts from the group median after each, only the second departure flags its last segment, lane 4 of Y does not depart
    * - pll_lane/drift_qam16
      - the same plan in 16-QAM at 22 dB
-     - bit-exact, as in 64-QAM
+     - bit-exact, as in 64-QAM, with one more start from the group median of a lane that restarts without departing
    * - pll_lane/drift_group_qam64
      - 64-QAM at 30 dB, P = 64, five superframes, lanes 0 to 2 of X turned by 2,400 words in the second and third, lanes 0 to 2 of Y by 1,000 words and lanes 5 to 7 by -1,000 words in the second
-     - bit-exact, 9 departures, each followed by a start from the group median, X keeps its median with lanes 3 to 7 and only its turned lanes depart, 2 repeated and 3 far departures flag their last segments, and four departures in Y flag all eight lanes
+     - bit-exact, 10 departures and 13 restarts, seven from the group median and the six split lanes of Y from the window, X keeps its median with lanes 3 to 7, 3 repeated and 4 far departures flag their last segments, and the departures in Y flag all eight lanes
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128

@@ -210,6 +210,7 @@ def lock_flags(errors, config):
 DRIFT_GROUP = 16
 DRIFT_BOUND = (None, 2 * np.pi * 768 / 2**20, 2 * np.pi * 768 / 2**20)
 DRIFT_ERASE = 2 * np.pi * 1536 / 2**20
+DRIFT_RESTART = 2 * np.pi * 512 / 2**20
 
 
 def group_medians(sample):
@@ -225,6 +226,13 @@ def departed_lanes(sample, config):
     if bound is None:
         return np.zeros(sample.shape, dtype=bool)
     return np.abs(sample - group_medians(sample)) > bound
+
+
+def restarted_lanes(sample, config):
+    """Lanes whose sample lies beyond DRIFT_RESTART from the median of their group, none in QPSK."""
+    if DRIFT_BOUND[config.fmt] is None:
+        return np.zeros(sample.shape, dtype=bool)
+    return np.abs(sample - group_medians(sample)) > DRIFT_RESTART
 
 
 def far_lanes(sample):
@@ -468,6 +476,7 @@ def run(received, settings=None, skip=0):
     lane_sample = np.zeros((2, lanes))
     lost = np.zeros((2, lanes), dtype=bool)
     departed = np.zeros((2, lanes), dtype=bool)
+    restarted = np.zeros((2, lanes), dtype=bool)
     prior = departed
     variance = None
     turns_all, outputs, end_differences = [], [], []
@@ -519,11 +528,12 @@ def run(received, settings=None, skip=0):
         continues = index > 0 and s == configs[index - 1].s
         seed = np.zeros((2, lanes)) if index == 0 else lane_sample + trend[:, None] - change
         # a lane far from its group starts from the group median
-        seed = np.where(departed, group_medians(lane_sample) + trend[:, None] - change, seed)
-        # a lane flagged in every segment but the last restarts from the estimate of its own window
+        seed = np.where(restarted, group_medians(lane_sample) + trend[:, None] - change, seed)
+        # a lane flagged in every segment but the last restarts from the estimate of its own window, and so does a
+        # lane of a group with half its lanes or more far off, whose median lies between the clusters
         if index > 0 and "foe" not in settings.genie:
             target = np.clip(estimate, -FOE_LIMIT, FOE_LIMIT)
-            seed = np.where(lost, target - frequency, seed)
+            seed = np.where(lost | (restarted & unsettled_lanes(restarted)), target - frequency, seed)
         previous_mean = integrator_mean - change
 
         true_residual = None
@@ -536,6 +546,7 @@ def run(received, settings=None, skip=0):
         y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta, end)
         integrator_mean = lane_sample.mean(axis=1)
         prior, departed = departed, departed_lanes(lane_sample, config)
+        restarted = restarted_lanes(lane_sample, config)
         drift_flags = (departed & prior) | (departed & far_lanes(lane_sample)) | unsettled_lanes(departed)
         # slope across the lanes until two seeded superframes have passed
         if index < 2 and lanes >= SLOPE_LANES:

@@ -83,7 +83,7 @@ class Departures:
 
     def __init__(self, after_lock=False):
         self.after_lock = after_lock
-        self.departed = self.flagged = self.added = self.pull_in = self.sampled = 0
+        self.departed = self.restarted = self.scattered = self.flagged = self.added = self.pull_in = self.sampled = 0
         self.age = {}
         self.median_offsets = []
         self.others_offsets = []
@@ -97,6 +97,8 @@ class Departures:
             counter.age[id(lanes)] = 0 if first_after_lock else counter.age.get(id(lanes), STEADY_FROM) + 1
             if counter.after_lock or not first_after_lock:
                 counter.departed += int(lanes.departed.sum())
+                counter.restarted += int(lanes.restarted.sum())
+                counter.scattered += int((lanes.restarted & lanes.scattered).sum())
                 counter.flagged += int(lanes.flagged.sum())
                 detector = pll.lock_flags(lanes.error, cfg.fmt, cfg.p).any(axis=-1)
                 counter.added += int((lanes.flagged & ~detector).sum())
@@ -178,7 +180,8 @@ def departure_rates(args):
             others = np.abs(np.concatenate(counter.others_offsets)) / 256 / words_per_mhz
             beyond = ", ".join(f"{bound}: {int((median > bound).sum())} / {int((others > bound).sum())}"
                                for bound in args.bounds)
-            print(f"{fmt} P={p} {snr} dB LANES={args.lanes} seeds {len(args.seeds)}: {counter.departed} departed and "
+            print(f"{fmt} P={p} {snr} dB LANES={args.lanes} seeds {len(args.seeds)}: {counter.departed} departed, "
+                  f"{counter.restarted} restarted ({counter.scattered} from the window) and "
                   f"{counter.flagged} flagged ({counter.added} in lanes without a flag of the lock detector, "
                   f"{counter.pull_in} of them in the first {STEADY_FROM - 1} superframes after the lock) of "
                   f"{counter.sampled} sub-blocks, departures per seed {', '.join(seeds) or 'none'}, rms offset from the "

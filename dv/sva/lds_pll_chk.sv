@@ -240,5 +240,5 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .lane_departed(lane_departed[0][0]),
     .any_departed(|lane_departed),
     .lane_lock(pll_slip_lock[0][0]),
-    .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].departed_q, u_seed.g_pol[0].departed_q} & ~lane_lost_q))
+    .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].restart_q, u_seed.g_pol[0].restart_q} & ~lane_lost_q))
 );

@@ -21,6 +21,8 @@ LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
 DRIFT_GROUP = 16
 DRIFT_BOUND = (None, 196608, 196608)
 DRIFT_ERASE = 393216
+# a restart costs a lane in lock nothing, so a lane restarts from inside the pull-in
+DRIFT_RESTART = 131072
 
 
 def detector_table(a, b):
@@ -78,6 +80,14 @@ def departed_lanes(sample, centre, fmt):
         return np.zeros(np.shape(sample), dtype=bool)
     offset = np.asarray(sample, dtype=np.int64) - centre
     return (offset > DRIFT_BOUND[fmt]) | (offset < -DRIFT_BOUND[fmt])
+
+
+def restarted_lanes(sample, centre, fmt):
+    """Lanes whose sample lies beyond DRIFT_RESTART from their group centre, none in QPSK."""
+    if DRIFT_BOUND[fmt] is None:
+        return np.zeros(np.shape(sample), dtype=bool)
+    offset = np.asarray(sample, dtype=np.int64) - centre
+    return (offset > DRIFT_RESTART) | (offset < -DRIFT_RESTART)
 
 
 def far_lanes(sample, centre):
@@ -147,6 +157,8 @@ class Lanes:
         self.block = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
         self.departed = np.zeros((2, lanes), dtype=bool)
+        self.restarted = np.zeros((2, lanes), dtype=bool)
+        self.scattered = np.zeros((2, lanes), dtype=bool)
         self.group_centre = np.zeros((2, lanes), dtype=np.int64)
         self.flagged = np.zeros((2, lanes), dtype=bool)
 
@@ -191,9 +203,10 @@ class Lanes:
             f = sat(self.sample + self.trend[:, None] - 256 * (foe_delta + missed), F_W)
             # a lane far from its group starts from the group median, and a lane that lost most segments to its lock
             # detector cannot pull itself in, so it restarts from the estimate of the window of its own superframe
-            f = np.where(self.departed, sat(self.group_centre + self.trend[:, None] - 256 * (foe_delta + missed), F_W),
-                         f)
-            f = np.where(self.lost, sat(256 * window, F_W), f)
+            f = np.where(self.restarted,
+                         sat(self.group_centre + self.trend[:, None] - 256 * (foe_delta + missed), F_W), f)
+            # with half a group off together the median lies between the clusters
+            f = np.where(self.lost | (self.restarted & self.scattered), sat(256 * window, F_W), f)
         self.initial = f.copy()
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
@@ -290,6 +303,9 @@ class Lanes:
         self.group_centre = group_centres(sample)
         self.departed = departed_lanes(sample, self.group_centre, cfg.fmt) if self.drift_check \
             else np.zeros((2, lanes), dtype=bool)
+        self.restarted = restarted_lanes(sample, self.group_centre, cfg.fmt) if self.drift_check \
+            else np.zeros((2, lanes), dtype=bool)
+        self.scattered = unsettled_lanes(self.restarted)
         far = self.departed & far_lanes(sample, self.group_centre)
         self.flagged = (self.departed & prior) | far | unsettled_lanes(self.departed)
         self.lock[..., -1] |= self.flagged

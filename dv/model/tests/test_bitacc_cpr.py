@@ -20,6 +20,22 @@ def run_silent(model, lanes, s, first_after_lock, foe_delta, number=None, s_half
     model.run(r, head, cfg, s, first_after_lock, foe_delta, number, correction, window)
 
 
+def test_far_lane_restarts_from_the_median_or_the_window():
+    # lane 2 of X restarts from its group median, and lanes 0 to 3 of Y, half their group, from the window
+    lanes, s = 8, 256
+    model = pll.Lanes(lanes)
+    model.sample = np.full((2, lanes), 700)
+    model.mean = np.array([700, 700])
+    model.group_centre = np.full((2, lanes), 5000)
+    model.restarted = np.zeros((2, lanes), dtype=bool)
+    model.restarted[0, 2] = True
+    model.restarted[1, :4] = True
+    model.scattered = pll.unsettled_lanes(model.restarted)
+    run_silent(model, lanes, s, False, 2, window=-12000)
+    assert model.sample[0].tolist() == [188, 188, 4488, 188, 188, 188, 188, 188]
+    assert model.sample[1].tolist() == [-3072000] * 4 + [188] * 4
+
+
 def test_seed_is_own_sample_plus_trend():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)

@@ -115,6 +115,25 @@ def test_departure_from_the_group_median():
     assert not unsettled[0].any() and unsettled[1, 32:48].all() and unsettled[1].sum() == 16
 
 
+def test_restart_bound_lies_inside_the_departure_bound():
+    # a lane 150,000 from its median restarts without departing, and with half the group 360,000 off the median lies
+    # between the clusters, so no lane departs but every lane restarts and the group counts as scattered
+    sample = np.array([[150000] + [0] * 7, [360000] * 4 + [0] * 4], dtype=np.int64)
+    centre = pll.group_centres(sample)
+    assert centre[:, 0].tolist() == [0, 180000]
+    assert not pll.departed_lanes(sample, centre, 2).any()
+    restarted = pll.restarted_lanes(sample, centre, 2)
+    assert restarted[0].tolist() == [True] + [False] * 7 and restarted[1].all()
+    assert (pll.restarted_lanes(sample, centre, 1) == restarted).all()
+    assert not pll.restarted_lanes(sample, centre, 0).any()
+    scattered = pll.unsettled_lanes(restarted)
+    assert not scattered[0].any() and scattered[1].all()
+
+    # at 131,072 exactly a lane stays
+    edge = np.array([[131072] + [0] * 7, [-131073] + [0] * 7], dtype=np.int64)
+    assert pll.restarted_lanes(edge, pll.group_centres(edge), 2)[:, 0].tolist() == [False, True]
+
+
 def test_departed_lanes_are_erased_and_restarted():
     # draws 5571 and 2328 of the recovery stress leave a 64-QAM segment wrong without erasure unless the lane whose
     # sample left its group restarts from the group median

@@ -163,9 +163,9 @@ def drift_group(outdir, fmt, seed, snr_db, plan):
         scenario.add(cfg, header(first_after_lock, foe_delta), heads, data)
     scenario.write(outdir)
     counts = (f"{scenario.departed} departures, {scenario.regrouped} lane starts from the group median, "
-              f"{scenario.repeated} repeated and {scenario.far} far departures, {scenario.unsettled} lanes flagged "
-              f"with their group")
-    if min(scenario.regrouped, scenario.repeated, scenario.far, scenario.unsettled) == 0:
+              f"{scenario.retargeted} from the window, {scenario.repeated} repeated and {scenario.far} far "
+              f"departures, {scenario.unsettled} lanes flagged with their group")
+    if min(scenario.regrouped, scenario.retargeted, scenario.repeated, scenario.far, scenario.unsettled) == 0:
         raise SystemExit(f"{Path(outdir).name}: {counts}")
     print(f"{Path(outdir).name}: {counts}")
 

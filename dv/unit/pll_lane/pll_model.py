@@ -19,6 +19,7 @@ LOCK_LIMIT = {0: {32: 9, 64: 14, 128: 24}, 1: {128: 48}, 2: None}
 DRIFT_GROUP = 16
 DRIFT_BOUND = {0: None, 1: 196608, 2: 196608}
 DRIFT_ERASE = 393216
+DRIFT_RESTART = 131072
 
 
 def rnd(x, s):
@@ -197,6 +198,8 @@ class Pll:
         self.correction = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
         self.departed = np.zeros((2, lanes), dtype=bool)
+        self.moved = np.zeros((2, lanes), dtype=bool)
+        self.scattered = np.zeros((2, lanes), dtype=bool)
         self.group_centre = np.zeros((2, lanes), dtype=np.int64)
         self.unsettled = np.zeros((2, lanes), dtype=bool)
         self.far = np.zeros((2, lanes), dtype=bool)
@@ -241,13 +244,16 @@ class Pll:
         else:
             integ = sat(self.sample + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
             # a lane flagged in every segment but the last starts from the target of the FOE update
-            # a lane far from the median of its group starts from that median
-            departed = self.departed & ~self.lost
+            # a lane far from the median of its group starts from that median, or from the target of the FOE update
+            # when half its group or more is that far
+            moved = self.moved & ~self.lost
             regrouped = sat(self.group_centre + self.trend[:, None] - 256 * (hdr["foe_delta"] + missed), INTEG_W)
-            integ = np.where(departed, regrouped, integ)
-            integ = np.where(self.lost, sat(256 * hdr.get("window", 0), INTEG_W), integ)
+            integ = np.where(moved, regrouped, integ)
+            retargeted = self.lost | (moved & self.scattered)
+            integ = np.where(retargeted, sat(256 * hdr.get("window", 0), INTEG_W), integ)
         self.restarted = 0 if unseeded else int(self.lost.sum())
-        self.regrouped = 0 if unseeded else int((self.departed & ~self.lost).sum())
+        self.regrouped = 0 if unseeded else int((moved & ~self.scattered).sum())
+        self.retargeted = 0 if unseeded else int((moved & self.scattered).sum())
         self.start = integ.copy()
 
         out = np.zeros((2, lanes, size, 4), dtype=np.int64)
@@ -354,6 +360,12 @@ class Pll:
         else:
             self.departed = (offset > bound) | (offset < -bound)
         self.far = self.departed & ((offset > DRIFT_ERASE) | (offset < -DRIFT_ERASE))
+        if bound is None:
+            self.moved = np.zeros((2, lanes), dtype=bool)
+        else:
+            self.moved = (offset > DRIFT_RESTART) | (offset < -DRIFT_RESTART)
+        moves = self.moved.reshape(2, lanes // group, group).sum(axis=2)
+        self.scattered = np.repeat(moves >= group // 2, group, axis=1)
         count = self.departed.reshape(2, lanes // group, group).sum(axis=2)
         self.unsettled = np.repeat(count >= group // 2, group, axis=1)
         self.repeated = self.departed & prior

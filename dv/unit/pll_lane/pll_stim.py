@@ -161,6 +161,7 @@ class Scenario:
         self.restarted = 0
         self.regrouped = 0
         self.departed = 0
+        self.retargeted = 0
         self.unsettled = 0
         self.repeated = 0
         self.far = 0
@@ -278,6 +279,7 @@ class Scenario:
             self.flagged += int(self.model.lock.sum())
             self.restarted += self.model.restarted
             self.regrouped += self.model.regrouped
+            self.retargeted += self.model.retargeted
             self.departed += int(self.model.departed.sum())
             self.unsettled += int((self.model.unsettled & ~self.model.departed).sum())
             self.far += int(self.model.far.sum())

@@ -16,7 +16,7 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 - Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, a leaky loss count, lane-word alignment, and a candidate framing verified while locked that takes over within three superframes of a transmitter change. One missed head during a verify restarts the count instead of dropping the framing, so a lock still needs K consecutive matches.
 - Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, refines the word over a lag of P symbols and tracks slow drift, with an exact LANES-wide de-rotator. Words that are not refined mix the coarse angle with a parity-balanced estimate over the span of each head. A word refined from one window is used only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and otherwise its superframe is erased and the word is acquired again.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
-- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128). In 16-QAM and 64-QAM a lane whose integrator sample departs from the median of its group of lanes starts the next superframe from that median, and its last segment is erased when it departs twice in a row, by more than 75 MHz or together with half or more of its group.
+- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128). In 16-QAM and 64-QAM a lane whose integrator sample lies more than 25 MHz from the median of its group of lanes starts the next superframe from that median, or from the FOE target when half its group or more does, and its last segment is erased when it departs beyond 37.5 MHz twice in a row, by more than 75 MHz or together with half or more of its group.
 - Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback. The off-diagonal terms are held while a diagonal term saturates, so C never collapses to rank one.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
 - Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, guard segments on either side of a change of turn (the later one only behind a weak pilot), an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. In QPSK a change of turn stands only where no segment of the next sub-block was erased, and is otherwise erased to the end of its sub-block, always in the last sub-block. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
@@ -130,7 +130,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance of use case 1 misses its limit after two attempts, and the best figure is 12.6% above the closed-form 16-QAM curve (1.126 +/- 0.010, `top_lanes128/awgn`, equal to the bit-accurate model) against 10%. The case runs with the profile without laser phase noise of `doc/interface.rst`, which the floating-point model chose on other seeds and which gained 2 points over the acceptance registers (14.6%). The floating-point model alone is 7.7% above on the same slots, most of it because the BPS test phases lie half a step (0.7 degrees) off zero, and the fixed-point chain adds 2% to 4.5%, which exact BPS distances do not recover (`doc/loss_budget.rst`, `doc/fixed_loss.rst`). The case asserts the limit and is listed.
-- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the median of its group of up to 16 lanes. The check restarts such a lane from the median and erases its last segment only when the lane departs for the second time in a row, departs by more than 75 MHz, or departs with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2 of the design review). A 64-QAM lane between the pull-in limit of about 35 MHz and the bound is not restarted and can leave its last segment wrong. The bound of 37.5 MHz holds for one lane off, and lanes off together are caught further out (about 49 MHz with seven of 16 off). When half a group is off together, the median lies between the two clusters, so up to 75 MHz no lane departs, and beyond 75 MHz every lane restarts from the midpoint, half the gap off and beyond the pull-in (row DL6 of the design review, open, with the restart of such a group from ``256 win`` proposed). Restart and erasure share the bound, so the band from 35 to 37.5 MHz is never restarted, and a lane that starts far off is erased only from its second departure, which comes late when its previous sample stayed inside the bound by noise (row DL7 of the design review, open, with a restart bound of about 25 MHz proposed). The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6 that no test covers), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. On clean 64-QAM traffic at 25.58 dB and LANES = 8 it erased the last segment of 14 in 31,680 sub-blocks (4.4e-4, 95 % interval 2.4e-4 to 7.4e-4), 1 in 21,120 at P = 32 and 64 and 13 in 10,560 at P = 128, and in 16-QAM at P = 128 it added 3 in 7,040 to the flags of the lock detector (4.3e-4, 8.8e-5 to 1.2e-3). Both miss the 1e-4 per sub-block that the slip chapter allows for false end checks (`python3 dv/model/lock_detect.py --departures --rates`). Whether those segments held wrong bits was not measured, and LANES = 128 was not measured with the median. In 16-QAM at 17.17 dB no lane departed at P = 32 and 64 (14,080 sub-blocks). The check is specified in 16-QAM and 64-QAM at KI of 10 and 11 only, where its bounds were set, and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). With the rule, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`).
+- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only by the departure of its integrator sample at S - 16 from the median of its group of up to 16 lanes. A lane more than 25 MHz from the median restarts the next superframe from the median, or from the FOE target when half its group or more restarts (rows DL6 and DL7 of the design review). Its last segment is erased only when it lies more than 37.5 MHz from the median twice in a row, more than 75 MHz, or with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2). Lanes off together pull the median toward them, so with six or seven of 16 off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in of about 35 MHz can then stay off and leave its last segment wrong. With half a group off together and less than 50 MHz from the other half no lane restarts, and up to 75 MHz no last segment is erased. The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6 that no test covers), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. Before the restart bound, on clean 64-QAM traffic at 25.58 dB and LANES = 8 it erased the last segment of 14 in 31,680 sub-blocks (4.4e-4, 95 % interval 2.4e-4 to 7.4e-4), 1 in 21,120 at P = 32 and 64 and 13 in 10,560 at P = 128, and in 16-QAM at P = 128 it added 3 in 7,040 to the flags of the lock detector (4.3e-4, 8.8e-5 to 1.2e-3). Both miss the 1e-4 per sub-block that the slip chapter allows for false end checks (`python3 dv/model/lock_detect.py --departures --rates`). A shorter run with the restart bound gave the counts in the lds_pll chapter. Whether those segments held wrong bits was not measured, and LANES = 128 was not measured with the median. The check is specified in 16-QAM and 64-QAM at KI of 10 and 11 only, where its bounds were set, and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). With the rule before the restart bound, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`), and with it draws 2328 and 5571 pass.
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) left one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip. A superframe with at least max(2, LANES/8) head misses that its pilots do not confirm is now erased whole, which mends the case and adds about 2.4e-4 of erased segments on clean QPSK at LANES = 8 and N of 4 or less (interface chapter). The FOE still tracks on the heads of such a superframe. Draw 10501 (QPSK, P = 128) brought data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; like draw 1021 its lanes started from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and were erased by the lock detector while they pulled in. A QPSK relock without a change of SEED now keeps the tracked FOE word (Kept word in the lds_foe chapter), and the case brings data after 602 beats in the model and the RTL alike. A carrier that moves at such a relock by up to about 1.2 GHz is kept at the old word, and its reacquisition can then take longer than three superframes (design review KW2). Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
