@@ -442,7 +442,7 @@ which is 512 words, or 25 MHz, inside the 64-QAM pull-in of about 35 MHz. Every 
 
 lds_slip then erases the segment with the slots of a failed end check. The lost bit is formed from the flags of segments 0 to N - 2 only, so a departure never makes a lane lost. The check acts on the last segment and on the next seed only, because the flags of the earlier segments have been read by lds_slip when the sample is taken. Neither a loss of lock nor ``hdr.first_after_lock`` clears a departure bit, so a lane that departed in the last superframe before a loss of lock and departs again in the first superframe after the next lock counts as departing twice in a row. That superframe is erased whole in any case.
 
-A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock neither depart nor restart, and an off lane restarts from a value of the majority. A single lane that is off moves the median by at most half the gap between the two middle samples, so it departs when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. The 37.5 MHz hold for one lane off only. When m lanes are off together in the same direction, the spread of the lanes in lock moves the median toward them. With Gaussian samples of 9.5 MHz rms in lock, the off lanes depart on average from about 38, 40, 45 and 49 MHz for m = 1, 3, 6 and 7 at G = 16, and from about 39, 42 and 45 MHz for m = 1 to 3 at G = 8 (by calculation, not measured). The restart distances rise by the same amounts, from 25 MHz for one lane to about 33 and 37 MHz for six and seven lanes off together at G = 16, and 33 MHz for three at G = 8. At m = G/2 the median lies between the two clusters, so no lane departs while they lie less than 75 MHz apart (about 85 to 89 MHz with the noise), and the last segments of the off lanes are not erased. Once the clusters lie more than 50 MHz apart, every lane lies more than 25 MHz from the midpoint and restarts, and because half the group or more restarts, each restarts from ``256 win``, the FOE target from which a lost lane restarts, rather than from the midpoint, which lies half the gap from both clusters (row DL6 of the design review). Below 50 MHz apart no lane of such a group restarts. A 64-QAM lane that lies beyond the pull-in of about 35 MHz but inside the distance at which it restarts, which happens only with several lanes off together, is not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its restarting lanes start from ``256 win``, because the median of such a group may lie between two clusters. Draw 2328 of the recovery stress leaves no wrong segment with the rule.
+A group is used rather than all the lanes because on the steepest slope of the tone the samples of one superframe at LANES = 128 and S = 512 span about 39 MHz, and those of 16 consecutive lanes about 4.9 MHz. The median is used rather than the mean because several lanes that are off together pull a mean toward them. With three lanes of eight at 2,200 words and five at 0, the mean lies 825 words from the five, which would all depart and restart 40 MHz off, beyond the 64-QAM pull-in. The median stays with any majority of the group, so while fewer than G/2 lanes are off the lanes in lock do not depart and restart only by their own noise, and an off lane restarts from a value of the majority. A single lane that is off moves the median by at most half the gap between the two middle samples, so it departs when it lies about 37.5 MHz from the other lanes, against 42.9 MHz from the other seven lanes at LANES = 8 and 40.0 MHz from the other fifteen at 16 or more lanes with the mean. The 37.5 MHz hold for one lane off only. When m lanes are off together in the same direction, the spread of the lanes in lock moves the median toward them. With Gaussian samples of 9.5 MHz rms in lock, the off lanes depart on average from about 38, 40, 45 and 49 MHz for m = 1, 3, 6 and 7 at G = 16, and from about 39, 42 and 45 MHz for m = 1 to 3 at G = 8 (by calculation, not measured). The restart distances rise by the same amounts, from 25 MHz for one lane to about 33 and 37 MHz for six and seven lanes off together at G = 16, and 33 MHz for three at G = 8. At m = G/2 the median lies between the two clusters, so no lane departs while they lie less than 75 MHz apart (about 85 to 89 MHz with the noise), and the last segments of the off lanes are not erased. Once the clusters lie more than 50 MHz apart, every lane lies more than 25 MHz from the midpoint and restarts, and because half the group or more restarts, each restarts from ``256 win``, the FOE target from which a lost lane restarts, rather than from the midpoint, which lies half the gap from both clusters (row DL6 of the design review). Below 50 MHz apart no lane of such a group restarts. A 64-QAM lane that lies beyond the pull-in of about 35 MHz but inside the distance at which it restarts, which happens only with several lanes off together, is not restarted and can leave its next last segment wrong, as listed among the residuals of the interface chapter. When half the group or more depart, no majority lies inside the bound and the lanes that did not depart cannot be trusted either, so the whole group is erased. Its restarting lanes start from ``256 win``, because the median of such a group may lie between two clusters. Draw 2328 of the recovery stress leaves no wrong segment with the rule.
 
 A restart from the median of lanes in lock costs a lane in lock nothing, so the restart bound lies below the pull-in, while the erasure keeps the wider bounds (row DL7 of the design review). A first departure restarts the lane without erasing its last segment. A lane in lock has single samples far out in the tail, mostly 40 to 75 MHz from its group in 64-QAM, and is back in the group at its next sample, while a lane that starts far off turns in the superframe after its sample, which the restart prevents. A lane that stays off departs again and has its last segment erased from the second superframe on. A departure beyond ``DRIFT_ERASE``, which lies past nearly all of the tail of clean traffic (3 of 31,680 samples in the runs below), is erased at once.
 
