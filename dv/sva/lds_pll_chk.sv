@@ -254,7 +254,7 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .lane_departed(lane_departed[0][0]),
     .any_departed(|lane_departed),
     .lane_lock(pll_slip_lock[0][0]),
-    .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].departed_q, u_seed.g_pol[0].departed_q} & ~lane_lost_q)),
+    .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].restart_q, u_seed.g_pol[0].restart_q} & ~lane_lost_q)),
     .control_copied(lane_control_q == {CONTROL_COPIES{lane_control(ctl_q, cfg_q)}}),
     .c_copied(c_matrix == {CONTROL_COPIES{iq_mon_stat.c}}),
     .taps_picked(sample_z[0] == lane_pq[0][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p &&
