@@ -60,6 +60,7 @@ module lds_directed_chk;
   int unsigned foe_far_words = 0;
   int unsigned foe_checked_windows = 0;
   bit foe_forced = 1'b0;
+  bit foe_failed_seen = 1'b0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -210,13 +211,19 @@ module lds_directed_chk;
       release tb.dut.u_foe.u_update.failed;
       foe_forced = 1'b0;
     end
-    if (keys_read && foe_fail_window > 0 && tb.dut.u_foe.u_update.valid_q[4] &&
-        tb.dut.u_foe.u_update.checked) begin
+    if (keys_read && foe_fail_window > 0 && tb.dut.foe_mon_stat.checked) begin
       foe_checked_windows++;
-      if (foe_checked_windows == foe_fail_window) begin
-        force tb.dut.u_foe.u_update.failed = 1'b1;
-        foe_forced = 1'b1;
-      end
+      if (foe_checked_windows == foe_fail_window && !tb.dut.foe_mon_stat.failed)
+        tb.fail($sformatf("the FOE update of checked window %0d at cycle %0d did not fail", foe_fail_window,
+                          tb.cycle));
+      if (foe_checked_windows == foe_fail_window) foe_failed_seen = 1'b1;
+    end
+    // At S = S_MAX both close beats start an update and the boundary applies the later one, so every checked
+    // result is forced until the window has been applied.
+    if (keys_read && foe_fail_window > 0 && foe_checked_windows + 1 == foe_fail_window &&
+        tb.dut.u_foe.u_update.valid_q[4] && tb.dut.u_foe.u_update.checked) begin
+      force tb.dut.u_foe.u_update.failed = 1'b1;
+      foe_forced = 1'b1;
     end
   end
 
@@ -340,7 +347,7 @@ module lds_directed_chk;
     if (require_first_dropped != 0 && first_dropped != 1)
       tb.fail("the stimulus no longer makes the input transposer drop the first superframe after the lock in the model");
 
-    if (foe_fail_window > 0 && foe_checked_windows < foe_fail_window)
+    if (foe_fail_window > 0 && !foe_failed_seen)
       tb.fail($sformatf("only %0d FOE windows were checked, the failure was to be forced on window %0d",
                         foe_checked_windows, foe_fail_window));
     if (blank_superframe >= 0) begin

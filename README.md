@@ -133,7 +133,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only when its integrator sample at S - 16 lies more than 37.5 MHz from the mean of its group of up to 16 lanes. The check then erases the last segment and restarts the lane from the group mean, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. Against the other lanes of its group the bound is 42.9 MHz at LANES = 8 and 40.0 MHz at 16 or more lanes, so a 64-QAM lane between the pull-in limit of about 35 MHz and that bound is not flagged and can leave its last segment wrong. When several lanes of a group are off together the mean moves toward them, and good lanes can depart and restart from it (row DL2 of the design review, open). It misses a lane that stays inside the bound, one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are all off together. On clean 64-QAM traffic at 25.58 dB it erased the last segment of 6 of 13,632 sub-blocks (4.4e-4, about 0.11 per superframe at LANES = 128), above the 1e-4 per sub-block that the slip chapter allows for false end checks, and whether those segments held wrong bits was not measured. The bound was set with KI of 10 and 11 and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). Draw 2328 keeps spreading the lanes of one polarization for three superframes after its first restarts. With the check the 361 stress draws of 1000 to 1299 and 2200 to 2399 that carry 16-QAM or 64-QAM left no wrong segment without erasure and no late reacquisition (`recovery_stress.py`, one draw at a time).
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found two failing draws in 900 at LANES = 8 (draws 10000 to 10799 and 10900 to 10999) and none in 200 at LANES = 128 (draws 10000 to 10199), on the model of commit fdc6170, before the departure check and the FOE agreement check. Draw 10293 (64-QAM, P = 128) left one segment a half turn off without erasure, and is the directed case `top_directed8/stress_foreign_64qam`: in a superframe sent with a foreign seed without a commit, heads 2 and 3 match by chance, so the framing stays locked and no head check erases sub-block 2, whose three in-body pilots pass with one half turn that the tail rule takes as a slip. A superframe with at least max(2, LANES/8) head misses that its pilots do not confirm is now erased whole, which mends the case and adds about 2.4e-4 of erased segments on clean QPSK at LANES = 8 and N of 4 or less (interface chapter). The FOE still tracks on the heads of such a superframe. Draw 10501 (QPSK, P = 128) brought data 857 beats after an insertion against 768, and is `top_directed8/stress_insert_qpsk`; like draw 1021 its lanes started from an acquisition word far off (at LANES = 8 and P = 128 the refinement never opens) and were erased by the lock detector while they pulled in. A QPSK relock without a change of SEED now keeps the tracked FOE word (Kept word in the lds_foe chapter), and the case brings data after 602 beats in the model and the RTL alike. A carrier that moves at such a relock by up to about 1.2 GHz is kept at the old word, and its reacquisition can then take longer than three superframes (design review KW2). Draws 10800 to 10899 at LANES = 8 were lost to a script error and not counted.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
-- The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). The product-size cases were not run on the RTL with the check: `foe_fail_16qam` was generated by the model only, and the `foe_*` cases and `accept16` were not rerun. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
+- The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model, and the 64-QAM `foe_*` cases were not rerun with it. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a QPSK shift whose later pilots all pass with one wrong turn while every pilot of the next sub-block also passes with one turn (the erasure of unconfirmed turns, lds_xpose_out chapter: 0 of 300,000 random QPSK shifts at S = 512 and P = 64 against 166 without it, derived 3e-12 per shift, `python3 dv/model/shift_residual.py --shifts 50000 --seed N` for N = 1 to 6), a QPSK sub-block wholly after a shift whose own and next head checks both pass by chance (1 of 50,000 shifted sub-blocks, 2.0e-5 with a 95% interval of 3.5e-6 to 1.1e-4, `--place whole`, which the erasure of unconfirmed turns does not change, so at LANES = 8 a superframe that holds a shift still leaves a wrong segment with a chance of about 7e-5), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read).
 - `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
