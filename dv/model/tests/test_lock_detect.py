@@ -6,7 +6,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import recovery_stress  # noqa: E402
-from bitacc import foe, pll, slip, top  # noqa: E402
+from bitacc import foe, pll, slip, top, xpose_out  # noqa: E402
 
 
 def test_flag_at_the_limit_and_not_below():
@@ -134,13 +134,16 @@ def test_restart_bound_lies_inside_the_departure_bound():
     assert pll.restarted_lanes(edge, pll.group_centres(edge), 2)[:, 0].tolist() == [False, True]
 
 
-def test_departed_lanes_are_erased_and_restarted():
+def test_departed_lanes_are_erased_and_restarted(monkeypatch):
     # draws 5571 and 2328 of the recovery stress leave a 64-QAM segment wrong without erasure unless the lane whose
     # sample left its group restarts from the group median
     for seed in (5571, 2328):
         assert not recovery_stress.one(seed, 8)[1]["wrong"]
-        pll.Lanes.drift_check = False
-        try:
-            assert recovery_stress.one(seed, 8)[1]["wrong"]
-        finally:
-            pll.Lanes.drift_check = True
+
+    # the turn rule of lds_xpose_out also erases the wrong segment of draw 2328, so it is off from here
+    monkeypatch.setattr(xpose_out, "turns_before_unclean", lambda turn, erase: np.zeros(np.shape(turn), bool))
+    for seed in (5571, 2328):
+        assert not recovery_stress.one(seed, 8)[1]["wrong"]
+    monkeypatch.setattr(pll.Lanes, "drift_check", False)
+    for seed in (5571, 2328):
+        assert recovery_stress.one(seed, 8)[1]["wrong"]
