@@ -132,6 +132,123 @@ Lane commands
 Results at LANES = 8
 --------------------
 
+Every LANES = 8 run but the two tops was repeated on commit 78e178d, which holds the slices, the reset of the lane lock detector and the readback table of lds_mon (``make synth`` with ``NUM_CORES=2``, stopped in ``top_l8``, beside layout runs and tests at a load of 15 to 55 on 8 cores, so run times are not given). Every run passes, with the figures below. The worst path of ``fsync`` (+8.0 ps) runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice. After that commit ``lds_pll``, ``lds_iqest``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_xpose_out`` and ``lds_foe`` changed, and only ``lane_pll`` and ``pll`` were run again (commit 2205f3a, in the older table below). The older table is kept for its run times and for the commits before the slices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 16 10 20
+
+   * - Run
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+   * - ``lane_pll``
+     - 22,314
+     - 2,619
+     - 0
+     - +386.0
+   * - ``lane_bps``
+     - 54,410
+     - 7,264
+     - 4
+     - +473.8
+   * - ``lane_headphase``
+     - 349
+     - 54
+     - 0
+     - +1718.0
+   * - ``lane_skew``
+     - 123,876
+     - 14,950
+     - 0
+     - +412.6
+   * - ``lane_demap``
+     - 114,840
+     - 13,687
+     - 0
+     - +803.6
+   * - ``lane_fsync``
+     - 16,947
+     - 1,926
+     - 0
+     - +356.8
+   * - ``lane_xpose_in``
+     - 542
+     - 2,871
+     - 4
+     - +1663.3
+   * - ``lane_xpose_out``
+     - 1,002
+     - 5,734
+     - 4
+     - +1663.3
+   * - ``lane_xpose_side``
+     - 823
+     - 132
+     - 0
+     - +1680.1
+   * - ``regs``
+     - 9,165
+     - 1,143
+     - 0
+     - +1074.6
+   * - ``fsync``
+     - 380,138
+     - 60,151
+     - 30
+     - +8.0
+   * - ``foe``
+     - 163,421
+     - 20,809
+     - 0
+     - +580.8
+   * - ``xpose_in``
+     - 22,030
+     - 25,451
+     - 32
+     - +1002.4
+   * - ``pll``
+     - 411,908
+     - 48,839
+     - 0
+     - +386.0
+   * - ``iqest``
+     - 12,047
+     - 1,430
+     - 0
+     - +1006.4
+   * - ``bps``
+     - 876,470
+     - 117,134
+     - 64
+     - +304.6
+   * - ``slip``
+     - 44,520
+     - 5,460
+     - 0
+     - +950.2
+   * - ``xpose_out``
+     - 50,704
+     - 51,199
+     - 32
+     - +1330.6
+   * - ``skew``
+     - 305,217
+     - 37,454
+     - 0
+     - +412.6
+   * - ``demap``
+     - 268,309
+     - 32,478
+     - 0
+     - +802.5
+   * - ``mon``
+     - 16,822
+     - 2,265
+     - 0
+     - +954.2
+
 The table lists every run of ``make synth`` on commit 7c06648, with these exceptions. ``lane_pll``, ``fsync``, ``foe``, ``pll``, ``slip``, ``xpose_out`` and ``mon`` were repeated on commit 6d27a61, which holds the recovery changes of the lock detector, the guard segments, the mixed FOE word, the verify with one miss and the lane command copies (``make synth SYN_RUNS=fsync`` and ``make synth SYN_RUNS="lane_pll slip lane_slip xpose_out mon pll foe"``, two streams side by side with other jobs, so their run times are not given). After that commit the acquisition reference and the agreement check of ``lds_foe_update`` and the restart of a lost lane in ``lds_pll_seed`` changed and were not synthesized again. ``bps`` was repeated with the lane command copies (``make synth SYN_RUNS=bps`` on commit 4487dbd). ``lane_pll``, ``lane_headphase`` and ``pll`` were repeated with the lane group copies of lds_pll on commit 2205f3a (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, beside other jobs at a load of about 40 on 8 cores, so their run times are not given). ``demap`` and ``top_l8_units`` were run on commit 1d12c96 before the change to the transposer bank ports and were not repeated. The files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. The run time covers synthesis, the floorplan and the timing report of the run, and not the writing of its abstract. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
 The ``skew`` and ``demap`` rows were measured before the skew FIRs and the demap datapath moved into their slices, and these units were not synthesized again around the slice abstracts. The ``pll`` row was made around the ``lane_pll`` and ``lane_headphase`` abstracts. Its own logic takes 50,314 cells and 6,351 um2, and its own worst path, with a slack of +515.5 ps, runs from the buffer index on ``xin_pll_ctl`` through the superframe number test and the offset adder of ``lds_pll_seed``. The slice runs ``lane_headphase`` and ``lane_skew`` were made on commit bb2e681 (``make synth SYN_RUNS="lane_pll lane_headphase lane_skew lane_demap pll skew demap"`` with ``NUM_CORES=2``, stopped after ``lane_skew``), beside other jobs at a load of about 35 on 8 cores, so the run time of ``lane_skew`` is long. That stream also repeated ``lane_pll``, and its largest process peaked at 1.06 GB (``/usr/bin/time -v``). ``lane_demap`` was run on the same commit as a stream of its own (``make synth SYN_RUNS=lane_demap``) beside that one. The worst path of ``lane_skew`` runs from a window input through a product and the first pair sum of a FIR, and that of ``lane_demap`` from a slot error to its square in the EVM terms. The largest process of the ``lane_demap`` stream peaked at 0.90 GB.
@@ -489,6 +606,90 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 
 Results
 ~~~~~~~
+
+The blocks of the table below were laid out on commit 78e178d (``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` and, beside it, ``make pnr PNR_RUNS="xpose_in slip lane_bps xpose_out" NUM_CORES=3``), with the slices run above and synthesis and tests on the same machine at a load of 10 to 55 on 8 cores. ``iqest``, ``lane_foe``, ``lane_slip`` and ``regs`` pass. ``xpose_in`` now passes detailed placement with the halo and density of the layout configuration, and passes global routing with no overflow, but its detailed routing held 17.8 GB at a fifth of its first pass (719 violations) and was stopped to keep the machine from running out of memory. ``slip`` passed global routing with no overflow, and its detailed routing was killed by the kernel at 11.5 GB in the same fifth of its first pass. The cause of this growth was not found. The second stream was stopped there, so ``lane_bps`` and ``xpose_out`` were not laid out, and ``lane_pll`` and ``mon`` of the first stream were still running when these figures were taken. The figures of a failed run are those after global routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 7 9 8 9 14 12 7 8 7 7
+
+   * - Run
+     - Result
+     - Stage reached
+     - Cells
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Unrouted nets
+     - Router violations
+     - Reset check
+     - Wall time (min)
+   * - ``iqest``
+     - PASS
+     - 6_final
+     - 11688
+     - 1430.8
+     - 669.9 / 1350.2
+     - 50.8 / 36.8
+     - 0
+     - 0
+     - pass
+     - 76
+   * - ``lane_foe``
+     - PASS
+     - 6_final
+     - 8109
+     - 1012.2
+     - 849.1 / 1438.8
+     - 40.5 / 36.4
+     - 0
+     - 0
+     - pass
+     - 45
+   * - ``lane_slip``
+     - PASS
+     - 6_final
+     - 6744
+     - 794.0
+     - 527.7 / 1299.2
+     - 66.5 / 37.1
+     - 0
+     - 0
+     - pass
+     - 36
+   * - ``regs``
+     - PASS
+     - 6_final
+     - 10085
+     - 1245.7
+     - 662.4 / 1206.3
+     - 39.3 / 31.1
+     - 0
+     - 0
+     - pass
+     - 32
+   * - ``xpose_in``
+     - FAIL
+     - 5_1_grt
+     - 28973
+     - 26154.6
+     - 728.9 / 1112.2
+     - 56.6 / 25.5
+     - FAIL
+     - FAIL
+     - no_netlist
+     - 88
+   * - ``slip``
+     - FAIL
+     - 5_1_grt
+     - 46378
+     - 5722.0
+     - 902.9 / 1375.1
+     - 39.3 / 26.6
+     - FAIL
+     - FAIL
+     - no_netlist
+     - 74
 
 ``mon`` was run on the RTL with the readback table of the lds_mon chapter and the port delays above (``make pnr PNR_RUNS=mon NUM_CORES=3``, continued with ``PNR_KEEP=1`` after the first attempt stopped in clock tree synthesis on a script error), sharing the machine with other jobs at a load of about 30 on 8 cores. The repair after clock tree synthesis found no hold violation and inserted no hold buffer, where the run with delays from the ideal edge needed 6,981. Global routing then finished with no overflow on an average use of 9.3% of the routing resources, against 1,588 overflows before, at a design area of 2,386 um2 (33% of the core). After global routing the worst setup slack was +470.3 ps and the worst hold slack +27.0 ps. The first pass of the detailed router ended after 61 minutes with 3,442 violations, and when these figures were recorded the repair passes had begun, so ``mon`` has no routed result, no figure at the fast corner after routing and no reset check of its routed netlist.
 

@@ -74,7 +74,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, slips after the last pilot, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, and the channels of eight draws of the random stress) | no unflagged wrong segment, data within three superframes | all 42 cases pass; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; one missed head check in a verify now costs no superframe (`stress_late_qpsk`, data 764 beats after the deletion against 768); `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is erased and restarted by the departure check | `make test`, `dv/top/top_directed8` |
+| Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure, a QPSK shift whose pilots take a chance turn, and the channels of twelve draws of the random stress) | no unflagged wrong segment, data within three superframes | RECOVERYCOUNT; no case leaves a wrong segment without erasure; the two listed cases that fail bring data late: `stress_agree_16qam` 991 beats after a deletion against 768, because its first acquisition fails the FOE agreement check, and `insert_move_qpsk` 857 beats after an insertion with a 1 GHz carrier move against 768; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768; `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is restarted by the departure check; not met | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit 78e178d, before the miss count, the erasure of unconfirmed turns, the kept FOE word and the median departure check, 3 of 1,000 draws at LANES = 8 (10000 to 10999) fail and none of 105 at LANES = 128 (10000 to 10104, of 300 planned); draw 10293 leaves one wrong segment without erasure, now mended by the miss count (`stress_foreign_64qam` passes), draw 10501 brings data 857.75 beats after an insertion against 768, now 601.75 with the kept FOE word (`stress_insert_qpsk` passes), and draw 10985 brings data 992.125 beats after a deletion because its acquisition word fails the FOE agreement check (`stress_agree_16qam`, listed); the stress was not rerun on the final model; not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` stopped after 105 draws |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over five seeds, measured before the restart of lost lanes and the verify with one miss, is 2.13% at 9.8 dB and 1.05% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 3,898 lines, 97.9% of 1,451 branches, 34 of 34 cover points | `make coverage` (in CI) |
@@ -84,48 +84,65 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit and the two lanes alone at LANES = 8 and the 8-lane top around their abstracts, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). Every LANES = 8 run passes. The runs of the table were made on three commits. Units changed by the recovery work (fsync, foe, pll and its lane, slip and its lane, xpose_out, mon) were run on commit 6d27a61, and `bps` on 4487dbd with the lane command copies. After 6d27a61 the acquisition reference of `lds_foe_update`, the agreement check of its two references and the restart of a lost lane in `lds_pll_seed` changed, and those files were not synthesized again. `demap` and `top_l8_units` come from commit 1d12c96 and the other units from 7c06648; the files of lds_demap did not change since apart from the shared package and the pilot generator, whose old and new forms were proven equivalent with Yosys. The 8-lane top around the unit abstracts was not rerun.
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes, all on commit 78e178d (`make synth`, `NUM_CORES=2`, on a machine shared with layout runs). Since that commit five files of the RTL changed: `lds_pll` and `lds_iqest` (copies of the lane control and of C per group of 8 lanes), `lds_pll_lane` (its input register loads every cycle), `lds_pll_seed` (the median and the restart bound of the departure check), `lds_xpose_out` (the miss count and the erasure of turns without a clean next lane) and `lds_foe` (the kept word). Of the runs that contain them only `lane_pll` and `pll` were made again, on commit 2205f3a with the lane group copies but before the departure changes (22,388 cells and +369.9 ps, and 411,314 cells and +369.9 ps). The 8-lane top around the slice abstracts (`top_l8`) was still in technology mapping when these figures were taken, and `top_l8_units` was not repeated.
 
-| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
-|---|---|---|---|---|---|
-| `lane_pll` | 22,291 | 2,614 | 0 | +438.3 | 6d27a61 |
-| `lane_bps` | 54,410 | 7,264 | 4 | +473.8 | 7c06648 |
-| `lane_slip` | 6,850 | 794 | 0 | +887.0 | 6d27a61 |
-| `regs` | 9,165 | 1,143 | 0 | +1074.6 | 7c06648 |
-| `fsync` | 403,087 | 61,822 | 30 | +264.0 | 6d27a61 |
-| `foe` | 161,808 | 20,536 | 0 | +498.7 | 6d27a61 |
-| `xpose_in` | 21,513 | 25,384 | 32 | +1041.9 | 7c06648 |
-| `pll` (with lds_iqest, around 16 lane abstracts) | 406,315 | 48,192 | 0 | +438.3 | 6d27a61 |
-| `iqest` | 12,047 | 1,430 | 0 | +1006.4 | 7c06648 |
-| `bps` (around 16 lane abstracts) | 876,470 | 117,134 | 64 | +304.6 | 4487dbd |
-| `slip` | 44,520 | 5,460 | 0 | +950.2 | 6d27a61 |
-| `xpose_out` | 48,591 | 50,973 | 32 | +1472.2 | 6d27a61 |
-| `skew` | 295,691 | 36,275 | 0 | +786.6 | 7c06648 |
-| `mon` | 15,148 | 2,136 | 0 | +350.0 | 6d27a61 |
-| `demap` | 248,757 | 30,076 | 0 | +771.6 | 1d12c96 |
-| `top_l8_units` (lds_top around the unit abstracts) | 2,478,358 | 392,729 | 158 | +285.6 | 1d12c96 |
+| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) |
+|---|---|---|---|---|
+| `lane_pll` | 22,314 | 2,619 | 0 | +386.0 |
+| `lane_bps` | 54,410 | 7,264 | 4 | +473.8 |
+| `lane_headphase` | 349 | 54 | 0 | +1718.0 |
+| `lane_skew` | 123,876 | 14,950 | 0 | +412.6 |
+| `lane_demap` | 114,840 | 13,687 | 0 | +803.6 |
+| `lane_fsync` | 16,947 | 1,926 | 0 | +356.8 |
+| `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 |
+| `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 |
+| `lane_xpose_side` | 823 | 132 | 0 | +1680.1 |
+| `regs` | 9,165 | 1,143 | 0 | +1074.6 |
+| `fsync` | 380,138 | 60,151 | 30 | +8.0 |
+| `foe` | 163,421 | 20,809 | 0 | +580.8 |
+| `xpose_in` | 22,030 | 25,451 | 32 | +1002.4 |
+| `pll` | 411,908 | 48,839 | 0 | +386.0 |
+| `iqest` | 12,047 | 1,430 | 0 | +1006.4 |
+| `bps` | 876,470 | 117,134 | 64 | +304.6 |
+| `slip` | 44,520 | 5,460 | 0 | +950.2 |
+| `xpose_out` | 50,704 | 51,199 | 32 | +1330.6 |
+| `skew` | 305,217 | 37,454 | 0 | +412.6 |
+| `demap` | 268,309 | 32,478 | 0 | +802.5 |
+| `mon` | 16,822 | 2,265 | 0 | +954.2 |
 
-The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane type once, then each unit around the lane abstracts, then `lds_top` around the unit abstracts. The lane commands of `lds_bps` and `lds_slip` now leave registers with one copy per group of 8 and 16 lanes, so no command net drives every lane, and `full_bps` and `full_slip`, which failed on that net in the second attempt (-31138.2 ps and -1379.1 ps), pass. `full_foe` passes on the RTL before the FOE changes of the recovery work. `full_pll` stops in synthesis because Yosys takes the head phase tables of `lds_headphase` (2 x 5,120 bits at LANES = 128) as one memory above `SYNTH_MEMORY_MAX_BITS`. `full_xpose_out` was stopped after 26 minutes still in the checks of the elaborated design, `full_fsync`, `full_skew` and `full_demap` were not started, and the whole `full` run was not made, so the full-size design still has no top-level figure. This misses the synthesis requirement after two attempts, and the best figures are these.
+The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` failed at -7982.5 ps on commit bb2e681 on the configuration nets of the PLL lanes, each driven by one gate to every lane. The lane control and C now leave registers with one copy per group of 8 lanes, and `full_pll` passes on commit 402ca84 (`make synth SYN_RUNS="lane_pll lane_headphase full_pll"`, 4,299 s) with +369.9 ps in the lanes and +461.1 ps in its own logic, from `xin_pll_ctl` through 31 levels to a copy of C. That commit precedes the restart bound of the departure check in `lds_pll_seed`, whose seed strobe, `first_q` and `offset_q` still reach every lane. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run.
 
 | Run | Result | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|---|
-| `lane_foe` | pass | 8,351 | 1,022 | 0 | +1118.4 | 7c06648 |
-| `lane_slip` | pass | 6,850 | 794 | 0 | +887.0 | 6d27a61 |
+| `lane_foe` | pass | 8,351 | 1,022 | 0 | +1118.4 | fdc6170 |
+| `lane_slip` | pass | 6,850 | 794 | 0 | +887.0 | fdc6170 |
+| `full_regs` | pass | 9,133 | 1,146 | 0 | +1099.5 | fdc6170 |
+| `full_mon` | pass (before the readback table) | 15,734 | 2,202 | 0 | +312.4 | fdc6170 |
 | `full_xpose_in` | pass | 277,546 | 393,880 | 512 | +1001.2 | 7c06648 |
 | `full_bps` | pass | 13,943,792 | 1,862,027 | 1,024 | +304.6 | 4487dbd |
-| `full_slip` | pass | 821,852 | 99,048 | 0 | +845.3 | 2c30d66 |
+| `full_slip` | pass | 937,122 | 111,339 | 0 | +879.6 | fdc6170 |
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
-| `full_pll` | fails in synthesis (memory inference limit) | - | - | - | - | 64f20be |
+| `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`full_regs` (+1099.5 ps) and `full_mon` (+596.0 ps) passed on older RTL and were not repeated.
+`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, and times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners. It then starts the routed netlist from unknown state in Icarus and checks that every control output is known after reset. The runs below were made on the RTL of commit 78e178d (the slices on commit 40bf21e, whose RTL is the same) with `NUM_CORES` of 2 or 3, two or three runs at a time beside synthesis and tests, so the wall times are long. Seven of the eleven blocks laid out pass, with every net routed, no router violation, no negative setup or hold slack at either corner and a passing reset check. `lane_pll` and `mon` were still running when these figures were taken.
 
-`make pnr` lays out the units below about 40,000 cells of the LANES = 8 build one by one through the whole OpenROAD flow, from the same configuration and SDC, and times the routed block with extracted parasitics at the slow and fast corners. Three of its six runs pass, on commit 7c06648, and none was repeated on the present RTL. `mon` fails in global routing after hold repair (1,588 overflows, local congestion), `xpose_in` fails in detailed placement among its 32 macros, and the `slip` run was stopped before it finished. The routed `lds_regs` netlist, started from unknown state in Icarus, leaves reset with every output known. No synthesized netlist has run a top-level test, and the larger units and the BPS lane were not laid out.
+| Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `iqest` | PASS | 6_final | 11688 | 1430.8 | 669.9 / 1350.2 | 50.8 / 36.8 | 0 | 0 | pass | 76 |
+| `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 |
+| `lane_slip` | PASS | 6_final | 6744 | 794.0 | 527.7 / 1299.2 | 66.5 / 37.1 | 0 | 0 | pass | 36 |
+| `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 |
+| `lane_headphase` | PASS | 6_final | 431 | 59.5 | 1595.8 / 1792.5 | 26.8 / 37.1 | 0 | 0 | pass | 6 |
+| `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 |
+| `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 |
+| `lane_xpose_out` | FAIL | 5_1_grt | 1585 | 5789.9 | 1537.5 / 1679.5 | 57.3 / 4.2 | FAIL | FAIL | no_netlist | 71 |
+| `lane_fsync` | FAIL | 5_1_grt | 16975 | 1937.6 | 298.2 / 899.9 | 80.7 / 50.8 | FAIL | FAIL | no_netlist | 62 |
+| `xpose_in` | FAIL | 5_1_grt | 28973 | 26154.6 | 728.9 / 1112.2 | 56.6 / 25.5 | FAIL | FAIL | no_netlist | 88 |
+| `slip` | FAIL | 5_1_grt | 46378 | 5722.0 | 902.9 / 1375.1 | 39.3 / 26.6 | FAIL | FAIL | no_netlist | 74 |
 
-| Run | Cells | Setup slow / fast (ps) | Hold slow / fast (ps) | Unrouted nets | Router violations |
-|---|---|---|---|---|---|
-| `lane_pll` | 21,953 | +374.6 / +1249.0 | +33.0 / +22.7 | 0 | 0 |
-| `regs` | 10,482 | +496.9 / +1207.7 | +18.3 / +21.2 | 0 | 0 |
-| `iqest` | 12,250 | +844.9 / +1456.5 | +31.9 / +27.7 | 0 | 0 |
+`lane_xpose_out` and `lane_fsync` were killed by the kernel for lack of memory in detailed routing while other jobs held the machine. `xpose_in` and `slip` pass global routing with no overflow, and their detailed routing grew to 17.8 GB and 11.5 GB in the first fifth of its first pass, where `xpose_in` was stopped and `slip` was killed by the kernel. Their cause was not found. `lane_bps` and `xpose_out` were not laid out on this RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either, so large parts of `rtl/` are inside no routed run. This misses the layout requirement after two attempts, and the figures above are the best.
+
+`make gate` swaps the synthesized netlist of one unit at a time into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model. On commit fdc6170 the netlists of `regs`, `mon`, `iqest`, `lane_pll`, `xpose_in`, `slip` and `xpose_out` pass on two seeds each (`dv/gate/top/README.rst`). On commit 78e178d the netlists of `foe` and of `demap` (around the RTL of its slices) pass in the same way. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
@@ -144,7 +161,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, which can be a later commit without a load. Software should wait until C_READ or TAP_READ shows the loaded values before the next commit.
 - While a diagonal term of C is saturated, its off-diagonal terms are held, so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
 - A C loaded with a rotation part shifts the end-check sum by that rotation, and beyond about 30 degrees this would erase last segments without a slip. This was found by reasoning and is not tested.
-- The full-size design has no top-level timing figure. With the slices `full_pll` completes synthesis but failed timing by -7982.5 ps on the PLL lane configuration nets, which now come from register copies per group of 8 lanes, and was not run again with them; `full_fsync` ran out of memory in gate mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, `full_foe` and `full_xpose_in` were not repeated on the present RTL, and the `full` run of `lds_top` was not made. The LANES = 8 units `fsync`, `foe`, `pll`, `bps`, `slip`, `skew`, `demap` and `top_l8_units` were not synthesized again around the new slices, and the runs of the tables come from several commits.
-- `make pnr` has not passed for every block on one commit. On commit be5ea8c `regs` passes (setup +659.6 and +1209.1 ps, hold +43.5 and +28.4 ps at the slow and fast corners, every net routed, no router violation, and the reset check from unknown state passes). The other blocks were not laid out again on the present RTL, and the units above about 40,000 cells have no layout of their slices.
+- The full-size design has no top-level timing figure, which misses the synthesis requirement after two attempts (Synthesis and layout above). `full_pll` passes with the lane group copies, but `full_fsync` ran out of memory, `full_xpose_out`, `full_skew` and `full_demap` did not finish, the full-size units of the table come from several commits, and the `full` run of `lds_top` was not made. The restart bound of the departure check (a 16-bit population count before the seed select of `lds_pll_seed`) and the miss count of `lds_xpose_out` were not synthesized at any size.
+- `make pnr` does not pass for every block, which misses the layout requirement after two attempts (Synthesis and layout above). The detailed routing of `xpose_in` and `slip` grows beyond 11 GB in its first pass for a cause not found, two slices were killed for lack of memory, `lane_bps` and `xpose_out` were not laid out on the present RTL, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none. The layouts were made on the RTL of commit 78e178d, before the changes of `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_iqest`, `lds_xpose_out` and `lds_foe` that followed it.
 
 Failing test cases that stay in the suite are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI.
