@@ -460,6 +460,8 @@ Both units pass. The worst path of ``full_bps`` starts at a command copy that sy
 
 A stream on commit fdc6170, before the slices, the FOE agreement check and the departure check, repeated the lanes that did not change and three units (``make synth SYN_RUNS="lane_foe lane_slip lane_bps full_regs full_mon"`` and then ``SYN_RUNS="full_slip full_bps"``, with ``NUM_CORES=2`` beside other jobs). ``lane_foe`` (8,351 cells, +1118.4 ps), ``lane_slip`` (6,850 cells, +887.0 ps) and ``lane_bps`` (54,410 cells, +473.8 ps) gave the figures of the tables above again. ``full_regs`` passes with 9,133 cells, 1,146 um2 and +1099.5 ps, and ``full_mon`` with 15,734 cells, 2,202 um2 and +312.4 ps, on the lds_mon of that commit, which the readback table of the lds_mon chapter has since replaced. ``full_slip`` passes with 937,122 cells and 111,339 um2 in all and a worst setup slack of +879.6 ps. ``full_bps`` was still running when the machine was shut down and has no figure from that commit.
 
+With the copies of the lane control and of C per group of 8 lanes (Lane commands above), ``full_pll`` was run again on commit 402ca84 (``make synth SYN_RUNS="lane_pll lane_headphase full_pll"`` with ``NUM_CORES=2``, 4,299 s for ``full_pll`` beside layout runs and tests). It passes with 6,245,550 cells and 739,582 um2 in all (469,550 cells, 32,409 flops and 59,390 um2 of its own), no macros and a worst setup slack of +369.9 ps, which lies in the lanes. Its own worst path has +461.1 ps and 31 levels, from ``xin_pll_ctl`` to a group copy of C in lds_iqest. That commit holds the median of the departure check but not its restart bound, whose population count of each group was not synthesized at any size.
+
 ``full_skew`` and ``full_demap`` read the slice abstracts, so their own logic is the part that spans the lanes. Both were started on commit bb2e681 after ``full_pll`` and were stopped unfinished, so they have no figure. ``full`` needs every unit abstract and was not run.
 
 ``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain holds S_MAX/LANES stages per lane, so it cannot go into a slice whose size does not depend on LANES. A further split would put the chain of a fixed group of lanes into a block that is abstracted for each build.
