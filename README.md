@@ -65,22 +65,22 @@ Every figure below names the make target that measured it. Targets are the requi
 | End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, every case of `dv/top/top_lanes128` |
 | End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_modes8` case `s_double` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
-| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.072e-3 over unerased slots against the model's 1.001e-3 on the same slots, ratio 1.072 | `make test`, `dv/top/top_lanes128` case `accept16` |
-| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against the model's 8.10e-4, ratio 1.088 (1.057 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
-| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.84e-4 against the model's 9.78e-4, ratio 0.904; over the 2^18 symbols of `accept64`, which start with the second superframe after the lock, 2.085e-3 against 1.979e-3, ratio 1.054 | `make test`, cases `accept64_full` and `accept64` |
+| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.075e-3 over unerased slots against the model's 9.99e-4 on the same slots, ratio 1.076 | `make test`, `dv/top/top_lanes128` case `accept16` |
+| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.80e-4 against the model's 8.10e-4, ratio 1.087 (1.056 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
+| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.76e-4 against the model's 9.60e-4, ratio 0.912; over the 2^18 symbols of `accept64`, which start with the second superframe after the lock, 2.112e-3 against 1.987e-3, ratio 1.063 | `make test`, cases `accept64_full` and `accept64` |
 | AWGN only at LANES = 128, 16.54 dB, with the profile without laser phase noise (PLL.KP 7, PLL.KI 11, IQ.MU 10, SKEW.MU 12, the rest as `accept16`, adaptation on), 2^20 symbols per polarization after the first superframe after the lock | within 10% of the closed-form 16-QAM BER | not met: 9,237 errors over 8,204,376 unerased data bits, 1.126e-3 against the closed form's 1.000e-3, 12.6% above (1.126 +/- 0.010 in ratio), every LLR equal to the bit-accurate model; the floating-point model is 7.7% above on the same slots; with the acceptance registers the RTL was 14.6% above | `make test`, case `awgn` |
-| C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.82% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
-| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.634e-2 against 2.493e-3 adaptive, 6.55 times | `make test`, case `iq_frozen` |
+| C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.80% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
+| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.629e-2 against 2.492e-3 adaptive, 6.54 times | `make test`, case `iq_frozen` |
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure, a QPSK shift whose pilots take a chance turn, and the channels of twelve draws of the random stress) | no unflagged wrong segment, data within three superframes | RECOVERYCOUNT; no case leaves a wrong segment without erasure; the two listed cases that fail bring data late: `stress_agree_16qam` 991 beats after a deletion against 768, because its first acquisition fails the FOE agreement check, and `insert_move_qpsk` 857 beats after an insertion with a 1 GHz carrier move against 768; a framing jump while locked gives data 1333 input beats after the jump and a seed change 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768; `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is restarted by the departure check; not met | `make test`, `dv/top/top_directed8` |
+| Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure, a QPSK shift whose pilots take a chance turn, and the channels of twelve draws of the random stress) | no unflagged wrong segment, data within three superframes | 49 of 51 cases pass; no case leaves a wrong segment without erasure; the two listed cases that fail bring data late: `stress_agree_16qam` 991 beats after a deletion against 768, because its first acquisition fails the FOE agreement check, and `insert_move_qpsk` 857 beats after an insertion with a 1 GHz carrier move against 768; a framing jump while locked gives data 1333 input beats after the jump and a seed jump (`seed_jump`) 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768; `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is restarted by the departure check; not met | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit 78e178d, before the miss count, the erasure of unconfirmed turns, the kept FOE word and the median departure check, 3 of 1,000 draws at LANES = 8 (10000 to 10999) fail and none of 105 at LANES = 128 (10000 to 10104, of 300 planned); draw 10293 leaves one wrong segment without erasure, now mended by the miss count (`stress_foreign_64qam` passes), draw 10501 brings data 857.75 beats after an insertion against 768, now 601.75 with the kept FOE word (`stress_insert_qpsk` passes), and draw 10985 brings data 992.125 beats after a deletion because its acquisition word fails the FOE agreement check (`stress_agree_16qam`, listed); the stress was not rerun on the final model; not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` stopped after 105 draws |
-| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over five seeds, measured before the restart of lost lanes and the verify with one miss, is 2.13% at 9.8 dB and 1.05% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 3,898 lines, 97.9% of 1,451 branches, 34 of 34 cover points | `make coverage` (in CI) |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over the five seeds 11, 101, 201, 301 and 401, with the erasure of turns without a clean next lane but before the miss count and the median of the departure check, is 2.08% at 9.8 dB and 1.08% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,223 lines, 97.9% of 1,538 branches, 43 of 43 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 12 min 7 s from a fresh clone with an empty HOME at commit f138d74, 488 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README and documents | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 27 min 38 s from a fresh clone with an empty HOME at commit 89337a7, 542 passed, 3 failed (all listed in `dv/known_issues.txt`), on a machine shared with a layout run and gate-level runs at a load of about 10; the commits after it change only the README and documents | `bash .ci/run` |
 
 ### Synthesis and layout
 
@@ -153,7 +153,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs unforced only in `top_directed8/stress_agree_16qam` (draw 10985 of the recovery stress), and otherwise where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a shift whose later pilots all pass with one wrong turn while every pilot of the next sub-block also passes with one turn (the erasure of turns without a clean next lane, lds_xpose_out chapter, in every format: 0 of 300,000 random QPSK shifts at S = 512 and P = 64 against 166 without it, derived 3e-12 per shift, `python3 dv/model/shift_residual.py --shifts 50000 --seed N` for N = 1 to 6, and 0 of 50,000 16-QAM and 64-QAM shifts of exactly P against 16 and 13 without it, `--format FORMAT --length 64`), a QPSK sub-block wholly after a shift whose own and next head checks both pass by chance (1 of 50,000 shifted sub-blocks, 2.0e-5 with a 95% interval of 3.5e-6 to 1.1e-4, `--place whole`, which the erasure of turns without a clean next lane does not change, so at LANES = 8 a superframe that holds a shift still leaves a wrong segment with a chance of about 7e-5), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read). A step in the last sub-block of a superframe, or before a sub-block with a segment erased by lds_slip (3.2% of the QPSK sub-blocks at 10.43 dB, 0.2% in 16-QAM and 64-QAM at their acceptance SNRs), is erased to the end of its sub-block instead of corrected.
 - Open data-corruption residual: after a symbol shift, segments that hold moved symbols in the right quarter leave without the erasure flag when the head check of the next sub-block matches by chance and the pilots around them pass with the old turn. This happens in 9.5e-3 of random QPSK shifts inside a sub-block, 3.9e-3 in 16-QAM and 3.4e-3 in 64-QAM at S = 512, P = 64 and the acceptance SNRs (`python3 dv/model/shift_residual.py --format FORMAT --shifts 50000`, interface chapter), far above one in a million per shift, and no rule of the design removes it.
-- `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.13% in the last five-seed run, made before the restart of lost lanes and the verify with one miss, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.05%.
+- `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.08% over five seeds with the erasure of turns without a clean next lane, measured before the miss count and the median of the departure check, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.08%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
 - From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested.
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is still more than 8,192 words (400 MHz) off, more often after a switch, and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lanes of such a lock are erased until they pull in or restart. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
