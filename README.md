@@ -142,7 +142,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 `lane_xpose_out` and `lane_fsync` were killed by the kernel for lack of memory in detailed routing while other jobs held the machine. `xpose_in` and `slip` pass global routing with no overflow, and their detailed routing grew to 17.8 GB and 11.5 GB in the first fifth of its first pass, where `xpose_in` was stopped and `slip` was killed by the kernel. Their cause was not found. `lane_bps` and `xpose_out` were not laid out on this RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either, so large parts of `rtl/` are inside no routed run. This misses the layout requirement after two attempts, and the figures above are the best.
 
-`make gate` swaps the synthesized netlist of one unit at a time into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model. On commit fdc6170 the netlists of `regs`, `mon`, `iqest`, `lane_pll`, `xpose_in`, `slip` and `xpose_out` pass on two seeds each (`dv/gate/top/README.rst`). On commit 78e178d the netlists of `foe` and of `demap` (around the RTL of its slices) pass in the same way. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
+`make gate` swaps the synthesized netlist of one unit at a time into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model. On commit fdc6170 the netlists of `regs`, `mon`, `iqest`, `lane_pll`, `xpose_in`, `slip` and `xpose_out` pass on two seeds each (`dv/gate/top/README.rst`). On commit 78e178d the netlists of `foe`, `pll` with `lane_pll`, `fsync` (around the RTL of its lanes), `skew` and `demap` (around the RTL of their slices) pass in the same way. `bps` and `lane_bps` were not run, because the verilation of `lane_bps` alone had passed 9.8 GB in the earlier round. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
