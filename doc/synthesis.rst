@@ -132,7 +132,7 @@ Lane commands
 Results at LANES = 8
 --------------------
 
-Every LANES = 8 run but the two tops was repeated on commit 78e178d, which holds the slices, the reset of the lane lock detector and the readback table of lds_mon (``make synth`` with ``NUM_CORES=2``, stopped in ``top_l8``, beside layout runs and tests at a load of 15 to 55 on 8 cores, so run times are not given). Every run passes, with the figures below. The worst path of ``fsync`` (+8.0 ps) runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice. After that commit ``lds_pll``, ``lds_iqest``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_xpose_out`` and ``lds_foe`` changed, and only ``lane_pll`` and ``pll`` were run again (commit 2205f3a, in the older table below). The older table is kept for its run times and for the commits before the slices.
+Every LANES = 8 run but ``top_l8_units`` was repeated on commit 78e178d, which holds the slices, the reset of the lane lock detector and the readback table of lds_mon (``make synth`` with ``NUM_CORES=2``, beside layout runs and tests at a load of 10 to 55 on 8 cores, so run times are not given). Every run passes, with the figures below. ``top_l8``, the 8-lane top around the lane and slice abstracts, passes with 2,516,163 cells, 398,292 um2, 158 macros and +288.9 ps, whose worst path lies in a lane command copy of lds_bps. The worst path of ``fsync`` (+8.0 ps) runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice. After that commit ``lds_pll``, ``lds_iqest``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_xpose_out`` and ``lds_foe`` changed, and only ``lane_pll`` and ``pll`` were run again (commit 2205f3a, in the older table below). The older table is kept for its run times and for the commits before the slices.
 
 .. list-table::
    :header-rows: 1
@@ -609,7 +609,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-The blocks of the table below were laid out on commit 78e178d (``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` and, beside it, ``make pnr PNR_RUNS="xpose_in slip lane_bps xpose_out" NUM_CORES=3``), with the slices run above and synthesis and tests on the same machine at a load of 10 to 55 on 8 cores. ``iqest``, ``lane_foe``, ``lane_slip`` and ``regs`` pass. ``xpose_in`` now passes detailed placement with the halo and density of the layout configuration, and passes global routing with no overflow, but its detailed routing held 17.8 GB at a fifth of its first pass (719 violations) and was stopped to keep the machine from running out of memory. ``slip`` passed global routing with no overflow, and its detailed routing was killed by the kernel at 11.5 GB in the same fifth of its first pass. The cause of this growth was not found. The second stream was stopped there, so ``lane_bps`` and ``xpose_out`` were not laid out, and ``lane_pll`` and ``mon`` of the first stream were still running when these figures were taken. The figures of a failed run are those after global routing.
+The blocks of the table below were laid out on commit 78e178d (``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` and, beside it, ``make pnr PNR_RUNS="xpose_in slip lane_bps xpose_out" NUM_CORES=3``), with the slices run above and synthesis and tests on the same machine at a load of 10 to 55 on 8 cores. ``iqest``, ``lane_foe``, ``lane_slip``, ``regs`` and ``lane_pll`` (+188.6 / +1147.9 ps setup, +46.3 / +33.2 ps hold, every net routed, no router violation, reset check passing, 36 minutes) pass. ``xpose_in`` now passes detailed placement with the halo and density of the layout configuration, and passes global routing with no overflow, but its detailed routing held 17.8 GB at a fifth of its first pass (719 violations) and was stopped to keep the machine from running out of memory. ``slip`` passed global routing with no overflow, and its detailed routing was killed by the kernel at 11.5 GB in the same fifth of its first pass. The cause of this growth was not found. The second stream was stopped there, so ``lane_bps`` and ``xpose_out`` were not laid out, and ``mon`` of the first stream was still running when these figures were taken. The figures of a failed run are those after global routing.
 
 .. list-table::
    :header-rows: 1

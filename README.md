@@ -84,7 +84,7 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes, all on commit 78e178d (`make synth`, `NUM_CORES=2`, on a machine shared with layout runs). Since that commit five files of the RTL changed: `lds_pll` and `lds_iqest` (copies of the lane control and of C per group of 8 lanes), `lds_pll_lane` (its input register loads every cycle), `lds_pll_seed` (the median and the restart bound of the departure check), `lds_xpose_out` (the miss count and the erasure of turns without a clean next lane) and `lds_foe` (the kept word). Of the runs that contain them only `lane_pll` and `pll` were made again, on commit 2205f3a with the lane group copies but before the departure changes (22,388 cells and +369.9 ps, and 411,314 cells and +369.9 ps). The 8-lane top around the slice abstracts (`top_l8`) was still in technology mapping when these figures were taken, and `top_l8_units` was not repeated.
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes, all on commit 78e178d (`make synth`, `NUM_CORES=2`, on a machine shared with layout runs). Since that commit five files of the RTL changed: `lds_pll` and `lds_iqest` (copies of the lane control and of C per group of 8 lanes), `lds_pll_lane` (its input register loads every cycle), `lds_pll_seed` (the median and the restart bound of the departure check), `lds_xpose_out` (the miss count and the erasure of turns without a clean next lane) and `lds_foe` (the kept word). Of the runs that contain them only `lane_pll` and `pll` were made again, on commit 2205f3a with the lane group copies but before the departure changes (22,388 cells and +369.9 ps, and 411,314 cells and +369.9 ps). The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s) passes, with its worst path inside the lane command copies of `lds_bps`, and `top_l8_units` was not repeated.
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|
@@ -109,6 +109,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | `skew` | 305,217 | 37,454 | 0 | +412.6 |
 | `demap` | 268,309 | 32,478 | 0 | +802.5 |
 | `mon` | 16,822 | 2,265 | 0 | +954.2 |
+| `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 |
 
 The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` failed at -7982.5 ps on commit bb2e681 on the configuration nets of the PLL lanes, each driven by one gate to every lane. The lane control and C now leave registers with one copy per group of 8 lanes, and `full_pll` passes on commit 402ca84 (`make synth SYN_RUNS="lane_pll lane_headphase full_pll"`, 4,299 s) with +369.9 ps in the lanes and +461.1 ps in its own logic, from `xin_pll_ctl` through 31 levels to a copy of C. That commit precedes the restart bound of the departure check in `lds_pll_seed`, whose seed strobe, `first_q` and `offset_q` still reach every lane. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run.
 
@@ -124,7 +125,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, and times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners. It then starts the routed netlist from unknown state in Icarus and checks that every control output is known after reset. The runs below were made on the RTL of commit 78e178d (the slices on commit 40bf21e, whose RTL is the same) with `NUM_CORES` of 2 or 3, two or three runs at a time beside synthesis and tests, so the wall times are long. Seven of the eleven blocks laid out pass, with every net routed, no router violation, no negative setup or hold slack at either corner and a passing reset check. `lane_pll` and `mon` were still running when these figures were taken.
+`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, and times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners. It then starts the routed netlist from unknown state in Icarus and checks that every control output is known after reset. The runs below were made on the RTL of commit 78e178d (the slices on commit 40bf21e, whose RTL is the same) with `NUM_CORES` of 2 or 3, two or three runs at a time beside synthesis and tests, so the wall times are long. Eight of the twelve blocks laid out pass, with every net routed, no router violation, no negative setup or hold slack at either corner and a passing reset check. `mon` was still running when these figures were taken.
 
 | Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -132,6 +133,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 |
 | `lane_slip` | PASS | 6_final | 6744 | 794.0 | 527.7 / 1299.2 | 66.5 / 37.1 | 0 | 0 | pass | 36 |
 | `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 |
+| `lane_pll` | PASS | 6_final | 21658 | 2587.0 | 188.6 / 1147.9 | 46.3 / 33.2 | 0 | 0 | pass | 36 |
 | `lane_headphase` | PASS | 6_final | 431 | 59.5 | 1595.8 / 1792.5 | 26.8 / 37.1 | 0 | 0 | pass | 6 |
 | `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 |
 | `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 |
