@@ -247,6 +247,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - The same draws on the model of commit 78e178d, with the departure check and the FOE agreement check
      - ``make stress``, 1,000 draws at LANES = 8 (10000 to 10999), 105 at LANES = 128 (10000 to 10104, a run of 300 stopped to fit the time)
      - At LANES = 8 three draws fail, 10293 and 10501 as before and 10985 (16-QAM), whose acquisition word after a deletion fails the agreement check, so data comes 992.125 beats after the deletion against 768 (``stress_agree_16qam``). Nothing fails at LANES = 128.
+   * - The same draws on the model of commit ef501b5, with the miss count, the erasure of turns without a clean next lane, the kept FOE word and the median departure check
+     - ``make stress``, 1,000 draws at LANES = 8 (10000 to 10999), 300 at LANES = 128 (10000 to 10299)
+     - At LANES = 8 one draw fails, 10985, late as before (``stress_agree_16qam``). Draws 10293 and 10501 pass. Nothing fails at LANES = 128.
 
 Product size
 ------------
