@@ -609,7 +609,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-The blocks of the table below were laid out on commit 78e178d (``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` and, beside it, ``make pnr PNR_RUNS="xpose_in slip lane_bps xpose_out" NUM_CORES=3``), with the slices run above and synthesis and tests on the same machine at a load of 10 to 55 on 8 cores. ``iqest``, ``lane_foe``, ``lane_slip``, ``regs`` and ``lane_pll`` (+188.6 / +1147.9 ps setup, +46.3 / +33.2 ps hold, every net routed, no router violation, reset check passing, 36 minutes) pass. ``xpose_in`` now passes detailed placement with the halo and density of the layout configuration, and passes global routing with no overflow, but its detailed routing held 17.8 GB at a fifth of its first pass (719 violations) and was stopped to keep the machine from running out of memory. ``slip`` passed global routing with no overflow, and its detailed routing was killed by the kernel at 11.5 GB in the same fifth of its first pass. The cause of this growth was not found. The second stream was stopped there, so ``lane_bps`` and ``xpose_out`` were not laid out, and ``mon`` of the first stream was still running when these figures were taken. The figures of a failed run are those after global routing.
+The blocks of the table below were laid out on commit 78e178d (``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` and, beside it, ``make pnr PNR_RUNS="xpose_in slip lane_bps xpose_out" NUM_CORES=3``), with the slices run above and synthesis and tests on the same machine at a load of 10 to 55 on 8 cores. ``iqest``, ``lane_foe``, ``lane_slip``, ``regs`` and ``lane_pll`` (+188.6 / +1147.9 ps setup, +46.3 / +33.2 ps hold, every net routed, no router violation, reset check passing, 36 minutes) pass. ``xpose_in`` now passes detailed placement with the halo and density of the layout configuration, and passes global routing with no overflow, but its detailed routing held 17.8 GB at a fifth of its first pass (719 violations) and was stopped to keep the machine from running out of memory. ``slip`` passed global routing with no overflow, and its detailed routing was killed by the kernel at 11.5 GB in the same fifth of its first pass. The cause of this growth was not found. The second stream was stopped there, so ``lane_bps`` and ``xpose_out`` were not laid out, and ``mon`` of the first stream passes with its readback table (16,961 cells, +630.7 / +1054.5 ps setup, +30.3 / +31.9 ps hold, every net routed, no router violation, reset check passing, 27 minutes). The figures of a failed run are those after global routing.
 
 .. list-table::
    :header-rows: 1
@@ -703,8 +703,8 @@ The blocks of the table below were laid out on commit 78e178d (``make pnr PNR_RU
      - Stage reached
      - State
    * - ``mon``
-     - detailed routing
-     - In progress, figures above.
+     - final
+     - Passes on commit 78e178d, figures above.
    * - ``xpose_in``, ``lane_pll``, ``slip``, ``lane_bps``, ``xpose_out``, ``lane_foe``, ``lane_slip``
      - none
      - Not run on this RTL and these constraints.

@@ -125,7 +125,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, and times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners. It then starts the routed netlist from unknown state in Icarus and checks that every control output is known after reset. The runs below were made on the RTL of commit 78e178d (the slices on commit 40bf21e, whose RTL is the same) with `NUM_CORES` of 2 or 3, two or three runs at a time beside synthesis and tests, so the wall times are long. Eight of the twelve blocks laid out pass, with every net routed, no router violation, no negative setup or hold slack at either corner and a passing reset check. `mon` was still running when these figures were taken.
+`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, and times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners. It then starts the routed netlist from unknown state in Icarus and checks that every control output is known after reset. The runs below were made on the RTL of commit 78e178d (the slices on commit 40bf21e, whose RTL is the same) with `NUM_CORES` of 2 or 3, two or three runs at a time beside synthesis and tests, so the wall times are long. Nine of the thirteen blocks laid out pass, with every net routed, no router violation, no negative setup or hold slack at either corner and a passing reset check. `mon`, which failed global routing in the earlier round, passes with its readback table.
 
 | Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -134,6 +134,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `lane_slip` | PASS | 6_final | 6744 | 794.0 | 527.7 / 1299.2 | 66.5 / 37.1 | 0 | 0 | pass | 36 |
 | `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 |
 | `lane_pll` | PASS | 6_final | 21658 | 2587.0 | 188.6 / 1147.9 | 46.3 / 33.2 | 0 | 0 | pass | 36 |
+| `mon` | PASS | 6_final | 16961 | 2353.8 | 630.7 / 1054.5 | 30.3 / 31.9 | 0 | 0 | pass | 27 |
 | `lane_headphase` | PASS | 6_final | 431 | 59.5 | 1595.8 / 1792.5 | 26.8 / 37.1 | 0 | 0 | pass | 6 |
 | `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 |
 | `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 |
