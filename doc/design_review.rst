@@ -1218,7 +1218,7 @@ At LANES = 8 a framing that stays locked can carry a whole superframe whose tran
    * - FP2
      - Two meanings of "confirmed". The Unconfirmed turns section calls lane LANES - 1 never confirmed, while the Flags section confirms a missed head of lane LANES - 1 by its own clean bit, so it was open whether ``sb_miss[LANES - 1]`` counts.
      - medium
-     - The Flags section states that a missed head of every lane, LANES - 1 included, is confirmed by the lane's own clean bit at N of 8 or more, both in the flags and in the count, as ``head_erase_o1`` and ``count_miss`` of the RTL and ``xpose_out.unconfirmed`` of the model do, and that only a change of turn in lane LANES - 1 is never confirmed. The section on turns without a clean next lane, renamed after row UT7, now says that lane LANES - 1 never has a clean next lane, which names the turn rule and not the confirmation of heads.
+     - The Flags section states that a missed head of every lane, LANES - 1 included, is confirmed by the lane's own clean bit at N of 8 or more, both in the flags and in the count, as ``unconfirmed`` of the RTL, which feeds both the flags and the count, and ``xpose_out.unconfirmed`` of the model do, and that only a change of turn in lane LANES - 1 is never confirmed. The section on turns without a clean next lane, renamed after row UT7, now says that lane LANES - 1 never has a clean next lane, which names the turn rule and not the confirmation of heads.
      - ``dv/unit/xpose_pair`` (the testbench confirms every lane by its own clean bit and compares every flag), ``test_miss_count_erases_the_superframe``
    * - FP3
      - Which buffer the tree counts was not stated. The last side write may come at c, and the next ``ctl.first`` can switch the write buffer at c + 1 while the tree runs to c + 5.

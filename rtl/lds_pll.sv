@@ -94,6 +94,8 @@ module lds_pll
   stage_cfg_t  [     STAGES-1:0]                         cfg_q;
   lane_ctl_t   [     STAGES-1:0]                         ctl_next;
   stage_cfg_t  [     STAGES-1:0]                         cfg_next;
+  stage_cfg_t  [     STAGES-1:0]                         cfg_in;
+  logic        [     STAGES-1:0]                         cfg_load;
   lane_control_t                                         control_next;
   lane_control_t [CONTROL_COPIES-1:0]                    lane_control_q;
   lane_ctl_t                                             ctl_in;
@@ -132,44 +134,38 @@ module lds_pll
   assign ctl_in   = xin_pll_ctl;
   assign sf_start = ctl_in.valid && ctl_in.first;
 
-  // control and configuration pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned n = 0; n < STAGES; n++) begin
-        ctl_q[n] <= '0;
-      end
-    end else begin
-      ctl_q[0] <= ctl_in;
-      for (int unsigned n = 1; n < STAGES; n++) begin
-        ctl_q[n] <= ctl_q[n-1];
-      end
+  // control and configuration pipeline, and the same pipeline in the next cycle for the lane group copies
+  always_comb begin
+    cfg_load[0] = sf_start;
+    cfg_in[0]   = stage_cfg(xin_pll_tag.hdr.cfg);
+    ctl_next[0] = ctl_in;
+    for (int unsigned n = 1; n < STAGES; n++) begin
+      cfg_load[n] = ctl_q[n-1].valid && ctl_q[n-1].first;
+      cfg_in[n]   = cfg_q[n-1];
+      ctl_next[n] = ctl_q[n-1];
+    end
+    for (int unsigned n = 0; n < STAGES; n++) begin
+      cfg_next[n] = cfg_load[n] ? cfg_in[n] : cfg_q[n];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned n = 0; n < STAGES; n++) begin
-        cfg_q[n] <= '0;
-      end
+      ctl_q <= '0;
     end else begin
-      if (sf_start) begin
-        cfg_q[0] <= stage_cfg(xin_pll_tag.hdr.cfg);
-      end
-      for (int unsigned n = 1; n < STAGES; n++) begin
-        if (ctl_q[n-1].valid && ctl_q[n-1].first) begin
-          cfg_q[n] <= cfg_q[n-1];
+      ctl_q <= ctl_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+    end else begin
+      for (int unsigned n = 0; n < STAGES; n++) begin
+        if (cfg_load[n]) begin
+          cfg_q[n] <= cfg_in[n];
         end
       end
-    end
-  end
-
-  // the same pipeline in the next cycle, for the lane group copies
-  always_comb begin
-    ctl_next[0] = ctl_in;
-    cfg_next[0] = sf_start ? stage_cfg(xin_pll_tag.hdr.cfg) : cfg_q[0];
-    for (int unsigned n = 1; n < STAGES; n++) begin
-      ctl_next[n] = ctl_q[n-1];
-      cfg_next[n] = (ctl_q[n-1].valid && ctl_q[n-1].first) ? cfg_q[n-1] : cfg_q[n];
     end
   end
 

@@ -121,6 +121,7 @@ module lds_xpose_out
   logic [LANES-1:0][BUFS-1:0][$bits(side_row_t)-1:0] lane_side;
   logic [LANES-1:0][BUFS-1:0] lane_clean;
   logic [BUFS-1:0][LANES-1:0] clean;
+  logic [BUFS-1:0][LANES-1:0] unconfirmed;
   logic [POLS-1:0][LANES-1:0] end_fail_q[BUFS];
   logic [POLS-1:0][END_W-1:0] end_phase_q[BUFS];
 
@@ -143,7 +144,6 @@ module lds_xpose_out
   // unconfirmed misses of a superframe, counted after its last side write
   logic count_start_q;
   logic count_buf_q;
-  logic [LANES-1:0] count_miss;
   logic count_done;
   logic [MISS_W-1:0] count_sum;
   logic count_erase;
@@ -472,11 +472,15 @@ module lds_xpose_out
 
   // a missed head is forgiven where the pilots of its lane confirm the sub-block
   always_comb begin
-    head_erase_o1 = held_q[ctl_o1.buf_id].sb_miss;
-    if (int'(held_q[ctl_o1.buf_id].segments) >= int'(CONFIRM_SEGMENTS)) begin
-      head_erase_o1 &= ~clean[ctl_o1.buf_id];
+    for (int unsigned buf_index = 0; buf_index < BUFS; buf_index++) begin
+      unconfirmed[buf_index] = held_q[buf_index].sb_miss;
+      if (int'(held_q[buf_index].segments) >= int'(CONFIRM_SEGMENTS)) begin
+        unconfirmed[buf_index] &= ~clean[buf_index];
+      end
     end
   end
+
+  assign head_erase_o1 = unconfirmed[ctl_o1.buf_id];
 
   // The count starts one cycle after the last side write, when the clean bits are final. That write may come
   // with ctl.last, so the result is applied at the output stage and taken from the tree in its last cycle.
@@ -492,13 +496,6 @@ module lds_xpose_out
     end
   end
 
-  always_comb begin
-    count_miss = held_q[count_buf_q].sb_miss;
-    if (int'(held_q[count_buf_q].segments) >= int'(CONFIRM_SEGMENTS)) begin
-      count_miss &= ~clean[count_buf_q];
-    end
-  end
-
   lds_sum_tree #(
       .N    (LANES),
       .IN_W (1),
@@ -507,7 +504,7 @@ module lds_xpose_out
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (count_start_q),
-      .in_value (count_miss),
+      .in_value (unconfirmed[count_buf_q]),
       .out_valid(count_done),
       .out_sum  (count_sum)
   );
