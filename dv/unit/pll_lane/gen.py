@@ -96,6 +96,15 @@ def trend_gap(outdir):
         raise SystemExit(f"trend_gap: unexpected seeds or trends {[trend.tolist() for trend in trends]}")
 
 
+def turn_lanes(data, turns):
+    """Turns each (polarization, lane, words) of a superframe at that many words of the FOE scale."""
+    ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
+    for pol, lane, word in turns:
+        turned = (data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]) * np.exp(1j * word * ramp)
+        data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
+        data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+
+
 def lock(outdir, fmt, seed, snr_db, p_lengths):
     # some lanes turn away from the carrier, by about 1/P turn per symbol and by less, so that their segments are
     # flagged, in superframes of every given P
@@ -107,12 +116,7 @@ def lock(outdir, fmt, seed, snr_db, p_lengths):
         cfg["joint"] = number % 2
         data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, p_len)
         if number > 0:
-            ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
-            for pol, lane, word in ((0, 2, (1 << 20) // p_len - 300), (1, 5, 9000), (0, 6, 20000), (1, 6, 20000)):
-                turned = data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]
-                turned = turned * np.exp(1j * word * ramp)
-                data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
-                data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+            turn_lanes(data, ((0, 2, (1 << 20) // p_len - 300), (1, 5, 9000), (0, 6, 20000), (1, 6, 20000)))
         scenario.add(cfg, header(int(number == 0), foe_delta), heads, data)
     scenario.write(outdir)
     if scenario.flagged == 0:
@@ -128,17 +132,12 @@ def drift(outdir, fmt, seed, snr_db):
     # bound, and lane 4 of Y 600 words in the third, inside it
     channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
     scenario = pll_stim.Scenario(LANES)
-    ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
     plan = ((1, ()), (0, ((0, 3, 1000),)), (0, ((0, 3, 1000), (1, 4, 600))), (0, ()), (0, ()))
     for number, (first_after_lock, turns) in enumerate(plan):
         cfg = pll_stim.default_cfg(fmt)
         cfg["joint"] = int(number == 3)
         data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, cfg["p"])
-        for pol, lane, word in turns:
-            turned = data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]
-            turned = turned * np.exp(1j * word * ramp)
-            data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
-            data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+        turn_lanes(data, turns)
         scenario.add(cfg, header(first_after_lock, foe_delta), heads, data)
     scenario.write(outdir)
     if scenario.departed == 0 or scenario.regrouped == 0:
@@ -151,15 +150,10 @@ def drift_group(outdir, fmt, seed, snr_db, plan):
     """plan: first after lock and the (polarization, lane, words) turns of each superframe."""
     channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
     scenario = pll_stim.Scenario(LANES)
-    ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
     for first_after_lock, turns in plan:
         cfg = pll_stim.default_cfg(fmt)
         data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, cfg["p"])
-        for pol, lane, word in turns:
-            turned = data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]
-            turned = turned * np.exp(1j * word * ramp)
-            data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
-            data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
+        turn_lanes(data, turns)
         scenario.add(cfg, header(first_after_lock, foe_delta), heads, data)
     scenario.write(outdir)
     counts = (f"{scenario.departed} departures, {scenario.regrouped} lane starts from the group median, "

@@ -131,16 +131,7 @@ module tb;
 
   // a missed head erases unless at least 8 segments all pass in both polarizations
   function automatic bit confirmed(input int id, input int unsigned k);
-    int unsigned segments;
-    segments = s_of(recs[id].hdr) / p_len(recs[id].hdr.cfg.p_sel);
-    if (segments < 8) return 1'b0;
-    for (int pol = 0; pol < POLS; pol++) begin
-      if (recs[id].cut[pol][k] < int'(segments)) return 1'b0;
-      for (int unsigned seg = 0; seg < segments; seg++) begin
-        if (recs[id].erase[pol][k][seg]) return 1'b0;
-      end
-    end
-    return 1'b1;
+    return s_of(recs[id].hdr) / p_len(recs[id].hdr.cfg.p_sel) >= 8 && clean(id, k);
   endfunction
 
   // no erase bit and no cut in either polarization
