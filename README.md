@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design (commit 89337a7, repeated unchanged at 5fc7fb5), in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -80,7 +80,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,223 lines, 97.9% of 1,538 branches, 43 of 43 cover points | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 27 min 38 s from a fresh clone with an empty HOME at commit 89337a7, 542 passed, 3 failed (all listed in `dv/known_issues.txt`), on a machine shared with a layout run and gate-level runs at a load of about 10; the commits after it change only the README and documents | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 11 min 26 s from a fresh clone with an empty HOME at commit 5fc7fb5, 542 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README and documents | `bash .ci/run` |
 
 ### Synthesis and layout
 
