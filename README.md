@@ -77,7 +77,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure, a QPSK shift whose pilots take a chance turn, and the channels of twelve draws of the random stress) | no unflagged wrong segment, data within three superframes | 49 of 51 cases pass; no case leaves a wrong segment without erasure; the two listed cases that fail bring data late: `stress_agree_16qam` 991 beats after a deletion against 768, because its first acquisition fails the FOE agreement check, and `insert_move_qpsk` 857 beats after an insertion with a 1 GHz carrier move against 768; a framing jump while locked gives data 1333 input beats after the jump and a seed jump (`seed_jump`) 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768; `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is restarted by the departure check; not met | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit ef501b5, 999 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass; no draw leaves a wrong segment without erasure, and draw 10985 (16-QAM) brings data 992.125 beats after a deletion against 768 because its acquisition word fails the FOE agreement check (`stress_agree_16qam`, listed); on the model of commit 78e178d the same LANES = 8 draws had also failed at 10293 (a wrong segment, now erased by the miss count) and 10501 (late, now on time with the kept FOE word); not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over the five seeds 11, 101, 201, 301 and 401, with the erasure of turns without a clean next lane but before the miss count and the median of the departure check, is 2.08% at 9.8 dB and 1.08% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,223 lines, 97.9% of 1,538 branches, 43 of 43 cover points | `make coverage` (in CI) |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,218 lines, 97.8% of 1,532 branches, 43 of 43 cover points (run at 5fc7fb5) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
 | CI time | within half an hour on 8 cores | 11 min 26 s from a fresh clone with an empty HOME at commit 5fc7fb5, 542 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README and documents | `bash .ci/run` |
