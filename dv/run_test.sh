@@ -17,6 +17,9 @@ trap jobserver_done EXIT
 
 times=$build/times.tsv
 
+# CASES="name ..." generates and runs only those cases of the folder
+read -r -a only <<< "${CASES:-}"
+
 # build flavour
 product_default="--hierarchical scripts/hier_blocks.vlt --verilate-jobs 4"
 reduced_default="-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
@@ -62,10 +65,11 @@ if [ -f "$dir/gen.py" ]; then
   rm -rf "$build/vec" "$build/vec.key"
   (
     slot_take
-    timed "$times" "$name gen" python3 "$dir/gen.py" "$build/vec" > "$build/gen.log" 2>&1
+    timed "$times" "$name gen" python3 "$dir/gen.py" "$build/vec" "${only[@]}" > "$build/gen.log" 2>&1
     rc=$?
     slot_give
-    [ $rc -eq 0 ] && vector_key "$dir" > "$build/vec.key"
+    # a filtered run leaves the vectors of the other cases out, so it writes no key
+    [ $rc -eq 0 ] && [ ${#only[@]} -eq 0 ] && vector_key "$dir" > "$build/vec.key"
     exit $rc
   ) &
   gen_pid=$!
@@ -143,6 +147,13 @@ if [ -f "$dir/cases" ]; then
   mapfile -t lines < <(grep -v '^\s*#' "$dir/cases" | grep -v '^\s*$')
 else
   lines=("default")
+fi
+if [ ${#only[@]} -gt 0 ]; then
+  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk -v names=" ${only[*]} " 'index(names, " " $1 " ")')
+  if [ ${#lines[@]} -eq 0 ]; then
+    echo "FAIL $name (no case named ${only[*]})"
+    exit 1
+  fi
 fi
 for line in "${lines[@]}"; do
   read -r cname args <<< "$line"
