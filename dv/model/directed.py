@@ -157,6 +157,52 @@ def slot_symbols(frames, lanes):
     return np.concatenate(rows) if rows else np.zeros((0, lanes), np.int64)
 
 
+def sent_positions(case, events, count):
+    """Position of every stream symbol in the superframe it was sent in, -1 outside every superframe or when
+    inserted, for the stream that transmit gives."""
+    configs = frame_configs(case, events)
+    sizes = np.array([config.symbols for config in configs])
+    starts = case.stream_offset + np.concatenate([[0], np.cumsum(sizes)[:-1]])
+    origin = np.arange(case.stream_offset + sizes.sum())
+    deletions = sorted(events.get("deletions", []) + [symbol for start, length in events.get("deleted_runs", [])
+                                                       for symbol in range(start, start + length)])
+    if deletions:
+        origin = np.delete(origin, deletions)
+    for start, length in sorted(events.get("inserted_runs", []), reverse=True):
+        origin = np.insert(origin, [start] * length, -1)
+    origin = np.concatenate([origin, np.full(count - origin.size, -1)])
+    index = np.searchsorted(starts, origin, side="right") - 1
+    inside = (origin >= case.stream_offset) & (index >= 0)
+    return np.where(inside, origin - starts[np.maximum(index, 0)], -1)
+
+
+def moved_rows(case, events, received, frames, lanes):
+    """Data slots, one row per output beat, that carry a symbol sent at another position of its superframe."""
+    sent = sent_positions(case, events, received.symbols.shape[1])
+    rows = []
+    for frame in frames:
+        framed = np.arange(frame["s"] * lanes)
+        moved = sent[frame["stream_symbol"] + framed] != framed
+        rows.append((moved & ~frame["pilot"].reshape(frame["s"] * lanes)).reshape(frame["s"], lanes))
+    return np.concatenate(rows) if rows else np.zeros((0, lanes), bool)
+
+
+def moved_unerased(frames, rows, lanes):
+    """Moved data slots that leave without the erasure flag, per output superframe and polarization."""
+    found = []
+    beat = 0
+    for index, frame in enumerate(frames):
+        s = frame["s"]
+        erase = frame["erase"].reshape(2, s, lanes).astype(bool)
+        left = rows[beat:beat + s][None] & ~erase
+        for pol in range(2):
+            if left[pol].any():
+                sub_blocks = sorted({int(n) // s for n in np.flatnonzero(left[pol].reshape(-1))})
+                found.append((index, pol, int(left[pol].sum()), sub_blocks))
+        beat += s
+    return found
+
+
 def erased_segments(frames, period, lanes):
     """Erased segments and all segments of the given superframes, each polarization and sub-block apart."""
     erased = 0
@@ -267,10 +313,20 @@ def build(name, out, lanes, reference=None, count_erasures=False):
         window_rows = np.concatenate([data_rows & inside] * 2, axis=1).astype(np.int64)
         make_vectors.write_rows(Path(out) / "window_mask.hex", make_vectors.hex_rows(window_rows, 1))
 
+    # the sent bits follow a moved symbol, so the segment check cannot see that it left its position
+    moved = moved_rows(case, events, received, frames, lanes)
+    shifted = any(events.get(key) for key in ("deletions", "deleted_runs", "inserted_runs"))
+    if events.get("moved_check", shifted):
+        moved_slots = np.concatenate([moved, moved], axis=1).astype(np.int64)
+        make_vectors.write_rows(Path(out) / "moved_mask.hex", make_vectors.hex_rows(moved_slots, 1))
+
     keys = {"segment_check": int(events.get("segment_check", 0)),
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
     if "window_check" in events:
         keys["window_check"] = 1
+    if events.get("moved_check", shifted):
+        keys["moved_check"] = 1
+        keys["model_moved_unerased"] = sum(count for _, _, count, _ in moved_unerased(frames, moved, lanes))
 
     # a head that misses the fsync check while the pilots of its lane all pass, erased at N below 8 only
     if "missed_head_symbol" in events:

@@ -31,6 +31,7 @@ module lds_directed_chk;
   int foe_center;
   int foe_limit;
   int foe_fail_window;
+  int moved_check;
 
   // progress
   int unsigned beat = 0;
@@ -54,6 +55,10 @@ module lds_directed_chk;
   logic [SLOTS-1:0] window_mem[int];
   longint unsigned window_bits = 0;
   longint unsigned window_errors = 0;
+  logic [SLOTS-1:0] moved_mem[int];
+  int unsigned moved_slots = 0;
+  int unsigned moved_unerased = 0;
+  string moved_first;
   int unsigned head_slots = 0;
   int unsigned head_erased = 0;
   int unsigned foe_updates = 0;
@@ -97,8 +102,11 @@ module lds_directed_chk;
     foe_center = tb.meta_key("foe_center", 0);
     foe_limit = tb.meta_key("foe_limit", -1);
     foe_fail_window = tb.meta_key("foe_fail_window", 0);
+    moved_check = tb.meta_key("moved_check", 0);
     if (window_check != 0 && tb.meta_out_beats > 0)
       $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
+    if (moved_check != 0 && tb.meta_out_beats > 0)
+      $readmemh({tb.vec_dir, "/moved_mask.hex"}, moved_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
   endfunction
 
@@ -162,6 +170,23 @@ module lds_directed_chk;
         window_bits++;
         if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) window_errors++;
       end
+    end
+  endfunction
+
+  // data slots that carry a symbol sent at another position, wrong output unless erased
+  function automatic void count_moved();
+    int unsigned block_beats;
+    if (!moved_mem.exists(beat)) return;
+    block_beats = meta_s / LANES;
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      if (!moved_mem[beat][slot]) continue;
+      moved_slots++;
+      if (tb.m_axis_tuser[2*slot+1]) continue;
+      if (moved_unerased == 0)
+        moved_first = $sformatf("output superframe %0d pol %s sub-block %0d symbol %0d", superframe,
+                                (slot >= int'(LANES)) ? "Y" : "X", sf_beat / block_beats,
+                                (sf_beat % block_beats) * LANES + slot % LANES);
+      moved_unerased++;
     end
   endfunction
 
@@ -255,6 +280,7 @@ module lds_directed_chk;
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
       if (window_check != 0 && beat < tb.meta_out_beats) count_window();
+      if (moved_check != 0 && beat < tb.meta_out_beats && meta_s > 0) count_moved();
       // the missed head erases its own sub-block and the one before it
       if (int'(superframe) == head_superframe && meta_s > 0 &&
           (head_sub_block - int'(sf_beat / (meta_s / LANES))) inside {0, 1}) begin
@@ -299,6 +325,12 @@ module lds_directed_chk;
       $display("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits);
       if (window_bits >= 8 && 4 * window_errors > window_bits)
         tb.fail($sformatf("window check: %0d of %0d bits wrong without erasure", window_errors, window_bits));
+    end
+
+    if (moved_check != 0) begin
+      $display("moved check: %0d of %0d moved data slots left without erasure", moved_unerased, moved_slots);
+      if (moved_unerased != 0)
+        tb.fail($sformatf("%0d moved data slots left without erasure, the first at %s", moved_unerased, moved_first));
     end
 
     if (head_superframe >= 0) begin
