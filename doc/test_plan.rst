@@ -200,6 +200,15 @@ Corner cases
    * - LFSR seed change mid-stream
      - ``fsync/seed_change``, ``top_lanes8/seed_change``, ``top_directed8`` (``seed_commit``, ``seed_foreign``, ``seed_change``, ``seed_jump``)
      - ``-``
+   * - Tracked coarse angle beyond the alias limit at LANES = 128 and SHIFT = 0, mixed word in the inner half
+     - ``top_lanes128/alias_tone_qpsk``
+     - ``foe_check_outvoted``
+   * - Symbol shift after the last in-body pilot whose next head matches by chance, moved slots without erasure
+     - ``top_directed8/shift_moved_qpsk`` (moved check), which fails and is listed in ``dv/known_issues.txt``
+     - ``-``
+   * - QPSK sub-block wholly after a shift whose own and next head checks match by chance
+     - ``top_directed8/shift_whole_qpsk`` (moved check)
+     - ``-``
 
 Model stress
 ------------

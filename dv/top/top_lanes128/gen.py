@@ -68,6 +68,7 @@ DIRECTED = {
     "reset_traffic": "top128_reset_traffic_16qam",
     "reset_hunt": "top128_reset_hunt_16qam",
     "reset_verify": "top128_reset_verify_16qam",
+    "alias_tone_qpsk": "top128_alias_tone_qpsk",
 }
 
 # the frozen-C run is judged against the adaptive run
