@@ -207,7 +207,7 @@ Corner cases
      - ``top_directed8/shift_moved_qpsk`` (moved check), which fails and is listed in ``dv/known_issues.txt``
      - ``-``
    * - QPSK sub-block wholly after a shift whose own and next head checks match by chance
-     - ``top_directed8/shift_whole_qpsk`` (moved check)
+     - ``top_directed8/shift_whole_qpsk`` (moved check, erased by the pilots) and ``shift_whole_moved_qpsk`` (a lane a quarter off), which fails and is listed in ``dv/known_issues.txt``
      - ``-``
 
 Model stress

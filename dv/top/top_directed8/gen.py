@@ -61,6 +61,7 @@ CASES = {
     "slip_unclean_next": "top_dir_slip_unclean_next_16qam",
     "shift_moved_qpsk": "top_dir_shift_moved_qpsk",
     "shift_whole_qpsk": "top_dir_shift_whole_qpsk",
+    "shift_whole_moved_qpsk": "top_dir_shift_whole_moved_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
