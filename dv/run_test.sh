@@ -58,14 +58,17 @@ rm -rf "$build/cov"
 echo "$dir" > "$build/folder.txt"
 echo "${LDS_RUN_ID:-}" > "$build/run.id"
 gen_pid=
+# CASES="a b" runs only those cases of the folder and asks its generator for their vectors alone
+wanted=(${CASES:-})
 if [ -f "$dir/gen.py" ]; then
   rm -rf "$build/vec" "$build/vec.key"
   (
     slot_take
-    timed "$times" "$name gen" python3 "$dir/gen.py" "$build/vec" > "$build/gen.log" 2>&1
+    timed "$times" "$name gen" python3 "$dir/gen.py" "$build/vec" "${wanted[@]}" > "$build/gen.log" 2>&1
     rc=$?
     slot_give
-    [ $rc -eq 0 ] && vector_key "$dir" > "$build/vec.key"
+    # vectors of a subset of cases are not kept for reuse
+    [ $rc -eq 0 ] && [ ${#wanted[@]} -eq 0 ] && vector_key "$dir" > "$build/vec.key"
     exit $rc
   ) &
   gen_pid=$!
@@ -143,6 +146,18 @@ if [ -f "$dir/cases" ]; then
   mapfile -t lines < <(grep -v '^\s*#' "$dir/cases" | grep -v '^\s*$')
 else
   lines=("default")
+fi
+if [ ${#wanted[@]} -gt 0 ]; then
+  chosen=()
+  for line in "${lines[@]}"; do
+    read -r cname _ <<< "$line"
+    [[ " ${wanted[*]} " == *" $cname "* ]] && chosen+=("$line")
+  done
+  if [ ${#chosen[@]} -ne ${#wanted[@]} ]; then
+    echo "FAIL $name (CASES names a case that $dir/cases does not hold)"
+    exit 1
+  fi
+  lines=("${chosen[@]}")
 fi
 for line in "${lines[@]}"; do
   read -r cname args <<< "$line"
