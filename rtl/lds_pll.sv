@@ -201,7 +201,7 @@ module lds_pll
       .correction      (foe_pll_correction),
       .window          (foe_pll_window),
       .lane_lost       (lane_lost_q),
-      .drift_enable    (drift_enabled(cfg_q[1].fmt)),
+      .drift_enable    (drift_enabled(cfg_q[1].fmt, cfg_q[1].ki)),
       .lane_departed   (lane_departed),
       .seed            (seed)
   );

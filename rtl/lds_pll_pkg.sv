@@ -52,6 +52,7 @@ package lds_pll_pkg;
   localparam int unsigned DRIFT_BOUND = 196608;
   localparam int unsigned DRIFT_ERASE = 393216;
   localparam int unsigned DRIFT_RESTART = 131072;
+  localparam int unsigned DRIFT_KI_MIN = 10;
 
   // per-stage configuration of the lane pipeline
   typedef struct packed {
@@ -103,8 +104,10 @@ package lds_pll_pkg;
     return fmt == FMT_QPSK || (fmt == FMT_QAM16 && p_sel == PSEL_128);
   endfunction
 
-  function automatic logic drift_enabled(input fmt_e fmt);
-    return fmt != FMT_QPSK;
+  // Below KI 10 the samples of lanes in lock spread beyond the bounds (about 20 MHz rms at KI 9 against 10 MHz
+  // at KI 10), so the check would restart and erase lanes in lock and is off there.
+  function automatic logic drift_enabled(input fmt_e fmt, input logic [3:0] ki);
+    return fmt != FMT_QPSK && ki >= 4'(DRIFT_KI_MIN);
   endfunction
 
   function automatic logic [LOCK_W-1:0] lock_count_limit(input fmt_e fmt, input p_sel_e p_sel);

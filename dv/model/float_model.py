@@ -211,6 +211,8 @@ DRIFT_GROUP = 16
 DRIFT_BOUND = (None, 2 * np.pi * 768 / 2**20, 2 * np.pi * 768 / 2**20)
 DRIFT_ERASE = 2 * np.pi * 1536 / 2**20
 DRIFT_RESTART = 2 * np.pi * 512 / 2**20
+# below this KI the samples of lanes in lock spread beyond the bounds, so the check is off
+DRIFT_KI_MIN = 10
 
 
 def group_medians(sample):
@@ -220,17 +222,17 @@ def group_medians(sample):
     return np.repeat(np.median(sample.reshape(pols, lanes // group, group), axis=-1), group, axis=-1)
 
 
-def departed_lanes(sample, config):
+def departed_lanes(sample, config, ki):
     """Lanes whose sample lies beyond the bound of the format from the median of their group."""
     bound = DRIFT_BOUND[config.fmt]
-    if bound is None:
+    if bound is None or ki < DRIFT_KI_MIN:
         return np.zeros(sample.shape, dtype=bool)
     return np.abs(sample - group_medians(sample)) > bound
 
 
-def restarted_lanes(sample, config):
+def restarted_lanes(sample, config, ki):
     """Lanes whose sample lies beyond DRIFT_RESTART from the median of their group, none in QPSK."""
-    if DRIFT_BOUND[config.fmt] is None:
+    if DRIFT_BOUND[config.fmt] is None or ki < DRIFT_KI_MIN:
         return np.zeros(sample.shape, dtype=bool)
     return np.abs(sample - group_medians(sample)) > DRIFT_RESTART
 
@@ -545,8 +547,8 @@ def run(received, settings=None, skip=0):
         end = {}
         y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta, end)
         integrator_mean = lane_sample.mean(axis=1)
-        prior, departed = departed, departed_lanes(lane_sample, config)
-        restarted = restarted_lanes(lane_sample, config)
+        prior, departed = departed, departed_lanes(lane_sample, config, settings.ki_shift)
+        restarted = restarted_lanes(lane_sample, config, settings.ki_shift)
         drift_flags = (departed & prior) | (departed & far_lanes(lane_sample)) | unsettled_lanes(departed)
         # slope across the lanes until two seeded superframes have passed
         if index < 2 and lanes >= SLOPE_LANES:

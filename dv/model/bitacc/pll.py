@@ -23,6 +23,8 @@ DRIFT_BOUND = (None, 196608, 196608)
 DRIFT_ERASE = 393216
 # a restart costs a lane in lock nothing, so a lane restarts from inside the pull-in
 DRIFT_RESTART = 131072
+# below this KI the samples of lanes in lock spread beyond the bounds, so the check is off
+DRIFT_KI_MIN = 10
 
 
 def detector_table(a, b):
@@ -72,6 +74,11 @@ def group_centres(sample):
     ordered = np.sort(sample.reshape(pols, lanes // group, group), axis=-1)
     middle = (ordered[..., group // 2 - 1] + ordered[..., group // 2]) >> 1
     return np.repeat(middle, group, axis=-1)
+
+
+def drift_enabled(fmt, ki):
+    """The departure check runs in 16-QAM and 64-QAM at KI of DRIFT_KI_MIN or more."""
+    return DRIFT_BOUND[fmt] is not None and ki >= DRIFT_KI_MIN
 
 
 def departed_lanes(sample, centre, fmt):
@@ -301,9 +308,10 @@ class Lanes:
         # repeated departure, a far one or a group without a majority inside the bound erases the last segment
         prior = self.departed
         self.group_centre = group_centres(sample)
-        self.departed = departed_lanes(sample, self.group_centre, cfg.fmt) if self.drift_check \
+        checked = self.drift_check and drift_enabled(cfg.fmt, cfg.pll_ki)
+        self.departed = departed_lanes(sample, self.group_centre, cfg.fmt) if checked \
             else np.zeros((2, lanes), dtype=bool)
-        self.restarted = restarted_lanes(sample, self.group_centre, cfg.fmt) if self.drift_check \
+        self.restarted = restarted_lanes(sample, self.group_centre, cfg.fmt) if checked \
             else np.zeros((2, lanes), dtype=bool)
         self.scattered = unsettled_lanes(self.restarted)
         far = self.departed & far_lanes(sample, self.group_centre)

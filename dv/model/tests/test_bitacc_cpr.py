@@ -36,6 +36,23 @@ def test_far_lane_restarts_from_the_median_or_the_window():
     assert model.sample[1].tolist() == [-3072000] * 4 + [188] * 4
 
 
+def test_departure_check_is_off_below_ki_10():
+    # lane 3 of X holds a seed 240,000 below its group, which departs and restarts at KI 10 and 11 and is left
+    # alone at KI 9, where the samples of lanes in lock spread beyond the bounds
+    lanes, s = 8, 256
+    r = np.zeros((2, lanes, s, 2), dtype=np.int64)
+    head = np.zeros((2, lanes), dtype=np.int64)
+    for ki, expected in ((9, False), (10, True), (11, True), (15, True)):
+        model = pll.Lanes(lanes)
+        model.sample[0, 3] = -240000
+        cfg = fixed.Config(fmt=2, iq_freeze=(1, 1), pll_ki=ki)
+        model.run(r, head, cfg, s, False, 0)
+        assert model.sample[0, 3] == -240000
+        assert model.departed[0, 3] == expected and model.restarted[0, 3] == expected
+        assert model.departed.sum() == int(expected) and not model.flagged.any()
+    assert not pll.drift_enabled(0, 12) and pll.drift_enabled(1, 10) and not pll.drift_enabled(2, 9)
+
+
 def test_seed_is_own_sample_plus_trend():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)

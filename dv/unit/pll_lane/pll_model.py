@@ -20,6 +20,7 @@ DRIFT_GROUP = 16
 DRIFT_BOUND = {0: None, 1: 196608, 2: 196608}
 DRIFT_ERASE = 393216
 DRIFT_RESTART = 131072
+DRIFT_KI_MIN = 10
 
 
 def rnd(x, s):
@@ -354,7 +355,7 @@ class Pll:
         middle = (ordered[..., group // 2 - 1] + ordered[..., group // 2]) >> 1
         self.group_centre = np.repeat(middle, group, axis=1)
         offset = sample - self.group_centre
-        bound = DRIFT_BOUND[fmt]
+        bound = DRIFT_BOUND[fmt] if ki >= DRIFT_KI_MIN else None
         if bound is None:
             self.departed = np.zeros((2, lanes), dtype=bool)
         else:
