@@ -1049,7 +1049,7 @@ At LANES = 8 a QPSK acquisition word from seven to twelve heads without refineme
 Departed lanes
 --------------
 
-In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter. Rows DL6 to DL15 come from a second independent reading of the specification against the requirements, after those fixes. The fixes of DL6 and DL7 added a restart bound inside the pull-in and the restart of a group with half its lanes off from the FOE target.
+In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane that does not track can leave its last segment wrong with every pilot passing and the end check inside its bound. A lane whose integrator sample departs from the centre of its lane group now restarts from that centre, and its last segment is erased when the departure repeats, is far or leaves no majority in the group (Departed lanes in the Integrator seed section of the lds_pll chapter). The changed chapter was then read by a reviewer who had only the requirements and the specification, and who worked concrete cases through it. The first row is the fault that led to the change, and rows DL2 to DL4 are findings of that review. The fixes of DL2 and DL3 changed the centre from the mean to the median and the erasure from every departure to the three cases of the chapter. Rows DL6 to DL15 come from a second independent reading of the specification against the requirements, after those fixes. The fixes of DL6 and DL7 added a restart bound inside the pull-in and the restart of a group with half its lanes off from the FOE target. Rows DL16 to DL18 record the measurement of the flags against the data they erase, the gains at which the check runs, and the measured chance of the residual of DL11.
 
 .. list-table::
    :header-rows: 1
@@ -1135,6 +1135,21 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - low
      - Both chapters name the superframe that the lanes processed before, the overview and the README say half or more of its group, the Departed lanes section says that neither a loss of lock nor ``hdr.first_after_lock`` clears a departure bit, and DL1 is marked superseded.
      - Reviewed text only.
+   * - DL16
+     - KI below 10 in a 16-QAM or 64-QAM superframe. The samples of lanes in lock spread 20.5 MHz rms at KI 9 and 76 MHz at KI 8 in 64-QAM, against 10.2 MHz at KI 10, so the check restarts lanes in lock and flags right last segments, 12 of 1,056 sub-blocks at KI 9 and 602 of 1,056 at KI 8 (64-QAM, P = 128), and 80 of 1,056 at KI 8 in 16-QAM at P = 64.
+     - medium
+     - The check runs only at KI of at least ``DRIFT_KI_MIN`` = 10, taken with the format at the sample, and no lane departs, restarts or is flagged below it. Bounds scaled with the spread would lie beyond the 64-QAM pull-in. The register description and the interface residuals ask software to keep KI at 10 or more in 16-QAM and 64-QAM. At KI 12 and 14 no lane departed. Supersedes the fix of DL10.
+     - ``test_departure_check_is_off_below_ki_10``, ``dv/unit/pll_lane`` case ``qam16`` (its superframe at KI 6 departs lanes without the rule, which changes its expected outputs), ``python3 dv/model/lock_detect.py --departures --audit --ki K``
+   * - DL17
+     - The rates of DL3 and DL9 count flags, not false erasures. An erased slot carries zero LLRs, so whether a flagged segment held right data was never judged.
+     - medium
+     - ``lock_detect.py --departures --audit`` judges every last segment on the hard decisions of the demapper input and counts a flag as false only on a segment with at most a quarter of its bits wrong. At KI 10 with the impairment set, over 72,960 sub-blocks at LANES = 8 and 128, 15 flags erased right segments (2.1e-4, 95 % interval 1.2e-4 to 3.4e-4) and one a wrong segment, 13 of the 15 in the second to fourth superframe after a lock (9 from the group rule, 5 from the far rule, 1 repeated) and 2 in the 57,984 sub-blocks from the fifth on (3.4e-5). LANES = 128 gave none in 30,720. Rules evaluated on the same samples either keep more than 1e-4 or leave the one wrong segment without erasure, so the rule is unchanged and the rate stays a miss of the allowance in the lds_pll chapter, the interface residuals and the README. Supersedes the fix of DL9.
+     - ``python3 dv/model/lock_detect.py --departures --audit`` (the Judged flags section of the lds_pll chapter)
+   * - DL18
+     - The residual of DL11, a lane that turns within the superframe of a first departure below 75 MHz, had no rate.
+     - medium
+     - Measured, not closed. On the clean channels of DL17 and in 40 recovery stress draws in 16-QAM and 64-QAM, 230 first departures left no wrong last segment, below 1.6e-2 per first departure and 4.6e-5 per lane and superframe at 95 %, which cannot show one in a million per event. A flag at every first departure would add 2.3e-3 per sub-block on clean traffic, and no other signal in lds_pll separates the lanes. The residual stays listed with these bounds. Supersedes the fix of DL11.
+     - ``python3 dv/model/lock_detect.py --departures --audit`` on the clean channels and ``--first N --count 1`` on the 40 stress draws of the lds_pll chapter. Still no directed test.
 
 Turns without a clean next lane
 -------------------------------

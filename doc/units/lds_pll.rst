@@ -426,7 +426,7 @@ The lanes of a polarization are split by index into groups of G = min(LANES, 16)
 
 ``R[k] = (v[G/2 - 1] + v[G/2]) >>> 1``, with v the G samples of the group in ascending order.
 
-Lane k of polarization P departs in a 16-QAM or 64-QAM superframe when
+Lane k of polarization P departs in a 16-QAM or 64-QAM superframe with KI of at least ``DRIFT_KI_MIN`` = 10 when
 
 ``|g[k] - R[k]| > DRIFT_BOUND``, with ``DRIFT_BOUND = 196608``,
 
@@ -434,7 +434,7 @@ which is 768 words, or 37.5 MHz at 51.2 GBd, and restarts when
 
 ``|g[k] - R[k]| > DRIFT_RESTART``, with ``DRIFT_RESTART = 131072``,
 
-which is 512 words, or 25 MHz, inside the 64-QAM pull-in of about 35 MHz. Every lane that departs also restarts. The sum ``v[G/2 - 1] + v[G/2]`` and the difference ``g[k] - R[k]`` are formed in 27 bits, so neither wraps, and R[k] fits the 26 bits of a sample. No lane departs or restarts in a QPSK superframe. The next superframe that the lanes process starts a restarting lane from R[k], or from ``256 win`` when G/2 or more lanes of its group restart, by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
+which is 512 words, or 25 MHz, inside the 64-QAM pull-in of about 35 MHz. Every lane that departs also restarts. The sum ``v[G/2 - 1] + v[G/2]`` and the difference ``g[k] - R[k]`` are formed in 27 bits, so neither wraps, and R[k] fits the 26 bits of a sample. No lane departs or restarts in a QPSK superframe or in a superframe with KI below 10. The next superframe that the lanes process starts a restarting lane from R[k], or from ``256 win`` when G/2 or more lanes of its group restart, by the seed rules above, unless that superframe carries ``hdr.first_after_lock`` or the lane is lost. The lock flag of segment N - 1 of lane k is set, whatever its count, when in the same superframe
 
 - lane k departs and also departed in the superframe that the lanes processed before it,
 - ``|g[k] - R[k]| > DRIFT_ERASE``, with ``DRIFT_ERASE = 393216`` (1,536 words, 75 MHz), or
@@ -492,7 +492,7 @@ The bounds were set from the bit-accurate model at the acceptance SNRs with the 
      - 66, 3 of them in lanes without a flag of the lock detector
      - 71
 
-In 64-QAM the check restarts 4.1e-3 of the lanes of clean traffic (130 of 31,680 sub-blocks) and erases the last segment of 4.4e-4 of them (14, with an exact Poisson 95 % interval of 2.4e-4 to 7.4e-4). This misses the 1e-4 per sub-block that the slip chapter allows for false end checks. The earlier rule would have erased about 3.1e-3 (98), which its first measurement of 6 in 13,632 sub-blocks had understated. At P = 32 and 64 the check erased 1 of 21,120 sub-blocks (4.7e-5, interval 1.2e-6 to 2.6e-4), and at P = 128 it erased 13 of 10,560 (1.2e-3, interval 6.6e-4 to 2.1e-3). Eleven of those 13 fall in the first three superframes after the lock, in two seed sets (3080 and 3190) whose lanes are still pulling in. The slip chapter makes no exception for those superframes, so they count against the allowance. The other superframes gave 3 flags in 31,680 sub-blocks (9.5e-5, interval 2.0e-5 to 2.8e-4), too few to show whether their rate lies below 1e-4. Whether the flagged segments held wrong bits was not measured. In 16-QAM at P = 32 and 64 no lane departed in 14,080 sub-blocks (below 2.6e-4 at 95 %). At P = 128, where the lock detector is on, five of the twenty seed sets had lanes that lost lock, and 63 of the 66 flags fell on lanes that the detector flagged as well, so the check added 3 in 7,040 (4.3e-4, interval 8.8e-5 to 1.2e-3), which also misses the allowance. The rates are listed as a miss of the requirement in the README and in row DL9 of the design review. At LANES = 128 the rule was not measured again. The channels ran with the reset gains (KP = 4, KI = 10). A smaller KI widens the loop and the spread of the samples, and in the ``qam16`` unit case, at 22 dB with KI = 6, 15 of the 16 lanes departed in one superframe with the group mean. The check is therefore specified in 16-QAM and 64-QAM for KI = 10 and 11 only, where it was measured, at KI = 11 with the earlier group mean in ``qam16_impaired`` at LANES = 128. At other KI it runs with the same bounds, and neither its false restarts and erasures nor the lanes it catches are specified (rows DL3 and DL10 of the design review).
+In 64-QAM the check restarts 4.1e-3 of the lanes of clean traffic (130 of 31,680 sub-blocks) and erases the last segment of 4.4e-4 of them (14, with an exact Poisson 95 % interval of 2.4e-4 to 7.4e-4). These are flags, and the judged counts below show how many of them erased right data. The earlier rule would have erased about 3.1e-3 (98), which its first measurement of 6 in 13,632 sub-blocks had understated. At P = 32 and 64 the check erased 1 of 21,120 sub-blocks (4.7e-5, interval 1.2e-6 to 2.6e-4), and at P = 128 it erased 13 of 10,560 (1.2e-3, interval 6.6e-4 to 2.1e-3). Eleven of those 13 fall in the first three superframes after the lock, in two seed sets (3080 and 3190) whose lanes are still pulling in. The other superframes gave 3 flags in 31,680 sub-blocks (9.5e-5, interval 2.0e-5 to 2.8e-4). In 16-QAM at P = 32 and 64 no lane departed in 14,080 sub-blocks (below 2.6e-4 at 95 %). At P = 128, where the lock detector is on, five of the twenty seed sets had lanes that lost lock, and 63 of the 66 flags fell on lanes that the detector flagged as well, so the check added 3 in 7,040 (4.3e-4, interval 8.8e-5 to 1.2e-3). The channels ran with the reset gains (KP = 4, KI = 10). Other KI are covered in Loop gains below.
 
 The table and the rates above were measured before ``DRIFT_RESTART``, when a lane restarted only when it departed. The erasure rule is unchanged, but the earlier restarts change the later samples. A shorter run with the restart bound (``python3 dv/model/lock_detect.py --departures --rates --fmt F --p P --seeds 3000 3010 ... 3090``, ten seed sets of 24 superframes and 3,520 sub-blocks per P at LANES = 8) gave the following.
 
@@ -529,9 +529,99 @@ The table and the rates above were measured before ``DRIFT_RESTART``, when a lan
      - 19
      - 22, all in lanes that the lock detector flagged as well
 
-In 64-QAM 1.6e-2 of the lanes restart (174 of 10,560), four times as many as with the earlier rule, and the 8 flags in 10,560 sub-blocks (7.6e-4, interval 3.3e-4 to 1.5e-3) still miss the allowance of 1e-4. In 16-QAM the check added no flag to those of the lock detector. The run is too short to compare the erasure rates of the two rules.
+In 64-QAM 1.6e-2 of the lanes restart (174 of 10,560), four times as many as with the earlier rule, and the check flagged 8 last segments in 10,560 sub-blocks (7.6e-4, interval 3.3e-4 to 1.5e-3). In 16-QAM the check added no flag to those of the lock detector. The run is too short to compare the erasure rates of the two rules.
 
-No directed test and no rate covers a lane that turns within the superframe of its first departure below 75 MHz. Its last segment leaves wrong without erasure, which is a residual against use case 6 of the requirements (row DL11 of the design review).
+Judged flags
+~~~~~~~~~~~~
+
+An erased slot carries zero LLRs, so the output cannot show whether a flagged segment held right data. ``python3 dv/model/lock_detect.py --departures --audit --lanes L --fmt F --p P --seeds ...`` therefore judges every last segment on the hard decisions of the demapper input, which an erasure does not clear. A last segment is wrong when more than a quarter of its counted data bits are wrong, as in the segment check of the directed cases. A flag of the check on a lane that the lock detector did not flag is false when its segment is not wrong. The command counts every superframe after the first after a lock, with 24 superframes per seed set at LANES = 8 and 12 at LANES = 128, and gives exact Poisson 95 % intervals. The clean channels below ran with the rule of this section at KI = 10, S = 512 and the seed sets 3000 to 3190 in steps of 10 at LANES = 8 and 3000 and 3010 at LANES = 128.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 16 12 24
+
+   * - Channel
+     - LANES
+     - Sub-blocks
+     - Flags beyond the lock detector
+     - False
+     - False rate (95 % interval)
+   * - 64-QAM at 25.58 dB, P = 32
+     - 8
+     - 7,040
+     - 0
+     - 0
+     - below 5.2e-4
+   * - 64-QAM at 25.58 dB, P = 64
+     - 8
+     - 7,040
+     - 1
+     - 1
+     - 1.4e-4 (3.6e-6 to 7.9e-4)
+   * - 64-QAM at 25.58 dB, P = 128
+     - 8
+     - 7,040
+     - 13
+     - 12
+     - 1.7e-3 (8.8e-4 to 3.0e-3)
+   * - 16-QAM at 17.17 dB, P = 32 and 64
+     - 8
+     - 7,040 each
+     - 0
+     - 0
+     - below 5.2e-4 each
+   * - 16-QAM at 17.17 dB, P = 128
+     - 8
+     - 7,040
+     - 2
+     - 2
+     - 2.8e-4 (3.4e-5 to 1.0e-3)
+   * - both formats, P = 32, 64 and 128
+     - 128
+     - 5,120 each
+     - 0
+     - 0
+     - below 7.2e-4 each, below 1.2e-4 over the 30,720
+
+Over all 72,960 sub-blocks the check erased 15 right last segments (2.1e-4, interval 1.2e-4 to 3.4e-4), which misses the 1e-4 per sub-block that the slip chapter allows for false end checks, and erased one wrong segment that nothing else erased. Thirteen of the 15 fall in the second to fourth superframe after the lock: one group of eight 64-QAM lanes at P = 128 in which four lanes departed and whose whole erasure caught the one wrong segment, three first departures beyond 75 MHz in one polarization, a repeated departure, and a 16-QAM group at P = 128. From the fifth superframe on the check erased 2 right segments in 57,984 sub-blocks (3.4e-5, interval 4.2e-6 to 1.2e-4), both single samples beyond 75 MHz. The group rule caused 9 of the false erasures, the far rule 5 and a repeated departure 1. Other rules were evaluated on the same samples. Without the far rule 10 false erasures remain and the catch is kept, and every rule that drops the group erasure or asks it to repeat leaves the one wrong segment without erasure. None meets the allowance, so the rule is unchanged and the rate remains a miss of it (row DL17 of the design review).
+
+A lane that turns within the superframe of its first departure below 75 MHz leaves its last segment wrong without erasure, a residual against use case 6 of the requirements. The clean channels above held 170 first departures and none of them left its last segment wrong. In the recovery stress, 40 draws in 16-QAM and 64-QAM at LANES = 8 (the draws from 10001 to 10068 whose format is not QPSK, ``python3 dv/model/lock_detect.py --departures --audit --first N --count 1``) held 60 first departures in 7,424 lane superframes and left no unflagged wrong segment. Over all 230 first departures the chance that one leaves its last segment wrong is therefore below 1.6e-2 at 95 %, and per lane and superframe below 4.6e-5 (0 in 80,384 lane superframes). Neither figure shows a chance below one in a million per event, and no rule was found that closes the residual at an acceptable cost. A flag at every first departure would add the first departures of lanes in lock, 2.3e-3 per sub-block on the clean channels, which is far above the allowance of 1e-4, and no other signal in the unit separates the two kinds of lane. The residual therefore stays listed in the interface chapter (row DL18 of the design review).
+
+Loop gains
+~~~~~~~~~~
+
+The spread of the samples follows the loop gain. The same command with ``--ki K`` gave, at LANES = 8, P = 128 in 64-QAM and P = 64 in 16-QAM, three seed sets each, before the rule below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - KI
+     - 64-QAM, rms offset from the median
+     - 64-QAM, flags of right segments
+     - 16-QAM, rms offset and flags of right segments
+   * - 8
+     - 76 MHz
+     - 602 of 1,056
+     - 30 MHz, 80 of 1,056
+   * - 9
+     - 20.5 MHz
+     - 12 of 1,056
+     - not run
+   * - 10
+     - 10.2 MHz
+     - see above
+     - 8.8 MHz (P = 64), see above
+   * - 12
+     - 4.5 MHz
+     - 0 of 1,056, no departure
+     - 4.0 MHz, 0 of 1,056, no departure
+   * - 14
+     - 2.5 MHz
+     - 0 of 1,056, no departure
+     - not run
+
+Below KI 10 the samples of lanes in lock spread beyond the bounds, and bounds scaled with the spread would lie beyond the 64-QAM pull-in of about 35 MHz, where a restart no longer brings a lane in. The check is therefore off at KI below ``DRIFT_KI_MIN`` = 10, taken with the format at the sample. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. From KI 10 to 15 the bounds are the same. At KI 12 and above the spread shrinks and no lane departed, while a narrower loop also pulls in less, so a lane between its pull-in and 37.5 MHz is missed more often there. That was not measured. The register description of the interface chapter asks software to keep KI at 10 or more in 16-QAM and 64-QAM.
 
 On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
 
@@ -549,7 +639,7 @@ On the recovery stress draws that left a 64-QAM segment wrong without erasure (`
      - 1 unflagged wrong segment
      - none, 17 departed lanes, 13 flags (21 and 22 before the restart bound)
 
-In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With the check before the restart bound, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667).
+In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With the check before the restart bound, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667). With the model of this chapter, ``python3 dv/model/lock_detect.py --departures --first N --count 1`` leaves draw 5571 with 1 unflagged wrong segment without the check and none with it, and draw 2328 with none either way (17 departed lanes, 13 flags), and ``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1`` passes both with the same recovery.
 
 Timing
 ------

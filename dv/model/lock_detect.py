@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import directed  # noqa: E402
 import recovery_stress  # noqa: E402
-from bitacc import pll, regs, top  # noqa: E402
+from bitacc import demap, pll, regs, top  # noqa: E402
 
 CASES = {"qpsk": "top_dir_accept_qpsk", "16qam": "top_accept_16qam", "64qam": "top_dir_accept_64qam"}
 # output superframes before this one still hold lanes that pull in after the lock
@@ -189,6 +189,169 @@ def departure_rates(args):
                   f"{np.sqrt((median ** 2).mean()):.1f} MHz, beyond MHz (median / others) {beyond}", flush=True)
 
 
+def poisson_interval(count, trials):
+    """Exact 95 % interval of a rate from count events in trials."""
+    from scipy.stats import chi2
+    low = chi2.ppf(0.025, 2 * count) / 2 / trials if count else 0.0
+    return low, chi2.ppf(0.975, 2 * count + 2) / 2 / trials
+
+
+def last_segments(case, received, frames, lanes):
+    """Per output superframe (POLS, LANES): the last segment holds more than a quarter of its data bits wrong, by
+    the hard decisions of the demapper input, which an erasure does not clear, and its opening slot is erased."""
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    m = cfg.m
+    rows = []
+    for frame in frames:
+        s = frame["s"]
+        p = case.p
+        count = s * lanes
+        start = frame["stream_symbol"]
+        value = frame["value"].reshape(2, count, 2)
+        decided = np.concatenate([demap.metrics(value[..., 0], cfg.g, m), demap.metrics(value[..., 1], cfg.g, m)],
+                                 axis=-1) < 0
+        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
+        data = ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
+        errors = (decided != sent).sum(axis=-1).reshape(2, lanes, s)[..., s - p:]
+        counted = np.broadcast_to(data.reshape(lanes, s)[:, s - p:], errors.shape)
+        wrong = 4 * np.where(counted, errors, 0).sum(axis=-1) > counted.sum(axis=-1) * 2 * m
+        erased = frame["erase"].reshape(2, lanes, s)[..., s - p].astype(bool)
+        rows.append((wrong, erased))
+    return rows
+
+
+def audit_seed(name, fmt, p, seed, lanes, superframes, ki):
+    """One clean channel at the acceptance SNR: per superframe after the first after a lock and per lane, the
+    offset of the sample from its group median, the departure, restart and flag bits with the cause of each flag,
+    the flag of the lock detector, and whether the last segment held more than a quarter of its bits wrong and
+    whether it was erased."""
+    case, events = directed.load(name, lanes)
+    for key, value in dict(superframes=superframes, p=p, snr_db=recovery_stress.ACCEPT_SNR[fmt], data_seed=seed,
+                           noise_seed=seed + 1, phase_seed=seed + 2).items():
+        setattr(case, key, value)
+    if ki is not None:
+        case.model = dict(case.model, ki_shift=ki)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    states = []
+    original = pll.Lanes.run
+
+    def run(lanes_model, *rest, **named):
+        prior = lanes_model.departed.copy()
+        out = original(lanes_model, *rest, **named)
+        offset = lanes_model.sample - lanes_model.group_centre
+        states.append(dict(offset=offset, prior=prior, departed=lanes_model.departed.copy(),
+                           restarted=lanes_model.restarted.copy(), flagged=lanes_model.flagged.copy(),
+                           repeat=lanes_model.departed & prior,
+                           far=lanes_model.departed & pll.far_lanes(lanes_model.sample, lanes_model.group_centre),
+                           group=pll.unsettled_lanes(lanes_model.departed),
+                           detector=pll.lock_flags(lanes_model.error, cfg.fmt, p).any(axis=-1)))
+        return out
+
+    pll.Lanes.run = run
+    try:
+        _, frames, _, _ = directed.simulate(case, received, cfg, lanes)
+    finally:
+        pll.Lanes.run = original
+    rows = []
+    for index, (frame, state, (wrong, erased)) in enumerate(zip(frames, states,
+                                                                last_segments(case, received, frames, lanes))):
+        if frame["first_after_lock"]:
+            continue
+        rows.append(dict({key: value.astype(int).ravel().tolist() for key, value in state.items()},
+                         wrong=wrong.astype(int).ravel().tolist(), erased=erased.astype(int).ravel().tolist(),
+                         index=index))
+    return rows
+
+
+def audit_totals(rows, rule=None):
+    """Flags beyond the lock detector, false ones among them, and last segments left wrong, for the flags of the
+    model or for rule(row) giving other flags from the same samples."""
+    totals = dict(blocks=0, flagged=0, false=0, caught=0, first=0, first_wrong=0, wrong_left=0, wrong_any=0,
+                  restarted=0, departed=0, square=0.0)
+    for row in rows:
+        detector = np.array(row["detector"], bool)
+        flagged_model = np.array(row["flagged"], bool)
+        flagged = flagged_model if rule is None else rule(row)
+        wrong = np.array(row["wrong"], bool)
+        # the erasure of the segment without the departure check, then with the flags asked for
+        erased = np.array(row["erased"], bool) & ~(flagged_model & ~detector)
+        erased = erased | flagged
+        first = np.array(row["departed"], bool) & ~np.array(row["prior"], bool)
+        added = flagged & ~detector
+        totals["blocks"] += wrong.size
+        totals["flagged"] += int(added.sum())
+        totals["false"] += int((added & ~wrong).sum())
+        totals["caught"] += int((added & wrong).sum())
+        totals["first"] += int(first.sum())
+        totals["first_wrong"] += int((first & wrong & ~erased).sum())
+        totals["wrong_left"] += int((wrong & ~erased).sum())
+        totals["wrong_any"] += int(wrong.sum())
+        totals["restarted"] += int(np.array(row["restarted"], bool).sum())
+        totals["departed"] += int(np.array(row["departed"], bool).sum())
+        totals["square"] += float((np.array(row["offset"], float) ** 2).sum())
+    return totals
+
+
+def audit_line(label, totals):
+    low, high = poisson_interval(totals["false"], totals["blocks"])
+    rate = totals["false"] / max(totals["blocks"], 1)
+    rms = np.sqrt(totals["square"] / max(totals["blocks"], 1)) / 256 * 51.2e3 / 2**20
+    return (f"{label}: {totals['blocks']} sub-blocks, sample offset {rms:.1f} MHz rms, {totals['departed']} departed, "
+            f"{totals['restarted']} restarted, {totals['flagged']} flagged "
+            f"beyond the lock detector, {totals['false']} of them false ({rate:.2e}, 95 % {low:.2e} to {high:.2e}) "
+            f"and {totals['caught']} on wrong segments, {totals['first']} first departures, {totals['first_wrong']} "
+            f"of them left wrong, {totals['wrong_left']} last segments left wrong of {totals['wrong_any']} wrong")
+
+
+def departure_audit(args):
+    """Last segments that the departure check erases on clean traffic at the acceptance SNR, split into segments
+    that held wrong bits and segments that did not (false erasures), and last segments left wrong without
+    erasure, those after a first departure apart. With --out every seed adds one line of raw rows."""
+    names = {"16qam": "top_accept_16qam", "64qam": "top_dir_accept_64qam"}
+    handle = open(args.out, "a") if args.out else None
+    for fmt in args.fmt:
+        for p in args.p:
+            rows = []
+            for seed in args.seeds:
+                found = audit_seed(names[fmt], fmt, p, seed, args.lanes, args.superframes, args.ki)
+                rows += found
+                if handle:
+                    handle.write(json.dumps(dict(fmt=fmt, p=p, seed=seed, lanes=args.lanes, ki=args.ki,
+                                                 rows=found)) + "\n")
+                    handle.flush()
+            ki = args.ki if args.ki is not None else "case"
+            print(audit_line(f"{fmt} P={p} LANES={args.lanes} KI={ki} seeds {len(args.seeds)}", audit_totals(rows)),
+                  flush=True)
+
+
+def stress_audit(args):
+    """First departures, flags and unflagged wrong segments of the recovery stress draws given with --first, with
+    the departure check on."""
+    for seed in range(args.first, args.first + args.count):
+        counts = dict(first=0, departed=0, flagged=0, sampled=0)
+        original = pll.Lanes.run
+
+        def run(lanes, *rest, **named):
+            prior = lanes.departed.copy()
+            out = original(lanes, *rest, **named)
+            counts["first"] += int((lanes.departed & ~prior).sum())
+            counts["departed"] += int(lanes.departed.sum())
+            counts["flagged"] += int(lanes.flagged.sum())
+            counts["sampled"] += lanes.departed.size
+            return out
+
+        pll.Lanes.run = run
+        try:
+            drawn, verdict = recovery_stress.one(seed, args.lanes)
+        finally:
+            pll.Lanes.run = original
+        late = verdict["late"]
+        print(f"seed {seed} {drawn['fmt']} P={drawn['p']}: {counts['sampled']} lane superframes, {counts['first']} "
+              f"first departures, {counts['departed']} departures, {counts['flagged']} last segments flagged, "
+              f"{len(verdict['wrong'])} unflagged wrong, {len(late)} late", flush=True)
+
+
 def departures_at(args):
     """Departed lanes of one acceptance case file, as it stands or with other seeds, for LANES = 128."""
     for seed in args.case_seeds or [None]:
@@ -265,12 +428,18 @@ def main(argv=None):
     parser.add_argument("--case-seeds", type=int, nargs="+")
     parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
     parser.add_argument("--rates", action="store_true")
+    parser.add_argument("--audit", action="store_true")
+    parser.add_argument("--ki", type=int)
     parser.add_argument("--fmt", nargs="+", choices=["16qam", "64qam"], default=["16qam", "64qam"])
     parser.add_argument("--bounds", type=float, nargs="+",
                         default=[30.0, 35.0, 37.5, 40.0, 42.9, 50.0, 60.0, 75.0, 90.0])
     args = parser.parse_args(argv)
     if args.summary:
         summary(args.summary)
+    elif args.departures and args.audit and args.first is not None:
+        stress_audit(args)
+    elif args.departures and args.audit:
+        departure_audit(args)
     elif args.departures and args.rates:
         departure_rates(args)
     elif args.departures and args.case:
