@@ -40,6 +40,8 @@
 #define LDS_PLL_KP(v)       ((uint32_t)(v) & 0xFu)
 #define LDS_PLL_KI(v)       (((uint32_t)(v) & 0xFu) << 8)
 #define LDS_PLL_JOINT       (1u << 16)
+/* lowest KI at which 16-QAM and 64-QAM lanes are checked for departure */
+#define LDS_PLL_KI_CHECKED  10u
 
 #define LDS_BPS             0x024u
 #define LDS_BPS_M(v)        ((uint32_t)(v) & 0x3Fu)
