@@ -531,6 +531,24 @@ The table and the rates above were measured before ``DRIFT_RESTART``, when a lan
 
 In 64-QAM 1.6e-2 of the lanes restart (174 of 10,560), four times as many as with the earlier rule, and the check flagged 8 last segments in 10,560 sub-blocks (7.6e-4, interval 3.3e-4 to 1.5e-3). In 16-QAM the check added no flag to those of the lock detector. The run is too short to compare the erasure rates of the two rules.
 
+On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Draw
+     - Without the check
+     - With the check
+   * - 5571, 64-QAM, P = 32, foreign seed
+     - 1 unflagged wrong segment
+     - none, 1 departed lane, no flag
+   * - 2328, 64-QAM, P = 128
+     - 1 unflagged wrong segment
+     - none, 17 departed lanes, 13 flags (21 and 22 before the restart bound)
+
+In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With the check before the restart bound, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667). With the model of this chapter, ``python3 dv/model/lock_detect.py --departures --first N --count 1`` leaves draw 5571 with 1 unflagged wrong segment without the check and none with it, and draw 2328 with none either way (17 departed lanes, 13 flags), and ``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1`` passes both with the same recovery.
+
 Judged flags
 ~~~~~~~~~~~~
 
@@ -622,24 +640,6 @@ The spread of the samples follows the loop gain. The same command with ``--ki K`
      - not run
 
 Below KI 10 the samples of lanes in lock spread beyond the bounds, and bounds scaled with the spread would lie beyond the 64-QAM pull-in of about 35 MHz, where a restart no longer brings a lane in. The check is therefore off at KI below ``DRIFT_KI_MIN`` = 10, taken with the format at the sample. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. From KI 10 to 15 the bounds are the same. At KI 12 and above the spread shrinks and no lane departed, while a narrower loop also pulls in less, so a lane between its pull-in and 37.5 MHz is missed more often there. That was not measured. The register description of the interface chapter asks software to keep KI at 10 or more in 16-QAM and 64-QAM.
-
-On the recovery stress draws that left a 64-QAM segment wrong without erasure (``python3 dv/model/lock_detect.py --departures --first N --count 1``):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Draw
-     - Without the check
-     - With the check
-   * - 5571, 64-QAM, P = 32, foreign seed
-     - 1 unflagged wrong segment
-     - none, 1 departed lane, no flag
-   * - 2328, 64-QAM, P = 128
-     - 1 unflagged wrong segment
-     - none, 17 departed lanes, 13 flags (21 and 22 before the restart bound)
-
-In draw 5571 lane 3 of X departs by 47 MHz in the first superframe after the relock, whose output is erased, and restarts from the group median, so it no longer turns in the second. In draw 2328 up to five lanes of a polarization sit 50 to 150 MHz from their mean for ten superframes without the check. With the check before the restart bound, four lanes of each polarization depart in the first superframe after the relock, and both groups are erased whole. In the next three superframes eleven lanes depart, five of them for the second time in a row or beyond 75 MHz, which are erased, while the six first departures, 38 to 67 MHz from the median, restart without erasure and leave no wrong segment. Every lane lies within the bound from the fifth superframe after the relock. ``scripts/stress.sh`` passes both draws (``FIRST=2328 COUNT=1 LANES=8``, recovery at most 0.728 of the limit, and ``FIRST=5571``, 0.667). With the model of this chapter, ``python3 dv/model/lock_detect.py --departures --first N --count 1`` leaves draw 5571 with 1 unflagged wrong segment without the check and none with it, and draw 2328 with none either way (17 departed lanes, 13 flags), and ``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1`` passes both with the same recovery.
 
 Timing
 ------
