@@ -89,6 +89,11 @@ module lds_foe
   logic [LFSR_W-1:0] tracked_seed_q;
   logic signed [FREQ_W-1:0] confirm_q;
   logic signed [FREQ_W-1:0] second_next_q;
+  logic far_next_q;
+  logic relock_q;
+  logic signed [FREQ_W-1:0] relock_word_q;
+  logic [LFSR_W-1:0] relock_seed_q;
+  logic retry_q;
   logic short_next_q;
   logic frame_s_half_q;
   logic checked_next_q;
@@ -144,6 +149,7 @@ module lds_foe
   logic result_checked;
   logic result_disagree;
   logic result_failed;
+  logic result_far;
   logic signed [FREQ_W-1:0] result_second;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,6 +173,11 @@ module lds_foe
       tracked_seed_q <= '0;
       confirm_q <= '0;
       second_next_q <= '0;
+      far_next_q <= 1'b0;
+      relock_q <= 1'b0;
+      relock_word_q <= '0;
+      relock_seed_q <= '0;
+      retry_q <= 1'b0;
       short_next_q <= 1'b0;
       frame_s_half_q <= 1'b0;
       checked_next_q <= 1'b0;
@@ -206,6 +217,17 @@ module lds_foe
         word_refined_q <= refined_next_q || failed_next_q;
       end
 
+      // a refined tracked word of the old lock is the second word of the next acquisition with far products
+      if (beat_hit) begin
+        relock_q <= word_tracked_q && word_refined_q;
+        relock_word_q <= word_q;
+        relock_seed_q <= tracked_seed_q;
+        retry_q <= 1'b0;
+      end else if (apply) begin
+        relock_q <= relock_q && !far_next_q;
+        retry_q  <= failed_next_q;
+      end
+
       // the word stays the tracked word of its SEED until another update or a tracked superframe without one
       if (apply && !pending_q && !failed_next_q && track_shift_q != '0) begin
         word_tracked_q <= 1'b1;
@@ -234,6 +256,7 @@ module lds_foe
         disagree_next_q <= result_disagree;
         failed_next_q <= result_failed;
         second_next_q <= result_second;
+        far_next_q <= result_far;
         short_next_q <= 32'(window.heads) < 2 * LANES;
       end
 
@@ -628,7 +651,9 @@ module lds_foe
       .word           (word_q),
       .word_refined   (word_refined_q),
       .word_tracked   (word_tracked_q && (tracked_seed_q == frame_seed_q)),
-      .confirm        (confirm_q),
+      .confirm        (word_refined_q ? confirm_q : relock_word_q),
+      .relock         (relock_q && (relock_seed_q == frame_seed_q)),
+      .retry          (retry_q),
       .coarse_word    (coarse_q),
       .settled        (settled_q),
       .age            (age_q),
@@ -644,6 +669,7 @@ module lds_foe
       .result_checked (result_checked),
       .result_disagree(result_disagree),
       .result_failed  (result_failed),
+      .result_far     (result_far),
       .result_second  (result_second)
   );
 

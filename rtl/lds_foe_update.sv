@@ -14,6 +14,8 @@ module lds_foe_update
     input  logic                      word_refined,
     input  logic                      word_tracked,
     input  logic signed [ FREQ_W-1:0] confirm,
+    input  logic                      relock,
+    input  logic                      retry,
     input  logic signed [PHASE_W-1:0] coarse_word,
     input  logic                      settled,
     input  logic        [ FAGE_W-1:0] age,
@@ -29,6 +31,7 @@ module lds_foe_update
     output logic                      result_checked,
     output logic                      result_disagree,
     output logic                      result_failed,
+    output logic                      result_far,
     output logic signed [ FREQ_W-1:0] result_second
 );
 
@@ -226,6 +229,8 @@ module lds_foe_update
   logic signed [DIFF_W-1:0] mixed_gap3_q;
   logic mixed_near4_q;
   logic word_tracked4_q;
+  logic relock4_q;
+  logic retry4_q;
 
   always_ff @(posedge clk) begin
     far_diff3_q <= far_angle_q[2] - (coarse2_q <<< (P_SHIFT_MIN + 32'(p_shift_q[2])));
@@ -256,6 +261,10 @@ module lds_foe_update
     // m within a quarter turn of F when the two top bits of the phase difference are equal
     inner4_q <= mixed_diff3_q[PHASE_W-1] == mixed_diff3_q[PHASE_W-2];
     current_valid4_q <= word_refined;
+    // the old tracked word votes for m alone, and only from the inner half of its own interval
+    relock4_q <= relock && acquire_q[3] && !word_refined &&
+        (current_diff3_q[PHASE_W-1] == current_diff3_q[PHASE_W-2]);
+    retry4_q <= retry;
     mixed_near4_q <= (mixed_gap3_q < DIFF_W'(KEEP_BOUND)) && (mixed_gap3_q > -DIFF_W'(KEEP_BOUND));
     word_tracked4_q <= word_tracked && (fmt == FMT_QPSK);
   end
@@ -273,11 +282,11 @@ module lds_foe_update
 
   assign checked = gate_q[4] && (acquire_q[4] || shift_q[4] == '0);
   assign pair_agrees = mixed_word4_q == angle_word4_q;
-  assign current_mixed = current_valid4_q && (current4_q == mixed_word4_q);
+  assign current_mixed = (current_valid4_q || relock4_q) && (current4_q == mixed_word4_q);
   assign current_angle = current_valid4_q && (current4_q == angle_word4_q);
   assign mixed_passes = pair_agrees || inner4_q || current_mixed;
   assign disagree = checked && !pair_agrees;
-  assign failed = checked && !mixed_passes && !current_angle;
+  assign failed = checked && !mixed_passes && !current_angle && !retry4_q;
 
   // an unrefined QPSK acquisition keeps the tracked word unless m lies far from it
   assign kept = acquire_q[4] && far_q[4] && !gate_q[4] && word_tracked4_q && mixed_near4_q;
@@ -285,7 +294,7 @@ module lds_foe_update
   always_comb begin
     if (!checked) begin
       chosen = refined4_q;
-    end else if (mixed_passes) begin
+    end else if (mixed_passes || !current_angle) begin
       chosen = mixed_word4_q;
     end else begin
       chosen = angle_word4_q;
@@ -348,6 +357,7 @@ module lds_foe_update
     result_failed   = failed_q[STAGES];
     result_refined  = refined_q[STAGES];
     result_kept     = kept_q[STAGES];
+    result_far      = far_q[STAGES];
     result_oor      = 1'b1;
     if (second6_q > DIFF_W'(FREQ_LIMIT)) begin
       result_second = FREQ_W'(FREQ_LIMIT);

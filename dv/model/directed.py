@@ -217,32 +217,45 @@ def recovery_report(name, lanes):
     return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=3 * case.s)
 
 
-def failing_vote(window):
-    """The FOE agreement check with a failure forced on the given checked window, counted from 1. The testbench
-    forces the same window of the design to fail, so that the erasure of a failed check runs in simulation."""
+def forced_checks(window, refused=0):
+    """The FOE agreement check with a failure forced on the given checked window, counted from 1, as foe.vote and
+    foe.relock_vote. The testbench forces the same window of the design to fail, so that the erasure of a failed check
+    runs in simulation. Every vote of the refused window is refused as well, so that only the rule after a failed
+    check can pass it."""
     vote = foe.vote
+    relock_vote = foe.relock_vote
     seen = []
 
-    def forced(mixed, coarse_angle, word, word_refined, far_angle, p):
+    def forced(key):
+        return key in seen and seen.index(key) + 1 in (window, refused)
+
+    def forced_vote(mixed, coarse_angle, word, word_refined, far_angle, p):
         # the eof beat and the boundary both prepare an update, so a window is known by its angles
         key = (mixed, coarse_angle, far_angle)
         if key not in seen:
             seen.append(key)
-        return None if seen.index(key) + 1 == window else vote(mixed, coarse_angle, word, word_refined, far_angle, p)
-    return forced
+        return None if forced(key) else vote(mixed, coarse_angle, word, word_refined, far_angle, p)
+
+    def forced_relock_vote(mixed, relock, far_angle, p):
+        # called only after foe.vote of the same window
+        if any(forced(key) for key in seen if key[0] == mixed and key[2] == far_angle):
+            return None
+        return relock_vote(mixed, relock, far_angle, p)
+    return forced_vote, forced_relock_vote
 
 
 def build(name, out, lanes, reference=None, count_erasures=False):
     case, events = load(name, lanes)
     received = transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
-    vote = foe.vote
+    vote, relock_vote = foe.vote, foe.relock_vote
     if "foe_fail_window" in events:
-        foe.vote = failing_vote(int(events["foe_fail_window"]))
+        foe.vote, foe.relock_vote = forced_checks(int(events["foe_fail_window"]),
+                                                  int(events.get("foe_refuse_window", 0)))
     try:
         writes, frames, sim_events, superframes = simulate_superframes(case, received, cfg, lanes)
     finally:
-        foe.vote = vote
+        foe.vote, foe.relock_vote = vote, relock_vote
     dropped = sum(1 for frame in superframes if not frame.get("accepted", True))
     meta = make_vectors.write(out, case, received, cfg, writes, frames, sim_events, lanes)
 
@@ -317,6 +330,11 @@ def build(name, out, lanes, reference=None, count_erasures=False):
         keys["blank_superframe"] = blank[1]
         keys["blank_taps_expected"] = int(frames[blank[1]].get("skew_updates", 1) > 0)
         keys["blank_noise_expected"] = int(frames[blank[1]].get("noise_pilots", 1) > 0)
+    # the check right after the forced failure must pass although its votes are refused
+    if "foe_refuse_window" in events:
+        keys["foe_refuse_window"] = int(events["foe_refuse_window"])
+        if len(blank) != 2:
+            raise ValueError(f"{name}: the check after the forced failure of the FOE check fails again")
     if "ber_max_errors" in events:
         keys["ber_max_errors"] = int(events["ber_max_errors"])
     if events.get("erasure_count"):

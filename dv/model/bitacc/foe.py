@@ -111,6 +111,16 @@ def inner(reference, far_angle, p):
     return -QUARTER_TURN <= int(wrap(far_angle - (reference << shift), 20)) < QUARTER_TURN
 
 
+def relock_vote(mixed, relock, far_angle, p):
+    """Word of m when the tracked word of the old lock confirms it and still lies in the inner half of its interval.
+    A carrier that moved by about a whole alias at the relock leaves that word on the wrong alias, so it never
+    confirms A_c."""
+    mixed_word = refine(mixed, far_angle, p)
+    if relock is not None and inner(relock, far_angle, p) and refine(relock, far_angle, p) == mixed_word:
+        return mixed_word
+    return None
+
+
 def vote(mixed, coarse_angle, word, word_refined, far_angle, p):
     """Refined word of a checked update, or None when the check fails. The word of m passes when A_c gives the same
     word, when m lies in the inner half of its alias interval, or when the current word, itself refined, gives it.
@@ -148,9 +158,11 @@ def keeps(tracked_word, mixed):
     return abs(mixed - tracked_word) < KEEP_BOUND
 
 
-def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None):
+def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None,
+            relock=None, retry=False):
     """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
-    second word of the agreement check, the current word unless a failed check left its own refined m."""
+    second word of the agreement check, the current word unless a failed check left its own refined m. relock is the
+    tracked word and SEED held by the last hit, and retry is set when the last applied update failed its check."""
     if copy is None or copy.heads == 0:
         return None
     if confirm is None:
@@ -172,6 +184,15 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         age = 0
         checked = ready
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked else None
+        # the tracked word of the old lock votes after a relock with the same SEED, where no other second word exists
+        relocked = checked and chosen is None and not word_refined and relock is not None and \
+            relock[1] == tracked_cfg.seed
+        if relocked:
+            chosen = relock_vote(mixed, relock[0], far_angle, p)
+        # a check right after a failed one takes the word of m, which is then the m of the carried window
+        retried = checked and chosen is None and retry
+        if retried:
+            chosen = refine(mixed, far_angle, p)
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse_angle, far_angle, p)
         failed = checked and chosen is None
         refined = ready and not failed
@@ -189,6 +210,10 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         checked = refined and shift == 0
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked \
             else refine(coarse, far_angle, p)
+        relocked = False
+        retried = checked and chosen is None and retry
+        if retried:
+            chosen = refine(mixed, far_angle, p)
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse, far_angle, p)
         failed = checked and chosen is None
         refined = refined and not failed
@@ -198,7 +223,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         return None
     second = clamp(refine(mixed, far_angle, p)) if failed else None
     return dict(rule=rule, kept=kept, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
-                second=second,
+                second=second, relocked=relocked and chosen is not None, retried=retried,
                 disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 
@@ -216,6 +241,8 @@ def run(records, symbols, lanes, s_max):
     word_refined = False
     confirm = 0
     last_track = None
+    relock = None
+    retry = False
     base = 0
     previous_word = 0
     window = Window()
@@ -233,6 +260,9 @@ def run(records, symbols, lanes, s_max):
             continue
         cfg = record["cfg"]
         if record["hit"]:
+            # a refined tracked word of the old lock is held as the second word of the next acquisition
+            relock = last_track if last_track is not None and word_refined else None
+            retry = False
             base = 0
             window = Window()
             held = None
@@ -243,7 +273,7 @@ def run(records, symbols, lanes, s_max):
             word_refined = False
         if record["beat"] == 0:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               last_track)
+                               last_track, relock, retry)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
@@ -254,6 +284,9 @@ def run(records, symbols, lanes, s_max):
                     last_track = None
                 word_refined = prepared["refined"] or failed
                 confirm = prepared["second"] if failed else word
+                retry = failed
+                if copy.far:
+                    relock = None
                 updates.append(dict(index=index, window=copy, **prepared))
             elif tracked:
                 last_track = None
@@ -303,7 +336,7 @@ def run(records, symbols, lanes, s_max):
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               last_track)
+                               last_track, relock, retry)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

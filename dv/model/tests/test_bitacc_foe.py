@@ -542,6 +542,99 @@ def test_hit_clears_the_second_word():
     assert calls and not any(calls)
 
 
+@pytest.mark.parametrize("p", [32, 64, 128])
+def test_tracked_word_of_the_old_lock_votes_for_m_alone(p):
+    carrier = -3000
+    far = (carrier * p) % 2**20
+    limit = 2**19 // p
+    outer = carrier + 3 * limit // 4
+    assert foe.vote(outer, carrier + 5 * limit // 4, 0, False, far, p) is None
+    # an unmoved carrier: the old word confirms m from anywhere in the inner half
+    for tracked in (carrier, carrier - limit // 2 + 1, carrier + limit // 2):
+        assert foe.relock_vote(outer, tracked, far, p) == carrier
+    # a move by a whole alias leaves the old word inner on the wrong alias, where it confirms only an aliased m
+    assert foe.relock_vote(outer, carrier - 2 * limit, far, p) is None
+    assert foe.relock_vote(outer - 2 * limit, carrier - 2 * limit, far, p) == carrier - 2 * limit
+    # a move by half an alias leaves it in the outer half, where it does not vote
+    for tracked in (carrier + limit // 2 + 1, carrier - limit // 2, carrier + limit - 1):
+        assert foe.relock_vote(outer, tracked, far, p) is None
+
+
+def agree_run(seed=10985, relock=True):
+    import recovery_stress
+    relock_vote = foe.relock_vote
+    if not relock:
+        foe.relock_vote = lambda *arguments: None
+    try:
+        return recovery_stress.one(seed, 8)[1]
+    finally:
+        foe.relock_vote = relock_vote
+
+
+def test_relock_with_the_same_seed_is_checked_against_the_old_tracked_word():
+    # draw 10985, top_directed8/stress_agree_16qam: after a deletion the eleven-head m lies 4,850 words above the
+    # offset in the outer half of its interval, A_c refines to the next alias and no other second word exists
+    verdict = agree_run()
+    assert not verdict["late"] and not verdict["wrong"]
+    true = recovery_stress_offset()
+    updates = [update for update in verdict["foe_updates"] if update["checked"]]
+    assert not any(update["failed"] for update in updates)
+    relocked = [update for update in updates if update["disagree"] and update["rule"] == "acquire"]
+    assert len(relocked) == 1 and abs(relocked[0]["mixed"] - true) > 4096
+    assert abs(relocked[0]["word"] - true) < 512
+    # without the vote the same update fails and data comes one superframe late
+    verdict = agree_run(relock=False)
+    assert [update["failed"] for update in verdict["foe_updates"]].count(True) == 1
+    assert verdict["late"]
+
+
+def test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier():
+    import recovery_stress
+    from bitacc import top
+    run = recovery_stress.draw(10985, 8)
+    cfg, sent, commits = recovery_stress.plan_configs(run)
+    beats, _, _, _, commit_beats = recovery_stress.transmit(run, sent)
+    timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
+    result = top.run(beats, np.ones(beats.shape[0], bool), cfg, 8, S_MAX, timed)
+    updates = result.foe_updates
+    hits = [index for index, record in enumerate(result.records) if record["valid"] and record["hit"]]
+    before = [update for update in updates if update["index"] < hits[1]][-1]
+    relocked = next(update for update in updates if update["index"] > hits[1] and update["checked"])
+    assert before["rule"] == "track" and before["refined"] and relocked["disagree"]
+    frame_cfg = result.records[relocked["index"] - 1]["cfg"]
+    arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=0, word_refined=False,
+                     tracked_cfg=frame_cfg)
+    window = relocked["window"]
+    assert foe.prepare(window, **arguments)["failed"]
+    passed = foe.prepare(window, relock=(before["word"], frame_cfg.seed), **arguments)
+    assert not passed["failed"] and passed["word"] == relocked["word"]
+    assert foe.prepare(window, relock=(before["word"], frame_cfg.seed ^ 1), **arguments)["failed"]
+    # the same word after a move of a whole alias, one of them onto the alias of A_c, or into the outer half
+    for move in (16384, -16384, 6000, -6000):
+        assert foe.prepare(window, relock=(before["word"] - move, frame_cfg.seed), **arguments)["failed"]
+
+
+def test_check_right_after_a_failure_takes_m():
+    # top_directed8/alias_retry: the fourth checked update is forced to fail and every vote of the fifth is refused
+    case, events = directed.load("top_dir_alias_retry_16qam", 8)
+    received = directed.transmit(case, events)
+    records = fsync.run(received.beats, regs.config_from_case(case, S_MAX), 8, S_MAX)
+    vote, relock_vote = foe.vote, foe.relock_vote
+    foe.vote, foe.relock_vote = directed.forced_checks(events["foe_fail_window"], events["foe_refuse_window"])
+    try:
+        updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), 8, S_MAX)
+    finally:
+        foe.vote, foe.relock_vote = vote, relock_vote
+    checked = [update for update in updates if update["checked"]]
+    failed, retried = checked[3], checked[4]
+    assert failed["failed"] and not retried["failed"] and retried["retried"]
+    assert retried["rule"] == "acquire" and retried["window"].heads > 2 * failed["window"].heads
+    assert retried["word"] == foe.clamp(reference_refine(retried["mixed"], retried["far_angle"], 64))
+    assert [update["failed"] for update in updates].count(True) == 1
+    flagged = [record for record in records if record["valid"] and record["sof"] and record["first_after_lock"]]
+    assert len(flagged) == 2
+
+
 # tracked word kept after a relock
 
 def insert_run():

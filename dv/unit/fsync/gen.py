@@ -270,6 +270,13 @@ def checked_word(mixed, coarse_angle, word, word_refined, far_angle, p):
     return None
 
 
+def relock_word(mixed, tracked, far_angle, p):
+    # the old tracked word votes for m alone, and only from the inner half of its own interval
+    quarter = -2**18 <= signed(far_angle - tracked * p, 20) < 2**18
+    return refine(mixed, far_angle, p) if quarter and refine(tracked, far_angle, p) == refine(mixed, far_angle, p) \
+        else None
+
+
 class Foe:
     def __init__(self):
         self.word = 0
@@ -286,11 +293,14 @@ class Foe:
         self.far_enabled = False
         self.held = None
         self.ready = None
+        self.ready_far = False
         self.updates = 0
         self.failures = 0
         self.word_refined = False
         self.confirm = 0
         self.tracked_seed = None
+        self.relock = None
+        self.retry = False
         self.kept = 0
         self.correction = 0
         self.clear()
@@ -352,6 +362,11 @@ class Foe:
         if self.pending:
             ready = self.far > 0 and self.heads * ACQUIRE_GATE[self.frame_cfg["fmt"]] >= p * p
             chosen = checked_word(mixed, coarse_angle, self.confirm, self.word_refined, far_angle, p) if ready else None
+            if ready and chosen is None and not self.word_refined and self.relock is not None and \
+                    self.relock[1] == self.frame_cfg["seed"]:
+                chosen = relock_word(mixed, self.relock[0], far_angle, p)
+            if ready and chosen is None and self.retry:
+                chosen = refine(mixed, far_angle, p)
             # a QPSK acquisition without refinement keeps the tracked word of the same seed near its m
             kept = self.far > 0 and not ready and self.frame_cfg["fmt"] == 0 and \
                 self.tracked_seed == self.frame_cfg["seed"] and abs(mixed - self.word) < KEEP_BOUND
@@ -371,6 +386,8 @@ class Foe:
             chosen = refine(coarse, far_angle, p)
             if refined and self.shift == 0:
                 chosen = checked_word(mixed, coarse_angle, self.confirm, self.word_refined, far_angle, p)
+            if refined and chosen is None and self.retry:
+                chosen = refine(mixed, far_angle, p)
             failed = refined and chosen is None
             target = chosen if refined and not failed else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
@@ -382,6 +399,9 @@ class Foe:
         boundary = beat["beat"] == 0
         word = self.word
         delta = 0
+        # a hit takes the tracked word of the old lock as it was before this beat
+        if beat["hit"]:
+            relock = (self.word, self.tracked_seed) if self.tracked_seed is not None and self.word_refined else None
 
         # correction for the lanes: the change that the next boundary makes with the result at hand
         if beat["eof"]:
@@ -400,6 +420,9 @@ class Foe:
             # a failed check leaves its own refined m as the second word of the next check
             self.word_refined = refined or failed
             self.confirm = second if failed else new
+            self.retry = failed
+            if self.ready_far:
+                self.relock = None
             delta = new - self.word
             word = new
             self.oor = oor
@@ -429,6 +452,8 @@ class Foe:
         if boundary or beat["hit"]:
             self.ready = None
         if beat["hit"]:
+            self.relock = relock
+            self.retry = False
             self.pending = True
             self.word_refined = False
             self.tracked = False
@@ -448,6 +473,7 @@ class Foe:
         close = beat["beat"] in (S_MAX // 2 - CLOSE_BEATS, S_MAX - CLOSE_BEATS)
         if close and self.heads:
             self.ready = self.result()
+            self.ready_far = self.far > 0
         if self.held is not None and beat["beat"] == self.held[0]:
             self.add_far(self.held[1], [beat["data"][0][0], beat["data"][1][0]], self.held[2])
             self.held = None
