@@ -51,6 +51,7 @@ CASES = {
     "stress_alias_16qam": "top_dir_stress_alias_16qam",
     "alias_track": "top_dir_alias_track_16qam",
     "alias_fail": "top_dir_alias_fail_16qam",
+    "alias_retry": "top_dir_alias_retry_16qam",
     "stress_drift_64qam": "top_dir_stress_drift_64qam",
     "stress_foreign_64qam": "top_dir_stress_foreign_64qam",
     "stress_insert_qpsk": "top_dir_stress_insert_qpsk",

@@ -31,6 +31,7 @@ module lds_directed_chk;
   int foe_center;
   int foe_limit;
   int foe_fail_window;
+  int foe_refuse_window;
 
   // progress
   int unsigned beat = 0;
@@ -61,6 +62,8 @@ module lds_directed_chk;
   int unsigned foe_checked_windows = 0;
   bit foe_forced = 1'b0;
   bit foe_failed_seen = 1'b0;
+  bit foe_refused = 1'b0;
+  bit foe_refused_seen = 1'b0;
 
   // the first superframe after the relock, taken at its first and last output beat
   logic [POLS-1:0][1:0][SKEW_TAPS-1:0][TAP_W-1:0] blank_taps;
@@ -97,6 +100,7 @@ module lds_directed_chk;
     foe_center = tb.meta_key("foe_center", 0);
     foe_limit = tb.meta_key("foe_limit", -1);
     foe_fail_window = tb.meta_key("foe_fail_window", 0);
+    foe_refuse_window = tb.meta_key("foe_refuse_window", 0);
     if (window_check != 0 && tb.meta_out_beats > 0)
       $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
@@ -217,6 +221,10 @@ module lds_directed_chk;
         tb.fail($sformatf("the FOE update of checked window %0d at cycle %0d did not fail", foe_fail_window,
                           tb.cycle));
       if (foe_checked_windows == foe_fail_window) foe_failed_seen = 1'b1;
+      if (foe_checked_windows == foe_refuse_window && tb.dut.foe_mon_stat.failed)
+        tb.fail($sformatf("the FOE update of checked window %0d at cycle %0d failed right after a failure",
+                          foe_refuse_window, tb.cycle));
+      if (foe_checked_windows == foe_refuse_window) foe_refused_seen = 1'b1;
     end
     // At S = S_MAX both close beats start an update and the boundary applies the later one, so every checked
     // result is forced until the window has been applied.
@@ -224,6 +232,21 @@ module lds_directed_chk;
         tb.dut.u_foe.u_update.valid_q[4] && tb.dut.u_foe.u_update.checked) begin
       force tb.dut.u_foe.u_update.failed = 1'b1;
       foe_forced = 1'b1;
+    end
+  end
+
+  // every vote of the window after the forced failure refused, so that only the rule after a failure passes it
+  always @(negedge tb.clk) begin
+    if (foe_refused) begin
+      release tb.dut.u_foe.u_update.mixed_passes;
+      release tb.dut.u_foe.u_update.current_angle;
+      foe_refused = 1'b0;
+    end
+    if (keys_read && foe_refuse_window > 0 && foe_checked_windows + 1 == foe_refuse_window &&
+        tb.dut.u_foe.u_update.valid_q[4] && tb.dut.u_foe.u_update.checked) begin
+      force tb.dut.u_foe.u_update.mixed_passes = 1'b0;
+      force tb.dut.u_foe.u_update.current_angle = 1'b0;
+      foe_refused = 1'b1;
     end
   end
 
@@ -350,6 +373,9 @@ module lds_directed_chk;
     if (foe_fail_window > 0 && !foe_failed_seen)
       tb.fail($sformatf("only %0d FOE windows were checked, the failure was to be forced on window %0d",
                         foe_checked_windows, foe_fail_window));
+    if (foe_refuse_window > 0 && !foe_refused_seen)
+      tb.fail($sformatf("only %0d FOE windows were checked, the votes were to be refused on window %0d",
+                        foe_checked_windows, foe_refuse_window));
     if (blank_superframe >= 0) begin
       $display("first superframe after the relock: output superframe %0d, %0d unerased slots, %0d beats with LLRs, taps moved %0d (model %0d), noise estimate moved %0d (model %0d)",
                blank_superframe, blank_unerased, blank_llrs, blank_taps_moved, blank_taps_expected,
