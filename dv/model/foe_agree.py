@@ -38,15 +38,15 @@ def one(job):
     cfg = regs.config_from_case(case, S_MAX)
     records = fsync.run(received.beats, cfg, lanes, S_MAX)
     derotate = foe.derotate
-    vote = foe.vote
+    vote, relock_vote = foe.vote, foe.relock_vote
     foe.derotate = keep_raw
     if force:
-        foe.vote = directed.failing_vote(force)
+        foe.vote, foe.relock_vote = directed.forced_checks(force)
     try:
         updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), lanes, S_MAX)
     finally:
         foe.derotate = derotate
-        foe.vote = vote
+        foe.vote, foe.relock_vote = vote, relock_vote
     rows = []
     previous = 0
     checked = 0
@@ -65,6 +65,8 @@ def one(job):
                          current_error=current - true,
                          before_alias=foe.refine(reference, far, p) != right,
                          disagree=update["disagree"], failed=update["failed"], forced=checked == force,
+                         relocked=update["relocked"], retried=update["retried"], mixed=update["mixed"],
+                         coarse_angle=update["coarse_angle"], far_angle=far, true=true, p=p,
                          after_alias=not update["failed"] and update["target"] != foe.clamp(right)))
     return rows
 
@@ -86,6 +88,9 @@ def summary(rows):
           f"check failed {sum(row['failed'] for row in rows)}, "
           f"failed with a correct reference {sum(row['failed'] and not row['before_alias'] for row in rows)}")
     print(f"aliased words passed by the check {sum(row['after_alias'] for row in rows)}")
+    for key, name in (("relocked", "on the tracked word of the old lock"), ("retried", "right after a failure")):
+        passed = [row for row in rows if row.get(key)]
+        print(f"passed {name} {len(passed)}, aliased {sum(row['after_alias'] for row in passed)}")
     forced = [index for index, row in enumerate(rows) if row.get("forced")]
     if forced:
         # the check that follows a forced failure in the same draw
@@ -95,6 +100,31 @@ def summary(rows):
               f"failed again {sum(row['failed'] for row in after)}, "
               f"heads of the next check {sorted({row['heads'] for row in after})}, "
               f"aliased next {sum(row['after_alias'] for row in after)}")
+
+
+def moves(rows):
+    """The acquisitions of the rows again, each with a tracked word of an old lock at the carrier less a move of 0 to
+    24,576 words in steps of 1,024, both signs, and no other second word. A tracked word of an unmoved carrier is
+    exact here, while a real one carries the bias of its refined windows."""
+    bands = {"none": [0], "below 8,192 words": range(1024, 8192, 1024), "8,192 to 24,576 words": range(8192, 24577, 1024)}
+    acquisitions = [row for row in rows if row["rule"] == "acquire"]
+    for name, steps in bands.items():
+        cases = failed = failed_before = aliased = 0
+        for row in acquisitions:
+            mixed, coarse_angle, far, p = row["mixed"], row["coarse_angle"], row["far_angle"], row["p"]
+            right = foe.clamp(foe.refine(row["true"], far, p))
+            before = foe.vote(mixed, coarse_angle, 0, False, far, p)
+            for step in steps:
+                for sign in (1, -1) if step else (1,):
+                    chosen = before
+                    if chosen is None:
+                        chosen = foe.relock_vote(mixed, row["true"] - sign * step, far, p)
+                    cases += 1
+                    failed_before += before is None
+                    failed += chosen is None
+                    aliased += chosen is not None and before is None and foe.clamp(chosen) != right
+        print(f"move {name}: cases {cases}, failed {failed_before} without the tracked word and {failed} with it, "
+              f"aliased words passed on it {aliased}")
 
 
 def main():
@@ -108,6 +138,8 @@ def main():
     parser.add_argument("--shift", type=int, default=0, help="FOE.SHIFT of the run")
     parser.add_argument("--force-fail", type=int, default=0,
                         help="force the check of this checked window of every draw to fail, counted from 1")
+    parser.add_argument("--moves", action="store_true",
+                        help="also check every acquisition with the tracked word of an old lock after a carrier move")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", type=Path)
     args = parser.parse_args()
@@ -123,6 +155,8 @@ def main():
                 with args.out.open("a") as handle:
                     handle.write("".join(json.dumps(row) + "\n" for row in part))
     summary(rows)
+    if args.moves:
+        moves(rows)
 
 
 if __name__ == "__main__":

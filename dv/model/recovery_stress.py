@@ -317,7 +317,8 @@ def one(seed, lanes):
     verdict["foe_updates"] = [dict(rule=item["rule"], heads=item["window"].heads, far=item["window"].far,
                                    coarse_angle=item["coarse_angle"], mixed=item["mixed"], far_angle=item["far_angle"],
                                    coarse=item["coarse"], refined=item["refined"], kept=item["kept"], word=item["word"],
-                                   checked=item["checked"], disagree=item["disagree"], failed=item["failed"])
+                                   checked=item["checked"], disagree=item["disagree"], failed=item["failed"],
+                                   relocked=item.get("relocked", False), retried=item.get("retried", False))
                               for item in result.foe_updates]
     verdict["times"] = times
     return run, verdict
@@ -361,6 +362,16 @@ def summary(paths):
             print(f"{fmt} P={p}: {len(chosen)} draws, steady state {erased} of {counted} segments erased"
                   + (f" ({erased / counted:.2e})" if counted else "")
                   + f", FOE word more than 200 MHz off after the first superframe in draws {far}")
+
+    # a checked word is aliased when it lies half an alias or more from the offset, far beyond tone and bias
+    checked = [(line["run"]["seed"], line["run"]["p"], item) for line in lines for item in line["verdict"]["foe_updates"]
+               if item["checked"]]
+    aliased = sorted({seed for seed, p, item in checked if not item["failed"] and abs(item["word"] - offset) >= 2**19 / p})
+    print(f"FOE agreement check: {len(checked)} checked updates, {sum(item['disagree'] for _, _, item in checked)} "
+          f"disagree, failed in draws {sorted(seed for seed, _, item in checked if item['failed'])}, "
+          f"passed on the tracked word of the old lock in draws "
+          f"{sorted(seed for seed, _, item in checked if item.get('relocked'))}, passed right after a failure in "
+          f"draws {sorted(seed for seed, _, item in checked if item.get('retried'))}, aliased words in draws {aliased}")
 
 
 def check_line(run, verdict, seconds):
