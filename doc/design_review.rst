@@ -974,7 +974,7 @@ The acquisition reference of AR1 was then read by a reviewer who had only the re
 Agreement check
 ---------------
 
-The agreement check of AR-A was built into the update of lds_foe and both models (the Agreement check section of the lds_foe chapter). Its form differs from the study of AR-A, for the reasons in AG3 to AG5. A reviewer who read only the requirements and the specification then found AG6 to AG8. The chapter as changed for them has not been read again by a reviewer.
+The agreement check of AR-A was built into the update of lds_foe and both models (the Agreement check section of the lds_foe chapter). Its form differs from the study of AR-A, for the reasons in AG3 to AG5. A reviewer who read only the requirements and the specification then found AG6 to AG8. The chapter as changed for them has not been read again by a reviewer. AG9 to AG11 follow the first failure found without forcing it, in the recovery stress, and have not been reviewed.
 
 .. list-table::
    :header-rows: 1
@@ -1025,6 +1025,21 @@ The agreement check of AR-A was built into the update of lds_foe and both models
      - low
      - Both figures corrected.
      - none
+   * - AG9
+     - 16-QAM at 16.77 dB, LANES = 8, S = 256, P = 64, 40 symbols deleted while locked (draw 10985, ``top_directed8/stress_agree_16qam``). After the relock m of eleven heads lies 4,863 words (237 MHz) above the offset in the outer half of its interval, A_c refines to the next alias, and the hit has cleared V. The check fails although refine(m) is right, one more superframe is erased, and data enters 991 beats after the deletion against 768. In the bit-accurate model the second word of a lock fails this way in 1, 3 and 6 of 400 draws at 17.17, 15 and 14 dB with a skew of 0.2T, and switch windows in 2 of 540 at 15 dB.
+     - high
+     - A hit keeps the tracked word of the old lock as v3 when K and V are set, with the SEED copy of K. An acquisition whose check has no other second word takes refine(m) when the SEED is unchanged, v3 lies in the inner half of its own interval and refine(v3) equals refine(m). Draw 10985 then brings data after 736 beats. With v3 at the carrier the failures of the second word fall to 0, 1 and 1 of 400 (the remaining two have an aliased m), those of the switch windows to 0, and no aliased word passes.
+     - ``top_directed8/stress_agree_16qam`` (fails without the vote, model and RTL), ``test_relock_with_the_same_seed_is_checked_against_the_old_tracked_word``, ``test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier``, ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 400 --superframes 3 --moves --set '{"snr_db": 15, "skew": 0.2}'``
+   * - AG10
+     - A carrier that moves at a relock with the same SEED (KW4) leaves v3 off by the move. Taken as a plain second word, v3 after a move of about a whole alias (0.6 to 1.0 GHz at P = 64) lies on the neighbouring alias and confirms refine(A_c) wherever A_c is aliased in that direction, which is how the windows of AG9 fail. In the one failing window of the 17.17 dB run A_c lies 9,170 words above the carrier, and in draw 10985 9,558 words above it.
+     - high (data corruption)
+     - v3 never confirms A_c, and it votes only from the inner half of its own interval with the far angle of the new window. It can then confirm only an m that lies on its own alias, that is an aliased m that the check would fail without v3. In the move cases of 0.4 to 1.2 GHz (8,192 to 24,576 words in steps of 1,024, both signs, no other second word) 8 of 13,600 pass an aliased word at 15 dB and at 14 dB, all from the one draw with an aliased m, and none at 17.17 dB. The residual is stated in the lds_foe chapter. A move below the alias limit leaves v3 on the right alias and passes no aliased word.
+     - ``test_tracked_word_of_the_old_lock_votes_for_m_alone``, ``test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier``, ``--moves`` of ``dv/model/foe_agree.py``. No directed case moves the carrier at a 16-QAM relock.
+   * - AG11
+     - AG7 left the repeats of a failed check unbounded, so no reacquisition time held after a failure.
+     - high
+     - A flag E, set by a failed update and cleared by every other applied update and by a hit, stops the next check from failing: where no case passes it takes refine(m), which after a carried window is the m of 18 or 19 heads. A failure therefore costs exactly one superframe. In 460 draws with the second word forced to fail (60 at 17.17 dB, 200 at 15 dB and 200 at 14 dB, skew 0.2T) the carried check passed on its own every time, so E never acted.
+     - ``top_directed8/alias_retry`` (votes of the carried check refused, model and RTL), ``test_check_right_after_a_failure_takes_m``
 
 Restart of a lost lane
 ----------------------

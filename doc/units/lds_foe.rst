@@ -175,7 +175,7 @@ which is the word nearest to v whose phase over P symbols is F. rnd adds half an
 Word updates
 ------------
 
-lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, and sets D when K and V are both set and clears it otherwise. Every applied update whose copy holds far products clears D. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
 - **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
@@ -253,11 +253,15 @@ The check refines both estimates of the window, m and A_c, with the far angle F 
 - refine(m) when refine(A_c) gives the same word,
 - else refine(m) when m lies in the inner half of its alias interval, that is, when ``wrap(F - (m << log2 P), 20)``, the quantity that refine(m) rounds, lies in [-2^18, 2^18),
 - else refine(m) when refine(v2) gives the same word,
-- else refine(A_c) when refine(v2) gives the same word.
+- else refine(A_c) when refine(v2) gives the same word,
+- else, in an acquisition with V clear, D set and the copy of SEED of D equal to the SEED of the superframe that ends, refine(m) when refine(v3) gives the same word and v3 lies in the inner half of its own interval (``wrap(F - (v3 << log2 P), 20)`` in [-2^18, 2^18)),
+- else refine(m) when E is set.
 
 In every other case the check fails. In tracking with SHIFT = 0 the first case gives the refined target of the rule without the check.
 
-The bound of half the alias limit (2^18/P words) comes from the noise of one window. A correct m lies near the middle of its alias interval, while an m whose error exceeds the limit by less than half of it, which covers nearly every aliased m, lies in the outer half of the neighbouring interval. The inner half is trusted alone and the outer half needs a second word. m is tested rather than A_c because A_c carries the skew error of the coarse sum, about 3,800 words on average at a skew of 0.2T at LANES = 8, which takes it past one and a half limits often enough to matter. An aliased word therefore passes only when m is off by more than one and a half limits (12,288 words at P = 64), when a second word lies on the same alias as m, or when A_c and v2 lie on the same wrong alias. In tracking v2 is the word of the previous update. After a switch of lds_fsync V is clear, so the acquisition of the new framing relies on m and A_c alone.
+The bound of half the alias limit (2^18/P words) comes from the noise of one window. A correct m lies near the middle of its alias interval, while an m whose error exceeds the limit by less than half of it, which covers nearly every aliased m, lies in the outer half of the neighbouring interval. The inner half is trusted alone and the outer half needs a second word. m is tested rather than A_c because A_c carries the skew error of the coarse sum, about 3,800 words on average at a skew of 0.2T at LANES = 8, which takes it past one and a half limits often enough to matter. An aliased word therefore passes only when m is off by more than one and a half limits (12,288 words at P = 64), when a second word lies on the same alias as m, or when A_c and v2 lie on the same wrong alias. In tracking v2 is the word of the previous update. After a switch of lds_fsync V is clear, so the acquisition of the new framing relies on m, A_c and v3.
+
+The word v3 serves the acquisition after a relock, where V is clear and the window holds seven to eleven heads at LANES = 8. It is the refined tracked word of the old lock under the conditions of the kept word (K set and the same SEED). A deletion, an insertion or a framing slip moves the framing and leaves the carrier where it was, so v3 then lies within the bias of a refined word of the carrier and decides for refine(m) where m lies in the outer half of its interval. The first acquisition after a hit that comes before the close beat has no far products and leaves D set, so v3 still reaches the acquisition at the end of the first superframe after the lock. A carrier that moves at a relock with the same SEED (design review KW4) leaves v3 off by the move, and two limits keep such a v3 from passing a wrong alias. It never confirms A_c, whose error after a relock is often beyond the alias limit, and it votes only from the inner half of its own interval, which rejects it after every move that does not lie within 2^18/P words of a multiple of 2^20/P. After a move of about a whole alias (0.6 to 1.0 GHz at P = 64) v3 lies in the inner half of the neighbouring interval, and it then confirms m only where m lies on that alias too, that is where m is aliased and the check would fail without v3. Its rate is given below.
 
 An update whose check fails
 
@@ -265,9 +269,9 @@ An update whose check fails
 - sets ``first_after_lock`` in ``foe_xin_hdr`` for the superframe that starts at its boundary, when the boundary beat carries sof,
 - makes an acquisition pending again.
 
-The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is carried over when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2. A second failure in a row clears the window, because the carried window has at least 2 LANES heads or changed S or P. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. Nothing in the design bounds the number of repeats, so no reacquisition time is guaranteed after a failure. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the carried window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update. The forced failures above had a correct m, so this case was not measured.
+The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is carried over when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2 and with E set, so it does not fail. Where no other case passes, it takes refine(m) of the carried window. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. It cannot repeat, because E stays set from the failure to the next applied update, so a failed check is followed by exactly one erased superframe unless a hit starts another lock first. Where the window is not carried (S or P changed at the boundary, or the failed copy held 2 LANES heads or more), the update after the failure still takes refine(m), then of one superframe alone. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the carried window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update, or with E set on no second word. The forced failures above had a correct m, so this case was not measured.
 
-``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before.
+``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before. v3 takes the place of v2 in its refinement when V is clear, and its inner-half test, D and E enter the same selection.
 
 The table gives the checked updates of the bit-accurate model at LANES = 8, S = 256 and P = 64 under the impairment set of the directed cases, at the acceptance SNR of each format. The rows with SHIFT = 0 run draws of twelve superframes, each with the second word of a lock (eleven heads, the acquisition) and nine tracked windows of seven heads. The switch row runs draws of 42 superframes with a framing jump of 1,178 symbols every four superframes at the reset value SHIFT = 4, so its checked updates are the second word of the lock and the windows of seven heads after each switch. A word is aliased when it differs from the word refined around the carrier offset of the case by a multiple of 2^20/P. A failure erases a superframe, and a failure whose rule without the check would have given the right word is a false trigger.
 
@@ -318,6 +322,53 @@ The table gives the checked updates of the bit-accurate model at LANES = 8, S = 
      - 0
 
 Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, measured again after the hit was made to clear V with the same figures, and the QPSK row used N = 2. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,686 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4), 42 updates were checked, none disagreed, and the verdicts show no wrong segment and only the late reacquisition of draw 1021 that the README lists. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
+
+The word v3 and the flag E act only where the check would fail without them. The rows above at LANES = 8 were measured again with both and give the same figures, and the LANES = 128 row was not run again. The table below gives the acquisitions without a second word below the acceptance SNR, where failures occur, with a skew of 0.2T for the second word of a lock. A failure with m on the right alias is a false trigger, and the others have an aliased m. Each acquisition is also checked again with v3 set to the carrier less a move of 1,024 to 24,576 words, in steps of 1,024 words with both signs, and the move columns count those checks. A real v3 also carries the bias of its refined windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Acquisitions
+     - Failed without v3 (false triggers)
+     - Failed with v3 at the carrier
+     - Moves below 8,192 words, failed without / with v3
+     - Moves of 8,192 to 24,576 words, failed without / with v3
+     - Aliased words passed on v3
+   * - second word of a lock, 17.17 dB
+     - 400
+     - 1 (1)
+     - 0
+     - 14 / 7
+     - 34 / 34
+     - 0
+   * - second word of a lock, 15 dB
+     - 400
+     - 4 (3)
+     - 1
+     - 56 / 35
+     - 136 / 128
+     - 8
+   * - second word of a lock, 14 dB
+     - 400
+     - 7 (6)
+     - 1
+     - 98 / 56
+     - 238 / 230
+     - 8
+   * - switch, 15 dB
+     - 540
+     - 2 (2)
+     - 0
+     - 28 / 14
+     - 68 / 68
+     - 0
+
+The rows of the second word are ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 400 --superframes 3 --moves --set '{"snr_db": SNR, "skew": 0.2}'`` and the switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 60 --superframes 42 --moves --set '{"snr_db": 15}'``, whose own relocks passed the two false triggers on the real v3. With v3 at the carrier the only failures left have an aliased m, which the check must fail. Every aliased word passed on v3 comes from the one draw at each SNR whose m is aliased, at a move that puts v3 in the inner half of the same wrong interval. That needs a move of 0.6 to 1.0 GHz at a relock with the same SEED and an m that fails the check, and the run at 17.17 dB has neither such an m nor such a word. A move below the alias limit leaves v3 on the right alias.
+
+The check after a failure held 19 heads and passed on its own in all of 460 draws with the second word forced to fail (60 at 17.17 dB with 12 superframes, 200 each at 15 and 14 dB with four, skew 0.2T, ``--force-fail 1``), so E never acted there. ``top_directed8/alias_retry`` refuses every vote of that check to make it act.
+
+Over draws 1000 to 1299 and 10900 to 11199 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 150 --out FILE`` in four parts, totals by ``--summary``), 510 updates were checked, one disagreed, none failed and none passed an aliased word. The one that disagreed is the relock of draw 10985, which passes on v3 and brings data 736.125 beats after the deletion, where the check without v3 fails as a false trigger and data comes at 992.125 beats. v3 and E change nothing else in these draws, because they act only where the check would fail.
 
 Header and tap
 --------------
@@ -544,8 +595,10 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
+- The tracked word of the old lock confirms the word of m for every P from anywhere in the inner half of its interval, and never from the outer half or for A_c. In draw 10985 of the recovery stress it passes the acquisition after the relock with the word that the failed check would have replaced, and the same window fails with another SEED or with that word moved by a whole alias or into the outer half. Without its vote the draw is one superframe late.
+- On the channel of ``top_directed8/alias_retry`` the check after a forced failure, with every vote refused, takes the word of m of its carried window of 15 heads and does not fail, and exactly two superframes carry ``first_after_lock``.
 
-``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512.
+``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. With v3 an unforced failure needs an aliased m or a moved carrier, which no directed channel has. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it.
 
 In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, the ``dv/unit/fsync`` cases ``jump_shift0`` and ``jump_track_off`` fail their reference when a word is kept at SHIFT = 0 or after a tracked superframe without an update, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
 
