@@ -1033,7 +1033,7 @@ The agreement check of AR-A was built into the update of lds_foe and both models
    * - AG10
      - A carrier that moves at a relock with the same SEED (KW4) leaves v3 off by the move. Taken as a plain second word, v3 after a move of about a whole alias (0.6 to 1.0 GHz at P = 64) lies on the neighbouring alias and confirms refine(A_c) wherever A_c is aliased in that direction, which is how the windows of AG9 fail. In the one failing window of the 17.17 dB run A_c lies 9,170 words above the carrier, and in draw 10985 9,558 words above it.
      - high (data corruption)
-     - v3 never confirms A_c, and it votes only from the inner half of its own interval with the far angle of the new window. It can then confirm only an m that lies on its own alias, that is an aliased m that the check would fail without v3. In the move cases of 0.4 to 1.2 GHz (8,192 to 24,576 words in steps of 1,024, both signs, no other second word) 8 of 13,600 pass an aliased word at 15 dB and at 14 dB, all from the one draw with an aliased m, and none at 17.17 dB. The residual is stated in the lds_foe chapter. A move below the alias limit leaves v3 on the right alias and passes no aliased word.
+     - v3 never confirms A_c, and it votes only from the inner half of its own interval with the far angle of the new window. A v3 moved by about a whole alias can then confirm only an m on its own alias, that is an aliased m that the check would fail without v3. In the move cases of 0.4 to 1.2 GHz (8,192 to 24,576 words in steps of 1,024, both signs, no other second word) 8 of 13,600 pass an aliased word at 15 dB and at 14 dB, all from the one draw with an aliased m, and none at 17.17 dB. The residual is stated in the lds_foe chapter. A move below the alias limit leaves v3 on the right alias and passes no aliased word.
      - ``test_tracked_word_of_the_old_lock_votes_for_m_alone``, ``test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier``, ``--moves`` of ``dv/model/foe_agree.py``. No directed case moves the carrier at a 16-QAM relock.
    * - AG11
      - AG7 left the repeats of a failed check unbounded, so no reacquisition time held after a failure.

@@ -598,7 +598,7 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The tracked word of the old lock confirms the word of m for every P from anywhere in the inner half of its interval, and never from the outer half or for A_c. In draw 10985 of the recovery stress it passes the acquisition after the relock with the word that the failed check would have replaced, and the same window fails with another SEED or with that word moved by a whole alias or into the outer half. Without its vote the draw is one superframe late.
 - On the channel of ``top_directed8/alias_retry`` the check after a forced failure, with every vote refused, takes the word of m of its carried window of 15 heads and does not fail, and exactly two superframes carry ``first_after_lock``.
 
-``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. With v3 an unforced failure needs an aliased m or a moved carrier, which no directed channel has. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it.
+``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. An unforced failure is rare at the SNR of the directed channels (one second word of a lock in 400 draws at 17.17 dB in the table above), and with v3 a relock fails only where m is aliased or the carrier has moved. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it.
 
 In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, the ``dv/unit/fsync`` cases ``jump_shift0`` and ``jump_track_off`` fail their reference when a word is kept at SHIFT = 0 or after a tracked superframe without an update, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
 
