@@ -23,6 +23,8 @@ package lds_pkg;
   localparam int unsigned SEG_W = (SEG_MAX > 1) ? $clog2(SEG_MAX) : 1;
   localparam int unsigned LFSR_W = 15;
   localparam int unsigned TAIL_DEPTH = 4;
+  // heads of the next superframe that make the tail status
+  localparam int unsigned TAIL_HEADS = 3;
 
   // word widths
   localparam int unsigned IQ_W = 10;
@@ -176,7 +178,7 @@ package lds_pkg;
     logic buf_id;
   } lane_ctl_t;
 
-  // side table write from lds_slip, the cut is valid with last
+  // side table write from lds_slip, the cut and the foreign pilots are valid with last
   typedef struct packed {
     logic valid;
     logic last;
@@ -184,6 +186,7 @@ package lds_pkg;
     logic [POLS-1:0][LANES-1:0][1:0] turn;
     logic [POLS-1:0][LANES-1:0] erase;
     logic [POLS-1:0][LANES-1:0][SEG_W:0] cut;
+    logic [POLS-1:0][LANES-1:0] foreign;
   } side_wr_t;
 
   // tail status of a written superframe, the head check that follows it

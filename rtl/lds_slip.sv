@@ -232,6 +232,7 @@ module lds_slip
   logic [POLS-1:0][LANES-1:0][1:0] side_turn;
   logic [POLS-1:0][LANES-1:0] side_erase;
   logic [POLS-1:0][LANES-1:0][SEG_W:0] side_cut;
+  logic [POLS-1:0][LANES-1:0] side_foreign;
   logic [POLS-1:0][LANES-1:0] stat_slip;
   logic [POLS-1:0][LANES-1:0] stat_fail;
   logic [POLS-1:0][LANES-1:0][1:0] stat_erased;
@@ -248,6 +249,7 @@ module lds_slip
     logic [POLS-1:0][1:0] turn;
     logic [POLS-1:0] erase;
     logic [POLS-1:0][SEG_W:0] cut;
+    logic [POLS-1:0] foreign;
     logic [POLS-1:0] slip;
     logic [POLS-1:0] fail;
     logic [POLS-1:0][1:0] erased;
@@ -268,6 +270,7 @@ module lds_slip
         .lane_side_turn  (turn),
         .lane_side_erase (erase),
         .lane_side_cut   (cut),
+        .lane_side_foreign(foreign),
         .lane_stat_slip  (slip),
         .lane_stat_fail  (fail),
         .lane_stat_erased(erased),
@@ -279,6 +282,7 @@ module lds_slip
       assign side_turn[pol][lane] = turn[pol];
       assign side_erase[pol][lane] = erase[pol];
       assign side_cut[pol][lane] = cut[pol];
+      assign side_foreign[pol][lane] = foreign[pol];
       assign stat_slip[pol][lane] = slip[pol];
       assign stat_fail[pol][lane] = fail[pol];
       assign lock_side[pol][lane] = write_q && !write_last_q && pll_slip_lock[pol][lane][write_seg_q[0]];
@@ -333,7 +337,8 @@ module lds_slip
           seg: write_seg_q,
           turn: side_turn,
           erase: side_erase | lock_side,
-          cut: side_cut
+          cut: side_cut,
+          foreign: side_foreign
       };
 
   // event counts, one adder tree level per stage

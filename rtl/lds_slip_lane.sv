@@ -12,6 +12,7 @@ module lds_slip_lane
     output logic      [  POLS-1:0][      1:0] lane_side_turn,
     output logic      [  POLS-1:0]            lane_side_erase,
     output logic      [  POLS-1:0][  SEG_W:0] lane_side_cut,
+    output logic      [  POLS-1:0]            lane_side_foreign,
     output logic      [  POLS-1:0]            lane_stat_slip,
     output logic      [  POLS-1:0]            lane_stat_fail,
     output logic      [  POLS-1:0][      1:0] lane_stat_erased,
@@ -219,6 +220,32 @@ module lds_slip_lane
           cut_q <= ctl_lane_cmd.seg;
           later_q <= 2'd0;
           confirm_q <= 1'b1;
+        end
+      end
+    end
+
+    // A shift puts data under the pilots, which noise alone would not turn this far from the head decision.
+    logic [1:0] head_turn_q;
+    logic foreign_q;
+    logic foreign_pilot;
+
+    assign foreign_pilot = ctl_lane_cmd.qam ? !(pass_s2 && turn_s2 == head_turn_q) :
+                                              (strong_s2 && turn_s2 != head_turn_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_turn_q <= '0;
+        foreign_q <= 1'b0;
+        lane_side_foreign[pol] <= 1'b0;
+      end else begin
+        if (ctl_lane_cmd.head_end) begin
+          head_turn_q <= head_turn;
+          foreign_q <= !head_pass;
+        end else if (ctl_lane_cmd.body) begin
+          foreign_q <= foreign_q || foreign_pilot;
+        end
+        if (ctl_lane_cmd.last_write) begin
+          lane_side_foreign[pol] <= foreign_q;
         end
       end
     end

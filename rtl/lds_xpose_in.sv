@@ -220,39 +220,72 @@ module lds_xpose_in
     end
   end
 
-  // tail status of the last written superframe, from the next head or from its absence
+  // tail status of the last written superframe, from the first heads of the next one or from their absence
+  localparam int unsigned HEAD_COUNT_W = $clog2(TAIL_HEADS + 1);
+
   logic tail_pend_q;
+  logic tail_collect_q;
+  logic tail_miss_q;
+  logic [HEAD_COUNT_W-1:0] tail_heads_q;
   logic tail_s_half_q;
   logic [AGE_W-1:0] tail_age_q;
   logic [AGE_W-1:0] tail_limit;
   logic tail_late;
+  logic tail_head;
+  logic tail_enough;
   logic tail_issue;
   tail_t tail_q;
 
   assign tail_limit = tail_s_half_q ? AGE_W'(S_MAX - S_MAX / 2 / LANES) :
                                       AGE_W'(2 * S_MAX - S_MAX / LANES);
   assign tail_late = tail_age_q > tail_limit;
-  assign tail_issue = tail_pend_q && (foe_xin_nat.valid || tail_late);
+  assign tail_head = foe_xin_nat.valid && foe_xin_nat.sb_first;
+  assign tail_enough = tail_head && (tail_heads_q == HEAD_COUNT_W'(TAIL_HEADS - 1));
+
+  // The first valid beat must be a sof, and the heads that follow must come in the same superframe.
+  always_comb begin
+    if (!tail_pend_q) begin
+      tail_issue = 1'b0;
+    end else if (!tail_collect_q) begin
+      tail_issue = tail_late || (foe_xin_nat.valid && (!sof_in || TAIL_HEADS == 1));
+    end else begin
+      tail_issue = tail_late || foe_xin_abandon || sof_in || tail_enough;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_pend_q <= 1'b0;
+      tail_collect_q <= 1'b0;
+      tail_miss_q <= 1'b0;
+      tail_heads_q <= '0;
       tail_s_half_q <= 1'b0;
       tail_age_q <= '0;
       tail_q <= '0;
     end else begin
       if (complete) begin
         tail_pend_q <= 1'b1;
+        tail_collect_q <= 1'b0;
         tail_s_half_q <= write_s_half;
         tail_age_q <= AGE_W'(1);
       end else if (tail_issue) begin
         tail_pend_q <= 1'b0;
+        tail_collect_q <= 1'b0;
       end else if (tail_pend_q) begin
         tail_age_q <= tail_age_q + 1'b1;
+        if (!tail_collect_q && sof_in) begin
+          tail_collect_q <= 1'b1;
+          tail_miss_q <= foe_xin_nat.sb_miss;
+          tail_heads_q <= HEAD_COUNT_W'(1);
+        end else if (tail_collect_q && tail_head) begin
+          tail_miss_q <= tail_miss_q || foe_xin_nat.sb_miss;
+          tail_heads_q <= tail_heads_q + 1'b1;
+        end
       end
       tail_q.valid <= tail_issue;
       if (tail_issue) begin
-        tail_q.miss <= !sof_in || tail_late || foe_xin_nat.sb_miss;
+        tail_q.miss <= tail_late || !tail_collect_q && (!sof_in || foe_xin_nat.sb_miss) ||
+            tail_collect_q && (foe_xin_abandon || sof_in || tail_miss_q || foe_xin_nat.sb_miss);
       end
     end
   end

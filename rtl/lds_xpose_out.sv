@@ -123,6 +123,8 @@ module lds_xpose_out
   logic [BUFS-1:0][LANES-1:0] clean;
   logic [BUFS-1:0][LANES-1:0] unconfirmed;
   logic [POLS-1:0][LANES-1:0] end_fail_q[BUFS];
+  logic [LANES-1:0] foreign_q[BUFS];
+  logic [BUFS-1:0][LANES-1:0] shifted_next;
   logic [POLS-1:0][END_W-1:0] end_phase_q[BUFS];
 
   // tail status fifo, written with the head phase of the sof that made the status
@@ -140,6 +142,7 @@ module lds_xpose_out
   logic tail_miss;
   logic [POLS-1:0] end_count_q;
   logic [POLS-1:0] last_fail;
+  logic last_shifted;
 
   // unconfirmed misses of a superframe, counted after its last side write
   logic count_start_q;
@@ -230,9 +233,11 @@ module lds_xpose_out
   for (genvar buf_index = 0; buf_index < BUFS; buf_index++) begin : g_tables
     logic tag_en;
     logic end_en;
+    logic foreign_en;
 
     assign tag_en = lane_in && slip_xout_ctl.first && (write_buf == 1'(buf_index));
     assign end_en = slip_xout_end.valid && (write_buf == 1'(buf_index));
+    assign foreign_en = slip_xout_side.valid && slip_xout_side.last && (write_buf == 1'(buf_index));
 
     always_ff @(posedge clk) begin
       if (tag_en) begin
@@ -246,7 +251,22 @@ module lds_xpose_out
         end_fail_q[buf_index]  <= slip_xout_end.fail;
         end_phase_q[buf_index] <= slip_xout_end.phase;
       end
+      if (foreign_en) begin
+        foreign_q[buf_index] <= slip_xout_side.foreign[0] | slip_xout_side.foreign[1];
+      end
     end
+
+    // Lane k is erased whole when lane k + 1 shows foreign pilots or a failed end check, because a symbol shift in
+    // lane k moves every later sub-block. The end check of the last lane is only completed at the pop.
+    for (genvar lane = 0; lane + 1 < LANES; lane++) begin : g_shifted
+      if (lane + 2 < LANES) begin : g_inner
+        assign shifted_next[buf_index][lane] = foreign_q[buf_index][lane+1] ||
+            end_fail_q[buf_index][0][lane+1] || end_fail_q[buf_index][1][lane+1];
+      end else begin : g_before_last
+        assign shifted_next[buf_index][lane] = foreign_q[buf_index][lane+1];
+      end
+    end
+    assign shifted_next[buf_index][LANES-1] = 1'b0;
   end
 
   // side table, one slice per lane
@@ -453,6 +473,8 @@ module lds_xpose_out
     end
   end
 
+  assign last_shifted = foreign_q[ctl_o1.buf_id][LANES-1] || (|last_fail);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_count_q <= '0;
@@ -540,10 +562,11 @@ module lds_xpose_out
       side_row_o2 <= side_row_t'(lane_side[sub_block_o1][ctl_o1.buf_id]);
       // a change of turn is erased on from its new turn unless the next lane is clean, always in the last lane
       if (sub_block_o1 == LANE_W'(LANES - 1)) begin
-        sb_erase_o2 <= head_erase_o1[sub_block_o1] || tail_miss;
+        sb_erase_o2 <= head_erase_o1[sub_block_o1] || tail_miss || last_shifted;
         next_unclean_o2 <= 1'b1;
       end else begin
-        sb_erase_o2 <= head_erase_o1[sub_block_o1] || head_erase_o1[sub_block_o1+1'b1];
+        sb_erase_o2 <= head_erase_o1[sub_block_o1] || head_erase_o1[sub_block_o1+1'b1] ||
+            shifted_next[ctl_o1.buf_id][sub_block_o1];
         next_unclean_o2 <= !clean[ctl_o1.buf_id][sub_block_o1+1'b1];
       end
       p_sel_o2 <= held_q[ctl_o1.buf_id].hdr.cfg.p_sel;

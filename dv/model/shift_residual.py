@@ -39,11 +39,12 @@ def sent_stream(rng, states, s, cfg):
 
 
 def receive(rng, sent, kind, at, length, cfg):
-    """The first two sub-blocks as the framing reads them after a deletion (kind 0) or insertion (kind 1) of length
-    symbols at at, or a quarter turn of the carrier from at on (kind 3)."""
+    """The first two sub-blocks and the head of the third as the framing reads them after a deletion (kind 0) or
+    insertion (kind 1) of length symbols at at, or a quarter turn of the carrier from at on (kind 3)."""
     trials = sent.shape[1]
-    s2 = 2 * sent.shape[2] // 3
-    out = np.empty((2, trials, s2, 2), dtype=np.int64)
+    s = sent.shape[2] // 3
+    kept = 2 * s + HEAD_PILOTS
+    out = np.empty((2, trials, kept, 2), dtype=np.int64)
     for trial in range(trials):
         row = sent[:, trial].copy()
         if kind[trial] == 0:
@@ -53,66 +54,104 @@ def receive(rng, sent, kind, at, length, cfg):
             row = np.insert(row, [at[trial]] * length[trial], extra, axis=1)
         elif kind[trial] == 3:
             row[:, at[trial]:] = np.stack([-row[:, at[trial]:, 1], row[:, at[trial]:, 0]], axis=-1)
-        out[:, trial] = row[:, :s2]
+        out[:, trial] = row[:, :kept]
     return out
 
 
-def judge(rng, received, states, cfg, s, threshold, at):
-    """Wrong segments of the first sub-block left without erasure (POLS, trials, segments) with and without the
-    erasure of turns without a clean next lane, the same before the head erasure, the segments that the rule erases
-    beyond the others, the segments that hold moved symbols and leave without erasure, and the trials whose second
-    sub-block is clean. at: first moved symbol of the first sub-block, S when none moved."""
+def head_miss_chance(rng, cfg, s, sigma, threshold, count=4000):
+    """Chance that the head check of a sub-block misses on noisy random data."""
+    state = fsync.sub_block_state(cfg.seed, 1, s, cfg.p)
+    symbols = random_data(rng, (2, count, HEAD_PILOTS, 2), cfg)
+    symbols = symbols + np.floor(sigma * rng.standard_normal(symbols.shape) + 0.5).astype(np.int64)
+    misses = sum(not fsync.head_check(symbols[:, n], 0, state, threshold) for n in range(count))
+    return misses / count
+
+
+def judge(rng, received, states, cfg, s, threshold, at, k, lanes, miss_chance):
+    """Segments of the shifted sub-block k (POLS, trials, segments) that are wrong or hold moved symbols and leave
+    without erasure, under the rules that the design had before the miss count, with the miss count, and with the
+    erasure of shifted lanes and the tail status of TAIL_HEADS heads as well. at: first moved symbol of the sub-block,
+    S when none moved. The second sub-block is the next one, sub-block 0 of the next superframe after the last lane.
+    Heads after the second and third sub-blocks, which decide the miss count and the tail status, miss with
+    miss_chance each."""
     trials = received.shape[1]
     segments = s // cfg.p
+    last = k == lanes - 1
 
     # A lane starts from its head phase and the decision-directed loop pulls it to the nearest quarter of the
     # carrier, so a lane whose head holds data leaves turned by a random quarter.
     heads = np.array([[head_phase(received[:, trial, block * s:block * s + HEAD_PILOTS], int(states[trial, block]),
-                                  0, 0) for block in range(2)] for trial in range(trials)])
+                                  0, 0) for block in range(3)] for trial in range(trials)])
     quarter = PHASE_MOD // 4
-    start = ((heads + quarter // 2) // quarter % 4).transpose(2, 0, 1)
-    lanes = received[:, :, :2 * s].reshape(2, trials, 2, s, 2).copy()
+    start = ((heads[:, :2] + quarter // 2) // quarter % 4).transpose(2, 0, 1)
+    lanes_pq = received[:, :, :2 * s].reshape(2, trials, 2, s, 2).copy()
     for step in range(3):
         turned = start[..., None] > step
-        lanes = np.where(turned[..., None], np.stack([lanes[..., 1], -lanes[..., 0]], axis=-1), lanes)
-    lanes = lanes.reshape(2, trials * 2, s, 2)
-    p = lanes
-    q = np.stack([sat(-lanes[..., 1], PQ_W), lanes[..., 0]], axis=-1)
-    turn, erase = slip.run(p, q, states[:, :2].reshape(-1), cfg, s)
+        lanes_pq = np.where(turned[..., None], np.stack([lanes_pq[..., 1], -lanes_pq[..., 0]], axis=-1), lanes_pq)
+    lanes_pq = lanes_pq.reshape(2, trials * 2, s, 2)
+    p = lanes_pq
+    q = np.stack([sat(-lanes_pq[..., 1], PQ_W), lanes_pq[..., 0]], axis=-1)
+    events = {}
+    turn, erase = slip.run(p, q, states[:, :2].reshape(-1), cfg, s, events)
     turn = turn.reshape(2, trials, 2, segments)
     erase = erase.reshape(2, trials, 2, segments)
+    foreign = events["foreign"].reshape(2, trials, 2)
 
-    miss = np.zeros((trials, 2), dtype=bool)
-    head = np.zeros(trials, dtype=bool)
-    rule = np.zeros((2, trials, segments), dtype=bool)
+    miss = np.zeros((trials, 3), dtype=bool)
     for trial in range(trials):
-        for block in range(2):
+        for block in range(3):
             miss[trial, block] = not fsync.head_check(received[:, trial], block * s, int(states[trial, block]),
                                                       threshold)
-        # the second sub-block stands in for the next one, whose own erasure is not counted
-        head[trial] = xpose_out.head_erase(miss[trial], True, erase[:, trial], s, cfg.p)[0]
-        rule[:, trial] = xpose_out.turns_before_unclean(turn[:, trial], erase[:, trial])[:, 0]
-    clean_next = ~erase[:, :, 1].any(axis=(0, 2))
+    confirmed = ~erase.any(axis=(0, 3)) & (segments >= xpose_out.CONFIRM_MIN_SEGMENTS)
+    unconfirmed = miss[:, :2] & ~confirmed
+
+    # heads after the simulated ones, in this superframe or, after the last lane, for the tail status
+    later = max(lanes - k - 3, 0)
+    later_misses = rng.binomial(later, miss_chance, size=trials)
+    tail_fresh = rng.random(trials) < miss_chance
+    if last:
+        head = unconfirmed[:, 0] | miss[:, 1]
+        tail = miss[:, 1] | miss[:, 2] | tail_fresh
+        head_tail = unconfirmed[:, 0] | tail
+        count = unconfirmed[:, 0].astype(int)
+    else:
+        head = unconfirmed[:, 0] | unconfirmed[:, 1]
+        head_tail = head
+        third = miss[:, 2] if k + 2 < lanes else np.zeros(trials, dtype=bool)
+        count = unconfirmed[:, 0].astype(int) + unconfirmed[:, 1] + third + later_misses
+    whole = count >= xpose_out.miss_limit(lanes)
+
+    unclean_next = np.ones(trials, dtype=bool) if last else erase[:, :, 1].any(axis=(0, 2))
+    first_turn = turn[:, :, 0]
+    after = np.zeros(first_turn.shape, dtype=bool)
+    after[..., 1:] = np.logical_or.accumulate(xpose_out.turn_changes(first_turn)[..., :-1], axis=-1)
+    rule = after & unclean_next[None, :, None]
 
     # The lane ends on its start quarter, because no shift moves the carrier, and the BPS of a clean lane picks one
     # of the two test phases next to zero.
-    first_turn = turn[:, :, 0]
-    bps_angle = rng.choice([-2, 2], size=(2, trials))
-    following = heads[:, 1].T
-    e = (end_phase(following) - end_phase(start[:, :, 0] * quarter) + bps_angle + 128 * first_turn[..., -1]) % 512
+    bps_angle = rng.choice([-2, 2], size=(2, trials, 2))
+    following = heads[:, 1:].transpose(2, 0, 1)
+    e = (end_phase(following) - end_phase(start * quarter) + bps_angle + 128 * turn[..., -1]) % 512
     end_fail = slip.end_fails(e)
+    end_fail[:, :, 1] &= k + 2 < lanes
     segment = np.arange(segments)
-    base = erase[:, :, 0] | xpose_out.turn_guard(first_turn) | (end_fail[..., None] & (segment >= segments - 2))
-    before = base | head[None, :, None]
-    present = before | rule
+    base = erase[:, :, 0] | xpose_out.turn_guard(first_turn) | (end_fail[:, :, 0, None] & (segment >= segments - 2))
+    before = base | head[None, :, None] | rule
+    counted = before | whole[None, :, None]
+
+    if last:
+        shifted = foreign[:, :, 0].any(axis=0) | end_fail[:, :, 0].any(axis=0)
+        present = base | head_tail[None, :, None] | rule | whole[None, :, None] | shifted[None, :, None]
+    else:
+        shifted = foreign[:, :, 1].any(axis=0) | end_fail[:, :, 1].any(axis=0)
+        present = counted | shifted[None, :, None]
 
     # the applied turn undoes the start quarter of a lane that is right
     wrong = (first_turn - start[:, :, :1]) % 4 != 0
     moved = np.broadcast_to(((segment + 1) * cfg.p > at[:, None])[None], wrong.shape)
-    return dict(before=wrong & ~before, present=wrong & ~present, pilots=wrong & ~base,
-                pilots_rule=wrong & ~(base | rule), cost=rule & ~before,
-                moved=moved & ~present, moved_right=moved & ~wrong & ~present,
-                head_pass=~head, clean_next=clean_next)
+    return dict(before=wrong & ~before, counted=wrong & ~counted, present=wrong & ~present,
+                moved_before=moved & ~before, moved_counted=moved & ~counted, moved=moved & ~present,
+                cost=present & ~counted, head_pass=~head, shifted=shifted)
 
 
 def interval(hits, total):
@@ -137,32 +176,32 @@ def main(argv=None):
     parser.add_argument("--length", type=int, default=0,
                         help="shift by exactly this many symbols instead of 1 to 64 (P puts pilots under pilots)")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--lanes", type=int, default=128, help="sub-block indices are drawn from 0 to LANES - 3")
+    parser.add_argument("--lanes", type=int, default=8, help="the shifted sub-block is drawn from 0 to LANES - 1")
+    parser.add_argument("--sub-block", type=int, help="shift in this sub-block only")
     parser.add_argument("--place", choices=("inside", "whole", "none", "slip"), default="inside",
-                        help="shift inside the first sub-block or before it, no event, or a quarter turn of the "
-                        "carrier inside the first sub-block")
-    parser.add_argument("--verbose", action="store_true", help="list every trial that is wrong without the rule")
+                        help="shift inside the sub-block or before it, no event, or a quarter turn of the "
+                        "carrier inside the sub-block")
+    parser.add_argument("--verbose", action="store_true", help="list every trial that leaves a segment wrong or "
+                        "with moved symbols under the present rules")
     args = parser.parse_args(argv)
 
     fmt = FORMATS.index(args.format)
     snr = ACCEPT_SNR[args.format] if args.snr is None else args.snr
     cfg = Config(fmt=fmt, s_half=int(args.s != 512), p_sel={32: 0, 64: 1, 128: 2}[args.p])
     s = args.s
-    segments = s // args.p
     sigma = np.sqrt(tx.symbol_energy(fmt) * (1 << 2 * cfg.g) / 10 ** (snr / 10) / 2)
     rng = np.random.default_rng(args.seed)
     seed = cfg.seed
+    miss_chance = head_miss_chance(rng, cfg, s, sigma, cfg.check_thr)
+    states_of = {}
 
-    names = ("before", "present", "pilots", "pilots_rule", "cost", "moved", "moved_right")
+    names = ("before", "counted", "present", "moved_before", "moved_counted", "moved", "cost")
     events = dict.fromkeys(names, 0)
-    counts = {name: np.zeros(segments, dtype=np.int64) for name in names}
-    head_passes = clean_next = done = 0
+    segments_left = dict.fromkeys(names, 0)
+    head_passes = shifted = done = 0
     while done < args.shifts:
         trials = min(args.batch, args.shifts - done)
-        k = rng.integers(0, args.lanes - 2, size=trials)
-        states = np.array([[fsync.sub_block_state(seed, int(index) + block, s, args.p) for block in range(3)]
-                           for index in k], dtype=np.int64)
-        sent = sent_stream(rng, states, s, cfg)
+        k = rng.integers(0, args.lanes, size=trials) if args.sub_block is None else np.full(trials, args.sub_block)
         kind = rng.integers(0, 2, size=trials)
         length = rng.integers(1, LENGTH_MAX + 1, size=trials)
         if args.length:
@@ -174,44 +213,53 @@ def main(argv=None):
             kind[:] = 2
         elif args.place == "slip":
             kind[:] = 3
-        received = receive(rng, sent, kind, at, length, cfg)
-        noisy = received + np.floor(sigma * rng.standard_normal(received.shape) + 0.5).astype(np.int64)
-        noisy = np.clip(noisy, -IQ_LIMIT, IQ_LIMIT - 1)
-
-        first_moved = np.where(kind < 2, at, s)
-        result = judge(rng, noisy, states, cfg, s, cfg.check_thr, first_moved)
-        for name in names:
-            events[name] += int(result[name].any(axis=(0, 2)).sum())
-            counts[name] += result[name].sum(axis=(0, 1))
-        if args.verbose:
-            for trial in np.flatnonzero(result["before"].any(axis=(0, 2))):
-                print(f"wrong without the rule: trial {done + trial}, sub-block {k[trial]}, "
-                      f"{('deletion', 'insertion')[kind[trial]] if kind[trial] < 2 else 'none'} of "
-                      f"{length[trial]} at symbol {at[trial]}, erased by the rule "
-                      f"{not result['present'][:, trial].any()}")
-        head_passes += int(result["head_pass"].sum())
-        clean_next += int(result["clean_next"].sum())
+        for index in np.unique(k):
+            pick = np.flatnonzero(k == index)
+            blocks = [(int(index) + block) % args.lanes for block in range(3)]
+            for block in blocks:
+                if block not in states_of:
+                    states_of[block] = fsync.sub_block_state(seed, block, s, args.p)
+            states = np.array([[states_of[block] for block in blocks]] * pick.size, dtype=np.int64)
+            sent = sent_stream(rng, states, s, cfg)
+            received = receive(rng, sent, kind[pick], at[pick], length[pick], cfg)
+            noisy = received + np.floor(sigma * rng.standard_normal(received.shape) + 0.5).astype(np.int64)
+            noisy = np.clip(noisy, -IQ_LIMIT, IQ_LIMIT - 1)
+            first_moved = np.where(kind[pick] < 2, at[pick], s)
+            result = judge(rng, noisy, states, cfg, s, cfg.check_thr, first_moved, int(index), args.lanes,
+                           miss_chance)
+            for name in names:
+                events[name] += int(result[name].any(axis=(0, 2)).sum())
+                segments_left[name] += int(result[name].sum())
+            head_passes += int(result["head_pass"].sum())
+            shifted += int(result["shifted"].sum())
+            if args.verbose:
+                for trial in np.flatnonzero((result["present"] | result["moved"]).any(axis=(0, 2))):
+                    print(f"left: trial {done + pick[trial]}, sub-block {index}, "
+                          f"{('deletion', 'insertion', 'none', 'slip')[kind[pick][trial]]} of "
+                          f"{length[pick][trial]} at symbol {at[pick][trial]}")
         done += trials
 
     shift = f"shift {args.length}" if args.length else "shift 1 to 64"
-    print(f"{args.format} at {snr} dB, S = {s}, P = {args.p}, {args.place}, {shift}, {done} trials, seed {args.seed}")
-    labels = {"before": "wrong segment without erasure, without the rule of turns without a clean next lane",
-              "present": "wrong segment without erasure",
-              "pilots": "wrong segment left by the pilot rules and the end check, head erasure aside",
-              "pilots_rule": "wrong segment left by the pilot rules, the end check and the rule of turns without a "
-                             "clean next lane, head erasure aside",
-              "cost": "segments erased by the rule of turns without a clean next lane alone",
-              "moved": "segment with moved symbols without erasure, in any quarter",
-              "moved_right": "segment with moved symbols without erasure, in the right quarter"}
+    print(f"{args.format} at {snr} dB, S = {s}, P = {args.p}, LANES = {args.lanes}, {args.place}, {shift}, "
+          f"{done} trials, seed {args.seed}, head miss chance on data {miss_chance:.4f}")
+    labels = {"before": "wrong segment without erasure, rules before the miss count",
+              "counted": "wrong segment without erasure, with the miss count",
+              "present": "wrong segment without erasure, with the miss count, shifted lanes and the tail of "
+                         f"{xpose_out.TAIL_HEADS} heads",
+              "moved_before": "segment with moved symbols without erasure, rules before the miss count",
+              "moved_counted": "segment with moved symbols without erasure, with the miss count",
+              "moved": "segment with moved symbols without erasure, with the miss count, shifted lanes and the tail "
+                       f"of {xpose_out.TAIL_HEADS} heads",
+              "cost": "sub-block erased by shifted lanes or the tail beyond the other rules"}
     for name in names:
         # after a real slip the right turn is not zero, so only the cost of the rule is meaningful
-        if args.place == "slip" and name not in ("cost", "moved"):
+        if args.place == "slip" and name != "cost":
             continue
         rate, low, high = interval(events[name], done)
         print(f"{labels[name]}: {events[name]} trials of {done}, {rate:.2e} (95 % interval {low:.2e} to "
-              f"{high:.2e}), segments {int(counts[name].sum())} by segment {' '.join(map(str, counts[name]))}")
-    for label, hits in (("sub-block not erased by the head checks", head_passes),
-                        ("next sub-block clean in both polarizations", clean_next)):
+              f"{high:.2e}), {segments_left[name]} segments")
+    for label, hits in (("shifted sub-block not erased by the head checks", head_passes),
+                        ("lane erased whole as shifted", shifted)):
         rate, low, high = interval(hits, done)
         print(f"{label}: {hits} of {done}, {rate:.2e} (95 % interval {low:.2e} to {high:.2e})")
 

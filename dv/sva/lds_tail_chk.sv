@@ -40,7 +40,7 @@ bind lds_xpose_out lds_tail_chk #(
     .count(tail_count_q)
 );
 
-// a tail status without a miss is written with the head phase of its own sof
+// a tail status without a miss is written after the head phase of its own sof, and no later one
 module lds_tail_head_chk (
     input logic clk,
     input logic rst_n,
@@ -49,8 +49,18 @@ module lds_tail_head_chk (
     input logic head_valid
 );
 
+  logic seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+    end else if (push || head_valid) begin
+      seen_q <= head_valid;
+    end
+  end
+
   a_tail_head_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && !miss && !head_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && !miss && !(seen_q || head_valid)));
 
 endmodule
 

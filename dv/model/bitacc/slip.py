@@ -44,6 +44,15 @@ def agree(turn, passed, first, second):
     return pick(passed, first) & pick(passed, second) & (pick(turn, first) == pick(turn, second))
 
 
+def foreign_pilots(turn, passed, strong, head_turn, head_pass, qam):
+    """Lanes (POLS, LANES) whose head decision failed or whose in-body pilots hold one that no noise would give: in
+    QPSK a pilot that passes with the guard margin in another turn than the head decision, in 16-QAM and 64-QAM a
+    pilot that does not pass with the head turn. turn, passed, strong: in-body pilots (..., N - 1)."""
+    same = turn == np.asarray(head_turn)[..., None]
+    foreign = (passed & strong & ~same) if not qam else ~(passed & same)
+    return ~np.asarray(head_pass, dtype=bool) | foreign.any(axis=-1)
+
+
 def segment_turns(turn, passed, strong=None):
     """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot
     when that passes. A segment after segment 0 that takes a new turn from a weak opening pilot is erased."""
@@ -99,7 +108,8 @@ def tail_cut(turn, passed, qam):
 def run(p, q, sb_lfsr, cfg, s, events=None):
     """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment). events, when given,
     receives seg_erased, the erasure events that lds_slip counts: segments erased by the segment rule and lanes whose
-    cut is below the segment count, and segment_erase, the erasure of the segment rule alone."""
+    cut is below the segment count, segment_erase, the erasure of the segment rule alone, and foreign, the lanes
+    whose pilots show a symbol shift (foreign_pilots)."""
     positions, reference = pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
     turn, passed = pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
     strong = pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
@@ -121,6 +131,8 @@ def run(p, q, sb_lfsr, cfg, s, events=None):
     if events is not None:
         events["seg_erased"] = int(erase.sum()) + int((cut < segments).sum())
         events["segment_erase"] = erase.copy()
+        events["foreign"] = foreign_pilots(turn[..., HEAD_PILOTS:], passed[..., HEAD_PILOTS:],
+                                           strong[..., HEAD_PILOTS:], head_turn, head_pass, cfg.fmt != 0)
     erase |= np.arange(segments) >= cut[..., None]
     return applied, erase
 

@@ -55,7 +55,7 @@ class Back:
         if lock_end is not None:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
-                                                     cfg.p, end_fail=end_fail)
+                                                     cfg.p, end_fail=end_fail, foreign=events["foreign"])
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 
@@ -81,22 +81,26 @@ def out_cycle(record, cycles):
 
 
 def next_head_record(records, eof_index, cycles, s, lanes):
-    """The sof record that gives the tail status of a superframe: the first valid beat after this eof beat, when it is
-    a sof beat that leaves lds_fsync in lock within 2 S - S/LANES cycles of it, and None otherwise."""
+    """The sof record that gives the tail status of a superframe, None when the tail status is a miss. The tail status
+    is made by the first TAIL_HEADS sub-block heads of the next superframe, which must follow the eof beat as valid
+    beats of one framing, the first of them as the first valid beat, the last within 2 S - S/LANES cycles."""
     eof_cycle = out_cycle(records[eof_index], cycles)
+    heads = []
     for record in records[eof_index + 1:]:
-        if not record["valid"] or not record["sof"]:
+        if not record["valid"] or record["sof"] != (not heads):
             return None
         if out_cycle(record, cycles) - eof_cycle > 2 * s - s // lanes:
             return None
-        return record
+        if record["sb_first"]:
+            heads.append(record)
+            if len(heads) == xpose_out.TAIL_HEADS:
+                return None if any(head["sb_miss"] for head in heads) else heads[0]
     return None
 
 
 def next_head_miss(records, eof_index, cycles, s, lanes):
-    """Tail status of a superframe: the head check of the next superframe, and a miss when there is none."""
-    record = next_head_record(records, eof_index, cycles, s, lanes)
-    return True if record is None else bool(record["sb_miss"])
+    """Tail status of a superframe: a miss unless every head that makes it came and matched."""
+    return next_head_record(records, eof_index, cycles, s, lanes) is None
 
 
 def superframes(records, cycles, lanes, s_max):

@@ -40,6 +40,8 @@ def turn_edges(turn, erase, s, p_len):
 
 
 CONFIRM_MIN_SEGMENTS = 8
+# heads of the next superframe that make the tail status
+TAIL_HEADS = 3
 
 
 def miss_limit(lanes):
@@ -77,6 +79,20 @@ def turns_before_unclean(turn, erase):
     return after & unclean_next[None, :, None]
 
 
+def shifted_lanes(foreign, end_fail):
+    """Lanes (LANES,) erased whole, in both polarizations, because a symbol shift may have moved their symbols: a lane
+    whose next lane shows foreign pilots or, below LANES - 2, a failed end check in either polarization, and the last
+    lane when it shows foreign pilots itself or its end check, completed at the pop, failed. A shift moves every later
+    sub-block, so the next lane reads data under all of its pilots."""
+    foreign = np.asarray(foreign, dtype=bool).any(axis=0)
+    end = np.zeros(foreign.shape, dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool).any(axis=0)
+    whole = np.zeros(foreign.shape, dtype=bool)
+    whole[:-1] = foreign[1:]
+    whole[:-2] |= end[1:-1]
+    whole[-1] = foreign[-1] | end[-1]
+    return whole
+
+
 def end_slots(end_fail, s, p_len):
     """Slots erased by a failed end check of (POLS, LANES): the last two segments, the two data slots before the
     opening pilot of segment N - 2 and the head pilots 0 to 2 of the next sub-block of the same superframe. Segment
@@ -88,10 +104,11 @@ def end_slots(end_fail, s, p_len):
     return slots
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
-    next_miss is the tail status of the last sub-block: the next superframe's first head missed or did not come."""
+    next_miss is the tail status of the last sub-block: one of the next superframe's first TAIL_HEADS heads missed or
+    did not come. foreign: lanes (POLS, LANES) whose pilots show a symbol shift, from lds_slip."""
     lanes = p.shape[1]
     segment = np.arange(s) // p_len
     slot_turn = turn[:, :, segment]
@@ -102,6 +119,8 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
     slot_erase = segment_erase[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)
+    if foreign is not None:
+        slot_erase |= shifted_lanes(foreign, end_fail)[None, :, None]
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)

@@ -63,8 +63,8 @@ def slicer_match(c, target, fmt):
 
 def slip_model(frames_pq, lfsr, fmt, period, n):
     """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [segment][pol] = (turn, erase), the cut per
-    pol, event totals per pol (slips, fails, erased) and the pilot checks {(pol, j): (turn, pass, candidate,
-    target)}."""
+    pol, event totals per pol (slips, fails, erased), the pilot checks {(pol, j): (turn, pass, candidate,
+    target)} and the foreign flag per pol."""
     level = OUTER[fmt] << GRID[fmt]
     positions = pilot_positions(n, period)
     checks = {}
@@ -78,6 +78,7 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
     segs = n // period
     writes = [[None] * POLS for _ in range(segs)]
     cuts = [segs] * POLS
+    foreign = [False] * POLS
     events = [[0, 0, 0] for _ in range(POLS)]
     for pol in range(POLS):
         votes = [0, 0, 0, 0]
@@ -106,7 +107,15 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
             applied_prev = applied
         cuts[pol] = tail_cut(opening, fmt != 0)
         events[pol][2] += cuts[pol] < segs
-    return writes, cuts, events, checks
+        # a failed head decision, or a body pilot that noise would not put off the head turn
+        foreign[pol] = not head_ok
+        for s in range(1, segs):
+            turn, ok, chosen, target = checks[(pol, s * period)]
+            if fmt == 0:
+                foreign[pol] |= ok and strong(chosen, target, fmt) and turn != head_turn
+            else:
+                foreign[pol] |= not (ok and turn == head_turn)
+    return writes, cuts, events, checks, foreign
 
 
 def same(first, second):
@@ -386,15 +395,19 @@ LOCK_BITS = POLS * LANES * 2
 LOCK_LEAD = 34
 LOCK_RATE = 0.15
 CUT_W = SEG_W + 1
-SIDE_BITS = 16 + 1 + SEG_W + POLS * LANES * 2 + POLS * LANES + POLS * LANES * CUT_W
+SIDE_BITS = 16 + 1 + SEG_W + POLS * LANES * 2 + POLS * LANES + POLS * LANES * CUT_W + POLS * LANES
 
 
-def pack_side(cycle, last, seg, turns, erases, cuts):
+def pack_side(cycle, last, seg, turns, erases, cuts, foreign):
     word = 0
     for pol in range(POLS):
         for lane in range(LANES):
-            word |= (cuts[pol][lane] & ((1 << CUT_W) - 1)) << (CUT_W * (pol * LANES + lane))
-    shift = POLS * LANES * CUT_W
+            word |= int(foreign[pol][lane]) << (pol * LANES + lane)
+    shift = POLS * LANES
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= (cuts[pol][lane] & ((1 << CUT_W) - 1)) << (shift + CUT_W * (pol * LANES + lane))
+    shift += POLS * LANES * CUT_W
     for pol in range(POLS):
         for lane in range(LANES):
             word |= (erases[pol][lane] & 1) << (shift + pol * LANES + lane)
@@ -471,13 +484,15 @@ def build_case(name, plan, outdir):
         buf ^= 1
         per_lane = []
         cuts = []
+        foreign = []
         checks = []
         frame_totals = [[0, 0, 0] for _ in range(POLS)]
         for lane in range(LANES):
-            writes, lane_cuts, events_out, lane_checks = slip_model(
+            writes, lane_cuts, events_out, lane_checks, lane_foreign = slip_model(
                 [[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)], lfsrs[lane], fmt, period, n)
             per_lane.append(writes)
             cuts.append(lane_cuts)
+            foreign.append(lane_foreign)
             checks.append(lane_checks)
             for pol in range(POLS):
                 for index in range(3):
@@ -530,7 +545,8 @@ def build_case(name, plan, outdir):
                             frame_totals[pol][2] += 1
                             totals[pol][2] += 1
             cut = [[cuts[lane][pol] if s == segs - 1 else 0 for lane in range(LANES)] for pol in range(POLS)]
-            side_lines.append(pack_side(cycle, s == segs - 1, s, turns, erases, cut))
+            flags = [[foreign[lane][pol] if s == segs - 1 else False for lane in range(LANES)] for pol in range(POLS)]
+            side_lines.append(pack_side(cycle, s == segs - 1, s, turns, erases, cut, flags))
         scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs)
         if fmt == 0 and not any(event[0] == "qpskfail" for event in events):
             assert all(check[1] for lane_checks in checks for check in lane_checks.values()), (name, "qpsk fail")

@@ -29,6 +29,7 @@ module tb;
     logic [POLS-1:0][LANES-1:0][1:0] turn;
     logic [POLS-1:0][LANES-1:0] erase;
     logic [POLS-1:0][LANES-1:0][SEG_W:0] cut;
+    logic [POLS-1:0][LANES-1:0] foreign;
   } side_word_t;
 
   typedef struct packed {
@@ -271,7 +272,8 @@ module tb;
         want = expected[seen];
         if (index != int'(want.cycle) || slip_xout_side.seg !== want.seg ||
             slip_xout_side.last !== want.last || slip_xout_side.turn !== want.turn ||
-            slip_xout_side.erase !== want.erase || (want.last && slip_xout_side.cut !== want.cut)) begin
+            slip_xout_side.erase !== want.erase || (want.last && slip_xout_side.cut !== want.cut) ||
+            (want.last && slip_xout_side.foreign !== want.foreign)) begin
           $display(
               "FAIL cycle %0d side write seg %0d last %0d turn %h erase %h cut %h, expected cycle %0d seg %0d last %0d turn %h erase %h cut %h",
               index, slip_xout_side.seg, slip_xout_side.last, slip_xout_side.turn,

@@ -15,6 +15,7 @@ module tb;
     logic erase[POLS][LANES][SEG_MAX];
     int cut[POLS][LANES];
     bit end_fail[POLS][LANES];
+    bit foreign[POLS][LANES];
     int end_phase[POLS];
     int next_head[POLS];
     bit tail_miss;
@@ -157,6 +158,21 @@ module tb;
     return 1'b0;
   endfunction
 
+  // lane erased whole after foreign pilots or a failed end check of the next lane, or of the last lane itself
+  function automatic bit shifted(input int id, input int unsigned k);
+    int unsigned next;
+    next = (k < LANES - 1) ? k + 1 : k;
+    for (int pol = 0; pol < POLS; pol++) begin
+      int sum;
+      if (recs[id].foreign[pol][next]) return 1'b1;
+      if (next < LANES - 1 && recs[id].end_fail[pol][next]) return 1'b1;
+      sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
+      if (k == LANES - 1 && (recs[id].end_fail[pol][k] || (!recs[id].tail_miss && sum >= 64 && sum < 448)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit head_erased(input int id, input int unsigned k);
     return recs[id].sb_miss[k] && !confirmed(id, k);
   endfunction
@@ -222,6 +238,8 @@ module tb;
   bit m_done_s_half = 1'b0;
   longint m_done_cycle = 0;
   int m_tail_id = -1;
+  int m_tail_heads = 0;
+  bit m_tail_miss = 1'b0;
   bit m_lock_carry = 1'b0;
   bit m_iq_load_carry = 1'b0;
   bit m_skew_load_carry = 1'b0;
@@ -255,21 +273,37 @@ module tb;
       for (int pol = 0; pol < POLS; pol++) begin
         new_head.phase[pol] = sof ? END_W'($urandom) : head_d[0].phase[pol];
       end
+      // the first valid beat must be a sof, and the first TAIL_HEADS heads must follow in its framing
       if (m_tail_id >= 0) begin
         longint limit;
+        bit late;
         limit = 2 * s_of(recs[m_tail_id].hdr) - s_of(recs[m_tail_id].hdr) / LANES;
-        if (sof && cycle - recs[m_tail_id].eof_cycle <= limit) begin
-          recs[m_tail_id].tail_miss = nat.sb_miss;
-          for (int pol = 0; pol < POLS; pol++) begin
-            int target;
-            target = END_TARGETS[$urandom_range(7)];
-            new_head.phase[pol] = END_W'(target - recs[m_tail_id].end_phase[pol]);
-            recs[m_tail_id].next_head[pol] = int'(new_head.phase[pol]);
+        late = cycle - recs[m_tail_id].eof_cycle > limit;
+        if (m_tail_heads == 0) begin
+          if (sof && !late) begin
+            m_tail_miss = nat.sb_miss;
+            m_tail_heads = 1;
+            for (int pol = 0; pol < POLS; pol++) begin
+              int target;
+              target = END_TARGETS[$urandom_range(7)];
+              new_head.phase[pol] = END_W'(target - recs[m_tail_id].end_phase[pol]);
+              recs[m_tail_id].next_head[pol] = int'(new_head.phase[pol]);
+            end
+          end else if (nat.valid || late) begin
+            m_tail_miss = 1'b1;
+            m_tail_heads = -1;
           end
+        end else if (late || abandon || sof) begin
+          m_tail_miss = 1'b1;
+          m_tail_heads = -1;
+        end else if (nat.valid && nat.sb_first) begin
+          m_tail_miss = m_tail_miss || nat.sb_miss;
+          m_tail_heads++;
+        end
+        if (m_tail_heads < 0 || m_tail_heads == TAIL_HEADS) begin
+          recs[m_tail_id].tail_miss = m_tail_miss;
           m_tail_id = -1;
-        end else if (nat.valid || cycle - recs[m_tail_id].eof_cycle > limit) begin
-          recs[m_tail_id].tail_miss = 1'b1;
-          m_tail_id = -1;
+          m_tail_heads = 0;
         end
       end
 
@@ -333,7 +367,8 @@ module tb;
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
               // the fail bit of the last lane carries only its lock flag
-              rec.end_fail[pol][lane] = $urandom_range(99) < ((lane < LANES - 1) ? 20 : 10);
+              rec.end_fail[pol][lane] = $urandom_range(99) < 10;
+              rec.foreign[pol][lane] = $urandom_range(99) < 5;
             end
             rec.end_phase[pol] = $urandom_range(511);
             rec.next_head[pol] = 0;
@@ -431,6 +466,7 @@ module tb;
                 side.erase[pol][lane] = recs[x_id].erase[pol][lane][seg];
                 side.cut[pol][lane] = side.last ? (SEG_W + 1)'(recs[x_id].cut[pol][lane]) :
                     (SEG_W + 1)'($urandom);
+                side.foreign[pol][lane] = side.last ? recs[x_id].foreign[pol][lane] : 1'($urandom);
               end
             end
           end
@@ -499,7 +535,7 @@ module tb;
               cplx_t value;
               erase = superframe_erased(id) || head_erased(id, k) ||
                   (k < LANES - 1 && head_erased(id, k + 1)) ||
-                  (k == LANES - 1 && recs[id].tail_miss) || recs[id].erase[pol][k][seg] ||
+                  (k == LANES - 1 && recs[id].tail_miss) || shifted(id, k) || recs[id].erase[pol][k][seg] ||
                   int'(seg) >= recs[id].cut[pol][k];
               // end check: the last two segments, the two slots before them and the next head pilots
               if (k == LANES - 1) begin
