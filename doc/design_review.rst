@@ -1154,7 +1154,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
      - QPSK at 10.43 dB, S = 512, P = 64, a deletion or insertion of 1 to 64 symbols inside a sub-block. The in-body pilots after the shift read data and pass with one turn other than the head's, which the tail rule accepts as a slip, and the head check of the next sub-block matches by chance. The turned segments leave without erasure in 166 of 300,000 shifts (5.5e-4) of ``python3 dv/model/shift_residual.py``, far above one in a million per event. Erasing a lane from its first change of turn when segment 0 of the next lane was erased still left 1.7e-5.
      - high
      - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB in the bit-accurate model with the impairment set) or it lies in the last lane. On traffic without events the rule erased no segment beyond the other rules at either SNR. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
-     - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without this rule and the miss count of row FP1, each of which erases the turned segments alone), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
+     - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without this rule, the miss count of row FP1 and the erasure of shifted lanes of row SL1, each of which erases the turned segments alone), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
    * - UT2
      - The flag rule said that the turn "changes between two segments before s". Read strictly, a change between segments u and u + 1 erases only from segment u + 2, so the first segment of the new turn would leave without the flag, and whether a turn of segment 0 other than 0 counts as a change from an earlier turn was not stated.
      - high
@@ -1345,3 +1345,48 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
      - low
      - The window across a failed check is now called the carried window in the lds_foe chapter and in AG7.
      - None
+
+Shifted lanes
+-------------
+
+After a symbol shift the slots that only moved and kept their quarter carry data of other positions. They left without erasure whenever the head check of the next sub-block matched by chance and the pilots around them passed with the old turn. A lane is now erased whole when one of the next two lanes of its superframe shows foreign pilots, and the last lane when it shows them itself or the phase part of its end check fails, and the tail status takes the first three heads of the next superframe (Shifted lanes and Tail status in the lds_xpose_out chapter, the foreign flag in the lds_slip chapter). SL1 records the fault, and SL2 to SL6 the choices made for the fix. The changed chapters have not been read by a reviewer who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SL1
+     - QPSK at 10.43 dB, S = 512, P = 64, LANES = 8, a deletion or insertion of 1 to 64 symbols inside a sub-block. The head check of the next sub-block matches by chance in about 3 % of the shifts, and a segment with moved symbols then leaves without erasure in 1.1e-2 of all shifts, 4.4e-3 with the miss count (``python3 dv/model/shift_residual.py --shifts 50000 --seed 1``). 16-QAM and 64-QAM leave 1.5e-3 and 1.4e-3 with the miss count. In ``top_directed8/shift_moved_qpsk`` 38 moved data slots of Y leave without erasure.
+     - high
+     - lds_slip sets a foreign flag per lane and polarization when the head decision fails or an in-body pilot lies where noise does not put a pilot of the head turn (QPSK: strong in another turn, 16-QAM and 64-QAM: failing the head turn). Lane k is erased whole when lane k + 1 or k + 2 shows one. A shift moves every later sub-block, so those lanes read data under all their pilots. No shift of the runs left a moved or wrong segment without erasure, and the derived residual is below 1e-6 per shift at P = 32, 64 and 128 and LANES = 8 and 128 (interface chapter).
+     - ``top_directed8/shift_moved_qpsk`` (its moved check fails without the rule), ``test_moved_symbols_after_a_qpsk_shift_leave_erased``, ``test_a_lane_is_erased_whole_after_foreign_pilots_in_one_of_its_next_two_lanes``, ``test_foreign_pilots``, ``dv/unit/slip`` (the foreign flag of every case against the testbench's own model), ``dv/unit/xpose_pair`` (random foreign flags against the testbench's reference), the runs of ``shift_residual.py`` listed in the interface chapter.
+   * - SL2
+     - A QPSK sub-block wholly after a shift whose own head check and the next one match by chance leaves its segments on a random quarter (2.0e-5 per shifted sub-block).
+     - high
+     - The next lane of such a sub-block is shifted as well, so the rule of SL1 erases it. None of 40,000 shifted sub-blocks at P = 64 and 128 left a segment without erasure (``--place whole``).
+     - As SL1, ``python3 dv/model/shift_residual.py --place whole --p P --shifts 20000``.
+   * - SL3
+     - A shift in lane LANES - 1 after its last in-body pilot is seen only by the tail status and the end check. The tail status was one head, which matches random data by chance in about 3 % of the shifts, and the end check passes in both polarizations in about 1 of 16.
+     - high
+     - The tail status takes the first three heads of the next superframe, all of which must match, with the beat of the third within 2S - S/LANES cycles of the eof beat (q^3 = 2.2e-5 by chance). Lane LANES - 1 is also erased whole when it shows foreign pilots or the phase part of its end check fails. On clean QPSK traffic the three heads erase the last sub-block about three times as often as one head did (3p, with p the head miss rate).
+     - ``test_tail_status``, ``dv/unit/xpose_pair`` (the tail status of three heads with gaps, abandons and sofs), ``dv/formal/xpose`` (the reference tail status of three heads), ``lds_tail_head_chk``.
+   * - SL4
+     - At N = 4 (P = 128 at S = 512) lane k + 1 alone has three in-body pilots per polarization, so a shifted lane whose head decision passes shows no foreign pilot with a chance of 0.28^6 = 4.8e-4, which with the 4.2e-3 of SL1 leaves about 2e-6 per shift.
+     - medium
+     - Lane k + 2 is read as well, which is wholly shifted too and multiplies by at most another 4.8e-4. Only lane LANES - 2 has one lane after it. The end check of lane k + 1 was weighed instead, but its fail bit carries the lock flag of the last segment, which erased 0.4 % to 0.6 % of the QPSK segments at 10.43 dB in two of three seeds (``erasure_causes.py``).
+     - As SL1, ``--p 128``.
+   * - SL5
+     - The rule costs a real slip in lane k + 1 or k + 2 the whole of lane k, and a foreign flag set by a pilot that noise turned with the guard margin costs two lanes.
+     - medium
+     - Accepted. On clean traffic with the impairment set at LANES = 8 and S = 512 the rule alone erased 0.26 % of the QPSK segments at 10.43 dB (seeds 11, 101 and 201), 0.21 % of the 16-QAM segments at 17.17 dB (seed 11) and none in 64-QAM at 25.58 dB (seed 11), within the 2 % that the slip chapter allows noise alone in QPSK.
+     - ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` (the shifted lanes cause), ``top_directed8/qpsk_erasure``.
+   * - SL6
+     - The bit checks of the directed testbench compare each slot with the bits sent at its place in the stream, which move with a deleted or inserted symbol, so they cannot see a moved slot.
+     - medium
+     - The moved check marks the data slots whose symbol does not sit at its own place in a sent superframe and requires them to leave erased.
+     - ``top_directed8/shift_moved_qpsk``.

@@ -154,6 +154,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the fsync check of the head of sub-block k missed and the pilots of sub-block k do not confirm it;
 - k < LANES - 1, the fsync check of the head of sub-block k + 1 missed and the pilots of sub-block k + 1 do not confirm it;
 - k = LANES - 1 and the tail status of the superframe is a miss;
+- the pilots of sub-block k + 1 or k + 2 of the superframe show a symbol shift in either polarization, or k = LANES - 1 and the pilots of sub-block k show one or the phase part of its end check fails in either polarization (shifted lanes, lds_xpose_out chapter). Pilots show a shift when the head decision fails, or an in-body pilot passes in another turn than the head decision with the guard margin in QPSK or fails the head turn in 16-QAM and 64-QAM. Every slot of the sub-block is erased in both polarizations;
 - the superframe holds at least max(2, LANES/8) heads whose fsync check missed and that the pilots of their own sub-block do not confirm. Every slot of the superframe is erased;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
@@ -250,93 +251,93 @@ These runs are too short to show the rate of whole erasures, which rests on the 
 
 A longer run at 9.8 dB, below the acceptance SNR, with P = 128 (N = 4, where no miss is confirmed) measures the rate itself. Over 2,994 superframes (six runs of ``python3 dv/model/erasure_causes.py top_dir_accept_qpsk --snr 9.8 --p 128 --superframes 502 --seed SEED`` with SEED 11, 101, 201, 301, 401 and 501) 123 of 23,952 heads missed (p = 5.1e-3) and 3 superframes were erased whole, 1.0e-3 per superframe (2.1e-4 to 2.9e-3 at 95 %). C(8, 2) p^2 gives 7.4e-4 from the measured miss rate, and 2.3e-3 from the miss rate of 9.1e-3 that the fsync chapter gives at 9.8 dB and P = 64. At 10.43 dB the derived figure is the 4.2e-4 above.
 
-The head that follows sub-block LANES - 1 in the stream is the first head of the next superframe. The tail status of a superframe is the fsync check of that head when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, at most 2S - S/LANES cycles after that eof beat, with S of this superframe. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those two input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped or abandoned still gives its head check.
+The heads that follow sub-block LANES - 1 in the stream are the first heads of the next superframe. The tail status of a superframe is a match when the first valid beat to leave lds_fsync after the eof beat of this superframe is a sof beat, in lock, and the fsync checks of the first three heads of that superframe all match, with the beat of the third head at most 2S - S/LANES cycles after that eof beat, S of this superframe, and no abandon or other sof beat before it. In every other case it is a miss, so a new framing, which starts with valid beats in the verify state, never gives the tail status. Because lds_fsync delays the sof and eof beats of one framing by the same number of cycles after the input beats that complete them, the limit applies equally between those input beats. A loss of lock after the superframe, a longer gap before the next one and the end of the stream therefore erase sub-block LANES - 1, so the last sub-block never leaves unconfirmed. A next superframe that is dropped still gives its head checks. On clean traffic the three heads raise the share of last sub-blocks erased by the tail status from p to about 3p (p as above).
 
-Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the pilot rules leave a slot in the wrong quarter without the erasure flag only in these cases:
+Apart from a false lock (about 6e-7 per superframe of hunting in QPSK at the acceptance SNR, see the fsync chapter), the rules leave a slot in the wrong quarter, or a slot that a symbol shift moved, without the erasure flag only in these cases:
 
 - two slips inside one segment cancel, so that both of its pilots agree;
 - two neighbouring pilots on the same side of a slip are turned by noise, so that the change of turn is placed two segments away from the slip (the slip chapter gives the chance);
 - in QPSK, the pilot just before a slip is turned by noise into the new quarter and still passes with the guard margin, so the segment after it keeps its turn without erasure (about 1e-5 per slip at a symbol error rate of 2e-3, and about 4e-6 at the margins measured at 10.43 dB);
 - a slip happens after the last in-body pilot of a sub-block and noise hides it from the end check, or a second slip in the same segment undoes it before the last symbol of the sub-block;
-- a symbol shift inside a sub-block is followed by in-body pilots that all pass with one turn other than the old one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance as well or the pilots of the next sub-block confirm it by chance. The slip chapter gives the chance of the first part. The turned segments are also erased as turns without a clean next lane, so they leave without erasure only when the sub-block is not the last and every pilot of the next sub-block passes with one turn in both polarizations, a chance of (13/64 4^-(N-1))^2 in QPSK (1.5e-10 at N = 8) and less in 16-QAM and 64-QAM;
-- at N of 8 or more, the pilots of a sub-block whose in-body pilots all lie after a symbol shift confirm it by chance, with the chance given above;
-- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance, and its superframe holds fewer unconfirmed misses than the miss count needs. Its lane starts from the head phase of symbols that are not its pilots, and its pilot positions hold data or foreign pilots, which pass with random turns. When the head decision and the first in-body pilot, or a break and every later pilot, agree on a turn that does not undo the start of the lane, segments leave in the wrong quarter. For a foreign seed the chance is given above, per pair of SEED and foreign seed.
+- a symbol shift in sub-block k leaves moved symbols, in the wrong quarter or in the right one, and the head check that erases the sub-block (the next sub-block's, or the tail status) passes by chance, the miss count stays below its limit, and the pilots of sub-blocks k + 1 and k + 2 of the superframe (only k + 1 for k = LANES - 2) show no shift in either polarization. For k = LANES - 1 all three heads of the tail status match by chance, and neither the pilots of the sub-block nor the phase part of its end check show the shift. The chances are given below;
+- a sub-block that lies wholly after a symbol shift in QPSK, or whose pilots carry a foreign seed in any format while the framing stays locked, passes its own head check and the next one by chance, its superframe holds fewer unconfirmed misses than the miss count needs, and the pilots of the next two sub-blocks, or of the sub-block itself when it is the last, show no shift by chance. Those pilot positions hold data, displaced pilots or foreign pilots as well, so the chance per sub-block is at most that of the previous item.
 
-The shift residuals were measured at S = 512 and P = 64 (N = 8) and at the acceptance SNR of each format (10.43 dB in QPSK, 17.17 dB in 16-QAM and 25.58 dB in 64-QAM) with ``python3 dv/model/shift_residual.py``. It passes random shifts through the bit-accurate pilot decision, head decision, segment rule, tail rule and end check of lds_slip, the head erasure and the erasure of turns without a clean next lane of lds_xpose_out and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, or exactly ``--length`` symbols, either at a uniform position after the head of a sub-block (``--place inside``) or just before the sub-block (``--place whole``), and adds Gaussian noise. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out. The QPSK figures inside the sub-block come from six runs of ``--shifts 50000`` (seeds 1 to 6) and those of a wholly shifted sub-block from two runs of ``--place whole --shifts 25000`` (seeds 11 and 12). The 16-QAM and 64-QAM figures come from one run of ``--format FORMAT --shifts 50000`` with seed 1 and one with ``--length 64`` and seed 3. The figures without the erasure come from the same runs with that erasure left out.
+The shift residuals were measured at S = 512 and at the acceptance SNR of each format (10.43 dB in QPSK, 17.17 dB in 16-QAM and 25.58 dB in 64-QAM) with ``python3 dv/model/shift_residual.py --format FORMAT --p P --lanes LANES --shifts SHIFTS --seed SEED``. It passes random shifts through the bit-accurate pilot decision, head decision, foreign flag, segment rule, tail rule and end check of lds_slip, the head erasure, the miss count, the erasure of turns without a clean next lane and of shifted lanes of lds_xpose_out, the tail status of three heads and the head check of lds_fsync. Each trial deletes or inserts 1 to 64 symbols, as the recovery stress does, or exactly ``--length`` symbols, at a uniform position after the head of a sub-block drawn from 0 to LANES - 1 (``--sub-block`` fixes it) or just before it (``--place whole``), and adds Gaussian noise. The shifted sub-block and the three after it are simulated, the sub-blocks of the next superframe after the last lane, and every later head of the superframe misses with the chance that the run measures on noisy random data at its start. Each lane starts from its own head phase on the nearest quarter of the carrier and is otherwise recovered ideally, so phase noise, the tone, imbalance and the lock detector are left out, and so is the loss of lock that abandons most shifted superframes at LANES = 128. A segment counts when it holds a moved symbol or lies in the wrong quarter and leaves without erasure. No segment left in the wrong quarter in any run under the rules before the miss count, which already held the erasure of turns without a clean next lane, so the table gives the moved segments.
 
-.. list-table:: Segments left in the wrong quarter without erasure after a random shift at N = 8
+.. list-table:: Shifts that leave a segment with moved symbols without erasure
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 31 23 23 23
 
-   * - Case
-     - Without the erasure of turns without a clean next lane
-     - With it, measured
-     - With it, derived
-   * - QPSK, shift inside the sub-block, per shift
-     - 166 of 300,000, 5.5e-4 (4.8e-4 to 6.4e-4)
-     - 0 of 300,000, below 1.3e-5
-     - 3e-12, at most 7.5e-11
-   * - 16-QAM, shift of 64 symbols (P) inside the sub-block, per shift
-     - 16 of 50,000, 3.2e-4 (2.0e-4 to 5.2e-4)
-     - 0 of 50,000, below 7.7e-5
-     - 3e-12
-   * - 64-QAM, shift of 64 symbols (P) inside the sub-block, per shift
-     - 13 of 50,000, 2.6e-4 (1.5e-4 to 4.5e-4)
-     - 0 of 50,000, below 7.7e-5
-     - 3e-12
-   * - 16-QAM and 64-QAM, shift of 1 to 64 inside the sub-block, per shift
-     - 0 of 50,000 in each format (below 7.7e-5), about 5e-6 from the shifts of P alone
-     - 0 of 50,000 in each format
-     - below 3e-12
-   * - QPSK, sub-block wholly after the shift, per shifted sub-block that is output
-     - 1 of 50,000, 2.0e-5 (3.5e-6 to 1.1e-4)
-     - 1 of 50,000, the same trial
-     - not derived
-   * - QPSK at LANES = 8, per superframe that holds one shift
-     - 5.5e-4 plus 3.5 times the row above, about 6.2e-4
-     - 3.5 times the row above, about 7e-5 (1.2e-5 to 4e-4)
-     - not derived
+   * - Format, P, LANES, seed and shifts
+     - Before the miss count
+     - With the miss count
+     - With shifted lanes and the tail of three heads
+   * - QPSK, 64, 8, seed 1, 50,000
+     - 497, 9.9e-3
+     - 208, 4.2e-3 (3.6e-3 to 4.8e-3)
+     - 0, below 7.7e-5
+   * - QPSK, 32, 8, seed 2, 20,000
+     - 244, 1.2e-2
+     - 82, 4.1e-3
+     - 0, below 1.9e-4
+   * - QPSK, 128, 8, seed 3, 20,000
+     - 179, 9.0e-3
+     - 73, 3.7e-3
+     - 0, below 1.9e-4
+   * - QPSK, 128, 8, sub-block 6 only, seed 15, 20,000
+     - 150, 7.5e-3
+     - 150, 7.5e-3
+     - 0, below 1.9e-4
+   * - QPSK, 128, 8, sub-block 7 only, seed 14, 20,000
+     - 195, 9.8e-3
+     - 195, 9.8e-3
+     - 0, below 1.9e-4
+   * - QPSK, 64, 128, seed 7, 20,000
+     - 212, 1.1e-2
+     - 43, 2.2e-3
+     - 0, below 1.9e-4
+   * - QPSK, 128, 128, seed 13, 20,000
+     - 149, 7.5e-3
+     - 26, 1.3e-3
+     - 0, below 1.9e-4
+   * - 16-QAM, 64, 8, seed 4, 20,000
+     - 77, 3.9e-3
+     - 30, 1.5e-3
+     - 0, below 1.9e-4
+   * - 16-QAM, 128, 8, seed 8, 20,000
+     - 89, 4.5e-3
+     - 40, 2.0e-3
+     - 0, below 1.9e-4
+   * - 16-QAM, 64, 8, shifts of exactly 64, seed 6, 20,000
+     - 179, 9.0e-3
+     - 45, 2.3e-3
+     - 0, below 1.9e-4
+   * - 64-QAM, 64, 8, seed 5, 20,000
+     - 64, 3.2e-3
+     - 27, 1.4e-3
+     - 0, below 1.9e-4
+   * - 64-QAM, 32, 8, seed 9, 20,000
+     - 65, 3.3e-3
+     - 25, 1.3e-3
+     - 0, below 1.9e-4
+   * - QPSK, 64, 8, wholly shifted sub-block, seed 11, 20,000
+     - 1, 5.0e-5 (in the wrong quarter)
+     - 0, below 1.9e-4
+     - 0, below 1.9e-4
+   * - QPSK, 128, 8, wholly shifted sub-block, seed 12, 20,000
+     - 0, below 1.9e-4
+     - 0, below 1.9e-4
+     - 0, below 1.9e-4
 
-The 95 % intervals are given in parentheses. Inside a QPSK sub-block the pilots alone leave a wrong turn in 5,939 of the 300,000 shifts (2.0e-2). The head checks left the shifted sub-block unerased in 9,306 shifts (3.1e-2), because the head of the next sub-block matched by chance, and so left 166 of the 5,939. The erasure of turns without a clean next lane erased all 5,939, with or without the head checks. It fails only when the next sub-block is clean, which needs its head decision to pass and its N - 1 in-body pilots to agree with it in both polarizations. That sub-block lies wholly after the shift and its pilot positions hold data that is independent of the pilots of the shifted sub-block, so the residual per shift is 2.0e-2 times (13/64 4^-7)^2 = 1.5e-10, and at most 2.0e-2 times 4^-14 = 3.7e-9 if the head decision always passed. The next sub-block was clean in none of the 300,000 shifts (below 1.3e-5), so the measured factors alone bound the residual per shift by 2.0e-2 times 1.3e-5 = 2.5e-7. The last sub-block of a superframe is erased from every change of turn, so it adds nothing.
+The 95 % intervals are given in parentheses or as upper bounds. The head check of the next sub-block matched by chance after 3.1e-2 to 3.4e-2 of the QPSK shifts and 2.0e-2 to 2.6e-2 of the 16-QAM and 64-QAM shifts, and about a third of those left a moved segment before the erasure of shifted lanes. The miss count removes most shifts in early sub-blocks at LANES = 8 and nearly all but the last 16 sub-blocks at LANES = 128, and leaves sub-blocks LANES - 2 and LANES - 1 as before, where only one head or the tail status follows.
 
-In 16-QAM and 64-QAM a shift of exactly P puts displaced pilots under every in-body pilot, and they pass with random turns as QPSK data does. The pilots alone then leave a wrong turn in 1.9e-2 of the shifts in both formats, about as often as in QPSK, and the head checks let 16 and 13 of them through. Shifts of a multiple of P are one in 64 of the stress draws at P = 64 and two in 64 at P = 32 (32 and 64 symbols), which gives about 5e-6 per random shift without the erasure at P = 64, above one in a million, and about twice that at P = 32 if a shift of P leaves a wrong turn as often there (not measured). The next sub-block then holds displaced pilots and data as well and was clean in none of the trials, so the derived residual is at most the QPSK one. Other shift sizes put data under the pilots, which fails in three cases out of four, and no wrong turn left the pilots and the head checks in the 50,000 random shifts of either format.
+The runs bound the residual only to about 1e-4 per shift, so it is derived from the chance that the pilots of a shifted lane show nothing. QPSK is the worst case. A QPSK data symbol read at a pilot position passes with the guard margin in another turn than the head decision with a chance of about 0.72 (3/4 for the turn and 0.96 for the margin at 10.43 dB), so a shifted lane whose head decision passes shows no foreign pilot in either polarization with a chance of at most 0.28^(2(N - 1)): 4.8e-4 at N = 4, 1.8e-8 at N = 8 and 2.7e-17 at N = 16. The head decision itself passes on data with a chance of 13/64 per polarization, but the chance match of the head check that the shift needs makes it likely, so it is taken as 1. In 16-QAM and 64-QAM a data symbol fails the head turn with a chance of 15/16, and a displaced pilot (a shift of a multiple of P) with a chance of 3/4, so their residuals are lower. No lane after a shift was quiet in more than 4 of 20,000 trials in any run (2e-4, unconditioned on the head check).
 
-A sub-block that lies wholly after the shift leaves wrong in another way. Its lane starts from the head phase of data, on a random quarter, and its segments before the first break of its pilots leave in that quarter when its own head check and the next one both match by chance (7.6e-4 of the shifted sub-blocks in the QPSK runs above). No change of turn is involved, so the erasure of turns without a clean next lane does not change this row. The earlier measurement of 4 of 40,000 (1.0e-4) agrees with it within the interval.
+- Sub-blocks 0 to LANES - 3: the rate of the middle column (at most 4.2e-3) times the quiet chances of the next two lanes, at most 4.2e-3 (4.8e-4)^2 = 1e-9 per shift at N = 4.
+- Sub-block LANES - 2: 7.5e-3 at N = 4 (sub-block 6 row) times 4.8e-4, 3.6e-6 per shift in that sub-block.
+- Sub-block LANES - 1: 9.8e-3 at N = 4 (sub-block 7 row, made with a tail of one head) times the chance that the other two tail heads match as well, (0.028)^2 = 7.9e-4, times about 1/4 for the phase part of the end check, which must pass in the polarization that the old end check did not test, 1.9e-6 per shift in that sub-block.
 
-At LANES = 8 the framing outlasts the superframe that holds the shift, because the drop takes about L / (1 - 2q) heads (fsync chapter), so on average 3.5 wholly shifted sub-blocks follow the one that holds the shift, and the figure per superframe is the first rate plus 3.5 times the second. At LANES = 128 that superframe is output only when the framing lasts to its last beat, so most shifts leave their superframe abandoned, and no figure per superframe was measured at that size.
-
-A slot that only moved by a shift and kept its quarter is not in the wrong quarter, so the list above does not cover it. It carries a symbol from another position, which is garbage for the FEC, and it leaves without the erasure flag when the head check of the next sub-block matches by chance and the pilots around its segment pass with the old turn or, after the last in-body pilot, the end check passes as well. The same runs count the segments that hold moved symbols and leave without erasure. They are all in the right quarter, because the erasure of turns without a clean next lane removes those in a wrong one. This is an open data-corruption residual, far above one in a million per shift, and no rule of the design removes it (README, known issues).
-
-.. list-table:: Segments with moved symbols left without erasure at N = 8
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Case
-     - Shifts with such a segment
-     - Segments
-   * - QPSK, shift of 1 to 64 inside the sub-block (seed 1)
-     - 473 of 50,000, 9.5e-3 (8.7e-3 to 1.0e-2)
-     - 654
-   * - 16-QAM, shift of 1 to 64 inside the sub-block
-     - 195 of 50,000, 3.9e-3 (3.4e-3 to 4.5e-3)
-     - 228
-   * - 64-QAM, shift of 1 to 64 inside the sub-block
-     - 172 of 50,000, 3.4e-3 (3.0e-3 to 4.0e-3)
-     - 200
-   * - 16-QAM, shift of 64 inside the sub-block
-     - 334 of 50,000, 6.7e-3 (6.0e-3 to 7.4e-3)
-     - 527
-   * - 64-QAM, shift of 64 inside the sub-block
-     - 318 of 50,000, 6.4e-3 (5.7e-3 to 7.1e-3)
-     - 489
-   * - QPSK, sub-block wholly after the shift (``--place whole --shifts 20000 --seed 11``)
-     - 3 of 20,000, 1.5e-4 (5.1e-5 to 4.4e-4), 2 of them in the right quarter
-     - 5
-   * - 16-QAM, sub-block wholly after the shift (``--place whole --shifts 20000 --seed 12``)
-     - 0 of 20,000, below 1.9e-4
-     - 0
-
-Inside the sub-block a fifth of these segments in QPSK and almost half in 16-QAM and 64-QAM are the last one, where a shift after the last in-body pilot is seen only by the head check of the next sub-block and the end check.
+Per random shift that gives about 3.6e-6/8 + 1.9e-6/8 = 7e-7 at N = 4 and LANES = 8, below 1e-6 with little margin, and 2.4e-7 at N = 8 and 16, where the sub-block LANES - 2 term vanishes. At LANES = 128 the two last sub-blocks carry 1/64 of the shifts, about 4e-8. A sub-block wholly after the shift (the second residual) passes its own and the next head check by chance in 7.5e-4 to 9.0e-4 of the shifted sub-blocks (``--place whole``), and its next two lanes are shifted as well, so it leaves at most 9.0e-4 times 4.8e-4 = 4.3e-7 per shifted sub-block in sub-block LANES - 2 at N = 4 and far less elsewhere. A superframe at LANES = 8 that holds one shift therefore leaves a moved or wrong segment with a chance of about 7e-7 plus 3.5 times 4.3e-7/8, below 1e-6.
 
 A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. With SEED 11, 101, 201, 301 and 401 it is 75 of 2,360 sub-blocks (3.2 %) in QPSK at 10.43 dB and 143 of 2,360 (6.1 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 2 of 1,416 (0.14 %). A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule erased no segment beyond the other rules. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
 

@@ -165,6 +165,9 @@ Features
    * - Change of turn after a symbol shift without a clean next lane, in every format
      - ``top_directed8/shift_turn_qpsk``, ``xpose_pair`` (every case)
      - ``-``
+   * - Moved symbols after a symbol shift erased as a shifted lane, and the tail status of three heads
+     - ``top_directed8/shift_moved_qpsk`` (moved check), ``slip`` (every case), ``xpose_pair`` (every case)
+     - ``-``
    * - First superframe after a lock dropped by the input transposer
      - ``top_directed8`` (``drop_first``, ``unlocked_commit_m``, ``unlocked_commit_s``)
      - ``-``

@@ -256,12 +256,11 @@ module lds_xpose_out
       end
     end
 
-    // Lane k is erased whole when lane k + 1 shows foreign pilots or a failed end check, because a symbol shift in
-    // lane k moves every later sub-block. The end check of the last lane is only completed at the pop.
+    // Lane k is erased whole when lane k + 1 or k + 2 shows foreign pilots, because a symbol shift in lane k moves
+    // every later sub-block.
     for (genvar lane = 0; lane + 1 < LANES; lane++) begin : g_shifted
       if (lane + 2 < LANES) begin : g_inner
-        assign shifted_next[buf_index][lane] = foreign_q[buf_index][lane+1] ||
-            end_fail_q[buf_index][0][lane+1] || end_fail_q[buf_index][1][lane+1];
+        assign shifted_next[buf_index][lane] = foreign_q[buf_index][lane+1] || foreign_q[buf_index][lane+2];
       end else begin : g_before_last
         assign shifted_next[buf_index][lane] = foreign_q[buf_index][lane+1];
       end
@@ -473,7 +472,7 @@ module lds_xpose_out
     end
   end
 
-  assign last_shifted = foreign_q[ctl_o1.buf_id][LANES-1] || (|last_fail);
+  assign last_shifted = foreign_q[ctl_o1.buf_id][LANES-1] || (|tail_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -65,7 +65,7 @@ Ports
    * - ``slip_xout_side``
      - out
      - side_wr_t
-     - Side-table writes, one segment of every lane and polarization per write. The last write of a superframe is marked ``last`` and carries the cut of every lane and polarization.
+     - Side-table writes, one segment of every lane and polarization per write. The last write of a superframe is marked ``last`` and carries the cut and the foreign flag of every lane and polarization.
    * - ``slip_xout_end``
      - out
      - end_wr_t
@@ -322,7 +322,7 @@ The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(
 - B, which lds_bps gives for symbol S - 1, ``(k* + 128 m) mod 512`` with k* the winning test phase k_b in units of pi/256 and m the unwrap count;
 - 128 T_(N-1), with T_(N-1) the applied turn of the last segment.
 
-The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448 and passes otherwise, so e = 64 fails and e = 448 passes. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the head that gives the tail status (lds_xpose_out chapter).
+The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448 and passes otherwise, so e = 64 fails and e = 448 passes. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the sof head of the next superframe, the first of the heads that give the tail status (lds_xpose_out chapter).
 
 A failed end check erases these slots of its lane and polarization:
 
@@ -461,7 +461,7 @@ Side-table writes
 
 A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``, with its turn and the erasure of the segment rule ORed with flag s mod 2 of ``pll_slip_lock``. The last segment is written one cycle after segment N - 2, with its turn, its segment-rule erasure and the cut c of every lane and polarization. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, a superframe gets exactly N writes, in segment order, and the whole side table of a superframe is written 4 cycles after its last pilot at S - P entered, which is P - 4 cycles before ``slip_xout_ctl.last``.
 
-The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
+The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The foreign flag of a lane and polarization is written with it. It is set when the head decision failed or an in-body pilot lies where noise at the acceptance SNRs does not put a pilot of the head turn: in QPSK a pilot that passes in another turn than the head decision and is strong, in 16-QAM and 64-QAM a pilot that does not pass with the head turn. lds_xpose_out erases the lanes before such a lane as shifted lanes (lds_xpose_out chapter). Noise turns a QPSK pilot and leaves it strong with a chance of about 4e-6 (the guard above), while a QPSK data symbol read at a pilot position after a symbol shift does so with a chance of about 0.72, and a 16-QAM or 64-QAM data symbol fails the head turn with a chance of 15/16. A real slip sets the flag as well. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
 The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 

@@ -29,7 +29,7 @@ Ports
    * - ``slip_xout_side``
      - in
      - ``side_wr_t``
-     - Side table write of one segment for all lanes and both polarizations, with the cut of every lane on the last write.
+     - Side table write of one segment for all lanes and both polarizations, with the cut and the foreign flag of every lane on the last write.
    * - ``slip_xout_end``
      - in
      - ``end_wr_t``
@@ -60,29 +60,31 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES. One bank of both buffers, with its port flops, is the slice ``lds_xpose_out_bank`` (see Memories in the lds_xpose_in chapter).
 
-Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, a foreign bit for every lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The foreign bits, end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
 
 Tail status
 -----------
 
-The tail status erases sub-block LANES - 1 (interface chapter). It is produced by lds_xpose_in, which sees the aligned stream and knows which superframes it accepted. For every accepted superframe whose eof beat was written, lds_xpose_in issues exactly one ``xin_xout_tail`` pulse, in superframe order, decided by the first valid beat after that eof beat:
+The tail status erases sub-block LANES - 1 (interface chapter). It is produced by lds_xpose_in, which sees the aligned stream and knows which superframes it accepted. For every accepted superframe whose eof beat was written, lds_xpose_in issues exactly one ``xin_xout_tail`` pulse, in superframe order. The status is made by the first ``TAIL_HEADS`` = 3 sub-block heads of the next superframe:
 
-- when it is a sof beat and arrives at most 2S - S/LANES cycles after the eof beat, the pulse comes with it and ``miss`` equals its ``sb_miss``;
-- when it is any other valid beat, the pulse comes with it and ``miss`` is set;
-- when no valid beat arrives within 2S - S/LANES cycles, the pulse comes 2S - S/LANES + 1 cycles after the eof beat with ``miss`` set.
+- when the first valid beat after the eof beat is a sof beat, the pulse comes with the first beat of sub-block ``TAIL_HEADS`` - 1 of that superframe, and ``miss`` is the OR of the ``sb_miss`` of its ``TAIL_HEADS`` heads;
+- when the first valid beat is any other beat, or an abandon or another sof beat comes before that head, the pulse comes with it and ``miss`` is set;
+- when no pulse has come within 2S - S/LANES cycles of the eof beat, the pulse comes 2S - S/LANES + 1 cycles after the eof beat with ``miss`` set.
 
-S is that of the superframe whose eof beat was written. A sof beat is never the first valid beat of a framing in lds_fsync, because a new framing always starts with valid beats that carry no sof, whether it comes from a hunt hit or from a switch. A hunt hit or a loss of lock between the eof beat and the next head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
+A single head of the next superframe matches random data by chance about once in 30 (fsync chapter), which is too often for a sub-block that only the tail status can erase after a symbol shift. Three heads bring that chance to about 3e-5.
+
+S is that of the superframe whose eof beat was written. A sof beat is never the first valid beat of a framing in lds_fsync, because a new framing always starts with valid beats that carry no sof, whether it comes from a hunt hit or from a switch. A hunt hit or a loss of lock between the eof beat and the third head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
 
 lds_xpose_out delays each pulse by 2 cycles and writes it into a FIFO of four entries together with the phase on ``pll_xout_head``, and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row, which is 4 cycles before that beat leaves (c + 2 against c + 6 in the schedule below). The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
 
 The pulse of a superframe always arrives before its pop. Let E be the cycle in which its eof beat leaves lds_fsync. Without gaps the first output beat leaves S + 78 cycles later (the measured latency of 2S + 86 from the first input beat, minus the S - 1 beats of the superframe and the 9 cycles of lds_fsync), and the row of sub-block LANES - 1 is selected at E + S + 78 + S - S/LANES - 4 = E + 2S - S/LANES + 74. The latest pulse concerns a beat that leaves lds_fsync at E + 2S - S/LANES, or is made by the timer one cycle later. It reaches the FIFO through the lds_foe pipeline, the pulse register of lds_xpose_in and the FIFO write, which must take less than the 74 cycles left. It does, because lds_foe and the lanes together take 67 of the 86 cycles (lds_fsync 9, the input transposer 6 after the eof beat, the output transposer S + 5 after ``ctl.first``, less the S - 1 beats of the superframe). Gaps inside the superframe delay E and the readout alike, and gaps after it only shorten the time left to the head, which the limit already covers. At most three superframes have a pulse and no pop at the same time. The end-to-end latency does not change.
 
-The head phase of a pulse without a miss is that of the sof beat that made the pulse. With τ the cycle of the tap of that beat, the beat is on ``foe_xin_nat`` at τ + 6 and the pulse reaches lds_xpose_out at τ + 7. lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9, so the pulse, delayed by 2 cycles, is written in that cycle. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss coincides with ``pll_xout_head.valid``, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
+The head phase of a pulse without a miss is that of the sof beat that opened its superframe. With τ the cycle of the tap of that beat, lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 9 and holds it until the next sof head. The pulse comes with a later beat of the same superframe and is written 2 cycles after it reaches lds_xpose_out, so the held phase is still that of its own sof. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss comes no earlier than the last ``pll_xout_head.valid`` and before the next one, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
 At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448 (slip chapter) or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment.
 
@@ -146,6 +148,8 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - the superframe holds at least ``MISS_LIMIT`` = max(2, LANES/8) unconfirmed misses, which are the set bits of ``sb_miss`` whose lane is not confirmed;
 - the side table erase bit of polarization pol, lane k and segment s;
 - s is at least the cut of polarization pol and lane k;
+- k < LANES - 1 and lane k + 1 or, for k < LANES - 2, lane k + 2 shows foreign pilots (shifted lanes below);
+- k = LANES - 1 and lane k shows foreign pilots, or the phase check e' of its end check, completed at the pop, fails in either polarization;
 - the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
 - s + 2 < N and the turn of polarization pol and lane k changes between segments s + 1 and s + 2 (the guard segment);
@@ -166,6 +170,15 @@ A change of turn in lane k is kept without further erasure only when the clean b
 A symbol shift inside a sub-block moves data or, for a shift of a multiple of P, other pilots under its later in-body pilots. Displaced pilots and QPSK data pass with a random turn, and a 16-QAM or 64-QAM data symbol does so with a chance of 1/4, because a quarter of its points lie beyond the pass margin on both components. When the pilots after the shift share one turn other than the old one from some pilot on, with at least two pilots after that one, the tail rule of the slip chapter takes them for a slip. The head check of the next sub-block, which is meant to erase such a sub-block, itself matches by chance about once in 30 shifts. The shift also moves every later sub-block of the superframe, so lane k + 1 holds data or displaced pilots under all of its pilots. It is clean only when its head decision passes and all its N - 1 in-body pilots agree with it in both polarizations, a chance of (13/64 4^-(N-1))^2 in QPSK (1.5e-10 at N = 8) and less in 16-QAM and 64-QAM. A real slip in lane k leaves lane k + 1 clean unless noise or another event erased one of its segments, so the rule costs a slip the rest of its sub-block only in that case and in the last lane. The clean bit of sub-block 0 of the next superframe is written too late for the readout of lane LANES - 1, which therefore never has a clean next lane. The residuals and the cost are given in the interface chapter.
 
 The flag of a lane without a clean next lane is registered with its side table row (c + 2 to c + 3 in the schedule above), and the first change of turn is found from the row in the same stage as the guard segments. Like the guard segments, these erasures are not counted in ``seg_erased``.
+
+Shifted lanes
+-------------
+
+A lane shows foreign pilots when lds_slip set its foreign flag (slip chapter) in either polarization. A symbol shift in lane k moves every later sub-block, so lanes k + 1 and k + 2 read data or displaced pilots under all their pilots and show foreign pilots unless, in both polarizations, the head decision passes and every in-body pilot agrees with it by chance. A shift in lane k whose own pilots and the head check of sub-block k + 1 pass by chance is therefore erased with the whole of lane k. The second lane is needed at N = 4, where lane k + 1 alone stays quiet after about one QPSK shift in 2,000 (interface chapter). Lane LANES - 2 has only lane LANES - 1 after it.
+
+Lane LANES - 1 has no next lane in time. It is erased whole when it shows foreign pilots itself or the phase check e' of its end check fails, and the tail status of three heads covers a shift after its last in-body pilot. The lock flag in the end fail bit of the lane still erases only the slots of a failed end check.
+
+The erasure applies to every slot of the lane in both polarizations and is not counted in ``seg_erased``. A real slip in lane k + 1 or k + 2 costs lane k as well, and a slip in lane LANES - 1 that its pilots see costs that whole lane. The foreign flags are stored per buffer and lane, ORed over both polarizations, with the side write marked ``last``. The erasure of lane k is formed from the flags of lanes k + 1 and k + 2 of the buffer and joins the sub-block erasure when the side table row is selected (c + 2), as the completed end check of lane LANES - 1 does.
 
 Miss count
 ----------

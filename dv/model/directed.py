@@ -120,6 +120,33 @@ def transmit(case, events):
                             analog, iq, beats, valid)
 
 
+def stream_origins(case, events, count):
+    """Index of every received symbol in the sent stream, -1 for an inserted or padding symbol, with the deletions
+    and insertions of transmit."""
+    configs = frame_configs(case, events)
+    origin = np.arange(case.stream_offset + sum(config.symbols for config in configs))
+    deletions = sorted(events.get("deletions", []) + [symbol for start, length in events.get("deleted_runs", [])
+                                                       for symbol in range(start, start + length)])
+    origin = np.delete(origin, deletions)
+    for start, length in sorted(events.get("inserted_runs", []), reverse=True):
+        origin = np.insert(origin, [start] * length, -1)
+    return np.concatenate([origin, np.full(count - origin.size, -1)])
+
+
+def moved_slots(case, events, frames, lanes, count):
+    """Output slots (rows of LANES) whose symbol does not sit at its own place in a sent superframe, because a
+    symbol shift moved it or it was inserted. The sent superframes have one S."""
+    origin = stream_origins(case, events, count)
+    rows = []
+    for frame in frames:
+        length = frame["s"] * lanes
+        symbols = frame["stream_symbol"] + np.arange(length)
+        source = origin[symbols]
+        place = (source - case.stream_offset) % length
+        rows.append(((source < case.stream_offset) | (place != np.arange(length))).reshape(frame["s"], lanes))
+    return np.concatenate(rows) if rows else np.zeros((0, lanes), bool)
+
+
 def simulate_superframes(case, received, cfg, lanes):
     """make_vectors.simulate, keeping the model's superframe list, dropped and abandoned ones included."""
     results = []
@@ -267,10 +294,19 @@ def build(name, out, lanes, reference=None, count_erasures=False):
         window_rows = np.concatenate([data_rows & inside] * 2, axis=1).astype(np.int64)
         make_vectors.write_rows(Path(out) / "window_mask.hex", make_vectors.hex_rows(window_rows, 1))
 
+    # data slots that a symbol shift moved off their place, which the bit checks cannot see because the sent
+    # bits move along with them
+    if events.get("moved_check"):
+        moved = moved_slots(case, events, frames, lanes, received.symbols.shape[1]) & data_rows
+        moved_rows = np.concatenate([moved, moved], axis=1).astype(np.int64)
+        make_vectors.write_rows(Path(out) / "moved_mask.hex", make_vectors.hex_rows(moved_rows, 1))
+
     keys = {"segment_check": int(events.get("segment_check", 0)),
             "min_out_beats": int(events.get("min_out_superframes", 1)) * case.s}
     if "window_check" in events:
         keys["window_check"] = 1
+    if events.get("moved_check"):
+        keys["moved_check"] = 1
 
     # a head that misses the fsync check while the pilots of its lane all pass, erased at N below 8 only
     if "missed_head_symbol" in events:

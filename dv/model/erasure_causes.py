@@ -12,7 +12,7 @@ import directed  # noqa: E402
 from bitacc import fsync, regs, slip, xpose_out  # noqa: E402
 from bitacc.fixed import HEAD_PILOTS  # noqa: E402
 
-CAUSES = ("head", "segment", "tail", "edge", "end", "turn")
+CAUSES = ("head", "segment", "tail", "edge", "end", "turn", "shifted")
 
 
 class Recorder:
@@ -84,7 +84,8 @@ class Recorder:
                                 weak=int((steady & ~opening_strong[..., 1:]).sum())))
         return self.slip_run(p, q, sb_lfsr, cfg, s, events)
 
-    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None):
+    def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None,
+                       last_end=None):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
         unconfirmed = xpose_out.unconfirmed(miss, erase, s, p_len)
@@ -92,8 +93,12 @@ class Recorder:
                                head=xpose_out.head_erase(miss, next_miss, erase, s, p_len),
                                unclean_next=xpose_out.turns_before_unclean(turn, erase),
                                misses_unconfirmed=int(unconfirmed.sum()),
+                               foreign=None if foreign is None else np.asarray(foreign, dtype=bool).copy(),
+                               shifted=np.zeros(miss.shape, dtype=bool) if foreign is None else
+                               xpose_out.shifted_lanes(foreign, last_end),
                                whole=bool(unconfirmed.sum() >= xpose_out.miss_limit(miss.size)))
-        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail)
+        return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail, foreign=foreign,
+                            last_end=last_end)
 
 
 def causes(frame):
@@ -105,7 +110,8 @@ def causes(frame):
                 edge=xpose_out.turn_guard(frame["turn"]) |
                 xpose_out.turn_edges(frame["turn"], frame["erase"], frame["s"], frame["p"])[..., ::frame["p"]],
                 end=frame["end"][..., None] & (np.arange(segments) == segments - 1),
-                turn=frame["unclean_next"])
+                turn=frame["unclean_next"],
+                shifted=np.broadcast_to(frame["shifted"][None, :, None], frame["segment"].shape))
 
 
 def main(argv=None):
@@ -149,8 +155,9 @@ def main(argv=None):
     records = recorder.frames[-len(frames):] if frames else []
 
     # head: a missed check of the own or the next head, or the tail status
-    print("superframe erased head segment tail edge end turn head_only slip_only heads_missed pilots_failed")
-    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "turn_only", "end_checks",
+    print("superframe erased head segment tail edge end turn shifted head_only slip_only heads_missed pilots_failed")
+    totals = dict.fromkeys(("erased", "head_only", "slip_only", "edge_only", "end_only", "turn_only", "shifted_only",
+                            "shifted_lanes", "foreign_lanes", "end_checks",
                             "misses", "misses_unconfirmed", "whole", "heads", "failed", "pilots", "steady", "weak",
                             "unclean"), 0)
     counted = 0
@@ -176,6 +183,11 @@ def main(argv=None):
             totals["end_only"] += int(end_only.sum())
             turn_only = erased & flags["turn"] & ~(slip_any | flags["head"] | flags["edge"])
             totals["turn_only"] += int(turn_only.sum())
+            shifted_only = erased & flags["shifted"] & ~(slip_any | flags["head"] | flags["edge"] | flags["turn"])
+            totals["shifted_only"] += int(shifted_only.sum())
+            totals["shifted_lanes"] += int(record["shifted"].sum())
+            if record["foreign"] is not None:
+                totals["foreign_lanes"] += int(record["foreign"].any(axis=0).sum())
             totals["end_checks"] += int(record["end"].sum())
             # e of the sub-blocks whose last segment no other rule erases
             others = flags["head"] | flags["segment"] | flags["tail"]
@@ -193,11 +205,15 @@ def main(argv=None):
             margins.append(record["margins"])
             counted += erased.size
 
-    both = totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"] - totals["turn_only"]
+    both = (totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"] - totals["turn_only"] -
+            totals["shifted_only"])
     print(f"counted superframes 1 to {len(frames) - 2}: {totals['erased']} of {counted} segments erased "
           f"({100 * totals['erased'] / max(counted, 1):.2f}%), head checks only {totals['head_only']}, "
           f"slip rules only {totals['slip_only']}, turn edges only {totals['edge_only']}, turns without a clean next lane only "
-          f"{totals['turn_only']}, several causes {both}")
+          f"{totals['turn_only']}, shifted lanes only {totals['shifted_only']} "
+          f"({100 * totals['shifted_only'] / max(counted, 1):.2f}%), several causes {both}")
+    print(f"lanes with foreign pilots {totals['foreign_lanes']} of {totals['heads']}, lanes erased whole as shifted "
+          f"{totals['shifted_lanes']}")
     print(f"end checks failed {totals['end_checks']} of {2 * totals['heads']}, segments erased by the end check "
           f"only {totals['end_only']}")
     if end_clean:

@@ -353,6 +353,13 @@ def run_slip(p2, q2, pilots, config):
         best, passed, strong = check(index * period)
         checks.append((best, ~passed, strong))
 
+    # pilots that only a symbol shift puts this far from the head decision
+    qam = tx.format_code(config.fmt) != 0
+    foreign = votes.max(axis=0) < 3
+    for best, failed, strong in checks[1:]:
+        same = best == head
+        foreign |= (failed | ~same) if qam else (~failed & strong & ~same)
+
     turns = np.zeros((pols, lanes, segments), dtype=np.int64)
     erase = np.zeros((pols, lanes, segments), dtype=bool)
     for pol in range(pols):
@@ -374,7 +381,18 @@ def run_slip(p2, q2, pilots, config):
             slot_erase[..., closing + period:closing + period + 3] |= change & erase[..., segment + 1, None]
         if segment >= 2:
             slot_erase[..., (segment - 1) * period - 2:(segment - 1) * period] |= change
-    return turn(p2, q2, per_symbol), slot_erase, turns
+    return turn(p2, q2, per_symbol), slot_erase, turns, foreign
+
+
+def shifted_lanes(foreign, last_end):
+    """Lanes erased whole because a symbol shift may have moved them: one of the next two lanes shows foreign pilots,
+    or for the last lane the lane itself or the phase part of its end check."""
+    foreign = foreign.any(axis=0)
+    whole = np.zeros(foreign.shape, dtype=bool)
+    whole[:-1] = foreign[1:]
+    whole[:-2] |= foreign[2:]
+    whole[-1] = foreign[-1] or bool(last_end.any())
+    return whole
 
 
 def turns_before_unclean(turns, slot_erase, period):
@@ -564,9 +582,9 @@ def run(received, settings=None, skip=0):
             genie_angle = np.angle(derotated * np.conj(y)) - true_residual
         p2, q2 = run_bps(y, c_lanes, settings, m, genie_angle, end)
         if "bps" in settings.genie:
-            corrected, erase, turns = p2, np.zeros(p2.shape, dtype=bool), None
+            corrected, erase, turns, foreign = p2, np.zeros(p2.shape, dtype=bool), None, None
         else:
-            corrected, erase, turns = run_slip(p2, q2, pilot_grid, config)
+            corrected, erase, turns, foreign = run_slip(p2, q2, pilot_grid, config)
         turns_all.append(turns)
 
         # end check against the next head, the first head of the next superframe for the last lane
@@ -588,6 +606,7 @@ def run(received, settings=None, skip=0):
             end_fail, difference = end_check(end["theta"], end["angle"], turns, following)
             if not last_known:
                 end_fail[:, -1] = False
+            last_end = end_fail[:, -1].copy()
             end_differences.append(difference)
             slot_erase = erase.reshape(2, lanes, s)
             lock = lock_flags(end["errors"], config)
@@ -597,6 +616,7 @@ def run(received, settings=None, skip=0):
             end_fail |= lock[..., -1] | drift_flags
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
+            slot_erase |= shifted_lanes(foreign, last_end)[None, :, None]
 
         # natural order, skew equalizers
         natural = corrected.reshape(2, count)

@@ -28,22 +28,25 @@ def random_data(rng, shape, cfg):
     return (2 * rng.integers(0, levels, size=shape) - levels + 1) << cfg.g
 
 
+BLOCKS = 4
+
+
 def sent_stream(rng, states, s, cfg):
-    """Data with the pilots of three consecutive sub-blocks: (POLS, trials, 3 S, 2)."""
+    """Data with the pilots of four consecutive sub-blocks: (POLS, trials, 4 S, 2)."""
     trials = states.shape[0]
-    data = random_data(rng, (2, trials, 3 * s, 2), cfg)
-    for block in range(3):
+    data = random_data(rng, (2, trials, BLOCKS * s, 2), cfg)
+    for block in range(BLOCKS):
         positions, reference = slip.pilot_reference(states[:, block], s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
         data[:, :, block * s + positions] = reference
     return data
 
 
 def receive(rng, sent, kind, at, length, cfg):
-    """The first two sub-blocks and the head of the third as the framing reads them after a deletion (kind 0) or
+    """The first three sub-blocks and the head of the fourth as the framing reads them after a deletion (kind 0) or
     insertion (kind 1) of length symbols at at, or a quarter turn of the carrier from at on (kind 3)."""
     trials = sent.shape[1]
-    s = sent.shape[2] // 3
-    kept = 2 * s + HEAD_PILOTS
+    s = sent.shape[2] // BLOCKS
+    kept = (BLOCKS - 1) * s + HEAD_PILOTS
     out = np.empty((2, trials, kept, 2), dtype=np.int64)
     for trial in range(trials):
         row = sent[:, trial].copy()
@@ -71,55 +74,50 @@ def judge(rng, received, states, cfg, s, threshold, at, k, lanes, miss_chance):
     """Segments of the shifted sub-block k (POLS, trials, segments) that are wrong or hold moved symbols and leave
     without erasure, under the rules that the design had before the miss count, with the miss count, and with the
     erasure of shifted lanes and the tail status of TAIL_HEADS heads as well. at: first moved symbol of the sub-block,
-    S when none moved. The second sub-block is the next one, sub-block 0 of the next superframe after the last lane.
-    Heads after the second and third sub-blocks, which decide the miss count and the tail status, miss with
-    miss_chance each."""
+    S when none moved. The simulated sub-blocks after k are k + 1 and k + 2, or sub-blocks 0, 1 and 2 of the next
+    superframe after the last lane. Heads after them, which only the miss count reads, miss with miss_chance each."""
     trials = received.shape[1]
     segments = s // cfg.p
     last = k == lanes - 1
+    lanes_run = BLOCKS - 1
 
     # A lane starts from its head phase and the decision-directed loop pulls it to the nearest quarter of the
     # carrier, so a lane whose head holds data leaves turned by a random quarter.
     heads = np.array([[head_phase(received[:, trial, block * s:block * s + HEAD_PILOTS], int(states[trial, block]),
-                                  0, 0) for block in range(3)] for trial in range(trials)])
+                                  0, 0) for block in range(BLOCKS)] for trial in range(trials)])
     quarter = PHASE_MOD // 4
-    start = ((heads[:, :2] + quarter // 2) // quarter % 4).transpose(2, 0, 1)
-    lanes_pq = received[:, :, :2 * s].reshape(2, trials, 2, s, 2).copy()
+    start = ((heads[:, :lanes_run] + quarter // 2) // quarter % 4).transpose(2, 0, 1)
+    lanes_pq = received[:, :, :lanes_run * s].reshape(2, trials, lanes_run, s, 2).copy()
     for step in range(3):
         turned = start[..., None] > step
         lanes_pq = np.where(turned[..., None], np.stack([lanes_pq[..., 1], -lanes_pq[..., 0]], axis=-1), lanes_pq)
-    lanes_pq = lanes_pq.reshape(2, trials * 2, s, 2)
+    lanes_pq = lanes_pq.reshape(2, trials * lanes_run, s, 2)
     p = lanes_pq
     q = np.stack([sat(-lanes_pq[..., 1], PQ_W), lanes_pq[..., 0]], axis=-1)
     events = {}
-    turn, erase = slip.run(p, q, states[:, :2].reshape(-1), cfg, s, events)
-    turn = turn.reshape(2, trials, 2, segments)
-    erase = erase.reshape(2, trials, 2, segments)
-    foreign = events["foreign"].reshape(2, trials, 2)
+    turn, erase = slip.run(p, q, states[:, :lanes_run].reshape(-1), cfg, s, events)
+    turn = turn.reshape(2, trials, lanes_run, segments)
+    erase = erase.reshape(2, trials, lanes_run, segments)
+    foreign = events["foreign"].reshape(2, trials, lanes_run).any(axis=0)
 
-    miss = np.zeros((trials, 3), dtype=bool)
+    miss = np.zeros((trials, BLOCKS), dtype=bool)
     for trial in range(trials):
-        for block in range(3):
+        for block in range(BLOCKS):
             miss[trial, block] = not fsync.head_check(received[:, trial], block * s, int(states[trial, block]),
                                                       threshold)
     confirmed = ~erase.any(axis=(0, 3)) & (segments >= xpose_out.CONFIRM_MIN_SEGMENTS)
-    unconfirmed = miss[:, :2] & ~confirmed
+    unconfirmed = miss[:, :lanes_run] & ~confirmed
 
-    # heads after the simulated ones, in this superframe or, after the last lane, for the tail status
-    later = max(lanes - k - 3, 0)
-    later_misses = rng.binomial(later, miss_chance, size=trials)
-    tail_fresh = rng.random(trials) < miss_chance
-    if last:
-        head = unconfirmed[:, 0] | miss[:, 1]
-        tail = miss[:, 1] | miss[:, 2] | tail_fresh
-        head_tail = unconfirmed[:, 0] | tail
-        count = unconfirmed[:, 0].astype(int)
-    else:
-        head = unconfirmed[:, 0] | unconfirmed[:, 1]
-        head_tail = head
-        third = miss[:, 2] if k + 2 < lanes else np.zeros(trials, dtype=bool)
-        count = unconfirmed[:, 0].astype(int) + unconfirmed[:, 1] + third + later_misses
+    # the miss count of this superframe, heads after the simulated ones drawn
+    inside = [block for block in range(lanes_run) if k + block < lanes]
+    later = max(lanes - k - lanes_run, 0)
+    count = unconfirmed[:, inside].sum(axis=1) + rng.binomial(later, miss_chance, size=trials)
     whole = count >= xpose_out.miss_limit(lanes)
+    if last:
+        head_one = unconfirmed[:, 0] | miss[:, 1]
+        head_tail = unconfirmed[:, 0] | miss[:, 1:1 + xpose_out.TAIL_HEADS].any(axis=1)
+    else:
+        head_one = head_tail = unconfirmed[:, 0] | unconfirmed[:, 1]
 
     unclean_next = np.ones(trials, dtype=bool) if last else erase[:, :, 1].any(axis=(0, 2))
     first_turn = turn[:, :, 0]
@@ -129,29 +127,27 @@ def judge(rng, received, states, cfg, s, threshold, at, k, lanes, miss_chance):
 
     # The lane ends on its start quarter, because no shift moves the carrier, and the BPS of a clean lane picks one
     # of the two test phases next to zero.
-    bps_angle = rng.choice([-2, 2], size=(2, trials, 2))
-    following = heads[:, 1:].transpose(2, 0, 1)
-    e = (end_phase(following) - end_phase(start * quarter) + bps_angle + 128 * turn[..., -1]) % 512
+    bps_angle = rng.choice([-2, 2], size=(2, trials))
+    following = heads[:, 1].T
+    e = (end_phase(following) - end_phase(start[:, :, 0] * quarter) + bps_angle + 128 * first_turn[..., -1]) % 512
     end_fail = slip.end_fails(e)
-    end_fail[:, :, 1] &= k + 2 < lanes
     segment = np.arange(segments)
-    base = erase[:, :, 0] | xpose_out.turn_guard(first_turn) | (end_fail[:, :, 0, None] & (segment >= segments - 2))
-    before = base | head[None, :, None] | rule
+    base = erase[:, :, 0] | xpose_out.turn_guard(first_turn) | (end_fail[..., None] & (segment >= segments - 2))
+    before = base | head_one[None, :, None] | rule
     counted = before | whole[None, :, None]
 
     if last:
-        shifted = foreign[:, :, 0].any(axis=0) | end_fail[:, :, 0].any(axis=0)
-        present = base | head_tail[None, :, None] | rule | whole[None, :, None] | shifted[None, :, None]
+        shifted = foreign[:, 0] | end_fail.any(axis=0)
     else:
-        shifted = foreign[:, :, 1].any(axis=0) | end_fail[:, :, 1].any(axis=0)
-        present = counted | shifted[None, :, None]
+        shifted = foreign[:, 1] | (foreign[:, 2] if k + 2 < lanes else False)
+    present = base | head_tail[None, :, None] | rule | whole[None, :, None] | shifted[None, :, None]
 
     # the applied turn undoes the start quarter of a lane that is right
     wrong = (first_turn - start[:, :, :1]) % 4 != 0
     moved = np.broadcast_to(((segment + 1) * cfg.p > at[:, None])[None], wrong.shape)
     return dict(before=wrong & ~before, counted=wrong & ~counted, present=wrong & ~present,
                 moved_before=moved & ~before, moved_counted=moved & ~counted, moved=moved & ~present,
-                cost=present & ~counted, head_pass=~head, shifted=shifted)
+                cost=present & ~counted, head_pass=~head_one, shifted=shifted, quiet=~foreign[:, 1:])
 
 
 def interval(hits, total):
@@ -199,6 +195,7 @@ def main(argv=None):
     events = dict.fromkeys(names, 0)
     segments_left = dict.fromkeys(names, 0)
     head_passes = shifted = done = 0
+    quiet = np.zeros(2, dtype=np.int64)
     while done < args.shifts:
         trials = min(args.batch, args.shifts - done)
         k = rng.integers(0, args.lanes, size=trials) if args.sub_block is None else np.full(trials, args.sub_block)
@@ -215,7 +212,7 @@ def main(argv=None):
             kind[:] = 3
         for index in np.unique(k):
             pick = np.flatnonzero(k == index)
-            blocks = [(int(index) + block) % args.lanes for block in range(3)]
+            blocks = [(int(index) + block) % args.lanes for block in range(BLOCKS)]
             for block in blocks:
                 if block not in states_of:
                     states_of[block] = fsync.sub_block_state(seed, block, s, args.p)
@@ -232,6 +229,7 @@ def main(argv=None):
                 segments_left[name] += int(result[name].sum())
             head_passes += int(result["head_pass"].sum())
             shifted += int(result["shifted"].sum())
+            quiet += result["quiet"].sum(axis=0)
             if args.verbose:
                 for trial in np.flatnonzero((result["present"] | result["moved"]).any(axis=(0, 2))):
                     print(f"left: trial {done + pick[trial]}, sub-block {index}, "
@@ -259,7 +257,9 @@ def main(argv=None):
         print(f"{labels[name]}: {events[name]} trials of {done}, {rate:.2e} (95 % interval {low:.2e} to "
               f"{high:.2e}), {segments_left[name]} segments")
     for label, hits in (("shifted sub-block not erased by the head checks", head_passes),
-                        ("lane erased whole as shifted", shifted)):
+                        ("lane erased whole as shifted", shifted),
+                        ("first simulated lane after the shifted one without foreign pilots", int(quiet[0])),
+                        ("second simulated lane after the shifted one without foreign pilots", int(quiet[1]))):
         rate, low, high = interval(hits, done)
         print(f"{label}: {hits} of {done}, {rate:.2e} (95 % interval {low:.2e} to {high:.2e})")
 

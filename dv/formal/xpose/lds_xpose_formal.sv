@@ -336,33 +336,58 @@ module lds_xpose_formal
     end
   end
 
-  // tail status: the next head within 2S - S/LANES cycles of the eof beat, a miss otherwise
+  // tail status: the first TAIL_HEADS heads of the next superframe, its sof the first valid beat and no abandon
+  // or other sof before the last head, within 2S - S/LANES cycles of the eof beat, a miss otherwise
   logic ref_tail_pend_q;
+  logic ref_tail_collect_q;
+  logic ref_tail_acc_q;
+  logic [2:0] ref_tail_heads_q;
   logic ref_tail_half_q;
   logic [AGE_W-1:0] ref_tail_age_q;
   logic [AGE_W-1:0] ref_tail_limit;
+  logic ref_tail_late;
+  logic ref_tail_cut;
+  logic ref_tail_last;
   logic ref_tail_done;
   logic ref_tail_miss;
 
   assign ref_tail_limit = ref_tail_half_q ? AGE_W'(S_MAX - S_MAX / 2 / LANES) :
                                             AGE_W'(2 * S_MAX - S_MAX / LANES);
-  assign ref_tail_done = ref_tail_pend_q &&
-      (in_valid || ref_tail_age_q == ref_tail_limit + 1'b1);
-  assign ref_tail_miss = !env_sof || ref_tail_age_q > ref_tail_limit || in_sb_miss;
+  assign ref_tail_late = ref_tail_age_q > ref_tail_limit;
+  assign ref_tail_cut = in_abandon || (in_valid && env_sof);
+  assign ref_tail_last = in_valid && nat.sb_first && int'(ref_tail_heads_q) + 1 == int'(TAIL_HEADS);
+  assign ref_tail_done = ref_tail_pend_q && (ref_tail_late ||
+      (!ref_tail_collect_q && in_valid && (!env_sof || TAIL_HEADS == 1)) ||
+      (ref_tail_collect_q && (ref_tail_cut || ref_tail_last)));
+  assign ref_tail_miss = ref_tail_late || (ref_tail_collect_q ? (ref_tail_cut || ref_tail_acc_q || in_sb_miss) :
+                                                                (!env_sof || in_sb_miss));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_tail_pend_q <= 1'b0;
+      ref_tail_collect_q <= 1'b0;
+      ref_tail_acc_q <= 1'b0;
+      ref_tail_heads_q <= '0;
       ref_tail_half_q <= 1'b0;
       ref_tail_age_q  <= '0;
     end else if (ref_complete) begin
       ref_tail_pend_q <= 1'b1;
+      ref_tail_collect_q <= 1'b0;
       ref_tail_half_q <= env_s_half_q;
       ref_tail_age_q  <= AGE_W'(1);
     end else if (ref_tail_done) begin
       ref_tail_pend_q <= 1'b0;
+      ref_tail_collect_q <= 1'b0;
     end else if (ref_tail_pend_q) begin
       ref_tail_age_q <= ref_tail_age_q + 1'b1;
+      if (!ref_tail_collect_q && in_valid) begin
+        ref_tail_collect_q <= 1'b1;
+        ref_tail_acc_q <= in_sb_miss;
+        ref_tail_heads_q <= 3'd1;
+      end else if (ref_tail_collect_q && in_valid && nat.sb_first) begin
+        ref_tail_acc_q <= ref_tail_acc_q || in_sb_miss;
+        ref_tail_heads_q <= ref_tail_heads_q + 1'b1;
+      end
     end
   end
 

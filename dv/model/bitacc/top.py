@@ -52,10 +52,12 @@ class Back:
             next_head = end_phase(head_phase(next_head["head"], next_head["sb_lfsr"], next_head["phase"],
                                              next_head["freq"]))
         end_fail = slip.end_check(self.pll.end, bps.angle(best[..., -1], unwrap[..., -1], cfg), turn, next_head)
+        last_end = end_fail[:, -1].copy()
         if lock_end is not None:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
-                                                     cfg.p, end_fail=end_fail, foreign=events["foreign"])
+                                                     cfg.p, end_fail=end_fail, foreign=events["foreign"],
+                                                     last_end=last_end)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 

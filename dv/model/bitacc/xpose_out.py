@@ -79,17 +79,17 @@ def turns_before_unclean(turn, erase):
     return after & unclean_next[None, :, None]
 
 
-def shifted_lanes(foreign, end_fail):
+def shifted_lanes(foreign, last_end=None):
     """Lanes (LANES,) erased whole, in both polarizations, because a symbol shift may have moved their symbols: a lane
-    whose next lane shows foreign pilots or, below LANES - 2, a failed end check in either polarization, and the last
-    lane when it shows foreign pilots itself or its end check, completed at the pop, failed. A shift moves every later
-    sub-block, so the next lane reads data under all of its pilots."""
+    one of whose next two lanes shows foreign pilots in either polarization, and the last lane when it shows foreign
+    pilots itself or the phase part of its end check, completed at the pop, failed in either polarization
+    (last_end, (POLS,)). A shift moves every later sub-block, so the later lanes read data under all of their
+    pilots."""
     foreign = np.asarray(foreign, dtype=bool).any(axis=0)
-    end = np.zeros(foreign.shape, dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool).any(axis=0)
     whole = np.zeros(foreign.shape, dtype=bool)
     whole[:-1] = foreign[1:]
-    whole[:-2] |= end[1:-1]
-    whole[-1] = foreign[-1] | end[-1]
+    whole[:-2] |= foreign[2:]
+    whole[-1] = foreign[-1] or (last_end is not None and bool(np.any(last_end)))
     return whole
 
 
@@ -104,11 +104,12 @@ def end_slots(end_fail, s, p_len):
     return slots
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None):
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None, last_end=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: one of the next superframe's first TAIL_HEADS heads missed or
-    did not come. foreign: lanes (POLS, LANES) whose pilots show a symbol shift, from lds_slip."""
+    did not come. foreign: lanes (POLS, LANES) whose pilots show a symbol shift, from lds_slip. last_end: the phase
+    part of the completed end check of the last lane (POLS,)."""
     lanes = p.shape[1]
     segment = np.arange(s) // p_len
     slot_turn = turn[:, :, segment]
@@ -120,7 +121,7 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, fore
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)
     if foreign is not None:
-        slot_erase |= shifted_lanes(foreign, end_fail)[None, :, None]
+        slot_erase |= shifted_lanes(foreign, last_end)[None, :, None]
 
     pilot = np.tile(pilot_positions(s, p_len), lanes)
     return value.reshape(2, lanes * s, 2), pilot, slot_erase.reshape(2, lanes * s)

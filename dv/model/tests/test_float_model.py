@@ -89,7 +89,10 @@ def test_phase_step_corrected_at_next_pilot():
     guard = np.zeros_like(segment)
     guard[start:start + 64] = True
     guard[start + 128:start + 131] = True
-    assert np.array_equal(result.erased, np.stack([segment | guard] * 2))
+    # the pilots of the stepped sub-block fail the head turn, so the two sub-blocks before it go whole as shifted
+    shifted = np.zeros_like(segment)
+    shifted[start - 2 * 512:start] = True
+    assert np.array_equal(result.erased, np.stack([segment | guard | shifted] * 2))
     assert not np.any(wrong & ~segment)
 
 

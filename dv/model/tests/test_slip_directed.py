@@ -60,8 +60,18 @@ def test_chance_turns_after_a_qpsk_shift_are_erased_before_an_unclean_lane(monke
     monkeypatch.setattr(xpose_out, "miss_limit", lambda lanes: lanes + 1)
     assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == []
 
-    # the case holds its event only while the turned segments leave without either rule
+    # the erasure of shifted lanes erases the turned segments as well
+    readout = xpose_out.readout
+
+    def without_foreign(*args, **kwargs):
+        kwargs.pop("foreign", None)
+        return readout(*args, **kwargs)
+
     monkeypatch.setattr(xpose_out, "turns_before_unclean", lambda turn, erase: np.zeros(np.shape(turn), bool))
+    assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == []
+
+    # the case holds its event only while the turned segments leave without any of these rules
+    monkeypatch.setattr(xpose_out, "readout", without_foreign)
     assert outcome("top_dir_shift_turn_qpsk")["wrong_segments"] == [(2, 0, 1, segment) for segment in range(3, 8)]
 
 
@@ -176,3 +186,33 @@ def test_no_false_end_check(name, snr_db, monkeypatch):
         assert not false.any(), (name, np.argwhere(false))
         checked += int((~erased).sum())
     assert checked >= 64
+
+
+def moved_kept(name):
+    """Moved data slots of a directed case, and those that leave without erasure."""
+    case, events = directed.load(name, LANES)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    symbols = directed.slot_symbols(frames, LANES)
+    framed = np.concatenate([frame["pilot"].reshape(frame["s"], LANES) for frame in frames])
+    moved = directed.moved_slots(case, events, frames, LANES, received.symbols.shape[1])
+    data = moved & ~received.pilot[symbols] & ~framed
+    erase = np.concatenate([frame["erase"].reshape(2, frame["s"], LANES) for frame in frames], axis=1)
+    return int(data.sum()), int((data[None] & ~erase.astype(bool)).sum())
+
+
+def test_moved_symbols_after_a_qpsk_shift_leave_erased(monkeypatch):
+    moved, kept = moved_kept("top_dir_shift_moved_qpsk")
+    assert moved > 0 and kept == 0
+
+    # the case holds its event only while the moved symbols leave without the shifted lanes and the longer tail
+    readout = xpose_out.readout
+
+    def without_foreign(*args, **kwargs):
+        kwargs.pop("foreign", None)
+        return readout(*args, **kwargs)
+
+    monkeypatch.setattr(xpose_out, "readout", without_foreign)
+    monkeypatch.setattr(xpose_out, "TAIL_HEADS", 1)
+    assert moved_kept("top_dir_shift_moved_qpsk")[1] == 38

@@ -112,28 +112,42 @@ def test_last_pilot_turned():
     assert rules([0, 0, 0, 0, 0, 0, 0, 2], True) == ([0] * 7 + [2], [0] * 6 + [1, 1])
 
 
-def tail_records(next_valid, next_sof, next_miss, gap):
+def tail_records(next_valid, next_sof, miss_head, gap, cut=None, second_sof=None):
+    """Tail status after an eof beat followed by the first three sub-blocks of the next superframe, with a miss at
+    head miss_head (None for none), gap cycles from the sof on, a beat that is not valid or a sof at a later beat."""
     from bitacc import top
     s, lanes = 256, 8
-    records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_miss=False),
-               dict(u=11, lane=1, valid=next_valid, sof=next_sof, eof=False, sb_miss=next_miss)]
-    cycles = np.arange(40)
+    block = s // lanes
+    records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_first=False, sb_miss=False)]
+    for beat in range(2 * block + 1):
+        head = beat % block == 0
+        records.append(dict(u=11 + beat, lane=1, valid=next_valid or beat > 0, sof=next_sof and beat == 0, eof=False,
+                            sb_first=head, sb_miss=head and beat // block == miss_head))
+    if cut is not None:
+        records[1 + cut]["valid"] = False
+    if second_sof is not None:
+        records[1 + second_sof]["sof"] = True
+    cycles = np.arange(200)
     cycles[11:] += gap
     return top.next_head_miss(records, 0, cycles, s, lanes)
 
 
 def test_tail_status():
+    # the third head leaves 65 cycles after the eof beat without a gap
     limit = 2 * 256 - 256 // 8
-    assert tail_records(True, True, False, 0) is False
-    assert tail_records(True, True, True, 0) is True
-    assert tail_records(True, True, False, limit - 1) is False
-    assert tail_records(True, True, False, limit) is True
-    assert tail_records(False, False, False, 0) is True
-    assert tail_records(True, False, False, 0) is True
+    assert tail_records(True, True, None, 0) is False
+    for head in range(3):
+        assert tail_records(True, True, head, 0) is True
+    assert tail_records(True, True, None, limit - 65) is False
+    assert tail_records(True, True, None, limit - 64) is True
+    assert tail_records(False, False, None, 0) is True
+    assert tail_records(True, False, None, 0) is True
+    assert tail_records(True, True, None, 0, cut=40) is True
+    assert tail_records(True, True, None, 0, second_sof=40) is True
 
     # end of stream
     from bitacc import top
-    records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_miss=False)]
+    records = [dict(u=10, lane=1, valid=True, sof=False, eof=True, sb_first=False, sb_miss=False)]
     assert top.next_head_miss(records, 0, np.arange(40), 256, 8) is True
 
 
@@ -181,6 +195,49 @@ def test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on():
         slots = np.repeat(erase, period, axis=-1)
         assert np.array_equal(float_model.turns_before_unclean(turn, slots, period),
                               np.repeat(expected, period, axis=-1))
+
+
+def test_a_lane_is_erased_whole_after_foreign_pilots_in_one_of_its_next_two_lanes():
+    from bitacc import xpose_out
+    lanes = 6
+    for lane in range(lanes):
+        for pol in range(2):
+            foreign = np.zeros((2, lanes), dtype=bool)
+            foreign[pol, lane] = True
+            expected = np.zeros(lanes, dtype=bool)
+            expected[max(lane - 2, 0):lane] = True
+            expected[-1] |= lane == lanes - 1
+            assert np.array_equal(xpose_out.shifted_lanes(foreign), expected)
+            assert np.array_equal(float_model.shifted_lanes(foreign, np.zeros(2, bool)), expected)
+
+            # the last lane also goes whole after the phase part of its end check
+            last_end = np.zeros(2, dtype=bool)
+            last_end[pol] = True
+            expected = np.zeros(lanes, dtype=bool)
+            expected[-1] = True
+            assert np.array_equal(xpose_out.shifted_lanes(np.zeros((2, lanes), bool), last_end), expected)
+            assert np.array_equal(float_model.shifted_lanes(np.zeros((2, lanes), bool), last_end), expected)
+
+
+@pytest.mark.parametrize("qam", [False, True])
+def test_foreign_pilots(qam):
+    # head turn 1 in both lanes, lane 0 with all pilots on it, lane 1 with one pilot off it
+    turn = np.array([[[1, 1, 1], [1, 2, 1]]])
+    passed = np.ones(turn.shape, dtype=bool)
+    strong = np.ones(turn.shape, dtype=bool)
+    head_turn = np.array([[1, 1]])
+    head_pass = np.array([[True, True]])
+    assert slip.foreign_pilots(turn, passed, strong, head_turn, head_pass, qam).tolist() == [[False, True]]
+
+    # a QPSK pilot in another turn without the guard margin is what noise gives, in QAM it is foreign
+    strong[0, 1, 1] = False
+    assert slip.foreign_pilots(turn, passed, strong, head_turn, head_pass, qam).tolist() == [[False, qam]]
+
+    # a failed pilot with the head turn counts in QAM only, and a failed head decision always
+    passed[0, 0, 2] = False
+    assert slip.foreign_pilots(turn, passed, strong, head_turn, head_pass, qam).tolist() == [[qam, qam]]
+    head_pass[0, 0] = False
+    assert slip.foreign_pilots(turn, passed, strong, head_turn, head_pass, qam).tolist() == [[True, qam]]
 
 
 def guarded(outcomes, strong, qam):

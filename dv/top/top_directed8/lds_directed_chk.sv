@@ -21,6 +21,7 @@ module lds_directed_chk;
   int model_erased_segments;
   int model_counted_segments;
   int window_check;
+  int moved_check;
   int head_superframe;
   int head_sub_block;
   int head_expect_erased;
@@ -54,6 +55,9 @@ module lds_directed_chk;
   logic [SLOTS-1:0] window_mem[int];
   longint unsigned window_bits = 0;
   longint unsigned window_errors = 0;
+  logic [SLOTS-1:0] moved_mem[int];
+  longint unsigned moved_slots = 0;
+  longint unsigned moved_kept = 0;
   int unsigned head_slots = 0;
   int unsigned head_erased = 0;
   int unsigned foe_updates = 0;
@@ -89,6 +93,7 @@ module lds_directed_chk;
     model_erased_segments = tb.meta_key("model_erased_segments", -1);
     model_counted_segments = tb.meta_key("model_counted_segments", -1);
     window_check = tb.meta_key("window_check", 0);
+    moved_check = tb.meta_key("moved_check", 0);
     head_superframe = tb.meta_key("head_superframe", -1);
     head_sub_block = tb.meta_key("head_sub_block", -1);
     head_expect_erased = tb.meta_key("head_expect_erased", -1);
@@ -99,6 +104,8 @@ module lds_directed_chk;
     foe_fail_window = tb.meta_key("foe_fail_window", 0);
     if (window_check != 0 && tb.meta_out_beats > 0)
       $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
+    if (moved_check != 0 && tb.meta_out_beats > 0)
+      $readmemh({tb.vec_dir, "/moved_mask.hex"}, moved_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
   endfunction
 
@@ -161,6 +168,20 @@ module lds_directed_chk;
         llr = tb.m_axis_tdata[(slot*LLR_N+b)*LLR_W+:LLR_W];
         window_bits++;
         if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) window_errors++;
+      end
+    end
+  endfunction
+
+  // data slots that a symbol shift moved off their place, which carry another position's data and must be erased
+  function automatic void count_moved();
+    if (!moved_mem.exists(beat)) return;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (!moved_mem[beat][slot]) continue;
+      moved_slots++;
+      if (!tb.m_axis_tuser[2*slot+1]) begin
+        if (moved_kept == 0)
+          $display("output beat %0d slot %0d holds a moved symbol without erasure", beat, slot);
+        moved_kept++;
       end
     end
   endfunction
@@ -255,6 +276,7 @@ module lds_directed_chk;
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
       if (window_check != 0 && beat < tb.meta_out_beats) count_window();
+      if (moved_check != 0 && beat < tb.meta_out_beats) count_moved();
       // the missed head erases its own sub-block and the one before it
       if (int'(superframe) == head_superframe && meta_s > 0 &&
           (head_sub_block - int'(sf_beat / (meta_s / LANES))) inside {0, 1}) begin
@@ -293,6 +315,13 @@ module lds_directed_chk;
 
     if (segment_check != 0) $display("segment check: %0d output superframes, %0d wrong segments", superframe,
                                      wrong_segments);
+
+    if (moved_check != 0) begin
+      $display("moved check: %0d of %0d moved data slots without erasure", moved_kept, moved_slots);
+      if (moved_slots == 0) tb.fail("moved check: the output holds no moved data slot");
+      if (moved_kept != 0)
+        tb.fail($sformatf("moved check: %0d of %0d moved data slots without erasure", moved_kept, moved_slots));
+    end
 
     // a quarter or half turn gets about half of the bits wrong
     if (window_check != 0) begin

@@ -158,16 +158,15 @@ module tb;
     return 1'b0;
   endfunction
 
-  // lane erased whole after foreign pilots or a failed end check of the next lane, or of the last lane itself
+  // lane erased whole after foreign pilots in one of the next two lanes, or in the last lane itself or after
+  // the phase part of its end check
   function automatic bit shifted(input int id, input int unsigned k);
-    int unsigned next;
-    next = (k < LANES - 1) ? k + 1 : k;
     for (int pol = 0; pol < POLS; pol++) begin
       int sum;
-      if (recs[id].foreign[pol][next]) return 1'b1;
-      if (next < LANES - 1 && recs[id].end_fail[pol][next]) return 1'b1;
+      if (k + 1 < LANES && recs[id].foreign[pol][k+1]) return 1'b1;
+      if (k + 2 < LANES && recs[id].foreign[pol][k+2]) return 1'b1;
       sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
-      if (k == LANES - 1 && (recs[id].end_fail[pol][k] || (!recs[id].tail_miss && sum >= 64 && sum < 448)))
+      if (k == LANES - 1 && (recs[id].foreign[pol][k] || (!recs[id].tail_miss && sum >= 64 && sum < 448)))
         return 1'b1;
     end
     return 1'b0;
@@ -367,8 +366,8 @@ module tb;
               end
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
               // the fail bit of the last lane carries only its lock flag
-              rec.end_fail[pol][lane] = $urandom_range(99) < 10;
-              rec.foreign[pol][lane] = $urandom_range(99) < 5;
+              rec.end_fail[pol][lane] = $urandom_range(99) < ((lane < LANES - 1) ? 20 : 10);
+              rec.foreign[pol][lane] = $urandom_range(99) < 4;
             end
             rec.end_phase[pol] = $urandom_range(511);
             rec.next_head[pol] = 0;
