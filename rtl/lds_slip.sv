@@ -260,22 +260,22 @@ module lds_slip
     /* verilator lint_on UNUSEDSIGNAL */
 
     lds_slip_lane u_lane (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .ctl_lane_cmd    (lane_cmd[lane/CMD_GROUP]),
-        .tag_lane_lfsr   (bps_slip_tag.sb_lfsr[lane]),
-        .bps_lane_pq     ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
-        .pll_lane_end    ({pll_slip_end[1][lane], pll_slip_end[0][lane]}),
-        .bps_lane_angle  ({bps_slip_angle[1][lane], bps_slip_angle[0][lane]}),
-        .lane_side_turn  (turn),
-        .lane_side_erase (erase),
-        .lane_side_cut   (cut),
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ctl_lane_cmd     (lane_cmd[lane/CMD_GROUP]),
+        .tag_lane_lfsr    (bps_slip_tag.sb_lfsr[lane]),
+        .bps_lane_pq      ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
+        .pll_lane_end     ({pll_slip_end[1][lane], pll_slip_end[0][lane]}),
+        .bps_lane_angle   ({bps_slip_angle[1][lane], bps_slip_angle[0][lane]}),
+        .lane_side_turn   (turn),
+        .lane_side_erase  (erase),
+        .lane_side_cut    (cut),
         .lane_side_foreign(foreign),
-        .lane_stat_slip  (slip),
-        .lane_stat_fail  (fail),
-        .lane_stat_erased(erased),
-        .lane_end_fail   (fail_end),
-        .lane_end_sum    (sum_end)
+        .lane_stat_slip   (slip),
+        .lane_stat_fail   (fail),
+        .lane_stat_erased (erased),
+        .lane_end_fail    (fail_end),
+        .lane_end_sum     (sum_end)
     );
 
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol

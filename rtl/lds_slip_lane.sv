@@ -240,7 +240,7 @@ module lds_slip_lane
       end else begin
         if (ctl_lane_cmd.head_end) begin
           head_turn_q <= head_turn;
-          foreign_q <= !head_pass;
+          foreign_q   <= !head_pass;
         end else if (ctl_lane_cmd.body) begin
           foreign_q <= foreign_q || foreign_pilot;
         end

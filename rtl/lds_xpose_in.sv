@@ -278,7 +278,7 @@ module lds_xpose_in
           tail_miss_q <= foe_xin_nat.sb_miss;
           tail_heads_q <= HEAD_COUNT_W'(1);
         end else if (tail_collect_q && tail_head) begin
-          tail_miss_q <= tail_miss_q || foe_xin_nat.sb_miss;
+          tail_miss_q  <= tail_miss_q || foe_xin_nat.sb_miss;
           tail_heads_q <= tail_heads_q + 1'b1;
         end
       end
