@@ -217,7 +217,7 @@ The head pilots come from the LFSR, which restarts from SEED at every superframe
      - 0
      - 3
 
-The protection against a foreign seed is stated for CHECK_THR 96 and above, where no foreign seed escapes for these SEEDs. At CHECK_THR 112 the fewest misses are 4 or more in every row. From CHECK_THR 128 on not even a true head without noise matches, because the comparison is strict, so the framing cannot lock. CHECK_THR is a register of 0 to 255, and at 80 or 64 the escaping pairs of the table remain, 1.2e-4 to 2.8e-3 of the foreign seeds. Noise lets a pair near the threshold escape in some superframes. The figures hold for the SEEDs of the table and were not enumerated for other SEEDs. The pilots can also confirm misses by chance, (13/64 4^-(N-1))^2 per sub-block at N of 8 or more.
+The protection against a foreign seed is stated for CHECK_THR 96 and above, where no foreign seed escapes for these SEEDs. Independently of the head checks, the pilots of a foreign superframe show a shift in nearly every sub-block, so the erasure of shifted lanes erases every sub-block whose next sub-block shows it, and the last sub-block when it shows it itself. At CHECK_THR 112 the fewest misses are 4 or more in every row. From CHECK_THR 128 on not even a true head without noise matches, because the comparison is strict, so the framing cannot lock. CHECK_THR is a register of 0 to 255, and at 80 or 64 the escaping pairs of the table remain, 1.2e-4 to 2.8e-3 of the foreign seeds. Noise lets a pair near the threshold escape in some superframes. The figures hold for the SEEDs of the table and were not enumerated for other SEEDs. The pilots can also confirm misses by chance, (13/64 4^-(N-1))^2 per sub-block at N of 8 or more.
 
 From LANES = 16 on a foreign superframe is output only while its misses exceed its matches by less than L, and it escapes the count only with at most max(2, LANES/8) - 1 misses, which needs at least LANES - max(2, LANES/8) + 1 chance matches (15 of 16 heads at LANES = 16, 16 q^15 = 2.5e-22 at CHECK_THR 96 for independent heads). At LANES = 128 the lock is dropped long before the end of the superframe, which is abandoned. The count also erases a superframe that holds a symbol shift when enough of the heads after the shift miss without confirmation.
 
