@@ -41,7 +41,19 @@ def test_last_segment_goes_with_the_end_write():
     assert end[1, 7] and end.sum() == 1
 
 
-def test_lanes_that_do_not_track_are_erased():
+def without_shifted_lanes(monkeypatch):
+    """The readout of lds_xpose_out without the erasure of shifted lanes, which also erases lanes whose pilots turn
+    at random."""
+    readout = xpose_out.readout
+
+    def readout_without(*args, **kwargs):
+        kwargs.pop("foreign", None)
+        return readout(*args, **kwargs)
+
+    monkeypatch.setattr(xpose_out, "readout", readout_without)
+
+
+def test_lanes_that_do_not_track_are_erased(monkeypatch):
     # draw 1021 of the recovery stress: the acquisition word after a deletion is far off, so without the restart of
     # lost lanes they never pull in, and without the detector 31 segments leave wrong. The tracked word that lds_foe
     # now keeps there is set aside, so that the lanes still start from that word.
@@ -51,8 +63,11 @@ def test_lanes_that_do_not_track_are_erased():
     foe.keeps = lambda tracked_word, mixed: False
     try:
         assert not recovery_stress.one(1021, 8)[1]["wrong"]
-        top.Back.lock_detect = False
-        assert recovery_stress.one(1021, 8)[1]["wrong"]
+        with monkeypatch.context() as patch:
+            without_shifted_lanes(patch)
+            assert not recovery_stress.one(1021, 8)[1]["wrong"]
+            top.Back.lock_detect = False
+            assert recovery_stress.one(1021, 8)[1]["wrong"]
         top.Back.lock_detect = True
         pll.lost_lanes = restart
 
@@ -142,6 +157,10 @@ def test_departed_lanes_are_erased_and_restarted(monkeypatch):
 
     # the turn rule of lds_xpose_out also erases the wrong segment of draw 2328, so it is off from here
     monkeypatch.setattr(xpose_out, "turns_before_unclean", lambda turn, erase: np.zeros(np.shape(turn), bool))
+    for seed in (5571, 2328):
+        assert not recovery_stress.one(seed, 8)[1]["wrong"]
+    # so is the erasure of shifted lanes, which also erases the lanes before a lane whose pilots turn at random
+    without_shifted_lanes(monkeypatch)
     for seed in (5571, 2328):
         assert not recovery_stress.one(seed, 8)[1]["wrong"]
     monkeypatch.setattr(pll.Lanes, "drift_check", False)
