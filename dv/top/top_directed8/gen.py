@@ -61,6 +61,7 @@ CASES = {
     "slip_last_lane": "top_dir_slip_last_lane_16qam",
     "slip_unclean_next": "top_dir_slip_unclean_next_16qam",
     "shift_moved_qpsk": "top_dir_shift_moved_qpsk",
+    "shift_moved_rule_qpsk": "top_dir_shift_moved_rule_qpsk",
     "shift_whole_qpsk": "top_dir_shift_whole_qpsk",
     "shift_whole_moved_qpsk": "top_dir_shift_whole_moved_qpsk",
 }
