@@ -207,10 +207,10 @@ Corner cases
      - ``top_lanes128/alias_tone_qpsk``
      - ``foe_check_outvoted``
    * - Symbol shift after the last in-body pilot whose next head matches by chance, moved slots without erasure
-     - ``top_directed8/shift_moved_qpsk`` (moved check), which fails and is listed in ``dv/known_issues.txt``
+     - ``top_directed8/shift_moved_qpsk`` and ``shift_moved_rule_qpsk`` (moved check)
      - ``-``
    * - QPSK sub-block wholly after a shift whose own and next head checks match by chance
-     - ``top_directed8/shift_whole_qpsk`` (moved check, erased by the pilots) and ``shift_whole_moved_qpsk`` (a lane a quarter off), which fails and is listed in ``dv/known_issues.txt``
+     - ``top_directed8/shift_whole_qpsk`` (moved check, erased by the pilots) and ``shift_whole_moved_qpsk`` (a lane a quarter off, erased as a shifted lane)
      - ``-``
 
 Model stress
