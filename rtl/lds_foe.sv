@@ -26,6 +26,7 @@ module lds_foe
 
   localparam int unsigned STAGES = 7;
   localparam int unsigned GEN_W = 3;
+  localparam int unsigned IDLE_W = $clog2(S_MAX + 1);
 
   // far pilot of a head: beat offset and lane by P
   function automatic logic [BEAT_W-1:0] far_offset(input p_sel_e p_sel);
@@ -87,6 +88,8 @@ module lds_foe
   logic word_refined_q;
   logic word_tracked_q;
   logic [LFSR_W-1:0] tracked_seed_q;
+  logic frame_missed_q;
+  logic [IDLE_W-1:0] idle_q;
   logic signed [FREQ_W-1:0] confirm_q;
   logic signed [FREQ_W-1:0] second_next_q;
   logic short_next_q;
@@ -112,7 +115,8 @@ module lds_foe
 
   logic boundary;
   logic apply;
-  logic keep_failed;
+  logic carry_window;
+  logic track_apply;
   foe_window_t window;
   logic beat_hit;
   logic beat_far_enable;
@@ -124,9 +128,13 @@ module lds_foe
   assign beat_hit = fsync_foe_nat.valid && fsync_foe_hit;
   assign beat_gen = (boundary || beat_hit) ? gen_q + 1'b1 : gen_q;
 
-  // a failed check keeps a short window for the next acquisition unless S or P changes here
-  assign keep_failed = apply && failed_next_q && short_next_q && fsync_foe_nat.sof &&
+  // a failed check and the last acquisition in QPSK keep a short window for the next update unless S or P changes
+  assign carry_window = apply && (failed_next_q || (pending_q && frame_fmt_q == FMT_QPSK)) && short_next_q &&
+      fsync_foe_nat.sof &&
       (fsync_foe_hdr.cfg.s_half == frame_s_half_q) && (fsync_foe_hdr.cfg.p_sel == frame_p_sel_q);
+
+  // a tracking update at SHIFT of 1 or more that made its agreement check
+  assign track_apply = apply && !pending_q && !failed_next_q && track_shift_q != '0;
 
   // heads take far pilots from the first sof after a hit, where the header gives P
   assign beat_far_enable = (fsync_foe_nat.valid && fsync_foe_nat.sof) || (far_enable_q && !beat_hit);
@@ -165,6 +173,8 @@ module lds_foe
       word_refined_q <= 1'b0;
       word_tracked_q <= 1'b0;
       tracked_seed_q <= '0;
+      frame_missed_q <= 1'b0;
+      idle_q <= '0;
       confirm_q <= '0;
       second_next_q <= '0;
       short_next_q <= 1'b0;
@@ -206,13 +216,28 @@ module lds_foe
         word_refined_q <= refined_next_q || failed_next_q;
       end
 
-      // the word stays the tracked word of its SEED until another update or a tracked superframe without one
-      if (apply && !pending_q && !failed_next_q && track_shift_q != '0) begin
+      // the word stays the tracked word of its SEED until another update, a tracked superframe without one or a
+      // long gap, and a tracked superframe with a missed head leaves it as it is
+      if (track_apply && !frame_missed_q) begin
         word_tracked_q <= 1'b1;
         tracked_seed_q <= frame_seed_q;
-      end else if ((apply && !kept_next_q) || (boundary && tracked_q && !apply)) begin
+      end else if ((apply && !kept_next_q && !track_apply) || (boundary && tracked_q && !apply) ||
+                   idle_q == IDLE_W'(S_MAX)) begin
         word_tracked_q <= 1'b0;
       end
+
+      if (boundary) begin
+        frame_missed_q <= fsync_foe_nat.sb_first && fsync_foe_nat.sb_miss;
+      end else if (fsync_foe_nat.valid && fsync_foe_nat.sb_first && fsync_foe_nat.sb_miss) begin
+        frame_missed_q <= 1'b1;
+      end
+
+      if (fsync_foe_nat.valid) begin
+        idle_q <= '0;
+      end else if (idle_q != IDLE_W'(S_MAX)) begin
+        idle_q <= idle_q + 1'b1;
+      end
+
       if (fsync_foe_nat.valid) begin
         far_enable_q <= beat_far_enable;
       end
@@ -322,7 +347,7 @@ module lds_foe
         control_q[stage] <= control_q[stage-1];
       end
       window1_q.head <= fsync_foe_nat.valid && fsync_foe_nat.sb_first;
-      window1_q.restart <= (boundary && !(pending_q && !tracked_q) && !keep_failed) || beat_hit;
+      window1_q.restart <= (boundary && !(pending_q && !tracked_q) && !carry_window) || beat_hit;
       window1_q.close <= fsync_foe_nat.valid &&
           (fsync_foe_nat.beat == BEAT_W'(S_MAX / 2 - CLOSE_BEATS) ||
            fsync_foe_nat.beat == BEAT_W'(S_MAX - CLOSE_BEATS));

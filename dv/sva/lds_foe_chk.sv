@@ -10,6 +10,10 @@ module lds_foe_chk
     input logic boundary,
     input logic apply,
     input logic kept,
+    input logic word_tracked,
+    input logic track_apply,
+    input logic frame_missed,
+    input logic long_gap,
     input logic signed [FREQ_W-1:0] word_next,
     input logic signed [FREQ_W-1:0] beat_word,
     input logic signed [FREQ_W-1:0] word,
@@ -65,6 +69,11 @@ module lds_foe_chk
   // a kept acquisition leaves the word as it is
   assert property (@(posedge clk) disable iff (!rst_n) !(apply && kept && word_next != word));
 
+  // K after a long gap and after a tracked superframe with a missed head
+  assert property (@(posedge clk) disable iff (!rst_n) long_gap && !beat_valid |=> !word_tracked);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_apply && frame_missed && !long_gap |=> word_tracked == $past(word_tracked));
+
   // the estimate of a window is ready before the next boundary, a fixed time after its copy
   logic [RESULT_DELAY:1] copy_q;
 
@@ -113,6 +122,10 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .boundary           (boundary),
     .apply              (apply),
     .kept               (kept_next_q),
+    .word_tracked       (word_tracked_q),
+    .track_apply        (track_apply),
+    .frame_missed       (frame_missed_q),
+    .long_gap           (idle_q == IDLE_W'(S_MAX)),
     .word_next          (word_next_q),
     .beat_word          (beat_word),
     .word               (word_q),

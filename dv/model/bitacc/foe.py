@@ -150,7 +150,8 @@ def keeps(tracked_word, mixed):
 
 def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None):
     """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
-    second word of the agreement check, the current word unless a failed check left its own refined m."""
+    second word of the agreement check, the current word unless a failed check left its own refined m. last_track is
+    the SEED copy while K is set and None otherwise."""
     if copy is None or copy.heads == 0:
         return None
     if confirm is None:
@@ -167,8 +168,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         # an unrefined QPSK acquisition keeps the tracked word of the same SEED unless m lies far from it
         kept = last_track is not None and bool(copy.far) and not ready and tracked_cfg.fmt == 0 and \
-            last_track[1] == tracked_cfg.seed and keeps(last_track[0], mixed)
-        coarse = last_track[0] if kept else mixed
+            last_track == tracked_cfg.seed and keeps(word, mixed)
+        coarse = word if kept else mixed
         age = 0
         checked = ready
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked else None
@@ -205,7 +206,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
 
 def run(records, symbols, lanes, s_max):
     """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats, and
-    sets first_after_lock of the sof beat that follows a failed agreement check.
+    sets first_after_lock of the sof beat that follows a failed agreement check. A valid record with a cycle field
+    (the cycle in which it reaches the block) clears K after a gap of s_max cycles or more.
 
     symbols: (POLS, M, 2) raw stream. Returns one entry per boundary at which a rule applied: the record index,
     the rule, the coarse word, the word, the copy and its two angles."""
@@ -216,6 +218,9 @@ def run(records, symbols, lanes, s_max):
     word_refined = False
     confirm = 0
     last_track = None
+    copy_track = None
+    missed = False
+    last_cycle = None
     base = 0
     previous_word = 0
     window = Window()
@@ -232,6 +237,12 @@ def run(records, symbols, lanes, s_max):
         if not record["valid"]:
             continue
         cfg = record["cfg"]
+
+        # a long gap of tvalid ends the tracked word
+        cycle = record.get("cycle")
+        if cycle is not None and last_cycle is not None and cycle - last_cycle - 1 >= s_max:
+            last_track = None
+        last_cycle = cycle
         if record["hit"]:
             base = 0
             window = Window()
@@ -243,13 +254,15 @@ def run(records, symbols, lanes, s_max):
             word_refined = False
         if record["beat"] == 0:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               last_track)
+                               copy_track)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
                 failed = prepared["failed"]
+                # a tracked superframe with a missed head leaves K as it was
                 if prepared["rule"] == "track" and not failed and tracked_cfg.foe_shift > 0:
-                    last_track = (word, tracked_cfg.seed)
+                    if not missed:
+                        last_track = tracked_cfg.seed
                 elif not prepared["kept"]:
                     last_track = None
                 word_refined = prepared["refined"] or failed
@@ -258,8 +271,11 @@ def run(records, symbols, lanes, s_max):
             elif tracked:
                 last_track = None
 
-            # a failed check keeps a short window for the next acquisition unless S or P changes here
-            keep = failed and copy.heads < 2 * lanes and record["sof"] and \
+            # a failed check and the last acquisition in QPSK keep a short window for the next update unless S or P
+            # changes
+            carry = failed or (prepared is not None and prepared["rule"] == "acquire" and tracked and
+                               tracked_cfg.fmt == 0)
+            keep = carry and copy.heads < 2 * lanes and record["sof"] and \
                 cfg.s_half == tracked_cfg.s_half and cfg.p_sel == tracked_cfg.p_sel
 
             # acquisition keeps every head from the hit to the end of the first tracked superframe
@@ -274,10 +290,12 @@ def run(records, symbols, lanes, s_max):
                 if record["sof"]:
                     record["first_after_lock"] = True
             copy = None
+            missed = False
             tracked = record["sof"]
             tracked_cfg = cfg
         if record["beat"] in (s_max // 2 - 48, s_max - 48):
             copy = window.copy()
+            copy_track = last_track
 
         # the configuration of the beats before the first sof after a hit is not known to the block
         if record["sof"]:
@@ -288,6 +306,7 @@ def run(records, symbols, lanes, s_max):
             window.add_far(held[2], raw[:, held[1]], held[3])
             held = None
         if record["sb_first"]:
+            missed = missed or bool(record["sb_miss"])
             record["head"] = raw[:, :4].copy()
             k = quarters(record["sb_lfsr"], 5)
             window.add_head(raw[:, :4], k)
@@ -303,7 +322,7 @@ def run(records, symbols, lanes, s_max):
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               last_track)
+                               copy_track)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

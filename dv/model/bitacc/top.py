@@ -151,6 +151,9 @@ def run(beats, valid, cfg, lanes, s_max, commits=()):
     cycles = np.flatnonzero(valid)
     symbols = np.moveaxis(beats, 0, 1).reshape(2, -1, 2)
     records = fsync.run(beats, cfg, lanes, s_max, commits)
+    for record in records:
+        if record["valid"]:
+            record["cycle"] = out_cycle(record, cycles)
     updates = foe.run(records, symbols, lanes, s_max)
     frames = superframes(records, cycles, lanes, s_max)
     complete = xpose_in.accept(frames, s_max)

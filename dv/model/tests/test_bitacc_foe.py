@@ -358,9 +358,10 @@ def test_tracking_refinement_waits_for_a_settled_coarse_word():
 
 
 def test_tracking_refinement_is_off_with_an_unaveraged_coarse_word():
-    # LANES = 128, P = 128, S = 256, SHIFT = 0: c is one window of 104 heads, below the QPSK gate of 205
-    errors, ready = alias_errors(128, 128, 0, (32767,), 5, s=256)
-    assert ready[0] and not any(ready[0]) and not errors
+    # LANES = 128, P = 128, S = 256, SHIFT = 0: c is one window of 104 heads, below the QPSK gate of 205, after the
+    # first tracked window, which also holds the heads of the acquisition
+    errors, ready = alias_errors(128, 128, 0, (32767,), 6, s=256)
+    assert len(ready[0]) >= 2 and not any(ready[0][1:]) and all(error == 0 for error in errors)
 
 
 @pytest.mark.parametrize("k, refined", [(12, False), (13, True)])
@@ -603,13 +604,13 @@ def test_keep_needs_the_same_seed_qpsk_and_an_unrefined_window():
     cfg = records[kept["index"] - 1]["cfg"]
     word = kept["word"]
     arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=word, word_refined=False)
-    assert foe.prepare(kept["window"], tracked_cfg=cfg, last_track=(word, cfg.seed), **arguments)["kept"]
-    for other in (None, (word, cfg.seed ^ 1)):
+    assert foe.prepare(kept["window"], tracked_cfg=cfg, last_track=cfg.seed, **arguments)["kept"]
+    for other in (None, cfg.seed ^ 1):
         result = foe.prepare(kept["window"], tracked_cfg=cfg, last_track=other, **arguments)
         assert not result["kept"] and result["word"] == foe.clamp(result["mixed"])
     for fmt in (1, 2):
         result = foe.prepare(kept["window"], tracked_cfg=dataclasses.replace(cfg, fmt=fmt),
-                             last_track=(word, cfg.seed), **arguments)
+                             last_track=cfg.seed, **arguments)
         assert not result["kept"]
 
 
@@ -619,6 +620,57 @@ def test_keep_bound():
         bound = foe.KEEP_BOUND
         assert foe.keeps(word, word + bound - 1) and foe.keeps(word, word - bound + 1)
         assert not foe.keeps(word, word + bound) and not foe.keeps(word, word - bound)
+
+
+def insert_run_with_gap(at, length):
+    """insert_run with a gap of tvalid of the given length before input beat at."""
+    import recovery_stress
+    from bitacc import top
+    run = recovery_stress.draw(10501, 8)
+    cfg, sent, commits = recovery_stress.plan_configs(run)
+    beats, _, _, _, commit_beats = recovery_stress.transmit(run, sent)
+    timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
+    valid = np.concatenate([np.ones(at, bool), np.zeros(length, bool), np.ones(beats.shape[0] - at, bool)])
+    return top.run(beats, valid, cfg, 8, S_MAX, timed).foe_updates
+
+
+def test_long_gap_clears_the_kept_word():
+    # draw 10501 keeps the tracked word at the acquisition after its switch, the last tracked update before the
+    # switch is applied at input beat 2617, and the hit comes at beat 2856
+    kept = [update["kept"] for update in insert_run_with_gap(2700, S_MAX - 1)]
+    assert sum(kept) == 1
+    assert not any(update["kept"] for update in insert_run_with_gap(2700, S_MAX))
+
+
+def test_tracked_superframe_with_a_missed_head_leaves_k():
+    # the superframe of the last tracked update of draw 10501 before its switch holds missed heads after the
+    # insertion, so that update leaves K as the update before it set it, and a gap inside that superframe leaves
+    # K clear, while the same gap one superframe earlier is followed by a tracked update that sets K again
+    run, records, updates = insert_run()
+    last = [update for update in updates if update["rule"] == "track" and update["index"] < 2857][-1]
+    start = last["index"] - 256
+    assert any(record["valid"] and record["sb_miss"] for record in records[start:last["index"]])
+    assert not any(record["valid"] and record["sb_miss"] for record in records[start - 256:start])
+    assert any(update["kept"] for update in updates)
+    assert any(update["kept"] for update in insert_run_with_gap(start - 100, S_MAX))
+    assert not any(update["kept"] for update in insert_run_with_gap(start + 100, S_MAX))
+
+
+def test_first_tracked_window_after_a_relock_holds_the_acquisition_heads():
+    # top_directed8/insert_move_qpsk: the carrier moves by 1 GHz at the insertion, the kept word and m of the seven
+    # heads after the switch are both beyond the pull-in of the lanes, and the lost lanes of the second superframe
+    # after the lock restart from the target of the next window, which also holds the acquisition heads
+    report = directed.recovery_report("top_dir_insert_move_qpsk", 8)
+    assert report["data_after"] < report["limit"] and not report["wrong"]
+    case, events = directed.load("top_dir_insert_move_qpsk", 8)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, S_MAX)
+    records = fsync.run(received.beats, cfg, 8, S_MAX)
+    updates = foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), 8, S_MAX)
+    acquired = [number for number, update in enumerate(updates) if update["rule"] == "acquire"]
+    following = updates[acquired[-1] + 1]
+    assert following["rule"] == "track"
+    assert following["window"].heads == updates[acquired[-1]]["window"].heads + 8
 
 
 def test_late_qpsk_relocks_of_the_recovery_stress_are_on_time():

@@ -291,6 +291,7 @@ class Foe:
         self.word_refined = False
         self.confirm = 0
         self.tracked_seed = None
+        self.missed = False
         self.kept = 0
         self.correction = 0
         self.clear()
@@ -378,10 +379,14 @@ class Foe:
             return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short, False
         return None
 
-    def step(self, beat):
+    def step(self, beat, idle=0):
         boundary = beat["beat"] == 0
         word = self.word
         delta = 0
+
+        # a gap of S_MAX cycles or more ends the tracked word
+        if idle >= S_MAX:
+            self.tracked_seed = None
 
         # correction for the lanes: the change that the next boundary makes with the result at hand
         if beat["eof"]:
@@ -393,7 +398,9 @@ class Foe:
             acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept = \
                 self.ready
             if not acquired and not failed and self.shift > 0:
-                self.tracked_seed = self.frame_cfg["seed"]
+                # a tracked superframe with a missed head leaves K as it was
+                if not self.missed:
+                    self.tracked_seed = self.frame_cfg["seed"]
             elif not kept:
                 self.tracked_seed = None
             self.kept += kept
@@ -409,8 +416,10 @@ class Foe:
 
         # an acquisition keeps its heads until the end of the first tracked superframe
         keep = boundary and self.pending and not self.tracked
-        # and a failed check keeps a short window unless S or P changes
-        if boundary and failed and short and beat["sof"]:
+        # and a failed check or the last acquisition in QPSK keeps a short window unless S or P changes
+        last_acquired = boundary and self.ready is not None and self.ready[0] and self.tracked and \
+            self.frame_cfg["fmt"] == 0
+        if boundary and (failed or last_acquired) and short and beat["sof"]:
             keep = keep or all(beat["cfg"][key] == self.frame_cfg[key] for key in ("s_half", "p_sel"))
         if boundary and self.tracked:
             self.pending = False
@@ -435,6 +444,7 @@ class Foe:
             self.far_enabled = False
             self.held = None
         if boundary:
+            self.missed = False
             self.tracked = beat["sof"]
             self.track = beat["cfg"]["foe_track"] if beat["sof"] else 0
             self.shift = beat["cfg"]["foe_shift"] if beat["sof"] else 0
@@ -452,6 +462,7 @@ class Foe:
             self.add_far(self.held[1], [beat["data"][0][0], beat["data"][1][0]], self.held[2])
             self.held = None
         if beat["sb_first"]:
+            self.missed = self.missed or beat["sb_miss"]
             q = self.add_head(beat)
             self.held = None
             if self.far_enabled:
@@ -609,7 +620,7 @@ def run_model(raw, cfg0, cfg1=None, commit_after=None):
             sb_first = beat_idx % b_now == 0
             sb_lfsr = cfg_now["seed"] if start else tracker
             data = np.concatenate([padded[:, y - 1, :], padded[:, y, :]], axis=1)[:, lane:lane + LANES]
-            rec = {"beat": beat_idx, "sof": sof, "eof": last and in_progress, "sb_first": sb_first,
+            rec = {"lane": lane, "beat": beat_idx, "sof": sof, "eof": last and in_progress, "sb_first": sb_first,
                    "sb_lfsr": sb_lfsr, "data": [data[0], data[1]], "hit": first_pending,
                    "cfg": cfg_now, "first_after_lock": lock_new}
             if sb_first:
@@ -677,23 +688,39 @@ def cfg_word(cfg):
             cfg["foe_shift"] << 45)
 
 
+def idle_cycles(formed, valid):
+    """Cycles without a beat at lds_foe before each formed beat. A beat of lane 0 is complete with the input beat
+    before the one that forms it and leaves a cycle after that beat."""
+    cycles = np.flatnonzero(valid)
+    idle = {}
+    last = None
+    for y, (rec, _, complete) in enumerate(formed):
+        if rec is None or not complete:
+            continue
+        cycle = cycles[y - 1] + 1 if rec["lane"] == 0 else cycles[y]
+        idle[y] = 0 if last is None else cycle - last - 1
+        last = cycle
+    return idle
+
+
 def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, notes=()):
     path = os.path.join(outdir, name)
     os.makedirs(path, exist_ok=True)
     formed, events = run_model(raw, cfg0, cfg1, commit_after)
+    idle = idle_cycles(formed, valid)
     foe = Foe()
     exp_lines, tap_lines, eof_lines = [], [], []
     abandons = 0
     words = []
-    leaving = [(rec, abandon) for rec, abandon, complete in formed if complete]
-    hits = sum(1 for rec, _ in leaving if rec is not None and rec["hit"])
-    for rec, abandon in leaving:
+    leaving = [(y, rec, abandon) for y, (rec, abandon, complete) in enumerate(formed) if complete]
+    hits = sum(1 for _, rec, _ in leaving if rec is not None and rec["hit"])
+    for y, rec, abandon in leaving:
         if abandon:
             foe.abandon()
             abandons += 1
         if rec is None:
             continue
-        out, tap, delta = foe.step(rec)
+        out, tap, delta = foe.step(rec, idle[y])
         flags = (int(rec["sof"]) | int(rec["eof"]) << 1 | int(rec["sb_first"]) << 2 | int(rec["sb_miss"]) << 3 |
                  rec["beat"] << 4 | rec["sb_lfsr"] << 16 | (int(rec["first_after_lock"]) if rec["sof"] else 0) << 31)
         exp_lines.append("%x" % (flags << (40 * LANES) | hex_beat(out)))
@@ -731,6 +758,20 @@ def write_case(outdir, name, raw, valid, cfg0, cfg1=None, commit_after=None, not
         for note in notes:
             f.write(note + "\n")
     return events, foe
+
+
+def kept_words(raw, valid, cfg):
+    formed, _ = run_model(raw, cfg)
+    idle = idle_cycles(formed, valid)
+    foe = Foe()
+    for y, (rec, abandon, complete) in enumerate(formed):
+        if not complete:
+            continue
+        if abandon:
+            foe.abandon()
+        if rec is not None:
+            foe.step(rec, idle[y])
+    return foe.kept
 
 
 def sof_words(raw, cfg0, cfg1, commit_after):
@@ -1016,6 +1057,34 @@ def main():
     if kept["jump_shift0"] or kept["jump_track_off"]:
         print("FAIL jump_shift0, jump_track_off: a tracked word was kept", kept)
         sys.exit(1)
+
+    # jump_late with a gap of S_MAX cycles after the last tracked update, which clears K, and with the gap moved into
+    # the superframe of that update, which also has a missed head, so that the update leaves K clear
+    for name in ("jump_gap", "jump_miss"):
+        rng_jump = np.random.default_rng(13)
+        sym = np.concatenate([data_only(cfg, rng_jump, lead)] + [superframe(cfg, rng_jump) for _ in range(8)], axis=1)
+        moved = cut + sf_symbols
+        sym = np.delete(sym, np.s_[moved:moved + 13], axis=1)
+        sym = channel(sym, rng_jump, 0.4e9, ESN0_ACCEPT_QPSK, 0)
+        clean = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES).copy()
+        if name == "jump_miss":
+            head = moved - 3 * s_len(cfg) - (moved - lead) % s_len(cfg)
+            sym[:, head:head + 4] = 0
+        raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+        valid = gaps(rng_jump, raw.shape[1], 0.05)
+        at = int(np.flatnonzero(valid)[moved // LANES + (10 if name == "jump_gap" else -100)])
+        valid = valid[:at] + [0] * S_MAX + valid[at:]
+        events, foe = write_case(outdir, name, raw, valid, cfg)
+        print(name, events, "kept words %d" % foe.kept)
+        if events["switches"] != 1:
+            print("FAIL %s: no switch after the lock" % name)
+            sys.exit(1)
+        if foe.kept:
+            print("FAIL %s: a tracked word was kept" % name)
+            sys.exit(1)
+        if name == "jump_miss" and not kept_words(clean, valid, cfg):
+            print("FAIL jump_miss: the stream without the missed head keeps no word, so the case cannot fail")
+            sys.exit(1)
 
     cfg0 = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x0BAD)
     cfg1 = dict(cfg0, seed=0x5EED)
