@@ -1279,7 +1279,7 @@ At LANES = 8 a framing that stays locked can carry a whole superframe whose tran
 Kept word after a relock
 ------------------------
 
-At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads of one superframe, and that word could lie beyond the pull-in of the lanes although the carrier had not moved. An acquisition in QPSK now keeps the tracked word of the same SEED unless m lies 24,576 words or more from it (Kept word in the lds_foe chapter). An independent reading of the changed chapters against the requirements and the specification alone found KW4 to KW11. The chapters as changed for them have not been read again independently.
+At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads of one superframe, and that word could lie beyond the pull-in of the lanes although the carrier had not moved. An acquisition in QPSK now keeps the tracked word of the same SEED unless m lies 24,576 words or more from it (Kept word in the lds_foe chapter). An independent reading of the changed chapters against the requirements and the specification alone found KW4 to KW11. The chapters as changed for them have not been read again independently. The carried acquisition window, the clear of K by a long gap and the rule on missed heads were added afterwards for KW4, KW7 and KW8 (KW12 to KW14), and they have not been read independently either.
 
 .. list-table::
    :header-rows: 1
@@ -1308,8 +1308,8 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
    * - KW4
      - A carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED is kept at the old word in most draws (about 76 % at 1 GHz from the noise of m), the lanes of the first superframe with data start off by the move and are erased, and data comes at least a superframe late, against the three superframes of use case 6. KW2 left this residual without a test, a rate or a known issue.
      - high
-     - The keep probability against the size of the move is stated in the lds_foe chapter, and the interface chapter states the delay. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition keeps 6,846 with the carrier at 26,624 and m at 15,688, and data enters 857 beats after the insertion against 768 in the bit-accurate model, with and without the rule, because m is also beyond the pull-in of the lanes. The case fails and is listed in ``dv/known_issues.txt``. A decision that keeps the word only when the lane-mean frequency of the first superframe after the lock agrees with it was weighed and not built, so the residual stays open.
-     - ``top_directed8/insert_move_qpsk`` (fails, model and RTL), ``directed.recovery_report("top_dir_insert_move_qpsk", 8)`` of ``dv/model/directed.py``
+     - The keep probability against the size of the move is stated in the lds_foe chapter, and the interface chapter states the delay. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition keeps 6,846 with the carrier at 26,624 and m at 15,688, and data enters 857 beats after the insertion against 768 in the bit-accurate model, with and without the rule, because m is also beyond the pull-in of the lanes. A decision that keeps the word only when the lane-mean frequency of the first superframe after the lock agrees with it was weighed and not built. The carried acquisition window of KW12 then brought data 601 beats after the insertion with or without the keep, and the case passes. A move is still kept at the old word with the probabilities above, and data comes in time only where the target of the carried window lies within the pull-in of the lanes.
+     - ``top_directed8/insert_move_qpsk``, ``directed.recovery_report("top_dir_insert_move_qpsk", 8)`` of ``dv/model/directed.py``, ``test_first_tracked_window_after_a_relock_holds_the_acquisition_heads``
    * - KW5
      - The interface chapter said that every QPSK relock without a change of SEED keeps the tracked word. The rule acts only when the hit comes after the close beat of its superframe, because an acquisition at the end of the superframe of the hit has no far products and clears K.
      - medium
@@ -1323,18 +1323,18 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
    * - KW7
      - K never expires. With FOE.TRACK at 0 no update clears it, and a gap of ``tvalid`` of any length leaves it set, so a switch long after the last tracked update keeps a word that may no longer follow the carrier.
      - medium
-     - Every boundary that ends a tracked superframe without an applied update clears K, so FOE.TRACK = 0 clears it at the end of the first superframe that has it cleared. A clear at every boundary without a tracking update would not be sound, because it would clear K at the boundary between the hit of a switch and the first superframe after the lock and so disable the rule. A gap of ``tvalid`` still leaves K set, and the chapter says so.
-     - ``dv/unit/fsync`` cases ``jump_late`` (keeps) and ``jump_track_off`` (the same stream with FOE.TRACK cleared, no keep)
+     - Every boundary that ends a tracked superframe without an applied update clears K, so FOE.TRACK = 0 clears it at the end of the first superframe that has it cleared. A clear at every boundary without a tracking update would not be sound, because it would clear K at the boundary between the hit of a switch and the first superframe after the lock and so disable the rule. A gap of ``tvalid`` was left open at first and is closed by KW13.
+     - ``dv/unit/fsync`` cases ``jump_late`` (keeps), ``jump_track_off`` (the same stream with FOE.TRACK cleared, no keep) and ``jump_gap``
    * - KW8
      - K and the SEED copy can be set by a tracking update whose window holds missed heads, for example data in place of heads after an early insertion, whose m is random.
      - medium
-     - Open. The chapter states the residual. Such an update moves w by at most 2^-SHIFT of the error of its m, and since KW9 no update at SHIFT = 0 sets K. A clear of K by a tracking update whose window holds a missed head needs the miss flag of lds_fsync in the window of lds_foe and was not made in this change.
-     - None
+     - Left open at first and closed by KW14, which reads ``sb_miss`` of the beats of lds_fsync.
+     - ``dv/unit/fsync`` case ``jump_miss``
    * - KW9
      - At SHIFT = 0 the tracked word is the word of one window, so keeping it gains nothing, and at SHIFT = 4 60 % of the error of the word acquired at the lock remains after eight updates.
      - medium
      - A tracking update at SHIFT = 0 clears K instead of setting it. The chapter gives the error of the tracked word against its age, ``(1 - 2^-SHIFT)^n`` of the acquisition error plus the noise of about ``2^(SHIFT+1) - 1`` windows.
-     - ``dv/unit/fsync`` case ``jump_shift0``, ``test_no_tracked_word_is_kept_at_shift_zero``
+     - ``dv/unit/fsync`` case ``jump_shift0``, ``test_no_tracked_word_is_kept_at_shift_zero``. A keep that needs 2^SHIFT tracked updates since the lock was weighed and not built, because draw 1021 keeps a word four updates after its lock and brings data 843.9 beats after its deletion against 768 without the keep. A young tracked word far off now costs a superframe only when the carried target of KW12 lies beyond the pull-in as well.
    * - KW10
      - The chapter said that a kept acquisition sets ``out_of_range`` again from the unchanged w, which can be read as clearing it or as leaving it as it was.
      - low
@@ -1345,3 +1345,18 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
      - low
      - The window across a failed check is now called the carried window in the lds_foe chapter and in AG7.
      - None
+   * - KW12
+     - ``top_directed8/insert_move_qpsk`` (KW4): the kept word (7,107) and the seven-head m (15,688) both lie beyond the pull-in of the lanes with the carrier at 26,624, the lanes of the first superframe after the lock are lost, and the lanes of the next restart from the target of its own seven heads (36,573), which is 10,000 words off again. Data enters 857 beats after the insertion against 768.
+     - high
+     - In QPSK the window of the last acquisition of a lock is carried into the first tracking update when the copy held fewer than 2 LANES heads and S and P stay, as the window of a failed check already was, so the restart target of the lost lanes sums 14 or 15 heads at LANES = 8 after a switch (Carried acquisition window in the lds_foe chapter). The carried target is 24,009, and data enters 601 beats after the insertion. A carry in every format was measured first and not taken, because it moved the words of 16-QAM and 64-QAM onto other paths without changing a verdict, and the lane of ``top_directed8/stress_drift_64qam`` then no longer departed, so that case lost its failure without the departure check. Over the 101 draws that carry QPSK among draws 1000 to 1299 of the recovery stress no verdict or recovery time changes, the target of the first tracking update after an acquisition falls from 5,321 to 3,183 words rms and from 15 to 2 of 143 beyond 8,192 words, and the steady-state erasure goes from 1,154 to 1,188 of 27,840 segments, with draws changing either way.
+     - ``top_directed8/insert_move_qpsk``, ``test_first_tracked_window_after_a_relock_holds_the_acquisition_heads``, every switch of ``dv/unit/fsync``. ``test_tracking_refinement_is_off_with_an_unaveraged_coarse_word`` skips the carried window, and ``test_refined_word_removes_skew_error`` and ``test_far_pilot_on_the_close_beat_is_left_out`` hold the tracked 16-QAM windows of eight heads, which are not carried.
+   * - KW13
+     - KW7: a gap of ``tvalid`` of any length left K set.
+     - medium
+     - S_MAX consecutive cycles without a valid beat on ``fsync_foe_nat`` clear K, as long as a superframe of S_MAX beats at full rate, which is the time a tracked superframe without an update already clears K for. The update reads K within 37 cycles of its close beat, so a gap that starts after the close beat acts on the next acquisition.
+     - ``dv/unit/fsync`` case ``jump_gap``, ``test_long_gap_clears_the_kept_word`` (S_MAX cycles clear, S_MAX - 1 do not), the assertion on a long gap in ``lds_foe_chk``
+   * - KW14
+     - KW8: a tracking update whose window held data in place of missed heads could set K.
+     - medium
+     - A tracking update of a superframe with a missed head leaves K and the SEED copy as they were, so only a superframe whose heads all matched sets K. A kept word carries the steps of such updates, at most 2^-SHIFT of the error of each m. Clearing K there was measured and not taken: over draws 1000 to 1082 of the recovery stress it removed all eight keeps and made draw 1021 late again (843.9 beats against 768), because an insertion or a deletion leaves missed heads in the tracked superframe before the switch.
+     - ``dv/unit/fsync`` case ``jump_miss`` (its generator checks that the stream without the missed head keeps), ``test_tracked_superframe_with_a_missed_head_leaves_k``, the assertion on a missed head in ``lds_foe_chk``

@@ -48,8 +48,8 @@ Features
    * - One missed head in verify, superframe start in VERIFY, switch into VERIFY
      - ``fsync`` (``verify_miss``, ``verify_abandon``, ``jump_locked_miss``), ``top_directed8/stress_late_qpsk``, ``test_bitacc_sync.py``, ``dv/formal/fsync``
      - ``-``
-   * - Kept FOE word after a switch (lds_foe chapter)
-     - ``fsync`` (``jump_locked``, ``jump_late``, ``jump_shift0``, ``jump_track_off``, ``seed_locked``), ``top_directed8/stress_insert_qpsk``, ``top_directed8/insert_move_qpsk`` (fails, listed in ``dv/known_issues.txt``), ``test_bitacc_foe.py``
+   * - Kept FOE word after a switch, its clear by a long gap and the missed-head rule, and the carried acquisition window (lds_foe chapter)
+     - ``fsync`` (``jump_locked``, ``jump_late``, ``jump_shift0``, ``jump_track_off``, ``jump_gap``, ``jump_miss``, ``seed_locked``, and every switch for the carried window), ``top_directed8/stress_insert_qpsk``, ``top_directed8/insert_move_qpsk``, ``test_bitacc_foe.py``
      - ``-``
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model
@@ -169,7 +169,7 @@ Features
      - ``top_directed8`` (``drop_first``, ``unlocked_commit_m``, ``unlocked_commit_s``)
      - ``-``
    * - Reacquisition counted from a transmitter change while locked
-     - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``), and ``insert_move_qpsk`` (a 1 GHz carrier move at a switch with the same SEED), which fails and is listed in ``dv/known_issues.txt``
+     - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``), and ``insert_move_qpsk`` (a 1 GHz carrier move at a switch with the same SEED)
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
      - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed

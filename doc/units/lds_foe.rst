@@ -121,7 +121,7 @@ has no angle error from imbalance, and it turns by three symbols of the carrier.
 Window
 ~~~~~~
 
-The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. A boundary beat whose update fails the agreement check does not clear them when it carries sof with the S and P of the superframe that ends and the copy of the failed update holds fewer than 2 LANES heads (see Agreement check). Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES. A window carried across a failed check had fewer than 2 LANES heads at its close point, and it gains at most the heads after that close point and one superframe, so it also stays below 4 LANES.
+The sums Zeq, Za, Zb, Yeq, Ya, Yb and Zp, the counts Na, Nb, Ma, Mb, H and J, and the held head are cleared by a beat with ``fsync_foe_hit``. The sums and counts (not the held head) are also cleared by every boundary beat (a valid beat with ``beat`` = 0) that ends a tracked superframe, and by every other boundary beat at which no acquisition is pending. A boundary beat that ends a tracked QPSK superframe with an applied acquisition, or whose update fails the agreement check, does not clear them when it carries sof with the S and P of the superframe that ends and the copy of its update holds fewer than 2 LANES heads. The window is then carried into the next update (see Carried acquisition window and Agreement check). Every clear of a beat acts before that beat's own head and far products are added. An acquisition therefore sums every head from the hit to the close point of the first superframe after lock. That is fewer than 2 LANES heads when the lock is gained inside the hunted superframe, as it is at the reset value of K. With a larger K at LANES = 8 the verify crosses up to two boundaries, and the window holds up to 28 heads (K = 15, S = 512). An acquisition spans at most four superframes, so H < 4 LANES. A carried window had fewer than 2 LANES heads at its close point, and it gains at most the heads after that close point and one superframe, so it also stays below 4 LANES.
 
 A close beat is a valid beat with ``beat`` = S_MAX/2 - 48 or ``beat`` = S_MAX - 48. At every close beat the sums and counts are copied, without that beat's own head and far products, and both angles of the copy are computed when it holds at least one head. The close point therefore excludes the heads of the last 48 beats of a superframe for either S, and at S = S_MAX the first copy is simply replaced by the second. At LANES = 8 with P = 128 the far pilot of the last head before the close point falls on the close beat and is left out of the copy, so a tracking window there has J = H - 1.
 
@@ -211,9 +211,9 @@ Some consequences of the gates:
 - At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition. Until then w follows m.
 - Beyond the capture range c follows the true offset, so T does too, and every update limits w and sets ``out_of_range``.
 
-An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time unless its agreement check fails (see Agreement check below). A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT.
+An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time unless its agreement check fails (see Agreement check below). A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT, and its first update also sums the heads of the last acquisition (Carried acquisition window).
 
-A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,370 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
+A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,468 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
@@ -222,26 +222,60 @@ The update is prepared between the close beat and the boundary. From the close b
 Kept word
 ~~~~~~~~~
 
-K is set by every applied tracking update at SHIFT of 1 or more whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word, and so does every boundary that ends a tracked superframe without an applied update (FOE.TRACK = 0, or a copy without heads). A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
+K is set by every applied tracking update at SHIFT of 1 or more whose agreement check does not fail and whose superframe had no missed head, and that update also copies the SEED of the superframe that ends. A missed head is a valid beat with ``sb_first`` and ``sb_miss`` from the boundary beat that starts the superframe up to the beat before the boundary that ends it. The same tracking update of a superframe with a missed head leaves K and the copy as they were. Every other applied update clears K, except an acquisition that keeps the word, and so does every boundary that ends a tracked superframe without an applied update (FOE.TRACK = 0, or a copy without heads). S_MAX consecutive cycles without a valid beat on ``fsync_foe_nat`` also clear K. A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update of a superframe without a missed head, moved by the tracked updates after it, each of whose superframes had a missed head. An acquisition keeps the word when all of the following hold:
 
 - the superframe that ends is QPSK,
 - the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``), so this acquisition clears R and the rule above would give the unrefined m,
 - K is set and the copied SEED equals the SEED of the superframe that ends,
 - ``|m - w| < 24576`` (1.2 GHz), with the difference taken on 21 bits.
 
-A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle.
+A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle. It reads K within 37 cycles of the close beat, so a gap that starts at or after the close beat clears K only after the decision.
 
 Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt meets it only when the verify ends on a head after the close beat of the hunted superframe. A hit before the close beat, which includes a lock whose verify runs into the next superframe and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
 
-The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of ``tvalid`` does not clear K, because the rule counts superframes, not time, and a switch after a gap of any length keeps the word when the conditions above hold. K is also set by a tracking update whose window holds missed heads. After an insertion early in a superframe the tracked window can hold data in place of heads, and its m is then random, but such an update moves w by at most 2^-SHIFT of the error of that m.
+The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of S_MAX cycles lasts as long as a superframe of S_MAX beats at full rate, in which the carrier is not tracked, so it clears K like a tracked superframe without an update. After an insertion or a deletion early in a superframe the tracked window holds data in place of the later heads, which then miss, and its m can be far off. Such an update moves w by at most 2^-SHIFT of the error of that m, and a word kept after it carries that step, but the update does not make w a tracked word, so K is set only when it was set before. Clearing K there instead would drop the keep after nearly every insertion and deletion, whose tracked superframe holds the missed heads after the event. Over draws 1000 to 1082 of the recovery stress that variant kept no word where the rule above keeps eight, and draw 1021 came late again (843.9 beats against 768). Heads missed by noise (3.9e-3 per head in QPSK at the acceptance SNR under the impairment set, lds_fsync chapter) leave K unchanged in about 3 % of the tracked superframes at LANES = 8.
 
 After n tracked updates the tracked word keeps ``(1 - 2^-SHIFT)^n`` of the error of the word acquired at the lock, 60 % after eight updates at SHIFT = 4, plus the noise of about ``2^(SHIFT+1) - 1`` windows. At SHIFT = 0 the tracked word is the word of the last window, whose head count is that of one superframe, and keeping it would gain nothing over m, so a tracking update at SHIFT = 0 clears K.
 
 At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one superframe (see the switch above), and an m of seven heads has about 5,900 words rms of noise (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section), against a pull-in of about 6,000 to 8,000 words. Refinement cannot mend this. The acquisition gate needs 13, 52 and 205 heads at P = 32, 64 and 128, and at P = 128 the tracking gate never opens. A framing slip, an insertion or a deletion leaves the carrier where it was, while the tracked word has averaged every window since the lock. With e_w the error of the tracked word and e_m that of m, the word after the relock is therefore the tracked word, within ``|e_w|`` of the carrier, whenever the carrier has not moved and ``|e_m - e_w| < 24576``. For ``|e_w|`` up to 1,000 words this holds for errors of m up to about four times its rms noise. Where the bound is exceeded, m is at least ``24576 - |e_w|`` words off and takes over as before. Note that the tracked word carries the error of the word acquired at the lock, which each tracked update reduces by 2^-SHIFT, so soon after a lock e_w can be several thousand words, and the kept word is then no better than m on average.
 
-The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes start off by the move, and the lock detector erases their segments. They restart from the window target of each later update (lds_pll chapter), and tracking moves w by 2^-SHIFT of the distance per update, so reacquisition after such a move can take longer than three superframes. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. With ``|e_w|`` small and m at its rms noise of 5,900 words, a move of d words is kept with a probability of about Phi((24576 - d) / 5900), which is above 99 % for 0.4 GHz (8,192 words), about 76 % for 1 GHz (20,480 words) and about 50 % for 1.2 GHz. These figures follow from the noise figure above and were not measured. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition after the switch keeps 6,846 where m is 15,688 and the carrier lies at 26,624, and the first superframe with data enters 857 beats after the end of the insertion against 768. Without the rule m itself lies 10,936 words below the carrier and data enters at the same beat, so the case fails with and without the keep and is listed in ``dv/known_issues.txt``.
+The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes of the first superframe after the lock start off by the move, and the lock detector erases their segments, which marks them lost. They restart in the next superframe from the target of the carried window (Carried acquisition window), and tracking moves w by 2^-SHIFT of the distance per update. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. With ``|e_w|`` small and m at its rms noise of 5,900 words, a move of d words is kept with a probability of about Phi((24576 - d) / 5900), which is above 99 % for 0.4 GHz (8,192 words), about 76 % for 1 GHz (20,480 words) and about 50 % for 1.2 GHz. These figures follow from the noise figure above and were not measured. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition after the switch keeps 7,107 where m is 15,688 and the carrier lies at 26,624, so both lie beyond the pull-in. The carried window of the next update holds 15 heads, its m is 24,009, and the first superframe with data enters 601 beats after the end of the insertion against 768, with or without the keep. Before the carried window it entered 857 beats after the insertion.
 
-The stress runs at SHIFT = 4 with FOE.TRACK set, where the rules on SHIFT = 0 and on a tracked superframe without an update do not act, and the figures below were measured before those rules. Over the 101 QPSK draws among draws 1000 to 1299 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``), 17 acquisitions kept the word, one in each of 17 draws. The late reacquisitions of draws 1021 (843.9 beats after a deletion against 768) and 1079 (1,631.1 beats after a framing jump against 1,536) come on time (587.9 and 1,119.1 beats), and no other verdict of the 300 draws changes. Against the carrier read from the far angle of each window, m lay 8,568 to 15,336 words off in five of the 17 keeps, where the kept word lay within 2,900 words. In six keeps the kept word lay further off than m, by up to 5,704 words against 1,705 (draw 1270, a tracked word two updates after a lock), without a change of verdict. Draw 10501, the draw of ``top_directed8/stress_insert_qpsk``, keeps 6,726 words where m is -2,709, and its first superframe with data enters 601.75 beats after the insertion, against 857.75 before.
+The stress runs at SHIFT = 4 with FOE.TRACK set, where the rules on SHIFT = 0 and on a tracked superframe without an update do not act, and the figures below were measured before those rules. Over the 101 QPSK draws among draws 1000 to 1299 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 1``), 17 acquisitions kept the word, one in each of 17 draws. The late reacquisitions of draws 1021 (843.9 beats after a deletion against 768) and 1079 (1,631.1 beats after a framing jump against 1,536) come on time (587.9 and 1,119.1 beats), and no other verdict of the 300 draws changes. Against the carrier read from the far angle of each window, m lay 8,568 to 15,336 words off in five of the 17 keeps, where the kept word lay within 2,900 words. In six keeps the kept word lay further off than m, by up to 5,704 words against 1,705 (draw 1270, a tracked word two updates after a lock), without a change of verdict. Draw 10501, the draw of ``top_directed8/stress_insert_qpsk``, kept 6,726 words where m is -2,709, and its first superframe with data entered 601.75 beats after the insertion, against 857.75 before. With the carried window and the rules on gaps and missed heads, the 101 draws that carry QPSK keep in the same 17 acquisitions, draw 10501 keeps 6,986 words and brings data after the same 601.75 beats, and no verdict changes (Carried acquisition window).
+
+Carried acquisition window
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In QPSK the window of the last acquisition of a lock is carried into the first tracking update after it (see Window), so that update sums the heads of two superframes: 14 or 15 at LANES = 8 after a switch of lds_fsync, 19 or 20 after the second word of a first lock, and up to 366 at LANES = 128. Its coarse angle steps c and its target steps w by 2^-SHIFT as in every tracking update. Nothing else of the rules changes, and the update needs no cycle more.
+
+The target of that update is the restart point of every lost lane of the second superframe after the lock (``win``, lds_pll chapter), which is the first superframe with data. A lane is lost there when the word that started the first superframe after the lock lay beyond its pull-in, which at LANES = 8 in QPSK happens when the seven-head m or the kept word is far off, or when the carrier moved at the relock. The target of a single window would carry the noise of seven heads again, while the carried target has about sqrt(7 / 15) of it (about 4,000 words rms after a switch, derived from the figure above, and 3,183 words rms measured over the QPSK acquisitions of the stress below). The lanes of that superframe either track from their own seeds or restart from the carried target, and its data comes within the three superframes of the reacquisition bound when the carried target lies within their pull-in.
+
+16-QAM and 64-QAM windows are not carried. Without a carried window the target of their first tracking update after an acquisition lay 1,973 and 1,217 words rms from the offset over draws 1000 to 1299 of the recovery stress, well inside the pull-in, and with one it fell to 1,387 and 962 words, with no verdict changed, while every later word took another path. In ``top_directed8/stress_drift_64qam`` that path kept the lane of X from departing, so the case no longer showed the fault of the departure check of the lds_pll chapter.
+
+The bit-accurate model at LANES = 8 gives the following times from the event to the first superframe with data, against a limit of 768 beats (``directed.recovery_report`` of ``dv/model/directed.py`` and ``python3 dv/model/recovery_stress.py --first N --count 1``, with ``foe.keeps`` replaced by a function that returns false for the rows with the keep disabled).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Without the carried window
+     - With it
+   * - ``top_directed8/insert_move_qpsk``, kept word
+     - 857 beats
+     - 601 beats
+   * - ``top_directed8/insert_move_qpsk``, keep disabled
+     - 857 beats
+     - 601 beats
+   * - draw 10501 (``stress_insert_qpsk``), keep disabled
+     - 857.75 beats
+     - 601.75 beats
+   * - draw 1021, keep disabled
+     - 843.9 beats
+     - 843.9 beats
+
+Draw 1021 stays late without the keep, because both its acquisition m and the carried m lie more than 11,000 words off, and it reaches data in time only with the kept word.
+
+Over the 101 draws among draws 1000 to 1299 of the recovery stress at LANES = 8 that carry QPSK (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count C``), 143 first tracking updates after an acquisition carried its window. Their targets lay 3,183 words rms from the 300 MHz offset of the stress (the tone counted as error), and 2 of them beyond 8,192 words, against 5,321 words rms and 15 beyond 8,192 for the same updates without the carried window. No verdict and no recovery time of those draws changed, and the same 17 acquisitions kept the word. The segments erased in steady state went from 1,154 to 1,188 of 27,840, with eight draws changing by -12 to +25 segments, because every later word takes another path. The draws of the other formats are not changed by the rule.
 
 Agreement check
 ~~~~~~~~~~~~~~~
@@ -513,7 +547,7 @@ Over 107 draws of the recovery stress at LANES = 8 in all three formats (the thr
 Verification
 ------------
 
-The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check and the kept word. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
+The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check, the kept word with its clears by a long gap and its rule on missed heads, and the carried acquisition window. Its input gaps are the gaps at lds_foe, counted from the cycle in which each aligned beat leaves lds_fsync. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
 
 .. list-table::
    :header-rows: 1
@@ -542,11 +576,13 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
 - Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
+- A gap of S_MAX cycles after the last tracked update before the switch of draw 10501 stops its keep, and a gap of S_MAX - 1 cycles does not. The tracking update before that switch, whose superframe holds missed heads after the insertion, leaves K set, and after a gap inside that superframe it leaves K clear, while the same gap one superframe earlier is followed by a tracking update that sets K again.
+- The first tracking update after the relock of ``top_directed8/insert_move_qpsk`` holds the heads of the acquisition window and its own eight, and the case brings data within its limit.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
 
 ``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512.
 
-In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, the ``dv/unit/fsync`` cases ``jump_shift0`` and ``jump_track_off`` fail their reference when a word is kept at SHIFT = 0 or after a tracked superframe without an update, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
+In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. The ``dv/unit/fsync`` cases ``jump_shift0``, ``jump_track_off``, ``jump_gap`` and ``jump_miss`` fail their reference when a word is kept at SHIFT = 0, after a tracked superframe without an update, after a gap of S_MAX cycles, or after a gap followed by a tracking update of a superframe with a missed head. Every switch and lock of ``dv/unit/fsync`` after which a tracked superframe follows runs the carried acquisition window against the reference. ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails without the carried window, ``top_directed8/stress_insert_qpsk`` without both the carried window and the keep, and draw 1021 of the recovery stress without the keep. ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged, that a gap of S_MAX cycles leaves K clear, and that a tracking update of a superframe with a missed head leaves K as it was.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result, the update budget, and that ``disagree`` and ``failed`` pulse only with an update that made the agreement check.

@@ -305,6 +305,12 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``jump_track_off``
      - as ``jump_late``, with FOE.TRACK cleared by a commit that reaches a superframe before the one of the switch
      - the tracked superframe without an update clears K, and no word is kept at the switch
+   * - ``jump_gap``
+     - as ``jump_late``, with a gap of S_MAX cycles ten beats after the deletion
+     - the gap clears K, and no word is kept at the switch
+   * - ``jump_miss``
+     - as ``jump_late``, with the gap of ``jump_gap`` 100 beats before the deletion and the head of sub-block 4 of that superframe set to zero
+     - the tracking update of a superframe with a missed head leaves K clear, and no word is kept at the switch, while the same stream without the zeroed head keeps it
    * - ``seed_locked``
      - SEED committed while locked, the transmitter sends part of an old superframe after the boundary that applies it and then superframes of the new SEED
      - the candidate under the new SEED, the switch, the first superframe with data less than 3 S beats after that boundary
