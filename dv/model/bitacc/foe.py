@@ -161,8 +161,9 @@ def keeps(tracked_word, mixed):
 def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None,
             relock=None, retry=False):
     """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
-    second word of the agreement check, the current word unless a failed check left its own refined m. relock is the
-    tracked word and SEED held by the last hit, and retry is set when the last applied update failed its check."""
+    second word of the agreement check, the current word unless a failed check left its own refined m. last_track is
+    the SEED copy while K is set and None otherwise, relock is the word and SEED copy held by the last hit while K was
+    set, and retry is set when the last applied update failed its check."""
     if copy is None or copy.heads == 0:
         return None
     if confirm is None:
@@ -179,8 +180,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         # an unrefined QPSK acquisition keeps the tracked word of the same SEED unless m lies far from it
         kept = last_track is not None and bool(copy.far) and not ready and tracked_cfg.fmt == 0 and \
-            last_track[1] == tracked_cfg.seed and keeps(last_track[0], mixed)
-        coarse = last_track[0] if kept else mixed
+            last_track == tracked_cfg.seed and keeps(word, mixed)
+        coarse = word if kept else mixed
         age = 0
         checked = ready
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked else None
@@ -230,7 +231,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
 
 def run(records, symbols, lanes, s_max):
     """Walks the aligned beats in order and fills phase, word, foe_delta and the de-rotated data of valid beats, and
-    sets first_after_lock of the sof beat that follows a failed agreement check.
+    sets first_after_lock of the sof beat that follows a failed agreement check. A valid record with a cycle field
+    (the cycle in which it reaches the block) clears K after a gap of s_max cycles or more.
 
     symbols: (POLS, M, 2) raw stream. Returns one entry per boundary at which a rule applied: the record index,
     the rule, the coarse word, the word, the copy and its two angles."""
@@ -241,6 +243,9 @@ def run(records, symbols, lanes, s_max):
     word_refined = False
     confirm = 0
     last_track = None
+    copy_track = None
+    missed = False
+    last_cycle = None
     relock = None
     retry = False
     base = 0
@@ -259,9 +264,15 @@ def run(records, symbols, lanes, s_max):
         if not record["valid"]:
             continue
         cfg = record["cfg"]
+
+        # a long gap of tvalid ends the tracked word
+        cycle = record.get("cycle")
+        if cycle is not None and last_cycle is not None and cycle - last_cycle - 1 >= s_max:
+            last_track = None
+        last_cycle = cycle
         if record["hit"]:
             # a refined tracked word of the old lock is held as the second word of the next acquisition
-            relock = last_track if last_track is not None and word_refined else None
+            relock = (word, last_track) if last_track is not None and word_refined else None
             retry = False
             base = 0
             window = Window()
@@ -273,13 +284,15 @@ def run(records, symbols, lanes, s_max):
             word_refined = False
         if record["beat"] == 0:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               last_track, relock, retry)
+                               copy_track, relock, retry)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
                 failed = prepared["failed"]
+                # a tracked superframe with a missed head leaves K as it was
                 if prepared["rule"] == "track" and not failed and tracked_cfg.foe_shift > 0:
-                    last_track = (word, tracked_cfg.seed)
+                    if not missed:
+                        last_track = tracked_cfg.seed
                 elif not prepared["kept"]:
                     last_track = None
                 word_refined = prepared["refined"] or failed
@@ -291,8 +304,11 @@ def run(records, symbols, lanes, s_max):
             elif tracked:
                 last_track = None
 
-            # a failed check keeps a short window for the next acquisition unless S or P changes here
-            keep = failed and copy.heads < 2 * lanes and record["sof"] and \
+            # a failed check and the last acquisition in QPSK keep a short window for the next update unless S or P
+            # changes
+            carry = failed or (prepared is not None and prepared["rule"] == "acquire" and tracked and
+                               tracked_cfg.fmt == 0)
+            keep = carry and copy.heads < 2 * lanes and record["sof"] and \
                 cfg.s_half == tracked_cfg.s_half and cfg.p_sel == tracked_cfg.p_sel
 
             # acquisition keeps every head from the hit to the end of the first tracked superframe
@@ -307,10 +323,12 @@ def run(records, symbols, lanes, s_max):
                 if record["sof"]:
                     record["first_after_lock"] = True
             copy = None
+            missed = False
             tracked = record["sof"]
             tracked_cfg = cfg
         if record["beat"] in (s_max // 2 - 48, s_max - 48):
             copy = window.copy()
+            copy_track = last_track
 
         # the configuration of the beats before the first sof after a hit is not known to the block
         if record["sof"]:
@@ -321,6 +339,7 @@ def run(records, symbols, lanes, s_max):
             window.add_far(held[2], raw[:, held[1]], held[3])
             held = None
         if record["sb_first"]:
+            missed = missed or bool(record["sb_miss"])
             record["head"] = raw[:, :4].copy()
             k = quarters(record["sb_lfsr"], 5)
             window.add_head(raw[:, :4], k)
@@ -336,7 +355,7 @@ def run(records, symbols, lanes, s_max):
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               last_track, relock, retry)
+                               copy_track, relock, retry)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse
