@@ -37,6 +37,7 @@ module lds_foe_update
   localparam int unsigned STEP_W = PHASE_W + 2;
   localparam int unsigned P_SHIFT_MIN = 5;
   localparam int signed KEEP_BOUND = 3 << 13;
+  localparam int signed STEP_BOUND = 1 << 15;
 
   function automatic logic signed [DIFF_W-1:0] round_shift(input logic signed [DIFF_W-1:0] value,
                                                            input logic [3:0] amount);
@@ -110,11 +111,22 @@ module lds_foe_update
   logic [STAGES:5] kept_q;
   logic [STAGES:1] far_q;
 
+  // a tracking window whose coarse angle lies far from c is dropped, so that one window of foreign heads cannot
+  // move c past the alias limit
+  logic signed [DIFF_W-1:0] coarse_diff1_q;
+  logic step_far1;
+
+  assign step_far1 = (coarse_diff1_q >= DIFF_W'(STEP_BOUND)) || (coarse_diff1_q <= -DIFF_W'(STEP_BOUND));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[STAGES-1:1], coarse_done && span_done && far_done && (acquire || track)};
+      valid_q <= {
+        valid_q[STAGES-1:2],
+        valid_q[1] && (acquire_q[1] || !step_far1),
+        coarse_done && span_done && far_done && (acquire || track)
+      };
     end
   end
 
@@ -173,7 +185,6 @@ module lds_foe_update
   logic signed [DIFF_W-1:0] mixed_q[1:4];
   logic signed [PHASE_W-1:0] far_angle_q[1:2];
   logic signed [PHASE_W-1:0] coarse_angle1_q;
-  logic signed [DIFF_W-1:0] coarse_diff1_q;
   logic signed [PHASE_W-1:0] coarse2_q;
   logic signed [PHASE_W-1:0] mixed2_q;
   logic signed [PHASE_W-1:0] coarse_angle2_q;

@@ -178,7 +178,7 @@ Word updates
 lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
 - **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
-- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set and a copy with at least one head exists, then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
+- **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set, a copy with at least one head exists and ``|A_c - c| < 32768`` (see Step bound), then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
 The step of c lies between the old c and A_c, and m is the rounded quarter of two 20-bit angles, so c stays a 20-bit value. A tracking step moves c toward A_c and never toward m, because the tracking gates below were set for the noise of A_c. A refined word depends on its reference only through the alias interval, so a refined word is the same for any reference inside it. The smallest head counts for which the gates pass are:
@@ -219,10 +219,40 @@ A lock made by a switch of lds_fsync (a candidate framing that replaces a held l
 
 The update is prepared between the close beat and the boundary. From the close beat at the input to the new words being ready takes 37 cycles: 3 for the head pipeline, 1 to copy, 5 to weight and add the coarse and span sums, 21 for the three angles, and 7 for the update of c, the mixed word, the refinements with their agreement check and the update of w. A boundary arrives at least 48 cycles after its close beat, so the budget holds at full rate, and gaps only add time. The bound checker asserts that no angle or update is in progress when a boundary arrives, that Na + Nb <= 3 H and Ma + Mb <= H for each polarization, that J <= H and that H < 4 LANES.
 
+Step bound
+~~~~~~~~~~
+
+A tracking update is applied only when the coarse angle of its window lies less than 32,768 words (1.6 GHz) from c, with ``A_c - c`` formed on 21 bits. A window whose heads did not carry the expected pilots, such as a superframe that the transmitter sent with a foreign seed while the framing stayed locked, has a coarse angle that is nearly uniform over the turn, and at SHIFT = 4 it would move c by up to 2^15 words in one update. While c lies beyond the alias limit of 2^19/P words, every refinement around it lands on the neighbouring alias, and c needs many updates to return, because it moves by 2^-SHIFT of its distance per update. The bound drops such a window as the "Otherwise" rule does, so c, w, R and the age are unchanged, ``foe_pll_correction`` and ``foe_pll_window`` are 0 and K is cleared. The bound lets through about one foreign window in sixteen, which then moves c by at most 2^15 / 2^SHIFT words.
+
+Draw 11405 of the recovery stress at LANES = 8 (64-QAM at 25.33 dB, S = 256, P = 64, SHIFT = 4) shows the fault. The transmitter sends SEED 633 for one superframe, and the framing stays locked. The window of that superframe has A_c = 403,426, so c goes from 7,165 to 31,931, about 25,800 words above the carrier at 6,144 and beyond the alias limit of 8,192. The far angle of the foreign window is random as well, so the word of that update moves to 7,454. The next updates refine c onto the alias above the carrier (22,528), and w moves toward it by a sixteenth of the distance per update (8,391, 9,264, ..., 12,237). The lanes of 64-QAM do not follow w, because their seeds take out ``foe_delta``. They follow ``foe_pll_window`` instead. The foreign superframe leaves half the lanes of Y more than 25 MHz from their group median, so the whole group restarts from the window target (Departed lanes in the lds_pll chapter), which is the refined word on the neighbouring alias. The lanes then run one alias (2^20/P words) off, which the pilots, P symbols apart, cannot see, the lock detector is off in 64-QAM, and 18 segments, most of them segment 0, leave wrong without erasure. With the bound the window is dropped, w moves by 52 words over the rest of the draw, and the draw passes.
+
+The bound lies far outside the noise of the coarse angle of a tracked window, about 9,400 words rms for seven QPSK heads at LANES = 8 and 10.4 dB (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section) and much less in every other case. It lies 8,192 words above the bound of the kept word (see Kept word), so a carrier that a kept word left up to 24,576 words away is still tracked, although noise then drops some of its windows. A carrier further than the bound from c is not tracked at all. c is set by every acquisition, so this needs an acquisition word that is itself more than 32,768 words off. The measured effect on the recovery stress is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Draws with wrong segments without erasure (segments)
+     - Late reacquisitions
+     - Tracking updates applied
+     - Segments erased in steady state
+   * - without the bound
+     - 2 (20)
+     - 0
+     - 3,587
+     - 2,057 of 95,072
+   * - with the bound
+     - 2 (20)
+     - 0
+     - 3,549
+     - 2,059 of 95,072
+
+The rows are draws 11000 to 11399 at LANES = 8. The row without the bound was run as ``make stress FIRST=11000 COUNT=400 LANES=8`` on the model before the bound, which is the model of ``python3 dv/model/track_guard.py --no-step-bound``, and the row with it as ``python3 dv/model/track_guard.py --first 11000 --count 400``. The wrong segments are those of draws 11065 (QPSK, an insertion, one segment) and 11077 (Trend after a restart in the lds_pll chapter) in both rows. The bound dropped 38 windows, every one of them in a draw with a framing jump, a foreign seed, a deletion, an insertion or a cut, and changed nothing else but two more segments erased in steady state in draw 11059. Over draws 11400 to 11449 (``--first 11400 --count 50``, with and without ``--no-step-bound``) the bound drops 5 of 438 tracking windows and changes draw 11405 alone, from 18 wrong segments and 31 segments erased in steady state to none of either.
+
 Kept word
 ~~~~~~~~~
 
-K is set by every applied tracking update at SHIFT of 1 or more whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word, and so does every boundary that ends a tracked superframe without an applied update (FOE.TRACK = 0, or a copy without heads). A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
+K is set by every applied tracking update at SHIFT of 1 or more whose agreement check does not fail, and that update also copies the SEED of the superframe that ends. Every other applied update clears K, except an acquisition that keeps the word, and so does every boundary that ends a tracked superframe without an applied update (FOE.TRACK = 0, a copy without heads, or a window dropped by the step bound). A hit leaves K and the copy unchanged. While K is set, w is therefore the word of the last tracked update. An acquisition keeps the word when all of the following hold:
 
 - the superframe that ends is QPSK,
 - the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``), so this acquisition clears R and the rule above would give the unrefined m,
@@ -246,7 +276,7 @@ The stress runs at SHIFT = 4 with FOE.TRACK set, where the rules on SHIFT = 0 an
 Agreement check
 ~~~~~~~~~~~~~~~
 
-A refined word lies a whole alias (2^20/P words) away from the carrier when its reference lies beyond the alias limit of 2^19/P words. Where the reference is the estimate of one window, the update checks the alias interval before it uses the word. This is the case in every acquisition with R set, where the reference is m, and in every tracking update with SHIFT = 0 and a refined target, where c equals the coarse angle A_c of the window. With SHIFT of 1 or more, c averages several windows and no check is made.
+A refined word lies a whole alias (2^20/P words) away from the carrier when its reference lies beyond the alias limit of 2^19/P words. Where the reference is the estimate of one window, the update checks the alias interval before it uses the word. This is the case in every acquisition with R set, where the reference is m, and in every tracking update with SHIFT = 0 and a refined target, where c equals the coarse angle A_c of the window. With SHIFT of 1 or more, c averages several windows and no check is made, and a window whose coarse angle lies far from c is dropped by the step bound instead (see Step bound).
 
 The check refines both estimates of the window, m and A_c, with the far angle F of the window. When V is set it also refines the second word v2 (see Word updates). After a tracked update v2 is the current word w, which de-rotated the superframe that ends. After a failed check it is the refined m of the failed update. The first word of a lock has no far products and holds the coarse error of some of the same heads, so it never takes part. A hit clears V because the word of the old lock may follow another carrier. After a transmitter switch with a new SEED the carrier can move by 8,192 to 24,576 words at P = 64, and refine(w) of the old word then lies exactly one alias off and would confirm an aliased A_c. The update takes
 
@@ -317,7 +347,7 @@ The table gives the checked updates of the bit-accurate model at LANES = 8, S = 
      - 0 (0)
      - 0
 
-Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, measured again after the hit was made to clear V with the same figures, and the QPSK row used N = 2. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,686 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4), 42 updates were checked, none disagreed, and the verdicts show no wrong segment and only the late reacquisition of draw 1021 that the README lists. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
+Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, measured again after the hit was made to clear V with the same figures, and the QPSK row used N = 2. The rows at LANES = 8 were measured again with the step bound and gave the same figures, so the bound dropped none of their windows. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,686 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4), 42 updates were checked, none disagreed, and the verdicts show no wrong segment and only the late reacquisition of draw 1021 that the README lists. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
 
 Header and tap
 --------------
@@ -542,11 +572,12 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The first window after a hit has no far products (LANES = 128), the far pilot on the close beat is left out at LANES = 8 with P = 128, and the P = 128 acquisition gate at LANES = 8 opens with K = 13 and not with K = 12.
 - Offsets of plus and minus 2.6 GHz keep w at the limit through tracking for P = 32, 64 and 128.
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
+- A tracking window whose coarse angle lies 32,768 words from c is dropped and one that lies 32,767 words from it is applied, on both sides, while an acquisition is never dropped. In draw 11405 of the recovery stress (``top_directed8/stress_track_64qam``) the bound keeps c within the alias limit through a superframe with a foreign seed and no segment leaves wrong, while without it c moves more than 16,384 words above the carrier and 18 segments leave wrong.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
 
 ``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. No channel of the model was found to fail the check. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512.
 
-In ``dv/unit/fsync`` the acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, the ``dv/unit/fsync`` cases ``jump_shift0`` and ``jump_track_off`` fail their reference when a word is kept at SHIFT = 0 or after a tracked superframe without an update, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
+In ``dv/unit/fsync`` case ``foreign_track`` sends a foreign seed for one 16-QAM superframe while the framing stays locked, and the reference drops exactly one tracking window there and ends within 1,000 words of the offset (3,541 words off without the bound). The acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. ``top_directed8/stress_insert_qpsk`` fails without the rule, ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails with and without it, the ``dv/unit/fsync`` cases ``jump_shift0`` and ``jump_track_off`` fail their reference when a word is kept at SHIFT = 0 or after a tracked superframe without an update, and ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged.
 
 The phase accumulator (``lds_foe_nco``) is proven by SymbiYosys at LANES = 4 (``dv/formal/nco``) by 6-step induction: the base phase of every beat is the phase of the previous beat plus LANES words modulo 2^20, a hit restarts it at 0, lane i is i words past the base, and the word changes only where an update is applied. ``lds_foe_chk`` asserts the same properties in simulation, together with the range of the word, the window counts, the fixed delay from the copy to the result, the update budget, and that ``disagree`` and ``failed`` pulse only with an update that made the agreement check.

@@ -317,6 +317,9 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``jump_locked_miss``
      - as ``jump_locked``, with the head of sub-block 5 of the first new superframe set to zero
      - the candidate keeps its miss, the old lock is dropped by L misses, the candidate switches into VERIFY at its beat S - 2 and locks in the next superframe, which starts in VERIFY, and the first superframe with data starts less than 3 S beats after the deletion
+   * - ``foreign_track``
+     - 16-QAM, S = 256, P = 64, 0.3 GHz, the fifth superframe after the first sof sent with a foreign seed that leaves the framing locked (the first of a fixed list of seeds)
+     - the lock holds, the tracking window of the foreign superframe is dropped by the step bound of the lds_foe chapter and no other is, and the final word lies within 1,000 words of the offset
 
 False lock
 ~~~~~~~~~~

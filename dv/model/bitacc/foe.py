@@ -13,6 +13,9 @@ TRACK_GATE = 1024
 AGE_LIMIT = 1 << 16
 QUARTER_TURN = 1 << 18
 KEEP_BOUND = 3 << 13
+# a tracking window whose coarse angle lies this far from c is not applied, so that one window of foreign heads
+# cannot move c past the alias limit
+STEP_BOUND = 1 << 15
 
 
 def clamp(value):
@@ -177,7 +180,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         refined = ready and not failed
         word = clamp(chosen if refined else coarse)
         target = word
-    elif tracked and tracked_cfg.foe_track:
+    elif tracked and tracked_cfg.foe_track and abs(wrap(coarse_angle - coarse, 21)) < STEP_BOUND:
         rule = "track"
         shift = tracked_cfg.foe_shift
         coarse = coarse + int(rnd(wrap(coarse_angle - coarse, 21), shift))

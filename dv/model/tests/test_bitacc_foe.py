@@ -629,3 +629,40 @@ def test_late_qpsk_relocks_of_the_recovery_stress_are_on_time():
         _, verdict = recovery_stress.one(seed, 8)
         assert not verdict["late"] and not verdict["wrong"]
         assert any(update["kept"] for update in verdict["foe_updates"])
+
+
+def test_step_bound_drops_a_tracking_window_far_from_c():
+    records, updates = channel_run(8, 32767, 6, snr_db=17.2)
+    tracked = next(update for update in updates if update["rule"] == "track")
+    cfg = records[tracked["index"] - 1]["cfg"]
+    coarse_angle = tracked["coarse_angle"]
+    bound = foe.STEP_BOUND
+    assert bound == 32768
+    arguments = dict(tracked=True, tracked_cfg=cfg, ready=True, age=40, word=6000, word_refined=True)
+    for coarse in (coarse_angle - bound, coarse_angle + bound):
+        assert foe.prepare(tracked["window"], acquire=False, coarse=coarse, **arguments) is None
+        # an acquisition sets c afresh and is never dropped
+        assert foe.prepare(tracked["window"], acquire=True, coarse=coarse, **arguments)["rule"] == "acquire"
+    for coarse in (coarse_angle - bound + 1, coarse_angle + bound - 1):
+        result = foe.prepare(tracked["window"], acquire=False, coarse=coarse, **arguments)
+        assert result["rule"] == "track"
+        assert result["coarse"] == coarse + int(foe.rnd(coarse_angle - coarse, cfg.foe_shift))
+
+
+@pytest.mark.parametrize("bounded", [True, False])
+def test_foreign_window_in_lock_leaves_c_inside_the_alias_limit(monkeypatch, bounded):
+    # draw 11405 of the recovery stress, top_directed8/stress_track_64qam: 64-QAM at P = 64 with SEED 633 sent for
+    # one superframe while the framing stays locked
+    import recovery_stress
+    if not bounded:
+        monkeypatch.setattr(foe, "STEP_BOUND", 1 << 21)
+    _, verdict = recovery_stress.one(11405, 8)
+    offset = recovery_stress_offset()
+    tracked = [update for update in verdict["foe_updates"] if update["rule"] == "track"]
+    far = [update for update in tracked if abs(update["coarse"] - offset) >= 8192]
+    if bounded:
+        assert len(tracked) == 13 and not far and not verdict["wrong"]
+        assert max(abs(word - offset) for word in verdict["foe_words"][1:]) < 1000
+    else:
+        assert len(tracked) == 14 and far and abs(far[0]["coarse"] - offset) > 16384
+        assert len(verdict["wrong"]) == 18

@@ -245,6 +245,7 @@ def derotate(data, phase, word):
 ACQUIRE_GATE = {0: 80, 1: 640, 2: 640}
 TRACK_GATE = 1024
 KEEP_BOUND = 3 * 2**13
+STEP_BOUND = 2**15
 
 
 def pilot_quarters(state):
@@ -292,6 +293,8 @@ class Foe:
         self.confirm = 0
         self.tracked_seed = None
         self.kept = 0
+        self.dropped = 0
+        self.far_step = False
         self.correction = 0
         self.clear()
 
@@ -360,7 +363,9 @@ class Foe:
             word, oor = clamp(chosen if chosen is not None else mixed)
             second = clamp(refine(mixed, far_angle, p))[0] if ready else 0
             return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None, second, short, kept
-        if self.tracked and self.track:
+        # a tracking window far from c is dropped
+        self.far_step = bool(self.tracked and self.track) and abs(signed(coarse_angle - self.coarse, 21)) >= STEP_BOUND
+        if self.tracked and self.track and not self.far_step:
             gain = ACQUIRE_GATE[self.frame_cfg["fmt"]]
             p = p_len(self.frame_cfg)
             coarse = self.coarse + rnd(signed(coarse_angle - self.coarse, 21), self.shift)
@@ -406,6 +411,7 @@ class Foe:
             self.updates += 1
         elif boundary and self.tracked:
             self.tracked_seed = None
+            self.dropped += self.far_step
 
         # an acquisition keeps its heads until the end of the first tracked superframe
         keep = boundary and self.pending and not self.tracked
@@ -428,6 +434,7 @@ class Foe:
         self.word = word
         if boundary or beat["hit"]:
             self.ready = None
+            self.far_step = False
         if beat["hit"]:
             self.pending = True
             self.word_refined = False
@@ -1040,6 +1047,30 @@ def main():
     reacquired_within(events, cfg0, boundary // LANES, "seed_locked", False)
     if foe.kept:
         print("FAIL seed_locked: a tracked word of the old SEED was kept")
+        sys.exit(1)
+
+    # a foreign seed for one superframe while the framing stays locked, whose tracking window must be dropped
+    cfg = base_cfg(fmt=1, s_half=1, p_sel=1, seed=0x2468)
+    lead = 5 + 8 * 60
+    probe = build_stream(np.random.default_rng(19), cfg, 9, lead, 0.3e9, ESN0_BER3[1])
+    formed, _ = run_model(probe, cfg)
+    first_sof = next(y for y, (rec, _, _) in enumerate(formed) if rec is not None and rec["sof"])
+    foreign_at = round(((first_sof - 1) * LANES - lead) / (LANES * 256)) + 4
+    rng_seed = np.random.default_rng(23)
+    for _ in range(40):
+        foreign = int(rng_seed.integers(1, 0x8000))
+        tx = [dict(cfg, seed=foreign) if i == foreign_at else cfg for i in range(9)]
+        raw = build_stream(np.random.default_rng(19), cfg, 9, lead, 0.3e9, ESN0_BER3[1], tx_cfgs=tx)
+        _, events = run_model(raw, cfg)
+        if not events["lost"]:
+            break
+    valid = gaps(rng_seed, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "foreign_track", raw, valid, cfg)
+    error = foe.word - round(0.3e9 * WORD_PER_HZ)
+    print("foreign_track", events, "foreign seed %d, dropped windows %d, final word error %d" % (
+        foreign, foe.dropped, error))
+    if events["lost"] or events["gained"] != 1 or foe.dropped != 1 or abs(error) > 1000:
+        print("FAIL foreign_track: the lock must hold, one window must be dropped and the word stay near the offset")
         sys.exit(1)
 
     # FOE.TRACK cleared after lock
