@@ -36,13 +36,21 @@ def frame_configs(case, events):
     seed = case.seed
     s = case.s
     p = case.p
+    fmt = case.fmt
     configs = []
     for index in range(case.superframes):
         seed = int(case.seed_changes.get(str(index), seed))
         s = int(events.get("s_changes", {}).get(str(index), s))
         p = int(events.get("p_changes", {}).get(str(index), p))
-        configs.append(tx.FrameConfig(case.fmt, case.lanes, s, p, seed))
+        fmt = events.get("fmt_changes", {}).get(str(index), {}).get("fmt", fmt)
+        configs.append(tx.FrameConfig(fmt, case.lanes, s, p, seed))
     return configs
+
+
+def fitted(bits, width):
+    pad = width - bits.shape[-1]
+    return np.concatenate([bits, np.zeros(bits.shape[:-1] + (pad,), bits.dtype)], axis=-1) if pad > 0 \
+        else bits[..., :width]
 
 
 def transmit(case, events):
@@ -56,8 +64,12 @@ def transmit(case, events):
     lead, lead_bits = tx.data_symbols(fmt, case.stream_offset, rng)
     width = bits.shape[-1]
     symbols = np.concatenate([lead, body], axis=1)
-    bits = np.concatenate([lead_bits[..., :width], bits], axis=1)
+    bits = np.concatenate([fitted(lead_bits, width), bits], axis=1)
     pilot = np.concatenate([np.zeros(case.stream_offset, bool), pilot])
+
+    # every symbol keeps the format it was sent in, for the grid and the noise after a format change
+    codes = np.concatenate([np.full(case.stream_offset, fmt)] + [np.full(config.symbols, config.fmt)
+                                                                 for config in configs])
 
     # a deleted symbol takes its bits along, so the later slots still compare against what was sent
     deletions = sorted(events.get("deletions", []) + [symbol for start, length in events.get("deleted_runs", [])
@@ -66,26 +78,42 @@ def transmit(case, events):
         symbols = np.delete(symbols, deletions, axis=1)
         bits = np.delete(bits, deletions, axis=1)
         pilot = np.delete(pilot, deletions)
+        codes = np.delete(codes, deletions)
 
     # inserted data symbols, placed in the stream after the deletions and drawn last first as the stress does
     for start, length in sorted(events.get("inserted_runs", []), reverse=True):
         extra, extra_bits = tx.data_symbols(fmt, length, rng)
         symbols = np.insert(symbols, [start] * length, extra, axis=1)
-        bits = np.insert(bits, [start] * length, extra_bits[..., :width], axis=1)
+        bits = np.insert(bits, [start] * length, fitted(extra_bits, width), axis=1)
         pilot = np.insert(pilot, [start] * length, False)
+        codes = np.insert(codes, [start] * length, fmt)
 
     tail_count = (-symbols.shape[1]) % case.lanes
-    tail, tail_bits = tx.data_symbols(fmt, tail_count, rng)
+    tail, tail_bits = tx.data_symbols(configs[-1].fmt, tail_count, rng)
     symbols = np.concatenate([symbols, tail], axis=1)
-    bits = np.concatenate([bits, tail_bits[..., :width]], axis=1)
+    bits = np.concatenate([bits, fitted(tail_bits, width)], axis=1)
     pilot = np.concatenate([pilot, np.zeros(tail_count, bool)])
+    codes = np.concatenate([codes, np.full(tail_count, configs[-1].fmt)])
     count = symbols.shape[1]
+
+    # after a format change every symbol is sent on the grid and at the SNR of its own format, as in
+    # dv/model/recovery_stress.py
+    changes = events.get("fmt_changes", {})
+    symbols_on_grid = symbols
+    if changes:
+        snr_of = {fmt: case.snr_db}
+        snr_of.update({tx.format_code(change["fmt"]): change["snr_db"] for change in changes.values()})
+        placed = 2.0 ** np.array(tx.GRID_SHIFT)[codes]
+        energy = np.array([tx.symbol_energy(code) for code in range(3)])[codes]
+        snr = np.array([snr_of.get(code, case.snr_db) for code in range(3)])[codes]
+        sigma = np.sqrt(energy / 10 ** (snr / 10) / 2) * placed
+        symbols_on_grid = symbols * placed
 
     gains = channel.per_pol(case.gain_imbalance)
     phases = channel.per_pol(case.phase_imbalance_deg)
     skews = channel.per_pol(case.skew)
     matrices = np.stack([channel.imbalance_matrix(gains[pol], phases[pol]) for pol in range(2)])
-    shaped = np.stack([channel.apply_matrix(matrices[pol], channel.apply_skew(symbols[pol], skews[pol]))
+    shaped = np.stack([channel.apply_matrix(matrices[pol], channel.apply_skew(symbols_on_grid[pol], skews[pol]))
                        for pol in range(2)])
 
     theta, carrier = channel.carrier_phase(case, count, np.random.default_rng(case.phase_seed))
@@ -99,7 +127,8 @@ def transmit(case, events):
         analog[:, start:start + length] = 0
     if case.snr_db is not None:
         noise_rng = np.random.default_rng(case.noise_seed)
-        sigma = np.sqrt(tx.symbol_energy(fmt) / 10 ** (case.snr_db / 10) / 2)
+        if not changes:
+            sigma = np.sqrt(tx.symbol_energy(fmt) / 10 ** (case.snr_db / 10) / 2)
         analog = analog + sigma * (noise_rng.standard_normal((2, count)) + 1j * noise_rng.standard_normal((2, count)))
 
     # a silence is a loss of signal, the equalizer then delivers zeros
@@ -107,7 +136,7 @@ def transmit(case, events):
         analog[:, start:start + length] = 0
 
     # a wrong level from the equalizer scales signal and noise alike
-    grid = 2 ** tx.grid_shift(fmt) * float(events.get("input_level", 1.0))
+    grid = (1.0 if changes else 2 ** tx.grid_shift(fmt)) * float(events.get("input_level", 1.0))
     limit = 2 ** (channel.IQ_W - 1)
     scaled = np.stack([analog.real, analog.imag], axis=-1) * grid
     iq = np.clip(np.floor(scaled + 0.5), -limit, limit - 1).astype(np.int64)

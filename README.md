@@ -151,7 +151,8 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 - The AWGN acceptance of use case 1 misses its limit after two attempts, and the best figure is 12.6% above the closed-form 16-QAM curve (1.126 +/- 0.010, `top_lanes128/awgn`, equal to the bit-accurate model) against 10%. The case runs with the profile without laser phase noise of `doc/interface.rst`, which the floating-point model chose on other seeds and which gained 2 points over the acceptance registers (14.6%). The floating-point model alone is 7.7% above on the same slots, most of it because the BPS test phases lie half a step (0.7 degrees) off zero, and the fixed-point chain adds 2% to 4.5%, which exact BPS distances do not recover (`doc/loss_budget.rst`, `doc/fixed_loss.rst`). The case asserts the limit and is listed.
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only by the departure of its integrator sample at S - 16 from the median of its group of up to 16 lanes. A lane more than 25 MHz from the median restarts the next superframe from the median, or from the FOE target when half its group or more restarts (rows DL6 and DL7 of the design review). Its last segment is erased only when it lies more than 37.5 MHz from the median twice in a row, more than 75 MHz, or with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2). Lanes off together pull the median toward them, so with six or seven of 16 off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in of about 35 MHz can then stay off and leave its last segment wrong. With half a group off together and less than 50 MHz from the other half no lane restarts, and up to 75 MHz no last segment is erased. The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6 that no test covers), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. Before the restart bound, on clean 64-QAM traffic at 25.58 dB and LANES = 8 it erased the last segment of 14 in 31,680 sub-blocks (4.4e-4, 95 % interval 2.4e-4 to 7.4e-4), 1 in 21,120 at P = 32 and 64 and 13 in 10,560 at P = 128, and in 16-QAM at P = 128 it added 3 in 7,040 to the flags of the lock detector (4.3e-4, 8.8e-5 to 1.2e-3). Both miss the 1e-4 per sub-block that the slip chapter allows for false end checks (`python3 dv/model/lock_detect.py --departures --rates`). A shorter run with the restart bound gave the counts in the lds_pll chapter. Whether those segments held wrong bits was not measured, and LANES = 128 was not measured with the median. The check is specified in 16-QAM and 64-QAM at KI of 10 and 11 only, where its bounds were set, and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). With the rule before the restart bound, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`), and with it draws 2328 and 5571 pass.
-- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit ef501b5. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` passes 999 of 1,000 draws, and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` passes all 300. No draw leaves a wrong segment without erasure. Draw 10985 (16-QAM, S = 256, P = 64) brings data 992.125 beats after a deletion of 40 symbols against 768 (`top_directed8/stress_agree_16qam`, listed): the word acquired after the relock lies 237 MHz above the offset and fails the agreement check, which erases one more superframe, as `use_case_6/foe_check_repeat` states. On the model of commit 78e178d the same LANES = 8 draws had also failed at 10293, a 64-QAM superframe sent with a foreign seed in which heads 2 and 3 matched by chance and one segment left a half turn off (`stress_foreign_64qam`, now erased by the miss count), and at 10501, a QPSK insertion after a commit of P = 128 whose acquisition word lay beyond the pull-in (`stress_insert_qpsk`, now on time at 601.75 beats with the kept FOE word). The kept word acts only on a relock whose hit comes after the close beat of its superframe, as the hit of every switch of lds_fsync does at LANES = 8. A carrier that moves at such a relock by 0.4 to 1.2 GHz is kept at the old word in most draws (about 76 % at 1 GHz, derived from the noise of m, not measured), and its reacquisition then takes longer than three superframes. `top_directed8/insert_move_qpsk` moves the carrier by 1 GHz at the insertion of `stress_insert_qpsk` and brings data 857 beats after the insertion against 768, with or without the rule, and is listed (design review KW4). The flag of the kept word is cleared by a tracked superframe without an update (FOE.TRACK at 0) and is never set at SHIFT = 0, but a gap of tvalid of any length leaves it set, and a tracking window that holds missed heads can set it, which is open (design review KW7 to KW9). The FOE still tracks on the heads of a superframe sent with a foreign seed.
+- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit ef501b5. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` passes 999 of 1,000 draws, and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` passes all 300. No draw leaves a wrong segment without erasure. Draw 10985 (16-QAM, S = 256, P = 64) brings data 992.125 beats after a deletion of 40 symbols against 768 (`top_directed8/stress_agree_16qam`, listed): the word acquired after the relock lies 237 MHz above the offset and fails the agreement check, which erases one more superframe, as `use_case_6/foe_check_repeat` states. On the model of commit 78e178d the same LANES = 8 draws had also failed at 10293, a 64-QAM superframe sent with a foreign seed in which heads 2 and 3 matched by chance and one segment left a half turn off (`stress_foreign_64qam`, now erased by the miss count), and at 10501, a QPSK insertion after a commit of P = 128 whose acquisition word lay beyond the pull-in (`stress_insert_qpsk`, now on time at 601.75 beats with the kept FOE word). The kept word acts only on a relock whose hit comes after the close beat of its superframe, as the hit of every switch of lds_fsync does at LANES = 8. A carrier that moves at such a relock by 0.4 to 1.2 GHz is kept at the old word in most draws (about 76 % at 1 GHz, derived from the noise of m, not measured), and its reacquisition then takes longer than three superframes. `top_directed8/insert_move_qpsk` moves the carrier by 1 GHz at the insertion of `stress_insert_qpsk` and brings data 857 beats after the insertion against 768, with or without the rule, and is listed (design review KW4). The flag of the kept word is cleared by a tracked superframe without an update (FOE.TRACK at 0) and is never set at SHIFT = 0, but a gap of tvalid of any length leaves it set, and a tracking window that holds missed heads can set it, which is open (design review KW7 to KW9). Draws 11000 to 11399 at LANES = 8 with the step bound of lds_foe (`python3 dv/model/track_guard.py --first 11000 --count 400`) leave segments wrong without erasure in two draws, 11065 (QPSK, one segment after an insertion, not analysed) and 11077 (`stress_trend_64qam`, below), with no late reacquisition, and draw 11405 (`stress_track_64qam`) passes since the bound. A tracking window of a superframe sent with a foreign seed is dropped by the step bound of lds_foe unless its coarse angle falls within 32,768 words of the coarse word by chance (about one window in sixteen), which then moves the coarse word by at most 2,048 words at SHIFT = 4 (design review FT1).
+- Open data-corruption residual in 16-QAM and 64-QAM: the trend of the integrator seed of `lds_pll_seed` is formed across a superframe in which lanes restarted from the FOE window target, so it can carry the jump of the restarts instead of a change of the carrier. Lanes that cannot pull in from the resulting seed error repeat it in their samples, the trend renews itself and the seeds run away by thousands of words per superframe, with every lane of a group off together, so the departure check does not see it and the pilots miss it near multiples of 2^20/P words. Draw 11077 of the recovery stress (QPSK lanes lost after the lock, then a commit to 64-QAM) leaves 19 segments 0 wrong without erasure (`top_directed8/stress_trend_64qam`, listed, design review FT2). A trend held over such a superframe mends the draw in the bit-accurate model (`python3 dv/model/track_guard.py --trend hold`) and is not built.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs unforced only in `top_directed8/stress_agree_16qam` (draw 10985 of the recovery stress), and otherwise where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a shift whose later pilots all pass with one wrong turn while every pilot of the next sub-block also passes with one turn (the erasure of turns without a clean next lane, lds_xpose_out chapter, in every format: 0 of 300,000 random QPSK shifts at S = 512 and P = 64 against 166 without it, derived 3e-12 per shift, `python3 dv/model/shift_residual.py --shifts 50000 --seed N` for N = 1 to 6, and 0 of 50,000 16-QAM and 64-QAM shifts of exactly P against 16 and 13 without it, `--format FORMAT --length 64`), a QPSK sub-block wholly after a shift whose own and next head checks both pass by chance (1 of 50,000 shifted sub-blocks, 2.0e-5 with a 95% interval of 3.5e-6 to 1.1e-4, `--place whole`, which the erasure of turns without a clean next lane does not change, so at LANES = 8 a superframe that holds a shift still leaves a wrong segment with a chance of about 7e-5), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read). A step in the last sub-block of a superframe, or before a sub-block with a segment erased by lds_slip (3.2% of the QPSK sub-blocks at 10.43 dB, 0.2% in 16-QAM and 64-QAM at their acceptance SNRs), is erased to the end of its sub-block instead of corrected.
