@@ -1361,22 +1361,22 @@ Two draws of the recovery stress at LANES = 8 from draw 11000 on left 64-QAM seg
      - Fix
      - Covered by
    * - FT1
-     - 64-QAM at 25.33 dB, S = 256, P = 64, SHIFT = 4, SEED 633 sent for one superframe in lock (draw 11405, ``top_directed8/stress_track_64qam``). The coarse angle of the foreign window is 403,426, so the tracking step moves c from 7,165 to 31,931, beyond the alias limit of 8,192 words, and every later target refines onto the alias at 22,528. Half the lanes of Y restart after the foreign superframe, so the whole group restarts from that target and runs one alias off, and 18 segments, most of them segment 0, leave wrong without erasure. The word itself walks from 6,131 to 12,237.
+     - 64-QAM at 25.33 dB, S = 256, P = 64, SHIFT = 4, SEED 633 sent for one superframe in lock (draw 11405, ``top_directed8/stress_track_64qam``). The coarse angle of the foreign window is 403,426, so the tracking step moves c from 7,165 to 31,931, beyond the alias limit of 8,192 words, and every later target refines onto the alias at 22,528. After the foreign superframe half the lanes of Y lie more than 25 MHz from their median, so the whole group restarts from that target and runs one alias off, and 18 segments, most of them segment 0, leave wrong without erasure. The word itself walks from 6,131 to 12,237.
      - high
      - A tracking update whose coarse angle lies 32,768 words or more from c is dropped like an update without heads (Step bound in the lds_foe chapter). Guards that need the head misses of lds_fsync in lds_foe, or an agreement check at SHIFT of 1 or more, were not taken, because the bound acts on the coarse angle alone and touches no other rule.
      - ``top_directed8/stress_track_64qam`` (fails without the bound, model and RTL), ``test_foreign_window_in_lock_leaves_c_inside_the_alias_limit``, ``test_step_bound_drops_a_tracking_window_far_from_c``, ``python3 dv/model/track_guard.py`` with and without ``--no-step-bound``
    * - FT2
-     - QPSK at 10.21 dB, S = 256, P = 64, a commit of the format to 64-QAM at the fourth superframe and a cut later (draw 11077, ``top_directed8/stress_trend_64qam``). The QPSK acquisition word lies about 6,000 words below the carrier. Six of eight lanes of X are lost in the first superframe after the lock, restart in the second from a window target 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend T of that pair of superframes is -4,800 words, which is no change of the carrier but the jump of the restarts. In 64-QAM the lanes cannot pull in from there, so each sample repeats the seed error and T renews itself, and the lane seeds fall by about 4,500 words per superframe (from -4,800 in the fifth output superframe to -36,000 in the twelfth). The lanes turn by half a turn or more per segment, the BPS follows part of it through its unwrap, and wherever the error passes near a multiple of 2^20/P the pilot at P reads the quarter of the head, so 19 segments 0 leave wrong without erasure in superframes 4 to 14.
+     - QPSK at 10.21 dB, S = 256, P = 64, a commit of the format to 64-QAM at the fourth superframe and a cut later (draw 11077, ``top_directed8/stress_trend_64qam``). The QPSK acquisition word lies about 6,000 words below the carrier. Six of eight lanes of X are lost in the first superframe after the lock, restart in the second from a window target 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend T of that pair of superframes is -4,800 words, which is no change of the carrier but the jump of the restarts. In 64-QAM the lanes cannot pull in from there, so each sample repeats the seed error and T renews itself, and the lane seeds fall by about 4,500 words per superframe (from -4,800 in the fifth output superframe to -36,000 in the twelfth). The lanes turn by half a turn or more per segment, the BPS follows part of it through its unwrap, and wherever the error passes near a multiple of 2^20/P the pilot at P reads the quarter of the head, so segment 0 of 19 sub-blocks leaves wrong without erasure in superframes 4 to 14.
      - high
      - Open. A trend held over a superframe in which a lane of the polarization restarted from the window target or was lost mends the draw in the bit-accurate model (``python3 dv/model/track_guard.py --trend hold``), and so does a trend cleared beyond max(512, 16 LANES) words (``--trend bound``). Over draws 11000 to 11399 the first also removes the 81 segments that draw 11187 (QPSK, a commit to 16-QAM) erased in steady state and changes nothing else. Neither is built in lds_pll_seed in this change.
      - ``top_directed8/stress_trend_64qam`` (fails, model and RTL, listed in ``dv/known_issues.txt``), ``python3 dv/model/track_guard.py --trend hold``
    * - FT3
      - The bound also drops a genuine window whose coarse angle lies far from c, such as a QPSK window of seven heads at LANES = 8 in the tail of its noise (about 9,400 words rms), or one after a kept word that left the carrier up to 24,576 words off. A carrier more than 32,768 words from c is never tracked until the next acquisition.
      - low
-     - None. A dropped window costs one update, and c comes from every acquisition, so c lies that far off only after an acquisition word of the same size. The count of applied tracking updates in the recovery stress is given in the lds_foe chapter.
+     - None. A dropped window costs one update, and c comes from every acquisition, so c lies that far off only after an acquisition word of the same size. In draws 11000 to 11399 the bound dropped 38 of 3,587 tracking windows, every one in a draw with a framing jump, a foreign seed, a deletion, an insertion or a cut.
      - ``python3 dv/model/track_guard.py`` (applied tracking updates with and without the bound)
    * - FT4
      - A dropped window clears K like any tracked superframe without an update, so a relock in the superframe after a foreign one does not keep the tracked word.
      - low
      - None. The tracked word of a foreign window is not trusted, and the acquisition then takes m as before the kept word.
-     - ``test_step_bound_drops_a_tracking_window_far_from_c`` (the dropped update), ``lds_foe`` clears K on ``boundary && tracked_q && !apply`` as before
+     - Reviewed against lds_foe, which clears K on ``boundary && tracked_q && !apply``, and the model. No case relocks right after a foreign superframe.
