@@ -355,7 +355,7 @@ The trend is formed from the means of two superframes whatever seeds their lanes
 
 Draw 11077 of the recovery stress at LANES = 8 shows it (QPSK at 10.21 dB, S = 256, P = 64, a commit to 64-QAM at the fourth superframe). The second FOE word after the lock lies about 6,000 words below the carrier. Six of the eight lanes of X are lost in the first superframe after the lock and restart in the second from a window target about 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend of that pair is -4,800 words, and the seeds then fall by about 4,500 words per superframe, from -4,800 to -36,000 words over eight superframes. The lanes turn by half a turn or more per segment, and the BPS follows part of it through its unwrap. Where the error of a lane passes near a multiple of 2^20/P words, the first in-body pilot reads the quarter of the head while the data between them is turned, so segment 0 leaves wrong without erasure, 19 times in superframes 4 to 14 (``top_directed8/stress_trend_64qam``, listed in ``dv/known_issues.txt``). The lock detector is off in 64-QAM.
 
-The fault is open. The bit-accurate model with either of two candidate rules, run by ``python3 dv/model/track_guard.py --trend RULE``, passes the draw: ``hold`` keeps T unchanged over a superframe in which a lane of the polarization started from ``256 win``, and ``bound`` clears a T beyond max(512, 16 LANES) words, which lies above the change of the steepest tone slope over one superframe period at every LANES (about 50 words at LANES = 8 and 807 words at LANES = 128, S = 512). Over draws 11000 to 11399 with the step bound of the lds_foe chapter, ``hold`` changes two verdicts: draw 11077 passes, and draw 11187 (QPSK, a commit to 16-QAM at P = 32) erases none of its 81 segments erased in steady state before, so the erased share of steady state falls from 2,059 to 1,978 of 95,072 segments. No recovery time and no other verdict changes, and over draws 11400 to 11449 nothing changes. ``bound`` was run on draw 11077 alone. Neither rule is built in lds_pll_seed.
+The fault is open. The bit-accurate model with either of two candidate rules, run by ``python3 dv/model/track_guard.py --trend RULE``, passes the draw: ``hold`` keeps T unchanged over a superframe in which a lane of the polarization started from ``256 win``, and ``bound`` clears a T beyond max(512, 16 LANES) words, which lies above the change of the steepest tone slope over one superframe period at every LANES (about 50 words at LANES = 8 and 807 words at LANES = 128, S = 512). Over draws 11000 to 11399 with the step bound of the lds_foe chapter, ``hold`` changes two verdicts: draw 11077 passes, and draw 11187 (QPSK, a commit to 16-QAM at P = 32) no longer erases the 81 segments it erased in steady state, so the erased share of steady state falls from 2,059 to 1,978 of 95,072 segments. No recovery time and no other verdict changes, and over draws 11400 to 11449 nothing changes. ``bound`` was run on draw 11077 alone. Neither rule is built in lds_pll_seed.
 
 Restart of a lost lane
 ~~~~~~~~~~~~~~~~~~~~~~
