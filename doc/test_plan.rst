@@ -250,6 +250,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - The same draws on the model of commit ef501b5, with the miss count, the erasure of turns without a clean next lane, the kept FOE word and the median departure check
      - ``make stress``, 1,000 draws at LANES = 8 (10000 to 10999), 300 at LANES = 128 (10000 to 10299)
      - At LANES = 8 one draw fails, 10985, late as before (``stress_agree_16qam``). Draws 10293 and 10501 pass. Nothing fails at LANES = 128.
+   * - Fresh draws on the model of commit 1f9bbe4, and on that model with the step bound of lds_foe
+     - ``make stress``, 400 draws at LANES = 8 (11000 to 11399), and ``python3 dv/model/track_guard.py`` over 11000 to 11449 with and without the bound
+     - At LANES = 8 draws 11065 (QPSK, one segment after an insertion, not analysed) and 11077 (``stress_trend_64qam``, a seed trend that runs away, open) leave segments wrong without erasure with and without the bound, and draw 11405 (``stress_track_64qam``, a foreign window in tracking) only without it. No reacquisition is late. LANES = 128 was not run.
 
 Product size
 ------------
