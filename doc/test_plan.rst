@@ -175,7 +175,7 @@ Features
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``), and ``insert_move_qpsk`` (a 1 GHz carrier move at a switch with the same SEED)
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed, ``stress_track_64qam`` (a foreign-seed window in tracking), which passes with the step bound of lds_foe, and ``stress_trend_64qam`` (a seed trend that runs away after restarts from the FOE target), which fails and is listed
      - ``-``
 
 Corner cases
@@ -262,6 +262,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - The same draws on the model of commit ef501b5, with the miss count, the erasure of turns without a clean next lane, the kept FOE word and the median departure check
      - ``make stress``, 1,000 draws at LANES = 8 (10000 to 10999), 300 at LANES = 128 (10000 to 10299)
      - At LANES = 8 one draw fails, 10985, late as before (``stress_agree_16qam``). Draws 10293 and 10501 pass. Nothing fails at LANES = 128.
+   * - Fresh draws on the model of commit 1f9bbe4, and on that model with the step bound of lds_foe
+     - ``make stress``, 400 draws at LANES = 8 (11000 to 11399), and ``python3 dv/model/track_guard.py`` over 11000 to 11449 with and without the bound
+     - At LANES = 8 draws 11065 (QPSK, one segment after an insertion, not analysed) and 11077 (``stress_trend_64qam``, a seed trend that runs away, open) leave segments wrong without erasure with and without the bound, and draw 11405 (``stress_track_64qam``, a foreign window in tracking) only without it. No reacquisition is late. LANES = 128 was not run.
 
 Product size
 ------------

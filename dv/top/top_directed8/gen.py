@@ -64,6 +64,8 @@ CASES = {
     "shift_moved_rule_qpsk": "top_dir_shift_moved_rule_qpsk",
     "shift_whole_qpsk": "top_dir_shift_whole_qpsk",
     "shift_whole_moved_qpsk": "top_dir_shift_whole_moved_qpsk",
+    "stress_track_64qam": "top_dir_stress_track_64qam",
+    "stress_trend_64qam": "top_dir_stress_trend_64qam",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
