@@ -35,8 +35,8 @@ export MACRO_PLACE_HALO = 6 6
 export PLACE_DENSITY = 0.45
 endif
 
-# The detailed router holds memory in proportion to the core area rather than to the cell count,
-# and at a utilization of 30% it passed 11.5 GB in the first pass of lds_slip.
+# The memory of the detailed router grows with the core area, not only with the cell count, and
+# at a utilization of 30% it passed 11.5 GB in the first pass of lds_slip.
 ifeq ($(LDS_RUN),slip)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.65
