@@ -36,8 +36,8 @@ export PLACE_DENSITY = 0.45
 endif
 
 # The memory of the detailed router grows with the core area, not only with the cell count, and
-# at a utilization of 30% it passed 11.5 GB in the first pass of lds_slip.
+# at utilizations of 30% and 50% it passed 11.5 GB in the first pass of lds_slip.
 ifeq ($(LDS_RUN),slip)
-export CORE_UTILIZATION = 50
-export PLACE_DENSITY = 0.65
+export CORE_UTILIZATION = 65
+export PLACE_DENSITY = 0.75
 endif
