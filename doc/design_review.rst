@@ -1345,3 +1345,23 @@ At LANES = 8 a QPSK relock acquired its FOE word from the seven or eight heads o
      - low
      - The window across a failed check is now called the carried window in the lds_foe chapter and in AG7.
      - None
+
+Held lock flags
+---------------
+
+At LANES = 8 about one second FOE word after a QPSK lock in eleven lies more than 8,192 words from the carrier, and the lanes of the superframes after it turn until the word has been tracked close enough. The count of the lock detector misses a turning QPSK segment with a chance of about 0.19 at P = 32, so such locks left wrong segments without erasure far more often than once in a million. The flag is now held in QPSK (Held flags in the lds_pll chapter). The changed chapters have not been read by an independent reviewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HF1
+     - QPSK at 10.39 dB, S = 256, P = 32, LANES = 8, 45 symbols inserted in the fourth superframe (draw 11065 of the recovery stress, ``top_directed8/stress_turn_qpsk``). After the first lock the second FOE word is 19,025 where the carrier lies near 1,800. Lane 0 of X turns through output superframe 1 and counts 8, 16, 8 and 14 in segments 0 to 3 of sub-block 0, and segment 2, below the limit of 9, leaves with more than a quarter of its bits wrong and no erasure.
+     - high
+     - In QPSK every lane is suspect from the first symbol of a superframe that carries ``hdr.first_after_lock`` and from every segment whose count reaches ``LOCK_LIMIT``, and stays suspect until two segments in a row count at most ``LOCK_CLEAR`` (3, 8 and 16 at P = 32, 64 and 128). Every segment that closes while the lane is suspect is flagged, except the second of those two. At P = 32, where lds_slip reads the flag of segment s 5 cycles after segment s + 1 closes, a count of s + 1 at the limit also flags s. The lost-lane restart still reads the count flags alone. Hysteresis at a lower limit, a run of large errors, a window of two segments and the distance of the integrator from the FOE target were weighed. A lower limit next to a flag still misses a turning segment that counts below that limit, a window of two segments can use the next segment only at P = 32, a run of large errors is short in a lane that turns by several quarters per segment, and at LANES = 8 the FOE target is itself thousands of words off in the locks that need the rule. None of them was built into the model. The held flag costs 3 flops per lane and polarization. In the bit-accurate model it leaves none of about 101,000 turning segments that the pilots cannot see unflagged, adds no erasure on ``top_dir_qpsk_erasure``, and makes draw 11321 of the recovery stress late at exactly its limit, because the segments in which lanes pull in after the relock are erased (lds_pll Results).
+     - ``top_directed8/stress_turn_qpsk`` (fails without the rule in the model), ``dv/unit/pll_lane`` case ``lock_qpsk`` (held flags and a flag set by the next segment), ``test_held_flags_of_qpsk``, ``test_next_segment_flags_the_one_before_at_p32_only``, ``test_held_flags_erase_the_turning_segment_of_draw_11065``, the assertion ``held_flags_segment`` of ``lds_pll_chk``, ``python3 dv/model/lock_detect.py --turning`` and ``--false-erasures --held``

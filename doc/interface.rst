@@ -340,7 +340,7 @@ Inside the sub-block a fifth of these segments in QPSK and almost half in 16-QAM
 
 A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. With SEED 11, 101, 201, 301 and 401 it is 75 of 2,360 sub-blocks (3.2 %) in QPSK at 10.43 dB and 143 of 2,360 (6.1 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 2 of 1,416 (0.14 %). A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule erased no segment beyond the other rules. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
 
-A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). The lock detector misses a segment in which fewer symbols than ``LOCK_LIMIT`` have a large error. This happens in a QPSK segment in which the lane pulls in partway through the segment in the quarter of its opening pilot (the lds_pll chapter gives the band, about half to four fifths of the segment at P = 32), in a wholly turning QPSK segment with the chances given in the lds_pll chapter (about 0.19 at P = 32), in 16-QAM at P = 32 and 64, and in 64-QAM, where the detector is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 25 MHz from its group median, from that median or, when half its group or more restarts, from the FOE target. It erases only the last segment of a superframe, and only when the lane lies more than 37.5 MHz from the median for the second time in a row, lies more than 75 MHz from it, or does so with half its group or more. Lanes that are off together pull the median toward them, so with six or seven of 16 lanes off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in limit of about 35 MHz can then stay off and leave its last segment wrong. With half the group off together and less than 50 MHz from the other half, no lane restarts, and up to 75 MHz no last segment is erased. It also misses a lane that turns within the superframe of a first departure below 75 MHz, which no test and no rate covers and which is a residual against use case 6, a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound twice in a row or beyond 75 MHz, at the rates given in the lds_pll chapter, which exceed the 1e-4 per sub-block allowed for false end checks in 64-QAM and in 16-QAM at P = 128. The check is specified at KI = 10 and 11 only. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
+A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). In QPSK the lock detector holds its flag from the start of the first superframe after a lock and from every segment that reaches ``LOCK_LIMIT`` until two segments in a row count at most ``LOCK_CLEAR``, and at P = 32 a segment that reaches the limit also flags the segment before it. A turning or partly turning QPSK segment then leaves unflagged only when its lane settled on two segments in a row while it turned, or when a lane that had settled starts to turn in a segment that counts below the limit and, at P = 32, is followed by another. None of the turning or partly turning segments measured in the lds_pll chapter left unflagged, and no rate is given for a lane that starts to turn while settled, which happens only when a superframe after the first after a lock starts a lane far from the carrier. The detector misses 16-QAM at P = 32 and 64, and 64-QAM, where it is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 25 MHz from its group median, from that median or, when half its group or more restarts, from the FOE target. It erases only the last segment of a superframe, and only when the lane lies more than 37.5 MHz from the median for the second time in a row, lies more than 75 MHz from it, or does so with half its group or more. Lanes that are off together pull the median toward them, so with six or seven of 16 lanes off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in limit of about 35 MHz can then stay off and leave its last segment wrong. With half the group off together and less than 50 MHz from the other half, no lane restarts, and up to 75 MHz no last segment is erased. It also misses a lane that turns within the superframe of a first departure below 75 MHz, which no test and no rate covers and which is a residual against use case 6, a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. In 64-QAM it also erases the last segment of a lane in lock whose sample noise exceeds the bound twice in a row or beyond 75 MHz, at the rates given in the lds_pll chapter, which exceed the 1e-4 per sub-block allowed for false end checks in 64-QAM and in 16-QAM at P = 128. The check is specified at KI = 10 and 11 only. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter.
 
 An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. The lds_foe chapter gives the measured rates.
 

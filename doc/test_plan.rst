@@ -114,8 +114,8 @@ Features
    * - Slip after the last in-body pilot (end check)
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` and ``top_directed8`` (SEG_ERASED against the model after every case without a reset, with two failed end checks of the last lane in ``tail_last`` and ``tail_last_qpsk``), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``end_check_failed`` (``slip`` ``end_check``, ``last_segment``, ``seam``, ``table``)
-   * - Lane lock detector, flags ORed into the side write and the end write
-     - ``pll_lane`` (``lock_qpsk``, ``lock_qam16`` and the flags of every case), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk``, the model tests of ``dv/model/tests/test_lock_detect.py``
+   * - Lane lock detector, held flags in QPSK, flags ORed into the side write and the end write
+     - ``pll_lane`` (``lock_qpsk`` with held flags and a flag set by the next segment at P = 32, ``lock_qam16`` and the flags of every case at their write and at their read), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk`` and ``stress_turn_qpsk``, the assertion ``held_flags_segment`` of ``lds_pll_chk``, the model tests of ``dv/model/tests/test_lock_detect.py``
      - ``lock_flag_erased``
    * - Departure of a lane sample from its group median, restart from the median, last segment flagged at a repeated or far departure and in a group with half its lanes departed
      - ``pll_lane`` (``drift_qam64``, ``drift_qam16``, ``drift_group_qam64``, ``lock_qam16``), ``top_directed8/stress_drift_64qam``, with the flag asserted in ``lds_pll_chk``, and the model tests of ``dv/model/tests/test_lock_detect.py``

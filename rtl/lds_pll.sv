@@ -49,6 +49,10 @@ module lds_pll
     logic lock_enable;
     logic signed [ERR_W-1:0] lock_bound;
     logic [LOCK_W-1:0] lock_limit;
+    logic lock_hold;
+    logic [LOCK_W-1:0] lock_clear;
+    logic lock_back;
+    logic lock_arm;
     logic lock_last;
     logic end_write;
   } lane_control_t;
@@ -56,7 +60,6 @@ module lds_pll
   typedef struct packed {
     logic write;
     logic first;
-    logic parity;
   } lost_write_t;
 
   function automatic lane_control_t lane_control(input lane_ctl_t [STAGES-1:0] ctl,
@@ -83,6 +86,10 @@ module lds_pll
     result.lock_enable = lock_enabled(cfg[STAGES-1].fmt, cfg[STAGES-1].p_sel);
     result.lock_bound = lock_error_bound(cfg[STAGES-1].fmt);
     result.lock_limit = lock_count_limit(cfg[STAGES-1].fmt, cfg[STAGES-1].p_sel);
+    result.lock_hold = lock_held(cfg[STAGES-1].fmt);
+    result.lock_clear = lock_clear_limit(cfg[STAGES-1].p_sel);
+    result.lock_back = cfg[STAGES-1].p_sel == PSEL_32 && (ctl[STAGES-1].j & ~mask) != '0;
+    result.lock_arm = ctl[STAGES-1].first && cfg[STAGES-1].after_lock;
     result.lock_last = (ctl[STAGES-1].j | mask) == SYM_W'(s_len(cfg[STAGES-1].s_half) - 1);
     result.end_write = ctl[1].valid && ctl[1].last;
     return result;
@@ -129,6 +136,7 @@ module lds_pll
   logic        [      SYM_W-1:0]                         lock_mask;
   logic                                                  lock_first;
   logic        [       POLS-1:0][LANES-1:0]              lane_lost_q;
+  logic        [       POLS-1:0][LANES-1:0]              lane_hit;
   logic        [       POLS-1:0][LANES-1:0]              lane_departed;
 
   assign ctl_in   = xin_pll_ctl;
@@ -138,6 +146,7 @@ module lds_pll
   always_comb begin
     cfg_load[0] = sf_start;
     cfg_in[0]   = stage_cfg(xin_pll_tag.hdr.cfg);
+    cfg_in[0].after_lock = xin_pll_tag.hdr.first_after_lock;
     ctl_next[0] = ctl_in;
     for (int unsigned n = 1; n < STAGES; n++) begin
       cfg_load[n] = ctl_q[n-1].valid && ctl_q[n-1].first;
@@ -237,13 +246,12 @@ module lds_pll
         end
         lost_write_q <= '{
             write: control_q.lock_valid && control_q.lock_close && !control_q.lock_last,
-            first: lock_first,
-            parity: control_q.lock_parity
+            first: lock_first
         };
       end
     end
 
-    // lost lanes, from the flags of every segment but the last, which is written too late for
+    // lost lanes, from the counts of every segment but the last, which is written too late for
     // the next seed
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -251,7 +259,7 @@ module lds_pll
       end else if (lost_write_q.write) begin
         for (int unsigned pol = 0; pol < POLS; pol++) begin
           for (int unsigned lane = 0; lane < CONTROL_LANES; lane++) begin
-            lost_q[pol][lane] <= pll_slip_lock[pol][FIRST+lane][lost_write_q.parity] &&
+            lost_q[pol][lane] <= lane_hit[pol][FIRST+lane] &&
                 (lost_write_q.first || lost_q[pol][lane]);
           end
         end
@@ -299,12 +307,17 @@ module lds_pll
           .lock_enable  (lane_control_q[GROUP].lock_enable),
           .lock_bound   (lane_control_q[GROUP].lock_bound),
           .lock_limit   (lane_control_q[GROUP].lock_limit),
+          .lock_hold    (lane_control_q[GROUP].lock_hold),
+          .lock_clear   (lane_control_q[GROUP].lock_clear),
+          .lock_back    (lane_control_q[GROUP].lock_back),
+          .lock_arm     (lane_control_q[GROUP].lock_arm),
           .lock_force   (lane_control_q[GROUP].lock_last && lane_departed[pol][lane]),
           .lane_pq      (lane_pq[pol][lane]),
           .lane_err     (lane_err[pol][lane]),
           .lane_integ   (lane_integ[pol][lane]),
           .lane_phase   (lane_phase[pol][lane]),
-          .lane_lock    (pll_slip_lock[pol][lane])
+          .lane_lock    (pll_slip_lock[pol][lane]),
+          .lane_hit     (lane_hit[pol][lane])
       );
     end
   end

@@ -28,12 +28,17 @@ module lds_pll_lane
     input  logic                      lock_enable,
     input  logic signed [  ERR_W-1:0] lock_bound,
     input  logic        [ LOCK_W-1:0] lock_limit,
+    input  logic                      lock_hold,
+    input  logic        [ LOCK_W-1:0] lock_clear,
+    input  logic                      lock_back,
+    input  logic                      lock_arm,
     input  logic                      lock_force,
     output pq_t                       lane_pq,
     output logic signed [  ERR_W-1:0] lane_err,
     output logic signed [INTEG_W-1:0] lane_integ,
     output logic        [  END_W-1:0] lane_phase,
-    output logic        [        1:0] lane_lock
+    output logic        [        1:0] lane_lock,
+    output logic                      lane_hit
 );
   /*verilator no_inline_module*/
 
@@ -246,9 +251,15 @@ module lds_pll_lane
 
   // lock detector
   logic              beyond;
+  logic              hit;
+  logic              calm;
+  logic              settled;
   logic [LOCK_W-1:0] lock_count_q;
   logic [LOCK_W-1:0] lock_count_next;
   logic [       1:0] lock_q;
+  logic              suspect_q;
+  logic              quiet_q;
+  logic              hit_q;
 
   assign beyond = (err_q > lock_bound) || (err_q < -lock_bound);
 
@@ -259,16 +270,36 @@ module lds_pll_lane
     end
   end
 
+  assign hit = lock_enable && (lock_count_next >= lock_limit);
+  assign calm = lock_count_next <= lock_clear;
+  assign settled = calm && quiet_q;
+
+  // A flag of the count of segment s + 1 also sets the flag of segment s at P = 32, where lds_slip
+  // reads that flag 5 cycles later. At longer P it has been read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_count_q <= '0;
       lock_q <= '0;
+      suspect_q <= 1'b0;
+      quiet_q <= 1'b0;
+      hit_q <= 1'b0;
     end else begin
       if (lock_valid) begin
         lock_count_q <= lock_count_next;
       end
+      if (lock_valid && lock_arm) begin
+        suspect_q <= lock_hold;
+        quiet_q   <= 1'b0;
+      end else if (lock_valid && lock_close) begin
+        suspect_q <= lock_hold && (hit || (suspect_q && !settled));
+        quiet_q   <= calm;
+      end
       if (lock_valid && lock_close) begin
-        lock_q[lock_parity] <= (lock_enable && (lock_count_next >= lock_limit)) || lock_force;
+        lock_q[lock_parity] <= hit || (lock_hold && suspect_q && !settled) || lock_force;
+        hit_q <= hit;
+        if (lock_back && hit) begin
+          lock_q[!lock_parity] <= 1'b1;
+        end
       end
     end
   end
@@ -278,5 +309,6 @@ module lds_pll_lane
   assign lane_integ = integ_q;
   assign lane_phase = phase_q[PHASE_W-1-:END_W];
   assign lane_lock = lock_q;
+  assign lane_hit = hit_q;
 
 endmodule

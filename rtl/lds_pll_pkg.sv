@@ -63,6 +63,7 @@ package lds_pll_pkg;
     logic joint;
     logic [3:0] mu;
     logic [POLS-1:0] freeze;
+    logic after_lock;
   } stage_cfg_t;
 
   // decimated lane sample for the iq estimator
@@ -89,6 +90,7 @@ package lds_pll_pkg;
     result.joint = cfg.pll_joint;
     result.mu = cfg.iq_mu;
     result.freeze = cfg.iq_freeze;
+    result.after_lock = 1'b0;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -116,6 +118,20 @@ package lds_pll_pkg;
       endcase
     end
     return LOCK_W'(48);
+  endfunction
+
+  // A QPSK lane stays flagged from a flag of its count until two segments in a row count at most the
+  // clear limit.
+  function automatic logic lock_held(input fmt_e fmt);
+    return fmt == FMT_QPSK;
+  endfunction
+
+  function automatic logic [LOCK_W-1:0] lock_clear_limit(input p_sel_e p_sel);
+    case (p_sel)
+      PSEL_64:  return LOCK_W'(8);
+      PSEL_128: return LOCK_W'(16);
+      default:  return LOCK_W'(3);
+    endcase
   endfunction
 
   // odd decision level of one component, clamped to the format

@@ -174,7 +174,7 @@ Lock detector
 
 A lane that has not pulled in turns its data between two pilots while the pilots, P symbols apart, can still read the right quarter. A frequency error near a multiple of 1/(P T) does this, for example a QPSK lane that starts 15,955 words off at P = 64, where 2^20/P is 16,384 words. The pilot rules of lds_slip cannot see such a lane, so every lane also watches its own phase error e. In lock \|e\| is small, and in a lane that turns it follows the sine of a phase spread over the decision region.
 
-The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization pol counts the symbols whose error exceeds ``LOCK_BOUND`` of the format, that is e > ``LOCK_BOUND`` or e < -``LOCK_BOUND``. The segment is flagged when the count reaches ``LOCK_LIMIT`` of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop within the superframe.
+The segments of a sub-block are those of the slip chapter, symbols s P to (s + 1) P - 1 for segment s. For every segment, lane k of polarization pol counts the symbols whose error exceeds ``LOCK_BOUND`` of the format, that is e > ``LOCK_BOUND`` or e < -``LOCK_BOUND``. The count flags the segment when it reaches ``LOCK_LIMIT`` of the format and P. The count uses the error of the polarization itself, also in joint mode, and the flag never acts on the loop within the superframe.
 
 .. list-table::
    :header-rows: 1
@@ -204,11 +204,40 @@ A noiseless QPSK point turned by phi gives e = 166,912 sin(phi), so the QPSK bou
 
 The count saturates at 63. It is cleared for the first symbol of every segment and takes the error e_j in the cycle in which e_j is held (t + 6 in the timing table). The flag of segment s is written with the count of its last symbol j = (s + 1) P - 1 and is in its register from t + 7 of that symbol. Each lane and polarization keeps two flags, and segment s is written into flag s mod 2 of ``pll_slip_lock``, where it holds until segment s + 2 closes, at least 2 P = 64 cycles later. N = S/P is even, so the last segment N - 1 always goes into the odd flag.
 
-lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. The two flags and a 6-bit count per lane and polarization take 8 flops, 2,048 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
+Held flags
+~~~~~~~~~~
 
-A segment in which the lane turns throughout is missed when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound. For QPSK that chance is about 0.19, 0.012 and below 1e-3 at P = 32, 64 and 128, and for 16-QAM at P = 128 about 0.03. A segment in which the lane pulls in part of the way through is flagged only when the turning part is long enough, on average from 0.8, 0.65 and 0.55 of a QPSK segment at P = 32, 64 and 128, while more than a quarter of its bits are wrong from about half of it. Such a segment is left wrong and unflagged when the lane locks in the quarter that the opening pilot gave it. The other way round, a lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in. The figures in the Results section give the rates measured in the bit-accurate model.
+A count alone misses a turning QPSK segment when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound, which happens to about 0.19, 0.012 and below 1e-3 of such segments at P = 32, 64 and 128, and it misses a segment in which the lane pulls in partway unless the turning part is long enough (on average from 0.8, 0.65 and 0.55 of the segment). Such a segment leaves wrong without erasure when the lane locks in the quarter that its opening pilot gave it. A lane that turns through one segment nearly always turns through the segments next to it, so in QPSK the flag is held from segment to segment.
 
-Besides erasing, the flags of a lane mark it as lost for the next seed when every segment before the last was flagged (Restart of a lost lane in the Integrator seed section). The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the median of its lane group twice in a row or far, or when half or more of its group departs (Departed lanes in the Integrator seed section).
+Each lane and polarization keeps a suspect bit. It is set in every lane at the first symbol of a superframe that carries ``hdr.first_after_lock``, and at the close of every segment whose count reaches ``LOCK_LIMIT``. A segment that closes while its lane is suspect is flagged whatever its count. The bit is cleared at the close of a segment whose count is at most ``LOCK_CLEAR`` when the segment before it in the same lane also counted at most ``LOCK_CLEAR``. That segment may be the last one of the previous superframe the lanes processed, and after the first symbol of a superframe that carries ``hdr.first_after_lock`` it never is. The segment that clears the bit is not flagged, because its lane has been quiet since the start of the segment before it. That earlier quiet segment is flagged while the lane is suspect, because a lane that pulls in early in it can still leave it in the wrong quarter. In 16-QAM and 64-QAM the bit is cleared at every close and flags nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - ``LOCK_CLEAR``
+     - Mean count in lock at 10.43 dB
+   * - 32
+     - 3
+     - 1.4
+   * - 64
+     - 8
+     - 3.1
+   * - 128
+     - 16
+     - 5.7
+
+At P = 32 a segment s + 1 whose count reaches ``LOCK_LIMIT`` also sets the flag of segment s of the same superframe. Segment 0 never sets the flag of the last segment of the superframe before it.
+
+The first superframe after a lock leaves erased in any case. Setting every lane suspect at its start makes a lane that turns through all of it without reaching the limit, which happens with a chance of about 0.19^8 at S = 256 and P = 32, enter the next superframe flagged. A lane in lock clears the bit after two segments in most cases, because with a Poisson count of the means in the table its count is at most ``LOCK_CLEAR`` in about 0.95, 0.995 and 0.9999 of its segments at P = 32, 64 and 128 (calculated, not measured).
+
+lds_slip reads the flag of segment s < N - 1 with the side write of that segment, 3 cycles after its closing pilot entered lds_slip. That pilot follows symbol (s + 1) P - 1 by one cycle and takes 40 cycles through the lanes and lds_bps, so the write is made 37 cycles after the flag was written. The flag of segment N - 1 is read with the end write in the cycle of ``slip_xout_ctl.last``, 34 cycles after it was written. The next superframe can overwrite the odd flag no earlier than 2 P + 6 cycles after symbol S - 1, and its even flag P + 6 cycles after, when the even flag of segment N - 2 has long been read. A single flag per lane would be overwritten before its write at P = 32. Segment s + 1 closes exactly P cycles after segment s, because the lanes take a superframe without a bubble, so at P = 32 its count reaches the flag of segment s 5 cycles before lds_slip reads it. At P = 64 and 128 the flag of segment s has been read by then, so the rule applies at P = 32 only. Segment 0 of the next superframe closes at least 32 cycles after segment N - 1, which may be before the end write reads the flag of N - 1, so segment 0 never sets it.
+
+The two flags, the 6-bit count, the suspect bit, the bit that records a count of at most ``LOCK_CLEAR`` in the last segment and a copy of the count flag of the last segment (for the lost lanes below) take 11 flops per lane and polarization, 2,816 at LANES = 128, against 4,096 for a held flag per segment and about 9,500 for a delay line to the write.
+
+A lane that pulls in from a start error of a few thousand words lags the carrier by a large phase while lds_bps still turns its data right, and the detector erases such segments as well, so the erasures after a lock last until the lanes have pulled in and settled. The figures in the Results section give the rates measured in the bit-accurate model.
+
+Besides erasing, the count flags of a lane mark it as lost for the next seed when the count of every segment before the last reached ``LOCK_LIMIT`` (Restart of a lost lane in the Integrator seed section). Held flags and flags set by the next segment do not count, so a lane that is held while it pulls in keeps its own seed. The loop itself never reads them. In 16-QAM and 64-QAM the flag of the last segment is also set when the lane's integrator sample departs from the median of its lane group twice in a row or far, or when half or more of its group departs (Departed lanes in the Integrator seed section).
 
 Head phase
 ----------
@@ -351,7 +380,7 @@ In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz 
 Restart of a lost lane
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A lane is lost when its lock detector flagged every segment of its sub-block before the last one in the superframe the lanes processed last (segment 0 alone when N = 2). The flag of the last segment is left out because it is written only 7 cycles after symbol S - 1, after the next seed has been registered. Reset clears every lost bit, and the format and P of the superframe that set them do not matter. 64-QAM, and 16-QAM at P = 32 and 64, never flag a segment before the last, so their lanes are never lost.
+A lane is lost when the count of its lock detector reached ``LOCK_LIMIT`` in every segment of its sub-block before the last one in the superframe the lanes processed last (segment 0 alone when N = 2). Held flags and flags set by the next segment are left out, and each lane hands the lost-lane write a copy of the count flag of its last closed segment. The flag of the last segment is left out because it is written only 7 cycles after symbol S - 1, after the next seed has been registered. Reset clears every lost bit, and the format and P of the superframe that set them do not matter. 64-QAM, and 16-QAM at P = 32 and 64, never flag a segment before the last, so their lanes are never lost.
 
 A QPSK lane at LANES = 8 pulls itself in within a superframe from about 6,000 words and never from 15,000 words or more. Its seed follows its own sample, so an error that large is kept through every change of the FOE word, while tracking moves the word only by 1/2^SHIFT of its step per superframe. A word of the recovery stress that came from seven to twelve heads without refinement left lanes 12,000 to 16,000 words off, and the lock detector then erased every segment until the word had tracked close enough. The target of each tracking update (the mixed word of one window, or the refined word) is much closer than the word itself in these draws, so a lost lane restarts from it, as every lane of the first superframe after a lock does. ``win`` belongs to the superframe in the lanes, whose eof beat reached lds_foe before its ``ctl.first``, by the same timing as ``corr``. A lane that is only pulling in still leaves some segments unflagged and keeps its own seed.
 
@@ -590,11 +619,11 @@ The lanes are taken in groups of ``CONTROL_LANES`` = 8 lanes (16 lane instances)
    * - Copy
      - Content
    * - Lane control
-     - The load strobe, the valid bits of the product, table, rotation, slicer, detector and lock stages, the test j >= 4 of the filter, KP, KI and ``pll_joint``, the formats of the slicer and the detector, the segment strobes, enable, ``LOCK_BOUND`` and ``LOCK_LIMIT`` of the lock detector, and the write strobe of the end phase differences.
+     - The load strobe, the valid bits of the product, table, rotation, slicer, detector and lock stages, the test j >= 4 of the filter, KP, KI and ``pll_joint``, the formats of the slicer and the detector, the segment strobes, enable, ``LOCK_BOUND``, ``LOCK_LIMIT`` and ``LOCK_CLEAR`` of the lock detector, its hold enable (QPSK), the strobe that sets every lane suspect after a lock and the strobe that lets a segment flag the one before it, and the write strobe of the end phase differences.
    * - Sample picks
      - One bit per lane of the group for the decimated sample and one for the error of the statistics, set for lane j mod LANES of the output stage and of the lock stage.
    * - Lost-lane write
-     - The write strobe, first segment and parity of the lost-lane flags of the group.
+     - The write strobe and first segment of the lost-lane flags of the group.
    * - C
      - Both matrices, held in lds_iqest (lds_iqest chapter).
 
@@ -615,12 +644,12 @@ For each polarization ``pll_mon_stat.err_sq`` is the sum of e^2 of the sampled l
 Reset
 -----
 
-Reset clears the control pipeline and sets the group copies to the values of the cleared pipeline. It also clears the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity, and the lock count and both lock flags of every lane. Head tables and the other lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
+Reset clears the control pipeline and sets the group copies to the values of the cleared pipeline. It also clears the head-table selection and bindings, the ``sof`` count and the numbers of the tables, the seed samples, means, trends and ``corr_kept``, and lds_iqest, whose C returns to the identity, and the lock count, both lock flags, the suspect bit, the bit of the last quiet segment and the copy of the last count flag of every lane. Head tables and the other lane registers are not cleared. A superframe in the lanes when reset is asserted is lost, and the first superframe after reset starts from its own head phases and the rules above.
 
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it, that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it, that lane 0 of X flags every QPSK segment that closes while it is suspect (``held_flags_segment``), that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
 
 Results
 -------
@@ -656,8 +685,8 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
      - a dropped superframe after the first superframe after lock, two further dropped superframes, the first followed by S halved, S doubled later, frequency steps
      - bit-exact, and in the model the first superframe after the lock starts from its correction and the second, after a drop, takes out that correction, no trend from two means is formed before the third superframe in the lanes, and the trend is halved after the halving, held after the drop and doubled after the doubling
    * - pll_lane/lock_qpsk
-     - QPSK at 12 dB over superframes at P = 64, 32, 64 and 128, with lanes turned by 2^20/P - 300, 9,000 and 20,000 word units per symbol, joint mode in every second superframe
-     - bit-exact, and both lock flags of every lane and polarization equal to the model at the first cycle they hold and at the cycle lds_slip reads them, 246 flags set
+     - QPSK at 12 dB over superframes at P = 64, 32, 64 and 128, with lanes turned by 2^20/P - 300, 9,000 and 20,000 word units per symbol, joint mode in every second superframe, and at P = 32 lane 3 of X turned by 16,384 word units from symbol 120, late in segment 3
+     - bit-exact, and both lock flags of every lane and polarization equal to the model at the first cycle they hold and at the cycle lds_slip reads them, 171 segments flagged, 31 of them held below the limit and one (segment 3 of lane 3 of X) by the count of the next segment
    * - pll_lane/lock_qam16
      - 16-QAM at 20 dB at P = 128, 32 and 128 with the same turned lanes
      - bit-exact, 16 flags set, none at P = 32, where lane 6 of both polarizations departs for the first time, and two lane starts from the group median
@@ -743,5 +772,81 @@ Erasures that the detector adds to clean traffic were counted on the acceptance 
      - 118 of 725
 
 At LANES = 8 a 16-QAM lane can take several superframes to pull in after a lock. Whether the added 16-QAM segments held wrong bits, or lay in lanes still pulling in, was not measured.
+
+The held flags of QPSK were measured on the bit-accurate lanes alone with ``python3 dv/model/lock_detect.py --turning --p P --snr SNR --seeds 1 2 ... 24``. Each seed runs 256 lanes at S = 512 over four superframes, the first after a lock, with 1 MHz of laser linewidth and a fixed offset per lane drawn from 3,000 to 26,000 words of either sign, so that most lanes turn and some pull in. A segment counts as turning and wrong when its lane moves by more than an eighth of a turn over it and more than a quarter of its symbols lie off the quarter of its opening pilot while the closing pilot reads the same quarter. It counts as partly turning when the lane has settled over its last quarter. The second to fourth superframes are counted. The same seeds with lanes on the carrier give the flags of clean traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 16 14 20 18
+
+   * - P, SNR
+     - Turning and wrong segments (partly turning)
+     - Unflagged, count alone (partly)
+     - Unflagged, held flags
+     - Segments turning by a quarter or more: at most ``LOCK_CLEAR``, below ``LOCK_LIMIT``
+     - Flags on clean lanes, count alone and held, of all segments
+   * - 32, 10.43 dB
+     - 18,446 (144)
+     - 1,107 (20)
+     - 0
+     - 3 and 7,688 of 166,856
+     - 0 and 0 of 294,912
+   * - 32, 9.8 dB
+     - 17,300 (205)
+     - 1,159 (16)
+     - 0
+     - 10 and 8,907 of 167,189
+     - 3 and 8 of 294,912
+   * - 64, 10.43 dB
+     - 18,854 (34)
+     - 1 (0)
+     - 0
+     - 0 and 10 of 102,427
+     - 0 and 0 of 147,456
+   * - 64, 9.8 dB
+     - 19,417 (67)
+     - 7 (0)
+     - 0
+     - 0 and 21 of 104,779
+     - 0 and 0 of 147,456
+   * - 128, 10.43 dB
+     - 13,405 (22)
+     - 0
+     - 0
+     - 0 and 0 of 53,514
+     - 0 and 0 of 73,728
+   * - 128, 9.8 dB
+     - 13,770 (22)
+     - 0
+     - 0
+     - 0 and 0 of 54,871
+     - 0 and 0 of 73,728
+
+With held flags a turning segment leaves unflagged only after its lane has counted at most ``LOCK_CLEAR`` in two turning segments in a row and then counts below ``LOCK_LIMIT``, at P = 32 in two segments in a row. Two such quiet turning segments in a row never occurred. One alone occurred in 13 of 334,045 turning segments at P = 32 (3.9e-5) and in none of 207,206 at P = 64 and 108,385 at P = 128. Taking consecutive segments as independent, the chance of a miss per turning segment is about (3.9e-5)^2 x 0.05^2, or 4e-12, at P = 32 and smaller at longer P, and a lock that leaves the lanes off for three superframes at LANES = 8 holds about 800 turning segments, which gives about 3e-9 per lock. This is a calculation from the rates above, and the independence of the counts of consecutive segments was not measured. The count alone missed 6.0 to 6.7 % of the turning and wrong segments at P = 32 in these runs, and 1 and 7 of about 19,000 at P = 64. These lanes turn at a steady rate, so the miss chances are lower than those of the Lock detector section at P = 64 and 128.
+
+The held flags do not reach a lane that starts to turn after it has settled, which can happen only when a superframe after the first after a lock starts the lane far from the carrier. Such a lane is caught by its count alone, and at P = 32 by the count of the next segment as well, so with the rates above a wholly turning segment leaves unflagged about one time in 400 at P = 32 (0.05^2), one in 5,000 to 10,000 at P = 64 and less often at P = 128. No rate of such starts is given.
+
+Through the whole chain of the bit-accurate model at LANES = 8 the held flags erased no segment that the count alone left, in steady state at any P and in the pull-in after the lock at P = 32 and 64, on the QPSK acceptance channel at 10.43 and 9.8 dB with 12 superframes and two seeds (``python3 dv/model/lock_detect.py --false-erasures --held --p P --seeds 101 201 --superframes 12``). At P = 128 and 9.8 dB they added 4 of the 376 segments of the pull-in. On ``top_dir_qpsk_erasure`` over the five seeds 11, 101, 201, 301 and 401 (``python3 dv/model/erasure_causes.py --snr SNR --seed N``) noise alone erased 73 of 7,040 segments (1.04 %) at 10.43 dB and 142 (2.02 %) at 9.8 dB, with and without held flags.
+
+The recovery stress was run at LANES = 8 on the 140 draws of 11000 to 11399 that carry QPSK (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1`` per draw, and the same with held flags off in the model). The other 260 draws run no QPSK superframe, where the held flags change nothing, and were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Result
+     - Count alone
+     - Held flags
+   * - Draws with a wrong segment without erasure
+     - 2: 11065 (one QPSK segment, ``stress_turn_qpsk``) and 11077 (19 segments of 64-QAM superframes after a commit of the format at 10.21 dB, where the detector is off)
+     - 1: 11077, unchanged
+   * - Late draws
+     - none, the latest at 0.987 of the limit
+     - 11321 at 1.000 of the limit (768 beats against 768), the others as before
+   * - Segments erased in steady state
+     - 1,259 of 32,576 (3.87 %)
+     - 1,304 of 32,576 (4.00 %)
+
+In draw 11321 the second superframe after the relock holds lanes that turn through three of their four segments and pull in during the last one. With the count alone 7 of its 64 segments, all in lanes that pulled in during the last two segments, left unerased, and the draw counted that superframe as data at 512 beats. The held flags erase them, so data comes one superframe later.
 
 These figures come from the RTL with the per-lane seed and the decision regressor. One lane mapped by Yosys to the ASAP7 RVT cells at the slow corner takes 17,827 cells and 1,739 square micrometres, and OpenSTA finds a worst register-to-register path of 1.74 ns against the 2.5 ns period, without wire load or clock skew. That run predates the per-lane seed, which adds a 28-bit adder and saturation per lane outside ``lds_pll_lane``, and was not repeated.

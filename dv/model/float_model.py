@@ -197,13 +197,43 @@ LOCK_BOUND = (0.078125, 0.03125, 0.03125)
 LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
 
 
+LOCK_CLEAR = {32: 3, 64: 8, 128: 16}
+
+
+def lock_counts(errors, config):
+    beyond = np.abs(np.moveaxis(errors, 0, -1)) / (2 * np.pi) > LOCK_BOUND[config.fmt]
+    return beyond.reshape(beyond.shape[:-1] + (-1, config.p)).sum(axis=-1)
+
+
 def lock_flags(errors, config):
     """Segments (POLS, LANES, S/P) of lanes that did not track, from the phase errors (S, POLS, LANES) in radians."""
-    beyond = np.abs(np.moveaxis(errors, 0, -1)) / (2 * np.pi) > LOCK_BOUND[config.fmt]
-    count = beyond.reshape(beyond.shape[:-1] + (-1, config.p)).sum(axis=-1)
+    count = lock_counts(errors, config)
     if LOCK_LIMIT[config.fmt] is None or config.p not in LOCK_LIMIT[config.fmt]:
         return np.zeros(count.shape, dtype=bool)
     return count >= LOCK_LIMIT[config.fmt][config.p]
+
+
+def held_lock_flags(errors, config, suspect, quiet, arm):
+    """QPSK lanes stay flagged from the first superframe after a lock and from every flag of their count until two
+    segments in a row count at most LOCK_CLEAR, the second of which is not flagged, and at P = 32 the count of a
+    segment also flags the segment before it.
+    Returns the flags and the held state after the superframe."""
+    count = lock_counts(errors, config)
+    hit = lock_flags(errors, config)
+    hold = config.fmt == 0
+    if arm:
+        suspect = np.full(count.shape[:-1], hold)
+        quiet = np.zeros(count.shape[:-1], dtype=bool)
+    flags = hit.copy()
+    for segment in range(count.shape[-1]):
+        calm = count[..., segment] <= LOCK_CLEAR[config.p]
+        settled = calm & quiet
+        flags[..., segment] |= hold & suspect & ~settled
+        suspect = hold & (hit[..., segment] | (suspect & ~settled))
+        quiet = calm
+    if config.p == 32:
+        flags[..., :-1] |= hit[..., 1:]
+    return flags, suspect, quiet
 
 
 # departure of a lane sample from the median of its group of lanes, in radians per symbol, per format
@@ -475,6 +505,8 @@ def run(received, settings=None, skip=0):
     trend = np.zeros(2)
     lane_sample = np.zeros((2, lanes))
     lost = np.zeros((2, lanes), dtype=bool)
+    suspect = np.zeros((2, lanes), dtype=bool)
+    quiet = np.zeros((2, lanes), dtype=bool)
     departed = np.zeros((2, lanes), dtype=bool)
     restarted = np.zeros((2, lanes), dtype=bool)
     prior = departed
@@ -590,8 +622,8 @@ def run(received, settings=None, skip=0):
                 end_fail[:, -1] = False
             end_differences.append(difference)
             slot_erase = erase.reshape(2, lanes, s)
-            lock = lock_flags(end["errors"], config)
-            lost = lock[..., :-1].all(axis=-1)
+            lock, suspect, quiet = held_lock_flags(end["errors"], config, suspect, quiet, index == 0)
+            lost = lock_flags(end["errors"], config)[..., :-1].all(axis=-1)
             slot_erase[..., :s - config.p] |= np.repeat(lock[..., :-1], config.p, axis=-1)
             slot_erase |= turns_before_unclean(turns, slot_erase, config.p)
             end_fail |= lock[..., -1] | drift_flags

@@ -4,6 +4,7 @@ each on and off: the erasures they add on clean traffic, and the unflagged wrong
 draws."""
 import argparse
 import json
+import math
 import sys
 from pathlib import Path
 
@@ -14,23 +15,26 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import directed  # noqa: E402
 import recovery_stress  # noqa: E402
 from bitacc import pll, regs, top  # noqa: E402
+from bitacc.fixed import Config  # noqa: E402
 
 CASES = {"qpsk": "top_dir_accept_qpsk", "16qam": "top_accept_16qam", "64qam": "top_dir_accept_64qam"}
 # output superframes before this one still hold lanes that pull in after the lock
 STEADY_FROM = 4
 
 
-def clean_frames(name, lanes, detect, **changes):
+def clean_frames(name, lanes, detect, held=True, **changes):
     case, events = directed.load(name, lanes)
     for key, value in changes.items():
         setattr(case, key, value)
     received = directed.transmit(case, events)
     cfg = regs.config_from_case(case, directed.S_MAX)
     top.Back.lock_detect = detect
+    pll.Lanes.held = held
     try:
         _, frames, _, _ = directed.simulate(case, received, cfg, lanes)
     finally:
         top.Back.lock_detect = True
+        pll.Lanes.held = True
     return case, frames
 
 
@@ -38,10 +42,15 @@ def opening_erased(frame, p, lanes):
     return frame["erase"].reshape(2, lanes, frame["s"])[..., ::p].astype(bool)
 
 
-def added(name, lanes, **changes):
-    """Segments erased with the detector and not without it, in steady state and in the pull-in after the lock."""
-    case, on = clean_frames(name, lanes, True, **changes)
-    _, off = clean_frames(name, lanes, False, **changes)
+def added(name, lanes, rule="detect", **changes):
+    """Segments erased with the detector, or with its held flags, and not without, in steady state and in the
+    pull-in after the lock."""
+    if rule == "held":
+        case, on = clean_frames(name, lanes, True, **changes)
+        _, off = clean_frames(name, lanes, True, held=False, **changes)
+    else:
+        case, on = clean_frames(name, lanes, True, **changes)
+        _, off = clean_frames(name, lanes, False, **changes)
     result = dict(steady=0, steady_segments=0, pull_in=0, pull_in_segments=0, removed=0)
     for index, (with_detector, without) in enumerate(zip(on, off)):
         if with_detector["first_after_lock"]:
@@ -56,20 +65,24 @@ def added(name, lanes, **changes):
 
 
 def false_erasures(args):
-    """Clean traffic at the acceptance SNR and 0.5 dB below, every format and P."""
-    for fmt, name in CASES.items():
-        for p in (32, 64, 128):
-            for margin in (0.0, 0.5):
+    """Clean traffic at the acceptance SNR and 0.5 dB below, every format and P, or with --held QPSK at 10.43 and
+    9.8 dB with the held flags against the count alone."""
+    chosen = {"qpsk": CASES["qpsk"]} if args.held else CASES
+    for fmt, name in chosen.items():
+        for p in args.p:
+            for margin in ((0.0, 0.63) if args.held else (0.0, 0.5)):
                 snr = round(recovery_stress.ACCEPT_SNR[fmt] - margin, 2)
                 totals = dict(steady=0, steady_segments=0, pull_in=0, pull_in_segments=0, removed=0)
                 for seed in args.seeds:
-                    result = added(name, args.lanes, superframes=args.superframes, p=p, snr_db=snr,
-                                   data_seed=seed, noise_seed=seed + 1, phase_seed=seed + 2)
+                    result = added(name, args.lanes, "held" if args.held else "detect", superframes=args.superframes,
+                                   p=p, snr_db=snr, data_seed=seed, noise_seed=seed + 1, phase_seed=seed + 2)
                     for key in totals:
                         totals[key] += result[key]
                 print(f"{fmt} P={p} {snr} dB: steady state {totals['steady']} added of "
                       f"{totals['steady_segments']} unerased segments, pull-in {totals['pull_in']} of "
                       f"{totals['pull_in_segments']}, {totals['removed']} erasures removed", flush=True)
+    if args.held:
+        return
     case, on = clean_frames("top_dir_qpsk_erasure", 8, True)
     _, off = clean_frames("top_dir_qpsk_erasure", 8, False)
     print(f"top_dir_qpsk_erasure: {directed.erased_segments(on[1:-1], case.p, 8)} erased with the detector, "
@@ -250,6 +263,88 @@ def summary(paths):
                   f"({sum(item[3] == 0 for item in on)}) in {sum(bool(line['on']) for line in chosen)} draws")
 
 
+def turning_lanes(seed, p, snr_db, lanes=128, s=512, superframes=4, spread=(3000, 26000)):
+    """QPSK lanes of both polarizations through the bit-accurate lanes, each a fixed offset of 3,000 to 26,000 words
+    from its carrier with laser phase noise, the first superframe after a lock and the rest from their own seeds.
+    Returns per superframe the flags with and without the held rule, the counts, and per segment whether it turns
+    and is wrong (the lane moves by more than an eighth of a turn over the segment, and more than a quarter of its
+    symbols lie off the quarter its opening pilot reads, with the closing pilot reading the same quarter, so that the
+    pilot rules cannot see it), whether the lane has settled by its last quarter, and the turn of the lane over the
+    segment. The turn keeps out segments whose single opening pilot was read wrong by noise."""
+    rng = np.random.default_rng(seed)
+    cfg = Config(fmt=0, p_sel={32: 0, 64: 1, 128: 2}[p])
+    sigma = math.sqrt(1 / 10 ** (snr_db / 10))
+    walk = math.sqrt(2 * math.pi * 1e6 / 51.2e9)
+    offset = rng.uniform(*spread, size=(2, lanes)) * rng.choice([-1, 1], size=(2, lanes))
+    start = rng.uniform(0, 2 * math.pi, size=(2, lanes))
+    held, plain = pll.Lanes(lanes), pll.Lanes(lanes)
+    plain.held = False
+    quarter = math.pi / 2
+    result = []
+    for number in range(superframes):
+        sent = (2 * rng.integers(0, 2, size=(2, lanes, s, 2)) - 1) @ np.array([1, 1j])
+        carrier = start[..., None] + np.cumsum(rng.normal(0, walk, size=(2, lanes, s)), axis=-1) \
+            + 2 * math.pi * offset[..., None] * np.arange(s) / 2**20
+        start = carrier[..., -1] + rng.normal(0, 0.3, size=(2, lanes))
+        noise = sigma * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
+        received = 64 * (sent * np.exp(1j * carrier) + noise)
+        r = np.clip(np.floor(np.stack([received.real, received.imag], axis=-1) + 0.5), -512, 511).astype(np.int64)
+        head = np.round((carrier[..., 0] + rng.normal(0, 0.05, size=(2, lanes))) * 2**20 / (2 * math.pi))
+        head = head.astype(np.int64) % 2**20
+        z, _ = held.run(r, head, cfg, s, number == 0, 0)
+        plain.run(r, head, cfg, s, number == 0, 0)
+        phase = np.angle((z[..., 0] + 1j * z[..., 1]) * np.conj(sent))
+        opening = np.round(phase[..., ::p] / quarter)
+        closing = np.concatenate([opening[..., 1:], np.round(phase[..., -1:] / quarter)], axis=-1)
+        relative = (phase.reshape(2, lanes, -1, p) - opening[..., None] * quarter + math.pi) % (2 * math.pi) - math.pi
+        unwrapped = np.unwrap(phase, axis=-1).reshape(2, lanes, -1, p)
+        edge = max(p // 4, 8)
+        turn = np.abs(unwrapped[..., -8:].mean(axis=-1) - unwrapped[..., :8].mean(axis=-1))
+        wrong = (np.abs(relative) > math.pi / 4).mean(axis=-1) > 0.25
+        result.append(dict(first=number == 0, held=held.lock.copy(), plain=plain.lock.copy(),
+                           count=pll.lock_counts(held.error, 0, p),
+                           hidden=wrong & (closing == opening) & (turn > math.pi / 4),
+                           settled=np.abs(unwrapped[..., -1] - unwrapped[..., -edge]) < math.pi / 8, turn=turn))
+    return result
+
+
+def turning(args):
+    """Wrong segments of turning QPSK lanes left without a flag with the held rule and without it, the counts of
+    segments over which a lane turns by a quarter or more, against the clear limit, and the flags on lanes without an
+    offset, from the second superframe after the lock on."""
+    for p in args.p:
+        for snr in args.snr:
+            totals = dict(hidden=0, partly=0, missed_plain=0, missed_held=0, partly_plain=0, partly_held=0)
+            calm = []
+            for seed in args.seeds:
+                for frame in turning_lanes(seed, p, snr, superframes=args.superframes):
+                    if frame["first"]:
+                        continue
+                    hidden, partly = frame["hidden"], frame["hidden"] & frame["settled"]
+                    totals["hidden"] += int(hidden.sum())
+                    totals["partly"] += int(partly.sum())
+                    for rule in ("plain", "held"):
+                        totals["missed_" + rule] += int((hidden & ~frame[rule]).sum())
+                        totals["partly_" + rule] += int((partly & ~frame[rule]).sum())
+                    calm.append(frame["count"][frame["turn"] > math.pi / 2])
+            calm = np.concatenate(calm)
+            clean = dict(plain=0, held=0, segments=0)
+            for seed in args.seeds:
+                for frame in turning_lanes(seed + 1000, p, snr, superframes=args.superframes, spread=(0, 1)):
+                    if frame["first"]:
+                        continue
+                    clean["plain"] += int(frame["plain"].sum())
+                    clean["held"] += int(frame["held"].sum())
+                    clean["segments"] += frame["held"].size
+            print(f"P={p} {snr} dB: {totals['hidden']} hidden wrong segments, {totals['partly']} of them with the lane "
+                  f"settled by their last quarter, unflagged {totals['missed_plain']} ({totals['partly_plain']}) "
+                  f"without the held rule and {totals['missed_held']} ({totals['partly_held']}) with it; "
+                  f"{len(calm)} segments turning by a quarter or more, {int((calm <= pll.LOCK_CLEAR[p]).sum())} of "
+                  f"them at most {pll.LOCK_CLEAR[p]}, {int((calm < pll.LOCK_LIMIT[0][p]).sum())} below "
+                  f"{pll.LOCK_LIMIT[0][p]}; without an offset {clean['plain']} and {clean['held']} flags of "
+                  f"{clean['segments']} segments", flush=True)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, default=8)
@@ -265,12 +360,17 @@ def main(argv=None):
     parser.add_argument("--case-seeds", type=int, nargs="+")
     parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
     parser.add_argument("--rates", action="store_true")
+    parser.add_argument("--turning", action="store_true")
+    parser.add_argument("--held", action="store_true")
+    parser.add_argument("--snr", type=float, nargs="+", default=[10.43, 9.8])
     parser.add_argument("--fmt", nargs="+", choices=["16qam", "64qam"], default=["16qam", "64qam"])
     parser.add_argument("--bounds", type=float, nargs="+",
                         default=[30.0, 35.0, 37.5, 40.0, 42.9, 50.0, 60.0, 75.0, 90.0])
     args = parser.parse_args(argv)
     if args.summary:
         summary(args.summary)
+    elif args.turning:
+        turning(args)
     elif args.departures and args.rates:
         departure_rates(args)
     elif args.departures and args.case:
@@ -284,7 +384,7 @@ def main(argv=None):
     elif args.first is not None:
         stress(args)
     else:
-        parser.error("give --false-erasures, --departures, --first or --summary")
+        parser.error("give --false-erasures, --departures, --turning, --first or --summary")
 
 
 if __name__ == "__main__":

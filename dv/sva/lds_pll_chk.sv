@@ -33,6 +33,8 @@ module lds_pll_chk
     input logic                                       lane_departed,
     input logic                                       any_departed,
     input logic        [        1:0]                  lane_lock,
+    input logic                                       held_close,
+    input logic                                       close_parity,
     input logic                                       any_restart,
     input logic                                       control_copied,
     input logic                                       c_copied,
@@ -139,6 +141,11 @@ module lds_pll_chk
   // a lane that the departure check flags has its last segment flagged, which always goes into the odd flag
   departed_flags_last_segment :
   assert property (@(posedge clk) disable iff (!rst_n) last_close && lane_departed |=> lane_lock[1]);
+
+  // a QPSK lane that is suspect when a segment closes flags that segment, whatever its count, unless
+  // the segment settles the lane
+  held_flags_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) held_close |=> lane_lock[$past(close_parity)]);
 
   departed_erase: cover property (@(posedge clk) disable iff (!rst_n) last_close && any_departed);
   departed_restart: cover property (@(posedge clk) disable iff (!rst_n)
@@ -254,6 +261,10 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .lane_departed(lane_departed[0][0]),
     .any_departed(|lane_departed),
     .lane_lock(pll_slip_lock[0][0]),
+    .held_close(lane_control_q[0].lock_valid && lane_control_q[0].lock_close &&
+                lane_control_q[0].lock_hold && g_pol[0].g_lane[0].u_lane.suspect_q &&
+                !g_pol[0].g_lane[0].u_lane.settled),
+    .close_parity(lane_control_q[0].lock_parity),
     .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].restart_q, u_seed.g_pol[0].restart_q} & ~lane_lost_q)),
     .control_copied(lane_control_q == {CONTROL_COPIES{lane_control(ctl_q, cfg_q)}}),
     .c_copied(c_matrix == {CONTROL_COPIES{iq_mon_stat.c}}),

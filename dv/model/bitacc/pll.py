@@ -15,6 +15,11 @@ SLOPE_LANES = 64
 # 64-QAM and in 16-QAM below P = 128, where a lane that turns keeps its errors nearly as small as a lane in lock
 LOCK_BOUND = (81920, 32768, 32768)
 LOCK_LIMIT = ({32: 9, 64: 14, 128: 24}, {128: 48}, None)
+# a QPSK lane once flagged stays flagged until two segments in a row count at most LOCK_CLEAR, because a turning
+# segment counts below the limit about one time in five at P = 32; at P = 32 the flag of a segment is still open to
+# the count of the next one when lds_slip reads it
+LOCK_CLEAR = {32: 3, 64: 8, 128: 16}
+LOCK_BACK = 32
 
 # departure of a lane sample from the median of its group of lanes, none in QPSK, and the offset that erases the
 # last segment at the first departure
@@ -50,11 +55,41 @@ def end_difference(head, theta_last):
 def lock_flags(error, fmt, p):
     """Segments (POLS, LANES, S/P) in which at least the limit of the format and P of symbols have |e| above the
     bound of the format."""
-    over = np.abs(np.asarray(error)) > LOCK_BOUND[fmt]
-    count = over.reshape(over.shape[:-1] + (-1, p)).sum(axis=-1)
+    count = lock_counts(error, fmt, p)
     if LOCK_LIMIT[fmt] is None or p not in LOCK_LIMIT[fmt]:
         return np.zeros(count.shape, dtype=bool)
     return count >= LOCK_LIMIT[fmt][p]
+
+
+def lock_counts(error, fmt, p):
+    """Symbols per segment (POLS, LANES, S/P) with |e| above the bound of the format, saturated at 63."""
+    over = np.abs(np.asarray(error)) > LOCK_BOUND[fmt]
+    return np.minimum(over.reshape(over.shape[:-1] + (-1, p)).sum(axis=-1), 63)
+
+
+def held_flags(count, hit, fmt, p, suspect, quiet, arm):
+    """Flags of the segments of one superframe from their counts and the flags of the count alone, with the held
+    state of every lane (suspect, and the last segment quiet) before it; returns the flags and the state after it. In
+    QPSK a lane is suspect from the first superframe after a lock and from every flag of its count until two segments
+    in a row count at most LOCK_CLEAR, and every segment that starts suspect is flagged except the second of those
+    two, in which the lane has been quiet since the start of the first. At P = 32 the flag of the count of segment
+    s + 1 also sets the flag of segment s of the same superframe."""
+    hold = fmt == 0
+    count = np.asarray(count)
+    hit = np.asarray(hit, dtype=bool)
+    flags = hit.copy()
+    if arm:
+        suspect = np.full(count.shape[:-1], hold)
+        quiet = np.zeros(count.shape[:-1], dtype=bool)
+    for segment in range(count.shape[-1]):
+        calm = count[..., segment] <= LOCK_CLEAR[p]
+        settled = calm & quiet
+        flags[..., segment] |= hold & suspect & ~settled
+        suspect = hold & (hit[..., segment] | (suspect & ~settled))
+        quiet = calm
+    if p == LOCK_BACK:
+        flags[..., :-1] |= hit[..., 1:]
+    return flags, suspect, quiet
 
 
 def lost_lanes(lock):
@@ -141,6 +176,7 @@ class Lanes:
     """The PLL lanes of both polarizations with the integrator seed and the IQ estimator."""
 
     drift_check = True
+    held = True
 
     def __init__(self, lanes):
         self.lanes = lanes
@@ -161,6 +197,8 @@ class Lanes:
         self.scattered = np.zeros((2, lanes), dtype=bool)
         self.group_centre = np.zeros((2, lanes), dtype=np.int64)
         self.flagged = np.zeros((2, lanes), dtype=bool)
+        self.suspect = np.zeros((2, lanes), dtype=bool)
+        self.quiet = np.zeros((2, lanes), dtype=bool)
 
     def begin_block(self, index, cfg):
         ready = self.steps[0]
@@ -295,8 +333,13 @@ class Lanes:
         self.sample = sample
         self.mean = mean
         self.error = error
-        self.lock = lock_flags(error, cfg.fmt, cfg.p)
-        self.lost = lost_lanes(self.lock)
+        self.hit = lock_flags(error, cfg.fmt, cfg.p)
+        self.lock, self.suspect, self.quiet = held_flags(lock_counts(error, cfg.fmt, cfg.p), self.hit, cfg.fmt,
+                                                         cfg.p, self.suspect, self.quiet, first_after_lock)
+        if not self.held:
+            self.lock = self.hit.copy()
+        # a lane restarts only when its own counts flagged it, because a held flag can outlast the turning
+        self.lost = lost_lanes(self.hit)
         # a lane in lock departs now and then by itself and is back in the group at its next sample, so only a
         # repeated departure, a far one or a group without a majority inside the bound erases the last segment
         prior = self.departed

@@ -147,3 +147,51 @@ def test_departed_lanes_are_erased_and_restarted(monkeypatch):
     monkeypatch.setattr(pll.Lanes, "drift_check", False)
     for seed in (5571, 2328):
         assert recovery_stress.one(seed, 8)[1]["wrong"]
+
+
+def test_held_flags_of_qpsk():
+    # counts of one lane at P = 64 over two superframes, the first after a lock: the lane stays flagged until two
+    # segments in a row count at most 8, the second of which is left unflagged, and flags again at 14
+    first = np.array([3, 4, 2, 9, 14, 6, 5, 3])
+    second = np.array([4, 13, 2, 2, 0, 14, 13, 12])
+    hit = lambda count: count >= pll.LOCK_LIMIT[0][64]
+    suspect = quiet = np.zeros((1, 1), dtype=bool)
+    flags, suspect, quiet = pll.held_flags(first[None, None], hit(first)[None, None], 0, 64, suspect, quiet, True)
+    assert flags[0, 0].tolist() == [True, False, False, False, True, True, False, False]
+    assert not suspect[0, 0] and quiet[0, 0]
+    flags, suspect, quiet = pll.held_flags(second[None, None], hit(second)[None, None], 0, 64, suspect, quiet,
+                                           False)
+    assert flags[0, 0].tolist() == [False, False, False, False, False, True, True, True]
+    assert suspect[0, 0] and not quiet[0, 0]
+
+    # a lane that is still suspect at the end of a superframe flags the first segment of the next one
+    flags, _, _ = pll.held_flags(first[None, None], hit(first)[None, None], 0, 64, suspect, quiet, False)
+    assert flags[0, 0, 0]
+
+    # 16-QAM holds nothing, and its count flags at P = 128 alone
+    flags, suspect, _ = pll.held_flags(first[None, None], hit(first)[None, None], 1, 64, suspect, quiet, True)
+    assert (flags == hit(first)).all() and not suspect.any()
+
+
+def test_next_segment_flags_the_one_before_at_p32_only():
+    count = np.array([[[3, 10, 1, 1, 12, 0, 0, 0]]])
+    hit = count >= 9
+    none = np.zeros((1, 1), dtype=bool)
+    flags, _, _ = pll.held_flags(count, hit, 0, 32, none, none, False)
+    assert flags[0, 0].tolist() == [True, True, True, True, True, True, False, False]
+    flags, _, _ = pll.held_flags(count, hit, 2, 32, none, none, False)
+    assert flags[0, 0].tolist() == [True, True, False, True, True, False, False, False]
+    flags, _, _ = pll.held_flags(count, count >= 9, 0, 64, none, none, False)
+    assert flags[0, 0].tolist() == [False, True, True, False, True, True, False, False]
+
+
+def test_held_flags_erase_the_turning_segment_of_draw_11065():
+    # draw 11065: lane 0 of X counts 8 in segment 2 of sub-block 0 while it turns, below the limit of 9 at P = 32,
+    # and the segment leaves wrong without erasure unless the flag is held
+    assert not recovery_stress.one(11065, 8)[1]["wrong"]
+    held = pll.Lanes.held
+    pll.Lanes.held = False
+    try:
+        assert recovery_stress.one(11065, 8)[1]["wrong"] == [[1, 0, 0, 2, "insert", 5696]]
+    finally:
+        pll.Lanes.held = held

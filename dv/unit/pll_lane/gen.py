@@ -97,9 +97,10 @@ def trend_gap(outdir):
 
 
 def turn_lanes(data, turns):
-    """Turns each (polarization, lane, words) of a superframe at that many words of the FOE scale."""
-    ramp = np.arange(pll_stim.S_MAX) * 2 * np.pi / (1 << 20)
-    for pol, lane, word in turns:
+    """Turns each (polarization, lane, words) of a superframe at that many words of the FOE scale, or from a given
+    symbol on with (polarization, lane, words, symbol)."""
+    for pol, lane, word, *start in turns:
+        ramp = np.maximum(np.arange(pll_stim.S_MAX) - (start[0] if start else 0), 0) * 2 * np.pi / (1 << 20)
         turned = (data[pol, lane, :, 0] + 1j * data[pol, lane, :, 1]) * np.exp(1j * word * ramp)
         data[pol, lane, :, 0] = np.clip(np.floor(turned.real + 0.5), -512, 511)
         data[pol, lane, :, 1] = np.clip(np.floor(turned.imag + 0.5), -512, 511)
@@ -117,14 +118,20 @@ def lock(outdir, fmt, seed, snr_db, p_lengths):
         data, heads, foe_delta = channel.superframe(pll_stim.S_MAX, p_len)
         if number > 0:
             turn_lanes(data, ((0, 2, (1 << 20) // p_len - 300), (1, 5, 9000), (0, 6, 20000), (1, 6, 20000)))
+        # lane 3 of X starts to turn late in a segment at P = 32, which its next segment flags
+        if p_len == 32:
+            turn_lanes(data, ((0, 3, 16384, 3 * p_len + 24),))
         scenario.add(cfg, header(int(number == 0), foe_delta), heads, data)
     scenario.write(outdir)
     if scenario.flagged == 0:
         raise SystemExit(f"{Path(outdir).name}: no segment flagged")
-    # a lane flagged in every segment but the last restarts from the window in the next superframe
-    if fmt == 0 and scenario.restarted == 0:
-        raise SystemExit(f"{Path(outdir).name}: no lane restarted")
-    print(f"{Path(outdir).name}: {scenario.flagged} segments flagged, {scenario.restarted} lane starts from the window")
+    # a lane flagged in every segment but the last restarts from the window in the next superframe, and a QPSK lane
+    # keeps its flag below the limit until it settles and, at P = 32, passes it back to the segment before
+    if fmt == 0 and (scenario.restarted == 0 or scenario.held == 0 or scenario.back == 0):
+        raise SystemExit(f"{Path(outdir).name}: {scenario.restarted} restarts, {scenario.held} held flags, "
+                         f"{scenario.back} flags passed back")
+    print(f"{Path(outdir).name}: {scenario.flagged} segments flagged, {scenario.held} of them held and "
+          f"{scenario.back} passed back, {scenario.restarted} lane starts from the window")
 
 
 def drift(outdir, fmt, seed, snr_db):

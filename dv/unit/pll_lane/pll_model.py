@@ -16,6 +16,8 @@ BITS_PER_DIM = {0: 1, 1: 2, 2: 3}
 IDENTITY = (0x4000, 0, 0, 0x4000)
 LOCK_BOUND = {0: 81920, 1: 32768, 2: 32768}
 LOCK_LIMIT = {0: {32: 9, 64: 14, 128: 24}, 1: {128: 48}, 2: None}
+# a flagged QPSK lane stays flagged until two segments in a row count at most this
+LOCK_CLEAR = {32: 3, 64: 8, 128: 16}
 DRIFT_GROUP = 16
 DRIFT_BOUND = {0: None, 1: 196608, 2: 196608}
 DRIFT_ERASE = 393216
@@ -197,6 +199,8 @@ class Pll:
         self.unseeded = False
         self.correction = 0
         self.lost = np.zeros((2, lanes), dtype=bool)
+        self.suspect = np.zeros((2, lanes), dtype=bool)
+        self.quiet = np.zeros((2, lanes), dtype=bool)
         self.departed = np.zeros((2, lanes), dtype=bool)
         self.moved = np.zeros((2, lanes), dtype=bool)
         self.scattered = np.zeros((2, lanes), dtype=bool)
@@ -343,8 +347,33 @@ class Pll:
         beyond = np.abs(errors) > LOCK_BOUND[fmt]
         count = beyond.reshape(size // p_len, p_len, 2, lanes).sum(axis=1)
         limit = (LOCK_LIMIT[fmt] or {}).get(p_len)
-        self.lock = count >= limit if limit is not None else np.zeros(count.shape, bool)
-        self.lost = self.lock[:-1].all(axis=0)
+        count = np.minimum(count, 63)
+        hit = count >= limit if limit is not None else np.zeros(count.shape, bool)
+        self.lost = hit[:-1].all(axis=0)
+
+        # held flags of QPSK: a lane is suspect from the start of a superframe after a lock and from every flag of
+        # its count, flags every segment it starts suspect, and settles on quiet segments
+        held = fmt == 0
+        if hdr["first_after_lock"]:
+            self.suspect = np.full((2, lanes), held)
+            self.quiet = np.zeros((2, lanes), dtype=bool)
+        self.lock = hit.copy()
+        for segment in range(count.shape[0]):
+            for pol in range(2):
+                for k in range(lanes):
+                    quiet = bool(count[segment, pol, k] <= LOCK_CLEAR[p_len])
+                    settled = quiet and self.quiet[pol, k]
+                    # the second quiet segment in a row is not flagged, since the lane was quiet from the first on
+                    if held and self.suspect[pol, k] and not settled:
+                        self.lock[segment, pol, k] = True
+                    self.suspect[pol, k] = held and (hit[segment, pol, k] or (self.suspect[pol, k] and not settled))
+                    self.quiet[pol, k] = quiet
+        # at P = 32 the flag of a segment is still open to its successor's count when lds_slip reads it
+        self.lock_early = self.lock.copy()
+        if p_len == 32:
+            self.lock[:-1] |= hit[1:]
+        self.held = int((self.lock_early & ~hit).sum())
+        self.back = int((self.lock & ~self.lock_early).sum())
 
         # departure of each sample from the median of its group, and the flag of the last segment of a lane that
         # departs twice in a row or far, and of every lane of a group in which half the lanes or more departed
@@ -370,6 +399,7 @@ class Pll:
         self.unsettled = np.repeat(count >= group // 2, group, axis=1)
         self.repeated = self.departed & prior
         self.lock[-1] |= self.repeated | self.far | self.unsettled
+        self.lock_early[-1] |= self.repeated | self.far | self.unsettled
 
         stats = (err_sq, size)
         return out, blocks, stats

@@ -167,6 +167,8 @@ class Scenario:
         self.far = 0
         self.history = []
         self.flagged = 0
+        self.held = 0
+        self.back = 0
 
     def add(self, cfg, hdr, heads, data, gap=0, drop_after=False, reset_before=False):
         self.frames.append({"cfg": cfg, "hdr": hdr, "heads": heads, "data": data,
@@ -277,6 +279,8 @@ class Scenario:
                 sof_number += 1
             self.history.append((self.model.start.copy(), self.model.trend.copy()))
             self.flagged += int(self.model.lock.sum())
+            self.held += self.model.held
+            self.back += self.model.back
             self.restarted += self.model.restarted
             self.regrouped += self.model.regrouped
             self.retargeted += self.model.retargeted
@@ -319,12 +323,14 @@ class Scenario:
                     word |= int(self.model.end[pol, k]) << (9 * (pol * lanes + k))
             end_lines.append(hexline(word, 18 * lanes))
             for segment in range(S_MAX // 32):
+                # flags when lds_slip reads them, and above them the flags when first written
                 word = 0
                 if segment < self.model.lock.shape[0]:
                     for pol in range(2):
                         for k in range(lanes):
                             word |= int(self.model.lock[segment, pol, k]) << (pol * lanes + k)
-                lock_lines.append(hexline(word, 2 * lanes))
+                            word |= int(self.model.lock_early[segment, pol, k]) << (2 * lanes + pol * lanes + k)
+                lock_lines.append(hexline(word, 4 * lanes))
 
         head_hex = []
         sof_head_hex = []

@@ -41,7 +41,7 @@ module tb;
   angles_t                    end_mem           [       MAX_FRAMES];
   logic        [        17:0] sof_head_mem      [        MAX_HEADS];
   logic        [        31:0] meta_mem          [             META];
-  logic        [ 2*LANES-1:0] lock_mem          [MAX_FRAMES*SEGMENTS];
+  logic        [ 4*LANES-1:0] lock_mem          [MAX_FRAMES*SEGMENTS];
 
   int unsigned                cycles;
   int unsigned                frames;
@@ -72,6 +72,7 @@ module tb;
   int                         lock_due          [                $];
   int                         lock_line         [                $];
   int                         lock_parity       [                $];
+  logic                       lock_read         [                $];
   int                         now;
   string                      vec;
   string                      name;
@@ -230,6 +231,7 @@ module tb;
         lock_due.delete();
         lock_line.delete();
         lock_parity.delete();
+        lock_read.delete();
         foe_pll_correction = '0;
         foe_pll_window = '0;
       end
@@ -349,24 +351,28 @@ module tb;
     lock_due.push_back(first);
     lock_line.push_back(line);
     lock_parity.push_back(segment % 2);
+    lock_read.push_back(1'b0);
     lock_due.push_back(first + (pll_bps_ctl.last ? END_READ : SIDE_READ));
     lock_line.push_back(line);
     lock_parity.push_back(segment % 2);
+    lock_read.push_back(1'b1);
   endtask
 
   task automatic check_locks();
     for (int index = lock_due.size() - 1; index >= 0; index--) begin
       if (lock_due[index] == now) begin
         logic [2*LANES-1:0] got;
+        logic [2*LANES-1:0] expected;
+        expected = lock_read[index] ? lock_mem[lock_line[index]][2*LANES-1:0] :
+            lock_mem[lock_line[index]][4*LANES-1:2*LANES];
         for (int pol = 0; pol < POLS; pol++) begin
           for (int lane = 0; lane < LANES; lane++) begin
             got[pol*LANES+lane] = pll_slip_lock[pol][lane][lock_parity[index]];
           end
         end
-        if (got != lock_mem[lock_line[index]]) begin
+        if (got != expected) begin
           $display("FAIL lock flags of superframe %0d segment %0d got %h expected %h",
-                   lock_line[index] / SEGMENTS, lock_line[index] % SEGMENTS, got,
-                   lock_mem[lock_line[index]]);
+                   lock_line[index] / SEGMENTS, lock_line[index] % SEGMENTS, got, expected);
           errors++;
         end
         locks_checked++;
@@ -374,6 +380,7 @@ module tb;
         lock_due.delete(index);
         lock_line.delete(index);
         lock_parity.delete(index);
+        lock_read.delete(index);
       end
     end
   endtask

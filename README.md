@@ -16,7 +16,7 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 - Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, a leaky loss count, lane-word alignment, and a candidate framing verified while locked that takes over within three superframes of a transmitter change. One missed head during a verify restarts the count instead of dropping the framing, so a lock still needs K consecutive matches.
 - Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, refines the word over a lag of P symbols and tracks slow drift, with an exact LANES-wide de-rotator. Words that are not refined mix the coarse angle with a parity-balanced estimate over the span of each head. A word refined from one window is used only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and otherwise its superframe is erased and the word is acquired again.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
-- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128). In 16-QAM and 64-QAM a lane whose integrator sample lies more than 25 MHz from the median of its group of lanes starts the next superframe from that median, or from the FOE target when half its group or more does, and its last segment is erased when it departs beyond 37.5 MHz twice in a row, by more than 75 MHz or together with half or more of its group.
+- 2 x LANES DD-PLL lanes with a five-clock loop, head-phase start, a start after a lock from the frequency correction of the FOE, per-lane integrator seeds with the trend of the lane mean, and an optional joint phase detector. A lock detector in every lane counts the large phase errors of each segment and erases a segment whose lane did not track (QPSK, and 16-QAM at P = 128). In QPSK a lane stays flagged from the start of the first superframe after a lock and from every flagged segment until two segments in a row are quiet, and at P = 32 a flagged segment also flags the one before it. In 16-QAM and 64-QAM a lane whose integrator sample lies more than 25 MHz from the median of its group of lanes starts the next superframe from that median, or from the FOE target when half its group or more does, and its last segment is erased when it departs beyond 37.5 MHz twice in a row, by more than 75 MHz or together with half or more of its group.
 - Per-polarization LMS estimate of a symmetric C with the slicer decision as regressor, with freeze, load and readback. The off-diagonal terms are held while a diagonal term saturates, so C never collapses to rank one.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
 - Pilot-based slip correction applied on readout, with segment, tail and turn-edge erasure, guard segments on either side of a change of turn (the later one only behind a weak pilot), an end check of each lane's phase against the next head phase for a slip after the last pilot, and the last sub-block of a superframe confirmed by the next superframe's first head. In QPSK a change of turn stands only where no segment of the next sub-block was erased, and is otherwise erased to the end of its sub-block, always in the last sub-block. A missed head is not erased where every pilot of its sub-block confirms it (eight or more pilots per sub-block).
@@ -75,8 +75,8 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure, a QPSK shift whose pilots take a chance turn, and the channels of twelve draws of the random stress) | no unflagged wrong segment, data within three superframes | 49 of 51 cases pass; no case leaves a wrong segment without erasure; the two listed cases that fail bring data late: `stress_agree_16qam` 991 beats after a deletion against 768, because its first acquisition fails the FOE agreement check, and `insert_move_qpsk` 857 beats after an insertion with a 1 GHz carrier move against 768; a framing jump while locked gives data 1333 input beats after the jump and a seed jump (`seed_jump`) 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768; `stress_drift_64qam`, a 64-QAM lane that runs 41 MHz from its group after a relock, is restarted by the departure check; not met | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit ef501b5, 999 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass; no draw leaves a wrong segment without erasure, and draw 10985 (16-QAM) brings data 992.125 beats after a deletion against 768 because its acquisition word fails the FOE agreement check (`stress_agree_16qam`, listed); on the model of commit 78e178d the same LANES = 8 draws had also failed at 10293 (a wrong segment, now erased by the miss count) and 10501 (late, now on time with the kept FOE word); not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
-| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over the five seeds 11, 101, 201, 301 and 401, with the erasure of turns without a clean next lane but before the miss count and the median of the departure check, is 2.08% at 9.8 dB and 1.08% at 10.43 dB | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit ef501b5, 999 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass; no draw leaves a wrong segment without erasure, and draw 10985 (16-QAM) brings data 992.125 beats after a deletion against 768 because its acquisition word fails the FOE agreement check (`stress_agree_16qam`, listed); on the model of commit 78e178d the same LANES = 8 draws had also failed at 10293 (a wrong segment, now erased by the miss count) and 10501 (late, now on time with the kept FOE word); of draws 11000 to 11399 at LANES = 8 the 140 that carry QPSK were run with the held flags of the lock detector and without them, and the other 260 were not run: with the count alone 11065 leaves a QPSK segment wrong (`stress_turn_qpsk`) and with held flags it does not, 11077 leaves 19 segments of 64-QAM superframes wrong either way (a commit of 64-QAM at 10.21 dB), and with held flags 11321 brings data at 1.000 of the limit (lds_pll chapter); not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3`, `python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1` |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 18 of 1408 (1.28%), equal to the model; the bit-accurate model's mean over the five seeds 11, 101, 201, 301 and 401, with the erasure of turns without a clean next lane but before the miss count and the median of the departure check, is 2.08% at 9.8 dB and 1.08% at 10.43 dB; on the later model, with and without the held flags of the lock detector, 2.02% and 1.04% | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py --snr SNR --seed N` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,218 lines, 97.8% of 1,532 branches, 43 of 43 cover points (run at 5fc7fb5) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
@@ -152,7 +152,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - The AWGN acceptance of use case 1 misses its limit after two attempts, and the best figure is 12.6% above the closed-form 16-QAM curve (1.126 +/- 0.010, `top_lanes128/awgn`, equal to the bit-accurate model) against 10%. The case runs with the profile without laser phase noise of `doc/interface.rst`, which the floating-point model chose on other seeds and which gained 2 points over the acceptance registers (14.6%). The floating-point model alone is 7.7% above on the same slots, most of it because the BPS test phases lie half a step (0.7 degrees) off zero, and the fixed-point chain adds 2% to 4.5%, which exact BPS distances do not recover (`doc/loss_budget.rst`, `doc/fixed_loss.rst`). The case asserts the limit and is listed.
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only by the departure of its integrator sample at S - 16 from the median of its group of up to 16 lanes. A lane more than 25 MHz from the median restarts the next superframe from the median, or from the FOE target when half its group or more restarts (rows DL6 and DL7 of the design review). Its last segment is erased only when it lies more than 37.5 MHz from the median twice in a row, more than 75 MHz, or with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2). Lanes off together pull the median toward them, so with six or seven of 16 off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in of about 35 MHz can then stay off and leave its last segment wrong. With half a group off together and less than 50 MHz from the other half no lane restarts, and up to 75 MHz no last segment is erased. The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6 that no test covers), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. Before the restart bound, on clean 64-QAM traffic at 25.58 dB and LANES = 8 it erased the last segment of 14 in 31,680 sub-blocks (4.4e-4, 95 % interval 2.4e-4 to 7.4e-4), 1 in 21,120 at P = 32 and 64 and 13 in 10,560 at P = 128, and in 16-QAM at P = 128 it added 3 in 7,040 to the flags of the lock detector (4.3e-4, 8.8e-5 to 1.2e-3). Both miss the 1e-4 per sub-block that the slip chapter allows for false end checks (`python3 dv/model/lock_detect.py --departures --rates`). A shorter run with the restart bound gave the counts in the lds_pll chapter. Whether those segments held wrong bits was not measured, and LANES = 128 was not measured with the median. The check is specified in 16-QAM and 64-QAM at KI of 10 and 11 only, where its bounds were set, and is not measured at other KI, and a smaller KI widens the spread of the samples (15 of 16 lanes departed in one superframe of a unit case at KI = 6). With the rule before the restart bound, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`), and with it draws 2328 and 5571 pass.
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit ef501b5. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` passes 999 of 1,000 draws, and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` passes all 300. No draw leaves a wrong segment without erasure. Draw 10985 (16-QAM, S = 256, P = 64) brings data 992.125 beats after a deletion of 40 symbols against 768 (`top_directed8/stress_agree_16qam`, listed): the word acquired after the relock lies 237 MHz above the offset and fails the agreement check, which erases one more superframe, as `use_case_6/foe_check_repeat` states. On the model of commit 78e178d the same LANES = 8 draws had also failed at 10293, a 64-QAM superframe sent with a foreign seed in which heads 2 and 3 matched by chance and one segment left a half turn off (`stress_foreign_64qam`, now erased by the miss count), and at 10501, a QPSK insertion after a commit of P = 128 whose acquisition word lay beyond the pull-in (`stress_insert_qpsk`, now on time at 601.75 beats with the kept FOE word). The kept word acts only on a relock whose hit comes after the close beat of its superframe, as the hit of every switch of lds_fsync does at LANES = 8. A carrier that moves at such a relock by 0.4 to 1.2 GHz is kept at the old word in most draws (about 76 % at 1 GHz, derived from the noise of m, not measured), and its reacquisition then takes longer than three superframes. `top_directed8/insert_move_qpsk` moves the carrier by 1 GHz at the insertion of `stress_insert_qpsk` and brings data 857 beats after the insertion against 768, with or without the rule, and is listed (design review KW4). The flag of the kept word is cleared by a tracked superframe without an update (FOE.TRACK at 0) and is never set at SHIFT = 0, but a gap of tvalid of any length leaves it set, and a tracking window that holds missed heads can set it, which is open (design review KW7 to KW9). The FOE still tracks on the heads of a superframe sent with a foreign seed.
-- The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
+- In QPSK the lock detector holds its flag from the start of the first superframe after a lock and from every segment that reaches `LOCK_LIMIT` until two segments in a row count at most `LOCK_CLEAR` (Held flags in the lds_pll chapter). On the bit-accurate lanes (`python3 dv/model/lock_detect.py --turning`, 24 seeds per P at 10.43 and 9.8 dB) none of about 101,000 turning or partly turning segments that the pilots cannot see left unflagged, against 2,266 at P = 32 with the count alone. The chance per lock is estimated at about 3e-9 at LANES = 8 by a calculation that takes the counts of consecutive segments as independent, which was not measured. A lane that starts to turn after it has settled is still caught by its count alone (and at P = 32 by the next segment), with a miss of about one segment in 400 at P = 32, and no rate of such starts is given. The rule erases the segments in which lanes pull in after a lock, so draw 11321 of the recovery stress (QPSK, a foreign seed) brings data 768 beats after the relock against its limit of 768 (3 S), where it took 512 beats with the count alone. A lane whose count flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs unforced only in `top_directed8/stress_agree_16qam` (draw 10985 of the recovery stress), and otherwise where a case forces the failure (`top_directed8/alias_fail`, `top_lanes128/foe_fail_16qam`). At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6, and the next acquisition, which keeps the heads of the failed window, can fail again. In 60 draws with the second word forced to fail at a skew of 0.2T it never did (design review AG7), but no bound on the repeats is met. Because that acquisition shares heads with the failed window and takes its refined m as the second word, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a shift whose later pilots all pass with one wrong turn while every pilot of the next sub-block also passes with one turn (the erasure of turns without a clean next lane, lds_xpose_out chapter, in every format: 0 of 300,000 random QPSK shifts at S = 512 and P = 64 against 166 without it, derived 3e-12 per shift, `python3 dv/model/shift_residual.py --shifts 50000 --seed N` for N = 1 to 6, and 0 of 50,000 16-QAM and 64-QAM shifts of exactly P against 16 and 13 without it, `--format FORMAT --length 64`), a QPSK sub-block wholly after a shift whose own and next head checks both pass by chance (1 of 50,000 shifted sub-blocks, 2.0e-5 with a 95% interval of 3.5e-6 to 1.1e-4, `--place whole`, which the erasure of turns without a clean next lane does not change, so at LANES = 8 a superframe that holds a shift still leaves a wrong segment with a chance of about 7e-5), and at eight or more pilots per sub-block a shifted sub-block whose pilots confirm a missed head by chance (about 1.5e-10 per shifted sub-block). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read). A step in the last sub-block of a superframe, or before a sub-block with a segment erased by lds_slip (3.2% of the QPSK sub-blocks at 10.43 dB, 0.2% in 16-QAM and 64-QAM at their acceptance SNRs), is erased to the end of its sub-block instead of corrected.
 - Open data-corruption residual: after a symbol shift, segments that hold moved symbols in the right quarter leave without the erasure flag when the head check of the next sub-block matches by chance and the pilots around them pass with the old turn. This happens in 9.5e-3 of random QPSK shifts inside a sub-block, 3.9e-3 in 16-QAM and 3.4e-3 in 64-QAM at S = 512, P = 64 and the acceptance SNRs (`python3 dv/model/shift_residual.py --format FORMAT --shifts 50000`, interface chapter), far above one in a million per shift, and no rule of the design removes it.
