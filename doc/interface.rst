@@ -156,7 +156,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - the superframe holds at least max(2, LANES/8) heads whose fsync check missed and that the pilots of their own sub-block do not confirm. Every slot of the superframe is erased;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
-- the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
+- the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it or, in QPSK, in an earlier segment of the lane that two quiet segments in a row have not yet followed, or at P = 32 in the next segment (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
 - in 16-QAM and 64-QAM, the segment is the last of the sub-block and the integrator sample of the lane departed from the median of its lane group in this superframe and in the superframe that the lanes processed before it, departed beyond the far bound, or half the lanes of its group or more departed, by the rules of the lds_pll chapter (Departed lanes). The segment is erased with the slots of a failed end check;
 - the slot lies in a guard segment, which is the segment before an erased segment after which the turn changes, or segment N - 2 after a failed end check;
 - the slot lies in segment s, the turns of its lane and polarization satisfy T_u != T_(u+1) for some u with 0 <= u < s, and k = LANES - 1 or lds_slip erased a segment of sub-block k + 1 by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization (turns without a clean next lane, lds_xpose_out chapter). The turn of segment 0 is never compared with an earlier one, and the turn is still applied to the slot;

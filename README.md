@@ -84,7 +84,7 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes, all on commit 78e178d (`make synth`, `NUM_CORES=2`, on a machine shared with layout runs). Since that commit five files of the RTL changed: `lds_pll` and `lds_iqest` (copies of the lane control and of C per group of 8 lanes), `lds_pll_lane` (its input register loads every cycle), `lds_pll_seed` (the median and the restart bound of the departure check), `lds_xpose_out` (the miss count and the erasure of turns without a clean next lane) and `lds_foe` (the kept word). Of the runs that contain them only `lane_pll` and `pll` were made again, on commit 2205f3a with the lane group copies but before the departure changes (22,388 cells and +369.9 ps, and 411,314 cells and +369.9 ps). The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s) passes, with its worst path inside the lane command copies of `lds_bps`, and `top_l8_units` was not repeated.
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes, all on commit 78e178d (`make synth`, `NUM_CORES=2`, on a machine shared with layout runs). Since that commit five files of the RTL changed: `lds_pll` and `lds_iqest` (copies of the lane control and of C per group of 8 lanes), `lds_pll_lane` (its input register loads every cycle, and the held lock flags add three flops and their logic per lane, not synthesized), `lds_pll_seed` (the median and the restart bound of the departure check), `lds_xpose_out` (the miss count and the erasure of turns without a clean next lane) and `lds_foe` (the kept word). Of the runs that contain them only `lane_pll` and `pll` were made again, on commit 2205f3a with the lane group copies but before the departure changes (22,388 cells and +369.9 ps, and 411,314 cells and +369.9 ps). The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s) passes, with its worst path inside the lane command copies of `lds_bps`, and `top_l8_units` was not repeated.
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) |
 |---|---|---|---|---|
