@@ -66,6 +66,7 @@ CASES = {
     "shift_whole_moved_qpsk": "top_dir_shift_whole_moved_qpsk",
     "stress_track_64qam": "top_dir_stress_track_64qam",
     "stress_trend_64qam": "top_dir_stress_trend_64qam",
+    "stress_turn_qpsk": "top_dir_stress_turn_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
