@@ -801,6 +801,16 @@ def test_foreign_window_in_lock_leaves_c_inside_the_alias_limit(monkeypatch, bou
     import recovery_stress
     if not bounded:
         monkeypatch.setattr(foe, "STEP_BOUND", 1 << 21)
+
+        # the erasure of shifted lanes catches most of these lanes as well, so it is left out to show the fault
+        from bitacc import xpose_out
+        readout = xpose_out.readout
+
+        def without_foreign(*args, **kwargs):
+            kwargs.pop("foreign", None)
+            return readout(*args, **kwargs)
+
+        monkeypatch.setattr(xpose_out, "readout", without_foreign)
     _, verdict = recovery_stress.one(11405, 8)
     offset = recovery_stress_offset()
     tracked = [update for update in verdict["foe_updates"] if update["rule"] == "track"]

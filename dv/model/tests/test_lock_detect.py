@@ -204,9 +204,19 @@ def test_next_segment_flags_the_one_before_at_p32_only():
     assert flags[0, 0].tolist() == [False, True, True, False, True, True, False, False]
 
 
-def test_held_flags_erase_the_turning_segment_of_draw_11065():
+def test_held_flags_erase_the_turning_segment_of_draw_11065(monkeypatch):
     # draw 11065: lane 0 of X counts 8 in segment 2 of sub-block 0 while it turns, below the limit of 9 at P = 32,
     # and the segment leaves wrong without erasure unless the flag is held
+    assert not recovery_stress.one(11065, 8)[1]["wrong"]
+
+    # the erasure of shifted lanes also erases this lane, so it is left out to show the fault
+    readout = xpose_out.readout
+
+    def without_foreign(*args, **kwargs):
+        kwargs.pop("foreign", None)
+        return readout(*args, **kwargs)
+
+    monkeypatch.setattr(xpose_out, "readout", without_foreign)
     assert not recovery_stress.one(11065, 8)[1]["wrong"]
     held = pll.Lanes.held
     pll.Lanes.held = False
