@@ -38,6 +38,36 @@ def step_symbol(rng, s, p):
     return p * int(rng.integers(1, s // p)) - 1, "before_pilot"
 
 
+def observed_superframes(run):
+    """Superframes the stream needs so that every recovery can be judged: after the end of each event, the
+    reacquisition limit, the superframe that enters just before it and the beat that completes its last beat."""
+    lanes = run["lanes"]
+    sizes = [run["s"]] * run["superframes"]
+    for event in run["events"]:
+        if event["kind"] == "commit_s":
+            sizes[event["superframe"]:] = [event["s"]] * (len(sizes) - event["superframe"])
+    while True:
+        edges = run["stream_offset"] + lanes * np.concatenate([[0], np.cumsum(sizes)])
+        short = False
+        for index, event in enumerate(run["events"]):
+            kind = event["kind"]
+            end = int(edges[event["superframe"]])
+            if kind in ("cut", "delete", "jump"):
+                end += event["offset"] + event["length"]
+            elif kind == "insert":
+                end += event["offset"]
+            elif kind in ("quarter", "half"):
+                end += event["sub_block"] * sizes[event["superframe"]] + event["symbol"]
+            elif kind == "seed_foreign":
+                end = int(edges[event["superframe"] + event["span"]])
+            removed = sum(item["length"] for item in run["events"][index + 1:] if item["kind"] in ("delete", "jump"))
+            after = sizes[min(event["superframe"] + 1, len(sizes) - 1)]
+            short |= int(edges[-1]) - removed - end < (4 * after + 1) * lanes
+        if not short:
+            return len(sizes)
+        sizes.append(sizes[-1])
+
+
 def draw(seed, lanes):
     """One random run: format, SNR, framing and up to two events, each at least six superframes apart."""
     rng = np.random.default_rng(seed)
@@ -82,10 +112,14 @@ def draw(seed, lanes):
         events.append(event)
         superframe += SPACING
     superframes = superframe + 1
-    return dict(seed=seed, lanes=lanes, fmt=fmt, snr_db=snr, s=s, p=p, superframes=superframes,
-                stream_offset=int(rng.integers(s * lanes)), events=events,
-                data_seed=int(rng.integers(1 << 16)), noise_seed=int(rng.integers(1 << 16)),
-                phase_seed=int(rng.integers(1 << 16)))
+    run = dict(seed=seed, lanes=lanes, fmt=fmt, snr_db=snr, s=s, p=p, superframes=superframes,
+               stream_offset=int(rng.integers(s * lanes)), events=events,
+               data_seed=int(rng.integers(1 << 16)), noise_seed=int(rng.integers(1 << 16)),
+               phase_seed=int(rng.integers(1 << 16)))
+    # offsets and lengths are drawn for the first S, so after a commit of S = 256 a cut or a jump can end so late
+    # that the stream would stop before its limit
+    run["superframes"] = observed_superframes(run)
+    return run
 
 
 def plan_configs(run):
