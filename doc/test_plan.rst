@@ -172,7 +172,7 @@ Features
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``), and ``insert_move_qpsk`` (a 1 GHz carrier move at a switch with the same SEED), which fails and is listed in ``dv/known_issues.txt``
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed, and ``stress_cut_qpsk`` (a noise cut after a commit of S = 256 at P = 128), which passes
      - ``-``
 
 Corner cases
@@ -229,7 +229,7 @@ Model stress
      - 600 at LANES = 8, 3600 above
      - limit per draw in seconds
 
-A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. A draw takes about 6 s of one core at LANES = 8 and about 60 s at LANES = 128. The runs of the table below used draws 1000 to 2399, 5000 to 5799 and 10000 to 10999 at LANES = 8 and 9000 to 9059 and 10000 to 10199 at LANES = 128, so a run with fresh draws starts at 11000. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, ``stress_step_qpsk`` since the guard segments of lds_xpose_out and ``stress_foreign_64qam`` since its miss count. The cases that still fail are listed in ``dv/known_issues.txt``.
+A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. A draw takes about 6 s of one core at LANES = 8 and about 60 s at LANES = 128. The runs of the table below used draws 1000 to 2399, 5000 to 5799, 10000 to 10999 and 12400 to 12599 at LANES = 8 and 9000 to 9059 and 10000 to 10199 at LANES = 128, so fresh draws start at 11000 and at 12600. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, ``stress_step_qpsk`` since the guard segments of lds_xpose_out and ``stress_foreign_64qam`` since its miss count. The cases that still fail are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +250,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - The same draws on the model of commit ef501b5, with the miss count, the erasure of turns without a clean next lane, the kept FOE word and the median departure check
      - ``make stress``, 1,000 draws at LANES = 8 (10000 to 10999), 300 at LANES = 128 (10000 to 10299)
      - At LANES = 8 one draw fails, 10985, late as before (``stress_agree_16qam``). Draws 10293 and 10501 pass. Nothing fails at LANES = 128.
+   * - Draws 12400 to 12599 on the model of commit 1f9bbe4, before and after the lengthening of a draw whose stream ends before the limit of an event
+     - ``FIRST=12400 COUNT=200 LANES=8 JOBS=2 scripts/stress.sh``, 200 draws at LANES = 8
+     - Before, draw 12492 (QPSK, a commit of S = 256 at P = 128 and a cut of 8,147 symbols) fails without data after the cut, because its stream ends 439 beats after the return of the signal and 23 beats after the relock. Lengthened to 19 superframes it brings data 694.875 beats after the cut against 768 (``stress_cut_qpsk``), and all 200 draws pass. Of the 19 lengthened draws among 1 to 19999, run alone with ``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1``, six failed this way before (7011, 12492, 16965, 17800, 17845 and 17901) and all pass after.
 
 Product size
 ------------

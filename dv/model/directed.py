@@ -120,6 +120,17 @@ def transmit(case, events):
                             analog, iq, beats, valid)
 
 
+def sent_s(case, events, symbol):
+    """S of the transmitted superframe that holds a stream symbol, counted before deletions and insertions."""
+    edge = case.stream_offset
+    configs = frame_configs(case, events)
+    for config in configs:
+        edge += config.symbols
+        if symbol < edge:
+            return config.s
+    return configs[-1].s
+
+
 def simulate_superframes(case, received, cfg, lanes):
     """make_vectors.simulate, keeping the model's superframe list, dropped and abandoned ones included."""
     results = []
@@ -214,7 +225,8 @@ def recovery_report(name, lanes):
                 wrong.append((index, pol, int(seg) // (s // p), int(seg) % (s // p)))
         if recover is not None and data is None and start // lanes >= recover and not erase.all():
             data = start // lanes - recover
-    return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=3 * case.s)
+    limit = 3 * (sent_s(case, events, int(events["clean_from_symbol"])) if recover is not None else case.s)
+    return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=limit)
 
 
 def failing_vote(window):
@@ -287,6 +299,13 @@ def build(name, out, lanes, reference=None, count_erasures=False):
         keys["head_expect_erased"] = int(frame["s"] // model_frame["cfg"].p < 8)
     if "clean_from_symbol" in events:
         keys["clean_from_beat"] = -(-int(events["clean_from_symbol"]) // lanes)
+        keys["clean_s"] = sent_s(case, events, int(events["clean_from_symbol"]))
+        # the entry of a superframe is its output cycle less the latency, which depends on S
+        if keys["clean_s"] != meta.get("latency_s"):
+            latency = make_vectors.latency_keys(frames, received.valid, lanes, keys["clean_s"])
+            if not latency:
+                raise ValueError(f"{name}: no superframe of S = {keys['clean_s']} arrives without gaps")
+            keys.update(latency)
         blank = [index for index, frame in enumerate(frames)
                  if frame.get("first_after_lock") and frame["stream_symbol"] // lanes >= keys["clean_from_beat"]]
         if blank:

@@ -155,22 +155,25 @@ def write(directory, case, received, cfg, writes, frames, events, lanes):
         "out_beats": len(data),
     }
 
-    # latency on the first output superframe that arrived without gaps, together with the input beat that completes
-    # its last aligned beat when the framing does not start at lane 0
-    beat_cycles = np.flatnonzero(received.valid)
+    meta.update(latency_keys(frames, received.valid, lanes))
+    meta.update(events)
+    write_meta(directory, meta)
+    return meta
+
+
+def latency_keys(frames, valid, lanes, s=None):
+    """Latency on the first output superframe (of size s, when given) that arrived without gaps, together with the
+    input beat that completes its last aligned beat when the framing does not start at lane 0."""
+    beat_cycles = np.flatnonzero(valid)
     out_beat = 0
     for frame in frames:
         first = frame["stream_symbol"] // lanes
         last = first + frame["s"]
-        if last < beat_cycles.size and beat_cycles[last] - beat_cycles[first] == last - first:
-            meta["latency_in_beat"] = first
-            meta["latency_out_beat"] = out_beat
-            meta["latency_s"] = frame["s"]
-            break
+        if (s is None or frame["s"] == s) and last < beat_cycles.size and \
+                beat_cycles[last] - beat_cycles[first] == last - first:
+            return dict(latency_in_beat=first, latency_out_beat=out_beat, latency_s=frame["s"])
         out_beat += frame["s"]
-    meta.update(events)
-    write_meta(directory, meta)
-    return meta
+    return {}
 
 
 def build(name, out, lanes):

@@ -332,9 +332,9 @@ def test_acquisition_with_the_largest_k_fits_the_accumulator():
 
 RECOVERY = ["top_dir_commit_m_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
             "top_dir_relock_16qam", "top_dir_deletion_qpsk", "top_dir_foe_minus2g_16qam", "top_dir_accept_64qam",
-            "top_dir_stress_foreign_64qam"]
+            "top_dir_stress_foreign_64qam", "top_dir_stress_cut_qpsk"]
 REACQUIRE = ("top_dir_relock_16qam", "top_dir_relock_noise_16qam", "top_dir_seed_foreign_16qam",
-             "top_dir_deletion_qpsk")
+             "top_dir_deletion_qpsk", "top_dir_stress_cut_qpsk")
 
 
 @pytest.mark.parametrize("name", RECOVERY)
@@ -344,6 +344,20 @@ def test_directed_recovery(name):
     assert report["wrong"] == []
     if name in REACQUIRE:
         assert report["data_after"] is not None and report["data_after"] < report["limit"]
+
+
+@pytest.mark.parametrize("seed", [4432, 12492, 17845])
+def test_stress_draw_holds_the_limit_after_every_event(seed):
+    # a commit of S = 256 lets a jump or a cut drawn for S = 512 end late, and the draw is lengthened until the
+    # received stream holds the limit and one more superframe after it
+    import recovery_stress
+    run = recovery_stress.draw(seed, LANES)
+    assert run["superframes"] > 16
+    _, sent, _ = recovery_stress.plan_configs(run)
+    beats, _, _, times, _ = recovery_stress.transmit(run, sent)
+    for event, at in zip(run["events"], times):
+        after = sent[min(event["superframe"] + 1, len(sent) - 1)].s(recovery_stress.S_MAX)
+        assert beats.shape[0] * LANES - at >= (4 * after + 1) * LANES
 
 
 @pytest.mark.parametrize("name", ["top_dir128_relock_noise_16qam", "top_dir128_seed_foreign_16qam"])

@@ -59,6 +59,7 @@ CASES = {
     "stress_agree_16qam": "top_dir_stress_agree_16qam",
     "slip_last_lane": "top_dir_slip_last_lane_16qam",
     "slip_unclean_next": "top_dir_slip_unclean_next_16qam",
+    "stress_cut_qpsk": "top_dir_stress_cut_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run

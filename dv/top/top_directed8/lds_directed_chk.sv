@@ -9,6 +9,7 @@ module lds_directed_chk;
   int min_out_beats;
   int segment_check;
   int clean_from_beat;
+  int clean_s;
   int blank_superframe;
   int blank_taps_expected;
   int blank_noise_expected;
@@ -77,6 +78,7 @@ module lds_directed_chk;
     min_out_beats = tb.meta_key("min_out_beats", -1);
     segment_check = tb.meta_key("segment_check", 0);
     clean_from_beat = tb.meta_key("clean_from_beat", -1);
+    clean_s = tb.meta_key("clean_s", meta_s);
     blank_superframe = tb.meta_key("blank_superframe", -1);
     blank_taps_expected = tb.meta_key("blank_taps_expected", 1);
     blank_noise_expected = tb.meta_key("blank_noise_expected", 1);
@@ -311,7 +313,7 @@ module lds_directed_chk;
     end
 
     if (clean_from_beat >= 0) begin
-      limit = 3 * meta_s;
+      limit = 3 * clean_s;
       if (!recover_seen) tb.fail($sformatf("input beat %0d never entered", clean_from_beat));
       else if (!data_seen) tb.fail("no output superframe with data after the disturbance");
       else begin
