@@ -149,6 +149,9 @@ module lds_pll_seed
     logic        [      LANES-1:0] prior_q;
     logic        [      LANES-1:0] far_q;
     logic        [      LANES-1:0] flagged_q;
+    logic        [      LANES-1:0] window_lane;
+    logic        [     GROUPS-1:0] window_group_q;
+    logic                          windowed_q;
 
     // own sample of every lane
     for (genvar lane = 0; lane < LANES; lane++) begin : g_leaf
@@ -161,12 +164,12 @@ module lds_pll_seed
       end
 
       assign node_value[LANES+lane] = SUM_W'(lane_sample_q[lane]);
+      assign window_lane[lane] = lane_lost[pol][lane] || (restart_q[lane] && scattered[lane/GROUP]);
+
       always_comb begin
         if (first_q) begin
           seed[pol][lane] = lock_start_q;
-        end else if (lane_lost[pol][lane]) begin
-          seed[pol][lane] = window_start_q;
-        end else if (restart_q[lane] && scattered[lane/GROUP]) begin
+        end else if (window_lane[lane]) begin
           seed[pol][lane] = window_start_q;
         end else if (restart_q[lane]) begin
           seed[pol][lane] = group_seed[lane/GROUP];
@@ -284,6 +287,25 @@ module lds_pll_seed
       // group start from the FOE target as a lost lane does.
       assign restarts = (RANK_W + 1)'($countones(restart_q[BASE+:GROUP]));
       assign scattered[group] = restarts >= (RANK_W + 1)'(GROUP / 2);
+
+      // The window starts are ORed per group one cycle ahead of ctl.first to keep the LANES-wide OR off the clock.
+      // The lost and restart bits are final at least 9 cycles before ctl.first and hold until after the load.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_group_q[group] <= 1'b0;
+        end else begin
+          window_group_q[group] <= |window_lane[BASE+:GROUP];
+        end
+      end
+    end
+
+    // a superframe with lanes started from the window target keeps the trend
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        windowed_q <= 1'b0;
+      end else if (start) begin
+        windowed_q <= !first_after_lock && (|window_group_q);
+      end
     end
 
     // adder tree, one registered level per cycle
@@ -334,7 +356,7 @@ module lds_pll_seed
           mean_q <= INTEG_W'((node_value[2] + node_value[3]) >>> LEVELS);
           mean_prev_q <= mean_q;
         end
-        if (sample_stage[TREND_STAGE]) begin
+        if (sample_stage[TREND_STAGE] && !windowed_q) begin
           if (first_q || follows_first_q) begin
             trend_q <= slope;
           end else if (continues_q) begin

@@ -551,9 +551,11 @@ def run(received, settings=None, skip=0):
         seed = np.where(restarted, group_medians(lane_sample) + trend[:, None] - change, seed)
         # a lane flagged in every segment but the last restarts from the estimate of its own window, and so does a
         # lane of a group with half its lanes or more far off, whose median lies between the clusters
+        windowed = np.zeros((2, lanes), dtype=bool)
         if index > 0 and "foe" not in settings.genie:
             target = np.clip(estimate, -FOE_LIMIT, FOE_LIMIT)
-            seed = np.where(lost | (restarted & unsettled_lanes(restarted)), target - frequency, seed)
+            windowed = lost | (restarted & unsettled_lanes(restarted))
+            seed = np.where(windowed, target - frequency, seed)
         previous_mean = integrator_mean - change
 
         true_residual = None
@@ -565,6 +567,7 @@ def run(received, settings=None, skip=0):
         end = {}
         y, c_symbol, lane_sample = run_pll(derotated, head_phase, seed, iq, settings, config, genie_theta, end)
         integrator_mean = lane_sample.mean(axis=1)
+        held = trend
         prior, departed = departed, departed_lanes(lane_sample, config, settings.ki_shift)
         restarted = restarted_lanes(lane_sample, config, settings.ki_shift)
         drift_flags = (departed & prior) | (departed & far_lanes(lane_sample)) | unsettled_lanes(departed)
@@ -576,6 +579,8 @@ def run(received, settings=None, skip=0):
             trend = integrator_mean - previous_mean
         elif index > 0:
             trend = trend * s / configs[index - 1].s
+        # the jump of a restart from the window target is no change of the carrier
+        trend = np.where(windowed.any(axis=1), held, trend)
 
         # phase search and slips
         c_lanes = np.moveaxis(c_symbol, 0, 1)[:, None]

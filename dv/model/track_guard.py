@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Recovery stress draws with and without the step bound of the FOE tracking update, and with a candidate rule for
-the trend of the integrator seed that the model does not carry."""
+"""Recovery stress draws with and without the step bound of the FOE tracking update, and with the held trend of the
+integrator seed, without it or with a bound on the trend instead."""
 import argparse
 import json
 import sys
@@ -15,9 +15,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import recovery_stress  # noqa: E402
 from bitacc import foe, pll, top  # noqa: E402
 
-# candidate trend rules: hold T over a superframe whose lanes restarted from the window, or clear a T beyond the
-# bound, which lies above the trend of the steepest tone slope over one superframe period at every LANES
-TREND_RULES = ("none", "hold", "bound")
+# trend rules: hold T over a superframe whose lanes restarted from the window (the model's own rule), no hold, or
+# no hold and a T beyond the bound cleared, which lies above the trend of the steepest tone slope over one
+# superframe period at every LANES
+TREND_RULES = ("hold", "none", "bound")
 
 
 def trend_bound(lanes):
@@ -25,15 +26,12 @@ def trend_bound(lanes):
 
 
 class TrendLanes(pll.Lanes):
-    rule = "none"
+    rule = "hold"
 
     def run(self, r, head, cfg, s, first_after_lock, foe_delta, number=None, correction=0, window=0):
-        windowed = (self.lost | (self.restarted & self.scattered)).any(axis=1) & (not first_after_lock)
-        held = self.trend.copy()
+        self.trend_hold = self.rule == "hold"
         out = super().run(r, head, cfg, s, first_after_lock, foe_delta, number, correction, window)
-        if self.rule == "hold":
-            self.trend = np.where(windowed, held, self.trend)
-        elif self.rule == "bound":
+        if self.rule == "bound":
             self.trend = np.where(np.abs(self.trend) > trend_bound(self.lanes), 0, self.trend)
         return out
 
@@ -59,7 +57,7 @@ def main(argv=None):
     parser.add_argument("--count", type=int, default=400)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--no-step-bound", action="store_true", help="applies every tracking update")
-    parser.add_argument("--trend", choices=TREND_RULES, default="none")
+    parser.add_argument("--trend", choices=TREND_RULES, default="hold")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args(argv)
     step_bound = 1 << 21 if args.no_step_bound else foe.STEP_BOUND

@@ -34,6 +34,7 @@ module lds_pll_chk
     input logic                                       any_departed,
     input logic        [        1:0]                  lane_lock,
     input logic                                       any_restart,
+    input logic                                       window_kept,
     input logic                                       control_copied,
     input logic                                       c_copied,
     input logic                                       taps_picked
@@ -139,6 +140,10 @@ module lds_pll_chk
   // a lane that the departure check flags has its last segment flagged, which always goes into the odd flag
   departed_flags_last_segment :
   assert property (@(posedge clk) disable iff (!rst_n) last_close && lane_departed |=> lane_lock[1]);
+
+  // the early OR of the window starts equals the selects that the lanes load with
+  window_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_load.valid && ctl_load.first |-> window_kept);
 
   departed_erase: cover property (@(posedge clk) disable iff (!rst_n) last_close && any_departed);
   departed_restart: cover property (@(posedge clk) disable iff (!rst_n)
@@ -255,6 +260,8 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
     .any_departed(|lane_departed),
     .lane_lock(pll_slip_lock[0][0]),
     .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].restart_q, u_seed.g_pol[0].restart_q} & ~lane_lost_q)),
+    .window_kept({u_seed.g_pol[1].windowed_q, u_seed.g_pol[0].windowed_q} ==
+                 {!u_seed.first_q && |u_seed.g_pol[1].window_lane, !u_seed.first_q && |u_seed.g_pol[0].window_lane}),
     .control_copied(lane_control_q == {CONTROL_COPIES{lane_control(ctl_q, cfg_q)}}),
     .c_copied(c_matrix == {CONTROL_COPIES{iq_mon_stat.c}}),
     .taps_picked(sample_z[0] == lane_pq[0][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p &&

@@ -148,6 +148,7 @@ class Lanes:
     """The PLL lanes of both polarizations with the integrator seed and the IQ estimator."""
 
     drift_check = True
+    trend_hold = True
 
     def __init__(self, lanes):
         self.lanes = lanes
@@ -204,8 +205,10 @@ class Lanes:
         missed = self.correction if self.after_lock and not continues else 0
         self.after_lock, self.unseeded = bool(first_after_lock), unseeded
         self.correction = correction if first_after_lock else 0
+        windowed = self.lost | (self.restarted & self.scattered)
         if first_after_lock:
             f = np.full((2, lanes), sat(256 * correction, F_W), dtype=np.int64)
+            windowed = np.zeros((2, lanes), dtype=bool)
         else:
             f = sat(self.sample + self.trend[:, None] - 256 * (foe_delta + missed), F_W)
             # a lane far from its group starts from the group median, and a lane that lost most segments to its lock
@@ -213,7 +216,7 @@ class Lanes:
             f = np.where(self.restarted,
                          sat(self.group_centre + self.trend[:, None] - 256 * (foe_delta + missed), F_W), f)
             # with half a group off together the median lies between the clusters
-            f = np.where(self.lost | (self.restarted & self.scattered), sat(256 * window, F_W), f)
+            f = np.where(windowed, sat(256 * window, F_W), f)
         self.initial = f.copy()
         theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
         errors = [np.zeros((2, lanes), dtype=np.int64)] * 4
@@ -289,6 +292,7 @@ class Lanes:
         levels = int(np.log2(lanes))
         half = lanes // 2
         mean = sample.sum(axis=1) >> levels
+        held = self.trend.copy()
         if (unseeded or follows_unseeded) and lanes >= SLOPE_LANES:
             self.trend = sat((sample[:, half:].sum(axis=1) - sample[:, :half].sum(axis=1)) >> (levels - 2), F_W)
         elif unseeded or follows_unseeded:
@@ -299,6 +303,9 @@ class Lanes:
             self.trend = self.trend >> 1
         elif resized < 0:
             self.trend = sat(self.trend << 1, F_W)
+        # a restart from the window moves the mean by its jump, which is no change of the carrier
+        if self.trend_hold:
+            self.trend = np.where(windowed.any(axis=1), held, self.trend)
         self.sample = sample
         self.mean = mean
         self.error = error

@@ -240,6 +240,7 @@ class Pll:
         self.after_lock = bool(hdr["first_after_lock"])
         self.unseeded = unseeded
         self.correction = hdr["correction"] if unseeded else 0
+        windowed = np.zeros(2, dtype=bool)
         if unseeded:
             integ = np.full((2, lanes), sat(256 * hdr["correction"], INTEG_W), dtype=np.int64)
         else:
@@ -252,6 +253,7 @@ class Pll:
             integ = np.where(moved, regrouped, integ)
             retargeted = self.lost | (moved & self.scattered)
             integ = np.where(retargeted, sat(256 * hdr.get("window", 0), INTEG_W), integ)
+            windowed = retargeted.any(axis=1)
         self.restarted = 0 if unseeded else int(self.lost.sum())
         self.regrouped = 0 if unseeded else int((moved & ~self.scattered).sum())
         self.retargeted = 0 if unseeded else int((moved & self.scattered).sum())
@@ -326,6 +328,7 @@ class Pll:
         levels = int(math.log2(lanes))
         half = lanes // 2
         mean = sample.sum(axis=1) >> levels
+        held = self.trend.copy()
         if (unseeded or follows_unseeded) and lanes >= SLOPE_LANES:
             self.trend = sat((sample[:, half:].sum(axis=1) - sample[:, :half].sum(axis=1)) >> (levels - 2), INTEG_W)
         elif unseeded or follows_unseeded:
@@ -336,6 +339,8 @@ class Pll:
             self.trend = self.trend >> 1
         elif resized < 0:
             self.trend = sat(self.trend << 1, INTEG_W)
+        # no trend from a superframe whose lanes restarted from the window target
+        self.trend = np.where(windowed, held, self.trend)
         self.sample = sample
         self.mean = mean
 
