@@ -101,6 +101,31 @@ def test_lost_lane_restarts_from_the_window():
     assert np.all(model.sample == 2**25 - 1)
 
 
+def test_trend_is_held_over_a_window_start():
+    # lane 1 of X restarts from the window, whose jump would otherwise enter the trend of X, and stays inside
+    # the restart bound of its group
+    lanes, s = 8, 256
+    for hold, expected in ((False, (7 * 236 + 768 >> 3) - 700 + 512), (True, 48)):
+        model = pll.Lanes(lanes)
+        model.trend_hold = hold
+        model.sample = np.full((2, lanes), 700)
+        model.mean = np.array([700, 700])
+        model.trend = np.array([48, -3])
+        model.lost[0, 1] = True
+        run_silent(model, lanes, s, False, 2, window=3)
+        assert model.sample[0, 1] == 768 and model.trend.tolist() == [expected, -3]
+
+    # the next superframe forms the trend from the means again
+    run_silent(model, lanes, s, False, 1)
+    assert not model.lost.any() and model.trend.tolist() == [expected, -3]
+
+    # the first superframe after a lock takes no window, so its trend follows the lock rule
+    model.trend = np.array([48, -3])
+    model.lost = np.ones((2, lanes), dtype=bool)
+    run_silent(model, lanes, s, True, 0, correction=40, window=-12000)
+    assert not model.trend.any()
+
+
 def test_first_superframe_after_a_lock_starts_from_its_correction():
     lanes, s = 8, 256
     model = pll.Lanes(lanes)
