@@ -1439,7 +1439,7 @@ After a symbol shift the slots that only moved and kept their quarter carry data
 Tracking window bound and seed trend
 ------------------------------------
 
-Two draws of the recovery stress at LANES = 8 from draw 11000 on left 64-QAM segments wrong without erasure while the framing stayed locked. Both end in lanes that run about one alias (2^20/P words) or more off the carrier, which the pilots cannot see and which neither the lock detector (off in 64-QAM) nor the departure check (all lanes of a group off together) catches. FT1 is fixed in lds_foe. FT2 lies in the trend of lds_pll_seed and is open.
+Two draws of the recovery stress at LANES = 8 from draw 11000 on left 64-QAM segments wrong without erasure while the framing stayed locked. Both end in lanes that run about one alias (2^20/P words) or more off the carrier, which the pilots cannot see and which neither the lock detector (off in 64-QAM) nor the departure check (all lanes of a group off together) catches. FT1 is fixed in lds_foe and FT2 in the trend of lds_pll_seed.
 
 .. list-table::
    :header-rows: 1
@@ -1458,8 +1458,8 @@ Two draws of the recovery stress at LANES = 8 from draw 11000 on left 64-QAM seg
    * - FT2
      - QPSK at 10.21 dB, S = 256, P = 64, a commit of the format to 64-QAM at the fourth superframe and a cut later (draw 11077, ``top_directed8/stress_trend_64qam``). The QPSK acquisition word lies about 6,000 words below the carrier. Six of eight lanes of X are lost in the first superframe after the lock, restart in the second from a window target 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend T of that pair of superframes is -4,800 words, which is no change of the carrier but the jump of the restarts. In 64-QAM the lanes cannot pull in from there, so each sample repeats the seed error and T renews itself, and the lane seeds fall by about 4,500 words per superframe (from -4,800 in the fifth output superframe to -36,000 in the twelfth). The lanes turn by half a turn or more per segment, the BPS follows part of it through its unwrap, and wherever the error passes near a multiple of 2^20/P the pilot at P reads the quarter of the head, so segment 0 of 19 sub-blocks leaves wrong without erasure in superframes 4 to 14.
      - high
-     - Open. A trend held over a superframe in which a lane of the polarization restarted from the window target or was lost mends the draw in the bit-accurate model (``python3 dv/model/track_guard.py --trend hold``), and so does a trend cleared beyond max(512, 16 LANES) words (``--trend bound``). Over draws 11000 to 11399 the first also removes the 81 segments that draw 11187 (QPSK, a commit to 16-QAM) erased in steady state and changes nothing else. Neither is built in lds_pll_seed in this change.
-     - ``top_directed8/stress_trend_64qam`` (fails, model and RTL, listed in ``dv/known_issues.txt``), ``python3 dv/model/track_guard.py --trend hold``
+     - T of a polarization is held over every superframe that started one of its lanes from ``256 win`` (Trend after a restart in the lds_pll chapter). In lds_pll_seed each lane group ORs its window starts into a flop in every cycle, and the OR of these flops, registered at ``ctl.first``, disables the register of T. A trend cleared beyond max(512, 16 LANES) words (``--trend bound``) also mends the draw but was not taken, because it lets a smaller jump into T. A restart from the group median still moves T by its jump divided by LANES.
+     - ``top_directed8/stress_trend_64qam`` (fails without the hold, model and RTL), ``test_trend_is_held_over_a_window_start``, assertion ``window_start_registered`` of ``lds_pll_chk``, FT2_STRESS
    * - FT3
      - The bound also drops a genuine window whose coarse angle lies far from c, such as a QPSK window of seven heads at LANES = 8 in the tail of its noise (about 9,400 words rms), or one after a kept word that left the carrier up to 24,576 words off. A carrier more than 32,768 words from c is never tracked until the next acquisition.
      - low

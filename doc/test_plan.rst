@@ -175,7 +175,7 @@ Features
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``), and ``insert_move_qpsk`` (a 1 GHz carrier move at a switch with the same SEED)
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed, ``stress_track_64qam`` (a foreign-seed window in tracking), which passes with the step bound of lds_foe, and ``stress_trend_64qam`` (a seed trend that runs away after restarts from the FOE target), which fails and is listed
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed, ``stress_track_64qam`` (a foreign-seed window in tracking), which passes with the step bound of lds_foe, and ``stress_trend_64qam`` (a seed trend that runs away after restarts from the FOE target), which passes with the held trend of lds_pll_seed
      - ``-``
 
 Corner cases

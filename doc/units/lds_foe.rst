@@ -247,7 +247,7 @@ The bound lies far outside the noise of the coarse angle of a tracked window, ab
      - 3,549
      - 2,059 of 95,072
 
-The rows are draws 11000 to 11399 at LANES = 8. The row without the bound was run as ``make stress FIRST=11000 COUNT=400 LANES=8`` on the model before the bound, which is the model of ``python3 dv/model/track_guard.py --no-step-bound``, and the row with it as ``python3 dv/model/track_guard.py --first 11000 --count 400``. The wrong segments are those of draws 11065 (QPSK, an insertion, one segment) and 11077 (Trend after a restart in the lds_pll chapter) in both rows. The bound dropped 38 windows, every one of them in a draw with a framing jump, a foreign seed, a deletion, an insertion or a cut, and changed nothing else but two more segments erased in steady state in draw 11059. Over draws 11400 to 11449 (``--first 11400 --count 50``, with and without ``--no-step-bound``) the bound drops 5 of 438 tracking windows and changes draw 11405 alone, from 18 wrong segments and 31 segments erased in steady state to none of either.
+The rows are draws 11000 to 11399 at LANES = 8. The row without the bound was run as ``make stress FIRST=11000 COUNT=400 LANES=8`` on the model before the bound, which is the model of ``python3 dv/model/track_guard.py --no-step-bound --trend none``, and the row with it as ``python3 dv/model/track_guard.py --first 11000 --count 400 --trend none``, both before the held trend of the lds_pll chapter. The wrong segments are those of draws 11065 (QPSK, an insertion, one segment) and 11077 (Trend after a restart in the lds_pll chapter) in both rows. The bound dropped 38 windows, every one of them in a draw with a framing jump, a foreign seed, a deletion, an insertion or a cut, and changed nothing else but two more segments erased in steady state in draw 11059. Over draws 11400 to 11449 (``--first 11400 --count 50``, with and without ``--no-step-bound``) the bound drops 5 of 438 tracking windows and changes draw 11405 alone, from 18 wrong segments and 31 segments erased in steady state to none of either.
 
 Kept word
 ~~~~~~~~~

@@ -264,7 +264,7 @@ When the mean of a superframe is formed, the trend of polarization P becomes
 - ``sat(2 T, 26)`` when it does not continue the previous one and doubled S,
 - T unchanged otherwise,
 
-where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
+where ``F_prev`` is the mean formed one superframe earlier and ``foe_delta`` the FOE change carried by the superframe just sampled. T of polarization P is left unchanged in place of all of these when the superframe started any lane of P from ``256 win`` (Trend after a restart). T is the change of the lane mean over one superframe period, expressed in the FOE frame of the newer superframe. A superframe starts lane k of polarization P with
 
 - ``f_0 = sat(256 corr, 26)`` when it carries ``hdr.first_after_lock``, whatever the lanes processed before it, with ``corr`` the word correction on ``foe_pll_correction``,
 - ``f_0 = sat(256 win, 26)`` when it does not carry the flag and lane k of polarization P is lost, or restarts in a group in which G/2 or more lanes restart, with ``win`` on ``foe_pll_window``,
@@ -351,11 +351,15 @@ In QPSK at LANES = 8 the second word is not refined and is itself about 200 MHz 
 Trend after a restart
 ~~~~~~~~~~~~~~~~~~~~~
 
-The trend is formed from the means of two superframes whatever seeds their lanes started from. When lanes restart from ``256 win`` (a lost lane, or half a group restarting), F changes by the jump of the restarts, and T then carries that jump as if the carrier had moved. A lane that pulls in removes the error again, so in QPSK such a trend decays. A 64-QAM lane that starts beyond its pull-in of about 35 MHz keeps the error in its sample, so the next mean moves by T once more and T renews itself. Every lane of the polarization takes the same T, so the lanes run away together and the group median moves with them, and the departure check sees only single lanes that stray from the group.
+A lane that starts from ``256 win`` (a lost lane, or a restart in a group in which G/2 or more lanes restart) moves F by the jump of its restart, which is no change of the carrier. The trend of a polarization is therefore held over every superframe that started one of its lanes from ``256 win``. The first superframe after a lock never does, because it starts every lane from ``256 corr``. The next superframe that continues the held one forms T again from two means that both follow the restart.
 
-Draw 11077 of the recovery stress at LANES = 8 shows it (QPSK at 10.21 dB, S = 256, P = 64, a commit to 64-QAM at the fourth superframe). The second FOE word after the lock lies about 6,000 words below the carrier. Six of the eight lanes of X are lost in the first superframe after the lock and restart in the second from a window target about 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend of that pair is -4,800 words, and the seeds then fall by about 4,500 words per superframe, from -4,800 to -36,000 words over eight superframes. The lanes turn by half a turn or more per segment, and the BPS follows part of it through its unwrap. Where the error of a lane passes near a multiple of 2^20/P words, the first in-body pilot reads the quarter of the head while the data between them is turned, so segment 0 leaves wrong without erasure, 19 times in superframes 4 to 14 (``top_directed8/stress_trend_64qam``, listed in ``dv/known_issues.txt``). The lock detector is off in 64-QAM.
+Without the hold T carries the jump as if the carrier had moved. A QPSK lane pulls the error in again, so such a trend decays. A 64-QAM lane that starts beyond its pull-in of about 35 MHz keeps the error in its sample, so the next mean moves by T once more and T renews itself. Every lane of the polarization takes the same T, so the lanes run away together, the group median moves with them, and the departure check sees only single lanes that stray from the group.
 
-The fault is open. The bit-accurate model with either of two candidate rules, run by ``python3 dv/model/track_guard.py --trend RULE``, passes the draw: ``hold`` keeps T unchanged over a superframe in which a lane of the polarization started from ``256 win``, and ``bound`` clears a T beyond max(512, 16 LANES) words, which lies above the change of the steepest tone slope over one superframe period at every LANES (about 50 words at LANES = 8 and 807 words at LANES = 128, S = 512). Over draws 11000 to 11399 with the step bound of the lds_foe chapter, ``hold`` changes two verdicts: draw 11077 passes, and draw 11187 (QPSK, a commit to 16-QAM at P = 32) no longer erases the 81 segments it erased in steady state, so the erased share of steady state falls from 2,059 to 1,978 of 95,072 segments. No recovery time and no other verdict changes, and over draws 11400 to 11449 nothing changes. ``bound`` was run on draw 11077 alone. Neither rule is built in lds_pll_seed.
+Draw 11077 of the recovery stress at LANES = 8 showed it before the hold (QPSK at 10.21 dB, S = 256, P = 64, a commit to 64-QAM at the fourth superframe). The second FOE word after the lock lies about 6,000 words below the carrier. Six of the eight lanes of X are lost in the first superframe after the lock and restart in the second from a window target about 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend of that pair was -4,800 words, and the seeds then fell by about 4,500 words per superframe, from -4,800 to -36,000 words over eight superframes. Where the error of a lane passed near a multiple of 2^20/P words, the first in-body pilot read the quarter of the head while the data between them was turned, so segment 0 left wrong without erasure 19 times in superframes 4 to 14. With the hold the draw passes in the bit-accurate model and the RTL (``top_directed8/stress_trend_64qam``). A trend cleared beyond max(512, 16 LANES) words also passed the draw in the model (``python3 dv/model/track_guard.py --trend bound``) and was not taken, because it still lets a jump below the bound enter T.
+
+STRESS_RESULTS
+
+A restart from the group median is not covered. It moves F by the jump of the restarted lanes divided by LANES, and T takes that in. At LANES = 8 this exceeds the 64-QAM pull-in only when the lanes that restart from the median lie together more than about 280 MHz from it.
 
 Restart of a lost lane
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -422,7 +426,7 @@ The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A tr
 
 Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, ``corr_kept`` would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. ``win`` lies within twice the word limit of 40,960, so ``256 win`` never saturates either. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. ``win`` lies within twice the word limit of 40,960, so ``256 win`` never saturates either. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. Each lane group ORs the window starts of its lanes into a flop in every cycle. In the cycle of ``ctl.first`` the unit registers per polarization the OR of these flops, or 0 when the superframe carries ``hdr.first_after_lock``, and this bit disables the register of T when the superframe's own T is formed. The lost and restart bits are final at least 9 cycles before ``ctl.first`` and hold until the load, so the group flops equal the selects that the lanes load with, and the cycle of ``ctl.first`` sees only an OR of LANES/G bits. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
 
 lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 
@@ -719,7 +723,7 @@ Reset clears the control pipeline and sets the group copies to the values of the
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it, that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it, that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, that the hold bit of T registered at ``ctl.first`` equals the OR of the window starts that the lanes load with, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
 
 Results
 -------
