@@ -1459,7 +1459,7 @@ Two draws of the recovery stress at LANES = 8 from draw 11000 on left 64-QAM seg
      - QPSK at 10.21 dB, S = 256, P = 64, a commit of the format to 64-QAM at the fourth superframe and a cut later (draw 11077, ``top_directed8/stress_trend_64qam``). The QPSK acquisition word lies about 6,000 words below the carrier. Six of eight lanes of X are lost in the first superframe after the lock, restart in the second from a window target 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend T of that pair of superframes is -4,800 words, which is no change of the carrier but the jump of the restarts. In 64-QAM the lanes cannot pull in from there, so each sample repeats the seed error and T renews itself, and the lane seeds fall by about 4,500 words per superframe (from -4,800 in the fifth output superframe to -36,000 in the twelfth). The lanes turn by half a turn or more per segment, the BPS follows part of it through its unwrap, and wherever the error passes near a multiple of 2^20/P the pilot at P reads the quarter of the head, so segment 0 of 19 sub-blocks leaves wrong without erasure in superframes 4 to 14.
      - high
      - T of a polarization is held over every superframe that started one of its lanes from ``256 win`` (Trend after a restart in the lds_pll chapter). In lds_pll_seed each lane group ORs its window starts into a flop in every cycle, and the OR of these flops, registered at ``ctl.first``, disables the register of T. A trend cleared beyond max(512, 16 LANES) words (``--trend bound``) also mends the draw but was not taken, because it lets a smaller jump into T. A restart from the group median still moves T by its jump divided by LANES.
-     - ``top_directed8/stress_trend_64qam`` (fails without the hold, model and RTL), ``test_trend_is_held_over_a_window_start``, assertion ``window_start_registered`` of ``lds_pll_chk``, FT2_STRESS
+     - ``top_directed8/stress_trend_64qam`` (passes with and without the hold on the present model, whose only window start in the draw comes while T is 0), ``dv/unit/pll_lane`` cases ``lock_qpsk`` and ``drift_group_qam64`` (expected outputs change with the hold), ``test_trend_is_held_over_a_window_start``, assertion ``window_start_registered`` of ``lds_pll_chk``, ``FIRST=11000 COUNT=400 LANES=8 scripts/stress.sh`` and ``python3 dv/model/lock_detect.py --departures --audit`` with and without the hold
    * - FT3
      - The bound also drops a genuine window whose coarse angle lies far from c, such as a QPSK window of seven heads at LANES = 8 in the tail of its noise (about 9,400 words rms), or one after a kept word that left the carrier up to 24,576 words off. A carrier more than 32,768 words from c is never tracked until the next acquisition.
      - low

@@ -175,7 +175,7 @@ Features
      - ``top_directed8`` (``jump``, ``seed_change``, ``seed_jump``), and ``insert_move_qpsk`` (a 1 GHz carrier move at a switch with the same SEED)
      - ``-``
    * - Recovery draws of the model stress at LANES = 8 (wrong segments without erasure after a lock, a relock or a step, and late reacquisitions after a deletion and a framing jump)
-     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed, ``stress_track_64qam`` (a foreign-seed window in tracking), which passes with the step bound of lds_foe, and ``stress_trend_64qam`` (a seed trend that runs away after restarts from the FOE target), which passes with the held trend of lds_pll_seed
+     - ``top_directed8`` (``stress_lock_qpsk``, ``stress_step_qpsk``, ``stress_delete_16qam``, ``stress_steady_64qam``, ``stress_late_qpsk``, ``stress_jump_qpsk``, ``stress_relock_qpsk``), all failing and listed in ``dv/known_issues.txt``, and ``stress_alias_16qam`` (a coarse angle beyond the alias limit at an acquisition), which passes, and ``stress_foreign_64qam`` (a foreign-seed superframe kept in lock), which fails and is listed, and ``stress_agree_16qam`` (a failed agreement check after a relock), which fails and is listed, ``stress_track_64qam`` (a foreign-seed window in tracking), which passes with the step bound of lds_foe, and ``stress_trend_64qam`` (a seed trend that runs away after restarts from the FOE target), which passes with and without the held trend of lds_pll_seed on the present model
      - ``-``
 
 Corner cases
@@ -265,6 +265,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Fresh draws on the model of commit 1f9bbe4, and on that model with the step bound of lds_foe
      - ``make stress``, 400 draws at LANES = 8 (11000 to 11399), and ``python3 dv/model/track_guard.py`` over 11000 to 11449 with and without the bound
      - At LANES = 8 draws 11065 (QPSK, one segment after an insertion, not analysed) and 11077 (``stress_trend_64qam``, a seed trend that runs away, open) leave segments wrong without erasure with and without the bound, and draw 11405 (``stress_track_64qam``, a foreign window in tracking) only without it. No reacquisition is late. LANES = 128 was not run.
+   * - The same draws on the model of commit 2af41c5, and on that model with the held seed trend of lds_pll
+     - ``FIRST=11000 COUNT=400 LANES=8 scripts/stress.sh`` on each model
+     - At LANES = 8 draws 11203 (a deletion), 11317 (an insertion) and 11321 (a foreign seed), all QPSK, bring data late by the same beats on both models, and no segment leaves wrong without erasure. The hold lowers the segments erased in steady state from 3,061 to 2,931 of 95,072 (draws 11187 and 11317). LANES = 128 was not run.
 
 Product size
 ------------

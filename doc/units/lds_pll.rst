@@ -355,11 +355,13 @@ A lane that starts from ``256 win`` (a lost lane, or a restart in a group in whi
 
 Without the hold T carries the jump as if the carrier had moved. A QPSK lane pulls the error in again, so such a trend decays. A 64-QAM lane that starts beyond its pull-in of about 35 MHz keeps the error in its sample, so the next mean moves by T once more and T renews itself. Every lane of the polarization takes the same T, so the lanes run away together, the group median moves with them, and the departure check sees only single lanes that stray from the group.
 
-Draw 11077 of the recovery stress at LANES = 8 showed it before the hold (QPSK at 10.21 dB, S = 256, P = 64, a commit to 64-QAM at the fourth superframe). The second FOE word after the lock lies about 6,000 words below the carrier. Six of the eight lanes of X are lost in the first superframe after the lock and restart in the second from a window target about 9,000 words off, are lost again, and the first 64-QAM superframe restarts them from a target near the carrier. The trend of that pair was -4,800 words, and the seeds then fell by about 4,500 words per superframe, from -4,800 to -36,000 words over eight superframes. Where the error of a lane passed near a multiple of 2^20/P words, the first in-body pilot read the quarter of the head while the data between them was turned, so segment 0 left wrong without erasure 19 times in superframes 4 to 14. With the hold the draw passes in the bit-accurate model and the RTL (``top_directed8/stress_trend_64qam``). A trend cleared beyond max(512, 16 LANES) words also passed the draw in the model (``python3 dv/model/track_guard.py --trend bound``) and was not taken, because it still lets a jump below the bound enter T.
+Draw 11077 of the recovery stress at LANES = 8 showed it on an earlier model (QPSK at 10.21 dB, S = 256, P = 64, a commit to 64-QAM at the fourth superframe). Six of the eight lanes of X were lost in the first superframe after the lock and restarted in the second from a window target about 9,000 words off, were lost again, and the first 64-QAM superframe restarted them from a target near the carrier. The trend of that pair was -4,800 words, and the seeds then fell by about 4,500 words per superframe, from -4,800 to -36,000 words over eight superframes. Where the error of a lane passed near a multiple of 2^20/P words, the first in-body pilot read the quarter of the head while the data between them was turned, so segment 0 left wrong without erasure 19 times in superframes 4 to 14 (``top_directed8/stress_trend_64qam``). The present model starts lanes of that draw from the window in one superframe only, while T is still 0, so the hold does not act there, and the case passes with and without it with the same expected outputs. The hold changes the expected outputs of the unit cases ``lock_qpsk`` and ``drift_group_qam64`` of ``dv/unit/pll_lane``. A trend cleared beyond max(512, 16 LANES) words also passed the draw on the earlier model (``python3 dv/model/track_guard.py --trend bound``) and was not taken, because it still lets a jump below the bound enter T.
 
-STRESS_RESULTS
+Over draws 11000 to 11399 of the recovery stress at LANES = 8 (``FIRST=11000 COUNT=400 LANES=8 scripts/stress.sh``, run on the model with and without the hold) 397 draws pass either way. Draws 11203, 11317 and 11321 (QPSK) bring data late in both runs after the same number of beats, and neither run leaves a segment wrong without erasure. The hold removes the 128 segments that draw 11187 (QPSK, a commit to 16-QAM at P = 32) erased in steady state and 2 of draw 11317, so the erased share of steady state falls from 3,061 to 2,931 of 95,072 segments, and it changes no recovery time. LANES = 128 was not run.
 
-A restart from the group median is not covered. It moves F by the jump of the restarted lanes divided by LANES, and T takes that in. At LANES = 8 this exceeds the 64-QAM pull-in only when the lanes that restart from the median lie together more than about 280 MHz from it.
+On the clean channels of the Judged flags section at LANES = 8 and KI = 10 (``python3 dv/model/lock_detect.py --departures --audit --lanes 8 --ki 10``, seed sets 3000 to 3190 in steps of 10 for 16-QAM at P = 32 and in steps of 20 for the other five), the hold acted in 20 superframes of the five sets in steps of 20. In 16-QAM at P = 128 it lowered the false erasures of the departure check from 2 to 0 in 3,520 sub-blocks, the departures from 29 to 15 and the sample offset from 15.7 to 11.9 MHz rms, and neither run left a last segment wrong without erasure. In 64-QAM at P = 128 two more lanes restarted with the hold (93 against 91) and the other counts were the same, with 8 false erasures in 3,520 sub-blocks in both runs. The other formats and P gave the same counts with and without the hold. LANES = 128 and the other seed sets were not run.
+
+A restart from the group median is not covered. It moves F by the jump of the restarted lanes divided by LANES, and T takes that in. By calculation, at LANES = 8 this exceeds the 64-QAM pull-in only when the lanes that restart from the median lie together more than about 280 MHz from it.
 
 Restart of a lost lane
 ~~~~~~~~~~~~~~~~~~~~~~
