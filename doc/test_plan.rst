@@ -84,8 +84,8 @@ Features
    * - Joint phase detector
      - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``), ``top_modes8`` (``joint_on``, ``joint_off``)
      - ``pll_joint``
-   * - Integrator seed from the own sample and the trend, trend stopped after a drop or a change of S, seed and trend at their limits
-     - ``pll_lane`` (``trend_gap``, ``seed_limits``, ``reset``)
+   * - Integrator seed from the own sample and the trend, trend stopped after a drop or a change of S, trend held over a start from the window target, seed and trend at their limits
+     - ``pll_lane`` (``trend_gap``, ``lock_qpsk``, ``drift_group_qam64``, ``seed_limits``, ``reset``)
      - ``-``
    * - Estimation of C, freeze and load
      - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``), ``top_modes8`` (``c_freeze``, ``c_load``, ``m_load``, ``s_load_c``, ``m_load_both``, ``s_halve_load``)
