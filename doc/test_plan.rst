@@ -84,8 +84,8 @@ Features
    * - Joint phase detector
      - ``pll_lane`` (``qpsk``, ``qam16``, ``qam64``), ``top_modes8`` (``joint_on``, ``joint_off``)
      - ``pll_joint``
-   * - Integrator seed from the own sample and the trend, trend stopped after a drop or a change of S, seed and trend at their limits
-     - ``pll_lane`` (``trend_gap``, ``seed_limits``, ``reset``)
+   * - Integrator seed from the own sample and the trend, trend stopped after a drop or a change of S, trend held over a start from the window target, seed and trend at their limits
+     - ``pll_lane`` (``trend_gap``, ``lock_qpsk``, ``drift_group_qam64``, ``seed_limits``, ``reset``)
      - ``-``
    * - Estimation of C, freeze and load
      - ``iqest`` (``converge``, ``freeze_load``), ``top_directed8`` (``iq_adaptive``, ``iq_frozen``), ``top_modes8`` (``c_freeze``, ``c_load``, ``m_load``, ``s_load_c``, ``m_load_both``, ``s_halve_load``)
@@ -268,6 +268,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Draws 12400 to 12599 on the model of commit 1f9bbe4, before and after the lengthening of a draw whose stream ends before the limit of an event
      - ``FIRST=12400 COUNT=200 LANES=8 JOBS=2 scripts/stress.sh``, 200 draws at LANES = 8
      - Before, draw 12492 (QPSK, a commit of S = 256 at P = 128 and a cut of 8,147 symbols) fails without data after the cut, because its stream ends 439 beats after the return of the signal and 23 beats after the relock. Lengthened to 19 superframes it brings data 694.875 beats after the cut against 768 (``stress_cut_qpsk``), and all 200 draws pass. Of the 19 lengthened draws among 1 to 19999, run alone with ``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1``, six failed this way before (7011, 12492, 16965, 17800, 17845 and 17901) and all pass after.
+   * - The same draws on the model of commit 2af41c5, and on that model with the held seed trend of lds_pll
+     - ``FIRST=11000 COUNT=400 LANES=8 scripts/stress.sh`` on each model
+     - At LANES = 8 draws 11203 (a deletion), 11317 (an insertion) and 11321 (a foreign seed), all QPSK, bring data late by the same beats on both models, and no segment leaves wrong without erasure. The hold lowers the segments erased in steady state from 3,061 to 2,931 of 95,072 (draws 11187 and 11317). LANES = 128 was not run.
 
 Product size
 ------------

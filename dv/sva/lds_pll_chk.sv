@@ -36,6 +36,7 @@ module lds_pll_chk
     input logic                                       held_close,
     input logic                                       close_parity,
     input logic                                       any_restart,
+    input logic                                       window_kept,
     input logic                                       control_copied,
     input logic                                       c_copied,
     input logic                                       taps_picked
@@ -146,6 +147,9 @@ module lds_pll_chk
   // the segment settles the lane
   held_flags_segment :
   assert property (@(posedge clk) disable iff (!rst_n) held_close |=> lane_lock[$past(close_parity)]);
+  // the early OR of the window starts equals the selects that the lanes load with
+  window_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_load.valid && ctl_load.first |-> window_kept);
 
   departed_erase: cover property (@(posedge clk) disable iff (!rst_n) last_close && any_departed);
   departed_restart: cover property (@(posedge clk) disable iff (!rst_n)
@@ -266,6 +270,8 @@ bind lds_pll lds_pll_chk u_lds_pll_chk (
                 !g_pol[0].g_lane[0].u_lane.settled),
     .close_parity(lane_control_q[0].lock_parity),
     .any_restart(!u_seed.first_q && |({u_seed.g_pol[1].restart_q, u_seed.g_pol[0].restart_q} & ~lane_lost_q)),
+    .window_kept({u_seed.g_pol[1].windowed_q, u_seed.g_pol[0].windowed_q} ==
+                 {!u_seed.first_q && |u_seed.g_pol[1].window_lane, !u_seed.first_q && |u_seed.g_pol[0].window_lane}),
     .control_copied(lane_control_q == {CONTROL_COPIES{lane_control(ctl_q, cfg_q)}}),
     .c_copied(c_matrix == {CONTROL_COPIES{iq_mon_stat.c}}),
     .taps_picked(sample_z[0] == lane_pq[0][ctl_q[OUT_STAGE].j[LANE_W-1:0]].p &&
