@@ -643,6 +643,8 @@ Over all 72,960 sub-blocks the check erased 15 right last segments (2.1e-4, inte
 
 A lane that turns within the superframe of its first departure below 75 MHz leaves its last segment wrong without erasure, a residual against use case 6 of the requirements. The clean channels above held 170 first departures and none of them left its last segment wrong. In the recovery stress, 40 draws in 16-QAM and 64-QAM at LANES = 8 (the draws from 10001 to 10068 whose format is not QPSK, ``python3 dv/model/lock_detect.py --departures --audit --first N --count 1``) held 60 first departures in 7,424 lane superframes and left no unflagged wrong segment. Over all 230 first departures the chance that one leaves its last segment wrong is therefore below 1.6e-2 at 95 %, and per lane and superframe below 4.6e-5 (0 in 80,384 lane superframes). Neither figure shows a chance below one in a million per event, and no rule was found that closes the residual at an acceptable cost. A flag at every first departure would add the first departures of lanes in lock, 2.3e-3 per sub-block on the clean channels, which is far above the allowance of 1e-4, and no other signal in the unit separates the two kinds of lane. The residual therefore stays listed in the interface chapter (row DL18 of the design review).
 
+Draw 11268 of the recovery stress at LANES = 128 shows it (``python3 dv/model/recovery_stress.py --check --lanes 128 --first 11268 --count 1``, 64-QAM at 25.42 dB, S = 512, P = 32, 59 symbols deleted in the fourth superframe). In the erased first superframe after the relock lane 90 of Y ends 18.5 MHz from its group median, inside the restart bound, and keeps its own seed. In the next superframe it lies 42 MHz from the median at its sample, a first departure, and its BPS unwrap falls back by a quarter after the last in-body pilot, so its last segment leaves wrong without erasure. It was the only wrong segment of this kind in the draws 11000 to 11299 at LANES = 128. The first departures of those draws were not counted, so no new rate per first departure is given (``top_lanes128/stress_depart_64qam``, listed in ``dv/known_issues.txt``).
+
 Loop gains
 ~~~~~~~~~~
 

@@ -69,6 +69,8 @@ DIRECTED = {
     "reset_hunt": "top128_reset_hunt_16qam",
     "reset_verify": "top128_reset_verify_16qam",
     "alias_tone_qpsk": "top128_alias_tone_qpsk",
+    "stress_depart_64qam": "top128_stress_depart_64qam",
+    "stress_resize_64qam": "top128_stress_resize_64qam",
 }
 
 # the frozen-C run is judged against the adaptive run

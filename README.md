@@ -150,7 +150,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 ## Known issues
 
 - The AWGN acceptance of use case 1 misses its limit after two attempts, and the best figure is 12.6% above the closed-form 16-QAM curve (1.126 +/- 0.010, `top_lanes128/awgn`, equal to the bit-accurate model) against 10%. The case runs with the profile without laser phase noise of `doc/interface.rst`, which the floating-point model chose on other seeds and which gained 2 points over the acceptance registers (14.6%). The floating-point model alone is 7.7% above on the same slots, most of it because the BPS test phases lie half a step (0.7 degrees) off zero, and the fixed-point chain adds 2% to 4.5%, which exact BPS distances do not recover (`doc/loss_budget.rst`, `doc/fixed_loss.rst`). The case asserts the limit and is listed.
-- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only by the departure of its integrator sample at S - 16 from the median of its group of up to 16 lanes. A lane more than 25 MHz from the median restarts the next superframe from the median, or from the FOE target when half its group or more restarts (rows DL6 and DL7 of the design review). Its last segment is erased only when it lies more than 37.5 MHz from the median twice in a row, more than 75 MHz, or with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2). Lanes off together pull the median toward them, so with six or seven of 16 off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in of about 35 MHz can then stay off and leave its last segment wrong. With half a group off together and less than 50 MHz from the other half no lane restarts, and up to 75 MHz no last segment is erased. The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6 that no test covers), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. Judged on the hard decisions of the data it erases (`python3 dv/model/lock_detect.py --departures --audit`), on clean traffic at the acceptance SNRs and KI = 10 it erased right last segments in 15 of 72,960 sub-blocks at LANES = 8 and 128 (2.1e-4, 95 % interval 1.2e-4 to 3.4e-4), which misses the 1e-4 per sub-block that the slip chapter allows for false end checks. Thirteen of them fall in the second to fourth superframe after a lock, and from the fifth on it erased 2 in 57,984 (3.4e-5). LANES = 128 gave none in 30,720. The check runs only at KI of 10 or more, because below it the samples of lanes in lock spread beyond its bounds (1.1e-2 false erasures at KI 9 in 64-QAM), so software should keep KI at 10 or more in 16-QAM and 64-QAM. A lane turning within the superframe of its first departure was not seen to leave its last segment wrong in 230 first departures, which bounds that residual below 1.6e-2 per first departure at 95 % only. With the rule before the restart bound, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`), and with it draws 2328 and 5571 pass.
+- In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only by the departure of its integrator sample at S - 16 from the median of its group of up to 16 lanes. A lane more than 25 MHz from the median restarts the next superframe from the median, or from the FOE target when half its group or more restarts (rows DL6 and DL7 of the design review). Its last segment is erased only when it lies more than 37.5 MHz from the median twice in a row, more than 75 MHz, or with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2). Lanes off together pull the median toward them, so with six or seven of 16 off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in of about 35 MHz can then stay off and leave its last segment wrong. With half a group off together and less than 50 MHz from the other half no lane restarts, and up to 75 MHz no last segment is erased. The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6, seen once in the recovery stress at LANES = 128 and kept as the failing case `top_lanes128/stress_depart_64qam`), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. Judged on the hard decisions of the data it erases (`python3 dv/model/lock_detect.py --departures --audit`), on clean traffic at the acceptance SNRs and KI = 10 it erased right last segments in 15 of 72,960 sub-blocks at LANES = 8 and 128 (2.1e-4, 95 % interval 1.2e-4 to 3.4e-4), which misses the 1e-4 per sub-block that the slip chapter allows for false end checks. Thirteen of them fall in the second to fourth superframe after a lock, and from the fifth on it erased 2 in 57,984 (3.4e-5). LANES = 128 gave none in 30,720. The check runs only at KI of 10 or more, because below it the samples of lanes in lock spread beyond its bounds (1.1e-2 false erasures at KI 9 in 64-QAM), so software should keep KI at 10 or more in 16-QAM and 64-QAM. A lane turning within the superframe of its first departure was not seen to leave its last segment wrong in 230 first departures, which bounds that residual below 1.6e-2 per first departure at 95 % only. With the rule before the restart bound, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`), and with it draws 2328 and 5571 pass.
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit ef501b5. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` passes 999 of 1,000 draws, and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` passes all 300. No draw leaves a wrong segment without erasure. Draw 10985 (16-QAM, S = 256, P = 64) brought data 992.125 beats after a deletion of 40 symbols against 768 (`top_directed8/stress_agree_16qam`): the word acquired after the relock lay 237 MHz above the offset and failed the agreement check, which erased one more superframe. With the tracked word of the old lock in the check it passes at 736.125 beats; the whole range was not run again on this model. Draws 1000 to 1299 and 10900 to 11199 were run on it (`python3 dv/model/recovery_stress.py --check --lanes 8`): every draw passes except two QPSK draws beyond the earlier range, 11065 (one wrong segment without erasure after an insertion) and 11077 (19 after a commit of the format and a cut), which the model before the change gives alike and whose cause was not examined. On the model of commit 78e178d the same LANES = 8 draws had also failed at 10293, a 64-QAM superframe sent with a foreign seed in which heads 2 and 3 matched by chance and one segment left a half turn off (`stress_foreign_64qam`, now erased by the miss count), and at 10501, a QPSK insertion after a commit of P = 128 whose acquisition word lay beyond the pull-in (`stress_insert_qpsk`, now on time at 601.75 beats with the kept FOE word). The kept word acts only on a relock whose hit comes after the close beat of its superframe, as the hit of every switch of lds_fsync does at LANES = 8. A carrier that moves at such a relock by 0.4 to 1.2 GHz is kept at the old word in most draws (about 76 % at 1 GHz, derived from the noise of m, not measured), and its reacquisition then takes longer than three superframes. `top_directed8/insert_move_qpsk` moves the carrier by 1 GHz at the insertion of `stress_insert_qpsk` and brings data 857 beats after the insertion against 768, with or without the rule, and is listed (design review KW4). The flag of the kept word is cleared by a tracked superframe without an update (FOE.TRACK at 0) and is never set at SHIFT = 0, but a gap of tvalid of any length leaves it set, and a tracking window that holds missed heads can set it, which is open (design review KW7 to KW9). The FOE still tracks on the heads of a superframe sent with a foreign seed.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_directed8/alias_retry`, `top_lanes128/foe_fail_16qam`); draw 10985 of the recovery stress (`top_directed8/stress_agree_16qam`), the only unforced failure found in a directed channel, now passes on the tracked word of the old lock. At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6 (`use_case_6/foe_check_fail`, listed). The check after a failure cannot fail, so the delay is exactly one superframe (design review AG11). After a relock with the same SEED the refined tracked word of the old lock votes for m, which removes the false triggers of the measured relocks, but after a first lock or a change of SEED the second word of a lock still fails in 1 of 400 draws at 17.17 dB with a skew of 0.2T and in 3 and 6 of 400 at 15 and 14 dB (design review AG9). A carrier that moves by 0.6 to 1.0 GHz at a relock with the same SEED lets the old word confirm an aliased m, 8 of 13,600 move cases at 15 and 14 dB and none at 17.17 dB (AG10). Because the acquisition after a failure shares heads with the failed window and takes its refined m as the second word, or passes on m alone, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
