@@ -50,6 +50,9 @@ module lds_directed_chk;
   bit checks_done = 1'b0;
   int unsigned segment_errors[POLS][LANES][SEGMENTS_MAX];
   int unsigned segment_bits[POLS][LANES][SEGMENTS_MAX];
+  // a commit of S changes the sub-block layout, so the counts wait for the length of the superframe
+  int unsigned slot_errors[S_MAX][SLOTS];
+  int unsigned slot_bits[S_MAX][SLOTS];
   int unsigned wrong_segments = 0;
   int unsigned sf_erased_segments = 0;
   int unsigned erased_segments[$];
@@ -119,10 +122,35 @@ module lds_directed_chk;
       segment_errors[pol][lane][seg] = 0;
       segment_bits[pol][lane][seg] = 0;
     end
+    foreach (slot_bits[row, slot]) begin
+      slot_errors[row][slot] = 0;
+      slot_bits[row][slot] = 0;
+    end
   endfunction
 
   // a segment turned by a quarter or half turn gets about half of its bits wrong, noise a few at most
-  function automatic void judge_segments();
+  function automatic void judge_segments(int unsigned s);
+    int unsigned block_beats;
+    int unsigned lane;
+    int unsigned seg;
+
+    if (s < LANES || s % LANES != 0) begin
+      tb.fail($sformatf("output superframe %0d has %0d beats, not a whole number of sub-blocks", superframe, s));
+      clear_segments();
+      return;
+    end
+    block_beats = s / LANES;
+    for (int unsigned row = 0; row < s; row++) begin
+      lane = row / block_beats;
+      for (int pol = 0; pol < int'(POLS); pol++) begin
+        for (int i = 0; i < int'(LANES); i++) begin
+          seg = ((row % block_beats) * LANES + i) / meta_p;
+          segment_bits[pol][lane][seg] += slot_bits[row][pol * LANES + i];
+          segment_errors[pol][lane][seg] += slot_errors[row][pol * LANES + i];
+        end
+      end
+    end
+
     foreach (segment_bits[pol, lane, seg]) begin
       if (segment_bits[pol][lane][seg] >= 16 && 4 * segment_errors[pol][lane][seg] > segment_bits[pol][lane][seg]) begin
         wrong_segments++;
@@ -136,26 +164,18 @@ module lds_directed_chk;
 
   function automatic void count_segments();
     int unsigned bits_per_symbol;
-    int unsigned block_beats;
-    int unsigned lane;
-    int unsigned n;
-    int unsigned seg;
-    int unsigned slot;
     logic signed [LLR_W-1:0] llr;
     bits_per_symbol = 2 * ((tb.meta_fmt == 2) ? 3 : (tb.meta_fmt == 1) ? 2 : 1);
-    block_beats = meta_s / LANES;
-    lane = sf_beat / block_beats;
-    for (int pol = 0; pol < int'(POLS); pol++) begin
-      for (int i = 0; i < int'(LANES); i++) begin
-        slot = pol * LANES + i;
-        if (!tb.tx_mask_mem[beat][slot] || tb.m_axis_tuser[2*slot+1]) continue;
-        n = (sf_beat % block_beats) * LANES + i;
-        seg = n / meta_p;
-        for (int b = 0; b < int'(bits_per_symbol); b++) begin
-          llr = tb.m_axis_tdata[(slot*LLR_N+b)*LLR_W+:LLR_W];
-          segment_bits[pol][lane][seg]++;
-          if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) segment_errors[pol][lane][seg]++;
-        end
+    if (sf_beat >= S_MAX) begin
+      tb.fail($sformatf("output superframe %0d runs past %0d beats", superframe, S_MAX));
+      return;
+    end
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
+      if (!tb.tx_mask_mem[beat][slot] || tb.m_axis_tuser[2*slot+1]) continue;
+      for (int b = 0; b < int'(bits_per_symbol); b++) begin
+        llr = tb.m_axis_tdata[(slot*LLR_N+b)*LLR_W+:LLR_W];
+        slot_bits[sf_beat][slot]++;
+        if ((llr < 0) != tb.tx_bits_mem[beat][slot*LLR_N+b]) slot_errors[sf_beat][slot]++;
       end
     end
   endfunction
@@ -314,7 +334,7 @@ module lds_directed_chk;
       end
       sf_beat++;
       if (tb.m_axis_tlast) begin
-        if (segment_check != 0) judge_segments();
+        if (segment_check != 0) judge_segments(sf_beat);
         // a superframe entered at its first output cycle minus the measured latency
         if (!sf_all_erased && recover_seen && !data_seen && tb.latency_out_seen &&
             sf_first_cycle >= recover_cycle + tb.latency) begin
