@@ -331,6 +331,23 @@ module lds_slip
     end
   end
 
+  // lock flags seen before the last segment
+  logic [POLS-1:0][LANES-1:0] lock_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_seen_q <= '0;
+    end else if (write_q && !write_last_q) begin
+      lock_seen_q <= ((write_seg_q == '0) ? '0 : lock_seen_q) | lock_side;
+    end
+  end
+
+  // A QPSK lane that does not track fails its pilots without any shift, so its lock flags
+  // keep its foreign flag down. A shifted lane still tracks and keeps its detector quiet.
+  logic [POLS-1:0][LANES-1:0] foreign_kept;
+
+  assign foreign_kept = (frame_q.fmt == FMT_QPSK) ? side_foreign & ~lock_seen_q : side_foreign;
+
   assign slip_xout_side = '{
           valid: write_q,
           last: write_last_q,
@@ -338,7 +355,7 @@ module lds_slip
           turn: side_turn,
           erase: side_erase | lock_side,
           cut: side_cut,
-          foreign: side_foreign
+          foreign: foreign_kept
       };
 
   // event counts, one adder tree level per stage

@@ -650,6 +650,9 @@ def run(received, settings=None, skip=0):
             end_fail |= lock[..., -1] | drift_flags
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
+            # a qpsk lane that does not track explains its own failed pilots
+            if tx.format_code(config.fmt) == 0:
+                foreign = foreign & ~lock[..., :-1].any(axis=-1)
             slot_erase |= shifted_lanes(foreign, last_end)[None, :, None]
 
         # natural order, skew equalizers

@@ -53,6 +53,16 @@ def foreign_pilots(turn, passed, strong, head_turn, head_pass, qam):
     return ~np.asarray(head_pass, dtype=bool) | foreign.any(axis=-1)
 
 
+def foreign_tracking(foreign, lock, qam):
+    """Foreign flags (POLS, LANES) left to the lanes that track. In QPSK a lane whose lock detector flagged a segment
+    before the last one explains its failed pilots by its own phase, so it raises no foreign flag. The flag of the last
+    segment comes after the last side write and takes no part."""
+    foreign = np.asarray(foreign, dtype=bool)
+    if qam:
+        return foreign.copy()
+    return foreign & ~np.asarray(lock, dtype=bool)[..., :-1].any(axis=-1)
+
+
 def segment_turns(turn, passed, strong=None):
     """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot
     when that passes. A segment after segment 0 that takes a new turn from a weak opening pilot is erased."""

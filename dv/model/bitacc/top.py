@@ -47,6 +47,7 @@ class Back:
             flags = np.asarray(self.pll.lock, dtype=bool)[..., :-1]
             events["seg_erased"] += int((flags & ~events["segment_erase"][..., :-1]).sum())
             erase = locked
+            events["foreign"] = slip.foreign_tracking(events["foreign"], self.pll.lock, cfg.fmt != 0)
         next_head = frame.get("next_head")
         if next_head is not None:
             next_head = end_phase(head_phase(next_head["head"], next_head["sb_lfsr"], next_head["phase"],

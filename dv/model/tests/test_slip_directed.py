@@ -7,7 +7,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import directed  # noqa: E402
-from bitacc import regs, xpose_out  # noqa: E402
+from bitacc import regs, slip, xpose_out  # noqa: E402
 
 LANES = 8
 
@@ -213,3 +213,27 @@ def test_moved_symbols_after_a_qpsk_shift_leave_erased(monkeypatch):
     monkeypatch.setattr(xpose_out, "readout", without_foreign)
     monkeypatch.setattr(xpose_out, "TAIL_HEADS", 1)
     assert moved_kept("top_dir_shift_moved_rule_qpsk")[1] > 0
+
+
+@pytest.mark.parametrize("qam", [False, True])
+def test_lock_flags_before_the_last_segment_keep_the_qpsk_foreign_flag_down(qam):
+    foreign = np.array([[True, True, True, False]])
+    lock = np.zeros((1, 4, 4), dtype=bool)
+    lock[0, 1, 0] = True
+    lock[0, 2, 3] = True
+    lock[0, 3, 1] = True
+    # the flag of the last segment comes after the last side write
+    expected = [True, qam, True, False]
+    assert slip.foreign_tracking(foreign, lock, qam).tolist() == [expected]
+
+
+def test_lanes_pulling_in_after_a_relock_keep_their_data(monkeypatch):
+    # draw 11203: after the relock the lanes pull in and fail their pilots, and without the rule their foreign
+    # flags erase a whole superframe that tracks
+    report = directed.recovery_report("top_dir_stress_pull_qpsk", LANES)
+    assert report["wrong"] == []
+    assert report["data_after"] is not None and report["data_after"] < report["limit"]
+
+    monkeypatch.setattr(slip, "foreign_tracking", lambda foreign, lock, qam: np.array(foreign, dtype=bool))
+    report = directed.recovery_report("top_dir_stress_pull_qpsk", LANES)
+    assert report["data_after"] is not None and report["data_after"] >= report["limit"]

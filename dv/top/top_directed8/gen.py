@@ -67,6 +67,7 @@ CASES = {
     "stress_track_64qam": "top_dir_stress_track_64qam",
     "stress_trend_64qam": "top_dir_stress_trend_64qam",
     "stress_turn_qpsk": "top_dir_stress_turn_qpsk",
+    "stress_pull_qpsk": "top_dir_stress_pull_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run

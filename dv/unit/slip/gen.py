@@ -466,6 +466,8 @@ def build_case(name, plan, outdir):
     end_rng = np.random.default_rng(sum(map(ord, name)) * 7927)
     lock_rng = np.random.default_rng(sum(map(ord, name)) * 15485863)
     lock_writes = []
+    # qpsk foreign flags kept and held down by a lock flag
+    foreign_seen = {False: 0, True: 0}
     in_lines = []
     side_lines = []
     end_lines = []
@@ -545,7 +547,14 @@ def build_case(name, plan, outdir):
                             frame_totals[pol][2] += 1
                             totals[pol][2] += 1
             cut = [[cuts[lane][pol] if s == segs - 1 else 0 for lane in range(LANES)] for pol in range(POLS)]
-            flags = [[foreign[lane][pol] if s == segs - 1 else False for lane in range(LANES)] for pol in range(POLS)]
+            # a qpsk lane with a lock flag before its last segment raises no foreign flag
+            flags = [[foreign[lane][pol] and s == segs - 1 and not (fmt == 0 and lock[:segs - 1, pol, lane].any())
+                      for lane in range(LANES)] for pol in range(POLS)]
+            if s == segs - 1 and fmt == 0:
+                for pol in range(POLS):
+                    for lane in range(LANES):
+                        if foreign[lane][pol]:
+                            foreign_seen[flags[pol][lane]] += 1
             side_lines.append(pack_side(cycle, s == segs - 1, s, turns, erases, cut, flags))
         scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs)
         if fmt == 0 and not any(event[0] == "qpskfail" for event in events):
@@ -578,6 +587,7 @@ def build_case(name, plan, outdir):
         f.write("%d %d %d\n" % (len(in_lines), len(side_lines), len(end_lines)))
         for pol in range(POLS):
             f.write("%d %d %d\n" % tuple(totals[pol]))
+    return foreign_seen
 
 
 def scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs):
@@ -640,8 +650,12 @@ def scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs):
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
+    seen = {False: 0, True: 0}
     for name, plan in CASES.items():
-        build_case(name, plan, outdir)
+        for kept, count in build_case(name, plan, outdir).items():
+            seen[kept] += count
+    # the qpsk foreign flag must be seen both kept and held down by a lock flag
+    assert seen[False] and seen[True], ("qpsk foreign flags", seen)
 
 
 if __name__ == "__main__":
