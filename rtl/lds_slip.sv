@@ -331,22 +331,23 @@ module lds_slip
     end
   end
 
-  // lock flags seen before the last segment
-  logic [POLS-1:0][LANES-1:0] lock_seen_q;
+  // lanes flagged in every segment before the last
+  logic [POLS-1:0][LANES-1:0] lock_all_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_seen_q <= '0;
+      lock_all_q <= '0;
     end else if (write_q && !write_last_q) begin
-      lock_seen_q <= ((write_seg_q == '0) ? '0 : lock_seen_q) | lock_side;
+      lock_all_q <= ((write_seg_q == '0) ? '1 : lock_all_q) & lock_side;
     end
   end
 
-  // A QPSK lane that does not track fails its pilots without any shift, so its lock flags
-  // keep its foreign flag down. A shifted lane still tracks and keeps its detector quiet.
+  // A QPSK lane that does not track fails its pilots without any shift, so it raises no foreign
+  // flag. A shifted lane pulls in from the head phase of data and is flagged in its first
+  // segments only, so one unflagged segment keeps its flag.
   logic [POLS-1:0][LANES-1:0] foreign_kept;
 
-  assign foreign_kept = (frame_q.fmt == FMT_QPSK) ? side_foreign & ~lock_seen_q : side_foreign;
+  assign foreign_kept = (frame_q.fmt == FMT_QPSK) ? side_foreign & ~lock_all_q : side_foreign;
 
   assign slip_xout_side = '{
           valid: write_q,

@@ -652,7 +652,7 @@ def run(received, settings=None, skip=0):
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
             # a qpsk lane that does not track explains its own failed pilots
             if tx.format_code(config.fmt) == 0:
-                foreign = foreign & ~lock[..., :-1].any(axis=-1)
+                foreign = foreign & ~lock[..., :-1].all(axis=-1)
             slot_erase |= shifted_lanes(foreign, last_end)[None, :, None]
 
         # natural order, skew equalizers

@@ -54,13 +54,14 @@ def foreign_pilots(turn, passed, strong, head_turn, head_pass, qam):
 
 
 def foreign_tracking(foreign, lock, qam):
-    """Foreign flags (POLS, LANES) left to the lanes that track. In QPSK a lane whose lock detector flagged a segment
-    before the last one explains its failed pilots by its own phase, so it raises no foreign flag. The flag of the last
+    """Foreign flags (POLS, LANES) without the lanes that do not track. In QPSK a lane whose lock detector flagged
+    every segment before the last one explains its failed pilots by its own phase, so it raises no foreign flag. A
+    shifted lane pulls in from the head phase of data and is flagged in its first segments only. The flag of the last
     segment comes after the last side write and takes no part."""
     foreign = np.asarray(foreign, dtype=bool)
     if qam:
         return foreign.copy()
-    return foreign & ~np.asarray(lock, dtype=bool)[..., :-1].any(axis=-1)
+    return foreign & ~np.asarray(lock, dtype=bool)[..., :-1].all(axis=-1)
 
 
 def segment_turns(turn, passed, strong=None):

@@ -216,14 +216,16 @@ def test_moved_symbols_after_a_qpsk_shift_leave_erased(monkeypatch):
 
 
 @pytest.mark.parametrize("qam", [False, True])
-def test_lock_flags_before_the_last_segment_keep_the_qpsk_foreign_flag_down(qam):
-    foreign = np.array([[True, True, True, False]])
-    lock = np.zeros((1, 4, 4), dtype=bool)
-    lock[0, 1, 0] = True
-    lock[0, 2, 3] = True
-    lock[0, 3, 1] = True
-    # the flag of the last segment comes after the last side write
-    expected = [True, qam, True, False]
+def test_lock_flags_in_every_segment_before_the_last_keep_the_qpsk_foreign_flag_down(qam):
+    foreign = np.array([[True, True, True, True, False]])
+    lock = np.zeros((1, 5, 4), dtype=bool)
+    lock[0, 1, :3] = True
+    lock[0, 2, :] = True
+    lock[0, 3, :2] = True
+    lock[0, 3, 3] = True
+    lock[0, 4, :] = True
+    # the first segments alone are what a shifted lane shows, and the flag of the last segment comes too late
+    expected = [True, qam, qam, True, False]
     assert slip.foreign_tracking(foreign, lock, qam).tolist() == [expected]
 
 

@@ -394,6 +394,7 @@ LOCK_BITS = POLS * LANES * 2
 # the last segment this many cycles before the end write
 LOCK_LEAD = 34
 LOCK_RATE = 0.15
+LOCK_ALL_RATE = 0.3
 CUT_W = SEG_W + 1
 SIDE_BITS = 16 + 1 + SEG_W + POLS * LANES * 2 + POLS * LANES + POLS * LANES * CUT_W + POLS * LANES
 
@@ -514,6 +515,9 @@ def build_case(name, plan, outdir):
                                           pack_pq_beat(pq, j), angle_word, end_word)
         # lock flags of the PLL lanes, each written into the flag of its segment parity
         lock = lock_rng.random((segs, POLS, LANES)) < LOCK_RATE
+        # lanes that do not track, flagged in every segment before the last
+        if fmt == 0:
+            lock[:segs - 1] |= lock_rng.random((POLS, LANES)) < LOCK_ALL_RATE
         for s_index in range(segs):
             closing = start + (s_index + 1) * period if s_index < segs - 1 else start + n
             lock_writes.append((max(0, closing - LOCK_LEAD), s_index % 2, lock[s_index]))
@@ -547,8 +551,8 @@ def build_case(name, plan, outdir):
                             frame_totals[pol][2] += 1
                             totals[pol][2] += 1
             cut = [[cuts[lane][pol] if s == segs - 1 else 0 for lane in range(LANES)] for pol in range(POLS)]
-            # a qpsk lane with a lock flag before its last segment raises no foreign flag
-            flags = [[foreign[lane][pol] and s == segs - 1 and not (fmt == 0 and lock[:segs - 1, pol, lane].any())
+            # a qpsk lane with a lock flag in every segment before the last raises no foreign flag
+            flags = [[foreign[lane][pol] and s == segs - 1 and not (fmt == 0 and lock[:segs - 1, pol, lane].all())
                       for lane in range(LANES)] for pol in range(POLS)]
             if s == segs - 1 and fmt == 0:
                 for pol in range(POLS):
