@@ -452,7 +452,7 @@ A slip after the last in-body pilot at S - P is caught by the end check unless n
 Lock flags
 ~~~~~~~~~~
 
-The PLL lane of a segment flags it when too many of its phase errors are large (lds_pll chapter). The flag of segment s < N - 1 is ORed into the erasure of its side write. The flag of the last segment is ORed into the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, so a flagged last segment loses the slots of a failed end check. The end check itself stays the phase check of the section above, and its bounds and its rate of false checks concern that check alone. The flags never change a turn and are no input of the segment rule, the tail rule or the end check. In QPSK the flags of segments 0 to N - 2 hold the foreign flag of their lane and polarization down (Side-table writes below).
+The PLL lane of a segment flags it when too many of its phase errors are large (lds_pll chapter). The flag of segment s < N - 1 is ORed into the erasure of its side write. The flag of the last segment is ORed into the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, so a flagged last segment loses the slots of a failed end check. The end check itself stays the phase check of the section above, and its bounds and its rate of false checks concern that check alone. The flags never change a turn and are no input of the segment rule, the tail rule or the end check. In QPSK a lane flagged in every segment from 0 to N - 2 raises no foreign flag (Side-table writes below).
 
 A flagged segment s < N - 1 does not erase the closing pilot and the two data slots after it, which the skew FIR reaches from its last symbols, as a turn change does. The side table has one erase bit per segment, and a second bit that kept the cause would take 4,096 flops at LANES = 128. A lane that does not track flags a run of segments, so this leak falls on the three slots after the run, with the weight of the outer FIR taps.
 
@@ -461,7 +461,11 @@ Side-table writes
 
 A write carries one segment number for every lane and polarization. Segment s < N - 1 is written 3 cycles after its closing pilot at (s + 1) P entered on ``bps_slip_pq``, with its turn and the erasure of the segment rule ORed with flag s mod 2 of ``pll_slip_lock``. The last segment is written one cycle after segment N - 2, with its turn, its segment-rule erasure and the cut c of every lane and polarization. So every write of a superframe lands between its ``slip_xout_ctl.first`` and its ``slip_xout_ctl.last``, a superframe gets exactly N writes, in segment order, and the whole side table of a superframe is written 4 cycles after its last pilot at S - P entered, which is P - 4 cycles before ``slip_xout_ctl.last``.
 
-The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The foreign flag of a lane and polarization is written with it. It is set when the head decision failed or an in-body pilot lies where noise at the acceptance SNRs does not put a pilot of the head turn: in QPSK a pilot that passes in another turn than the head decision and is strong, in 16-QAM and 64-QAM a pilot that does not pass with the head turn. lds_xpose_out erases the lanes before such a lane as shifted lanes (lds_xpose_out chapter). Noise turns a QPSK pilot and leaves it strong with a chance of about 4e-6 (the guard above), while a QPSK data symbol read at a pilot position after a symbol shift does so with a chance of about 0.72, and a 16-QAM or 64-QAM data symbol fails the head turn with a chance of 15/16. A real slip sets the flag as well. In QPSK a lane and polarization whose lock flag was set for any segment before the last one writes no foreign flag. A lane that does not track fails its pilots in every turn without any shift, while a shifted lane still tracks the carrier and keeps its detector quiet. Without this rule the lanes that pull in after a relock erase the lanes before them, and a superframe that tracks is lost whole (``top_directed8/stress_pull_qpsk``). lds_slip keeps one bit per lane and polarization, which the side write of segment 0 loads with its lock flag and every later write before the last ORs with its own. The lock flag of the last segment comes with the end write, after the foreign flag has been written, and takes no part. 16-QAM and 64-QAM keep every foreign flag. The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
+The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The foreign flag of a lane and polarization is written with it. It is set when the head decision failed or an in-body pilot lies where noise at the acceptance SNRs does not put a pilot of the head turn: in QPSK a pilot that passes in another turn than the head decision and is strong, in 16-QAM and 64-QAM a pilot that does not pass with the head turn. lds_xpose_out erases the lanes before such a lane as shifted lanes (lds_xpose_out chapter). Noise turns a QPSK pilot and leaves it strong with a chance of about 4e-6 (the guard above), while a QPSK data symbol read at a pilot position after a symbol shift does so with a chance of about 0.72, and a 16-QAM or 64-QAM data symbol fails the head turn with a chance of 15/16. A real slip sets the flag as well.
+
+In QPSK a lane and polarization whose lock flag was set for every segment before the last one writes no foreign flag. Such a lane does not track, so it fails its pilots in any turn without a shift, and after a relock the lanes that pull in would otherwise erase the lanes before them and lose a superframe that tracks (``top_directed8/stress_pull_qpsk``). A shifted lane takes its head phase from data, starts up to an eighth of a turn off and is flagged while it pulls in, but only in its first segments (interface chapter), so one unflagged segment keeps its foreign flag. lds_slip keeps one bit per lane and polarization, which the side write of segment 0 loads with its lock flag and every later write before the last ANDs with its own. The lock flag of the last segment comes with the end write, after the foreign flag has been written, and takes no part. At N = 2 the rule rests on segment 0 alone. 16-QAM and 64-QAM keep every foreign flag.
+
+The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
 The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 

@@ -174,7 +174,7 @@ The flag of a lane without a clean next lane is registered with its side table r
 Shifted lanes
 -------------
 
-A lane shows foreign pilots when lds_slip set its foreign flag (slip chapter) in either polarization. In QPSK lds_slip writes no foreign flag for a lane and polarization that its lock detector flagged before the last segment, so the lanes that pull in after a relock do not erase the lanes before them. A symbol shift in lane k moves every later sub-block, so lanes k + 1 and k + 2 read data or displaced pilots under all their pilots and show foreign pilots unless, in both polarizations, the head decision passes and every in-body pilot escapes the test by chance. A shift in lane k whose own pilots and the head check of sub-block k + 1 pass by chance is therefore erased with the whole of lane k. The second lane is needed at N = 4, where lane k + 1 alone stays quiet after about one QPSK shift in 2,000 (interface chapter). Lane LANES - 2 has only lane LANES - 1 after it.
+A lane shows foreign pilots when lds_slip set its foreign flag (slip chapter) in either polarization. In QPSK lds_slip writes no foreign flag for a lane and polarization that its lock detector flagged in every segment before the last, so the lanes that pull in after a relock do not erase the lanes before them. A symbol shift in lane k moves every later sub-block, so lanes k + 1 and k + 2 read data or displaced pilots under all their pilots and show foreign pilots unless, in both polarizations, the head decision passes and every in-body pilot escapes the test by chance. A shift in lane k whose own pilots and the head check of sub-block k + 1 pass by chance is therefore erased with the whole of lane k. The second lane is needed at N = 4, where lane k + 1 alone stays quiet after about one QPSK shift in 2,000 (interface chapter). Lane LANES - 2 has only lane LANES - 1 after it.
 
 Lane LANES - 1 has no next lane in time. It is erased whole when it shows foreign pilots itself or the phase check e' of its end check fails, and the tail status of three heads covers a shift after its last in-body pilot. The lock flag in the end fail bit of the lane still erases only the slots of a failed end check.
 

@@ -508,6 +508,50 @@ def turning(args):
                   f"{clean['segments']} segments", flush=True)
 
 
+def random_head_lanes(seed, p, s, snr_db, lanes=128):
+    """Flags of QPSK lanes on the carrier whose head phase is drawn at random in the third superframe after a lock, as
+    a lane that reads its head from data after a symbol shift. Returns the flags (POLS, LANES, N) of the second to the
+    fourth superframe."""
+    rng = np.random.default_rng(seed)
+    cfg = Config(fmt=0, p_sel={32: 0, 64: 1, 128: 2}[p])
+    sigma = math.sqrt(1 / 10 ** (snr_db / 10))
+    walk = math.sqrt(2 * math.pi * 1e6 / 51.2e9)
+    start = rng.uniform(0, 2 * math.pi, size=(2, lanes))
+    model = pll.Lanes(lanes)
+    flags = []
+    for number in range(4):
+        sent = (2 * rng.integers(0, 2, size=(2, lanes, s, 2)) - 1) @ np.array([1, 1j])
+        carrier = start[..., None] + np.cumsum(rng.normal(0, walk, size=(2, lanes, s)), axis=-1)
+        start = carrier[..., -1] + rng.normal(0, 0.3, size=(2, lanes))
+        noise = sigma * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
+        received = 64 * (sent * np.exp(1j * carrier) + noise)
+        r = np.clip(np.floor(np.stack([received.real, received.imag], axis=-1) + 0.5), -512, 511).astype(np.int64)
+        head = np.round((carrier[..., 0] + rng.normal(0, 0.05, size=(2, lanes))) * 2**20 / (2 * math.pi))
+        if number == 2:
+            head = rng.integers(0, 2**20, size=(2, lanes))
+        model.run(r, head.astype(np.int64) % 2**20, cfg, s, number == 0, 0)
+        if number > 0:
+            flags.append(model.lock.copy())
+    return flags
+
+
+def random_heads(args):
+    """Lanes flagged in some segment and in every segment before the last, after a random head phase and in the
+    settled superframes before and after it."""
+    for p in args.p:
+        for s in (256, 512):
+            counts = np.zeros((3, 3), dtype=np.int64)
+            for seed in args.seeds:
+                for index, flags in enumerate(random_head_lanes(seed, p, s, args.snr[0])):
+                    before_last = flags[..., :-1]
+                    counts[index] += (before_last.shape[0] * before_last.shape[1], int(before_last.any(axis=-1).sum()),
+                                      int(before_last.all(axis=-1).sum()))
+            print(f"P={p} S={s} N={s // p} {args.snr[0]} dB: lanes and polarizations flagged in some segment and in "
+                  f"every segment before the last, " + ", ".join(
+                      f"{label} {counts[index, 1]} and {counts[index, 2]} of {counts[index, 0]}"
+                      for index, label in enumerate(("settled", "random head", "after it"))), flush=True)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, default=8)
@@ -527,6 +571,7 @@ def main(argv=None):
     parser.add_argument("--ki", type=int)
     parser.add_argument("--turning", action="store_true")
     parser.add_argument("--held", action="store_true")
+    parser.add_argument("--random-head", action="store_true")
     parser.add_argument("--snr", type=float, nargs="+", default=[10.43, 9.8])
     parser.add_argument("--fmt", nargs="+", choices=["16qam", "64qam"], default=["16qam", "64qam"])
     parser.add_argument("--bounds", type=float, nargs="+",
@@ -540,6 +585,8 @@ def main(argv=None):
         departure_audit(args)
     elif args.turning:
         turning(args)
+    elif args.random_head:
+        random_heads(args)
     elif args.departures and args.rates:
         departure_rates(args)
     elif args.departures and args.case:
@@ -553,7 +600,7 @@ def main(argv=None):
     elif args.first is not None:
         stress(args)
     else:
-        parser.error("give --false-erasures, --departures, --turning, --first or --summary")
+        parser.error("give --false-erasures, --departures, --turning, --random-head, --first or --summary")
 
 
 if __name__ == "__main__":
