@@ -1438,7 +1438,7 @@ After a symbol shift the slots that only moved and kept their quarter carry data
    * - SL7
      - QPSK at 10.15 dB, S = 256, P = 64, LANES = 8, 21 symbols deleted in the fourth superframe (draw 11203 of the recovery stress, ``top_directed8/stress_pull_qpsk``). After the relock the lanes pull in and fail pilots in other turns than their heads, so their foreign flags erase the lanes before them, and a superframe whose lanes track is erased whole. Data leave 991.6 beats after the deletion against the limit of 768. Draws 11317 (1,763.1 against 1,536) and 11321 (768.0 against 768) are late the same way.
      - high
-     - In QPSK a lane and polarization whose lock detector flagged every segment before the last raises no foreign flag. The lock flag of the last segment comes after the last side write and is not used. A rule that took any flagged segment was weighed first and passes the three draws, but a lane that starts from the head phase of data, as the lanes after a shift do, is flagged in some segment while it pulls in. In the bit-accurate PLL lanes at 10.43 dB with the head phase of one superframe drawn at random this happened in 5.6 % (P = 128) to 26 % (P = 32) of the lanes at N of 4 or more, and in ``top_dir_insert_move_qpsk`` that rule held down every foreign flag of the shifted lanes. Flags in every segment before the last were seen in 8 of 5,120 such lanes at P = 64 and S = 256 (N = 4), in none at P = 128 and S = 512 and in none of 15,360 at N of 8 or more (``lock_detect.py --random-head``). At N = 2 the rule rests on segment 0 and held down 6.4 % of them, which is left open. On clean traffic no lane was flagged in any segment of superframes 1 to 11 (``erasure_causes.py``, seeds 11, 101 and 201 at 10.43 dB), so the rule does not change the erasure there (0.78 %, 1.28 % and 3.84 % of the segments with it and without it). The derived shift residual stays below 1e-6 per shift (interface chapter). The rule costs one flop per lane and polarization in lds_slip.
+     - In QPSK a lane and polarization whose lock detector flagged every segment before the last raises no foreign flag. The lock flag of the last segment comes after the last side write and is not used. A rule that took any flagged segment was weighed first and passes the three draws, but a lane that starts from the head phase of data, as the lanes after a shift do, is flagged in some segment while it pulls in. In the bit-accurate PLL lanes at 10.43 dB with the head phase of one superframe drawn at random this happened in 5.6 % (P = 128) to 26 % (P = 32) of the lanes at N of 4 or more, and in ``top_dir_insert_move_qpsk`` that rule held down every foreign flag of the shifted lanes. Flags in every segment before the last were seen in 8 of 5,120 such lanes at P = 64 and S = 256 (N = 4), in none at P = 128 and S = 512 and in none of 15,360 at N of 8 or more (``lock_detect.py --random-head``). At N = 2 the rule rests on segment 0 and held down 6.4 % of them, which is left open. On clean traffic no lane was flagged in any segment of superframes 1 to 11 (``erasure_causes.py``, seeds 11, 101 and 201 at 10.43 dB), so the rule does not change the erasure there (0.78 %, 1.28 % and 3.84 % of the segments with it and without it). The derived shift residual stays below 1e-6 per shift (interface chapter). Over draws 11000 to 11399 at LANES = 8 (``FIRST=11000 COUNT=400 LANES=8 scripts/stress.sh``) the three draws pass, no other verdict changes, and the erased share of steady state in QPSK at P = 64 falls from 546 to 535 of 11,808 segments. The rule costs one flop per lane and polarization in lds_slip.
      - ``top_directed8/stress_pull_qpsk`` (late without the rule in the model), ``test_lanes_pulling_in_after_a_relock_keep_their_data``, ``test_lock_flags_in_every_segment_before_the_last_keep_the_qpsk_foreign_flag_down``, ``dv/unit/slip`` (random lock flags and lanes flagged in every segment before the last, against the testbench's own model), recovery stress draws 11000 to 11399 at LANES = 8.
 
 Tracking window bound and seed trend
