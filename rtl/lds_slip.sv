@@ -331,6 +331,24 @@ module lds_slip
     end
   end
 
+  // lanes flagged in every segment before the last
+  logic [POLS-1:0][LANES-1:0] lock_all_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_all_q <= '0;
+    end else if (write_q && !write_last_q) begin
+      lock_all_q <= ((write_seg_q == '0) ? '1 : lock_all_q) & lock_side;
+    end
+  end
+
+  // A QPSK lane that does not track fails its pilots without any shift, so it raises no foreign
+  // flag. A shifted lane pulls in from the head phase of data and is flagged in its first
+  // segments only, so one unflagged segment keeps its flag.
+  logic [POLS-1:0][LANES-1:0] foreign_kept;
+
+  assign foreign_kept = (frame_q.fmt == FMT_QPSK) ? side_foreign & ~lock_all_q : side_foreign;
+
   assign slip_xout_side = '{
           valid: write_q,
           last: write_last_q,
@@ -338,7 +356,7 @@ module lds_slip
           turn: side_turn,
           erase: side_erase | lock_side,
           cut: side_cut,
-          foreign: side_foreign
+          foreign: foreign_kept
       };
 
   // event counts, one adder tree level per stage

@@ -53,6 +53,17 @@ def foreign_pilots(turn, passed, strong, head_turn, head_pass, qam):
     return ~np.asarray(head_pass, dtype=bool) | foreign.any(axis=-1)
 
 
+def foreign_tracking(foreign, lock, qam):
+    """Foreign flags (POLS, LANES) without the lanes that do not track. In QPSK a lane whose lock detector flagged
+    every segment before the last one explains its failed pilots by its own phase, so it raises no foreign flag. A
+    shifted lane pulls in from the head phase of data and is flagged in its first segments only. The flag of the last
+    segment comes after the last side write and takes no part."""
+    foreign = np.asarray(foreign, dtype=bool)
+    if qam:
+        return foreign.copy()
+    return foreign & ~np.asarray(lock, dtype=bool)[..., :-1].all(axis=-1)
+
+
 def segment_turns(turn, passed, strong=None):
     """Turn and erasure of every segment from its opening and closing pilots, last segment from its opening pilot
     when that passes. A segment after segment 0 that takes a new turn from a weak opening pilot is erased."""
