@@ -1479,7 +1479,7 @@ Two draws of the recovery stress at LANES = 8 from draw 11000 on left 64-QAM seg
 Held lock flags
 ---------------
 
-At LANES = 8 about one second FOE word after a QPSK lock in eleven lies more than 8,192 words from the carrier, and the lanes of the superframes after it turn until the word has been tracked close enough. The count of the lock detector misses a turning QPSK segment with a chance of about 0.19 at P = 32, so such locks left wrong segments without erasure far more often than once in a million. The flag is now held in QPSK (Held flags in the lds_pll chapter). The changed chapters have not been read by an independent reviewer.
+At LANES = 8 about one second FOE word after a QPSK lock in eleven lies more than 8,192 words from the carrier, and the lanes of the superframes after it turn until the word has been tracked close enough. The count of the lock detector misses a turning QPSK segment with a chance of about 0.19 at P = 32, so such locks left wrong segments without erasure far more often than once in a million. The flag is now held in QPSK (Held flags in the lds_pll chapter). The changed chapters were later read from the specification alone (Reading of the PLL lane rules below).
 
 .. list-table::
    :header-rows: 1
@@ -1495,3 +1495,100 @@ At LANES = 8 about one second FOE word after a QPSK lock in eleven lies more tha
      - high
      - In QPSK every lane is suspect from the first symbol of a superframe that carries ``hdr.first_after_lock`` and from every segment whose count reaches ``LOCK_LIMIT``, and stays suspect until two segments in a row count at most ``LOCK_CLEAR`` (3, 8 and 16 at P = 32, 64 and 128). Every segment that closes while the lane is suspect is flagged, except the second of those two. At P = 32, where lds_slip reads the flag of segment s 5 cycles after segment s + 1 closes, a count of s + 1 at the limit also flags s. The lost-lane restart still reads the count flags alone. Hysteresis at a lower limit, a run of large errors, a window of two segments and the distance of the integrator from the FOE target were weighed. A lower limit next to a flag still misses a turning segment that counts below that limit, a window of two segments can use the next segment only at P = 32, a run of large errors is short in a lane that turns by several quarters per segment, and at LANES = 8 the FOE target is itself thousands of words off in the locks that need the rule. None of them was built into the model. The held flag costs 3 flops per lane and polarization. In the bit-accurate model it leaves none of about 101,000 turning segments that the pilots cannot see unflagged, adds no erasure on ``top_dir_qpsk_erasure``, and makes draw 11321 of the recovery stress late at exactly its limit, because the segments in which lanes pull in after the relock are erased (lds_pll Results).
      - ``top_directed8/stress_turn_qpsk`` (fails without the rule in the model), ``dv/unit/pll_lane`` case ``lock_qpsk`` (held flags and a flag set by the next segment), ``test_held_flags_of_qpsk``, ``test_next_segment_flags_the_one_before_at_p32_only``, ``test_held_flags_erase_the_turning_segment_of_draw_11065``, the assertion ``held_flags_segment`` of ``lds_pll_chk``, ``python3 dv/model/lock_detect.py --turning`` and ``--false-erasures --held``
+
+Reading of the PLL lane rules
+-----------------------------
+
+These rows come from a reading of the specification alone, in which the held lock flags of QPSK, the seed trend held over a window start and the departure check below KI 10 were worked through by hand with concrete cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RP1
+     - QPSK, S = 512, P = 32, a suspect lane whose segments 5 and 6 both turn by a quarter and count 3 and 2. Segment 6 clears the bit and is not flagged, and it leaves unflagged when segment 7 counts below 9. The Held flags results of the lds_pll chapter counted a miss only for a turning segment after the clear, as (3.9e-5)^2 x 0.05^2 = 4e-12 per turning segment and 3e-9 per lock, which leaves out the clearing segment itself.
+     - medium
+     - Text changed in the lds_pll chapter. The miss per turning segment is about (3.9e-5)^2 x 0.05 = 8e-11 at P = 32, set by the clearing segment, and below about 3e-10 and 1.2e-9 at P = 64 and 128, where no quiet turning segment occurred. Per lock at LANES = 8 and S = 512 this gives about 6e-8 at P = 32 and below 1.3e-7 and 2.3e-7 at P = 64 and 128, still below one in a million. The rule is unchanged.
+     - Worked case: suspect lane, counts 3 and 2 at P = 32. No test holds a clearing segment that turns.
+   * - RP2
+     - S = 256, P = 64 (N = 4), a lane after a symbol shift that counts 20, 10 and 5 in segments 0 to 2. Segment 1 is held, and segment 2 does not clear the bit because segment 1 counted more than 8, so the lane is flagged in every segment before the last and its QPSK foreign flag is held down by the rule of the lds_slip chapter, which reads ``pll_slip_lock`` with the held flags. With the count alone only segment 0 was flagged and the foreign flag stayed. The held-down rates of the shift residual in the interface chapter (1.6e-3 at N = 4, none at N of 8 or more, 6.4 % at N = 2, ``lock_detect.py --random-head``) were measured before the held flags, so the derived residual of about 7.6e-7 per shift no longer rests on a measurement.
+     - medium
+     - Open. Either the random-head rates are measured again with held flags and the shift residual restated, or lds_slip takes the copy of the count flag that the lost-lane write already uses, which is a design change of lds_pll and lds_slip and would have to keep ``top_directed8/stress_pull_qpsk`` passing.
+     - Worked case: shifted lane at N = 4 with counts 20, 10 and 5. No test runs a shift into a lane held by the count of its first segment.
+   * - RP3
+     - LANES = 8, T = 48 at S = 512, the next superframe halves S and starts lane 3 of X from ``256 win`` as a lost lane. The hold leaves T at 48 in place of the halving to 24, so the superframe after it starts every lane of X with the change of a whole S = 512 period, about 19.5 MHz too much on the steepest slope of the tone at LANES = 128. The same holds for a doubling, where T stays at half its scaled value.
+     - low
+     - Open. The hold would have to replace only the trend formed from the means and keep the scaling at a change of S, in lds_pll_seed and both models.
+     - Worked case: halving of S with a lost lane. ``pll_lane/trend_gap`` halves and doubles S, and no case of the specification combines that with a window start.
+   * - RP4
+     - LANES = 8, 64-QAM, three lanes of a group restart from the median, each 100 MHz from it. The mean moves by 3 x 100/8 = 37.5 MHz, beyond the pull-in, while the text asked the lanes to "lie together more than about 280 MHz" from the median, which reads as each lane at 280 MHz.
+     - low
+     - Text changed in the lds_pll chapter (Trend after a restart) and the interface residuals: the distances of the lanes that restart from the median must add up to more than about 280 MHz (eight times the pull-in), for example three lanes at about 93 MHz each.
+     - Worked case: three lanes 100 MHz off. Calculation only.
+   * - RP5
+     - QPSK, S = 256, P = 32, LANES = 8. Lane 2 of Y turns through the first superframe after a lock with counts 6, 7, 5, 8, 6, 7, 5 and 8, never 9 or more and never two counts of 3 or less in a row, so it enters the next superframe suspect, and its segment 0 there is flagged at a count of 6. The erasure list of the interface chapter named only an earlier segment with too many large errors, which this lane never had.
+     - low
+     - Text changed in the Erasure list of the interface chapter, which now names the start of the first superframe after a lock as a second source of a held flag.
+     - Worked case: lane 2 of Y. ``dv/unit/pll_lane`` case ``lock_qpsk`` (31 segments held below the limit).
+   * - RP6
+     - QPSK, P = 64, counts 20, 5 and 4 in segments 0 to 2. Segment 2 closes while the lane is suspect and clears the bit, so it is not flagged, while the Checks section said that ``held_flags_segment`` asserts a flag on every segment that closes while the lane is suspect.
+     - low
+     - Text changed in the Checks section of the lds_pll chapter, which now excepts the segment that clears the bit, as the Held flags section does.
+     - Worked case: counts 20, 5 and 4. The assertion ``held_flags_segment`` itself was not read.
+   * - RP7
+     - A QPSK superframe at P = 128 ends with a suspect lane whose last segment counts 12, and the next QPSK superframe, at P = 32, counts 2 in segment 0. Against ``LOCK_CLEAR`` of P = 128 the count of 12 is quiet and segment 0 clears the bit, while against that of P = 32 it is not. The rule did not say which value applies.
+     - low
+     - Text changed in the Held flags section: each count is taken against ``LOCK_CLEAR`` of the P of its own superframe, which is what the one-bit record of the last quiet segment implies.
+     - Worked case: P = 128 then P = 32. No test changes P while a lane is suspect.
+   * - RP8
+     - The Held flags section gave 0.19, 0.012 and below 1e-3 as the share of turning QPSK segments that a count alone misses. These are the binomial tails of a uniform phase (Binomial(32, 0.34) at most 8 gives 0.189), while the measured lanes of the same section give 0.046 to 0.053 of the segments turning by a quarter or more below the limit at P = 32, and 6.0 to 6.7 % of the turning and wrong segments unflagged.
+     - low
+     - Text changed: the figures are marked as calculated for a lane with a uniform phase. The opening of the Held lock flags section of this review also rests on the calculated 0.19.
+     - Worked case: binomial tails at P = 32, 64 and 128 against the table of the Held flags section.
+   * - RP9
+     - A 64-QAM superframe at KI 9. The lds_pll chapter and DL16 say that the register description asks software to keep KI at 10 or more, while the PLL row of the register table only said that the check runs at KI 10 to 15.
+     - low
+     - Text changed in the PLL row of the register table, which now says that KI should be kept at 10 or more in 16-QAM and 64-QAM. KI below 10 is still accepted and not refused.
+     - Worked case: KI 9 in 64-QAM. ``test_departure_check_is_off_below_ki_10``.
+   * - RP10
+     - The interface residuals read that below KI 10 the samples spread beyond the bounds, "so no lane departs". A spread beyond the bounds would make lanes in lock depart, and none departs because the check is off there.
+     - low
+     - Text changed in the interface residuals: the check is off because the samples spread, and no lane departs, restarts or is flagged there.
+     - Reviewed text only.
+   * - RP11
+     - The judged false erasures of the departure check (2.1e-4 per sub-block, DL17) and the rates of DL18 were measured at KI 10, while the acceptance registers of the loss budget and the profile without laser phase noise use KI 11, and the Loop gains table has no row at KI 11. The interface residual did not say at which KI its rate holds.
+     - low
+     - Text changed in the interface residuals, which now give the rate at KI 10. The rate at the acceptance KI of 11 is open and would need ``python3 dv/model/lock_detect.py --departures --audit --ki 11`` on the clean channels of the Judged flags section.
+     - Worked case: KI 11 of the acceptance registers against the KI of the measurement. Not run.
+   * - RP12
+     - LANES = 128, lane 37 of X is lost and starts from ``256 win``, no lane of Y does. The rule holds T of X only, while the interface residual said the trend is held over a superframe "whose lanes restarted" from the window target, which reads as all lanes and both polarizations.
+     - low
+     - Text changed in the interface residuals: the trend of a polarization is held over a superframe that started any of its lanes from the window target.
+     - Worked case: one lost lane of X. ``test_trend_is_held_over_a_window_start``.
+   * - RP13
+     - 64-QAM at KI 12 with a pull-in assumed below 25 MHz (not measured). A lane 22 MHz from its median keeps its own seed because it lies inside ``DRIFT_RESTART``, and a lane 30 MHz off restarts from the median. The Loop gains section said only that a lane between its pull-in and 37.5 MHz is missed more often, which mixes the erasure bound with the restart bound.
+     - low
+     - Text changed in the Loop gains section: such a lane leaves its last segment unerased more often there, and one between its pull-in and 25 MHz is not restarted. The pull-in at KI 12 and above is still not measured.
+     - Worked case: lanes 22 and 30 MHz off at KI 12. Not measured.
+   * - RP14
+     - DL16 is covered by a superframe at KI 6 in ``dv/unit/pll_lane`` case ``qam16``, but the Results table of the lds_pll chapter lists that case without a superframe below KI 10, so the specification shows no test in which the check is off by KI.
+     - low
+     - Open (text). The Results row of ``qam16`` should name its superframe at KI 6 once the case has been checked.
+     - ``dv/unit/pll_lane`` case ``qam16`` as named by DL16.
+   * - RP15
+     - Reset in the middle of a superframe. The Reset section of the lds_pll chapter lists the seed samples, means, trends and ``corr_kept``, and other sections the lost, departure and restart bits, but no section says what reset does to the window-start flops of the groups and the hold bit of T. The hold bit is registered again at every ``ctl.first`` before it is used, so no output depends on it, but the requirements ask for control state to be reset.
+     - low
+     - Open (text). The Reset section should name both once the RTL has been checked against it.
+     - Worked case: reset in the middle of a superframe. ``pll_lane/reset``.
+   * - RP16
+     - LANES = 128. The seed timing said that "each lane group" ORs the window starts of its lanes, while the chapter has lane groups of 8 for the control copies (16 groups) and departure groups of G = 16 (8 groups per polarization). Only the OR of LANES/G bits that follows shows which is meant.
+     - low
+     - Text changed: each group of G lanes ORs the window starts of its lanes.
+     - Reviewed text only.
+
+The flop count of the held flags (11 per lane and polarization, 2,816 at LANES = 128), the 5 cycles by which segment s + 1 reaches the flag of segment s at P = 32, the Poisson shares of quiet segments in lock (0.946, 0.995 and 0.9999), the counts and Poisson intervals of DL17 and DL18 and the departure bounds in words and MHz were recomputed and agree with the text.

@@ -207,9 +207,9 @@ The count saturates at 63. It is cleared for the first symbol of every segment a
 Held flags
 ~~~~~~~~~~
 
-A count alone misses a turning QPSK segment when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound, which happens to about 0.19, 0.012 and below 1e-3 of such segments at P = 32, 64 and 128, and it misses a segment in which the lane pulls in partway unless the turning part is long enough (on average from 0.8, 0.65 and 0.55 of the segment). Such a segment leaves wrong without erasure when the lane locks in the quarter that its opening pilot gave it. A lane that turns through one segment nearly always turns through the segments next to it, so in QPSK the flag is held from segment to segment.
+A count alone misses a turning QPSK segment when fewer than ``LOCK_LIMIT`` of its symbols exceed the bound, which happens, by calculation for a lane whose phase is uniform over the decision region, to about 0.19, 0.012 and below 1e-3 of such segments at P = 32, 64 and 128, and it misses a segment in which the lane pulls in partway unless the turning part is long enough (on average from 0.8, 0.65 and 0.55 of the segment). Such a segment leaves wrong without erasure when the lane locks in the quarter that its opening pilot gave it. A lane that turns through one segment nearly always turns through the segments next to it, so in QPSK the flag is held from segment to segment.
 
-Each lane and polarization keeps a suspect bit. It is set in every lane at the first symbol of a superframe that carries ``hdr.first_after_lock``, and at the close of every segment whose count reaches ``LOCK_LIMIT``. A segment that closes while its lane is suspect is flagged whatever its count. The bit is cleared at the close of a segment whose count is at most ``LOCK_CLEAR`` when the segment before it in the same lane also counted at most ``LOCK_CLEAR``. That segment may be the last one of the previous superframe the lanes processed, and after the first symbol of a superframe that carries ``hdr.first_after_lock`` it never is. The segment that clears the bit is not flagged, because its lane has been quiet since the start of the segment before it. That earlier quiet segment is flagged while the lane is suspect, because a lane that pulls in early in it can still leave it in the wrong quarter. In 16-QAM and 64-QAM the bit is cleared at every close and flags nothing.
+Each lane and polarization keeps a suspect bit. It is set in every lane at the first symbol of a superframe that carries ``hdr.first_after_lock``, and at the close of every segment whose count reaches ``LOCK_LIMIT``. A segment that closes while its lane is suspect is flagged whatever its count. The bit is cleared at the close of a segment whose count is at most ``LOCK_CLEAR`` when the segment before it in the same lane also counted at most ``LOCK_CLEAR``, each count taken against ``LOCK_CLEAR`` of the P of its own superframe. That segment may be the last one of the previous superframe the lanes processed, and after the first symbol of a superframe that carries ``hdr.first_after_lock`` it never is. The segment that clears the bit is not flagged, because its lane has been quiet since the start of the segment before it. That earlier quiet segment is flagged while the lane is suspect, because a lane that pulls in early in it can still leave it in the wrong quarter. In 16-QAM and 64-QAM the bit is cleared at every close and flags nothing.
 
 .. list-table::
    :header-rows: 1
@@ -390,7 +390,7 @@ Over draws 11000 to 11399 of the recovery stress at LANES = 8 (``FIRST=11000 COU
 
 On the clean channels of the Judged flags section at LANES = 8 and KI = 10 (``python3 dv/model/lock_detect.py --departures --audit --lanes 8 --ki 10``, seed sets 3000 to 3190 in steps of 10 for 16-QAM at P = 32 and in steps of 20 for the other five), the hold acted in 20 superframes of the five sets in steps of 20. In 16-QAM at P = 128 it lowered the false erasures of the departure check from 2 to 0 in 3,520 sub-blocks, the departures from 29 to 15 and the sample offset from 15.7 to 11.9 MHz rms, and neither run left a last segment wrong without erasure. In 64-QAM at P = 128 two more lanes restarted with the hold (93 against 91) and the other counts were the same, with 8 false erasures in 3,520 sub-blocks in both runs. The other formats and P gave the same counts with and without the hold. LANES = 128 and the other seed sets were not run.
 
-A restart from the group median is not covered. It moves F by the jump of the restarted lanes divided by LANES, and T takes that in. By calculation, at LANES = 8 this exceeds the 64-QAM pull-in only when the lanes that restart from the median lie together more than about 280 MHz from it.
+A restart from the group median is not covered. It moves F by the jump of the restarted lanes divided by LANES, and T takes that in. By calculation, at LANES = 8 this exceeds the 64-QAM pull-in only when the distances of the lanes that restart from the median add up to more than about 280 MHz (eight times the pull-in), for example three lanes each more than about 93 MHz from it.
 
 Restart of a lost lane
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -457,7 +457,7 @@ The last superframes at S = 512 before the commit gave 5.2e-04 and 5.3e-04. A tr
 
 Example, LANES = 8, polarization X: after a superframe with g = (100, 200, ..., 800), F = 450, T = 48, and the next superframe continuing it, neither of them carrying ``hdr.first_after_lock``, carrying ``foe_delta = 1`` and holding no error, every lane starts from g[k] + 48 - 256 and keeps it, so the new g is (-108, -8, ..., 592), F = 242 and T = 242 - 450 + 256 = 48. Had a superframe been dropped in between, the lanes would start from the same seeds and T would stay 48. Had the new superframe also halved S, T would become 24. The model tests ``test_seed_is_own_sample_plus_trend`` and ``test_trend_is_held_across_a_gap_or_a_change_of_s`` run these cases, and ``test_first_superframe_after_a_lock_starts_from_its_correction``, ``test_second_superframe_dropped_after_a_lock``, ``test_first_superframe_after_an_abandon_starts_from_its_correction`` and ``test_trend_after_a_lock_is_the_lane_slope`` run the rules after a lock. Example: a first superframe after a lock with ``corr = -3000`` starts every lane from -768000, and a second superframe that continues it with ``foe_delta = -3000`` and a lane slope T = 40 starts lane k from g[k] + 768040. Had a superframe been dropped between them with the second carrying ``foe_delta = 5``, ``corr_kept`` would be -3000 and lane k would start from g[k] + 40 - 256 (5 - 3000) = g[k] + 766760.
 
-The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. ``win`` lies within twice the word limit of 40,960, so ``256 win`` never saturates either. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. Each lane group ORs the window starts of its lanes into a flop in every cycle. In the cycle of ``ctl.first`` the unit registers per polarization the OR of these flops, or 0 when the superframe carries ``hdr.first_after_lock``, and this bit disables the register of T when the superframe's own T is formed. The lost and restart bits are final at least 9 cycles before ``ctl.first`` and hold until the load, so the group flops equal the selects that the lanes load with, and the cycle of ``ctl.first`` sees only an OR of LANES/G bits. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
+The sample is taken in the cycle in which symbol S - 16 is in the table stage (t + 2 in the table below). The tree adds one level per cycle from the registered samples, so the mean and the lane slope ``(G_hi - G_lo) >>> (log2(LANES) - 2)`` are registered log2(LANES) cycles after the sample and T one cycle later, 8 cycles after the sample at LANES = 128. The next ``ctl.first`` comes at least 14 cycles after the sample. In that cycle the unit registers per polarization ``T - 256 (foe_delta + corr_kept)``, ``256 corr`` and ``sat(256 win, 26)``, and in the next cycle every lane loads the saturated sum of its own g and that offset, ``256 corr`` or the restart value. ``win`` lies within twice the word limit of 40,960, so ``256 win`` never saturates either. The lost bit of a lane is written with the flag of every segment s < N - 1 and read at the next ``ctl.first``, before segment 0 of the new superframe closes. Each group of G lanes ORs the window starts of its lanes into a flop in every cycle. In the cycle of ``ctl.first`` the unit registers per polarization the OR of these flops, or 0 when the superframe carries ``hdr.first_after_lock``, and this bit disables the register of T when the superframe's own T is formed. The lost and restart bits are final at least 9 cycles before ``ctl.first`` and hold until the load, so the group flops equal the selects that the lanes load with, and the cycle of ``ctl.first`` sees only an OR of LANES/G bits. The product of an 18-bit ``corr`` and 256 fits the 26-bit integrator, so its saturation never acts.
 
 lds_foe registers ``corr`` with the eof beat of a superframe at ``fsync_foe_nat`` and holds it until the next eof beat. The word it prepares is ready 37 cycles after the close beat (beat S - 48) at the input, and the eof beat (beat S - 1) comes at least 47 cycles after the close beat, so ``corr`` is final when it is registered. ``ctl.first`` of the same superframe follows exactly 13 cycles after that eof beat (7 cycles in lds_foe and 6 in lds_xpose_in), and the next eof beat comes at least S_MAX/2 = 256 valid beats later. The lanes therefore read the ``corr`` of their own superframe for both S, every LANES and any pattern of tvalid gaps. Gaps only lengthen the time from the close beat to the eof beat, and no gap falls between the eof beat and ``ctl.first`` because both pipelines run every cycle.
 
@@ -685,7 +685,7 @@ The spread of the samples follows the loop gain. The same command with ``--ki K`
      - 0 of 1,056, no departure
      - not run
 
-Below KI 10 the samples of lanes in lock spread beyond the bounds, and bounds scaled with the spread would lie beyond the 64-QAM pull-in of about 35 MHz, where a restart no longer brings a lane in. The check is therefore off at KI below ``DRIFT_KI_MIN`` = 10, taken with the format at the sample. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. From KI 10 to 15 the bounds are the same. At KI 12 and above the spread shrinks and no lane departed, while a narrower loop also pulls in less, so a lane between its pull-in and 37.5 MHz is missed more often there. That was not measured. The register description of the interface chapter asks software to keep KI at 10 or more in 16-QAM and 64-QAM.
+Below KI 10 the samples of lanes in lock spread beyond the bounds, and bounds scaled with the spread would lie beyond the 64-QAM pull-in of about 35 MHz, where a restart no longer brings a lane in. The check is therefore off at KI below ``DRIFT_KI_MIN`` = 10, taken with the format at the sample. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. From KI 10 to 15 the bounds are the same. At KI 12 and above the spread shrinks and no lane departed, while a narrower loop also pulls in less, so a lane between its pull-in and 37.5 MHz leaves its last segment unerased more often there, and one between its pull-in and 25 MHz is not restarted. That was not measured. The register description of the interface chapter asks software to keep KI at 10 or more in 16-QAM and 64-QAM.
 
 Timing
 ------
@@ -756,7 +756,7 @@ Reset clears the control pipeline and sets the group copies to the values of the
 Checks
 ------
 
-The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it, that lane 0 of X flags every QPSK segment that closes while it is suspect (``held_flags_segment``), that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, that the hold bit of T registered at ``ctl.first`` equals the OR of the window starts that the lanes load with, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
+The bound checker ``lds_pll_chk`` asserts that ``pll_bps_ctl`` is ``xin_pll_ctl`` delayed by 5 cycles, that the input runs S cycles without a bubble, that the filter of symbol j uses the error of symbol j - 4 and none for j < 4, that lane 0 starts every superframe from its head-table entry, that the first and the last lane load their seeds, start from ``256 corr`` in every superframe that carries ``hdr.first_after_lock``, whatever the superframe before it, that no superframe starts while a seed sample is still being summed, that the decision levels handed to lds_iqest are odd and inside the format, that every head-table entry read at ``ctl.first`` was written after the ``sof`` of its table, that every accept follows a ``sof``, that no element of C moves against the sign of its step, which is how a wrap would show, that lane 0 of X has its odd flag set when its last segment closes after the departure check flagged it, that lane 0 of X flags every QPSK segment that closes while it is suspect, other than the segment that clears the bit (``held_flags_segment``), that every group copy of the lane control equals the value formed from the pipeline in the same cycle, that every copy of C equals C, that the hold bit of T registered at ``ctl.first`` equals the OR of the window starts that the lanes load with, and that the picks select the sample and the error of lane j mod LANES. Its cover points ``departed_erase`` and ``departed_restart`` record a flag of the departure check at the close of a last segment and a restart of a lane that is not lost.
 
 Results
 -------
@@ -929,7 +929,7 @@ The held flags of QPSK were measured on the bit-accurate lanes alone with ``pyth
      - 0 and 0 of 54,871
      - 0 and 0 of 73,728
 
-With held flags a turning segment leaves unflagged only after its lane has counted at most ``LOCK_CLEAR`` in two turning segments in a row and then counts below ``LOCK_LIMIT``, at P = 32 in two segments in a row. Two such quiet turning segments in a row never occurred. One alone occurred in 13 of 334,045 turning segments at P = 32 (3.9e-5) and in none of 207,206 at P = 64 and 108,385 at P = 128. Taking consecutive segments as independent, the chance of a miss per turning segment is about (3.9e-5)^2 x 0.05^2, or 4e-12, at P = 32 and smaller at longer P, and a lock that leaves the lanes off for three superframes at LANES = 8 holds about 800 turning segments, which gives about 3e-9 per lock. This is a calculation from the rates above, and the independence of the counts of consecutive segments was not measured. The count alone missed 6.0 to 6.7 % of the turning and wrong segments at P = 32 in these runs, and 1 and 7 of about 19,000 at P = 64. These lanes turn at a steady rate, so the miss chances are lower than those of the Lock detector section at P = 64 and 128.
+With held flags a suspect lane leaves a turning segment unflagged only when that segment and the turning segment before it both count at most ``LOCK_CLEAR``, because the segment that clears the bit is not flagged, and at P = 32 only when the next segment also counts below ``LOCK_LIMIT``. Once the bit is clear, a later turning segment leaves unflagged when it counts below ``LOCK_LIMIT``, at P = 32 together with the next segment. Two such quiet turning segments in a row never occurred. One alone occurred in 13 of 334,045 turning segments at P = 32 (3.9e-5) and in none of 207,206 at P = 64 (below 1.8e-5 at 95 %) and 108,385 at P = 128 (below 3.4e-5). Taking consecutive segments as independent, the chance of a miss per turning segment is about (3.9e-5)^2 x 0.05, or 8e-11, at P = 32, set by the segment that clears the bit, and below about 3e-10 at P = 64 and 1.2e-9 at P = 128. A lock that leaves the lanes off for three superframes at LANES = 8 and S = 512 holds about 800 turning segments at P = 32, 400 at P = 64 and 200 at P = 128, which gives about 6e-8 per lock at P = 32 and below about 1.3e-7 and 2.3e-7 at P = 64 and 128. This is a calculation from the rates above, and the independence of the counts of consecutive segments was not measured. The count alone missed 6.0 to 6.7 % of the turning and wrong segments at P = 32 in these runs, and 1 and 7 of about 19,000 at P = 64. These lanes turn at a steady rate, so the miss chances are lower than those of the Lock detector section at P = 64 and 128.
 
 The held flags do not reach a lane that starts to turn after it has settled, which can happen only when a superframe after the first after a lock starts the lane far from the carrier. Such a lane is caught by its count alone, and at P = 32 by the count of the next segment as well, so with the rates above a wholly turning segment leaves unflagged about one time in 400 at P = 32 (0.05^2), one in 5,000 to 10,000 at P = 64 and less often at P = 128. No rate of such starts is given.
 
