@@ -84,32 +84,33 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes, all on commit 78e178d (`make synth`, `NUM_CORES=2`, on a machine shared with layout runs). Since that commit five files of the RTL changed: `lds_pll` and `lds_iqest` (copies of the lane control and of C per group of 8 lanes), `lds_pll_lane` (its input register loads every cycle), `lds_pll_seed` (the median and the restart bound of the departure check), `lds_xpose_out` (the miss count and the erasure of turns without a clean next lane) and `lds_foe` (the kept word, its clears by a long gap and by missed heads, and the carried acquisition window). Of the runs that contain them only `lane_pll` and `pll` were made again, on commit 2205f3a with the lane group copies but before the departure changes (22,388 cells and +369.9 ps, and 411,314 cells and +369.9 ps). The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s) passes, with its worst path inside the lane command copies of `lds_bps`, and `top_l8_units` was not repeated.
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes (`make synth` with `SYN_RUNS` naming the runs, `NUM_CORES` of 1 or 2, on a machine shared with layout runs and tests). Each run was made on the last commit before the RTL it reads changed, or later, so every row but `top_l8` holds the RTL of commit 415ea4d. The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s, with its worst path inside the lane command copies of `lds_bps`) was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated, and neither was `top_l8_units`.
 
-| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) |
-|---|---|---|---|---|
-| `lane_pll` | 22,314 | 2,619 | 0 | +386.0 |
-| `lane_bps` | 54,410 | 7,264 | 4 | +473.8 |
-| `lane_headphase` | 349 | 54 | 0 | +1718.0 |
-| `lane_skew` | 123,876 | 14,950 | 0 | +412.6 |
-| `lane_demap` | 114,840 | 13,687 | 0 | +803.6 |
-| `lane_fsync` | 16,947 | 1,926 | 0 | +356.8 |
-| `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 |
-| `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 |
-| `lane_xpose_side` | 823 | 132 | 0 | +1680.1 |
-| `regs` | 9,165 | 1,143 | 0 | +1074.6 |
-| `fsync` | 380,138 | 60,151 | 30 | +8.0 |
-| `foe` | 163,421 | 20,809 | 0 | +580.8 |
-| `xpose_in` | 22,030 | 25,451 | 32 | +1002.4 |
-| `pll` | 411,908 | 48,839 | 0 | +386.0 |
-| `iqest` | 12,047 | 1,430 | 0 | +1006.4 |
-| `bps` | 876,470 | 117,134 | 64 | +304.6 |
-| `slip` | 44,520 | 5,460 | 0 | +950.2 |
-| `xpose_out` | 50,704 | 51,199 | 32 | +1330.6 |
-| `skew` | 305,217 | 37,454 | 0 | +412.6 |
-| `demap` | 268,309 | 32,478 | 0 | +802.5 |
-| `mon` | 16,822 | 2,265 | 0 | +954.2 |
-| `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 |
+| Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
+|---|---|---|---|---|---|
+| `lane_pll` | 22,337 | 2,622 | 0 | +490.3 | ec2ba12 |
+| `lane_bps` | 54,410 | 7,264 | 4 | +473.8 | 78e178d |
+| `lane_headphase` | 349 | 54 | 0 | +1718.0 | ec2ba12 |
+| `lane_skew` | 123,876 | 14,950 | 0 | +412.6 | 78e178d |
+| `lane_demap` | 114,840 | 13,687 | 0 | +803.6 | 78e178d |
+| `lane_fsync` | 16,947 | 1,926 | 0 | +356.8 | 78e178d |
+| `lane_slip` | 6,850 | 794 | 0 | +823.8 | ea49764 |
+| `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 | ea49764 |
+| `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 | ea49764 |
+| `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | ea49764 |
+| `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
+| `fsync` | 380,138 | 60,151 | 30 | +8.0 | 78e178d |
+| `foe` | 164,045 | 20,890 | 0 | +519.1 | 8076f11 |
+| `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | ea49764 |
+| `pll` | PLL_CELLS | PLL_AREA | 0 | PLL_SLACK | ec2ba12 |
+| `iqest` | 11,830 | 1,398 | 0 | +923.6 | 1f9bbe4 |
+| `bps` | 876,470 | 117,134 | 64 | +304.6 | 78e178d |
+| `slip` | 45,730 | 5,626 | 0 | +965.1 | 415ea4d |
+| `xpose_out` | 50,352 | 51,200 | 32 | +1308.0 | ea49764 |
+| `skew` | 305,217 | 37,454 | 0 | +412.6 | 78e178d |
+| `demap` | 268,309 | 32,478 | 0 | +802.5 | 78e178d |
+| `mon` | 16,822 | 2,265 | 0 | +954.2 | 78e178d |
+| `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 | 78e178d |
 
 The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` failed at -7982.5 ps on commit bb2e681 on the configuration nets of the PLL lanes, each driven by one gate to every lane. The lane control and C now leave registers with one copy per group of 8 lanes, and `full_pll` passes on commit 402ca84 (`make synth SYN_RUNS="lane_pll lane_headphase full_pll"`, 4,299 s) with +369.9 ps in the lanes and +461.1 ps in its own logic, from `xin_pll_ctl` through 31 levels to a copy of C. That commit precedes the restart bound of the departure check in `lds_pll_seed`, whose seed strobe, `first_q` and `offset_q` still reach every lane. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run.
 
@@ -151,12 +152,12 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 - The AWGN acceptance of use case 1 misses its limit after two attempts, and the best figure is 12.6% above the closed-form 16-QAM curve (1.126 +/- 0.010, `top_lanes128/awgn`, equal to the bit-accurate model) against 10%. The case runs with the profile without laser phase noise of `doc/interface.rst`, which the floating-point model chose on other seeds and which gained 2 points over the acceptance registers (14.6%). The floating-point model alone is 7.7% above on the same slots, most of it because the BPS test phases lie half a step (0.7 degrees) off zero, and the fixed-point chain adds 2% to 4.5%, which exact BPS distances do not recover (`doc/loss_budget.rst`, `doc/fixed_loss.rst`). The case asserts the limit and is listed.
 - In 16-QAM and 64-QAM, where the lane lock detector is off (16-QAM below P = 128), a lane that does not track is caught only by the departure of its integrator sample at S - 16 from the median of its group of up to 16 lanes. A lane more than 25 MHz from the median restarts the next superframe from the median, or from the FOE target when half its group or more restarts (rows DL6 and DL7 of the design review). Its last segment is erased only when it lies more than 37.5 MHz from the median twice in a row, more than 75 MHz, or with half its group or more, which mends `top_directed8/stress_drift_64qam` and draws 5571 and 2328 of the recovery stress. The median keeps lanes in lock from departing when a minority of their group is off together (row DL2). Lanes off together pull the median toward them, so with six or seven of 16 off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in of about 35 MHz can then stay off and leave its last segment wrong. With half a group off together and less than 50 MHz from the other half no lane restarts, and up to 75 MHz no last segment is erased. The check also misses a lane that turns within the superframe of a first departure below 75 MHz (a residual against use case 6, seen once in the recovery stress at LANES = 128 and kept as the failing case `top_lanes128/stress_depart_64qam`), one that runs off after its sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. Judged on the hard decisions of the data it erases (`python3 dv/model/lock_detect.py --departures --audit`), on clean traffic at the acceptance SNRs and KI = 10 it erased right last segments in 15 of 72,960 sub-blocks at LANES = 8 and 128 (2.1e-4, 95 % interval 1.2e-4 to 3.4e-4), which misses the 1e-4 per sub-block that the slip chapter allows for false end checks. Thirteen of them fall in the second to fourth superframe after a lock, and from the fifth on it erased 2 in 57,984 (3.4e-5). LANES = 128 gave none in 30,720. The check runs only at KI of 10 or more, because below it the samples of lanes in lock spread beyond its bounds (1.1e-2 false erasures at KI 9 in 64-QAM), so software should keep KI at 10 or more in 16-QAM and 64-QAM. A lane turning within the superframe of its first departure was not seen to leave its last segment wrong in 230 first departures, which bounds that residual below 1.6e-2 per first departure at 95 % only. With the rule before the restart bound, draws 10000 to 10059 of the recovery stress at LANES = 8 pass (`FIRST=10000 COUNT=60 LANES=8 scripts/stress.sh`), and with it draws 2328 and 5571 pass.
-- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit ef501b5. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` passes 999 of 1,000 draws, and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` passes all 300. No draw leaves a wrong segment without erasure. Draw 10985 (16-QAM, S = 256, P = 64) brought data 992.125 beats after a deletion of 40 symbols against 768 (`top_directed8/stress_agree_16qam`): the word acquired after the relock lay 237 MHz above the offset and failed the agreement check, which erased one more superframe. With the tracked word of the old lock in the check it passes at 736.125 beats; the whole range was not run again on this model. Draws 1000 to 1299 and 10900 to 11199 were run on it (`python3 dv/model/recovery_stress.py --check --lanes 8`): every draw passes except two QPSK draws beyond the earlier range, 11065 (one wrong segment without erasure after an insertion) and 11077 (19 after a commit of the format and a cut), which the model before the change gives alike and whose cause was not examined. On the model of commit 78e178d the same LANES = 8 draws had also failed at 10293, a 64-QAM superframe sent with a foreign seed in which heads 2 and 3 matched by chance and one segment left a half turn off (`stress_foreign_64qam`, now erased by the miss count), and at 10501, a QPSK insertion after a commit of P = 128 whose acquisition word lay beyond the pull-in (`stress_insert_qpsk`, now on time at 601.75 beats with the kept FOE word). The kept word acts only on a relock whose hit comes after the close beat of its superframe, as the hit of every switch of lds_fsync does at LANES = 8. A carrier that moves at such a relock by 0.4 to 1.2 GHz is kept at the old word in most draws (about 76 % at 1 GHz, derived from the noise of m, not measured), and its reacquisition then takes longer than three superframes. `top_directed8/insert_move_qpsk` moves the carrier by 1 GHz at the insertion of `stress_insert_qpsk` and brings data 857 beats after the insertion against 768, with or without the rule, and is listed (design review KW4). The flag of the kept word is cleared by a tracked superframe without an update (FOE.TRACK at 0) and is never set at SHIFT = 0, but a gap of tvalid of any length leaves it set, and a tracking window that holds missed heads can set it, which is open (design review KW7 to KW9). The FOE still tracks on the heads of a superframe sent with a foreign seed.
-- The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
+- The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) found new classes of failure this round, from draw 11000 on. On the model of commit 1f9bbe4 draws 11000 to 12999 at LANES = 8 failed in six draws: wrong segments without erasure in 11065 (a QPSK lane turning through a segment that the lock detector missed), 11077 (a 64-QAM seed trend running away after QPSK restarts), 11405, 12257 and 12374 (64-QAM superframes with a foreign SEED that moved the tracked FOE word onto the next alias), and 12492 (no data after a cut, because the draw's stream ended before the limit; the stress now lengthens such draws). Draws 11000 to 11276 at LANES = 128 failed in 11056 (data 768.27 beats after a cut against 768), 11209 and 11268 (one wrong 64-QAM last segment each). On the integrated model every LANES = 8 draw above passes (held lock flags, the step bound of lds_foe and the erasure of shifted lanes), and draws 11065, 11077, 11405 and 12492 are passing directed cases (`stress_turn_qpsk`, `stress_trend_64qam`, `stress_track_64qam`, `stress_cut_qpsk`). On the model of the integrated commit 415ea4d four draws of 11000 to 12999 that were on time on commit 1f9bbe4 bring data late: 11814 and 11845 (QPSK, data 768.0 beats after the event against 768), 12329 (QPSK, 785.5 against 768) and 12935 (64-QAM, 2048 against 1536 after a superframe with a foreign SEED). Switching the rules of the bit-accurate model off one at a time gives one cause each. In 11814 (S = 256, P = 128, N = 2) every lane restarts from the FOE window after the relock and is flagged in segment 0, and a held flag needs two quiet segments in a row to clear, which N = 2 never allows, so every sub-block is erased. In 11845 and 12329 the carried QPSK acquisition window moves the restart target or the tracked word further from where the lanes settle (a target of -3,635 instead of -9,352 with the lanes near -13,700 in 11845, a marginal 640 words in 12329). In 12935 the 64-QAM pilots fail in most segments after the relock while the lanes lie 120 to 200 MHz off, so nearly every lane shows foreign pilots and the erasure of shifted lanes erases three whole superframes where the other rules left 9 to 32 % of the data. 11814 and 11845 miss only because data at exactly 3 S counts as late. These draws are not directed cases. At LANES = 128, 11209 and 11268 stay wrong and are kept as the failing cases `top_lanes128/stress_resize_64qam` (lanes of the first superframe after a commit that doubles S start from their last samples plus one period of trend, 38 to 56 MHz off, and one turns after its last pilot; a trend added once per elapsed period mends it in a scratch model, not built) and `top_lanes128/stress_depart_64qam` (a lane turning within the superframe of its first departure, design review DL18). Draw 11056 stays late by a fraction of a beat at LANES = 128: a false hunt hit during the cut holds VERIFY, which ignores the true hit that follows (about 1.4e-3 per reacquisition at LANES = 128, estimated, not measured). The totals of `make stress` on commit 415ea4d are in the results table.
+- In QPSK the lock detector holds its flag from the first superframe after a lock and from every flagged segment until two quiet segments in a row (design review HF1). A turning or partly turning QPSK segment then leaves unflagged only when its lane settled on two segments in a row while it turned, or when a lane that had settled starts to turn below the limit. None of the 101,000 turning segments of `python3 dv/model/lock_detect.py --turning` left unflagged, and 3e-9 per lock is calculated assuming independent segment counts, which was not checked. The held flags erase the segments in which lanes pull in after a relock, which brought draw 11321 of the stress to its limit before the foreign flag was held down for lanes flagged throughout. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_directed8/alias_retry`, `top_lanes128/foe_fail_16qam`); draw 10985 of the recovery stress (`top_directed8/stress_agree_16qam`), the only unforced failure found in a directed channel, now passes on the tracked word of the old lock. At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6 (`use_case_6/foe_check_fail`, listed). The check after a failure cannot fail, so the delay is exactly one superframe (design review AG11). After a relock with the same SEED the refined tracked word of the old lock votes for m, which removes the false triggers of the measured relocks, but after a first lock or a change of SEED the second word of a lock still fails in 1 of 400 draws at 17.17 dB with a skew of 0.2T and in 3 and 6 of 400 at 15 and 14 dB (design review AG9). A carrier that moves by 0.6 to 1.0 GHz at a relock with the same SEED lets the old word confirm an aliased m, 8 of 13,600 move cases at 15 and 14 dB and none at 17.17 dB (AG10). Because the acquisition after a failure shares heads with the failed window and takes its refined m as the second word, or passes on m alone, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
 - The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a symbol shift whose moved symbols, in the wrong quarter or only moved, pass the head checks by chance while the pilots of the next two sub-blocks (of the sub-block itself and the three tail heads for the last one) show nothing (the erasure of shifted lanes, lds_xpose_out chapter: none of the 14 runs of `python3 dv/model/shift_residual.py` listed in `doc/interface.rst`, 20,000 to 50,000 shifts each, in QPSK at P = 32, 64 and 128 and LANES = 8 and 128 and in 16-QAM and 64-QAM at two P each, left a wrong or moved segment without erasure, against 3e-3 to 1.2e-2 of the shifts before the rule, derived 7e-7 per shift at N = 4 and LANES = 8 and less elsewhere), a QPSK sub-block wholly after a shift or a superframe with a foreign seed whose head checks and the pilots of the next two sub-blocks all pass by chance (derived at most as above). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read). A step in the last sub-block of a superframe, or before a sub-block with a segment erased by lds_slip (3.2% of the QPSK sub-blocks at 10.43 dB, 0.2% in 16-QAM and 64-QAM at their acceptance SNRs), is erased to the end of its sub-block instead of corrected.
-- The erasure of shifted lanes costs a real slip in the next two sub-blocks, or a pilot that noise turns with the guard margin, two whole sub-blocks. On clean traffic with the impairment set at LANES = 8 it erased 0.26 % of the QPSK segments at 10.43 dB beyond the other rules (seeds 11, 101 and 201), 0.21 % in 16-QAM at 17.17 dB and none in 64-QAM at 25.58 dB (seed 11), `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`. The tail status of three heads erases the last sub-block about three times as often as one head on clean traffic. The derived residual of a shift rests on the foreign flag of a shifted QPSK lane, whose quiet chance was measured only to below 2e-4 per lane, and at N = 4 and LANES = 8 it comes to 7e-7 per shift, below 1e-6 with little margin, from sub-blocks LANES - 2 and LANES - 1, which have only one lane or the tail status after them (interface chapter). A tail status of four heads or a whole-lane erasure after the phase part of the end check of sub-block LANES - 2 would widen the margin and was not built. The loss of lock at LANES = 128 is not modeled by `shift_residual.py`.
-- `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.08% over five seeds with the erasure of turns without a clean next lane, measured before the miss count and the median of the departure check, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.08%.
+- The erasure of shifted lanes costs a real slip in the next two sub-blocks, or a pilot that noise turns with the guard margin, two whole sub-blocks. On clean traffic with the impairment set at LANES = 8 it erased 0.26 % of the QPSK segments at 10.43 dB beyond the other rules (seeds 11, 101 and 201), 0.21 % in 16-QAM at 17.17 dB and none in 64-QAM at 25.58 dB (seed 11), `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`. The tail status of three heads erases the last sub-block about three times as often as one head on clean traffic. The derived residual of a shift rests on the foreign flag of a shifted QPSK lane, whose quiet chance was measured only to below 2e-4 per lane, and at N = 4 and LANES = 8 it comes to 7e-7 per shift, below 1e-6 with little margin, from sub-blocks LANES - 2 and LANES - 1, which have only one lane or the tail status after them (interface chapter). A tail status of four heads or a whole-lane erasure after the phase part of the end check of sub-block LANES - 2 would widen the margin and was not built. The loss of lock at LANES = 128 is not modeled by `shift_residual.py`. The foreign flag of a QPSK lane that its lock detector flagged in every segment before the last is held down, so that lanes pulling in after a relock do not erase whole superframes (design review SL7, `top_directed8/stress_pull_qpsk`). At N = 2 (S = 256, P = 128) that test rests on segment 0 alone and held down 6.4 % of lanes started from a random head phase, and no residual of a shift is derived there. A shift during the superframes in which the lanes still pull in after a lock is not covered, because the next lanes can then be flagged throughout.
+- `qpsk_erasure` passes on its seeds. The bit-accurate model of commit 415ea4d erases 1.91 %, 1.72 % and 1.60 % of the QPSK segments at 10.43 dB by noise alone on seeds 11, 101 and 201 (`python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED`, superframes 1 to 59), within the 2 % of the slip chapter with little margin. The erasure of shifted lanes alone takes 0.42 %, 0.60 % and 0.17 % of that. At 9.8 dB the mean over five seeds was 2.02 % with the held lock flags and before the erasure of shifted lanes, and it was not measured with every rule.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
 - From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested.
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is still more than 8,192 words (400 MHz) off, more often after a switch, and at LANES = 8 with P = 128 the refinement never opens, so up to about 6,000 words of skew error stay at 0.2T. The lanes of such a lock are erased until they pull in or restart. The lag-P sum is not balanced by pilot parity and carries an imbalance bias of at most 163 words in the measured runs (bound 521 words).
