@@ -1406,7 +1406,7 @@ After a symbol shift the slots that only moved and kept their quarter carry data
      - Fix
      - Covered by
    * - SL1
-     - QPSK at 10.43 dB, S = 512, P = 64, LANES = 8, a deletion or insertion of 1 to 64 symbols inside a sub-block. The head check of the next sub-block matches by chance in about 3 % of the shifts, and a segment with moved symbols then leaves without erasure in 1.1e-2 of all shifts, 4.4e-3 with the miss count (``python3 dv/model/shift_residual.py --shifts 50000 --seed 1``). 16-QAM and 64-QAM leave 1.5e-3 and 1.4e-3 with the miss count. In ``top_directed8/shift_moved_qpsk`` 38 moved data slots of Y leave without erasure.
+     - QPSK at 10.43 dB, S = 512, P = 64, LANES = 8, a deletion or insertion of 1 to 64 symbols inside a sub-block. The head check of the next sub-block matches by chance in about 3 % of the shifts, and a segment with moved symbols then leaves without erasure in 9.9e-3 of all shifts, 4.2e-3 with the miss count (``python3 dv/model/shift_residual.py --shifts 50000 --seed 1``). 16-QAM and 64-QAM leave 1.5e-3 and 1.4e-3 with the miss count. In ``top_directed8/shift_moved_qpsk`` 38 moved data slots of Y leave without erasure.
      - high
      - lds_slip sets a foreign flag per lane and polarization when the head decision fails or an in-body pilot lies where noise does not put a pilot of the head turn (QPSK: strong in another turn, 16-QAM and 64-QAM: failing the head turn). Lane k is erased whole when lane k + 1 or k + 2 shows one. A shift moves every later sub-block, so those lanes read data under all their pilots. No shift of the runs left a moved or wrong segment without erasure, and the derived residual is below 1e-6 per shift at P = 32, 64 and 128 and LANES = 8 and 128 (interface chapter).
      - ``top_directed8/shift_moved_qpsk`` (its moved check fails without the rule), ``test_moved_symbols_after_a_qpsk_shift_leave_erased``, ``test_a_lane_is_erased_whole_after_foreign_pilots_in_one_of_its_next_two_lanes``, ``test_foreign_pilots``, ``dv/unit/slip`` (the foreign flag of every case against the testbench's own model), ``dv/unit/xpose_pair`` (random foreign flags against the testbench's reference), the runs of ``shift_residual.py`` listed in the interface chapter.
@@ -1495,3 +1495,88 @@ At LANES = 8 about one second FOE word after a QPSK lock in eleven lies more tha
      - high
      - In QPSK every lane is suspect from the first symbol of a superframe that carries ``hdr.first_after_lock`` and from every segment whose count reaches ``LOCK_LIMIT``, and stays suspect until two segments in a row count at most ``LOCK_CLEAR`` (3, 8 and 16 at P = 32, 64 and 128). Every segment that closes while the lane is suspect is flagged, except the second of those two. At P = 32, where lds_slip reads the flag of segment s 5 cycles after segment s + 1 closes, a count of s + 1 at the limit also flags s. The lost-lane restart still reads the count flags alone. Hysteresis at a lower limit, a run of large errors, a window of two segments and the distance of the integrator from the FOE target were weighed. A lower limit next to a flag still misses a turning segment that counts below that limit, a window of two segments can use the next segment only at P = 32, a run of large errors is short in a lane that turns by several quarters per segment, and at LANES = 8 the FOE target is itself thousands of words off in the locks that need the rule. None of them was built into the model. The held flag costs 3 flops per lane and polarization. In the bit-accurate model it leaves none of about 101,000 turning segments that the pilots cannot see unflagged, adds no erasure on ``top_dir_qpsk_erasure``, and makes draw 11321 of the recovery stress late at exactly its limit, because the segments in which lanes pull in after the relock are erased (lds_pll Results).
      - ``top_directed8/stress_turn_qpsk`` (fails without the rule in the model), ``dv/unit/pll_lane`` case ``lock_qpsk`` (held flags and a flag set by the next segment), ``test_held_flags_of_qpsk``, ``test_next_segment_flags_the_one_before_at_p32_only``, ``test_held_flags_erase_the_turning_segment_of_draw_11065``, the assertion ``held_flags_segment`` of ``lds_pll_chk``, ``python3 dv/model/lock_detect.py --turning`` and ``--false-erasures --held``
+
+Reading of the shifted-lane rules
+---------------------------------
+
+These rows come from a reading of the specification alone, in which cases were worked by hand through the written rules for the erasure of shifted lanes, the hold-down of the QPSK foreign flag, the tail status of three heads and the derived shift residual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RX1
+     - QPSK, LANES = 8, S = 512, P = 64. Lane 5 of X is flagged by its lock detector in segments 0 to 6 and its head decision fails, and Y is clean. By the erasure list of the interface chapter the pilots of lane 5 showed a shift, so lanes 3 and 4 were erased whole, while by the lds_slip chapter lane 5 writes no foreign flag for X and neither lane is erased.
+     - medium
+     - Text. The erasure list of the interface chapter now states that in QPSK a polarization whose lock detector flagged every segment before the last shows no shift.
+     - Worked case: lane 5 of X held down. ``test_lock_flags_in_every_segment_before_the_last_keep_the_qpsk_foreign_flag_down``, ``dv/unit/slip`` (lanes flagged in every segment before the last).
+   * - RX2
+     - 16-QAM, head turn 0, the pilot at 64 passes with turn 1. The interface chapter said that a 16-QAM pilot shows a shift when it fails the head turn, which can be read as a failed outcome only. The lds_slip chapter sets the flag for every pilot that does not pass with the head turn, and the chance of 15/16 in the derivation counts both cases.
+     - low
+     - Text. The interface chapter now says "does not pass with the head turn".
+     - Worked case: a 16-QAM pilot passing in another turn. ``test_foreign_pilots``.
+   * - RX3
+     - The lds_slip chapter said that a shifted lane is flagged while it pulls in only in its first segments. The interface chapter gives lanes after a shift flagged in every segment before the last in 8 of 5,120 trials at S = 256 and P = 64 (N = 4) and 329 of 5,120 at N = 2.
+     - low
+     - Text. The lds_slip chapter now says "nearly always only in its first segments" and refers to the interface chapter for the rates.
+     - Worked case: N = 4 at S = 256 and P = 64. The ``lock_detect.py --random-head`` runs of the interface chapter.
+   * - RX4
+     - The derivation takes the hold-down of X and of Y as independent, (0.28^3 + 1.6e-3)^2. At N = 4 and LANES = 8 with a shift in sub-block 6, a lane 7 held down in both polarizations at once with the measured 1.6e-3 is quiet with 1.6e-3 + 0.28^6 = 2.1e-3, which makes the term of sub-block LANES - 2 7.5e-3 x 2.1e-3 = 1.6e-5 and the residual 2.2e-6 per shift, above 1e-6. The specification gives neither the count of lanes held down in both polarizations nor whether the joint phase detector was on in the runs.
+     - medium
+     - Open. ``lock_detect.py --random-head`` would have to report the lanes held down in both polarizations, with and without the joint phase detector, and the derivation would have to use that joint rate.
+     - Worked case: sub-block 6 shifted, lane 7 held down in X and Y.
+   * - RX5
+     - (0.28^3 + 1.6e-3)^2 is 5.55e-4, printed as 5.6e-4, and 0.28^30 is 2.6e-17, printed as 2.7e-17.
+     - low
+     - Text. The interface chapter now gives 5.5e-4 and 2.6e-17. The figures after them (4.2e-6 and 7.6e-7) follow from the exact value and stand.
+     - Worked case: the arithmetic of the derivation.
+   * - RX6
+     - The chance that one head matches shifted data by chance is 0.028 in the term of sub-block LANES - 1 and in SL3 (q^3 = 2.2e-5), about one in 30 and 3e-5 in the lds_xpose_out chapter, 0.0302 in the fsync chapter, and 3.1e-2 to 3.4e-2 after the QPSK shifts of the runs that the derivation rests on. With 0.034 the term of sub-block LANES - 1 is 9.8e-3 x 0.034^2 / 4 = 2.8e-6, and the residual at N = 4 and LANES = 8 is 8.7e-7 instead of 7.6e-7.
+     - medium
+     - Open. The derivation should take the chance measured after QPSK shifts, with 3.4e-2 as its upper value, and SL3 and the lds_xpose_out chapter should give the same figure. Whether the residual stays below 1e-6 then depends on RX4 and RX7.
+     - Worked case: a shift in sub-block 7 at P = 128 whose three tail heads match by chance.
+   * - RX7
+     - The second residual is added as 3.5 x 4.3e-7 / 8, which spreads the 3.5 sub-blocks that lie wholly after a random shift evenly over the eight positions. Sub-block LANES - 2 lies wholly after every shift in sub-blocks 0 to 5, 6 of 8 shifts, which gives 0.75 x 4.3e-7 = 3.2e-7 and, with the 7.6e-7 of the first residual and the held-down quiet chance, about 1.1e-6. Only the miss count brings the term back down. At LANES = 8 and N = 4 the superframe keeps its data only when at most one head between the shift and sub-block 6 misses, in practice after a shift in sub-block 4 or 5, which gives about 0.25 x 9.0e-4 x 5.5e-4 = 1.2e-7. The text names neither, and the paragraph on held-down flags leaves this term at 4.8e-4. With RX6 the total is about 1e-6.
+     - medium
+     - Open. The term should be derived with the miss count and the held-down quiet chance, or the second residual measured per superframe, and the margin to 1e-6 stated from that.
+     - Worked case: LANES = 8, N = 4, sub-block 6 wholly after a shift in sub-block 2 (erased by the miss count) and in sub-block 4 or 5 (kept).
+   * - RX8
+     - The hold-down rate at N = 4 (1.6e-3) was measured at S = 256 and P = 64, but the rates that it multiplies (7.5e-3 and 9.8e-3) come from runs at S = 512 and P = 128, where no lane was held down. No shift was run at S = 256.
+     - low
+     - Open. A run of ``shift_residual.py`` at S = 256 and P = 64 for sub-blocks 6 and 7 would give the rates of the configuration that is held down.
+     - Worked case: N = 4 at S = 256 and P = 64.
+   * - RX9
+     - The lds_xpose_in chapter said that the window of 2S - S/LANES cycles takes S of "that superframe", which reads as the next superframe. With an eof beat of S = 512 at LANES = 8 and a next superframe of S = 256 after a commit, the window is 960 cycles by the lds_xpose_out and interface chapters and 480 by that reading.
+     - low
+     - Text. The lds_xpose_in chapter now takes S of the superframe whose eof beat was written.
+     - Worked case: S halved between the eof beat and the next sof beat. ``dv/unit/xpose_pair`` (tail status with gaps, abandons and sofs).
+   * - RX10
+     - The lds_xpose_out chapter said that the pulse comes with the beat of the third head, or 2S - S/LANES + 1 cycles after the eof beat when no pulse has come within 2S - S/LANES cycles, while lds_xpose_in registers the pulse one cycle after its decision. LANES = 8, S = 512, third head 960 cycles after the eof beat: read as the pulse on ``xin_xout_tail``, it comes at 961, so no pulse has come within 960 cycles and the timer gives a second pulse at 961.
+     - low
+     - Text. The bullets of the lds_xpose_out chapter now give the cycle in which the status is decided, and the pulse leaves one cycle later, as in the lds_xpose_in chapter.
+     - Worked case: third head at exactly 2S - S/LANES. ``dv/formal/xpose`` (reference tail status of three heads), ``lds_tail_chk``.
+   * - RX11
+     - The hold-down of the QPSK foreign flag had no row in the test plan and no cover point, and ``lds_slip_chk`` asserts nothing about it, so no RTL run shows that a held-down flag was reached.
+     - medium
+     - Text. The test plan has a row with the tests that SL7 names. Open: a cover point in ``lds_slip_chk`` for a last side write in QPSK whose foreign flag is set by its pilots and held down.
+     - Worked case: QPSK, N = 8, segments 0 to 6 flagged and a strong pilot in another turn. ``dv/unit/slip``, ``top_directed8/stress_pull_qpsk``.
+   * - RX12
+     - SL1 gave 1.1e-2 and 4.4e-3 for ``shift_residual.py --shifts 50000 --seed 1``, for which the table of the interface chapter gives 9.9e-3 and 4.2e-3, and SL4 cites 4.2e-3 as the figure of SL1.
+     - low
+     - Text. SL1 now gives 9.9e-3 and 4.2e-3.
+     - Worked case: QPSK at P = 64 and LANES = 8. The run named in SL1.
+   * - RX13
+     - The README gave the derived shift residual as 7e-7 per shift at N = 4 and LANES = 8, the value before the hold-down, and did not say that no residual is derived at N = 2.
+     - low
+     - Text. The README now gives 7.6e-7 and says that no residual is derived at N = 2, where the hold-down rests on segment 0 alone.
+     - Worked case: N = 2 at S = 256 and P = 128.
+   * - RX14
+     - 16-QAM at S = 512 and P = 128 (N = 4), where the lock detector is on. After a relock the lanes that pull in fail their pilots with the head turn, so their foreign flags erase the two lanes before them, as in SL7 for QPSK. The specification keeps every 16-QAM and 64-QAM foreign flag without a reason or a measured relock at that setting.
+     - low
+     - Open. The reason should be stated, or a 16-QAM relock at P = 128 measured for late data.
+     - Worked case: 16-QAM relock at P = 128. Recovery stress draws 11000 to 11399 at LANES = 8 (SL7).

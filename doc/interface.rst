@@ -154,7 +154,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the fsync check of the head of sub-block k missed and the pilots of sub-block k do not confirm it;
 - k < LANES - 1, the fsync check of the head of sub-block k + 1 missed and the pilots of sub-block k + 1 do not confirm it;
 - k = LANES - 1 and the tail status of the superframe is a miss;
-- the pilots of sub-block k + 1 or k + 2 of the superframe show a symbol shift in either polarization, or k = LANES - 1 and the pilots of sub-block k show one or the phase part of its end check fails in either polarization (shifted lanes, lds_xpose_out chapter). Pilots show a shift when the head decision fails, or an in-body pilot passes in another turn than the head decision with the guard margin in QPSK or fails the head turn in 16-QAM and 64-QAM. Every slot of the sub-block is erased in both polarizations;
+- the pilots of sub-block k + 1 or k + 2 of the superframe show a symbol shift in either polarization, or k = LANES - 1 and the pilots of sub-block k show one or the phase part of its end check fails in either polarization (shifted lanes, lds_xpose_out chapter). Pilots show a shift when the head decision fails, or an in-body pilot passes in another turn than the head decision with the guard margin in QPSK or does not pass with the head turn in 16-QAM and 64-QAM. In QPSK a polarization whose lock detector flagged every segment before the last shows no shift. Every slot of the sub-block is erased in both polarizations;
 - the superframe holds at least max(2, LANES/8) heads whose fsync check missed and that the pilots of their own sub-block do not confirm. Every slot of the superframe is erased;
 - lds_slip erased its segment, because one of its pilots failed, its opening and closing pilots disagree (which includes the segment in which a slip occurred), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more (the slip chapter gives the rules and the bound);
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it or, in QPSK, in an earlier segment of the lane that two quiet segments in a row have not yet followed, or at P = 32 in the next segment (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
@@ -331,7 +331,7 @@ The shift residuals were measured at S = 512 and at the acceptance SNR of each f
 
 The 95 % intervals are given in parentheses or as upper bounds. The head check of the next sub-block matched by chance after 3.1e-2 to 3.4e-2 of the QPSK shifts and 2.0e-2 to 2.6e-2 of the 16-QAM and 64-QAM shifts, and about a third of those left a moved segment before the erasure of shifted lanes. The miss count removes most shifts in early sub-blocks at LANES = 8 and nearly all but the last 16 sub-blocks at LANES = 128, and leaves sub-blocks LANES - 2 and LANES - 1 as before, where only one head or the tail status follows.
 
-The runs bound the residual only to about 1e-4 per shift, so it is derived from the chance that the pilots of a shifted lane show nothing. QPSK is the worst case. A QPSK data symbol read at a pilot position passes with the guard margin in another turn than the head decision with a chance of about 0.72 (3/4 for the turn and 0.96 for the margin at 10.43 dB), so a shifted lane whose head decision passes shows no foreign pilot in either polarization with a chance of at most 0.28^(2(N - 1)): 4.8e-4 at N = 4, 1.8e-8 at N = 8 and 2.7e-17 at N = 16. The head decision itself passes on data with a chance of 13/64 per polarization, but the chance match of the head check that the shift needs makes it likely, so it is taken as 1. In 16-QAM and 64-QAM a data symbol fails the head turn with a chance of 15/16, and a displaced pilot (a shift of a multiple of P) with a chance of 3/4, so their residuals are lower. No lane after a shift was quiet in more than 4 of 20,000 trials in any run (2e-4, unconditioned on the head check).
+The runs bound the residual only to about 1e-4 per shift, so it is derived from the chance that the pilots of a shifted lane show nothing. QPSK is the worst case. A QPSK data symbol read at a pilot position passes with the guard margin in another turn than the head decision with a chance of about 0.72 (3/4 for the turn and 0.96 for the margin at 10.43 dB), so a shifted lane whose head decision passes shows no foreign pilot in either polarization with a chance of at most 0.28^(2(N - 1)): 4.8e-4 at N = 4, 1.8e-8 at N = 8 and 2.6e-17 at N = 16. The head decision itself passes on data with a chance of 13/64 per polarization, but the chance match of the head check that the shift needs makes it likely, so it is taken as 1. In 16-QAM and 64-QAM a data symbol fails the head turn with a chance of 15/16, and a displaced pilot (a shift of a multiple of P) with a chance of 3/4, so their residuals are lower. No lane after a shift was quiet in more than 4 of 20,000 trials in any run (2e-4, unconditioned on the head check).
 
 - Sub-blocks 0 to LANES - 3: the rate of the middle column (at most 4.2e-3) times the quiet chances of the next two lanes, at most 4.2e-3 (4.8e-4)^2 = 1e-9 per shift at N = 4.
 - Sub-block LANES - 2: 7.5e-3 at N = 4 (sub-block 6 row) times 4.8e-4, 3.6e-6 per shift in that sub-block.
@@ -339,7 +339,7 @@ The runs bound the residual only to about 1e-4 per shift, so it is derived from 
 
 Per random shift that gives about 3.6e-6/8 + 1.9e-6/8 = 7e-7 at N = 4 and LANES = 8, below 1e-6 with little margin, and 2.4e-7 at N = 8 and 16, where the sub-block LANES - 2 term vanishes. At LANES = 128 the two last sub-blocks carry 1/64 of the shifts, about 4e-8. A sub-block wholly after the shift (the second residual) passes its own and the next head check by chance in 7.5e-4 to 9.0e-4 of the shifted sub-blocks (``--place whole``), and its next two lanes are shifted as well, so it leaves at most 9.0e-4 times 4.8e-4 = 4.3e-7 per shifted sub-block in sub-block LANES - 2 at N = 4 and far less elsewhere. A superframe at LANES = 8 that holds one shift therefore leaves a moved or wrong segment with a chance of about 7e-7 plus 3.5 times 4.3e-7/8, below 1e-6.
 
-In QPSK a lane and polarization flagged by its lock detector in every segment before the last raises no foreign flag (lds_slip chapter). ``shift_residual.py`` leaves the lock detector out, so its runs do not change with this rule, and the derivation above must also allow for next lanes that their flags hold down. A lane after a shift takes its head phase from data and starts up to an eighth of a turn from the carrier. Through the bit-accurate PLL lanes at 10.43 dB, with the head phase of the third superframe after a lock drawn at random (``python3 dv/model/lock_detect.py --random-head --p P --snr 10.43 --seeds 1 2 ... 20``, 5,120 lanes and polarizations per P and S), such a lane was flagged in every segment before the last in 8 trials at P = 64 and S = 256 (N = 4, 1.6e-3), in none at P = 128 and S = 512 (N = 4) and in none of 15,360 at N of 8 or more. No lane was flagged in any segment in the settled superframes before and after it. With 1.6e-3 per lane and polarization the quiet chance of a lane at N = 4 rises from 4.8e-4 to (0.28^3 + 1.6e-3)^2 = 5.6e-4, the term of sub-block LANES - 2 to 4.2e-6 and the residual to about 7.6e-7 per shift at LANES = 8, still below 1e-6. At N of 8 or more it stays about 2.4e-7. At N = 2 (S = 256, P = 128) the rule rests on segment 0 alone, and 329 of the 5,120 lanes (6.4 %) were held down, so a lane after a shift there is quiet with about 0.33 per polarization instead of 0.28, and no residual is derived for N = 2. A shift in a superframe in which the lanes still pull in after a lock is not covered either, because its next lanes may be flagged throughout.
+In QPSK a lane and polarization flagged by its lock detector in every segment before the last raises no foreign flag (lds_slip chapter). ``shift_residual.py`` leaves the lock detector out, so its runs do not change with this rule, and the derivation above must also allow for next lanes that their flags hold down. A lane after a shift takes its head phase from data and starts up to an eighth of a turn from the carrier. Through the bit-accurate PLL lanes at 10.43 dB, with the head phase of the third superframe after a lock drawn at random (``python3 dv/model/lock_detect.py --random-head --p P --snr 10.43 --seeds 1 2 ... 20``, 5,120 lanes and polarizations per P and S), such a lane was flagged in every segment before the last in 8 trials at P = 64 and S = 256 (N = 4, 1.6e-3), in none at P = 128 and S = 512 (N = 4) and in none of 15,360 at N of 8 or more. No lane was flagged in any segment in the settled superframes before and after it. With 1.6e-3 per lane and polarization the quiet chance of a lane at N = 4 rises from 4.8e-4 to (0.28^3 + 1.6e-3)^2 = 5.5e-4, the term of sub-block LANES - 2 to 4.2e-6 and the residual to about 7.6e-7 per shift at LANES = 8, still below 1e-6. At N of 8 or more it stays about 2.4e-7. At N = 2 (S = 256, P = 128) the rule rests on segment 0 alone, and 329 of the 5,120 lanes (6.4 %) were held down, so a lane after a shift there is quiet with about 0.33 per polarization instead of 0.28, and no residual is derived for N = 2. A shift in a superframe in which the lanes still pull in after a lock is not covered either, because its next lanes may be flagged throughout.
 
 A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. With SEED 11, 101, 201, 301 and 401 it is 75 of 2,360 sub-blocks (3.2 %) in QPSK at 10.43 dB and 143 of 2,360 (6.1 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 2 of 1,416 (0.14 %). A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule erased no segment beyond the other rules. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
 

@@ -117,6 +117,9 @@ Features
    * - Lane lock detector, held flags in QPSK, flags ORed into the side write and the end write
      - ``pll_lane`` (``lock_qpsk`` with held flags and a flag set by the next segment at P = 32, ``lock_qam16`` and the flags of every case at their write and at their read), ``slip`` (random flags in every case), ``xpose_pair`` (random fail bit of lane LANES - 1), ``top_directed8/stress_lock_qpsk`` and ``stress_turn_qpsk``, the assertion ``held_flags_segment`` of ``lds_pll_chk``, the model tests of ``dv/model/tests/test_lock_detect.py``
      - ``lock_flag_erased``
+   * - Foreign flag of a QPSK lane and polarization held down when its lock detector flagged every segment before the last
+     - ``slip`` (random lock flags and lanes flagged in every segment before the last), ``top_directed8/stress_pull_qpsk``, the model tests ``test_lanes_pulling_in_after_a_relock_keep_their_data`` and ``test_lock_flags_in_every_segment_before_the_last_keep_the_qpsk_foreign_flag_down``
+     - ``-``
    * - Departure of a lane sample from its group median, restart from the median, last segment flagged at a repeated or far departure and in a group with half its lanes departed
      - ``pll_lane`` (``drift_qam64``, ``drift_qam16``, ``drift_group_qam64``, ``lock_qam16``), ``top_directed8/stress_drift_64qam``, with the flag asserted in ``lds_pll_chk``, and the model tests of ``dv/model/tests/test_lock_detect.py``
      - ``departed_erase``, ``departed_restart`` (``pll_lane/drift_qam64``, ``pll_lane/drift_qam16``)

@@ -463,7 +463,7 @@ A write carries one segment number for every lane and polarization. Segment s < 
 
 The cut depends on every later pilot of the sub-block, so it is written once, with the last segment, and ``lds_xpose_out`` erases every segment from c on. The foreign flag of a lane and polarization is written with it. It is set when the head decision failed or an in-body pilot lies where noise at the acceptance SNRs does not put a pilot of the head turn: in QPSK a pilot that passes in another turn than the head decision and is strong, in 16-QAM and 64-QAM a pilot that does not pass with the head turn. lds_xpose_out erases the lanes before such a lane as shifted lanes (lds_xpose_out chapter). Noise turns a QPSK pilot and leaves it strong with a chance of about 4e-6 (the guard above), while a QPSK data symbol read at a pilot position after a symbol shift does so with a chance of about 0.72, and a 16-QAM or 64-QAM data symbol fails the head turn with a chance of 15/16. A real slip sets the flag as well.
 
-In QPSK a lane and polarization whose lock flag was set for every segment before the last one writes no foreign flag. Such a lane does not track, so it fails its pilots in any turn without a shift, and after a relock the lanes that pull in would otherwise erase the lanes before them and lose a superframe that tracks (``top_directed8/stress_pull_qpsk``). A shifted lane takes its head phase from data, starts up to an eighth of a turn off and is flagged while it pulls in, but only in its first segments (interface chapter), so one unflagged segment keeps its foreign flag. lds_slip keeps one bit per lane and polarization, which the side write of segment 0 loads with its lock flag and every later write before the last ANDs with its own. The lock flag of the last segment comes with the end write, after the foreign flag has been written, and takes no part. At N = 2 the rule rests on segment 0 alone. 16-QAM and 64-QAM keep every foreign flag.
+In QPSK a lane and polarization whose lock flag was set for every segment before the last one writes no foreign flag. Such a lane does not track, so it fails its pilots in any turn without a shift, and after a relock the lanes that pull in would otherwise erase the lanes before them and lose a superframe that tracks (``top_directed8/stress_pull_qpsk``). A shifted lane takes its head phase from data, starts up to an eighth of a turn off and is flagged while it pulls in, nearly always only in its first segments (the interface chapter gives the rates), so one unflagged segment keeps its foreign flag. lds_slip keeps one bit per lane and polarization, which the side write of segment 0 loads with its lock flag and every later write before the last ANDs with its own. The lock flag of the last segment comes with the end write, after the foreign flag has been written, and takes no part. At N = 2 the rule rests on segment 0 alone. 16-QAM and 64-QAM keep every foreign flag.
 
 The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 

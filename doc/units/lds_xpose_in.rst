@@ -162,7 +162,7 @@ Every other field of the tag comes from the accepted sof beat alone. A carried l
 Tail status
 -----------
 
-The eof beat of a written superframe leaves its tail status pending. The first valid beat after it, the first ``TAIL_HEADS`` = 3 heads of the superframe that it opens when it is a sof beat, an abandon or a sof beat before the last of them, or the end of the window of 2S - S/LANES cycles with S of that superframe decide the status as the lds_xpose_out chapter gives, and the pulse leaves on ``xin_xout_tail`` one cycle later. A second eof beat cannot arrive while a status is pending, because the head of sub-block 2 of a superframe comes before its eof beat, and an abandon or a sof beat that cuts the superframe decides the status as well.
+The eof beat of a written superframe leaves its tail status pending. The first valid beat after it, the first ``TAIL_HEADS`` = 3 heads of the superframe that it opens when it is a sof beat, an abandon or a sof beat before the last of them, or the end of the window of 2S - S/LANES cycles, with S of the superframe whose eof beat was written, decide the status as the lds_xpose_out chapter gives, and the pulse leaves on ``xin_xout_tail`` one cycle later. A second eof beat cannot arrive while a status is pending, because the head of sub-block 2 of a superframe comes before its eof beat, and an abandon or a sof beat that cuts the superframe decides the status as well.
 
 Memories
 --------

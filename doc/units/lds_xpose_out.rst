@@ -70,15 +70,15 @@ After reset the first superframe goes to buffer 0, and the buffer toggles at eve
 Tail status
 -----------
 
-The tail status erases sub-block LANES - 1 (interface chapter). It is produced by lds_xpose_in, which sees the aligned stream and knows which superframes it accepted. For every accepted superframe whose eof beat was written, lds_xpose_in issues exactly one ``xin_xout_tail`` pulse, in superframe order. The status is made by the first ``TAIL_HEADS`` = 3 sub-block heads of the next superframe:
+The tail status erases sub-block LANES - 1 (interface chapter). It is produced by lds_xpose_in, which sees the aligned stream and knows which superframes it accepted. For every accepted superframe whose eof beat was written, lds_xpose_in issues exactly one ``xin_xout_tail`` pulse, in superframe order. The status is made by the first ``TAIL_HEADS`` = 3 sub-block heads of the next superframe, and it is decided in one of these input cycles of lds_xpose_in:
 
-- when the first valid beat after the eof beat is a sof beat, the pulse comes with the first beat of sub-block ``TAIL_HEADS`` - 1 of that superframe, and ``miss`` is the OR of the ``sb_miss`` of its ``TAIL_HEADS`` heads;
-- when the first valid beat is any other beat, or an abandon or another sof beat comes before that head, the pulse comes with it and ``miss`` is set;
-- when no pulse has come within 2S - S/LANES cycles of the eof beat, the pulse comes 2S - S/LANES + 1 cycles after the eof beat with ``miss`` set.
+- when the first valid beat after the eof beat is a sof beat, the status is decided with the first beat of sub-block ``TAIL_HEADS`` - 1 of that superframe, and ``miss`` is the OR of the ``sb_miss`` of its ``TAIL_HEADS`` heads;
+- when the first valid beat is any other beat, or an abandon or another sof beat comes before that head, the status is decided with it and ``miss`` is set;
+- when the status is not decided within 2S - S/LANES cycles of the eof beat, it is decided 2S - S/LANES + 1 cycles after the eof beat with ``miss`` set.
 
 A single head of the next superframe matches random data by chance about once in 30 (fsync chapter), which is too often for a sub-block that only the tail status can erase after a symbol shift. Three heads bring that chance to about 3e-5.
 
-S is that of the superframe whose eof beat was written. A sof beat is never the first valid beat of a framing in lds_fsync, because a new framing always starts with valid beats that carry no sof, whether it comes from a hunt hit or from a switch. A hunt hit or a loss of lock between the eof beat and the third head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, and ``xin_xout_tail`` goes straight to lds_xpose_out.
+S is that of the superframe whose eof beat was written. A sof beat is never the first valid beat of a framing in lds_fsync, because a new framing always starts with valid beats that carry no sof, whether it comes from a hunt hit or from a switch. A hunt hit or a loss of lock between the eof beat and the third head therefore always gives a miss, and the tail status can never come from another framing. The pulse is registered in lds_xpose_in, so it leaves on ``xin_xout_tail`` one cycle after the decision, and goes straight to lds_xpose_out.
 
 lds_xpose_out delays each pulse by 2 cycles and writes it into a FIFO of four entries together with the phase on ``pll_xout_head``, and pops one at the first beat of sub-block LANES - 1 of every readout, in the cycle in which it selects that side table row, which is 4 cycles before that beat leaves (c + 2 against c + 6 in the schedule below). The FIFO is cleared by reset. An abandoned or dropped superframe gets no pulse, because it is never read.
 

@@ -154,8 +154,8 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 - The random recovery stress (`make stress`, a model run outside CI; the bit-accurate model equals the RTL in every top-level case) was run on the model of commit ef501b5. `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3` passes 999 of 1,000 draws, and `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` passes all 300. No draw leaves a wrong segment without erasure. Draw 10985 (16-QAM, S = 256, P = 64) brought data 992.125 beats after a deletion of 40 symbols against 768 (`top_directed8/stress_agree_16qam`): the word acquired after the relock lay 237 MHz above the offset and failed the agreement check, which erased one more superframe. With the tracked word of the old lock in the check it passes at 736.125 beats; the whole range was not run again on this model. Draws 1000 to 1299 and 10900 to 11199 were run on it (`python3 dv/model/recovery_stress.py --check --lanes 8`): every draw passes except two QPSK draws beyond the earlier range, 11065 (one wrong segment without erasure after an insertion) and 11077 (19 after a commit of the format and a cut), which the model before the change gives alike and whose cause was not examined. On the model of commit 78e178d the same LANES = 8 draws had also failed at 10293, a 64-QAM superframe sent with a foreign seed in which heads 2 and 3 matched by chance and one segment left a half turn off (`stress_foreign_64qam`, now erased by the miss count), and at 10501, a QPSK insertion after a commit of P = 128 whose acquisition word lay beyond the pull-in (`stress_insert_qpsk`, now on time at 601.75 beats with the kept FOE word). The kept word acts only on a relock whose hit comes after the close beat of its superframe, as the hit of every switch of lds_fsync does at LANES = 8. A carrier that moves at such a relock by 0.4 to 1.2 GHz is kept at the old word in most draws (about 76 % at 1 GHz, derived from the noise of m, not measured), and its reacquisition then takes longer than three superframes. `top_directed8/insert_move_qpsk` moves the carrier by 1 GHz at the insertion of `stress_insert_qpsk` and brings data 857 beats after the insertion against 768, with or without the rule, and is listed (design review KW4). The flag of the kept word is cleared by a tracked superframe without an update (FOE.TRACK at 0) and is never set at SHIFT = 0, but a gap of tvalid of any length leaves it set, and a tracking window that holds missed heads can set it, which is open (design review KW7 to KW9). The FOE still tracks on the heads of a superframe sent with a foreign seed.
 - The lock detector misses a QPSK segment in which the lane pulls in partway, in the quarter of its opening pilot (the band is given in the lds_pll chapter, about half to four fifths of the segment at P = 32), and a wholly turning QPSK segment with a chance of about 0.19 at P = 32, 0.012 at P = 64 and 4e-5 at P = 128. The chance per pull-in is not given, no directed pull-in case exists, and a second criterion (a run of large errors) was not tried. A lane whose detector flagged every segment but the last restarts the next superframe from the FOE update's target, which is not asserted by a checker.
 - The FOE agreement check (lds_foe chapter) still passes an aliased word when the mixed estimate is off by more than one and a half alias limits, when a second word lies on its alias, or when the coarse angle and the current word share a wrong alias, and a tracking update with SHIFT of 1 or more is not checked. In the bit-accurate model it removed every aliased word of the measured runs (15 of 1,200 checked updates in 16-QAM at SHIFT = 0 and LANES = 8, 61 of 600 at a skew of 0.2T) and failed none. The aliased mixed word after a switch, which a review model found about once in a thousand windows, never occurred there, so the directed case `top_directed8/alias_track` lands a tracked word at SHIFT = 0 on the alias instead, and no case at LANES = 128 lands on one. The erasure after a failed check runs only where a case forces the failure (`top_directed8/alias_fail`, `top_directed8/alias_retry`, `top_lanes128/foe_fail_16qam`); draw 10985 of the recovery stress (`top_directed8/stress_agree_16qam`), the only unforced failure found in a directed channel, now passes on the tracked word of the old lock. At LANES = 128 the RTL with the check passes `foe_fail_16qam`, `foe_plus2g_16qam`, `foe_minus2g_16qam` and `accept16` with every LLR equal to the model. Verilator lint and slang of the product build pass. A failed check on the word acquired after a lock delays data by one superframe beyond the reacquisition bound of use case 6 (`use_case_6/foe_check_fail`, listed). The check after a failure cannot fail, so the delay is exactly one superframe (design review AG11). After a relock with the same SEED the refined tracked word of the old lock votes for m, which removes the false triggers of the measured relocks, but after a first lock or a change of SEED the second word of a lock still fails in 1 of 400 draws at 17.17 dB with a skew of 0.2T and in 3 and 6 of 400 at 15 and 14 dB (design review AG9). A carrier that moves by 0.6 to 1.0 GHz at a relock with the same SEED lets the old word confirm an aliased m, 8 of 13,600 move cases at 15 and 14 dB and none at 17.17 dB (AG10). Because the acquisition after a failure shares heads with the failed window and takes its refined m as the second word, or passes on m alone, an aliased m can confirm itself there, which was not measured. A window that spans a framing jump at SHIFT = 0 holds heads of two framings, and its m can lie far beyond the alias limit or agree with A_c on a wrong alias, which the check passes (three of 42 checked updates in `python3 dv/model/foe_agree.py top_dir_stress_alias_16qam --runs 6 --superframes 10 --set '{"snr_db": 17.17}'`, where the rule without the check passed three as well). Their effect on the output was not measured.
-- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a symbol shift whose moved symbols, in the wrong quarter or only moved, pass the head checks by chance while the pilots of the next two sub-blocks (of the sub-block itself and the three tail heads for the last one) show nothing (the erasure of shifted lanes, lds_xpose_out chapter: none of the 14 runs of `python3 dv/model/shift_residual.py` listed in `doc/interface.rst`, 20,000 to 50,000 shifts each, in QPSK at P = 32, 64 and 128 and LANES = 8 and 128 and in 16-QAM and 64-QAM at two P each, left a wrong or moved segment without erasure, against 3e-3 to 1.2e-2 of the shifts before the rule, derived 7e-7 per shift at N = 4 and LANES = 8 and less elsewhere), a QPSK sub-block wholly after a shift or a superframe with a foreign seed whose head checks and the pilots of the next two sub-blocks all pass by chance (derived at most as above). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read). A step in the last sub-block of a superframe, or before a sub-block with a segment erased by lds_slip (3.2% of the QPSK sub-blocks at 10.43 dB, 0.2% in 16-QAM and 64-QAM at their acceptance SNRs), is erased to the end of its sub-block instead of corrected.
-- The erasure of shifted lanes costs a real slip in the next two sub-blocks, or a pilot that noise turns with the guard margin, two whole sub-blocks. On clean traffic with the impairment set at LANES = 8 it erased 0.26 % of the QPSK segments at 10.43 dB beyond the other rules (seeds 11, 101 and 201), 0.21 % in 16-QAM at 17.17 dB and none in 64-QAM at 25.58 dB (seed 11), `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`. The tail status of three heads erases the last sub-block about three times as often as one head on clean traffic. The derived residual of a shift rests on the foreign flag of a shifted QPSK lane, whose quiet chance was measured only to below 2e-4 per lane, and at N = 4 and LANES = 8 it comes to 7e-7 per shift, below 1e-6 with little margin, from sub-blocks LANES - 2 and LANES - 1, which have only one lane or the tail status after them (interface chapter). A tail status of four heads or a whole-lane erasure after the phase part of the end check of sub-block LANES - 2 would widen the margin and was not built. The loss of lock at LANES = 128 is not modeled by `shift_residual.py`.
+- The pilot rules still leave these residuals without erasure, listed in `doc/interface.rst` with their chances: two slips that cancel inside one segment, two pilots on the same side of a slip turned by noise, a QPSK pilot before a slip turned into the new quarter that still passes with the guard margin (about 1e-5 per slip), a slip after the last in-body pilot that noise hides from the end check, a symbol shift whose moved symbols, in the wrong quarter or only moved, pass the head checks by chance while the pilots of the next two sub-blocks (of the sub-block itself and the three tail heads for the last one) show nothing (the erasure of shifted lanes, lds_xpose_out chapter: none of the 14 runs of `python3 dv/model/shift_residual.py` listed in `doc/interface.rst`, 20,000 to 50,000 shifts each, in QPSK at P = 32, 64 and 128 and LANES = 8 and 128 and in 16-QAM and 64-QAM at two P each, left a wrong or moved segment without erasure, against 3e-3 to 1.2e-2 of the shifts before the rule, derived 7.6e-7 per shift at N = 4 and LANES = 8 and less elsewhere, none at N = 2), a QPSK sub-block wholly after a shift or a superframe with a foreign seed whose head checks and the pilots of the next two sub-blocks all pass by chance (derived at most as above). Each slip now costs one more erased segment (the guard before it), and a step in the last three segments of a sub-block is erased to its end, so at N = 8 in QPSK about 60% of steps are usable from the next pilot (`doc/interface.rst` states how use case 4 is read). A step in the last sub-block of a superframe, or before a sub-block with a segment erased by lds_slip (3.2% of the QPSK sub-blocks at 10.43 dB, 0.2% in 16-QAM and 64-QAM at their acceptance SNRs), is erased to the end of its sub-block instead of corrected.
+- The erasure of shifted lanes costs a real slip in the next two sub-blocks, or a pilot that noise turns with the guard margin, two whole sub-blocks. On clean traffic with the impairment set at LANES = 8 it erased 0.26 % of the QPSK segments at 10.43 dB beyond the other rules (seeds 11, 101 and 201), 0.21 % in 16-QAM at 17.17 dB and none in 64-QAM at 25.58 dB (seed 11), `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`. The tail status of three heads erases the last sub-block about three times as often as one head on clean traffic. The derived residual of a shift rests on the foreign flag of a shifted QPSK lane, whose quiet chance was measured only to below 2e-4 per lane, and at N = 4 and LANES = 8 it comes to 7.6e-7 per shift, below 1e-6 with little margin, from sub-blocks LANES - 2 and LANES - 1, which have only one lane or the tail status after them (interface chapter). It allows for the QPSK foreign flags that the lock detector holds down, and no residual is derived at N = 2 (S = 256, P = 128), where that hold-down rests on segment 0 alone. A tail status of four heads or a whole-lane erasure after the phase part of the end check of sub-block LANES - 2 would widen the margin and was not built. The loss of lock at LANES = 128 is not modeled by `shift_residual.py`.
 - `qpsk_erasure` passes on its seeds (18 of 1408 against 28 allowed), but the bit-accurate model's mean at its 9.8 dB was 2.08% over five seeds with the erasure of turns without a clean next lane, measured before the miss count and the median of the departure check, above the 2% of the slip chapter, which states the limit at the acceptance SNR of 10.43 dB, where the mean was 1.08%.
 - A verify that missed once needs K + 1 consecutive matches. At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition about once in 17 days at a head-miss rate of 7.1e-3, a true framing that missed is replaced by a false hit with a probability of about 1.4e-3, and at K of 8 or more a miss still drops the framing, so the three-superframe bound then needs every check to match. No RTL case commits while a superframe started in VERIFY is in progress, and none lowers K during a verify.
 - From a transmitter change while locked, the block reacquires within 3S input beats when at most two of the first seven old heads match by chance (LANES = 8) and the candidate slot is free, otherwise one superframe later (a third chance match has a probability of 8.8e-4 to 4.2e-3 at LANES = 8). False switches are estimated assuming independent head misses, and the restart timing after a locked commit with input gaps is not tested.
