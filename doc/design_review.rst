@@ -1495,3 +1495,84 @@ At LANES = 8 about one second FOE word after a QPSK lock in eleven lies more tha
      - high
      - In QPSK every lane is suspect from the first symbol of a superframe that carries ``hdr.first_after_lock`` and from every segment whose count reaches ``LOCK_LIMIT``, and stays suspect until two segments in a row count at most ``LOCK_CLEAR`` (3, 8 and 16 at P = 32, 64 and 128). Every segment that closes while the lane is suspect is flagged, except the second of those two. At P = 32, where lds_slip reads the flag of segment s 5 cycles after segment s + 1 closes, a count of s + 1 at the limit also flags s. The lost-lane restart still reads the count flags alone. Hysteresis at a lower limit, a run of large errors, a window of two segments and the distance of the integrator from the FOE target were weighed. A lower limit next to a flag still misses a turning segment that counts below that limit, a window of two segments can use the next segment only at P = 32, a run of large errors is short in a lane that turns by several quarters per segment, and at LANES = 8 the FOE target is itself thousands of words off in the locks that need the rule. None of them was built into the model. The held flag costs 3 flops per lane and polarization. In the bit-accurate model it leaves none of about 101,000 turning segments that the pilots cannot see unflagged, adds no erasure on ``top_dir_qpsk_erasure``, and makes draw 11321 of the recovery stress late at exactly its limit, because the segments in which lanes pull in after the relock are erased (lds_pll Results).
      - ``top_directed8/stress_turn_qpsk`` (fails without the rule in the model), ``dv/unit/pll_lane`` case ``lock_qpsk`` (held flags and a flag set by the next segment), ``test_held_flags_of_qpsk``, ``test_next_segment_flags_the_one_before_at_p32_only``, ``test_held_flags_erase_the_turning_segment_of_draw_11065``, the assertion ``held_flags_segment`` of ``lds_pll_chk``, ``python3 dv/model/lock_detect.py --turning`` and ``--false-erasures --held``
+
+
+Reading of the FOE rules of the relock
+--------------------------------------
+
+The rows below come from a reading of the requirements and the specification alone, in which the rules of AG9 to AG11, KW12 to KW14, FT1, FT3 and FT4 and the Reacquisition section of the interface chapter were worked through by hand on concrete cases, without the RTL, the models or a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RF1
+     - LANES = 8, S = 256, QPSK, a switch whose hit comes at beat 232 (K = 4). The acquisition copies heads 0 to 192 of the first superframe after the lock (seven). The window is carried, so it also takes the head at beat 224 after that close point and heads 0 to 192 of the next superframe, 15 in all. At S = 512 the switch window holds eight heads and the carried one 16, and after a second word of eleven heads the window across a failed check holds 11 + 1 + 7 = 19. The chapter gave 14 or 15 after a switch and 18 or 19 and 14 or 15 after a failure, figures that no case reaches.
+     - low
+     - Text: the Carried acquisition window and Agreement check sections of the lds_foe chapter give 15 or 16 after a switch and 19 and 15 at S = 256 after a failure, and say that the heads after the close point of the acquisition are part of the carried window. KW12 keeps the figure as it was recorded.
+     - Worked case: switch at S = 256 and 512, failed second word at S = 256. ``top_directed8/insert_move_qpsk`` and ``top_directed8/alias_retry`` (15 heads) and the forced failures of ``dv/model/foe_agree.py`` (19 heads) give the worked counts.
+   * - RF2
+     - LANES = 8, S = 256, P = 64, QPSK. The window carried into the first tracking update holds far products of two superframes, while the chapter said that a tracking window is one superframe and that Zp therefore never mixes two values of P. A commit of P = 128 at that boundary is safe only because the carry needs the S and P of the superframe that ends.
+     - low
+     - Text: the Head products section names the condition on S and P of the carry as the reason.
+     - Worked case: carry with and without a commit of P.
+   * - RF3
+     - LANES = 8, P = 128, first lock in QPSK at S = 256. The carried window of the first tracking update holds 19 heads, and 1024 H = 19,456 passes the tracking gate of 16,384, which the chapter said never opens there. R stays clear, because the acquisition (880 against 16,384) cleared it and the age is 1 against 2^(SHIFT+1), so the target is still m.
+     - low
+     - Text: the consequences of the gates and the Kept word section say that only the carried window can pass the gate at P = 128 and that no tracking update is refined there.
+     - Worked case: R, age and gate of the first tracking update after a QPSK acquisition at P = 128.
+   * - RF4
+     - LANES = 8, S = 512, K = 4, a lock after a hunt. The hit comes with beat 3B + 12 = 204, the close beat 464 copies heads 256 to 448 (four), and the boundary that ends the hunted superframe applies an acquisition without far products, which cannot keep and clears K. The same holds at S = 256 (hit at 108, three heads at the close beat 208), at LANES = 128 (hit at beat 18 or 24) and with a verify that runs into the next superframe. The interface and lds_foe chapters said that a lock after a hunt keeps when its verify ends after the close beat, a condition that KW5 also gives and that never lets a word be kept.
+     - medium
+     - Text: both chapters now say that a lock after a hunt never keeps the word, because its hit comes before the last close beat of the hunted superframe.
+     - Worked case: hunt lock at both S and both LANES. No named test checks that such a lock does not keep.
+   * - RF5
+     - LANES = 8, S = 256, QPSK, SHIFT = 4. A tracked superframe without a missed head has a gap of 1,000 cycles after its beat 230, past the close beat 208. The gap clears K at its 512th cycle, and the tracking update at the boundary, whose window of heads 0 to 192 ended before the gap, sets K again. A switch whose hit falls after the close beat of the next superframe then keeps a word that was not tracked across the gap, which KW13 was meant to stop.
+     - medium
+     - Open. A flag set by the gap clear and cleared at the next close beat, which stops the update at the boundary from setting K, would be needed in lds_foe and both models. Text: the Kept word section states the case.
+     - Worked case: gap between the close beat and the boundary. ``test_long_gap_clears_the_kept_word`` and ``dv/unit/fsync`` case ``jump_gap`` place their gaps after the last tracked update.
+   * - RF6
+     - LANES = 8, S = 256. lds_fsync sends no valid beat from the drop of a framing to the hit of the next. A hunt hit comes 3B + 13 input beats after the start of its superframe, so that interval lasts up to about S input beats plus the input gaps within it, and at S = 256 a drop followed by 256 cycles of gaps before the hit reaches S_MAX cycles (at S = 512 a few cycles of gaps do). K is then cleared, the hit clears D, and v3 does not vote in the acquisition after that relock. A gap that comes after the hit clears K but not D, so v3 still votes after a gap of any length there, held back only by its inner-half test.
+     - low
+     - Text: the Kept word section states that the interval from the drop to the hit counts toward the S_MAX cycles and clears D through K. Open: a gap after the hit would have to clear D as well to treat both gaps alike.
+     - Worked case: relock after a drop at S = 256 with gaps. No named test relocks after a drop with v3.
+   * - RF7
+     - LANES = 8, QPSK, P = 128, SHIFT = 4, w = c = 0. A foreign superframe has A_c = 20,000, inside the step bound, and A_s = 400,000, so m = rnd(420,000, 2) = 105,000. The gate is closed, so T = m and w moves by rnd(105,000, 4) = 6,563 words (320 MHz) while c moves by 1,250. The step bound limits c, not w. Its heads missed, so K stays set (KW14), and a relock in the next superframe can keep that word. FT4 holds only for the fifteen foreign windows in sixteen that the bound drops.
+     - low
+     - Open. A bound on ``T - w`` in tracking would be needed, or a clear of K by a superframe whose heads mostly missed, which goes against KW14. A kept word that far off is caught as in KW4, through the lock detector of QPSK and the carried target.
+     - Worked case: foreign window inside the bound with an unrefined target. ``dv/unit/fsync`` case ``foreign_track`` covers a dropped window in 16-QAM only.
+   * - RF8
+     - LANES = 8, QPSK, S = 256, P = 64. A relock with the same SEED moves the carrier 30,000 words from w = 0. The seven-head m lies 6,000 words low at 24,000, inside the keep bound, so the word is kept and c = 0. The carried window has A_c = 33,000 and is dropped by the step bound, ``foe_pll_window`` is 0, K is cleared, and the lost lanes restart from the kept word again. The chapter said that a kept word leaves the carrier at most 24,576 words from c, which holds for m and not for the carrier. By a normal approximation from the noise figures of the chapter (m 5,900 words rms, the A_c of 15 heads about 6,400), a move of 1 GHz keeps in 76 % of relocks and then loses the carried target in about 3 %, and a move of 1.2 GHz in 50 % and about 10 %. These figures were not measured.
+     - medium
+     - Text: the Step bound section gives the distance of the carrier from a kept c, the Carried acquisition window section says that the bound applies to the carried update and what a drop leaves, and the Reacquisition section of the interface chapter names the drop as a cause of late data. Open: the first tracking update after a kept acquisition would have to be exempt from the bound, or the bound measured from m of the acquisition, to close the case.
+     - Worked case: move of 30,000 words kept and dropped. ``top_directed8/insert_move_qpsk`` (1 GHz, carried window applied).
+   * - RF9
+     - LANES = 8, QPSK, P = 64, SHIFT = 0. c is the coarse angle of the previous window, so ``A_c - c`` carries the noise of two seven-head windows, about 13,300 words rms, and a window with A_c = 21,000 after one with -12,000 is dropped with the carrier at 0. By calculation the bound drops about 1.4 % of the genuine windows there, where the chapter said that it lies far outside the noise.
+     - low
+     - Text: the Step bound section gives the noise and the drop rate at SHIFT = 0, marked as calculated.
+     - Worked case: two seven-head windows at SHIFT = 0. The QPSK row at SHIFT = 0 of the agreement table (two runs) saw no drop.
+   * - RF10
+     - 16-QAM, LANES = 8, S = 256, P = 64, 15 dB. The second word fails with m 9,000 words above the carrier, in the outer half of the next interval, so v2 is the aliased refine(m) and E is set. The carried m of 19 heads passes whatever the check finds: on v2 anywhere on the wrong alias, alone in the inner half, and on E otherwise. With v3 the only failures left at 15 and 14 dB (one in 400 each) had an aliased m, so this unmeasured follow-up is the only case in which a failure occurs there. An aliased word that passes starts the lanes one alias off on an unflagged superframe, where the lock detector is off. The interface chapter did not list E among the ways an aliased word leaves without erasure.
+     - medium
+     - Text: the interface chapter lists the check right after a failure. Open: the follow-up checks of the natural failures with an aliased m have to be measured, and a rate given.
+     - Worked case: aliased failure and its carried check. ``top_directed8/alias_retry`` (E with every vote refused and a correct m), ``test_check_right_after_a_failure_takes_m``.
+   * - RF11
+     - Draw 10985 without the vote of v3 brings data 991 beats after the deletion in AG9 and 992.125 beats in the Agreement check section of the lds_foe chapter. The two figures cannot both be the result of the same run.
+     - low
+     - Open. The figure has to be read again from ``python3 dv/model/recovery_stress.py --first 10985 --count 1`` without the vote, and the other corrected.
+     - Worked case: comparison of AG9 with the chapter.
+   * - RF12
+     - LANES = 8, 16-QAM, a relock with eleven heads. The acquisition at the end of the first superframe after the lock holds far products, so it clears D, and its own check must read D as set for v3 to vote. The chapter did not say whether the check reads D and E before or after the update that changes them.
+     - low
+     - Text: the Word updates section says that the check reads D and E as they were before the update.
+     - Worked case: D through the two acquisitions of a relock. ``top_directed8/stress_agree_16qam``, which the specification says fails without the vote.
+   * - RF13
+     - SHIFT = 4, c = 7,165 and a foreign A_c of -524,288 give a step of rnd(-531,453, 4) = -33,216, more than the 2^15 words that the Step bound section gave as the largest step of c.
+     - low
+     - Text: "up to about 2^15 words".
+     - Worked case: largest step of c.

@@ -345,7 +345,7 @@ A real quarter-turn slip loses the rest of its sub-block to the erasure of turns
 
 A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). In QPSK the lock detector holds its flag from the start of the first superframe after a lock and from every segment that reaches ``LOCK_LIMIT`` until two segments in a row count at most ``LOCK_CLEAR``, and at P = 32 a segment that reaches the limit also flags the segment before it. A turning or partly turning QPSK segment then leaves unflagged only when its lane settled on two segments in a row while it turned, or when a lane that had settled starts to turn in a segment that counts below the limit and, at P = 32, is followed by another. None of the turning or partly turning segments measured in the lds_pll chapter left unflagged, and no rate is given for a lane that starts to turn while settled, which happens only when a superframe after the first after a lock starts a lane far from the carrier. The detector misses 16-QAM at P = 32 and 64, and 64-QAM, where it is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 25 MHz from its group median, from that median or, when half its group or more restarts, from the FOE target. It erases only the last segment of a superframe, and only when the lane lies more than 37.5 MHz from the median for the second time in a row, lies more than 75 MHz from it, or does so with half its group or more. Lanes that are off together pull the median toward them, so with six or seven of 16 lanes off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in limit of about 35 MHz can then stay off and leave its last segment wrong. With half the group off together and less than 50 MHz from the other half, no lane restarts, and up to 75 MHz no last segment is erased. It also misses a lane that turns within the superframe of a first departure below 75 MHz, a residual against use case 6 that was not seen in 230 first departures (below 1.6e-2 per first departure at 95 %, lds_pll chapter) and left one wrong last segment in the 300 draws 11000 to 11299 of the recovery stress at LANES = 128 (``top_lanes128/stress_depart_64qam``), a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. On clean traffic at the acceptance SNRs it erases right last segments in about 2.1e-4 of the sub-blocks, above the 1e-4 per sub-block allowed for false end checks, 13 of the 15 measured in the second to fourth superframe after a lock (lds_pll chapter). The check runs only at KI of 10 or more. Below KI 10 the samples of lanes in lock spread beyond its bounds, so no lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. Software should therefore keep KI at 10 or more in 16-QAM and 64-QAM. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter. The trend of the integrator seed is held over a superframe whose lanes restarted from the FOE window target, but a restart from the group median moves it by the jump of the restarted lanes divided by LANES. By calculation, at LANES = 8 a 64-QAM group whose median restarts lie together more than about 280 MHz off can then run away together, and its segments leave wrong without erasure wherever the error passes near a multiple of 2^20/P words (Trend after a restart in the lds_pll chapter).
 
-An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. A tracking window whose coarse angle lies 32,768 words or more from the coarse word is not applied, so that one superframe sent with a foreign seed while the framing stays locked cannot carry the coarse word past the alias limit. A foreign window within that distance by chance (about one in sixteen) moves it by at most 2^15 / 2^SHIFT words. The lds_foe chapter gives the measured rates.
+An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, when the check right after a failed one takes it with no second word, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. A tracking window whose coarse angle lies 32,768 words or more from the coarse word is not applied, so that one superframe sent with a foreign seed while the framing stays locked cannot carry the coarse word past the alias limit. A foreign window within that distance by chance (about one in sixteen) moves it by at most 2^15 / 2^SHIFT words. The lds_foe chapter gives the measured rates.
 
 Which superframes are output
 ----------------------------
@@ -607,7 +607,7 @@ A reset in mid-traffic loses every superframe in flight without output. Reacquis
 Reacquisition
 -------------
 
-The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound. The check after a failure never fails, so this costs one superframe and no more. After a relock without a change of SEED, the refined tracked word of the old lock, where there is one, takes part in the check, which then fails only where the mixed estimate of the window is aliased or the carrier has moved. In QPSK, a relock whose hit comes after the close beat of its superframe (lds_foe chapter), as the hit of every switch of lds_fsync does at LANES = 8, keeps the tracked FOE word of the old lock when the SEED has not changed and the mixed word of the relock lies within 24,576 words of it (Kept word in the lds_foe chapter). A lock after a hunt keeps it only when its verify ends after the close beat of the hunted superframe, and a relock whose hit comes before the close beat never keeps it. A carrier that moves by 0.4 to 1.2 GHz at a relock that keeps the word starts the lanes of the first superframe after the lock from the old word. Its lost lanes restart in the next superframe from the target of a window that also holds the heads of the acquisition (Carried acquisition window in the lds_foe chapter), and data can still come later than the bound when that target lies beyond the pull-in of the lanes (``top_directed8/insert_move_qpsk`` brings data in time). The miss count (Erasure) erases the first superframe with data whole when max(2, LANES/8) or more of its heads miss without confirmation, at about the rate it has on clean traffic (4.2e-4 per superframe in QPSK at the acceptance SNR, LANES = 8 and N of 4 or less, and 1.8e-3 at LANES = 16). Data then follows one superframe later than the bound, and a check of the bound reports a late reacquisition.
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal, and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound. The check after a failure never fails, so this costs one superframe and no more. After a relock without a change of SEED, the refined tracked word of the old lock, where there is one, takes part in the check, which then fails only where the mixed estimate of the window is aliased or the carrier has moved. In QPSK, a relock whose hit comes after the close beat of its superframe (lds_foe chapter), as the hit of every switch of lds_fsync does at LANES = 8, keeps the tracked FOE word of the old lock when the SEED has not changed and the mixed word of the relock lies within 24,576 words of it (Kept word in the lds_foe chapter). A lock after a hunt never keeps it, because its hit comes before the last close beat of the hunted superframe, and neither does any other relock whose hit comes before the close beat. A carrier that moves by 0.4 to 1.2 GHz at a relock that keeps the word starts the lanes of the first superframe after the lock from the old word. Its lost lanes restart in the next superframe from the target of a window that also holds the heads of the acquisition (Carried acquisition window in the lds_foe chapter), and data can still come later than the bound when that target lies beyond the pull-in of the lanes or the step bound of the lds_foe chapter drops that window (``top_directed8/insert_move_qpsk`` brings data in time). The miss count (Erasure) erases the first superframe with data whole when max(2, LANES/8) or more of its heads miss without confirmation, at about the rate it has on clean traffic (4.2e-4 per superframe in QPSK at the acceptance SNR, LANES = 8 and N of 4 or less, and 1.8e-3 at LANES = 16). Data then follows one superframe later than the bound, and a check of the bound reports a late reacquisition.
 
 The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss (none at K of 8 or more). The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 

@@ -100,7 +100,7 @@ where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)``.
 
 Na and Nb count the products added to Za and Zb of the polarization, and H counts the heads added to the window.
 
-The far product of a polarization is ``T_((k_0 - k_F) mod 4)(r_F r_0*)``, with r_0 the pilot 0 sample of the head and r_F the far pilot sample. Far products are taken only from the first valid sof beat after a hit onwards, and P is then that of ``fsync_foe_hdr``, which is loaded with every sof. The heads between a hit and the first sof after it add no far product, because lds_foe does not know the configuration of those beats. The far pilot is lane ``P mod LANES`` of the valid beat whose ``beat`` is the head beat plus ``P / LANES`` (the head beat itself when P < LANES). At LANES = 8 it is lane 0 of the fourth, eighth or sixteenth beat after the head for P = 32, 64 and 128. At LANES = 128 it is lane 32 or 64 of the head beat for P = 32 and 64, and lane 0 of the next beat for P = 128. The far products of both polarizations are added to the complex sum Zp in the beat that carries the far pilot, and J counts the heads whose far products were added. Pilot 0 and k_0, k_F of a head are held from the head beat to its far beat. A sub-block is longer than P, so at most one head is held, and the next head replaces it. A hit discards a held head, so a far product is only added to the window that holds its head. An acquisition ends at the boundary that ends the superframe of the first sof, and a tracking window is one superframe, so Zp never mixes two values of P.
+The far product of a polarization is ``T_((k_0 - k_F) mod 4)(r_F r_0*)``, with r_0 the pilot 0 sample of the head and r_F the far pilot sample. Far products are taken only from the first valid sof beat after a hit onwards, and P is then that of ``fsync_foe_hdr``, which is loaded with every sof. The heads between a hit and the first sof after it add no far product, because lds_foe does not know the configuration of those beats. The far pilot is lane ``P mod LANES`` of the valid beat whose ``beat`` is the head beat plus ``P / LANES`` (the head beat itself when P < LANES). At LANES = 8 it is lane 0 of the fourth, eighth or sixteenth beat after the head for P = 32, 64 and 128. At LANES = 128 it is lane 32 or 64 of the head beat for P = 32 and 64, and lane 0 of the next beat for P = 128. The far products of both polarizations are added to the complex sum Zp in the beat that carries the far pilot, and J counts the heads whose far products were added. Pilot 0 and k_0, k_F of a head are held from the head beat to its far beat. A sub-block is longer than P, so at most one head is held, and the next head replaces it. A hit discards a held head, so a far product is only added to the window that holds its head. An acquisition ends at the boundary that ends the superframe of the first sof, a tracking window is one superframe, and a window is carried across a boundary only when S and P stay (see Window), so Zp never mixes two values of P.
 
 Because a noiseless even-even or odd-odd product turns by the carrier alone for any transmitter imbalance, and Za and Zb products turn by equal and opposite errors, the coarse sum
 
@@ -175,7 +175,7 @@ which is the word nearest to v whose phase over P symbols is F. rnd adds half an
 Word updates
 ------------
 
-lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, and sets D when K and V are both set and clears it otherwise. Every applied update whose copy holds far products clears D. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, and sets D when K and V are both set and clears it otherwise. Every applied update whose copy holds far products clears D. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. The check of an update reads D and E as they were before that update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
 - **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set, a copy with at least one head exists and ``|A_c - c| < 32768`` (see Step bound), then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
@@ -207,7 +207,7 @@ A refinement is only as good as its reference, which must lie within the alias l
 
 Some consequences of the gates:
 
-- At LANES = 8 with P = 128 the tracking gate never opens, because a tracking window holds 7 or 8 heads, so w follows m. The acquisition gate opens there only for 16-QAM and 64-QAM windows of at least 26 heads, which needs the verify to cross two boundaries (K >= 13).
+- At LANES = 8 with P = 128 a tracking window holds 7 or 8 heads, so the tracking gate stays closed and w follows m. Only the carried window of the first tracking update after a QPSK acquisition can hold 16 heads or more and pass the gate, and R is still clear there, because the acquisition gate needs 205 heads and the age is 1. The acquisition gate opens there only for 16-QAM and 64-QAM windows of at least 26 heads, which needs the verify to cross two boundaries (K >= 13).
 - At LANES = 8 in QPSK the acquisition gate never opens for P >= 64, and the refinement starts 2^(SHIFT+1) tracked updates after the acquisition. Until then w follows m.
 - Beyond the capture range c follows the true offset, so T does too, and every update limits w and sets ``out_of_range``.
 
@@ -222,11 +222,11 @@ The update is prepared between the close beat and the boundary. From the close b
 Step bound
 ~~~~~~~~~~
 
-A tracking update is applied only when the coarse angle of its window lies less than 32,768 words (1.6 GHz) from c, with ``A_c - c`` formed on 21 bits. A window whose heads did not carry the expected pilots, such as a superframe that the transmitter sent with a foreign seed while the framing stayed locked, has a coarse angle that is nearly uniform over the turn, and at SHIFT = 4 it would move c by up to 2^15 words in one update. While c lies beyond the alias limit of 2^19/P words, every refinement around it lands on the neighbouring alias, and c needs many updates to return, because it moves by 2^-SHIFT of its distance per update. The bound drops such a window as the "Otherwise" rule does, so c, w, R and the age are unchanged, ``foe_pll_correction`` and ``foe_pll_window`` are 0 and K is cleared. The bound lets through about one foreign window in sixteen, which then moves c by at most 2^15 / 2^SHIFT words.
+A tracking update is applied only when the coarse angle of its window lies less than 32,768 words (1.6 GHz) from c, with ``A_c - c`` formed on 21 bits. A window whose heads did not carry the expected pilots, such as a superframe that the transmitter sent with a foreign seed while the framing stayed locked, has a coarse angle that is nearly uniform over the turn, and at SHIFT = 4 it would move c by up to about 2^15 words in one update. While c lies beyond the alias limit of 2^19/P words, every refinement around it lands on the neighbouring alias, and c needs many updates to return, because it moves by 2^-SHIFT of its distance per update. The bound drops such a window as the "Otherwise" rule does, so c, w, R and the age are unchanged, ``foe_pll_correction`` and ``foe_pll_window`` are 0 and K is cleared. The bound lets through about one foreign window in sixteen, which then moves c by at most 2^15 / 2^SHIFT words.
 
 Draw 11405 of the recovery stress at LANES = 8 (64-QAM at 25.33 dB, S = 256, P = 64, SHIFT = 4) shows the fault. The transmitter sends SEED 633 for one superframe, and the framing stays locked. The window of that superframe has A_c = 403,426, so c goes from 7,165 to 31,931, about 25,800 words above the carrier at 6,144 and beyond the alias limit of 8,192. The far angle of the foreign window is random as well, so the word of that update moves to 7,454. The next updates refine c onto the alias above the carrier (22,528), and w moves toward it by a sixteenth of the distance per update (8,391, 9,264, ..., 12,237). The lanes of 64-QAM do not follow w, because their seeds take out ``foe_delta``. They follow ``foe_pll_window`` instead. The foreign superframe leaves half the lanes of Y more than 25 MHz from their group median, so the whole group restarts from the window target (Departed lanes in the lds_pll chapter), which is the refined word on the neighbouring alias. The lanes then run one alias (2^20/P words) off, which the pilots, P symbols apart, cannot see, the lock detector is off in 64-QAM, and 18 segments, most of them segment 0, leave wrong without erasure. With the bound the window is dropped, w moves by 52 words over the rest of the draw, and the draw passes.
 
-The bound lies far outside the noise of the coarse angle of a tracked window, about 9,400 words rms for seven QPSK heads at LANES = 8 and 10.4 dB (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section) and much less in every other case. It lies 8,192 words above the bound of the kept word (see Kept word), so a carrier that a kept word left up to 24,576 words away is still tracked, although noise then drops some of its windows. A carrier further than the bound from c is not tracked at all. c is set by every acquisition, so this needs an acquisition word that is itself more than 32,768 words off. The measured effect on the recovery stress is given in the table below.
+The bound lies far outside the noise of the coarse angle of a tracked window, about 9,400 words rms for seven QPSK heads at LANES = 8 and 10.4 dB (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section) and much less in every other case. At SHIFT = 0 every tracking update sets c to the coarse angle of its own window, so the difference carries the noise of two windows, about 13,300 words rms for seven QPSK heads, and by calculation the bound then drops about 1.4 % of the genuine windows there. The bound lies 8,192 words above the bound of the kept word (see Kept word). A kept acquisition sets c to the kept word while only m must lie within 24,576 words of it, so the carrier can lie 24,576 words plus the error of m from c. A carrier up to about 24,576 words from c is still tracked, although noise then drops some of its windows, and one further than the bound from c is tracked only through the windows that noise brings inside it. c is set by every acquisition, so this needs an acquisition word, kept or not, that is itself that far off. The measured effect on the recovery stress is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -261,13 +261,13 @@ K is set by every applied tracking update at SHIFT of 1 or more whose agreement 
 
 A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle. It reads K within 37 cycles of the close beat, so a gap that starts at or after the close beat clears K only after the decision.
 
-Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt meets it only when the verify ends on a head after the close beat of the hunted superframe. A hit before the close beat, which includes a lock whose verify runs into the next superframe and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
+Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt never meets it, because that hit comes with beat 3B + 12 of the hunted superframe (lds_fsync chapter), before its last close beat at every S and LANES. A hit before the close beat, which includes every lock after a hunt and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
 
-The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of S_MAX cycles lasts as long as a superframe of S_MAX beats at full rate, in which the carrier is not tracked, so it clears K like a tracked superframe without an update. After an insertion or a deletion early in a superframe the tracked window holds data in place of the later heads, which then miss, and its m can be far off. Such an update moves w by at most 2^-SHIFT of the error of that m, and a word kept after it carries that step, but the update does not make w a tracked word, so K is set only when it was set before. Clearing K there instead would drop the keep after nearly every insertion and deletion, whose tracked superframe holds the missed heads after the event. Over draws 1000 to 1082 of the recovery stress that variant kept no word where the rule above keeps eight, and draw 1021 came late again (843.9 beats against 768). Heads missed by noise (3.9e-3 per head in QPSK at the acceptance SNR under the impairment set, lds_fsync chapter) leave K unchanged in about 3 % of the tracked superframes at LANES = 8.
+The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of S_MAX cycles lasts as long as a superframe of S_MAX beats at full rate, in which the carrier is not tracked, so it clears K like a tracked superframe without an update. A gap between the close beat and the boundary of a tracked superframe clears K before that boundary, and the update at the boundary, whose window ended before the gap, sets it again. lds_fsync sends no valid beat from the drop of a framing to the hit of the next, so that interval counts toward the S_MAX cycles, and where it reaches S_MAX the hit finds K clear and clears D. After an insertion or a deletion early in a superframe the tracked window holds data in place of the later heads, which then miss, and its m can be far off. Such an update moves w by at most 2^-SHIFT of the error of that m, and a word kept after it carries that step, but the update does not make w a tracked word, so K is set only when it was set before. Clearing K there instead would drop the keep after nearly every insertion and deletion, whose tracked superframe holds the missed heads after the event. Over draws 1000 to 1082 of the recovery stress that variant kept no word where the rule above keeps eight, and draw 1021 came late again (843.9 beats against 768). Heads missed by noise (3.9e-3 per head in QPSK at the acceptance SNR under the impairment set, lds_fsync chapter) leave K unchanged in about 3 % of the tracked superframes at LANES = 8.
 
 After n tracked updates the tracked word keeps ``(1 - 2^-SHIFT)^n`` of the error of the word acquired at the lock, 60 % after eight updates at SHIFT = 4, plus the noise of about ``2^(SHIFT+1) - 1`` windows. At SHIFT = 0 the tracked word is the word of the last window, whose head count is that of one superframe, and keeping it would gain nothing over m, so a tracking update at SHIFT = 0 clears K.
 
-At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one superframe (see the switch above), and an m of seven heads has about 5,900 words rms of noise (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section), against a pull-in of about 6,000 to 8,000 words. Refinement cannot mend this. The acquisition gate needs 13, 52 and 205 heads at P = 32, 64 and 128, and at P = 128 the tracking gate never opens. A framing slip, an insertion or a deletion leaves the carrier where it was, while the tracked word has averaged every window since the lock. With e_w the error of the tracked word and e_m that of m, the word after the relock is therefore the tracked word, within ``|e_w|`` of the carrier, whenever the carrier has not moved and ``|e_m - e_w| < 24576``. For ``|e_w|`` up to 1,000 words this holds for errors of m up to about four times its rms noise. Where the bound is exceeded, m is at least ``24576 - |e_w|`` words off and takes over as before. Note that the tracked word carries the error of the word acquired at the lock, which each tracked update reduces by 2^-SHIFT, so soon after a lock e_w can be several thousand words, and the kept word is then no better than m on average.
+At LANES = 8 a relock in QPSK acquires from the seven or eight heads of one superframe (see the switch above), and an m of seven heads has about 5,900 words rms of noise (sqrt(11 / 7) times the eleven-head figure of the Reacquisition at LANES = 8 section), against a pull-in of about 6,000 to 8,000 words. Refinement cannot mend this. The acquisition gate needs 13, 52 and 205 heads at P = 32, 64 and 128, and at P = 128 no tracking update is refined. A framing slip, an insertion or a deletion leaves the carrier where it was, while the tracked word has averaged every window since the lock. With e_w the error of the tracked word and e_m that of m, the word after the relock is therefore the tracked word, within ``|e_w|`` of the carrier, whenever the carrier has not moved and ``|e_m - e_w| < 24576``. For ``|e_w|`` up to 1,000 words this holds for errors of m up to about four times its rms noise. Where the bound is exceeded, m is at least ``24576 - |e_w|`` words off and takes over as before. Note that the tracked word carries the error of the word acquired at the lock, which each tracked update reduces by 2^-SHIFT, so soon after a lock e_w can be several thousand words, and the kept word is then no better than m on average.
 
 The rule is limited to QPSK, where the lane lock detector erases the segments of lanes that do not track. In 16-QAM at P = 32 and 64 and in 64-QAM the detector is off, and a word that is far off can leave segments wrong without erasure. A carrier that moves at a relock with an unchanged SEED, such as a switch to another transmitter of the same SEED, cannot be told from the noise of m unless it moves by more than about 24,576 words plus or minus the error of m. The acquisition then keeps the old word, the lanes of the first superframe after the lock start off by the move, and the lock detector erases their segments, which marks them lost. They restart in the next superframe from the target of the carried window (Carried acquisition window), and tracking moves w by 2^-SHIFT of the distance per update. A move at a change of SEED is acquired from m as before, because the copy of SEED no longer matches. With ``|e_w|`` small and m at its rms noise of 5,900 words, a move of d words is kept with a probability of about Phi((24576 - d) / 5900), which is above 99 % for 0.4 GHz (8,192 words), about 76 % for 1 GHz (20,480 words) and about 50 % for 1.2 GHz. These figures follow from the noise figure above and were not measured. ``top_directed8/insert_move_qpsk`` moves the carrier by 1 GHz at the insertion of ``stress_insert_qpsk``. The acquisition after the switch keeps 7,107 where m is 15,688 and the carrier lies at 26,624, so both lie beyond the pull-in. The carried window of the next update holds 15 heads, its m is 24,009, and the first superframe with data enters 601 beats after the end of the insertion against 768, with or without the keep. Before the carried window it entered 857 beats after the insertion.
 
@@ -276,9 +276,9 @@ The stress runs at SHIFT = 4 with FOE.TRACK set, where the rules on SHIFT = 0 an
 Carried acquisition window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In QPSK the window of the last acquisition of a lock is carried into the first tracking update after it (see Window), so that update sums the heads of two superframes: 14 or 15 at LANES = 8 after a switch of lds_fsync, 19 or 20 after the second word of a first lock, and up to 366 at LANES = 128. Its coarse angle steps c and its target steps w by 2^-SHIFT as in every tracking update. Nothing else of the rules changes, and the update needs no cycle more.
+In QPSK the window of the last acquisition of a lock is carried into the first tracking update after it (see Window), so that update sums the heads of two superframes: 15 or 16 at LANES = 8 after a switch of lds_fsync, 19 or 20 after the second word of a first lock, and up to 366 at LANES = 128. The heads between the close point of the acquisition and its boundary are part of it. Its coarse angle steps c and its target steps w by 2^-SHIFT as in every tracking update. Nothing else of the rules changes, and the update needs no cycle more.
 
-The target of that update is the restart point of every lost lane of the second superframe after the lock (``win``, lds_pll chapter), which is the first superframe with data. A lane is lost there when the word that started the first superframe after the lock lay beyond its pull-in, which at LANES = 8 in QPSK happens when the seven-head m or the kept word is far off, or when the carrier moved at the relock. The target of a single window would carry the noise of seven heads again, while the carried target has about sqrt(7 / 15) of it (about 4,000 words rms after a switch, derived from the figure above, and 3,183 words rms measured over the QPSK acquisitions of the stress below). The lanes of that superframe either track from their own seeds or restart from the carried target, and its data comes within the three superframes of the reacquisition bound when the carried target lies within their pull-in.
+The target of that update is the restart point of every lost lane of the second superframe after the lock (``win``, lds_pll chapter), which is the first superframe with data. A lane is lost there when the word that started the first superframe after the lock lay beyond its pull-in, which at LANES = 8 in QPSK happens when the seven-head m or the kept word is far off, or when the carrier moved at the relock. The target of a single window would carry the noise of seven heads again, while the carried target has about sqrt(7 / 15) of it (about 4,000 words rms after a switch, derived from the figure above, and 3,183 words rms measured over the QPSK acquisitions of the stress below). The lanes of that superframe either track from their own seeds or restart from the carried target, and its data comes within the three superframes of the reacquisition bound when the carried target lies within their pull-in. The update is a tracking update, so the step bound applies to it. When the bound drops its window, ``foe_pll_window`` is 0, and the lost lanes restart from the word that de-rotates the superframe, which after a keep is the kept word.
 
 16-QAM and 64-QAM windows are not carried. Without a carried window the target of their first tracking update after an acquisition lay 1,973 and 1,217 words rms from the offset over draws 1000 to 1299 of the recovery stress, well inside the pull-in, and with one it fell to 1,387 and 962 words, with no verdict changed, while every later word took another path. In ``top_directed8/stress_drift_64qam`` that path kept the lane of X from departing, so the case no longer showed the fault of the departure check of the lds_pll chapter.
 
@@ -333,7 +333,7 @@ An update whose check fails
 - sets ``first_after_lock`` in ``foe_xin_hdr`` for the superframe that starts at its boundary, when the boundary beat carries sof,
 - makes an acquisition pending again.
 
-The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is carried over when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (18 or 19 at LANES = 8 after a second word of eleven heads, 14 or 15 after a switch window of seven). It is checked in turn, with the refined m of the failed update as v2 and with E set, so it does not fail. Where no other case passes, it takes refine(m) of the carried window. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. It cannot repeat, because E stays set from the failure to the next applied update, so a failed check is followed by exactly one erased superframe unless a hit starts another lock first. Where the window is not carried (S or P changed at the boundary, or the failed copy held 2 LANES heads or more), the update after the failure still takes refine(m), then of one superframe alone. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the carried window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update, or with E set on no second word. The forced failures above had a correct m, so this case was not measured.
+The flagged superframe is handled as the first superframe after a lock. It is erased whole at the output (lds_demap chapter), the input transposer hands the flag on past a drop, and its PLL lanes start from ``256 corr`` (lds_pll chapter). The window of the failed update is carried over when the flagged superframe has the S and P of the one that ended and the copy held fewer than 2 LANES heads, so the acquisition at the end of the flagged superframe sums the heads of both superframes (19 at LANES = 8 after a second word of eleven heads and 15 after a switch window of seven, at S = 256). It is checked in turn, with the refined m of the failed update as v2 and with E set, so it does not fail. Where no other case passes, it takes refine(m) of the carried window. The de-rotation word of the flagged superframe may be far off, but its lanes start from the word of the next acquisition and its output is erased. A failed check costs one superframe of output. On the word acquired at the end of the first superframe after a lock, it also delays the first superframe with data by one superframe, beyond the reacquisition bound of the interface chapter. It cannot repeat, because E stays set from the failure to the next applied update, so a failed check is followed by exactly one erased superframe unless a hit starts another lock first. Where the window is not carried (S or P changed at the boundary, or the failed copy held 2 LANES heads or more), the update after the failure still takes refine(m), then of one superframe alone. With the check of the second word of the lock forced to fail in 60 draws of 16-QAM at 17.17 dB and a skew of 0.2T (``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 60 --superframes 12 --force-fail 1 --set '{"snr_db": 17.17, "skew": 0.2}'``), the next acquisition held 19 heads and passed in every draw, and none of its words was aliased. Note that the carried window contains the heads of the failed window, so its m is correlated with the m that failed. Where that m was aliased, the new m can lie in the outer half of the same wrong interval and pass on the refined m of the failed update, or with E set on no second word. The forced failures above had a correct m, so this case was not measured.
 
 ``foe_mon_stat`` pulses ``checked`` with every update that made the check, ``disagree`` when m and A_c refine to different words, and ``failed`` when the check failed, all in the cycle of ``update``. The check adds no cycle. The refinements of c, m, A_c and w run side by side in the update pipeline, and the target is selected in the cycle that selected between a refined word and m before. v3 takes the place of v2 in its refinement when V is clear, and its inner-half test, D and E enter the same selection.
 
