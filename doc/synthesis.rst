@@ -534,8 +534,8 @@ Settings of single runs are keyed by the run name in ``syn/block/config.mk``, ea
      - ``MACRO_PLACE_HALO = 6 6``, ``PLACE_DENSITY = 0.45``
      - With the default halo of 2 um the run failed in detailed placement, where 40 cells found no legal site among the 32 bank macros. The wider halo is meant to leave channels between the macros that are either empty or wide enough for the port flops of the banks, and the lower density spreads the rotators around the macro field. These settings have not yet been through a run.
    * - ``slip``
-     - ``CORE_UTILIZATION = 57``, ``PLACE_DENSITY = 0.70``
-     - At 30% the detailed router passed 11.5 GB in the first fifth of its first pass and was stopped by the kernel, and at 50% it passed 11.5 GB at 70% of the first pass. A denser core lowers the memory of the router, as described below. At 65% and at 57% the die is too small for the 4,107 pins of the unit, so the setting does not yet lay out.
+     - ``CORE_UTILIZATION = 50``, ``PLACE_DENSITY = 0.65``
+     - At 30% the detailed router passed 11.5 GB in the first fifth of its first pass and was stopped by the kernel, and at 50% it passed 11.5 GB at 70% of the first pass. A denser core lowers the memory of the router, as described below. At 65% and at 57% the die was too small for the 4,107 pins of the unit, so the setting stays at 50%, where the run needs more memory than this machine gave it.
 
 The memory of the detailed router grows with the core area, not only with the cell count. The M1 and M2 rails of each row are joined by vias along their whole length, about 100 cuts per um2 of rows, and every work tile of the router takes in the rail shapes of its region. The first pass of ``lane_fsync`` at 30% (6,400 um2 of core, 663,397 V1 cuts) grew from 0.8 GB to 5.4 GB across the core, and its router peaked at 5.9 GB. The large runs therefore take a higher utilization with a matching placement density rather than the default of the blocks. At 50% ``slip`` has 10,811 um2 of core and 1,160,746 V1 cuts (about 1.9 million at 30%), and global routing finished with no overflow. Its router still held 9.6 GB at 70% of the first pass (``make pnr PNR_RUNS=slip NUM_CORES=3`` on commit 8d068f4), and the run was stopped at 11.5 GB of resident memory, so 50% is not yet enough on this machine. At 65% (commit ed37a6b) and 57% (commit ecadcb0) pin placement stopped the flow, because the die perimeter no longer holds the 4,107 pins (4,096 positions at 57%). A utilization near 55% may hold both the pins and the router, and was not tried.
 

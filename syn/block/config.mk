@@ -38,6 +38,6 @@ endif
 # The memory of the detailed router grows with the core area, not only with the cell count, and
 # at utilizations of 30% and 50% it passed 11.5 GB in the first pass of lds_slip.
 ifeq ($(LDS_RUN),slip)
-export CORE_UTILIZATION = 57
-export PLACE_DENSITY = 0.70
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.65
 endif
