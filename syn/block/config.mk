@@ -35,8 +35,9 @@ export MACRO_PLACE_HALO = 6 6
 export PLACE_DENSITY = 0.45
 endif
 
-# The memory of the detailed router grows with the core area, not only with the cell count, and
-# at utilizations of 30% and 50% it passed 11.5 GB in the first pass of lds_slip.
+# The memory of the detailed router grows with the core area, not only with the cell count. For
+# lds_slip it passed 11.5 GB in the first pass at 30% and at 50%, and at 57% the die no longer
+# holds the pins.
 ifeq ($(LDS_RUN),slip)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.65
