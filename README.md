@@ -74,7 +74,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure and a check after it, QPSK shifts with chance turns, moved symbols and wholly shifted sub-blocks, and the channels of sixteen draws of the random stress) | no unflagged wrong segment, data within three superframes | 61 of 61 cases pass; no case leaves a wrong segment or a moved data slot without erasure; `stress_agree_16qam` brings data 735 beats after a deletion (991 before the tracked word of the old lock took part in the agreement check), `insert_move_qpsk` 601 beats after an insertion with a 1 GHz carrier move (857 before the carried acquisition window), `stress_pull_qpsk` 735 and `stress_cut_qpsk` 694, limit below 768; a framing jump while locked gives data 1333 input beats after the jump and a seed jump (`seed_jump`) 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768 | `make test`, `dv/top/top_directed8` |
+| Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure and a check after it, QPSK shifts with chance turns, moved symbols and wholly shifted sub-blocks, and the channels of seventeen draws of the random stress) | no unflagged wrong segment, data within three superframes | 61 of 61 cases pass; no case leaves a wrong segment or a moved data slot without erasure; `stress_agree_16qam` brings data 735 beats after a deletion (991 before the tracked word of the old lock took part in the agreement check), `insert_move_qpsk` 601 beats after an insertion with a 1 GHz carrier move (857 before the carried acquisition window), `stress_pull_qpsk` 735 and `stress_cut_qpsk` 694, limit below 768; a framing jump while locked gives data 1333 input beats after the jump and a seed jump (`seed_jump`) 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768 | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit ef501b5, 999 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass; no draw leaves a wrong segment without erasure, and draw 10985 (16-QAM) brought data 992.125 beats after a deletion against 768 because its acquisition word failed the FOE agreement check (`stress_agree_16qam`), which the model of this commit passes at 736.125 beats; on the model of commit 78e178d the same LANES = 8 draws had also failed at 10293 (a wrong segment, now erased by the miss count) and 10501 (late, now on time with the kept FOE word); not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model; the bit-accurate model at 10.43 dB, the acceptance SNR at which the slip chapter states the limit, erases 1.91 %, 1.72 % and 1.60 % on seeds 11, 101 and 201 | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,218 lines, 97.8% of 1,532 branches, 43 of 43 cover points (run at 5fc7fb5) | `make coverage` (in CI) |
