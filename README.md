@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design (commit 89337a7, repeated unchanged at 5fc7fb5), in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design (commit e4dc20b), in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -77,10 +77,10 @@ Every figure below names the make target that measured it. Targets are the requi
 | Recovery at LANES = 8 (slips, slips after the last pilot and in the last lane, deletion, relock, noise cut, seed change and framing jump while locked, dropped first superframe after a lock, missed heads, commits, +/-2 GHz, resets, input at 0.2 of its level, a forced FOE check failure and a check after it, QPSK shifts with chance turns, moved symbols and wholly shifted sub-blocks, and the channels of seventeen draws of the random stress) | no unflagged wrong segment, data within three superframes | 61 of 61 cases pass; no case leaves a wrong segment or a moved data slot without erasure; `stress_agree_16qam` brings data 735 beats after a deletion (991 before the tracked word of the old lock took part in the agreement check), `insert_move_qpsk` 601 beats after an insertion with a 1 GHz carrier move (857 before the carried acquisition window), `stress_pull_qpsk` 735 and `stress_cut_qpsk` 694, limit below 768; a framing jump while locked gives data 1333 input beats after the jump and a seed jump (`seed_jump`) 1024, limit below 1536; `stress_late_qpsk` brings data 764 beats after the deletion against 768 | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | on the model of commit 415ea4d (the RTL of this release), 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass; no draw leaves a wrong segment or a moved slot without erasure; draw 10840 (QPSK, a framing jump) brings data 857.1 beats after the jump against 768 because the step bound of lds_foe drops a genuine tracking window after the jump, and draw 10860 (QPSK, a commit of S and a jump) 1964.8 beats against 1536 because the erasure of shifted lanes and the carried acquisition window together erase one more superframe (each passes with that rule switched off in the model); on the earlier model of commit ef501b5 the same LANES = 8 draws had passed except 10985, which now passes; draws 11000 to 12999 are in the known issues; not met | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model; the bit-accurate model at 10.43 dB, the acceptance SNR at which the slip chapter states the limit, erases 1.91 %, 1.72 % and 1.60 % on seeds 11, 101 and 201 | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.2% of 4,218 lines, 97.8% of 1,532 branches, 43 of 43 cover points (run at 5fc7fb5) | `make coverage` (in CI) |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 4,319 lines, 97.8% of 1,575 branches, 43 of 43 cover points (run at e4dc20b) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 11 min 26 s from a fresh clone with an empty HOME at commit 5fc7fb5, 542 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README and documents | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 15 min 16 s from a fresh clone with an empty HOME at commit e4dc20b, beside a model stress run of three jobs, 586 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README, documents and the layout setting of `slip` | `bash .ci/run` |
 
 ### Synthesis and layout
 
