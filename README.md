@@ -65,12 +65,12 @@ Every figure below names the make target that measured it. Targets are the requi
 | End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, every case of `dv/top/top_lanes128` |
 | End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_modes8` case `s_double` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
-| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.075e-3 over unerased slots against the model's 9.99e-4 on the same slots, ratio 1.076 | `make test`, `dv/top/top_lanes128` case `accept16` |
-| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.80e-4 against the model's 8.10e-4, ratio 1.087 (1.056 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
-| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.76e-4 against the model's 9.60e-4, ratio 0.912; over the 2^18 symbols of `accept64`, which start with the second superframe after the lock, 2.112e-3 against 1.987e-3, ratio 1.063 | `make test`, cases `accept64_full` and `accept64` |
+| DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.076e-3 over unerased slots (8,807 errors) against the model's 1.002e-3 on the same slots, ratio 1.074 | `make test`, `dv/top/top_lanes128` case `accept16` |
+| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against the model's 8.27e-4, ratio 1.065 (1.049 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
+| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.76e-4 against the model's 9.60e-4, ratio 0.913; over the 2^18 symbols of `accept64`, which start with the second superframe after the lock, 2.123e-3 against 1.990e-3, ratio 1.067 | `make test`, cases `accept64_full` and `accept64` |
 | AWGN only at LANES = 128, 16.54 dB, with the profile without laser phase noise (PLL.KP 7, PLL.KI 11, IQ.MU 10, SKEW.MU 12, the rest as `accept16`, adaptation on), 2^20 symbols per polarization after the first superframe after the lock | within 10% of the closed-form 16-QAM BER | not met: 9,237 errors over 8,204,376 unerased data bits, 1.126e-3 against the closed form's 1.000e-3, 12.6% above (1.126 +/- 0.010 in ratio), every LLR equal to the bit-accurate model; the floating-point model is 7.7% above on the same slots; with the acceptance registers the RTL was 14.6% above | `make test`, case `awgn` |
 | C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.80% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
-| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.629e-2 against 2.492e-3 adaptive, 6.54 times | `make test`, case `iq_frozen` |
+| C frozen at identity at LANES = 128 | a penalty is shown | BER 1.823e-2 against 2.504e-3 adaptive, 7.28 times | `make test`, case `iq_frozen` |
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass | `make test`, `dv/top/top_modes8` |
@@ -80,7 +80,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.1% of 4,319 lines, 97.8% of 1,575 branches, 43 of 43 cover points (run at e4dc20b) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 15 min 16 s from a fresh clone with an empty HOME at commit e4dc20b, beside a model stress run of three jobs, 586 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README, documents and the layout setting of `slip` | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 15 min 16 s from a fresh clone with an empty HOME at commit e4dc20b, beside a model stress run of three jobs, 586 passed, 3 failed (all listed in `dv/known_issues.txt`); the commits after it change only the README | `bash .ci/run` |
 
 ### Synthesis and layout
 
