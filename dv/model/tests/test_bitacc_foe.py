@@ -590,13 +590,7 @@ def test_relock_with_the_same_seed_is_checked_against_the_old_tracked_word():
 
 
 def test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier():
-    import recovery_stress
-    from bitacc import top
-    run = recovery_stress.draw(10985, 8)
-    cfg, sent, commits = recovery_stress.plan_configs(run)
-    beats, _, _, _, commit_beats = recovery_stress.transmit(run, sent)
-    timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
-    result = top.run(beats, np.ones(beats.shape[0], bool), cfg, 8, S_MAX, timed)
+    _, result = stress_run(10985)
     updates = result.foe_updates
     hits = [index for index, record in enumerate(result.records) if record["valid"] and record["hit"]]
     before = [update for update in updates if update["index"] < hits[1]][-1]
@@ -638,15 +632,20 @@ def test_check_right_after_a_failure_takes_m():
 
 # tracked word kept after a relock
 
-def insert_run():
-    # draw 10501 of the recovery stress, the channel and events of top_directed8/stress_insert_qpsk
+def stress_run(seed):
+    """The bit-accurate top of one draw of the recovery stress at LANES = 8, with its commits."""
     import recovery_stress
     from bitacc import top
-    run = recovery_stress.draw(10501, 8)
+    run = recovery_stress.draw(seed, 8)
     cfg, sent, commits = recovery_stress.plan_configs(run)
     beats, _, _, _, commit_beats = recovery_stress.transmit(run, sent)
     timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
-    result = top.run(beats, np.ones(beats.shape[0], bool), cfg, 8, S_MAX, timed)
+    return run, top.run(beats, np.ones(beats.shape[0], bool), cfg, 8, S_MAX, timed)
+
+
+def insert_run():
+    # draw 10501 of the recovery stress, the channel and events of top_directed8/stress_insert_qpsk
+    run, result = stress_run(10501)
     return run, result.records, result.foe_updates
 
 
