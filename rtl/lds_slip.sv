@@ -343,8 +343,8 @@ module lds_slip
   end
 
   // A QPSK lane that does not track fails its pilots without any shift, so it raises no foreign
-  // flag. A shifted lane pulls in from the head phase of data and is flagged in its first
-  // segments only, so one unflagged segment keeps its flag.
+  // flag. A shifted lane pulls in from the head phase of data and is nearly always settled before
+  // its last segment, so one unflagged segment keeps its flag.
   logic [POLS-1:0][LANES-1:0] foreign_kept;
 
   assign foreign_kept = (frame_q.fmt == FMT_QPSK) ? side_foreign & ~lock_all_q : side_foreign;
