@@ -195,11 +195,11 @@ package lds_pkg;
     logic miss;
   } tail_t;
 
-  // end check, phases in 1/512 turn, failing from 1/8 turn on either side and from 1/16 turn in 64-QAM
+  // end check, phases in 1/512 turn, failing from 1/8 turn on either side and from 7/64 turn in 64-QAM
   localparam int unsigned END_LOW = 64;
   localparam int unsigned END_HIGH = 448;
-  localparam int unsigned END_LOW_QAM64 = 32;
-  localparam int unsigned END_HIGH_QAM64 = 480;
+  localparam int unsigned END_LOW_QAM64 = 56;
+  localparam int unsigned END_HIGH_QAM64 = 456;
 
   function automatic logic end_check_fails(input logic [END_W-1:0] sum, input logic qam64);
     return qam64 ? sum >= END_W'(END_LOW_QAM64) && sum < END_W'(END_HIGH_QAM64) :

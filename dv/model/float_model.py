@@ -15,7 +15,7 @@ FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 PASS_MARGIN = (0.0, 1.5, 4.0)
 GUARD_MARGIN = (0.375, 1.5, 4.0)
 LOOSE_BOUND = (None, None, 3.0)
-END_BOUND = (np.pi / 4, np.pi / 4, 2 * np.pi * 32 / 512)
+END_BOUND = (np.pi / 4, np.pi / 4, 2 * np.pi * 56 / 512)
 C_LOW = -2.0
 C_HIGH = 32767 / 16384
 

@@ -177,9 +177,9 @@ def lock_erase(erase, lock):
     return erase, lock[..., -1].copy()
 
 
-# failing end sums per format, from 1/16 turn in 64-QAM
-END_LOW = (64, 64, 32)
-END_HIGH = (448, 448, 480)
+# failing end sums per format, from 7/64 turn in 64-QAM
+END_LOW = (64, 64, 56)
+END_HIGH = (448, 448, 456)
 
 
 def end_sum(pll_end, bps_angle, turn):

@@ -324,12 +324,12 @@ END_EXAMPLES = [
     ("above the upper bound", 0, 448, 0, 448, False),
 ]
 
-# 64-QAM fails from 1/16 turn on either side
+# 64-QAM fails from 7/64 turn on either side
 END_EXAMPLES_64 = [
-    ("noise near the bound", 236 - 230, 25, 0, 31, False),
-    ("at the bound", 236 - 230, 26, 0, 32, True),
-    ("upper bound", 0, 479, 0, 479, True),
-    ("above the upper bound", 0, 480, 0, 480, False),
+    ("noise near the bound", 236 - 230, 49, 0, 55, False),
+    ("at the bound", 236 - 230, 50, 0, 56, True),
+    ("upper bound", 0, 455, 0, 455, True),
+    ("above the upper bound", 0, 456, 0, 456, False),
     ("lane turned by 45 degrees", 0, -64, 0, 448, True),
 ]
 
@@ -354,7 +354,7 @@ def test_end_check_examples_64qam(name, d, b, t, e, fails):
     fail = slip.end_check(pll_end, bps_angle, turn, np.zeros(2, dtype=np.int64), 2)
     assert (fail == fails).all()
     # the float model has no exact bound, so it is compared away from it
-    if e not in (32, 480):
+    if e not in (56, 456):
         theta = np.full((2, 2), 2 * np.pi * (-d % 512) / 512)
         angle = np.full((2, 2), 2 * np.pi * b / 512)
         float_fail, _ = float_model.end_check(theta, angle, turn, np.zeros((2, 2)), "64qam")

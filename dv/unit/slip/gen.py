@@ -20,7 +20,7 @@ P_OF = {0: 32, 1: 64, 2: 128}
 PASS_MARGIN = {0: 0, 1: 48, 2: 64}
 GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 LOOSE = {2: 48}
-END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (32, 480)}
+END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
 
 
 def lfsr4(state):
@@ -250,9 +250,9 @@ CASES = {
         (1, 1, 0, 0.05, [("endsum", 0, 0, None, 63), ("endsum", 0, 1, None, 64), ("endsum", 1, 0, None, 447),
                          ("endsum", 1, 1, None, 448), ("endsum", 2, 0, None, 0), ("endsum", 2, 1, None, 511),
                          ("endsum", 3, 0, None, 64), ("endsum", 3, 1, None, 448)]),
-        (2, 1, 0, 0.05, [("endsum", 0, 0, None, 31), ("endsum", 0, 1, None, 32), ("endsum", 1, 0, None, 479),
-                         ("endsum", 1, 1, None, 480), ("endsum", 2, 0, None, 0), ("endsum", 2, 1, None, 511),
-                         ("endsum", 3, 0, None, 32), ("endsum", 3, 1, None, 480)]),
+        (2, 1, 0, 0.05, [("endsum", 0, 0, None, 55), ("endsum", 0, 1, None, 56), ("endsum", 1, 0, None, 455),
+                         ("endsum", 1, 1, None, 456), ("endsum", 2, 0, None, 0), ("endsum", 2, 1, None, 511),
+                         ("endsum", 3, 0, None, 56), ("endsum", 3, 1, None, 456)]),
         (0, 2, 0, 0.2, [("step", 3, 1, 500, 1), ("step", 1, 0, 390, 2), ("step", 2, 0, 511, 3)]),
     ],
     "loose_pilot": [

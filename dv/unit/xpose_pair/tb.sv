@@ -23,7 +23,7 @@ module tb;
   } sf_rec_t;
 
   // end sums that the head phase of the next sof makes for the last lane
-  localparam int END_TARGETS[12] = '{0, 31, 32, 63, 64, 200, 300, 447, 448, 479, 480, 511};
+  localparam int END_TARGETS[12] = '{0, 55, 56, 63, 64, 200, 300, 447, 448, 455, 456, 511};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -158,9 +158,9 @@ module tb;
     return 1'b0;
   endfunction
 
-  // end check bounds, from 1/16 turn in 64-QAM
+  // end check bounds, from 7/64 turn in 64-QAM
   function automatic bit end_fails(input int sum, input fmt_e fmt);
-    if (fmt == FMT_QAM64) return sum >= 32 && sum < 480;
+    if (fmt == FMT_QAM64) return sum >= 56 && sum < 456;
     return sum >= 64 && sum < 448;
   endfunction
 
