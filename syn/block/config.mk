@@ -38,7 +38,8 @@ endif
 # macros of lds_xpose_in, and with 6 um at 30% the detailed router passed 17.8 GB. A halo of
 # 4 um still leaves 4 um of rows between two macros, and 45% shrinks the rows that the router
 # must hold to about half. The rail vias are thinned for the same reason (syn/pdn.tcl).
-ifeq ($(LDS_RUN),xpose_in)
+# lds_xpose_out holds the same 32 bank macros.
+ifneq ($(filter $(LDS_RUN),xpose_in xpose_out),)
 export MACRO_PLACE_HALO = 4 4
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.45
