@@ -3,7 +3,10 @@
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
-build=$root/${BUILD:-build}
+case ${BUILD:-build} in
+  /*) build=$BUILD ;;
+  *) build=$root/${BUILD:-build} ;;
+esac
 syn=$build/syn
 runs=${GATE_RUNS:-"regs mon fsync foe xpose_in pll lane_pll bps lane_bps slip xpose_out skew demap"}
 stage=${GATE_STAGE:-synth}

@@ -5,7 +5,10 @@ set -u
 {
 cd "$(dirname "$0")/.."
 root=$PWD
-build=$root/${BUILD:-build}/pnr
+case ${BUILD:-build} in
+  /*) build=$BUILD/pnr ;;
+  *) build=$root/${BUILD:-build}/pnr ;;
+esac
 
 # yosys-abc hangs with a long TMPDIR
 export TMPDIR=/tmp

@@ -2,7 +2,10 @@
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
-build=$root/${BUILD:-build}/syn
+case ${BUILD:-build} in
+  /*) build=$BUILD/syn ;;
+  *) build=$root/${BUILD:-build}/syn ;;
+esac
 stage=2_1_floorplan
 
 # yosys-abc hangs with a long TMPDIR
