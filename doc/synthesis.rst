@@ -132,7 +132,7 @@ Lane commands
 Results at LANES = 8
 --------------------
 
-Every LANES = 8 run of ``make synth`` passes. The table gives the figures of each run on the commit in its row, which is the last commit before the RTL that the run reads changed, or a later one. The runs were made with ``make synth SYN_RUNS=<runs>`` and ``NUM_CORES`` of 1 or 2, beside layout runs and tests, so their run times are not given. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
+Every LANES = 8 run of ``make synth`` passes. The table gives the figures of each run on the commit in its row, which is the last commit before the RTL that the run reads changed, or a later one. The runs were made with ``make synth SYN_RUNS=<runs>`` and ``NUM_CORES`` of 1 or 2, beside layout runs and tests, so the table gives no run times. Cells, area and macros include every abstracted block, and the slack is the worst setup slack at the slow corner. ``iqest`` is the estimator on its own, and ``pll`` contains it again.
 
 .. list-table::
    :header-rows: 1
@@ -185,25 +185,25 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - 876
      - 0
      - +828.6
-     - fc18dd7
+     - cd685c7
    * - ``lane_xpose_in``
      - 542
      - 2,871
      - 4
      - +1663.3
-     - ea49764
+     - cd685c7
    * - ``lane_xpose_out``
      - 1,002
      - 5,734
      - 4
      - +1663.3
-     - ea49764
+     - cd685c7
    * - ``lane_xpose_side``
      - 823
      - 132
      - 0
      - +1680.1
-     - ea49764
+     - cd685c7
    * - ``regs``
      - 9,165
      - 1,143
@@ -227,7 +227,7 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - 25,460
      - 32
      - +1104.8
-     - ea49764
+     - cd685c7
    * - ``pll``
      - 447,911
      - 53,297
@@ -247,17 +247,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +304.6
      - 78e178d
    * - ``slip``
-     - 50,303
-     - 6,073
+     - 49,974
+     - 6,049
      - 0
-     - +914.1
-     - fc18dd7
+     - +926.7
+     - cd685c7
    * - ``xpose_out``
-     - 50,484
-     - 51,202
+     - 50,361
+     - 51,196
      - 32
-     - +1308.0
-     - fc18dd7
+     - +1306.1
+     - cd685c7
    * - ``skew``
      - 305,217
      - 37,454
@@ -275,7 +275,7 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - 2,265
      - 0
      - +954.2
-     - 78e178d
+     - cd685c7
    * - ``top_l8``
      - 2,516,163
      - 398,292
@@ -285,7 +285,52 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
 
 ``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row reads that estimator and the pair test of the head phase in a stage of its own, on commit 32ef22e of the integration branch (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
 
-``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` read both mends of lds_fsync together, the verify result before a hit (commit 894ad0c) and the energy floor of the hunt heads (commit 7950632), with ``make synth SYN_RUNS="lane_fsync fsync"`` (194 s and 1,473 s, largest process 1.71 GB). The worst path of ``fsync`` runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, as it did before these mends, and that of ``lane_fsync`` from the lag product of a following slot (``ahead_lag``) through 22 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. ``lane_slip``, ``slip`` and ``xpose_out`` read the 64-QAM rules of lds_slip of commit fc18dd7, the loose pilot erasure and the end check from 7/64 turn (``make synth SYN_RUNS="lane_slip slip lane_xpose_out lane_xpose_side xpose_out"``, 95 s, 558 s and 211 s, largest process 0.78 GB), and ``lane_xpose_out`` and ``lane_xpose_side`` gave the figures of their rows again. The worst path of ``slip`` runs from the BPS output through 21 levels into the distance stage of a lane. The largest process of a LANES = 8 run, where it was measured, stayed between 0.37 GB and 1.06 GB.
+``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` read both mends of lds_fsync together, the verify result before a hit (commit 894ad0c) and the energy floor of the hunt heads (commit 7950632), with ``make synth SYN_RUNS="lane_fsync fsync"`` (194 s and 1,473 s, largest process 1.71 GB). The worst path of ``fsync`` runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, as it did before these mends, and that of ``lane_fsync`` from the lag product of a following slot (``ahead_lag``) through 22 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.71 GB.
+
+The rows of commit cd685c7 read the present RTL of lds_slip, both transposers and lds_mon. It includes the loose 64-QAM pilots of ``lds_slip_lane`` and the end bounds, which ``lds_slip_lane`` and the check of the last lane in ``lds_xpose_out`` take from one function of ``lds_pkg``, with the 64-QAM bound at 7/64 turn. The runs were made with ``make synth NUM_CORES=2 BUILD=build_syn`` beside four layout runs, at a load average of up to 17 on 8 cores, in three commands. The first, with ``SYN_RUNS="lane_slip slip xpose_out"``, failed ``xpose_out`` because its new build folder held no abstracts of the bank and side table slices. The second took ``SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"`` and the third ``SYN_RUNS="lane_xpose_in xpose_in mon"``. The run time is that of the script (synthesis, floorplan and timing report), and the memory is the peak resident set of the largest step in the flow logs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Run
+     - Run time (s)
+     - Largest process (GB)
+     - Worst path
+   * - ``lane_slip``
+     - 39
+     - 0.35
+     - From ``bps_lane_pq`` through 24 levels into the distance stage.
+   * - ``slip``
+     - 190
+     - 0.78
+     - From ``bps_slip_pq`` through 20 levels into the distance stage of a lane.
+   * - ``lane_xpose_out``
+     - 21
+     - 0.32
+     - From a macro output through 2 levels to ``read_data``.
+   * - ``lane_xpose_side``
+     - 19
+     - 0.32
+     - From ``write_seg`` through 7 levels to a clean flag.
+   * - ``xpose_out``
+     - 71
+     - 0.50
+     - From ``slip_xout_ctl`` through 5 levels to the buffer select of a side table slice.
+   * - ``lane_xpose_in``
+     - 20
+     - 0.32
+     - From a macro output through 2 levels to ``read_data``.
+   * - ``xpose_in``
+     - 46
+     - 0.41
+     - From ``foe_xin_nat`` through 9 levels to ``xin_mon_stat``.
+   * - ``mon``
+     - 59
+     - 0.41
+     - From ``regs_mon_word`` through 10 levels to ``mon_regs_rdata``.
+
+``lane_slip`` gave the figures of its run on commit fc18dd7 again, now with its end bound taken from ``lds_pkg``. The source files of both bank slices, the side table slice, ``xpose_in`` and ``mon`` are those of the commits of their earlier rows, and the runs gave the same figures again. ``slip`` has 329 cells fewer and ``xpose_out`` 123 fewer than on the 64-QAM rules of commit fc18dd7, with +926.7 ps against +914.1 ps and +1306.1 ps against +1308.0 ps.
 
 Results at LANES = 128
 ----------------------

@@ -84,7 +84,7 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes (`make synth` with `SYN_RUNS` naming the runs, `NUM_CORES` of 1 or 2, on a machine shared with layout runs and tests). Each run was made on the last commit before the RTL it reads changed, or later, so every row but `top_l8` holds the RTL of commit 415ea4d or the RTL of the mend named in its commit column. Each mend was applied to commit c46b1f8, alone or together with the other commit named in its row. `lane_fsync` and `fsync` read both mends of lds_fsync (the verify result before a hit of commit 894ad0c and the energy floor of the hunt of commit 7950632), and `lane_slip`, `slip` and `xpose_out` the 64-QAM slip rules of commit fc18dd7. The `pll` row, which contains the estimator, was made on commit 32ef22e of the integration branch, with the 18-bit sum of commit e74e99f and the head-phase pair test in a stage of its own. The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s, with its worst path inside the lane command copies of `lds_bps`) was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated, and neither was `top_l8_units`.
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes (`make synth` with `SYN_RUNS` naming the runs, `NUM_CORES` of 1 or 2, on a machine shared with layout runs and tests). Each run was made on the last commit before the RTL it reads changed, or later, so every row but `top_l8` holds the RTL of commit 415ea4d, the RTL of the mend named in its commit column, or the present RTL (commit cd685c7). Each mend was applied to commit c46b1f8, alone or together with the other commit named in its row. `lane_fsync` and `fsync` read both mends of lds_fsync (the verify result before a hit of commit 894ad0c and the energy floor of the hunt of commit 7950632). The rows of commit cd685c7 include the loose 64-QAM pilots of `lds_slip_lane` and the end bounds that `lds_slip_lane` and `lds_xpose_out` take from one function of `lds_pkg`, with the 64-QAM bound at 7/64 turn. They were made with `make synth SYN_RUNS="lane_slip slip xpose_out" NUM_CORES=2` (whose `xpose_out` run failed for lack of the bank and side table abstracts), then `SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"` and `SYN_RUNS="lane_xpose_in xpose_in mon"`, each with `BUILD=build_syn` and `NUM_CORES=2`. The `pll` row, which contains the estimator, was made on commit 32ef22e of the integration branch, with the 18-bit sum of commit e74e99f and the head-phase pair test in a stage of its own. The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s, with its worst path inside the lane command copies of `lds_bps`) was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated, and neither was `top_l8_units`.
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|
@@ -94,22 +94,22 @@ Every figure below names the make target that measured it. Targets are the requi
 | `lane_skew` | 123,876 | 14,950 | 0 | +412.6 | 78e178d |
 | `lane_demap` | 114,840 | 13,687 | 0 | +803.6 | 78e178d |
 | `lane_fsync` | 17,286 | 1,958 | 0 | +356.6 | 7950632 |
-| `lane_slip` | 7,572 | 876 | 0 | +828.6 | fc18dd7 |
-| `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 | ea49764 |
-| `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 | ea49764 |
-| `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | ea49764 |
+| `lane_slip` | 7,572 | 876 | 0 | +828.6 | cd685c7 |
+| `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 | cd685c7 |
+| `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 | cd685c7 |
+| `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
 | `fsync` | 385,449 | 60,837 | 30 | +21.1 | 894ad0c and 7950632 |
 | `foe` | 163,798 | 20,849 | 0 | +515.7 | fae3382 |
-| `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | ea49764 |
+| `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
 | `pll` | 447,911 | 53,297 | 0 | +428.1 | 32ef22e |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
 | `bps` | 876,470 | 117,134 | 64 | +304.6 | 78e178d |
-| `slip` | 50,303 | 6,073 | 0 | +914.1 | fc18dd7 |
-| `xpose_out` | 50,484 | 51,202 | 32 | +1308.0 | fc18dd7 |
+| `slip` | 49,974 | 6,049 | 0 | +926.7 | cd685c7 |
+| `xpose_out` | 50,361 | 51,196 | 32 | +1306.1 | cd685c7 |
 | `skew` | 305,217 | 37,454 | 0 | +412.6 | 78e178d |
 | `demap` | 268,309 | 32,478 | 0 | +802.5 | 78e178d |
-| `mon` | 16,822 | 2,265 | 0 | +954.2 | 78e178d |
+| `mon` | 16,822 | 2,265 | 0 | +954.2 | cd685c7 |
 | `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 | 78e178d |
 
 The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` failed at -7982.5 ps on commit bb2e681 on the configuration nets of the PLL lanes, each driven by one gate to every lane. The lane control and C now leave registers with one copy per group of 8 lanes, and `full_pll` passes on commit 402ca84 (`make synth SYN_RUNS="lane_pll lane_headphase full_pll"`, 4,299 s) with +369.9 ps in the lanes and +461.1 ps in its own logic, from `xin_pll_ctl` through 31 levels to a copy of C. That commit precedes the restart bound of the departure check in `lds_pll_seed`, whose seed strobe, `first_q` and `offset_q` still reach every lane. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run.
@@ -146,18 +146,18 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 `lane_fsync` was killed by the kernel for lack of memory beside other jobs and passes alone on commit 1f9bbe4 (`make pnr PNR_RUNS=lane_fsync NUM_CORES=3`, router peak 6.0 GB). `lane_xpose_out`, which the kernel had stopped in detailed routing beside other jobs, was run again on commit c46b1f8 (`make pnr PNR_RUNS=lane_xpose_out NUM_CORES=3`, router peak 3.8 GB). It is routed with no violation and passes its reset check, but fails hold at the fast corner by 6.1 ps, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners. The bank runs now repair hold with a margin of 20 ps (`syn/block/config.mk`), which has not been through a run. The detailed router's memory grows through its first pass with the cell count and with the core area. `slip` at 30 % utilization was killed at 11.5 GB, at 50 % (commit 8d068f4) it reached 70 % of the first pass at 9.6 GB before it passed 11.5 GB and was stopped, and at 57 % and 65 % its square die was too small for its 4,107 pins. `syn/pdn.tcl` joins the M1 and M2 rails with one V1 cut every 0.54 um instead of about 100 cuts per um2 of rows, which cut the router's growth over an empty core by a third in a probe (`doc/synthesis.rst`). With that grid, 60 % and a core three times as tall as wide, `slip` on the RTL of commit fc18dd7 (`make pnr PNR_RUNS=slip NUM_CORES=3`, started 04:08) placed its pins in 4,842 slots, passed global routing with no overflow, +634.2 ps of setup and +19.7 ps of hold slack at the slow corner, and ended the first pass of the detailed router with 13,259 violations at a peak of 9.1 GB. Its repair passes were running when these figures were recorded, so it has no routed result, no fast-corner figure and no reset check. `xpose_in` grew to 17.8 GB at 30 % with a halo of 6 um. It now takes 45 %, a halo of 4 um and the thinned grid, which have not been through a run, because only one layout runs at a time on this machine and no slot was left in which its run could end. `lane_bps` and `xpose_out` were not laid out on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either, so large parts of `rtl/` are inside no routed run. This misses the layout requirement after two attempts, and the figures above are the best.
 
-`make gate` swaps the synthesized netlist of one unit at a time into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same mend (`make gate GATE_RUNS=<runs>`).
+`make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The two rows of commit cd685c7 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS="xpose_in mon"`, each pair of netlists in one build.
 
 | Netlists | Commit |
 |---|---|
-| `regs`, `mon`, `xpose_in` | fdc6170 |
+| `regs` | fdc6170 |
 | `skew`, `demap` (around the RTL of their slices) | 78e178d |
 | `iqest` | e74e99f |
 | `fsync` (around the RTL of its lanes) | 894ad0c and 7950632 |
 | `foe` | fae3382 |
 | `pll` with `lane_pll` (before the pair test of the head phase had a stage of its own; the netlist of commit 32ef22e, which meets the clock, was not run) | 921ef50 and e74e99f |
-| `slip` | fc18dd7 |
-| `xpose_out` (around the RTL of its bank and side table slices) | fc18dd7 |
+| `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | cd685c7 |
+| `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
 `bps` and `lane_bps` were not run, because the verilation of `lane_bps` alone had passed 9.8 GB. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
