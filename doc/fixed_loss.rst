@@ -24,7 +24,7 @@ AWGN only at 16.54 dB, LANES = 128, 6 superframes with data seed 11 and noise se
      - 1.110 (2282)
      - 1.108 (2277)
 
-On the channel of the ``awgn`` case (seeds 1 and 2, 18 superframes at the exact closed-form SNR of 16.543 dB, ``python3 dv/model/fixed_loss.py qam16_awgn_profile --superframes 18 --snr 16.543001085135664``) the bit-accurate model with the profile makes 9237 errors on 8,204,376 bits, 1.126 times the closed form, and the floating-point model makes 8839 errors on the same slots, 1.077 times. These are the slots and the count of the case.
+On the channel of the ``awgn`` case (seeds 1 and 2, 18 superframes at the exact closed-form SNR of 16.543 dB, ``python3 dv/model/fixed_loss.py qam16_awgn_profile --superframes 18 --snr 16.543001085135664``) the bit-accurate model with the profile makes 9237 errors on 8,204,376 bits, 1.126 times the closed form, and the floating-point model makes 8839 errors on the same slots, 1.077 times. These are the slots and the count of the case. With the acceptance registers in place of the profile, the RTL of the ``awgn`` case (``make test``) was 14.6 % above the closed form.
 
 With the profile the bit-accurate chain loses 2.2% against the floating-point model on the same slots of seeds 11 and 12, and 4.5% on the channel of the case. On seeds 11 and 12 exact BPS distances win back 0.2% of the loss, less than the noise of the count, so the distances were left at 5 bits and the loss lies elsewhere in the chain. The loss of the acceptance profile is 3.8%, of which the exact distances win back 0.6%.
 

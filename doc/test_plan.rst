@@ -590,6 +590,12 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 9 min 24 s
      - 53 min (49.6 min user, 3.3 min system)
      - 371 passed, 5 failed (5 known issues)
+   * - ``bash .ci/run`` at commit 7853692 from a fresh clone with an empty HOME, 8 cores, load average 11 to 15 beside synthesis, a layout run and other test runs
+     - 44 min 19 s
+     - not recorded
+     - 674 passed, 4 failed
+
+Of the four failures of the run at commit 7853692, ``top_lanes128/awgn`` is listed in ``dv/known_issues.txt``. ``top_modes8/load_abandon`` and ``top_modes8/p_commit_loss`` failed because their eight-superframe streams ended before the clean superframe that they look for, once the energy floor of the hunt moved their lock one superframe later. Commit e694032 gives each a ninth superframe, and both then pass. The fourth was the model test of the step bound, whose unbounded run no longer showed the fault under the head-phase pair test. Commit d20c898 starts every head from pilot 0 in that run, and the test then passes. Since commit 7853692 the RTL has changed only by moving the end-check bounds into one ``lds_pkg`` function with unchanged behaviour (commit 5b825a2), and the top-level file lists take the checkers from ``dv/sva/lds_chk.f``. The load on the machine makes the wall time of that run no measure of a quiet machine.
 
 The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top/top_lanes128`` from a fresh clone at a load average of 8 to 9, took 3 min 32 s: vectors 71 s beside verilation 71 s (74 s CPU), compile 107 s (416 s CPU in four slots), then ``accept16`` 33 s and ``awgn`` 28 s side by side.
 
