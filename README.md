@@ -67,20 +67,20 @@ Every figure below names the make target that measured it. Targets are the requi
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
 | DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.076e-3 (8,807 errors) against the model's 1.002e-3 on the same unerased slots, ratio 1.074 | `make test`, `dv/top/top_lanes128` case `accept16` |
 | DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against 8.27e-4, ratio 1.065 (1.051 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
-| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.74e-4 (10,738 errors) against 9.63e-4 (11,831), ratio 0.908; 2.130e-3 (6,513) against 1.988e-3 (6,079), ratio 1.071, over the 2^18 symbols of `accept64` from the second superframe after the lock | `make test`, cases `accept64_full` and `accept64` (also `dv/run_test.sh dv/top/top_lanes128` with `CASES`) |
+| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.74e-4 (10,738 errors) against 9.63e-4 (11,831), ratio 0.908, and 2.130e-3 (6,513) against 1.988e-3 (6,079), ratio 1.071, over the 2^18 symbols of `accept64` from the second superframe after the lock | `make test`, cases `accept64_full` and `accept64` (also `dv/run_test.sh dv/top/top_lanes128` with `CASES`) |
 | AWGN only at LANES = 128, 16.54 dB, profile without laser phase noise, 2^20 symbols per polarization after the first superframe after the lock | within 10% of the closed-form 16-QAM BER | not met: 1.126e-3 (9,237 errors in 8,204,376 bits) against 1.000e-3, 12.6% above (1.126 +/- 0.010), every LLR equal to the bit-accurate model | `make test`, case `awgn` |
 | C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.80% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
 | C frozen at identity at LANES = 128 | a penalty is shown | BER 1.823e-2 against 2.504e-3 adaptive, 7.28 times | `make test`, case `iq_frozen` |
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 86 of 86 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model; the latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | not met: on the model of commit 415ea4d 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass, with no wrong segment or moved slot without erasure; draws 10840 and 10860 bring data late (`doc/residuals.rst`) | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
-| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model; the bit-accurate model at 10.43 dB erases 1.91 %, 1.72 % and 1.60 % on seeds 11, 101 and 201 | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED` |
+| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 86 of 86 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | not met: on the model of commit 415ea4d 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass, with no wrong segment or moved slot without erasure. Draws 10840 and 10860 bring data late (`doc/residuals.rst`) | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model. The bit-accurate model at 10.43 dB erases 1.91 %, 1.72 % and 1.60 % on seeds 11, 101 and 201 | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,379 lines, 98.2% of 1,579 branches, 43 of 43 cover points, every exclusion row checked against the function or block it names (run at 7853692) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed (run at 7853692) | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | not met: 44 min 19 s from a fresh clone at commit 7853692, on 8 cores shared at a load average of 11 to 15; 674 passed, 4 failed (test plan, CI time) | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | not met: 44 min 19 s from a fresh clone at commit 7853692, on 8 cores shared at a load average of 11 to 15, with 674 passed, 4 failed (CI time in the test plan) | `bash .ci/run` |
 
 ### Synthesis and layout
 
@@ -165,29 +165,29 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 
 Failing test cases stay in the suite and are listed, one line each with the reason, in `dv/known_issues.txt`. They are counted as failed and do not fail CI. The failing cases, the missed targets and the residual error cases of the design are listed below, one line each with the place that gives the detail.
 
-- `top_lanes128/awgn` fails: the AWGN BER is 12.6% above the closed-form 16-QAM curve against 10%, after three attempts, mostly from the estimate noise of the BPS window at M = 48 and a fixed-point loss of 4.5% on this channel (loss budget, Loss of the AWGN case; fixed-point loss chapter).
-- `use_case_6/foe_check_fail` fails: a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (lds_foe chapter, Agreement check; design review AG9 and AG11).
-- `slip_allowance/departure_false_erasures` fails: the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks, 13 of the 15 measured in the second to fourth superframe after a lock, because every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
+- `top_lanes128/awgn` fails, because the AWGN BER is 12.6% above the closed-form 16-QAM curve against 10%, after three attempts, mostly from the estimate noise of the BPS window at M = 48 and a fixed-point loss of 4.5% on this channel (Loss of the AWGN case in the loss budget, and the fixed-point loss chapter).
+- `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
+- `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement, because `slip` and `xpose_in` have no routed result, `lane_xpose_out` fails hold by 6.1 ps at the fast corner, and several blocks were not laid out on the present RTL (Synthesis and layout above).
-- CI takes 44 min 19 s against half an hour, measured on a machine shared with synthesis and layout runs (test plan, CI time).
-- The random recovery stress brings data late in draws 10840 and 10860 of commit 415ea4d, because of the step bound of lds_foe and the erasure of shifted lanes with the carried acquisition window, and in draws 11814, 11845, 12329 and 12935, because of the held QPSK lock flags at N = 2, the carried window and the erasure of shifted lanes (residual error cases, Recovery stress).
-- A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (interface chapter, Erasure; design review DL6, DL8 and DL18).
+- CI takes 44 min 19 s against half an hour, measured on a machine shared with synthesis and layout runs (CI time in the test plan).
+- The random recovery stress brings data late in draws 10840 and 10860 of commit 415ea4d, because of the step bound of lds_foe and the erasure of shifted lanes with the carried acquisition window, and in draws 11814, 11845, 12329 and 12935, because of the held QPSK lock flags at N = 2, the carried window and the erasure of shifted lanes (Recovery stress in the residual error cases chapter).
+- A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
 - A 64-QAM lane that drifts while its pilots stay turned by less than about 12 degrees and its end sum below 7/64 turn is not erased, and end sums just below that bound leave last segments partly wrong (design review LP1 and LP6).
 - The loose 64-QAM pilots erase about 3e-3 of the sub-blocks of clean traffic, which would miss the 1e-4 per sub-block allowed for false end checks if that allowance applied to them, because a higher bound would leave wrong segments of drifting lanes (design review LP4).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
-- A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (lds_pll chapter, Held flags; design review L2-A, HF1 and RP1).
-- An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (lds_foe chapter, Agreement check; design review AG10 and RF10; residual error cases).
+- A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
+- An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
 - A quarter step at head pilot 1, 2 or 3 is missed more and more often by the pair test of the head phase beyond about 1 GHz of carrier offset, and left 410 data bits wrong without erasure at 2 GHz in the model, because the raw head samples turn with the carrier while the bound is centred on zero (design review HS2).
 - A step at head pilot 2 or 3 erases the two sub-blocks before it whole, because it sets the foreign flag of its lane (design review HS3).
-- The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (interface chapter, Erasure; design review RP2, RX4, RX6 and RX7).
-- A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (interface chapter, Erasure).
-- QPSK noise alone erases 1.91 % of the segments at 10.43 dB on seed 11 in the bit-accurate model, within the 2 % of the slip chapter with little margin, because the erasure of shifted lanes adds up to 0.60 % (residual error cases, Right data erased; design review SL5).
-- Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated) or a loss of signal arrives as low-level noise instead of zeros, because a hit is ignored while a verify waits for its first result (interface chapter, Reacquisition; design review HE2).
-- At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (lds_fsync chapter).
-- At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (lds_foe chapter, Reacquisition at LANES = 8 and Kept word; design review KW4 and RF8).
-- A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (residual error cases, Late reacquisition).
-- A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (interface chapter, Where requests meet).
-- While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (lds_iqest chapter, Saturation).
-- A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (residual error cases, Right data erased).
+- The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
+- A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (Erasure in the interface chapter).
+- QPSK noise alone erases 1.91 % of the segments at 10.43 dB on seed 11 in the bit-accurate model, within the 2 % of the slip chapter with little margin, because the erasure of shifted lanes adds up to 0.60 % (Right data erased in the residual error cases chapter, design review SL5).
+- Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated) or a loss of signal arrives as low-level noise instead of zeros, because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter, design review HE2).
+- At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
+- At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
+- A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter).
+- A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
+- While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturation in the lds_iqest chapter).
+- A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the residual error cases chapter).
