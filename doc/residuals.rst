@@ -9,7 +9,7 @@ Wrong output without erasure
 Pilot rules and symbol shifts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases that the pilot rules leave, from two slips that cancel inside one segment to a symbol shift or a foreign seed that passes every head check and pilot by chance, are listed with their chances in the Erasure section of the interface chapter, together with the runs of ``python3 dv/model/shift_residual.py``. The derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 rests on rates that rows RP2, RX4, RX6 and RX7 of the design review question, and no residual is derived at N = 2. The loss of lock that abandons most shifted superframes at LANES = 128 is not modelled by ``shift_residual.py``.
+The cases that the pilot rules leave, from two slips that cancel inside one segment to a symbol shift or a foreign seed that passes every head check and pilot by chance, are listed with their chances in the Erasure section of the interface chapter, together with the runs of ``python3 dv/model/shift_residual.py``. The derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 rests on rates that rows RP2, RX4, RX6 and RX7 of the design review question, and no residual is derived at N = 2. Its margin would widen with a tail status of four heads or with a whole-lane erasure after the phase part of the end check of sub-block LANES - 2, and neither was built. The loss of lock that abandons most shifted superframes at LANES = 128 is not modelled by ``shift_residual.py``.
 
 A phase step is corrected from the next pilot only outside the last three segments of a sub-block, outside the last sub-block, and where the next sub-block is clean (interface chapter, Erasure). Leaving out the last sub-block and the sub-blocks without a clean next lane, the share given there comes to 0.96 (N - 3)/N of the QPSK steps, about 60 % at N = 8, that are usable from the next pilot.
 
@@ -19,6 +19,11 @@ Lanes that do not track
 The lanes that the lock detector, the departure check, the loose 64-QAM pilots and the end check leave are described in the last paragraphs of the Erasure section of the interface chapter, with the figures of the Held flags, Departed lanes and Judged flags sections of the lds_pll chapter and rows DL6, DL8, DL18, HF1, RP1, LP1, LP3 and LP6 of the design review.
 
 A lane whose lock detector flagged every segment but the last restarts the next superframe from the target of the FOE update (design review RL1). No checker asserts that restart.
+
+Saturated C
+~~~~~~~~~~~
+
+While a diagonal term of C is saturated, its off-diagonal terms are held (Saturation in the lds_iqest chapter), so an imbalance change is not tracked until the level returns. An off-diagonal term that saturates on its own is still only clipped, which can leave C singular far outside the converging range or after a software load.
 
 Aliased frequency word
 ~~~~~~~~~~~~~~~~~~~~~~

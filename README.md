@@ -168,7 +168,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `top_lanes128/awgn` fails, because the AWGN BER is 12.6% above the closed-form 16-QAM curve against 10%, after three attempts, mostly from the estimate noise of the BPS window at M = 48 and a fixed-point loss of 4.5% on this channel (Loss of the AWGN case in the loss budget, and the fixed-point loss chapter).
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
-- The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish (Synthesis and layout above).
+- The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement, because `slip` and `xpose_in` have no routed result, `lane_xpose_out` fails hold by 6.1 ps at the fast corner, and several blocks were not laid out on the present RTL (Synthesis and layout above).
 - CI takes 44 min 19 s against half an hour, measured on a machine shared with synthesis and layout runs (CI time in the test plan).
 - The random recovery stress brings data late in draws 10840 and 10860 of commit 415ea4d, because of the step bound of lds_foe and the erasure of shifted lanes with the carried acquisition window, and in draws 11814, 11845, 12329 and 12935, because of the held QPSK lock flags at N = 2, the carried window and the erasure of shifted lanes (Recovery stress in the residual error cases chapter).
@@ -189,5 +189,5 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
 - A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter).
 - A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
-- While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturation in the lds_iqest chapter).
+- While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturated C in the residual error cases chapter).
 - A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the residual error cases chapter).
