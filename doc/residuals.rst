@@ -9,7 +9,7 @@ Wrong output without erasure
 Pilot rules and symbol shifts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases that the pilot rules leave, from two slips that cancel inside one segment to a symbol shift or a foreign seed that passes every head check and pilot by chance, are listed with their chances in the Erasure section of the interface chapter, together with the runs of ``python3 dv/model/shift_residual.py``. The derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 rests on rates that rows RP2, RX4, RX6 and RX7 of the design review question, and no residual is derived at N = 2. Its margin would widen with a tail status of four heads or with a whole-lane erasure after the phase part of the end check of sub-block LANES - 2, and neither was built. The loss of lock that abandons most shifted superframes at LANES = 128 is not modelled by ``shift_residual.py``.
+The cases that the pilot rules leave, from two slips that cancel inside one segment to a symbol shift or a foreign seed that passes every head check and pilot by chance, are listed with their chances in the Erasure section of the interface chapter, together with the runs of ``python3 dv/model/shift_residual.py``. The derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 rests on rates that rows RP2, RX4, RX6 and RX7 of the design review question, and no residual is derived at N = 2. Its margin would widen with a tail status of four heads or with a whole-lane erasure after the phase part of the end check of sub-block LANES - 2, and neither was built. The loss of lock that abandons most shifted superframes at LANES = 128 is not modeled by ``shift_residual.py``.
 
 A phase step is corrected from the next pilot only outside the last three segments of a sub-block, outside the last sub-block, and where the next sub-block is clean (interface chapter, Erasure). Leaving out the last sub-block and the sub-blocks without a clean next lane, the share given there comes to 0.96 (N - 3)/N of the QPSK steps, about 60 % at N = 8, that are usable from the next pilot.
 

@@ -179,7 +179,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
-- A quarter step at head pilot 1, 2 or 3 is missed more and more often by the pair test of the head phase beyond about 1 GHz of carrier offset, and left 410 data bits wrong without erasure at 2 GHz in the model, because the raw head samples turn with the carrier while the bound is centred on zero (design review HS2).
+- A quarter step at head pilot 1, 2 or 3 is missed more and more often by the pair test of the head phase beyond about 1 GHz of carrier offset, and left 410 data bits wrong without erasure at 2 GHz in the model, because the raw head samples turn with the carrier while the bound is centered on zero (design review HS2).
 - A step at head pilot 2 or 3 erases the two sub-blocks before it whole, because it sets the foreign flag of its lane (design review HS3).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
 - A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (Erasure in the interface chapter).
