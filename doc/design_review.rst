@@ -1561,9 +1561,9 @@ These rows come from a reading of the specification alone, in which the held loc
      - Fix
      - Covered by
    * - RP1
-     - QPSK, S = 512, P = 32, a suspect lane whose segments 5 and 6 both turn by a quarter and count 3 and 2. Segment 6 clears the bit and is not flagged, and it leaves unflagged when segment 7 counts below 9. The Held flags results of the lds_pll chapter counted a miss only for a turning segment after the clear, as (3.9e-5)^2 x 0.05^2 = 4e-12 per turning segment and 3e-9 per lock, which leaves out the clearing segment itself.
+     - QPSK, S = 512, P = 32, a suspect lane whose segments 5 and 6 both turn by a quarter and count 3 and 2. Segment 6 clears the bit and is not flagged, and it leaves unflagged when segment 7 counts below 9. The Held flags results of the lds_pll chapter counted a miss only for a turning segment after the clear and left out the clearing segment itself, which put the chance of a miss per lock about twenty times too low.
      - medium
-     - Text changed in the lds_pll chapter. The miss per turning segment is about (3.9e-5)^2 x 0.05 = 8e-11 at P = 32, set by the clearing segment, and below about 3e-10 and 1.2e-9 at P = 64 and 128, where no quiet turning segment occurred. Per lock at LANES = 8 and S = 512 this gives about 6e-8 at P = 32 and below 1.3e-7 and 2.3e-7 at P = 64 and 128, still below one in a million. The rule is unchanged.
+     - Text changed in the lds_pll chapter, whose Results section now counts the clearing segment. The chance of a miss per lock stays below one in a million at every P, so the rule is unchanged.
      - Worked case: suspect lane, counts 3 and 2 at P = 32. No test holds a clearing segment that turns.
    * - RP2
      - S = 256, P = 64 (N = 4), a lane after a symbol shift that counts 20, 10 and 5 in segments 0 to 2. Segment 1 is held, and segment 2 does not clear the bit because segment 1 counted more than 8, so the lane is flagged in every segment before the last and its QPSK foreign flag is held down by the rule of the lds_slip chapter, which reads ``pll_slip_lock`` with the held flags. With the count alone only segment 0 was flagged and the foreign flag stayed. The held-down rates of the shift residual in the interface chapter (1.6e-3 at N = 4, none at N of 8 or more, 6.4 % at N = 2, ``lock_detect.py --random-head``) were measured before the held flags, so the derived residual of about 7.6e-7 per shift no longer rests on a measurement.

@@ -923,7 +923,7 @@ Erasures that the detector adds to clean traffic were counted on the acceptance 
 
 At LANES = 8 a 16-QAM lane can take several superframes to pull in after a lock. Whether the added 16-QAM segments held wrong bits, or lay in lanes still pulling in, was not measured.
 
-The held flags of QPSK were measured on the bit-accurate lanes alone with ``python3 dv/model/lock_detect.py --turning --p P --snr SNR --seeds 1 2 ... 24``. Each seed runs 256 lanes at S = 512 over four superframes, the first after a lock, with 1 MHz of laser linewidth and a fixed offset per lane drawn from 3,000 to 26,000 words of either sign, so that most lanes turn and some pull in. A segment counts as turning and wrong when its lane moves by more than an eighth of a turn over it and more than a quarter of its symbols lie off the quarter of its opening pilot while the closing pilot reads the same quarter. It counts as partly turning when the lane has settled over its last quarter. The second to fourth superframes are counted. The same seeds with lanes on the carrier give the flags of clean traffic.
+The held flags of QPSK were measured on the bit-accurate lanes alone of commit cd685c7 with ``python3 dv/model/lock_detect.py --turning --superframes 4 --p P --snr SNR --seeds 1 2 ... 24``. Each seed runs 256 lanes at S = 512 over four superframes, the first after a lock, with 1 MHz of laser linewidth and a fixed offset per lane drawn from 3,000 to 26,000 words of either sign, so that most lanes turn and some pull in. A segment counts as turning and wrong when its lane moves by more than an eighth of a turn over it and more than a quarter of its symbols lie off the quarter of its opening pilot while the closing pilot reads the same quarter. It counts as partly turning when the lane has settled over its last quarter. The second to fourth superframes are counted. The same seeds with lanes on the carrier give the flags of clean traffic.
 
 .. list-table::
    :header-rows: 1
@@ -936,49 +936,49 @@ The held flags of QPSK were measured on the bit-accurate lanes alone with ``pyth
      - Segments turning by a quarter or more: at most ``LOCK_CLEAR``, below ``LOCK_LIMIT``
      - Flags on clean lanes, count alone and held, of all segments
    * - 32, 10.43 dB
-     - 18,446 (144)
-     - 1,107 (20)
+     - 18,206 (143)
+     - 1,112 (12)
      - 0
-     - 3 and 7,688 of 166,856
+     - 5 and 7,694 of 166,923
      - 0 and 0 of 294,912
    * - 32, 9.8 dB
-     - 17,300 (205)
-     - 1,159 (16)
+     - 17,162 (217)
+     - 1,140 (16)
      - 0
-     - 10 and 8,907 of 167,189
+     - 8 and 8,849 of 167,544
      - 3 and 8 of 294,912
    * - 64, 10.43 dB
-     - 18,854 (34)
+     - 18,926 (33)
      - 1 (0)
      - 0
-     - 0 and 10 of 102,427
+     - 0 and 9 of 102,415
      - 0 and 0 of 147,456
    * - 64, 9.8 dB
-     - 19,417 (67)
-     - 7 (0)
+     - 19,419 (68)
+     - 6 (0)
      - 0
-     - 0 and 21 of 104,779
+     - 0 and 22 of 104,827
      - 0 and 0 of 147,456
    * - 128, 10.43 dB
-     - 13,405 (22)
+     - 13,424 (22)
      - 0
      - 0
-     - 0 and 0 of 53,514
+     - 0 and 0 of 53,519
      - 0 and 0 of 73,728
    * - 128, 9.8 dB
-     - 13,770 (22)
+     - 13,777 (21)
      - 0
      - 0
-     - 0 and 0 of 54,871
+     - 0 and 0 of 54,867
      - 0 and 0 of 73,728
 
-With held flags a suspect lane leaves a turning segment unflagged only when that segment and the turning segment before it both count at most ``LOCK_CLEAR``, because the segment that clears the bit is not flagged, and at P = 32 only when the next segment also counts below ``LOCK_LIMIT``. Once the bit is clear, a later turning segment leaves unflagged when it counts below ``LOCK_LIMIT``, at P = 32 together with the next segment. Two such quiet turning segments in a row never occurred. One alone occurred in 13 of 334,045 turning segments at P = 32 (3.9e-5) and in none of 207,206 at P = 64 (below 1.8e-5 at 95 %) and 108,385 at P = 128 (below 3.4e-5). Taking consecutive segments as independent, the chance of a miss per turning segment is about (3.9e-5)^2 x 0.05, or 8e-11, at P = 32, set by the segment that clears the bit, and below about 3e-10 at P = 64 and 1.2e-9 at P = 128. A lock that leaves the lanes off for three superframes at LANES = 8 and S = 512 holds about 800 turning segments at P = 32, 400 at P = 64 and 200 at P = 128, which gives about 6e-8 per lock at P = 32 and below about 1.3e-7 and 2.3e-7 at P = 64 and 128. This is a calculation from the rates above, and the independence of the counts of consecutive segments was not measured. The count alone missed 6.0 to 6.7 % of the turning and wrong segments at P = 32 in these runs, and 1 and 7 of about 19,000 at P = 64. These lanes turn at a steady rate, so the miss chances are lower than those of the Lock detector section at P = 64 and 128.
+With held flags a suspect lane leaves a turning segment unflagged only when that segment and the turning segment before it both count at most ``LOCK_CLEAR``, because the segment that clears the bit is not flagged, and at P = 32 only when the next segment also counts below ``LOCK_LIMIT``. Once the bit is clear, a later turning segment leaves unflagged when it counts below ``LOCK_LIMIT``, at P = 32 together with the next segment. Two such quiet turning segments in a row never occurred. One alone occurred in 13 of 334,467 turning segments at P = 32 (3.9e-5) and in none of 207,242 at P = 64 (below 1.8e-5 at 95 %) and 108,386 at P = 128 (below 3.4e-5). Taking consecutive segments as independent, the chance of a miss per turning segment is about (3.9e-5)^2 x 0.05, or 8e-11, at P = 32, set by the segment that clears the bit, and below about 3e-10 at P = 64 and 1.2e-9 at P = 128. A lock that leaves the lanes off for three superframes at LANES = 8 and S = 512 holds about 800 turning segments at P = 32, 400 at P = 64 and 200 at P = 128, which gives about 6e-8 per lock at P = 32 and below about 1.3e-7 and 2.3e-7 at P = 64 and 128. This is a calculation from the rates above, and the independence of the counts of consecutive segments was not measured. The count alone missed 6.1 to 6.6 % of the turning and wrong segments at P = 32 in these runs, and 1 and 6 of about 19,000 at P = 64. These lanes turn at a steady rate, so the miss chances are lower than those of the Lock detector section at P = 64 and 128.
 
 The held flags do not reach a lane that starts to turn after it has settled, which can happen only when a superframe after the first after a lock starts the lane far from the carrier. Such a lane is caught by its count alone, and at P = 32 by the count of the next segment as well, so with the rates above a wholly turning segment leaves unflagged about one time in 400 at P = 32 (0.05^2), one in 5,000 to 10,000 at P = 64 and less often at P = 128. No rate of such starts is given.
 
-Through the whole chain of the bit-accurate model at LANES = 8 the held flags erased no segment that the count alone left, in steady state at any P and in the pull-in after the lock at P = 32 and 64, on the QPSK acceptance channel at 10.43 and 9.8 dB with 12 superframes and two seeds (``python3 dv/model/lock_detect.py --false-erasures --held --p P --seeds 101 201 --superframes 12``). At P = 128 and 9.8 dB they added 4 of the 376 segments of the pull-in. On ``top_dir_qpsk_erasure`` over the five seeds 11, 101, 201, 301 and 401 (``python3 dv/model/erasure_causes.py --snr SNR --seed N``) noise alone erased 73 of 7,040 segments (1.04 %) at 10.43 dB and 142 (2.02 %) at 9.8 dB, with and without held flags.
+Through the whole chain of the bit-accurate model of commit 2433aec at LANES = 8 the held flags erased no segment that the count alone left, in steady state at any P and in the pull-in after the lock at P = 32 and 64, on the QPSK acceptance channel at 10.43 and 9.8 dB with 12 superframes and two seeds (``python3 dv/model/lock_detect.py --false-erasures --held --p P --seeds 101 201 --superframes 12``). At P = 128 and 9.8 dB they added 4 of the 376 segments of the pull-in. On ``top_dir_qpsk_erasure`` over the five seeds 11, 101, 201, 301 and 401 (``python3 dv/model/erasure_causes.py --snr SNR --seed N``), noise alone erased 73 of 7,040 segments (1.04 %) at 10.43 dB and 142 (2.02 %) at 9.8 dB, with and without held flags.
 
-The recovery stress was run at LANES = 8 on the 140 draws of 11000 to 11399 that carry QPSK (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1`` per draw, and the same with held flags off in the model). The other 260 draws run no QPSK superframe, where the held flags change nothing, and were not run.
+The recovery stress was run on the same model at LANES = 8 on the 140 draws of 11000 to 11399 that carry QPSK (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 1`` per draw, and the same with held flags off in the model). The other 260 draws run no QPSK superframe, where the held flags change nothing, and were not run.
 
 .. list-table::
    :header-rows: 1
