@@ -1164,7 +1164,7 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - The residual of DL11, a lane that turns within the superframe of a first departure below 75 MHz, had no rate.
      - medium
      - Measured, not closed. On the clean channels of DL17 and in 40 recovery stress draws in 16-QAM and 64-QAM, 230 first departures left no wrong last segment, below 1.6e-2 per first departure and 4.6e-5 per lane and superframe at 95 %, which cannot show one in a million per event. A flag at every first departure would add 2.3e-3 per sub-block on clean traffic, and no other signal in lds_pll separates the lanes. The residual stays listed with these bounds. Supersedes the fix of DL11.
-     - ``python3 dv/model/lock_detect.py --departures --audit`` on the clean channels and ``--first N --count 1`` on the 40 stress draws of the lds_pll chapter. Draw 11268 of the recovery stress at LANES = 128 later left one such segment, now the directed case ``top_lanes128/stress_depart_64qam``, which fails and is listed.
+     - ``python3 dv/model/lock_detect.py --departures --audit`` on the clean channels and ``--first N --count 1`` on the 40 stress draws of the lds_pll chapter. Draw 11268 of the recovery stress at LANES = 128 later left one such segment, now the directed case ``top_lanes128/stress_depart_64qam``, which passes because the 64-QAM end bound of row LP2 erases that segment.
 
 Loose 64-QAM pilots
 -------------------
