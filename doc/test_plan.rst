@@ -574,10 +574,10 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - Wall
      - CPU
      - Result
-   * - Former ``.ci/run``, steps one after another, no coverage
+   * - ``.ci/run`` before the job pool, steps one after another, no coverage, recorded with commit 1dd351d
      - 44 min
      - not recorded
-     - as recorded in the README
+     - not recorded
    * - ``.ci/run`` at ``CI_JOBS=4``, load 14 to 33, reduced sizes at ``-Os``
      - 50 min 13 s
      - 61 min (57 min user, 3.5 min system)
@@ -599,7 +599,7 @@ Of the four failures of the run at commit 7853692, ``top_lanes128/awgn`` is list
 
 The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top/top_lanes128`` from a fresh clone at a load average of 8 to 9, took 3 min 32 s: vectors 71 s beside verilation 71 s (74 s CPU), compile 107 s (416 s CPU in four slots), then ``accept16`` 33 s and ``awgn`` 28 s side by side.
 
-In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
+In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots.
 
 ``accept16``, ``awgn``, ``accept64_full`` and ``accept_qpsk_full`` run in full in CI, 2^20 symbols per polarization each. ``accept64`` and ``accept_qpsk`` run the same channels over 2^18 symbols per polarization, and ``make accept`` runs every product-size case with those two at 2^20 symbols per polarization as well. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 
