@@ -448,7 +448,7 @@ Every step adds its wall and CPU seconds and the load average to ``times.tsv`` i
 Product-size build
 ~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` but holds one slot, because a step that gathers several slots one at a time waits behind every smaller job of the run. Both product-size cases give the figures recorded for the flat build (BER 1.074e-3 with 6.1e-5 of slots erased for ``accept16``, 1.114e-3 for ``awgn``).
+Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` but holds one slot, because a step that gathers several slots one at a time waits behind every smaller job of the run. On commit 5e42680, where this build came in, both product-size cases of that time (``accept16`` and ``awgn``) gave the same bit-error counts as the flat build.
 
 The choices were measured on ``dv/top/top_lanes128`` by running the verilator command of ``dv/run_test.sh`` without ``--build`` and then ``/usr/bin/time make -f Vtb.mk -j4``, and by running the case binary under ``/usr/bin/time``.
 
