@@ -1213,7 +1213,7 @@ In 64-QAM the lock detector is off, the departure check judges only the last seg
    * - LP7
      - The interface chapter gave 2 of 1,416 64-QAM sub-blocks as not clean, from runs before the loose pilots. A loose pilot is a segment erasure, so it makes its lane unclean for the lane before it, and at 3 loose pilots in 944 sub-blocks the share is about three times that.
      - low
-     - Text: the figure is marked as measured before the loose pilots. The share with them was not measured again.
+     - Text: the interface chapter gives the share measured with the loose pilots.
      - Not covered
 
 Turns without a clean next lane
@@ -1233,7 +1233,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
    * - UT1
      - QPSK at 10.43 dB, S = 512, P = 64, a deletion or insertion of 1 to 64 symbols inside a sub-block. The in-body pilots after the shift read data and pass with one turn other than the head's, which the tail rule accepts as a slip, and the head check of the next sub-block matches by chance. The turned segments leave without erasure in 166 of 300,000 shifts (5.5e-4) of ``python3 dv/model/shift_residual.py``, far above one in a million per event. Erasing a lane from its first change of turn when segment 0 of the next lane was erased still left 1.7e-5.
      - high
-     - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB in the bit-accurate model with the impairment set) or it lies in the last lane. On traffic without events the rule erased no segment beyond the other rules at either SNR. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
+     - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (share in the interface chapter) or it lies in the last lane. UT3 extends the rule to every format. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
      - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without this rule, the miss count of row FP1 and the erasure of shifted lanes of row SL1, each of which erases the turned segments alone), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
    * - UT2
      - The flag rule said that the turn "changes between two segments before s". Read strictly, a change between segments u and u + 1 erases only from segment u + 2, so the first segment of the new turn would leave without the flag, and whether a turn of segment 0 other than 0 counts as a change from an earlier turn was not stated.
@@ -1268,7 +1268,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
    * - UT8
      - The cost figures disagreed. 3.7 % and 6.0 % counted sub-blocks with a segment erased by any cause, while the clean bit covers side-write erasures only, ``shift_residual.py --place slip`` gave 1.1 % and 2.4 %, and the runs used seeds 11, 101 and 201 only.
      - low
-     - ``erasure_causes.py`` prints the share of sub-blocks that are not clean directly. Over SEED 11, 101, 201, 301 and 401 it is 3.2 % at 10.43 dB and 6.1 % at 9.8 dB in QPSK, and the interface chapter states this one figure with its command. The slip runs are lower because they carry no lock flags, imbalance or phase noise. The erased share of the five seeds is 1.08 % at 10.43 dB, within the 2 % of the slip chapter, and 2.08 % at 9.8 dB.
+     - ``erasure_causes.py`` prints the share of sub-blocks that are not clean directly, and the interface chapter states this one figure with its command. The slip runs are lower because they carry no lock flags, imbalance or phase noise. The slip chapter gives the erased share of the same runs.
      - ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, ``top_directed8/qpsk_erasure``.
    * - UT9
      - The flag rule named neither the source of the format nor the buffer whose clean bit of lane k + 1 is read.
@@ -1478,7 +1478,7 @@ After a symbol shift the slots that only moved and kept their quarter carry data
    * - SL5
      - The rule costs a real slip in lane k + 1 or k + 2 the whole of lane k, and a foreign flag set by a pilot that noise turned with the guard margin costs two lanes.
      - medium
-     - Accepted. On clean traffic with the impairment set at LANES = 8 and S = 512 the rule alone erased 0.26 % of the QPSK segments at 10.43 dB (seeds 11, 101 and 201), 0.21 % of the 16-QAM segments at 17.17 dB (seed 11) and none in 64-QAM at 25.58 dB (seed 11), within the 2 % that the slip chapter allows noise alone in QPSK.
+     - Accepted. On clean traffic with the impairment set at LANES = 8 and S = 512 on commit cd685c7, the rule alone erased 0.40 % of the QPSK segments at 10.43 dB (seeds 11, 101 and 201), 0.21 % of the 16-QAM segments at 17.17 dB (seed 11) and none in 64-QAM at 25.58 dB (seeds 11, 101 and 201). Its share of the QPSK erasures from noise alone, which exceed the 2 % of the slip chapter on average at 9.8 dB, is given in the Tail rule section of that chapter.
      - ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` (the shifted lanes cause), ``top_directed8/qpsk_erasure``.
    * - SL6
      - The bit checks of the directed testbench compare each slot with the bits sent at its place in the stream, which move with a deleted or inserted symbol, so they cannot see a moved slot.

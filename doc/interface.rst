@@ -341,7 +341,7 @@ Per random shift that gives about 3.6e-6/8 + 1.9e-6/8 = 7e-7 at N = 4 and LANES 
 
 In QPSK a lane and polarization flagged by its lock detector in every segment before the last raises no foreign flag (lds_slip chapter). ``shift_residual.py`` leaves the lock detector out, so its runs do not change with this rule, and the derivation above must also allow for next lanes that their flags hold down. A lane after a shift takes its head phase from data and starts up to an eighth of a turn from the carrier. Through the bit-accurate PLL lanes at 10.43 dB, with the head phase of the third superframe after a lock drawn at random (``python3 dv/model/lock_detect.py --random-head --p P --snr 10.43 --seeds 1 2 ... 20``, 5,120 lanes and polarizations per P and S), such a lane was flagged in every segment before the last in 8 trials at P = 64 and S = 256 (N = 4, 1.6e-3), in none at P = 128 and S = 512 (N = 4) and in none of 15,360 at N of 8 or more. No lane was flagged in any segment in the settled superframes before and after it. With 1.6e-3 per lane and polarization the quiet chance of a lane at N = 4 rises from 4.8e-4 to (0.28^3 + 1.6e-3)^2 = 5.5e-4, the term of sub-block LANES - 2 to 4.2e-6 and the residual to about 7.6e-7 per shift at LANES = 8, still below 1e-6. At N of 8 or more it stays about 2.4e-7. At N = 2 (S = 256, P = 128) the rule rests on segment 0 alone, and 329 of the 5,120 lanes (6.4 %) were held down, so a lane after a shift there is quiet with about 0.33 per polarization instead of 0.28, and no residual is derived for N = 2. A shift in a superframe in which the lanes still pull in after a lock is not covered either, because its next lanes may be flagged throughout.
 
-A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. With SEED 11, 101, 201, 301 and 401 it is 75 of 2,360 sub-blocks (3.2 %) in QPSK at 10.43 dB and 143 of 2,360 (6.1 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 2 of 1,416 (0.14 %), the 64-QAM share measured before the loose pilots of the slip chapter, which raise it (design review LP7). A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule erased no segment beyond the other rules. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
+A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. On commit cd685c7 with SEED 11, 101, 201, 301 and 401 it is 80 of 2,360 sub-blocks (3.4 %) in QPSK at 10.43 dB and 155 of 2,360 (6.6 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 4 of 1,416 (0.28 %), the 64-QAM share with the loose pilots of the slip chapter. A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule alone erased 5 segments, all in QPSK at 9.8 dB. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
 
 A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). In 64-QAM they also catch a lane that drifts beyond the test phases of lds_bps, when the output at a pilot is turned by about 12 degrees or more (loose pilots) or the end check reaches 7/64 turn, and miss one whose output stays within those bounds at its pilots and at its last symbol. In QPSK the lock detector holds its flag from the start of the first superframe after a lock and from every segment that reaches ``LOCK_LIMIT`` until two segments in a row count at most ``LOCK_CLEAR``, and at P = 32 a segment that reaches the limit also flags the segment before it. A turning or partly turning QPSK segment then leaves unflagged only when its lane settled on two segments in a row while it turned, or when a lane that had settled starts to turn in a segment that counts below the limit and, at P = 32, is followed by another. None of the turning or partly turning segments measured in the lds_pll chapter left unflagged, and no rate is given for a lane that starts to turn while settled, which happens only when a superframe after the first after a lock starts a lane far from the carrier. The detector misses 16-QAM at P = 32 and 64, and 64-QAM, where it is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 25 MHz from its group median, from that median or, when half its group or more restarts, from the FOE target. It erases only the last segment of a superframe, and only when the lane lies more than 37.5 MHz from the median for the second time in a row, lies more than 75 MHz from it, or does so with half its group or more. Lanes that are off together pull the median toward them, so with six or seven of 16 lanes off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in limit of about 35 MHz can then stay off and leave its last segment wrong. With half the group off together and less than 50 MHz from the other half, no lane restarts, and up to 75 MHz no last segment is erased. It also misses a lane that turns within the superframe of a first departure below 75 MHz, which was not seen in 230 first departures (below 1.6e-2 per first departure at 95 %, lds_pll chapter) and left one wrong last segment in the 300 draws 11000 to 11299 of the recovery stress at LANES = 128 before the 64-QAM end bound erased it (``top_lanes128/stress_depart_64qam``), a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. On clean traffic at the acceptance SNRs and KI 10 it erases right last segments in about 2.1e-4 of the sub-blocks, above the 1e-4 per sub-block allowed for false end checks, 13 of the 15 measured in the second to fourth superframe after a lock (lds_pll chapter). The check runs only at KI of 10 or more, because below KI 10 the samples of lanes in lock spread beyond its bounds. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. Software should therefore keep KI at 10 or more in 16-QAM and 64-QAM. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter. The trend of the integrator seed of a polarization is held over a superframe that started any of its lanes from the FOE window target, but a restart from the group median moves it by the jump of the restarted lanes divided by LANES. By calculation, at LANES = 8 a 64-QAM group whose lanes that restart from the median lie more than about 280 MHz from it in sum can then run away together, and its segments leave wrong without erasure wherever the error passes near a multiple of 2^20/P words (Trend after a restart in the lds_pll chapter).
 

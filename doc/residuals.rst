@@ -125,7 +125,7 @@ Right data erased
 
 The departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks at KI 10, against the 1e-4 per sub-block that the slip chapter allows for false end checks (Judged flags in the lds_pll chapter, design review DL17). The loose 64-QAM pilots erase about 3e-3 of the sub-blocks of clean traffic (design review LP4). The erasure of shifted lanes costs two whole sub-blocks for a real slip in the next two sub-blocks or a pilot that noise turns with the guard margin, and the tail status of three heads erases the last sub-block about three times as often as one head did (design review SL3 and SL5).
 
-In QPSK at 10.43 dB the bit-accurate model of commit 415ea4d erases 1.91 %, 1.72 % and 1.60 % of the segments by noise alone on seeds 11, 101 and 201, within the 2 % of the slip chapter with little margin (``python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED``, superframes 1 to 59). The erasure of shifted lanes alone takes 0.42 %, 0.60 % and 0.17 % of that. At 9.8 dB the mean over five seeds was 2.02 % with the held lock flags and before the erasure of shifted lanes, and it was not measured with every rule.
+In QPSK the share of segments that noise alone erases in the bit-accurate model lies above 2 % at 9.8 dB, the SNR of ``top_directed8/qpsk_erasure``, which meets its limit of 2 % on its own seeds only, and below 2 % at 10.43 dB with little margin on some seeds. The erasure of shifted lanes adds to it. The figures per SNR and cause are in the table of erased segments of the lds_slip chapter.
 
 A phase step at head pilot 1, 2 or 3 fails the end check of the sub-block before it, which erases two segments of right data, and a step at head pilot 2 or 3 also sets the foreign flag, which erases the two sub-blocks before it whole (design review HS3).
 

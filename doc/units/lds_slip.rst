@@ -232,7 +232,7 @@ A failed end check marks a change after the last pilot, and its segment N - 2 is
 
 Each of these faults needs one pilot next to a slip turned into one given quarter. In QPSK that chance is about p/2 per pilot, with p the symbol error rate, so about p per slip from the two sides together (2e-3 at a BER of 1e-3). A pilot turned by noise lies close to a decision axis, so it is strong only when the noise also carries it G past that axis. At the acceptance SNR the median margin of a QPSK pilot is 52 to 53 least significant bits in the runs of the table below, so Gaussian noise that gives p/2 = 1e-3 turns a pilot and leaves it strong with a chance of about 4e-6. In 16-QAM and 64-QAM a pilot turned by noise cannot pass at all near the acceptance SNRs, because it needs 4.5 and 11 grid units of noise in one component, so every passing pilot is strong there.
 
-Erasing the first segment of a new turn only behind a weak pilot keeps the cost of the guard low. In the runs of the table below, 4.4 % of the passing in-body pilots that show the head turn are weak at 10.43 dB (1,459 of 32,966) and 5.7 % at 9.8 dB (1,861 of 32,888). ``erasure_causes.py`` prints this share and the median margin. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The guard segment before the change costs one erased segment per slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
+Erasing the first segment of a new turn only behind a weak pilot keeps the cost of the guard low. In the runs of the table below, 4.4 % of the passing in-body pilots that show the head turn are weak at 10.43 dB (1,463 of 32,963) and 5.7 % at 9.8 dB (1,873 of 32,884). ``erasure_causes.py`` prints this share and the median margin. A slip whose first pilot after it is strong is turned and unerased from that pilot on, apart from the skew FIR slots, and otherwise the output carries the erasure flag up to the second pilot after it. The guard segment before the change costs one erased segment per slip. Noise alone changes the applied turn only when two neighbouring pilots are turned into the same quarter, about p^2/2 per pair of pilots, so the guard segments add little to the erasures from noise below.
 
 Tail rule
 ~~~~~~~~~
@@ -277,7 +277,7 @@ Noise alone therefore erases more in QPSK than the segment rule would. A turned 
 
 These erasures are not data errors, and the FEC sees them as erased slots. In 16-QAM and 64-QAM a data symbol passes the margin in one case out of four, and a shift shows as failed pilots. A lone failing or disagreeing pilot between two agreeing ones is taken as noise there, and only its two segments are erased by the segment rule. Skipping it applies no turn that the pilots do not show, because a shift does not move the carrier phase.
 
-The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. A segment counts as erased when its opening slot carries the erasure flag, so a segment with only skew FIR slots erased counts when those include its opening pilot. The table gives the bit-accurate model over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one window varies widely from draw to draw because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
+The erasures that noise causes in QPSK through the head checks and the pilot rules together are limited to 2 % of the segments in ``top_directed8/qpsk_erasure``. The case runs at S = 512, P = 64 and LANES = 8 with the impairment set at 9.8 dB Es/N0, the SNR of a BER of 1e-3 on the closed-form curve and 0.63 dB below the QPSK acceptance SNR, with its own seeds. It counts the segments erased from the second output superframe to the one before the last (11 superframes, 1,408 segments), which must equal the bit-accurate model's count and be at most 28. A segment counts as erased when its opening slot carries the erasure flag, so a segment with only skew FIR slots erased counts when those include its opening pilot. The table gives the bit-accurate model of commit cd685c7 over five seeds (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` with SEED 11, 101, 201, 301 and 401, counted over superframes 1 to 59 of each run, 37,760 segments per SNR). Its mean is within 2 % at the acceptance SNR but not at 9.8 dB, mostly because of the pilot rules, and the count of one run varies widely from seed to seed because a turned pilot erases a run of segments. The case therefore holds the limit with its own seeds, and another draw at 9.8 dB can exceed it without any change of the design.
 
 .. list-table:: Erased segments in QPSK with the impairment set, S = 512, P = 64, LANES = 8
    :header-rows: 1
@@ -287,21 +287,24 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
      - Erased by head checks alone
      - Erased by pilot rules alone
      - Erased by guard segments alone
-     - Erased in total
+     - Erased as shifted lanes alone
+     - Erased in total (per seed)
    * - 9.8 dB
      - 19 of 2,360
-     - 0.19 %
-     - 1.85 %
-     - 0.04 %
-     - 2.13 %
+     - 0.35 %
+     - 1.84 %
+     - 0.05 %
+     - 0.45 %
+     - 2.83 % (1.91 % to 3.48 %)
    * - 10.43 dB
      - 8 of 2,360
-     - 0.08 %
-     - 0.92 %
+     - 0.16 %
+     - 0.93 %
      - 0.03 %
-     - 1.05 %
+     - 0.24 %
+     - 1.43 % (0.78 % to 1.91 %)
 
-Without the guard segments and the guard margin the same runs erase 2.09 % at 9.8 dB and 1.03 % at 10.43 dB, and every other column is unchanged. The erasure of turns without a clean next lane of lds_xpose_out erased no segment beyond the other rules in runs with SEED 11, 101, 201, 301 and 401 at both SNRs (7,552 segments per run, printed as turns without a clean next lane only), because without a slip a QPSK lane changes its turn only when three or more of its pilots are turned alike by noise. A rerun of the five seeds on the present model, with that erasure, erased 2.08 % at 9.8 dB (1.62 % to 2.61 % per seed) and 1.08 % at 10.43 dB (0.62 % to 1.68 %). Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 3.47 % at 9.8 dB and 1.65 % at 10.43 dB, of which 1.52 % and 0.67 % by the head checks alone. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
+Segments erased by several causes make up 0.14 % at 9.8 dB and 0.06 % at 10.43 dB. The erasure of turns without a clean next lane of lds_xpose_out erased 5 segments beyond the other rules at 9.8 dB, all with SEED 401, and none at 10.43 dB (printed as turns without a clean next lane only), because without a slip a QPSK lane changes its turn only when three or more of its pilots are turned alike by noise. Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 4.34 % at 9.8 dB and 2.02 % at 10.43 dB, of which 1.86 % and 0.76 % by the head checks alone. On the model of commit e95eb9f, before the erasure of turns without a clean next lane and of shifted lanes, the guard segments and the guard margin raised the erased share from 2.09 % to 2.13 % at 9.8 dB and from 1.03 % to 1.05 % at 10.43 dB. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1
