@@ -1026,9 +1026,9 @@ The agreement check of AR-A was built into the update of lds_foe and both models
      - Both figures corrected.
      - none
    * - AG9
-     - 16-QAM at 16.77 dB, LANES = 8, S = 256, P = 64, 40 symbols deleted while locked (draw 10985, ``top_directed8/stress_agree_16qam``). After the relock m of eleven heads lies 4,863 words (237 MHz) above the offset in the outer half of its interval, A_c refines to the next alias, and the hit has cleared V. The check fails although refine(m) is right, one more superframe is erased, and data enters 991 beats after the deletion against 768. In the bit-accurate model the second word of a lock fails this way in 1, 3 and 6 of 400 draws at 17.17, 15 and 14 dB with a skew of 0.2T, and switch windows in 2 of 540 at 15 dB.
+     - 16-QAM at 16.77 dB, LANES = 8, S = 256, P = 64, 40 symbols deleted while locked (draw 10985, ``top_directed8/stress_agree_16qam``). After the relock m of eleven heads lies 4,863 words (237 MHz) above the offset in the outer half of its interval, A_c refines to the next alias, and the hit has cleared V. The check fails although refine(m) is right, one more superframe is erased, and data enters 991 beats after the deletion against 768 in the directed case. In the bit-accurate model the second word of a lock fails this way in 1, 3 and 6 of 400 draws at 17.17, 15 and 14 dB with a skew of 0.2T, and switch windows in 2 of 540 at 15 dB.
      - high
-     - A hit keeps the tracked word of the old lock as v3 when K and V are set, with the SEED copy of K. An acquisition whose check has no other second word takes refine(m) when the SEED is unchanged, v3 lies in the inner half of its own interval and refine(v3) equals refine(m). Draw 10985 then brings data after 736 beats. With v3 at the carrier the failures of the second word fall to 0, 1 and 1 of 400 (the remaining two have an aliased m), those of the switch windows to 0, and no aliased word passes.
+     - A hit keeps the tracked word of the old lock as v3 when K and V are set, with the SEED copy of K. An acquisition whose check has no other second word takes refine(m) when the SEED is unchanged, v3 lies in the inner half of its own interval and refine(v3) equals refine(m). ``top_directed8/stress_agree_16qam`` then brings data within its limit (Directed recovery cases in the residual error cases chapter). With v3 at the carrier the failures of the second word fall to 0, 1 and 1 of 400 (the remaining two have an aliased m), those of the switch windows to 0, and no aliased word passes.
      - ``top_directed8/stress_agree_16qam`` (fails without the vote, model and RTL), ``test_relock_with_the_same_seed_is_checked_against_the_old_tracked_word``, ``test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier``, ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 400 --superframes 3 --moves --set '{"snr_db": 15, "skew": 0.2}'``
    * - AG10
      - A carrier that moves at a relock with the same SEED (KW4) leaves v3 off by the move. Taken as a plain second word, v3 after a move of about a whole alias (0.6 to 1.0 GHz at P = 64) lies on the neighbouring alias and confirms refine(A_c) wherever A_c is aliased in that direction, which is how the windows of AG9 fail. In the one failing window of the 17.17 dB run A_c lies 9,170 words above the carrier, and in draw 10985 9,558 words above it.
@@ -1796,7 +1796,7 @@ The rows below come from a reading of the requirements and the specification alo
    * - RF11
      - Draw 10985 without the vote of v3 brings data 991 beats after the deletion in AG9 and 992.125 beats in the Agreement check section of the lds_foe chapter. The two figures cannot both be the result of the same run.
      - low
-     - Open. The figure has to be read again from ``python3 dv/model/recovery_stress.py --first 10985 --count 1`` without the vote, and the other corrected.
+     - Text. They are two runs. On commit cd685c7 ``python3 dv/model/recovery_stress.py --lanes 8 --first 10985 --count 1`` gives 992.125 beats without the vote and 736.125 with it, counted from the event of the draw in fractions of a beat. ``directed.recovery_report`` of ``dv/model/directed.py`` on ``top_dir_stress_agree_16qam``, the draw without its later quarter turn, gives 991 and 735, counted in whole input beats as its testbench counts them. The runs without the vote replace ``foe.relock_vote`` by a function that returns None. AG9 and the lds_foe chapter now name the run that each figure comes from.
      - Worked case: comparison of AG9 with the chapter.
    * - RF12
      - LANES = 8, 16-QAM, a relock with eleven heads. The acquisition at the end of the first superframe after the lock holds far products, so it clears D, and its own check must read D as set for v3 to vote. The chapter did not say whether the check reads D and E before or after the update that changes them.

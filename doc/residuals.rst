@@ -63,7 +63,7 @@ The recovery cases of ``top_directed8`` closest to their limits gave these times
      - 764
      - 768
    * - ``stress_agree_16qam``, a deletion
-     - 735 (991 before the tracked word of the old lock took part in the agreement check)
+     - 735 (one superframe later without the vote of the tracked word of the old lock, design review AG9)
      - 768
    * - ``insert_move_qpsk``, an insertion with a 1 GHz carrier move
      - 601 (857 before the carried acquisition window)

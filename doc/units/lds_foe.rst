@@ -432,7 +432,7 @@ The rows of the second word are ``python3 dv/model/foe_agree.py top_dir_alias_tr
 
 The check after a failure held 19 heads and passed on its own in all of 460 draws with the second word forced to fail (60 at 17.17 dB with 12 superframes, 200 each at 15 and 14 dB with four, skew 0.2T, ``--force-fail 1``), so E never acted there. ``top_directed8/alias_retry`` refuses every vote of that check to make it act.
 
-Over draws 1000 to 1299 and 10900 to 11199 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 150 --out FILE`` in four parts, totals by ``--summary``), 510 updates were checked, one disagreed, none failed and none passed an aliased word. The one that disagreed is the relock of draw 10985, which passes on v3 and brings data 736.125 beats after the deletion, where the check without v3 fails as a false trigger and data comes at 992.125 beats. v3 and E change nothing else in these draws, because they act only where the check would fail.
+Over draws 1000 to 1299 and 10900 to 11199 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count 150 --out FILE`` in four parts, totals by ``--summary``), 510 updates were checked, one disagreed, none failed and none passed an aliased word. The one that disagreed is the relock of draw 10985, which passes on v3 and brings data 736.125 beats after the deletion, where the check without v3 fails as a false trigger and data comes at 992.125 beats. ``top_directed8/stress_agree_16qam`` runs the same channel without the later quarter turn and counts whole input beats, which gives 1.125 beats less (design review RF11). v3 and E change nothing else in these draws, because they act only where the check would fail.
 
 Header and tap
 --------------
