@@ -385,7 +385,7 @@ The table gives the checked updates of the bit-accurate model at LANES = 8, S = 
      - 0 (0)
      - 0
 
-Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, measured again after the hit was made to clear V with the same figures, and the QPSK row used N = 2. The rows at LANES = 8 were measured again with the step bound and gave the same figures, so the bound dropped none of their windows. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,686 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4), 42 updates were checked, none disagreed, and the verdicts show no wrong segment and only the late reacquisition of draw 1021 that the README lists. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
+Each row is ``python3 dv/model/foe_agree.py CASE --runs N --superframes K --set JSON``, with CASE ``top_dir_alias_track_16qam``, K = 12 and N = 120 for the first row and 60 for the next two, and with ``--set`` giving the SNR and, where a row says so, the format and the skew. The switch row is ``python3 dv/model/foe_agree.py foe_switch_16qam --shift 4 --runs 30 --superframes 42``, measured again after the hit was made to clear V with the same figures, and the QPSK row used N = 2. The rows at LANES = 8 were measured again with the step bound and gave the same figures, so the bound dropped none of their windows. The LANES = 128 row is ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --lanes 128 --runs 4 --superframes 6 --set '{"fmt": "qpsk", "snr_db": 10.43, "s": 512, "stream_offset": 901}'``, whose windows of 116 to 238 heads kept m within 1,572 words rms of the offset, tone included, against the inner-half bound of 4,096 words at P = 64. Every aliased word without the check came from a tracking update at SHIFT = 0, whose reference is A_c, and the current word decided each of them. In QPSK at LANES = 8 the acquisition and tracking gates stay closed for windows of seven to eleven heads at P = 64, so no update is checked. In these runs m never lay beyond the alias limit, against 41 of 40,000 seven-head windows in the reviewer's model of AR-A (design review), so the case that AR-A describes was not met in the bit-accurate model and no false trigger was seen. The rates with the check are therefore bounded only by the run lengths: no failure, no false trigger and no aliased word in 2,686 checked updates. Over draws 1000 to 1039 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first 1000 --count 40``, all formats, SHIFT = 4) on the model of commit 677165c, 42 updates were checked and none disagreed. The only late draw there was 1021, which the kept word of the Kept word section brings on time. On commit cd685c7 all 40 draws pass (``--check``), with no wrong segment and the latest data at 0.977 of the limit. A failed check needs m in the outer half of its interval with no second word on its alias, which at LANES = 8 happens mainly on the second word of a lock, where the current word does not take part.
 
 The word v3 and the flag E act only where the check would fail without them. The rows above at LANES = 8 were measured again with both and give the same figures, and the LANES = 128 row was not run again. The table below gives the acquisitions without a second word below the acceptance SNR, where failures occur, with a skew of 0.2T for the second word of a lock. A failure with m on the right alias is a false trigger, and the others have an aliased m. Each acquisition is also checked again with v3 set to the carrier less a move of 1,024 to 24,576 words, in steps of 1,024 words with both signs, and the move columns count those checks. A real v3 also carries the bias of its refined windows.
 
