@@ -1208,7 +1208,7 @@ In 64-QAM the lock detector is off, the departure check judges only the last seg
    * - LP6
      - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, reset registers, ``erasure_causes.py --format 64qam --snr 25.58 --superframes 62`` with seeds 11, 101, 201, 301, 401 and 501 (about 5,660 end checks). Each of the 11 end sums from 33 to 53 leaves its last segment with 3 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits), below the quarter that makes a segment wrong but far above the mean of 0.27. No right segment reached 32.
      - medium
-     - Open. A bound at 32 (1/16 turn) would erase them. Its false rate on last segments judged by their bits was not measured, and it was not built.
+     - Open. A bound at 32 (1/16 turn) would erase them, but on commit 5e8a1c1 it failed the end check of right 64-QAM last segments in about 2.7e-3 of the sub-blocks of the acceptance channel, 27 times the 1e-4 allowed for false end checks, and failed ``test_no_false_end_check`` on ``top_dir_accept_64qam``. The bound stays at 7/64 turn.
      - Not covered
    * - LP7
      - The interface chapter gave 2 of 1,416 64-QAM sub-blocks as not clean, from runs before the loose pilots. A loose pilot is a segment erasure, so it makes its lane unclean for the lane before it, and at 3 loose pilots in 944 sub-blocks the share is about three times that.

@@ -57,13 +57,12 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design (commit 7853692), in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design (commit 7853692), in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The RTL has since changed without a change of behaviour (CI time in the test plan).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | PLL loop delay | at most 5 cycles | 5 cycles (a phase step at symbol 200 first changes the lane phase at symbol 205) | `make test`, `dv/unit/pll_lane` case `delay` |
-| End-to-end latency at S = 512, gapless | at most 2S + 160 = 1184 cycles | 1110 cycles (2S + 86) | `make test`, every case of `dv/top/top_lanes128` |
-| End-to-end latency at S = 256, gapless | at most 672 cycles | 598 cycles | `make test`, `dv/top/top_modes8` case `s_double` |
+| End-to-end latency, gapless | at most 2S + 160 cycles (1184 at S = 512, 672 at S = 256) | 1110 cycles at S = 512 (2S + 86), 598 at S = 256 | `make test`, every case of `dv/top/top_lanes128`, and `dv/top/top_modes8` case `s_double` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
 | DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.076e-3 (8,807 errors) against the model's 1.002e-3 on the same unerased slots, ratio 1.074 | `make test`, `dv/top/top_lanes128` case `accept16` |
 | DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against 8.27e-4, ratio 1.065 (1.051 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
@@ -75,8 +74,8 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 86 of 86 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | not met: on the model of commit 415ea4d 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass, with no wrong segment or moved slot without erasure. Draws 10840 and 10860 bring data late (`doc/residuals.rst`) | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
-| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model. The bit-accurate model at 10.43 dB erases 1.91 %, 1.72 % and 1.60 % on seeds 11, 101 and 201 | `make test`, case `qpsk_erasure`; `python3 dv/model/erasure_causes.py --superframes 62 --snr 10.43 --seed SEED` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | not met: on the model of commit 415ea4d 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass, with no wrong segment or moved slot without erasure. Draws 10840 and 10860 bring data late (`doc/residuals.rst`). The stress was not run on the later models | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,379 lines, 98.2% of 1,579 branches, 43 of 43 cover points, every exclusion row checked against the function or block it names (run at 7853692) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed (run at 7853692) | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
@@ -170,24 +169,20 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement, because `slip` and `xpose_in` have no routed result, `lane_xpose_out` fails hold by 6.1 ps at the fast corner, and several blocks were not laid out on the present RTL (Synthesis and layout above).
-- CI takes 44 min 19 s against half an hour, measured on a machine shared with synthesis and layout runs (CI time in the test plan).
+- CI takes longer than half an hour, which was measured only on a machine shared with synthesis and layout runs (CI time in the test plan).
 - The random recovery stress brings data late in draws 10840 and 10860 of commit 415ea4d, because of the step bound of lds_foe and the erasure of shifted lanes with the carried acquisition window, and in draws 11814, 11845, 12329 and 12935, because of the held QPSK lock flags at N = 2, the carried window and the erasure of shifted lanes (Recovery stress in the residual error cases chapter).
 - A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
-- A 64-QAM lane that drifts while its pilots stay turned by less than about 12 degrees and its end sum below 7/64 turn is not erased, and end sums just below that bound leave last segments partly wrong (design review LP1 and LP6).
-- The loose 64-QAM pilots erase about 3e-3 of the sub-blocks of clean traffic, which would miss the 1e-4 per sub-block allowed for false end checks if that allowance applied to them, because a higher bound would leave wrong segments of drifting lanes (design review LP4).
+- A 64-QAM lane that drifts while its pilots stay turned by less than about 12 degrees and its end sum below 7/64 turn is not erased, and end sums just below that bound leave last segments partly wrong, because tighter bounds erase too many right segments, while the loose pilots already erase about 3e-3 of the sub-blocks of clean traffic (design review LP1, LP4 and LP6).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
-- A quarter step at head pilot 1, 2 or 3 is missed more and more often by the pair test of the head phase beyond about 1 GHz of carrier offset, and left 410 data bits wrong without erasure at 2 GHz in the model, because the raw head samples turn with the carrier while the bound is centered on zero (design review HS2).
-- A step at head pilot 2 or 3 erases the two sub-blocks before it whole, because it sets the foreign flag of its lane (design review HS3).
+- A quarter step at head pilot 1, 2 or 3 is missed more and more often by the pair test of the head phase beyond about 1 GHz of carrier offset, and left 410 data bits wrong without erasure at 2 GHz in the model, because the raw head samples turn with the carrier while the bound is centered on zero. A step at head pilot 2 or 3 also erases the two sub-blocks before it whole, because it sets the foreign flag of its lane (design review HS2 and HS3).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
 - A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (Erasure in the interface chapter).
-- QPSK noise alone erases 1.91 % of the segments at 10.43 dB on seed 11 in the bit-accurate model, within the 2 % of the slip chapter with little margin, because the erasure of shifted lanes adds up to 0.60 % (Right data erased in the residual error cases chapter, design review SL5).
+- QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model, so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
 - Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated) or a loss of signal arrives as low-level noise instead of zeros, because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter, design review HE2).
 - At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
-- A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter).
-- A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
-- While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturated C in the residual error cases chapter).
-- A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the residual error cases chapter).
+- A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter). A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
+- While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturated C in the residual error cases chapter). A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the same chapter).
