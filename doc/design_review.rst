@@ -1026,9 +1026,9 @@ The agreement check of AR-A was built into the update of lds_foe and both models
      - Both figures corrected.
      - none
    * - AG9
-     - 16-QAM at 16.77 dB, LANES = 8, S = 256, P = 64, 40 symbols deleted while locked (draw 10985, ``top_directed8/stress_agree_16qam``). After the relock m of eleven heads lies 4,863 words (237 MHz) above the offset in the outer half of its interval, A_c refines to the next alias, and the hit has cleared V. The check fails although refine(m) is right, one more superframe is erased, and data enters 991 beats after the deletion against 768. In the bit-accurate model the second word of a lock fails this way in 1, 3 and 6 of 400 draws at 17.17, 15 and 14 dB with a skew of 0.2T, and switch windows in 2 of 540 at 15 dB.
+     - 16-QAM at 16.77 dB, LANES = 8, S = 256, P = 64, 40 symbols deleted while locked (draw 10985, ``top_directed8/stress_agree_16qam``). After the relock m of eleven heads lies 4,863 words (237 MHz) above the offset in the outer half of its interval, A_c refines to the next alias, and the hit has cleared V. The check fails although refine(m) is right, one more superframe is erased, and data enters 991 beats after the deletion against 768 in the directed case. In the bit-accurate model the second word of a lock fails this way in 1, 3 and 6 of 400 draws at 17.17, 15 and 14 dB with a skew of 0.2T, and switch windows in 2 of 540 at 15 dB.
      - high
-     - A hit keeps the tracked word of the old lock as v3 when K and V are set, with the SEED copy of K. An acquisition whose check has no other second word takes refine(m) when the SEED is unchanged, v3 lies in the inner half of its own interval and refine(v3) equals refine(m). Draw 10985 then brings data after 736 beats. With v3 at the carrier the failures of the second word fall to 0, 1 and 1 of 400 (the remaining two have an aliased m), those of the switch windows to 0, and no aliased word passes.
+     - A hit keeps the tracked word of the old lock as v3 when K and V are set, with the SEED copy of K. An acquisition whose check has no other second word takes refine(m) when the SEED is unchanged, v3 lies in the inner half of its own interval and refine(v3) equals refine(m). ``top_directed8/stress_agree_16qam`` then brings data within its limit (Directed recovery cases in the residual error cases chapter). With v3 at the carrier the failures of the second word fall to 0, 1 and 1 of 400 (the remaining two have an aliased m), those of the switch windows to 0, and no aliased word passes.
      - ``top_directed8/stress_agree_16qam`` (fails without the vote, model and RTL), ``test_relock_with_the_same_seed_is_checked_against_the_old_tracked_word``, ``test_relock_vote_needs_the_same_seed_and_an_unmoved_carrier``, ``python3 dv/model/foe_agree.py top_dir_alias_track_16qam --runs 400 --superframes 3 --moves --set '{"snr_db": 15, "skew": 0.2}'``
    * - AG10
      - A carrier that moves at a relock with the same SEED (KW4) leaves v3 off by the move. Taken as a plain second word, v3 after a move of about a whole alias (0.6 to 1.0 GHz at P = 64) lies on the neighbouring alias and confirms refine(A_c) wherever A_c is aliased in that direction, which is how the windows of AG9 fail. In the one failing window of the 17.17 dB run A_c lies 9,170 words above the carrier, and in draw 10985 9,558 words above it.
@@ -1164,7 +1164,7 @@ In 64-QAM, and in 16-QAM below P = 128, the lock detector is off, and a lane tha
      - The residual of DL11, a lane that turns within the superframe of a first departure below 75 MHz, had no rate.
      - medium
      - Measured, not closed. On the clean channels of DL17 and in 40 recovery stress draws in 16-QAM and 64-QAM, 230 first departures left no wrong last segment, below 1.6e-2 per first departure and 4.6e-5 per lane and superframe at 95 %, which cannot show one in a million per event. A flag at every first departure would add 2.3e-3 per sub-block on clean traffic, and no other signal in lds_pll separates the lanes. The residual stays listed with these bounds. Supersedes the fix of DL11.
-     - ``python3 dv/model/lock_detect.py --departures --audit`` on the clean channels and ``--first N --count 1`` on the 40 stress draws of the lds_pll chapter. Draw 11268 of the recovery stress at LANES = 128 later left one such segment, now the directed case ``top_lanes128/stress_depart_64qam``, which fails and is listed.
+     - ``python3 dv/model/lock_detect.py --departures --audit`` on the clean channels and ``--first N --count 1`` on the 40 stress draws of the lds_pll chapter. Draw 11268 of the recovery stress at LANES = 128 later left one such segment, now the directed case ``top_lanes128/stress_depart_64qam``, which passes because the 64-QAM end bound of row LP2 erases that segment.
 
 Loose 64-QAM pilots
 -------------------
@@ -1208,12 +1208,12 @@ In 64-QAM the lock detector is off, the departure check judges only the last seg
    * - LP6
      - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, reset registers, ``erasure_causes.py --format 64qam --snr 25.58 --superframes 62`` with seeds 11, 101, 201, 301, 401 and 501 (about 5,660 end checks). Each of the 11 end sums from 33 to 53 leaves its last segment with 3 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits), below the quarter that makes a segment wrong but far above the mean of 0.27. No right segment reached 32.
      - medium
-     - Open. A bound at 32 (1/16 turn) would erase them. Its false rate on last segments judged by their bits was not measured, and it was not built.
+     - Open. A bound at 32 (1/16 turn) would erase them, but on commit 5e8a1c1 it failed the end check of right 64-QAM last segments in about 2.7e-3 of the sub-blocks of the acceptance channel, 27 times the 1e-4 allowed for false end checks, and failed ``test_no_false_end_check`` on ``top_dir_accept_64qam``. The bound stays at 7/64 turn.
      - Not covered
    * - LP7
      - The interface chapter gave 2 of 1,416 64-QAM sub-blocks as not clean, from runs before the loose pilots. A loose pilot is a segment erasure, so it makes its lane unclean for the lane before it, and at 3 loose pilots in 944 sub-blocks the share is about three times that.
      - low
-     - Text: the figure is marked as measured before the loose pilots. The share with them was not measured again.
+     - Text: the interface chapter gives the share measured with the loose pilots.
      - Not covered
 
 Turns without a clean next lane
@@ -1233,7 +1233,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
    * - UT1
      - QPSK at 10.43 dB, S = 512, P = 64, a deletion or insertion of 1 to 64 symbols inside a sub-block. The in-body pilots after the shift read data and pass with one turn other than the head's, which the tail rule accepts as a slip, and the head check of the next sub-block matches by chance. The turned segments leave without erasure in 166 of 300,000 shifts (5.5e-4) of ``python3 dv/model/shift_residual.py``, far above one in a million per event. Erasing a lane from its first change of turn when segment 0 of the next lane was erased still left 1.7e-5.
      - high
-     - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (3.7 % of the sub-blocks at 10.43 dB and 6.0 % at 9.8 dB in the bit-accurate model with the impairment set) or it lies in the last lane. On traffic without events the rule erased no segment beyond the other rules at either SNR. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
+     - In QPSK every segment after the first change of turn of a lane and polarization is erased unless the clean bit of the next lane is set, and always in the last lane. The shift leaves the next lane wholly shifted, which is clean with a chance of (13/64 4^-(N-1))^2, 1.5e-10 at N = 8. In the same 300,000 shifts no turned segment leaves without erasure and no next lane is clean. A real slip loses the rest of its sub-block when its next lane is not clean (share in the interface chapter) or it lies in the last lane. UT3 extends the rule to every format. The residual of a sub-block wholly after a shift, whose lane starts on a wrong quarter without any change of turn, is not changed (interface chapter).
      - ``top_directed8/shift_turn_qpsk`` (its segment check fails in the model without this rule, the miss count of row FP1 and the erasure of shifted lanes of row SL1, each of which erases the turned segments alone), ``dv/unit/xpose_pair`` (random turns, cuts and erase bits in every format against the testbench's own reference, with confirmed and unconfirmed QPSK turns), ``test_turns_before_an_unclean_lane_are_erased_from_the_new_turn_on``, ``python3 dv/model/shift_residual.py --shifts 50000 --seed N`` for N = 1 to 6, ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` for the cost.
    * - UT2
      - The flag rule said that the turn "changes between two segments before s". Read strictly, a change between segments u and u + 1 erases only from segment u + 2, so the first segment of the new turn would leave without the flag, and whether a turn of segment 0 other than 0 counts as a change from an earlier turn was not stated.
@@ -1268,7 +1268,7 @@ After a QPSK symbol shift the tail rule could take random pilot turns for a slip
    * - UT8
      - The cost figures disagreed. 3.7 % and 6.0 % counted sub-blocks with a segment erased by any cause, while the clean bit covers side-write erasures only, ``shift_residual.py --place slip`` gave 1.1 % and 2.4 %, and the runs used seeds 11, 101 and 201 only.
      - low
-     - ``erasure_causes.py`` prints the share of sub-blocks that are not clean directly. Over SEED 11, 101, 201, 301 and 401 it is 3.2 % at 10.43 dB and 6.1 % at 9.8 dB in QPSK, and the interface chapter states this one figure with its command. The slip runs are lower because they carry no lock flags, imbalance or phase noise. The erased share of the five seeds is 1.08 % at 10.43 dB, within the 2 % of the slip chapter, and 2.08 % at 9.8 dB.
+     - ``erasure_causes.py`` prints the share of sub-blocks that are not clean directly, and the interface chapter states this one figure with its command. The slip runs are lower because they carry no lock flags, imbalance or phase noise. The slip chapter gives the erased share of the same runs.
      - ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, ``top_directed8/qpsk_erasure``.
    * - UT9
      - The flag rule named neither the source of the format nor the buffer whose clean bit of lane k + 1 is read.
@@ -1478,7 +1478,7 @@ After a symbol shift the slots that only moved and kept their quarter carry data
    * - SL5
      - The rule costs a real slip in lane k + 1 or k + 2 the whole of lane k, and a foreign flag set by a pilot that noise turned with the guard margin costs two lanes.
      - medium
-     - Accepted. On clean traffic with the impairment set at LANES = 8 and S = 512 the rule alone erased 0.26 % of the QPSK segments at 10.43 dB (seeds 11, 101 and 201), 0.21 % of the 16-QAM segments at 17.17 dB (seed 11) and none in 64-QAM at 25.58 dB (seed 11), within the 2 % that the slip chapter allows noise alone in QPSK.
+     - Accepted. On clean traffic with the impairment set at LANES = 8 and S = 512 on commit cd685c7, the rule alone erased 0.40 % of the QPSK segments at 10.43 dB (seeds 11, 101 and 201), 0.21 % of the 16-QAM segments at 17.17 dB (seed 11) and none in 64-QAM at 25.58 dB (seeds 11, 101 and 201). Its share of the QPSK erasures from noise alone, which exceed the 2 % of the slip chapter on average at 9.8 dB, is given in the Tail rule section of that chapter.
      - ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` (the shifted lanes cause), ``top_directed8/qpsk_erasure``.
    * - SL6
      - The bit checks of the directed testbench compare each slot with the bits sent at its place in the stream, which move with a deleted or inserted symbol, so they cannot see a moved slot.
@@ -1561,9 +1561,9 @@ These rows come from a reading of the specification alone, in which the held loc
      - Fix
      - Covered by
    * - RP1
-     - QPSK, S = 512, P = 32, a suspect lane whose segments 5 and 6 both turn by a quarter and count 3 and 2. Segment 6 clears the bit and is not flagged, and it leaves unflagged when segment 7 counts below 9. The Held flags results of the lds_pll chapter counted a miss only for a turning segment after the clear, as (3.9e-5)^2 x 0.05^2 = 4e-12 per turning segment and 3e-9 per lock, which leaves out the clearing segment itself.
+     - QPSK, S = 512, P = 32, a suspect lane whose segments 5 and 6 both turn by a quarter and count 3 and 2. Segment 6 clears the bit and is not flagged, and it leaves unflagged when segment 7 counts below 9. The Held flags results of the lds_pll chapter counted a miss only for a turning segment after the clear and left out the clearing segment itself, which put the chance of a miss per lock about twenty times too low.
      - medium
-     - Text changed in the lds_pll chapter. The miss per turning segment is about (3.9e-5)^2 x 0.05 = 8e-11 at P = 32, set by the clearing segment, and below about 3e-10 and 1.2e-9 at P = 64 and 128, where no quiet turning segment occurred. Per lock at LANES = 8 and S = 512 this gives about 6e-8 at P = 32 and below 1.3e-7 and 2.3e-7 at P = 64 and 128, still below one in a million. The rule is unchanged.
+     - Text changed in the lds_pll chapter, whose Results section now counts the clearing segment. The chance of a miss per lock stays below one in a million at every P, so the rule is unchanged.
      - Worked case: suspect lane, counts 3 and 2 at P = 32. No test holds a clearing segment that turns.
    * - RP2
      - S = 256, P = 64 (N = 4), a lane after a symbol shift that counts 20, 10 and 5 in segments 0 to 2. Segment 1 is held, and segment 2 does not clear the bit because segment 1 counted more than 8, so the lane is flagged in every segment before the last and its QPSK foreign flag is held down by the rule of the lds_slip chapter, which reads ``pll_slip_lock`` with the held flags. With the count alone only segment 0 was flagged and the foreign flag stayed. The held-down rates of the shift residual in the interface chapter (1.6e-3 at N = 4, none at N of 8 or more, 6.4 % at N = 2, ``lock_detect.py --random-head``) were measured before the held flags, so the derived residual of about 7.6e-7 per shift no longer rests on a measurement.
@@ -1796,7 +1796,7 @@ The rows below come from a reading of the requirements and the specification alo
    * - RF11
      - Draw 10985 without the vote of v3 brings data 991 beats after the deletion in AG9 and 992.125 beats in the Agreement check section of the lds_foe chapter. The two figures cannot both be the result of the same run.
      - low
-     - Open. The figure has to be read again from ``python3 dv/model/recovery_stress.py --first 10985 --count 1`` without the vote, and the other corrected.
+     - Text. They are two runs. On commit cd685c7 ``python3 dv/model/recovery_stress.py --lanes 8 --first 10985 --count 1`` gives 992.125 beats without the vote and 736.125 with it, counted from the event of the draw in fractions of a beat. ``directed.recovery_report`` of ``dv/model/directed.py`` on ``top_dir_stress_agree_16qam``, the draw without its later quarter turn, gives 991 and 735, counted in whole input beats as its testbench counts them. The runs without the vote replace ``foe.relock_vote`` by a function that returns None. AG9 and the lds_foe chapter now name the run that each figure comes from.
      - Worked case: comparison of AG9 with the chapter.
    * - RF12
      - LANES = 8, 16-QAM, a relock with eleven heads. The acquisition at the end of the first superframe after the lock holds far products, so it clears D, and its own check must read D as set for v3 to vote. The chapter did not say whether the check reads D and E before or after the update that changes them.

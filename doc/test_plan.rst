@@ -448,7 +448,7 @@ Every step adds its wall and CPU seconds and the load average to ``times.tsv`` i
 Product-size build
 ~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` but holds one slot, because a step that gathers several slots one at a time waits behind every smaller job of the run. Both product-size cases give the figures recorded for the flat build (BER 1.074e-3 with 6.1e-5 of slots erased for ``accept16``, 1.114e-3 for ``awgn``).
+Verilator 5.052 inlines the functions of a lane module (for example ``err_mag`` and ``round_z`` in ``lds_bps_lane``) into every instance with temporaries numbered per instance. The code of the 256 instances of ``lds_bps_lane`` therefore cannot be merged, and the LANES = 128 model came to 302 MB of C++ in 363 files, 206 MB of it in 256 near-identical copies of the BPS lane. The product-size folder is now verilated with ``--hierarchical`` and ``scripts/hier_blocks.vlt``, which make ``lds_bps_lane`` and ``lds_slip_lane`` blocks of their own that are compiled once. The model is then 92 MB in 106 files. ``lds_pll_lane`` stays flat, since ``lds_pll_chk`` reads ``phase_q`` inside it, and its instances still take 23 MB. A ``/*verilator no_inline_task*/`` in those functions would remove the copies in every build, but the configuration file cannot set it (Verilator rejects ``no_inline`` for functions there). Verilation runs with ``--verilate-jobs 4`` but holds one slot, because a step that gathers several slots one at a time waits behind every smaller job of the run. On commit 5e42680, where this build came in, both product-size cases of that time (``accept16`` and ``awgn``) gave the same bit-error counts as the flat build.
 
 The choices were measured on ``dv/top/top_lanes128`` by running the verilator command of ``dv/run_test.sh`` without ``--build`` and then ``/usr/bin/time make -f Vtb.mk -j4``, and by running the case binary under ``/usr/bin/time``.
 
@@ -574,10 +574,10 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - Wall
      - CPU
      - Result
-   * - Former ``.ci/run``, steps one after another, no coverage
+   * - ``.ci/run`` before the job pool, steps one after another, no coverage, recorded with commit 1dd351d
      - 44 min
      - not recorded
-     - as recorded in the README
+     - not recorded
    * - ``.ci/run`` at ``CI_JOBS=4``, load 14 to 33, reduced sizes at ``-Os``
      - 50 min 13 s
      - 61 min (57 min user, 3.5 min system)
@@ -590,10 +590,16 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 9 min 24 s
      - 53 min (49.6 min user, 3.3 min system)
      - 371 passed, 5 failed (5 known issues)
+   * - ``bash .ci/run`` at commit 7853692 from a fresh clone with an empty HOME, 8 cores, load average 11 to 15 beside synthesis, a layout run and other test runs
+     - 44 min 19 s
+     - not recorded
+     - 674 passed, 4 failed
+
+Of the four failures of the run at commit 7853692, ``top_lanes128/awgn`` is listed in ``dv/known_issues.txt``. ``top_modes8/load_abandon`` and ``top_modes8/p_commit_loss`` failed because their eight-superframe streams ended before the clean superframe that they look for, once the energy floor of the hunt moved their lock one superframe later. Commit e694032 gives each a ninth superframe, and both then pass. The fourth was the model test of the step bound, whose unbounded run no longer showed the fault under the head-phase pair test. Commit d20c898 starts every head from pilot 0 in that run, and the test then passes. Since commit 7853692 the RTL has changed only by moving the end-check bounds into one ``lds_pkg`` function with unchanged behaviour (commit 5b825a2), and the top-level file lists take the checkers from ``dv/sva/lds_chk.f``. The load on the machine makes the wall time of that run no measure of a quiet machine.
 
 The product-size folder alone, run as ``COVERAGE=1 JOBS=4 dv/run_tests.sh dv/top/top_lanes128`` from a fresh clone at a load average of 8 to 9, took 3 min 32 s: vectors 71 s beside verilation 71 s (74 s CPU), compile 107 s (416 s CPU in four slots), then ``accept16`` 33 s and ``awgn`` 28 s side by side.
 
-In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots. The eight slots of an unloaded machine were not available while these figures were taken, so the time of ``.ci/run`` at its default size was not measured.
+In the second run, made from the committed scripts, the step totals were: test of the reduced sizes 458 s wall (847 s CPU), product-size folder 507 s (502 s), lint 241 s (153 s), elab 167 s (90 s), formal 241 s (155 s), coverage merge 3 s and mutants 592 s (936 s). The first run used 61 minutes of CPU in four slots on a machine loaded two to four times over. Its longest path is the product-size folder (vectors and verilation side by side, compile, cases), at about 600 s of CPU of which the compile spreads over all slots.
 
 ``accept16``, ``awgn``, ``accept64_full`` and ``accept_qpsk_full`` run in full in CI, 2^20 symbols per polarization each. ``accept64`` and ``accept_qpsk`` run the same channels over 2^18 symbols per polarization, and ``make accept`` runs every product-size case with those two at 2^20 symbols per polarization as well. A further product-size case adds its own run of 30 to 40 s of CPU beside the others and its vectors, about 35 s of CPU, to the generator, which runs while the model builds. Cases added to ``dv/top/top_lanes128/cases`` share the one build as long as ``tb.f`` is unchanged.
 
