@@ -18,12 +18,19 @@ module lds_headphase
 
   localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
   localparam int unsigned PAIR_W = HEAD_SUM_W - 1;
-  localparam int unsigned AGREE_W = 2 * PAIR_W + 3;
+  localparam int unsigned TURN_STEP_W = FREQ_W - HEAD_TURN_SHIFT;
+  localparam int unsigned TURN_W = HEAD_PRODUCT_W + TURN_STEP_W + 1;
+  localparam logic signed [TURN_W-1:0] TURN_GAIN = TURN_W'(HEAD_TURN_GAIN);
 
   typedef struct packed {
     logic signed [PAIR_W-1:0] re;
     logic signed [PAIR_W-1:0] im;
   } pair_t;
+
+  typedef struct packed {
+    logic signed [HEAD_PRODUCT_W-1:0] re;
+    logic signed [HEAD_PRODUCT_W-1:0] im;
+  } product_t;
 
   typedef struct packed {
     logic write;
@@ -32,6 +39,14 @@ module lds_headphase
     logic [PHASE_W-1:0] phase;
     logic signed [FREQ_W-1:0] freq;
   } pilot_tag_t;
+
+  typedef struct packed {
+    logic write;
+    logic table_sel;
+    logic [LANE_W-1:0] sub_block;
+    logic signed [TURN_STEP_W-1:0] step;
+    logic [HEAD_PILOTS-1:0][PHASE_W-1:0] offset;
+  } product_tag_t;
 
   typedef struct packed {
     logic write;
@@ -52,14 +67,30 @@ module lds_headphase
     return result;
   endfunction
 
-  // a pilot pair agrees when the phase between the two lies within atan(4), 76 degrees
-  function automatic logic agrees(input pair_t previous, input pair_t current);
-    logic signed [AGREE_W-1:0] real_part;
-    logic signed [AGREE_W-1:0] imag_part;
-    logic signed [AGREE_W-1:0] imag_magnitude;
-    real_part = AGREE_W'(previous.re) * AGREE_W'(current.re) + AGREE_W'(previous.im) * AGREE_W'(current.im);
-    imag_part = AGREE_W'(previous.re) * AGREE_W'(current.im) - AGREE_W'(previous.im) * AGREE_W'(current.re);
-    imag_magnitude = imag_part[AGREE_W-1] ? -imag_part : imag_part;
+  // current times previous conjugate, which fits HEAD_PRODUCT_W because every stripped pilot lies within 2^IQ_W
+  function automatic product_t pair_product(input pair_t previous, input pair_t current);
+    product_t result;
+    result.re = HEAD_PRODUCT_W'(previous.re) * HEAD_PRODUCT_W'(current.re) +
+        HEAD_PRODUCT_W'(previous.im) * HEAD_PRODUCT_W'(current.im);
+    result.im = HEAD_PRODUCT_W'(previous.re) * HEAD_PRODUCT_W'(current.im) -
+        HEAD_PRODUCT_W'(previous.im) * HEAD_PRODUCT_W'(current.re);
+    return result;
+  endfunction
+
+  // a pilot pair agrees when the phase between the two, less the carrier advance of one symbol, lies within
+  // atan(4), 76 degrees
+  function automatic logic agrees(input product_t product,
+                                  input logic signed [TURN_STEP_W-1:0] step);
+    logic signed [TURN_W-1:0] real_sum;
+    logic signed [TURN_W-1:0] imag_sum;
+    logic signed [TURN_W-1:0] real_part;
+    logic signed [TURN_W-1:0] imag_part;
+    logic signed [TURN_W-1:0] imag_magnitude;
+    real_sum = TURN_GAIN * TURN_W'(product.re) + TURN_W'(step) * TURN_W'(product.im);
+    imag_sum = TURN_GAIN * TURN_W'(product.im) - TURN_W'(step) * TURN_W'(product.re);
+    real_part = real_sum >>> HEAD_PAIR_SHIFT;
+    imag_part = imag_sum >>> HEAD_PAIR_SHIFT;
+    imag_magnitude = imag_part[TURN_W-1] ? -imag_part : imag_part;
     return real_part > 0 && imag_magnitude < (real_part <<< 2);
   endfunction
 
@@ -70,32 +101,32 @@ module lds_headphase
     return result;
   endfunction
 
-  logic       [   PILOT_BITS:1]                  pilot_bits;
-  logic                                          tap_head;
-  logic                                          tap_sof;
-  logic                                          table_sel_q;
-  logic       [     LANE_W-1:0]                  sub_block_q;
-  logic                                          counting_q;
-  pair_t      [       POLS-1:0][HEAD_PILOTS-1:0] pilot_next;
-  logic       [       POLS-1:0][HEAD_PILOTS-1:1] agree_next;
-  logic                                          pilot_valid_q;
-  pilot_tag_t                                    pilot_tag_q;
-  pair_t      [       POLS-1:0][HEAD_PILOTS-1:0] pilot_q;
-  logic                                          agree_valid_q;
-  pilot_tag_t                                    agree_tag_q;
-  pair_t      [       POLS-1:0][HEAD_PILOTS-1:0] agree_pilot_q;
-  logic       [       POLS-1:0][HEAD_PILOTS-1:1] agree_q;
-  logic                                          pair_valid_q;
-  head_tag_t                                     pair_tag_q;
-  pair_t      [       POLS-1:0][            1:0] pair_q;
-  logic       [       POLS-1:0][    PHASE_W-1:0] offset_next;
-  head_tag_t                                     tag_pipe_q      [HEAD_CORDIC_LATENCY];
-  logic       [       POLS-1:0]                  angle_valid;
-  logic       [       POLS-1:0][    PHASE_W-1:0] angle;
-  logic       [            1:0]                  table_bind_q;
-  logic       [            1:0]                  table_bind_next;
-  logic       [SF_NUMBER_W-1:0]                  number_q;
-  logic       [SF_NUMBER_W-1:0]                  number_table_q  [                  2];
+  logic         [   PILOT_BITS:1]                  pilot_bits;
+  logic                                            tap_head;
+  logic                                            tap_sof;
+  logic                                            table_sel_q;
+  logic         [     LANE_W-1:0]                  sub_block_q;
+  logic                                            counting_q;
+  pair_t        [       POLS-1:0][HEAD_PILOTS-1:0] pilot_next;
+  logic                                            pilot_valid_q;
+  pilot_tag_t                                      pilot_tag_q;
+  pair_t        [       POLS-1:0][HEAD_PILOTS-1:0] pilot_q;
+  logic         [HEAD_PILOTS-1:0][    PHASE_W-1:0] offset_next;
+  logic                                            product_valid_q;
+  product_tag_t                                    product_tag_q;
+  product_t     [       POLS-1:0][HEAD_PILOTS-1:1] product_q;
+  pair_t        [       POLS-1:0][HEAD_PILOTS-1:0] product_pilot_q;
+  logic         [       POLS-1:0][HEAD_PILOTS-1:1] agree;
+  logic                                            pair_valid_q;
+  head_tag_t                                       pair_tag_q;
+  pair_t        [       POLS-1:0][            1:0] pair_q;
+  head_tag_t                                       tag_pipe_q      [HEAD_CORDIC_LATENCY];
+  logic         [       POLS-1:0]                  angle_valid;
+  logic         [       POLS-1:0][    PHASE_W-1:0] angle;
+  logic         [            1:0]                  table_bind_q;
+  logic         [            1:0]                  table_bind_next;
+  logic         [SF_NUMBER_W-1:0]                  number_q;
+  logic         [SF_NUMBER_W-1:0]                  number_table_q  [                  2];
 
   assign tap_head = foe_pll_tap.valid && foe_pll_tap.sb_first;
   assign tap_sof  = tap_head && foe_pll_tap.sof;
@@ -140,25 +171,27 @@ module lds_headphase
     end
   end
 
-  // pair test
-  // The LFSR steps and the strip fill the cycle of the tap, so the test runs on the registered pilots.
+  // pair products and head offsets
+  // The first-order turn and the test would not fit in one 2.5 ns cycle together with the products, so the products
+  // are registered, and the offsets and pilot sums for every first pilot are formed beside them.
   always_comb begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      for (int unsigned pilot = 1; pilot < HEAD_PILOTS; pilot++) begin
-        agree_next[pol][pilot] = agrees(pilot_q[pol][pilot-1], pilot_q[pol][pilot]);
-      end
+    for (int unsigned first = 0; first < HEAD_PILOTS; first++) begin
+      logic [PHASE_W-1:0] advance;
+      advance = PHASE_W
+          '(((FREQ_W + 3)'(pilot_tag_q.freq) * $signed(4'(first + 3)) + (FREQ_W + 3)'(1)) >>> 1);
+      offset_next[first] = pilot_tag_q.phase + advance - INDEX_OFFSET;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pilot_valid_q <= 1'b0;
-      agree_valid_q <= 1'b0;
-      pair_valid_q  <= 1'b0;
+      pilot_valid_q   <= 1'b0;
+      product_valid_q <= 1'b0;
+      pair_valid_q    <= 1'b0;
     end else begin
-      pilot_valid_q <= tap_head;
-      agree_valid_q <= pilot_valid_q;
-      pair_valid_q  <= agree_valid_q;
+      pilot_valid_q   <= tap_head;
+      product_valid_q <= pilot_valid_q;
+      pair_valid_q    <= product_valid_q;
     end
   end
 
@@ -175,48 +208,56 @@ module lds_headphase
 
   always_ff @(posedge clk) begin
     if (pilot_valid_q) begin
-      agree_tag_q <= pilot_tag_q;
-      agree_pilot_q <= pilot_q;
-      agree_q <= agree_next;
+      product_tag_q.write <= pilot_tag_q.write;
+      product_tag_q.table_sel <= pilot_tag_q.table_sel;
+      product_tag_q.sub_block <= pilot_tag_q.sub_block;
+      product_tag_q.step <= TURN_STEP_W'(pilot_tag_q.freq >>> HEAD_TURN_SHIFT);
+      product_tag_q.offset <= offset_next;
+      for (int unsigned pol = 0; pol < POLS; pol++) begin
+        for (int unsigned pilot = 1; pilot < HEAD_PILOTS; pilot++) begin
+          product_q[pol][pilot] <= pair_product(pilot_q[pol][pilot-1], pilot_q[pol][pilot]);
+        end
+        product_pilot_q[pol][0] <= add_pair(pilot_q[pol][0], pilot_q[pol][1]);
+        product_pilot_q[pol][1] <= pilot_q[pol][1];
+        product_pilot_q[pol][2] <= add_pair(pilot_q[pol][2], pilot_q[pol][3]);
+        product_pilot_q[pol][3] <= pilot_q[pol][3];
+      end
     end
   end
 
-  // de-rotation of lane 0 and the mean advance over the summed pilots. The table holds h + 512, the lane phase
-  // register format.
+  // pair test
   always_comb begin
     for (int unsigned pol = 0; pol < POLS; pol++) begin
-      logic [        2:0] middle_twice;
-      logic [PHASE_W-1:0] advance;
-      if (!agree_q[pol][3]) begin
-        middle_twice = 3'd6;
-      end else if (!agree_q[pol][2]) begin
-        middle_twice = 3'd5;
-      end else if (!agree_q[pol][1]) begin
-        middle_twice = 3'd4;
-      end else begin
-        middle_twice = 3'd3;
+      for (int unsigned pilot = 1; pilot < HEAD_PILOTS; pilot++) begin
+        agree[pol][pilot] = agrees(product_q[pol][pilot], product_tag_q.step);
       end
-      advance = PHASE_W'(((FREQ_W + 3)'(agree_tag_q.freq) * $signed({1'b0, middle_twice}) +
-                          (FREQ_W + 3)'(1)) >>> 1);
-      offset_next[pol] = agree_tag_q.phase + advance - INDEX_OFFSET;
     end
   end
 
-  // add the pilots from the last disagreeing one on
+  // pilots from the last disagreeing one on, as the sums of pilots 0 and 1 and of pilots 2 and 3
   always_ff @(posedge clk) begin
-    if (agree_valid_q) begin
-      pair_tag_q.write <= agree_tag_q.write;
-      pair_tag_q.table_sel <= agree_tag_q.table_sel;
-      pair_tag_q.sub_block <= agree_tag_q.sub_block;
-      pair_tag_q.offset <= offset_next;
+    if (product_valid_q) begin
+      pair_tag_q.write <= product_tag_q.write;
+      pair_tag_q.table_sel <= product_tag_q.table_sel;
+      pair_tag_q.sub_block <= product_tag_q.sub_block;
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        pair_q[pol][0] <= add_pair(
-            (agree_q[pol][3] && agree_q[pol][2] && agree_q[pol][1]) ? agree_pilot_q[pol][0] : '0,
-            (agree_q[pol][3] && agree_q[pol][2]) ? agree_pilot_q[pol][1] : '0
-        );
-        pair_q[pol][1] <= add_pair(
-            agree_q[pol][3] ? agree_pilot_q[pol][2] : '0, agree_pilot_q[pol][3]
-        );
+        if (!agree[pol][3]) begin
+          pair_tag_q.offset[pol] <= product_tag_q.offset[3];
+          pair_q[pol][0] <= '0;
+          pair_q[pol][1] <= product_pilot_q[pol][3];
+        end else if (!agree[pol][2]) begin
+          pair_tag_q.offset[pol] <= product_tag_q.offset[2];
+          pair_q[pol][0] <= '0;
+          pair_q[pol][1] <= product_pilot_q[pol][2];
+        end else if (!agree[pol][1]) begin
+          pair_tag_q.offset[pol] <= product_tag_q.offset[1];
+          pair_q[pol][0] <= product_pilot_q[pol][1];
+          pair_q[pol][1] <= product_pilot_q[pol][2];
+        end else begin
+          pair_tag_q.offset[pol] <= product_tag_q.offset[0];
+          pair_q[pol][0] <= product_pilot_q[pol][0];
+          pair_q[pol][1] <= product_pilot_q[pol][2];
+        end
       end
     end
   end

@@ -21,6 +21,12 @@ package lds_pll_pkg;
 
   // head phase
   localparam int unsigned HEAD_SUM_W = IQ_W + 4;
+  localparam int unsigned HEAD_PRODUCT_W = 2 * IQ_W + 2;
+
+  // the pair test turns back (freq >>> 7) / 1304 radians, 2^20 / (2 pi 2^7) = 1303.8
+  localparam int unsigned HEAD_TURN_SHIFT = 7;
+  localparam int unsigned HEAD_TURN_GAIN = 1304;
+  localparam int unsigned HEAD_PAIR_SHIFT = 10;
   localparam int unsigned HEAD_ITERATIONS = 12;
   localparam int unsigned HEAD_STAGE_ITERATIONS = 2;
   localparam int unsigned HEAD_CORDIC_LATENCY = 1 + (HEAD_ITERATIONS + HEAD_STAGE_ITERATIONS - 1) /

@@ -135,7 +135,7 @@ def main(argv=None):
                         help="every head phase sums all four pilots, without the pair test of the lds_pll chapter")
     args = parser.parse_args(argv)
     if args.head_all_pilots:
-        pll.head_start = lambda x, y: 0
+        pll.head_start = lambda x, y, freq: 0
     if args.always_erase:
         xpose_out.CONFIRM_MIN_SEGMENTS = directed.S_MAX + 1
     if args.miss_limit is not None:

@@ -131,12 +131,12 @@ def step_c(c, step):
     return stepped
 
 
-def head_products(heads, pilots):
+def head_products(heads, pilots, frequency=0.0):
     """r a* of every head pilot, with the pilots before the last one that lies atan(4) or more from the pilot before
     it set to zero, so that a step inside the head starts the lane in the new phase, and the mean position of the
-    pilots kept."""
+    pilots kept. The carrier advance of frequency radians per symbol is taken out of the pairs before the test."""
     products = heads * np.conj(pilots)
-    turn = products[..., 1:] * np.conj(products[..., :-1])
+    turn = products[..., 1:] * np.conj(products[..., :-1]) * np.exp(-1j * frequency)
     apart = ~((turn.real > 0) & (np.abs(turn.imag) < 4 * turn.real))
     first = np.max(np.where(apart, np.arange(1, products.shape[-1]), 0), axis=-1)
     kept = np.where(np.arange(products.shape[-1]) >= first[..., None], products, 0)
@@ -599,7 +599,7 @@ def run(received, settings=None, skip=0):
         phase_lanes = phase.reshape(lanes, s)
 
         # head phase and integrator seed
-        pilots_kept, middle = head_products(heads, head_pilots)
+        pilots_kept, middle = head_products(heads, head_pilots, 0.0 if "foe" in settings.genie else frequency)
         raw_angle = np.angle(np.sum(pilots_kept, axis=-1))
         if "foe" in settings.genie:
             head_phase = np.angle(np.sum(head_products(derotated[..., :tx.HEAD_PILOTS], head_pilots)[0], axis=-1))
@@ -670,7 +670,7 @@ def run(received, settings=None, skip=0):
                 else:
                     # the word of the next superframe is not known yet, and its change moves h only by the mean pilot
                     # position times the change
-                    pilots_kept, middle = head_products(next_heads, next_pilots)
+                    pilots_kept, middle = head_products(next_heads, next_pilots, frequency)
                     following[:, -1] = np.angle(np.sum(pilots_kept, axis=-1)) - derotation - middle * frequency
             end_fail, difference = end_check(end["theta"], end["angle"], turns, following, config.fmt)
             if not last_known:

@@ -4,6 +4,10 @@ import numpy as np
 
 POLS = 2
 HEAD_PILOTS = 4
+# pair test of the head pilots, turned back by (freq >>> 7) / 1304 radians, 2^20 / (2 pi 2^7) = 1303.8
+HEAD_TURN_SHIFT = 7
+HEAD_TURN_GAIN = 1304
+HEAD_PAIR_SHIFT = 10
 LFSR_MASK = 0x7FFF
 PHASE_W = 20
 PHASE_MOD = 1 << PHASE_W

@@ -1,7 +1,8 @@
 import numpy as np
 
 from .cordic import angle
-from .fixed import C_W, PHASE_MOD, PQ_W, lfsr_step, rnd, round_half_up, sat, sincos
+from .fixed import (C_W, HEAD_PAIR_SHIFT, HEAD_TURN_GAIN, HEAD_TURN_SHIFT, PHASE_MOD, PQ_W, lfsr_step, rnd,
+                    round_half_up, sat, sincos)
 
 F_W = 26
 E_W = 18
@@ -151,21 +152,25 @@ def shift(value, amount):
     return value << amount if amount >= 0 else value >> -amount
 
 
-def head_agrees(x, y):
-    """Per pilot pair (i - 1, i), i = 1 to 3: the product t = r_i a_i* (r_(i-1) a_(i-1))* lies less than atan(4),
-    76 degrees, from the positive real axis, tested as re(t) > 0 and |im(t)| < 4 re(t)."""
+def head_agrees(x, y, freq):
+    """Per pilot pair (i - 1, i), i = 1 to 3: the product t = r_i a_i* (r_(i-1) a_(i-1))*, turned back by the
+    frequency word to first order, lies less than atan(4), 76 degrees, from the positive real axis, tested as
+    re(t) > 0 and |im(t)| < 4 re(t)."""
+    step = int(freq) >> HEAD_TURN_SHIFT
     agree = []
     for i in range(1, len(x)):
         a, b, c, d = int(x[i - 1]), int(y[i - 1]), int(x[i]), int(y[i])
         real = a * c + b * d
         imag = a * d - b * c
-        agree.append(real > 0 and abs(imag) < 4 * real)
+        turned_real = (HEAD_TURN_GAIN * real + step * imag) >> HEAD_PAIR_SHIFT
+        turned_imag = (HEAD_TURN_GAIN * imag - step * real) >> HEAD_PAIR_SHIFT
+        agree.append(turned_real > 0 and abs(turned_imag) < 4 * turned_real)
     return agree
 
 
-def head_start(x, y):
+def head_start(x, y, freq):
     """First pilot of the head phase: the last pilot that disagrees with the pilot before it, else pilot 0."""
-    agree = head_agrees(x, y)
+    agree = head_agrees(x, y, freq)
     return max([i + 1 for i, same in enumerate(agree) if not same], default=0)
 
 
@@ -183,7 +188,7 @@ def head_phase(head, sb_lfsr, phase, freq):
         sign_q = 2 * bits[:, 2 * pol + 1] - 1
         x = sign_i * head[pol, :, 0] + sign_q * head[pol, :, 1]
         y = sign_i * head[pol, :, 1] - sign_q * head[pol, :, 0]
-        start = head_start(x, y)
+        start = head_start(x, y, freq)
         a = int(angle(int(x[start:].sum()), int(y[start:].sum()), 12))
         out.append((a - phase - (((start + 3) * freq + 1) >> 1)) % PHASE_MOD)
     return out

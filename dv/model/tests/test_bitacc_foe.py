@@ -815,7 +815,7 @@ def test_foreign_window_in_lock_leaves_c_inside_the_alias_limit(monkeypatch, bou
         # no longer reach the wrong segments, so every head is summed over its four pilots
         from bitacc import pll, slip
         monkeypatch.setattr(slip, "tight", False)
-        monkeypatch.setattr(pll, "head_start", lambda x, y: 0)
+        monkeypatch.setattr(pll, "head_start", lambda x, y, freq: 0)
     _, verdict = recovery_stress.one(11405, 8)
     offset = recovery_stress_offset()
     tracked = [update for update in verdict["foe_updates"] if update["rule"] == "track"]

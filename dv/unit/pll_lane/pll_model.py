@@ -113,11 +113,15 @@ def head_phase(head, phase, freq, lfsr):
             s_q = 1 if bits[4 * i + 2 * pol + 1] else -1
             x, y = head[pol][i]
             stripped.append(complex(s_i * x + s_q * y, s_i * y - s_q * x))
-        # the sum starts at the last pilot whose phase lies atan(4) or more from the pilot before it
+        # the sum starts at the last pilot whose phase lies atan(4) or more from the pilot before it, once the
+        # advance of freq per symbol is turned out of the pair to first order
         first = 0
         for i in range(1, 4):
             turn = stripped[i] * stripped[i - 1].conjugate()
-            if not (turn.real > 0 and abs(turn.imag) < 4 * turn.real):
+            re, im = int(turn.real), int(turn.imag)
+            back_re = (1304 * re + (freq >> 7) * im) >> 10
+            back_im = (1304 * im - (freq >> 7) * re) >> 10
+            if not (back_re > 0 and abs(back_im) < 4 * back_re):
                 first = i
         sum_x = int(sum(value.real for value in stripped[first:]))
         sum_y = int(sum(value.imag for value in stripped[first:]))
