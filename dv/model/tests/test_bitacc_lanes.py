@@ -58,6 +58,19 @@ def test_head_phase_starts_after_a_step_in_the_head(first, turn, freq):
         assert abs(error) < 2**20 // 360
 
 
+@pytest.mark.parametrize("freq, turn", [(40960, -0.25), (-40960, 0.25), (-30720, 0.25), (30720, -0.25)])
+def test_head_phase_finds_a_quarter_turn_against_the_carrier_advance(freq, turn):
+    # 2 and 1.5 GHz, with pilot 2 leaning 5 degrees back towards pilot 1 as noise might, so that the raw pair lies
+    # within atan(4) and only the turn by the frequency word finds the step
+    lean = -np.sign(turn) * 5 / 360
+    phases = [0.07 + i * freq / 2**20 + (turn if i >= 2 else 0.0) + (lean if i == 2 else 0.0) for i in range(4)]
+    head = head_samples(0x2A5B, phases)
+    expected = round((0.07 + turn + lean / 2) * 2**20) % 2**20
+    for h in pll.head_phase(head, 0x2A5B, 0, freq):
+        error = (int(h) - expected + 2**19) % 2**20 - 2**19
+        assert abs(error) < 2**20 // 360
+
+
 def test_head_phase_keeps_every_pilot_within_atan_4():
     # pilot 3 lies 70 degrees from pilot 2, inside the bound, so all four pilots are summed
     phases = [0.0, 0.0, 0.0, 70 / 360]
@@ -67,8 +80,8 @@ def test_head_phase_keeps_every_pilot_within_atan_4():
         assert abs((int(h) - round(expected) + 2**19) % 2**20 - 2**19) < 2**20 // 360
     x = [1, 1, 1, 1]
     y = [0, 0, 0, 4]
-    assert pll.head_agrees(x, y) == [True, True, False]
-    assert pll.head_start(x, y) == 3
+    assert pll.head_agrees(x, y, 0) == [True, True, False]
+    assert pll.head_start(x, y, 0) == 3
 
 
 def test_bps_picks_the_right_phase():

@@ -178,10 +178,10 @@ def quarter(sample, turns):
     return (i, q)
 
 
-def head_step(outdir, fmt, seed, snr_db):
+def head_step(outdir, fmt, seed, snr_db, offset_hz=20e6, first_pilot=None, turns=(1, -1, 2)):
     """A quarter or half turn inside the head of some lanes, from pilot 1, 2 or 3 on, that holds to the end of the
     sub-block."""
-    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db)
+    channel = pll_stim.Channel(LANES, fmt, seed, snr_db=snr_db, offset_hz=offset_hz)
     scenario = pll_stim.Scenario(LANES)
     for number in range(4):
         cfg = pll_stim.default_cfg(fmt)
@@ -189,8 +189,8 @@ def head_step(outdir, fmt, seed, snr_db):
         for k in range(LANES):
             if number == 0 or (k + number) % 3:
                 continue
-            first = 1 + (k + number) % 4 % 3
-            turn = (1, -1, 2)[(k // 3 + number) % 3]
+            first = 1 + (k + number) % 4 % 3 if first_pilot is None else first_pilot
+            turn = turns[(k // 3 + number) % len(turns)]
             head, phase, freq, lfsr = heads[k]
             turned = [[quarter(sample, turn) if i >= first else sample for i, sample in enumerate(pilots)]
                       for pilots in head]
@@ -243,6 +243,9 @@ def main():
     drift_group(out / "drift_group_qam64", 2, 83, 30.0, [(1, ()), (0, far + split), (0, far), (0, ()), (0, ())])
     head_step(out / "head_step_qam64", 2, 89, 30.0)
     head_step(out / "head_step_qpsk", 0, 91, 14.0)
+    # quarter turns at head pilot 2, most of them against the carrier advance between two pilots
+    head_step(out / "head_step_2g_qam64", 2, 93, 30.0, offset_hz=2e9, first_pilot=2, turns=(-1, -1, 1))
+    head_step(out / "head_step_m1g5_qam16", 1, 95, 20.0, offset_hz=-1.5e9, first_pilot=2, turns=(1, 1, -1))
     stream(out / "reset", 1, 41, [
         ({}, 1, 0, False, 0),
         ({"joint": 1}, 0, 0, False, 0),
