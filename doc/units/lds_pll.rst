@@ -246,11 +246,15 @@ Each sub-block head yields one phase per polarization. For a tap with ``sb_first
 
 ``u_i = sI_i x_i + sQ_i y_i`` and ``v_i = sI_i y_i - sQ_i x_i``
 
-are r_i a_i* of pilot i in units of the pilot amplitude. Pilots i - 1 and i (i = 1 to 3) agree when the phase between them lies within atan(4), about 76 degrees, that is when
+are r_i a_i* of pilot i in units of the pilot amplitude. The pair product of pilots i - 1 and i (i = 1 to 3) is
 
-``R_i = u_(i-1) u_i + v_(i-1) v_i`` and ``I_i = u_(i-1) v_i - v_(i-1) u_i``
+``R_i = u_(i-1) u_i + v_(i-1) v_i`` and ``I_i = u_(i-1) v_i - v_(i-1) u_i``,
 
-satisfy R_i > 0 and \|I_i\| < 4 R_i. The first pilot of the sum, i0, is the largest i whose pair disagrees, and 0 when all three pairs agree. Then
+which fits 22 bits because \|u_i + j v_i\| is at most 2^10. The raw samples still carry the carrier, which advances by ``freq`` from one pilot to the next (14 degrees at 2 GHz). The product is turned back by that advance to first order, with ``F = freq >>> 7`` (11 bits) and 1304 = 2^20 / (2 pi 2^7), rounded:
+
+``R'_i = (1304 R_i + F I_i) >>> 10`` and ``I'_i = (1304 I_i - F R_i) >>> 10``.
+
+The sums fit 34 bits and the shifted results 24. Pilots i - 1 and i agree when the phase between them, less the advance, lies within atan(4), about 76 degrees, that is when R'_i > 0 and \|I'_i\| < 4 R'_i. The turn is atan(F/1304) rather than 2 pi freq / 2^20, which leaves 0.3 degrees at 2 GHz, and its gain of sqrt(1 + (F/1304)^2) does not change the test. The first pilot of the sum, i0, is the largest i whose pair disagrees, and 0 when all three pairs agree. Then
 
 ``X = sum over i >= i0 of u_i`` and ``Y = sum over i >= i0 of v_i`` (14 bits).
 
@@ -260,40 +264,68 @@ The angle A is the lds_cordic output for in_x = X and in_y = Y with the paramete
 
 with ``phase`` and ``freq`` the fields of the same tap. This removes the de-rotation of lane 0 and the advance of the de-rotation from symbol 0 to the mean position (i0 + 3)/2 of the summed pilots, which leaves the phase of the de-rotated stream at the head.
 
-The pilots before i0 are left out because a phase step whose first symbol in the new phase is head pilot 1, 2 or 3 would otherwise put h between the two phases. A quarter turn at pilot 2 gives a sum 45 degrees off the data that follow, and a 64-QAM lane started there is still pulling in when the pilot at P passes, so lds_slip turns data that are off by less than a quarter. With i0 the lane starts in the phase of the data after the step, from one to three pilots. A half turn at a head pilot is handled the same way. The rule changes h of a head without a step only when noise moves two neighbouring pilots 76 degrees or more apart. A quarter turn is missed when noise leaves the two pilots at the step closer than that, and such a head is summed over all four pilots as before. The end check of the lane before (slip chapter) compares its last phase with h, so a step at head pilot 1, 2 or 3 fails it in the same way as a step at pilot 0.
+The pilots before i0 are left out because a phase step whose first symbol in the new phase is head pilot 1, 2 or 3 would otherwise put h between the two phases. A quarter turn at pilot 2 gives a sum 45 degrees off the data that follow, and a 64-QAM lane started there is still pulling in when the pilot at P passes, so lds_slip turns data that are off by less than a quarter. With i0 the lane starts in the phase of the data after the step, from one to three pilots. A half turn at a head pilot is handled the same way. The rule changes h of a head without a step only when noise moves two neighbouring pilots 76 degrees or more apart. A quarter turn is missed when noise leaves the two pilots at the step closer than that, and such a head is summed over all four pilots as before. Because the advance is taken out, the bound is centred on the carrier. The table gives the calculated chances with a frequency word equal to the carrier and, for the quarter turn, the worse of the two directions. The 0.3 degrees that the first-order turn leaves at 2 GHz raise the 16-QAM misses from 9.0e-3 to 1.0e-2. The end check of the lane before (slip chapter) compares its last phase with h, so a step at head pilot 1, 2 or 3 fails it in the same way as a step at pilot 0.
 
-.. list-table:: Pair test under noise (``python3 dv/model/head_step.py``, AWGN, 2e7 pairs each)
+.. list-table:: Pair test under noise (``python3 dv/model/head_step.py --offset 0 1 1.5 2 -2``, AWGN, 2e7 pairs each, clean pairs over all five offsets)
    :header-rows: 1
 
    * - Format and SNR
      - Clean pair apart
-     - Quarter turn missed
+     - Quarter turn missed at 0 Hz
+     - 1 GHz
+     - 1.5 GHz
+     - 2 GHz
+     - -2 GHz
    * - QPSK, 10.43 dB
-     - 6.8e-5
+     - 6.8e-5 to 7.3e-5
      - 0.21
+     - 0.21
+     - 0.21
+     - 0.22
+     - 0.22
    * - QPSK, 9.8 dB
-     - 2.5e-4
+     - 2.3e-4 to 2.5e-4
+     - 0.23
+     - 0.23
+     - 0.23
+     - 0.23
      - 0.23
    * - 16-QAM, 17.17 dB
      - none
      - 9.0e-3
+     - 9.2e-3
+     - 9.5e-3
+     - 1.0e-2
+     - 1.0e-2
    * - 16-QAM, 16.54 dB
      - none
-     - 1.4e-2
+     - 1.40e-2
+     - 1.42e-2
+     - 1.46e-2
+     - 1.55e-2
+     - 1.55e-2
    * - 64-QAM, 25.58 dB
+     - none
+     - none
+     - none
+     - none
      - none
      - none
    * - 64-QAM, 22.5 dB
      - none
      - 5.5e-7
+     - 4.5e-7
+     - 4.5e-7
+     - 7.5e-7
+     - 7.0e-7
 
-On the acceptance channels with the impairment set and 17 superframes at LANES = 128 (the same command), 2 of 4,352 QPSK heads and polarizations at 10.43 dB start after pilot 0, and none in 16-QAM at 17.17 dB and 64-QAM at 25.58 dB. Through the whole bit-accurate chain at LANES = 8 over 62 superframes the rule changed no erased segment and no end check, in QPSK at 10.43 dB on seeds 11, 101 and 201 and in 16-QAM at 17.17 dB and 64-QAM at 25.58 dB on seed 11 (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, with ``--format`` for 16-QAM and 64-QAM, against the same runs with ``--head-all-pilots``).
+On the acceptance channels with the impairment set and 17 superframes at LANES = 128 (the same command), 2 of 4,352 QPSK heads and polarizations at 10.43 dB start after pilot 0, and none in 16-QAM at 17.17 dB and 64-QAM at 25.58 dB. Through the whole bit-accurate chain at LANES = 8 over 62 superframes the rule, before its pair products were turned by the frequency word, changed no erased segment and no end check, in QPSK at 10.43 dB on seeds 11, 101 and 201 and in 16-QAM at 17.17 dB and 64-QAM at 25.58 dB on seed 11 (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, with ``--format`` for 16-QAM and 64-QAM, against the same runs with ``--head-all-pilots``). These channels carry a 300 MHz offset, and the runs were not repeated with the turn.
 
 Sub-blocks are counted from the tap with ``sof`` set (k = 0), one per tap with ``sb_first``, up to k = LANES - 1. Taps after that and before the next ``sof`` are ignored. The phases go to one of two tables of LANES x 2 entries, selected by a bit that toggles at every tap with ``sof``. When ``xin_pll_accept`` is asserted, the buffer ``xin_pll_next_buf`` is bound to the table of the latest ``sof``. At ``ctl.first`` lane k reads entry k of the table bound to ``ctl.buf_id``. Superframes that are dropped at the input transposer take a table but are never bound, so they cannot overwrite the table of a superframe that is waiting for the lanes. Each table also holds the number of its ``sof`` (see the integrator seed).
 
 The two entries of lane k, for both polarizations, are held in its own ``lds_headphase_lane``, which is written only when the head of sub-block k leaves the angle pipeline. The selection of the table to read is formed in lds_headphase for the next cycle, from the binding after this cycle's accept and ``xin_pll_ctl.buf_id``, and every lane registers its own copy. The lanes therefore read the table bound to ``ctl.buf_id`` of the previous cycle, as before, while no select net spans the lanes.
 
-The stripped pilots are registered in the cycle after the tap, and the agreement of the three pairs in the cycle after that. The LFSR steps and the strip would not fit in one 2.5 ns cycle together with the pair test, so the two are placed in separate stages. The masked sums of pilots 0 and 1 and of pilots 2 and 3, with the offset ``phase + (((i0 + 3) freq + 1) >>> 1)`` of each polarization, are registered in the third cycle. The head of sub-block k is in the table 11 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 4 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 3 cycles of slack at LANES = 128 and S = 256.
+The stripped pilots are registered in the cycle after the tap. The cycle after that registers the three pair products of each polarization, the sums of pilots 0 and 1 and of pilots 2 and 3, and the offset ``phase + (((i0 + 3) freq + 1) >>> 1)`` for each of the four values of i0. In the third cycle the turn and the test of the three pairs give i0, which selects the two partial sums and the offset of each polarization for the third register. The LFSR steps with the strip, the pair products, and the turn with the test are placed in separate stages, because by the adder and multiplier delays of the slow corner no two of them fit one 2.5 ns cycle together. The stages with the turn have not been synthesized. The head of sub-block k is in the table 11 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 4 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 3 cycles of slack at LANES = 128 and S = 256.
 
 End phase
 ---------
@@ -846,6 +878,9 @@ The unit testbenches (``make test``, folders ``dv/unit/pll_lane`` and ``dv/unit/
    * - pll_lane/head_step_qam64, pll_lane/head_step_qpsk
      - 64-QAM at 30 dB and QPSK at 14 dB, P = 64, four superframes, in every superframe after the first a quarter turn either way or a half turn from head pilot 1, 2 or 3 on in a third of the lanes, which holds to the end of the sub-block
      - bit-exact
+   * - pll_lane/head_step_2g_qam64, pll_lane/head_step_m1g5_qam16
+     - the plan of head_step_qam64 at a carrier offset of 2 GHz in 64-QAM at 30 dB and of -1.5 GHz in 16-QAM at 20 dB, every turn a quarter turn from head pilot 2 on, two in three against the carrier advance
+     - bit-exact, 16 of the 64 heads and polarizations start at pilot 2, of which 6 and 2 start at pilot 0 without the turn of the pair product
    * - iqest/converge
      - 16-QAM at 20 dB with imbalance (0.1, 10 degrees) on X and (-0.08, -6 degrees) on Y, C from the identity
      - C within 0.85% (X) and 0.38% (Y) of the symmetric factor of W^-1 after 2048 lane clocks, which is 2^18 symbols per polarization at LANES = 128
