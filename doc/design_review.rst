@@ -1812,7 +1812,7 @@ The rows below come from a reading of the requirements and the specification alo
 Step inside the head
 --------------------
 
-A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change.
+A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. HS4 was found by running the -1.5 GHz case of HS2 on other noise seeds.
 
 .. list-table::
    :header-rows: 1
@@ -1838,6 +1838,11 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
      - low
      - Open. The cost is stated in the README. A head decision that votes only pilots i0 to 3 would avoid it and was not built.
      - ``top_directed8/head_step64``, ``head_step3_64``
+   * - HS4
+     - The channel of ``top_directed8/head_step_m1g5_64`` (64-QAM, 25.58 dB, -1.5 GHz, S = 512, P = 128, KP 7, KI 12, M 42, B16, NARROW) with other noise seeds, in the bit-accurate model with the turned pair test. Noise seed 351 leaves 166 of the 762 counted bits of segment 3 of sub-block 0 of X wrong without erasure in the superframe two after the step, and noise seed 3188 leaves 117 and 106 of 762 in segments 2 and 3 of sub-block 6 of Y in the superframe of the step. Neither sub-block holds the step, and both stay under the quarter of the segment check. Nine of about 230 seeds were run this way, and four more left 41 to 62 wrong bits in a segment.
+     - medium
+     - Open. The cause was not analysed.
+     - Not covered
 
 
 Hunt energy floor
