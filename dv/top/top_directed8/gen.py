@@ -94,6 +94,11 @@ CASES = {
     "head_step16": "top_dir_head_step_16qam",
     "head_step_qpsk": "top_dir_head_step_qpsk",
     "zero_return": "top_dir_zero_return_qpsk",
+    "step_pull_64qam": "top_dir_step_pull_64qam",
+    "step_end_pull_64qam": "top_dir_step_end_pull_64qam",
+    "step_gap_16qam": "top_dir_step_gap_16qam",
+    "step_relock_16qam": "top_dir_step_relock_16qam",
+    "silence_qpsk": "top_dir_silence_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
