@@ -1864,3 +1864,38 @@ A loss of signal that the equalizer delivers as all-zero input let hunt candidat
      - medium
      - Open. The bound holds for a loss of signal delivered as all-zero input, as the interface chapter states. A balance test (every head at least a sixteenth of the sum of the four) rejected every false candidate of these runs and kept the true ones and true heads at 0.2 of the level, and was not built.
      - Not covered
+
+Phase-step probe
+----------------
+
+Quarter and half steps at every pilot position class were passed through the bit-accurate model at LANES = 8 with ``dv/model/step_probe.py`` (test plan, Phase-step probe), and each finding was run on the RTL as a ``top_directed8`` case. PS1 to PS4 come from a reader who had only the requirements and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PS1
+     - 64-QAM at 25.58 dB with the impairment set, from 0 Hz to 1.5 GHz either way. After a quarter step in a segment before the last, some lanes return to the right quarter 20 to 90 symbols later, before the next pilot. The opening and closing pilots of the segment then agree, no rule erases it, and the symbols from the step to the return leave wrong without erasure. In ``step_pull_64qam`` segment 4 of X leaves 132 of its 378 counted bits wrong, while the interface chapter erases the segment of a step and its guard segment. Use case 4 is met, because the output is right from the next pilot.
+     - high
+     - Open. The pilot rules see only the turn at the pilots, so they cannot mark a lane that turns back between two of them.
+     - ``top_directed8/step_pull_64qam`` (fails, listed)
+   * - PS2
+     - As PS1 with the step one symbol after the last in-body pilot at P = 128. In ``step_end_pull_64qam`` the lane of X leaves segment N - 1 in the wrong quarter up to symbol S - 1 (371 of 762 bits wrong), and its end check passes, which the slip chapter allows only where noise moves e inside the bounds. The lane of Y erases the same step.
+     - high
+     - Open. Not analysed beyond the output.
+     - ``top_directed8/step_end_pull_64qam`` (fails, listed)
+   * - PS3
+     - QPSK at 10.43 dB, P = 64, a loss of signal delivered as all-zero input from symbol 256 of a superframe while locked. A QPSK pilot with a zero component passes, so the zero pilots of the silent sub-blocks pass and, at N = 8, confirm the heads that the fsync check misses. The silent slots leave without the erasure flag and with zero LLRs until the lock is dropped, while use case 6 asks for the erasure flag on output during recovery. At P = 128 (N = 4) they are erased, and in 16-QAM a zero pilot fails.
+     - medium
+     - Open. The LLRs are zero, so no wrong sign reaches the FEC, but a hard-decision reader takes them as decisions.
+     - ``top_directed8/silence_qpsk`` (fails, listed)
+   * - PS4
+     - 64-QAM at 25.58 dB with the impairment set, 300 MHz and a skew of 0.15T to 0.2T, the top of the range in the requirements. The skew taps do not converge. At LANES = 8, 30 % to 100 % of the slots are erased, and the unerased data carry a hard-decision BER of 2.6e-2 to 3.6e-2 at 0.15T and 8e-2 to 1.3e-1 at 0.18T and 0.2T. In the model at LANES = 128 and 0.2T, output superframes 1 and 2 erase 86 % and 90 % of the slots, and the rest carry a BER of 0.10. At 0.12T the BER falls from 6.7e-3 to 3.2e-3 over three superframes, and 16-QAM at 0.2T and 17.17 dB leaves 5e-3 to 6e-3.
+     - high
+     - Open. No case asserts a BER bound for 0.2T in 64-QAM, and the segment check passes such data.
+     - Not covered (model runs only)
