@@ -1880,7 +1880,7 @@ Quarter and half steps at every pilot position class were passed through the bit
      - Fix
      - Covered by
    * - PS1
-     - 64-QAM at 25.58 dB with the impairment set, from 0 Hz to 1.5 GHz either way. After a quarter step in a segment before the last, some lanes return to the right quarter 20 to 90 symbols later, before the next pilot. The opening and closing pilots of the segment then agree, no rule erases it, and the symbols from the step to the return leave wrong without erasure. In ``step_pull_64qam`` segment 4 of X leaves 132 of its 378 counted bits wrong, while the interface chapter erases the segment of a step and its guard segment. Use case 4 is met, because the output is right from the next pilot.
+     - 64-QAM at 25.58 dB with the impairment set, from 0 Hz to 1.5 GHz either way. After a quarter step in a segment before the last, some lanes return to the right quarter 20 to 90 symbols later, before the next pilot. The opening and closing pilots of the segment then agree, no rule erases it, and the symbols from the step to the return leave wrong without erasure. In ``step_pull_64qam`` segment 4 of X leaves 132 of its 378 counted bits wrong, while the interface chapter erases the segment of a step and its guard segment. Use case 4 is met, because the output is right from the next pilot. Of the 312 steps of the ``--single`` runs at 0 Hz and P = 128 one symbol after the middle and the last in-body pilot, 6 failed with the impairment set, none without the imbalance and 3 without the skew, so the imbalance, which breaks the quarter symmetry of the constellation at the slicers, is the likely cause of the turn back. It was not analysed further.
      - high
      - Open. The pilot rules see only the turn at the pilots, so they cannot mark a lane that turns back between two of them.
      - ``top_directed8/step_pull_64qam`` (fails, listed)
