@@ -1895,7 +1895,7 @@ Quarter and half steps at every pilot position class were passed through the bit
      - Open. The LLRs are zero, so no wrong sign reaches the FEC, but a hard-decision reader takes them as decisions.
      - ``top_directed8/silence_qpsk`` (fails, listed)
    * - PS4
-     - 64-QAM at 25.58 dB with the impairment set, 300 MHz and a skew of 0.15T to 0.2T, the top of the range in the requirements. The skew taps do not converge. At LANES = 8, 30 % to 100 % of the slots are erased, and the unerased data carry a hard-decision BER of 2.6e-2 to 3.6e-2 at 0.15T and 8e-2 to 1.3e-1 at 0.18T and 0.2T. In the model at LANES = 128 and 0.2T, output superframes 1 and 2 erase 86 % and 90 % of the slots, and the rest carry a BER of 0.10. At 0.12T the BER falls from 6.7e-3 to 3.2e-3 over three superframes, and 16-QAM at 0.2T and 17.17 dB leaves 5e-3 to 6e-3.
+     - 64-QAM at 25.58 dB with the impairment set, 300 MHz and a skew of 0.15T to 0.2T, the top of the range in the requirements. The skew taps do not converge. At LANES = 8, 30 % to 100 % of the slots are erased, and the unerased data carry a hard-decision BER of 2.6e-2 to 3.6e-2 at 0.15T and 8e-2 to 1.3e-1 at 0.18T and 0.2T. In the model at LANES = 128 and 0.2T, output superframes 1 and 2 erase 86 % and 90 % of the slots, and the rest carry a BER of 0.10. At 0.12T the BER falls from 6.7e-3 to 3.2e-3 over three superframes, and 16-QAM at 0.2T and 17.17 dB leaves 5e-3 to 6e-3. The floating-point model on the channel of ``qam64_impaired`` at 0.2T and LANES = 8 over six superframes erases 81 % and leaves a BER of 0.106 on the rest (``python3 dv/model/float_model.py`` on that case file with the skew changed), so the limit lies in the method rather than in the fixed-point chain.
      - high
      - Open. No case asserts a BER bound for 0.2T in 64-QAM, and the segment check passes such data.
      - Not covered (model runs only)
