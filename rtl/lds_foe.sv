@@ -522,6 +522,9 @@ module lds_foe
   fhead_t [POLS-1:0] span3_q;
   pair_class_e [POLS-1:0] span_class3_q;
   fhead_t far_sum3_q;
+  logic stepped3_q;
+  logic held_stepped_q;
+  logic stepped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,6 +532,8 @@ module lds_foe
       window3_q <= '0;
       far2_q <= 1'b0;
       far3_q <= 1'b0;
+      stepped3_q <= 1'b0;
+      held_stepped_q <= 1'b0;
     end else begin
       // A hit cancels the copies and the update of the old framing still in flight, because the first boundary
       // of the new framing can come less than 48 cycles after the last close beat of the old one.
@@ -538,6 +543,10 @@ module lds_foe
       window3_q.close <= window2_q.close && !beat_hit;
       far2_q <= far_same1 || far_held1;
       far3_q <= far2_q;
+      stepped3_q <= window2_q.head && stepped;
+      if (window3_q.head) begin
+        held_stepped_q <= stepped3_q;
+      end
     end
   end
 
@@ -570,6 +579,21 @@ module lds_foe
     end
     span_product2_q[0] <= full_product(data1_q.x[HEAD_PILOTS-1], data1_q.x[0]);
     span_product2_q[1] <= full_product(data1_q.y[HEAD_PILOTS-1], data1_q.y[0]);
+  end
+
+  // pair test, a quarter or half step inside the head
+  logic [POLS-1:0][HEAD_PILOTS-2:0] apart;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
+        apart[pol][n] = pair_apart(turn_full(product2_q[pol][n], strip2_q[pol][n]));
+      end
+    end
+    stepped = 1'b0;
+    for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
+      stepped = stepped || (apart[0] == (HEAD_PILOTS - 1)'(1) << n && apart[1] == (HEAD_PILOTS - 1)'(1) << n);
+    end
   end
 
   // sums of one head by class
@@ -631,8 +655,10 @@ module lds_foe
   always_comb begin
     share.restart = window3_q.restart;
     share.close = window3_q.close;
-    share.head = window3_q.head;
-    share.far_valid = far3_q;
+    // A head with a step inside it is left out whole. Its far product comes in a later beat, after the
+    // flag of the head has been taken over into held_stepped_q.
+    share.head = window3_q.head && !stepped3_q;
+    share.far_valid = far3_q && !(window3_q.head ? stepped3_q : held_stepped_q);
     share.sum_eq = sum_eq3_q;
     share.sum_a = sum_a3_q;
     share.sum_b = sum_b3_q;

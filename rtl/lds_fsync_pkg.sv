@@ -186,6 +186,15 @@ package lds_fsync_pkg;
     return result;
   endfunction
 
+  // |q| > 2 i, a stripped lag-1 product more than atan(2) from the positive real axis
+  function automatic logic pair_apart(input prod_f_t value);
+    logic signed [FPROD_W+1:0] above;
+    logic signed [FPROD_W+1:0] below;
+    above = (FPROD_W + 2)'(value.q) - ((FPROD_W + 2)'(value.i) <<< 1);
+    below = (FPROD_W + 2)'(value.q) + ((FPROD_W + 2)'(value.i) <<< 1);
+    return above > 0 || below < 0;
+  endfunction
+
   // pilot quarter index from its I and Q bits
   function automatic logic [1:0] quarter(input logic bit_i, input logic bit_q);
     case ({

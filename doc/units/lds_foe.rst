@@ -77,7 +77,7 @@ For the full 10-bit head samples r_n of a polarization the stripped lag-1 produc
 
 ``u_n = T_((k_n - k_(n+1)) mod 4)(r_(n+1) r_n*)``,
 
-where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)``. Each polarization has three sums, and u_n is added to exactly one sum of its own polarization:
+where ``r_(n+1) r_n* = (x_(n+1) x_n + y_(n+1) y_n, y_(n+1) x_n - x_(n+1) y_n)``. Each polarization has three sums, and u_n of a head that is not left out (see Stepped heads) is added to exactly one sum of its own polarization:
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +117,33 @@ and it is added to one of three span sums of its polarization, Yeq, Ya or Yb, by
 ``Zs = sum_pol ((Ma + Mb + 1) Yeq + 2 Mb Ya + 2 Ma Yb)``
 
 has no angle error from imbalance, and it turns by three symbols of the carrier. The three lag-1 products of a head add up to the span only with equal weights. The balance weights of Zc break that, so Zc also carries the noise of pilots 1 and 2, which Zs does not. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. With 10 % and -8 % gain imbalance it is 163 words or less in the runs of the Estimate error section, and 521 words at P = 64 for a window whose far pairs all fall into one mixed class.
+
+Stepped heads
+~~~~~~~~~~~~~
+
+A stripped lag-1 product u_n is apart when ``|Im u_n| > 2 Re u_n``, that is, when it lies more than atan(2) (63.4 degrees) from the positive real axis or is negative. A zero product is not apart. A head is left out of the window whole when exactly two of its six products are apart and they are the same u_n of both polarizations. Its lag-1 and span products are not added and it does not count in H. Its far product is not added either, so it does not count in J. The test is made on the products of the head pipeline in the cycle that sums them, and a flag registered with the sums gates the head. A second flag holds the result of the last head for its far product, which comes in a later beat. The cost is two 23-bit adders per product, the pattern logic of six bits and two flops, with no cycle added.
+
+A phase step whose first symbol in the new phase is head pilot i (i = 1 to 3) turns u_(i-1) of both polarizations, the span products and the far products of that head by the step, and leaves the other lag-1 products as they were. In a tracking window of seven heads at LANES = 8 such a head moves A_c and A_s / 3, and with them the target of the update, by several thousand words, and a 64-QAM lane that restarts from that target (``foe_pll_window``, lds_pll chapter) does not pull in. In ``top_directed8/head_step_imp64`` (64-QAM, -1.5 GHz, P = 128) one -pi/2 step at head pilot 2 moved A_c by 8,276 words and A_s / 3 by 7,939 words, which put the target 8,605 words below the word, against 581 words without the step, and the correction at -538 words against -36. The lanes of Y, which all restarted from that target, left two segments wrong without erasure. With the head left out the target lies 187 words below the word and no segment is wrong.
+
+Inside the capture range the carrier turns a lag-1 product by at most 14.1 degrees, so a quarter step leaves it at least 75.9 degrees from the axis and a half step leaves it negative. The test uses no word, so it acts the same in acquisition and in tracking. The pattern keeps the heads that carry data in place of pilots, after an insertion, a deletion or a framing jump or under a foreign seed, as they were before the test. Their products are spread over the turn, and such a head matches the pattern with a chance of about 2 % (3 x 0.65^2 x 0.35^4), so the step bound and the rules on missed heads still see those windows. The table gives the rates of the test under AWGN at the acceptance SNRs, at 0 Hz and at the capture limit with the step against the carrier (``python3 dv/model/foe_step.py``, 4e6 heads each, the step at a random head pilot from 1 to 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format and SNR
+     - Clean head left out, 0 Hz / 2 GHz
+     - Head with a quarter step kept, 0 Hz / 2 GHz
+   * - QPSK, 10.43 dB
+     - 1.8e-6 / 3.0e-5
+     - 0.13 / 0.43
+   * - 16-QAM, 17.17 dB
+     - none / none
+     - 1.0e-5 / 3.5e-2
+   * - 64-QAM, 25.58 dB
+     - none / none
+     - none / none
+
+A QPSK head with a step is kept when noise moves another of its products apart or leaves the turned one inside the bound, and it then biases the window as before. The QPSK lanes pull in from about 6,000 words and their lock detector erases lanes that do not, so the test is aimed at 16-QAM and 64-QAM. A step between pilot 3 and the far pilot of a head turns only its far product, which the test cannot see. In a window of seven heads it moves F by at most atan(1/13) (4.4 degrees), so a refined word by at most about 400, 200 and 100 words at P = 32, 64 and 128 (calculated, not measured).
 
 Window
 ~~~~~~
@@ -659,6 +686,7 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - In QPSK at 10.4 dB under the impairment set, the tracking refinement waits 32 updates at LANES = 8 (SHIFT = 4), no refined target is an alias, and at LANES = 128 with P = 128 and SHIFT = 0 it never opens.
 - A gap of S_MAX cycles after the last tracked update before the switch of draw 10501 stops its keep, and a gap of S_MAX - 1 cycles does not. The tracking update before that switch, whose superframe holds missed heads after the insertion, leaves K set, and after a gap inside that superframe it leaves K clear, while the same gap one superframe earlier is followed by a tracking update that sets K again.
 - The first tracking update after the relock of ``top_directed8/insert_move_qpsk`` holds the heads of the acquisition window and its own eight, and the case brings data within its limit.
+- The step test keeps a head whose product lies exactly on atan(2), a head apart in one polarization only, a head with two products of one polarization apart and a zero head, and leaves out a head whose same product lies beyond atan(2) or is negative in both polarizations. A quarter or half step at head pilot 1, 2 or 3 is seen at 0 Hz and at both limits of the capture range, and a clean head is kept there. On the channel of ``top_directed8/head_step_imp64`` the stepped tracking window holds six heads and its target lies within 1,000 words of the target without the step, while with the head summed it lies more than 8,000 words off.
 - A tracking window whose coarse angle lies 32,768 words from c is dropped and one that lies 32,767 words from it is applied, on both sides, while an acquisition is never dropped. In draw 11405 of the recovery stress (``top_directed8/stress_track_64qam``) the bound keeps c within the alias limit through a superframe with a foreign seed and no segment leaves wrong, while without it c moves more than 16,384 words above the carrier and 18 segments leave wrong.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.

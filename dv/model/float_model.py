@@ -116,8 +116,13 @@ def skew_inverse(tau):
 
 
 def foe_estimate(heads, pilots):
+    """Angle of the lag-1 products of the heads, without every head with a step inside it: the same product lies more
+    than atan(2) from the positive real axis in both polarizations, and no other product does."""
     stripped = heads * np.conj(pilots)
-    return np.angle(np.sum(stripped[..., 1:] * np.conj(stripped[..., :-1])))
+    products = stripped[..., 1:] * np.conj(stripped[..., :-1])
+    apart = np.abs(products.imag) > 2 * products.real
+    stepped = apart.all(axis=0).any(axis=-1) & (apart.sum(axis=(0, -1)) == 2)
+    return np.angle(np.sum(products[:, ~stepped]))
 
 
 def step_c(c, step):

@@ -98,6 +98,16 @@ class Window:
         return total
 
 
+def stepped(head, k):
+    """A quarter or half step inside the head: lag-1 product n lies apart in both polarizations and the other four
+    products do not. A stripped product is apart when |im| > 2 re, more than atan(2) from the positive real axis, and a
+    zero product is not."""
+    apart = [[abs(int(u[1])) > 2 * int(u[0])
+              for u in (stripped(head[pol, n + 1], head[pol, n], k[n, pol], k[n + 1, pol]) for n in range(3))]
+             for pol in range(POLS)]
+    return sum(map(sum, apart)) == 2 and any(apart[0][n] and apart[1][n] for n in range(3))
+
+
 def mixed_word(coarse_angle, span_angle):
     """A_c turns over one symbol and A_s over three, so their sum weights the two estimates 1/4 and 3/4."""
     return int(rnd(coarse_angle + span_angle, 2))
@@ -345,9 +355,12 @@ def run(records, symbols, lanes, s_max):
             missed = missed or bool(record["sb_miss"])
             record["head"] = raw[:, :4].copy()
             k = quarters(record["sb_lfsr"], 5)
-            window.add_head(raw[:, :4], k)
             held = None
-            if far_enabled:
+            # a head with a step inside it is left out whole, far product included
+            skip = stepped(raw[:, :4], k)
+            if not skip:
+                window.add_head(raw[:, :4], k)
+            if far_enabled and not skip:
                 p = p_of(cfg)
                 held = (record["beat"] + p // lanes, p % lanes, raw[:, 0].copy(), k)
                 if p < lanes:

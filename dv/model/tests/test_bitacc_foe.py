@@ -886,3 +886,67 @@ def test_hit_after_a_close_beat_discards_its_update(monkeypatch, name, lag, span
     assert all(update["index"] != boundary for update in updates)
     after = next(update for update in updates if update["index"] > boundary)
     assert after["rule"] == "acquire"
+
+
+def test_step_test_bound_is_exact():
+    # every pilot k = 0, so the stripped products are the raw ones; pilots 1 to 3 of a polarization are alike, so
+    # u_0 carries the step and u_1, u_2 are real
+    k = np.zeros((5, 2), dtype=np.int64)
+
+    def head(x, y):
+        return np.array([[[100, 0]] + [list(x)] * 3, [[100, 0]] + [list(y)] * 3])
+
+    # u_0 of X on atan(2), (10000, 20000), and just beyond it
+    assert not foe.stepped(head((100, 200), (100, 201)), k)
+    assert foe.stepped(head((100, 201), (100, -201)), k)
+    # a half step, and a step in one polarization only
+    assert foe.stepped(head((-100, 0), (-100, 0)), k)
+    assert not foe.stepped(head((100, 201), (100, 0)), k)
+    # u_0 and u_1 of X apart, as data in place of the pilots leave them
+    garbage = head((100, 201), (100, 201))
+    garbage[0, 2] = [100, 0]
+    garbage[0, 3] = [100, 0]
+    assert not foe.stepped(garbage, k)
+    assert not foe.stepped(np.zeros((2, 4, 2), dtype=np.int64), k)
+
+
+@pytest.mark.parametrize("words", [-40960, 0, 40960])
+def test_step_test_sees_every_quarter_and_half_step_inside_the_range(words):
+    k = np.array(pilot_quarters(0x5A5A)).T
+    values = np.exp(1j * np.pi / 4) * 1j ** k
+    turn = np.exp(2j * np.pi * words / 2**20 * np.arange(5))[:, None]
+    for pilot in (None, 1, 2, 3):
+        for step in (np.pi / 2, -np.pi / 2, np.pi):
+            phase = np.ones((5, 1)) if pilot is None else np.where(np.arange(5)[:, None] >= pilot,
+                                                                    np.exp(1j * step), 1)
+            samples = 360 * values * turn * phase
+            head = np.rint(np.stack([samples[:4].T.real, samples[:4].T.imag], axis=-1)).astype(np.int64)
+            assert foe.stepped(head, k) == (pilot is not None)
+
+
+def step_case_updates(stepped=True, steps=None):
+    """Updates of lds_foe on the channel of top_directed8/head_step_imp64, with the head test on or off and the phase
+    steps replaced where given."""
+    case, events = directed.load("top_dir_head_step_imp_64qam", 8)
+    if steps is not None:
+        case = dataclasses.replace(case, phase_steps=steps)
+    received = directed.transmit(case, events)
+    records = fsync.run(received.beats, regs.config_from_case(case, S_MAX), 8, S_MAX)
+    test = foe.stepped
+    if not stepped:
+        foe.stepped = lambda head, k: False
+    try:
+        return foe.run(records, np.moveaxis(received.beats, 0, 1).reshape(2, -1, 2), 8, S_MAX)
+    finally:
+        foe.stepped = test
+
+
+def test_head_with_a_step_is_left_out_of_the_tracking_window():
+    # a -pi/2 step at head pilot 2 of sub-block 6 of the fifth superframe, 64-QAM at -1.5 GHz, P = 128
+    clean = step_case_updates(steps=[])[-1]
+    kept = step_case_updates(stepped=False)[-1]
+    mended = step_case_updates()[-1]
+    assert clean["rule"] == kept["rule"] == mended["rule"] == "track"
+    assert clean["window"].heads == kept["window"].heads == 7 and mended["window"].heads == 6
+    assert abs(kept["target"] - clean["target"]) > 8000
+    assert abs(mended["target"] - clean["target"]) < 1000

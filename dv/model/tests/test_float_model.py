@@ -114,3 +114,13 @@ def test_c_step_is_bounded_and_holds_the_off_diagonal():
     stepped = float_model.step_c(c, step)
     assert np.allclose(stepped[0], [[32767 / 16384, 0.1], [0.1, 1.01]])
     assert np.allclose(stepped[1], [[1.01, 0.25], [0.25, 0.98]])
+
+
+def test_frequency_estimate_leaves_out_a_head_with_a_step():
+    rng = np.random.default_rng(4)
+    pilots = np.exp(1j * np.pi / 4) * 1j ** rng.integers(0, 4, size=(2, 7, 4))
+    heads = pilots * np.exp(1j * 0.2 * np.arange(4))
+    stepped = heads.copy()
+    stepped[:, 3, 2:] *= 1j
+    assert np.isclose(float_model.foe_estimate(heads, pilots), 0.2)
+    assert np.isclose(float_model.foe_estimate(stepped, pilots), 0.2)

@@ -93,6 +93,7 @@ CASES = {
     "head_step3_64": "top_dir_head_step3_64qam",
     "head_step16": "top_dir_head_step_16qam",
     "head_step_qpsk": "top_dir_head_step_qpsk",
+    "head_step_imp64": "top_dir_head_step_imp_64qam",
     "zero_return": "top_dir_zero_return_qpsk",
 }
 

@@ -324,7 +324,15 @@ class Foe:
         self.far = 0
 
     def add_head(self, beat):
+        """Adds a head and returns its pilot quarters, or None for a head with a step inside it, which is left out."""
         q = pilot_quarters(beat["sb_lfsr"])
+        apart = np.zeros((2, 3), dtype=bool)
+        for pol in range(2):
+            for n in range(3):
+                u = beat["data"][pol][n + 1] * np.conj(beat["data"][pol][n]) * (1j ** ((q[pol][n] - q[pol][n + 1]) % 4))
+                apart[pol, n] = abs(round(u.imag)) > 2 * round(u.real)
+        if apart.sum() == 2 and apart.all(axis=0).any():
+            return None
         for pol in range(2):
             for n in range(3):
                 r1, r0 = beat["data"][pol][n + 1], beat["data"][pol][n]
@@ -503,7 +511,7 @@ class Foe:
             self.missed = self.missed or beat["sb_miss"]
             q = self.add_head(beat)
             self.held = None
-            if self.far_enabled:
+            if self.far_enabled and q is not None:
                 p = p_len(self.frame_cfg)
                 first = [beat["data"][0][0], beat["data"][1][0]]
                 if p < LANES:
