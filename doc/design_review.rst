@@ -1812,7 +1812,7 @@ The rows below come from a reading of the requirements and the specification alo
 Step inside the head
 --------------------
 
-A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. HF1 comes from a later verifier who worked from the specification alone, with the bit-accurate model, and was then measured in the model.
+A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. SH1 comes from a later verifier who worked from the specification alone, with the bit-accurate model, and was then measured in the model.
 
 .. list-table::
    :header-rows: 1
@@ -1838,7 +1838,7 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
      - low
      - Open. The cost is stated in the README. A head decision that votes only pilots i0 to 3 would avoid it and was not built.
      - ``top_directed8/head_step64``, ``head_step3_64``
-   * - HF1
+   * - SH1
      - 64-QAM at 25.58 dB, LANES = 8, S = 256, P = 128, the impairment set at -1.5 GHz, one -pi/2 step at head pilot 2 of sub-block 6 of the fifth superframe (``top_dir_head_step_imp_64qam``). The step turns one lag-1 product of each polarization and the span and far products of that head by a quarter, which moved A_c by 8,276 words and A_s / 3 by 7,939 words in that tracking window of seven heads. Its target lay 8,605 words below the word (581 without the step). Every lane of Y restarted from that target, and lane 0 of Y left segments 0 and 1 of the next superframe wrong without erasure. Of 300 random single steps at head pilot 1 or 2 of sub-blocks 1 to 7 in the same channel (S = 256 or 512, P = 64 or 128, random data, noise and phase seeds), two failed in this way.
      - high
      - A head is left out of the FOE window whole, far product included, when the same stripped lag-1 product of both polarizations has ``|Im| > 2 Re`` and no other product of the head does (Stepped heads in the lds_foe chapter). The carrier turns a product by at most 14.1 degrees inside the capture range, so no word is needed. A test that left out a head for any product apart also removed the heads that read data after a deletion, and with them the refined tracking update before the relock of draw 10985 (``stress_agree_16qam``), which then came one superframe late, so the pattern keeps such heads as before. Two 23-bit adders per product, six bits of pattern logic and two flops, no cycle added. A QPSK head with a step is still kept in 13 % to 43 % of cases. Both failing draws pass, and none of the 300 draws fails with the rule. A step between pilot 3 and the far pilot is not seen and moves a refined word by at most about 400 words at P = 32 (calculated). Bounding each head's contribution was not taken, because a quarter-turned product of full size is inside any bound that a clean head passes.

@@ -111,6 +111,9 @@ Features
    * - Step at head pilot 1, 2 or 3 in every format, the lane started in the new phase and every unerased data bit right
      - ``pll_lane`` (``head_step_qam64``, ``head_step_qpsk``), ``top_directed8`` (``head_step64``, ``head_step64_single``, ``head_step1_64``, ``head_step3_64``, ``head_step16``, ``head_step_qpsk``)
      - ``-``
+   * - Head with a step inside it left out of the FOE window, the restart target of the lanes kept near the carrier
+     - ``top_directed8`` (``head_step_imp64``), ``test_bitacc_foe.py``
+     - ``-``
    * - Step erased to the end of its sub-block instead of corrected, in the last sub-block of a superframe and before a sub-block with a segment erased by lds_slip
      - ``top_directed8`` (``slip_last_lane``, ``slip_unclean_next``), ``xpose_pair`` (every case)
      - ``slip_corrected``
