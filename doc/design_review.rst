@@ -1812,7 +1812,7 @@ The rows below come from a reading of the requirements and the specification alo
 Step inside the head
 --------------------
 
-A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. SH1 comes from a later verifier who worked from the specification alone, with the bit-accurate model, and was then measured in the model.
+A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. SH1 comes from a later verifier who worked from the specification alone, with the bit-accurate model, and was then measured in the model, and SH2 was found while SH1 was reproduced.
 
 .. list-table::
    :header-rows: 1
@@ -1843,6 +1843,11 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
      - high
      - A head is left out of the FOE window whole, far product included, when the same stripped lag-1 product of both polarizations has ``|Im| > 2 Re`` and no other product of the head does (Stepped heads in the lds_foe chapter). The carrier turns a product by at most 14.1 degrees inside the capture range, so no word is needed. A test that left out a head for any product apart also removed the heads that read data after a deletion, and with them the refined tracking update before the relock of draw 10985 (``stress_agree_16qam``), which then came one superframe late, so the pattern keeps such heads as before. Two 23-bit adders per product, six bits of pattern logic and two flops, no cycle added. A QPSK head with a step is still kept in 13 % to 43 % of cases. Both failing draws pass, and none of the 300 draws fails with the rule. A step between pilot 3 and the far pilot is not seen and moves a refined word by at most about 400 words at P = 32 (calculated). Bounding each head's contribution was not taken, because a quarter-turned product of full size is inside any bound that a clean head passes.
      - ``top_directed8/head_step_imp64`` (fails on the model without the rule), ``test_head_with_a_step_is_left_out_of_the_tracking_window``, ``test_step_test_bound_is_exact``, ``test_step_test_sees_every_quarter_and_half_step_inside_the_range``, ``test_frequency_estimate_leaves_out_a_head_with_a_step``
+   * - SH2
+     - The channel of SH1 with one +pi/2 step at head pilot 1 of sub-block 0, the head of the sof beat, of the fourth superframe (symbol 6845) in place of its step. Segment 0, and sometimes segment 1, of one to eight lanes of the next superframe leave wrong without erasure with 31 of noise seeds 100 to 139, and with none of them without the step. With noise seeds 100 to 109 the same step fails 8 times at 0 Hz, 10 times without transmitter imbalance and skew and 5 times at +1.5 GHz, and a -pi/2 step fails twice. A step at head pilot 0, 2 or 3 of sub-block 0, or at head pilot 1 of sub-blocks 1 and 3, and the same step at P = 32 or 64 or in 16-QAM at 17.17 dB, failed with none of the ten seeds. The rule of SH1 does not change it, and neither does a pair test of the head phase turned by the exact tap frequency (both tried in the bit-accurate model).
+     - high
+     - Open. The cause has not been found. Compared with a step at head pilot 0, the input of the stepped superframe differs only in pilot 0 of lane 0, and its lane samples then differ in every lane. Pilot 0 of lane 0 is also the first decimated sample of the C estimate, but a run with C frozen still failed.
+     - Not covered (bit-accurate model only, ``top_dir_head_step_imp_64qam`` with the step at symbol 6845)
 
 
 Hunt energy floor
