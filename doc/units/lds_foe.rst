@@ -123,7 +123,7 @@ Stepped heads
 
 A stripped lag-1 product u_n is apart when ``|Im u_n| > 2 Re u_n``, that is, when it lies more than atan(2) (63.4 degrees) from the positive real axis or is negative. A zero product is not apart. A head is left out of the window whole when exactly two of its six products are apart and they are the same u_n of both polarizations. Its lag-1 and span products are not added and it does not count in H. Its far product is not added either, so it does not count in J. The test is made on the products of the head pipeline in the cycle that sums them, and a flag registered with the sums gates the head. A second flag holds the result of the last head for its far product, which comes in a later beat. The cost is two 23-bit adders per product, the pattern logic of six bits and two flops, with no cycle added.
 
-A phase step whose first symbol in the new phase is head pilot i (i = 1 to 3) turns u_(i-1) of both polarizations, the span products and the far products of that head by the step, and leaves the other lag-1 products as they were. In a tracking window of seven heads at LANES = 8 such a head moves A_c and A_s / 3, and with them the target of the update, by several thousand words, and a 64-QAM lane that restarts from that target (``foe_pll_window``, lds_pll chapter) does not pull in. In ``top_directed8/head_step_imp64`` (64-QAM, -1.5 GHz, P = 128) one -pi/2 step at head pilot 2 moved A_c by 8,276 words and A_s / 3 by 7,939 words, which put the target 8,605 words below the word, against 581 words without the step, and the correction at -538 words against -36. Every lane of Y restarted from that target, and lane 0 of Y left two segments of the next superframe wrong without erasure. With the head left out the target lies 187 words below the word and no segment is wrong.
+A phase step whose first symbol in the new phase is head pilot i (i = 1 to 3) turns u_(i-1) of both polarizations, the span products and the far products of that head by the step, and leaves the other lag-1 products as they were. In a tracking window of seven heads at LANES = 8 such a head moves A_c and A_s / 3, and with them the target of the update, by several thousand words, and a 64-QAM lane that restarts from that target (``foe_pll_window``, lds_pll chapter) does not pull in. In ``top_directed8/head_step_imp64`` (64-QAM, -1.5 GHz, P = 128) one -pi/2 step at head pilot 2 moved A_c by 8,276 words and A_s / 3 by 7,939 words, which put the target 8,605 words below the word, against 581 words without the step, and the correction at -538 words against -36. Every lane of Y restarted from that target, and lane 0 of Y left two segments of the next superframe wrong without erasure. With the head left out the target lies 187 words below the word and no segment is wrong. Over draws 1000 to 1039 and 11400 to 11439 of the recovery stress at LANES = 8 (``python3 dv/model/recovery_stress.py --first N --count 40``, on the model with and without the test) no verdict and no last FOE word changed.
 
 Inside the capture range the carrier turns a lag-1 product by at most 14.1 degrees, so a quarter step leaves it at least 75.9 degrees from the axis and a half step leaves it negative. The test uses no word, so it acts the same in acquisition and in tracking. The pattern keeps the heads that carry data in place of pilots, after an insertion, a deletion or a framing jump or under a foreign seed, as they were before the test. Their products are spread over the turn, and such a head matches the pattern with a chance of about 2 % (3 x 0.65^2 x 0.35^4), so the step bound and the rules on missed heads still see those windows. The table gives the rates of the test under AWGN at the acceptance SNRs, at 0 Hz and at the capture limit with the step against the carrier (``python3 dv/model/foe_step.py``, 4e6 heads each, the step at a random head pilot from 1 to 3).
 
