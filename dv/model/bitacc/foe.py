@@ -16,6 +16,8 @@ KEEP_BOUND = 3 << 13
 # a tracking window whose coarse angle lies this far from c is not applied, so that one window of foreign heads
 # cannot move c past the alias limit
 STEP_BOUND = 1 << 15
+# the short window carried after the last QPSK acquisition, off only for measurements
+carry_acquisition = True
 
 
 def clamp(value):
@@ -309,8 +311,8 @@ def run(records, symbols, lanes, s_max):
 
             # a failed check and the last acquisition in QPSK keep a short window for the next update unless S or P
             # changes
-            carry = failed or (prepared is not None and prepared["rule"] == "acquire" and tracked and
-                               tracked_cfg.fmt == 0)
+            carry = failed or (carry_acquisition and prepared is not None and prepared["rule"] == "acquire" and
+                               tracked and tracked_cfg.fmt == 0)
             keep = carry and copy.heads < 2 * lanes and record["sof"] and \
                 cfg.s_half == tracked_cfg.s_half and cfg.p_sel == tracked_cfg.p_sel
 
