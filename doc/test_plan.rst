@@ -231,7 +231,7 @@ Corner cases
 Model stress
 ------------
 
-``make stress`` passes random recovery events through the bit-accurate model and judges its output with the segment and reacquisition checks of ``top_directed8``. It is a model run outside CI. ``scripts/stress.sh`` starts ``dv/model/recovery_stress.py --check`` once per draw, so that a crash or a time-out fails that draw alone, and prints one PASS or FAIL line per draw and a total line. A draw fails when it leaves a segment wrong without erasure, when the first superframe with data after an event enters at or beyond three superframes, when it crashes and when it runs past its time limit. The sizes in ``LANES`` run one after the other, and the totals per cause and event of each size are written beside the per-draw files in ``build/stress/lanes<LANES>``.
+``make stress`` passes random recovery events through the bit-accurate model and judges its output with the segment, moved and reacquisition checks of ``top_directed8``. It is a model run outside CI. ``scripts/stress.sh`` starts ``dv/model/recovery_stress.py --check`` once per draw, so that a crash or a time-out fails that draw alone, and prints one PASS or FAIL line per draw and a total line. A draw fails when it leaves a segment wrong or a moved data slot without erasure, when the first superframe with data after an event enters at or beyond three superframes, when it crashes and when it runs past its time limit. The sizes in ``LANES`` run one after the other, and the totals per cause and event of each size are written beside the per-draw files in ``build/stress/lanes<LANES>``.
 
 .. list-table::
    :header-rows: 1

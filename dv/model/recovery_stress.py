@@ -265,14 +265,34 @@ def transmit(run, sent):
     return beats, bits, pilot, times, commit_beats
 
 
+def sent_positions(run, sent, count):
+    """Position of every received symbol in the superframe it was sent in, -1 for an inserted symbol and outside every
+    superframe. count is the length of the received stream."""
+    sizes = np.array([cfg.s(S_MAX) * run["lanes"] for cfg in sent])
+    starts = run["stream_offset"] + np.concatenate([[0], np.cumsum(sizes)[:-1]])
+    origin = np.arange(run["stream_offset"] + sizes.sum())
+    edits = [event for event in run["events"] if event["kind"] in ("delete", "insert", "jump")]
+    for event in sorted(edits, key=lambda item: -(int(starts[item["superframe"]]) + item["offset"])):
+        at = int(starts[event["superframe"]]) + event["offset"]
+        if event["kind"] == "insert":
+            origin = np.insert(origin, [at] * event["length"], -1)
+        else:
+            origin = np.delete(origin, slice(at, at + event["length"]))
+    origin = np.concatenate([origin, np.full(count - origin.size, -1)])
+    index = np.searchsorted(starts, origin, side="right") - 1
+    inside = (origin >= run["stream_offset"]) & (index >= 0)
+    return np.where(inside, origin - starts[np.maximum(index, 0)], -1)
+
+
 def starts_of(run, times):
     """Received symbol at which each event starts to act, the start of a cut rather than its end."""
     return [at - event["length"] if event["kind"] == "cut" else at for event, at in zip(run["events"], times)]
 
 
-def judge(run, frames, superframes, bits, pilot, times, sent):
+def judge(run, frames, superframes, bits, pilot, times, sent, placed=None):
     """Unflagged wrong segments per output superframe, time from each event to the first superframe with data and
-    to the first clean one, and the erased fraction away from the events."""
+    to the first clean one, and the erased fraction away from the events. With placed, the sent positions of the
+    received symbols, also the data slots that carry a symbol sent at another position and leave without erasure."""
     lanes = run["lanes"]
     by_start = {frame["stream_symbol"]: frame["cfg"] for frame in superframes if "cfg" in frame}
     rows = []
@@ -296,9 +316,18 @@ def judge(run, frames, superframes, bits, pilot, times, sent):
             wrong_bits = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
             for seg in np.flatnonzero((total >= 16) & (4 * wrong_bits > total)):
                 wrong.append([index, pol, int(seg) // (s // p), int(seg) % (s // p)])
+        # the sent bits follow a moved symbol, so the segment rule cannot see that it left its position
+        moved = []
+        if placed is not None:
+            shifted = (placed[start:start + count] != n) & ~frame["pilot"].reshape(count)
+            for pol in range(2):
+                left = shifted & ~erase[pol]
+                if left.any():
+                    sub_blocks = sorted({int(slot) // s for slot in np.flatnonzero(left)})
+                    moved.append([index, pol, int(left.sum()), sub_blocks])
         opening = erase.reshape(2, lanes, s)[..., ::p]
-        rows.append(dict(start=start, s=s, wrong=wrong, all_erased=bool(erase.all()), erased=int(opening.sum()),
-                         segments=int(opening.size)))
+        rows.append(dict(start=start, s=s, wrong=wrong, moved=moved, all_erased=bool(erase.all()),
+                         erased=int(opening.sum()), segments=int(opening.size)))
 
     # times in beats from the event to the entry of a superframe, and a recovery that the next event reaches
     # before its limit and before any data is counted as interrupted
@@ -322,7 +351,7 @@ def judge(run, frames, superframes, bits, pilot, times, sent):
         for event, at, recovery in zip(run["events"], starts_of(run, times), recoveries):
             if at - S_MAX * lanes <= row["start"] < at + (recovery["limit"] + S_MAX) * lanes:
                 cause = event["kind"]
-        for item in row["wrong"]:
+        for item in row["wrong"] + row["moved"]:
             item.append(cause)
             item.append(row["start"])
 
@@ -332,7 +361,8 @@ def judge(run, frames, superframes, bits, pilot, times, sent):
         low = at // lanes - S_MAX
         high = recovery["beat"] + recovery["limit"] + S_MAX
         quiet = [row for row in quiet if not low <= row["start"] // lanes < high]
-    return dict(wrong=[item for row in rows for item in row["wrong"]], recoveries=recoveries,
+    return dict(wrong=[item for row in rows for item in row["wrong"]],
+                moved=[item for row in rows for item in row["moved"]], recoveries=recoveries,
                 steady_erased=sum(row["erased"] for row in quiet),
                 steady_segments=sum(row["segments"] for row in quiet), out_superframes=len(rows))
 
@@ -344,7 +374,8 @@ def one(seed, lanes):
     valid = np.ones(beats.shape[0], bool)
     timed = [(beat + 2 * len(regs.config_writes(new)), new) for beat, (_, new) in zip(commit_beats, commits)]
     result = top.run(beats, valid, cfg, lanes, S_MAX, timed)
-    verdict = judge(run, result.frames, result.superframes, bits, pilot, times, sent)
+    placed = sent_positions(run, sent, bits.shape[1])
+    verdict = judge(run, result.frames, result.superframes, bits, pilot, times, sent, placed)
     verdict["late"] = [item for item in verdict["recoveries"] if not item["interrupted"]
                        and (item["data_after"] is None or item["data_after"] >= item["limit"])]
     verdict["foe_words"] = [frame["taps"][0]["freq"] for frame in result.superframes if frame.get("taps")]
@@ -368,6 +399,12 @@ def summary(paths):
             causes.setdefault(item[4], set()).add(line["run"]["seed"])
     for cause, seeds in sorted(causes.items()):
         print(f"unflagged wrong segments, {cause}: draws {sorted(seeds)}")
+    moved = {}
+    for line in lines:
+        for item in line["verdict"].get("moved", []):
+            moved.setdefault(item[4], set()).add(line["run"]["seed"])
+    for cause, seeds in sorted(moved.items()):
+        print(f"unflagged moved data slots, {cause}: draws {sorted(seeds)}")
     late = sorted(line["run"]["seed"] for line in lines if line["verdict"]["late"])
     print(f"reacquisition at or beyond three superframes: draws {late}")
     print("event            count  interrupted  data after (beats, median and max)  clean after (max)  limit beaten")
@@ -409,13 +446,14 @@ def summary(paths):
 
 
 def check_line(run, verdict, seconds):
-    """One line in the form of the test scripts: the draw fails on any unflagged wrong segment and on any
-    reacquisition at or beyond its limit."""
+    """One line in the form of the test scripts: the draw fails on any unflagged wrong segment, on any unflagged
+    moved data slot and on any reacquisition at or beyond its limit."""
     kinds = ",".join(event["kind"] for event in run["events"])
     head = f"stress{run['lanes']}/{run['seed']} {run['fmt']} {run['snr_db']} dB S={run['s']} P={run['p']} {kinds}"
     wrong = verdict["wrong"]
     late = verdict["late"]
-    if not wrong and not late:
+    moved = verdict.get("moved", [])
+    if not wrong and not late and not moved:
         worst = max((item["data_after"] / item["limit"] for item in verdict["recoveries"]
                      if not item["interrupted"] and item["data_after"] is not None), default=0.0)
         return f"PASS {head} (recovery at most {worst:.3f} of the limit, {seconds} s)"
@@ -425,6 +463,11 @@ def check_line(run, verdict, seconds):
         where = "; ".join(f"{item[4]}: superframe {item[0]} {'XY'[item[1]]} sub-block {item[2]} segment {item[3]}"
                           for item in wrong[:4])
         found.append(f"{len(wrong)} unflagged wrong ({where}{'; ...' if len(wrong) > 4 else ''})")
+    if moved:
+        # items are output superframe, polarization, slot count, sub-blocks, cause, stream symbol
+        where = "; ".join(f"{item[4]}: superframe {item[0]} {'XY'[item[1]]} {item[2]} slots in sub-blocks "
+                          f"{','.join(str(sub_block) for sub_block in item[3])}" for item in moved[:4])
+        found.append(f"unflagged moved slots ({where}{'; ...' if len(moved) > 4 else ''})")
     for item in late:
         after = "no data" if item["data_after"] is None else f"data {item['data_after']} beats"
         found.append(f"late after {item['kind']} at beat {item['beat']} ({after} against {item['limit']})")
@@ -455,7 +498,7 @@ def main(argv=None):
             handle.flush()
         if args.check:
             print(check_line(run, verdict, line["seconds"]), flush=True)
-            failed += bool(verdict["wrong"] or verdict["late"])
+            failed += bool(verdict["wrong"] or verdict["late"] or verdict["moved"])
             continue
         kinds = ",".join(event["kind"] for event in run["events"])
         print(f"seed {seed} {run['fmt']} {run['snr_db']} dB S={run['s']} P={run['p']} {kinds}: "

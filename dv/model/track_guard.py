@@ -68,7 +68,7 @@ def main(argv=None):
             handle.write(json.dumps(line) + "\n")
             handle.flush()
             print(recovery_stress.check_line(line["run"], line["verdict"], line["seconds"]), flush=True)
-            failed += bool(line["verdict"]["wrong"] or line["verdict"]["late"])
+            failed += bool(line["verdict"]["wrong"] or line["verdict"]["late"] or line["verdict"]["moved"])
     recovery_stress.summary([args.out])
     lines = [json.loads(text) for text in open(args.out)]
     wrong = [line for line in lines if line["verdict"]["wrong"]]

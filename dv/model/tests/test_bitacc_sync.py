@@ -360,6 +360,33 @@ def test_stress_draw_holds_the_limit_after_every_event(seed):
         assert beats.shape[0] * LANES - at >= (4 * after + 1) * LANES
 
 
+def test_stress_moved_check_sees_shifted_data_slots_left_unerased(monkeypatch):
+    # draw 10040 deletes 21 symbols in the fourth superframe, and the symbols after them in the old framing are moved
+    import recovery_stress
+    run = recovery_stress.draw(10040, LANES)
+    _, sent, _ = recovery_stress.plan_configs(run)
+    _, bits, _, times, _ = recovery_stress.transmit(run, sent)
+    placed = recovery_stress.sent_positions(run, sent, bits.shape[1])
+    at = times[0]
+    assert placed[at] - placed[at - 1] == 22
+
+    _, verdict = recovery_stress.one(10040, LANES)
+    assert verdict["moved"] == []
+
+    # without erasure every moved data slot leaves unflagged
+    run_back = top.Back.run
+
+    def unerased(self, frame):
+        out = run_back(self, frame)
+        out["erase"] = np.zeros_like(out["erase"])
+        return out
+
+    monkeypatch.setattr(top.Back, "run", unerased)
+    _, verdict = recovery_stress.one(10040, LANES)
+    assert {item[4] for item in verdict["moved"]} == {"delete"}
+    assert {item[1] for item in verdict["moved"]} == {0, 1}
+
+
 @pytest.mark.parametrize("name", ["top_dir128_relock_noise_16qam", "top_dir128_seed_foreign_16qam"])
 def test_directed_recovery_at_128_lanes(name):
     report = directed.recovery_report(name, 128)
