@@ -256,7 +256,7 @@ Model stress
      - 600 at LANES = 8, 3600 above
      - limit per draw in seconds
 
-A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. A draw takes about 6 s of one core at LANES = 8 and about 60 s at LANES = 128. The runs of the table below used draws 1000 to 2399, 5000 to 5799, 10000 to 10999 and 12400 to 12599 at LANES = 8 and 9000 to 9059 and 10000 to 10199 at LANES = 128, so fresh draws start at 11000 and at 12600. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, ``stress_step_qpsk`` since the guard segments of lds_xpose_out and ``stress_foreign_64qam`` since its miss count. The cases that still fail are listed in ``dv/known_issues.txt``.
+A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1`` repeats draw N alone. On the model of commit cd685c7 a draw took about 2 s of one core at LANES = 8 and about 10 s at LANES = 128 on average (the model time in the totals). ``python3 dv/model/stress_rules.py N --lanes L`` runs draw N once as it is and once with each rule of the bit-accurate model switched off, so that the rule behind a failure shows as the one whose absence makes the draw pass (``--list`` names the rules). The runs of the table below and of the results in the README used draws 1000 to 2399, 5000 to 5799 and 10000 to 12999 at LANES = 8 and 9000 to 9059, 10000 to 10299 and 11000 to 11299 at LANES = 128, so fresh draws start at 13000 and at 11300. The README of ``dv/top/top_directed8`` describes the draws and the rules, and the findings are kept as the ``stress_`` cases of ``top_directed8``. ``stress_lock_qpsk`` passes since the lock detector of the lds_pll chapter, ``stress_step_qpsk`` since the guard segments of lds_xpose_out and ``stress_foreign_64qam`` since its miss count. The cases that still fail are listed in ``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +286,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - The same draws on the model of commit 2af41c5, and on that model with the held seed trend of lds_pll
      - ``FIRST=11000 COUNT=400 LANES=8 scripts/stress.sh`` on each model
      - At LANES = 8 draws 11203 (a deletion), 11317 (an insertion) and 11321 (a foreign seed), all QPSK, bring data late by the same beats on both models, and no segment leaves wrong without erasure. The hold lowers the segments erased in steady state from 3,061 to 2,931 of 95,072 (draws 11187 and 11317). LANES = 128 was not run.
+   * - Draws 10000 to 10999 at LANES = 8 and 10000 to 10099 at LANES = 128, and the draws late or failing on the model of commit 415ea4d, on the model of commit cd685c7 (64-QAM end bound at 7/64 turn), judged with the moved check
+     - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``, ``make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2``, each of draws 10840, 10860, 11814, 11845, 12329 and 12935 at LANES = 8 and 11056, 11209 and 11268 at LANES = 128 alone with ``COUNT=1``, and ``python3 dv/model/stress_rules.py N`` for every failing draw
+     - At LANES = 8, 998 of 1,000 draws pass, and at LANES = 128 all 100. No draw leaves a segment wrong or a moved data slot without erasure, and the six listed LANES = 8 draws leave none with any one rule switched off either. A first pass of both runs without the moved check gave the same verdicts and totals. The six listed LANES = 8 draws still bring data late by the beats of commit 415ea4d, and each passes with one rule switched off. Draw 10840 (QPSK, a framing jump) brings data 857.125 beats after the jump against 768. The unrefined acquisition after the jump ends at -2,067 words with the carrier near 6,144, about 400 MHz or half an alias off at P = 64, and tracking keeps the word there. Without the step bound of lds_foe the window across the jump (coarse angle -179,217 against c of 13,848) is applied first, its refined word of 5,961 lies near the carrier by chance and the acquisition keeps it, so data come 601.125 beats after the jump. The bound drops that window as intended, and the delay comes from the acquisition word. Draw 10860 (QPSK, a commit of S and a jump) brings data 1964.75 beats after the jump against 1536. The lanes of the second superframe after the relock pull in and fail pilots in other turns in seven of eight lanes, so the erasure of shifted lanes erases it whole, as in design review SL7. Without that rule, or without the carried QPSK acquisition window, after which no lane of that superframe shows foreign pilots, data come 1452.75 beats after the jump. Draw 11814 (QPSK, a commit from S = 512 to 256 at P = 128) brings data exactly 768 beats after the commit. Its lanes pull in during segment 0 of the first superframe after the commit, and at N = 2 the held lock flags, which clear only after two quiet segments, erase segment 1 as well, so that superframe leaves wholly erased. Without held flags data come 512 beats after the commit. Draws 11845 (QPSK, a foreign seed, 768 beats after the return of the own seed against 768) and 12329 (QPSK, an insertion, 785.5 against 768) erase the whole superframe after the first one after the relock, and without the carried QPSK acquisition window that superframe leaves with data (512 and 529.5 beats). In both the word after the relock lies 8,800 to 13,600 words (430 to 660 MHz) above the 6,144 of the 300 MHz offset. Draw 12935 (64-QAM, a foreign seed) brings data 2048 beats after the return of the own seed against 1536. After the relock nearly every lane shows foreign pilots in every superframe to the end of the stream while the word lies 3,500 to 4,000 words (170 to 190 MHz) above that of the offset, so the erasure of shifted lanes erases those superframes whole but one, which leaves 20 % of its slots. Without the rule 12 % to 56 % of each leave, and data come 1024 beats after the return. The three LANES = 128 draws pass. The latest data of a passing draw came at 0.9985 of the limit at LANES = 8 (draw 10480, a deletion) and at 0.9964 at LANES = 128 (draw 10034, a framing jump).
 
 Product size
 ------------
