@@ -14,9 +14,9 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
 - Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, lane-word alignment, and a candidate framing that is verified while locked and takes over after a transmitter change.
-- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator.
+- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator. A head with a quarter or half phase step inside it is left out of the estimate.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
-- 2 x LANES DD-PLL lanes with a five-clock loop, a start from the head pilots, per-lane integrator seeds from the lane mean and its trend, and an optional joint phase detector. A lock detector and a departure check erase lanes that do not track.
+- 2 x LANES DD-PLL lanes with a five-clock loop, a start from the head pilots after the last quarter step among them (found by a pair test turned back by the FOE word across +/-2 GHz), per-lane integrator seeds from the lane mean and its trend, and an optional joint phase detector. A lock detector and a departure check erase lanes that do not track.
 - Per-polarization LMS estimate of a symmetric C with freeze, load and readback, which holds its off-diagonal terms while a diagonal term saturates.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
 - Pilot-based slip correction applied on readout, with segment, guard, lane and superframe erasure, and an end check of each lane's last phase against the next head phase that fails from 1/8 turn (7/64 turn in 64-QAM).
@@ -74,7 +74,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 86 of 86 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment, data within three superframes | not met: on the model of commit 415ea4d 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 300 of 300 at LANES = 128 (10000 to 10299) pass, with no wrong segment or moved slot without erasure. Draws 10840 and 10860 bring data late (`doc/residuals.rst`). The stress was not run on the later models | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=3`, `make stress FIRST=10000 COUNT=300 LANES=128 JOBS=3` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of commit cd685c7 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 100 of 100 at LANES = 128 (10000 to 10099) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. The stress was not run on the model with the turned pair test of the head phase and the stepped heads of lds_foe | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,379 lines, 98.2% of 1,579 branches, 43 of 43 cover points, every exclusion row checked against the function or block it names (run at 7853692) | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed (run at 7853692) | `make mutants` (in CI) |
@@ -170,14 +170,19 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement, because `slip` and `xpose_in` have no routed result, `lane_xpose_out` fails hold by 6.1 ps at the fast corner, and several blocks were not laid out on the present RTL (Synthesis and layout above).
 - CI takes longer than half an hour, which was measured only on a machine shared with synthesis and layout runs (CI time in the test plan).
-- The random recovery stress brings data late in draws 10840 and 10860 of commit 415ea4d, because of the step bound of lds_foe and the erasure of shifted lanes with the carried acquisition window, and in draws 11814, 11845, 12329 and 12935, because of the held QPSK lock flags at N = 2, the carried window and the erasure of shifted lanes (Recovery stress in the residual error cases chapter).
+- The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter).
 - A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
-- A 64-QAM lane that drifts while its pilots stay turned by less than about 12 degrees and its end sum below 7/64 turn is not erased, and end sums just below that bound leave last segments partly wrong, because tighter bounds erase too many right segments, while the loose pilots already erase about 3e-3 of the sub-blocks of clean traffic (design review LP1, LP4 and LP6).
+- A 64-QAM lane that drifts while its pilots stay turned by less than about 12 degrees and its end sum below 7/64 turn is not erased, and end sums between 1/16 and 7/64 turn leave last segments degraded (9 of 11,328 sub-blocks with 8 to 75 of 378 bits wrong with the reset registers at LANES = 8) or, once with the acceptance registers, wrong (129 of 378 bits). A bound of 1/16 turn would erase them but adds false end checks at about 1.5e-3 per sub-block, 15 times the allowance of the slip chapter, and the 7/64 bound itself made 2 false end checks in 16,992 sub-blocks (`python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`, End check in the slip chapter, design review LP1, LP4 and LP6).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
-- A quarter step at head pilot 1, 2 or 3 is missed more and more often by the pair test of the head phase beyond about 1 GHz of carrier offset, and left 410 data bits wrong without erasure at 2 GHz in the model, because the raw head samples turn with the carrier while the bound is centered on zero. A step at head pilot 2 or 3 also erases the two sub-blocks before it whole, because it sets the foreign flag of its lane (design review HS2 and HS3).
+- A phase step at head pilot 1, 2 or 3 starts its lane in the new phase only when the pilots on either side of the step lie 76 degrees or more apart once the carrier advance is turned out of their product, which noise prevents in about 21% of such steps in QPSK at 10.43 dB and 0.9% to 1.0% in 16-QAM at 17.17 dB from 0 to 2 GHz (none in 64-QAM), and the head phase is then the mean of both phases (`python3 dv/model/head_step.py --offset 0 1 1.5 2 -2`, Head phase in the lds_pll chapter). Such a step also erases the last two segments of the sub-block before it, and at pilot 2 or 3 the two sub-blocks before it whole, because the end check and the foreign flag see it (design review HS3).
+- 64-QAM at -1.5 GHz and 25.58 dB on the channel of `top_directed8/head_step_m1g5_64` leaves some segments 5% to 22% wrong without erasure in sub-blocks without a step, below the quarter of the segment check, with a cause not yet found (design review HS4).
+- A quarter step at head pilot 1 of the first sub-block of a superframe in 64-QAM at P = 128 can leave segment 0 of lanes of the next superframe wrong without erasure (31 of 40 noise seeds in the bit-accurate model on the channel of `top_dir_head_step_imp_64qam` with the step at symbol 6845), with a cause not yet found (design review SH2).
+- In 64-QAM with the transmitter imbalance a lane can pull back to the right quarter within the segment of a quarter step, so both pilots of the segment pass and the symbols between the step and the return leave wrong without erasure, and after the last in-body pilot the end check can pass in the same way (29 of 8,264 64-QAM steps of `python3 dv/model/step_probe.py`, none of 7,384 in QPSK and 16-QAM). `top_directed8/step_pull_64qam` and `step_end_pull_64qam` fail and are listed (design review PS1 and PS2).
+- In QPSK at N of 8 or more a loss of signal delivered as all-zero input leaves the slots of the superframe in flight without the erasure flag and with zero LLRs until the lock is dropped, because a QPSK pilot with a zero component passes. `top_directed8/silence_qpsk` fails and is listed (design review PS3).
+- In 64-QAM at 25.58 dB a skew of 0.15T to 0.2T is not equalized, so most slots are erased and the rest carry a bit error rate of 0.03 to 0.13, in the floating-point model as in the bit-accurate one. No case covers it (design review PS4).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
 - A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (Erasure in the interface chapter).
 - QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model, so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
