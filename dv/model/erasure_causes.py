@@ -9,10 +9,16 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import directed  # noqa: E402
-from bitacc import fsync, pll, regs, slip, xpose_out  # noqa: E402
+import lock_detect  # noqa: E402
+from bitacc import demap, fsync, pll, regs, slip, xpose_out  # noqa: E402
 from bitacc.fixed import HEAD_PILOTS  # noqa: E402
 
 CAUSES = ("head", "segment", "tail", "edge", "end", "turn", "shifted")
+
+# failing end sums of a 64-QAM check from 1/16 turn, against the 7/64 turn of lds_slip
+SIXTEENTH_LOW, SIXTEENTH_HIGH = 32, 480
+END_BINS = ("below 1/16 turn", "1/16 to 7/64 turn", "7/64 turn or more")
+BIT_BINS = ("under 2 %", "2 to 10 %", "10 % to 1/4", "over 1/4")
 
 
 class Recorder:
@@ -118,6 +124,73 @@ def causes(frame):
                 shifted=np.broadcast_to(frame["shifted"][None, :, None], frame["segment"].shape))
 
 
+def end_bin(e):
+    """0 where a 64-QAM check passes at 1/16 turn, 1 where it fails at 1/16 turn and passes at 7/64 turn, 2 where it
+    fails at 7/64 turn, for end sums e in 1/512 turn, signed or not."""
+    e = np.asarray(e) % 512
+    sixteenth = (e >= SIXTEENTH_LOW) & (e < SIXTEENTH_HIGH)
+    seventh = (e >= slip.END_LOW[2]) & (e < slip.END_HIGH[2])
+    return sixteenth.astype(int) + seventh
+
+
+def bit_bin(errors, bits):
+    """0 under 2 % of the counted data bits wrong, 1 under 10 %, 2 up to a quarter, 3 beyond a quarter (0 to 7, 8 to
+    37, 38 to 94 and over 94 of the 378 data bits of a 64-QAM segment at P = 64)."""
+    errors, bits = np.asarray(errors), np.asarray(bits)
+    return (50 * errors >= bits).astype(int) + (10 * errors >= bits) + (4 * errors > bits)
+
+
+def end_table(e, errors, bits, erased, others, quarter):
+    """Completed end checks by end sum bin (rows) against the wrong bit bin of their last segment (columns). Per bit
+    bin, the last segments that a bound of 1/16 turn would erase beyond the run (they fail at 1/16 turn, pass at 7/64
+    turn and are not erased), whose first bin holds its false end checks, and the false end checks of the bound of
+    7/64 turn (it fails on a segment with at most a quarter of its bits wrong whose last symbol leaves in the right
+    quarter, and no rule other than the end write erases the segment)."""
+    rows = end_bin(e).ravel()
+    columns = bit_bin(errors, bits).ravel()
+    table = np.zeros((len(END_BINS), len(BIT_BINS)), dtype=np.int64)
+    np.add.at(table, (rows, columns), 1)
+    added = (rows == 1) & ~np.asarray(erased, dtype=bool).ravel()
+    false = (rows == 2) & (columns < 3) & ~np.asarray(others, dtype=bool).ravel() & \
+        ~np.asarray(quarter, dtype=bool).ravel()
+    return (table, np.bincount(columns[added], minlength=len(BIT_BINS)),
+            np.bincount(columns[false], minlength=len(BIT_BINS)))
+
+
+def last_quarter_wrong(frame, received, cfg, lanes):
+    """Per (POLS, LANES): the hard decision of the last symbol of the sub-block lies in the wrong quarter."""
+    s = frame["s"]
+    last = np.arange(lanes) * s + s - 1
+    value = frame["value"].reshape(2, s * lanes, 2)[:, last]
+    signs = np.stack([demap.metrics(value[..., 0], cfg.g, cfg.m)[..., 0],
+                      demap.metrics(value[..., 1], cfg.g, cfg.m)[..., 0]], axis=-1) < 0
+    sent = received.bits[:, frame["stream_symbol"] + last][..., [0, cfg.m]].astype(bool)
+    return (signs != sent).any(axis=-1)
+
+
+def rate(count, sub_blocks):
+    low, high = lock_detect.poisson_interval(int(count), sub_blocks)
+    return f"{count / max(sub_blocks, 1):.2e} per sub-block, 95 % {low:.2e} to {high:.2e}"
+
+
+def print_end_table(table, added, false, sub_blocks, listed, wrong_left, wrong_all):
+    width = max(len(label) for label in END_BINS)
+    print("completed end checks by end sum (rows) and wrong data bits of the last segment (columns)")
+    print(" " * width, *(f"{label:>11}" for label in BIT_BINS))
+    for label, row in zip(END_BINS, table):
+        print(f"{label:<{width}}", *(f"{count:>11}" for count in row))
+    for superframe, pol, lane, e, errors, bits, others, quarter in listed:
+        print(f"  superframe {superframe} {'XY'[pol]} lane {lane}: e {e}, {errors} of {bits} bits wrong, last symbol "
+              f"{'in the wrong' if quarter else 'in the right'} quarter{', erased by another rule' if others else ''}")
+    print(f"a bound of 1/16 turn would add {added[0]} false end checks in {sub_blocks} sub-blocks "
+          f"({rate(added[0], sub_blocks)}), and erase {added[1] + added[2]} last segments with 2 % to a quarter of "
+          f"their bits wrong and {added[3]} with more")
+    print(f"the bound of 7/64 turn made {int(false.sum())} false end checks ({rate(false.sum(), sub_blocks)}), "
+          f"{false[0]} of them on segments with under 2 % of their bits wrong")
+    print(f"segments with more than a quarter of their data bits wrong left without erasure {wrong_left} of "
+          f"{wrong_all}")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("case", nargs="?", default="top_dir_qpsk_erasure")
@@ -133,6 +206,9 @@ def main(argv=None):
                         help="unconfirmed misses that erase a superframe whole, in place of max(2, LANES/8)")
     parser.add_argument("--head-all-pilots", action="store_true",
                         help="every head phase sums all four pilots, without the pair test of the lds_pll chapter")
+    parser.add_argument("--end-table", action="store_true",
+                        help="64-QAM: end checks by end sum against the wrong bits of their last segment, and the "
+                             "false end checks that a bound of 1/16 turn would add")
     args = parser.parse_args(argv)
     if args.head_all_pilots:
         pll.head_start = lambda x, y: 0
@@ -152,6 +228,8 @@ def main(argv=None):
         case.p = args.p
     if args.seed is not None:
         case.data_seed, case.noise_seed, case.phase_seed = args.seed, args.seed + 1, args.seed + 2
+    if args.end_table and case.fmt != "64qam":
+        parser.error("--end-table needs a 64-QAM run")
 
     recorder = Recorder()
     try:
@@ -171,6 +249,11 @@ def main(argv=None):
     counted = 0
     end_clean = []
     margins = []
+    table = np.zeros((len(END_BINS), len(BIT_BINS)), dtype=np.int64)
+    added = np.zeros(len(BIT_BINS), dtype=np.int64)
+    false = np.zeros(len(BIT_BINS), dtype=np.int64)
+    listed = []
+    sub_blocks = wrong_left = wrong_all = 0
     for index, (frame, record) in enumerate(zip(frames, records)):
         flags = causes(record)
         erased = frame["erase"].reshape(2, args.lanes, frame["s"])[..., ::case.p].astype(bool)
@@ -213,6 +296,24 @@ def main(argv=None):
             totals["weak"] += record["weak"]
             margins.append(record["margins"])
             counted += erased.size
+            if args.end_table:
+                errors, bits = lock_detect.segment_errors(frame, received, cfg, args.lanes, case.p)
+                wrong = (bits >= 16) & (4 * errors > bits)
+                wrong_all += int(wrong.sum())
+                wrong_left += int((wrong & ~erased).sum())
+                valid = record["e_valid"]
+                others = (flags["head"] | flags["segment"] | flags["tail"] | flags["edge"] | flags["turn"] |
+                          flags["shifted"])[..., -1]
+                quarter = last_quarter_wrong(frame, received, cfg, args.lanes)
+                part, more, false_part = end_table(record["e"][valid], errors[..., -1][valid], bits[..., -1][valid],
+                                                   erased[..., -1][valid], others[valid], quarter[valid])
+                table += part
+                added += more
+                false += false_part
+                sub_blocks += int(valid.sum())
+                for pol, lane in np.argwhere(valid & (end_bin(record["e"]) > 0)):
+                    listed.append((index, pol, lane, int(record["e"][pol, lane]), int(errors[pol, lane, -1]),
+                                   int(bits[pol, lane, -1]), bool(others[pol, lane]), bool(quarter[pol, lane])))
 
     both = (totals["erased"] - totals["head_only"] - totals["slip_only"] - totals["edge_only"] - totals["turn_only"] -
             totals["shifted_only"])
@@ -241,6 +342,8 @@ def main(argv=None):
     margins = np.concatenate(margins) if margins else np.zeros(1)
     print(f"in-body pilots with the head turn {totals['steady']}, weak {totals['weak']} "
           f"({100 * totals['weak'] / max(totals['steady'], 1):.2f}%), median margin {np.median(margins):.1f} lsb")
+    if args.end_table:
+        print_end_table(table, added, false, sub_blocks, listed, wrong_left, wrong_all)
 
 
 if __name__ == "__main__":

@@ -388,21 +388,27 @@ def segment_verdicts(case, received, frames, lanes):
     for frame in frames:
         if frame["first_after_lock"]:
             continue
-        s = frame["s"]
         p = frame["cfg"].p if "cfg" in frame else case.p
-        count = s * lanes
-        start = frame["stream_symbol"]
-        value = frame["value"].reshape(2, count, 2)
-        decided = np.concatenate([demap.metrics(value[..., 0], cfg.g, cfg.m),
-                                  demap.metrics(value[..., 1], cfg.g, cfg.m)], axis=-1) < 0
-        sent = received.bits[:, start:start + count, :2 * cfg.m].astype(bool)
-        data = ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
-        errors = (decided != sent).sum(axis=-1).reshape(2, lanes, s // p, p)
-        counted = np.broadcast_to(data.reshape(lanes, s // p, p), errors.shape)
-        bits = counted.sum(axis=-1) * 2 * cfg.m
-        wrong = (bits >= 16) & (4 * np.where(counted, errors, 0).sum(axis=-1) > bits)
-        rows.append((wrong, frame["erase"].reshape(2, lanes, s)[..., ::p].astype(bool)))
+        errors, bits = segment_errors(frame, received, cfg, lanes, p)
+        wrong = (bits >= 16) & (4 * errors > bits)
+        rows.append((wrong, frame["erase"].reshape(2, lanes, frame["s"])[..., ::p].astype(bool)))
     return rows
+
+
+def segment_errors(frame, received, cfg, lanes, p):
+    """Wrong and counted data bits of every segment (POLS, LANES, N) of one output superframe, by the hard decisions
+    of the demapper input."""
+    s = frame["s"]
+    count = s * lanes
+    start = frame["stream_symbol"]
+    value = frame["value"].reshape(2, count, 2)
+    decided = np.concatenate([demap.metrics(value[..., 0], cfg.g, cfg.m),
+                              demap.metrics(value[..., 1], cfg.g, cfg.m)], axis=-1) < 0
+    sent = received.bits[:, start:start + count, :2 * cfg.m].astype(bool)
+    data = ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
+    errors = (decided != sent).sum(axis=-1).reshape(2, lanes, s // p, p)
+    counted = np.broadcast_to(data.reshape(lanes, s // p, p), errors.shape)
+    return np.where(counted, errors, 0).sum(axis=-1), counted.sum(axis=-1) * 2 * cfg.m
 
 
 def tight_rule(args):
