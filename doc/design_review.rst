@@ -1206,10 +1206,10 @@ In 64-QAM the lock detector is off, the departure check judges only the last seg
      - Text: the lds_xpose_out chapter gives the 64-QAM bounds.
      - ``dv/unit/xpose_pair`` (targets 55, 56, 455 and 456)
    * - LP6
-     - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, reset registers, ``erasure_causes.py --format 64qam --snr 25.58 --superframes 62`` with seeds 11, 101, 201, 301, 401 and 501 (about 5,660 end checks). Each of the 11 end sums from 33 to 53 leaves its last segment with 3 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits), below the quarter that makes a segment wrong but far above the mean of 0.27. No right segment reached 32.
-     - medium
-     - Open. A bound at 32 (1/16 turn) would erase them. Its false rate on last segments judged by their bits was not measured, and it was not built.
-     - Not covered
+     - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, seeds 11, 101, 201, 301, 401 and 501 of 62 superframes. An end sum from 1/16 to 7/64 turn passes the end check while its last segment leaves degraded. With the reset registers (``--format 64qam`` and ``top_dir_accept_64qam``, 11,328 sub-blocks) 26 such segments left without erasure, 9 of them with 8 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits). With the acceptance registers (``top128_track_64qam`` at LANES = 8, 5,664 sub-blocks) one left with 129 bits wrong (seed 401, superframe 20, Y, lane 0: e = 35), a wrong segment without erasure.
+     - high
+     - None. A bound of 1/16 turn would erase these segments, but with the reset registers it would add false end checks at 1.5e-3 per sub-block (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the 1e-4 that the slip chapter allows, so the bound stays at 7/64 turn. The segments with e from 1/16 to 7/64 turn leave degraded but in the right quarter, with 8 to 75 bits wrong in 7.9e-4 of the sub-blocks with the reset registers. Open: the wrong segment of the acceptance registers, and 2 false end checks of the 7/64 bound itself in the 16,992 sub-blocks of the three runs (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), which do not show that bound within the allowance.
+     - ``python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`` (End check in the lds_slip chapter), ``test_end_table_bins_and_the_checks_a_bound_of_a_sixteenth_turn_would_add``. No test covers the wrong segment.
    * - LP7
      - The interface chapter gave 2 of 1,416 64-QAM sub-blocks as not clean, from runs before the loose pilots. A loose pilot is a segment erasure, so it makes its lane unclean for the lane before it, and at 3 loose pilots in 944 sub-blocks the share is about three times that.
      - low

@@ -172,7 +172,7 @@ Loose pilots
 
 A 64-QAM PLL lane that stops tracking drifts away from the carrier over hundreds of symbols while its phase errors stay as small as those of a lane in lock. lds_bps follows the drift only up to its outermost test phase (about 22 degrees with ``BPS.NARROW`` and 44 degrees without), and beyond it the output turns by a fraction of a quarter that no pilot reads as a turn. Both pilots of a segment can then pass in the same quarter while a quarter or more of its data bits are wrong. The segment rule therefore takes a loose in-body pilot as failed. The two segments it touches are erased and keep the turn applied before them, and a loose last pilot erases the last segment and keeps T_(N-2). The head decision, the tail rule, the foreign flag and ``pilot_fail`` take a loose pilot as passing, so a loose pilot never cuts a sub-block or erases other lanes as shifted lanes.
 
-A lane that drifts after its last in-body pilot is caught by the 64-QAM bound of the end check (End check below) instead. Neither rule sees a lane whose output stays within 12.4 degrees of the carrier at its pilots and within 7/64 turn at its last symbol, and a 64-QAM segment turned by less than that can still hold many wrong bits.
+A lane that drifts after its last in-body pilot is caught by the 64-QAM bound of the end check (End check below) instead. Neither rule sees a lane whose output stays within 12.4 degrees of the carrier at its pilots and within 7/64 turn at its last symbol, and a 64-QAM segment turned by less than that can still hold many wrong bits (End check below gives the measured rate for the last segment).
 
 The rules were measured in the bit-accurate model at LANES = 128 with ``python3 dv/model/lock_detect.py --tight --case CASE --lanes 128``, which runs a case with and without them and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input. A segment is wrong when more than a quarter of its counted data bits are wrong. The acceptance channel with the acceptance registers is ``top128_track_64qam`` (KP 5, KI 11, joint mode, M 48, ``BPS.NARROW``, eight superframes, the steepest slope of the tone in the middle), run with ``--case-seeds 11 21 31``. The channel with the reset registers is ``qam64_impaired`` with ``--set '{"superframes": 8, "tone_cross": null}' --case-seeds 11 21``.
 
@@ -489,7 +489,36 @@ In the bit-accurate model at LANES = 128, S = 512 and P = 64 with the impairment
      - 253
      - 8
 
-Each of the eight failures in 64-QAM is a slip after the last pilot. Without the end check their output is in the wrong quadrant from some symbol of the last segment to symbol S - 1. Five of them have a bit error rate of 0.23 to 0.39 over the whole segment, and the other three have their errors in the last few symbols. These segments left without erasure before the end check was added, at about 8e-4 per sub-block. No failure without a slip was seen. In QPSK, where the head pilots have the lowest SNR, a Gaussian e of the measured rms exceeds the bound once in about 1e7 checks. The table was measured with the bound of 1/8 turn in every format. In 64-QAM the bound of 56 lies 7.5 times the measured rms from zero, and a Gaussian e exceeds it about once in 1e13 checks. On clean 64-QAM traffic at LANES = 8 (``python3 dv/model/erasure_causes.py --format 64qam --snr 25.58 --superframes 62 --seed SEED``, seeds 11 and 101) no sum of a last segment that no other rule erases reached 56 in 1,888 checks, and the largest magnitude was 49. The rate of false end checks must stay below 1e-4 per sub-block at the acceptance SNRs. ``test_no_false_end_check`` in ``dv/model/tests/test_slip_directed.py`` runs the three acceptance cases at LANES = 8 and fails on any end check that fails while the last symbol leaves in the right quadrant. It catches a head phase taken from the wrong sub-block, but its few hundred checks cannot resolve that rate, which rests on the measurement above.
+Each of the eight failures in 64-QAM is a slip after the last pilot. Without the end check their output is in the wrong quadrant from some symbol of the last segment to symbol S - 1. Five of them have a bit error rate of 0.23 to 0.39 over the whole segment, and the other three have their errors in the last few symbols. These segments left without erasure before the end check was added, at about 8e-4 per sub-block. No failure without a slip was seen. In QPSK, where the head pilots have the lowest SNR, a Gaussian e of the measured rms exceeds the bound once in about 1e7 checks. The table was measured with the bound of 1/8 turn in every format. The rate of false end checks must stay below 1e-4 per sub-block at the acceptance SNRs. ``test_no_false_end_check`` in ``dv/model/tests/test_slip_directed.py`` runs the three acceptance cases at LANES = 8 and fails on any end check that fails while the last symbol leaves in the right quadrant. It catches a head phase taken from the wrong sub-block, but its few hundred checks cannot resolve that rate, which rests on the measurements above and below.
+
+The 64-QAM bound was chosen against a bound of 1/16 turn (32 <= e < 480) on clean traffic at LANES = 8 and 25.58 dB with ``python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table``. The option sorts every completed end check of superframes 1 to 59 by e and by the data bits of its last segment that the hard decisions of the demapper input get wrong, and lists every check that fails at 1/16 turn. A check at 1/16 turn is false when it fails on a last segment that no other rule erases and that holds fewer than 2 % of its data bits wrong (0 to 7 of 378). A check at 7/64 turn is false when it fails on a last segment that no other rule erases, that holds at most a quarter of its bits wrong and whose last symbol leaves in the right quarter, because a slip just before the last symbol leaves few bits wrong. Each row sums seeds 11, 101, 201, 301, 401 and 501, which give 5,664 sub-blocks.
+
+.. list-table:: 64-QAM end checks at 1/16 and 7/64 turn, LANES = 8, 25.58 dB, impairment set
+   :header-rows: 1
+   :widths: 28 24 18 14 16
+
+   * - CASE and registers
+     - Unerased last segments failing at 1/16 turn only, by wrong bits of 378
+     - False checks added by 1/16 turn, per sub-block (95 %)
+     - False checks at 7/64 turn
+     - Wrong segments without erasure
+   * - ``--format 64qam`` (``top_dir_qpsk_erasure``), reset registers
+     - 11: 6 with 3 to 7, 5 with 8 to 75
+     - 6, 1.1e-3 (3.9e-4 to 2.3e-3)
+     - 0
+     - 0 of 1
+   * - ``top_dir_accept_64qam``, reset registers
+     - 15: 11 with 0 to 7, 4 with 8 to 25
+     - 11, 1.9e-3 (9.7e-4 to 3.5e-3)
+     - 1 (e = 67, 2 bits wrong)
+     - 0 of 2
+   * - ``top128_track_64qam --lanes 8``, acceptance registers (KP 5, KI 11, JOINT, M 48, ``BPS.NARROW``)
+     - 5: 1 with 4, 3 with 9 to 16, 1 with 129
+     - 1, 1.8e-4 (4.5e-6 to 9.8e-4)
+     - 1 (e = -85, 24 bits wrong)
+     - 1 of 118
+
+With the reset registers a bound of 1/16 turn would add false end checks at 1.5e-3 per sub-block (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the allowance, so the 64-QAM bound stays at 7/64 turn. A 64-QAM last segment whose e lies from 1/16 to 7/64 turn on either side therefore leaves without erasure, degraded but in the right quarter. With the reset registers 9 such segments in 11,328 sub-blocks (7.9e-4 per sub-block, 95 % interval 3.6e-4 to 1.5e-3) held 8 to 75 of their 378 data bits wrong. With the acceptance registers one of them held 129 bits wrong (e = 35, seed 401, superframe 20, Y, lane 0), a wrong segment without erasure that a bound of 1/16 turn would have erased. The bound of 7/64 turn made 2 false end checks in the 16,992 sub-blocks of the three runs (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), so they do not show that it meets the allowance.
 
 The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
 
