@@ -20,6 +20,11 @@ SIXTEENTH_LOW, SIXTEENTH_HIGH = 32, 480
 END_BINS = ("below 1/16 turn", "1/16 to 7/64 turn", "7/64 turn or more")
 BIT_BINS = ("under 2 %", "2 to 10 %", "10 % to 1/4", "over 1/4")
 
+# drift bounds that --drift-table tries on the 64-QAM end checks: d = e - k* and e + lean of the last pilot
+DRIFT_END, DRIFT_LEAN = 42, 50
+DRIFT_LOOSER = (38, 40)
+LEAN_MAX = 127
+
 
 class Recorder:
     """Keeps the slip outcomes and the readout inputs of every superframe that reaches lds_xpose_out."""
@@ -48,6 +53,8 @@ class Recorder:
             e[:, -1] = (e[:, -1] + np.asarray(next_head)) % 512
         signed = np.where(e >= 256, e - 512, e)
         self.frames[-1]["e"] = signed
+        test = (np.asarray(bps_angle) + 64) % 128 - 64
+        self.frames[-1]["d"] = (signed - test + 256) % 512 - 256
         self.frames[-1]["e_valid"] = np.ones(signed.shape, dtype=bool)
         if next_head is None:
             self.frames[-1]["e_valid"][:, -1] = False
@@ -87,7 +94,14 @@ class Recorder:
         pp, qq = p[:, :, positions[HEAD_PILOTS:]], q[:, :, positions[HEAD_PILOTS:]]
         chosen = np.take_along_axis(np.stack([pp, qq, -pp, -qq]), turn[None, ..., HEAD_PILOTS:, None], axis=0)[0]
         margins = (chosen * np.sign(reference[..., HEAD_PILOTS:, :])).min(axis=-1)[steady]
-        self.frames.append(dict(segment=segment_erase.astype(bool), cut=cut,
+        # lean of the last in-body pilot with its own turn, positive when it lies counterclockwise of the pilot
+        pp, qq = p[:, :, positions[-1]], q[:, :, positions[-1]]
+        own, _ = slip.pilot_turns(pp[..., None, :], qq[..., None, :], reference[..., -1:, :], cfg.fmt)
+        chosen = np.where((own[..., 0] % 2 == 0)[..., None], pp, qq)
+        spread = np.abs(chosen[..., 1]) - np.abs(chosen[..., 0])
+        same = (reference[..., -1, 0] > 0) == (reference[..., -1, 1] > 0)
+        lean = np.clip(np.where(same, spread, -spread), -LEAN_MAX, LEAN_MAX)
+        self.frames.append(dict(lean=lean, segment=segment_erase.astype(bool), cut=cut,
                                 loose=int((opening_loose & opening_pass)[..., 1:].sum()),
                                 failed=int((~opening_pass[..., 1:]).sum()),
                                 pilots=opening_pass[..., 1:].size, steady=int(steady.sum()), margins=margins,
@@ -168,6 +182,40 @@ def last_quarter_wrong(frame, received, cfg, lanes):
     return (signs != sent).any(axis=-1)
 
 
+def drift_fires(d, e, lean, end_bound=DRIFT_END, lean_bound=DRIFT_LEAN):
+    """End checks that the drift bounds would fail: d at least end_bound to one side and e + lean at least lean_bound
+    to the same side, for the signed end sums e that pass the 7/64 turn bound (-56 <= e < 56)."""
+    d, e, lean = np.asarray(d), np.asarray(e), np.asarray(lean)
+    weight = e + lean
+    inside = (e < slip.END_LOW[2]) & (e >= slip.END_HIGH[2] - 512)
+    return inside & (((d >= end_bound) & (weight >= lean_bound)) | ((d <= -end_bound) & (weight <= -lean_bound)))
+
+
+def print_drift_table(rows, sub_blocks, bounds):
+    """rows: (superframe, pol, lane, wrong bits, counted bits, d, e, lean) of the completed end checks whose last
+    segment no rule erases."""
+    print(f"drift bounds on {sub_blocks} completed end checks whose last segment no rule erases")
+    wrong = [row for row in rows if 4 * row[3] > row[4]]
+    for superframe, pol, lane, errors, bits, d, e, lean in wrong:
+        caught = [f"{end}/{lean_bound}" for end, lean_bound in bounds if drift_fires(d, e, lean, end, lean_bound)]
+        print(f"  superframe {superframe} {'XY'[pol]} lane {lane}: {errors} of {bits} bits wrong, d {d}, e {e}, "
+              f"lean {lean}, erased by the bounds {' '.join(caught) if caught else 'none'}")
+    right = [row for row in rows if 50 * row[3] < row[4]]
+    print(f"right last segments (under 2 % of their bits wrong) {len(right)}, with |d| >= {DRIFT_LOOSER[0]} "
+          f"{sum(abs(row[5]) >= DRIFT_LOOSER[0] for row in right)}, with |e| >= 14 "
+          f"{sum(abs(row[6]) >= 14 for row in right)}")
+    for end, lean_bound in bounds:
+        fired = [row for row in rows if drift_fires(row[5], row[6], row[7], end, lean_bound)]
+        false = [row for row in fired if 50 * row[3] < row[4]]
+        degraded = [row for row in fired if 50 * row[3] >= row[4] and 4 * row[3] <= row[4]]
+        for superframe, pol, lane, errors, bits, d, e, lean in false:
+            print(f"  false at {end}/{lean_bound}: superframe {superframe} {'XY'[pol]} lane {lane}, {errors} of {bits} "
+                  f"bits wrong, d {d}, e {e}, lean {lean}")
+        print(f"bounds |d| >= {end} and |e + lean| >= {lean_bound}: wrong last segments {len(wrong)}, erased "
+              f"{sum(4 * row[3] > row[4] for row in fired)}, false end checks added {len(false)} "
+              f"({rate(len(false), sub_blocks)}), degraded segments erased {len(degraded)}")
+
+
 def rate(count, sub_blocks):
     low, high = lock_detect.poisson_interval(int(count), sub_blocks)
     return f"{count / max(sub_blocks, 1):.2e} per sub-block, 95 % {low:.2e} to {high:.2e}"
@@ -209,6 +257,11 @@ def main(argv=None):
     parser.add_argument("--end-table", action="store_true",
                         help="64-QAM: end checks by end sum against the wrong bits of their last segment, and the "
                              "false end checks that a bound of 1/16 turn would add")
+    parser.add_argument("--drift-table", action="store_true",
+                        help="64-QAM: the completed end checks that drift bounds on d = e - k* and on e plus the lean "
+                             "of the last pilot would fail, against the wrong bits of their last segment")
+    parser.add_argument("--drift-bounds", type=int, nargs="+", default=(DRIFT_END, DRIFT_LEAN) + DRIFT_LOOSER,
+                        help="pairs of bounds on |d| and |e + lean| for --drift-table")
     args = parser.parse_args(argv)
     if args.head_all_pilots:
         pll.head_start = lambda x, y: 0
@@ -228,8 +281,10 @@ def main(argv=None):
         case.p = args.p
     if args.seed is not None:
         case.data_seed, case.noise_seed, case.phase_seed = args.seed, args.seed + 1, args.seed + 2
-    if args.end_table and case.fmt != "64qam":
-        parser.error("--end-table needs a 64-QAM run")
+    if (args.end_table or args.drift_table) and case.fmt != "64qam":
+        parser.error("--end-table and --drift-table need a 64-QAM run")
+    if len(args.drift_bounds) % 2:
+        parser.error("--drift-bounds takes pairs")
 
     recorder = Recorder()
     try:
@@ -254,6 +309,8 @@ def main(argv=None):
     false = np.zeros(len(BIT_BINS), dtype=np.int64)
     listed = []
     sub_blocks = wrong_left = wrong_all = 0
+    drift_rows = []
+    drift_blocks = 0
     for index, (frame, record) in enumerate(zip(frames, records)):
         flags = causes(record)
         erased = frame["erase"].reshape(2, args.lanes, frame["s"])[..., ::case.p].astype(bool)
@@ -296,7 +353,7 @@ def main(argv=None):
             totals["weak"] += record["weak"]
             margins.append(record["margins"])
             counted += erased.size
-            if args.end_table:
+            if args.end_table or args.drift_table:
                 errors, bits = lock_detect.segment_errors(frame, received, cfg, args.lanes, case.p)
                 wrong = (bits >= 16) & (4 * errors > bits)
                 wrong_all += int(wrong.sum())
@@ -311,6 +368,13 @@ def main(argv=None):
                 added += more
                 false += false_part
                 sub_blocks += int(valid.sum())
+                if args.drift_table:
+                    open_checks = valid & ~erased[..., -1]
+                    drift_blocks += int(open_checks.sum())
+                    for pol, lane in np.argwhere(open_checks):
+                        drift_rows.append((index, pol, lane, int(errors[pol, lane, -1]), int(bits[pol, lane, -1]),
+                                           int(record["d"][pol, lane]), int(record["e"][pol, lane]),
+                                           int(record["lean"][pol, lane])))
                 for pol, lane in np.argwhere(valid & (end_bin(record["e"]) > 0)):
                     listed.append((index, pol, lane, int(record["e"][pol, lane]), int(errors[pol, lane, -1]),
                                    int(bits[pol, lane, -1]), bool(others[pol, lane]), bool(quarter[pol, lane])))
@@ -344,6 +408,9 @@ def main(argv=None):
           f"({100 * totals['weak'] / max(totals['steady'], 1):.2f}%), median margin {np.median(margins):.1f} lsb")
     if args.end_table:
         print_end_table(table, added, false, sub_blocks, listed, wrong_left, wrong_all)
+    if args.drift_table:
+        pairs = list(zip(args.drift_bounds[::2], args.drift_bounds[1::2]))
+        print_drift_table(drift_rows, drift_blocks, pairs)
 
 
 if __name__ == "__main__":

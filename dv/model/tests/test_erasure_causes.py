@@ -29,3 +29,16 @@ def test_end_table_bins_and_the_checks_a_bound_of_a_sixteenth_turn_would_add():
     assert added.tolist() == [3, 3, 2, 1]
     # index 6 is erased by another rule, index 8 leaves its last symbol in the wrong quarter and index 15 is wrong
     assert false.tolist() == [1, 0, 0, 0]
+
+
+def test_drift_bounds_need_d_and_the_lean_on_one_side_inside_the_end_bound():
+    # d, e and lean at the edges of the bounds of 42 and 50 on both sides, and e at the 7/64 turn bound, where -56
+    # (456) passes the end check and 56 fails it
+    d = np.array([42, 41, 42, 66, -42, -41, -42, 60, -60, 60, 60, -60, -60])
+    e = np.array([20, 20, 20, 35, -20, -20, -20, 55, -55, 56, -10, -56, -57])
+    lean = np.array([30, 30, 29, 45, -30, -30, -29, 0, 0, 0, 60, 0, 0])
+    fires = erasure_causes.drift_fires(d, e, lean)
+    assert fires.tolist() == [True, False, False, True, True, False, False, True, True, False, True, True, False]
+    # the seed-401 segment of design review LP6 (d 66, e 35, lean 45) stays inside tighter bounds
+    assert not erasure_causes.drift_fires(d, e, lean, 67, 50)[3]
+    assert not erasure_causes.drift_fires(d, e, lean, 42, 81)[3]
