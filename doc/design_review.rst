@@ -1206,15 +1206,64 @@ In 64-QAM the lock detector is off, the departure check judges only the last seg
      - Text: the lds_xpose_out chapter gives the 64-QAM bounds.
      - ``dv/unit/xpose_pair`` (targets 55, 56, 455 and 456)
    * - LP6
-     - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, seeds 11, 101, 201, 301, 401 and 501 of 62 superframes. An end sum from 1/16 to 7/64 turn passes the end check while its last segment leaves degraded. With the reset registers (``--format 64qam`` and ``top_dir_accept_64qam``, 11,328 sub-blocks) 26 such segments left without erasure, 9 of them with 8 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits). With the acceptance registers (``top128_track_64qam`` at LANES = 8, 5,664 sub-blocks) one left with 129 bits wrong (seed 401, superframe 20, Y, lane 0: e = 35), a wrong segment without erasure.
+     - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, seeds 11, 101, 201, 301, 401 and 501 of 62 superframes. An end sum from 1/16 to 7/64 turn passes the end check while its last segment leaves degraded. With the reset registers (``--format 64qam`` and ``top_dir_accept_64qam``, 11,328 sub-blocks) 26 such segments left without erasure, 9 of them with 8 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits). With the acceptance registers (``top128_track_64qam`` at LANES = 8, 5,664 sub-blocks) one left with 129 bits wrong (seed 401, superframe 20, Y, lane 0: e = 35), a wrong segment without erasure. Over 322 seeds of that case 30 last segments left wrong in 295,219 completed end checks whose last segment no rule erases (1.0e-4 per sub-block), with 95 to 133 bits wrong, and none with the reset registers (84,683 checks) or in seven other 64-QAM cases of ``dv/tests/cases``.
      - high
-     - None. A bound of 1/16 turn would erase these segments, but with the reset registers it would add false end checks at 1.5e-3 per sub-block (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the 1e-4 that the slip chapter allows, so the bound stays at 7/64 turn. The segments with e from 1/16 to 7/64 turn leave degraded but in the right quarter, with 8 to 75 bits wrong in 7.9e-4 of the sub-blocks with the reset registers. Open: the wrong segment of the acceptance registers, and 2 false end checks of the 7/64 bound itself in the 16,992 sub-blocks of the three runs (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), which do not show that bound within the allowance.
-     - ``python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`` (End check in the lds_slip chapter), ``test_end_table_bins_and_the_checks_a_bound_of_a_sixteenth_turn_would_add``. No test covers the wrong segment.
+     - None, because no pair of bounds was found that erases every wrong segment within the allowance. A bound of 1/16 turn would add false end checks at 1.5e-3 per sub-block with the reset registers (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the 1e-4 that the slip chapter allows, so the bound stays at 7/64 turn. The wrong segments come from lanes that drift beyond the test phases of ``BPS.NARROW`` during the last segment. Let d = e - k*, the end sum without the winning test phase k* of symbol S - 1 (the low seven bits of B taken as signed), and let the lean of the last in-body pilot be ``|c_Q| - |c_I|`` of its candidate when t_I and t_Q have the same sign and ``|c_I| - |c_Q|`` otherwise, in input lsbs, positive counterclockwise like e. Every wrong segment had ``|d|`` from 38 to 66 and e and the lean on the side of d (e from 14 to 56, lean from 9 to 47). No one of the three separates them. Of 378,324 right last segments (under 2 % of their bits wrong) 1,490 had ``|d| >= 38`` and 2,112 had ``|e| >= 14``, and with the reset registers the wide test phases bring back lanes with ``|d|`` far beyond 40. The lock-detector counts and the edge flag of the test phase did not separate the drifting lanes either (LP1). The best pair found fails a check when ``|d| >= 42`` and ``|e + lean| >= 50`` on the same side, and a looser pair of 38 and 40 was tried against it (table below). Right segments with d, e and lean like those of the wrong ones occur (seed 45, superframe 28, X, lane 2: d 39, e 32, lean 34 and 5 bits wrong), and a probe of the model that recorded the test phase of every symbol found most false checks of the looser pair in lanes that the BPS held at its outermost test phase through the whole last segment. The pair of 42 and 50 would cost k*, already at the lane, an 8-bit lean per lane and polarization held from the last pilot, two comparisons, and k* and the lean of lane LANES - 1 on the end write for lds_xpose_out. Open: the wrong segments, and 2 false end checks of the 7/64 bound itself in the 16,992 sub-blocks of the three runs in the 64-QAM end check table of the lds_slip chapter (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), which do not show that bound within the allowance.
+     - ``python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`` and ``--drift-table`` (End check in the lds_slip chapter, table below), ``test_end_table_bins_and_the_checks_a_bound_of_a_sixteenth_turn_would_add``, ``test_drift_bounds_need_d_and_the_lean_on_one_side_inside_the_end_bound``. No test covers the wrong segments.
    * - LP7
      - The interface chapter gave 2 of 1,416 64-QAM sub-blocks as not clean, from runs before the loose pilots. A loose pilot is a segment erasure, so it makes its lane unclean for the lane before it, and at 3 loose pilots in 944 sub-blocks the share is about three times that.
      - low
      - Text: the figure is marked as measured before the loose pilots. The share with them was not measured again.
      - Not covered
+
+The drift bounds of LP6 were measured on superframes 1 to 59 of runs of 62 superframes at LANES = 8 and 25.58 dB with ``python3 dv/model/erasure_causes.py CASE --lanes 8 --snr 25.58 --superframes 62 --seed SEED --drift-table``, which counts the completed end checks whose last segment no rule erases. A false end check fails a last segment with fewer than 2 % of its bits wrong, a degraded one holds 2 % to a quarter, and a wrong one more than a quarter. The pairs were chosen on the seeds up to 141 with the acceptance registers and up to 25 with the reset registers, and the other rows were run with the pairs fixed.
+
+.. list-table:: Drift bounds on 64-QAM end checks, LANES = 8, 25.58 dB, impairment set
+   :header-rows: 1
+   :widths: 34 11 9 23 23
+
+   * - CASE and seeds
+     - End checks
+     - Wrong
+     - 42 and 50: erased, false, degraded
+     - 38 and 40: erased, false, degraded
+   * - ``top128_track_64qam``, acceptance registers, seeds 11, 101, 201, 301, 401, 501 and 2 to 41
+     - 41,127
+     - 5
+     - 5, 0, 31
+     - 5, 6, 48
+   * - the same, seeds 42 to 141
+     - 90,912
+     - 9
+     - 8, 0, 56
+     - 9, 7, 110
+   * - the same, seeds 142 to 241
+     - 90,861
+     - 10
+     - 9, 1, 48
+     - 10, 19, 108
+   * - the same, seeds 242 to 321
+     - 72,319
+     - 6
+     - 6, 1, 72
+     - 6, 13, 113
+   * - ``top_dir_accept_64qam`` and ``--format 64qam``, reset registers, seeds 11, 101, 201, 301, 401, 501 and 2 to 25
+     - 54,576
+     - 0
+     - 0, 0, 6
+     - 0, 2, 9
+   * - the same, seeds 26 to 41
+     - 30,107
+     - 0
+     - 0, 2, 0
+     - 0, 3, 0
+   * - ``top_dir_stress_drift_64qam``, ``top_dir_stress_foreign_64qam``, ``top_dir_stress_steady_64qam``, ``top_dir_stress_track_64qam``, ``top128_stress_resize_64qam``, ``top_dir_range_kp5_64qam`` and ``top_dir_range_ki12_64qam`` at their own SNR and superframes, their own seeds and seed 1007
+     - 1,242
+     - 0
+     - 0, 0, 0
+     - 0, 0, 0
+
+On the rows run with the pairs fixed, the pair of 42 and 50 erased 15 of the 16 wrong segments and added 4 false end checks in 193,287 checks (2.1e-5 per sub-block, 95 % interval 5.6e-6 to 5.3e-5), within the allowance. The two wrong segments that it leaves over all rows held 99 and 95 of 378 bits wrong (seed 135, superframe 58, Y, lane 1: d 45, e 22, lean 18, and seed 153, superframe 52, X, lane 3: d 38, e 21, lean 37). The pair of 38 and 40 erased every wrong segment but added 35 false end checks on the same rows (1.8e-4, 95 % interval 1.3e-4 to 2.5e-4), above the allowance. ``top128_stress_depart_64qam`` does not run at LANES = 8, and ``top_dir_stress_trend_64qam`` starts in another format.
 
 Turns without a clean next lane
 -------------------------------
