@@ -173,7 +173,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter).
 - A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
-- A 64-QAM lane that drifts while its pilots stay turned by less than about 12 degrees and its end sum below 7/64 turn is not erased, and end sums between 1/16 and 7/64 turn leave last segments degraded (9 of 11,328 sub-blocks with 8 to 75 of 378 bits wrong with the reset registers at LANES = 8) or, once with the acceptance registers, wrong (129 of 378 bits). A bound of 1/16 turn would erase them but adds false end checks at about 1.5e-3 per sub-block, 15 times the allowance of the slip chapter, and the 7/64 bound itself made 2 false end checks in 16,992 sub-blocks (`python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`, End check in the slip chapter, design review LP1, LP4 and LP6).
+- A 64-QAM lane that drifts beyond the narrow BPS test phases during its last segment can end within 7/64 turn of the next head, so its last segment leaves with more than a quarter of its bits wrong without erasure, about 1e-4 per sub-block with the acceptance registers at LANES = 8 (30 segments in 322 seeds of `python3 dv/model/erasure_causes.py top128_track_64qam --lanes 8 --snr 25.58 --superframes 62 --seed SEED --drift-table`), and end sums between 1/16 and 7/64 turn leave last segments degraded. A bound of 1/16 turn adds false end checks at 1.5e-3 per sub-block, 15 times the allowance of the slip chapter, and a bound on the end sum without the winning test phase together with the lean of the last pilot erases 28 of the 30 at 2.1e-5 false checks per sub-block, so no rule that erases all of them within the allowance was found and none is built (End check in the slip chapter, design review LP1, LP4 and LP6).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
