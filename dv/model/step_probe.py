@@ -13,8 +13,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import channel  # noqa: E402
 import directed  # noqa: E402
-from bitacc import regs  # noqa: E402
-from bitacc.fixed import HEAD_PILOTS  # noqa: E402
+from bitacc import bps, pll, regs  # noqa: E402
+from bitacc.fixed import HEAD_PILOTS, PHASE_MOD, sat  # noqa: E402
 
 S_MAX = directed.S_MAX
 ACCEPT_SNR = {"qpsk": 10.43, "16qam": 17.17, "64qam": 25.58}
@@ -24,6 +24,8 @@ ANGLES = (np.pi / 2, -np.pi / 2, np.pi)
 CLASSES = ("head0", "head1", "head2", "head3", "before_pilot", "after_pilot", "before_last", "at_last", "after_last",
            "segment_n3", "segment_n2", "segment_n1", "end3", "end1")
 LAST_LANE = ("last_mid", "last_end")
+ACCEPT_REGISTERS = dict(pll_kp=5, pll_ki=11, pll_joint=1, bps_m=48, bps_narrow=1)
+TURN_STATISTICS = ("angle", "phase")
 STEP_SUB_BLOCKS = (1, 3, 5)
 LEAD = 2
 
@@ -98,15 +100,100 @@ def make_case(fmt, p, offset_hz, seed, names, s=S_MAX, lanes=8, snr=None, extra=
     return values, steps
 
 
-def run_case(values, lanes=8):
-    """Model output of a case given as the dictionary of a case file."""
+def wrap_angle(x):
+    return (np.asarray(x) + 256) % 512 - 256
+
+
+def lane_phases(initial, head, error, cfg):
+    """PLL phase of every symbol (POLS, LANES, S) in 1/512 turn, rebuilt by the loop update of the lds_pll chapter
+    from the head phases, the start frequency words and the detector outputs of one superframe."""
+    theta = np.asarray(head, dtype=np.int64) % PHASE_MOD
+    f = np.asarray(initial, dtype=np.int64).copy()
+    delayed = [np.zeros_like(theta)] * 4
+    phases = np.empty(error.shape, dtype=np.int64)
+    for j in range(error.shape[-1]):
+        e = error[..., j]
+        delayed.append(np.stack([e[0] + e[1]] * 2) if cfg.pll_joint else 2 * e)
+        old = delayed.pop(0)
+        phases[..., j] = theta
+        theta = (theta + (f >> 8) + (old >> (cfg.pll_kp + 1))) % PHASE_MOD
+        f = sat(f + pll.shift(old, 7 - cfg.pll_ki), pll.F_W)
+    return phases * 512.0 / PHASE_MOD
+
+
+def turn_walks(angle, p, theta=None):
+    """Turn statistic (POLS, LANES, N - 1) of every segment with a pilot on both sides, over symbols i P to (i + 1) P
+    of segment i in 1/512 turn. Without theta, the largest distance of the BPS angle from its value at the opening
+    pilot. With theta, the largest distance of the lane phase theta - angle from the line between its values at the
+    two pilots."""
+    angle = np.asarray(angle, dtype=float)
+    trace = -angle if theta is None else np.asarray(theta, dtype=float) - angle
+    steps = wrap_angle(np.diff(trace, axis=-1))
+    trace = trace[..., :1] + np.concatenate([np.zeros(trace.shape[:-1] + (1,)), np.cumsum(steps, axis=-1)], axis=-1)
+    segments = angle.shape[-1] // p
+    walks = np.zeros(angle.shape[:-1] + (segments - 1,))
+    for i in range(segments - 1):
+        part = trace[..., i * p:(i + 1) * p + 1]
+        if theta is None:
+            line = part[..., :1]
+        else:
+            line = part[..., :1] + (part[..., -1:] - part[..., :1]) * np.arange(p + 1) / p
+        walks[..., i] = np.abs(part - line).max(axis=-1)
+    return walks
+
+
+def unwrap_steps(unwrap, p):
+    """Steps of the BPS unwrap count (POLS, LANES, N - 1) from the opening to the closing pilot of every segment with a
+    pilot on both sides."""
+    steps = np.diff(np.asarray(unwrap), axis=-1) != 0
+    segments = (steps.shape[-1] + 1) // p
+    return np.stack([steps[..., i * p:(i + 1) * p].sum(axis=-1) for i in range(segments - 1)], axis=-1)
+
+
+class LaneTrace:
+    """Keeps the PLL phase and the BPS angle of every superframe that passes the lanes."""
+
+    def __init__(self):
+        self.frames = []
+        self.pll_run = pll.Lanes.run
+        self.bps_run = bps.run
+        trace = self
+
+        def pll_run(lanes, r, head, cfg, s, *args, **kwargs):
+            out = trace.pll_run(lanes, r, head, cfg, s, *args, **kwargs)
+            trace.frames.append(dict(theta=lane_phases(lanes.initial, head, lanes.error, cfg)))
+            return out
+
+        def bps_run(p, q, cfg, *args, **kwargs):
+            out = trace.bps_run(p, q, cfg, *args, **kwargs)
+            trace.frames[-1].update(angle=bps.angle(out[2], out[3], cfg), unwrap=np.asarray(out[3]))
+            return out
+
+        pll.Lanes.run = pll_run
+        bps.run = bps_run
+
+    def restore(self):
+        pll.Lanes.run = self.pll_run
+        bps.run = self.bps_run
+
+
+def run_case(values, lanes=8, trace=False):
+    """Model output of a case given as the dictionary of a case file, with trace set also the lane traces of the
+    output superframes."""
     values = json.loads(json.dumps(values))
     events = values.pop("directed", {})
     values.pop("name", None)
     case = channel.Case(name="probe", lanes=lanes, **values)
     received = directed.transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
-    _, frames, _, _ = directed.simulate(case, received, cfg, lanes)
+    recorder = LaneTrace() if trace else None
+    try:
+        _, frames, _, _ = directed.simulate(case, received, cfg, lanes)
+    finally:
+        if recorder:
+            recorder.restore()
+    if recorder:
+        return case, received, cfg, frames, recorder.frames[len(recorder.frames) - len(frames):]
     return case, received, cfg, frames
 
 
@@ -164,10 +251,75 @@ def judge(case, received, cfg, frames, steps, lanes=8):
     return segments, windows
 
 
-def probe(values, steps, lanes=8):
-    case, received, cfg, frames = run_case(values, lanes)
+def turn_rule(case, received, cfg, frames, traces, segments, windows, bound, statistic, lanes=8):
+    """A rule that erases a segment with a pilot on both sides whose turn statistic reaches bound (half of it with
+    NARROW set), applied to the output. Returns the unerased segments that it erases, each with its counted and wrong
+    bits and whether the probe found it or its window wrong, the unerased segments with more than 1/16 of their bits
+    wrong, and the count of unerased segments that it judged."""
+    m = cfg.m
+    found = {(item["out"], item["pol"], item["sub_block"], item["segment"]) for item in segments}
+    for item in windows:
+        frame = frames[item["out"]]
+        sub_block, k = divmod(item["symbol"] - frame["stream_symbol"], frame["s"])
+        found.add((item["out"], item["pol"], sub_block, k // case.p))
+    flagged = []
+    partial = []
+    judged = 0
+    for index, (frame, trace) in enumerate(zip(frames, traces)):
+        s, p = frame["s"], case.p
+        walks = turn_walks(trace["angle"], p, trace["theta"] if statistic == "phase" else None)
+        # the PLL phase alone against the line between the pilots, and the steps of the unwrap count
+        drifts = turn_walks(np.zeros_like(trace["angle"]), p, trace["theta"])
+        quarters = unwrap_steps(trace["unwrap"], p)
+        start = frame["stream_symbol"]
+        count = s * lanes
+        llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
+        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
+        erase = frame["erase"].reshape(2, count).astype(bool)
+        counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
+        errors = (((llr < 0) != sent) & (llr != 0)).sum(axis=-1)
+        n = np.arange(count)
+        segment = (n // s) * (s // p) + (n % s) // p
+        for pol in range(2):
+            bits = np.bincount(segment, counted[pol], minlength=lanes * s // p).reshape(lanes, s // p) * 2 * m
+            wrong = np.bincount(segment, np.where(counted[pol], errors[pol], 0),
+                                minlength=lanes * s // p).reshape(lanes, s // p)
+            open_segments = bits[:, :-1] >= 16
+            judged += int(open_segments.sum())
+            # the bound is halved with the test phases over +/-pi/8
+            erased = open_segments & (walks[pol] >= bound >> cfg.bps_narrow)
+            for sub_block, part in zip(*np.nonzero(erased)):
+                flagged.append(dict(out=index, pol=pol, sub_block=int(sub_block), segment=int(part),
+                                    walk=round(float(walks[pol, sub_block, part]), 1),
+                                    pll=round(float(drifts[pol, sub_block, part]), 1),
+                                    unwrap=int(quarters[pol, sub_block, part]),
+                                    bits=int(bits[sub_block, part]), wrong=int(wrong[sub_block, part]),
+                                    found=(index, pol, int(sub_block), int(part)) in found))
+            for sub_block, part in zip(*np.nonzero(open_segments & (16 * wrong[:, :-1] > bits[:, :-1]))):
+                partial.append(dict(out=index, pol=pol, sub_block=int(sub_block), segment=int(part),
+                                    walk=round(float(walks[pol, sub_block, part]), 1),
+                                    pll=round(float(drifts[pol, sub_block, part]), 1),
+                                    unwrap=int(quarters[pol, sub_block, part]),
+                                    bits=int(bits[sub_block, part]), wrong=int(wrong[sub_block, part]),
+                                    erased=bool(erased[sub_block, part])))
+    inner = [key for key in found if key[3] < frames[key[0]]["s"] // case.p - 1]
+    erased = {(item["out"], item["pol"], item["sub_block"], item["segment"]) for item in flagged}
+    missed = [dict(out=key[0], pol=key[1], sub_block=key[2], segment=key[3]) for key in sorted(inner)
+              if key not in erased]
+    return dict(statistic=statistic, bound=bound, judged=judged, found=len(inner), flagged=flagged, partial=partial,
+                missed=missed)
+
+
+def probe(values, steps, lanes=8, turn=None):
+    """turn, a pair of statistic and bound, adds the outcome of turn_rule."""
+    if turn is None:
+        case, received, cfg, frames = run_case(values, lanes)
+        segments, windows = judge(case, received, cfg, frames, steps, lanes)
+        return dict(out_superframes=len(frames), segments=segments, windows=windows)
+    case, received, cfg, frames, traces = run_case(values, lanes, trace=True)
     segments, windows = judge(case, received, cfg, frames, steps, lanes)
-    return dict(out_superframes=len(frames), segments=segments, windows=windows)
+    return dict(out_superframes=len(frames), segments=segments, windows=windows,
+                turn=turn_rule(case, received, cfg, frames, traces, segments, windows, turn[1], turn[0], lanes))
 
 
 def matrix(args):
@@ -177,14 +329,21 @@ def matrix(args):
         for p in args.p:
             for offset in args.offsets:
                 for seed in args.seeds:
+                    if args.clean:
+                        runs.append(dict(kind="clean", fmt=fmt, p=p, s=args.s, offset_hz=offset * 1e9, seed=seed,
+                                         superframes=args.superframes, accept=args.accept_registers))
+                        continue
                     if args.s == 256 and p == 128 and not args.sparse:
                         continue
                     if args.single:
                         runs.append(dict(kind="single", fmt=fmt, p=p, s=args.s, offset_hz=offset * 1e9, seed=seed,
                                          name=args.single, quarters=args.quarters))
                         continue
-                    runs.append(dict(kind="sparse" if args.sparse else "grid", fmt=fmt, p=p, s=args.s,
-                                     offset_hz=offset * 1e9, seed=seed, registers=args.registers))
+                    run = dict(kind="sparse" if args.sparse else "grid", fmt=fmt, p=p, s=args.s,
+                               offset_hz=offset * 1e9, seed=seed, registers=args.registers)
+                    if args.accept_registers:
+                        run["accept"] = True
+                    runs.append(run)
     return runs
 
 
@@ -209,8 +368,16 @@ def build(spec, lanes=8):
     kind = spec["kind"]
     fmt, p, offset_hz, seed = spec["fmt"], spec["p"], spec["offset_hz"], spec["seed"]
     s = spec.get("s", S_MAX)
+    if kind == "clean":
+        # traffic without steps for the false erasures of a rule
+        extra = {"model": dict(ACCEPT_REGISTERS)} if spec.get("accept") else None
+        values, steps = make_case(fmt, p, offset_hz, seed, (), s=s, lanes=lanes, extra=extra)
+        values["superframes"] = spec["superframes"]
+        return values, steps
     if kind in ("grid", "sparse"):
         extra = {"model": drawn_registers(fmt, p, seed)} if spec.get("registers") else None
+        if spec.get("accept"):
+            extra = {"model": dict(ACCEPT_REGISTERS)}
         return make_case(fmt, p, offset_hz, seed, CLASSES + LAST_LANE, s=s, lanes=lanes, sparse=kind == "sparse",
                          extra=extra)
     if kind == "single":
@@ -321,18 +488,40 @@ def main(argv=None):
     parser.add_argument("--quarters", type=int, default=1, choices=[-1, 1, 2], help="angle of --single")
     parser.add_argument("--registers", action="store_true",
                         help="draws the loop gains, step sizes and BPS settings of each run inside their ranges")
+    parser.add_argument("--clean", action="store_true", help="runs of the grid without steps")
+    parser.add_argument("--superframes", type=int, default=12, help="length of the --clean runs")
+    parser.add_argument("--accept-registers", action="store_true",
+                        help="KP 5, KI 11, JOINT 1, M 48 and NARROW 1 in place of the reset values")
+    parser.add_argument("--turn-bound", type=int,
+                        help="applies a rule that erases a segment with a pilot on both sides whose turn statistic "
+                             "reaches this bound in 1/512 turn, or half of it with NARROW set")
+    parser.add_argument("--turn-statistic", choices=TURN_STATISTICS, default="angle",
+                        help="angle: walk of the BPS angle from the opening pilot; phase: lane phase against the "
+                             "line between the two pilots")
     parser.add_argument("--part", type=int, nargs=2, default=[0, 1], metavar=("INDEX", "PARTS"))
     parser.add_argument("--out", type=Path)
     parser.add_argument("--case", type=Path, help="judges one case file, its steps taken from phase_steps")
     parser.add_argument("--summary", type=Path, nargs="+")
+    parser.add_argument("--noise-seeds", type=int, nargs="+", help="runs the --case once with each noise seed")
     args = parser.parse_args(argv)
     if args.summary:
         return summary(args.summary)
+    turn = None if args.turn_bound is None else (args.turn_statistic, args.turn_bound)
     if args.case:
         values = json.loads(args.case.read_text())
         steps = [dict(name=f"step{index}", symbol=int(symbol), angle=angle)
                  for index, (symbol, angle) in enumerate(values.get("phase_steps", []))]
-        print(json.dumps(probe(values, steps)))
+        if not args.noise_seeds:
+            print(json.dumps(probe(values, steps, turn=turn)))
+            return 0
+        with open(args.out, "a") if args.out else open("/dev/null", "w") as handle:
+            for seed in args.noise_seeds[args.part[0]::args.part[1]]:
+                result = probe(dict(values, noise_seed=seed), steps, turn=turn)
+                spec = dict(kind="case", fmt=values["fmt"], p=values["p"], offset_hz=values.get("freq_offset_hz", 0.0),
+                            seed=seed, case=args.case.stem)
+                handle.write(json.dumps(dict(spec=spec, steps=steps, result=result)) + "\n")
+                print(json.dumps(dict(noise_seed=seed, segments=result["segments"], windows=result["windows"],
+                                      turn=result.get("turn"))), flush=True)
         return 0
     specs = specials(args.seeds) if args.special else matrix(args)
     index, parts = args.part
@@ -340,7 +529,7 @@ def main(argv=None):
     for spec in specs[index::parts]:
         began = time.time()
         values, steps = build(spec)
-        result = probe(values, steps)
+        result = probe(values, steps, turn=turn)
         line = dict(spec=spec, steps=steps, result=result, seconds=round(time.time() - began, 1))
         if handle:
             handle.write(json.dumps(line) + "\n")
@@ -377,6 +566,42 @@ def summary(paths):
     for line in lines:
         for item in line["result"]["segments"] + line["result"]["windows"]:
             print(json.dumps(line["spec"]), json.dumps(item))
+    turns = [line for line in lines if "turn" in line["result"]]
+    for key in sorted({(line["result"]["turn"]["statistic"], line["result"]["turn"]["bound"]) for line in turns}):
+        chosen = [line["result"]["turn"] for line in turns
+                  if (line["result"]["turn"]["statistic"], line["result"]["turn"]["bound"]) == key]
+        flagged = [item for turn in chosen for item in turn["flagged"]]
+        caught = [item for item in flagged if item["found"]]
+        rest = [item for item in flagged if not item["found"]]
+        right = [item for item in rest if 32 * item["wrong"] <= item["bits"]]
+        judged = sum(turn["judged"] for turn in chosen)
+        print(f"turn rule {key[0]} >= {key[1]} ({key[1] >> 1} with NARROW set): {len(chosen)} runs, {judged} "
+              f"unerased segments with a pilot on both sides, {len(caught)} of "
+              f"{sum(turn['found'] for turn in chosen)} found wrong caught, {len(rest)} more erased "
+              f"({len(right)} with at most 1/32 of the bits wrong, {len(right) / max(judged, 1):.2e} per segment)")
+        if caught and "pll" in caught[0]:
+            print(f"  caught: statistic {min(item['walk'] for item in caught)} to "
+                  f"{max(item['walk'] for item in caught)}, PLL phase off the line between the pilots by at most "
+                  f"{max(item['pll'] for item in caught)}, unwrap steps {min(item['unwrap'] for item in caught)} to "
+                  f"{max(item['unwrap'] for item in caught)}")
+        for line in turns:
+            turn = line["result"]["turn"]
+            if (turn["statistic"], turn["bound"]) == key:
+                for item in turn.get("missed", []):
+                    print("  missed", json.dumps(line["spec"]), json.dumps(item))
+                for item in turn["flagged"]:
+                    if not item["found"]:
+                        print("  erased", json.dumps(line["spec"]), json.dumps(item))
+        partial = [item for turn in chosen for item in turn.get("partial", [])]
+        shares = [item["wrong"] / item["bits"] for item in partial] or [0.0]
+        print(f"  unerased segments with a pilot on both sides and more than 1/16 of the bits wrong {len(partial)} "
+              f"({100 * min(shares):.1f} % to {100 * max(shares):.1f} %), erased by the rule "
+              f"{sum(item['erased'] for item in partial)}")
+        kept = [item for item in partial if not item["erased"] and "pll" in item]
+        if kept:
+            print(f"  the others: statistic at most {max(item['walk'] for item in kept)}, PLL phase off the line "
+                  f"between the pilots by at most {max(item['pll'] for item in kept)}, "
+                  f"{sum(item['unwrap'] > 0 for item in kept)} with a step of the unwrap count")
     return 0
 
 
