@@ -1841,7 +1841,7 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
    * - HS4
      - The channel of ``top_directed8/head_step_m1g5_64`` (64-QAM, 25.58 dB, -1.5 GHz, S = 512, P = 128, KP 7, KI 12, M 42, B16, NARROW) with other noise seeds, in the bit-accurate model with the turned pair test. Noise seed 351 leaves 166 of the 762 counted bits of segment 3 of sub-block 0 of X wrong without erasure in the superframe two after the step, and noise seed 3188 leaves 117 and 106 of 762 in segments 2 and 3 of sub-block 6 of Y in the superframe of the step. Neither sub-block holds the step, and both stay under the quarter of the segment check. Nine of about 230 seeds were run this way, and four more left 41 to 62 wrong bits in a segment.
      - medium
-     - Open. The cause was not analysed.
+     - Open. With noise seeds 351, 3188 and 400 to 439 in the bit-accurate model, the segment of seed 3188 (segment 2 of sub-block 6 of Y, 116 of 762 bits wrong) is the only unerased segment with a pilot on both sides and more than 1/16 of its bits wrong. Its PLL phase stays within 2/512 turn of the line between the pilots, while the BPS angle moves 60/512 turn, over the whole +/-pi/8 range of B = 16. The rule measured for PS1 (48/512 with NARROW set) erases it and no other segment of these runs. The segment of seed 351 is the last of its sub-block, which that rule does not judge. Partly wrong segments also occur on clean traffic with the acceptance registers. In the clean runs of PS1, 40 of 75,481 unerased segments held 6 % to 23 % of their bits wrong, and the rule erased 5 of them. In the other 35 the PLL phase stays within 5/512 turn of the line between the pilots, the unwrap count does not step and the BPS angle moves at most 44/512, so neither the PLL phase nor the BPS angle marks them, and their cause is still open. Measured with ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_step_m1g5_64qam.json --noise-seeds 351 3188 400 ... 439 --turn-bound 96 --out FILE`` and ``--summary FILE``.
      - Not covered
 
 
@@ -1885,9 +1885,9 @@ Quarter and half steps at every pilot position class were passed through the bit
      - Fix
      - Covered by
    * - PS1
-     - 64-QAM at 25.58 dB with the impairment set, from 0 Hz to 1.5 GHz either way. After a quarter step in a segment before the last, some lanes return to the right quarter 20 to 90 symbols later, before the next pilot. The opening and closing pilots of the segment then agree, no rule erases it, and the symbols from the step to the return leave wrong without erasure. In ``step_pull_64qam`` segment 4 of X leaves 132 of its 378 counted bits wrong, while the interface chapter erases the segment of a step and its guard segment. Use case 4 is met, because the output is right from the next pilot. Of the 312 steps of the ``--single`` runs at 0 Hz and P = 128 one symbol after the middle and the last in-body pilot, 6 failed with the impairment set, none without the imbalance and 3 without the skew, so the imbalance, which breaks the quarter symmetry of the constellation at the slicers, is the likely cause of the turn back. It was not analysed further.
+     - 64-QAM at 25.58 dB with the impairment set, from 0 Hz to 1.5 GHz either way. After a quarter step in a segment before the last, some lanes return to the right quarter 20 to 90 symbols later, before the next pilot. The opening and closing pilots of the segment then agree, no rule erases it, and the symbols from the step to the return leave wrong without erasure. In ``step_pull_64qam`` segment 4 of X leaves 132 of its 378 counted bits wrong, while the interface chapter erases the segment of a step and its guard segment. Use case 4 is met, because the output is right from the next pilot. Of the 312 steps of the ``--single`` runs at 0 Hz and P = 128 one symbol after the middle and the last in-body pilot, 6 failed with the impairment set, none without the imbalance and 3 without the skew, so the imbalance, which breaks the quarter symmetry of the constellation at the slicers, is the likely cause of the turn back. The lane traces of the probe show that the BPS makes the turn back. In every such segment with NARROW clear the PLL phase stays within 11/512 turn of the line between the two pilots, while the winning test phase crosses the edge of the +/-pi/4 range and the unwrap count steps, so the BPS angle walks about a quarter turn.
      - high
-     - Open. The pilot rules see only the turn at the pilots, so they cannot mark a lane that turns back between two of them.
+     - Open. The pilot rules see only the turn at the pilots, so they cannot mark a lane that turns back between two of them. A rule that erases a segment with a pilot on both sides when the BPS angle of its lane (``bps_slip_angle``) lies 96/512 turn or more from its value at the opening pilot at any symbol up to the closing pilot, or 48/512 with NARROW set, whose test phases span half the range, was measured in the bit-accurate model and not built. In the 64-QAM probe runs it erased 14 of the 15 unerased wrong segments with a pilot on both sides, whose angles walked 108/512 to 184/512 turn, the segment of ``step_pull_64qam`` among them (also run alone with ``--case``). The one it missed came from drawn registers with NARROW set (``--sparse --registers``, P = 32, 1 GHz, seed 1, 52 of 186 bits wrong), and its BPS angle moved 38/512 turn with the PLL phase within 1/512 of the line. In the same runs it erased 379 more of the 565,637 unerased segments, 237 of them with more than 1/32 of their bits wrong. On clean traffic at 25.58 dB with the impairment set, on seeds 201 to 204, which took no part in the choice of the bounds, at P = 32, 64 and 128, at 0, +/-1 and +/-1.5 GHz and over 12 superframes, it erased 2 of 78,694 unerased segments with the reset registers (2.5e-5, with 9 of 762 and 22 of 744 bits wrong) and 6 of 75,481 with the acceptance registers (KP 5, KI 11, JOINT 1, M 48, NARROW 1), each with 5.6 % to 23 % of its bits wrong. The bounds were chosen on seeds 101 and 102 and on the probe runs. A bound of 64 with NARROW clear erased 10 of the 78,694 segments (``--turn-bound 64``). In hardware the rule belongs in lds_slip_lane, which already receives the angle with every symbol. It adds a 9-bit register for the angle at the opening pilot, a 9-bit modular difference, a compare with a constant chosen by NARROW and a sticky flag to every lane and polarization (about 2,600 flops at LANES = 128), and the flag joins the segment erasure at the closing pilot. lds_pll_lane and lds_bps_lane do not change. Measured with ``--turn-bound 96`` added to the 64-QAM commands of ``python3 dv/model/step_probe.py`` in the test plan (Phase-step probe), with ``--clean --formats 64qam --seeds 201 202 203 204 --turn-bound 96`` with and without ``--accept-registers``, and with ``--summary`` over the output files.
      - ``top_directed8/step_pull_64qam`` (fails, listed)
    * - PS2
      - As PS1 with the step one symbol after the last in-body pilot at P = 128. In ``step_end_pull_64qam`` the lane of X leaves segment N - 1 in the wrong quarter up to symbol S - 1 (371 of 762 bits wrong), and its end check passes, which the slip chapter allows only where noise moves e inside the bounds. The lane of Y erases the same step.

@@ -264,6 +264,7 @@ def turn_rule(case, received, cfg, frames, traces, segments, windows, bound, sta
         found.add((item["out"], item["pol"], sub_block, k // case.p))
     flagged = []
     partial = []
+    details = {}
     judged = 0
     for index, (frame, trace) in enumerate(zip(frames, traces)):
         s, p = frame["s"], case.p
@@ -295,6 +296,11 @@ def turn_rule(case, received, cfg, frames, traces, segments, windows, bound, sta
                                     unwrap=int(quarters[pol, sub_block, part]),
                                     bits=int(bits[sub_block, part]), wrong=int(wrong[sub_block, part]),
                                     found=(index, pol, int(sub_block), int(part)) in found))
+            for key in found:
+                if key[:2] == (index, pol) and key[3] < s // p - 1:
+                    details[key] = dict(walk=round(float(walks[pol, key[2], key[3]]), 1),
+                                        pll=round(float(drifts[pol, key[2], key[3]]), 1),
+                                        unwrap=int(quarters[pol, key[2], key[3]]))
             for sub_block, part in zip(*np.nonzero(open_segments & (16 * wrong[:, :-1] > bits[:, :-1]))):
                 partial.append(dict(out=index, pol=pol, sub_block=int(sub_block), segment=int(part),
                                     walk=round(float(walks[pol, sub_block, part]), 1),
@@ -304,8 +310,8 @@ def turn_rule(case, received, cfg, frames, traces, segments, windows, bound, sta
                                     erased=bool(erased[sub_block, part])))
     inner = [key for key in found if key[3] < frames[key[0]]["s"] // case.p - 1]
     erased = {(item["out"], item["pol"], item["sub_block"], item["segment"]) for item in flagged}
-    missed = [dict(out=key[0], pol=key[1], sub_block=key[2], segment=key[3]) for key in sorted(inner)
-              if key not in erased]
+    missed = [dict(out=key[0], pol=key[1], sub_block=key[2], segment=key[3], **details.get(key, {}))
+              for key in sorted(inner) if key not in erased]
     return dict(statistic=statistic, bound=bound, judged=judged, found=len(inner), flagged=flagged, partial=partial,
                 missed=missed)
 
