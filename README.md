@@ -178,9 +178,9 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
 - A phase step at head pilot 1, 2 or 3 starts its lane in the new phase only when the pilots on either side of the step lie 76 degrees or more apart once the carrier advance is turned out of their product, which noise prevents in about 21% of such steps in QPSK at 10.43 dB and 0.9% to 1.0% in 16-QAM at 17.17 dB from 0 to 2 GHz (none in 64-QAM), and the head phase is then the mean of both phases (`python3 dv/model/head_step.py --offset 0 1 1.5 2 -2`, Head phase in the lds_pll chapter). Such a step also erases the last two segments of the sub-block before it, and at pilot 2 or 3 the two sub-blocks before it whole, because the end check and the foreign flag see it (design review HS3).
-- 64-QAM at -1.5 GHz and 25.58 dB on the channel of `top_directed8/head_step_m1g5_64` leaves some segments 5% to 22% wrong without erasure in sub-blocks without a step, below the quarter of the segment check, with a cause not yet found (design review HS4).
+- 64-QAM at -1.5 GHz and 25.58 dB on the channel of `top_directed8/head_step_m1g5_64` leaves some segments 5% to 22% wrong without erasure in sub-blocks without a step, below the quarter of the segment check, from BPS lanes that run to the edge of their range and from causes not yet found (design review HS4).
 - A quarter step at head pilot 1 of the first sub-block of a superframe in 64-QAM at P = 128 can leave segment 0 of lanes of the next superframe wrong without erasure (31 of 40 noise seeds in the bit-accurate model on the channel of `top_dir_head_step_imp_64qam` with the step at symbol 6845), with a cause not yet found (design review SH2).
-- In 64-QAM with the transmitter imbalance a lane can pull back to the right quarter within the segment of a quarter step, so both pilots of the segment pass and the symbols between the step and the return leave wrong without erasure, and after the last in-body pilot the end check can pass in the same way (29 of 8,264 64-QAM steps of `python3 dv/model/step_probe.py`, none of 7,384 in QPSK and 16-QAM). `top_directed8/step_pull_64qam` and `step_end_pull_64qam` fail and are listed (design review PS1 and PS2).
+- In 64-QAM with the transmitter imbalance a lane can pull back to the right quarter within the segment of a quarter step, so both pilots of the segment pass and the symbols between the step and the return leave wrong without erasure, and after the last in-body pilot the end check can pass in the same way (29 of 8,264 64-QAM steps of `python3 dv/model/step_probe.py`, none of 7,384 in QPSK and 16-QAM). `top_directed8/step_pull_64qam` and `step_end_pull_64qam` fail and are listed. A bound on how far the BPS angle moves within the segment, measured in the model and not built, catches 14 of the 15 such segments with a pilot on both sides, none with NARROW set (design review PS1 and PS2).
 - In QPSK at N of 8 or more a loss of signal delivered as all-zero input leaves the slots of the superframe in flight without the erasure flag and with zero LLRs until the lock is dropped, because a QPSK pilot with a zero component passes. `top_directed8/silence_qpsk` fails and is listed (design review PS3).
 - In 64-QAM at 25.58 dB a skew of 0.15T to 0.2T is not equalized, so most slots are erased and the rest carry a bit error rate of 0.03 to 0.13, in the floating-point model as in the bit-accurate one. No case covers it (design review PS4).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
