@@ -605,6 +605,10 @@ The figures below are wall and CPU seconds from ``times.tsv`` of one run of ``.c
      - 44 min 19 s
      - not recorded
      - 674 passed, 4 failed
+   * - ``bash .ci/run`` at commit 5969ec6 from a fresh clone with an empty HOME, 8 cores, beside two layout runs, load average 8.65 at the end
+     - 18 min 22 s
+     - 81 min (75 min user, 5.5 min system)
+     - 697 passed, 4 failed (4 known issues)
 
 Of the four failures of the run at commit 7853692, ``top_lanes128/awgn`` is listed in ``dv/known_issues.txt``. ``top_modes8/load_abandon`` and ``top_modes8/p_commit_loss`` failed because their eight-superframe streams ended before the clean superframe that they look for, once the energy floor of the hunt moved their lock one superframe later. Commit e694032 gives each a ninth superframe, and both then pass. The fourth was the model test of the step bound, whose unbounded run no longer showed the fault under the head-phase pair test. Commit d20c898 starts every head from pilot 0 in that run, and the test then passes. Since commit 7853692 the RTL has changed only by moving the end-check bounds into one ``lds_pkg`` function with unchanged behaviour (commit 5b825a2), and the top-level file lists take the checkers from ``dv/sva/lds_chk.f``. The load on the machine makes the wall time of that run no measure of a quiet machine.
 

@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` on the merged design (commit 7853692), in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The RTL has since changed without a change of behaviour (CI time in the test plan).
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 5969ec6, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The later commits change documents, model tools and a model test only.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -73,13 +73,13 @@ Every figure below names the make target that measured it. Targets are the requi
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 86 of 86 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
+| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | not met: 91 of 94 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model; `step_pull_64qam`, `step_end_pull_64qam` and `silence_qpsk` leave slots wrong or unflagged and are listed (Known issues). The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of commit cd685c7 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 100 of 100 at LANES = 128 (10000 to 10099) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. The stress was not run on the model with the turned pair test of the head phase and the stepped heads of lds_foe | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,379 lines, 98.2% of 1,579 branches, 43 of 43 cover points, every exclusion row checked against the function or block it names (run at 7853692) | `make coverage` (in CI) |
-| Mutants | every one killed, at most two waived | 30 of 30 killed (run at 7853692) | `make mutants` (in CI) |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,406 lines, 98.3% of 1,577 branches, 43 of 43 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
+| Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | not met: 44 min 19 s from a fresh clone at commit 7853692, on 8 cores shared at a load average of 11 to 15, with 674 passed, 4 failed (CI time in the test plan) | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 18 min 22 s from a fresh clone with an empty HOME at commit 5969ec6, on 8 cores shared with two layout runs (load average 8.65 at the end), 697 passed and 4 failed, all four listed | `bash .ci/run` |
 
 ### Synthesis and layout
 
@@ -169,7 +169,6 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement, because `slip` and `xpose_in` have no routed result, `lane_xpose_out` fails hold by 6.1 ps at the fast corner, and several blocks were not laid out on the present RTL (Synthesis and layout above).
-- CI takes longer than half an hour, which was measured only on a machine shared with synthesis and layout runs (CI time in the test plan).
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter).
 - A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
