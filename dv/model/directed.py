@@ -301,6 +301,25 @@ def hard_errors(frames, received, m, mask_rows, lanes):
     return errors, bits
 
 
+def slot_errors(frame, received, m, p, lanes, zero_counts=True):
+    """Counted data slots, wrong bits per slot and the segment of each slot of one output superframe. An LLR of zero
+    counts as wrong unless zero_counts is cleared."""
+    s = frame["s"]
+    start = frame["stream_symbol"]
+    count = s * lanes
+    llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
+    sent = received.bits[:, start:start + count, :2 * m].astype(bool)
+    erase = frame["erase"].reshape(2, count).astype(bool)
+    counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
+    wrong = (llr < 0) != sent
+    if not zero_counts:
+        wrong &= llr != 0
+    errors = wrong.sum(axis=-1)
+    n = np.arange(count)
+    segment = (n // s) * (s // p) + (n % s) // p
+    return counted, errors, segment
+
+
 def recovery_report(name, lanes):
     """The testbench's segment and reacquisition checks, applied to the model's own output."""
     case, events = load(name, lanes)
@@ -314,21 +333,14 @@ def recovery_report(name, lanes):
     for index, frame in enumerate(frames):
         s = frame["s"]
         p = frame["cfg"].p if "cfg" in frame else case.p
-        start = frame["stream_symbol"]
-        count = s * lanes
-        llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
-        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
-        erase = frame["erase"].reshape(2, count).astype(bool)
-        counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
-        errors = ((llr < 0) != sent).sum(axis=-1)
-        n = np.arange(count)
-        segment = (n // s) * (s // p) + (n % s) // p
+        counted, errors, segment = slot_errors(frame, received, m, p, lanes)
         for pol in range(2):
             bits = np.bincount(segment, counted[pol], minlength=lanes * s // p) * 2 * m
             wrong_bits = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
             for seg in np.flatnonzero((bits >= 16) & (4 * wrong_bits > bits)):
                 wrong.append((index, pol, int(seg) // (s // p), int(seg) % (s // p)))
-        if recover is not None and data is None and start // lanes >= recover and not erase.all():
+        start = frame["stream_symbol"]
+        if recover is not None and data is None and start // lanes >= recover and not frame["erase"].all():
             data = start // lanes - recover
     limit = 3 * (sent_s(case, events, int(events["clean_from_symbol"])) if recover is not None else case.s)
     return dict(superframes=len(frames), wrong=wrong, data_after=data, limit=limit)

@@ -216,14 +216,8 @@ def judge(case, received, cfg, frames, steps, lanes=8):
         p = frame["cfg"].p if "cfg" in frame else case.p
         start = frame["stream_symbol"]
         count = s * lanes
-        llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
-        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
-        erase = frame["erase"].reshape(2, count).astype(bool)
-        counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
         # an LLR of zero carries no decision, as the LLRs of a silent input do
-        errors = (((llr < 0) != sent) & (llr != 0)).sum(axis=-1)
-        n = np.arange(count)
-        segment = (n // s) * (s // p) + (n % s) // p
+        counted, errors, segment = directed.slot_errors(frame, received, m, p, lanes, zero_counts=False)
         for pol in range(2):
             bits = np.bincount(segment, counted[pol], minlength=lanes * s // p) * 2 * m
             wrong = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
@@ -272,15 +266,7 @@ def turn_rule(case, received, cfg, frames, traces, segments, windows, bound, sta
         # the PLL phase alone against the line between the pilots, and the steps of the unwrap count
         drifts = turn_walks(np.zeros_like(trace["angle"]), p, trace["theta"])
         quarters = unwrap_steps(trace["unwrap"], p)
-        start = frame["stream_symbol"]
-        count = s * lanes
-        llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
-        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
-        erase = frame["erase"].reshape(2, count).astype(bool)
-        counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
-        errors = (((llr < 0) != sent) & (llr != 0)).sum(axis=-1)
-        n = np.arange(count)
-        segment = (n // s) * (s // p) + (n % s) // p
+        counted, errors, segment = directed.slot_errors(frame, received, m, p, lanes, zero_counts=False)
         for pol in range(2):
             bits = np.bincount(segment, counted[pol], minlength=lanes * s // p).reshape(lanes, s // p) * 2 * m
             wrong = np.bincount(segment, np.where(counted[pol], errors[pol], 0),
