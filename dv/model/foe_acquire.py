@@ -28,15 +28,7 @@ def wrong_segments(frames, received, m, lanes):
     for frame in frames:
         s = frame["s"]
         p = frame["cfg"].p if "cfg" in frame else received.case.p
-        start = frame["stream_symbol"]
-        count = s * lanes
-        llr = frame["llr"].reshape(2, count, -1)[..., :2 * m]
-        sent = received.bits[:, start:start + count, :2 * m].astype(bool)
-        erase = frame["erase"].reshape(2, count).astype(bool)
-        counted = ~erase & ~frame["pilot"].reshape(count) & ~received.pilot[start:start + count]
-        errors = ((llr < 0) != sent).sum(axis=-1)
-        n = np.arange(count)
-        segment = (n // s) * (s // p) + (n % s) // p
+        counted, errors, segment = directed.slot_errors(frame, received, m, p, lanes)
         for pol in range(2):
             bits = np.bincount(segment, counted[pol], minlength=lanes * s // p) * 2 * m
             bad = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
