@@ -550,7 +550,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 or 3, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. Ten of the thirteen blocks pass. The figures of a run that stopped before the final stage are those of the last stage it reached.
+The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 or 3, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. Every one of the thirteen blocks passes. The figures of a run that stopped before the final stage are those of the last stage it reached.
 
 .. list-table::
    :header-rows: 1
@@ -595,15 +595,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_slip``
      - PASS
      - 6_final
-     - 6,744
-     - 794.0
-     - +527.7 / +1299.2
-     - +66.5 / +37.1
+     - 7,461
+     - 877.6
+     - +628.1 / +1349.4
+     - +68.1 / +37.1
      - 0
      - 0
      - pass
-     - 36
-     - 78e178d
+     - 17
+     - cd685c7
    * - ``regs``
      - PASS
      - 6_final
@@ -619,15 +619,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_pll``
      - PASS
      - 6_final
-     - 21,658
-     - 2,587.0
-     - +188.6 / +1147.9
-     - +46.3 / +33.2
+     - 21,687
+     - 2,591.2
+     - +282.9 / +1187.5
+     - +41.5 / +39.8
      - 0
      - 0
      - pass
-     - 36
-     - 78e178d
+     - 44
+     - a761f5d
    * - ``mon``
      - PASS
      - 6_final
@@ -679,58 +679,58 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_fsync``
      - PASS
      - 6_final
-     - 16,975
-     - 1,937.6
-     - +159.0 / +857.1
-     - +93.1 / +51.5
+     - 17,328
+     - 1,972.8
+     - +147.7 / +850.5
+     - +79.5 / +48.7
      - 0
      - 0
      - pass
-     - 50
-     - 1f9bbe4
+     - 48
+     - cd685c7
    * - ``lane_xpose_out``
-     - FAIL
+     - PASS
      - 6_final
-     - 1,585
-     - 5,789.9
-     - +1391.3 / +1613.9
-     - +33.4 / -6.1
+     - 1,796
+     - 5,805.3
+     - +1388.2 / +1609.3
+     - +34.4 / +17.0
      - 0
      - 0
      - pass
-     - 53
-     - c46b1f8
+     - 26
+     - cd685c7
    * - ``xpose_in``
-     - FAIL
-     - 5_1_grt
-     - 28,973
-     - 26,154.6
-     - +728.9 / +1112.2
-     - +56.6 / +25.5
-     - -
-     - -
-     - no netlist
-     - 88
-     - 78e178d
+     - PASS
+     - 6_final
+     - 29,715
+     - 26,185.5
+     - +722.1 / +1124.7
+     - +63.3 / +17.1
+     - 0
+     - 0
+     - pass
+     - 94
+     - a761f5d
    * - ``slip``
-     - not finished
-     - 5_2_route
-     - -
-     - 6,330.6 with tap cells
-     - +634.2 / - after global routing
-     - +19.7 / - after global routing
-     - -
-     - 13,259 after the first pass
-     - -
-     - 94 when recorded
-     - fc18dd7
+     - PASS
+     - 6_final
+     - 51,353
+     - 6,246.5
+     - +681.8 / +1344.6
+     - +25.7 / +22.8
+     - 0
+     - 0
+     - pass
+     - 111
+     - cd685c7
 
-The commands were ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d (``iqest`` was run again since), ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``make pnr PNR_RUNS=<run> NUM_CORES=3`` for ``lane_fsync``, ``lane_xpose_out``, ``iqest``, ``xpose_in`` and ``slip``. ``iqest`` reads the estimator with the 18-bit sum of C of commit e74e99f, applied alone to commit c46b1f8, and its largest process peaked at 4.6 GB. The RTL of ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, nor has that of ``lds_fsync_lane`` since commit 1f9bbe4. The other passing blocks changed after commit 78e178d and were not laid out again.
+The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 3.2 GB (``lane_slip``), 4.1 GB (``lane_xpose_out``), 5.6 GB (``lane_fsync``) and 7.0 GB (``lane_pll``). The RTL of these blocks is that of the present commit. The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
 
-``lane_xpose_out`` is routed with no violation and passes its reset check (router peak 3.8 GB), and fails hold at the fast corner by 6.1 ps, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners. The hold repair after clock tree synthesis works on placement parasitics with no margin. The bank runs now repair hold with a margin of 20 ps (Settings of single runs), which has not been through a run.
+``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the bank runs (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
 
-``slip`` was run with the settings of its row in Settings of single runs on the 64-QAM slip rules of commit fc18dd7 (``make pnr PNR_RUNS=slip NUM_CORES=3``, started at 04:08 UTC). Its die of 59.8 um by 175.5 um holds the 4,107 pins in 4,842 slots, and global routing finished with no overflow, +634.2 ps of setup and +19.7 ps of hold slack at the slow corner. The first pass of the detailed router took 30 minutes and ended with 13,259 violations at a peak of 9.1 GB, against 9.6 GB at 70% of the pass at 50% on the dense grid. The first repair pass had 9,858 violations at 30% of its work tiles and 9.9 GB of resident memory when these figures were recorded, so the run has no routed netlist, no figure at the fast corner and no reset check.
+``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement.
 
-``xpose_in`` (30%, halo 6 um) passed global routing with no overflow and was stopped in the first pass of the detailed router at 17.8 GB with a fifth of the pass done. Its settings of Settings of single runs have not been through a run, because one layout runs at a time on this machine and no slot was left in which it could end. Earlier ``slip`` runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass, and at 57% and 65% in a square die the flow stopped in pin placement.
+``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
 
-``lane_bps`` and ``xpose_out`` were not laid out on the present RTL. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist.
+``lane_bps`` was not laid out on the present RTL. ``xpose_out`` was started with the settings of ``xpose_in`` on commit a761f5d (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) and stopped in global placement to leave memory for a CI run, so it has no layout. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist.

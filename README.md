@@ -83,7 +83,7 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures (`doc/synthesis.rst`). A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes (`make synth` with `SYN_RUNS` naming the runs, `NUM_CORES` of 1 or 2, on a machine shared with layout runs and tests). Each run was made on the last commit before the RTL it reads changed, or later, so every row but `top_l8` holds the RTL of commit 415ea4d, the RTL of the mend named in its commit column, or the present RTL (commit cd685c7). Each mend was applied to commit c46b1f8, alone or together with the other commit named in its row. `lane_fsync` and `fsync` read both mends of lds_fsync (the verify result before a hit of commit 894ad0c and the energy floor of the hunt of commit 7950632). The rows of commit cd685c7 include the loose 64-QAM pilots of `lds_slip_lane` and the end bounds that `lds_slip_lane` and `lds_xpose_out` take from one function of `lds_pkg`, with the 64-QAM bound at 7/64 turn. They were made with `make synth SYN_RUNS="lane_slip slip xpose_out" NUM_CORES=2` (whose `xpose_out` run failed for lack of the bank and side table abstracts), then `SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"` and `SYN_RUNS="lane_xpose_in xpose_in mon"`, each with `BUILD=build_syn` and `NUM_CORES=2`. The `pll` row, which contains the estimator, was made on commit 32ef22e of the integration branch, with the 18-bit sum of commit e74e99f and the head-phase pair test in a stage of its own. The 8-lane top around the lane and slice abstracts (`top_l8`, 4,131 s, with its worst path inside the lane command copies of `lds_bps`) was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated, and neither was `top_l8_units`.
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit, except `top_l8`, which was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|
@@ -99,9 +99,9 @@ Every figure below names the make target that measured it. Targets are the requi
 | `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
 | `fsync` | 385,449 | 60,837 | 30 | +21.1 | 894ad0c and 7950632 |
-| `foe` | 163,798 | 20,849 | 0 | +515.7 | fae3382 |
+| `foe` | 165,343 | 21,022 | 0 | +541.5 | a761f5d |
 | `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
-| `pll` | 447,911 | 53,297 | 0 | +428.1 | 32ef22e |
+| `pll` | 472,359 | 56,143 | 0 | +420.9 | a349adf |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
 | `bps` | 876,470 | 117,134 | 64 | +304.6 | 78e178d |
 | `slip` | 49,974 | 6,049 | 0 | +926.7 | cd685c7 |
@@ -111,7 +111,9 @@ Every figure below names the make target that measured it. Targets are the requi
 | `mon` | 16,822 | 2,265 | 0 | +954.2 | cd685c7 |
 | `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 | 78e178d |
 
-The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` failed at -7982.5 ps on commit bb2e681 on the configuration nets of the PLL lanes, each driven by one gate to every lane. The lane control and C now leave registers with one copy per group of 8 lanes, and `full_pll` passes on commit 402ca84 (`make synth SYN_RUNS="lane_pll lane_headphase full_pll"`, 4,299 s) with +369.9 ps in the lanes and +461.1 ps in its own logic, from `xin_pll_ctl` through 31 levels to a copy of C. That commit precedes the restart bound of the departure check in `lds_pll_seed`, whose seed strobe, `first_q` and `offset_q` still reach every lane. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run.
+The `pll` row holds the pair test of the head phase turned back by the FOE word (`make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2`), and the `foe` row the stepped heads of the FOE window (`make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`).
+
+The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` passes on commit 402ca84 with the lane control and C copied per group of 8 lanes, before the restart bound of the departure check and the turned pair test. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run (`doc/synthesis.rst`).
 
 | Run | Result | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|---|
@@ -125,25 +127,25 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, and times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners. It then starts the routed netlist from unknown state in Icarus and checks that every control output is known after reset. The runs below were made on the RTL of commit 78e178d (the slices on commit 40bf21e, whose RTL is the same), except `lane_fsync` (commit 1f9bbe4), `slip` (the 64-QAM slip rules of commit fc18dd7), `lane_xpose_out` (commit c46b1f8) and `iqest` (the 18-bit sum of C of commit e74e99f, largest process 4.6 GB), with `NUM_CORES` of 2 or 3, beside synthesis and tests, so the wall times are long. Ten of the thirteen blocks laid out pass, and `slip` was still in detailed routing when these figures were recorded, with every net routed, no router violation, no negative setup or hold slack at either corner and a passing reset check. `mon`, which failed global routing on an earlier commit, passes with its readback table.
+`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. The rows of commit cd685c7 and later read the present RTL of their blocks (`make pnr PNR_RUNS=<runs>` with `NUM_CORES` of 2 or 3, beside other layout runs and tests). The older rows were made on commit 78e178d (the slices on commit 40bf21e) and `iqest` on commit e74e99f, and the module files of those blocks have not changed since (the packages they read changed only in a type, functions and constants that those modules do not use).
 
-| Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `iqest` | PASS | 6_final | 11178 | 1369.8 | 600.4 / 1325.9 | 42.7 / 38.0 | 0 | 0 | pass | 55 |
-| `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 |
-| `lane_slip` | PASS | 6_final | 6744 | 794.0 | 527.7 / 1299.2 | 66.5 / 37.1 | 0 | 0 | pass | 36 |
-| `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 |
-| `lane_pll` | PASS | 6_final | 21658 | 2587.0 | 188.6 / 1147.9 | 46.3 / 33.2 | 0 | 0 | pass | 36 |
-| `mon` | PASS | 6_final | 16961 | 2353.8 | 630.7 / 1054.5 | 30.3 / 31.9 | 0 | 0 | pass | 27 |
-| `lane_headphase` | PASS | 6_final | 431 | 59.5 | 1595.8 / 1792.5 | 26.8 / 37.1 | 0 | 0 | pass | 6 |
-| `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 |
-| `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 |
-| `lane_xpose_out` | FAIL | 6_final | 1585 | 5789.9 | 1391.3 / 1613.9 | 33.4 / -6.1 | 0 | 0 | pass | 53 |
-| `lane_fsync` | PASS | 6_final | 16975 | 1937.6 | 159.0 / 857.1 | 93.1 / 51.5 | 0 | 0 | pass | 50 |
-| `xpose_in` | FAIL | 5_1_grt | 28973 | 26154.6 | 728.9 / 1112.2 | 56.6 / 25.5 | FAIL | FAIL | no_netlist | 88 |
-| `slip` (60 %, aspect ratio 3, `syn/pdn.tcl`) | not finished | 5_2_route | - | 6330.6 with tap cells | 634.2 / - after global routing | 19.7 / - after global routing | - | 13,259 after the first pass | - | 94 when recorded |
+| Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `iqest` | PASS | 6_final | 11178 | 1369.8 | 600.4 / 1325.9 | 42.7 / 38.0 | 0 | 0 | pass | 55 | e74e99f |
+| `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 | 78e178d |
+| `lane_slip` | PASS | 6_final | 7461 | 877.6 | 628.1 / 1349.4 | 68.1 / 37.1 | 0 | 0 | pass | 17 | cd685c7 |
+| `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 | 78e178d |
+| `lane_pll` | PASS | 6_final | 21687 | 2591.2 | 282.9 / 1187.5 | 41.5 / 39.8 | 0 | 0 | pass | 44 | a761f5d |
+| `mon` | PASS | 6_final | 16961 | 2353.8 | 630.7 / 1054.5 | 30.3 / 31.9 | 0 | 0 | pass | 27 | 78e178d |
+| `lane_headphase` | PASS | 6_final | 431 | 59.5 | 1595.8 / 1792.5 | 26.8 / 37.1 | 0 | 0 | pass | 6 | 40bf21e |
+| `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 | 40bf21e |
+| `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 | 40bf21e |
+| `lane_xpose_out` | PASS | 6_final | 1796 | 5805.3 | 1388.2 / 1609.3 | 34.4 / 17.0 | 0 | 0 | pass | 26 | cd685c7 |
+| `lane_fsync` | PASS | 6_final | 17328 | 1972.8 | 147.7 / 850.5 | 79.5 / 48.7 | 0 | 0 | pass | 48 | cd685c7 |
+| `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
+| `slip` | PASS | 6_final | 51353 | 6246.5 | 681.8 / 1344.6 | 25.7 / 22.8 | 0 | 0 | pass | 111 | cd685c7 |
 
-`lane_fsync` was killed by the kernel for lack of memory beside other jobs and passes alone on commit 1f9bbe4 (`make pnr PNR_RUNS=lane_fsync NUM_CORES=3`, router peak 6.0 GB). `lane_xpose_out`, which the kernel had stopped in detailed routing beside other jobs, was run again on commit c46b1f8 (`make pnr PNR_RUNS=lane_xpose_out NUM_CORES=3`, router peak 3.8 GB). It is routed with no violation and passes its reset check, but fails hold at the fast corner by 6.1 ps, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners. The bank runs now repair hold with a margin of 20 ps (`syn/block/config.mk`), which has not been through a run. The detailed router's memory grows through its first pass with the cell count and with the core area. `slip` at 30 % utilization was killed at 11.5 GB, at 50 % (commit 8d068f4) it reached 70 % of the first pass at 9.6 GB before it passed 11.5 GB and was stopped, and at 57 % and 65 % its square die was too small for its 4,107 pins. `syn/pdn.tcl` joins the M1 and M2 rails with one V1 cut every 0.54 um instead of about 100 cuts per um2 of rows, which cut the router's growth over an empty core by a third in a probe (`doc/synthesis.rst`). With that grid, 60 % and a core three times as tall as wide, `slip` on the RTL of commit fc18dd7 (`make pnr PNR_RUNS=slip NUM_CORES=3`, started 04:08) placed its pins in 4,842 slots, passed global routing with no overflow, +634.2 ps of setup and +19.7 ps of hold slack at the slow corner, and ended the first pass of the detailed router with 13,259 violations at a peak of 9.1 GB. Its repair passes were running when these figures were recorded, so it has no routed result, no fast-corner figure and no reset check. `xpose_in` grew to 17.8 GB at 30 % with a halo of 6 um. It now takes 45 %, a halo of 4 um and the thinned grid, which have not been through a run, because only one layout runs at a time on this machine and no slot was left in which its run could end. `lane_bps` and `xpose_out` were not laid out on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either, so large parts of `rtl/` are inside no routed run. This misses the layout requirement after two attempts, and the figures above are the best.
+`slip` passes at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` was started with the settings of `xpose_in` on commit a761f5d and stopped in placement to leave memory for a CI run, so it has no layout, and neither has `lane_bps` on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The two rows of commit cd685c7 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS="xpose_in mon"`, each pair of netlists in one build.
 
@@ -153,8 +155,8 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `skew`, `demap` (around the RTL of their slices) | 78e178d |
 | `iqest` | e74e99f |
 | `fsync` (around the RTL of its lanes) | 894ad0c and 7950632 |
-| `foe` | fae3382 |
-| `pll` with `lane_pll` (before the pair test of the head phase had a stage of its own; the netlist of commit 32ef22e, which meets the clock, was not run) | 921ef50 and e74e99f |
+| `foe` | a761f5d |
+| `pll` with `lane_pll` | a349adf |
 | `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | cd685c7 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
@@ -168,7 +170,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` does not pass for every block, which misses the layout requirement, because `slip` and `xpose_in` have no routed result, `lane_xpose_out` fails hold by 6.1 ps at the fast corner, and several blocks were not laid out on the present RTL (Synthesis and layout above).
+- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` and `lane_bps` were not laid out on the present RTL, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above). Every block laid out passes.
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter).
 - A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
