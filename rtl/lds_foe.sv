@@ -581,13 +581,24 @@ module lds_foe
     span_product2_q[1] <= full_product(data1_q.y[HEAD_PILOTS-1], data1_q.y[0]);
   end
 
+  // stripped lag-1 products
+  prod_f_t [POLS-1:0][HEAD_PILOTS-2:0] term2;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < POLS; pol++) begin
+      for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
+        term2[pol][n] = turn_full(product2_q[pol][n], strip2_q[pol][n]);
+      end
+    end
+  end
+
   // pair test, a quarter or half step inside the head
   logic [POLS-1:0][HEAD_PILOTS-2:0] apart;
 
   always_comb begin
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-        apart[pol][n] = pair_apart(turn_full(product2_q[pol][n], strip2_q[pol][n]));
+        apart[pol][n] = pair_apart(term2[pol][n]);
       end
     end
     stepped = 1'b0;
@@ -614,22 +625,20 @@ module lds_foe
       count_a = '0;
       count_b = '0;
       for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-        prod_f_t term;
-        term = turn_full(product2_q[pol][n], strip2_q[pol][n]);
         case (class2_q[pol][n])
           CLASS_A: begin
-            sum_a.i = sum_a.i + FHEAD_W'(term.i);
-            sum_a.q = sum_a.q + FHEAD_W'(term.q);
+            sum_a.i = sum_a.i + FHEAD_W'(term2[pol][n].i);
+            sum_a.q = sum_a.q + FHEAD_W'(term2[pol][n].q);
             count_a = count_a + 1'b1;
           end
           CLASS_B: begin
-            sum_b.i = sum_b.i + FHEAD_W'(term.i);
-            sum_b.q = sum_b.q + FHEAD_W'(term.q);
+            sum_b.i = sum_b.i + FHEAD_W'(term2[pol][n].i);
+            sum_b.q = sum_b.q + FHEAD_W'(term2[pol][n].q);
             count_b = count_b + 1'b1;
           end
           default: begin
-            sum_eq.i = sum_eq.i + FHEAD_W'(term.i);
-            sum_eq.q = sum_eq.q + FHEAD_W'(term.q);
+            sum_eq.i = sum_eq.i + FHEAD_W'(term2[pol][n].i);
+            sum_eq.q = sum_eq.q + FHEAD_W'(term2[pol][n].q);
           end
         endcase
       end

@@ -83,7 +83,7 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit, except `top_l8`, which was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit (for `foe` up to the stripped products, now formed once for the sums and the step test of the window, which changes no logic and was not synthesized again), except `top_l8`, which was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|
