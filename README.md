@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 5969ec6, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The later commits change documents, model tools and a model test only.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 5969ec6, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The later commits change documents, model tools and a model test, and commit f3ed47a changes `rtl/lds_foe.sv` (the stripped lag-1 products of the FOE window formed once for the head sums and the step test, with no change of logic). CI was not run on f3ed47a. Lint, elaboration, the `dv/unit/fsync` cases and the 13 FOE cases of `dv/top/top_directed8` passed on it.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
