@@ -103,8 +103,8 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
      - A in grid units
      - G in input least significant bits
    * - QPSK
-     - 0
-     - 0
+     - 1
+     - 1/64
      - 24
    * - 16-QAM
      - 48
@@ -115,11 +115,13 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
      - 4
      - 64
 
-A component exactly at the margin passes, and for QPSK a zero component passes whatever the sign of the pilot. A passing pilot is strong when both components of c_k also lie on the pilot's side by at least the guard margin G of the format, and weak otherwise. Only the guard segments use this.
+A component exactly at the margin passes. A passing pilot is strong when both components of c_k also lie on the pilot's side by at least the guard margin G of the format, and weak otherwise. Only the guard segments use this.
 
 In 64-QAM a passing pilot is loose when the magnitudes of the two components of c_k differ by ``LOOSE`` = 48 input least significant bits (3 grid units) or more, ``||c_k,I| - |c_k,Q|| >= 48``. A pilot lies on a diagonal, so a pilot turned by phi gives a difference of 224 sin(phi), and the bound is reached at 12.4 degrees, where the outer points of the data next to it no longer lie in their decision regions. Only the segment rule uses this (Loose pilots below). A half turn keeps both magnitudes, so the lanes form the difference for p'' and q'' only. The margin leaves a true pilot 1.5 grid units of noise per component in 16-QAM and 3 grid units in 64-QAM. A 16-QAM data symbol that is not an outer corner fails with every turn, and so does a 64-QAM symbol with a component of magnitude 1 or 3. The largest failing level, 1 in 16-QAM and 3 in 64-QAM, lies 0.5 and 1 grid unit inside the margin. A 64-QAM symbol whose components both have magnitude 5 or 7 passes.
 
-A QPSK pilot cannot fail while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. One candidate then lies in the pilot's quadrant, axes included, and every candidate at the same or a smaller distance lies there too. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below, by the head checks of lds_fsync and by the erasure of turns without a clean next lane in lds_xpose_out.
+A QPSK pilot fails only on an axis while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. When both components of p'' are nonzero, one candidate then lies inside the pilot's quadrant and every candidate at the same or a smaller distance lies there too. A symbol with a zero component gives four candidates on the axes and fails in every turn. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can also fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below, by the head checks of lds_fsync and by the erasure of turns without a clean next lane in lds_xpose_out.
+
+A loss of signal that the equalizer delivers as all-zero input reaches lds_slip as p'' = q'' = 0, apart from the few symbols that the skew FIR reaches from the signal at its edges. Zero pilots fail in every format, so a silent head fails, the segments from the last pilot before the silence on are erased by the segment rule, and no silent pilot can confirm a missed head in lds_xpose_out or take part in the tail rule, the guard segments or the foreign flag as a passing pilot. The QPSK margin of one least significant bit exists for this case. With a margin of 0 a zero pilot passes in turn 0, so every pilot of a silent sub-block agrees with every other. Low-level noise in place of the zeros gives pilots that pass with random turns, as data read at pilot positions after a symbol shift does, and is erased by the same rules as a shift.
 
 The four head pilots (n = 0 to 3) give one decision for the head. Each passing head pilot votes for its own k. The head's k is the turn with the most votes, the lowest k among equal counts, and the head passes when that turn has at least three votes. A failing head pilot does not vote.
 

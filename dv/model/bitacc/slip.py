@@ -2,8 +2,9 @@ import numpy as np
 
 from .fixed import HEAD_PILOTS, lfsr_step, pilot_positions
 
-# pass margin per format in input lsbs
-PASS_MARGIN = (0, 48, 64)
+# Pass margin per format in input lsbs. A QPSK pilot needs both components off the axes, because a zero pilot
+# from a loss of signal would otherwise pass in every turn.
+PASS_MARGIN = (1, 48, 64)
 # a passing pilot at least this far on its side cannot have been turned by noise
 GUARD_MARGIN = (24, 48, 64)
 # A passing 64-QAM pilot whose components differ in magnitude by this much is turned by 12.4 degrees or more, which

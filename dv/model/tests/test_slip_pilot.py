@@ -6,7 +6,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import float_model  # noqa: E402
-from bitacc import fixed, slip  # noqa: E402
+from bitacc import fixed, slip, xpose_out  # noqa: E402
 
 FORMATS = ("qpsk", "16qam", "64qam")
 
@@ -58,19 +58,44 @@ def test_16qam_margin_edge_in_lsbs():
     assert passed.tolist() == [True, False, True, False]
 
 
-def test_qpsk_pilots_always_pass():
+def test_qpsk_pilots_pass_off_the_axes():
     rng = np.random.default_rng(11)
     points = rng.integers(-2048, 2048, size=(4000, 2))
+    points[:40, rng.integers(0, 2)] = 0
     pilots = (2 * rng.integers(0, 2, size=(4000, 2)) - 1) * 64
+    off_axes = (points != 0).all(axis=-1)
     _, passed = bitacc_check(points, pilots, 0)
-    assert passed.all()
+    assert np.array_equal(passed, off_axes)
     _, passed = float_check(points / 64, pilots / 64, 0)
-    assert passed.all()
+    assert np.array_equal(passed, off_axes)
 
-    # on the axes and at the origin
-    edge = [[0, 0], [0, 40], [-40, 0], [0, -40], [40, 0]]
-    _, passed = bitacc_check(edge, [[64, 64]] * 5, 0)
-    assert passed.all()
+    # a zero component fails in every turn, so a silent pilot never passes
+    edge = [[0, 0], [0, 40], [-40, 0], [0, -40], [40, 0], [1, 1], [-1, 1]]
+    _, passed = bitacc_check(edge, [[64, 64]] * 7, 0)
+    assert passed.tolist() == [False] * 5 + [True, True]
+
+
+def test_silent_qpsk_sub_block_is_erased_and_leaves_its_missed_head_unconfirmed():
+    lanes, s, period = 3, 256, 32
+    seeds = np.array([0x7FFF, 0x1234, 0x0F0F])
+    cfg = fixed.Config(fmt=0, s_half=1, p_sel=0)
+    positions, reference = slip.pilot_reference(seeds, s, period, 0, 6, 1)
+    values = np.zeros((2, lanes, s, 2), dtype=np.int64)
+    values[:, :, positions] = reference
+
+    # lane 1 silent throughout, lane 2 from symbol 100 in X only
+    values[:, 1] = 0
+    values[0, 2, 100:] = 0
+    q = np.stack([-values[..., 1], values[..., 0]], axis=-1)
+    turn, erase = slip.run(values, q, seeds, cfg, s)
+    assert not erase[:, 0].any() and not turn.any()
+    assert erase[:, 1].all()
+    assert erase[0, 2].tolist() == [False] * 3 + [True] * 5 and not erase[1, 2].any()
+
+    # the heads of the silent lanes miss, and their pilots confirm neither
+    miss = np.array([False, True, True])
+    assert xpose_out.unconfirmed(miss, erase, s, period).tolist() == [False, True, True]
+    assert xpose_out.head_erase(miss, False, erase, s, period).all()
 
 
 def test_64qam_component_of_3_fails_and_5_passes():
