@@ -94,7 +94,7 @@ module lds_slip
       end
       default: begin
         level  = LEVEL_W'(1 << 6);
-        margin = '0;
+        margin = LEVEL_W'(MARGIN_QPSK);
       end
     endcase
   end

@@ -17,7 +17,7 @@ GRID = {0: 6, 1: 5, 2: 4}
 BITS = {0: 1, 1: 2, 2: 3}
 OUTER = {0: 1, 1: 3, 2: 7}
 P_OF = {0: 32, 1: 64, 2: 128}
-PASS_MARGIN = {0: 0, 1: 48, 2: 64}
+PASS_MARGIN = {0: 1, 1: 48, 2: 64}
 GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 LOOSE = {2: 48}
 END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
@@ -176,6 +176,7 @@ def quantize(v):
 #   pilotturn: the pilot at symbol reads the turn value
 #   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
 #   endsum: the end check of the lane and polarization sums to value (symbol unused)
+#   silence: p'' and q'' are zero from symbol up to value, or to the end of the sub-block when value is None
 # Without endsum, the end sum is the quarter turns that the last symbol still needs after the applied turn, plus
 # noise within 40 units.
 CASES = {
@@ -219,11 +220,23 @@ CASES = {
                          ("edgepilot", 1, 0, 96, (0, -1)), ("edgepilot", 1, 1, 2, (1, -1)),
                          ("edgepilot", 2, 0, 0, (1, 0)), ("edgepilot", 3, 1, 160, (0, 0)),
                          ("edgepilot", 2, 1, 192, (1, 0)), ("edgepilot", 1, 1, 128, (0, 0)),
+                         ("edgepilot", 0, 0, 128, (1, -1)), ("edgepilot", 2, 0, 224, (0, -1)),
+                         ("edgepilot", 3, 1, 64, (1, -1)), ("edgepilot", 0, 1, 192, (0, -1)),
                          ("step", 3, 0, 100, 2)]),
         (0, 1, 0, 0.25, [("edgepilot", 0, 1, 128, (0, 0)), ("edgepilot", 1, 0, 192, (1, 0)),
                          ("edgepilot", 2, 1, 256, (0, -1)), ("edgepilot", 3, 0, 320, (1, -1)),
                          ("edgepilot", 0, 0, 384, (1, 0)), ("edgepilot", 1, 1, 448, (0, 0)),
-                         ("edgepilot", 3, 1, 64, (1, 0)), ("step", 2, 0, 300, 1)]),
+                         ("edgepilot", 3, 1, 64, (1, 0)), ("edgepilot", 3, 1, 128, (1, -1)),
+                         ("edgepilot", 0, 0, 256, (0, -1)), ("edgepilot", 0, 0, 320, (0, -1)),
+                         ("step", 2, 0, 300, 1)]),
+    ],
+    "silence": [
+        (0, 0, 1, 0.2, [("silence", 0, 0, 0, None), ("silence", 0, 1, 0, None), ("silence", 1, 0, 100, None),
+                        ("silence", 2, 1, 2, 130), ("silence", 3, 0, 64, 65), ("silence", 3, 1, 224, None)]),
+        (0, 1, 0, 0.2, [("silence", 0, 1, 0, 4), ("silence", 1, 0, 256, None), ("silence", 1, 1, 256, None),
+                        ("silence", 2, 0, 0, None), ("silence", 3, 1, 448, None)]),
+        (0, 2, 0, 0.2, [("silence", 0, 0, 0, None), ("silence", 2, 1, 300, None)]),
+        (1, 0, 1, 0.1, [("silence", 1, 1, 0, None), ("silence", 3, 0, 100, None)]),
     ],
     "guard": [
         (0, 0, 0, 0.1, [("step", 0, 0, 100, 1), ("guardpilot", 0, 0, 128, (0, -1)),
@@ -359,6 +372,10 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                     parts = [ring, ring]
                     parts[value[0]] = GUARD_MARGIN[fmt] + value[1]
                     exact[sym] = sign_i * parts[0] + 1j * sign_q * parts[1]
+            silent = np.zeros(n, dtype=bool)
+            for kind, ev_lane, ev_pol, sym, value in events:
+                if kind == "silence" and (ev_lane, ev_pol) == (lane, pol):
+                    silent[sym:value] = True
             for j in range(n):
                 s = syms[pol][j] * (1 << g)
                 s = s + noise * (1 << g) * (rng.normal() + 1j * rng.normal())
@@ -367,6 +384,8 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                 pq[lane][pol][j] = (quantize(p), quantize(q))
                 if j in wrong:
                     pq[lane][pol][j] = (wrong[j], wrong[j])
+                if silent[j]:
+                    pq[lane][pol][j] = ((0, 0), (0, 0))
     return n, period, pq
 
 
@@ -586,10 +605,19 @@ def build_case(name, plan, outdir):
                             foreign_seen[flags[pol][lane]] += 1
             side_lines.append(pack_side(cycle, s == segs - 1, s, turns, erases, cut, flags))
         scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs)
-        if fmt == 0 and not any(event[0] == "qpskfail" for event in events):
-            assert all(check[1] for lane_checks in checks for check in lane_checks.values()), (name, "qpsk fail")
+        # a qpsk pilot with a signal fails only when an event puts it on or beyond an axis
+        if fmt == 0:
+            placed = {(event[1], event[2], event[3]) for event in events if event[0] in ("qpskfail", "edgepilot")}
+            silent = [event[1:] for event in events if event[0] == "silence"]
+            for lane in range(LANES):
+                for (pol, sym), check in checks[lane].items():
+                    quiet = any((lane, pol) == (ev_lane, ev_pol) and first <= sym < (n if last is None else last)
+                                for ev_lane, ev_pol, first, last in silent)
+                    assert check[1] or quiet or (lane, pol, sym) in placed, (name, "qpsk fail", lane, pol, sym)
         if name == "qpsk_pass":
-            assert all(frame_totals[pol][1] == 0 for pol in range(POLS)), (name, "failed head", frame_totals)
+            on_axis = [sum(1 for event in events if event[0] == "edgepilot" and event[2] == pol and event[3] >= 4
+                           and event[4][1] < 0) for pol in range(POLS)]
+            assert [frame_totals[pol][1] for pol in range(POLS)] == on_axis, (name, "failed pilots", frame_totals)
     for _ in range(12):
         in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
     held = np.zeros((POLS, LANES, 2), dtype=bool)
@@ -669,13 +697,15 @@ def scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs):
             assert erased[seg] == (value[1] < 0), (name, "guard pilot erasure", lane, pol, sym, erased)
         elif kind == "edgepilot":
             edge_seen.add((value[1] >= 0, target[value[0]] > 0))
-            if fmt == 0:
-                assert ok, (name, "qpsk edge pilot failed", sym, cand)
-            else:
-                assert chosen == need and ok == (value[1] >= 0), (name, "edge pilot", sym, cand, target)
+            assert chosen == need and ok == (value[1] >= 0), (name, "edge pilot", sym, cand, target)
+        elif kind == "silence":
+            last = segs * period if value is None else value
+            for pilot in [j for j in range(sym, last) if j < 4 or j % period == 0]:
+                assert not checks[lane][(pol, pilot)][1], (name, "silent pilot passed", lane, pol, pilot)
+                for seg in {max(pilot // period - 1, 0), pilot // period}:
+                    assert erased[seg] or seg >= cuts[lane][pol], (name, "silent segment kept", lane, pol, seg)
     if any(e[0] == "edgepilot" for e in events):
-        # qpsk needs a zero component on a negative pilot, where a slicer match would fail
-        wanted = {(True, False)} if fmt == 0 else {(True, True), (True, False), (False, True), (False, False)}
+        wanted = {(True, True), (True, False), (False, True), (False, False)}
         assert wanted <= edge_seen, (name, "edge pilots miss a side", edge_seen)
 
 
