@@ -1956,7 +1956,7 @@ Quarter and half steps at every pilot position class were passed through the bit
    * - PS3
      - QPSK at 10.43 dB, P = 64, a loss of signal delivered as all-zero input from symbol 256 of a superframe while locked. A QPSK pilot with a zero component passed, so the zero pilots of the silent sub-blocks passed in turn 0 and, at N = 8, confirmed the heads that the fsync check missed. The silent slots left without the erasure flag and with zero LLRs until the lock was dropped, while use case 6 asks for the erasure flag on output during recovery. At P = 128 (N = 4) they were erased, and in 16-QAM a zero pilot failed. At S = 256 and P = 32 with SYNC L of 9 to 15 the lock holds through the zero superframe, and 112 of its segments left unflagged.
      - medium
-     - Fixed. The QPSK pass margin is one least significant bit, so a pilot component must lie strictly on the pilot's side and a zero pilot fails in every turn (slip chapter, Pilot check). Every rule that takes a passing pilot (head vote, segment rule, tail rule, guard segments, foreign flag and the confirmation of missed heads) is mended by that one check. In ``top_directed8/qpsk_erasure`` the erased segments rise from 21 to 24 of 1,408, within the limit of 28, and the QPSK acceptance cases keep every LLR equal to the model.
+     - Fixed. The QPSK pass margin is one least significant bit, so a pilot component must lie strictly on the pilot's side and a zero pilot fails in every turn (slip chapter, Pilot check). Every rule that takes a passing pilot (head vote, segment rule, tail rule, guard segments, foreign flag and the confirmation of missed heads) is mended by that one check. In ``top_directed8/qpsk_erasure`` the erased segments rise from 21 to 24 of 1,408, within the limit of 28, and the model's mean over the five seeds of the slip chapter (Tail rule) moves from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``).
      - ``top_directed8/silence_qpsk``, ``top_directed8/silence_n8_qpsk``, ``dv/unit/slip`` case ``silence``, ``test_slip_pilot.py``
    * - PS4
      - 64-QAM at 25.58 dB with the impairment set, 300 MHz and a skew of 0.15T to 0.2T, the top of the range in the requirements. The skew taps do not converge. At LANES = 8, 30 % to 100 % of the slots are erased, and the unerased data carry a hard-decision BER of 2.6e-2 to 3.6e-2 at 0.15T and 8e-2 to 1.3e-1 at 0.18T and 0.2T. In the model at LANES = 128 and 0.2T, output superframes 1 and 2 erase 86 % and 90 % of the slots, and the rest carry a BER of 0.10. At 0.12T the BER falls from 6.7e-3 to 3.2e-3 over three superframes, and 16-QAM at 0.2T and 17.17 dB leaves 5e-3 to 6e-3. The floating-point model on the channel of ``qam64_impaired`` at 0.2T and LANES = 8 over six superframes erases 81 % and leaves a BER of 0.106 on the rest (``python3 dv/model/float_model.py`` on that case file with the skew changed), so the limit lies in the method rather than in the fixed-point chain.

@@ -308,6 +308,8 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
 
 Segments erased by several causes make up 0.14 % at 9.8 dB and 0.06 % at 10.43 dB. The erasure of turns without a clean next lane of lds_xpose_out erased 5 segments beyond the other rules at 9.8 dB, all with SEED 401, and none at 10.43 dB (printed as turns without a clean next lane only), because without a slip a QPSK lane changes its turn only when three or more of its pilots are turned alike by noise. Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 4.34 % at 9.8 dB and 2.02 % at 10.43 dB, of which 1.86 % and 0.76 % by the head checks alone. On the model of commit e95eb9f, before the erasure of turns without a clean next lane and of shifted lanes, the guard segments and the guard margin raised the erased share from 2.09 % to 2.13 % at 9.8 dB and from 1.03 % to 1.05 % at 10.43 dB. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
+The QPSK pass margin of one least significant bit fails the pilots that noise puts on an axis as well. With the same command and seeds on the present model, the margin moved the erased share from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB, and the failed in-body pilots at 9.8 dB from 54 to 64 of 33,040. ``top_directed8/qpsk_erasure`` erases 24 of its 1,408 segments, against 21 with a margin of 0.
+
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1
 
