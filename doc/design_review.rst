@@ -1954,7 +1954,7 @@ Quarter and half steps at every pilot position class were passed through the bit
      - Open. Not analysed beyond the output.
      - ``top_directed8/step_end_pull_64qam`` (fails, listed)
    * - PS3
-     - QPSK at 10.43 dB, P = 64, a loss of signal delivered as all-zero input from symbol 256 of a superframe while locked. A QPSK pilot with a zero component passed, so the zero pilots of the silent sub-blocks passed in turn 0 and, at N = 8, confirmed the heads that the fsync check missed. The silent slots left without the erasure flag and with zero LLRs until the lock was dropped, while use case 6 asks for the erasure flag on output during recovery. At P = 128 (N = 4) they were erased, and in 16-QAM a zero pilot failed. At S = 256 and P = 32 with SYNC L of 9 to 15 the lock holds through the zero superframe, and 112 of its segments left unflagged.
+     - QPSK at 10.43 dB, P = 64, a loss of signal delivered as all-zero input from symbol 256 of a superframe while locked. A QPSK pilot with a zero component passed, so the zero pilots of the silent sub-blocks passed in turn 0 and, at N = 8, confirmed the heads that the fsync check missed. The silent slots left without the erasure flag and with zero LLRs until the lock was dropped, while use case 6 asks for the erasure flag on output during recovery. At P = 128 (N = 4) they were erased, and in 16-QAM a zero pilot failed. At S = 256 and P = 32 with SYNC L of 9 or more the lock holds through a zero superframe, and in ``top_directed8/silence_n8_qpsk`` (L = 15) 112 of its segments left unflagged.
      - medium
      - Fixed. The QPSK pass margin is one least significant bit, so a pilot component must lie strictly on the pilot's side and a zero pilot fails in every turn (slip chapter, Pilot check). Every rule that takes a passing pilot (head vote, segment rule, tail rule, guard segments, foreign flag and the confirmation of missed heads) is mended by that one check. In ``top_directed8/qpsk_erasure`` the erased segments rise from 21 to 24 of 1,408, within the limit of 28, and the model's mean over the five seeds of the slip chapter (Tail rule) moves from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``).
      - ``top_directed8/silence_qpsk``, ``top_directed8/silence_n8_qpsk``, ``dv/unit/slip`` case ``silence``, ``test_slip_pilot.py``
