@@ -12,7 +12,7 @@ package lds_slip_pkg;
   localparam int unsigned VOTE_W = 3;
   localparam int unsigned HEAD_PASS = 3;
   localparam int unsigned WRITE_STAGE = 3;
-  // a zero component must fail a qpsk pilot, or a loss of signal passes in every turn
+  // a zero component must fail a qpsk pilot, or the zeros of a lost signal pass
   localparam int unsigned MARGIN_QPSK = 1;
   localparam int unsigned MARGIN_QAM16 = 48;
   localparam int unsigned MARGIN_QAM64 = 64;

@@ -162,7 +162,7 @@ A pilot slot therefore carries the erasure of the segment it opens, except for t
 
 Lane k is confirmed when its own clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). This holds for lane LANES - 1 as well. Its clean bit is final with the last side write of its own superframe, so ``sb_miss[LANES - 1]`` is confirmed by that bit in the flags above and in the miss count. Only a change of turn in lane LANES - 1 never has a clean next lane (Turns without a clean next lane), because that would take the clean bit of sub-block 0 of the next superframe. The tail status is used as it is.
 
-A sub-block that carries a loss of signal, all-zero input included, is never confirmed, because its zero pilots fail (slip chapter, Pilot check) and the failure erases a segment by the segment rule, which clears its clean bit.
+A sub-block with pilots in all-zero input is never confirmed, because zero pilots fail (slip chapter, Pilot check) and a failed pilot erases a segment by the segment rule, which clears the clean bit.
 
 Turns without a clean next lane
 -------------------------------

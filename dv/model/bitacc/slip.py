@@ -2,8 +2,8 @@ import numpy as np
 
 from .fixed import HEAD_PILOTS, lfsr_step, pilot_positions
 
-# Pass margin per format in input lsbs. A QPSK pilot needs both components off the axes, because a zero pilot
-# from a loss of signal would otherwise pass in every turn.
+# Pass margin per format in input lsbs. A QPSK pilot needs both components off the axes, because the zero pilots
+# of a lost signal would otherwise pass.
 PASS_MARGIN = (1, 48, 64)
 # a passing pilot at least this far on its side cannot have been turned by noise
 GUARD_MARGIN = (24, 48, 64)
