@@ -165,6 +165,11 @@ def transmit(case, events):
     scaled = np.stack([analog.real, analog.imag], axis=-1) * grid
     iq = np.clip(np.floor(scaled + 0.5), -limit, limit - 1).astype(np.int64)
 
+    # an equalizer without signal may also deliver weak noise, drawn in input LSB and rounded
+    for start, length, sigma, seed in events.get("noise_fills", []):
+        noise = sigma * np.random.default_rng(int(seed)).standard_normal((2, int(length), 2))
+        iq[:, start:start + length] = np.clip(np.floor(noise + 0.5), -limit, limit - 1)
+
     beats = iq.reshape(2, count // case.lanes, case.lanes, 2).transpose(1, 0, 2, 3)
     sizes = [config.symbols for config in configs]
     starts = case.stream_offset + np.concatenate([[0], np.cumsum(sizes)[:-1]])
@@ -258,7 +263,7 @@ def moved_rows(case, events, received, frames, lanes):
 
 
 def moved_unerased(frames, rows, lanes):
-    """Moved data slots that leave without the erasure flag, per output superframe and polarization."""
+    """Marked data slots that leave without the erasure flag, per output superframe and polarization."""
     found = []
     beat = 0
     for index, frame in enumerate(frames):
@@ -432,6 +437,15 @@ def build(name, out, lanes, reference=None, count_erasures=False, foe_words=Fals
         moved_slots = np.concatenate([moved, moved], axis=1).astype(np.int64)
         make_vectors.write_rows(Path(out) / "moved_mask.hex", make_vectors.hex_rows(moved_slots, 1))
 
+    # slots of a silence carry no signal, so every one of them that leaves must be erased
+    if events.get("zero_check"):
+        silent = np.zeros(symbols.shape, bool)
+        for start, length in events.get("silences", []):
+            silent |= (symbols >= start) & (symbols < start + length)
+        zero_rows = data_rows & silent
+        zero_slots = np.concatenate([zero_rows, zero_rows], axis=1).astype(np.int64)
+        make_vectors.write_rows(Path(out) / "zero_mask.hex", make_vectors.hex_rows(zero_slots, 1))
+
     # the framing that a case must reach, checked on the model so that the stimulus keeps doing its job
     if "first_superframe_beat" in events:
         first = frames[0]["stream_symbol"] // lanes if frames else None
@@ -445,6 +459,9 @@ def build(name, out, lanes, reference=None, count_erasures=False, foe_words=Fals
     if events.get("moved_check", shifted):
         keys["moved_check"] = 1
         keys["model_moved_unerased"] = sum(count for _, _, count, _ in moved_unerased(frames, moved, lanes))
+    if events.get("zero_check"):
+        keys["zero_check"] = 1
+        keys["model_zero_unerased"] = sum(count for _, _, count, _ in moved_unerased(frames, zero_rows, lanes))
 
     # a head that misses the fsync check while the pilots of its lane all pass, erased at N below 8 only
     if "missed_head_symbol" in events:

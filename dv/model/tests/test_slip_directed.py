@@ -244,3 +244,14 @@ def test_lanes_pulling_in_after_a_relock_keep_their_data(monkeypatch):
     monkeypatch.setattr(slip, "foreign_tracking", lambda foreign, lock, qam: np.array(foreign, dtype=bool))
     report = directed.recovery_report("top_dir_stress_pull_qpsk", LANES)
     assert report["data_after"] is not None and report["data_after"] >= report["limit"]
+
+
+def test_noise_fill_replaces_only_its_stretch_with_rounded_noise():
+    case, events = directed.load("top_dir_silence_n8_qpsk", 8)
+    clean = directed.transmit(case, dict(events, silences=[]))
+    filled = directed.transmit(case, dict(events, silences=[], noise_fills=[[6144, 2048, 10, 1]]))
+    noise = filled.iq[:, 6144:8192]
+    assert abs(noise.std() - 10) < 0.3
+    assert abs(noise.mean()) < 0.3
+    assert np.array_equal(filled.iq[:, :6144], clean.iq[:, :6144])
+    assert np.array_equal(filled.iq[:, 8192:], clean.iq[:, 8192:])

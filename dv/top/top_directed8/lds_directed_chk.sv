@@ -33,6 +33,7 @@ module lds_directed_chk;
   int foe_limit;
   int foe_fail_window;
   int moved_check;
+  int zero_check;
   int foe_refuse_window;
   int foe_words;
 
@@ -65,6 +66,10 @@ module lds_directed_chk;
   int unsigned moved_slots = 0;
   int unsigned moved_unerased = 0;
   string moved_first;
+  logic [SLOTS-1:0] zero_mem[int];
+  int unsigned zero_slots = 0;
+  int unsigned zero_unerased = 0;
+  string zero_first;
   int unsigned head_slots = 0;
   int unsigned head_erased = 0;
   int unsigned foe_updates = 0;
@@ -114,6 +119,7 @@ module lds_directed_chk;
     foe_limit = tb.meta_key("foe_limit", -1);
     foe_fail_window = tb.meta_key("foe_fail_window", 0);
     moved_check = tb.meta_key("moved_check", 0);
+    zero_check = tb.meta_key("zero_check", 0);
     foe_refuse_window = tb.meta_key("foe_refuse_window", 0);
     foe_words = tb.meta_key("foe_words", -1);
     if (foe_words > 0) $readmemh({tb.vec_dir, "/foe_words.hex"}, foe_word_mem, 0, foe_words - 1);
@@ -121,6 +127,8 @@ module lds_directed_chk;
       $readmemh({tb.vec_dir, "/window_mask.hex"}, window_mem, 0, tb.meta_out_beats - 1);
     if (moved_check != 0 && tb.meta_out_beats > 0)
       $readmemh({tb.vec_dir, "/moved_mask.hex"}, moved_mem, 0, tb.meta_out_beats - 1);
+    if (zero_check != 0 && tb.meta_out_beats > 0)
+      $readmemh({tb.vec_dir, "/zero_mask.hex"}, zero_mem, 0, tb.meta_out_beats - 1);
     keys_read = 1'b1;
   endfunction
 
@@ -204,20 +212,20 @@ module lds_directed_chk;
     end
   endfunction
 
-  // data slots that carry a symbol sent at another position, wrong output unless erased
-  function automatic void count_moved();
+  // marked data slots that must leave erased, such as moved symbols or a silence
+  function automatic void count_marked(input logic [SLOTS-1:0] marked, inout int unsigned slots,
+                                       inout int unsigned unerased, inout string first);
     int unsigned block_beats;
-    if (!moved_mem.exists(beat)) return;
     block_beats = meta_s / LANES;
     for (int slot = 0; slot < int'(SLOTS); slot++) begin
-      if (!moved_mem[beat][slot]) continue;
-      moved_slots++;
+      if (!marked[slot]) continue;
+      slots++;
       if (tb.m_axis_tuser[2*slot+1]) continue;
-      if (moved_unerased == 0)
-        moved_first = $sformatf("output superframe %0d pol %s sub-block %0d symbol %0d", superframe,
-                                (slot >= int'(LANES)) ? "Y" : "X", sf_beat / block_beats,
-                                (sf_beat % block_beats) * LANES + slot % LANES);
-      moved_unerased++;
+      if (unerased == 0)
+        first = $sformatf("output superframe %0d pol %s sub-block %0d symbol %0d", superframe,
+                          (slot >= int'(LANES)) ? "Y" : "X", sf_beat / block_beats,
+                          (sf_beat % block_beats) * LANES + slot % LANES);
+      unerased++;
     end
   endfunction
 
@@ -343,7 +351,10 @@ module lds_directed_chk;
       end
       if (segment_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && meta_p > 0) count_segments();
       if (window_check != 0 && beat < tb.meta_out_beats) count_window();
-      if (moved_check != 0 && beat < tb.meta_out_beats && meta_s > 0) count_moved();
+      if (moved_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && moved_mem.exists(beat))
+        count_marked(moved_mem[beat], moved_slots, moved_unerased, moved_first);
+      if (zero_check != 0 && beat < tb.meta_out_beats && meta_s > 0 && zero_mem.exists(beat))
+        count_marked(zero_mem[beat], zero_slots, zero_unerased, zero_first);
       // the missed head erases its own sub-block and the one before it
       if (int'(superframe) == head_superframe && meta_s > 0 &&
           (head_sub_block - int'(sf_beat / (meta_s / LANES))) inside {0, 1}) begin
@@ -394,6 +405,14 @@ module lds_directed_chk;
       $display("moved check: %0d of %0d moved data slots left without erasure", moved_unerased, moved_slots);
       if (moved_unerased != 0)
         tb.fail($sformatf("%0d moved data slots left without erasure, the first at %s", moved_unerased, moved_first));
+    end
+
+    if (zero_check != 0) begin
+      $display("zero check: %0d of %0d data slots of the silence left without erasure", zero_unerased, zero_slots);
+      if (zero_slots == 0) tb.fail("no data slot of the silence left the block");
+      else if (zero_unerased != 0)
+        tb.fail($sformatf("%0d data slots of the silence left without erasure, the first at %s", zero_unerased,
+                          zero_first));
     end
 
     if (head_superframe >= 0) begin
