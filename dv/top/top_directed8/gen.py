@@ -102,6 +102,7 @@ CASES = {
     "step_gap_16qam": "top_dir_step_gap_16qam",
     "step_relock_16qam": "top_dir_step_relock_16qam",
     "silence_qpsk": "top_dir_silence_qpsk",
+    "silence_n8_qpsk": "top_dir_silence_n8_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
