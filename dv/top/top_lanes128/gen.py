@@ -73,6 +73,11 @@ DIRECTED = {
     "stress_resize_64qam": "top128_stress_resize_64qam",
     "zero_return": "top128_zero_return_16qam",
     "track_64qam": "top128_track_64qam",
+    "noise_return_16qam": "top128_noise_return_16qam",
+    "noise_return_qpsk": "top128_noise_return_qpsk",
+    "noise_return_p64_16qam": "top128_noise_return_p64_16qam",
+    "track_draw28_64qam": "top128_track_draw28_64qam",
+    "track_draw79_64qam": "top128_track_draw79_64qam",
 }
 
 # the frozen-C run is judged against the adaptive run
