@@ -31,7 +31,8 @@ module lds_fsync_hunt
     sum_t zh;
     sum_t w;
     logic [ESUM_W-1:0] e;
-    logic low;
+    logic [HEAD_TOTAL_W-1:0] eh;
+    logic [HEAD_ENERGY_W-1:0] weakest;
   } metric_t;
 
   // pilot patterns
@@ -187,7 +188,6 @@ module lds_fsync_hunt
   /* verilator lint_on UNUSEDSIGNAL */
   sum_t [3:0][LANES-1:0] head_sum;
   logic [LANES-1:0][ESUM_W-1:0] head_energy;
-  logic [LANES-1:0] head_low;
   sum_t [BODY_MAX-1:0][LANES-1:0] body_sum;
   logic [LANES-1:0][PAIR_ENERGY_W-1:0] lagp_energy_q;
   metric_t [LANES-1:0] final_metric;
@@ -226,13 +226,13 @@ module lds_fsync_hunt
         .final_zh     (final_metric[lane].zh),
         .final_w      (final_metric[lane].w),
         .final_e      (final_metric[lane].e),
-        .final_low    (final_metric[lane].low),
+        .final_eh     (final_metric[lane].eh),
+        .final_weakest(final_metric[lane].weakest),
         .hunt_thr     (copy_thr_q[lane/COPY_LANES]),
         .lag_q        (lag_q[lane]),
         .lag_energy_q (lag_energy_q[lane]),
         .head_sum     (lane_head_sum),
         .head_energy  (head_energy[lane]),
-        .head_low     (head_low[lane]),
         .body_sum     (lane_body_sum),
         .body_energy_q(lagp_energy_q[lane]),
         .pass_q       (pass_q[lane])
@@ -270,7 +270,10 @@ module lds_fsync_hunt
             next.zh.i = next.zh.i + head_sum[k][lane].i;
             next.zh.q = next.zh.q + head_sum[k][lane].q;
             next.e = next.e + head_energy[lane];
-            next.low = next.low || head_low[lane];
+            next.eh = next.eh + HEAD_TOTAL_W'(head_energy[lane]);
+            if (k == 0 || HEAD_ENERGY_W'(head_energy[lane]) < next.weakest) begin
+              next.weakest = HEAD_ENERGY_W'(head_energy[lane]);
+            end
           end
         end
 
@@ -347,7 +350,10 @@ module lds_fsync_hunt
           next[lane].zh.i = next[lane].zh.i + head_sum[HEAD][lane].i;
           next[lane].zh.q = next[lane].zh.q + head_sum[HEAD][lane].q;
           next[lane].e = next[lane].e + head_energy[lane];
-          next[lane].low = next[lane].low || head_low[lane];
+          next[lane].eh = next[lane].eh + HEAD_TOTAL_W'(head_energy[lane]);
+          if (HEAD_ENERGY_W'(head_energy[lane]) < next[lane].weakest) begin
+            next[lane].weakest = HEAD_ENERGY_W'(head_energy[lane]);
+          end
         end
       end
     end

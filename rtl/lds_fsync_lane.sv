@@ -14,13 +14,13 @@ module lds_fsync_lane
     input  sum_t                                                                    final_zh,
     input  sum_t                                                                    final_w,
     input  logic       [       ESUM_W-1:0]                                          final_e,
-    input  logic                                                                    final_low,
+    input  logic       [ HEAD_TOTAL_W-1:0]                                          final_eh,
+    input  logic       [HEAD_ENERGY_W-1:0]                                          final_weakest,
     input  logic       [              7:0]                                          hunt_thr,
     output prod_t      [         POLS-1:0]                                          lag_q,
     output logic       [PAIR_ENERGY_W-1:0]                                          lag_energy_q,
     output sum_t       [              3:0]                                          head_sum,
     output logic       [       ESUM_W-1:0]                                          head_energy,
-    output logic                                                                    head_low,
     output sum_t       [     BODY_MAX-1:0]                                          body_sum,
     output logic       [PAIR_ENERGY_W-1:0]                                          body_energy_q,
     output logic                                                                    pass_q
@@ -71,7 +71,6 @@ module lds_fsync_lane
     for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
       head_energy = head_energy + ESUM_W'(head_lag_energy[n]);
     end
-    head_low = head_energy < ESUM_W'(HEAD_FLOOR);
     for (int unsigned k = 0; k < 4; k++) begin
       head_sum[k] = '0;
       for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
@@ -95,13 +94,17 @@ module lds_fsync_lane
   end
 
   // threshold test
+  localparam int unsigned BALANCE_W = HEAD_ENERGY_W + HEAD_BALANCE_SHIFT;
+
   logic [3:0][SUM_W-1:0] abs_q;
   logic [ESUM_W-1:0] energy_q;
   logic [3:0][SUM_W-1:0] order_q;
   logic [METRIC_W-1:0] limit2_q;
   logic [1:0][MAG_W-1:0] mag_q;
   logic [METRIC_W-1:0] limit3_q;
-  logic [2:0] low_q;
+  logic [HEAD_TOTAL_W-1:0] eh_q;
+  logic [HEAD_ENERGY_W-1:0] weakest_q;
+  logic [2:1] low_q;
 
   always_ff @(posedge clk) begin
     if (beat_valid) begin
@@ -110,7 +113,8 @@ module lds_fsync_lane
       abs_q[2] <= final_w.i < 0 ? SUM_W'(-final_w.i) : SUM_W'(final_w.i);
       abs_q[3] <= final_w.q < 0 ? SUM_W'(-final_w.q) : SUM_W'(final_w.q);
       energy_q <= final_e;
-      low_q[0] <= final_low;
+      eh_q <= final_eh;
+      weakest_q <= final_weakest;
 
       for (int unsigned pair = 0; pair < 2; pair++) begin
         if (abs_q[2*pair] > abs_q[2*pair+1]) begin
@@ -122,7 +126,8 @@ module lds_fsync_lane
         end
       end
       limit2_q <= METRIC_W'(hunt_thr) * METRIC_W'(energy_q);
-      low_q[1] <= low_q[0];
+      low_q[1] <= (weakest_q < HEAD_ENERGY_W'(HEAD_FLOOR)) ||
+          ((BALANCE_W'(weakest_q) << HEAD_BALANCE_SHIFT) < BALANCE_W'(eh_q));
 
       for (int unsigned pair = 0; pair < 2; pair++) begin
         mag_q[pair] <= MAG_W'(order_q[2*pair]) + MAG_W'((3 * (MAG_W + 2)'(order_q[2*pair+1])) >> 3);

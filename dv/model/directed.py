@@ -165,6 +165,13 @@ def transmit(case, events):
     scaled = np.stack([analog.real, analog.imag], axis=-1) * grid
     iq = np.clip(np.floor(scaled + 0.5), -limit, limit - 1).astype(np.int64)
 
+    # an equalizer without signal can also deliver low-level noise, of this many LSB per component
+    if "silence_noise" in events:
+        sigma, seed = events["silence_noise"]
+        fill = np.random.default_rng(seed)
+        for start, length in events.get("silences", []):
+            iq[:, start:start + length] = np.floor(sigma * fill.standard_normal((2, length, 2)) + 0.5)
+
     beats = iq.reshape(2, count // case.lanes, case.lanes, 2).transpose(1, 0, 2, 3)
     sizes = [config.symbols for config in configs]
     starts = case.stream_offset + np.concatenate([[0], np.cumsum(sizes)[:-1]])

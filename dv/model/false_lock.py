@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from bitacc.fsync import HEAD_FLOOR, coarse  # noqa: E402
+from bitacc.fsync import HEAD_BALANCE, HEAD_FLOOR, coarse  # noqa: E402
 
 BAUD = 51.2e9
 QPSK_GRID = 64
@@ -74,7 +74,8 @@ def hunt_ratio(heads, body, head_pattern, body_pattern):
     f = energy(body)
     ew = (f[:, :, 1:] + f[:, :, :-1]).sum(axis=(1, 2))
     w = mag(u.sum(axis=(1, 2)), v.sum(axis=(1, 2)))
-    return 256 * (zh + w) / np.maximum(eh + ew, 1), ((eh + ew) == 0) | (head_energy < HEAD_FLOOR).any(axis=1)
+    weak = (head_energy < HEAD_FLOOR).any(axis=1) | (HEAD_BALANCE * head_energy.min(axis=1) < eh)
+    return 256 * (zh + w) / np.maximum(eh + ew, 1), ((eh + ew) == 0) | weak
 
 
 def tail_gauss(threshold, products, energies):

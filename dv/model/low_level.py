@@ -136,6 +136,12 @@ def main(argv=None):
             print(f"{case.name} at {snr} dB, input level {args.level}: {heads.size} true heads, smallest energy "
                   f"{heads.min()}, {int((heads < fsync.HEAD_FLOOR).sum())} below the floor of {fsync.HEAD_FLOOR}; "
                   + ", ".join(f"{value}: {count}" for value, count in zip(values, counts)))
+            # every run of four heads S apart, as the hunt weighs them
+            runs = np.lib.stride_tricks.sliding_window_view(heads, 4)
+            share = runs.min(axis=1) / runs.sum(axis=1)
+            print(f"  {runs.shape[0]} runs of four heads: smallest share of the weakest head {share.min():.4f}, "
+                  f"{int((fsync.HEAD_BALANCE * runs.min(axis=1) < runs.sum(axis=1)).sum())} below "
+                  f"1/{fsync.HEAD_BALANCE}")
             continue
         print(f"{case.name} at {snr} dB, input level {args.level}, {case.superframes} superframes, M {args.m}, "
               f"IQ MU {regs.config_from_case(case, S_MAX).iq_mu}")

@@ -11,6 +11,8 @@ SWITCH_EXCESS = 3
 TOLERANT_K_MAX = 7
 # a head below this energy fails the hunt, so a candidate partly in all-zero input cannot pass by chance
 HEAD_FLOOR = 6
+# every head must carry at least this fraction of the four heads, so a candidate partly in low-level noise fails
+HEAD_BALANCE = 16
 QUARTER = np.array([[2, 1], [3, 0]])
 
 
@@ -74,6 +76,7 @@ def hunt_pass(symbols, cfg, s):
     zh = np.zeros((candidates, 2), dtype=np.int64)
     eh = np.zeros(candidates, dtype=np.int64)
     low = np.zeros(candidates, dtype=bool)
+    weakest = np.full(candidates, np.iinfo(np.int64).max)
     for k in range(4):
         head = quarters(sub_block_state(cfg.seed, k, s, p), 4)
         head_energy = np.zeros(candidates, dtype=np.int64)
@@ -84,6 +87,8 @@ def hunt_pass(symbols, cfg, s):
             head_energy += total[index] + total[index + 1]
         eh += head_energy
         low |= head_energy < HEAD_FLOOR
+        weakest = np.minimum(weakest, head_energy)
+    low |= HEAD_BALANCE * weakest < eh
 
     w = np.zeros((candidates, 2), dtype=np.int64)
     ew = np.zeros(candidates, dtype=np.int64)

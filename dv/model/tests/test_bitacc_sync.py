@@ -410,3 +410,37 @@ def test_load_requests_of_two_commits_are_combined():
         records = fsync.run(beats, cfg, LANES, 512, commits)
         loads = [(record["cfg"].iq_load, record["cfg"].skew_load) for record in records if record["sof"]]
         assert loads[0] == (1, 1) and set(loads[1:]) == {(0, 0)}
+
+
+def test_hunt_needs_every_head_above_a_sixteenth_of_the_four():
+    rng = np.random.default_rng(31)
+    cfg = Config(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
+    offset = LANES * 20 + 3
+    symbols = np.moveaxis(clean_stream(cfg, LANES, S, offset, 2, rng), 0, 1).reshape(2, -1, 2)
+
+    def head_zero(level):
+        weak = symbols.copy()
+        weak[:, offset:offset + 4] = np.sign(weak[:, offset:offset + 4]) * level
+        rough = fsync.coarse(weak)
+        energy = (rough * rough).sum(axis=-1).sum(axis=0)
+        heads = [sum(energy[offset + k * S + n] + energy[offset + k * S + n + 1] for n in range(3))
+                 for k in range(4)]
+        return bool(fsync.hunt_pass(rough, cfg, S)[offset]), heads
+
+    # coarse pilots of 6, and head 0 at 3 (216 of 2808) or at 2 (96 of 2688), both far above the floor
+    passed, heads = head_zero(48)
+    assert passed and fsync.HEAD_BALANCE * min(heads) >= sum(heads)
+    passed, heads = head_zero(32)
+    assert not passed and min(heads) >= fsync.HEAD_FLOOR and fsync.HEAD_BALANCE * min(heads) < sum(heads)
+
+
+@pytest.mark.parametrize("fmt, p, sigma", [("qpsk", 128, 10), ("16qam", 64, 8)])
+def test_reacquisition_after_low_level_noise(fmt, p, sigma):
+    case, events = directed.load("top128_zero_return_16qam", 128)
+    case.fmt, case.p, case.data_seed = fmt, p, 3
+    events["silence_noise"] = [sigma, 3]
+    received = directed.transmit(case, events)
+    records = fsync.run(received.beats, regs.config_from_case(case, 512), 128, 512)
+    sofs = [record["u"] for record in records if record["sof"] and record["u"] > 1024]
+    # the signal returns with beat 1024, the lock comes within that superframe and data with beat 1536
+    assert sofs[:2] == [1281, 1537]

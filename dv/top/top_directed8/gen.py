@@ -97,6 +97,7 @@ CASES = {
     "head_step_m1g5_64": "top_dir_head_step_m1g5_64qam",
     "head_step_imp64": "top_dir_head_step_imp_64qam",
     "zero_return": "top_dir_zero_return_qpsk",
+    "noise_return": "top_dir_noise_return_qpsk",
     "step_pull_64qam": "top_dir_step_pull_64qam",
     "step_end_pull_64qam": "top_dir_step_end_pull_64qam",
     "step_gap_16qam": "top_dir_step_gap_16qam",

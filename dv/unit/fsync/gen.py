@@ -14,6 +14,7 @@ CLOSE_BEATS = 48
 FIRST_BEAT = 12
 CHECK_DELAY = 8
 HEAD_FLOOR = 6
+HEAD_BALANCE = 16
 BAUD = 51.2e9
 WORD_PER_HZ = 2**20 / BAUD
 ALPHA = [round(2**24 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(24)]
@@ -146,6 +147,7 @@ def hunt_metric(h, cfg):
     zh = np.zeros(count, dtype=complex)
     eh = np.zeros(count, dtype=np.int64)
     low = np.zeros(count, dtype=bool)
+    heads = []
     for k in range(4):
         strip = head_strip(lfsr_advance(cfg["seed"], k * sb_steps(cfg)))
         head = np.zeros(count, dtype=np.int64)
@@ -156,6 +158,9 @@ def hunt_metric(h, cfg):
             head += g[idx]
         eh += head
         low |= head < HEAD_FLOOR
+        heads.append(head)
+    if HEAD_BALANCE:
+        low |= HEAD_BALANCE * np.min(heads, axis=0) < eh
     stream, _ = lfsr_bits(cfg["seed"], 4 * (4 + jmax))
     quarters = [[quarter(stream[4 * t + 2 * pol], stream[4 * t + 2 * pol + 1]) for pol in range(2)]
                 for t in range(4 + jmax)]
@@ -1250,7 +1255,7 @@ def main():
         sys.exit(1)
 
     # a superframe of zeros, as a loss of signal upstream delivers it, and the return of the signal
-    global HEAD_FLOOR
+    global HEAD_FLOOR, HEAD_BALANCE
     cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
     sf_symbols = LANES * s_len(cfg)
     lead = 3 + 8 * 30
@@ -1260,15 +1265,46 @@ def main():
     sym[:, lead + 2 * sf_symbols:lead + 3 * sf_symbols] = 0
     raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
     valid = gaps(rng_zero, raw.shape[1], 0.05)
-    floor = HEAD_FLOOR
-    HEAD_FLOOR = 0
+    floor, balance = HEAD_FLOOR, HEAD_BALANCE
+    HEAD_FLOOR = HEAD_BALANCE = 0
     _, without = run_model(raw, cfg)
-    HEAD_FLOOR = floor
+    HEAD_FLOOR, HEAD_BALANCE = floor, balance
     events, foe = write_case(outdir, "zero_return", raw, valid, cfg)
-    print("zero_return", events, "hits without the floor", without["hits"])
+    print("zero_return", events, "hits without the energy tests", without["hits"])
     if events["lost"] != 1 or events["gained"] != 2 or events["hits"] != 2 or without["hits"] <= 2:
         print("FAIL zero_return: expected one loss and one relock without a false hit, and a false hit without the "
-              "floor")
+              "energy tests")
+        sys.exit(1)
+
+    noise_return(outdir, 1, 10)
+
+
+def noise_return(outdir, seed, sigma):
+    """A superframe of low-level noise, as a loss of signal upstream can deliver it, and the return of the signal."""
+    global HEAD_BALANCE
+    cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
+    sf_symbols = LANES * s_len(cfg)
+    lead = 3 + 8 * 30
+    rng_noise = np.random.default_rng(seed)
+    sym = np.concatenate([data_only(cfg, rng_noise, lead)] + [superframe(cfg, rng_noise) for _ in range(6)], axis=1)
+    sym = channel(sym, rng_noise, 0.3e9, ESN0_ACCEPT_QPSK, 0)
+    cut = np.s_[:, lead + 2 * sf_symbols:lead + 3 * sf_symbols]
+    sym[cut] = np.floor(sigma * rng_noise.standard_normal(sym[cut].shape) + 0.5) \
+        + 1j * np.floor(sigma * rng_noise.standard_normal(sym[cut].shape) + 0.5)
+    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    valid = gaps(rng_noise, raw.shape[1], 0.05)
+    balance = HEAD_BALANCE
+    HEAD_BALANCE = 0
+    _, without = run_model(raw, cfg)
+    HEAD_BALANCE = balance
+    if outdir is None:
+        _, events = run_model(raw, cfg)
+        return events, without
+    events, foe = write_case(outdir, "noise_return", raw, valid, cfg)
+    print("noise_return", events, "hits without the balance test", without["hits"])
+    if events["lost"] != 1 or events["gained"] != 2 or events["hits"] != 2 or without["hits"] <= 2:
+        print("FAIL noise_return: expected one loss and one relock without a false hit, and a false hit without the "
+              "balance test")
         sys.exit(1)
 
 
