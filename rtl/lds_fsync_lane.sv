@@ -94,7 +94,7 @@ module lds_fsync_lane
   end
 
   // threshold test
-  localparam int unsigned BALANCE_W = HEAD_ENERGY_W + HEAD_BALANCE_SHIFT;
+  localparam int unsigned BALANCE_W = HEAD_ENERGY_W + $clog2(HEAD_BALANCE);
 
   logic [3:0][SUM_W-1:0] abs_q;
   logic [ESUM_W-1:0] energy_q;
@@ -127,7 +127,7 @@ module lds_fsync_lane
       end
       limit2_q <= METRIC_W'(hunt_thr) * METRIC_W'(energy_q);
       low_q[1] <= (weakest_q < HEAD_ENERGY_W'(HEAD_FLOOR)) ||
-          ((BALANCE_W'(weakest_q) << HEAD_BALANCE_SHIFT) < BALANCE_W'(eh_q));
+          (BALANCE_W'(weakest_q) * BALANCE_W'(HEAD_BALANCE) < BALANCE_W'(eh_q));
 
       for (int unsigned pair = 0; pair < 2; pair++) begin
         mag_q[pair] <= MAG_W'(order_q[2*pair]) + MAG_W'((3 * (MAG_W + 2)'(order_q[2*pair+1])) >> 3);

@@ -18,9 +18,9 @@ package lds_fsync_pkg;
   // A head below this energy fails the hunt, so a candidate that lies partly in all-zero input
   // cannot pass on the few products it has. It is 1/64 of a head at the QPSK pilot level.
   localparam int unsigned HEAD_FLOOR = 6;
-  // A head with less than 1/16 of the energy of the four heads also fails, which keeps out a
-  // candidate that lies partly in low-level noise. True heads keep more than twice that share.
-  localparam int unsigned HEAD_BALANCE_SHIFT = 4;
+  // A head with less than 1/10 of the energy of the four heads also fails, so a candidate that
+  // lies partly in low-level noise cannot pass on the products of its one head of signal.
+  localparam int unsigned HEAD_BALANCE = 10;
   localparam int unsigned HEAD_ENERGY_W = PAIR_ENERGY_W + 1;
   localparam int unsigned HEAD_TOTAL_W = HEAD_ENERGY_W + 2;
 

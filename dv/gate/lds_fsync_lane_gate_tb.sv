@@ -37,6 +37,8 @@ module lds_fsync_lane_gate_tb;
       .final_zh     ('0),
       .final_w      ('0),
       .final_e      ('0),
+      .final_eh     ('0),
+      .final_weakest('0),
       .hunt_thr     ('0),
       .lag_q        (lag),
       .lag_energy_q (lag_energy),

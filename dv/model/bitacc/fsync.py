@@ -11,8 +11,8 @@ SWITCH_EXCESS = 3
 TOLERANT_K_MAX = 7
 # a head below this energy fails the hunt, so a candidate partly in all-zero input cannot pass by chance
 HEAD_FLOOR = 6
-# every head must carry at least this fraction of the four heads, so a candidate partly in low-level noise fails
-HEAD_BALANCE = 16
+# every head must carry at least this fraction of the four heads, so one head never carries a pass alone
+HEAD_BALANCE = 10
 QUARTER = np.array([[2, 1], [3, 0]])
 
 
@@ -62,33 +62,25 @@ def products(symbols, p):
     return energy, lag1, lagp
 
 
-def hunt_pass(symbols, cfg, s):
-    """Pass flag of every candidate start m0 whose symbols are all in the stream."""
+def hunt_terms(symbols, cfg, s):
+    """Ratio test (candidates,) and head energies (4, candidates) of every candidate start m0 whose symbols are all
+    in the stream."""
     p = cfg.p
     count = symbols.shape[1]
     energy, lag1, lagp = products(symbols, p)
     total = energy.sum(axis=0)
-    candidates = count - 3 * s - 4
-    if candidates <= 0:
-        return np.zeros(0, dtype=bool)
+    candidates = max(count - 3 * s - 4, 0)
     m0 = np.arange(candidates)
 
     zh = np.zeros((candidates, 2), dtype=np.int64)
-    eh = np.zeros(candidates, dtype=np.int64)
-    low = np.zeros(candidates, dtype=bool)
-    weakest = np.full(candidates, np.iinfo(np.int64).max)
+    heads = np.zeros((4, candidates), dtype=np.int64)
     for k in range(4):
         head = quarters(sub_block_state(cfg.seed, k, s, p), 4)
-        head_energy = np.zeros(candidates, dtype=np.int64)
         for n in range(3):
             index = m0 + k * s + n
             for pol in range(2):
                 zh += turn(lag1[pol, index], (head[n, pol] - head[n + 1, pol]) % 4)
-            head_energy += total[index] + total[index + 1]
-        eh += head_energy
-        low |= head_energy < HEAD_FLOOR
-        weakest = np.minimum(weakest, head_energy)
-    low |= HEAD_BALANCE * weakest < eh
+            heads[k] += total[index] + total[index + 1]
 
     w = np.zeros((candidates, 2), dtype=np.int64)
     ew = np.zeros(candidates, dtype=np.int64)
@@ -100,7 +92,19 @@ def hunt_pass(symbols, cfg, s):
             w += turn(lagp[pol, index], (pilot[j - 1, pol] - pilot[j, pol]) % 4)
         ew += total[index] + total[index - p]
 
-    return (256 * (mag(zh) + mag(w)) > cfg.hunt_thr * (eh + ew)) & ~low
+    return 256 * (mag(zh) + mag(w)) > cfg.hunt_thr * (heads.sum(axis=0) + ew), heads
+
+
+def balanced(heads, balance=None):
+    """Heads (4, candidates) that pass the floor and the balance test."""
+    weakest = heads.min(axis=0)
+    return (weakest >= HEAD_FLOOR) & ((HEAD_BALANCE if balance is None else balance) * weakest >= heads.sum(axis=0))
+
+
+def hunt_pass(symbols, cfg, s):
+    """Pass flag of every candidate start m0 whose symbols are all in the stream."""
+    ratio, heads = hunt_terms(symbols, cfg, s)
+    return ratio & balanced(heads)
 
 
 def head_check(symbols, start, state, threshold):

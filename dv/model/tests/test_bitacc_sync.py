@@ -412,7 +412,7 @@ def test_load_requests_of_two_commits_are_combined():
         assert loads[0] == (1, 1) and set(loads[1:]) == {(0, 0)}
 
 
-def test_hunt_needs_every_head_above_a_sixteenth_of_the_four():
+def test_hunt_needs_every_head_above_a_tenth_of_the_four():
     rng = np.random.default_rng(31)
     cfg = Config(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
     offset = LANES * 20 + 3
@@ -427,18 +427,19 @@ def test_hunt_needs_every_head_above_a_sixteenth_of_the_four():
                  for k in range(4)]
         return bool(fsync.hunt_pass(rough, cfg, S)[offset]), heads
 
-    # coarse pilots of 6, and head 0 at 3 (216 of 2808) or at 2 (96 of 2688), both far above the floor
-    passed, heads = head_zero(48)
+    # coarse pilots of 6, and head 0 at 4 (384 of 2976) or at 3 (216 of 2808), both far above the floor
+    passed, heads = head_zero(64)
     assert passed and fsync.HEAD_BALANCE * min(heads) >= sum(heads)
-    passed, heads = head_zero(32)
+    passed, heads = head_zero(48)
     assert not passed and min(heads) >= fsync.HEAD_FLOOR and fsync.HEAD_BALANCE * min(heads) < sum(heads)
 
 
-@pytest.mark.parametrize("fmt, p, sigma", [("qpsk", 128, 10), ("16qam", 64, 8)])
-def test_reacquisition_after_low_level_noise(fmt, p, sigma):
+# the last run passes a balance bound of 1/16 on one head of data, and the model runs of 1/12 kept some at 26 LSB
+@pytest.mark.parametrize("fmt, p, sigma, seed", [("qpsk", 128, 10, 3), ("16qam", 64, 8, 3), ("qpsk", 128, 20, 18)])
+def test_reacquisition_after_low_level_noise(fmt, p, sigma, seed):
     case, events = directed.load("top128_zero_return_16qam", 128)
-    case.fmt, case.p, case.data_seed = fmt, p, 3
-    events["silence_noise"] = [sigma, 3]
+    case.fmt, case.p, case.data_seed = fmt, p, seed
+    events["silence_noise"] = [sigma, seed]
     received = directed.transmit(case, events)
     records = fsync.run(received.beats, regs.config_from_case(case, 512), 128, 512)
     sofs = [record["u"] for record in records if record["sof"] and record["u"] > 1024]
