@@ -18,13 +18,13 @@ S_MAX = 512
 REACH = 24
 
 
-def run(case_name, lanes, fmt, p, sigma, seed, balances):
+def run(case_name, lanes, fmt, p, sigma, seed, noise_seed, balances):
     case, events = directed.load(case_name, lanes)
     case.fmt, case.p, case.data_seed = fmt, p, seed
     superframe = case.s * lanes
     back = case.stream_offset + 4 * superframe
     events["silences"] = [[back - superframe, superframe]]
-    events["silence_noise"] = [sigma, seed]
+    events["silence_noise"] = [sigma, noise_seed]
     received = directed.transmit(case, events)
     cfg = regs.config_from_case(case, S_MAX)
 
@@ -49,11 +49,13 @@ def main(argv=None):
     parser.add_argument("--fmt", nargs="+", default=["16qam", "qpsk"])
     parser.add_argument("--p", type=int, nargs="+", default=[128, 64])
     parser.add_argument("--sigma", type=float, nargs="+", default=[8, 10, 12], help="noise in LSB per component")
-    parser.add_argument("--seeds", type=int, default=8, help="data and noise seeds 1 to this")
+    parser.add_argument("--seeds", type=int, default=8, help="data seeds 1 to this")
+    parser.add_argument("--noise-offset", type=int, default=0, help="noise seed minus data seed")
     parser.add_argument("--balance", type=int, nargs="+", default=[16, 12, 10])
     args = parser.parse_args(argv)
 
-    print(f"{args.case} at LANES = {args.lanes}, superframe 3 replaced by noise, seeds 1 to {args.seeds}; false "
+    print(f"{args.case} at LANES = {args.lanes}, superframe 3 replaced by noise, data seeds 1 to {args.seeds} and "
+          f"noise seeds {args.noise_offset} above them; false "
           f"candidates up to {REACH} beats before the return that pass the ratio and the floor, those that each "
           f"balance bound keeps, and runs with late data under the model's bound of 1/{fsync.HEAD_BALANCE}")
     for fmt, p, sigma in itertools.product(args.fmt, args.p, args.sigma):
@@ -61,7 +63,8 @@ def main(argv=None):
         kept = np.zeros(len(args.balance), dtype=np.int64)
         late = 0
         for seed in range(1, args.seeds + 1):
-            count, seed_kept, seed_late = run(args.case, args.lanes, fmt, p, sigma, seed, args.balance)
+            count, seed_kept, seed_late = run(args.case, args.lanes, fmt, p, sigma, seed, seed + args.noise_offset,
+                                              args.balance)
             passed += count
             kept += seed_kept
             late += seed_late

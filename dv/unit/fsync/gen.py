@@ -1276,31 +1276,29 @@ def main():
               "energy tests")
         sys.exit(1)
 
-    noise_return(outdir, 1, 10)
+    noise_return(outdir)
 
 
-def noise_return(outdir, seed, sigma):
-    """A superframe of low-level noise, as a loss of signal upstream can deliver it, and the return of the signal."""
+def noise_return(outdir):
+    """A superframe of Gaussian noise of 10 LSB, as a loss of signal upstream can deliver it, and the return of the
+    signal."""
     global HEAD_BALANCE
     cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
     sf_symbols = LANES * s_len(cfg)
     lead = 3 + 8 * 30
-    rng_noise = np.random.default_rng(seed)
+    rng_noise = np.random.default_rng(1)
     sym = np.concatenate([data_only(cfg, rng_noise, lead)] + [superframe(cfg, rng_noise) for _ in range(6)], axis=1)
     sym = channel(sym, rng_noise, 0.3e9, ESN0_ACCEPT_QPSK, 0)
     cut = np.s_[:, lead + 2 * sf_symbols:lead + 3 * sf_symbols]
-    sym[cut] = np.floor(sigma * rng_noise.standard_normal(sym[cut].shape) + 0.5) \
-        + 1j * np.floor(sigma * rng_noise.standard_normal(sym[cut].shape) + 0.5)
+    sym[cut] = np.floor(10 * rng_noise.standard_normal(sym[cut].shape) + 0.5) \
+        + 1j * np.floor(10 * rng_noise.standard_normal(sym[cut].shape) + 0.5)
     raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
     valid = gaps(rng_noise, raw.shape[1], 0.05)
     balance = HEAD_BALANCE
     HEAD_BALANCE = 0
     _, without = run_model(raw, cfg)
     HEAD_BALANCE = balance
-    if outdir is None:
-        _, events = run_model(raw, cfg)
-        return events, without
-    events, foe = write_case(outdir, "noise_return", raw, valid, cfg)
+    events, _ = write_case(outdir, "noise_return", raw, valid, cfg)
     print("noise_return", events, "hits without the balance test", without["hits"])
     if events["lost"] != 1 or events["gained"] != 2 or events["hits"] != 2 or without["hits"] <= 2:
         print("FAIL noise_return: expected one loss and one relock without a false hit, and a false hit without the "
