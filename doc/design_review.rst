@@ -1907,7 +1907,7 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
 Hunt energy floor
 -----------------
 
-A loss of signal that the equalizer delivers as all-zero input let hunt candidates pass that lay mostly in the zeros, and reacquisition after such a loss could come one superframe late. Every head of a candidate must now carry an energy of at least 6 (the Hunt section of the lds_fsync chapter). HE2 comes from a reader who had only the requirements and the specification and ran the bit-accurate model of the change.
+A loss of signal that the equalizer delivers as all-zero input let hunt candidates pass that lay mostly in the zeros, and reacquisition after such a loss could come one superframe late. Every head of a candidate must now carry an energy of at least 6 and at least a tenth of the energy of its four heads (the Hunt section of the lds_fsync chapter). HE2 comes from a reader who had only the requirements and the specification and ran the bit-accurate model of the change.
 
 .. list-table::
    :header-rows: 1
@@ -1924,10 +1924,10 @@ A loss of signal that the equalizer delivers as all-zero input let hunt candidat
      - A floor of 6 on the energy of each of the four heads, 1/64 of a head at the QPSK pilot level and a quarter of a head at 0.2 of that level, so a candidate with a head in zeros never passes. A higher floor is not used, because at 0.2 of the level with imbalance a true head often has only 12. A floor on E as a whole was rejected, because a window half in zeros at the full level carries more energy than a whole window at 0.2 of the level. Hits in VERIFY before the first result are still ignored, and the Reacquisition sections of the interface and lds_fsync chapters state the chance that a false hit on signal hides the true one as a condition of the bound. One flop per candidate stage and three per lane in the threshold pipeline.
      - ``top_lanes128/zero_return`` and ``top_directed8/zero_return`` (both late without the floor in the model, and the second also on the RTL without it), ``dv/unit/fsync`` case ``zero_return``, ``python3 dv/model/false_lock.py --heads 200000 --candidates 2000000 --seed 11`` (the figures of the False lock section are unchanged), ``python3 dv/model/low_level.py top_dir_level_qpsk --snr 17 10.43 --superframes 250 --heads`` (no true head at 0.2 of the level below 10)
    * - HE2
-     - ``top_dir_zero_return_qpsk`` with the cut superframe filled with Gaussian noise of 8 LSB per component instead of zeros. False candidates in the noise have head energies of 7 to 16, pass the floor and the ratio, and hold VERIFY, so data came 3S after the return with 4 of 7 noise seeds, and with 2 of 4 seeds in ``top128_zero_return_16qam``.
+     - ``top_dir_zero_return_qpsk`` with the cut superframe filled with Gaussian noise of 8 LSB per component instead of zeros. False candidates in the noise have head energies of 7 to 16, pass the floor and the ratio, and hold VERIFY, so data came 3S after the return with 4 of 7 noise seeds, and with 2 of 4 seeds in ``top128_zero_return_16qam``. At LANES = 128 with 16-QAM and QPSK, P = 64 and 128 and noise of 10 LSB, candidates of beat 1018 or 1019 whose first three heads lie in the noise pass on the products of their last head in the same way.
      - medium
-     - Open. The bound holds for a loss of signal delivered as all-zero input, as the interface chapter states. A balance test (every head at least a sixteenth of the sum of the four) rejected every false candidate of these runs and kept the true ones and true heads at 0.2 of the level, and was not built.
-     - Not covered
+     - Every head must also carry at least a tenth of the energy of the four heads (``10 Eh_k >= Eh_0 + Eh_1 + Eh_2 + Eh_3``). A bound of 1/16 rejected every false candidate after noise of 8 to 12 LSB. From 20 LSB on it kept some, because it lets the strongest head hold 13/16 of the head energy and carry a pass alone, and with QPSK, P = 128, noise of 20 LSB and data and noise seed 18 the data came 3S after the return. A bound of 1/12 is the loosest that makes a pass on one head impossible at the reset HUNT_THR, and it still kept false candidates at 26 and 28 LSB, whose noise heads added a coherent sum. 1/10 kept none, and the weakest of four true heads at 0.2 of the level holds at least 0.113 of their sum. Each chain stage holds the sum of the head energies and the weakest head (28 bits instead of the 1-bit floor flag), and each lane slice compares them in the second stage of its threshold test, so the decision beat is unchanged.
+     - ``top_directed8/noise_return`` (late on the model and the RTL without the balance test), ``dv/unit/fsync`` case ``noise_return`` (fails on the RTL without it), model tests ``test_hunt_needs_every_head_above_a_tenth_of_the_four`` and ``test_reacquisition_after_low_level_noise`` (the seed-18 run fails at 1/16), ``python3 dv/model/noise_return.py --seeds 40 --sigma 8 10 12 16 20 24 26 28 32`` (table in the Hunt section of the lds_fsync chapter), ``python3 dv/model/low_level.py top_dir_level_qpsk --snr 9.8 --superframes 6000 --heads``, ``python3 dv/model/false_lock.py --heads 200000 --candidates 2000000 --seed 11`` (figures unchanged)
 
 Phase-step probe
 ----------------

@@ -40,7 +40,7 @@ The pair test of the head phase misses a quarter step at head pilot 1, 2 or 3 wi
 Late reacquisition
 ------------------
 
-The conditions of the reacquisition bound, and the causes that delay data by one superframe (a false hunt hit on signal, a loss of signal delivered as low-level noise, a failed agreement check, a carrier move at a relock, the miss count and a dropped first superframe), are stated in the Reacquisition section of the interface chapter, with the chances of the lds_fsync and lds_foe chapters.
+The conditions of the reacquisition bound, and the causes that delay data by one superframe (a false hunt hit on signal, a failed agreement check, a carrier move at a relock, the miss count and a dropped first superframe), are stated in the Reacquisition section of the interface chapter, with the chances of the lds_fsync and lds_foe chapters.
 
 The rules of a verify with one miss and of a candidate framing while locked have untested corners. No RTL case commits while a superframe started in VERIFY is in progress, none lowers K during a verify, and the restart timing after a locked commit with input gaps is not tested.
 
@@ -81,6 +81,9 @@ The recovery cases of ``top_directed8`` closest to their limits gave these times
      - 1024
      - 1536
    * - ``zero_return``, the return of the signal after all-zero input
+     - 512
+     - 768
+   * - ``noise_return``, the return of the signal after low-level noise
      - 512
      - 768
 

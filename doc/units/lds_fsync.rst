@@ -98,11 +98,82 @@ The lag-1 products all carry the same carrier rotation and are summed coherently
 
 ``256 N > HUNT_THR E``
 
-and the energy of every one of its four heads, ``Eh_k = sum_(n=0..2) g[m0 + k S + n]`` for k = 0 to 3, is at least the floor of 6.
+and every one of its four head energies ``Eh_k = sum_(n=0..2) g[m0 + k S + n]`` (k = 0 to 3) is at least the floor of 6 and at least a tenth of their sum:
+
+``10 Eh_k >= Eh_0 + Eh_1 + Eh_2 + Eh_3``.
 
 A pass needs 81% of the ideal ratio at the reset value of HUNT_THR (104). Every term is exact: Zh and W fit in 15 bits, E in 16 bits.
 
-The floor keeps all-zero input, which a loss of signal upstream can deliver, out of the hunt. A candidate whose first heads lie in zeros and whose last heads lie in the returning signal is otherwise judged on the few products of its nonzero part, and it passes far more often than a candidate on data. Such a false hit holds VERIFY until its first result and hides the true hit that comes in the meantime, which delays the data by a superframe (``top_lanes128/zero_return``). A head at the QPSK pilot level (coarse components of 4) has an energy of 384, and a head at 0.2 of that level (coarse components of 1) has 24, so the floor is a quarter of the latter. A component that falls below half a coarse step rounds to 0, so at 0.2 of the level a head loses part of its energy to imbalance and noise. On the channel of ``top_directed8/level_qpsk`` over 250 superframes the smallest of 2,000 true heads has 12 at 17 dB, where a quarter of the heads have lost one polarization, and 10 at 10.43 dB (``python3 dv/model/low_level.py top_dir_level_qpsk --snr 17 10.43 --superframes 250 --heads``). A head that lies wholly in zeros has no energy, and one with a single nonzero symbol at the QPSK level already has at least 64, so every candidate with a head in zeros fails, and a candidate that only touches the zeros with the edge of one head is judged almost wholly on signal. The floor is on each head and not on E, because a window half in zeros at the full level carries several times the energy of a whole window at 0.2 of the level. On signal at the level of the interface chapter no head comes near the floor (the smallest of the 2,000 heads of the same command at ``--snr 9.8 --level 1`` has 241), so the false-pass and missed-frame rates below are those of the ratio alone.
+The floor keeps all-zero input, which a loss of signal upstream can deliver, out of the hunt. A candidate whose first heads lie in zeros and whose last heads lie in the returning signal is otherwise judged on the few products of its nonzero part, and it passes far more often than a candidate on data. Such a false hit holds VERIFY until its first result and hides the true hit that comes in the meantime, which delays the data by a superframe (``top_lanes128/zero_return``). A head at the QPSK pilot level (coarse components of 4) has an energy of 384, and a head at 0.2 of that level (coarse components of 1) has 24, so the floor is a quarter of the latter. A component that falls below half a coarse step rounds to 0, so at 0.2 of the level a head loses part of its energy to imbalance and noise. On the channel of ``top_directed8/level_qpsk`` over 250 superframes the smallest of 2,000 true heads has 12 at 17 dB, where a quarter of the heads have lost one polarization, and 10 at 10.43 dB (``python3 dv/model/low_level.py top_dir_level_qpsk --snr 17 10.43 --superframes 250 --heads``). A head that lies wholly in zeros has no energy, and one with a single nonzero symbol at the QPSK level already has at least 64, so every candidate with a head in zeros fails, and a candidate that only touches the zeros with the edge of one head is judged almost wholly on signal. The floor is on each head and not on E, because a window half in zeros at the full level carries several times the energy of a whole window at 0.2 of the level. On signal at the level of the interface chapter no head comes near the floor (the smallest of the 2,000 heads of the same command at ``--snr 9.8 --level 1`` has 241).
+
+The balance test keeps low-level noise out of the hunt in the same way, because a loss of signal upstream can deliver noise as readily as zeros. Heads in Gaussian noise of 8 to 12 LSB per component have energies of about 7 to 16, above the floor. A candidate whose first three heads lie in such noise and whose last head lies on the returning signal carries nearly all of Eh in that one head, which falls on data, and is judged on its six products. It passes about as often as a head check matches on data, so one of the LANES candidates of the beats before the true start passes on most returns and holds VERIFY while the true start is hit (``top_directed8/noise_return``). Under the balance test the strongest head holds at most 7/10 of Eh. Its products can bring at most 1.07/2 of its energy into N, which is 0.374 E against the 104/256 = 0.406 E of the reset HUNT_THR, so the three other heads must add a coherent sum of their own. A bound of 1/12 is the loosest that still forbids a pass on one head. It was not used, because the products of noise heads near 1/12 of Eh can make up the difference, as the runs below show. A true head loses energy only through imbalance and noise. At 0.2 of the level the weakest of four true heads held at least 0.113 of their sum over 48,000 runs of four heads at 9.8 dB and 0.121 at 10.43 dB (``python3 dv/model/low_level.py top_dir_level_qpsk --snr 9.8 10.43 --superframes 6000 --heads``). At 0.15 of the level (``--level 0.15``) the weakest share reaches the bound itself, so a lower input level can lose true candidates. On signal at the level of the interface chapter the false-pass and missed-frame rates below are those of the ratio alone.
+
+The table counts, in the bit-accurate model at LANES = 128 and S = 256 with superframe 3 replaced by noise, the false candidates of the 24 beats before the return that pass the ratio and the floor, and how many of them each balance bound would keep. Each row sums 16-QAM and QPSK at P = 64 and 128 over data and noise seeds 1 to 40 (``python3 dv/model/noise_return.py --seeds 40 --sigma 8 10 12 16 20 24 26 28 32``). In the same runs under the bound of 1/10 every return brings data in time. QPSK at P = 128 with data seeds 1 to 150 and noise seeds 1000 above them (``--fmt qpsk --p 128 --sigma 20 24 26 28 --seeds 150 --noise-offset 1000``) gives the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 14 14 14 28
+
+   * - Noise (LSB)
+     - Ratio and floor
+     - Kept at 1/16
+     - Kept at 1/12
+     - Kept at 1/10
+     - QPSK, P = 128, 150 seeds, kept at 1/16, 1/12 and 1/10
+   * - 8
+     - 159
+     - 0
+     - 0
+     - 0
+     - not run
+   * - 10
+     - 180
+     - 0
+     - 0
+     - 0
+     - not run
+   * - 12
+     - 98
+     - 0
+     - 0
+     - 0
+     - not run
+   * - 16
+     - 39
+     - 0
+     - 0
+     - 0
+     - not run
+   * - 20
+     - 16
+     - 1
+     - 0
+     - 0
+     - 1, 0 and 0
+   * - 24
+     - 4
+     - 0
+     - 0
+     - 0
+     - 2, 0 and 0
+   * - 26
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1, 1 and 0
+   * - 28
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1, 1 and 0
+   * - 32
+     - 0
+     - 0
+     - 0
+     - 0
+     - not run
 
 Candidate t0 uses symbols up to beat t0 + 3B + 1 and is decided with the input beat t0 + 3B + 11. When more than one candidate of beat t0 passes, the one with the lowest lane c wins. A pass is a hit only for a candidate that starts in or after the first beat accepted after the last restart of the hunt. The hunt restarts at reset and whenever SEED, S_HALF or P_SEL of the active configuration changes. The correlator itself runs on every beat in every state. A hit starts a new framing in HUNT, replaces a framing in VERIFY that has missed, and starts a candidate framing in LOCK (see State machine and Candidate framing). It is ignored in VERIFY before a miss and while a candidate is held.
 
@@ -215,7 +286,7 @@ The block has reacquired when a superframe leaves that is not wholly erased. The
 
 Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses (none at K of 8 or more, where a miss drops the framing), the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
-The hunt of that superframe succeeds when its candidate t0 passes and no false hit stands in the way. A framing started by a hit ignores every later hit until its first result, which acts (h0 - 3) B - 3 input beats after the hit. A false hit for a candidate that starts in the (h0 - 3) B - 3 input beats before t0, or in a lower lane of beat t0, therefore hides the hit of t0, and the first superframe with data comes S beats later than the bound. A candidate with a head in all-zero input never passes (Hunt), so after a loss of signal delivered as zeros only candidates on signal can do this, each with the probability p_h of the False lock section. Such a false hit comes with a probability of about ``LANES p_h ((h0 - 3) B - 3)`` per reacquisition, which at the reset values is 1.3e-3 at LANES = 128 and S = 256 with P = 128, 2.5e-4 at LANES = 8 and S = 256, and at most 2.0e-4 at S = 512. A first result that matches by chance, with the probability q of the False lock section, prolongs the wait by B beats, which raises these figures by a few percent.
+The hunt of that superframe succeeds when its candidate t0 passes and no false hit stands in the way. A framing started by a hit ignores every later hit until its first result, which acts (h0 - 3) B - 3 input beats after the hit. A false hit for a candidate that starts in the (h0 - 3) B - 3 input beats before t0, or in a lower lane of beat t0, therefore hides the hit of t0, and the first superframe with data comes S beats later than the bound. A candidate with a head in all-zero input never passes, and a candidate with heads in noise and the rest on signal passes only with the coherent products of at least two heads (Hunt). After a loss of signal delivered as zeros or as noise, only candidates on signal therefore hide the hit of t0, each with the probability p_h of the False lock section. None of the candidates that straddle the noise in the model runs of the Hunt section passes. Such a false hit comes with a probability of about ``LANES p_h ((h0 - 3) B - 3)`` per reacquisition, which at the reset values is 1.3e-3 at LANES = 128 and S = 256 with P = 128, 2.5e-4 at LANES = 8 and S = 256, and at most 2.0e-4 at S = 512. A first result that matches by chance, with the probability q of the False lock section, prolongs the wait by B beats, which raises these figures by a few percent.
 
 When the old framing is still locked at a transmitter change, for example a symbol deletion, a framing jump or a new SEED whose superframes do not start where the old ones did, the new framing is found as a candidate. Let E be the first input beat from which every symbol follows the new framing with the SEED, S and P of the active bank, with no restart of the hunt after it, and let t0 be the first start of a new superframe in or after beat E, so t0 < E + S. The hit for t0 comes while the old framing is locked, and the K-th candidate match acts with the decision of candidate beat (h0 + K - 1) B + 8, the same beat as in VERIFY. Under the lock condition above this is before candidate beat S - 1. A switch decided by candidate beat S - 2 lets superframe t0 + S start locked and leave wholly erased, and superframe t0 + 2 S then carries data, less than 3 S input beats after E. With one miss among its first K checks the candidate has missed by its beat S - 2. It then switches into LOCK if its K + 1 matches have come, and into VERIFY otherwise, so superframe t0 + S starts either way.
 
@@ -257,9 +328,9 @@ The head check takes eight cycles from the cycle in which its beat is complete, 
 Storage
 -------
 
-The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 77 bits, of which one records a head below the floor. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits. The candidate adds a framing (lane, beat counter, LFSR state and tag), its count and miss, a second head check with its own seven stages, and a register for the four head symbols of both polarizations, taken from the two latest input beats at the candidate lane.
+The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 104 bits, of which 28 hold the sum of the head energies and the energy of the weakest head so far. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits. The candidate adds a framing (lane, beat counter, LFSR state and tag), its count and miss, a second head check with its own seven stages, and a register for the four head symbols of both polarizations, taken from the two latest input beats at the candidate lane.
 
-The work of one lane that does not depend on LANES sits in ``lds_fsync_lane``, of which the hunt has one per lane. It forms the lag-1 product of its slot and the lag-P product of its lane with their energies, registers them with the beat, and derives from them the four head sums, the head energy with its comparison to the floor and the S_MAX/P_MIN - 1 body sums that the chain adds. A head sum also reads the lag-1 products of the next two slots, which come from the two following slices, or for the last two lanes from two products past the last lane that the hunt forms itself. The slice also holds the threshold test of the finished metric of its lane. The coarse history, the choice of the symbols one period back, the chain, the delay lines of the later heads and the search for the lowest passing lane depend on LANES and stay in ``lds_fsync_hunt``. The slice adds no register stage, so every candidate is decided in the same beat as with the products in the hunt itself. Only one pilot period is active, so a chain stage adds its in-body terms through LANES/P_MIN shared adders at LANES >= 64 and one below that, and each adder takes the term of the active period.
+The work of one lane that does not depend on LANES sits in ``lds_fsync_lane``, of which the hunt has one per lane. It forms the lag-1 product of its slot and the lag-P product of its lane with their energies, registers them with the beat, and derives from them the four head sums, the head energy and the S_MAX/P_MIN - 1 body sums that the chain adds. A head sum also reads the lag-1 products of the next two slots, which come from the two following slices, or for the last two lanes from two products past the last lane that the hunt forms itself. The slice also holds the threshold test of the finished metric of its lane. The test registers the sum of the head energies and the weakest head in its first stage and compares them with the floor and the balance bound in its second, beside the product of HUNT_THR and E, so the balance test adds no stage to the decision. The coarse history, the choice of the symbols one period back, the chain, the delay lines of the later heads and the search for the lowest passing lane depend on LANES and stay in ``lds_fsync_hunt``. The slice adds no register stage, so every candidate is decided in the same beat as with the products in the hunt itself. Only one pilot period is active, so a chain stage adds its in-body terms through LANES/P_MIN shared adders at LANES >= 64 and one below that, and each adder takes the term of the active period.
 
 Verification
 ------------
@@ -335,6 +406,9 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``zero_return``
      - QPSK at its acceptance SNR, S = 256, P = 64, the third superframe replaced by zeros
      - one loss and one relock with no other hit, where the reference without the floor of the hunt takes a false hit
+   * - ``noise_return``
+     - as ``zero_return``, with Gaussian noise of 10 LSB per component in place of the zeros
+     - one loss and one relock with no other hit, where the reference without the balance test takes a false hit
 
 False lock
 ~~~~~~~~~~
