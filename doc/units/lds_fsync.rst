@@ -405,7 +405,7 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
      - the lock holds, the tracking window of the foreign superframe is dropped by the step bound of the lds_foe chapter and no other is, and the final word lies within 1,000 words of the offset
    * - ``zero_return``
      - QPSK at its acceptance SNR, S = 256, P = 64, the third superframe replaced by zeros
-     - one loss and one relock with no other hit, where the reference without the floor of the hunt takes a false hit
+     - one loss and one relock with no other hit, where the reference without the floor and the balance test of the hunt takes a false hit
    * - ``noise_return``
      - as ``zero_return``, with Gaussian noise of 10 LSB per component in place of the zeros
      - one loss and one relock with no other hit, where the reference without the balance test takes a false hit

@@ -1254,57 +1254,40 @@ def main():
         print("FAIL jump_locked_miss: no switch into VERIFY")
         sys.exit(1)
 
-    # a superframe of zeros, as a loss of signal upstream delivers it, and the return of the signal
+    # a superframe of zeros or of low-level noise, as a loss of signal upstream delivers it, and the return of the
+    # signal. The reference without the energy tests that keep such heads out must take a false hit.
+    loss_return(outdir, "zero_return", 17, 0)
+    loss_return(outdir, "noise_return", 1, 10)
+
+
+def loss_return(outdir, name, seed, sigma):
     global HEAD_FLOOR, HEAD_BALANCE
     cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
     sf_symbols = LANES * s_len(cfg)
     lead = 3 + 8 * 30
-    rng_zero = np.random.default_rng(17)
-    sym = np.concatenate([data_only(cfg, rng_zero, lead)] + [superframe(cfg, rng_zero) for _ in range(6)], axis=1)
-    sym = channel(sym, rng_zero, 0.3e9, ESN0_ACCEPT_QPSK, 0)
-    sym[:, lead + 2 * sf_symbols:lead + 3 * sf_symbols] = 0
+    rng_loss = np.random.default_rng(seed)
+    sym = np.concatenate([data_only(cfg, rng_loss, lead)] + [superframe(cfg, rng_loss) for _ in range(6)], axis=1)
+    sym = channel(sym, rng_loss, 0.3e9, ESN0_ACCEPT_QPSK, 0)
+    cut = np.s_[:, lead + 2 * sf_symbols:lead + 3 * sf_symbols]
+    if sigma:
+        sym[cut] = np.floor(sigma * rng_loss.standard_normal(sym[cut].shape) + 0.5) \
+            + 1j * np.floor(sigma * rng_loss.standard_normal(sym[cut].shape) + 0.5)
+    else:
+        sym[cut] = 0
     raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
-    valid = gaps(rng_zero, raw.shape[1], 0.05)
+    valid = gaps(rng_loss, raw.shape[1], 0.05)
     floor, balance = HEAD_FLOOR, HEAD_BALANCE
-    HEAD_FLOOR = HEAD_BALANCE = 0
+    HEAD_BALANCE = 0
+    if not sigma:
+        HEAD_FLOOR = 0
     _, without = run_model(raw, cfg)
     HEAD_FLOOR, HEAD_BALANCE = floor, balance
-    events, foe = write_case(outdir, "zero_return", raw, valid, cfg)
-    print("zero_return", events, "hits without the energy tests", without["hits"])
+    events, _ = write_case(outdir, name, raw, valid, cfg)
+    print(name, events, "hits without the energy tests", without["hits"])
     if events["lost"] != 1 or events["gained"] != 2 or events["hits"] != 2 or without["hits"] <= 2:
-        print("FAIL zero_return: expected one loss and one relock without a false hit, and a false hit without the "
-              "energy tests")
+        print("FAIL %s: expected one loss and one relock without a false hit, and a false hit without the energy "
+              "tests" % name)
         sys.exit(1)
-
-    noise_return(outdir)
-
-
-def noise_return(outdir):
-    """A superframe of Gaussian noise of 10 LSB, as a loss of signal upstream can deliver it, and the return of the
-    signal."""
-    global HEAD_BALANCE
-    cfg = base_cfg(fmt=0, s_half=1, p_sel=1, seed=0x7FFF)
-    sf_symbols = LANES * s_len(cfg)
-    lead = 3 + 8 * 30
-    rng_noise = np.random.default_rng(1)
-    sym = np.concatenate([data_only(cfg, rng_noise, lead)] + [superframe(cfg, rng_noise) for _ in range(6)], axis=1)
-    sym = channel(sym, rng_noise, 0.3e9, ESN0_ACCEPT_QPSK, 0)
-    cut = np.s_[:, lead + 2 * sf_symbols:lead + 3 * sf_symbols]
-    sym[cut] = np.floor(10 * rng_noise.standard_normal(sym[cut].shape) + 0.5) \
-        + 1j * np.floor(10 * rng_noise.standard_normal(sym[cut].shape) + 0.5)
-    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
-    valid = gaps(rng_noise, raw.shape[1], 0.05)
-    balance = HEAD_BALANCE
-    HEAD_BALANCE = 0
-    _, without = run_model(raw, cfg)
-    HEAD_BALANCE = balance
-    events, _ = write_case(outdir, "noise_return", raw, valid, cfg)
-    print("noise_return", events, "hits without the balance test", without["hits"])
-    if events["lost"] != 1 or events["gained"] != 2 or events["hits"] != 2 or without["hits"] <= 2:
-        print("FAIL noise_return: expected one loss and one relock without a false hit, and a false hit without the "
-              "balance test")
-        sys.exit(1)
-
 
 if __name__ == "__main__":
     main()
