@@ -106,7 +106,7 @@ A pass needs 81% of the ideal ratio at the reset value of HUNT_THR (104). Every 
 
 The floor keeps all-zero input, which a loss of signal upstream can deliver, out of the hunt. A candidate whose first heads lie in zeros and whose last heads lie in the returning signal is otherwise judged on the few products of its nonzero part, and it passes far more often than a candidate on data. Such a false hit holds VERIFY until its first result and hides the true hit that comes in the meantime, which delays the data by a superframe (``top_lanes128/zero_return``). A head at the QPSK pilot level (coarse components of 4) has an energy of 384, and a head at 0.2 of that level (coarse components of 1) has 24, so the floor is a quarter of the latter. A component that falls below half a coarse step rounds to 0, so at 0.2 of the level a head loses part of its energy to imbalance and noise. On the channel of ``top_directed8/level_qpsk`` over 250 superframes the smallest of 2,000 true heads has 12 at 17 dB, where a quarter of the heads have lost one polarization, and 10 at 10.43 dB (``python3 dv/model/low_level.py top_dir_level_qpsk --snr 17 10.43 --superframes 250 --heads``). A head that lies wholly in zeros has no energy, and one with a single nonzero symbol at the QPSK level already has at least 64, so every candidate with a head in zeros fails, and a candidate that only touches the zeros with the edge of one head is judged almost wholly on signal. The floor is on each head and not on E, because a window half in zeros at the full level carries several times the energy of a whole window at 0.2 of the level. On signal at the level of the interface chapter no head comes near the floor (the smallest of the 2,000 heads of the same command at ``--snr 9.8 --level 1`` has 241).
 
-The balance test keeps low-level noise out of the hunt in the same way, because a loss of signal upstream can deliver noise as readily as zeros. Heads in Gaussian noise of 8 to 12 LSB per component have energies of about 7 to 16, above the floor. A candidate whose first three heads lie in such noise and whose last head lies on the returning signal carries nearly all of Eh in that one head, which falls on data, and is judged on its six products. It passes about as often as a head check matches on data, so one of the LANES candidates of the beats before the true start passes on most returns and holds VERIFY while the true start is hit (``top_directed8/noise_return``). Under the balance test the strongest head holds at most 7/10 of Eh. Its products can bring at most 1.07/2 of its energy into N, which is 0.374 E against the 104/256 = 0.406 E of the reset HUNT_THR, so the three other heads must add a coherent sum of their own. A bound of 1/12 is the loosest that still forbids a pass on one head. It was not used, because the products of noise heads near 1/12 of Eh can make up the difference, as the runs below show. A true head loses energy only through imbalance and noise. At 0.2 of the level the weakest of four true heads held at least 0.113 of their sum over 48,000 runs of four heads at 9.8 dB and 0.121 at 10.43 dB (``python3 dv/model/low_level.py top_dir_level_qpsk --snr 9.8 10.43 --superframes 6000 --heads``). At 0.15 of the level (``--level 0.15``) the weakest share reaches the bound itself, so a lower input level can lose true candidates. On signal at the level of the interface chapter the false-pass and missed-frame rates below are those of the ratio alone.
+The balance test keeps low-level noise out of the hunt in the same way, because a loss of signal upstream can deliver noise as readily as zeros. Heads in Gaussian noise of 8 to 12 LSB per component have energies of about 7 to 16, above the floor. A candidate whose first three heads lie in such noise and whose last head lies on the returning signal carries nearly all of Eh in that one head, which falls on data, and is judged on its six products. It passes about as often as a head check matches on data, so one of the LANES candidates of the beats before the true start passes on most returns and holds VERIFY while the true start is hit (``top_directed8/noise_return``). Under the balance test the strongest head holds at most 7/10 of Eh. Its products can bring at most 1.07/2 of its energy into N, which is 0.374 E against the 104/256 = 0.406 E of the reset HUNT_THR, so the three other heads must add a coherent sum of their own. A bound of 1/12 is the loosest that still forbids a pass on one head. It was not used, because the products of noise heads near 1/12 of Eh can make up the difference, as the runs below show. A true head loses energy only through imbalance and noise. At 0.2 of the level the weakest of four true heads held at least 0.113 of their sum over 48,000 runs of four heads at 9.8 dB and 0.121 at 10.43 dB (``python3 dv/model/low_level.py top_dir_level_qpsk --snr 9.8 10.43 --superframes 6000 --heads``). At 0.15 of the level (``--level 0.15``) the weakest share reaches the bound itself, so a lower input level can lose true candidates. A head that holds only its last symbol of a returning signal also falls below the bound, so a superframe whose signal returns at its symbol 3 is not hunted. It starts before the first input beat that carries the signal in every lane, so the reacquisition bound below does not count it. On signal at the level of the interface chapter the false-pass and missed-frame rates below are those of the ratio alone.
 
 The table counts, in the bit-accurate model at LANES = 128 and S = 256 with superframe 3 replaced by noise, the false candidates of the 24 beats before the return that pass the ratio and the floor, and how many of them each balance bound would keep. Each row sums 16-QAM and QPSK at P = 64 and 128 over data and noise seeds 1 to 40 (``python3 dv/model/noise_return.py --seeds 40 --sigma 8 10 12 16 20 24 26 28 32``). In the same runs under the bound of 1/10 every return brings data in time. QPSK at P = 128 with data seeds 1 to 150 and noise seeds 1000 above them (``--fmt qpsk --p 128 --sigma 20 24 26 28 --seeds 150 --noise-offset 1000``) gives the last column.
 
@@ -284,7 +284,7 @@ A miss at check i of these restarts the count, so the lock waits for heads h0 + 
 
 The block has reacquired when a superframe leaves that is not wholly erased. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it is the first that carries data. Erasures inside it by a head check or by lds_slip are normal operation and are not part of the reacquisition.
 
-Let R be the later of two input beats: the first beat of restored signal (the signal returns, or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses (none at K of 8 or more, where a miss drops the framing), the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
+Let R be the later of two input beats: the first beat of restored signal (the first input beat whose symbols all carry the signal, after the signal returns or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses (none at K of 8 or more, where a miss drops the framing), the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
 
 The hunt of that superframe succeeds when its candidate t0 passes and no false hit stands in the way. A framing started by a hit ignores every later hit until its first result, which acts (h0 - 3) B - 3 input beats after the hit. A false hit for a candidate that starts in the (h0 - 3) B - 3 input beats before t0, or in a lower lane of beat t0, therefore hides the hit of t0, and the first superframe with data comes S beats later than the bound. A candidate with a head in all-zero input never passes, and a candidate with heads in noise and the rest on signal passes only with the coherent products of at least two heads (Hunt). After a loss of signal delivered as zeros or as noise, only candidates on signal therefore hide the hit of t0, each with the probability p_h of the False lock section. None of the candidates that straddle the noise in the model runs of the Hunt section passes. Such a false hit comes with a probability of about ``LANES p_h ((h0 - 3) B - 3)`` per reacquisition, which at the reset values is 1.3e-3 at LANES = 128 and S = 256 with P = 128, 2.5e-4 at LANES = 8 and S = 256, and at most 2.0e-4 at S = 512. A first result that matches by chance, with the probability q of the False lock section, prolongs the wait by B beats, which raises these figures by a few percent.
 
