@@ -16,6 +16,7 @@ module lds_bps
     output lanes_pq_t bps_slip_pq,
     output sf_tag_t   bps_slip_tag,
     output angles_t   bps_slip_angle,
+    output fits_t     bps_slip_fit,
     output lane_ctl_t bps_slip_next_ctl,
     output cfg_t      bps_slip_next_cfg
 );
@@ -387,7 +388,8 @@ module lds_bps
         .ctl_lane_cmd   (lane_cmd[lane/CMD_GROUP]),
         .pll_lane_pq    (pll_bps_pq.x[lane]),
         .lane_slip_pq   (bps_slip_pq.x[lane]),
-        .lane_slip_angle(bps_slip_angle[0][lane])
+        .lane_slip_angle(bps_slip_angle[0][lane]),
+        .lane_slip_fit  (bps_slip_fit[0][lane])
     );
 
     lds_bps_lane u_lane_y (
@@ -395,7 +397,8 @@ module lds_bps
         .ctl_lane_cmd   (lane_cmd[lane/CMD_GROUP]),
         .pll_lane_pq    (pll_bps_pq.y[lane]),
         .lane_slip_pq   (bps_slip_pq.y[lane]),
-        .lane_slip_angle(bps_slip_angle[1][lane])
+        .lane_slip_angle(bps_slip_angle[1][lane]),
+        .lane_slip_fit  (bps_slip_fit[1][lane])
     );
   end
 

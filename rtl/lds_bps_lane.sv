@@ -6,7 +6,8 @@ module lds_bps_lane
     input  lane_cmd_t             ctl_lane_cmd,
     input  pq_t                   pll_lane_pq,
     output pq_t                   lane_slip_pq,
-    output logic      [END_W-1:0] lane_slip_angle
+    output logic      [END_W-1:0] lane_slip_angle,
+    output logic      [FIT_W-1:0] lane_slip_fit
 );
 
   /*verilator no_inline_module*/
@@ -283,6 +284,7 @@ module lds_bps_lane
   sum_t [1:0] best_s7;
   logic [1:0][3:0] best_pos_s7;
   logic [POS_W-1:0] pos_s8;
+  logic [FIT_W-1:0] fit_s8;
 
   always_comb begin
     for (int b = 0; b < PHASES; b++) begin
@@ -346,26 +348,35 @@ module lds_bps_lane
     end
   end
 
+  // the least window sum goes along as the misfit of the winning phase
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.win_en) begin
+      logic [SUM_W-FIT_SHIFT-1:0] least;
+      least  = (SUM_W - FIT_SHIFT)'(((best_s7[1] < best_s7[0]) ? best_s7[1] : best_s7[0]) >> FIT_SHIFT);
       pos_s8 <= (best_s7[1] < best_s7[0]) ? {1'b1, best_pos_s7[1]} : {1'b0, best_pos_s7[0]};
+      fit_s8 <= (|least[SUM_W-FIT_SHIFT-1:FIT_W]) ? '1 : least[FIT_W-1:0];
     end
   end
 
   // variable delay up to the fixed output time
   logic [DELAY_MAX-1:0][POS_W-1:0] delay_line;
+  logic [DELAY_MAX-1:0][FIT_W-1:0] fit_line;
   logic [POS_W-1:0] pos_delayed;
+  logic [FIT_W-1:0] fit_delayed;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.delay_en) begin
       delay_line <= {delay_line[DELAY_MAX-2:0], pos_s8};
+      fit_line   <= {fit_line[DELAY_MAX-2:0], fit_s8};
     end
   end
 
   assign pos_delayed = (ctl_lane_cmd.delay_tap == '0) ? pos_s8 : delay_line[ctl_lane_cmd.delay_tap-1];
+  assign fit_delayed = (ctl_lane_cmd.delay_tap == '0) ? fit_s8 : fit_line[ctl_lane_cmd.delay_tap-1];
 
   // unwrap in quarter turns
   logic [POS_W-1:0] pos_u;
+  logic [FIT_W-1:0] fit_u;
   logic [1:0] turn_u;
 
   always_ff @(posedge clk) begin
@@ -375,6 +386,7 @@ module lds_bps_lane
       delta = signed'({1'b0, pos_delayed}) - signed'({1'b0, pos_u});
       limit = ctl_lane_cmd.unwrap_b16 ? (POS_W + 1)'(PHASES / 4) : (POS_W + 1)'(PHASES / 2);
       pos_u <= pos_delayed;
+      fit_u <= fit_delayed;
       if (ctl_lane_cmd.unwrap_first || ctl_lane_cmd.unwrap_narrow) begin
         turn_u <= '0;
       end else if (delta > limit) begin
@@ -410,6 +422,7 @@ module lds_bps_lane
   logic signed [COEF_W:0] sin_c;
   logic [1:0] turn_c;
   logic [END_W-1:0] angle_c;
+  logic [FIT_W-1:0] fit_c;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.coef_en) begin
@@ -422,6 +435,7 @@ module lds_bps_lane
       cos_c <= c.cos_value;
       sin_c <= pos_u[POS_W-1] ? signed'({1'b0, c.sin_value}) : -signed'({1'b0, c.sin_value});
       turn_c <= turn_u;
+      fit_c <= fit_u;
       angle_c <= (pos_u[POS_W-1] ? END_W'(index) : END_W'(0) - END_W'(index)) + {turn_u, 7'b0};
       pq_c <= hold_rdata;
     end
@@ -431,6 +445,7 @@ module lds_bps_lane
   pq_t uv_r;
   logic [1:0] turn_r;
   logic [END_W-1:0] angle_r;
+  logic [FIT_W-1:0] fit_r;
 
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.rotate_en) begin
@@ -456,6 +471,7 @@ module lds_bps_lane
       uv_r.q.q <= sat_pq(MAC_W'(cos_q_q) - MAC_W'(sin_p_q));
       turn_r   <= turn_c;
       angle_r  <= angle_c;
+      fit_r    <= fit_c;
     end
   end
 
@@ -463,6 +479,7 @@ module lds_bps_lane
   always_ff @(posedge clk) begin
     if (ctl_lane_cmd.turn_en) begin
       lane_slip_angle <= angle_r;
+      lane_slip_fit   <= fit_r;
       case (turn_r)
         2'd1: begin
           lane_slip_pq.p <= uv_r.q;

@@ -33,6 +33,9 @@ package lds_pkg;
   localparam int unsigned C_FRAC = 14;
   localparam int unsigned PHASE_W = 20;
   localparam int unsigned END_W = 9;
+  // BPS misfit per symbol, the least window sum with its low bits dropped, saturated
+  localparam int unsigned FIT_W = 5;
+  localparam int unsigned FIT_SHIFT = 5;
   localparam int unsigned FREQ_W = 18;
   localparam int unsigned TRIG_IDX_W = 10;
   localparam int unsigned TRIG_W = 12;
@@ -207,6 +210,7 @@ package lds_pkg;
   endfunction
 
   typedef logic [POLS-1:0][LANES-1:0][END_W-1:0] angles_t;
+  typedef logic [POLS-1:0][LANES-1:0][FIT_W-1:0] fits_t;
 
   // lock flags of the PLL lanes, one for the even and one for the odd segments
   typedef logic [POLS-1:0][LANES-1:0][1:0] lock_flags_t;

@@ -8,6 +8,7 @@ module lds_slip
     input  lanes_pq_t   bps_slip_pq,
     input  sf_tag_t     bps_slip_tag,
     input  angles_t     bps_slip_angle,
+    input  fits_t       bps_slip_fit,
     input  angles_t     pll_slip_end,
     input  lock_flags_t pll_slip_lock,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,6 +34,7 @@ module lds_slip
     fmt_e fmt;
     logic [P_SHIFT_W-1:0] p_shift;
     logic s_half;
+    logic narrow;
   } frame_t;
 
   // The framing and the pilot positions are decoded from the next-cycle ports, a cycle ahead
@@ -45,6 +47,7 @@ module lds_slip
     if (bps_slip_next_ctl.first) begin
       frame.fmt = bps_slip_next_cfg.fmt;
       frame.s_half = bps_slip_next_cfg.s_half;
+      frame.narrow = bps_slip_next_cfg.bps_narrow;
       case (bps_slip_next_cfg.p_sel)
         PSEL_64:  frame.p_shift = P_SHIFT_W'(6);
         PSEL_128: frame.p_shift = P_SHIFT_W'(7);
@@ -55,7 +58,7 @@ module lds_slip
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0};
+      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0, narrow: 1'b0};
     end else if (bps_slip_next_ctl.valid && bps_slip_next_ctl.first) begin
       frame_q <= frame;
     end
@@ -71,6 +74,14 @@ module lds_slip
   logic [SEG_W:0] segments;
   logic [LEVEL_W-1:0] level;
   logic [LEVEL_W-1:0] margin;
+  logic [FIT_SUM_W-1:0] fit_bound;
+
+  // misfit bound of a whole segment, the mean bound times P
+  always_comb begin
+    logic [FIT_SUM_W+FIT_FRAC-1:0] scaled;
+    scaled = (FIT_SUM_W + FIT_FRAC)'(frame.narrow ? FIT_QAM64_NARROW : FIT_QAM64) << frame.p_shift;
+    fit_bound = scaled[FIT_FRAC+:FIT_SUM_W];
+  end
 
   always_comb begin
     logic [SYM_W:0] length;
@@ -145,7 +156,11 @@ module lds_slip
           body_last: last_q[2],
           seg: seg_q[2],
           last_write: last_q[3],
-          end_check: bps_slip_next_ctl.valid && bps_slip_next_ctl.last
+          end_check: bps_slip_next_ctl.valid && bps_slip_next_ctl.last,
+          drift_en: bps_slip_next_ctl.valid,
+          drift_open: is_body || (is_head && bps_slip_next_ctl.j == '0),
+          narrow: frame.narrow,
+          fit_bound: fit_bound
       };
 
   // lane groups, each with its own copy of the command
@@ -158,6 +173,10 @@ module lds_slip
     logic [LEVEL_W-1:0] margin;
     logic [SEG_W:0] segments;
     logic end_check;
+    logic drift_en;
+    logic drift_open;
+    logic narrow;
+    logic [FIT_SUM_W-1:0] fit_bound;
   } symbol_cmd_t;
 
   typedef struct packed {
@@ -190,7 +209,11 @@ module lds_slip
           level: lane_cmd_next.level,
           margin: lane_cmd_next.margin,
           segments: lane_cmd_next.segments,
-          end_check: lane_cmd_next.end_check
+          end_check: lane_cmd_next.end_check,
+          drift_en: lane_cmd_next.drift_en,
+          drift_open: lane_cmd_next.drift_open,
+          narrow: lane_cmd_next.narrow,
+          fit_bound: lane_cmd_next.fit_bound
       };
     end
 
@@ -228,7 +251,11 @@ module lds_slip
             body_last: check_q.body_last,
             seg: check_q.seg,
             last_write: check_q.last_write,
-            end_check: symbol_q.end_check
+            end_check: symbol_q.end_check,
+            drift_en: symbol_q.drift_en,
+            drift_open: symbol_q.drift_open,
+            narrow: symbol_q.narrow,
+            fit_bound: symbol_q.fit_bound
         };
   end
 
@@ -244,6 +271,7 @@ module lds_slip
   logic [POLS-1:0][LANES-1:0] lock_side;
   logic [POLS-1:0][LANES-1:0] lock_end;
   logic [POLS-1:0][END_W-1:0] end_sum;
+  logic [POLS-1:0][LANES-1:0] drift_last;
   logic end_q;
   logic write_q;
   logic write_last_q;
@@ -261,6 +289,7 @@ module lds_slip
     // the last lane gives only its sum, which lds_xpose_out completes, and the others only their fail bits
     logic [POLS-1:0] fail_end;
     logic [POLS-1:0][END_W-1:0] sum_end;
+    logic [POLS-1:0] drift_end;
     /* verilator lint_on UNUSEDSIGNAL */
 
     lds_slip_lane u_lane (
@@ -271,6 +300,7 @@ module lds_slip
         .bps_lane_pq      ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
         .pll_lane_end     ({pll_slip_end[1][lane], pll_slip_end[0][lane]}),
         .bps_lane_angle   ({bps_slip_angle[1][lane], bps_slip_angle[0][lane]}),
+        .bps_lane_fit     ({bps_slip_fit[1][lane], bps_slip_fit[0][lane]}),
         .lane_side_turn   (turn),
         .lane_side_erase  (erase),
         .lane_side_cut    (cut),
@@ -279,7 +309,8 @@ module lds_slip
         .lane_stat_fail   (fail),
         .lane_stat_erased (erased),
         .lane_end_fail    (fail_end),
-        .lane_end_sum     (sum_end)
+        .lane_end_sum     (sum_end),
+        .lane_end_drift   (drift_end)
     );
 
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
@@ -296,8 +327,10 @@ module lds_slip
 
       if (lane + 1 < LANES) begin : g_inner
         assign end_fail[pol][lane] = fail_end[pol] || lock_end[pol][lane];
+        assign drift_last[pol][lane] = 1'b0;
       end else begin : g_last
         assign end_fail[pol][lane] = 1'b0;
+        assign drift_last[pol][lane] = drift_end[pol];
         assign end_sum[pol] = sum_end[pol];
       end
     end
@@ -314,7 +347,7 @@ module lds_slip
 
   always_comb begin
     slip_xout_end.valid = end_q;
-    slip_xout_end.fail  = end_fail | lock_end;
+    slip_xout_end.fail  = end_fail | lock_end | drift_last;
     slip_xout_end.phase = end_sum;
   end
 

@@ -9,6 +9,7 @@ module lds_slip_lane
     input  pq_t       [  POLS-1:0]            bps_lane_pq,
     input  logic      [  POLS-1:0][END_W-1:0] pll_lane_end,
     input  logic      [  POLS-1:0][END_W-1:0] bps_lane_angle,
+    input  logic      [  POLS-1:0][FIT_W-1:0] bps_lane_fit,
     output logic      [  POLS-1:0][      1:0] lane_side_turn,
     output logic      [  POLS-1:0]            lane_side_erase,
     output logic      [  POLS-1:0][  SEG_W:0] lane_side_cut,
@@ -17,7 +18,8 @@ module lds_slip_lane
     output logic      [  POLS-1:0]            lane_stat_fail,
     output logic      [  POLS-1:0][      1:0] lane_stat_erased,
     output logic      [  POLS-1:0]            lane_end_fail,
-    output logic      [  POLS-1:0][END_W-1:0] lane_end_sum
+    output logic      [  POLS-1:0][END_W-1:0] lane_end_sum,
+    output logic      [  POLS-1:0]            lane_end_drift
 );
 
   /*verilator no_inline_module*/
@@ -46,6 +48,16 @@ module lds_slip_lane
     size_q = value_q[CAND_W-1] ? -value_q : value_q;
     bound  = cand_t'(LOOSE_QAM64);
     return (size_i - size_q >= bound) || (size_q - size_i >= bound);
+  endfunction
+
+  // BPS angle a walk bound or more from its value at the opening pilot
+  function automatic logic walked(input logic [END_W-1:0] angle, input logic [END_W-1:0] opening,
+                                  input logic narrow);
+    logic [END_W-1:0] diff;
+    logic [END_W-1:0] bound;
+    diff  = angle - opening;
+    bound = narrow ? END_W'(WALK_QAM64_NARROW) : END_W'(WALK_QAM64);
+    return diff >= bound && diff <= END_W'(0) - bound;
   endfunction
 
   // pilot bits, four lfsr steps per pilot position
@@ -269,6 +281,41 @@ module lds_slip_lane
       end
     end
 
+    // 64-QAM drift inside a segment, closed at the next pilot or at the last symbol
+    logic [END_W-1:0] open_angle_q;
+    logic walk_q;
+    logic walk_far;
+    logic [FIT_SUM_W-1:0] fit_sum_q;
+    logic [FIT_SUM_W-1:0] fit_sum;
+    logic drift_closed_q;
+    logic drift_end;
+
+    assign walk_far = ctl_lane_cmd.qam64 && walked(
+        bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow
+    );
+    assign fit_sum = fit_sum_q + FIT_SUM_W'(bps_lane_fit[pol]);
+    assign drift_end = walk_q || walk_far || (ctl_lane_cmd.qam64 && fit_sum >= ctl_lane_cmd.fit_bound);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_angle_q <= '0;
+        walk_q <= 1'b0;
+        fit_sum_q <= '0;
+        drift_closed_q <= 1'b0;
+      end else if (ctl_lane_cmd.drift_en) begin
+        if (ctl_lane_cmd.drift_open) begin
+          open_angle_q <= bps_lane_angle[pol];
+          walk_q <= 1'b0;
+          fit_sum_q <= FIT_SUM_W'(bps_lane_fit[pol]);
+          drift_closed_q <= walk_q || walk_far ||
+              (ctl_lane_cmd.qam64 && fit_sum_q >= ctl_lane_cmd.fit_bound);
+        end else begin
+          walk_q <= walk_q || walk_far;
+          fit_sum_q <= fit_sum;
+        end
+      end
+    end
+
     // segment turns, where a loose pilot counts as failed
     logic pass_segment;
     logic [1:0] open_turn_q;
@@ -311,7 +358,7 @@ module lds_slip_lane
           logic [1:0] applied;
           logic erase;
           applied = agree_open ? open_turn_q : applied_q;
-          erase   = !agree_open || (applied != applied_q && open_weak_q);
+          erase   = !agree_open || (applied != applied_q && open_weak_q) || drift_closed_q;
           open_turn_q <= turn_s2;
           open_fail_q <= !pass_segment;
           open_weak_q <= !strong_s2;
@@ -343,8 +390,9 @@ module lds_slip_lane
       if (ctl_lane_cmd.end_check) begin
         logic [END_W-1:0] sum;
         sum = pll_lane_end[pol] + bps_lane_angle[pol] + {applied_q, 7'b0};
-        lane_end_sum[pol]  <= sum;
-        lane_end_fail[pol] <= end_check_fails(sum, ctl_lane_cmd.qam64);
+        lane_end_sum[pol]   <= sum;
+        lane_end_drift[pol] <= drift_end;
+        lane_end_fail[pol]  <= end_check_fails(sum, ctl_lane_cmd.qam64) || drift_end;
       end
     end
   end

@@ -17,6 +17,16 @@ package lds_slip_pkg;
   localparam int unsigned GUARD_QPSK = 24;
   localparam int unsigned LOOSE_QAM64 = 48;
 
+  // 64-QAM drift inside a segment: walk bounds in 1/512 turn, misfit bounds on the segment mean in
+  // 1/8 misfit units
+  localparam int unsigned WALK_QAM64 = 96;
+  localparam int unsigned WALK_QAM64_NARROW = 48;
+  localparam int unsigned P_MAX = 128;
+  localparam int unsigned FIT_SUM_W = $clog2(P_MAX * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned FIT_FRAC = 3;
+  localparam int unsigned FIT_QAM64 = 120;
+  localparam int unsigned FIT_QAM64_NARROW = 120;
+
   // lanes per registered copy of the lane command
   localparam int unsigned CMD_GROUP = (LANES < `LDS_SLIP_CMD_GROUP) ? LANES : `LDS_SLIP_CMD_GROUP;
   localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
@@ -39,6 +49,10 @@ package lds_slip_pkg;
     logic [SEG_W-1:0] seg;
     logic last_write;
     logic end_check;
+    logic drift_en;
+    logic drift_open;
+    logic narrow;
+    logic [FIT_SUM_W-1:0] fit_bound;
   } slip_cmd_t;
 
 endpackage

@@ -56,6 +56,7 @@ module lds_top
   lock_flags_t                             pll_slip_lock;
   sof_head_t                               pll_xout_head;
   angles_t                                 bps_slip_angle;
+  fits_t                                   bps_slip_fit;
   end_wr_t                                 slip_xout_end;
   lane_ctl_t                               pll_bps_ctl;
   lanes_pq_t                               pll_bps_pq;
@@ -230,6 +231,7 @@ module lds_top
       .bps_slip_pq      (bps_slip_pq),
       .bps_slip_tag     (bps_slip_tag),
       .bps_slip_angle   (bps_slip_angle),
+      .bps_slip_fit     (bps_slip_fit),
       .bps_slip_next_ctl(bps_slip_next_ctl),
       .bps_slip_next_cfg(bps_slip_next_cfg)
   );
@@ -241,6 +243,7 @@ module lds_top
       .bps_slip_pq      (bps_slip_pq),
       .bps_slip_tag     (bps_slip_tag),
       .bps_slip_angle   (bps_slip_angle),
+      .bps_slip_fit     (bps_slip_fit),
       .pll_slip_end     (pll_slip_end),
       .bps_slip_next_ctl(bps_slip_next_ctl),
       .bps_slip_next_cfg(bps_slip_next_cfg),

@@ -18,6 +18,7 @@ module lds_slip_gate_tb;
       .bps_slip_pq      ('0),
       .bps_slip_tag     ('0),
       .bps_slip_angle   ('0),
+      .bps_slip_fit     ('0),
       .pll_slip_end     ('0),
       .pll_slip_lock    ('0),
       .bps_slip_next_ctl('0),

@@ -21,6 +21,7 @@ module lds_slip_lane_gate_tb;
       .bps_lane_pq     ('0),
       .pll_lane_end    ('0),
       .bps_lane_angle  ('0),
+      .bps_lane_fit    ('0),
       .lane_side_turn  (side_turn),
       .lane_side_erase (side_erase),
       .lane_side_cut   (side_cut),
@@ -28,10 +29,11 @@ module lds_slip_lane_gate_tb;
       .lane_stat_fail  (stat_fail),
       .lane_stat_erased(stat_erased),
       .lane_end_fail   (),
-      .lane_end_sum    ()
+      .lane_end_sum    (),
+      .lane_end_drift  ()
   );
 
-  // lane_end_fail and lane_end_sum are written by every end check before lds_slip reads them
+  // lane_end_fail, lane_end_sum and lane_end_drift are written by every end check before lds_slip reads them
   lds_gate_check #(
       .NAME     ("lane_slip"),
       .CONTROL_W($bits(side_turn) + 3 * POLS + $bits(side_cut) + $bits(stat_erased))

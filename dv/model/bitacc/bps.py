@@ -26,6 +26,10 @@ class Widths:
 
 WIDTHS = Widths()
 
+# misfit of the winning phase: the least window sum with the low bits dropped, saturated to 5 bits
+FIT_SHIFT = 5
+FIT_MAX = 31
+
 _K = np.arange(64)
 COS_COEF = round_half_up(1024 * np.cos(_K * np.pi / 256))
 SIN_COEF = round_half_up(1024 * np.sin(_K * np.pi / 256))
@@ -97,8 +101,9 @@ def angle(best, unwrap, cfg):
     return (k[best] + 128 * np.asarray(unwrap)) % 512
 
 
-def run(p, q, cfg, widths=WIDTHS):
-    """p, q: (..., S, 2) lane pairs of one superframe, S along the symbol axis; returns p'', q'' and the decisions."""
+def run(p, q, cfg, widths=WIDTHS, with_fit=False):
+    """p, q: (..., S, 2) lane pairs of one superframe, S along the symbol axis; returns p'', q'' and the decisions,
+    and with with_fit the misfit of every symbol as well."""
     k = test_phases(cfg.bps_b16, cfg.bps_narrow)
     count = k.size
     d = distances(p, q, k, cfg.fmt, widths, cfg.bps_narrow)
@@ -118,4 +123,6 @@ def run(p, q, cfg, widths=WIDTHS):
     u = sat(rnd(cos_k * p + sin_k * q, 10), PQ_W)
     v = sat(rnd(cos_k * q - sin_k * p, 10), PQ_W)
     out_p, out_q = quarter_turn(u, v, unwrap)
+    if with_fit:
+        return out_p, out_q, best, unwrap, np.minimum(FIT_MAX, sums.min(axis=0) >> FIT_SHIFT)
     return out_p, out_q, best, unwrap

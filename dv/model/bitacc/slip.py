@@ -11,6 +11,12 @@ GUARD_MARGIN = (24, 48, 64)
 LOOSE_BOUND = (None, None, 48)
 # the loose pilots and the 64-QAM end bounds, off only for measurements
 tight = True
+# 64-QAM drift bounds with BPS.NARROW clear and set: walk of the BPS angle in 1/512 turn, mean misfit of a segment
+# in 1/8 units
+WALK_BOUND = (96, 48)
+FIT_BOUND = (120, 120)
+# the drift rule, off only for measurements
+drift_rule = True
 
 
 def pilot_reference(sb_lfsr, s, p, fmt, g, outer):
@@ -133,8 +139,31 @@ def tail_cut(turn, passed, qam):
     return np.where(found & ~confirmed, anomaly - 1, segments)
 
 
-def run(p, q, sb_lfsr, cfg, s, events=None):
-    """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment). events, when given,
+def drift(angle, fit, s, p, fmt, narrow):
+    """64-QAM segments (POLS, LANES, N) whose lane turns or drifts inside them. The walk is the distance of the BPS
+    angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1. The
+    misfit adds fit (POLS, LANES, S) over the P symbols of the segment, against P times the mean bound. Segments 0 to N - 2 join the segment
+    erasure, and the last one joins the end check."""
+    angle = np.asarray(angle, dtype=np.int64)
+    fit = np.asarray(fit, dtype=np.int64)
+    segments = s // p
+    flags = np.zeros(angle.shape[:-1] + (segments,), dtype=bool)
+    if fmt != 2 or not drift_rule:
+        return flags
+    walk_bound = WALK_BOUND[int(bool(narrow))]
+    for segment in range(segments):
+        start = segment * p
+        stop = min(start + p + 1, s)
+        offset = (angle[..., start:stop] - angle[..., start:start + 1]) % 512
+        walked = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
+        misfit = 8 * fit[..., start:start + p].sum(axis=-1) >= FIT_BOUND[int(bool(narrow))] * p
+        flags[..., segment] = walked | misfit
+    return flags
+
+
+def run(p, q, sb_lfsr, cfg, s, events=None, drifted=None):
+    """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment). drifted, when given,
+    holds the drift flags of every segment (drift), of which segments 0 to N - 2 join the segment erasure. events, when given,
     receives seg_erased, the erasure events that lds_slip counts: segments erased by the segment rule and lanes whose
     cut is below the segment count, segment_erase, the erasure of the segment rule alone, and foreign, the lanes
     whose pilots show a symbol shift (foreign_pilots)."""
@@ -158,6 +187,8 @@ def run(p, q, sb_lfsr, cfg, s, events=None):
     # a loose pilot counts as failed in the segment rule only
     opening_loose = np.concatenate([np.zeros_like(head_pass)[..., None], loose[..., HEAD_PILOTS:]], axis=-1)
     applied, erase = segment_turns(opening_turn, opening_pass & ~opening_loose, opening_strong)
+    if drifted is not None:
+        erase[..., :-1] |= np.asarray(drifted, dtype=bool)[..., :-1]
     cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
     if events is not None:
         events["seg_erased"] = int(erase.sum()) + int((cut < segments).sum())

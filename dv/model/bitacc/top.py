@@ -38,9 +38,10 @@ class Back:
         head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
                               frame.get("foe_correction", 0), frame.get("foe_window", 0))
-        p2, q2, best, unwrap = bps.run(p1, q1, cfg)
+        p2, q2, best, unwrap, fit = bps.run(p1, q1, cfg, with_fit=True)
+        drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow)
         events = {}
-        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events)
+        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events, drifted)
         lock_end = None
         if self.lock_detect:
             locked, lock_end = slip.lock_erase(erase, self.pll.lock)
@@ -55,6 +56,7 @@ class Back:
         end_fail = slip.end_check(self.pll.end, bps.angle(best[..., -1], unwrap[..., -1], cfg), turn, next_head,
                                    cfg.fmt)
         last_end = end_fail[:, -1].copy()
+        end_fail |= drifted[..., -1]
         if lock_end is not None:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,

@@ -811,10 +811,11 @@ def test_foreign_window_in_lock_leaves_c_inside_the_alias_limit(monkeypatch, bou
 
         monkeypatch.setattr(xpose_out, "readout", without_foreign)
 
-        # so do the loose 64-QAM pilots and the 64-QAM end bound, and with the pair test of the head phase the lanes
-        # no longer reach the wrong segments, so every head is summed over its four pilots
+        # so do the loose 64-QAM pilots, the 64-QAM end bound and the drift rule, and with the pair test of the head
+        # phase the lanes no longer reach the wrong segments, so every head is summed over its four pilots
         from bitacc import pll, slip
         monkeypatch.setattr(slip, "tight", False)
+        monkeypatch.setattr(slip, "drift_rule", False)
         monkeypatch.setattr(pll, "head_start", lambda x, y, freq: 0)
     _, verdict = recovery_stress.one(11405, 8)
     offset = recovery_stress_offset()

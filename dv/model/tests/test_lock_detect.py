@@ -163,6 +163,8 @@ def test_departed_lanes_are_erased_and_restarted(monkeypatch):
     without_shifted_lanes(monkeypatch)
     for seed in (5571, 2328):
         assert not recovery_stress.one(seed, 8)[1]["wrong"]
+    # the drift rule of lds_slip erases these segments as well, so it is off for the rest
+    monkeypatch.setattr(slip, "drift_rule", False)
     monkeypatch.setattr(pll.Lanes, "drift_check", False)
     assert recovery_stress.one(5571, 8)[1]["wrong"]
 

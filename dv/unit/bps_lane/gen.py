@@ -20,6 +20,8 @@ ERR_MAX = 31
 DIST_SHIFT = 4
 DIST_MAX = 63
 NARROW_DIST_MAX = 31
+FIT_SHIFT = 5
+FIT_MAX = 31
 
 GRID = {0: 6, 1: 5, 2: 4}
 BITS = {0: 1, 1: 2, 2: 3}
@@ -87,14 +89,15 @@ def neg(x):
 
 
 def bps_subblock(p, q, fmt, phases, narrow, m_len):
-    """One sub-block of one lane: returns p'' and q'' as (S, 2) arrays and the turned phase (k* + 128 m) mod 512 of
-    every symbol."""
+    """One sub-block of one lane: returns p'' and q'' as (S, 2) arrays, the turned phase (k* + 128 m) mod 512 of
+    every symbol and its misfit, the least window sum with FIT_SHIFT bits dropped and saturated."""
     n = p.shape[0]
     dist = distances(p, q, fmt, phases, narrow)
     csum = np.concatenate([np.zeros((phases, 1), dtype=np.int64), np.cumsum(dist, axis=1)], axis=1)
     out_p = np.zeros_like(p)
     out_q = np.zeros_like(q)
     angle = np.zeros(n, dtype=np.int64)
+    fit = np.zeros(n, dtype=np.int64)
     turn = 0
     prev = 0
     for j in range(n):
@@ -102,6 +105,7 @@ def bps_subblock(p, q, fmt, phases, narrow, m_len):
         hi = min(n - 1, j + m_len // 2 - 1)
         sums = csum[:, hi + 1] - csum[:, lo]
         best = int(np.argmin(sums))
+        fit[j] = min(FIT_MAX, int(sums[best]) >> FIT_SHIFT)
         if j == 0 or narrow:
             turn = 0
         else:
@@ -125,7 +129,7 @@ def bps_subblock(p, q, fmt, phases, narrow, m_len):
         out_p[j] = pp
         out_q[j] = qq
         angle[j] = (phase_index(best, phases, narrow) + 128 * turn) % 512
-    return out_p, out_q, angle
+    return out_p, out_q, angle, fit
 
 
 def make_lane(rng, n, fmt, kind):
@@ -171,14 +175,16 @@ def pack_pq(p_rows, q_rows):
 PQ_BITS = POLS * LANES * 4 * PQ_W
 ANGLE_W = 9
 ANGLE_BITS = POLS * LANES * ANGLE_W
+FIT_W = 5
+FIT_BITS = POLS * LANES * FIT_W
 
 
-def pack_angle(rows):
-    """rows[pol][lane]: turned phase. Returns angles_t as an int."""
+def pack_angle(rows, width=ANGLE_W):
+    """rows[pol][lane]: turned phase or misfit. Returns angles_t or fits_t as an int."""
     word = 0
     for pol in range(POLS):
         for lane in range(LANES):
-            word |= int(rows[pol][lane]) << (ANGLE_W * (pol * LANES + lane))
+            word |= int(rows[pol][lane]) << (width * (pol * LANES + lane))
     return word
 
 
@@ -242,6 +248,7 @@ def build_case(name, plan, outdir):
     in_lines = []
     exp_lines = []
     angle_lines = []
+    fit_lines = []
     seed = 1
     buf = 0
     for fmt, b16, narrow, m_len, s_half, kind, gap, *cut in plan:
@@ -263,6 +270,8 @@ def build_case(name, plan, outdir):
                 exp_lines.append(out)
                 angle_lines.append(pack_angle([[lanes_out[pol][lane][2][j] for lane in range(LANES)]
                                                for pol in range(POLS)]))
+                fit_lines.append(pack_angle([[lanes_out[pol][lane][3][j] for lane in range(LANES)]
+                                             for pol in range(POLS)], FIT_W))
         for _ in range(RESET_CYCLES if cut else 0):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, reset=1))
         buf ^= 1
@@ -274,6 +283,8 @@ def build_case(name, plan, outdir):
         f.writelines("%0*x\n" % (digits_out, w) for w in exp_lines)
     with open(os.path.join(outdir, name + "_ang.hex"), "w") as f:
         f.writelines("%0*x\n" % ((ANGLE_BITS + 3) // 4, w) for w in angle_lines)
+    with open(os.path.join(outdir, name + "_fit.hex"), "w") as f:
+        f.writelines("%0*x\n" % ((FIT_BITS + 3) // 4, w) for w in fit_lines)
     with open(os.path.join(outdir, name + "_len.txt"), "w") as f:
         f.write("%d %d\n" % (len(in_lines), len(exp_lines)))
 

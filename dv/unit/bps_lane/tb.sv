@@ -32,6 +32,7 @@ module tb;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
   angles_t bps_slip_angle;
+  fits_t bps_slip_fit;
   lane_ctl_t bps_slip_next_ctl;
   cfg_t bps_slip_next_cfg;
 
@@ -47,6 +48,7 @@ module tb;
       .bps_slip_pq      (bps_slip_pq),
       .bps_slip_tag     (bps_slip_tag),
       .bps_slip_angle   (bps_slip_angle),
+      .bps_slip_fit     (bps_slip_fit),
       .bps_slip_next_ctl(bps_slip_next_ctl),
       .bps_slip_next_cfg(bps_slip_next_cfg)
   );
@@ -54,6 +56,7 @@ module tb;
   in_word_t stimulus[MAX_CYCLES];
   lanes_pq_t expected[MAX_SYMBOLS];
   angles_t expected_angle[MAX_SYMBOLS];
+  fits_t expected_fit[MAX_SYMBOLS];
   lane_ctl_t sent_ctl[MAX_CYCLES];
   logic [14:0] sent_seed[MAX_CYCLES];
   int cycles;
@@ -143,6 +146,7 @@ module tb;
     $readmemh({vec, "/", name, "_in.hex"}, stimulus, 0, cycles - 1);
     $readmemh({vec, "/", name, "_exp.hex"}, expected, 0, symbols - 1);
     $readmemh({vec, "/", name, "_ang.hex"}, expected_angle, 0, symbols - 1);
+    $readmemh({vec, "/", name, "_fit.hex"}, expected_fit, 0, symbols - 1);
 
     rst_n = 1'b0;
     pll_bps_ctl = '0;
@@ -199,6 +203,13 @@ module tb;
           if (errors < 10) begin
             $display("FAIL cycle %0d symbol %0d turned phase %h, expected %h", index, checked,
                      bps_slip_angle, expected_angle[checked]);
+          end
+          errors++;
+        end
+        if (bps_slip_fit !== expected_fit[checked]) begin
+          if (errors < 10) begin
+            $display("FAIL cycle %0d symbol %0d misfit %h, expected %h", index, checked, bps_slip_fit,
+                     expected_fit[checked]);
           end
           errors++;
         end

@@ -21,6 +21,13 @@ PASS_MARGIN = {0: 0, 1: 48, 2: 64}
 GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 LOOSE = {2: 48}
 END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
+# 64-QAM drift bounds by BPS.NARROW: walk of the BPS angle in 1/512 turn, mean misfit of a segment in 1/8 units
+WALK = {0: 96, 1: 48}
+FIT_BOUND = {0: 120, 1: 120}
+FIT_W = 5
+FIT_MAX = (1 << FIT_W) - 1
+# misfit of a lane without misfit events, low enough that no segment reaches the bound
+FIT_QUIET = 8
 
 
 def lfsr4(state):
@@ -68,10 +75,49 @@ def slicer_match(c, target, fmt):
     return slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
 
 
-def slip_model(frames_pq, lfsr, fmt, period, n):
+def drift_flags(angle, fit, fmt, period, n, narrow):
+    """angle[j], fit[j] of one lane and polarization. Per segment, whether its 64-QAM lane walked a bound or more
+    from the angle at its opening pilot, up to its closing pilot or the last symbol, or whether the misfit of its own
+    symbols sums to the bound or more."""
+    flags = []
+    for s in range(n // period):
+        start = s * period
+        stop = min(start + period, n - 1)
+        walked = False
+        for j in range(start, stop + 1):
+            offset = (angle[j] - angle[start]) % 512
+            walked |= WALK[narrow] <= offset <= 512 - WALK[narrow]
+        misfit = 8 * sum(fit[start:start + period]) >= FIT_BOUND[narrow] * period
+        flags.append(fmt == 2 and (walked or misfit))
+    return flags
+
+
+def drift_traces(rng, events, lane, pol, fmt, period, n, narrow):
+    """BPS angle relative to the last symbol and misfit of every symbol of one lane and polarization. In 64-QAM the
+    angle jitters within 20 units unless the lane walks, and the misfit stays quiet unless set. Other formats get
+    noise, which lds_slip must ignore."""
+    if fmt != 2:
+        return rng.integers(0, 512, n), rng.integers(0, FIT_MAX + 1, n)
+    mine = [e for e in events if e[1:3] == (lane, pol)]
+    walks = [e for e in mine if e[0] == "walk"]
+    angle = np.zeros(n, dtype=np.int64) if walks else rng.integers(-10, 11, n)
+    for _, _, _, (start, stop), (sign, delta) in walks:
+        angle[start:stop] += sign * (WALK[narrow] + delta)
+    fit = rng.integers(0, FIT_QUIET + 1, n)
+    for _, _, _, segment, delta in (e for e in mine if e[0] == "misfit"):
+        start = segment * period
+        total = FIT_BOUND[narrow] * period // 8 + delta
+        share, extra = divmod(total, period)
+        fit[start:start + period] = share
+        fit[start:start + extra] += 1
+        assert fit.max() <= FIT_MAX
+    return angle - angle[n - 1], fit
+
+
+def slip_model(frames_pq, lfsr, fmt, period, n, drift=None):
     """frames_pq[pol][j] = (p, q) pairs of one lane. Returns writes [segment][pol] = (turn, erase), the cut per
     pol, event totals per pol (slips, fails, erased), the pilot checks {(pol, j): (turn, pass, candidate,
-    target)} and the foreign flag per pol."""
+    target)} and the foreign flag per pol. drift[pol][segment] erases the segments before the last."""
     level = OUTER[fmt] << GRID[fmt]
     positions = pilot_positions(n, period)
     checks = {}
@@ -108,7 +154,7 @@ def slip_model(frames_pq, lfsr, fmt, period, n):
                 clean = same(segment_opening[s], segment_opening[s + 1])
                 applied = k_open if clean else applied_prev
                 weak = s > 0 and not strong(*checks[(pol, s * period)][2:4], fmt)
-                erase = not clean or (applied != applied_prev and weak)
+                erase = not clean or (applied != applied_prev and weak) or bool(drift and drift[pol][s])
             else:
                 applied = k_open if ok_open else applied_prev
                 erase = (not ok_open) or (k_open != applied_prev)
@@ -176,6 +222,9 @@ def quantize(v):
 #   pilotturn: the pilot at symbol reads the turn value
 #   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
 #   endsum: the end check of the lane and polarization sums to value (symbol unused)
+#   walk: the BPS angle lies value = (sign, d) times the walk bound plus d away from symbol[0] to symbol[1] - 1
+#   misfit: the misfit of segment symbol sums to P times the mean bound plus value
+# A superframe may add BPS.NARROW after its events.
 # Without endsum, the end sum is the quarter turns that the last symbol still needs after the applied turn, plus
 # noise within 40 units.
 CASES = {
@@ -254,6 +303,18 @@ CASES = {
                          ("endsum", 1, 1, None, 456), ("endsum", 2, 0, None, 0), ("endsum", 2, 1, None, 511),
                          ("endsum", 3, 0, None, 56), ("endsum", 3, 1, None, 456)]),
         (0, 2, 0, 0.2, [("step", 3, 1, 500, 1), ("step", 1, 0, 390, 2), ("step", 2, 0, 511, 3)]),
+    ],
+    "drift": [
+        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("walk", 1, 1, (100, 120), (1, -1)),
+                         ("walk", 1, 0, (128, 129), (-1, 0)), ("walk", 2, 0, (300, 512), (-1, 0)),
+                         ("walk", 3, 1, (470, 512), (1, 0)), ("walk", 2, 1, (460, 500), (-1, 4)),
+                         ("walk", 0, 1, (64, 65), (1, 0)), ("walk", 3, 0, (10, 20), (1, 200))]),
+        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("walk", 1, 0, (300, 310), (-1, -1)),
+                         ("misfit", 2, 0, 1, 0), ("misfit", 3, 1, 0, -1), ("misfit", 0, 0, 3, 0),
+                         ("misfit", 3, 0, 3, -1)], 1),
+        (2, 0, 1, 0.05, [("misfit", 1, 1, 2, 0), ("misfit", 2, 1, 7, 0), ("walk", 3, 0, (200, 256), (-1, 0)),
+                         ("misfit", 0, 0, 4, -1)]),
+        (1, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("walk", 3, 1, (470, 512), (1, 0))]),
     ],
     "loose_pilot": [
         (2, 0, 1, 0.05, [("noisypilot", 0, 0, 64, (48, 0)), ("noisypilot", 0, 1, 96, (47, 0)),
@@ -399,20 +460,34 @@ def pack_angles(values):
     return word
 
 
-def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word, angle_word=0, end_word=0):
-    word = end_word | angle_word << ANGLE_BITS | pq_word << (2 * ANGLE_BITS)
-    shift = PQ_BITS + 2 * ANGLE_BITS
+FIT_BITS = POLS * LANES * FIT_W
+
+
+def pack_fits(values):
+    """values[pol][lane], as fits_t."""
+    word = 0
+    for pol in range(POLS):
+        for lane in range(LANES):
+            word |= int(values[pol][lane]) << (FIT_W * (pol * LANES + lane))
+    return word
+
+
+def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word, angle_word=0, end_word=0,
+            fit_word=0, narrow=0):
+    word = fit_word | end_word << FIT_BITS | angle_word << (FIT_BITS + ANGLE_BITS) | \
+        pq_word << (FIT_BITS + 2 * ANGLE_BITS)
+    shift = PQ_BITS + 2 * ANGLE_BITS + FIT_BITS
     lfsr_word = 0
     for lane in range(LANES):
         lfsr_word |= (lfsrs[lane] & 0x7FFF) << (15 * lane)
-    for value, width in ((lfsr_word, LFSR_BITS), (seed, 15), (s_half, 1), (p_sel, 2), (fmt, 2), (buf, 1), (j, 9),
-                         (last, 1), (first, 1), (valid, 1)):
+    for value, width in ((lfsr_word, LFSR_BITS), (seed, 15), (narrow, 1), (s_half, 1), (p_sel, 2), (fmt, 2),
+                         (buf, 1), (j, 9), (last, 1), (first, 1), (valid, 1)):
         word |= (int(value) & ((1 << width) - 1)) << shift
         shift += width
     return word
 
 
-IN_BITS = 2 * ANGLE_BITS + PQ_BITS + LFSR_BITS + 15 + 1 + 2 + 2 + 1 + 9 + 3
+IN_BITS = FIT_BITS + 2 * ANGLE_BITS + PQ_BITS + LFSR_BITS + 15 + 1 + 1 + 2 + 2 + 1 + 9 + 3
 LOCK_BITS = POLS * LANES * 2
 # the PLL writes the lock flag of a segment this many cycles before its closing pilot enters lds_slip, and the flag of
 # the last segment this many cycles before the end write
@@ -491,6 +566,7 @@ def build_case(name, plan, outdir):
     # the end check draws from its own generator, so the other stimulus stays as it was
     end_rng = np.random.default_rng(sum(map(ord, name)) * 7927)
     lock_rng = np.random.default_rng(sum(map(ord, name)) * 15485863)
+    drift_rng = np.random.default_rng(sum(map(ord, name)) * 31337)
     lock_writes = []
     # qpsk foreign flags kept and held down by a lock flag
     foreign_seen = {False: 0, True: 0}
@@ -500,11 +576,17 @@ def build_case(name, plan, outdir):
     totals = [[0, 0, 0] for _ in range(POLS)]
     buf = 0
     seed = 0x1234
-    for fmt, p_sel, s_half, noise, events in plan:
+    for fmt, p_sel, s_half, noise, events, *options in plan:
+        narrow = options[0] if options else 0
         for _ in range(0 if name == "seam" else int(rng.integers(0, 6))):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
         lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
-        n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs)
+        pilot_events = [e for e in events if e[0] not in ("walk", "misfit")]
+        n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, pilot_events, lfsrs)
+        traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow) for pol in range(POLS)]
+                  for lane in range(LANES)]
+        drift = [[drift_flags(*traces[lane][pol], fmt, P_OF[p_sel], n, narrow) for pol in range(POLS)]
+                 for lane in range(LANES)]
         start = len(in_lines)
         seed = (seed * 3 + 1) & 0x7FFF
         for j in range(n):
@@ -517,7 +599,8 @@ def build_case(name, plan, outdir):
         frame_totals = [[0, 0, 0] for _ in range(POLS)]
         for lane in range(LANES):
             writes, lane_cuts, events_out, lane_checks, lane_foreign = slip_model(
-                [[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)], lfsrs[lane], fmt, period, n)
+                [[pq[lane][pol][j] for j in range(n)] for pol in range(POLS)], lfsrs[lane], fmt, period, n,
+                drift[lane])
             per_lane.append(writes)
             cuts.append(lane_cuts)
             foreign.append(lane_foreign)
@@ -528,7 +611,7 @@ def build_case(name, plan, outdir):
                     totals[pol][index] += events_out[pol][index]
         segs = n // period
 
-        # D and B are noise except in the cycle of the last symbol, where lds_slip reads them
+        # D is noise except in the cycle of the last symbol, where lds_slip reads it, and so is B outside 64-QAM
         sums, ends, angles = end_plan(end_rng, events, per_lane, n, segs)
         for j in range(n):
             if j == n - 1:
@@ -536,8 +619,12 @@ def build_case(name, plan, outdir):
             else:
                 angle_word = pack_angles(end_rng.integers(0, 512, (POLS, LANES)))
                 end_word = pack_angles(end_rng.integers(0, 512, (POLS, LANES)))
+            if fmt == 2:
+                angle_word = pack_angles([[angles[pol][lane] + traces[lane][pol][0][j] for lane in range(LANES)]
+                                          for pol in range(POLS)])
+            fit_word = pack_fits([[traces[lane][pol][1][j] for lane in range(LANES)] for pol in range(POLS)])
             in_lines[start + j] = pack_in(1, j == 0, j == n - 1, j, buf ^ 1, fmt, p_sel, s_half, seed, lfsrs,
-                                          pack_pq_beat(pq, j), angle_word, end_word)
+                                          pack_pq_beat(pq, j), angle_word, end_word, fit_word, narrow)
         # lock flags of the PLL lanes, each written into the flag of its segment parity
         lock = lock_rng.random((segs, POLS, LANES)) < LOCK_RATE
         # lanes that do not track, flagged in every segment before the last
@@ -550,7 +637,7 @@ def build_case(name, plan, outdir):
         checked_fails = [row[:] for row in fails]
         for pol in range(POLS):
             for lane in range(LANES):
-                fails[pol][lane] = fails[pol][lane] or bool(lock[segs - 1, pol, lane])
+                fails[pol][lane] = fails[pol][lane] or bool(lock[segs - 1, pol, lane]) or drift[lane][pol][segs - 1]
         end_lines.append(pack_end(start + n, fails, [sums[pol][LANES - 1] for pol in range(POLS)]))
         # the fail bit of the last lane goes to lds_xpose_out uncounted
         for pol in range(POLS):

@@ -15,11 +15,13 @@ module tb;
     logic [1:0] fmt;
     logic [1:0] p_sel;
     logic s_half;
+    logic narrow;
     logic [14:0] seed;
     logic [LANES-1:0][LFSR_W-1:0] lfsr;
     lanes_pq_t pq;
     angles_t angle;
     angles_t end_diff;
+    fits_t fit;
   } in_word_t;
 
   typedef struct packed {
@@ -44,6 +46,7 @@ module tb;
   lanes_pq_t bps_slip_pq;
   sf_tag_t bps_slip_tag;
   angles_t bps_slip_angle;
+  fits_t bps_slip_fit;
   angles_t pll_slip_end;
   lock_flags_t pll_slip_lock;
   lane_ctl_t bps_slip_next_ctl;
@@ -62,6 +65,7 @@ module tb;
       .bps_slip_pq      (bps_slip_pq),
       .bps_slip_tag     (bps_slip_tag),
       .bps_slip_angle   (bps_slip_angle),
+      .bps_slip_fit     (bps_slip_fit),
       .pll_slip_end     (pll_slip_end),
       .pll_slip_lock    (pll_slip_lock),
       .bps_slip_next_ctl(bps_slip_next_ctl),
@@ -105,6 +109,7 @@ module tb;
     tag.hdr.cfg.fmt = fmt_e'(word.fmt);
     tag.hdr.cfg.p_sel = p_sel_e'(word.p_sel);
     tag.hdr.cfg.s_half = word.s_half;
+    tag.hdr.cfg.bps_narrow = word.narrow;
     tag.hdr.cfg.seed = word.seed;
     tag.sb_lfsr = word.lfsr;
     return tag;
@@ -150,6 +155,7 @@ module tb;
     bps_slip_ctl <= make_ctl(word);
     bps_slip_pq <= word.pq;
     bps_slip_angle <= word.angle;
+    bps_slip_fit <= word.fit;
     pll_slip_end <= word.end_diff;
     pll_slip_lock <= word.lock;
     bps_slip_tag <= tag_next;
@@ -189,6 +195,7 @@ module tb;
     bps_slip_pq = '0;
     bps_slip_tag = '0;
     bps_slip_angle = '0;
+    bps_slip_fit = '0;
     pll_slip_end = '0;
     bps_slip_next_ctl = '0;
     bps_slip_next_cfg = '0;
