@@ -35,6 +35,8 @@ module lds_slip
     logic [P_SHIFT_W-1:0] p_shift;
     logic s_half;
     logic narrow;
+    logic b16;
+    logic [5:0] m;
   } frame_t;
 
   // The framing and the pilot positions are decoded from the next-cycle ports, a cycle ahead
@@ -48,6 +50,8 @@ module lds_slip
       frame.fmt = bps_slip_next_cfg.fmt;
       frame.s_half = bps_slip_next_cfg.s_half;
       frame.narrow = bps_slip_next_cfg.bps_narrow;
+      frame.b16 = bps_slip_next_cfg.bps_b16;
+      frame.m = bps_slip_next_cfg.bps_m;
       case (bps_slip_next_cfg.p_sel)
         PSEL_64:  frame.p_shift = P_SHIFT_W'(6);
         PSEL_128: frame.p_shift = P_SHIFT_W'(7);
@@ -58,7 +62,7 @@ module lds_slip
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0, narrow: 1'b0};
+      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0, narrow: 1'b0, b16: 1'b0, m: '0};
     end else if (bps_slip_next_ctl.valid && bps_slip_next_ctl.first) begin
       frame_q <= frame;
     end
@@ -74,14 +78,6 @@ module lds_slip
   logic [SEG_W:0] segments;
   logic [LEVEL_W-1:0] level;
   logic [LEVEL_W-1:0] margin;
-  logic [FIT_SUM_W-1:0] fit_bound;
-
-  // misfit bound of a whole segment, the mean bound times P
-  always_comb begin
-    logic [FIT_SUM_W+FIT_FRAC-1:0] scaled;
-    scaled = (FIT_SUM_W + FIT_FRAC)'(frame.narrow ? FIT_QAM64_NARROW : FIT_QAM64) << frame.p_shift;
-    fit_bound = scaled[FIT_FRAC+:FIT_SUM_W];
-  end
 
   always_comb begin
     logic [SYM_W:0] length;
@@ -138,6 +134,97 @@ module lds_slip
     end
   end
 
+  // Misfit reference: the mean misfit of every lane of a polarization over the last superframe,
+  // in 1/8. It holds for superframes with the same format and BPS settings only.
+  localparam int unsigned FIT_PART_W = $clog2(GROUP * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned FIT_LINE_W = $clog2(LANES * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned FIT_TOTAL_W = $clog2(LANES * S_MAX * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned LANE_SHIFT = $clog2(LANES);
+
+  typedef struct packed {
+    fmt_e fmt;
+    logic narrow;
+    logic b16;
+    logic [5:0] m;
+  } fit_key_t;
+
+  logic [POLS-1:0][GROUPS-1:0][FIT_PART_W-1:0] fit_part_q;
+  logic [POLS-1:0][FIT_LINE_W-1:0] fit_line_q;
+  logic [POLS-1:0][FIT_TOTAL_W-1:0] fit_total_q;
+  logic [POLS-1:0][FIT_REF_W-1:0] fit_ref_q;
+  logic [2:1] fit_valid_q;
+  logic [2:1] fit_first_q;
+  logic [3:1] fit_last_q;
+  logic fit_half_q;
+  fit_key_t fit_key_q;
+  fit_key_t fit_ref_key_q;
+  logic fit_ref_valid_q;
+  logic fit_on;
+  logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
+
+  function automatic logic [FIT_PART_W-1:0] fit_group(input logic [LANES-1:0][FIT_W-1:0] values,
+                                                      input int unsigned group);
+    logic [FIT_PART_W-1:0] total;
+    total = '0;
+    for (int unsigned index = 0; index < GROUP; index++) begin
+      total = total + FIT_PART_W'(values[group*GROUP+index]);
+    end
+    return total;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid_q <= '0;
+      fit_first_q <= '0;
+      fit_last_q <= '0;
+      fit_half_q <= 1'b0;
+      fit_key_q <= '0;
+      fit_ref_key_q <= '0;
+      fit_ref_valid_q <= 1'b0;
+      fit_part_q <= '0;
+      fit_line_q <= '0;
+      fit_total_q <= '0;
+      fit_ref_q <= '0;
+    end else begin
+      fit_valid_q <= {fit_valid_q[1], bps_slip_ctl.valid};
+      fit_first_q <= {fit_first_q[1], bps_slip_ctl.valid && bps_slip_ctl.first};
+      fit_last_q <= {fit_last_q[2:1], bps_slip_ctl.valid && bps_slip_ctl.last};
+      if (bps_slip_ctl.valid && bps_slip_ctl.last) begin
+        fit_half_q <= frame_q.s_half;
+        fit_key_q <= '{fmt: frame_q.fmt, narrow: frame_q.narrow, b16: frame_q.b16, m: frame_q.m};
+      end
+      for (int pol = 0; pol < POLS; pol++) begin
+        logic [FIT_LINE_W-1:0] line;
+        line = '0;
+        for (int unsigned group = 0; group < GROUPS; group++) begin
+          fit_part_q[pol][group] <= fit_group(bps_slip_fit[pol], group);
+          line = line + FIT_LINE_W'(fit_part_q[pol][group]);
+        end
+        fit_line_q[pol] <= line;
+        if (fit_valid_q[2]) begin
+          fit_total_q[pol] <= (fit_first_q[2] ? '0 : fit_total_q[pol]) + FIT_TOTAL_W'(fit_line_q[pol]);
+        end
+        if (fit_last_q[3]) begin
+          fit_ref_q[pol] <= FIT_REF_W'(fit_total_q[pol] >> (LANE_SHIFT + $clog2(S_MAX) - FIT_FRAC -
+                                                            int'(fit_half_q)));
+        end
+      end
+      if (fit_last_q[3]) begin
+        fit_ref_key_q <= fit_key_q;
+        fit_ref_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // segment bound FIT_RATIO P ref / 64, for the superframe of the next cycle
+  always_comb begin
+    fit_on = fit_ref_valid_q && frame.fmt == FMT_QAM64 &&
+        fit_ref_key_q == '{fmt: frame.fmt, narrow: frame.narrow, b16: frame.b16, m: frame.m};
+    for (int pol = 0; pol < POLS; pol++) begin
+      fit_bound[pol] = FIT_BOUND_W'(((FIT_BOUND_W + 6)'(FIT_RATIO * fit_ref_q[pol]) << frame.p_shift) >> 6);
+    end
+  end
+
   slip_cmd_t lane_cmd_next;
 
   assign lane_cmd_next = '{
@@ -160,6 +247,7 @@ module lds_slip
           drift_en: bps_slip_next_ctl.valid,
           drift_open: is_body || (is_head && bps_slip_next_ctl.j == '0),
           narrow: frame.narrow,
+          fit_on: fit_on,
           fit_bound: fit_bound
       };
 
@@ -176,7 +264,8 @@ module lds_slip
     logic drift_en;
     logic drift_open;
     logic narrow;
-    logic [FIT_SUM_W-1:0] fit_bound;
+    logic fit_on;
+    logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
   } symbol_cmd_t;
 
   typedef struct packed {
@@ -213,6 +302,7 @@ module lds_slip
           drift_en: lane_cmd_next.drift_en,
           drift_open: lane_cmd_next.drift_open,
           narrow: lane_cmd_next.narrow,
+          fit_on: lane_cmd_next.fit_on,
           fit_bound: lane_cmd_next.fit_bound
       };
     end
@@ -255,6 +345,7 @@ module lds_slip
             drift_en: symbol_q.drift_en,
             drift_open: symbol_q.drift_open,
             narrow: symbol_q.narrow,
+            fit_on: symbol_q.fit_on,
             fit_bound: symbol_q.fit_bound
         };
   end

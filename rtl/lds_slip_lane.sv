@@ -290,11 +290,10 @@ module lds_slip_lane
     logic drift_closed_q;
     logic drift_end;
 
-    assign walk_far = ctl_lane_cmd.qam64 && walked(
-        bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow
-    );
+    assign walk_far = walked(bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow);
     assign fit_sum = fit_sum_q + FIT_SUM_W'(bps_lane_fit[pol]);
-    assign drift_end = walk_q || walk_far || (ctl_lane_cmd.qam64 && fit_sum >= ctl_lane_cmd.fit_bound);
+    assign drift_end = (walk_q || walk_far) && ctl_lane_cmd.fit_on &&
+        FIT_BOUND_W'(fit_sum) >= ctl_lane_cmd.fit_bound[pol];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -307,8 +306,8 @@ module lds_slip_lane
           open_angle_q <= bps_lane_angle[pol];
           walk_q <= 1'b0;
           fit_sum_q <= FIT_SUM_W'(bps_lane_fit[pol]);
-          drift_closed_q <= walk_q || walk_far ||
-              (ctl_lane_cmd.qam64 && fit_sum_q >= ctl_lane_cmd.fit_bound);
+          drift_closed_q <= (walk_q || walk_far) && ctl_lane_cmd.fit_on &&
+              FIT_BOUND_W'(fit_sum_q) >= ctl_lane_cmd.fit_bound[pol];
         end else begin
           walk_q <= walk_q || walk_far;
           fit_sum_q <= fit_sum;

@@ -17,15 +17,16 @@ package lds_slip_pkg;
   localparam int unsigned GUARD_QPSK = 24;
   localparam int unsigned LOOSE_QAM64 = 48;
 
-  // 64-QAM drift inside a segment: walk bounds in 1/512 turn, misfit bounds on the segment mean in
-  // 1/8 misfit units
-  localparam int unsigned WALK_QAM64 = 96;
-  localparam int unsigned WALK_QAM64_NARROW = 48;
+  // 64-QAM drift inside a segment: walk bounds in 1/512 turn, and the least ratio of the segment
+  // misfit to the reference of the polarization in 1/8
+  localparam int unsigned WALK_QAM64 = 80;
+  localparam int unsigned WALK_QAM64_NARROW = 40;
+  localparam int unsigned FIT_RATIO = 12;
   localparam int unsigned P_MAX = 128;
   localparam int unsigned FIT_SUM_W = $clog2(P_MAX * ((1 << FIT_W) - 1) + 1);
   localparam int unsigned FIT_FRAC = 3;
-  localparam int unsigned FIT_QAM64 = 120;
-  localparam int unsigned FIT_QAM64_NARROW = 120;
+  localparam int unsigned FIT_REF_W = FIT_W + FIT_FRAC;
+  localparam int unsigned FIT_BOUND_W = FIT_SUM_W + 1;
 
   // lanes per registered copy of the lane command
   localparam int unsigned CMD_GROUP = (LANES < `LDS_SLIP_CMD_GROUP) ? LANES : `LDS_SLIP_CMD_GROUP;
@@ -52,7 +53,8 @@ package lds_slip_pkg;
     logic drift_en;
     logic drift_open;
     logic narrow;
-    logic [FIT_SUM_W-1:0] fit_bound;
+    logic fit_on;
+    logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
   } slip_cmd_t;
 
 endpackage

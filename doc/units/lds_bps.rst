@@ -54,6 +54,10 @@ Ports
      - out
      - angles_t
      - ``(k* + 128 m(j)) mod 512`` of the pair on ``bps_slip_pq``, per lane and polarization.
+   * - ``bps_slip_fit``
+     - out
+     - fits_t
+     - Misfit of the winning phase for the pair on ``bps_slip_pq``, per lane and polarization.
    * - ``bps_slip_next_ctl``
      - out
      - lane_ctl_t
@@ -166,7 +170,11 @@ per component, so u = C R(phi*) y and v = C J R(phi*) y. It is then turned by m(
 
 Negation saturates, so -(-2048) is 2047.
 
-The lane also gives the phase it turned the pair by, ``(k* + 128 m(j)) mod 512`` in units of pi/256, on ``bps_slip_angle`` in the same cycle as the pair. lds_slip uses it for the end check.
+The lane also gives the phase it turned the pair by, ``(k* + 128 m(j)) mod 512`` in units of pi/256, on ``bps_slip_angle`` in the same cycle as the pair, and its misfit,
+
+``F(j) = min(31, floor(T_b*(j) / 32))``,
+
+the window sum of the winning phase with five bits dropped and saturated to 5 bits (``FIT_SHIFT`` and ``FIT_W``), on ``bps_slip_fit``. lds_slip uses the angle for the end check and both for the drift rule. A lane that drifts beyond the outermost test phase leaves every test phase off the constellation, which raises the least window sum.
 
 Timing
 ------
@@ -189,9 +197,9 @@ Symbol j of a lane leaves on ``bps_slip_pq`` exactly 35 cycles after it was pres
    * - M/2 + 4
      - window sums centered on symbol j complete
    * - M/2 + 7
-     - winning index, after a three-stage argmin
+     - winning index and misfit, after a three-stage argmin
    * - 31
-     - winning index after a delay of 24 - M/2 cycles
+     - winning index and misfit after a delay of 24 - M/2 cycles
    * - 32
      - unwrap count
    * - 33
@@ -216,10 +224,12 @@ Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, 
      - 2 banks x 32 x 12 flops
    * - input, test rotations, errors, distances and drop
      - 1,428 flops
-   * - argmin stages
-     - 149 flops
-   * - winning index delay
-     - 16 x 5 flops
+   * - argmin stages, with the misfit
+     - 154 flops
+   * - winning index and misfit delay
+     - 16 x 10 flops
+   * - misfit after the delay
+     - 4 x 5 flops
 
 Lane command
 ------------

@@ -34,6 +34,10 @@ Ports
      - in
      - angles_t
      - Phase turned by the BPS for the pair on ``bps_slip_pq``, per lane and polarization.
+   * - ``bps_slip_fit``
+     - in
+     - fits_t
+     - Misfit of the BPS for the pair on ``bps_slip_pq``, per lane and polarization (lds_bps chapter).
    * - ``pll_slip_end``
      - in
      - angles_t
@@ -128,7 +132,7 @@ Segments and turns
 
 Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
+Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots and, in 64-QAM, from the drift of its lane between them, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
 
 Segment rule
 ~~~~~~~~~~~~
@@ -172,7 +176,7 @@ Loose pilots
 
 A 64-QAM PLL lane that stops tracking drifts away from the carrier over hundreds of symbols while its phase errors stay as small as those of a lane in lock. lds_bps follows the drift only up to its outermost test phase (about 22 degrees with ``BPS.NARROW`` and 44 degrees without), and beyond it the output turns by a fraction of a quarter that no pilot reads as a turn. Both pilots of a segment can then pass in the same quarter while a quarter or more of its data bits are wrong. The segment rule therefore takes a loose in-body pilot as failed. The two segments it touches are erased and keep the turn applied before them, and a loose last pilot erases the last segment and keeps T_(N-2). The head decision, the tail rule, the foreign flag and ``pilot_fail`` take a loose pilot as passing, so a loose pilot never cuts a sub-block or erases other lanes as shifted lanes.
 
-A lane that drifts after its last in-body pilot is caught by the 64-QAM bound of the end check (End check below) instead. Neither rule sees a lane whose output stays within 12.4 degrees of the carrier at its pilots and within 7/64 turn at its last symbol, and a 64-QAM segment turned by less than that can still hold many wrong bits (End check below gives the measured rate for the last segment).
+A lane that drifts after its last in-body pilot is caught by the 64-QAM bound of the end check (End check below) instead. Neither rule sees a lane whose output stays within 12.4 degrees of the carrier at its pilots and within 7/64 turn at its last symbol. The drift rule below covers such lanes.
 
 The rules were measured in the bit-accurate model at LANES = 128 with ``python3 dv/model/lock_detect.py --tight --case CASE --lanes 128``, which runs a case with and without them and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input. A segment is wrong when more than a quarter of its counted data bits are wrong. The acceptance channel with the acceptance registers is ``top128_track_64qam`` (KP 5, KI 11, joint mode, M 48, ``BPS.NARROW``, eight superframes, the steepest slope of the tone in the middle), run with ``--case-seeds 11 21 31``. The channel with the reset registers is ``qam64_impaired`` with ``--set '{"superframes": 8, "tone_cross": null}' --case-seeds 11 21``.
 
@@ -217,6 +221,37 @@ The rules were measured in the bit-accurate model at LANES = 128 with ``python3 
      - 622
 
 On the acceptance channel with the acceptance registers the rules erase 0.11 % to 0.16 % more segments. Judged on the run without the rules, 12 of the 14, 16 of the 18 and 17 of the 20 added segments of the three seeds held at most a quarter of their data bits wrong, and the others are the wrong segments of the table. On clean traffic at LANES = 8 (``python3 dv/model/erasure_causes.py --format 64qam --snr 25.58 --superframes 62 --seed SEED``, superframes 1 to 59) the rules raised the erased segments from 0 to 2 of 7,552 with seed 11 and from 0 to 4 with seed 101, from 3 loose pilots in 13,216. That is about 3e-3 per sub-block, or 0.04 % of the segments, far below the 2 % that the QPSK erasures from noise are allowed. The allowance of 1e-4 per sub-block of the End check section concerns false end checks, and the loose pilots alone would not meet it. With ``--format 16qam --snr 17.17 --seed 11`` the erasures are unchanged (20 of 7,552), because neither rule acts outside 64-QAM.
+
+Drift
+~~~~~
+
+A 64-QAM segment can also leave wrong while both of its pilots pass in one quarter. After a quarter step the BPS of some lanes turns the output back to the right quarter 20 to 90 symbols later, before the next pilot, and a PLL lane that stops tracking drifts beyond the outermost test phase of ``BPS.NARROW``, where the output is turned by a fraction of a quarter that no pilot reads as a turn. The segment rule therefore also erases a 64-QAM segment whose lane drifts inside it, and the end check fails for a last segment that drifts.
+
+Two statistics are kept for the open segment of every lane and polarization:
+
+- the walk, the largest ``min(d, 512 - d)`` with ``d = (B(j) - B(sP)) mod 512`` over the symbols j from the opening pilot s P to the closing pilot (s + 1) P, or to S - 1 in the last segment, where B(j) is the angle on ``bps_slip_angle`` for symbol j and the opening pilot of segment 0 is symbol 0;
+- the misfit sum, the sum of ``bps_slip_fit`` over the P symbols s P to (s + 1) P - 1 of the segment.
+
+The segment drifts when its walk reaches W or its misfit sum reaches F P / 8, with the bounds of the table. The walk bound is halved with ``BPS.NARROW``, whose test phases span half the range. The misfit bound is a mean per symbol, so that one bound serves every P.
+
+.. list-table:: Drift bounds
+   :header-rows: 1
+
+   * - ``BPS.NARROW``
+     - W in 1/512 turn
+     - F in 1/8 misfit units per symbol
+   * - clear
+     - 96 (``WALK_QAM64``)
+     - 120 (``FIT_QAM64``)
+   * - set
+     - 48 (``WALK_QAM64_NARROW``)
+     - 120 (``FIT_QAM64_NARROW``)
+
+A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment joins the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, and the segment loses the slots of a failed end check. The end sum and the phase part of the end check of lane LANES - 1 do not change. The flag never changes a turn and is never set outside 64-QAM.
+
+A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
+
+Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 12-bit misfit sum and the drift flag of the closed segment (23 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flag and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check uses the flag and the sum with the symbol S - 1 that it checks. The misfit bound of the superframe, F P / 8, is decoded with the lane command.
 
 Guard segments
 ~~~~~~~~~~~~~~
@@ -378,7 +413,7 @@ The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(
 - B, which lds_bps gives for symbol S - 1, ``(k* + 128 m) mod 512`` with k* the winning test phase k_b in units of pi/256 and m the unwrap count;
 - 128 T_(N-1), with T_(N-1) the applied turn of the last segment.
 
-The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448 and passes otherwise, so e = 64 fails and e = 448 passes. In 64-QAM it fails when 56 <= e < 456, that is from 7/64 turn on either side, because the last symbols of a 64-QAM lane turned by 1/8 turn are mostly decided wrong while its pilots pass. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the sof head of the next superframe, the first of the heads that give the tail status (lds_xpose_out chapter).
+The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448, or when its last segment drifts in 64-QAM (Drift above), and passes otherwise, so e = 64 fails and e = 448 passes. In 64-QAM it fails when 56 <= e < 456, that is from 7/64 turn on either side, because the last symbols of a 64-QAM lane turned by 1/8 turn are mostly decided wrong while its pilots pass. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the sof head of the next superframe, the first of the heads that give the tail status (lds_xpose_out chapter).
 
 A failed end check erases these slots of its lane and polarization:
 
@@ -554,7 +589,7 @@ In QPSK a lane and polarization whose lock flag was set for every segment before
 
 The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
-The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag ORed with the drift flag of the last segment, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 
 Statistics
 ----------
@@ -576,6 +611,6 @@ Statistics
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 equal to its odd lock flag, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that ``bps_slip_ctl`` is zero in the first cycle after reset.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 set whenever its odd lock flag is and equal to it outside 64-QAM, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that ``bps_slip_ctl`` is zero in the first cycle after reset.
 
-The fail bit of lane LANES - 1, which carries only the lock flag of its last segment, goes to lds_xpose_out. That unit completes the end check of the lane with it and counts it (``xout_mon_stat``), and lds_mon adds that count to SEG_ERASED beside ``seg_erased``. An end check sets no interrupt bit, because ``seg_erased`` sets none.
+The fail bit of lane LANES - 1, which carries the lock flag and the drift flag of its last segment, goes to lds_xpose_out. That unit completes the end check of the lane with it and counts it (``xout_mon_stat``), and lds_mon adds that count to SEG_ERASED beside ``seg_erased``. An end check sets no interrupt bit, because ``seg_erased`` sets none.

@@ -65,7 +65,7 @@ Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag and the drift flag of the last segment travel in the end write and leave the clean bit as they are. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
 
 Tail status
 -----------
@@ -86,7 +86,7 @@ The pulse of a superframe always arrives before its pop. Let E be the cycle in w
 
 The head phase of a pulse without a miss is that of the sof beat that opened its superframe. With τ the cycle of the tap of that beat, lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 11 and holds it until the next sof head. The pulse comes with a later beat of the same superframe and is written 2 cycles after it reaches lds_xpose_out, so the held phase is still that of its own sof. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss comes no earlier than the last ``pll_xout_head.valid`` and before the next one, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
-At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448, or 56 <= e' < 456 in 64-QAM (slip chapter), or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment.
+At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448, or 56 <= e' < 456 in 64-QAM (slip chapter), or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment and, in 64-QAM, its drift flag (slip chapter).
 
 The completed check is counted for lds_mon. In the cycle after the pop, ``xout_mon_stat.end_fail[pol]`` is 1 when the check of polarization pol failed and the popped tail status is not a miss, and it is 0 in every other cycle. A check whose tail status is a miss is not counted. Its sub-block is erased whole, and a tail status from a timer pulse or from a beat other than a sof has no head phase of its own. lds_slip counts the failed end checks of lanes 0 to LANES - 2 whatever the head that follows, so after a missed head only the last lane goes uncounted. Each superframe read out adds at most one count per polarization.
 
@@ -176,7 +176,7 @@ Shifted lanes
 
 A lane shows foreign pilots when lds_slip set its foreign flag (slip chapter) in either polarization. In QPSK lds_slip writes no foreign flag for a lane and polarization that its lock detector flagged in every segment before the last, so the lanes that pull in after a relock do not erase the lanes before them. A symbol shift in lane k moves every later sub-block, so lanes k + 1 and k + 2 read data or displaced pilots under all their pilots and show foreign pilots unless, in both polarizations, the head decision passes and every in-body pilot escapes the test by chance. A shift in lane k whose own pilots and the head check of sub-block k + 1 pass by chance is therefore erased with the whole of lane k. The second lane is needed at N = 4, where lane k + 1 alone stays quiet after about one QPSK shift in 2,000 (interface chapter). Lane LANES - 2 has only lane LANES - 1 after it.
 
-Lane LANES - 1 has no next lane in time. It is erased whole when it shows foreign pilots itself or the phase check e' of its end check fails, and the tail status of three heads covers a shift after its last in-body pilot. The lock flag in the end fail bit of the lane still erases only the slots of a failed end check.
+Lane LANES - 1 has no next lane in time. It is erased whole when it shows foreign pilots itself or the phase check e' of its end check fails, and the tail status of three heads covers a shift after its last in-body pilot. The lock and drift flags in the end fail bit of the lane still erase only the slots of a failed end check.
 
 The erasure applies to every slot of the lane in both polarizations and is not counted in ``seg_erased``. A real slip in lane k + 1 or k + 2 costs lane k as well, and a slip in lane LANES - 1 that its pilots see costs that whole lane. The foreign flags are stored per buffer and lane, ORed over both polarizations, with the side write marked ``last``. The erasure of lane k is formed from the flags of lanes k + 1 and k + 2 of the buffer and joins the sub-block erasure when the side table row is selected (c + 2), as the completed end check of lane LANES - 1 does.
 

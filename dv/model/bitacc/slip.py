@@ -11,10 +11,10 @@ GUARD_MARGIN = (24, 48, 64)
 LOOSE_BOUND = (None, None, 48)
 # the loose pilots and the 64-QAM end bounds, off only for measurements
 tight = True
-# 64-QAM drift bounds with BPS.NARROW clear and set: walk of the BPS angle in 1/512 turn, mean misfit of a segment
-# in 1/8 units
-WALK_BOUND = (96, 48)
-FIT_BOUND = (120, 120)
+# 64-QAM drift bounds: walk of the BPS angle in 1/512 turn with BPS.NARROW clear and set, and the least ratio of the
+# mean misfit of a segment to the reference of its polarization, in 1/8
+WALK_BOUND = (80, 40)
+FIT_RATIO = 12
 # the drift rule, off only for measurements
 drift_rule = True
 
@@ -139,25 +139,35 @@ def tail_cut(turn, passed, qam):
     return np.where(found & ~confirmed, anomaly - 1, segments)
 
 
-def drift(angle, fit, s, p, fmt, narrow):
-    """64-QAM segments (POLS, LANES, N) whose lane turns or drifts inside them. The walk is the distance of the BPS
-    angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1. The
-    misfit adds fit (POLS, LANES, S) over the P symbols of the segment, against P times the mean bound. Segments 0 to N - 2 join the segment
-    erasure, and the last one joins the end check."""
+def fit_reference(fit):
+    """Mean misfit per symbol of each polarization over every lane and symbol of a superframe, in 1/8, rounded
+    down. fit: (POLS, LANES, S)."""
+    fit = np.asarray(fit, dtype=np.int64)
+    return 8 * fit.sum(axis=(1, 2)) // (fit.shape[1] * fit.shape[2])
+
+
+def drift(angle, fit, s, p, fmt, narrow, reference):
+    """64-QAM segments (POLS, LANES, N) whose lane turns and misfits inside them. The walk is the distance of the
+    BPS angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1.
+    The misfit sum adds fit (POLS, LANES, S) over the P symbols of the segment. A segment drifts when its walk reaches
+    WALK_BOUND and its misfit sum reaches FIT_RATIO P reference / 64, with reference (POLS,) from fit_reference of
+    the superframe before, or None when that superframe had another format or BPS setting. Segments 0 to N - 2 join
+    the segment erasure, and the last one joins the end check."""
     angle = np.asarray(angle, dtype=np.int64)
     fit = np.asarray(fit, dtype=np.int64)
     segments = s // p
     flags = np.zeros(angle.shape[:-1] + (segments,), dtype=bool)
-    if fmt != 2 or not drift_rule:
+    if fmt != 2 or reference is None or not drift_rule:
         return flags
     walk_bound = WALK_BOUND[int(bool(narrow))]
+    fit_bound = (FIT_RATIO * np.asarray(reference, dtype=np.int64) * p // 64)[:, None]
     for segment in range(segments):
         start = segment * p
         stop = min(start + p + 1, s)
         offset = (angle[..., start:stop] - angle[..., start:start + 1]) % 512
         walked = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
-        misfit = 8 * fit[..., start:start + p].sum(axis=-1) >= FIT_BOUND[int(bool(narrow))] * p
-        flags[..., segment] = walked | misfit
+        misfit = fit[..., start:start + p].sum(axis=-1) >= fit_bound
+        flags[..., segment] = walked & misfit
     return flags
 
 

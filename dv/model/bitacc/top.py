@@ -29,6 +29,8 @@ class Back:
         self.pll = Lanes(lanes)
         self.skew = Skew()
         self.demap = Demap()
+        # misfit reference of the last superframe, with the settings it holds for
+        self.fit_reference = None
 
     def run(self, frame):
         cfg = frame["cfg"]
@@ -39,7 +41,10 @@ class Back:
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
                               frame.get("foe_correction", 0), frame.get("foe_window", 0))
         p2, q2, best, unwrap, fit = bps.run(p1, q1, cfg, with_fit=True)
-        drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow)
+        key = (cfg.fmt, cfg.bps_m, cfg.bps_b16, cfg.bps_narrow)
+        reference = self.fit_reference[1] if self.fit_reference and self.fit_reference[0] == key else None
+        drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow, reference)
+        self.fit_reference = (key, slip.fit_reference(fit))
         events = {}
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events, drifted)
         lock_end = None

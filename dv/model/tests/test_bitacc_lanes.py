@@ -99,6 +99,23 @@ def test_bps_picks_the_right_phase():
     assert not unwrap.any()
 
 
+def test_bps_misfit_rises_beyond_the_outermost_test_phase():
+    cfg = fixed.Config(fmt=2, bps_m=48, bps_narrow=1)
+    rng = np.random.default_rng(5)
+    level = (2 * rng.integers(0, 8, size=(2, 2, 256, 2)) - 7) * 16
+    # lane 0 lies inside the test phases of NARROW (+/-pi/8), lane 1 beyond them
+    angle = np.array([10, 40])[None, :, None] * np.pi / 256
+    c, s_ = np.cos(angle), np.sin(angle)
+    y = np.stack([level[..., 0] * c - level[..., 1] * s_, level[..., 0] * s_ + level[..., 1] * c], axis=-1)
+    p = np.round(y).astype(np.int64)
+    q = np.stack([-p[..., 1], p[..., 0]], axis=-1)
+    _, _, best, _, fit = bps.run(p, q, cfg, with_fit=True)
+    sums = bps.window_sums(bps.distances(p, q, bps.test_phases(0, 1), 2, narrow=1), 48)
+    assert (fit == np.minimum(31, sums.min(axis=0) >> 5)).all()
+    assert (fit == np.minimum(31, np.take_along_axis(sums, best[None], 0)[0] >> 5)).all()
+    assert fit[:, 0].max() <= 1 and fit[:, 1, 24:-24].min() >= 8
+
+
 def test_llr_of_16qam_points():
     # 16-QAM, component z = 32 (level +1): bit 0 is 1 for +1 and +3, bit 1 is 1 for -1 and +1
     d = demap.metrics(np.array([32, 96, -96, 0]), 5, 2)

@@ -46,7 +46,8 @@ def outcome(name):
     return dict(frames=len(frames), erased=erased, quarter_wrong=quarter_wrong, wrong_segments=wrong_segments)
 
 
-@pytest.mark.parametrize("name", ["top_dir_deletion_qpsk", "top_dir_phase_step_16qam", "top_dir_slip_pilot_16qam"])
+@pytest.mark.parametrize("name", ["top_dir_deletion_qpsk", "top_dir_phase_step_16qam", "top_dir_slip_pilot_16qam",
+                                  "top_dir_step_pull_64qam", "top_dir_step_end_pull_64qam"])
 def test_no_wrong_segment_leaves_unerased(name):
     result = outcome(name)
     assert result["frames"] >= 3

@@ -378,3 +378,95 @@ def test_end_check_erases_the_last_two_segments_and_two_slots_before_them():
     assert slots[0, 2].tolist() == [False] * 126 + [True] * 130
     # at N = 2 the guard segment is segment 0
     assert xpose_out.end_slots(np.array([[True]]), 256, 128)[0, 0].all()
+
+
+def drift_traces(s=256, p=64, lanes=1):
+    """Angles near 500 and a misfit of 10 on every symbol, with a reference of 10 in both polarizations, so that a
+    segment misfits from 15 per symbol on."""
+    angle = np.full((2, lanes, s), 500, dtype=np.int64)
+    fit = np.full((2, lanes, s), 15, dtype=np.int64)
+    return angle, fit, np.array([80, 80])
+
+
+@pytest.mark.parametrize("narrow", [0, 1])
+def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
+    bound = slip.WALK_BOUND[narrow]
+    angle, fit, reference = drift_traces()
+    # X: one symbol a bound away across the wrap at 512, Y: one unit short of the bound
+    angle[0, 0, 100] = (500 + bound) % 512
+    angle[1, 0, 100] = 500 - bound + 1
+    flags = slip.drift(angle, fit, 256, 64, 2, narrow, reference)
+    assert flags[0, 0].tolist() == [False, True, False, False]
+    assert not flags[1].any()
+
+    # a walk that lasts only the closing pilot drifts both segments next to it, and the last segment ends at S - 1
+    angle, fit, reference = drift_traces()
+    angle[0, 0, 128] = 500 - bound
+    angle[1, 0, 255] = 500 + bound
+    flags = slip.drift(angle, fit, 256, 64, 2, narrow, reference)
+    assert flags[0, 0].tolist() == [False, True, True, False]
+    assert flags[1, 0].tolist() == [False, False, False, True]
+
+    # a lane that stays turned from a pilot on drifts only the segment before that pilot
+    angle, fit, reference = drift_traces()
+    angle[0, 0, 64:] = 500 + 2 * bound
+    assert slip.drift(angle, fit, 256, 64, 2, narrow, reference)[0, 0].tolist() == [True, False, False, False]
+
+
+@pytest.mark.parametrize("p", [32, 64, 128])
+def test_a_walk_drifts_only_with_a_misfit_of_the_ratio_to_the_reference(p):
+    angle, fit, reference = drift_traces(512, p)
+    angle[..., ::p] = 500 + slip.WALK_BOUND[0]
+    angle[..., ::2 * p] = 500
+    fit[:] = 10
+    # the bound is FIT_RATIO P reference / 64, 15 P here
+    total = slip.FIT_RATIO * 80 * p // 64
+    assert total == 15 * p
+    fit[0, 0, p:2 * p] = 15
+    fit[1, 0, p:2 * p] = 15
+    fit[1, 0, p] = 14
+    # the last segment sums its own P symbols up to S - 1
+    fit[1, 0, 512 - p:] = 15
+    flags = slip.drift(angle, fit, 512, p, 2, 0, reference)
+    assert np.flatnonzero(flags[0, 0]).tolist() == [1]
+    assert np.flatnonzero(flags[1, 0]).tolist() == [512 // p - 1]
+
+    # without a reference, from another format or BPS setting, nothing drifts
+    fit[:] = 31
+    assert slip.drift(angle, fit, 512, p, 2, 0, reference).all()
+    assert not slip.drift(angle, fit, 512, p, 2, 0, None).any()
+
+
+def test_the_reference_is_the_mean_misfit_of_a_polarization_in_eighths():
+    fit = np.zeros((2, 8, 512), dtype=np.int64)
+    fit[0] = 9
+    fit[1, :, :256] = 3
+    fit[1, 0, 0] = 30
+    assert slip.fit_reference(fit).tolist() == [72, 12]
+
+
+def test_drift_is_64qam_only_and_erases_with_the_segment_rule():
+    angle, fit, reference = drift_traces()
+    angle[:, :, 30] = 200
+    assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 0].all()
+    assert not slip.drift(angle, fit, 256, 64, 1, 0, reference).any()
+    assert not slip.drift(angle, fit, 256, 64, 0, 0, reference).any()
+
+    # clean outcomes: the flags of segments 0 to N - 2 erase without a turn, that of the last segment is left to the
+    # end check
+    s, p = 256, 64
+    drifted = np.zeros((2, 1, 4), dtype=bool)
+    drifted[0, 0, 1] = True
+    drifted[1, 0, 3] = True
+    pq = np.zeros((2, 1, s, 2), dtype=np.int64)
+    seeds = np.array([0x1234])
+    cfg = fixed.Config(fmt=2, p_sel=1)
+    positions, reference = slip.pilot_reference(seeds, s, p, 2, cfg.g, cfg.outer)
+    pq[:, :, positions] = reference
+    q = np.stack([-pq[..., 1], pq[..., 0]], axis=-1)
+    events = {}
+    turn, erase = slip.run(pq, q, seeds, cfg, s, events, drifted)
+    assert not turn.any()
+    assert erase[0, 0].tolist() == [False, True, False, False]
+    assert not erase[1].any()
+    assert events["seg_erased"] == 1

@@ -21,9 +21,10 @@ PASS_MARGIN = {0: 0, 1: 48, 2: 64}
 GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 LOOSE = {2: 48}
 END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
-# 64-QAM drift bounds by BPS.NARROW: walk of the BPS angle in 1/512 turn, mean misfit of a segment in 1/8 units
-WALK = {0: 96, 1: 48}
-FIT_BOUND = {0: 120, 1: 120}
+# 64-QAM drift bounds: walk of the BPS angle in 1/512 turn by BPS.NARROW, and the least ratio of the misfit of a
+# segment to the reference of its polarization in 1/8
+WALK = {0: 80, 1: 40}
+FIT_RATIO = 12
 FIT_W = 5
 FIT_MAX = (1 << FIT_W) - 1
 # misfit of a lane without misfit events, low enough that no segment reaches the bound
@@ -75,10 +76,15 @@ def slicer_match(c, target, fmt):
     return slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
 
 
-def drift_flags(angle, fit, fmt, period, n, narrow):
+def fit_reference(fits, n):
+    """fits[lane][pol][j] of one superframe: the mean misfit of each polarization over every lane, in 1/8."""
+    return [8 * sum(int(np.sum(fits[lane][pol])) for lane in range(LANES)) // (LANES * n) for pol in range(POLS)]
+
+
+def drift_flags(angle, fit, fmt, period, n, narrow, bound):
     """angle[j], fit[j] of one lane and polarization. Per segment, whether its 64-QAM lane walked a bound or more
-    from the angle at its opening pilot, up to its closing pilot or the last symbol, or whether the misfit of its own
-    symbols sums to the bound or more."""
+    from the angle at its opening pilot, up to its closing pilot or the last symbol, and the misfit of its own symbols
+    sums to bound or more. bound is None without a reference."""
     flags = []
     for s in range(n // period):
         start = s * period
@@ -87,15 +93,15 @@ def drift_flags(angle, fit, fmt, period, n, narrow):
         for j in range(start, stop + 1):
             offset = (angle[j] - angle[start]) % 512
             walked |= WALK[narrow] <= offset <= 512 - WALK[narrow]
-        misfit = 8 * sum(fit[start:start + period]) >= FIT_BOUND[narrow] * period
-        flags.append(fmt == 2 and (walked or misfit))
+        misfit = bound is not None and sum(fit[start:start + period]) >= bound
+        flags.append(fmt == 2 and walked and misfit)
     return flags
 
 
-def drift_traces(rng, events, lane, pol, fmt, period, n, narrow):
+def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound):
     """BPS angle relative to the last symbol and misfit of every symbol of one lane and polarization. In 64-QAM the
-    angle jitters within 20 units unless the lane walks, and the misfit stays quiet unless set. Other formats get
-    noise, which lds_slip must ignore."""
+    angle jitters within 20 units unless the lane walks, and the misfit stays quiet unless set to the segment bound
+    plus the value of its event. Other formats get noise, which lds_slip must ignore."""
     if fmt != 2:
         return rng.integers(0, 512, n), rng.integers(0, FIT_MAX + 1, n)
     mine = [e for e in events if e[1:3] == (lane, pol)]
@@ -106,7 +112,7 @@ def drift_traces(rng, events, lane, pol, fmt, period, n, narrow):
     fit = rng.integers(0, FIT_QUIET + 1, n)
     for _, _, _, segment, delta in (e for e in mine if e[0] == "misfit"):
         start = segment * period
-        total = FIT_BOUND[narrow] * period // 8 + delta
+        total = (bound if bound is not None else 6 * period) + delta
         share, extra = divmod(total, period)
         fit[start:start + period] = share
         fit[start:start + extra] += 1
@@ -223,7 +229,7 @@ def quantize(v):
 #   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
 #   endsum: the end check of the lane and polarization sums to value (symbol unused)
 #   walk: the BPS angle lies value = (sign, d) times the walk bound plus d away from symbol[0] to symbol[1] - 1
-#   misfit: the misfit of segment symbol sums to P times the mean bound plus value
+#   misfit: the misfit of segment symbol sums to its bound from the reference plus value
 # A superframe may add BPS.NARROW after its events.
 # Without endsum, the end sum is the quarter turns that the last symbol still needs after the applied turn, plus
 # noise within 40 units.
@@ -305,16 +311,24 @@ CASES = {
         (0, 2, 0, 0.2, [("step", 3, 1, 500, 1), ("step", 1, 0, 390, 2), ("step", 2, 0, 511, 3)]),
     ],
     "drift": [
-        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("walk", 1, 1, (100, 120), (1, -1)),
-                         ("walk", 1, 0, (128, 129), (-1, 0)), ("walk", 2, 0, (300, 512), (-1, 0)),
-                         ("walk", 3, 1, (470, 512), (1, 0)), ("walk", 2, 1, (460, 500), (-1, 4)),
-                         ("walk", 0, 1, (64, 65), (1, 0)), ("walk", 3, 0, (10, 20), (1, 200))]),
-        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("walk", 1, 0, (300, 310), (-1, -1)),
-                         ("misfit", 2, 0, 1, 0), ("misfit", 3, 1, 0, -1), ("misfit", 0, 0, 3, 0),
-                         ("misfit", 3, 0, 3, -1)], 1),
-        (2, 0, 1, 0.05, [("misfit", 1, 1, 2, 0), ("misfit", 2, 1, 7, 0), ("walk", 3, 0, (200, 256), (-1, 0)),
-                         ("misfit", 0, 0, 4, -1)]),
-        (1, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("walk", 3, 1, (470, 512), (1, 0))]),
+        # no reference yet
+        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("misfit", 0, 0, 3, 0)]),
+        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("misfit", 0, 0, 3, 0),
+                         ("walk", 0, 1, (64, 65), (1, 0)), ("misfit", 0, 1, 0, 0), ("misfit", 0, 1, 1, 0),
+                         ("walk", 1, 0, (100, 120), (1, -1)), ("misfit", 1, 0, 1, 0),
+                         ("walk", 1, 1, (300, 310), (1, 0)), ("misfit", 1, 1, 4, -1),
+                         ("walk", 2, 0, (460, 500), (-1, 0)), ("misfit", 2, 0, 7, 0),
+                         ("walk", 3, 1, (470, 512), (1, 0)), ("misfit", 3, 1, 7, 3),
+                         ("walk", 3, 0, (10, 20), (1, 200)), ("misfit", 3, 0, 0, 0), ("misfit", 2, 1, 2, 10)]),
+        # BPS.NARROW changes the reference, which holds again from the next superframe
+        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("misfit", 0, 1, 0, 0)], 1),
+        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("misfit", 0, 1, 0, 0),
+                         ("walk", 1, 0, (300, 310), (-1, -1)), ("misfit", 1, 0, 2, 0),
+                         ("walk", 2, 1, (400, 512), (1, 0)), ("misfit", 2, 1, 3, 0)], 1),
+        (2, 0, 1, 0.05, []),
+        (2, 0, 1, 0.05, [("walk", 3, 0, (200, 256), (-1, 0)), ("misfit", 3, 0, 6, 0),
+                         ("walk", 1, 1, (230, 256), (1, 0)), ("misfit", 1, 1, 7, 0)]),
+        (1, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("misfit", 0, 0, 3, 0)]),
     ],
     "loose_pilot": [
         (2, 0, 1, 0.05, [("noisypilot", 0, 0, 64, (48, 0)), ("noisypilot", 0, 1, 96, (47, 0)),
@@ -567,6 +581,7 @@ def build_case(name, plan, outdir):
     end_rng = np.random.default_rng(sum(map(ord, name)) * 7927)
     lock_rng = np.random.default_rng(sum(map(ord, name)) * 15485863)
     drift_rng = np.random.default_rng(sum(map(ord, name)) * 31337)
+    reference = None
     lock_writes = []
     # qpsk foreign flags kept and held down by a lock flag
     foreign_seen = {False: 0, True: 0}
@@ -583,10 +598,16 @@ def build_case(name, plan, outdir):
         lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
         pilot_events = [e for e in events if e[0] not in ("walk", "misfit")]
         n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, pilot_events, lfsrs)
-        traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow) for pol in range(POLS)]
-                  for lane in range(LANES)]
-        drift = [[drift_flags(*traces[lane][pol], fmt, P_OF[p_sel], n, narrow) for pol in range(POLS)]
+        # the misfit reference holds for the next superframe with the same format and BPS settings
+        key = (fmt, narrow)
+        bounds = [None] * POLS
+        if reference is not None and reference[0] == key:
+            bounds = [FIT_RATIO * reference[1][pol] * P_OF[p_sel] // 64 for pol in range(POLS)]
+        traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow, bounds[pol])
+                   for pol in range(POLS)] for lane in range(LANES)]
+        drift = [[drift_flags(*traces[lane][pol], fmt, P_OF[p_sel], n, narrow, bounds[pol]) for pol in range(POLS)]
                  for lane in range(LANES)]
+        reference = (key, fit_reference([[traces[lane][pol][1] for pol in range(POLS)] for lane in range(LANES)], n))
         start = len(in_lines)
         seed = (seed * 3 + 1) & 0x7FFF
         for j in range(n):
