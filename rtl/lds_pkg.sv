@@ -218,6 +218,7 @@ package lds_pkg;
   typedef struct packed {
     logic valid;
     logic [POLS-1:0][LANES-1:0] fail;
+    logic [POLS-1:0][LANES-1:0] drift;
     logic [POLS-1:0][END_W-1:0] phase;
   } end_wr_t;
 

@@ -134,94 +134,100 @@ module lds_slip
     end
   end
 
-  // Misfit reference: the mean misfit of every lane of a polarization over the last superframe,
-  // in 1/8. It holds for superframes with the same format and BPS settings only.
-  localparam int unsigned FIT_PART_W = $clog2(GROUP * ((1 << FIT_W) - 1) + 1);
-  localparam int unsigned FIT_LINE_W = $clog2(LANES * ((1 << FIT_W) - 1) + 1);
-  localparam int unsigned FIT_TOTAL_W = $clog2(LANES * S_MAX * ((1 << FIT_W) - 1) + 1);
-  localparam int unsigned LANE_SHIFT = $clog2(LANES);
+  // Misfit reference: the misfit sum of lanes 0 to REF_LANES - 1 of each polarization over the last
+  // superframe. It holds for the next superframe with the same format, framing and BPS settings
+  // that is not the first after a lock.
+  localparam int unsigned FIT_LINE_W = $clog2(REF_LANES * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned REF_SHIFT_W = 4;
 
   typedef struct packed {
     fmt_e fmt;
+    logic [P_SHIFT_W-1:0] p_shift;
+    logic s_half;
     logic narrow;
     logic b16;
     logic [5:0] m;
   } fit_key_t;
 
-  logic [POLS-1:0][GROUPS-1:0][FIT_PART_W-1:0] fit_part_q;
+  function automatic fit_key_t fit_key(input frame_t value);
+    return '{
+        fmt: value.fmt,
+        p_shift: value.p_shift,
+        s_half: value.s_half,
+        narrow: value.narrow,
+        b16: value.b16,
+        m: value.m
+    };
+  endfunction
+
   logic [POLS-1:0][FIT_LINE_W-1:0] fit_line_q;
-  logic [POLS-1:0][FIT_TOTAL_W-1:0] fit_total_q;
+  logic [POLS-1:0][FIT_REF_W-1:0] fit_total_q;
   logic [POLS-1:0][FIT_REF_W-1:0] fit_ref_q;
-  logic [2:1] fit_valid_q;
-  logic [2:1] fit_first_q;
-  logic [3:1] fit_last_q;
-  logic fit_half_q;
+  logic fit_valid_q;
+  logic fit_first_q;
+  logic [2:1] fit_last_q;
+  logic fit_locked_q;
   fit_key_t fit_key_q;
   fit_key_t fit_ref_key_q;
   logic fit_ref_valid_q;
   logic fit_on;
   logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
 
-  function automatic logic [FIT_PART_W-1:0] fit_group(input logic [LANES-1:0][FIT_W-1:0] values,
-                                                      input int unsigned group);
-    logic [FIT_PART_W-1:0] total;
-    total = '0;
-    for (int unsigned index = 0; index < GROUP; index++) begin
-      total = total + FIT_PART_W'(values[group*GROUP+index]);
-    end
-    return total;
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fit_valid_q <= '0;
-      fit_first_q <= '0;
+      fit_valid_q <= 1'b0;
+      fit_first_q <= 1'b0;
       fit_last_q <= '0;
-      fit_half_q <= 1'b0;
+      fit_locked_q <= 1'b0;
       fit_key_q <= '0;
       fit_ref_key_q <= '0;
       fit_ref_valid_q <= 1'b0;
-      fit_part_q <= '0;
       fit_line_q <= '0;
       fit_total_q <= '0;
       fit_ref_q <= '0;
     end else begin
-      fit_valid_q <= {fit_valid_q[1], bps_slip_ctl.valid};
-      fit_first_q <= {fit_first_q[1], bps_slip_ctl.valid && bps_slip_ctl.first};
-      fit_last_q <= {fit_last_q[2:1], bps_slip_ctl.valid && bps_slip_ctl.last};
+      fit_valid_q <= bps_slip_ctl.valid;
+      fit_first_q <= bps_slip_ctl.valid && bps_slip_ctl.first;
+      fit_last_q <= {fit_last_q[1], bps_slip_ctl.valid && bps_slip_ctl.last};
+      if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
+        fit_locked_q <= bps_slip_tag.hdr.first_after_lock;
+      end
       if (bps_slip_ctl.valid && bps_slip_ctl.last) begin
-        fit_half_q <= frame_q.s_half;
-        fit_key_q <= '{fmt: frame_q.fmt, narrow: frame_q.narrow, b16: frame_q.b16, m: frame_q.m};
+        fit_key_q <= fit_key(frame_q);
       end
       for (int pol = 0; pol < POLS; pol++) begin
         logic [FIT_LINE_W-1:0] line;
         line = '0;
-        for (int unsigned group = 0; group < GROUPS; group++) begin
-          fit_part_q[pol][group] <= fit_group(bps_slip_fit[pol], group);
-          line = line + FIT_LINE_W'(fit_part_q[pol][group]);
+        for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
+          line = line + FIT_LINE_W'(bps_slip_fit[pol][lane]);
         end
         fit_line_q[pol] <= line;
-        if (fit_valid_q[2]) begin
-          fit_total_q[pol] <= (fit_first_q[2] ? '0 : fit_total_q[pol]) + FIT_TOTAL_W'(fit_line_q[pol]);
+        if (fit_valid_q) begin
+          fit_total_q[pol] <= (fit_first_q ? '0 : fit_total_q[pol]) + FIT_REF_W'(fit_line_q[pol]);
         end
-        if (fit_last_q[3]) begin
-          fit_ref_q[pol] <= FIT_REF_W'(fit_total_q[pol] >> (LANE_SHIFT + $clog2(S_MAX) - FIT_FRAC -
-                                                            int'(fit_half_q)));
+        if (fit_last_q[2]) begin
+          fit_ref_q[pol] <= fit_total_q[pol];
         end
       end
-      if (fit_last_q[3]) begin
+      if (fit_last_q[2]) begin
         fit_ref_key_q <= fit_key_q;
         fit_ref_valid_q <= 1'b1;
       end
     end
   end
 
-  // segment bound FIT_RATIO P ref / 64, for the superframe of the next cycle
+  // A segment misfits when 20 sum 2^k >= 27 ref with 2^k = REF_LANES S / P, that is when
+  // 20 sum >= ceil(27 ref / 2^k).
   always_comb begin
-    fit_on = fit_ref_valid_q && frame.fmt == FMT_QAM64 &&
-        fit_ref_key_q == '{fmt: frame.fmt, narrow: frame.narrow, b16: frame.b16, m: frame.m};
+    logic [REF_SHIFT_W-1:0] shift;
+    shift = REF_SHIFT_W'($clog2(REF_LANES) + $clog2(S_MAX)) - REF_SHIFT_W'(frame.s_half) -
+        REF_SHIFT_W'(frame.p_shift);
+    fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == fit_key(frame);
     for (int pol = 0; pol < POLS; pol++) begin
-      fit_bound[pol] = FIT_BOUND_W'(((FIT_BOUND_W + 6)'(FIT_RATIO * fit_ref_q[pol]) << frame.p_shift) >> 6);
+      logic [FIT_BOUND_W+REF_SHIFT_MIN+3:0] scaled;
+      scaled = (FIT_BOUND_W + REF_SHIFT_MIN + 4)'(FIT_RATIO_NUM * fit_ref_q[pol]) +
+          ((FIT_BOUND_W + REF_SHIFT_MIN + 4)'(1) << shift) - 1'b1;
+      fit_bound[pol] = FIT_BOUND_W'(scaled >> shift);
     end
   end
 
@@ -362,7 +368,7 @@ module lds_slip
   logic [POLS-1:0][LANES-1:0] lock_side;
   logic [POLS-1:0][LANES-1:0] lock_end;
   logic [POLS-1:0][END_W-1:0] end_sum;
-  logic [POLS-1:0][LANES-1:0] drift_last;
+  logic [POLS-1:0][LANES-1:0] end_drift;
   logic end_q;
   logic write_q;
   logic write_last_q;
@@ -380,8 +386,8 @@ module lds_slip
     // the last lane gives only its sum, which lds_xpose_out completes, and the others only their fail bits
     logic [POLS-1:0] fail_end;
     logic [POLS-1:0][END_W-1:0] sum_end;
-    logic [POLS-1:0] drift_end;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [POLS-1:0] drift_end;
 
     lds_slip_lane u_lane (
         .clk              (clk),
@@ -413,15 +419,14 @@ module lds_slip
       assign stat_fail[pol][lane] = fail[pol];
       assign lock_side[pol][lane] = write_q && !write_last_q && pll_slip_lock[pol][lane][write_seg_q[0]];
       assign lock_end[pol][lane] = pll_slip_lock[pol][lane][1];
+      assign end_drift[pol][lane] = drift_end[pol];
       assign stat_erased[pol][lane] = erased[pol] + 2'(end_q && end_fail[pol][lane]) +
-          2'(lock_side[pol][lane] && !erase[pol]);
+          2'(end_q && drift_end[pol]) + 2'(lock_side[pol][lane] && !erase[pol]);
 
       if (lane + 1 < LANES) begin : g_inner
         assign end_fail[pol][lane] = fail_end[pol] || lock_end[pol][lane];
-        assign drift_last[pol][lane] = 1'b0;
       end else begin : g_last
         assign end_fail[pol][lane] = 1'b0;
-        assign drift_last[pol][lane] = drift_end[pol];
         assign end_sum[pol] = sum_end[pol];
       end
     end
@@ -438,7 +443,8 @@ module lds_slip
 
   always_comb begin
     slip_xout_end.valid = end_q;
-    slip_xout_end.fail  = end_fail | lock_end | drift_last;
+    slip_xout_end.fail  = end_fail | lock_end;
+    slip_xout_end.drift = end_drift;
     slip_xout_end.phase = end_sum;
   end
 

@@ -60,6 +60,11 @@ module lds_slip_lane
     return diff >= bound && diff <= END_W'(0) - bound;
   endfunction
 
+  // mean misfit of a segment at least FIT_RATIO_NUM / FIT_RATIO_DEN of the reference
+  function automatic logic misfit(input logic [FIT_SUM_W-1:0] sum, input logic [FIT_BOUND_W-1:0] bound);
+    return FIT_BOUND_W'(FIT_RATIO_DEN * sum) >= bound;
+  endfunction
+
   // pilot bits, four lfsr steps per pilot position
   logic [LFSR_W-1:0] lfsr_q;
   logic [LFSR_W-1:0] state;
@@ -290,10 +295,12 @@ module lds_slip_lane
     logic drift_closed_q;
     logic drift_end;
 
-    assign walk_far = walked(bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow);
+    assign walk_far = ctl_lane_cmd.qam64 && walked(
+        bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow
+    );
     assign fit_sum = fit_sum_q + FIT_SUM_W'(bps_lane_fit[pol]);
-    assign drift_end = (walk_q || walk_far) && ctl_lane_cmd.fit_on &&
-        FIT_BOUND_W'(fit_sum) >= ctl_lane_cmd.fit_bound[pol];
+    assign drift_end = walk_q || walk_far ||
+        (ctl_lane_cmd.fit_on && misfit(fit_sum, ctl_lane_cmd.fit_bound[pol]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -306,8 +313,8 @@ module lds_slip_lane
           open_angle_q <= bps_lane_angle[pol];
           walk_q <= 1'b0;
           fit_sum_q <= FIT_SUM_W'(bps_lane_fit[pol]);
-          drift_closed_q <= (walk_q || walk_far) && ctl_lane_cmd.fit_on &&
-              FIT_BOUND_W'(fit_sum_q) >= ctl_lane_cmd.fit_bound[pol];
+          drift_closed_q <= walk_q || walk_far ||
+              (ctl_lane_cmd.fit_on && misfit(fit_sum_q, ctl_lane_cmd.fit_bound[pol]));
         end else begin
           walk_q <= walk_q || walk_far;
           fit_sum_q <= fit_sum;
@@ -390,8 +397,8 @@ module lds_slip_lane
         logic [END_W-1:0] sum;
         sum = pll_lane_end[pol] + bps_lane_angle[pol] + {applied_q, 7'b0};
         lane_end_sum[pol]   <= sum;
+        lane_end_fail[pol]  <= end_check_fails(sum, ctl_lane_cmd.qam64);
         lane_end_drift[pol] <= drift_end;
-        lane_end_fail[pol]  <= end_check_fails(sum, ctl_lane_cmd.qam64) || drift_end;
       end
     end
   end

@@ -17,16 +17,19 @@ package lds_slip_pkg;
   localparam int unsigned GUARD_QPSK = 24;
   localparam int unsigned LOOSE_QAM64 = 48;
 
-  // 64-QAM drift inside a segment: walk bounds in 1/512 turn, and the least ratio of the segment
-  // misfit to the reference of the polarization in 1/8
-  localparam int unsigned WALK_QAM64 = 80;
-  localparam int unsigned WALK_QAM64_NARROW = 40;
-  localparam int unsigned FIT_RATIO = 12;
+  // 64-QAM drift inside a segment: walk bounds in 1/512 turn, and the least ratio 27/20 of the mean
+  // misfit of a segment to the mean of the reference lanes over the last superframe
+  localparam int unsigned WALK_QAM64 = 64;
+  localparam int unsigned WALK_QAM64_NARROW = 32;
+  localparam int unsigned FIT_RATIO_NUM = 27;
+  localparam int unsigned FIT_RATIO_DEN = 20;
   localparam int unsigned P_MAX = 128;
   localparam int unsigned FIT_SUM_W = $clog2(P_MAX * ((1 << FIT_W) - 1) + 1);
-  localparam int unsigned FIT_FRAC = 3;
-  localparam int unsigned FIT_REF_W = FIT_W + FIT_FRAC;
-  localparam int unsigned FIT_BOUND_W = FIT_SUM_W + 1;
+  localparam int unsigned REF_LANES = (LANES < 8) ? LANES : 8;
+  localparam int unsigned FIT_REF_W = $clog2(REF_LANES * S_MAX * ((1 << FIT_W) - 1) + 1);
+  // the reference scale 2^k, k = log2(REF_LANES S / P), is at least 2^REF_SHIFT_MIN
+  localparam int unsigned REF_SHIFT_MIN = $clog2(REF_LANES) + $clog2(S_MAX / 2) - $clog2(P_MAX);
+  localparam int unsigned FIT_BOUND_W = $clog2(FIT_RATIO_NUM * (2 ** FIT_REF_W) + 1) - REF_SHIFT_MIN;
 
   // lanes per registered copy of the lane command
   localparam int unsigned CMD_GROUP = (LANES < `LDS_SLIP_CMD_GROUP) ? LANES : `LDS_SLIP_CMD_GROUP;

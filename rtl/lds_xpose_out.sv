@@ -119,6 +119,7 @@ module lds_xpose_out
   logic [BUFS-1:0][LANES-1:0] clean;
   logic [BUFS-1:0][LANES-1:0] unconfirmed;
   logic [POLS-1:0][LANES-1:0] end_fail_q[BUFS];
+  logic [POLS-1:0][LANES-1:0] end_drift_q[BUFS];
   logic [LANES-1:0] foreign_q[BUFS];
   logic [BUFS-1:0][LANES-1:0] shifted_next;
   logic [POLS-1:0][END_W-1:0] end_phase_q[BUFS];
@@ -189,6 +190,7 @@ module lds_xpose_out
   logic next_unclean_o2;
   logic [POLS-1:0][SEG_MAX-1:0] turned_o2;
   logic [POLS-1:0] end_erase_o2;
+  logic [POLS-1:0] drift_erase_o2;
   logic [POLS-1:0] prev_end_o2;
   logic [SEG_W-1:0] last_seg_o2;
   p_sel_e p_sel_o2;
@@ -245,6 +247,7 @@ module lds_xpose_out
       end
       if (end_en) begin
         end_fail_q[buf_index]  <= slip_xout_end.fail;
+        end_drift_q[buf_index] <= slip_xout_end.drift;
         end_phase_q[buf_index] <= slip_xout_end.phase;
       end
       if (foreign_en) begin
@@ -575,6 +578,7 @@ module lds_xpose_out
           end_erase_o2[pol] <= end_fail_q[ctl_o1.buf_id][pol][sub_block_o1];
         end
         prev_end_o2[pol] <= (sub_block_o1 != '0) && end_fail_q[ctl_o1.buf_id][pol][sub_block_o1-1'b1];
+        drift_erase_o2[pol] <= end_drift_q[ctl_o1.buf_id][pol][sub_block_o1];
       end
     end
   end
@@ -654,7 +658,8 @@ module lds_xpose_out
               (lead && lead_edge_o2[pol][segment]) || (trail && trail_edge_o2[pol][segment]) ||
               (end_erase_o2[pol] && (segment == last_seg_o2 || segment + 1'b1 == last_seg_o2 ||
               (trail && segment + SEG_W'(2) == last_seg_o2))) ||
-              (prev_end_o2[pol] && symbol < SYM_W'(3));
+              (prev_end_o2[pol] && symbol < SYM_W'(3)) ||
+              (drift_erase_o2[pol] && segment == last_seg_o2);
         end
       end
     end

@@ -132,7 +132,7 @@ Segments and turns
 
 Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots and, in 64-QAM, from the drift of its lane between them, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
+Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots and, in 64-QAM, from the drift of its lane inside it, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
 
 Segment rule
 ~~~~~~~~~~~~
@@ -225,33 +225,25 @@ On the acceptance channel with the acceptance registers the rules erase 0.11 % t
 Drift
 ~~~~~
 
-A 64-QAM segment can also leave wrong while both of its pilots pass in one quarter. After a quarter step the BPS of some lanes turns the output back to the right quarter 20 to 90 symbols later, before the next pilot, and a PLL lane that stops tracking drifts beyond the outermost test phase of ``BPS.NARROW``, where the output is turned by a fraction of a quarter that no pilot reads as a turn. The segment rule therefore also erases a 64-QAM segment whose lane drifts inside it, and the end check fails for a last segment that drifts.
+A 64-QAM segment can also leave wrong while both of its pilots pass in one quarter. After a quarter step the BPS of some lanes turns the output back to the right quarter 20 to 90 symbols later, before the next pilot, and a PLL lane that stops tracking drifts beyond the outermost test phase of ``BPS.NARROW``, where the output is turned by a fraction of a quarter that no pilot reads as a turn. The segment rule therefore also erases a 64-QAM segment whose lane drifts inside it, the last segment of the sub-block included.
 
 Two statistics are kept for the open segment of every lane and polarization:
 
 - the walk, the largest ``min(d, 512 - d)`` with ``d = (B(j) - B(sP)) mod 512`` over the symbols j from the opening pilot s P to the closing pilot (s + 1) P, or to S - 1 in the last segment, where B(j) is the angle on ``bps_slip_angle`` for symbol j and the opening pilot of segment 0 is symbol 0;
-- the misfit sum, the sum of ``bps_slip_fit`` over the P symbols s P to (s + 1) P - 1 of the segment.
+- the misfit sum F_s, the sum of ``bps_slip_fit`` over the P symbols s P to (s + 1) P - 1 of the segment.
 
-The segment drifts when its walk reaches W or its misfit sum reaches F P / 8, with the bounds of the table. The walk bound is halved with ``BPS.NARROW``, whose test phases span half the range. The misfit bound is a mean per symbol, so that one bound serves every P.
+The walk catches a lane that the BPS turns inside the segment. The misfit catches a lane that drifts beyond the test phases, where the angle stays at the outermost test phase and every test phase fits badly. It is judged against the reference R of the polarization, the sum of ``bps_slip_fit`` over lanes 0 to G - 1 and every symbol of the superframe before, with G = 8, or LANES when LANES is below 8. A segment drifts when
 
-.. list-table:: Drift bounds
-   :header-rows: 1
+- its walk reaches W, 64/512 turn (``WALK_QAM64``), or 32/512 turn with ``BPS.NARROW`` set (``WALK_QAM64_NARROW``), whose test phases span half the range, or
+- its mean misfit is at least 27/20 of the mean of the reference, ``20 F_s 2^k >= 27 R`` with ``2^k = G S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
 
-   * - ``BPS.NARROW``
-     - W in 1/512 turn
-     - F in 1/8 misfit units per symbol
-   * - clear
-     - 96 (``WALK_QAM64``)
-     - 120 (``FIT_QAM64``)
-   * - set
-     - 48 (``WALK_QAM64_NARROW``)
-     - 120 (``FIT_QAM64_NARROW``)
+A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, and an absolute bound that keeps clean segments at 25.58 dB erases most segments a few dB lower. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The product 27 R and the bound ``ceil(27 R / 2^k)`` are formed once per polarization, so each lane compares 20 F_s with that bound.
 
-A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment joins the fail bit of the end write of its lane and polarization, for lane LANES - 1 too, and the segment loses the slots of a failed end check. The end sum and the phase part of the end check of lane LANES - 1 do not change. The flag never changes a turn and is never set outside 64-QAM.
+A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
 
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
 
-Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 12-bit misfit sum and the drift flag of the closed segment (23 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flag and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check uses the flag and the sum with the symbol S - 1 that it checks. The misfit bound of the superframe, F P / 8, is decoded with the lane command.
+Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 12-bit misfit sum and the drift flag of the closed segment (23 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference adds the misfit of the G lanes in one cycle and accumulates it over the superframe, and it is loaded two cycles after the last symbol. The bound of each polarization and the switch that enables the misfit are decoded with the lane command and hold from the fourth symbol of a superframe on, long before the first segment closes.
 
 Guard segments
 ~~~~~~~~~~~~~~
@@ -413,7 +405,7 @@ The phase by which the output of symbol j is turned is ``theta_j - phi*(j) - (m(
 - B, which lds_bps gives for symbol S - 1, ``(k* + 128 m) mod 512`` with k* the winning test phase k_b in units of pi/256 and m the unwrap count;
 - 128 T_(N-1), with T_(N-1) the applied turn of the last segment.
 
-The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448, or when its last segment drifts in 64-QAM (Drift above), and passes otherwise, so e = 64 fails and e = 448 passes. In 64-QAM it fails when 56 <= e < 456, that is from 7/64 turn on either side, because the last symbols of a 64-QAM lane turned by 1/8 turn are mostly decided wrong while its pilots pass. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the sof head of the next superframe, the first of the heads that give the tail status (lds_xpose_out chapter).
+The sum is ``e = (D + B + 128 T_(N-1)) mod 512``. For k < LANES - 1 the end check fails when 64 <= e < 448 and passes otherwise, so e = 64 fails and e = 448 passes. In 64-QAM it fails when 56 <= e < 456, that is from 7/64 turn on either side, because the last symbols of a 64-QAM lane turned by 1/8 turn are mostly decided wrong while its pilots pass. For k = LANES - 1 the head that follows is the first head of the next superframe, and lds_xpose_out completes the check with ``e' = (e + ph(h0)) mod 512`` and the same bounds, where h0 is the head phase of the sof head of the next superframe, the first of the heads that give the tail status (lds_xpose_out chapter).
 
 A failed end check erases these slots of its lane and polarization:
 
@@ -589,7 +581,7 @@ In QPSK a lane and polarization whose lock flag was set for every segment before
 
 The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
-The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag ORed with the drift flag of the last segment, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, ``drift[pol][k]``, the drift flag of the last segment of every lane (Drift above), and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 
 Statistics
 ----------
@@ -606,11 +598,11 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit of lanes 0 to LANES - 2 that is set
+     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit of lanes 0 to LANES - 2 and every drift bit that is set
 
 Checks
 ------
 
-The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 set whenever its odd lock flag is and equal to it outside 64-QAM, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that ``bps_slip_ctl`` is zero in the first cycle after reset.
+The bound checker ``lds_slip_chk`` asserts the one-cycle latency of control and data, that every side write of a superframe lands no later than the cycle of its ``slip_xout_ctl.last``, that the segment numbers of one superframe are written in order with none missing, that exactly the last of them is marked ``last`` and carries cuts no larger than N, that a write never happens outside a superframe, that ``slip_xout_end`` is written exactly in the cycles of ``slip_xout_ctl.last`` with the fail bit of lane LANES - 1 equal to its odd lock flag, that the next-cycle ports lead ``bps_slip_ctl`` (and the configuration of a first symbol) by one cycle, and that ``bps_slip_ctl`` is zero in the first cycle after reset.
 
-The fail bit of lane LANES - 1, which carries the lock flag and the drift flag of its last segment, goes to lds_xpose_out. That unit completes the end check of the lane with it and counts it (``xout_mon_stat``), and lds_mon adds that count to SEG_ERASED beside ``seg_erased``. An end check sets no interrupt bit, because ``seg_erased`` sets none.
+The fail bit of lane LANES - 1, which carries only the lock flag of its last segment, goes to lds_xpose_out. That unit completes the end check of the lane with it and counts it (``xout_mon_stat``), and lds_mon adds that count to SEG_ERASED beside ``seg_erased``. An end check sets no interrupt bit, because ``seg_erased`` sets none.

@@ -60,12 +60,12 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES. One bank of both buffers, with its port flops, is the slice ``lds_xpose_out_bank`` (see Memories in the lds_xpose_in chapter).
 
-Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, a foreign bit for every lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The foreign bits, end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, a foreign bit for every lane, an end fail bit and a drift bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The foreign bits, end fail bits, drift bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag and the drift flag of the last segment travel in the end write and leave the clean bit as they are. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits, the drift bits and the end phases of the same buffer.
 
 Tail status
 -----------
@@ -86,7 +86,7 @@ The pulse of a superframe always arrives before its pop. Let E be the cycle in w
 
 The head phase of a pulse without a miss is that of the sof beat that opened its superframe. With τ the cycle of the tap of that beat, lds_pll puts the new phase on ``pll_xout_head`` with its ``valid`` at τ + 11 and holds it until the next sof head. The pulse comes with a later beat of the same superframe and is written 2 cycles after it reaches lds_xpose_out, so the held phase is still that of its own sof. The bound checker ``lds_tail_head_chk`` asserts that every write of a pulse without a miss comes no earlier than the last ``pll_xout_head.valid`` and before the next one, and the whole-design folders ``top_lanes8`` and ``top_modes8`` bind it. The delay uses 2 of the cycles left above. A sof beat whose head missed still makes a phase, and a pulse with a miss takes whatever phase is held, because its sub-block is erased whole. Two sof heads are at least S cycles apart, so the held phase is never that of a later superframe.
 
-At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448, or 56 <= e' < 456 in 64-QAM (slip chapter), or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment and, in 64-QAM, its drift flag (slip chapter).
+At the pop the end check of lane LANES - 1 is completed for each polarization as ``e' = (end phase + ph(h0)) mod 512``, with ph(h0) the phase of the popped entry. It fails when 64 <= e' < 448, or 56 <= e' < 456 in 64-QAM (slip chapter), or when the end fail bit of lane LANES - 1 is set, which carries the lock flag of its last segment.
 
 The completed check is counted for lds_mon. In the cycle after the pop, ``xout_mon_stat.end_fail[pol]`` is 1 when the check of polarization pol failed and the popped tail status is not a miss, and it is 0 in every other cycle. A check whose tail status is a miss is not counted. Its sub-block is erased whole, and a tail status from a timer pulse or from a beat other than a sof has no head phase of its own. lds_slip counts the failed end checks of lanes 0 to LANES - 2 whatever the head that follows, so after a missed head only the last lane goes uncounted. Each superframe read out adds at most one count per polarization.
 
@@ -152,6 +152,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k = LANES - 1 and lane k shows foreign pilots, or the phase check e' of its end check, completed at the pop, fails in either polarization;
 - the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
+- s = N - 1 and the drift bit of polarization pol and lane k is set. It erases the last segment alone, in every lane, and leaves the clean bit, the end check and the tail status as they are;
 - s + 2 < N and the turn of polarization pol and lane k changes between segments s + 1 and s + 2 (the guard segment);
 - s >= 1, the turn changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
 - s >= 2, the turn changes between segments s - 2 and s - 1, segment s - 1 is erased by its erase bit or the cut, and n mod P is 0, 1 or 2;
@@ -176,7 +177,7 @@ Shifted lanes
 
 A lane shows foreign pilots when lds_slip set its foreign flag (slip chapter) in either polarization. In QPSK lds_slip writes no foreign flag for a lane and polarization that its lock detector flagged in every segment before the last, so the lanes that pull in after a relock do not erase the lanes before them. A symbol shift in lane k moves every later sub-block, so lanes k + 1 and k + 2 read data or displaced pilots under all their pilots and show foreign pilots unless, in both polarizations, the head decision passes and every in-body pilot escapes the test by chance. A shift in lane k whose own pilots and the head check of sub-block k + 1 pass by chance is therefore erased with the whole of lane k. The second lane is needed at N = 4, where lane k + 1 alone stays quiet after about one QPSK shift in 2,000 (interface chapter). Lane LANES - 2 has only lane LANES - 1 after it.
 
-Lane LANES - 1 has no next lane in time. It is erased whole when it shows foreign pilots itself or the phase check e' of its end check fails, and the tail status of three heads covers a shift after its last in-body pilot. The lock and drift flags in the end fail bit of the lane still erase only the slots of a failed end check.
+Lane LANES - 1 has no next lane in time. It is erased whole when it shows foreign pilots itself or the phase check e' of its end check fails, and the tail status of three heads covers a shift after its last in-body pilot. The lock flag in the end fail bit of the lane still erases only the slots of a failed end check.
 
 The erasure applies to every slot of the lane in both polarizations and is not counted in ``seg_erased``. A real slip in lane k + 1 or k + 2 costs lane k as well, and a slip in lane LANES - 1 that its pilots see costs that whole lane. The foreign flags are stored per buffer and lane, ORed over both polarizations, with the side write marked ``last``. The erasure of lane k is formed from the flags of lanes k + 1 and k + 2 of the buffer and joins the sub-block erasure when the side table row is selected (c + 2), as the completed end check of lane LANES - 1 does.
 

@@ -379,10 +379,10 @@ def departures_at(args):
               f"{counter.flagged} flagged of {counter.sampled} sub-blocks", flush=True)
 
 
-def segment_verdicts(case, received, frames, lanes):
+def segment_verdicts(case, received, frames, lanes, counts=False):
     """Per output superframe after the first after a lock: every segment (POLS, LANES, N) that holds more than a
     quarter of its counted data bits wrong by the hard decisions of the demapper input, and whether its opening slot
-    is erased."""
+    is erased. With counts, the wrong and counted bits of every segment follow."""
     cfg = regs.config_from_case(case, directed.S_MAX)
     rows = []
     for frame in frames:
@@ -391,7 +391,8 @@ def segment_verdicts(case, received, frames, lanes):
         p = frame["cfg"].p if "cfg" in frame else case.p
         errors, bits = segment_errors(frame, received, cfg, lanes, p)
         wrong = (bits >= 16) & (4 * errors > bits)
-        rows.append((wrong, frame["erase"].reshape(2, lanes, frame["s"])[..., ::p].astype(bool)))
+        erased = frame["erase"].reshape(2, lanes, frame["s"])[..., ::p].astype(bool)
+        rows.append((wrong, erased, errors, bits) if counts else (wrong, erased))
     return rows
 
 
@@ -413,7 +414,8 @@ def segment_errors(frame, received, cfg, lanes, p):
 
 def tight_rule(args):
     """Wrong segments left without erasure and erased segments of a case, with the loose pilots and the 64-QAM end
-    bounds of lds_slip and without them."""
+    bounds of lds_slip and without them, or with the drift rule and without it (--drift)."""
+    switch = "drift_rule" if args.drift else "tight"
     changes = json.loads(args.set) if args.set else {}
     for seed in args.case_seeds or [None]:
         found = {}
@@ -425,24 +427,28 @@ def tight_rule(args):
                 case.data_seed, case.noise_seed, case.phase_seed = seed, seed + 1, seed + 2
             received = directed.transmit(case, events)
             cfg = regs.config_from_case(case, directed.S_MAX)
-            slip.tight = enabled
+            setattr(slip, switch, enabled)
             try:
                 _, frames, _, _ = directed.simulate(case, received, cfg, args.lanes)
             finally:
-                slip.tight = True
-            rows = segment_verdicts(case, received, frames, args.lanes)
-            left = [(index, *map(int, where)) for index, (wrong, erased) in enumerate(rows)
+                setattr(slip, switch, True)
+            rows = segment_verdicts(case, received, frames, args.lanes, counts=True)
+            left = [(index, *map(int, where)) for index, (wrong, erased, _, _) in enumerate(rows)
                     for where in np.argwhere(wrong & ~erased)]
             found[enabled] = (left, sum(int(erased.sum()) for _, erased in rows),
-                              sum(erased.size for _, erased in rows), sum(erased[..., 0].size for _, erased in rows),
-                              rows)
+                              sum(row[1].size for row in rows), sum(row[1][..., 0].size for row in rows), rows)
         # segments that the rule adds, judged on the run without it
-        added = [(on & ~off, wrong) for (wrong, off), (_, on) in zip(found[False][4], found[True][4])]
-        right = sum(int((new & ~wrong).sum()) for new, wrong in added)
+        added = [(on[1] & ~row[1], row) for on, row in zip(found[True][4], found[False][4])]
+        right = sum(int((new & ~row[0]).sum()) for new, row in added)
+        # and by their share of wrong bits: under 2 %, under 1/16
+        clean = sum(int((new & (50 * row[2] < row[3])).sum()) for new, row in added)
+        fine = sum(int((new & (16 * row[2] < row[3])).sum()) for new, row in added)
+        blocks = sum(int(new.any(axis=-1).sum()) for new, _ in added)
         print(f"{args.case} LANES={args.lanes} seed {seed if seed is not None else case.data_seed}: "
               f"{found[True][3]} sub-blocks, {found[True][2]} segments; without the rule {len(found[False][0])} wrong "
               f"left {found[False][0]}, {found[False][1]} erased; with it {len(found[True][0])} wrong left "
-              f"{found[True][0]}, {found[True][1]} erased, {right} of the added segments right", flush=True)
+              f"{found[True][0]}, {found[True][1]} erased, {right} of the added segments right, {fine} under 1/16 "
+              f"and {clean} under 2 % of their bits wrong, in {blocks} sub-blocks", flush=True)
 
 
 def drift_stress(args):
@@ -633,6 +639,7 @@ def main(argv=None):
     parser.add_argument("--case-seeds", type=int, nargs="+")
     parser.add_argument("--tight", action="store_true",
                         help="with --case: segments left wrong and erased with and without the loose pilots")
+    parser.add_argument("--drift", action="store_true", help="with --tight: with and without the drift rule instead")
     parser.add_argument("--set", help="case fields to replace, as JSON")
     parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
     parser.add_argument("--rates", action="store_true")

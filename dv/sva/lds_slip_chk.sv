@@ -110,17 +110,10 @@ module lds_slip_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     slip_xout_end.valid == (slip_xout_ctl.valid && slip_xout_ctl.last));
 
-  // The last lane carries its lock flag, and in 64-QAM also its drift flag, and lds_xpose_out
-  // completes its end check.
-  end_last_lane_lock :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slip_xout_end.valid |-> (slip_xout_end.fail[0][LANES-1] || !pll_slip_lock[0][LANES-1][1]) &&
-        (slip_xout_end.fail[1][LANES-1] || !pll_slip_lock[1][LANES-1][1]));
-
+  // the last lane carries only its lock flag, and lds_xpose_out completes its end check
   end_last_lane_lock_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slip_xout_end.valid && slip_xout_tag.hdr.cfg.fmt != FMT_QAM64 |->
-        slip_xout_end.fail[0][LANES-1] == pll_slip_lock[0][LANES-1][1] &&
+    slip_xout_end.valid |-> slip_xout_end.fail[0][LANES-1] == pll_slip_lock[0][LANES-1][1] &&
         slip_xout_end.fail[1][LANES-1] == pll_slip_lock[1][LANES-1][1]);
 
   end_check_failed: cover property (@(posedge clk) disable iff (!rst_n)

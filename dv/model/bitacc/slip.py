@@ -12,9 +12,11 @@ LOOSE_BOUND = (None, None, 48)
 # the loose pilots and the 64-QAM end bounds, off only for measurements
 tight = True
 # 64-QAM drift bounds: walk of the BPS angle in 1/512 turn with BPS.NARROW clear and set, and the least ratio of the
-# mean misfit of a segment to the reference of its polarization, in 1/8
-WALK_BOUND = (80, 40)
-FIT_RATIO = 12
+# mean misfit of a segment to the reference of its polarization, 27/20
+WALK_BOUND = (64, 32)
+FIT_RATIO = (27, 20)
+# lanes whose misfit makes the reference
+REFERENCE_LANES = 8
 # the drift rule, off only for measurements
 drift_rule = True
 
@@ -140,40 +142,41 @@ def tail_cut(turn, passed, qam):
 
 
 def fit_reference(fit):
-    """Mean misfit per symbol of each polarization over every lane and symbol of a superframe, in 1/8, rounded
-    down. fit: (POLS, LANES, S)."""
-    fit = np.asarray(fit, dtype=np.int64)
-    return 8 * fit.sum(axis=(1, 2)) // (fit.shape[1] * fit.shape[2])
+    """Misfit sum (POLS,) of lanes 0 to REFERENCE_LANES - 1 over every symbol of a superframe. fit: (POLS, LANES,
+    S)."""
+    return np.asarray(fit, dtype=np.int64)[:, :REFERENCE_LANES].sum(axis=(1, 2))
 
 
 def drift(angle, fit, s, p, fmt, narrow, reference):
-    """64-QAM segments (POLS, LANES, N) whose lane turns and misfits inside them. The walk is the distance of the
+    """64-QAM segments (POLS, LANES, N) whose lane turns or misfits inside them. The walk is the distance of the
     BPS angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1.
     The misfit sum adds fit (POLS, LANES, S) over the P symbols of the segment. A segment drifts when its walk reaches
-    WALK_BOUND and its misfit sum reaches FIT_RATIO P reference / 64, with reference (POLS,) from fit_reference of
-    the superframe before, or None when that superframe had another format or BPS setting. Segments 0 to N - 2 join
-    the segment erasure, and the last one joins the end check."""
+    WALK_BOUND, or when its mean misfit is at least FIT_RATIO times the mean of reference (POLS,), the fit_reference
+    of the superframe before. Without a reference only the walk judges."""
     angle = np.asarray(angle, dtype=np.int64)
     fit = np.asarray(fit, dtype=np.int64)
     segments = s // p
     flags = np.zeros(angle.shape[:-1] + (segments,), dtype=bool)
-    if fmt != 2 or reference is None or not drift_rule:
+    if fmt != 2 or not drift_rule:
         return flags
     walk_bound = WALK_BOUND[int(bool(narrow))]
-    fit_bound = (FIT_RATIO * np.asarray(reference, dtype=np.int64) * p // 64)[:, None]
+    group = min(REFERENCE_LANES, angle.shape[1])
     for segment in range(segments):
         start = segment * p
         stop = min(start + p + 1, s)
         offset = (angle[..., start:stop] - angle[..., start:start + 1]) % 512
-        walked = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
-        misfit = fit[..., start:start + p].sum(axis=-1) >= fit_bound
-        flags[..., segment] = walked & misfit
+        flags[..., segment] = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
+        if reference is not None:
+            # mean against mean: 20 sum (group S / P) >= 27 reference
+            total = fit[..., start:start + p].sum(axis=-1) * (group * s // p)
+            flags[..., segment] |= FIT_RATIO[1] * total >= FIT_RATIO[0] * np.asarray(reference)[:, None]
     return flags
 
 
 def run(p, q, sb_lfsr, cfg, s, events=None, drifted=None):
     """p, q: BPS output (POLS, LANES, S, 2); returns turn and erase per (POLS, LANES, segment). drifted, when given,
-    holds the drift flags of every segment (drift), of which segments 0 to N - 2 join the segment erasure. events, when given,
+    holds the drift flags of every segment (drift), of which segments 0 to N - 2 join the segment erasure and the last
+    one is erased on readout (xpose_out.readout). events, when given,
     receives seg_erased, the erasure events that lds_slip counts: segments erased by the segment rule and lanes whose
     cut is below the segment count, segment_erase, the erasure of the segment rule alone, and foreign, the lanes
     whose pilots show a symbol shift (foreign_pilots)."""
@@ -202,6 +205,8 @@ def run(p, q, sb_lfsr, cfg, s, events=None, drifted=None):
     cut = tail_cut(opening_turn, opening_pass, cfg.fmt != 0)
     if events is not None:
         events["seg_erased"] = int(erase.sum()) + int((cut < segments).sum())
+        if drifted is not None:
+            events["seg_erased"] += int(np.asarray(drifted, dtype=bool)[..., -1].sum())
         events["segment_erase"] = erase.copy()
         events["foreign"] = foreign_pilots(turn[..., HEAD_PILOTS:], passed[..., HEAD_PILOTS:],
                                            strong[..., HEAD_PILOTS:], head_turn, head_pass, cfg.fmt != 0)

@@ -41,8 +41,11 @@ class Back:
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
                               frame.get("foe_correction", 0), frame.get("foe_window", 0))
         p2, q2, best, unwrap, fit = bps.run(p1, q1, cfg, with_fit=True)
-        key = (cfg.fmt, cfg.bps_m, cfg.bps_b16, cfg.bps_narrow)
+        # the reference holds for the next superframe with the same format, framing and BPS settings
+        key = (cfg.fmt, s, cfg.p, cfg.bps_m, cfg.bps_b16, cfg.bps_narrow)
         reference = self.fit_reference[1] if self.fit_reference and self.fit_reference[0] == key else None
+        if frame["first_after_lock"]:
+            reference = None
         drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow, reference)
         self.fit_reference = (key, slip.fit_reference(fit))
         events = {}
@@ -61,12 +64,11 @@ class Back:
         end_fail = slip.end_check(self.pll.end, bps.angle(best[..., -1], unwrap[..., -1], cfg), turn, next_head,
                                    cfg.fmt)
         last_end = end_fail[:, -1].copy()
-        end_fail |= drifted[..., -1]
         if lock_end is not None:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
                                                      cfg.p, end_fail=end_fail, foreign=events["foreign"],
-                                                     last_end=last_end)
+                                                     last_end=last_end, last_drift=drifted[..., -1])
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 

@@ -104,12 +104,14 @@ def end_slots(end_fail, s, p_len):
     return slots
 
 
-def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None, last_end=None):
+def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None, last_end=None,
+            last_drift=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: one of the next superframe's first TAIL_HEADS heads missed or
     did not come. foreign: lanes (POLS, LANES) whose pilots show a symbol shift, from lds_slip. last_end: the phase
-    part of the completed end check of the last lane (POLS,)."""
+    part of the completed end check of the last lane (POLS,). last_drift: lanes (POLS, LANES) whose last segment
+    drifted, which erases that segment alone."""
     lanes = p.shape[1]
     segment = np.arange(s) // p_len
     slot_turn = turn[:, :, segment]
@@ -120,6 +122,8 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, fore
     slot_erase = segment_erase[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
     if end_fail is not None:
         slot_erase |= end_slots(end_fail, s, p_len)
+    if last_drift is not None:
+        slot_erase[..., s - p_len:] |= np.asarray(last_drift, dtype=bool)[..., None]
     if foreign is not None:
         slot_erase |= shifted_lanes(foreign, last_end)[None, :, None]
 

@@ -381,11 +381,11 @@ def test_end_check_erases_the_last_two_segments_and_two_slots_before_them():
 
 
 def drift_traces(s=256, p=64, lanes=1):
-    """Angles near 500 and a misfit of 10 on every symbol, with a reference of 10 in both polarizations, so that a
-    segment misfits from 15 per symbol on."""
+    """Angles near 500 and a misfit of 10 on every symbol, and the reference of that misfit, against which a segment
+    misfits from a mean of 13.5 on."""
     angle = np.full((2, lanes, s), 500, dtype=np.int64)
-    fit = np.full((2, lanes, s), 15, dtype=np.int64)
-    return angle, fit, np.array([80, 80])
+    fit = np.full((2, lanes, s), 10, dtype=np.int64)
+    return angle, fit, slip.fit_reference(fit)
 
 
 @pytest.mark.parametrize("narrow", [0, 1])
@@ -403,7 +403,7 @@ def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
     angle, fit, reference = drift_traces()
     angle[0, 0, 128] = 500 - bound
     angle[1, 0, 255] = 500 + bound
-    flags = slip.drift(angle, fit, 256, 64, 2, narrow, reference)
+    flags = slip.drift(angle, fit, 256, 64, 2, narrow, None)
     assert flags[0, 0].tolist() == [False, True, True, False]
     assert flags[1, 0].tolist() == [False, False, False, True]
 
@@ -414,46 +414,54 @@ def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
 
 
 @pytest.mark.parametrize("p", [32, 64, 128])
-def test_a_walk_drifts_only_with_a_misfit_of_the_ratio_to_the_reference(p):
+def test_misfit_drifts_a_segment_from_its_ratio_to_the_reference(p):
     angle, fit, reference = drift_traces(512, p)
-    angle[..., ::p] = 500 + slip.WALK_BOUND[0]
-    angle[..., ::2 * p] = 500
-    fit[:] = 10
-    # the bound is FIT_RATIO P reference / 64, 15 P here
-    total = slip.FIT_RATIO * 80 * p // 64
-    assert total == 15 * p
-    fit[0, 0, p:2 * p] = 15
-    fit[1, 0, p:2 * p] = 15
-    fit[1, 0, p] = 14
+    assert reference.tolist() == [5120, 5120]
+    # 27/20 of the mean of 10 is 13.5, so a segment needs 13.5 P
+    fit[0, 0, p:2 * p] = 13
+    fit[0, 0, p:p + p // 2] = 14
+    fit[1, 0, p:2 * p] = fit[0, 0, p:2 * p]
+    fit[1, 0, p] = 13
     # the last segment sums its own P symbols up to S - 1
-    fit[1, 0, 512 - p:] = 15
+    fit[1, 0, 512 - p:] = fit[0, 0, p:2 * p]
     flags = slip.drift(angle, fit, 512, p, 2, 0, reference)
     assert np.flatnonzero(flags[0, 0]).tolist() == [1]
     assert np.flatnonzero(flags[1, 0]).tolist() == [512 // p - 1]
 
-    # without a reference, from another format or BPS setting, nothing drifts
-    fit[:] = 31
-    assert slip.drift(angle, fit, 512, p, 2, 0, reference).all()
+    # without a reference only the walk judges
     assert not slip.drift(angle, fit, 512, p, 2, 0, None).any()
 
 
-def test_the_reference_is_the_mean_misfit_of_a_polarization_in_eighths():
-    fit = np.zeros((2, 8, 512), dtype=np.int64)
-    fit[0] = 9
-    fit[1, :, :256] = 3
-    fit[1, 0, 0] = 30
-    assert slip.fit_reference(fit).tolist() == [72, 12]
+def test_the_reference_sums_the_misfit_of_lanes_0_to_7():
+    fit = np.zeros((2, 16, 256), dtype=np.int64)
+    fit[0, :8] = 9
+    fit[0, 8:] = 31
+    fit[1, 3, 7] = 30
+    assert slip.fit_reference(fit).tolist() == [9 * 8 * 256, 30]
+    # with fewer lanes the group holds every lane, and the mean is taken over it
+    angle = np.zeros((2, 4, 256), dtype=np.int64)
+    fit = np.full((2, 4, 256), 4, dtype=np.int64)
+    reference = slip.fit_reference(fit)
+    assert reference.tolist() == [4096, 4096]
+    # 27 x 4096 / (20 x 4 x 256 / 64) is 345.6
+    fit[:, 2, 64:128] = 5
+    fit[:, 2, 64:90] = 6
+    assert np.flatnonzero(slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, 2].any(axis=0)).tolist() == [1]
+    fit[:, 2, 64] = 5
+    assert not slip.drift(angle, fit, 256, 64, 2, 0, reference).any()
 
 
 def test_drift_is_64qam_only_and_erases_with_the_segment_rule():
     angle, fit, reference = drift_traces()
     angle[:, :, 30] = 200
+    fit[:, :, 200:] = 31
     assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 0].all()
+    assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 3].all()
     assert not slip.drift(angle, fit, 256, 64, 1, 0, reference).any()
     assert not slip.drift(angle, fit, 256, 64, 0, 0, reference).any()
 
-    # clean outcomes: the flags of segments 0 to N - 2 erase without a turn, that of the last segment is left to the
-    # end check
+    # clean outcomes: the flags of segments 0 to N - 2 erase without a turn, and that of the last segment is counted
+    # here and erased on readout
     s, p = 256, 64
     drifted = np.zeros((2, 1, 4), dtype=bool)
     drifted[0, 0, 1] = True
@@ -469,4 +477,9 @@ def test_drift_is_64qam_only_and_erases_with_the_segment_rule():
     assert not turn.any()
     assert erase[0, 0].tolist() == [False, True, False, False]
     assert not erase[1].any()
-    assert events["seg_erased"] == 1
+    assert events["seg_erased"] == 2
+
+    from bitacc import xpose_out
+    _, _, slots = xpose_out.readout(pq, q, turn, erase, np.zeros(1, bool), False, s, p, last_drift=drifted[..., -1])
+    assert slots[0].tolist() == [False] * p + [True] * p + [False] * 2 * p
+    assert slots[1].tolist() == [False] * 3 * p + [True] * p

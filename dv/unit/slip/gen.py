@@ -21,14 +21,14 @@ PASS_MARGIN = {0: 0, 1: 48, 2: 64}
 GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 LOOSE = {2: 48}
 END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
-# 64-QAM drift bounds: walk of the BPS angle in 1/512 turn by BPS.NARROW, and the least ratio of the misfit of a
-# segment to the reference of its polarization in 1/8
-WALK = {0: 80, 1: 40}
-FIT_RATIO = 12
+# 64-QAM drift bounds: walk of the BPS angle in 1/512 turn by BPS.NARROW, and the least ratio 27/20 of the mean
+# misfit of a segment to the mean of the reference lanes over the superframe before
+WALK = {0: 64, 1: 32}
+FIT_RATIO = (27, 20)
+REF_LANES = min(LANES, 8)
 FIT_W = 5
 FIT_MAX = (1 << FIT_W) - 1
-# misfit of a lane without misfit events, low enough that no segment reaches the bound
-FIT_QUIET = 8
+# misfit of a lane without misfit events, 3 to 5, so that no segment reaches 27/20 of the mean
 
 
 def lfsr4(state):
@@ -76,14 +76,21 @@ def slicer_match(c, target, fmt):
     return slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
 
 
-def fit_reference(fits, n):
-    """fits[lane][pol][j] of one superframe: the mean misfit of each polarization over every lane, in 1/8."""
-    return [8 * sum(int(np.sum(fits[lane][pol])) for lane in range(LANES)) // (LANES * n) for pol in range(POLS)]
+def fit_reference(fits):
+    """fits[lane][pol][j] of one superframe: the misfit sum of each polarization over the reference lanes."""
+    return [sum(int(np.sum(fits[lane][pol])) for lane in range(REF_LANES)) for pol in range(POLS)]
+
+
+def misfit_bound(reference, period, n):
+    """Least misfit sum of a segment whose mean is 27/20 of the mean of the reference: 20 sum REF_LANES n / P >=
+    27 reference."""
+    scale = REF_LANES * n // period
+    return -(-FIT_RATIO[0] * reference // (FIT_RATIO[1] * scale))
 
 
 def drift_flags(angle, fit, fmt, period, n, narrow, bound):
     """angle[j], fit[j] of one lane and polarization. Per segment, whether its 64-QAM lane walked a bound or more
-    from the angle at its opening pilot, up to its closing pilot or the last symbol, and the misfit of its own symbols
+    from the angle at its opening pilot, up to its closing pilot or the last symbol, or the misfit of its own symbols
     sums to bound or more. bound is None without a reference."""
     flags = []
     for s in range(n // period):
@@ -94,7 +101,7 @@ def drift_flags(angle, fit, fmt, period, n, narrow, bound):
             offset = (angle[j] - angle[start]) % 512
             walked |= WALK[narrow] <= offset <= 512 - WALK[narrow]
         misfit = bound is not None and sum(fit[start:start + period]) >= bound
-        flags.append(fmt == 2 and walked and misfit)
+        flags.append(fmt == 2 and (walked or misfit))
     return flags
 
 
@@ -109,10 +116,10 @@ def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound):
     angle = np.zeros(n, dtype=np.int64) if walks else rng.integers(-10, 11, n)
     for _, _, _, (start, stop), (sign, delta) in walks:
         angle[start:stop] += sign * (WALK[narrow] + delta)
-    fit = rng.integers(0, FIT_QUIET + 1, n)
+    fit = rng.integers(3, 6, n)
     for _, _, _, segment, delta in (e for e in mine if e[0] == "misfit"):
         start = segment * period
-        total = (bound if bound is not None else 6 * period) + delta
+        total = (bound if bound is not None else 10 * period) + delta
         share, extra = divmod(total, period)
         fit[start:start + period] = share
         fit[start:start + extra] += 1
@@ -311,23 +318,17 @@ CASES = {
         (0, 2, 0, 0.2, [("step", 3, 1, 500, 1), ("step", 1, 0, 390, 2), ("step", 2, 0, 511, 3)]),
     ],
     "drift": [
-        # no reference yet
-        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("misfit", 0, 0, 3, 0)]),
-        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("misfit", 0, 0, 3, 0),
-                         ("walk", 0, 1, (64, 65), (1, 0)), ("misfit", 0, 1, 0, 0), ("misfit", 0, 1, 1, 0),
-                         ("walk", 1, 0, (100, 120), (1, -1)), ("misfit", 1, 0, 1, 0),
-                         ("walk", 1, 1, (300, 310), (1, 0)), ("misfit", 1, 1, 4, -1),
-                         ("walk", 2, 0, (460, 500), (-1, 0)), ("misfit", 2, 0, 7, 0),
-                         ("walk", 3, 1, (470, 512), (1, 0)), ("misfit", 3, 1, 7, 3),
-                         ("walk", 3, 0, (10, 20), (1, 200)), ("misfit", 3, 0, 0, 0), ("misfit", 2, 1, 2, 10)]),
+        # without a reference the walk judges alone
+        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 0)), ("misfit", 1, 0, 2, 5)]),
+        (2, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 0)), ("walk", 0, 1, (64, 65), (1, 0)),
+                         ("walk", 1, 0, (100, 120), (1, -1)), ("misfit", 1, 0, 1, 0), ("misfit", 1, 1, 4, -1),
+                         ("walk", 2, 0, (460, 500), (-1, 0)), ("misfit", 3, 1, 7, 0),
+                         ("walk", 3, 0, (10, 20), (1, 200)), ("misfit", 2, 1, 2, 10)]),
         # BPS.NARROW changes the reference, which holds again from the next superframe
-        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("misfit", 0, 1, 0, 0)], 1),
-        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("misfit", 0, 1, 0, 0),
-                         ("walk", 1, 0, (300, 310), (-1, -1)), ("misfit", 1, 0, 2, 0),
-                         ("walk", 2, 1, (400, 512), (1, 0)), ("misfit", 2, 1, 3, 0)], 1),
-        (2, 0, 1, 0.05, []),
-        (2, 0, 1, 0.05, [("walk", 3, 0, (200, 256), (-1, 0)), ("misfit", 3, 0, 6, 0),
-                         ("walk", 1, 1, (230, 256), (1, 0)), ("misfit", 1, 1, 7, 0)]),
+        (2, 2, 0, 0.05, [("walk", 0, 1, (50, 60), (1, 0)), ("misfit", 1, 0, 1, 20)], 1),
+        (2, 2, 0, 0.05, [("misfit", 1, 0, 1, 0), ("walk", 1, 1, (300, 310), (-1, -1)), ("misfit", 2, 1, 3, 0)], 1),
+        (2, 0, 1, 0.05, [("walk", 3, 0, (200, 256), (-1, 0))]),
+        (2, 0, 1, 0.05, [("misfit", 1, 1, 7, 0), ("misfit", 0, 0, 2, -1)]),
         (1, 1, 0, 0.05, [("walk", 0, 0, (200, 240), (1, 4)), ("misfit", 0, 0, 3, 0)]),
     ],
     "loose_pilot": [
@@ -538,18 +539,19 @@ def pack_side(cycle, last, seg, turns, erases, cuts, foreign):
     return word
 
 
-END_BITS = 16 + POLS * LANES + POLS * ANGLE_W
+END_BITS = 16 + 2 * POLS * LANES + POLS * ANGLE_W
 
 
-def pack_end(cycle, fails, phases):
+def pack_end(cycle, fails, drifts, phases):
     word = 0
     for pol in range(POLS):
         word |= (phases[pol] % 512) << (ANGLE_W * pol)
     shift = POLS * ANGLE_W
-    for pol in range(POLS):
-        for lane in range(LANES):
-            word |= int(fails[pol][lane]) << (shift + pol * LANES + lane)
-    shift += POLS * LANES
+    for flags in (drifts, fails):
+        for pol in range(POLS):
+            for lane in range(LANES):
+                word |= int(flags[pol][lane]) << (shift + pol * LANES + lane)
+        shift += POLS * LANES
     return word | (cycle & 0xFFFF) << shift
 
 
@@ -598,16 +600,16 @@ def build_case(name, plan, outdir):
         lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
         pilot_events = [e for e in events if e[0] not in ("walk", "misfit")]
         n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, pilot_events, lfsrs)
-        # the misfit reference holds for the next superframe with the same format and BPS settings
-        key = (fmt, narrow)
+        # the misfit reference holds for the next superframe with the same format, framing and BPS settings
+        key = (fmt, p_sel, s_half, narrow)
         bounds = [None] * POLS
         if reference is not None and reference[0] == key:
-            bounds = [FIT_RATIO * reference[1][pol] * P_OF[p_sel] // 64 for pol in range(POLS)]
+            bounds = [misfit_bound(reference[1][pol], P_OF[p_sel], n) for pol in range(POLS)]
         traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow, bounds[pol])
                    for pol in range(POLS)] for lane in range(LANES)]
         drift = [[drift_flags(*traces[lane][pol], fmt, P_OF[p_sel], n, narrow, bounds[pol]) for pol in range(POLS)]
                  for lane in range(LANES)]
-        reference = (key, fit_reference([[traces[lane][pol][1] for pol in range(POLS)] for lane in range(LANES)], n))
+        reference = (key, fit_reference([[traces[lane][pol][1] for pol in range(POLS)] for lane in range(LANES)]))
         start = len(in_lines)
         seed = (seed * 3 + 1) & 0x7FFF
         for j in range(n):
@@ -658,8 +660,13 @@ def build_case(name, plan, outdir):
         checked_fails = [row[:] for row in fails]
         for pol in range(POLS):
             for lane in range(LANES):
-                fails[pol][lane] = fails[pol][lane] or bool(lock[segs - 1, pol, lane]) or drift[lane][pol][segs - 1]
-        end_lines.append(pack_end(start + n, fails, [sums[pol][LANES - 1] for pol in range(POLS)]))
+                fails[pol][lane] = fails[pol][lane] or bool(lock[segs - 1, pol, lane])
+        # the drift of the last segment of every lane is written and counted beside the fail bits
+        drifts = [[drift[lane][pol][segs - 1] for lane in range(LANES)] for pol in range(POLS)]
+        end_lines.append(pack_end(start + n, fails, drifts, [sums[pol][LANES - 1] for pol in range(POLS)]))
+        for pol in range(POLS):
+            frame_totals[pol][2] += sum(drifts[pol])
+            totals[pol][2] += sum(drifts[pol])
         # the fail bit of the last lane goes to lds_xpose_out uncounted
         for pol in range(POLS):
             frame_totals[pol][2] += sum(fails[pol][:LANES - 1])

@@ -37,6 +37,7 @@ module tb;
   typedef struct packed {
     logic [CYCLE_W-1:0] cycle;
     logic [POLS-1:0][LANES-1:0] fail;
+    logic [POLS-1:0][LANES-1:0] drift;
     logic [POLS-1:0][END_W-1:0] phase;
   } end_word_t;
 
@@ -304,10 +305,11 @@ module tb;
         end_word_t want;
         want = expected_end[end_seen];
         if (index != int'(want.cycle) || slip_xout_end.fail !== want.fail ||
-            slip_xout_end.phase !== want.phase) begin
+            slip_xout_end.drift !== want.drift || slip_xout_end.phase !== want.phase) begin
           $display(
-              "FAIL cycle %0d end write fail %h phase %h, expected cycle %0d fail %h phase %h",
-              index, slip_xout_end.fail, slip_xout_end.phase, want.cycle, want.fail, want.phase);
+              "FAIL cycle %0d end write fail %h drift %h phase %h, expected cycle %0d fail %h drift %h phase %h",
+              index, slip_xout_end.fail, slip_xout_end.drift, slip_xout_end.phase, want.cycle, want.fail,
+              want.drift, want.phase);
           errors++;
         end
         end_seen++;

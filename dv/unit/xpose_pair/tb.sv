@@ -15,6 +15,7 @@ module tb;
     logic erase[POLS][LANES][SEG_MAX];
     int cut[POLS][LANES];
     bit end_fail[POLS][LANES];
+    bit end_drift[POLS][LANES];
     bit foreign[POLS][LANES];
     int end_phase[POLS];
     int next_head[POLS];
@@ -27,6 +28,7 @@ module tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  int drift_draws = 0;
 
   always #5 clk = ~clk;
 
@@ -375,6 +377,9 @@ module tb;
               rec.cut[pol][lane] = ($urandom_range(99) < 70) ? segments : $urandom_range(segments);
               // the fail bit of the last lane carries only its lock flag
               rec.end_fail[pol][lane] = $urandom_range(99) < ((lane < LANES - 1) ? 20 : 10);
+              // drift bits from a counter, so that the random draws of the other fields stay as they were
+              rec.end_drift[pol][lane] = (drift_draws % 11) == 3;
+              drift_draws++;
               rec.foreign[pol][lane] = $urandom_range(99) < 4;
             end
             rec.end_phase[pol] = $urandom_range(511);
@@ -482,7 +487,8 @@ module tb;
             end_w.valid = 1'b1;
             for (int pol = 0; pol < POLS; pol++) begin
               for (int lane = 0; lane < LANES; lane++) begin
-                end_w.fail[pol][lane] = recs[x_id].end_fail[pol][lane];
+                end_w.fail[pol][lane]  = recs[x_id].end_fail[pol][lane];
+                end_w.drift[pol][lane] = recs[x_id].end_drift[pol][lane];
               end
               end_w.phase[pol] = END_W'(recs[x_id].end_phase[pol]);
             end
@@ -556,6 +562,8 @@ module tb;
               if (last_end_fail && (seg + 2 >= s / p || (seg + 3 == s / p && n % p >= p - 2)))
                 erase = 1'b1;
               if (k > 0 && recs[id].end_fail[pol][k-1] && n < 3) erase = 1'b1;
+              // a drifting last segment alone
+              if (recs[id].end_drift[pol][k] && seg + 1 == s / p) erase = 1'b1;
               // guard segment before a turn change and the slots the skew fir reaches
               if (seg + 2 < s / p && recs[id].turn[pol][k][seg+1] != recs[id].turn[pol][k][seg+2])
                 erase = 1'b1;
