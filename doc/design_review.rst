@@ -1208,8 +1208,8 @@ In 64-QAM the lock detector is off, the departure check judges only the last seg
    * - LP6
      - 64-QAM at 25.58 dB with the impairment set, LANES = 8, S = 512, P = 64, seeds 11, 101, 201, 301, 401 and 501 of 62 superframes. An end sum from 1/16 to 7/64 turn passes the end check while its last segment leaves degraded. With the reset registers (``--format 64qam`` and ``top_dir_accept_64qam``, 11,328 sub-blocks) 26 such segments left without erasure, 9 of them with 8 to 75 of 378 bits wrong (seed 401, superframe 34, X, lane 2: e = 49 and 75 bits). With the acceptance registers (``top128_track_64qam`` at LANES = 8, 5,664 sub-blocks) one left with 129 bits wrong (seed 401, superframe 20, Y, lane 0: e = 35), a wrong segment without erasure. Over 322 seeds of that case 30 last segments left wrong in 295,219 completed end checks whose last segment no rule erases (1.0e-4 per sub-block), with 95 to 133 bits wrong, and none with the reset registers (84,683 checks) or in seven other 64-QAM cases of ``dv/tests/cases``.
      - high
-     - None, because no pair of bounds was found that erases every wrong segment within the allowance. A bound of 1/16 turn would add false end checks at 1.5e-3 per sub-block with the reset registers (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the 1e-4 that the slip chapter allows, so the bound stays at 7/64 turn. The wrong segments come from lanes that drift beyond the test phases of ``BPS.NARROW`` during the last segment. Let d = e - k*, the end sum without the winning test phase k* of symbol S - 1 (the low seven bits of B taken as signed), and let the lean of the last in-body pilot be ``|c_Q| - |c_I|`` of its candidate when t_I and t_Q have the same sign and ``|c_I| - |c_Q|`` otherwise, in input lsbs, positive counterclockwise like e. Every wrong segment had ``|d|`` from 38 to 66 and e and the lean on the side of d (e from 14 to 56, lean from 9 to 47). No one of the three separates them. Of 378,324 right last segments (under 2 % of their bits wrong) 1,490 had ``|d| >= 38`` and 2,112 had ``|e| >= 14``, and with the reset registers the wide test phases bring back lanes with ``|d|`` far beyond 40. The lock-detector counts and the edge flag of the test phase did not separate the drifting lanes either (LP1). The best pair found fails a check when ``|d| >= 42`` and ``|e + lean| >= 50`` on the same side, and a looser pair of 38 and 40 was tried against it (table below). Right segments with d, e and lean like those of the wrong ones occur (seed 45, superframe 28, X, lane 2: d 39, e 32, lean 34 and 5 bits wrong), and a probe of the model that recorded the test phase of every symbol found most false checks of the looser pair in lanes that the BPS held at its outermost test phase through the whole last segment. The pair of 42 and 50 would cost k*, already at the lane, an 8-bit lean per lane and polarization held from the last pilot, two comparisons, and k* and the lean of lane LANES - 1 on the end write for lds_xpose_out. Open: the wrong segments, and 2 false end checks of the 7/64 bound itself in the 16,992 sub-blocks of the three runs in the 64-QAM end check table of the lds_slip chapter (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), which do not show that bound within the allowance.
-     - ``python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`` and ``--drift-table`` (End check in the lds_slip chapter, table below), ``test_end_table_bins_and_the_checks_a_bound_of_a_sixteenth_turn_would_add``, ``test_drift_bounds_need_d_and_the_lean_on_one_side_inside_the_end_bound``. No test covers the wrong segments.
+     - The 7/64 bound stays, and the wrong last segments are now erased by the drift rule of the slip chapter, which judges the last segment from the last in-body pilot to symbol S - 1 as it judges the others. These segments come from lanes that drift beyond the test phases of ``BPS.NARROW``, whose BPS angle walks 46/512 to 62/512 turn inside the segment, beyond the walk bound of 32/512 with NARROW set. A drifting last segment is erased alone, without the guard segment and the other slots of a failed end check, so the end check and its rate of false checks are unchanged. The segment of seed 401 (superframe 20, Y, lane 0) is erased, and 25 more segments of that run, 19 of them with under 2 % of their bits wrong. The bounds on d and the lean of the last pilot were not built. Open: 2 false end checks of the 7/64 bound itself in the 16,992 sub-blocks of the three runs in the 64-QAM end check table of the lds_slip chapter (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), which do not show that bound within the allowance.
+     - ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 8 --set '{"superframes": 62}' --case-seeds 401``, ``python3 dv/model/erasure_causes.py CASE --snr 25.58 --superframes 62 --seed SEED --end-table`` and ``--drift-table`` (End check in the lds_slip chapter, table below), ``test_end_table_bins_and_the_checks_a_bound_of_a_sixteenth_turn_would_add``, ``test_drift_bounds_need_d_and_the_lean_on_one_side_inside_the_end_bound``, ``top_lanes128/track_draw28_64qam`` (a wrong last segment at LANES = 128)
    * - LP7
      - The interface chapter gave 2 of 1,416 64-QAM sub-blocks as not clean, from runs before the loose pilots. A loose pilot is a segment erasure, so it makes its lane unclean for the lane before it, and at 3 loose pilots in 944 sub-blocks the share is about three times that.
      - low
@@ -1890,8 +1890,8 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
    * - HS4
      - The channel of ``top_directed8/head_step_m1g5_64`` (64-QAM, 25.58 dB, -1.5 GHz, S = 512, P = 128, KP 7, KI 12, M 42, B16, NARROW) with other noise seeds, in the bit-accurate model with the turned pair test. Noise seed 351 leaves 166 of the 762 counted bits of segment 3 of sub-block 0 of X wrong without erasure in the superframe two after the step, and noise seed 3188 leaves 117 and 106 of 762 in segments 2 and 3 of sub-block 6 of Y in the superframe of the step. Neither sub-block holds the step, and both stay under the quarter of the segment check. Nine of about 230 seeds were run this way, and four more left 41 to 62 wrong bits in a segment.
      - medium
-     - Open. With noise seeds 351, 3188 and 400 to 439 in the bit-accurate model, the segment of seed 3188 (segment 2 of sub-block 6 of Y, 116 of 762 bits wrong) is the only unerased segment with a pilot on both sides and more than 1/16 of its bits wrong. Its PLL phase stays within 2/512 turn of the line between the pilots, while the BPS angle moves 60/512 turn, over the whole +/-pi/8 range of B = 16. The rule measured for PS1 (48/512 with NARROW set) erases it and no other segment of these runs. The segment of seed 351 is the last of its sub-block, which that rule does not judge. Partly wrong segments also occur on clean traffic with the acceptance registers. In the clean runs of PS1, 40 of 75,481 unerased segments held 6 % to 23 % of their bits wrong, and the rule erased 5 of them. In the other 35 the PLL phase stays within 5/512 turn of the line between the pilots, the unwrap count does not step and the BPS angle moves at most 44/512, so neither the PLL phase nor the BPS angle marks them, and their cause is still open. Measured with ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_step_m1g5_64qam.json --noise-seeds 351 3188 400 ... 439 --turn-bound 96 --out FILE`` and ``--summary FILE``.
-     - Not covered
+     - The drift rule of the slip chapter. With B16 and NARROW set the walk bound is 32/512 turn, and the BPS angle of the segment of seed 3188 walks 60/512, so that segment is erased. The segment of seed 351 is the last of its sub-block, which the rule now judges as well. With the rule, noise seeds 351, 3188 and 400 to 405 leave no unerased segment or window with more than a quarter of its bits wrong. The 35 partly wrong segments of the clean runs of PS1 whose angle moves at most 44/512 turn were not run again with the misfit part of the rule.
+     - ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_step_m1g5_64qam.json --noise-seeds 351 3188 400 401 402 403 404 405``, ``top_directed8/head_step_m1g5_64``
    * - SH1
      - 64-QAM at 25.58 dB, LANES = 8, S = 256, P = 128, the impairment set at -1.5 GHz, one -pi/2 step at head pilot 2 of sub-block 6 of the fifth superframe (``top_dir_head_step_imp_64qam``). The step turns one lag-1 product of each polarization and the span and far products of that head by a quarter, which moved A_c by 8,276 words and A_s / 3 by 7,939 words in that tracking window of seven heads. Its target lay 8,605 words below the word (581 without the step). Every lane of Y restarted from that target, and lane 0 of Y left segments 0 and 1 of the next superframe wrong without erasure. Of 300 random single steps at head pilot 1 or 2 of sub-blocks 1 to 7 in the same channel (S = 256 or 512, P = 64 or 128, random data, noise and phase seeds), two failed in this way.
      - high
@@ -1900,8 +1900,8 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
    * - SH2
      - The channel of SH1 with one +pi/2 step at head pilot 1 of sub-block 0, the head of the sof beat, of the fourth superframe (symbol 6845) in place of its step. Segment 0, and sometimes segment 1, of one to eight lanes of the next superframe leave wrong without erasure with 31 of noise seeds 100 to 139, and with none of them without the step. With noise seeds 100 to 109 the same step fails 8 times at 0 Hz, 10 times without transmitter imbalance and skew and 5 times at +1.5 GHz, and a -pi/2 step fails twice. A step at head pilot 0, 2 or 3 of sub-block 0, or at head pilot 1 of sub-blocks 1 and 3, and the same step at P = 32 or 64 or in 16-QAM at 17.17 dB, failed with none of the ten seeds. The rule of SH1 does not change it, and neither does a pair test of the head phase turned by the exact tap frequency (both tried in the bit-accurate model).
      - high
-     - Open. The cause has not been found. Compared with a step at head pilot 0, the input of the stepped superframe differs only in pilot 0 of lane 0, and its lane samples then differ in every lane. Pilot 0 of lane 0 is also the first decimated sample of the C estimate, but a run with C frozen still failed.
-     - Not covered (bit-accurate model only, ``top_dir_head_step_imp_64qam`` with the step at symbol 6845)
+     - Open. The cause has not been found. Compared with a step at head pilot 0, the input of the stepped superframe differs only in pilot 0 of lane 0, and its lane samples then differ in every lane. Pilot 0 of lane 0 is also the first decimated sample of the C estimate, but a run with C frozen still failed. The segment check of ``top_directed8`` counts a zero LLR as wrong. With and without the drift rule, the judge of ``step_probe.py``, which leaves zero LLRs out, finds no unerased segment with more than a quarter of its bits wrong for noise seeds 100 to 109, so these segments carry zero LLRs rather than decisions in a wrong quarter, and the drift rule does not change them.
+     - Not covered (bit-accurate model only, ``top_dir_head_step_imp_64qam`` with the step at symbol 6845, judged with ``python3 dv/model/step_probe.py --case FILE --noise-seeds 100 ... 109``)
 
 
 Hunt energy floor
@@ -1946,13 +1946,13 @@ Quarter and half steps at every pilot position class were passed through the bit
    * - PS1
      - 64-QAM at 25.58 dB with the impairment set, from 0 Hz to 1.5 GHz either way. After a quarter step in a segment before the last, some lanes return to the right quarter 20 to 90 symbols later, before the next pilot. The opening and closing pilots of the segment then agree, no rule erases it, and the symbols from the step to the return leave wrong without erasure. In ``step_pull_64qam`` segment 4 of X leaves 132 of its 378 counted bits wrong, while the interface chapter erases the segment of a step and its guard segment. Use case 4 is met, because the output is right from the next pilot. Of the 312 steps of the ``--single`` runs at 0 Hz and P = 128 one symbol after the middle and the last in-body pilot, 6 failed with the impairment set, none without the imbalance and 3 without the skew, so the imbalance, which breaks the quarter symmetry of the constellation at the slicers, is the likely cause of the turn back. The lane traces of the probe show that the BPS makes the turn back. In every such segment with NARROW clear the PLL phase stays within 11/512 turn of the line between the two pilots, while the winning test phase crosses the edge of the +/-pi/4 range and the unwrap count steps, so the BPS angle walks about a quarter turn.
      - high
-     - Open. The pilot rules see only the turn at the pilots, so they cannot mark a lane that turns back between two of them. A rule that erases a segment with a pilot on both sides when the BPS angle of its lane (``bps_slip_angle``) lies 96/512 turn or more from its value at the opening pilot at any symbol up to the closing pilot, or 48/512 with NARROW set, whose test phases span half the range, was measured in the bit-accurate model and not built. In the 64-QAM probe runs it erased 14 of the 15 unerased wrong segments with a pilot on both sides, whose angles walked 108/512 to 184/512 turn, the segment of ``step_pull_64qam`` among them (also run alone with ``--case``). The one it missed came from drawn registers with NARROW set (``--sparse --registers``, P = 32, 1 GHz, seed 1, 52 of 186 bits wrong), and its BPS angle moved 38/512 turn with the PLL phase within 1/512 of the line. In the same runs it erased 379 more of the 565,637 unerased segments, 237 of them with more than 1/32 of their bits wrong. On clean traffic at 25.58 dB with the impairment set, on seeds 201 to 204, which took no part in the choice of the bounds, at P = 32, 64 and 128, at 0, +/-1 and +/-1.5 GHz and over 12 superframes, it erased 2 of 78,694 unerased segments with the reset registers (2.5e-5, with 9 of 762 and 22 of 744 bits wrong) and 6 of 75,481 with the acceptance registers (KP 5, KI 11, JOINT 1, M 48, NARROW 1), each with 5.6 % to 23 % of its bits wrong. The bounds were chosen on seeds 101 and 102 and on the probe runs. A bound of 64 with NARROW clear erased 10 of the 78,694 segments (``--turn-bound 64``). In hardware the rule belongs in lds_slip_lane, which already receives the angle with every symbol. It adds a 9-bit register for the angle at the opening pilot, a 9-bit modular difference, a compare with a constant chosen by NARROW and a sticky flag to every lane and polarization (about 2,600 flops at LANES = 128), and the flag joins the segment erasure at the closing pilot. lds_pll_lane and lds_bps_lane do not change. Measured with ``--turn-bound 96`` added to the 64-QAM commands of ``python3 dv/model/step_probe.py`` in the test plan (Phase-step probe), with ``--clean --formats 64qam --seeds 201 202 203 204 --turn-bound 96`` with and without ``--accept-registers``, and with ``--summary`` over the output files.
-     - ``top_directed8/step_pull_64qam`` (fails, listed)
+     - The drift rule of the slip chapter. A 64-QAM segment is erased when the BPS angle of its lane (``bps_slip_angle``) lies 64/512 turn or more from its value at the opening pilot at any symbol up to the closing pilot, 32/512 with NARROW set, or when its mean misfit is at least 27/20 of the mean misfit of lanes 0 to 7 of its polarization over the superframe before. The turn back of these lanes walks the angle about a quarter turn, so the walk erases the segment of ``step_pull_64qam``. Each lane and polarization holds the angle of the opening pilot, a walk flag, a 12-bit misfit sum and the closed flag (23 flops, about 5,900 at LANES = 128), and lds_bps_lane carries the 5-bit misfit of the winning test phase beside its angle (100 flops per lane). lds_pll_lane does not change.
+     - ``top_directed8/step_pull_64qam`` (fails without the rule in the model and the RTL), ``dv/unit/slip`` case ``drift``, ``test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound``, ``test_no_wrong_segment_leaves_unerased``
    * - PS2
      - As PS1 with the step one symbol after the last in-body pilot at P = 128. In ``step_end_pull_64qam`` the lane of X leaves segment N - 1 in the wrong quarter up to symbol S - 1 (371 of 762 bits wrong), and its end check passes, which the slip chapter allows only where noise moves e inside the bounds. The lane of Y erases the same step.
      - high
-     - Open. Not analysed beyond the output.
-     - ``top_directed8/step_end_pull_64qam`` (fails, listed)
+     - The drift rule judges the last segment as well, from the last in-body pilot to symbol S - 1. The lane of X walks the BPS angle 92/512 turn inside the last segment, beyond the bound of 64/512 with NARROW clear, so the segment is erased, alone. The drift flag of the last segment travels in the end write (``drift``) and lds_xpose_out erases segment N - 1 with it.
+     - ``top_directed8/step_end_pull_64qam`` (fails without the rule in the model and the RTL), ``dv/unit/slip`` case ``drift``, ``dv/unit/xpose_pair`` (drift bits), ``test_no_wrong_segment_leaves_unerased``
    * - PS3
      - QPSK at 10.43 dB, P = 64, a loss of signal delivered as all-zero input from symbol 256 of a superframe while locked. A QPSK pilot with a zero component passes, so the zero pilots of the silent sub-blocks pass and, at N = 8, confirm the heads that the fsync check misses. The silent slots leave without the erasure flag and with zero LLRs until the lock is dropped, while use case 6 asks for the erasure flag on output during recovery. At P = 128 (N = 4) they are erased, and in 16-QAM a zero pilot fails.
      - medium
@@ -1963,3 +1963,23 @@ Quarter and half steps at every pilot position class were passed through the bit
      - high
      - Open. No case asserts a BER bound for 0.2T in 64-QAM, and the segment check passes such data.
      - Not covered (model runs only)
+
+64-QAM drift
+------------
+
+A 64-QAM lane whose phase moves inside a segment, beyond the BPS test phases or back after a step, left its pilots in one quarter and its last symbol inside the end bound, and the segment left wrong without erasure. lds_slip now erases a 64-QAM segment whose BPS angle walks from its value at the opening pilot, or whose BPS misfit is high against the reference lanes of the superframe before (Drift in the lds_slip chapter, which gives the cost on clean traffic).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DF1
+     - LANES = 128, the acceptance channel of ``top128_track_64qam`` (64-QAM, 25.58 dB, S = 512, P = 64, KP 5, KI 11, joint mode, M 48, ``BPS.NARROW``, 300 MHz) in one noise draw of eight superframes. In the superframe that starts at input beat 2048, segment 4 of sub-block 42 of X leaves 100 of its 378 data bits wrong. The lane does not track, and its winning test phase climbs to 31, the last with NARROW, by symbol 176, falls to 14 inside segment 4 (symbols 264 to 304) and returns to 31. The pilots at 256 and 320 pass in turn 0, inside the loose bound. Other noise draws of the channel leave such segments before the last and as the last segment of their sub-block.
+     - high
+     - The drift rule. The fall from test phase 31 to 14 turns the angle by 34/512 turn, beyond the walk bound of 32/512 with NARROW set, and a lane held at its outermost test phase raises its misfit. The draw of the failing case was not reproduced, and nine draws of the same channel that left wrong segments, among them draw 28, whose angle walks only 22/512 turn and which the misfit erases, leave none with the rule.
+     - ``top_lanes128/track_draw28_64qam`` and ``track_draw79_64qam`` (both fail without the rule in the model and the RTL), ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"noise_seed": N}'``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``

@@ -241,6 +241,45 @@ A ratio to the traffic of the superframe before is used because the misfit of a 
 
 A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
 
+The rule was measured in the bit-accurate model with ``python3 dv/model/lock_detect.py --tight --drift --case CASE --lanes LANES``, which runs a case with and without it and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input (Loose pilots above). The added segments are judged on the run without the rule. The noise draws of the acceptance channel were run with ``--set '{"noise_seed": N}'`` and the case's data and phase seeds, the other rows with ``--case-seeds``, and the LANES = 8 rows with ``--set '{"superframes": 62}'``. Sub-blocks count per polarization.
+
+.. list-table:: Drift rule, 64-QAM at 25.58 dB with the impairment set
+   :header-rows: 1
+   :widths: 30 12 14 12 16 16
+
+   * - Case, LANES, seeds
+     - Sub-blocks
+     - Wrong and unerased, without and with the rule
+     - Segments added
+     - Added with under 1/16 (under 2 %) of their bits wrong
+     - Sub-blocks with an added segment
+   * - ``top128_track_64qam``, 128, noise 1, 6, 7, 28, 61, 77, 79, 87, 96
+     - 13,824
+     - 8, 0
+     - 312
+     - 249 (165)
+     - 238 (1.7e-2)
+   * - ``top128_track_64qam``, 128, 11, 21, 31
+     - 4,608
+     - 0, 0
+     - 121
+     - 101 (79)
+     - 92 (2.0e-2)
+   * - ``top128_track_64qam``, 8, 11, 101, 401
+     - 2,880
+     - 1, 0
+     - 80
+     - 71 (48)
+     - 67 (2.3e-2)
+   * - ``top_dir_accept_64qam``, 8, reset registers, 11, 101
+     - 1,920
+     - 0, 0
+     - 61
+     - 51 (21)
+     - 42 (2.2e-2)
+
+The rule erases 0.3 % to 0.4 % more segments, most of them partly wrong, and adds 1.1 to 1.7 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
 
 Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 12-bit misfit sum and the drift flag of the closed segment (23 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference adds the misfit of the G lanes in one cycle and accumulates it over the superframe, and it is loaded two cycles after the last symbol. The bound of each polarization and the switch that enables the misfit are decoded with the lane command and hold from the fourth symbol of a superframe on, long before the first segment closes.

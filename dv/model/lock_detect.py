@@ -435,7 +435,7 @@ def tight_rule(args):
             rows = segment_verdicts(case, received, frames, args.lanes, counts=True)
             left = [(index, *map(int, where)) for index, (wrong, erased, _, _) in enumerate(rows)
                     for where in np.argwhere(wrong & ~erased)]
-            found[enabled] = (left, sum(int(erased.sum()) for _, erased in rows),
+            found[enabled] = (left, sum(int(row[1].sum()) for row in rows),
                               sum(row[1].size for row in rows), sum(row[1][..., 0].size for row in rows), rows)
         # segments that the rule adds, judged on the run without it
         added = [(on[1] & ~row[1], row) for on, row in zip(found[True][4], found[False][4])]
