@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8``, ``dv/top/top_directed8`` and ``dv/top/top_modes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in the bound checkers of ``dv/sva``. Those of ``lds_cover.sv`` are bound to ``lds_top`` and are counted in top-level runs only. The unit checkers carry five more (``cand_switch_locked`` in ``lds_fsync_chk``, ``end_check_failed`` in ``lds_slip_chk``, ``head_miss_forgiven`` and ``load_carried_past_drop`` in ``lds_xpose_chk``, ``off_diagonal_held`` in ``lds_pll_chk``). Every checker of ``dv/sva`` is bound in the unit folders of its unit and in the three top-level folders at LANES = 8, so their assertions also run under top-level traffic. ``top_lanes128`` binds none of them, to keep the build time of the product size down. A dash means that no cover point exists for the item.
+The block is verified by unit testbenches under ``dv/unit`` and by the top-level testbench ``dv/tb/tb_top.sv``, which runs from ``dv/top/top_lanes8``, ``dv/top/top_directed8`` and ``dv/top/top_modes8`` at LANES = 8 and from ``dv/top/top_lanes128`` at the product size. Every test compares against a bit-accurate or floating-point model written from the specification. The tables below name, for each feature and corner case, the test folder and case that exercises it and the cover point that shows it was reached. Cover points are ``cover property`` statements in the bound checkers of ``dv/sva``. Those of ``lds_cover.sv`` are bound to ``lds_top`` and are counted in top-level runs only. The unit checkers carry six more (``cand_switch_locked`` in ``lds_fsync_chk``, ``end_check_failed`` and ``last_segment_drifted`` in ``lds_slip_chk``, ``head_miss_forgiven`` and ``load_carried_past_drop`` in ``lds_xpose_chk``, ``off_diagonal_held`` in ``lds_pll_chk``). Every checker of ``dv/sva`` is bound in the unit folders of its unit and in the three top-level folders at LANES = 8, so their assertions also run under top-level traffic. ``top_lanes128`` binds none of them, to keep the build time of the product size down. A dash means that no cover point exists for the item.
 
 Coverage
 --------
@@ -126,6 +126,9 @@ Features
    * - Loose 64-QAM pilot taken as failed by the segment rule, and the 64-QAM end bounds
      - ``slip`` (``loose_pilot``, ``end_check``), ``xpose_pair`` (end targets 55, 56, 455 and 456 with a random format), ``top_lanes128`` (``track_64qam``, ``stress_depart_64qam``, ``stress_resize_64qam``)
      - ``-``
+   * - 64-QAM drift erases the segment, the last one alone, with and without a misfit reference
+     - ``slip/drift``, ``bps_lane`` (misfit of every case), ``xpose_pair`` (drift bits of the end write), ``top_directed8`` (``step_pull_64qam``, ``step_end_pull_64qam``), ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``), the model tests ``test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, ``test_the_reference_sums_the_misfit_of_lanes_0_to_7``, ``test_drift_is_64qam_only_and_erases_with_the_segment_rule`` and ``test_bps_misfit_rises_beyond_the_outermost_test_phase``
+     - ``last_segment_drifted`` (``slip`` ``drift``)
    * - Slip after the last in-body pilot (end check)
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` and ``top_directed8`` (SEG_ERASED against the model after every case without a reset, with two failed end checks of the last lane in ``tail_last`` and ``tail_last_qpsk``), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``
      - ``end_check_failed`` (``slip`` ``end_check``, ``last_segment``, ``seam``, ``table``)

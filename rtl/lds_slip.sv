@@ -62,7 +62,14 @@ module lds_slip
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0, narrow: 1'b0, b16: 1'b0, m: '0};
+      frame_q <= '{
+          fmt: FMT_QPSK,
+          p_shift: P_SHIFT_W'(5),
+          s_half: 1'b0,
+          narrow: 1'b0,
+          b16: 1'b0,
+          m: '0
+      };
     end else if (bps_slip_next_ctl.valid && bps_slip_next_ctl.first) begin
       frame_q <= frame;
     end
@@ -140,26 +147,6 @@ module lds_slip
   localparam int unsigned FIT_LINE_W = $clog2(REF_LANES * ((1 << FIT_W) - 1) + 1);
   localparam int unsigned REF_SHIFT_W = 4;
 
-  typedef struct packed {
-    fmt_e fmt;
-    logic [P_SHIFT_W-1:0] p_shift;
-    logic s_half;
-    logic narrow;
-    logic b16;
-    logic [5:0] m;
-  } fit_key_t;
-
-  function automatic fit_key_t fit_key(input frame_t value);
-    return '{
-        fmt: value.fmt,
-        p_shift: value.p_shift,
-        s_half: value.s_half,
-        narrow: value.narrow,
-        b16: value.b16,
-        m: value.m
-    };
-  endfunction
-
   logic [POLS-1:0][FIT_LINE_W-1:0] fit_line_q;
   logic [POLS-1:0][FIT_REF_W-1:0] fit_total_q;
   logic [POLS-1:0][FIT_REF_W-1:0] fit_ref_q;
@@ -167,8 +154,8 @@ module lds_slip
   logic fit_first_q;
   logic [2:1] fit_last_q;
   logic fit_locked_q;
-  fit_key_t fit_key_q;
-  fit_key_t fit_ref_key_q;
+  frame_t fit_key_q;
+  frame_t fit_ref_key_q;
   logic fit_ref_valid_q;
   logic fit_on;
   logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
@@ -188,12 +175,12 @@ module lds_slip
     end else begin
       fit_valid_q <= bps_slip_ctl.valid;
       fit_first_q <= bps_slip_ctl.valid && bps_slip_ctl.first;
-      fit_last_q <= {fit_last_q[1], bps_slip_ctl.valid && bps_slip_ctl.last};
+      fit_last_q  <= {fit_last_q[1], bps_slip_ctl.valid && bps_slip_ctl.last};
       if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
         fit_locked_q <= bps_slip_tag.hdr.first_after_lock;
       end
       if (bps_slip_ctl.valid && bps_slip_ctl.last) begin
-        fit_key_q <= fit_key(frame_q);
+        fit_key_q <= frame_q;
       end
       for (int pol = 0; pol < POLS; pol++) begin
         logic [FIT_LINE_W-1:0] line;
@@ -210,7 +197,7 @@ module lds_slip
         end
       end
       if (fit_last_q[2]) begin
-        fit_ref_key_q <= fit_key_q;
+        fit_ref_key_q   <= fit_key_q;
         fit_ref_valid_q <= 1'b1;
       end
     end
@@ -222,7 +209,7 @@ module lds_slip
     logic [REF_SHIFT_W-1:0] shift;
     shift = REF_SHIFT_W'($clog2(REF_LANES) + $clog2(S_MAX)) - REF_SHIFT_W'(frame.s_half) -
         REF_SHIFT_W'(frame.p_shift);
-    fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == fit_key(frame);
+    fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == frame;
     for (int pol = 0; pol < POLS; pol++) begin
       logic [FIT_BOUND_W+REF_SHIFT_MIN+3:0] scaled;
       scaled = (FIT_BOUND_W + REF_SHIFT_MIN + 4)'(FIT_RATIO_NUM * fit_ref_q[pol]) +

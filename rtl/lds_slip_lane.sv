@@ -61,7 +61,8 @@ module lds_slip_lane
   endfunction
 
   // mean misfit of a segment at least FIT_RATIO_NUM / FIT_RATIO_DEN of the reference
-  function automatic logic misfit(input logic [FIT_SUM_W-1:0] sum, input logic [FIT_BOUND_W-1:0] bound);
+  function automatic logic misfit(input logic [FIT_SUM_W-1:0] sum,
+                                  input logic [FIT_BOUND_W-1:0] bound);
     return FIT_BOUND_W'(FIT_RATIO_DEN * sum) >= bound;
   endfunction
 
@@ -299,8 +300,9 @@ module lds_slip_lane
         bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow
     );
     assign fit_sum = fit_sum_q + FIT_SUM_W'(bps_lane_fit[pol]);
-    assign drift_end = walk_q || walk_far ||
-        (ctl_lane_cmd.fit_on && misfit(fit_sum, ctl_lane_cmd.fit_bound[pol]));
+    assign drift_end = walk_q || walk_far || (ctl_lane_cmd.fit_on && misfit(
+        fit_sum, ctl_lane_cmd.fit_bound[pol]
+    ));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -313,8 +315,9 @@ module lds_slip_lane
           open_angle_q <= bps_lane_angle[pol];
           walk_q <= 1'b0;
           fit_sum_q <= FIT_SUM_W'(bps_lane_fit[pol]);
-          drift_closed_q <= walk_q || walk_far ||
-              (ctl_lane_cmd.fit_on && misfit(fit_sum_q, ctl_lane_cmd.fit_bound[pol]));
+          drift_closed_q <= walk_q || walk_far || (ctl_lane_cmd.fit_on && misfit(
+              fit_sum_q, ctl_lane_cmd.fit_bound[pol]
+          ));
         end else begin
           walk_q <= walk_q || walk_far;
           fit_sum_q <= fit_sum;

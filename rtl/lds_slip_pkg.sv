@@ -29,7 +29,9 @@ package lds_slip_pkg;
   localparam int unsigned FIT_REF_W = $clog2(REF_LANES * S_MAX * ((1 << FIT_W) - 1) + 1);
   // the reference scale 2^k, k = log2(REF_LANES S / P), is at least 2^REF_SHIFT_MIN
   localparam int unsigned REF_SHIFT_MIN = $clog2(REF_LANES) + $clog2(S_MAX / 2) - $clog2(P_MAX);
-  localparam int unsigned FIT_BOUND_W = $clog2(FIT_RATIO_NUM * (2 ** FIT_REF_W) + 1) - REF_SHIFT_MIN;
+  localparam int unsigned FIT_BOUND_W = $clog2(
+      FIT_RATIO_NUM * (2 ** FIT_REF_W) + 1
+  ) - REF_SHIFT_MIN;
 
   // lanes per registered copy of the lane command
   localparam int unsigned CMD_GROUP = (LANES < `LDS_SLIP_CMD_GROUP) ? LANES : `LDS_SLIP_CMD_GROUP;

@@ -119,6 +119,9 @@ module lds_slip_chk
   end_check_failed: cover property (@(posedge clk) disable iff (!rst_n)
     slip_xout_end.valid && |slip_xout_end.fail);
 
+  last_segment_drifted: cover property (@(posedge clk) disable iff (!rst_n)
+    slip_xout_end.valid && |slip_xout_end.drift);
+
 endmodule
 
 bind lds_slip lds_slip_chk u_lds_slip_chk (.*);
