@@ -343,7 +343,7 @@ In QPSK a lane and polarization flagged by its lock detector in every segment be
 
 A real quarter-turn slip loses the rest of its sub-block to the erasure of turns without a clean next lane when the next sub-block is not clean, and in every slip of the last sub-block of a superframe. The share of sub-blocks that are not clean is printed by ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``, which runs the bit-accurate model of the whole design with the impairment set at LANES = 8 and counts superframes 1 to 59. On commit cd685c7 with SEED 11, 101, 201, 301 and 401 it is 80 of 2,360 sub-blocks (3.4 %) in QPSK at 10.43 dB and 155 of 2,360 (6.6 %) at 9.8 dB. With ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` and SEED 11, 101 and 201 it is 3 of 1,416 (0.21 %) and 4 of 1,416 (0.28 %), the 64-QAM share with the loose pilots of the slip chapter. A slip outside the last sub-block loses the rest of its sub-block with that chance. In the same runs the rule alone erased 5 segments, all in QPSK at 9.8 dB. Runs of ``shift_residual.py --place slip`` give lower shares (1.1 % and 2.4 % in QPSK), because they carry no lock flags, imbalance or phase noise.
 
-A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). In 64-QAM they also catch a lane that drifts beyond the test phases of lds_bps, when the output at a pilot is turned by about 12 degrees or more (loose pilots) or the end check reaches 7/64 turn, and miss one whose output stays within those bounds at its pilots and at its last symbol. Such a last segment leaves without erasure, degraded but normally in the right quarter, and at times with more than a quarter of its bits wrong (End check in the lds_slip chapter gives the measured rates). In QPSK the lock detector holds its flag from the start of the first superframe after a lock and from every segment that reaches ``LOCK_LIMIT`` until two segments in a row count at most ``LOCK_CLEAR``, and at P = 32 a segment that reaches the limit also flags the segment before it. A turning or partly turning QPSK segment then leaves unflagged only when its lane settled on two segments in a row while it turned, or when a lane that had settled starts to turn in a segment that counts below the limit and, at P = 32, is followed by another. None of the turning or partly turning segments measured in the lds_pll chapter left unflagged, and no rate is given for a lane that starts to turn while settled, which happens only when a superframe after the first after a lock starts a lane far from the carrier. The detector misses 16-QAM at P = 32 and 64, and 64-QAM, where it is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 25 MHz from its group median, from that median or, when half its group or more restarts, from the FOE target. It erases only the last segment of a superframe, and only when the lane lies more than 37.5 MHz from the median for the second time in a row, lies more than 75 MHz from it, or does so with half its group or more. Lanes that are off together pull the median toward them, so with six or seven of 16 lanes off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in limit of about 35 MHz can then stay off and leave its last segment wrong. With half the group off together and less than 50 MHz from the other half, no lane restarts, and up to 75 MHz no last segment is erased. It also misses a lane that turns within the superframe of a first departure below 75 MHz, which was not seen in 230 first departures (below 1.6e-2 per first departure at 95 %, lds_pll chapter) and left one wrong last segment in the 300 draws 11000 to 11299 of the recovery stress at LANES = 128 before the 64-QAM end bound erased it (``top_lanes128/stress_depart_64qam``), a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. On clean traffic at the acceptance SNRs and KI 10 it erases right last segments in about 2.1e-4 of the sub-blocks, above the 1e-4 per sub-block allowed for false end checks, 13 of the 15 measured in the second to fourth superframe after a lock (lds_pll chapter). The check runs only at KI of 10 or more, because below KI 10 the samples of lanes in lock spread beyond its bounds. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. Software should therefore keep KI at 10 or more in 16-QAM and 64-QAM. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter. The trend of the integrator seed of a polarization is held over a superframe that started any of its lanes from the FOE window target, but a restart from the group median moves it by the jump of the restarted lanes divided by LANES. By calculation, at LANES = 8 a 64-QAM group whose lanes that restart from the median lie more than about 280 MHz from it in sum can then run away together, and its segments leave wrong without erasure wherever the error passes near a multiple of 2^20/P words (Trend after a restart in the lds_pll chapter).
+A lane that does not track the carrier is caught by its pilots, by its lock detector or, in 16-QAM and 64-QAM, by the departure of its integrator sample from its group median. The pilots miss it when its frequency error is near a multiple of 1/(P T). In 64-QAM they also catch a lane that drifts beyond the test phases of lds_bps, when the output at a pilot is turned by about 12 degrees or more (loose pilots) or the end check reaches 7/64 turn, and the drift rule of lds_slip catches one whose output stays within those bounds but whose BPS angle walks or whose BPS misfit rises inside a segment, the last segment included (Drift in the lds_slip chapter). A lane that drifts less leaves its segment degraded but normally in the right quarter. In QPSK the lock detector holds its flag from the start of the first superframe after a lock and from every segment that reaches ``LOCK_LIMIT`` until two segments in a row count at most ``LOCK_CLEAR``, and at P = 32 a segment that reaches the limit also flags the segment before it. A turning or partly turning QPSK segment then leaves unflagged only when its lane settled on two segments in a row while it turned, or when a lane that had settled starts to turn in a segment that counts below the limit and, at P = 32, is followed by another. None of the turning or partly turning segments measured in the lds_pll chapter left unflagged, and no rate is given for a lane that starts to turn while settled, which happens only when a superframe after the first after a lock starts a lane far from the carrier. The detector misses 16-QAM at P = 32 and 64, and 64-QAM, where it is off. The departure check restarts a lane whose sample at symbol S - 16 lies more than 25 MHz from its group median, from that median or, when half its group or more restarts, from the FOE target. It erases only the last segment of a superframe, and only when the lane lies more than 37.5 MHz from the median for the second time in a row, lies more than 75 MHz from it, or does so with half its group or more. Lanes that are off together pull the median toward them, so with six or seven of 16 lanes off together they restart only from about 33 to 37 MHz, and a 64-QAM lane beyond the pull-in limit of about 35 MHz can then stay off and leave its last segment wrong. With half the group off together and less than 50 MHz from the other half, no lane restarts, and up to 75 MHz no last segment is erased. It also misses a lane that turns within the superframe of a first departure below 75 MHz, which was not seen in 230 first departures (below 1.6e-2 per first departure at 95 %, lds_pll chapter) and left one wrong last segment in the 300 draws 11000 to 11299 of the recovery stress at LANES = 128 before the 64-QAM end bound erased it (``top_lanes128/stress_depart_64qam``), a lane that runs off after that sample, the segments before the last of the superframe in which it departs, and a group whose lanes are off together in the same direction. On clean traffic at the acceptance SNRs and KI 10 it erases right last segments in about 2.1e-4 of the sub-blocks, above the 1e-4 per sub-block allowed for false end checks, 13 of the 15 measured in the second to fourth superframe after a lock (lds_pll chapter). The check runs only at KI of 10 or more, because below KI 10 the samples of lanes in lock spread beyond its bounds. No lane departs, restarts or is flagged there, and a 16-QAM or 64-QAM lane that does not track is caught only by its pilots, the end check and, in 16-QAM at P = 128, the lock detector. Software should therefore keep KI at 10 or more in 16-QAM and 64-QAM. The rates measured over the recovery stress of the bit-accurate model are given in the lds_pll chapter. The trend of the integrator seed of a polarization is held over a superframe that started any of its lanes from the FOE window target, but a restart from the group median moves it by the jump of the restarted lanes divided by LANES. By calculation, at LANES = 8 a 64-QAM group whose lanes that restart from the median lie more than about 280 MHz from it in sum can then run away together, and its segments leave wrong without erasure wherever the error passes near a multiple of 2^20/P words (Trend after a restart in the lds_pll chapter).
 
 An FOE word a whole alias (2^20/P words) away from the carrier turns the data between pilots while the pilots, which lie P symbols apart, see no turn. Where such a word would start the PLL lanes, as the second word after a lock or the word after a switch of lds_fsync does, the lanes follow it and the lock detector cannot be relied on. The agreement check of the lds_foe chapter lets a refined word of one window through only when its mixed estimate lies in the inner half of its alias interval or a second word confirms the interval, and erases the superframe otherwise. An aliased word still leaves without erasure when the mixed estimate is off by more than one and a half alias limits, when a second word lies on the same alias, when the check right after a failed one takes it with no second word, or when the word comes from a tracking update with SHIFT of 1 or more, which is not checked. A tracking window whose coarse angle lies 32,768 words or more from the coarse word is not applied, so that one superframe sent with a foreign seed while the framing stays locked cannot carry the coarse word past the alias limit. A foreign window within that distance by chance (about one in sixteen) moves it by at most 2^15 / 2^SHIFT words. The lds_foe chapter gives the measured rates.
 

@@ -589,7 +589,7 @@ The 64-QAM bound was chosen against a bound of 1/16 turn (32 <= e < 480) on clea
 
 With the reset registers a bound of 1/16 turn would add false end checks at 1.5e-3 per sub-block (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the allowance, so the 64-QAM bound stays at 7/64 turn. A 64-QAM last segment whose e lies from 1/16 to 7/64 turn on either side therefore leaves without erasure, degraded but in the right quarter. With the reset registers 9 such segments in 11,328 sub-blocks (7.9e-4 per sub-block, 95 % interval 3.6e-4 to 1.5e-3) held 8 to 75 of their 378 data bits wrong. With the acceptance registers one of them held 129 bits wrong (e = 35, seed 401, superframe 20, Y, lane 0), a wrong segment without erasure that a bound of 1/16 turn would have erased. The bound of 7/64 turn made 2 false end checks in the 16,992 sub-blocks of the three runs (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), so they do not show that it meets the allowance.
 
-The wrong last segments that pass both bounds come from lanes that drift beyond the outermost test phase of lds_bps during their last segment. Design review LP6 gives what separates them from right segments and the drift bounds on the end sum without the winning test phase and on the lean of the last pilot that were measured against them (``erasure_causes.py --drift-table``). The end check does not use those bounds.
+The wrong last segments that pass both bounds come from lanes that drift beyond the outermost test phase of lds_bps during their last segment. Design review LP6 gives what separates them from right segments and the drift bounds on the end sum without the winning test phase and on the lean of the last pilot that were measured against them (``erasure_causes.py --drift-table``). The end check does not use those bounds, and the drift rule (Drift above) erases these segments instead.
 
 The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
 
