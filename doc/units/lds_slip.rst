@@ -73,7 +73,7 @@ Ports
    * - ``slip_xout_end``
      - out
      - end_wr_t
-     - Result of the end check, one write per superframe in the cycle of ``slip_xout_ctl.last``.
+     - Result of the end check and drift flags of the last segments, one write per superframe in the cycle of ``slip_xout_ctl.last``.
    * - ``slip_mon_stat``
      - out
      - slip_stat_t

@@ -33,7 +33,7 @@ Ports
    * - ``slip_xout_end``
      - in
      - ``end_wr_t``
-     - End check of every lane and both polarizations, written with ``ctl.last``.
+     - End check and drift flag of the last segment of every lane and both polarizations, written with ``ctl.last``.
    * - ``xin_xout_tail``
      - in
      - ``tail_t``
@@ -65,7 +65,7 @@ Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits, the drift bits and the end phases of the same buffer.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag and the drift flag of the last segment travel in the end write and leave the clean bit as they are. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits, the drift bits and the end phases of the same buffer.
 
 Tail status
 -----------
