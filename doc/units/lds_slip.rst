@@ -237,7 +237,7 @@ The walk catches a lane that the BPS turns inside the segment. The misfit catche
 - its walk reaches W, 64/512 turn (``WALK_QAM64``), or 32/512 turn with ``BPS.NARROW`` set (``WALK_QAM64_NARROW``), whose test phases span half the range, or
 - its mean misfit is at least 27/20 of the mean of the reference, ``20 F_s 2^k >= 27 R`` with ``2^k = G S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
 
-A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, and an absolute bound that keeps clean segments at 25.58 dB erases most segments a few dB lower. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The product 27 R and the bound ``ceil(27 R / 2^k)`` are formed once per polarization, so each lane compares 20 F_s with that bound.
+A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The product 27 R and the bound ``ceil(27 R / 2^k)`` are formed once per polarization, so each lane compares 20 F_s with that bound.
 
 A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
 
