@@ -8,6 +8,7 @@ module lds_slip
     input  lanes_pq_t   bps_slip_pq,
     input  sf_tag_t     bps_slip_tag,
     input  angles_t     bps_slip_angle,
+    input  fits_t       bps_slip_fit,
     input  angles_t     pll_slip_end,
     input  lock_flags_t pll_slip_lock,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,6 +34,9 @@ module lds_slip
     fmt_e fmt;
     logic [P_SHIFT_W-1:0] p_shift;
     logic s_half;
+    logic narrow;
+    logic b16;
+    logic [5:0] m;
   } frame_t;
 
   // The framing and the pilot positions are decoded from the next-cycle ports, a cycle ahead
@@ -45,6 +49,9 @@ module lds_slip
     if (bps_slip_next_ctl.first) begin
       frame.fmt = bps_slip_next_cfg.fmt;
       frame.s_half = bps_slip_next_cfg.s_half;
+      frame.narrow = bps_slip_next_cfg.bps_narrow;
+      frame.b16 = bps_slip_next_cfg.bps_b16;
+      frame.m = bps_slip_next_cfg.bps_m;
       case (bps_slip_next_cfg.p_sel)
         PSEL_64:  frame.p_shift = P_SHIFT_W'(6);
         PSEL_128: frame.p_shift = P_SHIFT_W'(7);
@@ -55,7 +62,14 @@ module lds_slip
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q <= '{fmt: FMT_QPSK, p_shift: P_SHIFT_W'(5), s_half: 1'b0};
+      frame_q <= '{
+          fmt: FMT_QPSK,
+          p_shift: P_SHIFT_W'(5),
+          s_half: 1'b0,
+          narrow: 1'b0,
+          b16: 1'b0,
+          m: '0
+      };
     end else if (bps_slip_next_ctl.valid && bps_slip_next_ctl.first) begin
       frame_q <= frame;
     end
@@ -127,6 +141,83 @@ module lds_slip
     end
   end
 
+  // Misfit reference: the misfit sum of lanes 0 to REF_LANES - 1 of each polarization over the last
+  // superframe. It holds for the next superframe with the same format, framing and BPS settings
+  // that is not the first after a lock.
+  localparam int unsigned FIT_LINE_W = $clog2(REF_LANES * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned REF_SHIFT_W = 4;
+
+  logic [POLS-1:0][FIT_LINE_W-1:0] fit_line_q;
+  logic [POLS-1:0][FIT_REF_W-1:0] fit_total_q;
+  logic [POLS-1:0][FIT_REF_W-1:0] fit_ref_q;
+  logic fit_valid_q;
+  logic fit_first_q;
+  logic [2:1] fit_last_q;
+  logic fit_locked_q;
+  frame_t fit_key_q;
+  frame_t fit_ref_key_q;
+  logic fit_ref_valid_q;
+  logic fit_on;
+  logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid_q <= 1'b0;
+      fit_first_q <= 1'b0;
+      fit_last_q <= '0;
+      fit_locked_q <= 1'b0;
+      fit_key_q <= '0;
+      fit_ref_key_q <= '0;
+      fit_ref_valid_q <= 1'b0;
+      fit_line_q <= '0;
+      fit_total_q <= '0;
+      fit_ref_q <= '0;
+    end else begin
+      fit_valid_q <= bps_slip_ctl.valid;
+      fit_first_q <= bps_slip_ctl.valid && bps_slip_ctl.first;
+      fit_last_q  <= {fit_last_q[1], bps_slip_ctl.valid && bps_slip_ctl.last};
+      if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
+        fit_locked_q <= bps_slip_tag.hdr.first_after_lock;
+      end
+      if (bps_slip_ctl.valid && bps_slip_ctl.last) begin
+        fit_key_q <= frame_q;
+      end
+      for (int pol = 0; pol < POLS; pol++) begin
+        logic [FIT_LINE_W-1:0] line;
+        line = '0;
+        for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
+          line = line + FIT_LINE_W'(bps_slip_fit[pol][lane]);
+        end
+        fit_line_q[pol] <= line;
+        if (fit_valid_q) begin
+          fit_total_q[pol] <= (fit_first_q ? '0 : fit_total_q[pol]) + FIT_REF_W'(fit_line_q[pol]);
+        end
+        if (fit_last_q[2]) begin
+          fit_ref_q[pol] <= fit_total_q[pol];
+        end
+      end
+      if (fit_last_q[2]) begin
+        fit_ref_key_q   <= fit_key_q;
+        fit_ref_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // A segment misfits when 20 sum 2^k >= 27 ref with 2^k = REF_LANES S / P, that is when
+  // 20 sum >= ceil(27 ref / 2^k).
+  always_comb begin
+    logic [REF_SHIFT_W-1:0] shift;
+    shift = REF_SHIFT_W'($clog2(REF_LANES) + $clog2(S_MAX)) - REF_SHIFT_W'(frame.s_half) -
+        REF_SHIFT_W'(frame.p_shift);
+    fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == frame;
+    for (int pol = 0; pol < POLS; pol++) begin
+      logic [FIT_BOUND_W+REF_SHIFT_MIN+3:0] scaled;
+      scaled = (FIT_BOUND_W + REF_SHIFT_MIN + 4)'(FIT_RATIO_NUM * fit_ref_q[pol]) +
+          ((FIT_BOUND_W + REF_SHIFT_MIN + 4)'(1) << shift) - 1'b1;
+      fit_bound[pol] = FIT_BOUND_W'(scaled >> shift);
+    end
+  end
+
   slip_cmd_t lane_cmd_next;
 
   assign lane_cmd_next = '{
@@ -145,7 +236,12 @@ module lds_slip
           body_last: last_q[2],
           seg: seg_q[2],
           last_write: last_q[3],
-          end_check: bps_slip_next_ctl.valid && bps_slip_next_ctl.last
+          end_check: bps_slip_next_ctl.valid && bps_slip_next_ctl.last,
+          drift_en: bps_slip_next_ctl.valid,
+          drift_open: is_body || (is_head && bps_slip_next_ctl.j == '0),
+          narrow: frame.narrow,
+          fit_on: fit_on,
+          fit_bound: fit_bound
       };
 
   // lane groups, each with its own copy of the command
@@ -158,6 +254,11 @@ module lds_slip
     logic [LEVEL_W-1:0] margin;
     logic [SEG_W:0] segments;
     logic end_check;
+    logic drift_en;
+    logic drift_open;
+    logic narrow;
+    logic fit_on;
+    logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
   } symbol_cmd_t;
 
   typedef struct packed {
@@ -190,7 +291,12 @@ module lds_slip
           level: lane_cmd_next.level,
           margin: lane_cmd_next.margin,
           segments: lane_cmd_next.segments,
-          end_check: lane_cmd_next.end_check
+          end_check: lane_cmd_next.end_check,
+          drift_en: lane_cmd_next.drift_en,
+          drift_open: lane_cmd_next.drift_open,
+          narrow: lane_cmd_next.narrow,
+          fit_on: lane_cmd_next.fit_on,
+          fit_bound: lane_cmd_next.fit_bound
       };
     end
 
@@ -228,7 +334,12 @@ module lds_slip
             body_last: check_q.body_last,
             seg: check_q.seg,
             last_write: check_q.last_write,
-            end_check: symbol_q.end_check
+            end_check: symbol_q.end_check,
+            drift_en: symbol_q.drift_en,
+            drift_open: symbol_q.drift_open,
+            narrow: symbol_q.narrow,
+            fit_on: symbol_q.fit_on,
+            fit_bound: symbol_q.fit_bound
         };
   end
 
@@ -244,6 +355,7 @@ module lds_slip
   logic [POLS-1:0][LANES-1:0] lock_side;
   logic [POLS-1:0][LANES-1:0] lock_end;
   logic [POLS-1:0][END_W-1:0] end_sum;
+  logic [POLS-1:0][LANES-1:0] end_drift;
   logic end_q;
   logic write_q;
   logic write_last_q;
@@ -262,6 +374,7 @@ module lds_slip
     logic [POLS-1:0] fail_end;
     logic [POLS-1:0][END_W-1:0] sum_end;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [POLS-1:0] drift_end;
 
     lds_slip_lane u_lane (
         .clk              (clk),
@@ -271,6 +384,7 @@ module lds_slip
         .bps_lane_pq      ({bps_slip_pq.y[lane], bps_slip_pq.x[lane]}),
         .pll_lane_end     ({pll_slip_end[1][lane], pll_slip_end[0][lane]}),
         .bps_lane_angle   ({bps_slip_angle[1][lane], bps_slip_angle[0][lane]}),
+        .bps_lane_fit     ({bps_slip_fit[1][lane], bps_slip_fit[0][lane]}),
         .lane_side_turn   (turn),
         .lane_side_erase  (erase),
         .lane_side_cut    (cut),
@@ -279,7 +393,8 @@ module lds_slip
         .lane_stat_fail   (fail),
         .lane_stat_erased (erased),
         .lane_end_fail    (fail_end),
-        .lane_end_sum     (sum_end)
+        .lane_end_sum     (sum_end),
+        .lane_end_drift   (drift_end)
     );
 
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
@@ -291,8 +406,9 @@ module lds_slip
       assign stat_fail[pol][lane] = fail[pol];
       assign lock_side[pol][lane] = write_q && !write_last_q && pll_slip_lock[pol][lane][write_seg_q[0]];
       assign lock_end[pol][lane] = pll_slip_lock[pol][lane][1];
+      assign end_drift[pol][lane] = drift_end[pol];
       assign stat_erased[pol][lane] = erased[pol] + 2'(end_q && end_fail[pol][lane]) +
-          2'(lock_side[pol][lane] && !erase[pol]);
+          2'(end_q && drift_end[pol]) + 2'(lock_side[pol][lane] && !erase[pol]);
 
       if (lane + 1 < LANES) begin : g_inner
         assign end_fail[pol][lane] = fail_end[pol] || lock_end[pol][lane];
@@ -315,6 +431,7 @@ module lds_slip
   always_comb begin
     slip_xout_end.valid = end_q;
     slip_xout_end.fail  = end_fail | lock_end;
+    slip_xout_end.drift = end_drift;
     slip_xout_end.phase = end_sum;
   end
 

@@ -19,6 +19,22 @@ package lds_slip_pkg;
   localparam int unsigned GUARD_QPSK = 24;
   localparam int unsigned LOOSE_QAM64 = 48;
 
+  // 64-QAM drift inside a segment: walk bounds in 1/512 turn, and the least ratio 27/20 of the mean
+  // misfit of a segment to the mean of the reference lanes over the last superframe
+  localparam int unsigned WALK_QAM64 = 64;
+  localparam int unsigned WALK_QAM64_NARROW = 32;
+  localparam int unsigned FIT_RATIO_NUM = 27;
+  localparam int unsigned FIT_RATIO_DEN = 20;
+  localparam int unsigned P_MAX = 128;
+  localparam int unsigned FIT_SUM_W = $clog2(P_MAX * ((1 << FIT_W) - 1) + 1);
+  localparam int unsigned REF_LANES = (LANES < 8) ? LANES : 8;
+  localparam int unsigned FIT_REF_W = $clog2(REF_LANES * S_MAX * ((1 << FIT_W) - 1) + 1);
+  // the reference scale 2^k, k = log2(REF_LANES S / P), is at least 2^REF_SHIFT_MIN
+  localparam int unsigned REF_SHIFT_MIN = $clog2(REF_LANES) + $clog2(S_MAX / 2) - $clog2(P_MAX);
+  localparam int unsigned FIT_BOUND_W = $clog2(
+      FIT_RATIO_NUM * (2 ** FIT_REF_W) + 1
+  ) - REF_SHIFT_MIN;
+
   // lanes per registered copy of the lane command
   localparam int unsigned CMD_GROUP = (LANES < `LDS_SLIP_CMD_GROUP) ? LANES : `LDS_SLIP_CMD_GROUP;
   localparam int unsigned CMD_GROUPS = LANES / CMD_GROUP;
@@ -41,6 +57,11 @@ package lds_slip_pkg;
     logic [SEG_W-1:0] seg;
     logic last_write;
     logic end_check;
+    logic drift_en;
+    logic drift_open;
+    logic narrow;
+    logic fit_on;
+    logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
   } slip_cmd_t;
 
 endpackage

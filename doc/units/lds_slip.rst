@@ -34,6 +34,10 @@ Ports
      - in
      - angles_t
      - Phase turned by the BPS for the pair on ``bps_slip_pq``, per lane and polarization.
+   * - ``bps_slip_fit``
+     - in
+     - fits_t
+     - Misfit of the BPS for the pair on ``bps_slip_pq``, per lane and polarization (lds_bps chapter).
    * - ``pll_slip_end``
      - in
      - angles_t
@@ -69,7 +73,7 @@ Ports
    * - ``slip_xout_end``
      - out
      - end_wr_t
-     - Result of the end check, one write per superframe in the cycle of ``slip_xout_ctl.last``.
+     - Result of the end check and drift flags of the last segments, one write per superframe in the cycle of ``slip_xout_ctl.last``.
    * - ``slip_mon_stat``
      - out
      - slip_stat_t
@@ -130,7 +134,7 @@ Segments and turns
 
 Segment s (s = 0 to N - 1, N = S/P) covers symbols s P to (s + 1) P - 1 of its sub-block. Outcome i (i = 0 to N - 1) is the head decision for i = 0 and the check of the pilot at i P otherwise, and it consists of a turn k_i and a pass or fail. Segment s is opened by outcome s and, for s < N - 1, closed by outcome s + 1. The last segment has no closing pilot in its lane. Two outcomes agree when both pass with the same turn, so a failed outcome agrees with nothing.
 
-Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
+Every segment gets an applied turn T_s and an erasure flag from three rules that run per lane and polarization. The segment rule decides each segment from its own pilots and, in 64-QAM, from the drift of its lane inside it, the tail rule erases the rest of a sub-block whose pilots show a symbol shift, and the end check erases the last segment when the lane leaves its sub-block in another quarter than the head that follows it. The erasure of a segment is the OR of the three rules and of the lock flag that its PLL lane raised for it (Lock flags below). lds_xpose_out adds the sub-block erasure of the interface chapter.
 
 Segment rule
 ~~~~~~~~~~~~
@@ -174,7 +178,7 @@ Loose pilots
 
 A 64-QAM PLL lane that stops tracking drifts away from the carrier over hundreds of symbols while its phase errors stay as small as those of a lane in lock. lds_bps follows the drift only up to its outermost test phase (about 22 degrees with ``BPS.NARROW`` and 44 degrees without), and beyond it the output turns by a fraction of a quarter that no pilot reads as a turn. Both pilots of a segment can then pass in the same quarter while a quarter or more of its data bits are wrong. The segment rule therefore takes a loose in-body pilot as failed. The two segments it touches are erased and keep the turn applied before them, and a loose last pilot erases the last segment and keeps T_(N-2). The head decision, the tail rule, the foreign flag and ``pilot_fail`` take a loose pilot as passing, so a loose pilot never cuts a sub-block or erases other lanes as shifted lanes.
 
-A lane that drifts after its last in-body pilot is caught by the 64-QAM bound of the end check (End check below) instead. Neither rule sees a lane whose output stays within 12.4 degrees of the carrier at its pilots and within 7/64 turn at its last symbol, and a 64-QAM segment turned by less than that can still hold many wrong bits (End check below gives the measured rate for the last segment).
+A lane that drifts after its last in-body pilot is caught by the 64-QAM bound of the end check (End check below) instead. Neither rule sees a lane whose output stays within 12.4 degrees of the carrier at its pilots and within 7/64 turn at its last symbol. The drift rule below covers such lanes.
 
 The rules were measured in the bit-accurate model at LANES = 128 with ``python3 dv/model/lock_detect.py --tight --case CASE --lanes 128``, which runs a case with and without them and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input. A segment is wrong when more than a quarter of its counted data bits are wrong. The acceptance channel with the acceptance registers is ``top128_track_64qam`` (KP 5, KI 11, joint mode, M 48, ``BPS.NARROW``, eight superframes, the steepest slope of the tone in the middle), run with ``--case-seeds 11 21 31``. The channel with the reset registers is ``qam64_impaired`` with ``--set '{"superframes": 8, "tone_cross": null}' --case-seeds 11 21``.
 
@@ -219,6 +223,68 @@ The rules were measured in the bit-accurate model at LANES = 128 with ``python3 
      - 622
 
 On the acceptance channel with the acceptance registers the rules erase 0.11 % to 0.16 % more segments. Judged on the run without the rules, 12 of the 14, 16 of the 18 and 17 of the 20 added segments of the three seeds held at most a quarter of their data bits wrong, and the others are the wrong segments of the table. On clean traffic at LANES = 8 (``python3 dv/model/erasure_causes.py --format 64qam --snr 25.58 --superframes 62 --seed SEED``, superframes 1 to 59) the rules raised the erased segments from 0 to 2 of 7,552 with seed 11 and from 0 to 4 with seed 101, from 3 loose pilots in 13,216. That is about 3e-3 per sub-block, or 0.04 % of the segments, far below the 2 % that the QPSK erasures from noise are allowed. The allowance of 1e-4 per sub-block of the End check section concerns false end checks, and the loose pilots alone would not meet it. With ``--format 16qam --snr 17.17 --seed 11`` the erasures are unchanged (20 of 7,552), because neither rule acts outside 64-QAM.
+
+Drift
+~~~~~
+
+A 64-QAM segment can also leave wrong while both of its pilots pass in one quarter. After a quarter step the BPS of some lanes turns the output back to the right quarter 20 to 90 symbols later, before the next pilot, and a PLL lane that stops tracking drifts beyond the outermost test phase of ``BPS.NARROW``, where the output is turned by a fraction of a quarter that no pilot reads as a turn. The segment rule therefore also erases a 64-QAM segment whose lane drifts inside it, the last segment of the sub-block included.
+
+Two statistics are kept for the open segment of every lane and polarization:
+
+- the walk, the largest ``min(d, 512 - d)`` with ``d = (B(j) - B(sP)) mod 512`` over the symbols j from the opening pilot s P to the closing pilot (s + 1) P, or to S - 1 in the last segment, where B(j) is the angle on ``bps_slip_angle`` for symbol j and the opening pilot of segment 0 is symbol 0;
+- the misfit sum F_s, the sum of ``bps_slip_fit`` over the P symbols s P to (s + 1) P - 1 of the segment.
+
+The walk catches a lane that the BPS turns inside the segment. The misfit catches a lane that drifts beyond the test phases, where the angle stays at the outermost test phase and every test phase fits badly. It is judged against the reference R of the polarization, the sum of ``bps_slip_fit`` over lanes 0 to G - 1 and every symbol of the superframe before, with G = 8, or LANES when LANES is below 8. A segment drifts when
+
+- its walk reaches W, 64/512 turn (``WALK_QAM64``), or 32/512 turn with ``BPS.NARROW`` set (``WALK_QAM64_NARROW``), whose test phases span half the range, or
+- its mean misfit is at least 27/20 of the mean of the reference, ``20 F_s 2^k >= 27 R`` with ``2^k = G S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
+
+A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The product 27 R and the bound ``ceil(27 R / 2^k)`` are formed once per polarization, so each lane compares 20 F_s with that bound.
+
+A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
+
+The rule was measured in the bit-accurate model with ``python3 dv/model/lock_detect.py --tight --drift --case CASE --lanes LANES``, which runs a case with and without it and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input (Loose pilots above). The added segments are judged on the run without the rule. The noise draws of the acceptance channel were run with ``--set '{"noise_seed": N}'`` and the case's data and phase seeds, the other rows with ``--case-seeds``, and the LANES = 8 rows with ``--set '{"superframes": 62}'``. Sub-blocks count per polarization.
+
+.. list-table:: Drift rule, 64-QAM at 25.58 dB with the impairment set
+   :header-rows: 1
+   :widths: 30 12 14 12 16 16
+
+   * - Case, LANES, seeds
+     - Sub-blocks
+     - Wrong and unerased, without and with the rule
+     - Segments added
+     - Added with under 1/16 (under 2 %) of their bits wrong
+     - Sub-blocks with an added segment
+   * - ``top128_track_64qam``, 128, noise 1, 6, 7, 28, 61, 77, 79, 87, 96
+     - 13,824
+     - 8, 0
+     - 312
+     - 249 (165)
+     - 238 (1.7e-2)
+   * - ``top128_track_64qam``, 128, 11, 21, 31
+     - 4,608
+     - 0, 0
+     - 121
+     - 101 (79)
+     - 92 (2.0e-2)
+   * - ``top128_track_64qam``, 8, 11, 101, 401
+     - 2,880
+     - 1, 0
+     - 80
+     - 71 (48)
+     - 67 (2.3e-2)
+   * - ``top_dir_accept_64qam``, 8, reset registers, 11, 101
+     - 1,920
+     - 0, 0
+     - 61
+     - 51 (21)
+     - 42 (2.2e-2)
+
+The rule erases 0.3 % to 0.4 % more segments, most of them partly wrong, and adds 1.1 to 1.7 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+
+A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
+
+Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 12-bit misfit sum and the drift flag of the closed segment (23 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference adds the misfit of the G lanes in one cycle and accumulates it over the superframe, and it is loaded two cycles after the last symbol. The bound of each polarization and the switch that enables the misfit are decoded with the lane command and hold from the fourth symbol of a superframe on, long before the first segment closes.
 
 Guard segments
 ~~~~~~~~~~~~~~
@@ -527,7 +593,7 @@ The 64-QAM bound was chosen against a bound of 1/16 turn (32 <= e < 480) on clea
 
 With the reset registers a bound of 1/16 turn would add false end checks at 1.5e-3 per sub-block (17 in 11,328, 95 % interval 8.7e-4 to 2.4e-3), 15 times the allowance, so the 64-QAM bound stays at 7/64 turn. A 64-QAM last segment whose e lies from 1/16 to 7/64 turn on either side therefore leaves without erasure, degraded but in the right quarter. With the reset registers 9 such segments in 11,328 sub-blocks (7.9e-4 per sub-block, 95 % interval 3.6e-4 to 1.5e-3) held 8 to 75 of their 378 data bits wrong. With the acceptance registers one of them held 129 bits wrong (e = 35, seed 401, superframe 20, Y, lane 0), a wrong segment without erasure that a bound of 1/16 turn would have erased. The bound of 7/64 turn made 2 false end checks in the 16,992 sub-blocks of the three runs (1.2e-4, 95 % interval 1.4e-5 to 4.3e-4), so they do not show that it meets the allowance.
 
-The wrong last segments that pass both bounds come from lanes that drift beyond the outermost test phase of lds_bps during their last segment. Design review LP6 gives what separates them from right segments and the drift bounds on the end sum without the winning test phase and on the lean of the last pilot that were measured against them (``erasure_causes.py --drift-table``). The end check does not use those bounds.
+The wrong last segments that pass both bounds come from lanes that drift beyond the outermost test phase of lds_bps during their last segment. Design review LP6 gives what separates them from right segments and the drift bounds on the end sum without the winning test phase and on the lean of the last pilot that were measured against them (``erasure_causes.py --drift-table``). The end check does not use those bounds, and the drift rule (Drift above) erases these segments instead.
 
 The check passes for a sub-block that slipped before its last pilot and was turned by the segment rule, because T_(N-1) carries the correction. When the last pilot fails, T_(N-1) is the turn of the segment before it and the segment is already erased by the segment rule. A sub-block whose own head or next head missed is erased whole by lds_xpose_out, so the end check has no effect there.
 
@@ -558,7 +624,7 @@ In QPSK a lane and polarization whose lock flag was set for every segment before
 
 The segment-rule flag of a segment never depends on a pilot after its closing pilot, so each segment is still written as soon as that pilot is checked.
 
-The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
+The end check needs symbol S - 1, so it has a write of its own on ``slip_xout_end``. In the cycle in which symbol S - 1 is on ``bps_slip_ctl`` (``bps_slip_ctl.last``), every lane forms e from ``pll_slip_end``, ``bps_slip_angle`` and its T_(N-1). The write is registered in the same edge as ``slip_xout_ctl.last``. It carries ``fail[pol][k]``, which for k < LANES - 1 is the end check ORed with the odd flag of ``pll_slip_lock`` and for k = LANES - 1 that flag alone, ``drift[pol][k]``, the drift flag of the last segment of every lane (Drift above), and ``phase[pol]``, the e of lane LANES - 1. The lds_pll chapter gives the cycles in which ``pll_slip_end`` holds D.
 
 Statistics
 ----------
@@ -575,7 +641,7 @@ Statistics
    * - ``pilot_fail``
      - failed in-body pilots, and failed heads counted once per head
    * - ``seg_erased``
-     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit of lanes 0 to LANES - 2 that is set
+     - segments written with the erasure flag of the segment rule or of the lock flag, at the last write of a superframe one more for every lane whose cut c is below N, and at the end write one more for every fail bit of lanes 0 to LANES - 2 and every drift bit that is set
 
 Checks
 ------

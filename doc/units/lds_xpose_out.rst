@@ -33,7 +33,7 @@ Ports
    * - ``slip_xout_end``
      - in
      - ``end_wr_t``
-     - End check of every lane and both polarizations, written with ``ctl.last``.
+     - End check and drift flag of the last segment of every lane and both polarizations, written with ``ctl.last``.
    * - ``xin_xout_tail``
      - in
      - ``tail_t``
@@ -60,12 +60,12 @@ Buffer layout
 
 Each buffer is LANES banks of single-port RAM with S_MAX words of 96 bits. A word holds p'' and q'' of X in bits 47:0 and of Y in bits 95:48, each ``pq_t`` with q above p and Q above I. Symbol j of sub-block k is placed in bank (j + k) mod LANES at address k S/LANES + j div LANES, as in the input transposer. In lane cycle j the lane words are rotated by j and each bank is written at its own address. Natural-order beat b is read at address b of every bank, and slot i takes the word of bank (i + b div (S/LANES)) mod LANES. One bank of both buffers, with its port flops, is the slice ``lds_xpose_out_bank`` (see Memories in the lds_xpose_in chapter).
 
-Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, a foreign bit for every lane, an end fail bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The foreign bits, end fail bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
+Each buffer also holds a side table, the tag fields it needs (``hdr``, ``sb_miss`` and N, which is derived from ``hdr`` when the tag is stored) and the erase bit of the miss count. The side table keeps a 2-bit turn and an erase bit for every polarization, lane and segment, a cut of SEG_W + 1 bits (0 to SEG_MAX) for every polarization and lane, a foreign bit for every lane, an end fail bit and a drift bit for every polarization and lane, the 9-bit end phase of lane LANES - 1 for each polarization, and a clean bit for every lane. It lives in flops. The turns, erase bits, cuts and clean bits of one lane in both buffers sit in a slice of their own (``lds_xpose_side``), and the unit selects the row of a sub-block from the slices by buffer and lane. The foreign bits, end fail bits, drift bits, end phases and tag fields stay in the unit. Entries of segments at or above N of the superframe are stale and are never used.
 
 Write side
 ----------
 
-After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag of the last segment travels in the end write and leaves the clean bit as it is. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits and the end phases of the same buffer.
+After reset the first superframe goes to buffer 0, and the buffer toggles at every ``ctl.first``. The tag is stored at ``ctl.first``. A side write goes to the buffer of the superframe that the lanes are writing, which is the one whose ``ctl.first`` came last, counting a ``ctl.first`` in the same cycle. It sets turn and erase of segment ``seg`` for every lane and both polarizations. A write marked ``last`` also sets the cut of every lane and both polarizations and the foreign bit of every lane, the OR of its two ``foreign`` bits. The clean bit of a lane is set by a write of segment 0 that carries no erase bit of the lane in either polarization, and cleared by any write that carries such an erase bit or, when marked ``last``, a cut below N. After the last write it is therefore set exactly when lds_slip erased no segment of the lane by a side write. The lock flag and the drift flag of the last segment travel in the end write and leave the clean bit as they are. Every segment of the superframe must be written no later than the cycle of its ``ctl.last``, and segments that are not written keep old contents. A write on ``slip_xout_end`` arrives in the cycle of ``ctl.last`` and sets the end fail bits, the drift bits and the end phases of the same buffer.
 
 Tail status
 -----------
@@ -152,6 +152,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k = LANES - 1 and lane k shows foreign pilots, or the phase check e' of its end check, completed at the pop, fails in either polarization;
 - the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
+- s = N - 1 and the drift bit of polarization pol and lane k is set. It erases the last segment alone, in every lane, and leaves the clean bit, the end check and the tail status as they are;
 - s + 2 < N and the turn of polarization pol and lane k changes between segments s + 1 and s + 2 (the guard segment);
 - s >= 1, the turn changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
 - s >= 2, the turn changes between segments s - 2 and s - 1, segment s - 1 is erased by its erase bit or the cut, and n mod P is 0, 1 or 2;

@@ -29,6 +29,8 @@ class Back:
         self.pll = Lanes(lanes)
         self.skew = Skew()
         self.demap = Demap()
+        # misfit reference of the last superframe, with the settings it holds for
+        self.fit_reference = None
 
     def run(self, frame):
         cfg = frame["cfg"]
@@ -38,9 +40,16 @@ class Back:
         head = np.array([head_phase(tap["head"], tap["sb_lfsr"], tap["phase"], tap["freq"]) for tap in frame["taps"]]).T
         p1, q1 = self.pll.run(r, head, cfg, s, frame["first_after_lock"], frame["foe_delta"], frame.get("number"),
                               frame.get("foe_correction", 0), frame.get("foe_window", 0))
-        p2, q2, best, unwrap = bps.run(p1, q1, cfg)
+        p2, q2, best, unwrap, fit = bps.run(p1, q1, cfg, with_fit=True)
+        # the reference holds for the next superframe with the same format, framing and BPS settings
+        key = (cfg.fmt, s, cfg.p, cfg.bps_m, cfg.bps_b16, cfg.bps_narrow)
+        reference = self.fit_reference[1] if self.fit_reference and self.fit_reference[0] == key else None
+        if frame["first_after_lock"]:
+            reference = None
+        drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow, reference)
+        self.fit_reference = (key, slip.fit_reference(fit))
         events = {}
-        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events)
+        turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events, drifted)
         lock_end = None
         if self.lock_detect:
             locked, lock_end = slip.lock_erase(erase, self.pll.lock)
@@ -59,7 +68,7 @@ class Back:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
                                                      cfg.p, end_fail=end_fail, foreign=events["foreign"],
-                                                     last_end=last_end)
+                                                     last_end=last_end, last_drift=drifted[..., -1])
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 
