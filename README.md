@@ -13,13 +13,13 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 ## Features
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
-- Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, lane-word alignment, and a candidate framing that is verified while locked and takes over after a transmitter change.
+- Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, lane-word alignment, and a candidate framing that is verified while locked and takes over after a transmitter change. Every head of a hunt candidate must carry an energy floor and a tenth of the energy of the four heads, so a candidate that lies partly in a loss of signal, as zeros or as noise, does not pass.
 - Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator. A head with a quarter or half phase step inside it is left out of the estimate.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
 - 2 x LANES DD-PLL lanes with a five-clock loop, a start from the head pilots after the last quarter step among them (found by a pair test turned back by the FOE word across +/-2 GHz), per-lane integrator seeds from the lane mean and its trend, and an optional joint phase detector. A lock detector and a departure check erase lanes that do not track.
 - Per-polarization LMS estimate of a symmetric C with freeze, load and readback, which holds its off-diagonal terms while a diagonal term saturates.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
-- Pilot-based slip correction applied on readout, with segment, guard, lane and superframe erasure, and an end check of each lane's last phase against the next head phase that fails from 1/8 turn (7/64 turn in 64-QAM).
+- Pilot-based slip correction applied on readout, with segment, guard, lane and superframe erasure, and an end check of each lane's last phase against the next head phase that fails from 1/8 turn (7/64 turn in 64-QAM). A pilot without signal fails. In 64-QAM a segment, the last one included, is erased when the BPS angle of its lane walks from its value at the opening pilot or the BPS misfit of the segment is high against the lanes of the superframe before.
 - Two 7-tap baud-rate real FIRs per polarization with sign-error LMS for transmitter skew.
 - Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping. The first superframe after a lock leaves erased.
 - APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot. Load requests of C and skew taps are carried past a dropped or abandoned superframe.
@@ -172,22 +172,20 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` and `lane_bps` were not laid out on the present RTL, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above). Every block laid out passes.
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter).
-- A 16-QAM or 64-QAM lane that does not track can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
+- A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
-- A 64-QAM lane that drifts beyond the narrow BPS test phases during its last segment can end within 7/64 turn of the next head, so its last segment leaves with more than a quarter of its bits wrong without erasure, about 1e-4 per sub-block with the acceptance registers at LANES = 8 (30 segments in 322 seeds of `python3 dv/model/erasure_causes.py top128_track_64qam --lanes 8 --snr 25.58 --superframes 62 --seed SEED --drift-table`), and end sums between 1/16 and 7/64 turn leave last segments degraded. A bound of 1/16 turn adds false end checks at 1.5e-3 per sub-block, 15 times the allowance of the slip chapter, and a bound on the end sum without the winning test phase together with the lean of the last pilot erases 28 of the 30 at 2.1e-5 false checks per sub-block, so no rule that erases all of them within the allowance was found and none is built (End check in the slip chapter, design review LP1, LP4 and LP6).
+- A 64-QAM segment with a sixteenth to a quarter of its bits wrong can still leave without erasure where the walk and misfit of its lane stay inside the drift bounds, as on the channel of `top_directed8/head_step_m1g5_64` at other noise seeds (design review HS4).
+- The 64-QAM drift rule erases 0.3 % to 0.4 % more segments on clean traffic at 25.58 dB with the impairment set, and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs (92 of 116 for the best pair), while either of them erased all 116 (Drift in the slip chapter, design review LP6, PS1 and DF1).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
 - A phase step at head pilot 1, 2 or 3 starts its lane in the new phase only when the pilots on either side of the step lie 76 degrees or more apart once the carrier advance is turned out of their product, which noise prevents in about 21% of such steps in QPSK at 10.43 dB and 0.9% to 1.0% in 16-QAM at 17.17 dB from 0 to 2 GHz (none in 64-QAM), and the head phase is then the mean of both phases (`python3 dv/model/head_step.py --offset 0 1 1.5 2 -2`, Head phase in the lds_pll chapter). Such a step also erases the last two segments of the sub-block before it, and at pilot 2 or 3 the two sub-blocks before it whole, because the end check and the foreign flag see it (design review HS3).
-- 64-QAM at -1.5 GHz and 25.58 dB on the channel of `top_directed8/head_step_m1g5_64` leaves some segments 5% to 22% wrong without erasure in sub-blocks without a step, below the quarter of the segment check, from BPS lanes that run to the edge of their range and from causes not yet found (design review HS4).
-- A quarter step at head pilot 1 of the first sub-block of a superframe in 64-QAM at P = 128 can leave segment 0 of lanes of the next superframe wrong without erasure (31 of 40 noise seeds in the bit-accurate model on the channel of `top_dir_head_step_imp_64qam` with the step at symbol 6845), with a cause not yet found (design review SH2).
-- In 64-QAM with the transmitter imbalance a lane can pull back to the right quarter within the segment of a quarter step, so both pilots of the segment pass and the symbols between the step and the return leave wrong without erasure, and after the last in-body pilot the end check can pass in the same way (29 of 8,264 64-QAM steps of `python3 dv/model/step_probe.py`, none of 7,384 in QPSK and 16-QAM). `top_directed8/step_pull_64qam` and `step_end_pull_64qam` fail and are listed. A bound on how far the BPS angle moves within the segment, measured in the model and not built, catches 14 of the 15 such segments with a pilot on both sides, none with NARROW set (design review PS1 and PS2).
-- In QPSK at N of 8 or more a loss of signal delivered as all-zero input leaves the slots of the superframe in flight without the erasure flag and with zero LLRs until the lock is dropped, because a QPSK pilot with a zero component passes. `top_directed8/silence_qpsk` fails and is listed (design review PS3).
+- A quarter step at head pilot 1 of the first sub-block of a superframe in 64-QAM at P = 128 can leave zero LLRs without the erasure flag in segment 0 of lanes of the next superframe (31 of 40 noise seeds in the bit-accurate model on the channel of `top_dir_head_step_imp_64qam` with the step at symbol 6845), with a cause not yet found, while their hard decisions are at most 1.2 % wrong (design review SH2).
 - In 64-QAM at 25.58 dB a skew of 0.15T to 0.2T is not equalized, so most slots are erased and the rest carry a bit error rate of 0.03 to 0.13, in the floating-point model as in the bit-accurate one. No case covers it (design review PS4).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
 - A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (Erasure in the interface chapter).
 - QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model, so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
-- Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated) or a loss of signal arrives as low-level noise instead of zeros, because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter, design review HE2).
+- Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated), because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter).
 - At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
 - A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter). A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
