@@ -37,6 +37,16 @@ module lds_slip_lane
     return positive ? (value >= pass_margin) : (value <= -pass_margin);
   endfunction
 
+  // qpsk pilot candidate far enough from the origin
+  function automatic logic side_sum_ok(input cand_t value_i, input logic positive_i, input cand_t value_q,
+                                       input logic positive_q);
+    logic signed [CAND_W:0] side_i;
+    logic signed [CAND_W:0] side_q;
+    side_i = positive_i ? (CAND_W + 1)'(value_i) : -(CAND_W + 1)'(value_i);
+    side_q = positive_q ? (CAND_W + 1)'(value_q) : -(CAND_W + 1)'(value_q);
+    return side_i + side_q >= $signed((CAND_W + 1)'(SUM_QPSK));
+  endfunction
+
   // components of a 64-QAM pilot candidate far apart in magnitude
   function automatic logic spread_out(input cand_t value_i, input cand_t value_q);
     cand_t size_i;
@@ -102,7 +112,9 @@ module lds_slip_lane
               cand_i[turn], !target_i[CAND_W-1], margin
           ) && side_ok(
               cand_q[turn], !target_q[CAND_W-1], margin
-          );
+          ) && (ctl_lane_cmd.qam || side_sum_ok(
+              cand_i[turn], !target_i[CAND_W-1], cand_q[turn], !target_q[CAND_W-1]
+          ));
           strong_s1[turn] <= side_ok(
               cand_i[turn], !target_i[CAND_W-1], guard
           ) && side_ok(

@@ -14,6 +14,8 @@ package lds_slip_pkg;
   localparam int unsigned WRITE_STAGE = 3;
   // a zero component must fail a qpsk pilot, or the zeros of a lost signal pass
   localparam int unsigned MARGIN_QPSK = 1;
+  // the weak noise of a lost signal must fail a qpsk pilot as well, so its two sides must reach half the level
+  localparam int unsigned SUM_QPSK = 32;
   localparam int unsigned MARGIN_QAM16 = 48;
   localparam int unsigned MARGIN_QAM64 = 64;
   localparam int unsigned GUARD_QPSK = 24;

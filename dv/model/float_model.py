@@ -13,6 +13,7 @@ FOE_CLOSE_BEATS = 48
 SLOPE_LANES = 64
 FOE_LIMIT = 2 * np.pi * 40960 / 2**20
 PASS_MARGIN = (1 / 64, 1.5, 4.0)
+PASS_SUM = (0.5, 0.0, 0.0)
 GUARD_MARGIN = (0.375, 1.5, 4.0)
 LOOSE_BOUND = (None, None, 3.0)
 END_BOUND = (np.pi / 4, np.pi / 4, 2 * np.pi * 56 / 512)
@@ -344,8 +345,10 @@ def pilot_check(p, q, target, fmt):
     cost = np.abs(candidates.real - target.real) + np.abs(candidates.imag - target.imag)
     best = np.argmin(cost, axis=0)
     chosen = np.take_along_axis(candidates, best[None], axis=0)[0]
-    side = np.minimum(chosen.real * np.sign(target.real), chosen.imag * np.sign(target.imag))
-    passed = side >= PASS_MARGIN[code]
+    real = chosen.real * np.sign(target.real)
+    imag = chosen.imag * np.sign(target.imag)
+    side = np.minimum(real, imag)
+    passed = (side >= PASS_MARGIN[code]) & (real + imag >= PASS_SUM[code])
     loose = np.zeros_like(passed) if LOOSE_BOUND[code] is None else \
         passed & (np.abs(np.abs(chosen.real) - np.abs(chosen.imag)) >= LOOSE_BOUND[code])
     return best, passed, side >= GUARD_MARGIN[code], loose

@@ -5,6 +5,9 @@ from .fixed import HEAD_PILOTS, lfsr_step, pilot_positions
 # Pass margin per format in input lsbs. A QPSK pilot needs both components off the axes, because the zero pilots
 # of a lost signal would otherwise pass.
 PASS_MARGIN = (1, 48, 64)
+# A passing QPSK pilot also needs this sum of its two components on the pilot's side, half the pilot level, so that
+# the weak noise of a lost signal fails. A larger margin would fail far more pilots of true noise at 9.8 dB.
+PASS_SUM = (32, 0, 0)
 # a passing pilot at least this far on its side cannot have been turned by noise
 GUARD_MARGIN = (24, 48, 64)
 # A passing 64-QAM pilot whose components differ in magnitude by this much is turned by 12.4 degrees or more, which
@@ -33,7 +36,8 @@ def pilot_turns(p, q, reference, fmt, margin=PASS_MARGIN):
     error = np.abs(candidates - reference[None]).sum(axis=-1)
     turn = np.argmin(error, axis=0)
     chosen = np.take_along_axis(candidates, turn[None, ..., None], axis=0)[0]
-    passed = np.all(chosen * np.sign(reference) >= margin[fmt], axis=-1)
+    side = chosen * np.sign(reference)
+    passed = np.all(side >= margin[fmt], axis=-1) & (side.sum(axis=-1) >= PASS_SUM[fmt])
     return turn, passed
 
 

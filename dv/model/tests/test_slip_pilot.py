@@ -58,21 +58,23 @@ def test_16qam_margin_edge_in_lsbs():
     assert passed.tolist() == [True, False, True, False]
 
 
-def test_qpsk_pilots_pass_off_the_axes():
+def test_qpsk_pilots_pass_off_the_axes_and_away_from_the_origin():
     rng = np.random.default_rng(11)
     points = rng.integers(-2048, 2048, size=(4000, 2))
     points[:40, rng.integers(0, 2)] = 0
+    points[40:400] = rng.integers(-24, 25, size=(360, 2))
     pilots = (2 * rng.integers(0, 2, size=(4000, 2)) - 1) * 64
-    off_axes = (points != 0).all(axis=-1)
+    expected = (points != 0).all(axis=-1) & (np.abs(points).sum(axis=-1) >= 32)
+    assert 0 < expected[40:400].sum() < 360
     _, passed = bitacc_check(points, pilots, 0)
-    assert np.array_equal(passed, off_axes)
+    assert np.array_equal(passed, expected)
     _, passed = float_check(points / 64, pilots / 64, 0)
-    assert np.array_equal(passed, off_axes)
+    assert np.array_equal(passed, expected)
 
-    # a zero component fails in every turn, so a silent pilot never passes
-    edge = [[0, 0], [0, 40], [-40, 0], [0, -40], [40, 0], [1, 1], [-1, 1]]
-    _, passed = bitacc_check(edge, [[64, 64]] * 7, 0)
-    assert passed.tolist() == [False] * 5 + [True, True]
+    # a zero component fails in every turn, and so does weak noise near the origin
+    edge = [[0, 0], [0, 40], [-40, 0], [0, -40], [40, 0], [1, 1], [-15, 16], [16, 16], [-1, 31], [31, -1]]
+    _, passed = bitacc_check(edge, [[64, 64]] * 10, 0)
+    assert passed.tolist() == [False] * 7 + [True] * 3
 
 
 def test_silent_qpsk_sub_block_is_erased_and_leaves_its_missed_head_unconfirmed():

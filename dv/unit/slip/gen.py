@@ -18,6 +18,7 @@ BITS = {0: 1, 1: 2, 2: 3}
 OUTER = {0: 1, 1: 3, 2: 7}
 P_OF = {0: 32, 1: 64, 2: 128}
 PASS_MARGIN = {0: 1, 1: 48, 2: 64}
+PASS_SUM = {0: 32, 1: 0, 2: 0}
 GUARD_MARGIN = {0: 24, 1: 48, 2: 64}
 LOOSE = {2: 48}
 END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
@@ -49,7 +50,8 @@ def check_pilot(p, q, target, fmt):
     dists = [abs(c[0] - target[0]) + abs(c[1] - target[1]) for c in cands]
     turn = int(np.argmin(dists))
     c = cands[turn]
-    ok = all(c[dim] * np.sign(target[dim]) >= PASS_MARGIN[fmt] for dim in (0, 1))
+    side = [c[dim] * np.sign(target[dim]) for dim in (0, 1)]
+    ok = min(side) >= PASS_MARGIN[fmt] and sum(side) >= PASS_SUM[fmt]
     return turn, ok, c
 
 
@@ -177,6 +179,8 @@ def quantize(v):
 #   qpskfail: p'' and q'' of the pilot at symbol are equal and one component is just on the wrong side
 #   endsum: the end check of the lane and polarization sums to value (symbol unused)
 #   silence: p'' and q'' are zero from symbol up to value, or to the end of the sub-block when value is None
+#   faint: from symbol up to value[0], or to the end when None, both components of p'' have magnitudes of 1 to
+#     value[1] with random signs and q'' is p'' turned by a quarter turn
 # Without endsum, the end sum is the quarter turns that the last symbol still needs after the applied turn, plus
 # noise within 40 units.
 CASES = {
@@ -237,6 +241,10 @@ CASES = {
                         ("silence", 2, 0, 0, None), ("silence", 3, 1, 448, None)]),
         (0, 2, 0, 0.2, [("silence", 0, 0, 0, None), ("silence", 2, 1, 300, None)]),
         (1, 0, 1, 0.1, [("silence", 1, 1, 0, None), ("silence", 3, 0, 100, None)]),
+        (0, 0, 1, 0.2, [("faint", 0, 0, 0, (None, 15)), ("faint", 1, 1, 60, (None, 12)), ("faint", 2, 0, 30, (130, 8)),
+                        ("faint", 3, 1, 62, (127, 3)), ("faint", 3, 0, 190, (None, 5))]),
+        (0, 1, 0, 0.2, [("faint", 0, 1, 0, (None, 15)), ("faint", 1, 0, 250, (None, 10)), ("faint", 2, 1, 62, (70, 2)),
+                        ("faint", 3, 0, 120, (330, 15))]),
     ],
     "guard": [
         (0, 0, 0, 0.1, [("step", 0, 0, 100, 1), ("guardpilot", 0, 0, 128, (0, -1)),
@@ -373,9 +381,12 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                     parts[value[0]] = GUARD_MARGIN[fmt] + value[1]
                     exact[sym] = sign_i * parts[0] + 1j * sign_q * parts[1]
             silent = np.zeros(n, dtype=bool)
+            faint = np.zeros(n, dtype=int)
             for kind, ev_lane, ev_pol, sym, value in events:
                 if kind == "silence" and (ev_lane, ev_pol) == (lane, pol):
                     silent[sym:value] = True
+                elif kind == "faint" and (ev_lane, ev_pol) == (lane, pol):
+                    faint[sym:value[0]] = value[1]
             for j in range(n):
                 s = syms[pol][j] * (1 << g)
                 s = s + noise * (1 << g) * (rng.normal() + 1j * rng.normal())
@@ -386,6 +397,9 @@ def build_superframe(rng, fmt, p_sel, s_half, noise, events, lfsrs):
                     pq[lane][pol][j] = (wrong[j], wrong[j])
                 if silent[j]:
                     pq[lane][pol][j] = ((0, 0), (0, 0))
+                if faint[j]:
+                    weak = rng.integers(1, faint[j] + 1, 2) * (2 * rng.integers(0, 2, 2) - 1)
+                    pq[lane][pol][j] = ((int(weak[0]), int(weak[1])), (int(-weak[1]), int(weak[0])))
     return n, period, pq
 
 
@@ -609,6 +623,7 @@ def build_case(name, plan, outdir):
         if fmt == 0:
             placed = {(event[1], event[2], event[3]) for event in events if event[0] in ("qpskfail", "edgepilot")}
             silent = [event[1:] for event in events if event[0] == "silence"]
+            silent += [(*event[1:4], event[4][0]) for event in events if event[0] == "faint"]
             for lane in range(LANES):
                 for (pol, sym), check in checks[lane].items():
                     quiet = any((lane, pol) == (ev_lane, ev_pol) and first <= sym < (n if last is None else last)
@@ -698,8 +713,9 @@ def scenario_checks(name, fmt, events, per_lane, cuts, checks, period, segs):
         elif kind == "edgepilot":
             edge_seen.add((value[1] >= 0, target[value[0]] > 0))
             assert chosen == need and ok == (value[1] >= 0), (name, "edge pilot", sym, cand, target)
-        elif kind == "silence":
-            last = segs * period if value is None else value
+        elif kind in ("silence", "faint"):
+            last = value[0] if kind == "faint" else value
+            last = segs * period if last is None else last
             for pilot in [j for j in range(sym, last) if j < 4 or j % period == 0]:
                 assert not checks[lane][(pol, pilot)][1], (name, "silent pilot passed", lane, pol, pilot)
                 for seg in {max(pilot // period - 1, 0), pilot // period}:
