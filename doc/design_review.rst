@@ -1932,7 +1932,7 @@ A loss of signal that the equalizer delivers as all-zero input let hunt candidat
 Phase-step probe
 ----------------
 
-Quarter and half steps at every pilot position class were passed through the bit-accurate model at LANES = 8 with ``dv/model/step_probe.py`` (test plan, Phase-step probe), and each finding was run on the RTL as a ``top_directed8`` case. PS1 to PS4 come from a reader who had only the requirements and the specification.
+Quarter and half steps at every pilot position class were passed through the bit-accurate model at LANES = 8 with ``dv/model/step_probe.py`` (test plan, Phase-step probe), and each finding was run on the RTL as a ``top_directed8`` case. PS1 to PS4 come from a reader who had only the requirements and the specification. PS5 to PS8 come from a second reading of the fix of PS3 and of the balance test of HE2, with the bit-accurate model only.
 
 .. list-table::
    :header-rows: 1
@@ -1956,10 +1956,30 @@ Quarter and half steps at every pilot position class were passed through the bit
    * - PS3
      - QPSK at 10.43 dB, P = 64, a loss of signal delivered as all-zero input from symbol 256 of a superframe while locked. A QPSK pilot with a zero component passed, so the zero pilots of the silent sub-blocks passed in turn 0 and, at N = 8, confirmed the heads that the fsync check missed. The silent slots left without the erasure flag and with zero LLRs until the lock was dropped, while use case 6 asks for the erasure flag on output during recovery. At P = 128 (N = 4) they were erased, and in 16-QAM a zero pilot failed. At S = 256 and P = 32 with SYNC L of 9 or more the lock holds through a zero superframe, and in ``top_directed8/silence_n8_qpsk`` (L = 12) its 3,430 data slots left without the erasure flag.
      - medium
-     - Fixed. The QPSK pass margin is one least significant bit, so a pilot component must lie strictly on the pilot's side and a zero pilot fails in every turn (slip chapter, Pilot check). Every rule that takes a passing pilot (head vote, segment rule, tail rule, guard segments, foreign flag and the confirmation of missed heads) is mended by that one check. In ``top_directed8/qpsk_erasure`` the erased segments rise from 21 to 24 of 1,408, within the limit of 28, and the model's mean over the five seeds of the slip chapter (Tail rule) moves from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``).
+     - Fixed. The QPSK pass margin is one least significant bit, so a pilot component must lie strictly on the pilot's side and a zero pilot fails in every turn (slip chapter, Pilot check). Every rule that takes a passing pilot (head vote, segment rule, tail rule, guard segments, foreign flag and the confirmation of missed heads) is mended by that one check. ``top_directed8/qpsk_erasure`` erases 24 of 1,408 segments with a margin of 0 and of 1 alike, within the limit of 28 (``python3 dv/top/top_directed8/gen.py DIR qpsk_erasure``, ``model_erased_segments``), and the model's mean over the five seeds of the slip chapter (Tail rule) moves from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB (``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED``).
      - ``top_directed8/silence_qpsk``, ``top_directed8/silence_n8_qpsk``, ``dv/unit/slip`` case ``silence``, ``test_slip_pilot.py``
    * - PS4
      - 64-QAM at 25.58 dB with the impairment set, 300 MHz and a skew of 0.15T to 0.2T, the top of the range in the requirements. The skew taps do not converge. At LANES = 8, 30 % to 100 % of the slots are erased, and the unerased data carry a hard-decision BER of 2.6e-2 to 3.6e-2 at 0.15T and 8e-2 to 1.3e-1 at 0.18T and 0.2T. In the model at LANES = 128 and 0.2T, output superframes 1 and 2 erase 86 % and 90 % of the slots, and the rest carry a BER of 0.10. At 0.12T the BER falls from 6.7e-3 to 3.2e-3 over three superframes, and 16-QAM at 0.2T and 17.17 dB leaves 5e-3 to 6e-3. The floating-point model on the channel of ``qam64_impaired`` at 0.2T and LANES = 8 over six superframes erases 81 % and leaves a BER of 0.106 on the rest (``python3 dv/model/float_model.py`` on that case file with the skew changed), so the limit lies in the method rather than in the fixed-point chain.
      - high
      - Open. No case asserts a BER bound for 0.2T in 64-QAM, and the segment check passes such data.
+     - Not covered (model runs only)
+   * - PS5
+     - ``top_dir_silence_qpsk`` at LANES = 8 with its silence replaced by 66 symbols from stream symbol 10,187 (symbols 62 to 127 of sub-block 3 of superframe 2, over the pilot at 64 only), delivered as Gaussian noise of 2 LSB per component. The noise pilot passed whenever both components rounded to nonzero values and took the head turn with a chance of 1/4. 66 slots of X left without the erasure flag with noise seed 4, and one polarization escaped in 5, 7, 10, 7 and 5 of 24 seeds at 1, 2, 3, 5 and 10 LSB.
+     - medium
+     - Fixed. A QPSK pilot must also reach a side sum of 32, half the pilot level (slip chapter, Pilot check). No seed escapes at any of those noise levels. Margins of 4 to 16 were measured as well and rejected, because each one breaks the limit of ``qpsk_erasure``.
+     - ``top_directed8/silence_noise_qpsk`` (a wrong segment without erasure in the model under the former rule), ``dv/unit/slip`` case ``silence`` (faint pilots, fails on the former RTL), ``test_qpsk_pilots_pass_off_the_axes_and_away_from_the_origin``
+   * - PS6
+     - ``top_directed8/qpsk_erasure`` with a QPSK margin of 0. The specification gave 21 erased segments of 1,408 for it, but the model of the base gives 24, the same as with a margin of 1.
+     - low
+     - Fixed in the slip chapter (noise erasures) and in PS3, which now give 24 with the command that measures it.
+     - ``python3 dv/top/top_directed8/gen.py DIR qpsk_erasure``
+   * - PS7
+     - ``top_dir_silence_qpsk`` with a silence of 50 symbols from stream symbol 10,195 (symbols 70 to 119 of sub-block 3, between the pilots at 64 and 128) as zeros or as noise of 1 or 2 LSB. No pilot lies in the loss, so 50 to 100 slots leave without the erasure flag, while the interface chapter said that every slot of a silent sub-block is erased.
+     - low
+     - Specified. The interface chapter (Erasure) and the slip chapter (Pilot check) now limit the claim to a loss that covers a pilot position of the lane, and state that a dropout shorter than P between two pilots leaves its slots without the erasure flag. No detector outside the pilots was added.
+     - Not covered (model runs only)
+   * - PS8
+     - ``top128_zero_return_16qam`` in QPSK, S = 256, P = 64, with a second dropout of 3 zero symbols over head pilots 0 to 2 of sub-block 0, 1 or 2 of the first superframe after the return. The weakest head then holds 64 of 1,216, below a tenth, so the true candidate fails the balance test, and data follow 3 superframes after the first return instead of 2.
+     - low
+     - Specified. The Reacquisition section of the fsync chapter states that such a superframe fails the balance test and that R is the first beat whose symbols all carry the signal, which lies after the dropout. Counted from there, the bound holds.
      - Not covered (model runs only)

@@ -170,7 +170,7 @@ The first superframe after a lock is erased because its frequency word comes fro
 
 lds_fsync sets ``first_after_lock`` in the header of the first superframe that it starts in each framing. That superframe normally starts in lock, and at LANES = 8 it starts while fsync still verifies when a missed head has delayed the lock (fsync chapter). When the input transposer drops that superframe (a commit of S or M made while unlocked, or no free buffer), it moves the flag to the next superframe it accepts, so the blanking and the zero start of the PLL lanes (lds_pll chapter) apply to the first superframe that reaches the lanes after the lock. A commit of S or M made while unlocked drops the first superframe after the lock only when that superframe starts less than S_MAX cycles after the last written superframe (the input transposer chapter). Every such drop, and every drop for want of a free buffer, delays the first superframe with data by one superframe beyond the reacquisition bound below. lds_foe also sets the flag in the header of a superframe whose FOE word failed the agreement check of the lds_foe chapter, so that the superframe is erased and its lanes restart as after a lock.
 
-The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization. Without lock flags this holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1. A pilot that reads zero fails in every format, so a loss of signal delivered as all-zero input confirms no missed head and leaves every slot of its sub-blocks erased, whether the lock holds or not.
+The pilots of sub-block k confirm it when N = S/P is at least 8 and lds_slip erased no segment of sub-block k by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization. Without lock flags this holds exactly when the head decision and every in-body pilot of the sub-block pass with one turn in each polarization. A symbol shift anywhere before the in-body pilots of a sub-block puts data under them, so a confirmed sub-block and the one before it are taken as aligned although the head check missed. The miss still counts in the lock state of lds_fsync. The tail status is never confirmed, because the pilots of the next superframe's sub-block 0 are checked too late for the readout of sub-block LANES - 1. A pilot that reads zero fails in every format, and so does a QPSK pilot of low-level noise (lds_slip chapter, Pilot check). A loss of signal that covers a pilot position of a lane in a polarization therefore confirms no missed head and leaves the segments on both sides of that pilot erased, whether the lock holds or not. A loss that covers no pilot position of a lane, such as a dropout shorter than P between two pilots, leaves its slots in that lane without the erasure flag.
 
 In QPSK every pilot read at shifted positions passes with a random turn. The four head pilots give one turn with a chance of 13/64 and each in-body pilot agrees with it with a chance of 1/4, so a shifted sub-block is confirmed in both polarizations with a chance of (13/64 4^-(N-1))^2. That is 1.5e-10 at N = 8 and smaller at N = 16, whether the head check of the sub-block matches by chance or not. A shift that leaves head pilots 0 to 2 in place (a deletion or insertion at head symbol 3) keeps the head decision at the old turn, so only the in-body pilots read data, and the chance rises to 4^-2(N-1) (3.7e-9 at N = 8). With only pilots 0 and 1 in place the head decision keeps the old turn with a chance of 7/16 per polarization. Without the confirmation the chance is that times the chance match of the head check (about 0.03 at CHECK_THR 96), which is still negligible. At N = 4 (1.0e-5) and N = 2 (2.6e-3) the confirmation would be weak, so a missed head always erases there.
 

@@ -120,8 +120,8 @@ Features
    * - Pilot failed and segment erased
      - ``slip`` (``wrong_pilot``, ``fail_pilot``), ``top_directed8/deletion``
      - ``pilot_failed``, ``segment_erased``
-   * - Zero pilots of a loss of signal failed in every format and never taken as a confirmation of a missed head, with the QPSK pass margin of one least significant bit
-     - ``slip`` (``silence``, ``qpsk_pass``), ``top_directed8`` (``silence_qpsk``, ``silence_n8_qpsk``), ``test_slip_pilot.py``
+   * - Zero pilots and QPSK pilots of weak noise of a loss of signal failed and never taken as a confirmation of a missed head, with the QPSK pass margin of one least significant bit and the pass sum of 32
+     - ``slip`` (``silence``, ``qpsk_pass``), ``top_directed8`` (``silence_qpsk``, ``silence_n8_qpsk``, ``silence_noise_qpsk``), ``test_slip_pilot.py``
      - ``pilot_failed``
    * - Segment and tail rules on the worked examples
      - ``slip/table``

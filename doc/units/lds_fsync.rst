@@ -284,7 +284,7 @@ A miss at check i of these restarts the count, so the lock waits for heads h0 + 
 
 The block has reacquired when a superframe leaves that is not wholly erased. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it is the first that carries data. Erasures inside it by a head check or by lds_slip are normal operation and are not part of the reacquisition.
 
-Let R be the later of two input beats: the first beat of restored signal (the first input beat whose symbols all carry the signal, after the signal returns or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses (none at K of 8 or more, where a miss drops the framing), the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost.
+Let R be the later of two input beats: the first beat of restored signal (the first input beat whose symbols all carry the signal, after the signal returns or the transmitter returns to the programmed SEED, S and P) and the beat with which the old lock is dropped (``lock_lost``), or else the first beat after a reset. Every superframe that starts at or after R is hunted, because its candidate is decided with its beat 3B + 11, after the drop. When the lock condition above holds, the hunt of the first such superframe succeeds and at most one of its verifying checks misses (none at K of 8 or more, where a miss drops the framing), the first superframe with data starts less than 3 S input beats after R. This is the reacquisition within three superframes that the block guarantees, after a reset, after a loss of lock, and after any return of the signal that comes once the lock is lost. A dropout of three or more head pilots of the returning superframe, in zeros or in noise, makes its true candidate fail the balance test (Hunt). R is then the first beat whose symbols all carry the signal, which lies after that dropout, and the three superframes count from it.
 
 The hunt of that superframe succeeds when its candidate t0 passes and no false hit stands in the way. A framing started by a hit ignores every later hit until its first result, which acts (h0 - 3) B - 3 input beats after the hit. A false hit for a candidate that starts in the (h0 - 3) B - 3 input beats before t0, or in a lower lane of beat t0, therefore hides the hit of t0, and the first superframe with data comes S beats later than the bound. A candidate with a head in all-zero input never passes, and a candidate with heads in noise and the rest on signal passes only with the coherent products of at least two heads (Hunt). After a loss of signal delivered as zeros or as noise, only candidates on signal therefore hide the hit of t0, each with the probability p_h of the False lock section. None of the candidates that straddle the noise in the model runs of the Hunt section passes. Such a false hit comes with a probability of about ``LANES p_h ((h0 - 3) B - 3)`` per reacquisition, which at the reset values is 1.3e-3 at LANES = 128 and S = 256 with P = 128, 2.5e-4 at LANES = 8 and S = 256, and at most 2.0e-4 at S = 512. A first result that matches by chance, with the probability q of the False lock section, prolongs the wait by B beats, which raises these figures by a few percent.
 

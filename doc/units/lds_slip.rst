@@ -93,7 +93,7 @@ The four candidates of a pilot are the BPS output turned by k quarter turns, c_0
 
 ``e_k = |c_k,I - t_I| + |c_k,Q - t_Q|``.
 
-The pilot's turn k is the k with the smallest e_k, and among equal distances the lowest k. The pilot passes when both components of c_k lie on the pilot's side by at least the pass margin A of the format, ``c_k,I sgn(t_I) >= A`` and ``c_k,Q sgn(t_Q) >= A``, and fails otherwise.
+The pilot's turn k is the k with the smallest e_k, and among equal distances the lowest k. The pilot passes when both components of c_k lie on the pilot's side by at least the pass margin A of the format, ``c_k,I sgn(t_I) >= A`` and ``c_k,Q sgn(t_Q) >= A``, and their sum on that side reaches the pass sum D, ``c_k,I sgn(t_I) + c_k,Q sgn(t_Q) >= D``. It fails otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -101,18 +101,22 @@ The pilot's turn k is the k with the smallest e_k, and among equal distances the
    * - Format
      - A in input least significant bits
      - A in grid units
+     - D in input least significant bits
      - G in input least significant bits
    * - QPSK
      - 1
      - 1/64
+     - 32
      - 24
    * - 16-QAM
      - 48
      - 1.5
+     - 0
      - 48
    * - 64-QAM
      - 64
      - 4
+     - 0
      - 64
 
 A component exactly at the margin passes. A passing pilot is strong when both components of c_k also lie on the pilot's side by at least the guard margin G of the format, and weak otherwise. Only the guard segments use this.
@@ -121,7 +125,57 @@ In 64-QAM a passing pilot is loose when the magnitudes of the two components of 
 
 A QPSK pilot fails only on an axis while q'' is exactly p'' turned by a quarter turn, which holds when C is a multiple of the identity. When both components of p'' are nonzero, one candidate then lies inside the pilot's quadrant and every candidate at the same or a smaller distance lies there too. A symbol with a zero component gives four candidates on the axes and fails in every turn. Where C or rounding makes q'' differ from that turn, a QPSK symbol close to an axis can also fail. A symbol shift in QPSK therefore shows mostly as changed turns rather than failed pilots, and is caught by the tail rule below, by the head checks of lds_fsync and by the erasure of turns without a clean next lane in lds_xpose_out.
 
-A loss of signal that the equalizer delivers as all-zero input reaches lds_slip as p'' = q'' = 0, apart from the few symbols that the skew FIR reaches from the signal at its edges. Zero pilots fail in every format, so a silent head fails, the segments from the last pilot before the silence on are erased by the segment rule, and no silent pilot can confirm a missed head in lds_xpose_out or take part in the tail rule, the guard segments or the foreign flag as a passing pilot. The QPSK margin of one least significant bit exists for this case. With a margin of 0 a zero pilot passes in turn 0, so every pilot of a silent sub-block agrees with every other. Low-level noise in place of the zeros gives pilots that pass with random turns, as data read at pilot positions after a symbol shift does, and is erased by the same rules as a shift.
+A loss of signal that the equalizer delivers as all-zero input reaches lds_slip as p'' = q'' = 0, apart from the few symbols that the skew FIR reaches from the signal at its edges. Zero pilots fail in every format, so a silent head fails, the segments on both sides of a silent pilot are erased by the segment rule, and no silent pilot can confirm a missed head in lds_xpose_out or take part in the tail rule, the guard segments or the foreign flag as a passing pilot. The QPSK margin of one least significant bit exists for this case. With a margin of 0 a zero pilot passes in turn 0, so every pilot of a silent sub-block agrees with every other.
+
+The equalizer can also deliver the loss as low-level noise. A noise pilot whose components are both nonzero clears the margin with a random turn, and it takes the head turn with a chance of 1/4, in which case no rule erases its segments. The QPSK pass sum D of 32, half the pilot level, fails such pilots. A pilot at the level needs noise of half the level in the same direction on both components to fail D, so at the SNRs of use case 2 D adds few failures to those of the margin. D was chosen over a larger margin A by the bit-accurate runs below. The escapes count the noise seeds 1 to 24 in which a silent data slot of ``top_dir_silence_qpsk`` at LANES = 8 leaves without the erasure flag, with the silence replaced by noise from stream symbol 10,187 for 66 symbols. That covers the pilot at 64 of sub-block 3 of superframe 2 and ends before the pilot at 128. The erased share is the mean of the five runs of ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` (SEED 11, 101, 201, 301 and 401), and the last column is the model count of ``top_directed8/qpsk_erasure`` (``python3 dv/top/top_directed8/gen.py DIR qpsk_erasure``, ``model_erased_segments`` in its meta file).
+
+.. list-table:: Escapes of noise pilots and cost in noise erasures, QPSK
+   :header-rows: 1
+
+   * - Rule
+     - Escapes at 1, 2, 3, 5 and 10 LSB
+     - Erased at 9.8 dB
+     - Erased at 10.43 dB
+     - ``qpsk_erasure`` (limit 28)
+   * - A = 1
+     - 5, 7, 10, 7, 5
+     - 2.88 %
+     - 1.41 %
+     - 24
+   * - A = 4
+     - 0, 0, 2, 5, 3
+     - 3.38 %
+     - 1.79 %
+     - 44
+   * - A = 8
+     - 0, 0, 0, 0, 1
+     - 5.40 %
+     - 2.99 %
+     - 57
+   * - A = 12
+     - 0, 0, 0, 0, 1
+     - 8.29 %
+     - 5.05 %
+     - 116
+   * - A = 16
+     - 0, 0, 0, 0, 0
+     - 12.86 %
+     - 8.61 %
+     - 187
+   * - A = 1, D = 16
+     - 0, 0, 0, 1, 2
+     -
+     -
+     -
+   * - A = 1, D = 32
+     - 0, 0, 0, 0, 0
+     - 3.01 %
+     - 1.48 %
+     - 24
+
+Every margin from 4 up breaks the limit of ``qpsk_erasure``, because true pilots at 9.8 dB often carry one component close to an axis. Their components seldom both lie close to the origin. At 0.2 of the input level C saturates at a gain of 2, so the pilots reach lds_slip with components of about 26 and pass D. On ``python3 dv/model/low_level.py top_dir_level_qpsk --snr 17`` the mean erased share of output superframes 2 to 11 is 5.0 % with A = 1 alone and 5.6 % with D, and no segment leaves wrong without erasure. The table rows for A of 4 to 16 and for D = 16 were taken with the model constants changed for the run. Under A = 1 alone, the noise of 2 LSB of ``top_directed8/silence_noise_qpsk`` leaves a segment of X wrong without erasure.
+
+A loss that covers no pilot position of a lane leaves the slots of that lane without the erasure flag, because no rule reads the data symbols between two pilots. A dropout shorter than P that lies between two pilots is such a loss. Its slots leave with zero LLRs when the loss is delivered as zeros and with random hard decisions when it is delivered as noise.
 
 The four head pilots (n = 0 to 3) give one decision for the head. Each passing head pilot votes for its own k. The head's k is the turn with the most votes, the lowest k among equal counts, and the head passes when that turn has at least three votes. A failing head pilot does not vote.
 
@@ -308,7 +362,7 @@ The erasures that noise causes in QPSK through the head checks and the pilot rul
 
 Segments erased by several causes make up 0.14 % at 9.8 dB and 0.06 % at 10.43 dB. The erasure of turns without a clean next lane of lds_xpose_out erased 5 segments beyond the other rules at 9.8 dB, all with SEED 401, and none at 10.43 dB (printed as turns without a clean next lane only), because without a slip a QPSK lane changes its turn only when three or more of its pilots are turned alike by noise. Without the confirmation of a missed head by the pilots of its lane (interface chapter, option ``--always-erase``), the same runs erase 4.34 % at 9.8 dB and 2.02 % at 10.43 dB, of which 1.86 % and 0.76 % by the head checks alone. On the model of commit e95eb9f, before the erasure of turns without a clean next lane and of shifted lanes, the guard segments and the guard margin raised the erased share from 2.09 % to 2.13 % at 9.8 dB and from 1.03 % to 1.05 % at 10.43 dB. The remaining head-check erasures come from misses of a superframe's first head, which erase the last sub-block of the superframe before it through the tail status, and from sub-blocks that their pilots do not confirm.
 
-The QPSK pass margin of one least significant bit fails the pilots that noise puts on an axis as well. With the same command and seeds on the present model, the margin moved the erased share from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB, and the failed in-body pilots at 9.8 dB from 54 to 64 of 33,040. ``top_directed8/qpsk_erasure`` erases 24 of its 1,408 segments, against 21 with a margin of 0.
+The QPSK pass margin of one least significant bit fails the pilots that noise puts on an axis as well. With the same command and seeds, the margin moved the erased share from 2.84 % to 2.88 % at 9.8 dB and from 1.43 % to 1.41 % at 10.43 dB, and the failed in-body pilots at 9.8 dB from 54 to 64 of 33,040. The pass sum D raises the erased share to 3.01 % and 1.48 % (Pilot check). ``top_directed8/qpsk_erasure`` erases 24 of its 1,408 segments with a margin of 0 or 1 and with D alike (``python3 dv/top/top_directed8/gen.py DIR qpsk_erasure``).
 
 .. list-table:: Examples with N = 8 (outcomes from the head on, F a failed pilot, every passing pilot strong)
    :header-rows: 1

@@ -104,6 +104,7 @@ CASES = {
     "step_relock_16qam": "top_dir_step_relock_16qam",
     "silence_qpsk": "top_dir_silence_qpsk",
     "silence_n8_qpsk": "top_dir_silence_n8_qpsk",
+    "silence_noise_qpsk": "top_dir_silence_noise_qpsk",
 }
 
 # the frozen-C run reports its penalty against the adaptive run
