@@ -38,8 +38,8 @@ module lds_slip_lane
   endfunction
 
   // qpsk pilot candidate far enough from the origin
-  function automatic logic side_sum_ok(input cand_t value_i, input logic positive_i, input cand_t value_q,
-                                       input logic positive_q);
+  function automatic logic side_sum_ok(input cand_t value_i, input logic positive_i,
+                                       input cand_t value_q, input logic positive_q);
     logic signed [CAND_W:0] side_i;
     logic signed [CAND_W:0] side_q;
     side_i = positive_i ? (CAND_W + 1)'(value_i) : -(CAND_W + 1)'(value_i);
