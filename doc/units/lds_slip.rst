@@ -127,7 +127,7 @@ A QPSK pilot fails only on an axis while q'' is exactly p'' turned by a quarter 
 
 A loss of signal that the equalizer delivers as all-zero input reaches lds_slip as p'' = q'' = 0, apart from the few symbols that the skew FIR reaches from the signal at its edges. Zero pilots fail in every format, so a silent head fails, the segments on both sides of a silent pilot are erased by the segment rule, and no silent pilot can confirm a missed head in lds_xpose_out or take part in the tail rule, the guard segments or the foreign flag as a passing pilot. The QPSK margin of one least significant bit exists for this case. With a margin of 0 a zero pilot passes in turn 0, so every pilot of a silent sub-block agrees with every other.
 
-The equalizer can also deliver the loss as low-level noise. A noise pilot whose components are both nonzero clears the margin with a random turn, and it takes the head turn with a chance of 1/4, in which case no rule erases its segments. The QPSK pass sum D of 32, half the pilot level, fails such pilots. A pilot at the level needs noise of half the level in the same direction on both components to fail D, so at the SNRs of use case 2 D adds few failures to those of the margin. D was chosen over a larger margin A by the bit-accurate runs below. The escapes count the noise seeds 1 to 24 in which a silent data slot of ``top_dir_silence_qpsk`` at LANES = 8 leaves without the erasure flag, with the silence replaced by noise from stream symbol 10,187 for 66 symbols. That covers the pilot at 64 of sub-block 3 of superframe 2 and ends before the pilot at 128. The erased share is the mean of the five runs of ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` (SEED 11, 101, 201, 301 and 401), and the last column is the model count of ``top_directed8/qpsk_erasure`` (``python3 dv/top/top_directed8/gen.py DIR qpsk_erasure``, ``model_erased_segments`` in its meta file).
+The equalizer can also deliver the loss as low-level noise. A noise pilot whose components are both nonzero clears the margin with a random turn, and it takes the head turn with a chance of 1/4, in which case no rule erases its segments. The QPSK pass sum D of 32, half the pilot level, fails such pilots. A pilot at the level fails D only when noise pulls its two components towards the origin by more than 96 LSB together, so at the SNRs of use case 2 D adds few failures to those of the margin. D was chosen over a larger margin A by the bit-accurate runs below. The escapes count the noise seeds 1 to 24 in which a silent data slot of ``top_dir_silence_qpsk`` at LANES = 8 leaves without the erasure flag, with the silence replaced by noise from stream symbol 10,187 for 66 symbols. That covers the pilot at 64 of sub-block 3 of superframe 2 and ends before the pilot at 128. The erased share is the mean of the five runs of ``python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`` (SEED 11, 101, 201, 301 and 401), and the last column is the model count of ``top_directed8/qpsk_erasure`` (``python3 dv/top/top_directed8/gen.py DIR qpsk_erasure``, ``model_erased_segments`` in its meta file).
 
 .. list-table:: Escapes of noise pilots and cost in noise erasures, QPSK
    :header-rows: 1
