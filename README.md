@@ -183,8 +183,9 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - A quarter step at head pilot 1 of the first sub-block of a superframe in 64-QAM at P = 128 can leave zero LLRs without the erasure flag in segment 0 of lanes of the next superframe (31 of 40 noise seeds in the bit-accurate model on the channel of `top_dir_head_step_imp_64qam` with the step at symbol 6845), with a cause not yet found, while their hard decisions are at most 1.2 % wrong (design review SH2).
 - In 64-QAM at 25.58 dB a skew of 0.15T to 0.2T is not equalized, so most slots are erased and the rest carry a bit error rate of 0.03 to 0.13, in the floating-point model as in the bit-accurate one. No case covers it (design review PS4).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
+- A loss of signal that covers no pilot position of a lane (a dropout shorter than P between two pilots) leaves that lane's slots without the erasure flag, with zero LLRs for zeros and random hard decisions for low-level noise, because only the pilots judge a segment (design review PS7).
 - A phase step is erased to the end of its sub-block instead of corrected from the next pilot when it lies in the last three segments, in the last sub-block, or before a sub-block with a segment erased by lds_slip, because the tail rule needs two later pilots and a clean next lane (Erasure in the interface chapter).
-- QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model, so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
+- QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model (3.01 % at 9.8 dB and 1.48 % at 10.43 dB over seeds 11, 101, 201, 301 and 401 of `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`), so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
 - Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated), because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter).
 - At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
