@@ -34,8 +34,8 @@ package lds_pkg;
   localparam int unsigned PHASE_W = 20;
   localparam int unsigned END_W = 9;
   // BPS misfit per symbol, the least window sum with its low bits dropped, saturated
-  localparam int unsigned FIT_W = 5;
-  localparam int unsigned FIT_SHIFT = 5;
+  localparam int unsigned FIT_W = 7;
+  localparam int unsigned FIT_SHIFT = 3;
   localparam int unsigned FREQ_W = 18;
   localparam int unsigned TRIG_IDX_W = 10;
   localparam int unsigned TRIG_W = 12;

@@ -203,20 +203,41 @@ module lds_slip
     end
   end
 
-  // A segment misfits when 20 sum 2^k >= 27 ref with 2^k = REF_LANES S / P, that is when
-  // 20 sum >= ceil(27 ref / 2^k).
-  always_comb begin
-    logic [REF_SHIFT_W-1:0] shift;
-    shift = REF_SHIFT_W'($clog2(REF_LANES) + $clog2(S_MAX)) - REF_SHIFT_W'(frame.s_half) -
-        REF_SHIFT_W'(frame.p_shift);
-    fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == frame;
-    for (int pol = 0; pol < POLS; pol++) begin
-      logic [FIT_BOUND_W+REF_SHIFT_MIN+3:0] scaled;
-      scaled = (FIT_BOUND_W + REF_SHIFT_MIN + 4)'(FIT_RATIO_NUM * fit_ref_q[pol]) +
-          ((FIT_BOUND_W + REF_SHIFT_MIN + 4)'(1) << shift) - 1'b1;
-      fit_bound[pol] = FIT_BOUND_W'(scaled >> shift);
+  // A segment misfits when 20 sum 2^k >= 27 ref and sum 2^k >= ref + FIT_FLOOR 2^k P, with
+  // 2^k = REF_LANES S / P, that is when 20 sum reaches the larger of ceil(27 ref / 2^k) and
+  // 20 (ceil(ref / 2^k) + FIT_FLOOR P). The bound follows frame_q by two cycles, which the first
+  // segment close, P symbols into the superframe, never sees.
+  localparam int unsigned SCALED_W = FIT_BOUND_W + REF_SHIFT_MIN + 4;
+
+  logic [POLS-1:0][FIT_BOUND_W-1:0] ratio_bound_q;
+  logic [POLS-1:0][FIT_BOUND_W-1:0] floor_bound_q;
+  logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ratio_bound_q <= '0;
+      floor_bound_q <= '0;
+      fit_bound_q <= '0;
+    end else begin
+      logic [REF_SHIFT_W-1:0] shift;
+      logic [SCALED_W-1:0] round;
+      shift = REF_SHIFT_W'($clog2(REF_LANES) + $clog2(S_MAX)) - REF_SHIFT_W'(frame_q.s_half) -
+          REF_SHIFT_W'(frame_q.p_shift);
+      round = (SCALED_W'(1) << shift) - 1'b1;
+      for (int pol = 0; pol < POLS; pol++) begin
+        logic [FIT_BOUND_W-1:0] mean;
+        ratio_bound_q[pol] <= FIT_BOUND_W'((SCALED_W'(FIT_RATIO_NUM * fit_ref_q[pol]) + round) >> shift);
+        mean = FIT_BOUND_W'((SCALED_W'(fit_ref_q[pol]) + round) >> shift);
+        floor_bound_q[pol] <= FIT_BOUND_W'(FIT_RATIO_DEN *
+            (mean + (FIT_BOUND_W'(FIT_FLOOR) << frame_q.p_shift)));
+        fit_bound_q[pol] <= (ratio_bound_q[pol] > floor_bound_q[pol]) ?
+            ratio_bound_q[pol] : floor_bound_q[pol];
+      end
     end
   end
+
+  assign fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == frame;
+  assign fit_bound = fit_bound_q;
 
   slip_cmd_t lane_cmd_next;
 

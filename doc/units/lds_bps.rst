@@ -172,9 +172,9 @@ Negation saturates, so -(-2048) is 2047.
 
 The lane also gives the phase it turned the pair by, ``(k* + 128 m(j)) mod 512`` in units of pi/256, on ``bps_slip_angle`` in the same cycle as the pair, and its misfit,
 
-``F(j) = min(31, floor(T_b*(j) / 32))``,
+``F(j) = min(127, floor(T_b*(j) / 8))``,
 
-the window sum of the winning phase with five bits dropped and saturated to 5 bits (``FIT_SHIFT`` and ``FIT_W``), on ``bps_slip_fit``. lds_slip uses the angle for the end check and both for the drift rule. A lane that drifts beyond the outermost test phase leaves every test phase off the constellation, which raises the least window sum.
+the window sum of the winning phase with three bits dropped and saturated to 7 bits (``FIT_SHIFT`` and ``FIT_W``), on ``bps_slip_fit``. It saturates from a window sum of 1,016 on. Five dropped bits were too coarse for the drift rule on a channel without skew, where the mean misfit of a clean lane falls to a few units (Drift in the lds_slip chapter). lds_slip uses the angle for the end check and both for the drift rule. A lane that drifts beyond the outermost test phase leaves every test phase off the constellation, which raises the least window sum.
 
 Timing
 ------

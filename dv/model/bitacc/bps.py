@@ -26,9 +26,9 @@ class Widths:
 
 WIDTHS = Widths()
 
-# misfit of the winning phase: the least window sum with the low bits dropped, saturated to 5 bits
-FIT_SHIFT = 5
-FIT_MAX = 31
+# misfit of the winning phase: the least window sum with the low bits dropped, saturated to 7 bits
+FIT_SHIFT = 3
+FIT_MAX = 127
 
 _K = np.arange(64)
 COS_COEF = round_half_up(1024 * np.cos(_K * np.pi / 256))

@@ -19,6 +19,7 @@ tight = True
 # mean misfit of a segment to the reference of its polarization, 27/20
 WALK_BOUND = (64, 32)
 FIT_RATIO = (27, 20)
+FIT_FLOOR = 10
 # lanes whose misfit makes the reference
 REFERENCE_LANES = 8
 # the drift rule, off only for measurements
@@ -172,9 +173,10 @@ def drift(angle, fit, s, p, fmt, narrow, reference):
         offset = (angle[..., start:stop] - angle[..., start:start + 1]) % 512
         flags[..., segment] = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
         if reference is not None:
-            # mean against mean: 20 sum (group S / P) >= 27 reference
+            # mean against mean: 20 sum (group S / P) >= 27 reference and sum (group S / P) >= reference + c group S
             total = fit[..., start:start + p].sum(axis=-1) * (group * s // p)
-            flags[..., segment] |= FIT_RATIO[1] * total >= FIT_RATIO[0] * np.asarray(reference)[:, None]
+            level = np.asarray(reference)[:, None]
+            flags[..., segment] |= (FIT_RATIO[1] * total >= FIT_RATIO[0] * level) & (total >= level + FIT_FLOOR * group * s)
     return flags
 
 

@@ -111,9 +111,9 @@ def test_bps_misfit_rises_beyond_the_outermost_test_phase():
     q = np.stack([-p[..., 1], p[..., 0]], axis=-1)
     _, _, best, _, fit = bps.run(p, q, cfg, with_fit=True)
     sums = bps.window_sums(bps.distances(p, q, bps.test_phases(0, 1), 2, narrow=1), 48)
-    assert (fit == np.minimum(31, sums.min(axis=0) >> 5)).all()
-    assert (fit == np.minimum(31, np.take_along_axis(sums, best[None], 0)[0] >> 5)).all()
-    assert fit[:, 0].max() <= 1 and fit[:, 1, 24:-24].min() >= 8
+    assert (fit == np.minimum(127, sums.min(axis=0) >> 3)).all()
+    assert (fit == np.minimum(127, np.take_along_axis(sums, best[None], 0)[0] >> 3)).all()
+    assert fit[:, 0].max() <= 7 and fit[:, 1, 24:-24].min() >= 32
 
 
 def test_llr_of_16qam_points():

@@ -381,10 +381,10 @@ def test_end_check_erases_the_last_two_segments_and_two_slots_before_them():
 
 
 def drift_traces(s=256, p=64, lanes=1):
-    """Angles near 500 and a misfit of 10 on every symbol, and the reference of that misfit, against which a segment
-    misfits from a mean of 13.5 on."""
+    """Angles near 500 and a misfit of 40 on every symbol, and the reference of that misfit, against which a segment
+    misfits from a mean of 54 on."""
     angle = np.full((2, lanes, s), 500, dtype=np.int64)
-    fit = np.full((2, lanes, s), 10, dtype=np.int64)
+    fit = np.full((2, lanes, s), 40, dtype=np.int64)
     return angle, fit, slip.fit_reference(fit)
 
 
@@ -416,12 +416,11 @@ def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
 @pytest.mark.parametrize("p", [32, 64, 128])
 def test_misfit_drifts_a_segment_from_its_ratio_to_the_reference(p):
     angle, fit, reference = drift_traces(512, p)
-    assert reference.tolist() == [5120, 5120]
-    # 27/20 of the mean of 10 is 13.5, so a segment needs 13.5 P
-    fit[0, 0, p:2 * p] = 13
-    fit[0, 0, p:p + p // 2] = 14
+    assert reference.tolist() == [20480, 20480]
+    # 27/20 of the mean of 40 is 54, above the floor of 50, so a segment needs 54 P
+    fit[0, 0, p:2 * p] = 54
     fit[1, 0, p:2 * p] = fit[0, 0, p:2 * p]
-    fit[1, 0, p] = 13
+    fit[1, 0, p] = 53
     # the last segment sums its own P symbols up to S - 1
     fit[1, 0, 512 - p:] = fit[0, 0, p:2 * p]
     flags = slip.drift(angle, fit, 512, p, 2, 0, reference)
@@ -443,18 +442,17 @@ def test_the_reference_sums_the_misfit_of_lanes_0_to_7():
     fit = np.full((2, 4, 256), 4, dtype=np.int64)
     reference = slip.fit_reference(fit)
     assert reference.tolist() == [4096, 4096]
-    # 27 x 4096 / (20 x 4 x 256 / 64) is 345.6
-    fit[:, 2, 64:128] = 5
-    fit[:, 2, 64:90] = 6
+    # the floor decides at this small mean: 4096 / (4 x 256 / 64) + 10 x 64 is 896, against 345.6 from the ratio
+    fit[:, 2, 64:128] = 14
     assert np.flatnonzero(slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, 2].any(axis=0)).tolist() == [1]
-    fit[:, 2, 64] = 5
+    fit[:, 2, 64] = 13
     assert not slip.drift(angle, fit, 256, 64, 2, 0, reference).any()
 
 
 def test_drift_is_64qam_only_and_erases_with_the_segment_rule():
     angle, fit, reference = drift_traces()
     angle[:, :, 30] = 200
-    fit[:, :, 200:] = 31
+    fit[:, :, 200:] = 127
     assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 0].all()
     assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 3].all()
     assert not slip.drift(angle, fit, 256, 64, 1, 0, reference).any()

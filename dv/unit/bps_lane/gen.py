@@ -20,8 +20,8 @@ ERR_MAX = 31
 DIST_SHIFT = 4
 DIST_MAX = 63
 NARROW_DIST_MAX = 31
-FIT_SHIFT = 5
-FIT_MAX = 31
+FIT_SHIFT = 3
+FIT_MAX = 127
 
 GRID = {0: 6, 1: 5, 2: 4}
 BITS = {0: 1, 1: 2, 2: 3}
@@ -175,7 +175,7 @@ def pack_pq(p_rows, q_rows):
 PQ_BITS = POLS * LANES * 4 * PQ_W
 ANGLE_W = 9
 ANGLE_BITS = POLS * LANES * ANGLE_W
-FIT_W = 5
+FIT_W = 7
 FIT_BITS = POLS * LANES * FIT_W
 
 

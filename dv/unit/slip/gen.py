@@ -26,10 +26,13 @@ END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
 # misfit of a segment to the mean of the reference lanes over the superframe before
 WALK = {0: 64, 1: 32}
 FIT_RATIO = (27, 20)
+FIT_FLOOR = 10
 REF_LANES = min(LANES, 8)
-FIT_W = 5
+FIT_W = 7
 FIT_MAX = (1 << FIT_W) - 1
-# misfit of a lane without misfit events, 3 to 5, so that no segment reaches 27/20 of the mean
+# Misfit range of a lane without misfit events, where no segment reaches its bound. Near 4 the floor decides the
+# bound, and near 42 the ratio does.
+QUIET = {"drift_ratio": (40, 45)}
 
 
 def lfsr4(state):
@@ -84,10 +87,12 @@ def fit_reference(fits):
 
 
 def misfit_bound(reference, period, n):
-    """Least misfit sum of a segment whose mean is 27/20 of the mean of the reference: 20 sum REF_LANES n / P >=
-    27 reference."""
+    """Least misfit sum of a segment whose mean is both 27/20 of the mean of the reference and FIT_FLOOR above it:
+    20 sum REF_LANES n / P >= 27 reference and sum REF_LANES n / P >= reference + FIT_FLOOR REF_LANES n."""
     scale = REF_LANES * n // period
-    return -(-FIT_RATIO[0] * reference // (FIT_RATIO[1] * scale))
+    ratio = -(-FIT_RATIO[0] * reference // (FIT_RATIO[1] * scale))
+    floor = -(-reference // scale) + FIT_FLOOR * period
+    return max(ratio, floor)
 
 
 def drift_flags(angle, fit, fmt, period, n, narrow, bound):
@@ -107,7 +112,7 @@ def drift_flags(angle, fit, fmt, period, n, narrow, bound):
     return flags
 
 
-def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound):
+def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound, quiet=(3, 6)):
     """BPS angle relative to the last symbol and misfit of every symbol of one lane and polarization. In 64-QAM the
     angle jitters within 20 units unless the lane walks, and the misfit stays quiet unless set to the segment bound
     plus the value of its event. Other formats get noise, which lds_slip must ignore."""
@@ -118,7 +123,7 @@ def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound):
     angle = np.zeros(n, dtype=np.int64) if walks else rng.integers(-10, 11, n)
     for _, _, _, (start, stop), (sign, delta) in walks:
         angle[start:stop] += sign * (WALK[narrow] + delta)
-    fit = rng.integers(3, 6, n)
+    fit = rng.integers(*quiet, n)
     for _, _, _, segment, delta in (e for e in mine if e[0] == "misfit"):
         start = segment * period
         total = (bound if bound is not None else 10 * period) + delta
@@ -407,6 +412,7 @@ def table_plan(fmt, p_sel, s_half):
     return (fmt, p_sel, s_half, 0.05, events)
 
 
+CASES["drift_ratio"] = CASES["drift"]
 CASES["table"] = [table_plan(0, 1, 0), table_plan(1, 0, 1), table_plan(2, 1, 0)]
 
 
@@ -638,7 +644,8 @@ def build_case(name, plan, outdir):
         bounds = [None] * POLS
         if reference is not None and reference[0] == key:
             bounds = [misfit_bound(reference[1][pol], P_OF[p_sel], n) for pol in range(POLS)]
-        traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow, bounds[pol])
+        traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow, bounds[pol],
+                                QUIET.get(name, (3, 6)))
                    for pol in range(POLS)] for lane in range(LANES)]
         drift = [[drift_flags(*traces[lane][pol], fmt, P_OF[p_sel], n, narrow, bounds[pol]) for pol in range(POLS)]
                  for lane in range(LANES)]
