@@ -27,8 +27,8 @@ package lds_slip_pkg;
   localparam int unsigned WALK_QAM64_NARROW = 32;
   localparam int unsigned FIT_RATIO_NUM = 27;
   localparam int unsigned FIT_RATIO_DEN = 20;
-  // least excess of the mean segment misfit over the reference mean, which decides below a mean of 29
-  localparam int unsigned FIT_FLOOR = 10;
+  // least excess of the mean segment misfit over the reference mean, which decides below a mean of about 34
+  localparam int unsigned FIT_FLOOR = 12;
   localparam int unsigned P_MAX = 128;
   localparam int unsigned FIT_SUM_W = $clog2(P_MAX * ((1 << FIT_W) - 1) + 1);
   localparam int unsigned REF_LANES = (LANES < 8) ? LANES : 8;

@@ -291,11 +291,11 @@ Two statistics are kept for the open segment of every lane and polarization:
 The walk catches a lane that the BPS turns inside the segment. The misfit catches a lane that drifts beyond the test phases, where the angle stays at the outermost test phase and every test phase fits badly. It is judged against the reference R of the polarization, the sum of ``bps_slip_fit`` over lanes 0 to G - 1 and every symbol of the superframe before, with G = 8, or LANES when LANES is below 8. A segment drifts when
 
 - its walk reaches W, 64/512 turn (``WALK_QAM64``), or 32/512 turn with ``BPS.NARROW`` set (``WALK_QAM64_NARROW``), whose test phases span half the range, or
-- its mean misfit is at least 27/20 of the mean of the reference and at least ``FIT_FLOOR`` = 10 above it, ``20 F_s 2^k >= 27 R`` and ``F_s 2^k >= R + 10 G S`` with ``2^k = G S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
+- its mean misfit is at least 27/20 of the mean of the reference and at least ``FIT_FLOOR`` = 12 above it, ``20 F_s 2^k >= 27 R`` and ``F_s 2^k >= R + 12 G S`` with ``2^k = G S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
 
-A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The two conditions are met together when ``20 F_s`` reaches the larger of ``ceil(27 R / 2^k)`` and ``20 (ceil(R / 2^k) + 10 P)``. That bound is formed once per polarization, so each lane compares 20 F_s with it.
+A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The two conditions are met together when ``20 F_s`` reaches the larger of ``ceil(27 R / 2^k)`` and ``20 (ceil(R / 2^k) + 12 P)``. That bound is formed once per polarization, so each lane compares 20 F_s with it.
 
-The floor decides where the mean misfit of the reference lies below 29. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. On the acceptance channel without skew the mean falls from about 37 to about 15 (LANES = 8, superframes 2 to 5), and with the ratio alone the rule added 4.8 % of the segments at LANES = 8 (seed 11 of the table below, 367 of 7,680, every one with under 2 % of its bits wrong). At 0.1T the ratio decides.
+The floor decides where the mean misfit of the reference lies below about 34. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. On the acceptance channel without skew the mean falls from about 37 to about 15 (LANES = 8, superframes 2 to 5), and with the ratio alone the rule added 4.8 % of the segments at LANES = 8 (seed 11 of the table below, 367 of 7,680, every one with under 2 % of its bits wrong). At 0.1T the ratio decides.
 
 A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
 
@@ -339,6 +339,12 @@ The rule was measured in the bit-accurate model with ``python3 dv/model/lock_det
 The rule erases 0.3 % to 0.4 % more segments, most of them partly wrong, and adds 1.1 to 1.7 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
 
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
+
+The misfit part has three known limits:
+
+- R sums every symbol of lanes 0 to G - 1, including symbols of a lost signal. A loss inside those lanes raises R for the next superframe, and the bound rises with it. Zeros on symbols 70 to 169 of lane 0 in the first superframe after a lock leave the wrong last segment of lane 74 of X in the next superframe without erasure (``top_lanes128/track_draw28_gap_64qam``, which fails). The rule that leaves such symbols out of R is not built yet.
+- The BPS window of the symbols closer than M/2 to either end of a sub-block is clipped by the sub-block, so segments 0 and N - 1 sum fewer distances per symbol than the inner segments. On clean traffic their mean misfit is about 0.9 of that of the inner segments, so their bound lies about 10 % higher against their own statistic. The factor depends on M and the channel, so no constant correction was added.
+- R holds across a load of C (``LOAD_C``), a change of ``IQ.FREEZE_X`` or ``IQ.FREEZE_Y``, a commit of the PLL gains and a step of the input level, although each of them moves the misfit of every lane. A rise of the misfit at such a change can erase much of the superframe in which it takes effect, all of it right data, and the raised R then weakens the misfit part in the superframe after it. Software that loads C or changes the gains in 64-QAM should expect one superframe with many erased segments.
 
 Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 14-bit misfit sum and the drift flag of the closed segment (25 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference adds the misfit of the G lanes in one cycle and accumulates it over the superframe, and it is loaded two cycles after the last symbol. The two bounds of each polarization and their larger are registered in two stages from R and the settings of the superframe, and the switch that enables the misfit is decoded with the lane command. Both hold from the fourth symbol of a superframe on, long before the first segment closes.
 

@@ -19,7 +19,9 @@ tight = True
 # mean misfit of a segment to the reference of its polarization, 27/20
 WALK_BOUND = (64, 32)
 FIT_RATIO = (27, 20)
-FIT_FLOOR = 10
+# Least excess of that mean over the reference mean. It decides below a reference mean of about 34, where a segment
+# spreads too widely for the ratio alone.
+FIT_FLOOR = 12
 # lanes whose misfit makes the reference
 REFERENCE_LANES = 8
 # the drift rule, off only for measurements
@@ -158,7 +160,7 @@ def drift(angle, fit, s, p, fmt, narrow, reference):
     BPS angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1.
     The misfit sum adds fit (POLS, LANES, S) over the P symbols of the segment. A segment drifts when its walk reaches
     WALK_BOUND, or when its mean misfit is at least FIT_RATIO times the mean of reference (POLS,), the fit_reference
-    of the superframe before. Without a reference only the walk judges."""
+    of the superframe before, and at least FIT_FLOOR above it. Without a reference only the walk judges."""
     angle = np.asarray(angle, dtype=np.int64)
     fit = np.asarray(fit, dtype=np.int64)
     segments = s // p
@@ -176,7 +178,8 @@ def drift(angle, fit, s, p, fmt, narrow, reference):
             # mean against mean: 20 sum (group S / P) >= 27 reference and sum (group S / P) >= reference + c group S
             total = fit[..., start:start + p].sum(axis=-1) * (group * s // p)
             level = np.asarray(reference)[:, None]
-            flags[..., segment] |= (FIT_RATIO[1] * total >= FIT_RATIO[0] * level) & (total >= level + FIT_FLOOR * group * s)
+            above = total >= level + FIT_FLOOR * group * s
+            flags[..., segment] |= (FIT_RATIO[1] * total >= FIT_RATIO[0] * level) & above
     return flags
 
 

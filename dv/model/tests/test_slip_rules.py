@@ -417,7 +417,7 @@ def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
 def test_misfit_drifts_a_segment_from_its_ratio_to_the_reference(p):
     angle, fit, reference = drift_traces(512, p)
     assert reference.tolist() == [20480, 20480]
-    # 27/20 of the mean of 40 is 54, above the floor of 50, so a segment needs 54 P
+    # 27/20 of the mean of 40 is 54, above the floor of 52, so a segment needs 54 P
     fit[0, 0, p:2 * p] = 54
     fit[1, 0, p:2 * p] = fit[0, 0, p:2 * p]
     fit[1, 0, p] = 53
@@ -442,10 +442,10 @@ def test_the_reference_sums_the_misfit_of_lanes_0_to_7():
     fit = np.full((2, 4, 256), 4, dtype=np.int64)
     reference = slip.fit_reference(fit)
     assert reference.tolist() == [4096, 4096]
-    # the floor decides at this small mean: 4096 / (4 x 256 / 64) + 10 x 64 is 896, against 345.6 from the ratio
-    fit[:, 2, 64:128] = 14
+    # the floor decides at this small mean: 4096 / (4 x 256 / 64) + 12 x 64 is 1024, against 345.6 from the ratio
+    fit[:, 2, 64:128] = 16
     assert np.flatnonzero(slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, 2].any(axis=0)).tolist() == [1]
-    fit[:, 2, 64] = 13
+    fit[:, 2, 64] = 15
     assert not slip.drift(angle, fit, 256, 64, 2, 0, reference).any()
 
 

@@ -26,7 +26,7 @@ END_BOUNDS = {0: (64, 448), 1: (64, 448), 2: (56, 456)}
 # misfit of a segment to the mean of the reference lanes over the superframe before
 WALK = {0: 64, 1: 32}
 FIT_RATIO = (27, 20)
-FIT_FLOOR = 10
+FIT_FLOOR = 12
 REF_LANES = min(LANES, 8)
 FIT_W = 7
 FIT_MAX = (1 << FIT_W) - 1
