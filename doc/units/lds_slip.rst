@@ -295,48 +295,62 @@ The walk catches a lane that the BPS turns inside the segment. The misfit catche
 
 A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The two conditions are met together when ``20 F_s`` reaches the larger of ``ceil(27 R / 2^k)`` and ``20 (ceil(R / 2^k) + 12 P)``. That bound is formed once per polarization, so each lane compares 20 F_s with it.
 
-The floor decides where the mean misfit of the reference lies below about 34. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. On the acceptance channel without skew the mean falls from about 37 to about 15 (LANES = 8, superframes 2 to 5), and with the ratio alone the rule added 4.8 % of the segments at LANES = 8 (seed 11 of the table below, 367 of 7,680, every one with under 2 % of its bits wrong). At 0.1T the ratio decides.
+The floor decides where the mean misfit of the reference lies below about 34. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. Without skew the mean of the acceptance channel falls to less than half its value at 0.1T, and with the ratio alone (``FIT_FLOOR`` set to 0 in the model for the run) the rule added 367 of 7,680 segments at 25.58 dB with seed 11 of the table below, every one with under 2 % of its bits wrong. At 0.1T the ratio decides.
 
 A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
 
-The rule was measured in the bit-accurate model with ``python3 dv/model/lock_detect.py --tight --drift --case CASE --lanes LANES``, which runs a case with and without it and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input (Loose pilots above). The added segments are judged on the run without the rule. The noise draws of the acceptance channel were run with ``--set '{"noise_seed": N}'`` and the case's data and phase seeds, the other rows with ``--case-seeds``, and the LANES = 8 rows with ``--set '{"superframes": 62}'``. Sub-blocks count per polarization.
+The rule was measured in the bit-accurate model with ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 8 --set '{"superframes": 62, "skew": SKEW, "snr_db": SNR}' --case-seeds 11 101 401``, which runs the acceptance channel with the acceptance registers with and without the rule and judges every segment of every output superframe after the first after a lock on the hard decisions of the demapper input (Loose pilots above). The added segments are judged on the run without the rule. Every row covers 2,880 sub-blocks (23,040 segments), and sub-blocks count per polarization.
 
-.. list-table:: Drift rule, 64-QAM at 25.58 dB with the impairment set
+.. list-table:: Drift rule, 64-QAM at LANES = 8 with the impairment set
    :header-rows: 1
-   :widths: 30 12 14 12 16 16
+   :widths: 12 10 18 12 20 16
 
-   * - Case, LANES, seeds
-     - Sub-blocks
+   * - SNR (dB)
+     - Skew
      - Wrong and unerased, without and with the rule
      - Segments added
      - Added with under 1/16 (under 2 %) of their bits wrong
      - Sub-blocks with an added segment
-   * - ``top128_track_64qam``, 128, noise 1, 6, 7, 28, 61, 77, 79, 87, 96
-     - 13,824
-     - 8, 0
-     - 312
-     - 249 (165)
-     - 238 (1.7e-2)
-   * - ``top128_track_64qam``, 128, 11, 21, 31
-     - 4,608
-     - 0, 0
-     - 121
-     - 101 (79)
-     - 92 (2.0e-2)
-   * - ``top128_track_64qam``, 8, 11, 101, 401
-     - 2,880
+   * - 25.58
+     - 0.1T
      - 1, 0
-     - 80
-     - 71 (48)
-     - 67 (2.3e-2)
-   * - ``top_dir_accept_64qam``, 8, reset registers, 11, 101
-     - 1,920
+     - 66 (0.29 %)
+     - 57 (34)
+     - 54
+   * - 24
+     - 0.1T
+     - 1, 0
+     - 71 (0.31 %)
+     - 50 (30)
+     - 54
+   * - 23
+     - 0.1T
+     - 1, 0
+     - 100 (0.43 %)
+     - 74 (32)
+     - 76
+   * - 25.58
+     - 0
      - 0, 0
-     - 61
-     - 51 (21)
-     - 42 (2.2e-2)
+     - 43 (0.19 %)
+     - 38 (36)
+     - 35
+   * - 24
+     - 0
+     - 0, 0
+     - 48 (0.21 %)
+     - 42 (41)
+     - 40
+   * - 23
+     - 0
+     - 0, 0
+     - 40 (0.17 %)
+     - 37 (33)
+     - 36
 
-The rule erases 0.3 % to 0.4 % more segments, most of them partly wrong, and adds 1.1 to 1.7 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). The rule erases 0.17 % to 0.43 % more segments, most of them partly wrong, and adds 1.0 to 1.4 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+
+Before the floor and the 7-bit misfit, the rule left no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87 and 96 of ``top128_track_64qam`` at LANES = 128, where eight were left without it, and the wrong segments of draws 28 and 79 are erased in ``top_lanes128`` with the current rule. The other draws, the LANES = 128 cost and ``top_dir_accept_64qam`` with the reset registers were not run again.
 
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
 

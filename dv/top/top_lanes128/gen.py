@@ -78,6 +78,7 @@ DIRECTED = {
     "noise_return_p64_16qam": "top128_noise_return_p64_16qam",
     "track_draw28_64qam": "top128_track_draw28_64qam",
     "track_draw79_64qam": "top128_track_draw79_64qam",
+    "track_draw28_gap_64qam": "top128_track_draw28_gap_64qam",
 }
 
 # the frozen-C run is judged against the adaptive run
