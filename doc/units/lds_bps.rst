@@ -225,11 +225,11 @@ Each lane stores its distances in a 1R1W RAM of M_MAX = 48 rows of 32 x 6 bits, 
    * - input, test rotations, errors, distances and drop
      - 1,428 flops
    * - argmin stages, with the misfit
-     - 154 flops
+     - 156 flops
    * - winning index and misfit delay
-     - 16 x 10 flops
+     - 16 x 12 flops
    * - misfit after the delay
-     - 4 x 5 flops
+     - 4 x 7 flops
 
 Lane command
 ------------
