@@ -217,7 +217,7 @@ module lds_slip
     if (!rst_n) begin
       ratio_bound_q <= '0;
       floor_bound_q <= '0;
-      fit_bound_q <= '0;
+      fit_bound_q   <= '0;
     end else begin
       logic [REF_SHIFT_W-1:0] shift;
       logic [SCALED_W-1:0] round;
@@ -226,10 +226,11 @@ module lds_slip
       round = (SCALED_W'(1) << shift) - 1'b1;
       for (int pol = 0; pol < POLS; pol++) begin
         logic [FIT_BOUND_W-1:0] mean;
+        logic [FIT_BOUND_W-1:0] floor_sum;
         ratio_bound_q[pol] <= FIT_BOUND_W'((SCALED_W'(FIT_RATIO_NUM * fit_ref_q[pol]) + round) >> shift);
         mean = FIT_BOUND_W'((SCALED_W'(fit_ref_q[pol]) + round) >> shift);
-        floor_bound_q[pol] <= FIT_BOUND_W'(FIT_RATIO_DEN *
-            (mean + (FIT_BOUND_W'(FIT_FLOOR) << frame_q.p_shift)));
+        floor_sum = mean + (FIT_BOUND_W'(FIT_FLOOR) << frame_q.p_shift);
+        floor_bound_q[pol] <= FIT_BOUND_W'(FIT_RATIO_DEN * floor_sum);
         fit_bound_q[pol] <= (ratio_bound_q[pol] > floor_bound_q[pol]) ?
             ratio_bound_q[pol] : floor_bound_q[pol];
       end
