@@ -2036,5 +2036,5 @@ These rows come from a review of the drift rule with the bit-accurate model alon
    * - RD4
      - ``top128_track_64qam`` with skew 0 instead of 0.1T. The mean misfit of the reference falls to about a third, the 5-bit misfit moved in steps of about a quarter of its mean, and the rule erased 4.4 % of the segments at LANES = 128 and up to 7 % at LANES = 8, nearly all right. ``lock_detect.py --tight --drift`` with ``"skew": 0.0`` and 62 superframes, seed 11, added 484 segments, every one with under 2 % of its bits wrong.
      - high
-     - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). The same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 43 of 23,040 without skew and 66 with 0.1T. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
+     - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). The same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 43 of 23,040 without skew and 66 with 0.1T. At LANES = 128 without skew, seed 11 adds 8 of 12,288. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
      - ``slip/drift`` (the floor decides), ``slip/drift_ratio`` (the ratio decides), ``test_the_reference_sums_the_misfit_of_lanes_0_to_7``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, the cost table of the slip chapter

@@ -348,7 +348,7 @@ The rule was measured in the bit-accurate model with ``python3 dv/model/lock_det
      - 37 (33)
      - 36
 
-The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). The rule erases 0.17 % to 0.43 % more segments, most of them partly wrong, and adds 1.0 to 1.4 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). At LANES = 128 without skew, ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"skew": 0.0}' --case-seeds 11`` (eight superframes at 25.58 dB) adds 8 of 12,288 segments, all with under 2 % of their bits wrong, and leaves no wrong segment. The rule erases 0.17 % to 0.43 % more segments, most of them partly wrong, and adds 1.0 to 1.4 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
 
 Before the floor and the 7-bit misfit, the rule left no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87 and 96 of ``top128_track_64qam`` at LANES = 128, where eight were left without it, and the wrong segments of draws 28 and 79 are erased in ``top_lanes128`` with the current rule. The other draws, the LANES = 128 cost and ``top_dir_accept_64qam`` with the reset registers were not run again.
 
