@@ -175,7 +175,9 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
 - A 64-QAM segment with a sixteenth to a quarter of its bits wrong can still leave without erasure where the walk and misfit of its lane stay inside the drift bounds, as on the channel of `top_directed8/head_step_m1g5_64` at other noise seeds (design review HS4).
-- The 64-QAM drift rule erases 0.3 % to 0.4 % more segments on clean traffic at 25.58 dB with the impairment set, and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs (92 of 116 for the best pair), while either of them erased all 116 (Drift in the slip chapter, design review LP6, PS1 and DF1).
+- The 64-QAM drift rule erases 0.17 % to 0.43 % more segments on clean traffic at 23 to 25.58 dB with a skew of 0 or 0.1T, and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs, while either of them erased all (Drift in the slip chapter, design review LP6, PS1, DF1 and RD4).
+- `top_lanes128/track_draw28_gap_64qam` fails, because a loss of signal in lanes 0 to 7 raises the 64-QAM misfit reference of the next superframe, and a wrong segment then leaves without erasure (Drift in the slip chapter, design review RD1).
+- In 64-QAM a C load, a freeze or gain change of C, or a step of the input level can erase much of its superframe by the misfit, and weakens the misfit test in the superframe after it, because the reference comes from the superframe before (design review RD3).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
