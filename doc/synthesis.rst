@@ -217,11 +217,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +21.1
      - 894ad0c and 7950632
    * - ``foe``
-     - 165,343
-     - 21,022
+     - 165,447
+     - 20,987
      - 0
-     - +541.5
-     - a761f5d
+     - +514.6
+     - f3ed47a
    * - ``xpose_in``
      - 22,047
      - 25,460
@@ -287,7 +287,7 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
 
 ``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` read both mends of lds_fsync together, the verify result before a hit (commit 894ad0c) and the energy floor of the hunt heads (commit 7950632), with ``make synth SYN_RUNS="lane_fsync fsync"`` (194 s and 1,473 s, largest process 1.71 GB). The worst path of ``fsync`` runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, as it did before these mends, and that of ``lane_fsync`` from the lag product of a following slot (``ahead_lag``) through 22 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.71 GB.
 
-The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path runs through 38 levels from a head weight to a window term in ``lds_foe_window``. A later commit forms the stripped lag-1 products once for the sums and the step test instead of twice, which changes no logic, and was not synthesized again.
+The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path ran through 38 levels from a head weight to a window term in ``lds_foe_window``, with 165,343 cells, 21,022 um2 and +541.5 ps. The row now holds commit f3ed47a, which forms the stripped lag-1 products once for the sums and the step test instead of twice. It was synthesized with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`` on commit 702fb5e, whose RTL is that of f3ed47a, beside one layout run at a load average of about 3.5 (539 s for ``foe``, 39 s for ``lane_foe``, largest process 1.11 GB). ``lane_foe`` gave the figures of its earlier runs again (8,351 cells, +1118.4 ps). ``foe`` has 104 cells more than before and its worst path runs through 40 levels from a class sum to a window term in ``lds_foe_window``.
 
 The rows of commit cd685c7 read the present RTL of lds_slip, both transposers and lds_mon. It includes the loose 64-QAM pilots of ``lds_slip_lane`` and the end bounds, which ``lds_slip_lane`` and the check of the last lane in ``lds_xpose_out`` take from one function of ``lds_pkg``, with the 64-QAM bound at 7/64 turn. The runs were made with ``make synth NUM_CORES=2 BUILD=build_syn`` beside four layout runs, at a load average of up to 17 on 8 cores, in three commands. The first, with ``SYN_RUNS="lane_slip slip xpose_out"``, failed ``xpose_out`` because its new build folder held no abstracts of the bank and side table slices. The second took ``SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"`` and the third ``SYN_RUNS="lane_xpose_in xpose_in mon"``. The run time is that of the script (synthesis, floorplan and timing report), and the memory is the peak resident set of the largest step in the flow logs.
 
