@@ -247,11 +247,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +304.6
      - 78e178d
    * - ``slip``
-     - 49,974
-     - 6,049
+     - 53,155
+     - 6,386
      - 0
-     - +926.7
-     - cd685c7
+     - +937.6
+     - d8f4457
    * - ``xpose_out``
      - 50,361
      - 51,196
@@ -333,6 +333,8 @@ The rows of commit cd685c7 read the present RTL of lds_slip, both transposers an
      - From ``regs_mon_word`` through 10 levels to ``mon_regs_rdata``.
 
 ``lane_slip`` gave the figures of its run on commit fc18dd7 again, now with its end bound taken from ``lds_pkg``. The source files of both bank slices, the side table slice, ``xpose_in`` and ``mon`` are those of the commits of their earlier rows, and the runs gave the same figures again. ``slip`` has 329 cells fewer and ``xpose_out`` 123 fewer than on the 64-QAM rules of commit fc18dd7, with +926.7 ps against +914.1 ps and +1306.1 ps against +1308.0 ps.
+
+The ``slip`` row of commit d8f4457 holds the QPSK pilot pass margin of one LSB, so that a pilot with a zero component fails in every turn. It was made with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` on commit f2269ed, which differs from d8f4457 only in a comment of ``lds_slip_pkg`` (233 s for ``slip`` and 45 s for ``lane_slip``, largest process 0.78 GB, at a load average of about 10). ``lane_slip`` gave the figures of its row again, because the lane does not read the new margin. ``slip`` has 3,181 cells more than on commit cd685c7. The margins there (0, 48 and 64) had their four low bits at zero in every format, so synthesis removed those bits from the command copies and from the pilot comparisons of every lane, and bit 0 is now live. Its worst path still runs from ``bps_slip_pq`` through 20 levels into the distance stage of a lane.
 
 Results at LANES = 128
 ----------------------
