@@ -76,8 +76,8 @@ The arrays below stay in flops at LANES = 128.
      - Bits at LANES = 128
      - Reason
    * - ``lds_fsync_hunt`` candidate chain up to stage B_MAX
-     - 48,640
-     - Pilots of sub-block 0 are added at most stages, so every stage is read and written every beat. The later heads wait in three ``lds_delay_line`` instances, which are RAM at LANES = 8 (30, 30 and 62 words of 608 bits) and flops at LANES = 128 (1, 1 and 3 beats).
+     - 66,560
+     - Pilots of sub-block 0 are added at most stages, so every stage is read and written every beat. The later heads wait in three ``lds_delay_line`` instances, which are RAM at LANES = 8 (30, 30 and 62 words of 832 bits) and flops at LANES = 128 (1, 1 and 3 beats).
    * - ``lds_fsync_hunt`` coarse history
      - 7,680
      - Every age is read in the same beat to form the lag products.
@@ -175,11 +175,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +803.6
      - 78e178d
    * - ``lane_fsync``
-     - 17,286
-     - 1,958
+     - 17,383
+     - 1,987
      - 0
-     - +356.6
-     - 7950632
+     - +421.6
+     - bedb439
    * - ``lane_slip``
      - 7,572
      - 876
@@ -211,11 +211,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +1074.6
      - 78e178d
    * - ``fsync``
-     - 385,449
-     - 60,837
-     - 30
-     - +21.1
-     - 894ad0c and 7950632
+     - 426,860
+     - 69,795
+     - 39
+     - +6.3
+     - bedb439
    * - ``foe``
      - 165,447
      - 20,987
@@ -285,7 +285,7 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
 
 ``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row reads that estimator and the pair test of the head phase in a stage of its own, on commit 32ef22e of the integration branch (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
 
-``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` read both mends of lds_fsync together, the verify result before a hit (commit 894ad0c) and the energy floor of the hunt heads (commit 7950632), with ``make synth SYN_RUNS="lane_fsync fsync"`` (194 s and 1,473 s, largest process 1.71 GB). The worst path of ``fsync`` runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, as it did before these mends, and that of ``lane_fsync`` from the lag product of a following slot (``ahead_lag``) through 22 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.71 GB.
+``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` hold the balance test of the hunt heads of commit bedb439, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps, the smallest slack of the LANES = 8 runs. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
 
 The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path ran through 38 levels from a head weight to a window term in ``lds_foe_window``, with 165,343 cells, 21,022 um2 and +541.5 ps. The row now holds commit f3ed47a, which forms the stripped lag-1 products once for the sums and the step test instead of twice. It was synthesized with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`` on commit 702fb5e, whose RTL is that of f3ed47a, beside one layout run at a load average of about 3.5 (539 s for ``foe``, 39 s for ``lane_foe``, largest process 1.11 GB). ``lane_foe`` gave the figures of its earlier runs again (8,351 cells, +1118.4 ps). ``foe`` has 104 cells more than before and its worst path runs through 40 levels from a class sum to a window term in ``lds_foe_window``.
 
