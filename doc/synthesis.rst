@@ -151,11 +151,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +490.3
      - ec2ba12
    * - ``lane_bps``
-     - 54,410
-     - 7,264
+     - 54,951
+     - 7,353
      - 4
-     - +473.8
-     - 78e178d
+     - +626.8
+     - 4c78182
    * - ``lane_headphase``
      - 349
      - 54
@@ -241,11 +241,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +874.5
      - e74e99f
    * - ``bps``
-     - 876,470
-     - 117,134
+     - 885,126
+     - 118,550
      - 64
      - +304.6
-     - 78e178d
+     - 4c78182
    * - ``slip``
      - 53,155
      - 6,386
@@ -335,6 +335,8 @@ The rows of commit cd685c7 read the present RTL of lds_slip, both transposers an
 ``lane_slip`` gave the figures of its run on commit fc18dd7 again, now with its end bound taken from ``lds_pkg``. The source files of both bank slices, the side table slice, ``xpose_in`` and ``mon`` are those of the commits of their earlier rows, and the runs gave the same figures again. ``slip`` has 329 cells fewer and ``xpose_out`` 123 fewer than on the 64-QAM rules of commit fc18dd7, with +926.7 ps against +914.1 ps and +1306.1 ps against +1308.0 ps.
 
 The ``slip`` row of commit d8f4457 holds the QPSK pilot pass margin of one LSB, so that a pilot with a zero component fails in every turn. It was made with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` on commit f2269ed, which differs from d8f4457 only in a comment of ``lds_slip_pkg`` (233 s for ``slip`` and 45 s for ``lane_slip``, largest process 0.78 GB, at a load average of about 10). ``lane_slip`` gave the figures of its row again, because the lane does not read the new margin. ``slip`` has 3,181 cells more than on commit cd685c7. The margins there (0, 48 and 64) had their four low bits at zero in every format, so synthesis removed those bits from the command copies and from the pilot comparisons of every lane, and bit 0 is now live. Its worst path still runs from ``bps_slip_pq`` through 20 levels into the distance stage of a lane.
+
+The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to the chosen phase of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
 Results at LANES = 128
 ----------------------
