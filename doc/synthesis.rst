@@ -336,7 +336,7 @@ The rows of commit cd685c7 read the present RTL of lds_slip, both transposers an
 
 The ``slip`` row of commit d8f4457 holds the QPSK pilot pass margin of one LSB, so that a pilot with a zero component fails in every turn. It was made with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` on commit f2269ed, which differs from d8f4457 only in a comment of ``lds_slip_pkg`` (233 s for ``slip`` and 45 s for ``lane_slip``, largest process 0.78 GB, at a load average of about 10). ``lane_slip`` gave the figures of its row again, because the lane does not read the new margin. ``slip`` has 3,181 cells more than on commit cd685c7. The margins there (0, 48 and 64) had their four low bits at zero in every format, so synthesis removed those bits from the command copies and from the pilot comparisons of every lane, and bit 0 is now live. Its worst path still runs from ``bps_slip_pq`` through 20 levels into the distance stage of a lane.
 
-The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to the chosen phase of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
+The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
 Results at LANES = 128
 ----------------------
