@@ -181,11 +181,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +421.6
      - bedb439
    * - ``lane_slip``
-     - 8,633
-     - 995
+     - 9,691
+     - 1,119
      - 0
-     - +796.7
-     - 85e80b8
+     - +893.8
+     - ef2edff
    * - ``lane_xpose_in``
      - 542
      - 2,871
@@ -247,17 +247,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +304.6
      - 4c78182
    * - ``slip``
-     - 63,783
-     - 7,612
+     - 72,044
+     - 8,536
      - 0
-     - +944.4
-     - 85e80b8
+     - +907.5
+     - ef2edff
    * - ``xpose_out``
      - 50,552
      - 51,221
      - 32
      - +1328.0
-     - 85e80b8
+     - 85e80b8 and ef2edff
    * - ``skew``
      - 305,217
      - 37,454
@@ -334,7 +334,7 @@ The rows of commit cd685c7 read the present RTL of lds_slip, both transposers an
 
 ``lane_slip`` gave the figures of its run on commit fc18dd7 again, now with its end bound taken from ``lds_pkg``. The source files of both bank slices, the side table slice, ``xpose_in`` and ``mon`` are those of the commits of their earlier rows, and the runs gave the same figures again. ``slip`` has 329 cells fewer and ``xpose_out`` 123 fewer than on the 64-QAM rules of commit fc18dd7, with +926.7 ps against +914.1 ps and +1306.1 ps against +1308.0 ps.
 
-The rows of commit 85e80b8 hold the drift rule of 64-QAM (the walk of the BPS angle and the BPS misfit of each segment against the reference lanes, with the drift flags on the end write to ``lds_xpose_out``) and the QPSK pilot pass margin of one LSB, so that a pilot with a zero component fails in every turn. They were made with ``make synth SYN_RUNS="lane_slip lane_xpose_out lane_xpose_side slip xpose_out" NUM_CORES=2`` beside two layout runs (443 s in all, largest process 0.86 GB). ``lane_xpose_out`` and ``lane_xpose_side`` gave the figures of their rows again.
+The rows of commits 85e80b8 and ef2edff hold the drift rule of 64-QAM (the walk of the BPS angle and the BPS misfit of each segment against the reference lanes, with the drift flags on the end write to ``lds_xpose_out``) and the two QPSK pilot tests for a lost signal: a pass margin of one LSB on each side, so that a pilot with a zero component fails, and a side sum of at least 32, half the pilot level. ``xpose_out`` was made on commit 85e80b8, whose ``lds_xpose_out`` is that of ef2edff, with ``make synth SYN_RUNS="lane_slip lane_xpose_out lane_xpose_side slip xpose_out" NUM_CORES=2`` (largest process 0.86 GB), and ``lane_xpose_out`` and ``lane_xpose_side`` gave the figures of their rows again. ``lane_slip`` and ``slip`` were made on commit ef2edff with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (largest process 1.04 GB). Both commands ran beside two layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -345,19 +345,19 @@ The rows of commit 85e80b8 hold the drift rule of 64-QAM (the walk of the BPS an
      - Cells of its own
      - Worst path
    * - ``lane_slip``
-     - 47
-     - 8,633
-     - From ``ctl_lane_cmd`` through 24 levels into the distance stage.
+     - 43
+     - 9,691
+     - From ``bps_lane_pq`` through 23 levels into the distance stage.
    * - ``slip``
-     - 245
-     - 63,783
+     - 264
+     - 72,044
      - From ``bps_slip_pq`` through 21 levels into the distance stage of a lane.
    * - ``xpose_out``
      - 61
      - 35,952
      - From ``slip_xout_ctl`` through 4 levels to the buffer select of a side table slice.
 
-``slip`` has 13,809 cells more than on commit cd685c7. The pass margin alone accounts for 3,181 of them (``make synth SYN_RUNS="lane_slip slip"`` on commit f2269ed, which has the margin without the drift rule, gave 53,155 cells and +937.6 ps). The margins before it (0, 48 and 64) had their four low bits at zero in every format, so synthesis removed those bits from the command copies and from the pilot comparisons of every lane, and bit 0 is now live.
+``slip`` has 22,070 cells more than on commit cd685c7. On the way, commit f2269ed (pass margin only) gave 53,155 cells and +937.6 ps, and commit 85e80b8 (pass margin and drift rule) 63,783 cells and +944.4 ps, with ``lane_slip`` at 8,633 cells and +796.7 ps. The margin accounts for 3,181 cells because the margins before it (0, 48 and 64) had their four low bits at zero in every format, so synthesis had removed those bits from the command copies and from the pilot comparisons of every lane. The side sum adds 1,058 cells to ``lane_slip``.
 
 The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
