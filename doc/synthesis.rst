@@ -622,15 +622,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_slip``
      - PASS
      - 6_final
-     - 8,512
-     - 996.1
-     - +477.7 / +1266.8
-     - +45.1 / +37.2
+     - 9,538
+     - 1,119.1
+     - +558.0 / +1324.4
+     - +45.9 / +37.1
      - 0
      - 0
      - pass
-     - 14
-     - 85e80b8
+     - 15
+     - ef2edff
    * - ``regs``
      - PASS
      - 6_final
@@ -752,7 +752,7 @@ The table gives the last run of each block and the commit of the RTL it read. Th
      - 111
      - cd685c7
 
-The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row holds the 64-QAM drift rule of commit 85e80b8 (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, beside synthesis and the ``lane_fsync`` layout), with a router peak of 3.5 GB, and its worst setup path runs through 23 levels from ``ctl_lane_cmd`` into the distance stage. The ``lane_fsync`` row holds the balance test of the hunt heads of commit bedb439 (``make pnr PNR_RUNS=lane_fsync NUM_CORES=3``, beside synthesis and one other layout run at a load average of about 7), with a router peak of 6.0 GB. Its worst setup path runs through 23 levels from ``head_pattern`` to a head sum. The RTL of these blocks is that of the present commit. The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
+The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit ef2edff, with the 64-QAM drift rule and the QPSK side sum (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, beside synthesis and the ``slip`` layout), with a router peak of 3.6 GB, and its worst setup path runs through 20 levels from ``ctl_lane_cmd`` into the distance stage. On commit 85e80b8, before the side sum, the same command gave 8,512 cells, +477.7 ps and +1266.8 ps of setup slack and passed. The ``lane_fsync`` row holds the balance test of the hunt heads of commit bedb439 (``make pnr PNR_RUNS=lane_fsync NUM_CORES=3``, beside synthesis and one other layout run at a load average of about 7), with a router peak of 6.0 GB. Its worst setup path runs through 23 levels from ``head_pattern`` to a head sum. The RTL of these blocks is that of the present commit. The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
 
 ``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the bank runs (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
 
