@@ -752,11 +752,11 @@ The table gives the last run of each block and the commit of the RTL it read. Th
      - 111
      - cd685c7
 
-The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit ef2edff, with the 64-QAM drift rule and the QPSK side sum (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, beside synthesis and the ``slip`` layout), with a router peak of 3.6 GB, and its worst setup path runs through 20 levels from ``ctl_lane_cmd`` into the distance stage. On commit 85e80b8, before the side sum, the same command gave 8,512 cells, +477.7 ps and +1266.8 ps of setup slack and passed. The ``lane_fsync`` row holds the balance test of the hunt heads of commit bedb439 (``make pnr PNR_RUNS=lane_fsync NUM_CORES=3``, beside synthesis and one other layout run at a load average of about 7), with a router peak of 6.0 GB. Its worst setup path runs through 23 levels from ``head_pattern`` to a head sum. The RTL of these blocks is that of the present commit. The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
+The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit ef2edff, with the 64-QAM drift rule and the QPSK side sum (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, beside synthesis and the ``slip`` layout), with a router peak of 3.6 GB, and its worst setup path runs through 20 levels from ``ctl_lane_cmd`` into the distance stage. On commit 85e80b8, before the side sum, the same command gave 8,512 cells, +477.7 ps and +1266.8 ps of setup slack and passed. The ``lane_fsync`` row holds the balance test of the hunt heads of commit bedb439 (``make pnr PNR_RUNS=lane_fsync NUM_CORES=3``, beside synthesis and one other layout run at a load average of about 7), with a router peak of 6.0 GB. Its worst setup path runs through 23 levels from ``head_pattern`` to a head sum. The RTL of ``lds_xpose_out_bank`` is that of the present commit, and that of ``lds_slip`` and ``lds_slip_lane`` has changed since (below). The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
 
 ``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the bank runs (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
 
-``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement.
+``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement. The ``slip`` row reads commit cd685c7, before the QPSK pass margin and side sum and the 64-QAM drift rule, which take the unit from 49,974 to 72,044 cells in synthesis. A layout of ``slip`` on commit ef2edff was started with ``make pnr PNR_RUNS=slip NUM_CORES=3`` and the settings above, and has no result in this table.
 
 ``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
 
