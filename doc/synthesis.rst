@@ -181,11 +181,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +421.6
      - bedb439
    * - ``lane_slip``
-     - 9,691
-     - 1,119
+     - 9,984
+     - 1,145
      - 0
-     - +893.8
-     - ef2edff
+     - +887.3
+     - 6e4d5ee
    * - ``lane_xpose_in``
      - 542
      - 2,871
@@ -358,6 +358,8 @@ The rows of commits 85e80b8 and ef2edff hold the drift rule of 64-QAM (the walk 
      - From ``slip_xout_ctl`` through 4 levels to the buffer select of a side table slice.
 
 ``slip`` has 22,070 cells more than on commit cd685c7. On the way, commit f2269ed (pass margin only) gave 53,155 cells and +937.6 ps, and commit 85e80b8 (pass margin and drift rule) 63,783 cells and +944.4 ps, with ``lane_slip`` at 8,633 cells and +796.7 ps. The margin accounts for 3,181 cells because the margins before it (0, 48 and 64) had their four low bits at zero in every format, so synthesis had removed those bits from the command copies and from the pilot comparisons of every lane. The side sum adds 1,058 cells to ``lane_slip``.
+
+Commit 6e4d5ee widens the BPS misfit to 7 bits with 3 low bits dropped (``FIT_W`` and ``FIT_SHIFT`` of ``lds_pkg``) and adds a floor to the misfit bound of lds_slip. ``lane_slip`` was synthesized on it with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (104 s beside the layout of ``slip`` and a CI run), and its worst path runs from ``ctl_lane_cmd`` through 22 levels into the distance stage. On ef2edff it had 9,691 cells and +893.8 ps. The ``slip``, ``lane_bps`` and ``bps`` rows read the 5-bit misfit of commits ef2edff and 4c78182. Their runs on commit 6e4d5ee were started after the ``lane_slip`` run and have no figure here.
 
 The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
