@@ -76,8 +76,8 @@ The arrays below stay in flops at LANES = 128.
      - Bits at LANES = 128
      - Reason
    * - ``lds_fsync_hunt`` candidate chain up to stage B_MAX
-     - 48,640
-     - Pilots of sub-block 0 are added at most stages, so every stage is read and written every beat. The later heads wait in three ``lds_delay_line`` instances, which are RAM at LANES = 8 (30, 30 and 62 words of 608 bits) and flops at LANES = 128 (1, 1 and 3 beats).
+     - 66,560
+     - Pilots of sub-block 0 are added at most stages, so every stage is read and written every beat. The later heads wait in three ``lds_delay_line`` instances, which are RAM at LANES = 8 (30, 30 and 62 words of 832 bits) and flops at LANES = 128 (1, 1 and 3 beats).
    * - ``lds_fsync_hunt`` coarse history
      - 7,680
      - Every age is read in the same beat to form the lag products.
@@ -151,11 +151,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +490.3
      - ec2ba12
    * - ``lane_bps``
-     - 54,410
-     - 7,264
+     - 54,951
+     - 7,353
      - 4
-     - +473.8
-     - 78e178d
+     - +626.8
+     - 4c78182
    * - ``lane_headphase``
      - 349
      - 54
@@ -175,17 +175,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +803.6
      - 78e178d
    * - ``lane_fsync``
-     - 17,286
-     - 1,958
+     - 17,383
+     - 1,987
      - 0
-     - +356.6
-     - 7950632
+     - +421.6
+     - bedb439
    * - ``lane_slip``
-     - 7,572
-     - 876
+     - 9,984
+     - 1,145
      - 0
-     - +828.6
-     - cd685c7
+     - +887.3
+     - 6e4d5ee
    * - ``lane_xpose_in``
      - 542
      - 2,871
@@ -211,17 +211,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +1074.6
      - 78e178d
    * - ``fsync``
-     - 385,449
-     - 60,837
-     - 30
-     - +21.1
-     - 894ad0c and 7950632
+     - 426,860
+     - 69,795
+     - 39
+     - +6.3
+     - bedb439
    * - ``foe``
-     - 165,343
-     - 21,022
+     - 165,447
+     - 20,987
      - 0
-     - +541.5
-     - a761f5d
+     - +514.6
+     - f3ed47a
    * - ``xpose_in``
      - 22,047
      - 25,460
@@ -241,23 +241,23 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +874.5
      - e74e99f
    * - ``bps``
-     - 876,470
-     - 117,134
+     - 885,126
+     - 118,550
      - 64
      - +304.6
-     - 78e178d
+     - 4c78182
    * - ``slip``
-     - 49,974
-     - 6,049
+     - 72,044
+     - 8,536
      - 0
-     - +926.7
-     - cd685c7
+     - +907.5
+     - ef2edff
    * - ``xpose_out``
-     - 50,361
-     - 51,196
+     - 50,552
+     - 51,221
      - 32
-     - +1306.1
-     - cd685c7
+     - +1328.0
+     - 85e80b8 and ef2edff
    * - ``skew``
      - 305,217
      - 37,454
@@ -285,9 +285,9 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
 
 ``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row reads that estimator and the pair test of the head phase in a stage of its own, on commit 32ef22e of the integration branch (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
 
-``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` read both mends of lds_fsync together, the verify result before a hit (commit 894ad0c) and the energy floor of the hunt heads (commit 7950632), with ``make synth SYN_RUNS="lane_fsync fsync"`` (194 s and 1,473 s, largest process 1.71 GB). The worst path of ``fsync`` runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, as it did before these mends, and that of ``lane_fsync`` from the lag product of a following slot (``ahead_lag``) through 22 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.71 GB.
+``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` hold the balance test of the hunt heads of commit bedb439, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps, the smallest slack of the LANES = 8 runs. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
 
-The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path runs through 38 levels from a head weight to a window term in ``lds_foe_window``. A later commit forms the stripped lag-1 products once for the sums and the step test instead of twice, which changes no logic, and was not synthesized again.
+The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path ran through 38 levels from a head weight to a window term in ``lds_foe_window``, with 165,343 cells, 21,022 um2 and +541.5 ps. The row now holds commit f3ed47a, which forms the stripped lag-1 products once for the sums and the step test instead of twice. It was synthesized with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`` on commit 702fb5e, whose RTL is that of f3ed47a, beside one layout run at a load average of about 3.5 (539 s for ``foe``, 39 s for ``lane_foe``, largest process 1.11 GB). ``lane_foe`` gave the figures of its earlier runs again (8,351 cells, +1118.4 ps). ``foe`` has 104 cells more than before and its worst path runs through 40 levels from a class sum to a window term in ``lds_foe_window``.
 
 The rows of commit cd685c7 read the present RTL of lds_slip, both transposers and lds_mon. It includes the loose 64-QAM pilots of ``lds_slip_lane`` and the end bounds, which ``lds_slip_lane`` and the check of the last lane in ``lds_xpose_out`` take from one function of ``lds_pkg``, with the 64-QAM bound at 7/64 turn. The runs were made with ``make synth NUM_CORES=2 BUILD=build_syn`` beside four layout runs, at a load average of up to 17 on 8 cores, in three commands. The first, with ``SYN_RUNS="lane_slip slip xpose_out"``, failed ``xpose_out`` because its new build folder held no abstracts of the bank and side table slices. The second took ``SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"`` and the third ``SYN_RUNS="lane_xpose_in xpose_in mon"``. The run time is that of the script (synthesis, floorplan and timing report), and the memory is the peak resident set of the largest step in the flow logs.
 
@@ -333,6 +333,35 @@ The rows of commit cd685c7 read the present RTL of lds_slip, both transposers an
      - From ``regs_mon_word`` through 10 levels to ``mon_regs_rdata``.
 
 ``lane_slip`` gave the figures of its run on commit fc18dd7 again, now with its end bound taken from ``lds_pkg``. The source files of both bank slices, the side table slice, ``xpose_in`` and ``mon`` are those of the commits of their earlier rows, and the runs gave the same figures again. ``slip`` has 329 cells fewer and ``xpose_out`` 123 fewer than on the 64-QAM rules of commit fc18dd7, with +926.7 ps against +914.1 ps and +1306.1 ps against +1308.0 ps.
+
+The rows of commits 85e80b8 and ef2edff hold the drift rule of 64-QAM (the walk of the BPS angle and the BPS misfit of each segment against the reference lanes, with the drift flags on the end write to ``lds_xpose_out``) and the two QPSK pilot tests for a lost signal: a pass margin of one LSB on each side, so that a pilot with a zero component fails, and a side sum of at least 32, half the pilot level. ``xpose_out`` was made on commit 85e80b8, whose ``lds_xpose_out`` is that of ef2edff, with ``make synth SYN_RUNS="lane_slip lane_xpose_out lane_xpose_side slip xpose_out" NUM_CORES=2`` (largest process 0.86 GB), and ``lane_xpose_out`` and ``lane_xpose_side`` gave the figures of their rows again. ``lane_slip`` and ``slip`` were made on commit ef2edff with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (largest process 1.04 GB). Both commands ran beside two layout runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Run
+     - Run time (s)
+     - Cells of its own
+     - Worst path
+   * - ``lane_slip``
+     - 43
+     - 9,691
+     - From ``bps_lane_pq`` through 23 levels into the distance stage.
+   * - ``slip``
+     - 264
+     - 72,044
+     - From ``bps_slip_pq`` through 21 levels into the distance stage of a lane.
+   * - ``xpose_out``
+     - 61
+     - 35,952
+     - From ``slip_xout_ctl`` through 4 levels to the buffer select of a side table slice.
+
+``slip`` has 22,070 cells more than on commit cd685c7. On the way, commit f2269ed (pass margin only) gave 53,155 cells and +937.6 ps, and commit 85e80b8 (pass margin and drift rule) 63,783 cells and +944.4 ps, with ``lane_slip`` at 8,633 cells and +796.7 ps. The margin accounts for 3,181 cells because the margins before it (0, 48 and 64) had their four low bits at zero in every format, so synthesis had removed those bits from the command copies and from the pilot comparisons of every lane. The side sum adds 1,058 cells to ``lane_slip``.
+
+Commit 6e4d5ee widens the BPS misfit to 7 bits with 3 low bits dropped (``FIT_W`` and ``FIT_SHIFT`` of ``lds_pkg``) and adds a floor to the misfit bound of lds_slip. ``lane_slip`` was synthesized on it with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (104 s beside the layout of ``slip`` and a CI run), and its worst path runs from ``ctl_lane_cmd`` through 22 levels into the distance stage. On ef2edff it had 9,691 cells and +893.8 ps. The ``slip``, ``lane_bps`` and ``bps`` rows read the 5-bit misfit of commits ef2edff and 4c78182. Their runs on commit 6e4d5ee were started after the ``lane_slip`` run and have no figure here.
+
+The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
 Results at LANES = 128
 ----------------------
@@ -595,15 +624,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_slip``
      - PASS
      - 6_final
-     - 7,461
-     - 877.6
-     - +628.1 / +1349.4
-     - +68.1 / +37.1
+     - 9,538
+     - 1,119.1
+     - +558.0 / +1324.4
+     - +45.9 / +37.1
      - 0
      - 0
      - pass
-     - 17
-     - cd685c7
+     - 15
+     - ef2edff
    * - ``regs``
      - PASS
      - 6_final
@@ -679,15 +708,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_fsync``
      - PASS
      - 6_final
-     - 17,328
-     - 1,972.8
-     - +147.7 / +850.5
-     - +79.5 / +48.7
+     - 17,437
+     - 2,001.6
+     - +181.1 / +872.6
+     - +86.0 / +50.4
      - 0
      - 0
      - pass
-     - 48
-     - cd685c7
+     - 16
+     - bedb439
    * - ``lane_xpose_out``
      - PASS
      - 6_final
@@ -725,12 +754,12 @@ The table gives the last run of each block and the commit of the RTL it read. Th
      - 111
      - cd685c7
 
-The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 3.2 GB (``lane_slip``), 4.1 GB (``lane_xpose_out``), 5.6 GB (``lane_fsync``) and 7.0 GB (``lane_pll``). The RTL of these blocks is that of the present commit. The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
+The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit ef2edff, with the 64-QAM drift rule and the QPSK side sum (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, beside synthesis and the ``slip`` layout), with a router peak of 3.6 GB, and its worst setup path runs through 20 levels from ``ctl_lane_cmd`` into the distance stage. On commit 85e80b8, before the side sum, the same command gave 8,512 cells, +477.7 ps and +1266.8 ps of setup slack and passed. The ``lane_fsync`` row holds the balance test of the hunt heads of commit bedb439 (``make pnr PNR_RUNS=lane_fsync NUM_CORES=3``, beside synthesis and one other layout run at a load average of about 7), with a router peak of 6.0 GB. Its worst setup path runs through 23 levels from ``head_pattern`` to a head sum. The RTL of ``lds_xpose_out_bank`` is that of the present commit, and that of ``lds_slip`` and ``lds_slip_lane`` has changed since (below). The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
 
 ``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the bank runs (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
 
-``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement.
+``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement. The ``slip`` row reads commit cd685c7, before the QPSK pass margin and side sum and the 64-QAM drift rule, which take the unit from 49,974 to 72,044 cells in synthesis. A layout of ``slip`` on commit ef2edff was started with ``make pnr PNR_RUNS=slip NUM_CORES=3`` and the settings above, and has no result in this table.
 
 ``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
 
-``lane_bps`` was not laid out on the present RTL. ``xpose_out`` was started with the settings of ``xpose_in`` on commit a761f5d (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) and stopped in global placement to leave memory for a CI run, so it has no layout. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist.
+``lane_bps`` was not laid out on the present RTL. ``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those of ``slip``, ``xpose_out`` and ``lane_bps`` have not run against any netlist.
