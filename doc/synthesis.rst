@@ -151,11 +151,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +490.3
      - ec2ba12
    * - ``lane_bps``
-     - 54,951
-     - 7,353
+     - 55,393
+     - 7,397
      - 4
-     - +626.8
-     - 4c78182
+     - +640.7
+     - 6e4d5ee
    * - ``lane_headphase``
      - 349
      - 54
@@ -241,17 +241,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +874.5
      - e74e99f
    * - ``bps``
-     - 885,126
-     - 118,550
+     - 892,198
+     - 119,267
      - 64
      - +304.6
-     - 4c78182
+     - 6e4d5ee
    * - ``slip``
-     - 72,044
-     - 8,536
+     - 71,655
+     - 8,478
      - 0
-     - +907.5
-     - ef2edff
+     - +824.7
+     - 6e4d5ee
    * - ``xpose_out``
      - 50,552
      - 51,221
@@ -359,7 +359,7 @@ The rows of commits 85e80b8 and ef2edff hold the drift rule of 64-QAM (the walk 
 
 ``slip`` has 22,070 cells more than on commit cd685c7. On the way, commit f2269ed (pass margin only) gave 53,155 cells and +937.6 ps, and commit 85e80b8 (pass margin and drift rule) 63,783 cells and +944.4 ps, with ``lane_slip`` at 8,633 cells and +796.7 ps. The margin accounts for 3,181 cells because the margins before it (0, 48 and 64) had their four low bits at zero in every format, so synthesis had removed those bits from the command copies and from the pilot comparisons of every lane. The side sum adds 1,058 cells to ``lane_slip``.
 
-Commit 6e4d5ee widens the BPS misfit to 7 bits with 3 low bits dropped (``FIT_W`` and ``FIT_SHIFT`` of ``lds_pkg``) and adds a floor to the misfit bound of lds_slip. ``lane_slip`` was synthesized on it with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (104 s beside the layout of ``slip`` and a CI run), and its worst path runs from ``ctl_lane_cmd`` through 22 levels into the distance stage. On ef2edff it had 9,691 cells and +893.8 ps. The ``slip``, ``lane_bps`` and ``bps`` rows read the 5-bit misfit of commits ef2edff and 4c78182. Their runs on commit 6e4d5ee were started after the ``lane_slip`` run and have no figure here.
+Commit 6e4d5ee widens the BPS misfit to 7 bits with 3 low bits dropped (``FIT_W`` and ``FIT_SHIFT`` of ``lds_pkg``) and adds a floor to the misfit bound of lds_slip, registered in two stages. ``lane_slip``, ``slip``, ``lane_bps`` and ``bps`` were synthesized on it with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (14 min beside a layout and a CI run, largest process 1.05 GB) and ``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2`` (4 min, 0.58 GB), and ``make gate GATE_RUNS="slip xpose_out"`` passes on seeds 1 and 2 with the netlists of that commit. The worst path of ``slip`` runs from ``bps_slip_pq`` through 24 levels into the distance stage of a lane. On commit ef2edff, with the 5-bit misfit, ``slip`` had 72,044 cells and +907.5 ps and ``lane_slip`` 9,691 cells and +893.8 ps, and on commit 4c78182 ``lane_bps`` had 54,951 cells and +626.8 ps.
 
 The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
@@ -624,15 +624,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_slip``
      - PASS
      - 6_final
-     - 9,538
-     - 1,119.1
-     - +558.0 / +1324.4
-     - +45.9 / +37.1
+     - 9,819
+     - 1,146.3
+     - +567.5 / +1316.9
+     - +35.7 / +36.3
      - 0
      - 0
      - pass
-     - 15
-     - ef2edff
+     - 25
+     - 6e4d5ee
    * - ``regs``
      - PASS
      - 6_final
@@ -754,11 +754,11 @@ The table gives the last run of each block and the commit of the RTL it read. Th
      - 111
      - cd685c7
 
-The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit ef2edff, with the 64-QAM drift rule and the QPSK side sum (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, beside synthesis and the ``slip`` layout), with a router peak of 3.6 GB, and its worst setup path runs through 20 levels from ``ctl_lane_cmd`` into the distance stage. On commit 85e80b8, before the side sum, the same command gave 8,512 cells, +477.7 ps and +1266.8 ps of setup slack and passed. The ``lane_fsync`` row holds the balance test of the hunt heads of commit bedb439 (``make pnr PNR_RUNS=lane_fsync NUM_CORES=3``, beside synthesis and one other layout run at a load average of about 7), with a router peak of 6.0 GB. Its worst setup path runs through 23 levels from ``head_pattern`` to a head sum. The RTL of ``lds_xpose_out_bank`` is that of the present commit, and that of ``lds_slip`` and ``lds_slip_lane`` has changed since (below). The other rows were made with ``make pnr PNR_RUNS="iqest lane_foe lane_slip regs lane_pll mon" NUM_CORES=3`` on commit 78e178d and ``make pnr PNR_RUNS="lane_headphase lane_xpose_in lane_xpose_out lane_xpose_side" NUM_CORES=2`` on commit 40bf21e, and ``iqest`` on the 18-bit sum of C of commit e74e99f (largest process 4.6 GB). The RTL of ``lds_foe_lane``, ``lds_regs``, ``lds_mon``, ``lds_iqest``, ``lds_headphase_lane``, ``lds_xpose_in_bank`` and ``lds_xpose_side`` has not changed since those runs, and the packages they read changed only in a type, functions and constants that those modules do not use.
+The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit 6e4d5ee, with the QPSK side sum and the 64-QAM drift rule with the 7-bit misfit (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, 25 min beside synthesis, a layout of ``slip`` and a CI run, largest process 3.8 GB). On commit ef2edff it had passed with +558.0 / +1324.4 ps of setup slack.
 
 ``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the bank runs (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
 
-``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement. The ``slip`` row reads commit cd685c7, before the QPSK pass margin and side sum and the 64-QAM drift rule, which take the unit from 49,974 to 72,044 cells in synthesis. A layout of ``slip`` on commit ef2edff was started with ``make pnr PNR_RUNS=slip NUM_CORES=3`` and the settings above, and has no result in this table.
+``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement. The ``slip`` row reads commit cd685c7, before the QPSK pass margin and side sum and the 64-QAM drift rule, which take the unit from 49,974 to 72,044 cells in synthesis. A layout of ``slip`` on commit ef2edff reached the second repair pass of the detailed router with 2,279 violations at 12.3 GB, and stopped without a result when the process that had started it ended. A layout of ``slip`` on commit 6e4d5ee (``make pnr PNR_RUNS=slip NUM_CORES=4``) was started after it.
 
 ``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
 

@@ -65,18 +65,20 @@ Every figure below names the make target that measured it. Targets are the requi
 | End-to-end latency, gapless | at most 2S + 160 cycles (1184 at S = 512, 672 at S = 256) | 1110 cycles at S = 512 (2S + 86), 598 at S = 256 | `make test`, every case of `dv/top/top_lanes128`, and `dv/top/top_modes8` case `s_double` |
 | Superframes dropped at full rate with a fixed S | none | none over back-to-back superframes, both S | `make test`, `dv/unit/xpose_pair` cases `full_rate`, `full_rate_half` |
 | DP-16QAM acceptance at LANES = 128, imbalance and skew 0.1T, 17.17 dB, 2^20 symbols per polarization, window over the tone's steepest slope | RTL BER at most 1.2 times the floating-point model's | 1.076e-3 (8,807 errors) against the model's 1.002e-3 on the same unerased slots, ratio 1.074 | `make test`, `dv/top/top_lanes128` case `accept16` |
-| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.81e-4 against 8.27e-4, ratio 1.065 (1.051 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
-| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.74e-4 (10,738 errors) against 9.63e-4 (11,831), ratio 0.908, and 2.130e-3 (6,513) against 1.988e-3 (6,079), ratio 1.071, over the 2^18 symbols of `accept64` from the second superframe after the lock | `make test`, cases `accept64_full` and `accept64` (also `dv/run_test.sh dv/top/top_lanes128` with `CASES`) |
+| DP-QPSK acceptance at LANES = 128, 10.43 dB, 2^20 symbols per polarization | ratio at most 1.2 | 8.79e-4 against 8.27e-4, ratio 1.063 (1.055 over the 2^18 symbols of `accept_qpsk`) | `make test`, cases `accept_qpsk_full` and `accept_qpsk` |
+| DP-64QAM acceptance at LANES = 128, 25.58 dB, 2^20 symbols per polarization | ratio at most 1.35 | 8.74e-4 (10,736 errors) against 9.63e-4 (11,831), ratio 0.907, and 2.134e-3 (6,526) against 1.988e-3 (6,079), ratio 1.074, over the 2^18 symbols of `accept64` from the second superframe after the lock | `make test`, cases `accept64_full` and `accept64` (also `dv/run_test.sh dv/top/top_lanes128` with `CASES`) |
 | AWGN only at LANES = 128, 16.54 dB, profile without laser phase noise, 2^20 symbols per polarization after the first superframe after the lock | within 10% of the closed-form 16-QAM BER | not met: 1.126e-3 (9,237 errors in 8,204,376 bits) against 1.000e-3, 12.6% above (1.126 +/- 0.010), every LLR equal to the bit-accurate model | `make test`, case `awgn` |
 | C estimation at LANES = 128 | within 2% (Frobenius) of the floating-point model's converged C within 2^18 symbols | 0.80% (X) and 0.85% (Y), read back through APB | `make test`, case `iq_adaptive` |
 | C frozen at identity at LANES = 128 | a penalty is shown | BER 1.823e-2 against 2.504e-3 adaptive, 7.28 times | `make test`, case `iq_frozen` |
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
+| Reacquisition at LANES = 128 after a loss of signal of one superframe, delivered as zeros or as Gaussian noise of 10 LSB per component (16-QAM and QPSK, S = 256, P = 128 and 64) | data within three superframes | first superframe with data at beat 1536, 512 beats after the return, in `zero_return`, `noise_return_16qam`, `noise_return_qpsk` and `noise_return_p64_16qam` | `make test`, `dv/top/top_lanes128` |
+| 64-QAM acceptance channel at LANES = 128 (`track_64qam` and the noise draws 28 and 79 of eight superframes) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam` and `track_draw79_64qam`, which left one wrong segment each before the drift rule. Not met in `track_draw28_gap_64qam`, in which a loss of signal in lanes 0 to 7 raises the misfit reference (Known issues) | `make test`, `dv/top/top_lanes128` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | not met: 91 of 94 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model; `step_pull_64qam`, `step_end_pull_64qam` and `silence_qpsk` leave slots wrong or unflagged and are listed (Known issues). The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of commit cd685c7 998 of 1,000 draws at LANES = 8 (10000 to 10999) and 100 of 100 at LANES = 128 (10000 to 10099) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. The stress was not run on the model with the turned pair test of the head phase and the stepped heads of lds_foe | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
-| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 21 of 1408 (1.49%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,406 lines, 98.3% of 1,577 branches, 43 of 43 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
+| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 97 of 97 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk` and `noise_return`. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 997 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768, draw 10860 1964.75 against 1536, and draw 10373 (64-QAM, a commit of P and a framing jump, not analysed) 990.375 against 768. LANES = 128 was not run on this model (100 of 100 draws passed on the model of commit cd685c7) | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
+| Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 24 of 1408 (1.70%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,521 lines, 98.3% of 1,612 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
 | CI time | within half an hour on 8 cores | 18 min 22 s from a fresh clone with an empty HOME at commit 5969ec6, on 8 cores shared with two layout runs (load average 8.65 at the end), 697 passed and 4 failed, all four listed | `bash .ci/run` |
@@ -171,7 +173,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
 - `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` and `lane_bps` were not laid out on the present RTL, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above). Every block laid out passes.
-- The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter).
+- The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late, and draw 10373 (64-QAM after a commit of P and a framing jump) brings data 990.375 beats after the jump against 768, which was not analysed.
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
 - A 64-QAM segment with a sixteenth to a quarter of its bits wrong can still leave without erasure where the walk and misfit of its lane stay inside the drift bounds, as on the channel of `top_directed8/head_step_m1g5_64` at other noise seeds (design review HS4).
