@@ -85,29 +85,29 @@ Every figure below names the make target that measured it. Targets are the requi
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit (for `foe` up to the stripped products, now formed once for the sums and the step test of the window, which changes no logic and was not synthesized again), except `top_l8`, which was made on commit 78e178d, before the changes of `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit, except `top_l8`, which was made on commit 78e178d, before the changes of `lds_fsync`, `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_bps`, `lds_bps_lane`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|
 | `lane_pll` | 22,337 | 2,622 | 0 | +490.3 | ec2ba12 |
-| `lane_bps` | 54,410 | 7,264 | 4 | +473.8 | 78e178d |
+| `lane_bps` | 55,393 | 7,397 | 4 | +640.7 | 6e4d5ee |
 | `lane_headphase` | 349 | 54 | 0 | +1718.0 | ec2ba12 |
 | `lane_skew` | 123,876 | 14,950 | 0 | +412.6 | 78e178d |
 | `lane_demap` | 114,840 | 13,687 | 0 | +803.6 | 78e178d |
-| `lane_fsync` | 17,286 | 1,958 | 0 | +356.6 | 7950632 |
-| `lane_slip` | 7,572 | 876 | 0 | +828.6 | cd685c7 |
+| `lane_fsync` | 17,383 | 1,987 | 0 | +421.6 | bedb439 |
+| `lane_slip` | 9,984 | 1,145 | 0 | +887.3 | 6e4d5ee |
 | `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 | cd685c7 |
 | `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 | cd685c7 |
 | `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
-| `fsync` | 385,449 | 60,837 | 30 | +21.1 | 894ad0c and 7950632 |
-| `foe` | 165,343 | 21,022 | 0 | +541.5 | a761f5d |
+| `fsync` | 426,860 | 69,795 | 39 | +6.3 | bedb439 |
+| `foe` | 165,447 | 20,987 | 0 | +514.6 | f3ed47a |
 | `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
 | `pll` | 472,359 | 56,143 | 0 | +420.9 | a349adf |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
-| `bps` | 876,470 | 117,134 | 64 | +304.6 | 78e178d |
-| `slip` | 49,974 | 6,049 | 0 | +926.7 | cd685c7 |
-| `xpose_out` | 50,361 | 51,196 | 32 | +1306.1 | cd685c7 |
+| `bps` | 892,198 | 119,267 | 64 | +304.6 | 6e4d5ee |
+| `slip` | 71,655 | 8,478 | 0 | +824.7 | 6e4d5ee |
+| `xpose_out` | 50,552 | 51,221 | 32 | +1328.0 | 85e80b8 |
 | `skew` | 305,217 | 37,454 | 0 | +412.6 | 78e178d |
 | `demap` | 268,309 | 32,478 | 0 | +802.5 | 78e178d |
 | `mon` | 16,822 | 2,265 | 0 | +954.2 | cd685c7 |
@@ -129,13 +129,13 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. The rows of commit cd685c7 and later read the present RTL of their blocks (`make pnr PNR_RUNS=<runs>` with `NUM_CORES` of 2 or 3, beside other layout runs and tests). The older rows were made on commit 78e178d (the slices on commit 40bf21e) and `iqest` on commit e74e99f, and the module files of those blocks have not changed since (the packages they read changed only in a type, functions and constants that those modules do not use).
+`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. The rows of commit cd685c7 and later read the present RTL of their blocks, except `slip` (`make pnr PNR_RUNS=<runs>` with `NUM_CORES` of 2 or 3, beside other layout runs and tests). The older rows were made on commit 78e178d (the slices on commit 40bf21e) and `iqest` on commit e74e99f, and the module files of those blocks have not changed since (the packages they read changed only in a type, functions and constants that those modules do not use).
 
 | Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `iqest` | PASS | 6_final | 11178 | 1369.8 | 600.4 / 1325.9 | 42.7 / 38.0 | 0 | 0 | pass | 55 | e74e99f |
 | `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 | 78e178d |
-| `lane_slip` | PASS | 6_final | 7461 | 877.6 | 628.1 / 1349.4 | 68.1 / 37.1 | 0 | 0 | pass | 17 | cd685c7 |
+| `lane_slip` | PASS | 6_final | 9819 | 1146.3 | 567.5 / 1316.9 | 35.7 / 36.3 | 0 | 0 | pass | 25 | 6e4d5ee |
 | `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 | 78e178d |
 | `lane_pll` | PASS | 6_final | 21687 | 2591.2 | 282.9 / 1187.5 | 41.5 / 39.8 | 0 | 0 | pass | 44 | a761f5d |
 | `mon` | PASS | 6_final | 16961 | 2353.8 | 630.7 / 1054.5 | 30.3 / 31.9 | 0 | 0 | pass | 27 | 78e178d |
@@ -143,11 +143,11 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 | 40bf21e |
 | `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 | 40bf21e |
 | `lane_xpose_out` | PASS | 6_final | 1796 | 5805.3 | 1388.2 / 1609.3 | 34.4 / 17.0 | 0 | 0 | pass | 26 | cd685c7 |
-| `lane_fsync` | PASS | 6_final | 17328 | 1972.8 | 147.7 / 850.5 | 79.5 / 48.7 | 0 | 0 | pass | 48 | cd685c7 |
+| `lane_fsync` | PASS | 6_final | 17437 | 2001.6 | 181.1 / 872.6 | 86.0 / 50.4 | 0 | 0 | pass | 16 | bedb439 |
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
 | `slip` | PASS | 6_final | 51353 | 6246.5 | 681.8 / 1344.6 | 25.7 / 22.8 | 0 | 0 | pass | 111 | cd685c7 |
 
-`slip` passes at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` was started with the settings of `xpose_in` on commit a761f5d and stopped in placement to leave memory for a CI run, so it has no layout, and neither has `lane_bps` on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+`slip` passed on commit cd685c7 at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB, before the QPSK side sum and the 64-QAM drift rule took the unit from 49,974 to 71,655 cells in synthesis. SLIP_LAYOUT_PLACEHOLDER `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` has no layout on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The two rows of commit cd685c7 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS="xpose_in mon"`, each pair of netlists in one build.
 
@@ -156,13 +156,14 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `regs` | fdc6170 |
 | `skew`, `demap` (around the RTL of their slices) | 78e178d |
 | `iqest` | e74e99f |
-| `fsync` (around the RTL of its lanes) | 894ad0c and 7950632 |
-| `foe` | a761f5d |
+| `fsync` (around the RTL of its lanes) | bedb439 |
+| `foe` | f3ed47a |
 | `pll` with `lane_pll` | a349adf |
-| `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | cd685c7 |
+| `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | 6e4d5ee |
+| `bps` (around the RTL of its lanes, with the 5-bit misfit before the present one) | 4c78182 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
-`bps` and `lane_bps` were not run, because the verilation of `lane_bps` alone had passed 9.8 GB. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
+`lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
