@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 5969ec6, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The later commits change documents, model tools and a model test, and commit f3ed47a changes `rtl/lds_foe.sv` (the stripped lag-1 products of the FOE window formed once for the head sums and the step test, with no change of logic). CI was not run on f3ed47a. Lint, elaboration, the `dv/unit/fsync` cases and the 13 FOE cases of `dv/top/top_directed8` passed on it.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit d6123f2, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The commits after it change documents only.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -81,7 +81,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,521 lines, 98.3% of 1,612 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 18 min 22 s from a fresh clone with an empty HOME at commit 5969ec6, on 8 cores shared with two layout runs (load average 8.65 at the end), 697 passed and 4 failed, all four listed | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 10 min 50 s from a fresh clone with an empty HOME at commit d6123f2, on 8 cores shared with a layout run of four threads, 732 passed and 2 failed, both listed | `bash .ci/run` |
 
 ### Synthesis and layout
 
