@@ -298,6 +298,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Draws 10000 to 10999 at LANES = 8 and 10000 to 10099 at LANES = 128, and the draws late or failing on the model of commit 415ea4d, on the model of commit cd685c7 (64-QAM end bound at 7/64 turn), judged with the moved check
      - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``, ``make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2``, each of draws 10840, 10860, 11814, 11845, 12329 and 12935 at LANES = 8 and 11056, 11209 and 11268 at LANES = 128 alone with ``COUNT=1``, and ``python3 dv/model/stress_rules.py N`` for every failing draw
      - At LANES = 8, 998 of 1,000 draws pass, and at LANES = 128 all 100. No draw leaves a segment wrong or a moved data slot without erasure, and the six listed LANES = 8 draws leave none with any one rule switched off either. A first pass of both runs without the moved check gave the same verdicts and totals. The six listed LANES = 8 draws still bring data late by the beats of commit 415ea4d, and each passes with one rule switched off. Draw 10840 (QPSK, a framing jump) brings data 857.125 beats after the jump against 768. The unrefined acquisition after the jump ends at -2,067 words with the carrier near 6,144, about 400 MHz or half an alias off at P = 64, and tracking keeps the word there. Without the step bound of lds_foe the window across the jump (coarse angle -179,217 against c of 13,848) is applied first, its refined word of 5,961 lies near the carrier by chance and the acquisition keeps it, so data come 601.125 beats after the jump. The bound drops that window as intended, and the delay comes from the acquisition word. Draw 10860 (QPSK, a commit of S and a jump) brings data 1964.75 beats after the jump against 1536. The lanes of the second superframe after the relock pull in and fail pilots in other turns in seven of eight lanes, so the erasure of shifted lanes erases it whole, as in design review SL7. Without that rule, or without the carried QPSK acquisition window, after which no lane of that superframe shows foreign pilots, data come 1452.75 beats after the jump. Draw 11814 (QPSK, a commit from S = 512 to 256 at P = 128) brings data exactly 768 beats after the commit. Its lanes pull in during segment 0 of the first superframe after the commit, and at N = 2 the held lock flags, which clear only after two quiet segments, erase segment 1 as well, so that superframe leaves wholly erased. Without held flags data come 512 beats after the commit. Draws 11845 (QPSK, a foreign seed, 768 beats after the return of the own seed against 768) and 12329 (QPSK, an insertion, 785.5 against 768) erase the whole superframe after the first one after the relock, and without the carried QPSK acquisition window that superframe leaves with data (512 and 529.5 beats). In both the word after the relock lies 8,800 to 13,600 words (430 to 660 MHz) above the 6,144 of the 300 MHz offset. Draw 12935 (64-QAM, a foreign seed) brings data 2048 beats after the return of the own seed against 1536. After the relock nearly every lane shows foreign pilots in every superframe to the end of the stream while the word lies 3,500 to 4,000 words (170 to 190 MHz) above that of the offset, so the erasure of shifted lanes erases those superframes whole but one, which leaves 20 % of its slots. Without the rule 12 % to 56 % of each leave, and data come 1024 beats after the return. The three LANES = 128 draws pass. The latest data of a passing draw came at 0.9985 of the limit at LANES = 8 (draw 10480, a deletion) and at 0.9964 at LANES = 128 (draw 10034, a framing jump).
+   * - Draws 10000 to 10999 at LANES = 8 on the model of commit d6123f2 (hunt balance test, QPSK pilot side sum, 64-QAM drift rule)
+     - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
+     - 997 of 1,000 draws pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 bring data late as on commit cd685c7, and draw 10373 (64-QAM at 25.5 dB, S = 256, P = 32, a commit of P and a framing jump) brings data 990.375 beats after the jump against 768, which was not analysed. LANES = 128 was not run on this model.
 
 Phase-step probe
 ----------------
