@@ -147,7 +147,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
 | `slip` | PASS | 6_final | 51353 | 6246.5 | 681.8 / 1344.6 | 25.7 / 22.8 | 0 | 0 | pass | 111 | cd685c7 |
 
-`slip` passed on commit cd685c7 at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB, before the QPSK side sum and the 64-QAM drift rule took the unit from 49,974 to 71,655 cells in synthesis. SLIP_LAYOUT_PLACEHOLDER `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` has no layout on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+`slip` passed on commit cd685c7 at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB, before the QPSK side sum and the 64-QAM drift rule took the unit from 49,974 to 71,655 cells in synthesis. A layout of `slip` on the present RTL (commit 6e4d5ee) was started and has no result here. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` has no layout on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The two rows of commit cd685c7 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS="xpose_in mon"`, each pair of netlists in one build.
 
