@@ -173,7 +173,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` and `lane_bps` were not laid out on the present RTL, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above). Every block laid out passes.
+- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` and `lane_bps` were not laid out on the present RTL, the layout of `slip` on the present RTL did not finish in the time of its run, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above). Every block laid out passes.
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late, and draw 10373 (64-QAM after a commit of P and a framing jump) brings data 990.375 beats after the jump against 768, which was not analysed.
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
