@@ -73,7 +73,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Reacquisition at LANES = 128 after a loss of signal of one superframe, delivered as zeros or as Gaussian noise of 10 LSB per component (16-QAM and QPSK, S = 256, P = 128 and 64) | data within three superframes | first superframe with data at beat 1536, 512 beats after the return, in `zero_return`, `noise_return_16qam`, `noise_return_qpsk` and `noise_return_p64_16qam` | `make test`, `dv/top/top_lanes128` |
-| 64-QAM acceptance channel at LANES = 128 (`track_64qam` and the noise draws 28 and 79 of eight superframes) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam` and `track_draw79_64qam`, which left one wrong segment each before the drift rule. Not met in `track_draw28_gap_64qam`, in which a loss of signal in lanes 0 to 7 raises the misfit reference (Known issues) | `make test`, `dv/top/top_lanes128` |
+| 64-QAM acceptance channel at LANES = 128 (`track_64qam` and the noise draws 28 and 79 of eight superframes) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam` and `track_draw79_64qam`, and the last two each left one wrong segment before the drift rule. Not met in `track_draw28_gap_64qam`, in which a loss of signal in lanes 0 to 7 raises the misfit reference (Known issues) | `make test`, `dv/top/top_lanes128` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 97 of 97 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk` and `noise_return`. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 997 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768, draw 10860 1964.75 against 1536, and draw 10373 (64-QAM, a commit of P and a framing jump, not analysed) 990.375 against 768. LANES = 128 was not run on this model (100 of 100 draws passed on the model of commit cd685c7) | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
