@@ -141,18 +141,26 @@ module lds_slip
     end
   end
 
-  // Misfit reference: the misfit sum of lanes 0 to REF_LANES - 1 of each polarization over the last
-  // superframe. It holds for the next superframe with the same format, framing and BPS settings
-  // that is not the first after a lock.
-  localparam int unsigned FIT_LINE_W = $clog2(REF_LANES * ((1 << FIT_W) - 1) + 1);
+  // Misfit reference. At every segment close the segment sums of lanes 0 to REF_LANES - 1 of each
+  // polarization are ranked, and the REF_KEEP sums in the middle are added up over the superframe, so
+  // that one or two reference lanes without signal leave it unchanged. It holds for the next
+  // superframe with the same format, framing and BPS settings that is not the first after a lock.
+  localparam int unsigned REF_STAGES = 5;
+  localparam int unsigned RANK_W = $clog2(REF_LANES + 1);
   localparam int unsigned REF_SHIFT_W = 4;
 
-  logic [POLS-1:0][FIT_LINE_W-1:0] fit_line_q;
+  logic [POLS-1:0][REF_LANES-1:0][FIT_SUM_W-1:0] lane_ref_fit;
+  logic fit_take;
+  logic [POLS-1:0][REF_LANES-1:0][FIT_SUM_W-1:0] fit_seg_q;
+  logic [POLS-1:0][REF_LANES-1:0][REF_LANES-1:0] fit_order_q;
+  logic [POLS-1:0][REF_LANES-1:0] fit_keep_q;
+  logic [POLS-1:0][FIT_REF_W-1:0] fit_middle_q;
   logic [POLS-1:0][FIT_REF_W-1:0] fit_total_q;
   logic [POLS-1:0][FIT_REF_W-1:0] fit_ref_q;
-  logic fit_valid_q;
-  logic fit_first_q;
-  logic [2:1] fit_last_q;
+  logic [REF_STAGES:1] fit_step_q;
+  logic [REF_STAGES-1:1] fit_open_q;
+  logic [REF_STAGES:1] fit_close_q;
+  logic fit_last_q;
   logic fit_locked_q;
   frame_t fit_key_q;
   frame_t fit_ref_key_q;
@@ -160,43 +168,86 @@ module lds_slip
   logic fit_on;
   logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound;
 
+  // The lanes hold the sum of the closed segment in the cycle of its closing pilot, and the sum of
+  // the last segment from the cycle after the last symbol until the next valid symbol.
+  assign fit_take = body_q[1] || fit_last_q;
+
+  // lanes ranked ahead of each lane, equal sums by lane number
+  function automatic logic [REF_LANES-1:0][REF_LANES-1:0] order_of(
+      input logic [REF_LANES-1:0][FIT_SUM_W-1:0] sums);
+    logic [REF_LANES-1:0][REF_LANES-1:0] ahead;
+    ahead = '0;
+    for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
+      for (int unsigned other = lane + 1; other < REF_LANES; other++) begin
+        ahead[other][lane] = sums[lane] >= sums[other];
+        ahead[lane][other] = !ahead[other][lane];
+      end
+    end
+    return ahead;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fit_valid_q <= 1'b0;
-      fit_first_q <= 1'b0;
-      fit_last_q <= '0;
+      fit_step_q <= '0;
+      fit_open_q <= '0;
+      fit_close_q <= '0;
+      fit_last_q <= 1'b0;
       fit_locked_q <= 1'b0;
       fit_key_q <= '0;
       fit_ref_key_q <= '0;
       fit_ref_valid_q <= 1'b0;
-      fit_line_q <= '0;
+      fit_seg_q <= '0;
+      fit_order_q <= '0;
+      fit_keep_q <= '0;
+      fit_middle_q <= '0;
       fit_total_q <= '0;
       fit_ref_q <= '0;
     end else begin
-      fit_valid_q <= bps_slip_ctl.valid;
-      fit_first_q <= bps_slip_ctl.valid && bps_slip_ctl.first;
-      fit_last_q  <= {fit_last_q[1], bps_slip_ctl.valid && bps_slip_ctl.last};
+      fit_step_q  <= {fit_step_q[REF_STAGES-1:1], fit_take};
+      fit_open_q  <= {fit_open_q[REF_STAGES-2:1], body_q[1] && seg_q[1] == '0};
+      fit_close_q <= {fit_close_q[REF_STAGES-1:1], fit_last_q};
+      fit_last_q  <= bps_slip_ctl.valid && bps_slip_ctl.last;
       if (bps_slip_ctl.valid && bps_slip_ctl.first) begin
         fit_locked_q <= bps_slip_tag.hdr.first_after_lock;
       end
       if (bps_slip_ctl.valid && bps_slip_ctl.last) begin
         fit_key_q <= frame_q;
       end
+
+      // segment sums, their order, the middle ranks and their sum
+      if (fit_take) begin
+        fit_seg_q <= lane_ref_fit;
+      end
       for (int pol = 0; pol < POLS; pol++) begin
-        logic [FIT_LINE_W-1:0] line;
-        line = '0;
-        for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
-          line = line + FIT_LINE_W'(bps_slip_fit[pol][lane]);
+        if (fit_step_q[1]) begin
+          fit_order_q[pol] <= order_of(fit_seg_q[pol]);
         end
-        fit_line_q[pol] <= line;
-        if (fit_valid_q) begin
-          fit_total_q[pol] <= (fit_first_q ? '0 : fit_total_q[pol]) + FIT_REF_W'(fit_line_q[pol]);
+        if (fit_step_q[2]) begin
+          for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
+            logic [RANK_W-1:0] rank;
+            rank = '0;
+            for (int unsigned other = 0; other < REF_LANES; other++) begin
+              rank = rank + RANK_W'(fit_order_q[pol][lane][other]);
+            end
+            fit_keep_q[pol][lane] <= rank >= RANK_W'(REF_DROP) && rank < RANK_W'(REF_LANES - REF_DROP);
+          end
         end
-        if (fit_last_q[2]) begin
+        if (fit_step_q[3]) begin
+          logic [FIT_REF_W-1:0] middle;
+          middle = '0;
+          for (int unsigned lane = 0; lane < REF_LANES; lane++) begin
+            middle = middle + (fit_keep_q[pol][lane] ? FIT_REF_W'(fit_seg_q[pol][lane]) : '0);
+          end
+          fit_middle_q[pol] <= middle;
+        end
+        if (fit_step_q[4]) begin
+          fit_total_q[pol] <= (fit_open_q[4] ? '0 : fit_total_q[pol]) + fit_middle_q[pol];
+        end
+        if (fit_step_q[5] && fit_close_q[5]) begin
           fit_ref_q[pol] <= fit_total_q[pol];
         end
       end
-      if (fit_last_q[2]) begin
+      if (fit_step_q[5] && fit_close_q[5]) begin
         fit_ref_key_q   <= fit_key_q;
         fit_ref_valid_q <= 1'b1;
       end
@@ -204,7 +255,7 @@ module lds_slip
   end
 
   // A segment misfits when 20 sum 2^k >= 27 ref and sum 2^k >= ref + FIT_FLOOR 2^k P, with
-  // 2^k = REF_LANES S / P, that is when 20 sum reaches the larger of ceil(27 ref / 2^k) and
+  // 2^k = REF_KEEP S / P, that is when 20 sum reaches the larger of ceil(27 ref / 2^k) and
   // 20 (ceil(ref / 2^k) + FIT_FLOOR P). The bound follows frame_q by two cycles, which the first
   // segment close, P symbols into the superframe, never sees.
   localparam int unsigned SCALED_W = FIT_BOUND_W + REF_SHIFT_MIN + 4;
@@ -221,7 +272,7 @@ module lds_slip
     end else begin
       logic [REF_SHIFT_W-1:0] shift;
       logic [SCALED_W-1:0] round;
-      shift = REF_SHIFT_W'($clog2(REF_LANES) + $clog2(S_MAX)) - REF_SHIFT_W'(frame_q.s_half) -
+      shift = REF_SHIFT_W'($clog2(REF_KEEP) + $clog2(S_MAX)) - REF_SHIFT_W'(frame_q.s_half) -
           REF_SHIFT_W'(frame_q.p_shift);
       round = (SCALED_W'(1) << shift) - 1'b1;
       for (int pol = 0; pol < POLS; pol++) begin
@@ -397,6 +448,10 @@ module lds_slip
     logic [POLS-1:0][END_W-1:0] sum_end;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [POLS-1:0] drift_end;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the reference lanes give their segment sums
+    logic [POLS-1:0][FIT_SUM_W-1:0] ref_fit;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     lds_slip_lane u_lane (
         .clk              (clk),
@@ -416,7 +471,8 @@ module lds_slip
         .lane_stat_erased (erased),
         .lane_end_fail    (fail_end),
         .lane_end_sum     (sum_end),
-        .lane_end_drift   (drift_end)
+        .lane_end_drift   (drift_end),
+        .lane_ref_fit     (ref_fit)
     );
 
     for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
@@ -429,6 +485,9 @@ module lds_slip
       assign lock_side[pol][lane] = write_q && !write_last_q && pll_slip_lock[pol][lane][write_seg_q[0]];
       assign lock_end[pol][lane] = pll_slip_lock[pol][lane][1];
       assign end_drift[pol][lane] = drift_end[pol];
+      if (lane < REF_LANES) begin : g_ref
+        assign lane_ref_fit[pol][lane] = ref_fit[pol];
+      end
       assign stat_erased[pol][lane] = erased[pol] + 2'(end_q && end_fail[pol][lane]) +
           2'(end_q && drift_end[pol]) + 2'(lock_side[pol][lane] && !erase[pol]);
 

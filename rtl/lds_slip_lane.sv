@@ -2,24 +2,25 @@ module lds_slip_lane
   import lds_pkg::*;
   import lds_slip_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  slip_cmd_t                         ctl_lane_cmd,
-    input  logic      [LFSR_W-1:0]            tag_lane_lfsr,
-    input  pq_t       [  POLS-1:0]            bps_lane_pq,
-    input  logic      [  POLS-1:0][END_W-1:0] pll_lane_end,
-    input  logic      [  POLS-1:0][END_W-1:0] bps_lane_angle,
-    input  logic      [  POLS-1:0][FIT_W-1:0] bps_lane_fit,
-    output logic      [  POLS-1:0][      1:0] lane_side_turn,
-    output logic      [  POLS-1:0]            lane_side_erase,
-    output logic      [  POLS-1:0][  SEG_W:0] lane_side_cut,
-    output logic      [  POLS-1:0]            lane_side_foreign,
-    output logic      [  POLS-1:0]            lane_stat_slip,
-    output logic      [  POLS-1:0]            lane_stat_fail,
-    output logic      [  POLS-1:0][      1:0] lane_stat_erased,
-    output logic      [  POLS-1:0]            lane_end_fail,
-    output logic      [  POLS-1:0][END_W-1:0] lane_end_sum,
-    output logic      [  POLS-1:0]            lane_end_drift
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  slip_cmd_t                             ctl_lane_cmd,
+    input  logic      [LFSR_W-1:0]                tag_lane_lfsr,
+    input  pq_t       [  POLS-1:0]                bps_lane_pq,
+    input  logic      [  POLS-1:0][    END_W-1:0] pll_lane_end,
+    input  logic      [  POLS-1:0][    END_W-1:0] bps_lane_angle,
+    input  logic      [  POLS-1:0][    FIT_W-1:0] bps_lane_fit,
+    output logic      [  POLS-1:0][          1:0] lane_side_turn,
+    output logic      [  POLS-1:0]                lane_side_erase,
+    output logic      [  POLS-1:0][      SEG_W:0] lane_side_cut,
+    output logic      [  POLS-1:0]                lane_side_foreign,
+    output logic      [  POLS-1:0]                lane_stat_slip,
+    output logic      [  POLS-1:0]                lane_stat_fail,
+    output logic      [  POLS-1:0][          1:0] lane_stat_erased,
+    output logic      [  POLS-1:0]                lane_end_fail,
+    output logic      [  POLS-1:0][    END_W-1:0] lane_end_sum,
+    output logic      [  POLS-1:0]                lane_end_drift,
+    output logic      [  POLS-1:0][FIT_SUM_W-1:0] lane_ref_fit
 );
 
   /*verilator no_inline_module*/
@@ -70,10 +71,10 @@ module lds_slip_lane
     return diff >= bound && diff <= END_W'(0) - bound;
   endfunction
 
-  // mean misfit of a segment at least FIT_RATIO_NUM / FIT_RATIO_DEN of the reference
-  function automatic logic misfit(input logic [FIT_SUM_W-1:0] sum,
-                                  input logic [FIT_BOUND_W-1:0] bound);
-    return FIT_BOUND_W'(FIT_RATIO_DEN * sum) >= bound;
+  // segment walked, or its mean misfit at least FIT_RATIO_NUM / FIT_RATIO_DEN of the reference
+  function automatic logic drifted(input logic walk, input logic [FIT_SUM_W-1:0] sum,
+                                   input logic fit_on, input logic [FIT_BOUND_W-1:0] bound);
+    return walk || (fit_on && FIT_BOUND_W'(FIT_RATIO_DEN * sum) >= bound);
   endfunction
 
   // pilot bits, four lfsr steps per pilot position
@@ -312,9 +313,10 @@ module lds_slip_lane
         bps_lane_angle[pol], open_angle_q, ctl_lane_cmd.narrow
     );
     assign fit_sum = fit_sum_q + FIT_SUM_W'(bps_lane_fit[pol]);
-    assign drift_end = walk_q || walk_far || (ctl_lane_cmd.fit_on && misfit(
-        fit_sum, ctl_lane_cmd.fit_bound[pol]
-    ));
+    assign drift_end = drifted(
+        walk_q || walk_far, fit_sum, ctl_lane_cmd.fit_on, ctl_lane_cmd.fit_bound[pol]
+    );
+    assign lane_ref_fit[pol] = fit_sum_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -327,9 +329,9 @@ module lds_slip_lane
           open_angle_q <= bps_lane_angle[pol];
           walk_q <= 1'b0;
           fit_sum_q <= FIT_SUM_W'(bps_lane_fit[pol]);
-          drift_closed_q <= walk_q || walk_far || (ctl_lane_cmd.fit_on && misfit(
-              fit_sum_q, ctl_lane_cmd.fit_bound[pol]
-          ));
+          drift_closed_q <= drifted(
+              walk_q || walk_far, fit_sum_q, ctl_lane_cmd.fit_on, ctl_lane_cmd.fit_bound[pol]
+          );
         end else begin
           walk_q <= walk_q || walk_far;
           fit_sum_q <= fit_sum;

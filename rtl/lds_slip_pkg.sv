@@ -32,9 +32,12 @@ package lds_slip_pkg;
   localparam int unsigned P_MAX = 128;
   localparam int unsigned FIT_SUM_W = $clog2(P_MAX * ((1 << FIT_W) - 1) + 1);
   localparam int unsigned REF_LANES = (LANES < 8) ? LANES : 8;
-  localparam int unsigned FIT_REF_W = $clog2(REF_LANES * S_MAX * ((1 << FIT_W) - 1) + 1);
-  // the reference scale 2^k, k = log2(REF_LANES S / P), is at least 2^REF_SHIFT_MIN
-  localparam int unsigned REF_SHIFT_MIN = $clog2(REF_LANES) + $clog2(S_MAX / 2) - $clog2(P_MAX);
+  // at every segment close the REF_DROP largest and smallest sums of the reference lanes are left out
+  localparam int unsigned REF_DROP = (REF_LANES < 4) ? 0 : REF_LANES / 4;
+  localparam int unsigned REF_KEEP = REF_LANES - 2 * REF_DROP;
+  localparam int unsigned FIT_REF_W = $clog2(REF_KEEP * S_MAX * ((1 << FIT_W) - 1) + 1);
+  // the reference scale 2^k, k = log2(REF_KEEP S / P), is at least 2^REF_SHIFT_MIN
+  localparam int unsigned REF_SHIFT_MIN = $clog2(REF_KEEP) + $clog2(S_MAX / 2) - $clog2(P_MAX);
   localparam int unsigned FIT_BOUND_W = $clog2(
       FIT_RATIO_NUM * (2 ** FIT_REF_W) + 1
   ) - REF_SHIFT_MIN;

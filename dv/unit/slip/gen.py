@@ -28,6 +28,9 @@ WALK = {0: 64, 1: 32}
 FIT_RATIO = (27, 20)
 FIT_FLOOR = 12
 REF_LANES = min(LANES, 8)
+# the largest and smallest segment sums of the reference lanes that every segment close leaves out
+REF_DROP = REF_LANES // 4 if REF_LANES >= 4 else 0
+REF_KEEP = REF_LANES - 2 * REF_DROP
 FIT_W = 7
 FIT_MAX = (1 << FIT_W) - 1
 # Misfit range of a lane without misfit events, where no segment reaches its bound. Near 4 the floor decides the
@@ -81,15 +84,23 @@ def slicer_match(c, target, fmt):
     return slicer(c[0], fmt) == target[0] and slicer(c[1], fmt) == target[1]
 
 
-def fit_reference(fits):
-    """fits[lane][pol][j] of one superframe: the misfit sum of each polarization over the reference lanes."""
-    return [sum(int(np.sum(fits[lane][pol])) for lane in range(REF_LANES)) for pol in range(POLS)]
+def fit_reference(fits, period, n):
+    """fits[lane][pol][j] of one superframe: per polarization, the segment sums of the reference lanes with the
+    REF_DROP largest and smallest of every segment left out, added over the segments."""
+    reference = []
+    for pol in range(POLS):
+        total = 0
+        for start in range(0, n, period):
+            sums = sorted(int(np.sum(fits[lane][pol][start:start + period])) for lane in range(REF_LANES))
+            total += sum(sums[REF_DROP:REF_LANES - REF_DROP])
+        reference.append(total)
+    return reference
 
 
 def misfit_bound(reference, period, n):
     """Least misfit sum of a segment whose mean is both 27/20 of the mean of the reference and FIT_FLOOR above it:
-    20 sum REF_LANES n / P >= 27 reference and sum REF_LANES n / P >= reference + FIT_FLOOR REF_LANES n."""
-    scale = REF_LANES * n // period
+    20 sum REF_KEEP n / P >= 27 reference and sum REF_KEEP n / P >= reference + FIT_FLOOR REF_KEEP n."""
+    scale = REF_KEEP * n // period
     ratio = -(-FIT_RATIO[0] * reference // (FIT_RATIO[1] * scale))
     floor = -(-reference // scale) + FIT_FLOOR * period
     return max(ratio, floor)
@@ -124,6 +135,8 @@ def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound, quiet=(3
     for _, _, _, (start, stop), (sign, delta) in walks:
         angle[start:stop] += sign * (WALK[narrow] + delta)
     fit = rng.integers(*quiet, n)
+    for _, _, _, segment, value in (e for e in mine if e[0] == "level"):
+        fit[segment * period:(segment + 1) * period] = value
     for _, _, _, segment, delta in (e for e in mine if e[0] == "misfit"):
         start = segment * period
         total = (bound if bound is not None else 10 * period) + delta
@@ -247,6 +260,7 @@ def quantize(v):
 #     value[1] with random signs and q'' is p'' turned by a quarter turn
 #   walk: the BPS angle lies value = (sign, d) times the walk bound plus d away from symbol[0] to symbol[1] - 1
 #   misfit: the misfit of segment symbol sums to its bound from the reference plus value
+#   level: the misfit of every symbol of segment symbol is value
 # A superframe may add BPS.NARROW after its events.
 # Without endsum, the end sum is the quarter turns that the last symbol still needs after the applied turn, plus
 # noise within 40 units.
@@ -413,6 +427,35 @@ def table_plan(fmt, p_sel, s_half):
 
 
 CASES["drift_ratio"] = CASES["drift"]
+
+
+def reference_plan():
+    """Reference lanes with lost signal or equal sums, and segments at their bound and one below it after them."""
+    hot = []
+    for s in range(8):
+        if s == 5:
+            hot += [("level", lane, 0, s, 20) for lane in range(LANES)]
+        else:
+            hot += [("level", s % 4, 0, s, 127), ("level", (s + 1) % 4, 0, s, 0)]
+        if s == 2:
+            hot.append(("level", 0, 0, s, 0))
+        hot.append(("level", 1, 1, s, 120))
+        if s < 4:
+            hot.append(("level", 3, 1, s, 90))
+    # the ratio decides the bound of the third superframe in X and the floor in Y
+    high = [("level", lane, 0, s, (50, 56, 127, 44)[lane]) for lane in range(LANES) for s in range(8)]
+    return [
+        (2, 1, 0, 0.05, hot),
+        (2, 1, 0, 0.05, high + [("misfit", 0, 0, 1, 0), ("misfit", 1, 0, 3, -1), ("misfit", 3, 0, 7, 0),
+                                ("misfit", 2, 1, 2, 0), ("misfit", 0, 1, 6, -1), ("misfit", 3, 1, 0, 0),
+                                ("misfit", 1, 1, 7, -1)]),
+        (2, 1, 0, 0.05, [("misfit", 1, 0, 2, 0), ("misfit", 2, 0, 4, -1), ("misfit", 0, 0, 7, -1),
+                         ("misfit", 3, 0, 5, 0), ("misfit", 1, 1, 3, 0), ("misfit", 2, 1, 7, -1),
+                         ("misfit", 0, 1, 7, 0)]),
+    ]
+
+
+CASES["drift_reference"] = reference_plan()
 CASES["table"] = [table_plan(0, 1, 0), table_plan(1, 0, 1), table_plan(2, 1, 0)]
 
 
@@ -637,7 +680,7 @@ def build_case(name, plan, outdir):
         for _ in range(0 if name == "seam" else int(rng.integers(0, 6))):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
         lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
-        pilot_events = [e for e in events if e[0] not in ("walk", "misfit")]
+        pilot_events = [e for e in events if e[0] not in ("walk", "misfit", "level")]
         n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, pilot_events, lfsrs)
         # the misfit reference holds for the next superframe with the same format, framing and BPS settings
         key = (fmt, p_sel, s_half, narrow)
@@ -649,7 +692,8 @@ def build_case(name, plan, outdir):
                    for pol in range(POLS)] for lane in range(LANES)]
         drift = [[drift_flags(*traces[lane][pol], fmt, P_OF[p_sel], n, narrow, bounds[pol]) for pol in range(POLS)]
                  for lane in range(LANES)]
-        reference = (key, fit_reference([[traces[lane][pol][1] for pol in range(POLS)] for lane in range(LANES)]))
+        reference = (key, fit_reference([[traces[lane][pol][1] for pol in range(POLS)] for lane in range(LANES)],
+                                        P_OF[p_sel], n))
         start = len(in_lines)
         seed = (seed * 3 + 1) & 0x7FFF
         for j in range(n):
