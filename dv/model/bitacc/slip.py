@@ -22,8 +22,10 @@ FIT_RATIO = (27, 20)
 # Least excess of that mean over the reference mean. It decides below a reference mean of about 34, where a segment
 # spreads too widely for the ratio alone.
 FIT_FLOOR = 12
-# lanes whose misfit makes the reference
+# Lanes whose misfit makes the reference. At every segment close their REFERENCE_DROP largest and smallest segment
+# sums are left out, so that one or two lanes without signal do not raise the reference.
 REFERENCE_LANES = 8
+REFERENCE_DROP = 2
 # the drift rule, off only for measurements
 drift_rule = True
 
@@ -149,10 +151,23 @@ def tail_cut(turn, passed, qam):
     return np.where(found & ~confirmed, anomaly - 1, segments)
 
 
-def fit_reference(fit):
-    """Misfit sum (POLS,) of lanes 0 to REFERENCE_LANES - 1 over every symbol of a superframe. fit: (POLS, LANES,
-    S)."""
-    return np.asarray(fit, dtype=np.int64)[:, :REFERENCE_LANES].sum(axis=(1, 2))
+def reference_shape(lanes):
+    """Reference lanes and the segment sums of them that each segment close keeps, for a block of lanes."""
+    group = min(REFERENCE_LANES, lanes)
+    drop = REFERENCE_DROP * group // REFERENCE_LANES if group >= 4 else 0
+    return group, group - 2 * drop
+
+
+def fit_reference(fit, p):
+    """Misfit reference (POLS,) of a superframe. fit: (POLS, LANES, S). Each segment of P symbols sums the misfit
+    of lanes 0 to REFERENCE_LANES - 1, and the kept segment sums of reference_shape, those in the middle of the
+    ranking, are added over every segment."""
+    fit = np.asarray(fit, dtype=np.int64)
+    group, keep = reference_shape(fit.shape[1])
+    drop = (group - keep) // 2
+    pols, _, s = fit.shape
+    sums = fit[:, :group].reshape(pols, group, s // p, p).sum(axis=-1)
+    return np.sort(sums, axis=1)[:, drop:group - drop].sum(axis=(1, 2))
 
 
 def drift(angle, fit, s, p, fmt, narrow, reference):
@@ -160,7 +175,8 @@ def drift(angle, fit, s, p, fmt, narrow, reference):
     BPS angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1.
     The misfit sum adds fit (POLS, LANES, S) over the P symbols of the segment. A segment drifts when its walk reaches
     WALK_BOUND, or when its mean misfit is at least FIT_RATIO times the mean of reference (POLS,), the fit_reference
-    of the superframe before, and at least FIT_FLOOR above it. Without a reference only the walk judges."""
+    of the superframe before over its kept segment sums, and at least FIT_FLOOR above it. Without a reference only
+    the walk judges."""
     angle = np.asarray(angle, dtype=np.int64)
     fit = np.asarray(fit, dtype=np.int64)
     segments = s // p
@@ -168,17 +184,17 @@ def drift(angle, fit, s, p, fmt, narrow, reference):
     if fmt != 2 or not drift_rule:
         return flags
     walk_bound = WALK_BOUND[int(bool(narrow))]
-    group = min(REFERENCE_LANES, angle.shape[1])
+    keep = reference_shape(angle.shape[1])[1]
     for segment in range(segments):
         start = segment * p
         stop = min(start + p + 1, s)
         offset = (angle[..., start:stop] - angle[..., start:start + 1]) % 512
         flags[..., segment] = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
         if reference is not None:
-            # mean against mean: 20 sum (group S / P) >= 27 reference and sum (group S / P) >= reference + c group S
-            total = fit[..., start:start + p].sum(axis=-1) * (group * s // p)
+            # mean against mean: 20 sum (keep S / P) >= 27 reference and sum (keep S / P) >= reference + c keep S
+            total = fit[..., start:start + p].sum(axis=-1) * (keep * s // p)
             level = np.asarray(reference)[:, None]
-            above = total >= level + FIT_FLOOR * group * s
+            above = total >= level + FIT_FLOOR * keep * s
             flags[..., segment] |= (FIT_RATIO[1] * total >= FIT_RATIO[0] * level) & above
     return flags
 

@@ -47,7 +47,7 @@ class Back:
         if frame["first_after_lock"]:
             reference = None
         drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow, reference)
-        self.fit_reference = (key, slip.fit_reference(fit))
+        self.fit_reference = (key, slip.fit_reference(fit, cfg.p))
         events = {}
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events, drifted)
         lock_end = None

@@ -385,7 +385,7 @@ def drift_traces(s=256, p=64, lanes=1):
     misfits from a mean of 54 on."""
     angle = np.full((2, lanes, s), 500, dtype=np.int64)
     fit = np.full((2, lanes, s), 40, dtype=np.int64)
-    return angle, fit, slip.fit_reference(fit)
+    return angle, fit, slip.fit_reference(fit, p)
 
 
 @pytest.mark.parametrize("narrow", [0, 1])
@@ -431,22 +431,60 @@ def test_misfit_drifts_a_segment_from_its_ratio_to_the_reference(p):
     assert not slip.drift(angle, fit, 512, p, 2, 0, None).any()
 
 
-def test_the_reference_sums_the_misfit_of_lanes_0_to_7():
+def test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7():
     fit = np.zeros((2, 16, 256), dtype=np.int64)
     fit[0, :8] = 9
     fit[0, 8:] = 31
     fit[1, 3, 7] = 30
-    assert slip.fit_reference(fit).tolist() == [9 * 8 * 256, 30]
-    # with fewer lanes the group holds every lane, and the mean is taken over it
+    # four of the eight segment sums of each segment, and the largest is left out
+    assert slip.fit_reference(fit, 64).tolist() == [9 * 4 * 256, 0]
+    fit[1, 3, 7 + 64 * np.arange(4)] = 30
+    fit[1, 4, 9 + 64 * np.arange(4)] = 20
+    fit[1, 5, 11 + 64 * np.arange(4)] = 10
+    assert slip.fit_reference(fit, 64).tolist() == [9 * 4 * 256, 4 * 10]
+    # each segment is ranked on its own, and a lane that reads zero in segment 0 moves its middle down by one rank
+    fit = np.zeros((2, 8, 512), dtype=np.int64)
+    for lane in range(8):
+        fit[:, lane] = lane + 1
+    fit[:, 7, :128] = 0
+    expected = (2 + 3 + 4 + 5) * 128 + (3 + 4 + 5 + 6) * 384
+    assert slip.fit_reference(fit, 128).tolist() == [expected, expected]
+    # with fewer lanes the group holds every lane, four lanes keep two and two lanes keep both
+    assert slip.reference_shape(4) == (4, 2)
+    assert slip.reference_shape(2) == (2, 2)
+    assert slip.reference_shape(1) == (1, 1)
     angle = np.zeros((2, 4, 256), dtype=np.int64)
     fit = np.full((2, 4, 256), 4, dtype=np.int64)
-    reference = slip.fit_reference(fit)
-    assert reference.tolist() == [4096, 4096]
-    # the floor decides at this small mean: 4096 / (4 x 256 / 64) + 12 x 64 is 1024, against 345.6 from the ratio
+    fit[:, 1, 100] = 127
+    reference = slip.fit_reference(fit, 64)
+    assert reference.tolist() == [2048, 2048]
+    # the floor decides at this small mean: 2048 / (2 x 256 / 64) + 12 x 64 is 1024, against 345.6 from the ratio
     fit[:, 2, 64:128] = 16
     assert np.flatnonzero(slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, 2].any(axis=0)).tolist() == [1]
     fit[:, 2, 64] = 15
     assert not slip.drift(angle, fit, 256, 64, 2, 0, reference).any()
+
+
+@pytest.mark.parametrize("lost", [[5], [0, 5], [2, 3, 6]])
+def test_lost_reference_lanes_leave_the_misfit_bound(lost):
+    """One or two reference lanes without signal in a segment leave the reference as it was. A third raises it."""
+    angle = np.full((2, 8, 512), 500, dtype=np.int64)
+    fit = np.full((2, 8, 512), 40, dtype=np.int64)
+    clean = slip.fit_reference(fit, 64)
+    # lost lanes misfit at saturation in X and read zero misfit in Y
+    for lane in lost:
+        fit[0, lane] = 127
+        fit[1, lane] = 0
+    reference = slip.fit_reference(fit, 64)
+    raised = len(lost) > 2
+    assert (reference[0] > clean[0]) == raised
+    assert (reference[1] < clean[1]) == raised
+    # a segment at 27/20 of the mean of 40 drifts in the next superframe unless the reference rose
+    judged = np.full((2, 8, 512), 40, dtype=np.int64)
+    judged[:, 6, 128:192] = 54
+    flags = slip.drift(angle, judged, 512, 64, 2, 0, reference)
+    assert flags[0, 6].tolist() == [False, False, not raised] + [False] * 5
+    assert np.flatnonzero(flags[1].ravel()).tolist() == [6 * 8 + 2]
 
 
 def test_drift_is_64qam_only_and_erases_with_the_segment_rule():
