@@ -2007,7 +2007,7 @@ A 64-QAM lane whose phase moves inside a segment, beyond the BPS test phases or 
 Review of the drift rule
 ------------------------
 
-These rows come from a review of the drift rule with the bit-accurate model alone, in which stimuli were spliced into the acceptance channel and the reference R, the segment misfits and both parts of the rule were logged. RD4 is fixed in the model, the RTL and the slip chapter. RD1 is open and listed in the known issues. RD2 and RD3 are stated in the slip chapter (Drift).
+These rows come from a review of the drift rule with the bit-accurate model alone, in which stimuli were spliced into the acceptance channel and the reference R, the segment misfits and both parts of the rule were logged. RD1 and RD4 are fixed in the model, the RTL and the slip chapter. RD2 and RD3 are stated in the slip chapter (Drift).
 
 .. list-table::
    :header-rows: 1
@@ -2021,12 +2021,12 @@ These rows come from a review of the drift rule with the bit-accurate model alon
    * - RD1
      - ``top128_track_draw28_64qam`` at LANES = 128 with zeros on both polarizations at stream symbols 65,606 to 65,705 (symbols 70 to 169 of lane 0 in the first superframe after the lock). R of that superframe rises from 43,627 to 46,093 (5-bit misfit), and the wrong last segment of X, lane 74 in the next superframe (103 of 378 bits wrong), leaves without erasure. Forty zero symbols in lane 5 are enough, and one zero sub-block among lanes 0 to 7 raised R by 30 % with noise seed 2.
      - high
-     - Open. R still sums every symbol of lanes 0 to G - 1. A reference in which each segment that the drift rule flags adds the mean segment sum of the reference before was tried in the model and left the segment unerased, because no misfit judges the first superframe after a lock.
-     - ``top_lanes128/track_draw28_gap_64qam`` (fails in the model and the RTL, known issue)
+     - Fixed. At every segment close R ranks the segment sums of lanes 0 to 7 and adds only the four in the middle, with 2^k = 4 S / P (slip chapter, Drift). With ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences SILENCES`` (7-bit misfit), R of X in the superframe of the zeros rises by 0.6 % for the zeros of the case, by 0.5 % for zeros on symbols 70 to 109 of lane 5 and by 0.1 % for a zero sub-block in lane 3, and by 0.2 % for that sub-block with noise seed 2 (``--set '{"noise_seed": 2}'``). The sum of every symbol of lanes 0 to 7 rises by 5.6 %, 2.8 %, 22 % and 22 % in the same runs. The wrong segment is erased in all of them. Zero sub-blocks in lanes 2 and 6 raise R by 4.8 %, and in lanes 1, 4 and 7 by 50 %, so a loss in three or more reference lanes within one segment still raises the bound. A reference in which each segment that the drift rule flags adds the mean segment sum of the reference before was tried first and left the segment unerased, because no misfit judges the first superframe after a lock.
+     - ``top_lanes128/track_draw28_gap_64qam`` (fails with the sum of every symbol in the model and the RTL), ``slip/drift_reference`` (fails on the RTL with that sum), ``test_lost_reference_lanes_leave_the_misfit_bound``, ``test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7``
    * - RD2
      - ``top128_track_64qam`` at LANES = 8, ten superframes. The BPS window is clipped at both ends of the sub-block, and the mean misfit per segment reads 8.26, 9.17, 9.17, 9.04, 9.07, 9.15, 9.18 and 8.29 (5-bit misfit), so segments 0 and 7 face a bound about 10 % higher against their own statistic. The segment of RD1 is a last segment.
      - medium
-     - Specified in the slip chapter. The factor depends on M and the channel and is no constant per edge segment, so no correction was built.
+     - Specified in the slip chapter. The factor depends on M and the channel and is no constant per edge segment, so no correction was built. The ranked reference of RD1 compares lanes within one segment and leaves this as it was. With ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 10}' --silences '[]'`` (7-bit misfit) the mean misfit per segment of lanes 0 to 7 reads 34.01, 37.82, 37.91, 37.27, 37.63, 38.02, 38.02 and 34.55, and that of the kept sums 33.77, 38.00, 37.75, 36.97, 37.73, 37.81, 38.09 and 34.47, so the edge segments lie at 0.907 and 0.904 of the inner ones.
      - Not covered (model runs only)
    * - RD3
      - ``top128_track_64qam`` at LANES = 8, 25.58 dB. A commit with ``LOAD_C`` of identity C and both freezes set erased 29 of 128 segments of its superframe through the drift rule, all right, and R rose by 26 %. An input level scaled by 0.9 or 1.1 from a superframe on erased 43 or 77 of its 128 segments, and R of the next superframe rose by 29 % or 44 %.
@@ -2036,5 +2036,5 @@ These rows come from a review of the drift rule with the bit-accurate model alon
    * - RD4
      - ``top128_track_64qam`` with skew 0 instead of 0.1T. The mean misfit of the reference falls to about a third, the 5-bit misfit moved in steps of about a quarter of its mean, and the rule erased 4.4 % of the segments at LANES = 128 and up to 7 % at LANES = 8, nearly all right. ``lock_detect.py --tight --drift`` with ``"skew": 0.0`` and 62 superframes, seed 11, added 484 segments, every one with under 2 % of its bits wrong.
      - high
-     - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). The same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 43 of 23,040 without skew and 66 with 0.1T. At LANES = 128 without skew, seed 11 adds 8 of 12,288. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
-     - ``slip/drift`` (the floor decides), ``slip/drift_ratio`` (the ratio decides), ``test_the_reference_sums_the_misfit_of_lanes_0_to_7``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, the cost table of the slip chapter
+     - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). With the ranked reference of RD1 the same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 49 of 23,040 without skew and 72 with 0.1T. At LANES = 128 without skew, seed 11 adds 11 of 12,288. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
+     - ``slip/drift`` (the floor decides), ``slip/drift_ratio`` (the ratio decides), ``test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, the cost table of the slip chapter

@@ -288,14 +288,16 @@ Two statistics are kept for the open segment of every lane and polarization:
 - the walk, the largest ``min(d, 512 - d)`` with ``d = (B(j) - B(sP)) mod 512`` over the symbols j from the opening pilot s P to the closing pilot (s + 1) P, or to S - 1 in the last segment, where B(j) is the angle on ``bps_slip_angle`` for symbol j and the opening pilot of segment 0 is symbol 0;
 - the misfit sum F_s, the sum of ``bps_slip_fit`` over the P symbols s P to (s + 1) P - 1 of the segment.
 
-The walk catches a lane that the BPS turns inside the segment. The misfit catches a lane that drifts beyond the test phases, where the angle stays at the outermost test phase and every test phase fits badly. It is judged against the reference R of the polarization, the sum of ``bps_slip_fit`` over lanes 0 to G - 1 and every symbol of the superframe before, with G = 8, or LANES when LANES is below 8. A segment drifts when
+The walk catches a lane that the BPS turns inside the segment. The misfit catches a lane that drifts beyond the test phases, where the angle stays at the outermost test phase and every test phase fits badly. It is judged against the reference R of the polarization, which is formed over the superframe before from the reference lanes 0 to G - 1, with G = 8, or LANES when LANES is below 8. At every segment close the G sums F_s of these lanes are ranked, the G/4 largest and the G/4 smallest are left out, and the H = G/2 sums in the middle are added to R. With G below 4 every sum is kept (H = G). The last segment closes at symbol S - 1 and adds its sums over symbols (N - 1) P to S - 1 like every other segment. A segment drifts when
 
 - its walk reaches W, 64/512 turn (``WALK_QAM64``), or 32/512 turn with ``BPS.NARROW`` set (``WALK_QAM64_NARROW``), whose test phases span half the range, or
-- its mean misfit is at least 27/20 of the mean of the reference and at least ``FIT_FLOOR`` = 12 above it, ``20 F_s 2^k >= 27 R`` and ``F_s 2^k >= R + 12 G S`` with ``2^k = G S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
+- its mean misfit is at least 27/20 of the mean of the reference and at least ``FIT_FLOOR`` = 12 above it, ``20 F_s 2^k >= 27 R`` and ``F_s 2^k >= R + 12 H S`` with ``2^k = H S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
+
+The ranking keeps one or two reference lanes that lose their signal or drift in a segment out of R. Such a lane misfits far above the others. The smallest sums are left out as well, so that the kept sums stay centred on the typical lane. Equal sums are ranked by lane number, which does not change R. On clean traffic the kept sums of ``top128_track_64qam`` at LANES = 8 average 0.998 times the mean of all eight from the third superframe after the lock on (``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 10}' --silences '[]'``), so the bounds are nearly those of the mean of the reference lanes.
 
 A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The two conditions are met together when ``20 F_s`` reaches the larger of ``ceil(27 R / 2^k)`` and ``20 (ceil(R / 2^k) + 12 P)``. That bound is formed once per polarization, so each lane compares 20 F_s with it.
 
-The floor decides where the mean misfit of the reference lies below about 34. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. Without skew the mean of the acceptance channel falls to less than half its value at 0.1T, and with the ratio alone (``FIT_FLOOR`` set to 0 in the model for the run) the rule added 367 of 7,680 segments at 25.58 dB with seed 11 of the table below, every one with under 2 % of its bits wrong. At 0.1T the ratio decides.
+The floor decides where the mean misfit of the reference lies below about 34. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. Without skew the mean of the acceptance channel falls to less than half its value at 0.1T, and with the ratio alone (``FIT_FLOOR`` set to 0 in the model for the run) the rule added 431 of 7,680 segments at 25.58 dB with seed 11 of the table below, every one with under 2 % of its bits wrong. At 0.1T the ratio decides.
 
 A segment s < N - 1 that drifts is erased with its side write and keeps the turn of the segment rule. The write counts as a segment-rule erasure, so the lane is not clean for lds_xpose_out. The drift flag of the last segment is known only at symbol S - 1 and travels as ``drift[pol][k]`` in the end write. lds_xpose_out erases the last segment with it and nothing else, so it is neither an end check nor does it erase the guard segment, the skew FIR slots or the next head pilots. The flag never changes a turn and is never set outside 64-QAM.
 
@@ -314,53 +316,53 @@ The rule was measured in the bit-accurate model with ``python3 dv/model/lock_det
    * - 25.58
      - 0.1T
      - 1, 0
-     - 66 (0.29 %)
-     - 57 (34)
-     - 54
+     - 72 (0.31 %)
+     - 63 (40)
+     - 58
    * - 24
      - 0.1T
      - 1, 0
-     - 71 (0.31 %)
-     - 50 (30)
-     - 54
+     - 74 (0.32 %)
+     - 53 (32)
+     - 55
    * - 23
      - 0.1T
      - 1, 0
-     - 100 (0.43 %)
-     - 74 (32)
-     - 76
+     - 104 (0.45 %)
+     - 78 (33)
+     - 80
    * - 25.58
      - 0
      - 0, 0
-     - 43 (0.19 %)
-     - 38 (36)
-     - 35
+     - 49 (0.21 %)
+     - 44 (42)
+     - 41
    * - 24
      - 0
      - 0, 0
-     - 48 (0.21 %)
-     - 42 (41)
-     - 40
+     - 50 (0.22 %)
+     - 44 (43)
+     - 42
    * - 23
      - 0
      - 0, 0
-     - 40 (0.17 %)
-     - 37 (33)
+     - 41 (0.18 %)
+     - 38 (34)
      - 36
 
-The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). At LANES = 128 without skew, ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"skew": 0.0}' --case-seeds 11`` (eight superframes at 25.58 dB) adds 8 of 12,288 segments, all with under 2 % of their bits wrong, and leaves no wrong segment. The rule erases 0.17 % to 0.43 % more segments, most of them partly wrong, and adds 1.0 to 1.4 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). At LANES = 128 without skew, ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"skew": 0.0}' --case-seeds 11`` (eight superframes at 25.58 dB) adds 11 of 12,288 segments, all with under 2 % of their bits wrong, and leaves no wrong segment. The rule erases 0.18 % to 0.45 % more segments, most of them partly wrong, and adds 1.1 to 1.5 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
 
-Before the floor and the 7-bit misfit, the rule left no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87 and 96 of ``top128_track_64qam`` at LANES = 128, where eight were left without it, and the wrong segments of draws 28 and 79 are erased in ``top_lanes128`` with the current rule. The other draws, the LANES = 128 cost and ``top_dir_accept_64qam`` with the reset registers were not run again.
+The rule leaves no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87 and 96 of ``top128_track_64qam`` at LANES = 128 (``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"noise_seed": DRAW}'``), where eight are left without it. Over the nine draws it adds 288 of 110,592 segments (0.26 %), 142 of them with under 2 % of their bits wrong. The wrong segments of draws 28 and 79 are also erased in ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``). The other draws of 1 to 100 and ``top_dir_accept_64qam`` with the reset registers were not run with the present rule.
 
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
 
 The misfit part has three known limits:
 
-- R sums every symbol of lanes 0 to G - 1, including symbols of a lost signal. A loss inside those lanes raises R for the next superframe, and the bound rises with it. Zeros on symbols 70 to 169 of lane 0 in the first superframe after a lock leave the wrong last segment of lane 74 of X in the next superframe without erasure (``top_lanes128/track_draw28_gap_64qam``, which fails). The rule that leaves such symbols out of R is not built yet.
-- The BPS window of the symbols closer than M/2 to either end of a sub-block is clipped by the sub-block, so segments 0 and N - 1 sum fewer distances per symbol than the inner segments. On clean traffic their mean misfit is about 0.9 of that of the inner segments, so their bound lies about 10 % higher against their own statistic. The factor depends on M and the channel, so no constant correction was added.
+- A loss in one or two of the reference lanes within a segment leaves R nearly unchanged, because their sums rank at an end and are left out, but the middle then moves by one or two ranks. A loss in three or more of them within one segment raises R for the next superframe, and the bound rises with it. Measured with ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences SILENCES`` on the first superframe after the lock, R of X rises by 0.6 % with zeros on symbols 70 to 169 of lane 0 (``top_lanes128/track_draw28_gap_64qam``), by 0.5 % with zeros on symbols 70 to 109 of lane 5, by 0.1 % with a zero sub-block in lane 3, by 4.8 % with zero sub-blocks in lanes 2 and 6, and by 50 % with zero sub-blocks in lanes 1, 4 and 7. The sum of every symbol of lanes 0 to 7 rises by 5.6 %, 2.8 %, 22 %, 47 % and 71 % in the same runs. In none of them does the wrong last segment of lane 74 of X in the next superframe leave without erasure.
+- The BPS window of the symbols closer than M/2 to either end of a sub-block is clipped by the sub-block, so segments 0 and N - 1 sum fewer distances per symbol than the inner segments. On clean traffic their mean misfit is about 0.9 of that of the inner segments (0.907 for all sums and 0.904 for the kept sums of lanes 0 to 7 in the run of ``top128_track_64qam`` above), so their bound lies about 10 % higher against their own statistic. The ranking compares lanes within one segment and does not change this. The factor depends on M and the channel, so no constant correction was added.
 - R holds across a load of C (``LOAD_C``), a change of ``IQ.FREEZE_X`` or ``IQ.FREEZE_Y``, a commit of the PLL gains and a step of the input level, although each of them moves the misfit of every lane. A rise of the misfit at such a change can erase much of the superframe in which it takes effect, all of it right data, and the raised R then weakens the misfit part in the superframe after it. Software that loads C or changes the gains in 64-QAM should expect one superframe with many erased segments.
 
-Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 14-bit misfit sum and the drift flag of the closed segment (25 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference adds the misfit of the G lanes in one cycle and accumulates it over the superframe, and it is loaded two cycles after the last symbol. The two bounds of each polarization and their larger are registered in two stages from R and the settings of the superframe, and the switch that enables the misfit is decoded with the lane command. Both hold from the fourth symbol of a superframe on, long before the first segment closes.
+Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 14-bit misfit sum and the drift flag of the closed segment (25 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference takes the running sums of lanes 0 to G - 1 from the lanes in the cycle of each closing pilot, and those of the last segment in the cycle after symbol S - 1. The G sums of each polarization are registered, compared in pairs in the next cycle (28 comparators at G = 8), the H sums whose rank lies from G/4 to 3G/4 - 1 are marked in the cycle after that, added in the next and accumulated over the superframe in the fifth. R is loaded from the total seven cycles after the last symbol. Two segment closes lie at least 31 cycles apart, so the stages never hold two closes at once. The two bounds of each polarization and their larger are registered in two stages from R and the settings of the superframe, and the switch that enables the misfit is decoded with the lane command. Both hold from the tenth symbol of a superframe on, long before the first segment closes.
 
 Guard segments
 ~~~~~~~~~~~~~~

@@ -451,6 +451,49 @@ def tight_rule(args):
               f"and {clean} under 2 % of their bits wrong, in {blocks} sub-blocks", flush=True)
 
 
+def reference_loss(args):
+    """The misfit reference R of every superframe of a case, with the silences of --silences (stream symbol, length)
+    added and without them, beside the plain misfit sum of the reference lanes over every symbol, the mean misfit
+    per segment position of the reference lanes and of their kept sums from the third superframe on, and the
+    segments that leave wrong without erasure."""
+    changes = json.loads(args.set) if args.set else {}
+    for silences in ([], json.loads(args.silences)):
+        fits = []
+        reference = slip.fit_reference
+
+        def logged(fit, p):
+            fits.append((np.asarray(fit, dtype=np.int64), p))
+            return reference(fit, p)
+
+        case, events = directed.load(args.case, args.lanes)
+        for key, value in changes.items():
+            setattr(case, key, value)
+        events["silences"] = events.get("silences", []) + silences
+        received = directed.transmit(case, events)
+        cfg = regs.config_from_case(case, directed.S_MAX)
+        slip.fit_reference = logged
+        try:
+            _, frames, _, _ = directed.simulate(case, received, cfg, args.lanes)
+        finally:
+            slip.fit_reference = reference
+        rows = segment_verdicts(case, received, frames, args.lanes)
+        left = [(index, *map(int, where)) for index, (wrong, erased) in enumerate(rows)
+                for where in np.argwhere(wrong & ~erased)]
+        group, keep = slip.reference_shape(args.lanes)
+        drop = (group - keep) // 2
+        print(f"{args.case} LANES={args.lanes} silences {events['silences']}: {len(left)} wrong left {left}")
+        for index, (fit, p) in enumerate(fits):
+            plain = fit[:, :group].sum(axis=(1, 2))
+            print(f"  superframe {index}: R {reference(fit, p).tolist()}, sum of every symbol {plain.tolist()}")
+        steady = [(fit[:, :group].reshape(2, group, -1, p).sum(axis=-1), p) for fit, p in fits[2:]]
+        if steady and all(p == steady[0][1] and sums.shape == steady[0][0].shape for sums, p in steady):
+            every = np.mean([sums.mean(axis=(0, 1)) / p for sums, p in steady], axis=0)
+            kept = np.mean([np.sort(sums, axis=1)[:, drop:group - drop].mean(axis=(0, 1)) / p
+                            for sums, p in steady], axis=0)
+            print(f"  mean misfit per segment from superframe 2 on, every sum {np.round(every, 2).tolist()}, "
+                  f"kept sums {np.round(kept, 2).tolist()}", flush=True)
+
+
 def drift_stress(args):
     for seed in range(args.first, args.first + args.count):
         found = {}
@@ -641,6 +684,8 @@ def main(argv=None):
                         help="with --case: segments left wrong and erased with and without the loose pilots")
     parser.add_argument("--drift", action="store_true", help="with --tight: with and without the drift rule instead")
     parser.add_argument("--set", help="case fields to replace, as JSON")
+    parser.add_argument("--silences", help="with --case: the misfit reference with these silences, as JSON pairs of "
+                        "stream symbol and length")
     parser.add_argument("--p", type=int, nargs="+", default=[32, 64, 128])
     parser.add_argument("--rates", action="store_true")
     parser.add_argument("--audit", action="store_true")
@@ -667,6 +712,8 @@ def main(argv=None):
         departure_rates(args)
     elif args.tight and args.case:
         tight_rule(args)
+    elif args.silences and args.case:
+        reference_loss(args)
     elif args.departures and args.case:
         departures_at(args)
     elif args.departures and args.first is not None:
