@@ -138,6 +138,7 @@ module lds_xpose_out
   logic tail_held_q;
   logic tail_miss;
   logic [POLS-1:0] end_count_q;
+  logic [POLS-1:0] head_end_q;
   logic [POLS-1:0] last_fail;
   logic last_shifted;
 
@@ -485,6 +486,16 @@ module lds_xpose_out
 
   assign xout_mon_stat.end_fail = end_count_q;
 
+  // The failed end checks of the last lane are held for head pilots 0 to 2 of the next superframe read out, because a
+  // step inside that head leaves them in the old phase, where they would reach the noise estimate unerased.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_end_q <= '0;
+    end else if (tail_pop) begin
+      head_end_q <= tail_miss ? '0 : last_fail;
+    end
+  end
+
   // head phase beside each tail status
   always_ff @(posedge clk) begin
     if (tail_push) begin
@@ -577,7 +588,11 @@ module lds_xpose_out
         end else begin
           end_erase_o2[pol] <= end_fail_q[ctl_o1.buf_id][pol][sub_block_o1];
         end
-        prev_end_o2[pol] <= (sub_block_o1 != '0) && end_fail_q[ctl_o1.buf_id][pol][sub_block_o1-1'b1];
+        if (sub_block_o1 == '0) begin
+          prev_end_o2[pol] <= head_end_q[pol];
+        end else begin
+          prev_end_o2[pol] <= end_fail_q[ctl_o1.buf_id][pol][sub_block_o1-1'b1];
+        end
         drift_erase_o2[pol] <= end_drift_q[ctl_o1.buf_id][pol][sub_block_o1];
       end
     end

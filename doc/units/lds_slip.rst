@@ -531,7 +531,7 @@ A failed end check erases these slots of its lane and polarization:
 - segment N - 1, from the pilot at S - P to symbol S - 1;
 - segment N - 2, as a guard segment, because the last pilot may have read the old turn by noise after a slip in segment N - 2;
 - for N > 2, the two data slots S - 2P - 2 and S - 2P - 1, which the skew FIR reaches from a slip that closely follows the pilot at S - 2P;
-- for k < LANES - 1, the head pilots 0, 1 and 2 of sub-block k + 1, which the skew FIR reaches from the last symbols of sub-block k. At k = LANES - 1 the superframe edge is a FIR edge.
+- the head pilots 0, 1 and 2 of the next sub-block, which the skew FIR reaches from the last symbols of sub-block k, and which lie in the old phase when a step lies inside that head (Head phase in the lds_pll chapter). For k = LANES - 1 they are those of sub-block 0 of the next superframe, which lds_xpose_out erases after the check completed at the pop, when the tail status was not a miss.
 
 The check never changes a turn, because the position of the slip inside the segment is unknown.
 

@@ -90,6 +90,8 @@ At the pop the end check of lane LANES - 1 is completed for each polarization as
 
 The completed check is counted for lds_mon. In the cycle after the pop, ``xout_mon_stat.end_fail[pol]`` is 1 when the check of polarization pol failed and the popped tail status is not a miss, and it is 0 in every other cycle. A check whose tail status is a miss is not counted. Its sub-block is erased whole, and a tail status from a timer pulse or from a beat other than a sof has no head phase of its own. lds_slip counts the failed end checks of lanes 0 to LANES - 2 whatever the head that follows, so after a missed head only the last lane goes uncounted. Each superframe read out adds at most one count per polarization.
 
+The same result, the failed check of polarization pol with a tail status that is not a miss, is also held from the pop until the next pop, and reset clears it. It erases head pilots 0 to 2 of sub-block 0 of the next superframe read out (Flags). That is the head that completed the check, unless the input transposer dropped the superframe that carried it, and then three pilot slots of a later superframe are erased needlessly.
+
 
 Schedule
 --------
@@ -152,6 +154,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - k = LANES - 1 and lane k shows foreign pilots, or the phase check e' of its end check, completed at the pop, fails in either polarization;
 - the end check of polarization pol and lane k failed, and s >= N - 2, or N > 2 and n is S - 2P - 2 or S - 2P - 1, where the end check of k = LANES - 1 is the one completed at the pop;
 - k > 0, the end check of polarization pol and lane k - 1 failed, and n < 3;
+- k = 0, the completed end check of polarization pol and lane LANES - 1 of the superframe read out before failed with a tail status that was not a miss, and n < 3;
 - s = N - 1 and the drift bit of polarization pol and lane k is set. It erases the last segment alone, in every lane, and leaves the clean bit, the end check and the tail status as they are;
 - s + 2 < N and the turn of polarization pol and lane k changes between segments s + 1 and s + 2 (the guard segment);
 - s >= 1, the turn changes between segments s - 1 and s, and n mod P is 0, 1 or 2;
@@ -159,7 +162,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - s + 3 < N, the turn changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1;
 - T_u differs from T_(u+1) for some u with 0 <= u < s, and k = LANES - 1 or the clean bit of lane k + 1 is not set (turn without a clean next lane). T_u is the turn of polarization pol, lane k and segment u, and both the turns and the clean bit are read from the buffer that is being read out.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. Those head pilots are erased for a second reason as well. A step at head pilot 1, 2 or 3 fails the end check of the sub-block before it, and the lane of the stepped head starts in the new phase (lds_pll chapter), so the head pilots before the step leave a quarter or a half turn off. Unerased, such a pilot enters the noise estimate of lds_demap at the squared distance of a quarter or half turn, far above that of any clean pilot, and the LLRs of the next superframe shrink (design review SH2). The superframe edge is a FIR edge, but a step can lie in the sof head all the same, which is why the completed check of lane LANES - 1 reaches sub-block 0 of the next superframe. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its own clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). This holds for lane LANES - 1 as well. Its clean bit is final with the last side write of its own superframe, so ``sb_miss[LANES - 1]`` is confirmed by that bit in the flags above and in the miss count. Only a change of turn in lane LANES - 1 never has a clean next lane (Turns without a clean next lane), because that would take the clean bit of sub-block 0 of the next superframe. The tail status is used as it is.
 

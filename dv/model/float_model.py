@@ -566,6 +566,7 @@ def run(received, settings=None, skip=0):
     departed = np.zeros((2, lanes), dtype=bool)
     restarted = np.zeros((2, lanes), dtype=bool)
     prior = departed
+    last_lane_end = np.zeros(2, dtype=bool)
     variance = None
     turns_all, outputs, end_differences = [], [], []
     bits_out, llr_out, erased_out, data_out = [], [], [], []
@@ -693,6 +694,8 @@ def run(received, settings=None, skip=0):
             end_fail |= lock[..., -1] | drift_flags
             slot_erase[..., max(s - 2 * config.p - 2, 0):] |= end_fail[..., None]
             slot_erase[..., 1:, :3] |= end_fail[..., :-1, None]
+            slot_erase[:, 0, :3] |= last_lane_end[:, None]
+            last_lane_end = end_fail[:, -1].copy()
             # a qpsk lane that does not track explains its own failed pilots
             if tx.format_code(config.fmt) == 0:
                 foreign = foreign & ~lock[..., :-1].all(axis=-1)

@@ -31,6 +31,8 @@ class Back:
         self.demap = Demap()
         # misfit reference of the last superframe, with the settings it holds for
         self.fit_reference = None
+        # failed end checks of the last lane, which reach the head of the next superframe read out
+        self.last_lane_end = np.zeros(2, dtype=bool)
 
     def run(self, frame):
         cfg = frame["cfg"]
@@ -68,7 +70,9 @@ class Back:
             end_fail |= lock_end
         value, pilot, slot_erase = xpose_out.readout(p2, q2, turn, erase, frame["sb_miss"], frame["next_miss"], s,
                                                      cfg.p, end_fail=end_fail, foreign=events["foreign"],
-                                                     last_end=last_end, last_drift=drifted[..., -1])
+                                                     last_end=last_end, last_drift=drifted[..., -1],
+                                                     previous_end=self.last_lane_end)
+        self.last_lane_end = end_fail[:, -1].copy() if next_head is not None else np.zeros(2, dtype=bool)
         equalized = self.skew.run(value, slot_erase, cfg, lanes)
         llr = self.demap.run(equalized, pilot, slot_erase, cfg, s, frame["first_after_lock"])
 

@@ -93,25 +93,30 @@ def shifted_lanes(foreign, last_end=None):
     return whole
 
 
-def end_slots(end_fail, s, p_len):
+def end_slots(end_fail, s, p_len, previous_end=None):
     """Slots erased by a failed end check of (POLS, LANES): the last two segments, the two data slots before the
-    opening pilot of segment N - 2 and the head pilots 0 to 2 of the next sub-block of the same superframe. Segment
-    N - 2 is a guard segment, because the last pilot may have read the old turn by noise after a slip in it."""
+    opening pilot of segment N - 2 and the head pilots 0 to 2 of the next sub-block. Segment N - 2 is a guard segment,
+    because the last pilot may have read the old turn by noise after a slip in it. The next sub-block of the last lane
+    is sub-block 0 of the next superframe read out, so previous_end (POLS,) holds the failed end checks of the last
+    lane of the superframe read out before, when its tail status was not a miss."""
     end_fail = np.asarray(end_fail, dtype=bool)
     slots = np.zeros(end_fail.shape + (s,), dtype=bool)
     slots[..., max(s - 2 * p_len - 2, 0):] = end_fail[..., None]
     slots[..., 1:, :3] |= end_fail[..., :-1, None]
+    if previous_end is not None:
+        slots[..., 0, :3] |= np.asarray(previous_end, dtype=bool)[..., None]
     return slots
 
 
 def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None, last_end=None,
-            last_drift=None):
+            last_drift=None, previous_end=None):
     """Lane results of one superframe to natural order: values (POLS, LANES*S, 2), pilot (LANES*S,), erase (POLS, LANES*S).
 
     next_miss is the tail status of the last sub-block: one of the next superframe's first TAIL_HEADS heads missed or
     did not come. foreign: lanes (POLS, LANES) whose pilots show a symbol shift, from lds_slip. last_end: the phase
     part of the completed end check of the last lane (POLS,). last_drift: lanes (POLS, LANES) whose last segment
-    drifted, which erases that segment alone."""
+    drifted, which erases that segment alone. previous_end: the failed end checks of the last lane (POLS,) of the
+    superframe read out before, after a tail status that was not a miss."""
     lanes = p.shape[1]
     segment = np.arange(s) // p_len
     slot_turn = turn[:, :, segment]
@@ -121,7 +126,7 @@ def readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, fore
     segment_erase = erase | turn_guard(turn) | turns_before_unclean(turn, erase)
     slot_erase = segment_erase[:, :, segment] | head[None, :, None] | turn_edges(turn, erase, s, p_len)
     if end_fail is not None:
-        slot_erase |= end_slots(end_fail, s, p_len)
+        slot_erase |= end_slots(end_fail, s, p_len, previous_end)
     if last_drift is not None:
         slot_erase[..., s - p_len:] |= np.asarray(last_drift, dtype=bool)[..., None]
     if foreign is not None:

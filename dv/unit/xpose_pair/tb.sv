@@ -117,6 +117,9 @@ module tb;
   int last_end_fails = 0;
   int last_end_checks = 0;
   int last_end_counted = 0;
+  // failed end checks of the last lane of the superframe out before, which reach the next sof head
+  bit [POLS-1:0] last_lane_end = '0;
+  int next_heads_erased = 0;
   int force_loads = -1;
   bit expect_accept_known = 1'b0;
   bit expect_accept_flag = 1'b0;
@@ -562,6 +565,8 @@ module tb;
               if (last_end_fail && (seg + 2 >= s / p || (seg + 3 == s / p && n % p >= p - 2)))
                 erase = 1'b1;
               if (k > 0 && recs[id].end_fail[pol][k-1] && n < 3) erase = 1'b1;
+              if (k == 0 && last_lane_end[pol] && n < 3) erase = 1'b1;
+              if (k == 0 && last_lane_end[pol] && n == 0) next_heads_erased++;
               // a drifting last segment alone
               if (recs[id].end_drift[pol][k] && seg + 1 == s / p) erase = 1'b1;
               // guard segment before a turn change and the slots the skew fir reaches
@@ -619,9 +624,11 @@ module tb;
           for (int pol = 0; pol < POLS; pol++) begin
             int sum;
             sum = (recs[id].end_phase[pol] + recs[id].next_head[pol]) % 512;
+            last_lane_end[pol] = 1'b0;
             if (!recs[id].tail_miss) begin
               last_end_checks++;
-              if (end_fails(sum, recs[id].hdr.cfg.fmt) || recs[id].end_fail[pol][LANES-1]) last_end_fails++;
+              last_lane_end[pol] = end_fails(sum, recs[id].hdr.cfg.fmt) || recs[id].end_fail[pol][LANES-1];
+              if (last_lane_end[pol]) last_end_fails++;
             end
           end
           void'(out_queue.pop_front());
@@ -950,14 +957,15 @@ module tb;
     if (mode != 2 && (last_end_fails == 0 || last_end_fails == last_end_checks))
       fail("end check of the last lane never or always fails");
     if (last_end_counted != last_end_fails) fail("failed end checks of the last lane not all counted");
+    if (mode != 2 && next_heads_erased == 0) fail("no sof head erased by the end check of the last lane before it");
     if (turns_erased == 0 || turns_kept == 0) fail("no change of turn both erased on and kept");
     if ((mode == 3 || mode == 5) && loads_merged == 0) fail("no load request carried past a drop");
     if ((mode == 4 || mode == 5) && (loads_left_by_abandon == 0 || loads_left_by_sof == 0))
       fail("no load request left by both kinds of abandon");
     $display(
-        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d lanes with a change of turn erased on and %0d kept by a clean next lane, %0d superframes at the miss limit, %0d one short, %0d kept below it by confirmed misses",
+        "mode %0d: %0d accepted, %0d written, %0d dropped, %0d abandoned, %0d superframes out, %0d with a tail miss, %0d of %0d end checks of the last lane failed, %0d sof heads erased by them, %0d beats checked, %0d flags carried, %0d commits exempted, %0d heads forgiven, %0d loads merged, %0d loads left by abandon, %0d loads left by sof, %0d lanes with a change of turn erased on and %0d kept by a clean next lane, %0d superframes at the miss limit, %0d one short, %0d kept below it by confirmed misses",
         mode, sf_accepted, sf_written, sf_dropped, sf_abandoned, sf_out, tail_misses,
-        last_end_fails, last_end_checks, beats_checked, flags_carried, commits_exempted, heads_forgiven,
+        last_end_fails, last_end_checks, next_heads_erased, beats_checked, flags_carried, commits_exempted, heads_forgiven,
         loads_merged, loads_left_by_abandon, loads_left_by_sof, turns_erased, turns_kept, sf_whole,
         sf_one_short, sf_kept_by_confirm);
     if (errors != 0) begin
