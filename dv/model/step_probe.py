@@ -201,10 +201,11 @@ def next_pilot_symbol(n, s, p):
     return min(s, max(HEAD_PILOTS, (n // p + 1) * p))
 
 
-def judge(case, received, cfg, frames, steps, lanes=8):
+def judge(case, received, cfg, frames, steps, lanes=8, zero_counts=False):
     """Unerased wrong segments (more than a quarter of at least 16 bits wrong) and unerased wrong windows from each
     step to the next pilot (more than a quarter of at least 8 bits), each put down to the step of its sub-block or
-    of the sub-block before or in the next head, or to none."""
+    of the sub-block before or in the next head, or to none. With zero_counts set an LLR of zero is judged as the
+    directed testbench judges it, as the bit 0."""
     m = cfg.m
     segments = []
     windows = []
@@ -216,8 +217,8 @@ def judge(case, received, cfg, frames, steps, lanes=8):
         p = frame["cfg"].p if "cfg" in frame else case.p
         start = frame["stream_symbol"]
         count = s * lanes
-        # an LLR of zero carries no decision, as the LLRs of a silent input do
-        counted, errors, segment = directed.slot_errors(frame, received, m, p, lanes, zero_counts=False)
+        # an LLR of zero carries no decision, as the LLRs of a silent input do, unless zero_counts is set
+        counted, errors, segment = directed.slot_errors(frame, received, m, p, lanes, zero_counts=zero_counts)
         for pol in range(2):
             bits = np.bincount(segment, counted[pol], minlength=lanes * s // p) * 2 * m
             wrong = np.bincount(segment, np.where(counted[pol], errors[pol], 0), minlength=lanes * s // p)
@@ -302,14 +303,14 @@ def turn_rule(case, received, cfg, frames, traces, segments, windows, bound, sta
                 missed=missed)
 
 
-def probe(values, steps, lanes=8, turn=None):
+def probe(values, steps, lanes=8, turn=None, zero_counts=False):
     """turn, a pair of statistic and bound, adds the outcome of turn_rule."""
     if turn is None:
         case, received, cfg, frames = run_case(values, lanes)
-        segments, windows = judge(case, received, cfg, frames, steps, lanes)
+        segments, windows = judge(case, received, cfg, frames, steps, lanes, zero_counts)
         return dict(out_superframes=len(frames), segments=segments, windows=windows)
     case, received, cfg, frames, traces = run_case(values, lanes, trace=True)
-    segments, windows = judge(case, received, cfg, frames, steps, lanes)
+    segments, windows = judge(case, received, cfg, frames, steps, lanes, zero_counts)
     return dict(out_superframes=len(frames), segments=segments, windows=windows,
                 turn=turn_rule(case, received, cfg, frames, traces, segments, windows, turn[1], turn[0], lanes))
 
@@ -495,6 +496,8 @@ def main(argv=None):
     parser.add_argument("--case", type=Path, help="judges one case file, its steps taken from phase_steps")
     parser.add_argument("--summary", type=Path, nargs="+")
     parser.add_argument("--noise-seeds", type=int, nargs="+", help="runs the --case once with each noise seed")
+    parser.add_argument("--zero-counts", action="store_true",
+                        help="judges an LLR of zero as the bit 0, as the directed testbench does, in --case runs")
     args = parser.parse_args(argv)
     if args.summary:
         return summary(args.summary)
@@ -504,11 +507,11 @@ def main(argv=None):
         steps = [dict(name=f"step{index}", symbol=int(symbol), angle=angle)
                  for index, (symbol, angle) in enumerate(values.get("phase_steps", []))]
         if not args.noise_seeds:
-            print(json.dumps(probe(values, steps, turn=turn)))
+            print(json.dumps(probe(values, steps, turn=turn, zero_counts=args.zero_counts)))
             return 0
         with open(args.out, "a") if args.out else open("/dev/null", "w") as handle:
             for seed in args.noise_seeds[args.part[0]::args.part[1]]:
-                result = probe(dict(values, noise_seed=seed), steps, turn=turn)
+                result = probe(dict(values, noise_seed=seed), steps, turn=turn, zero_counts=args.zero_counts)
                 spec = dict(kind="case", fmt=values["fmt"], p=values["p"], offset_hz=values.get("freq_offset_hz", 0.0),
                             seed=seed, case=args.case.stem)
                 handle.write(json.dumps(dict(spec=spec, steps=steps, result=result)) + "\n")

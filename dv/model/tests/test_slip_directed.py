@@ -102,6 +102,31 @@ def test_a_step_without_a_clean_next_lane_is_erased_to_the_end_of_its_sub_block(
     assert later.all() if erased_to_end else not later.any()
 
 
+def test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased(monkeypatch):
+    # +pi/2 from head pilot 1 of sub-block 0, so the lane starts in the new phase and pilot 0 leaves a quarter off
+    name, start = "top_dir_head_step_sof_64qam", 6844
+    case, events = directed.load(name, LANES)
+    received = directed.transmit(case, events)
+    cfg = regs.config_from_case(case, directed.S_MAX)
+    _, frames, _, _ = directed.simulate(case, received, cfg, LANES)
+    frame = next(frame for frame in frames if frame["stream_symbol"] == start)
+    erase = frame["erase"].reshape(2, LANES, frame["s"]).astype(bool)
+    assert erase[:, 0, :3].all()
+    assert not erase[:, :, 3:].any()
+    assert outcome(name)["wrong_segments"] == []
+
+    # without the carried end check pilot 0 enters the noise estimate, which shrinks the LLRs of the next superframe
+    readout = xpose_out.readout
+
+    def without_previous_end(*args, **kwargs):
+        kwargs.pop("previous_end", None)
+        return readout(*args, **kwargs)
+
+    monkeypatch.setattr(xpose_out, "readout", without_previous_end)
+    wrong = outcome(name)["wrong_segments"]
+    assert wrong and {index for index, _, _, _ in wrong} == {3}
+
+
 def test_deletion_leaves_no_slot_in_the_wrong_quarter():
     assert outcome("top_dir_deletion_qpsk")["quarter_wrong"] == 0
 

@@ -380,6 +380,16 @@ def test_end_check_erases_the_last_two_segments_and_two_slots_before_them():
     assert xpose_out.end_slots(np.array([[True]]), 256, 128)[0, 0].all()
 
 
+def test_end_check_of_the_last_lane_reaches_the_next_sof_head():
+    from bitacc import xpose_out
+    end_fail = np.zeros((2, 3), dtype=bool)
+    assert not xpose_out.end_slots(end_fail, 256, 64)[:, 0].any()
+    slots = xpose_out.end_slots(end_fail, 256, 64, previous_end=np.array([False, True]))
+    assert not slots[0].any()
+    assert slots[1, 0].tolist() == [True] * 3 + [False] * 253
+    assert not slots[1, 1:].any()
+
+
 def drift_traces(s=256, p=64, lanes=1):
     """Angles near 500 and a misfit of 40 on every symbol, and the reference of that misfit, against which a segment
     misfits from a mean of 54 on."""

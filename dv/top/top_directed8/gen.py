@@ -96,6 +96,7 @@ CASES = {
     "head_step_2g_64": "top_dir_head_step_2g_64qam",
     "head_step_m1g5_64": "top_dir_head_step_m1g5_64qam",
     "head_step_imp64": "top_dir_head_step_imp_64qam",
+    "head_step_sof64": "top_dir_head_step_sof_64qam",
     "zero_return": "top_dir_zero_return_qpsk",
     "noise_return": "top_dir_noise_return_qpsk",
     "step_pull_64qam": "top_dir_step_pull_64qam",
