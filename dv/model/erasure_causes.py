@@ -74,7 +74,7 @@ class Recorder:
         self.head_ratios.append(256 * int(fsync.mag(zc)) / ec if ec else 0.0)
         return self.head_check(symbols, start, state, threshold)
 
-    def record_slip(self, p, q, sb_lfsr, cfg, s, events=None):
+    def record_slip(self, p, q, sb_lfsr, cfg, s, events=None, *rest):
         positions, reference = slip.pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
         turn, passed = slip.pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
         strong = slip.pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
@@ -106,10 +106,10 @@ class Recorder:
                                 failed=int((~opening_pass[..., 1:]).sum()),
                                 pilots=opening_pass[..., 1:].size, steady=int(steady.sum()), margins=margins,
                                 weak=int((steady & ~opening_strong[..., 1:]).sum())))
-        return self.slip_run(p, q, sb_lfsr, cfg, s, events)
+        return self.slip_run(p, q, sb_lfsr, cfg, s, events, *rest)
 
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None,
-                       last_end=None):
+                       last_end=None, **rest):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
         unconfirmed = xpose_out.unconfirmed(miss, erase, s, p_len)
@@ -122,7 +122,7 @@ class Recorder:
                                xpose_out.shifted_lanes(foreign, last_end),
                                whole=bool(unconfirmed.sum() >= xpose_out.miss_limit(miss.size)))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail, foreign=foreign,
-                            last_end=last_end)
+                            last_end=last_end, **rest)
 
 
 def causes(frame):
