@@ -1898,10 +1898,10 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
      - A head is left out of the FOE window whole, far product included, when the same stripped lag-1 product of both polarizations has ``|Im| > 2 Re`` and no other product of the head does (Stepped heads in the lds_foe chapter). The carrier turns a product by at most 14.1 degrees inside the capture range, so no word is needed. A test that left out a head for any product apart also removed the heads that read data after a deletion, and with them the refined tracking update before the relock of draw 10985 (``stress_agree_16qam``), which then came one superframe late, so the pattern keeps such heads as before. Two 23-bit adders per product, six bits of pattern logic and two flops, no cycle added. A QPSK head with a step is still kept in 13 % to 43 % of cases. Both failing draws pass, and none of the 300 draws fails with the rule. A step between pilot 3 and the far pilot is not seen and moves a refined word by at most about 400 words at P = 32 (calculated). Bounding each head's contribution was not taken, because a quarter-turned product of full size is inside any bound that a clean head passes.
      - ``top_directed8/head_step_imp64`` (fails on the model without the rule), ``test_head_with_a_step_is_left_out_of_the_tracking_window``, ``test_step_test_bound_is_exact``, ``test_step_test_sees_every_quarter_and_half_step_inside_the_range``, ``test_frequency_estimate_leaves_out_a_head_with_a_step``
    * - SH2
-     - The channel of SH1 with one +pi/2 step at head pilot 1 of sub-block 0, the head of the sof beat, of the fourth superframe (symbol 6845) in place of its step. Segment 0, and sometimes segment 1, of one to eight lanes of the next superframe leave wrong without erasure with 31 of noise seeds 100 to 139, and with none of them without the step. With noise seeds 100 to 109 the same step fails 8 times at 0 Hz, 10 times without transmitter imbalance and skew and 5 times at +1.5 GHz, and a -pi/2 step fails twice. A step at head pilot 0, 2 or 3 of sub-block 0, or at head pilot 1 of sub-blocks 1 and 3, and the same step at P = 32 or 64 or in 16-QAM at 17.17 dB, failed with none of the ten seeds. The rule of SH1 does not change it, and neither does a pair test of the head phase turned by the exact tap frequency (both tried in the bit-accurate model).
+     - The channel of SH1 with one +pi/2 step at head pilot 1 of sub-block 0, the head of the sof beat, of the fourth superframe (symbol 6845) in place of its step. Segment 0, and sometimes segment 1, of one to eight lanes of the next superframe failed the segment check of ``top_directed8``, applied to the bit-accurate model, with 33 of noise seeds 100 to 139, and with none of them without the step. With noise seeds 100 to 109 the same step failed 8 times at 0 Hz, 10 times without transmitter imbalance and skew and 5 times at +1.5 GHz, and a -pi/2 step failed twice. These segments carried zero LLRs rather than decisions in a wrong quarter, because the judge of ``step_probe.py`` without ``--zero-counts``, which leaves zero LLRs out, found none of them with noise seeds 100 to 109.
      - high
-     - Open. The cause has not been found. Compared with a step at head pilot 0, the input of the stepped superframe differs only in pilot 0 of lane 0, and its lane samples then differ in every lane. Pilot 0 of lane 0 is also the first decimated sample of the C estimate, but a run with C frozen still failed. The segment check of ``top_directed8`` counts a zero LLR as wrong. With and without the drift rule, the judge of ``step_probe.py``, which leaves zero LLRs out, finds no unerased segment with more than a quarter of its bits wrong for noise seeds 100 to 109, so these segments carry zero LLRs rather than decisions in a wrong quarter, and the drift rule does not change them.
-     - Not covered (bit-accurate model only, ``top_dir_head_step_imp_64qam`` with the step at symbol 6845, judged with ``python3 dv/model/step_probe.py --case FILE --noise-seeds 100 ... 109``)
+     - Fixed. The lane of a head with a step at head pilot 1, 2 or 3 starts in the new phase (HS1), so the head pilots before the step leave a quarter or half turn off. In sub-blocks 1 to LANES - 1 the failed end check of the sub-block before erases head pilots 0 to 2. The completed end check of lane LANES - 1 failed as well, but its erasure stopped at the superframe edge, so head pilot 0 of sub-block 0 left unerased and entered the noise estimate of lds_demap. With noise seed 100 the estimate of the stepped superframe was 21,952 in X and 22,147 in Y against 822 and 1,998 with the step at head pilot 0, and about half of the unerased data LLR bits of the next superframe, which that estimate scales, were zero. With the same seed at P = 64 and 32 and in 16-QAM at 17.17 dB the estimate rose 7 to 16 times as well, and about 30 %, 10 % and 1.4 % of those LLR bits were zero, which stayed below the segment check. Steps at head pilot 2 or 3 of sub-block 0 passed because the head decision erased segment 0. The failed completed check of lane LANES - 1, after a tail status that is not a miss, is now held from the pop and erases head pilots 0 to 2 of sub-block 0 of the next superframe read out in the same polarization (End check in the slip chapter, Flags in the lds_xpose_out chapter, Erasure in the interface chapter), in the RTL, the bit-accurate model and the floating-point model. One flop per polarization. With the rule the estimates of the stepped superframe in the four settings above lie within 7 % of those with the step at head pilot 0, and at most 0.5 % of the LLR bits of the next superframe are zero. At LANES = 128 one such pilot among the 320 pilots of the estimate at S = 256 and P = 128 would about double it (calculated, not run). These figures were measured in the bit-accurate model by reading the estimate of lds_demap for each superframe (a wrapper not kept in the repository).
+     - ``top_directed8/head_step_sof64`` (noise seed 102, 14 segments failed before the rule on the RTL and the model), ``xpose_pair`` (random fail bits of lane LANES - 1 and random end results in every case, five of the seven cases fail without the rule), ``test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased``, ``test_end_check_of_the_last_lane_reaches_the_next_sof_head``, and ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_step_sof_64qam.json --zero-counts --noise-seeds 100 ... 139`` (33 seeds with a failed segment before the rule, none after it)
 
 
 Hunt energy floor

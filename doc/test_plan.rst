@@ -114,6 +114,9 @@ Features
    * - Head with a step inside it left out of the FOE window, the restart target of the lanes kept near the carrier
      - ``top_directed8`` (``head_step_imp64``), ``test_bitacc_foe.py``
      - ``-``
+   * - Step inside the sof head, head pilots before the step erased by the end check of the last lane of the superframe before, so that the noise estimate leaves them out
+     - ``top_directed8`` (``head_step_sof64``), ``xpose_pair`` (random fail bits of lane LANES - 1 and random end results, every case but ``gaps``), ``test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased``, ``test_end_check_of_the_last_lane_reaches_the_next_sof_head``
+     - ``-``
    * - Step erased to the end of its sub-block instead of corrected, in the last sub-block of a superframe and before a sub-block with a segment erased by lds_slip
      - ``top_directed8`` (``slip_last_lane``, ``slip_unclean_next``), ``xpose_pair`` (every case)
      - ``slip_corrected``
@@ -305,7 +308,7 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
 Phase-step probe
 ----------------
 
-``dv/model/step_probe.py`` passes quarter and half steps (+pi/2, -pi/2 and pi in turn) through the bit-accurate model at LANES = 8 with the impairment set at the acceptance SNR of each format, and judges each output superframe with the segment check of ``top_directed8`` and each step with a window check from the step to the next pilot. Its runs placed 15,648 steps in 1,143 runs, with no failure in QPSK (3,692 steps) or 16-QAM (3,692). These were one step to a superframe of each of 16 position classes (head pilots 0 to 3, one symbol before and after the middle in-body pilot, before, at and after the last in-body pilot, inside each of the last three segments, the third and the last symbol of a sub-block, and two steps in sub-block LANES - 1) for every format, P of 32, 64 and 128 and offsets of 0, +/-1 and +/-1.5 GHz (``--sparse --seeds 1 2 3 4 5 6``, at S = 256 ``--sparse --s 256 --seeds 1 2 3``, with loop gains, step sizes and BPS settings drawn inside their ranges ``--sparse --registers --seeds 1 2 3``, in 64-QAM ``--sparse --formats 64qam --p 64 128 --seeds 7 8 ... 30``), three steps to a superframe (``--seeds 1 2 3``), 72 special runs with two steps in one sub-block, steps in neighbouring sub-blocks, steps at a pilot, steps in the beat of a tvalid gap across a superframe boundary, steps right after a relock and 64-QAM at 0.2T skew with large imbalance (``--special --seeds 1 2 3 4``), and 156 runs of four steps of one class at 0 Hz in 64-QAM (``--single CLASS --quarters Q --formats 64qam --p P --offsets 0 --seeds 1 2 ... 39`` for after_pilot at P = 64 and 128, after_last at P = 128 and before_last at P = 64). In 64-QAM 29 of 8,264 steps left a wrong segment (23) or only a wrong window (6) without erasure, at every offset including 0 Hz: 11 after the middle pilot, 9 after the last in-body pilot, 7 inside the last three segments and 1 at the last symbol, where the lane returned to the right quarter before the next pilot or its end check passed (design review PS1 and PS2, ``top_directed8`` cases ``step_pull_64qam`` and ``step_end_pull_64qam``), and 1 at S = 256 and P = 128 in the sub-block before a step at head pilot 1 at -1.5 GHz (HS2). No step at head pilots 1 to 3 failed at +/-1.5 GHz. The 64-QAM runs at 0.2T skew pass only because nearly every slot is erased (PS4). Each run writes one line with ``--out FILE``, and ``--summary FILE ...`` prints the totals per format and class. With ``--turn-bound N`` each run also applies a rule, not built, that erases a segment with a pilot on both sides when the BPS angle of its lane moves N/512 turn or more from its value at the opening pilot (N/2 with NARROW set), and the summary lists the wrong segments that it catches and misses and the other segments that it erases (design review PS1 and HS4). ``--clean`` runs the grid without steps, and ``--accept-registers`` sets KP 5, KI 11, JOINT 1, M 48 and NARROW 1 in place of the reset values.
+``dv/model/step_probe.py`` passes quarter and half steps (+pi/2, -pi/2 and pi in turn) through the bit-accurate model at LANES = 8 with the impairment set at the acceptance SNR of each format, and judges each output superframe with the segment check of ``top_directed8`` and each step with a window check from the step to the next pilot. Its runs placed 15,648 steps in 1,143 runs, with no failure in QPSK (3,692 steps) or 16-QAM (3,692). These were one step to a superframe of each of 16 position classes (head pilots 0 to 3, one symbol before and after the middle in-body pilot, before, at and after the last in-body pilot, inside each of the last three segments, the third and the last symbol of a sub-block, and two steps in sub-block LANES - 1) for every format, P of 32, 64 and 128 and offsets of 0, +/-1 and +/-1.5 GHz (``--sparse --seeds 1 2 3 4 5 6``, at S = 256 ``--sparse --s 256 --seeds 1 2 3``, with loop gains, step sizes and BPS settings drawn inside their ranges ``--sparse --registers --seeds 1 2 3``, in 64-QAM ``--sparse --formats 64qam --p 64 128 --seeds 7 8 ... 30``), three steps to a superframe (``--seeds 1 2 3``), 72 special runs with two steps in one sub-block, steps in neighbouring sub-blocks, steps at a pilot, steps in the beat of a tvalid gap across a superframe boundary, steps right after a relock and 64-QAM at 0.2T skew with large imbalance (``--special --seeds 1 2 3 4``), and 156 runs of four steps of one class at 0 Hz in 64-QAM (``--single CLASS --quarters Q --formats 64qam --p P --offsets 0 --seeds 1 2 ... 39`` for after_pilot at P = 64 and 128, after_last at P = 128 and before_last at P = 64). In 64-QAM 29 of 8,264 steps left a wrong segment (23) or only a wrong window (6) without erasure, at every offset including 0 Hz: 11 after the middle pilot, 9 after the last in-body pilot, 7 inside the last three segments and 1 at the last symbol, where the lane returned to the right quarter before the next pilot or its end check passed (design review PS1 and PS2, ``top_directed8`` cases ``step_pull_64qam`` and ``step_end_pull_64qam``), and 1 at S = 256 and P = 128 in the sub-block before a step at head pilot 1 at -1.5 GHz (HS2). No step at head pilots 1 to 3 failed at +/-1.5 GHz. The 64-QAM runs at 0.2T skew pass only because nearly every slot is erased (PS4). Each run writes one line with ``--out FILE``, and ``--summary FILE ...`` prints the totals per format and class. With ``--turn-bound N`` each run also applies a rule, not built, that erases a segment with a pilot on both sides when the BPS angle of its lane moves N/512 turn or more from its value at the opening pilot (N/2 with NARROW set), and the summary lists the wrong segments that it catches and misses and the other segments that it erases (design review PS1 and HS4). ``--clean`` runs the grid without steps, and ``--accept-registers`` sets KP 5, KI 11, JOINT 1, M 48 and NARROW 1 in place of the reset values. ``--case FILE --noise-seeds N ...`` judges one case file once per noise seed. The judge leaves LLRs of zero out, and ``--zero-counts`` takes them as the bit 0, as the directed testbench does.
 
 Product size
 ------------
