@@ -316,7 +316,9 @@ module lds_demap
             cand_err_q[pol][index][dim] <= ERR_W'(z) - (known ? ERR_W'(ring) : -ERR_W'(ring));
             wrong = wrong + 2'((z >= 0) != known);
           end
-          cand_noise_q[pol][index]   <= used && window;
+          // A pilot decided in another quadrant was turned by a step or slip rather than by noise, so it is left
+          // out of the estimate, where one such pilot would outweigh the rest of the window.
+          cand_noise_q[pol][index]   <= used && window && (wrong == '0);
           cand_bit_err_q[pol][index] <= used ? wrong : 2'd0;
         end
       end

@@ -69,7 +69,7 @@ The RTL forms D_j as ``4 p 2^g (z - q 2^g)``, where 2p is the nearest level with
 Noise variance
 --------------
 
-The estimate of polarization pol is taken from the pilot slots of beats 0 to S/2 - 1 of a superframe whose erasure flag for pol is clear. The window ends at mid-superframe so that the estimate and its scale are ready before the next superframe starts. For each such slot with known pilot bits (c_I, c_Q) from ``lds_pilot_gen``, the error of each component is ``e = z - (2c - 1) o 2^g``. With E the sum of ``e_I^2 + e_Q^2`` over the window and n_c twice the number of slots used, the estimate in units of 2^-4 LSB squared per component is
+The estimate of polarization pol is taken from the pilot slots of beats 0 to S/2 - 1 of a superframe whose erasure flag for pol is clear and whose two components lie on the sides of their known pilot bits (z >= 0 for a bit of 1). The window ends at mid-superframe so that the estimate and its scale are ready before the next superframe starts. A pilot decided in another quadrant has been turned by a step or a slip that no flag marks, such as a head pilot outvoted by the head decision, and its squared error of 4 o^2 2^(2g) or more would outweigh the rest of the window (design review SH2 to SH6). Noise alone rarely moves a pilot across an axis. The model run ``python3 dv/model/erasure_causes.py --snr 10.43 --superframes 400`` (QPSK, LANES = 8) found 19 of 34,742 unerased pilots of the window decided in another quadrant, and leaving them out lowered the mean squared error of the window by 0.31 %. The same run at the 9.8 dB of the case found 39 of 34,206 and 0.62 %, and with ``--format 16qam --snr 17.17`` and ``--format 64qam --snr 25.58`` over 200 superframes it found none of about 17,000. For each such slot with known pilot bits (c_I, c_Q) from ``lds_pilot_gen``, the error of each component is ``e = z - (2c - 1) o 2^g``. With E the sum of ``e_I^2 + e_Q^2`` over the window and n_c twice the number of slots used, the estimate in units of 2^-4 LSB squared per component is
 
 ``N_est = min(65535, max(8, floor(16 E / n_c)))``
 

@@ -162,7 +162,7 @@ The pilot flag of slot i is set when n < 4 or n mod P = 0, with S and P from the
 - s + 3 < N, the turn changes between segments s + 2 and s + 3, and n mod P is P - 2 or P - 1;
 - T_u differs from T_(u+1) for some u with 0 <= u < s, and k = LANES - 1 or the clean bit of lane k + 1 is not set (turn without a clean next lane). T_u is the turn of polarization pol, lane k and segment u, and both the turns and the clean bit are read from the buffer that is being read out.
 
-A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. Those head pilots are erased for a second reason as well. A step at head pilot 1, 2 or 3 fails the end check of the sub-block before it, and the lane of the stepped head starts in the new phase (lds_pll chapter), so the head pilots before the step leave a quarter or a half turn off. Unerased, such a pilot enters the noise estimate of lds_demap at the squared distance of a quarter or half turn, far above that of any clean pilot, and the LLRs of the next superframe shrink (design review SH2). The superframe edge is a FIR edge, but a step can lie in the sof head all the same, which is why the completed check of lane LANES - 1 reaches sub-block 0 of the next superframe. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
+A pilot slot therefore carries the erasure of the segment it opens, except for the opening pilot of a segment that follows a change of turn. A turn changes only after an erased segment that may hold symbols of both quarters (slip chapter). Its pilots are single symbols, and the last pilot of the old turn may have read it by noise after a slip, so the segment before the erased one is a guard segment and is erased whole. lds_slip erases the first segment of the new turn itself when its opening pilot is weak, for the same reason on the other side of the slip. The last four rules cover the skew FIR, which reaches three symbols to each side. Wrong-quarter symbols can lie anywhere from the opening pilot of the guard segment to the end of the erased segment, or to the end of the first segment of the new turn when lds_slip erased that one too. They reach the two data slots before the opening pilot of the guard segment and the first three slots of the next segment that is not erased, which are its opening pilot and two data slots. The pilot is erased as well, so that neither the noise estimate of lds_demap nor the skew update uses it. The rules do not cover the head pilots of the next sub-block, which reach the last three symbols of a sub-block, except after a failed end check. Those head pilots are erased for a second reason as well. A step at head pilot 1, 2 or 3 fails the end check of the sub-block before it, and the lane of the stepped head starts in the new phase (lds_pll chapter), so the head pilots before the step leave a quarter or a half turn off. Unerased, such a pilot would reach the skew update, and the noise estimate of lds_demap at the squared distance of a quarter or half turn, which would shrink the LLRs of the next superframe. lds_demap also leaves out of its estimate every pilot decided in another quadrant (lds_demap chapter), which covers the heads whose end check is not known here, such as the sof head of the first superframe after a lock or after a dropped superframe (design review SH2 to SH6). The superframe edge is a FIR edge, but a step can lie in the sof head all the same, which is why the completed check of lane LANES - 1 reaches sub-block 0 of the next superframe. A failed end check marks a change of turn after the last pilot, so segment N - 2 is its guard segment. N is S/P of the tag. ``xout_skew_hdr`` takes the tag's ``hdr`` with the sof beat and holds it until the next one.
 
 Lane k is confirmed when its own clean bit is set and N is at least 8, so a missed head of a sub-block whose pilots all pass with one turn in both polarizations erases neither that sub-block nor the one before it (interface chapter). This holds for lane LANES - 1 as well. Its clean bit is final with the last side write of its own superframe, so ``sb_miss[LANES - 1]`` is confirmed by that bit in the flags above and in the miss count. Only a change of turn in lane LANES - 1 never has a clean next lane (Turns without a clean next lane), because that would take the clean bit of sub-block 0 of the next superframe. The tail status is used as it is.
 

@@ -26,12 +26,39 @@ DRIFT_LOOSER = (38, 40)
 LEAN_MAX = 127
 
 
+def noise_window(value, pilot, erase, cfg, s):
+    """Per polarization, the squared pilot errors of the noise window of lds_demap summed over every unerased pilot
+    and over those decided in the quadrant of their known bits, with the count of each."""
+    bits = demap.superframe_pilot_bits(cfg.seed, pilot)
+    index = np.flatnonzero(pilot)
+    window = index < (s // 2) * (value.shape[1] // s)
+    rows = []
+    for pol in range(2):
+        used = window & ~erase[pol, index]
+        known = bits[:, 2 * pol:2 * pol + 2]
+        z = value[pol, index]
+        error = ((z - (2 * known - 1) * (cfg.outer << cfg.g)) ** 2).sum(axis=-1)
+        right = ~((z >= 0) != (known == 1)).any(axis=-1)
+        rows.append((int(error[used].sum()), int(used.sum()), int(error[used & right].sum()),
+                     int((used & right).sum())))
+    return rows
+
+
 class Recorder:
     """Keeps the slip outcomes and the readout inputs of every superframe that reaches lds_xpose_out."""
 
     def __init__(self):
         self.frames = []
         self.head_ratios = []
+        self.noise = []
+        self.demap_run = demap.Demap.run
+        recorder = self
+
+        def record_noise(unit, value, pilot, erase, cfg, s, first_after_lock):
+            recorder.noise.append(noise_window(value, pilot, erase, cfg, s))
+            return recorder.demap_run(unit, value, pilot, erase, cfg, s, first_after_lock)
+
+        demap.Demap.run = record_noise
         self.slip_run = slip.run
         self.readout = xpose_out.readout
         self.head_check = fsync.head_check
@@ -42,6 +69,7 @@ class Recorder:
         fsync.head_check = self.record_head
 
     def restore(self):
+        demap.Demap.run = self.demap_run
         slip.run = self.slip_run
         xpose_out.readout = self.readout
         fsync.head_check = self.head_check
@@ -406,6 +434,15 @@ def main(argv=None):
     margins = np.concatenate(margins) if margins else np.zeros(1)
     print(f"in-body pilots with the head turn {totals['steady']}, weak {totals['weak']} "
           f"({100 * totals['weak'] / max(totals['steady'], 1):.2f}%), median margin {np.median(margins):.1f} lsb")
+    # the first output superframe follows the lock
+    noise = np.array(recorder.noise[1:], dtype=np.int64).reshape(-1, 4)
+    if noise.size:
+        every = noise[:, 0].sum() / max(noise[:, 1].sum(), 1)
+        kept = noise[:, 2].sum() / max(noise[:, 3].sum(), 1)
+        print(f"noise window from the second output superframe on: {noise[:, 1].sum()} unerased pilots, "
+              f"{noise[:, 1].sum() - noise[:, 3].sum()} decided in another quadrant, mean squared error without "
+              f"them {kept / max(every, 1e-9):.4f} of that with them, pilot level over noise rms "
+              f"{(cfg.outer << cfg.g) / np.sqrt(max(every, 1e-9) / 2):.2f}")
     if args.end_table:
         print_end_table(table, added, false, sub_blocks, listed, wrong_left, wrong_all)
     if args.drift_table:

@@ -713,6 +713,8 @@ def run(received, settings=None, skip=0):
         pilot_flat = pilot_grid.reshape(2, count)
         used = pilot_slots[None] & ~erase
         used[:, count // 2:] = False
+        # pilots decided in another quadrant were turned by a step or slip, not by noise
+        used &= ((natural.real >= 0) == (pilot_flat.real >= 0)) & ((natural.imag >= 0) == (pilot_flat.imag >= 0))
         if variance is None:
             default = settings.noise_default if settings.noise_default is not None else 64.0
             noise = np.full(2, default / 4.0 ** tx.grid_shift(config.fmt))

@@ -2,6 +2,9 @@ import numpy as np
 
 from .fixed import LLR_N, lfsr_step, rnd
 
+# pilots decided in another quadrant stay out of the noise estimate, off only for measurements
+leave_out = True
+
 
 def superframe_pilot_bits(seed, pilot):
     """Pilot bits (count, 4) in natural order for the pilot slots of one superframe."""
@@ -68,6 +71,10 @@ class Demap:
             llr[pol, :, :2 * m] = out
 
             used = window & ~erase[pol, pilot_index]
+            # a pilot decided in another quadrant was turned by a step or slip, not by noise
+            if leave_out:
+                known = bits[:, 2 * pol:2 * pol + 2] == 1
+                used &= ~((value[pol, pilot_index] >= 0) != known).any(axis=-1)
             reference = (2 * bits[used][:, 2 * pol:2 * pol + 2] - 1) * (outer << g)
             error = value[pol, pilot_index[used]] - reference
             energy = int((error ** 2).sum())

@@ -126,6 +126,27 @@ def test_llr_of_16qam_points():
     assert demap.scale(8, 0) == (0, 15)
 
 
+def test_noise_estimate_leaves_out_a_pilot_in_another_quadrant():
+    lanes, s = 8, 256
+    cfg = fixed.Config(fmt=2, s_half=1, p_sel=2)
+    pilot = np.tile(fixed.pilot_positions(s, cfg.p), lanes)
+    bits = demap.superframe_pilot_bits(cfg.seed, pilot)
+    value = np.zeros((2, lanes * s, 2), dtype=np.int64)
+    level = cfg.outer << cfg.g
+    value[:, pilot] = (2 * bits.reshape(-1, 2, 2).transpose(1, 0, 2) - 1) * level + 3
+    erase = np.zeros((2, lanes * s), dtype=bool)
+    clean = demap.Demap()
+    clean.run(value, pilot, erase, cfg, s, False)
+    assert clean.estimate == [144, 144]
+
+    # head pilot 0 of X a quarter off, as after a step at head pilot 1
+    value[0, 0] = [-value[0, 0, 1], value[0, 0, 0]]
+    turned = demap.Demap()
+    turned.run(value, pilot, erase, cfg, s, False)
+    assert turned.estimate == [144, 144]
+    assert turned.pilots_used == clean.pilots_used - 2
+
+
 def test_slip_turn_and_erasure():
     lanes, s, p_len = 2, 256, 64
     cfg = fixed.Config(fmt=0, p_sel=1)

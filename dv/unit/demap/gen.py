@@ -104,7 +104,8 @@ class DemapModel:
                     known = [int(pbits[pol, 0, n]), int(pbits[pol, 1, n])]
                     wrong = int((zi >= 0) != known[0]) + int((zq >= 0) != known[1])
                     stats[b, pol, 2] += wrong
-                    if b < s_len // 2:
+                    # a pilot decided in another quadrant stays out of the estimate
+                    if b < s_len // 2 and wrong == 0:
                         ei = zi - (2 * known[0] - 1) * (o << g)
                         eq = zq - (2 * known[1] - 1) * (o << g)
                         energy[pol] += ei * ei + eq * eq
@@ -160,6 +161,12 @@ def build(outdir, name, rng, plan):
             wild = rng.random(lv.shape) < cfg["wild"]
             z = np.where(wild, rng.integers(-2048, 2048, size=lv.shape), z)
         z = np.clip(np.round(z), -2048, 2047).astype(int)
+        # pilots of the estimate window turned by a quarter, as after a step inside a head
+        if cfg.get("turned"):
+            window = np.flatnonzero(flag[:total // 2])
+            for n in rng.choice(window, size=cfg["turned"], replace=False):
+                pol = int(rng.integers(0, 2))
+                z[pol, 0, n], z[pol, 1, n] = -z[pol, 1, n], z[pol, 0, n]
         erase = np.zeros((2, total), dtype=int)
         for _ in range(cfg.get("erase_runs", 0)):
             pol = int(rng.integers(0, 2))
@@ -242,6 +249,9 @@ def main():
                                 cfg(fmt=2, noise=0.2, wild=0.2, llr_scale=3),
                                 cfg(fmt=1, noise=0.2, first_after_lock=1, erase_window=1, noise_default=500),
                                 cfg(fmt=1, noise=0.2, noise_default=700)])
+    # turned pilots left out of the estimate, which the next superframe shows
+    build(outdir, "turned", rng, [cfg(fmt=2, noise=0.1), cfg(fmt=2, noise=0.1, turned=3), cfg(fmt=2, noise=0.1),
+                                  cfg(fmt=1, noise=0.15, turned=6), cfg(fmt=1, noise=0.15)])
     # reset in mid-traffic clears the estimate, first beat in the first cycle after reset
     build(outdir, "reset", rng, [cfg(noise=0.2), cfg(noise=0.2, noise_default=50), cfg(noise=0.2, reset_before=True),
                                  cfg(noise=0.2)])
