@@ -7,7 +7,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import directed  # noqa: E402
-from bitacc import regs, slip, xpose_out  # noqa: E402
+from bitacc import demap, regs, slip, xpose_out  # noqa: E402
 
 LANES = 8
 
@@ -115,7 +115,7 @@ def test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased(monkeypa
     assert not erase[:, :, 3:].any()
     assert outcome(name)["wrong_segments"] == []
 
-    # without the carried end check pilot 0 enters the noise estimate, which shrinks the LLRs of the next superframe
+    # either rule alone keeps pilot 0 out of the noise estimate
     readout = xpose_out.readout
 
     def without_previous_end(*args, **kwargs):
@@ -123,6 +123,10 @@ def test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased(monkeypa
         return readout(*args, **kwargs)
 
     monkeypatch.setattr(xpose_out, "readout", without_previous_end)
+    assert outcome(name)["wrong_segments"] == []
+
+    # without both pilot 0 enters the estimate, which shrinks the LLRs of the next superframe
+    monkeypatch.setattr(demap, "leave_out", False)
     wrong = outcome(name)["wrong_segments"]
     assert wrong and {index for index, _, _, _ in wrong} == {3}
 
