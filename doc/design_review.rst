@@ -1861,7 +1861,7 @@ The rows below come from a reading of the requirements and the specification alo
 Step inside the head
 --------------------
 
-A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. HS4 was found by running the -1.5 GHz case of HS2 on other noise seeds. SH1 comes from a later verifier who worked from the specification alone, with the bit-accurate model, and was then measured in the model, and SH2 was found while SH1 was reproduced.
+A phase step whose first symbol in the new phase is a head pilot other than pilot 0 was found on noise-free 64-QAM traffic, and the head-phase rule was changed (Head phase in the lds_pll chapter). HS2 and HS3 come from a reader who had only the requirements and the specification and ran the bit-accurate model of the change. HS4 was found by running the -1.5 GHz case of HS2 on other noise seeds. SH1 comes from a later verifier who worked from the specification alone, with the bit-accurate model, and was then measured in the model, and SH2 was found while SH1 was reproduced. SH3 to SH6 were found by running the other paths by which a head pilot in another quadrant can leave unerased through the bit-accurate model after SH2 was fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1900,8 +1900,28 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
    * - SH2
      - The channel of SH1 with one +pi/2 step at head pilot 1 of sub-block 0, the head of the sof beat, of the fourth superframe (symbol 6845) in place of its step. Segment 0, and sometimes segment 1, of one to eight lanes of the next superframe failed the segment check of ``top_directed8``, applied to the bit-accurate model, with 33 of noise seeds 100 to 139, and with none of them without the step. With noise seeds 100 to 109 the same step failed 8 times at 0 Hz, 10 times without transmitter imbalance and skew and 5 times at +1.5 GHz, and a -pi/2 step failed twice. These segments carried zero LLRs rather than decisions in a wrong quarter, because the judge of ``step_probe.py`` without ``--zero-counts``, which leaves zero LLRs out, found none of them with noise seeds 100 to 109.
      - high
-     - Fixed. The lane of a head with a step at head pilot 1, 2 or 3 starts in the new phase (HS1), so the head pilots before the step leave a quarter or half turn off. In sub-blocks 1 to LANES - 1 the failed end check of the sub-block before erases head pilots 0 to 2. The completed end check of lane LANES - 1 failed as well, but its erasure stopped at the superframe edge, so head pilot 0 of sub-block 0 left unerased and entered the noise estimate of lds_demap. With noise seed 100 the estimate of the stepped superframe was 21,952 in X and 22,147 in Y against 822 and 1,998 with the step at head pilot 0, and about half of the unerased data LLR bits of the next superframe, which that estimate scales, were zero. With the same seed at P = 64 and 32 and in 16-QAM at 17.17 dB the estimate rose 7 to 16 times as well, and about 30 %, 10 % and 1.4 % of those LLR bits were zero, which stayed below the segment check. Steps at head pilot 2 or 3 of sub-block 0 passed because the head decision erased segment 0. The failed completed check of lane LANES - 1, after a tail status that is not a miss, is now held from the pop and erases head pilots 0 to 2 of sub-block 0 of the next superframe read out in the same polarization (End check in the slip chapter, Flags in the lds_xpose_out chapter, Erasure in the interface chapter), in the RTL, the bit-accurate model and the floating-point model. One flop per polarization. With the rule the estimates of the stepped superframe in the four settings above lie within 7 % of those with the step at head pilot 0, and at most 0.5 % of the LLR bits of the next superframe are zero. At LANES = 128 one such pilot among the 320 pilots of the estimate at S = 256 and P = 128 would about double it (calculated, not run). These figures were measured in the bit-accurate model by reading the estimate of lds_demap for each superframe (a wrapper not kept in the repository).
-     - ``top_directed8/head_step_sof64`` (noise seed 102, 14 segments failed before the rule on the RTL and the model), ``xpose_pair`` (random fail bits of lane LANES - 1 and random end results in every case, five of the seven cases fail without the rule), ``test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased``, ``test_end_check_of_the_last_lane_reaches_the_next_sof_head``, and ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_step_sof_64qam.json --zero-counts --noise-seeds 100 ... 139`` (33 seeds with a failed segment before the rule, none after it)
+     - Fixed. The lane of a head with a step at head pilot 1, 2 or 3 starts in the new phase (HS1), so the head pilots before the step leave a quarter or half turn off. In sub-blocks 1 to LANES - 1 the failed end check of the sub-block before erases head pilots 0 to 2. The completed end check of lane LANES - 1 failed as well, but its erasure stopped at the superframe edge, so head pilot 0 of sub-block 0 left unerased and entered the noise estimate of lds_demap. With noise seed 100 the estimate of the stepped superframe was 21,952 in X and 22,147 in Y against 822 and 1,998 with the step at head pilot 0, and about half of the unerased data LLR bits of the next superframe, which that estimate scales, were zero. With the same seed at P = 64 and 32 and in 16-QAM at 17.17 dB the estimate rose 7 to 16 times as well, and about 30 %, 10 % and 1.4 % of those LLR bits were zero, which stayed below the segment check. Steps at head pilot 2 or 3 of sub-block 0 passed because the head decision erased segment 0. The failed completed check of lane LANES - 1, after a tail status that is not a miss, is now held from the pop and erases head pilots 0 to 2 of sub-block 0 of the next superframe read out in the same polarization (End check in the slip chapter, Flags in the lds_xpose_out chapter, Erasure in the interface chapter), in the RTL, the bit-accurate model and the floating-point model. One flop per polarization. The leave-out rule of SH3 covers this case as well, and the erasure is kept because it also takes those pilots out of the skew update. With the rule the estimates of the stepped superframe in the four settings above lie within 7 % of those with the step at head pilot 0, and at most 0.5 % of the LLR bits of the next superframe are zero. At LANES = 128 one such pilot among the 320 pilots of the estimate at S = 256 and P = 128 would about double it (calculated, not run). These figures were measured in the bit-accurate model by reading the estimate of lds_demap for each superframe (a wrapper not kept in the repository).
+     - ``top_directed8/head_step_sof64`` (noise seed 102, 14 segments failed before the rule on the RTL and the model), ``xpose_pair`` (random fail bits of lane LANES - 1 and random end results in every case, five of the seven cases fail without the rule), ``test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased``, ``test_end_check_of_the_last_lane_reaches_the_next_sof_head``, ``xpose_pair`` (five of its seven cases fail without the erasure), and ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_step_sof_64qam.json --zero-counts --noise-seeds 100 ... 139`` (33 seeds with a failed segment before the rule, none after it)
+   * - SH3
+     - The step of SH2 at head pilot 1 of the sof head of the first superframe after the lock (symbol 2749, ``top_dir_head_step_lock_64qam``, noise seed 106). That superframe leaves blanked, but lds_demap takes its noise estimate from it, and no end check precedes its sof head, so head pilot 0 entered the estimate a quarter turn off. The first superframe with data failed the segment check in 15 segments, which carried zero LLRs. With the erasure of SH2 and without the rule below, 9 of noise seeds 100 to 120 failed (``python3 dv/model/step_probe.py --case FILE --zero-counts --noise-seeds 100 ... 120`` with ``leave_out`` of ``dv/model/bitacc/demap.py`` cleared).
+     - high
+     - Fixed. lds_demap leaves out of the noise estimate every pilot whose hard decision disagrees with its known bits (Noise variance in the lds_demap chapter), one gate per candidate slot in ``lds_demap.sv``. The figures of that chapter give the cost in QPSK, where noise alone moves about one pilot in 1,800 across an axis and leaving them out lowers the mean squared error by 0.31 % at 10.43 dB. None of noise seeds 100 to 120 fails with the rule.
+     - ``top_directed8/head_step_lock64`` (fails on the RTL and the model without the rule), ``demap/turned`` (pilots of the window turned by a quarter, fails on the RTL without the rule), ``test_noise_estimate_leaves_out_a_pilot_in_another_quadrant``
+   * - SH4
+     - The step of SH2 with a gap of 600 cycles in tvalid from input beat 870, after the sof beat of the stepped superframe and before its second head, so that the tail status of the superframe before is a miss (``top_dir_head_step_gap_64qam``, noise seed 102). After a miss the end check of the last lane is not completed, so the erasure of SH2 does not reach head pilot 0 of sub-block 0, and 14 segments of the next superframe failed the segment check with zero LLRs (noise seed 100: 1).
+     - high
+     - Fixed by the rule of SH3.
+     - ``top_directed8/head_step_gap64`` (fails on the RTL and the model without the rule)
+   * - SH5
+     - The step of SH2 one superframe later (symbol 8893), with a commit of M from 32 to 16 that reaches the superframe at symbol 6844, which the input transposer drops (``top_dir_head_step_drop_64qam``, noise seed 103). The end check held at the pop belongs to the head of the dropped superframe, so head pilot 0 of the stepped head stayed unerased, and 24 segments of the next superframe failed the segment check with zero LLRs. Noise seeds 102 and 103 failed, 100 and 101 did not.
+     - high
+     - Fixed by the rule of SH3. The held check then erases three pilot slots of the superframe read out after the drop, which costs no data.
+     - ``top_directed8/head_step_drop64`` (fails on the RTL and the model without the rule)
+   * - SH6
+     - ``top_directed8/head_confirm`` (16-QAM at 20 dB, head pilot 0 of sub-block 3 negated). The pilots of the lane confirm the sub-block, so the negated pilot leaves unerased by design and entered the noise estimate, which rose from 1,930 (X) and 1,433 (Y) to 14,039 and 13,500, so the LLRs of the next superframe shrank seven to nine times. The case passed its segment check. ``head_confirm_qpsk`` rose from 1,370 and 1,092 to 7,241 and 6,020.
+     - medium
+     - Fixed by the rule of SH3. The estimate after the negated pilot is 1,439 and 1,213.
+     - ``top_directed8/head_confirm`` and ``head_confirm_qpsk`` (RTL equal to the model with the rule), ``demap/turned``
 
 
 Hunt energy floor

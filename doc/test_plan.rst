@@ -114,7 +114,7 @@ Features
    * - Head with a step inside it left out of the FOE window, the restart target of the lanes kept near the carrier
      - ``top_directed8`` (``head_step_imp64``), ``test_bitacc_foe.py``
      - ``-``
-   * - Step inside the sof head, head pilots before the step erased by the end check of the last lane of the superframe before, so that the noise estimate leaves them out
+   * - Step inside the sof head, head pilots before the step erased by the end check of the last lane of the superframe before
      - ``top_directed8`` (``head_step_sof64``), ``xpose_pair`` (random fail bits of lane LANES - 1 and random end results, every case but ``gaps``), ``test_step_at_head_pilot_1_of_the_sof_head_leaves_its_pilot_0_erased``, ``test_end_check_of_the_last_lane_reaches_the_next_sof_head``
      - ``-``
    * - Step erased to the end of its sub-block instead of corrected, in the last sub-block of a superframe and before a sub-block with a segment erased by lds_slip
@@ -165,6 +165,9 @@ Features
    * - Skew tap saturation
      - ``skew/saturate``, ``top_modes8`` (``skew_saturate``, ``skew_saturate_level``, ``skew_saturate_20db``, ``skew_saturate_level_20db``)
      - ``skew_saturated``
+   * - Pilots decided in another quadrant left out of the noise estimate, after a step inside the sof head of the first superframe after a lock, after a tail status that is a miss, after a dropped superframe, and at a negated head pilot of a confirmed sub-block
+     - ``demap/turned``, ``top_directed8`` (``head_step_lock64``, ``head_step_gap64``, ``head_step_drop64``, ``head_confirm``, ``head_confirm_qpsk``), ``test_noise_estimate_leaves_out_a_pilot_in_another_quadrant``
+     - ``-``
    * - LLRs of every format, scaling and clipping
      - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``), ``top_modes8/llr_scale``
      - ``llr_clipped``
