@@ -26,12 +26,39 @@ DRIFT_LOOSER = (38, 40)
 LEAN_MAX = 127
 
 
+def noise_window(value, pilot, erase, cfg, s):
+    """Per polarization, the squared pilot errors of the noise window of lds_demap summed over every unerased pilot
+    and over those decided in the quadrant of their known bits, with the count of each."""
+    bits = demap.superframe_pilot_bits(cfg.seed, pilot)
+    index = np.flatnonzero(pilot)
+    window = index < (s // 2) * (value.shape[1] // s)
+    rows = []
+    for pol in range(2):
+        used = window & ~erase[pol, index]
+        known = bits[:, 2 * pol:2 * pol + 2]
+        z = value[pol, index]
+        error = ((z - (2 * known - 1) * (cfg.outer << cfg.g)) ** 2).sum(axis=-1)
+        right = ~((z >= 0) != (known == 1)).any(axis=-1)
+        rows.append((int(error[used].sum()), int(used.sum()), int(error[used & right].sum()),
+                     int((used & right).sum())))
+    return rows
+
+
 class Recorder:
     """Keeps the slip outcomes and the readout inputs of every superframe that reaches lds_xpose_out."""
 
     def __init__(self):
         self.frames = []
         self.head_ratios = []
+        self.noise = []
+        self.demap_run = demap.Demap.run
+        recorder = self
+
+        def record_noise(unit, value, pilot, erase, cfg, s, first_after_lock):
+            recorder.noise.append(noise_window(value, pilot, erase, cfg, s))
+            return recorder.demap_run(unit, value, pilot, erase, cfg, s, first_after_lock)
+
+        demap.Demap.run = record_noise
         self.slip_run = slip.run
         self.readout = xpose_out.readout
         self.head_check = fsync.head_check
@@ -42,6 +69,7 @@ class Recorder:
         fsync.head_check = self.record_head
 
     def restore(self):
+        demap.Demap.run = self.demap_run
         slip.run = self.slip_run
         xpose_out.readout = self.readout
         fsync.head_check = self.head_check
@@ -74,7 +102,7 @@ class Recorder:
         self.head_ratios.append(256 * int(fsync.mag(zc)) / ec if ec else 0.0)
         return self.head_check(symbols, start, state, threshold)
 
-    def record_slip(self, p, q, sb_lfsr, cfg, s, events=None):
+    def record_slip(self, p, q, sb_lfsr, cfg, s, events=None, *rest):
         positions, reference = slip.pilot_reference(sb_lfsr, s, cfg.p, cfg.fmt, cfg.g, cfg.outer)
         turn, passed = slip.pilot_turns(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
         strong = slip.pilot_strong(p[:, :, positions], q[:, :, positions], reference, cfg.fmt)
@@ -106,10 +134,10 @@ class Recorder:
                                 failed=int((~opening_pass[..., 1:]).sum()),
                                 pilots=opening_pass[..., 1:].size, steady=int(steady.sum()), margins=margins,
                                 weak=int((steady & ~opening_strong[..., 1:]).sum())))
-        return self.slip_run(p, q, sb_lfsr, cfg, s, events)
+        return self.slip_run(p, q, sb_lfsr, cfg, s, events, *rest)
 
     def record_readout(self, p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=None, foreign=None,
-                       last_end=None):
+                       last_end=None, **rest):
         miss = np.asarray(sb_miss, dtype=bool)
         end = np.zeros(turn.shape[:-1], dtype=bool) if end_fail is None else np.asarray(end_fail, dtype=bool)
         unconfirmed = xpose_out.unconfirmed(miss, erase, s, p_len)
@@ -122,7 +150,7 @@ class Recorder:
                                xpose_out.shifted_lanes(foreign, last_end),
                                whole=bool(unconfirmed.sum() >= xpose_out.miss_limit(miss.size)))
         return self.readout(p, q, turn, erase, sb_miss, next_miss, s, p_len, end_fail=end_fail, foreign=foreign,
-                            last_end=last_end)
+                            last_end=last_end, **rest)
 
 
 def causes(frame):
@@ -406,6 +434,15 @@ def main(argv=None):
     margins = np.concatenate(margins) if margins else np.zeros(1)
     print(f"in-body pilots with the head turn {totals['steady']}, weak {totals['weak']} "
           f"({100 * totals['weak'] / max(totals['steady'], 1):.2f}%), median margin {np.median(margins):.1f} lsb")
+    # the first output superframe follows the lock
+    noise = np.array(recorder.noise[1:], dtype=np.int64).reshape(-1, 4)
+    if noise.size:
+        every = noise[:, 0].sum() / max(noise[:, 1].sum(), 1)
+        kept = noise[:, 2].sum() / max(noise[:, 3].sum(), 1)
+        print(f"noise window from the second output superframe on: {noise[:, 1].sum()} unerased pilots, "
+              f"{noise[:, 1].sum() - noise[:, 3].sum()} decided in another quadrant, mean squared error without "
+              f"them {kept / max(every, 1e-9):.4f} of that with them, pilot level over noise rms "
+              f"{(cfg.outer << cfg.g) / np.sqrt(max(every, 1e-9) / 2):.2f}")
     if args.end_table:
         print_end_table(table, added, false, sub_blocks, listed, wrong_left, wrong_all)
     if args.drift_table:
