@@ -38,7 +38,7 @@ def _untracked_foreign(foreign, lock, qam):
     return np.asarray(foreign, dtype=bool).copy()
 
 
-def _whole_head(x, y):
+def _whole_head(x, y, freq):
     return 0
 
 
