@@ -236,6 +236,9 @@ def transmit(run, sent):
             theta[at:] += event["angle"]
         elif kind in ("delete", "insert", "jump", "cut"):
             at = received_at(first + event["offset"])
+            # a jump can also move the carrier by a number of FOE words, which no draw of the stress does
+            if event.get("move"):
+                theta[at:] += 2 * np.pi * event["move"] / 2**20 * np.arange(count - at)
         elif kind == "seed_foreign":
             back = event["superframe"] + event["span"]
             at = received_at(int(starts[back])) if back < len(starts) else count
@@ -381,8 +384,9 @@ def one(seed, lanes):
     verdict["foe_words"] = [frame["taps"][0]["freq"] for frame in result.superframes if frame.get("taps")]
     verdict["foe_updates"] = [dict(rule=item["rule"], heads=item["window"].heads, far=item["window"].far,
                                    coarse_angle=item["coarse_angle"], mixed=item["mixed"], far_angle=item["far_angle"],
-                                   coarse=item["coarse"], refined=item["refined"], kept=item["kept"], word=item["word"],
-                                   checked=item["checked"], disagree=item["disagree"], failed=item["failed"],
+                                   coarse=item["coarse"], refined=item["refined"], kept=item["kept"],
+                                   anchored=item.get("anchored", False), word=item["word"], checked=item["checked"],
+                                   disagree=item["disagree"], failed=item["failed"],
                                    relocked=item.get("relocked", False), retried=item.get("retried", False))
                               for item in result.foe_updates]
     verdict["times"] = times

@@ -18,6 +18,8 @@ KEEP_BOUND = 3 << 13
 STEP_BOUND = 1 << 15
 # the short window carried after the last QPSK acquisition, off only for measurements
 carry_acquisition = True
+# the refined tracked word of an unrefined 16-QAM or 64-QAM acquisition after a relock, off only for measurements
+anchor_relock = True
 
 
 def clamp(value):
@@ -174,11 +176,11 @@ def keeps(tracked_word, mixed):
 
 
 def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None,
-            relock=None, retry=False):
+            relock=None, retry=False, anchor=None):
     """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
     second word of the agreement check, the current word unless a failed check left its own refined m. last_track is
-    the SEED copy while K is set and None otherwise, relock is the word and SEED copy held by the last hit while K was
-    set, and retry is set when the last applied update failed its check."""
+    the SEED copy while K is set and None otherwise, relock is the word and SEED copy held by the last hit while K and
+    V were set, anchor the same while K was set, and retry is set when the last applied update failed its check."""
     if copy is None or copy.heads == 0:
         return None
     if confirm is None:
@@ -190,12 +192,18 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     # a window with far products always belongs to a superframe that started with sof
     p = p_of(tracked_cfg) if copy.far else None
     kept = False
+    anchored = False
     if acquire:
         rule = "acquire"
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         # an unrefined QPSK acquisition keeps the tracked word of the same SEED unless m lies far from it
         kept = last_track is not None and bool(copy.far) and not ready and tracked_cfg.fmt == 0 and \
             last_track == tracked_cfg.seed and keeps(word, mixed)
+        # an unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED takes the refined m when the
+        # tracked word of the old lock refines to the same word, because m there carries the skew error of a few heads
+        anchored = anchor_relock and anchor is not None and bool(copy.far) and not ready and \
+            tracked_cfg.fmt != 0 and anchor[1] == tracked_cfg.seed and \
+            refine(anchor[0], far_angle, p) == refine(mixed, far_angle, p)
         coarse = word if kept else mixed
         age = 0
         checked = ready
@@ -211,7 +219,9 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
             chosen = refine(mixed, far_angle, p)
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse_angle, far_angle, p)
         failed = checked and chosen is None
-        refined = ready and not failed
+        refined = (ready and not failed) or anchored
+        if anchored:
+            chosen = refine(mixed, far_angle, p)
         word = clamp(chosen if refined else coarse)
         target = word
     elif tracked and tracked_cfg.foe_track and abs(wrap(coarse_angle - coarse, 21)) < STEP_BOUND:
@@ -238,9 +248,9 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     else:
         return None
     second = clamp(refine(mixed, far_angle, p)) if failed else None
-    return dict(rule=rule, kept=kept, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
-                second=second, relocked=relocked and chosen is not None, retried=retried,
-                disagree=disagree, failed=failed, coarse_angle=coarse_angle,
+    return dict(rule=rule, kept=kept, anchored=anchored, coarse=coarse, word=word, ready=ready, age=age,
+                refined=refined, checked=checked, second=second, relocked=relocked and chosen is not None,
+                retried=retried, disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 
 
@@ -262,6 +272,7 @@ def run(records, symbols, lanes, s_max):
     missed = False
     last_cycle = None
     relock = None
+    anchor = None
     retry = False
     base = 0
     previous_word = 0
@@ -288,6 +299,8 @@ def run(records, symbols, lanes, s_max):
         if record["hit"]:
             # a refined tracked word of the old lock is held as the second word of the next acquisition
             relock = (word, last_track) if last_track is not None and word_refined else None
+            # the tracked word of the old lock, refined or not, for an unrefined acquisition of the new one
+            anchor = (word, last_track) if last_track is not None else None
             retry = False
             base = 0
             window = Window()
@@ -299,7 +312,7 @@ def run(records, symbols, lanes, s_max):
             word_refined = False
         if record["beat"] == 0:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               copy_track, relock, retry)
+                               copy_track, relock, retry, anchor)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
@@ -315,6 +328,7 @@ def run(records, symbols, lanes, s_max):
                 retry = failed
                 if copy.far:
                     relock = None
+                    anchor = None
                 updates.append(dict(index=index, window=copy, **prepared))
             elif tracked:
                 last_track = None
@@ -373,7 +387,7 @@ def run(records, symbols, lanes, s_max):
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               copy_track, relock, retry)
+                               copy_track, relock, retry, anchor)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

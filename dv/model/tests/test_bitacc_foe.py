@@ -775,6 +775,79 @@ def test_late_qpsk_relocks_of_the_recovery_stress_are_on_time():
         assert any(update["kept"] for update in verdict["foe_updates"])
 
 
+# anchored word after a relock in 16-QAM and 64-QAM
+
+def jump_run(anchor=True):
+    """Draw 10373 of the recovery stress, the channel of top_directed8/stress_jump_64qam: 64-QAM at S = 256, a commit
+    from P = 32 to P = 128 and a framing jump six superframes later."""
+    import recovery_stress
+    saved = foe.anchor_relock
+    foe.anchor_relock = anchor
+    try:
+        return recovery_stress.one(10373, 8)[1]
+    finally:
+        foe.anchor_relock = saved
+
+
+def test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees():
+    # the seven-head m after the switch carries the skew error of its pilot pattern and lies beyond the pull-in of
+    # the 64-QAM lanes, while the tracked word of the old lock and m refine to the same word
+    verdict = jump_run()
+    assert not verdict["late"] and not verdict["wrong"] and not verdict["moved"]
+    true = recovery_stress_offset()
+    anchored = [update for update in verdict["foe_updates"] if update["anchored"]]
+    assert len(anchored) == 1
+    update = anchored[0]
+    assert update["rule"] == "acquire" and update["refined"] and not update["checked"] and update["heads"] == 7
+    assert update["word"] == foe.clamp(reference_refine(update["mixed"], update["far_angle"], 128))
+    assert abs(update["word"] - true) < 512 and abs(update["mixed"] - true) > 1500
+    # without the rule the lanes start from m, and data comes after 990 beats against 768
+    verdict = jump_run(anchor=False)
+    assert verdict["late"] and not verdict["wrong"]
+    assert not any(update["anchored"] for update in verdict["foe_updates"])
+
+
+def test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word():
+    _, result = stress_run(10373)
+    hits = [index for index, record in enumerate(result.records) if record["valid"] and record["hit"]]
+    update = next(update for update in result.foe_updates if update["anchored"])
+    assert len(hits) == 2 and update["index"] > hits[1]
+    held = result.records[hits[1]]["freq"]
+    cfg = result.records[update["index"] - 1]["cfg"]
+    window = update["window"]
+    arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=held, word_refined=False)
+    mixed_word = reference_refine(update["mixed"], update["far_angle"], 128)
+    result = foe.prepare(window, tracked_cfg=cfg, anchor=(held, cfg.seed), **arguments)
+    assert result["anchored"] and result["refined"] and result["word"] == result["target"] == mixed_word
+    assert result["coarse"] == result["mixed"] and not result["ready"]
+    for fmt in (1, 2):
+        assert foe.prepare(window, tracked_cfg=dataclasses.replace(cfg, fmt=fmt), anchor=(held, cfg.seed),
+                           **arguments)["anchored"]
+    unanchored = [dict(tracked_cfg=cfg), dict(tracked_cfg=cfg, anchor=(held, cfg.seed ^ 1)),
+                  dict(tracked_cfg=dataclasses.replace(cfg, fmt=0), anchor=(held, cfg.seed))]
+    for other in unanchored:
+        result = foe.prepare(window, **other, **arguments)
+        assert not result["anchored"] and not result["refined"] and result["word"] == foe.clamp(result["mixed"])
+    # an old word that the carrier has left by a whole alias, or by more than the alias limit, does not agree
+    for move in (8192, -8192, 16384, 5000, -5000):
+        result = foe.prepare(window, tracked_cfg=cfg, anchor=(held - move, cfg.seed), **arguments)
+        agrees = reference_refine(held - move, update["far_angle"], 128) == mixed_word
+        assert result["anchored"] == agrees and not agrees
+    # a move inside the alias limit is followed, because the word is the refined m of the new window
+    result = foe.prepare(window, tracked_cfg=cfg, anchor=(held - 2000, cfg.seed), **arguments)
+    assert result["anchored"] and result["word"] == mixed_word
+
+
+def test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products():
+    # a framing jump that drops the lock and is hunted again: the acquisition of the hunted heads has no far
+    # products and clears K, and the anchor of the hit still reaches the acquisition of eleven heads after it
+    import relock_rate
+    row = relock_rate.measure(relock_rate.jump_draw(0, "64qam", 256, 128))
+    assert [(item["heads"], item["far"] > 0, item["anchored"]) for item in row["acquired"]] == \
+        [(3, False, False), (11, True, True)]
+    assert not row["late"] and not row["wrong"] and abs(row["acquired"][1]["word_error"]) < 512
+
+
 def test_step_bound_drops_a_tracking_window_far_from_c():
     records, updates = channel_run(8, 32767, 6, snr_db=17.2)
     tracked = next(update for update in updates if update["rule"] == "track")
