@@ -16,6 +16,7 @@ module lds_foe_update
     input  logic                      word_tracked,
     input  logic signed [ FREQ_W-1:0] confirm,
     input  logic                      relock,
+    input  logic                      anchor,
     input  logic                      retry,
     input  logic signed [PHASE_W-1:0] coarse_word,
     input  logic                      settled,
@@ -247,6 +248,7 @@ module lds_foe_update
   logic mixed_near4_q;
   logic word_tracked4_q;
   logic relock4_q;
+  logic anchor4_q;
   logic retry4_q;
 
   always_ff @(posedge clk) begin
@@ -281,6 +283,7 @@ module lds_foe_update
     // the old tracked word votes for m alone, and only from the inner half of its own interval
     relock4_q <= relock && acquire_q[3] && !word_refined &&
         (current_diff3_q[PHASE_W-1] == current_diff3_q[PHASE_W-2]);
+    anchor4_q <= anchor && acquire_q[3] && (fmt != FMT_QPSK);
     retry4_q <= retry;
     mixed_near4_q <= (mixed_gap3_q < DIFF_W'(KEEP_BOUND)) && (mixed_gap3_q > -DIFF_W'(KEEP_BOUND));
     word_tracked4_q <= word_tracked && (fmt == FMT_QPSK);
@@ -295,6 +298,7 @@ module lds_foe_update
   logic disagree;
   logic failed;
   logic kept;
+  logic anchored;
   logic signed [DIFF_W-1:0] chosen;
 
   assign checked = gate_q[4] && (acquire_q[4] || shift_q[4] == '0);
@@ -307,6 +311,9 @@ module lds_foe_update
 
   // an unrefined QPSK acquisition keeps the tracked word unless m lies far from it
   assign kept = acquire_q[4] && far_q[4] && !gate_q[4] && word_tracked4_q && mixed_near4_q;
+
+  // an unrefined 16-QAM or 64-QAM acquisition after a relock takes the refined m where the old tracked word agrees
+  assign anchored = acquire_q[4] && far_q[4] && !gate_q[4] && anchor4_q && (current4_q == mixed_word4_q);
 
   always_comb begin
     if (!checked) begin
@@ -327,7 +334,7 @@ module lds_foe_update
     checked_q[5] <= checked;
     disagree_q[5] <= disagree;
     failed_q[5] <= failed;
-    refined_q[5] <= gate_q[4] && !failed;
+    refined_q[5] <= (gate_q[4] && !failed) || anchored;
     kept_q[5] <= kept;
     checked_q[6] <= checked_q[5];
     disagree_q[6] <= disagree_q[5];
@@ -348,6 +355,8 @@ module lds_foe_update
       target = DIFF_W'(word);
     end else if (gate_q[4] && !failed) begin
       target = chosen;
+    end else if (anchored) begin
+      target = mixed_word4_q;
     end else begin
       target = mixed_q[4];
     end

@@ -311,6 +311,8 @@ class Foe:
         self.confirm = 0
         self.tracked_seed = None
         self.relock = None
+        self.anchor = None
+        self.anchored = 0
         self.retry = False
         self.missed = False
         self.kept = 0
@@ -389,6 +391,13 @@ class Foe:
                 chosen = relock_word(mixed, self.relock[0], far_angle, p)
             if ready and chosen is None and self.retry:
                 chosen = refine(mixed, far_angle, p)
+            # a 16-QAM or 64-QAM acquisition without refinement takes the refined m where the tracked word of the old
+            # lock refines to the same word
+            anchored = self.far > 0 and not ready and self.frame_cfg["fmt"] != 0 and self.anchor is not None and \
+                self.anchor[1] == self.frame_cfg["seed"] and \
+                refine(self.anchor[0], far_angle, p) == refine(mixed, far_angle, p)
+            if anchored:
+                chosen = refine(mixed, far_angle, p)
             # a QPSK acquisition without refinement keeps the tracked word of the same seed near its m
             kept = self.far > 0 and not ready and self.frame_cfg["fmt"] == 0 and \
                 self.tracked_seed == self.frame_cfg["seed"] and abs(mixed - self.word) < KEEP_BOUND
@@ -396,7 +405,8 @@ class Foe:
                 mixed = self.word
             word, oor = clamp(chosen if chosen is not None else mixed)
             second = clamp(refine(mixed, far_angle, p))[0] if ready else 0
-            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None, second, short, kept
+            failed = ready and chosen is None
+            return True, word, oor, mixed, ready, 0, failed, chosen is not None, second, short, kept, anchored
         # a tracking window far from c is dropped
         self.far_step = bool(self.tracked and self.track) and abs(signed(coarse_angle - self.coarse, 21)) >= STEP_BOUND
         if self.tracked and self.track and not self.far_step:
@@ -416,7 +426,7 @@ class Foe:
             target = chosen if refined and not failed else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
             second = clamp(refine(mixed, far_angle, p))[0] if failed else 0
-            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short, False
+            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short, False, False
         return None
 
     def step(self, beat, idle=0):
@@ -430,6 +440,7 @@ class Foe:
         # a hit takes the tracked word of the old lock as it was before this beat
         if beat["hit"]:
             relock = (self.word, self.tracked_seed) if self.tracked_seed is not None and self.word_refined else None
+            anchor = (self.word, self.tracked_seed) if self.tracked_seed is not None else None
 
         # correction for the lanes: the change that the next boundary makes with the result at hand
         if beat["eof"]:
@@ -438,8 +449,8 @@ class Foe:
         failed = False
         short = False
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept = \
-                self.ready
+            acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept, \
+                anchored = self.ready
             if not acquired and not failed and self.shift > 0:
                 # a tracked superframe with a missed head leaves K as it was
                 if not self.missed:
@@ -447,12 +458,14 @@ class Foe:
             elif not kept:
                 self.tracked_seed = None
             self.kept += kept
+            self.anchored += anchored
             # a failed check leaves its own refined m as the second word of the next check
             self.word_refined = refined or failed
             self.confirm = second if failed else new
             self.retry = failed
             if self.ready_far:
                 self.relock = None
+                self.anchor = None
             delta = new - self.word
             word = new
             self.oor = oor
@@ -487,6 +500,7 @@ class Foe:
             self.far_step = False
         if beat["hit"]:
             self.relock = relock
+            self.anchor = anchor
             self.retry = False
             self.pending = True
             self.word_refined = False
@@ -1109,6 +1123,24 @@ def main():
         sys.exit(1)
     if kept["jump_shift0"] or kept["jump_track_off"]:
         print("FAIL jump_shift0, jump_track_off: a tracked word was kept", kept)
+        sys.exit(1)
+
+    # jump_late in 64-QAM, whose seven-head acquisition after the switch is not refined at P = 128 and takes the
+    # refined m where the tracked word of the old lock refines to the same word
+    anchor_cfg = dict(cfg, fmt=2)
+    rng_jump = np.random.default_rng(13)
+    sym = np.concatenate([data_only(anchor_cfg, rng_jump, lead)] + [superframe(anchor_cfg, rng_jump) for _ in range(8)],
+                         axis=1)
+    moved = cut + sf_symbols
+    sym = np.delete(sym, np.s_[moved:moved + 13], axis=1)
+    sym = channel(sym, rng_jump, 0.4e9, ESN0_BER3[2] + 3, 2)
+    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    valid = gaps(rng_jump, raw.shape[1], 0.05)
+    events, foe = write_case(outdir, "jump_anchor", raw, valid, anchor_cfg)
+    print("jump_anchor", events, "anchored words %d, word %d, true %d" % (foe.anchored, foe.word,
+                                                                       round(0.4e9 * WORD_PER_HZ)))
+    if events["switches"] != 1 or foe.anchored != 1:
+        print("FAIL jump_anchor: expected one switch and one anchored acquisition")
         sys.exit(1)
 
     # jump_late with a gap of S_MAX cycles after the last tracked update, which clears K, and with the gap moved into
