@@ -2038,3 +2038,38 @@ These rows come from a review of the drift rule with the bit-accurate model alon
      - high
      - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). The same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 43 of 23,040 without skew and 66 with 0.1T. At LANES = 128 without skew, seed 11 adds 8 of 12,288. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
      - ``slip/drift`` (the floor decides), ``slip/drift_ratio`` (the ratio decides), ``test_the_reference_sums_the_misfit_of_lanes_0_to_7``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, the cost table of the slip chapter
+
+Anchored word after a relock
+----------------------------
+
+At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefined mixed word of seven heads, which transmitter skew had moved beyond the pull-in of the lanes, and data came later than three superframes. An unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED now takes the refined mixed word where the tracked word of the old lock refines to the same word (Anchored word in the lds_foe chapter). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. The changed chapters have not been read by a reviewer who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AN1
+     - Draw 10373 of the recovery stress at LANES = 8: 64-QAM at 25.5 dB, S = 256, a commit from P = 32 to P = 128, then a framing jump of 1,519 symbols that lds_fsync takes over by a switch. The seven-head mixed word after the switch lies 1,880 words above the 300 MHz offset, the 64-QAM lanes do not pull in, the departure, slip and pilot rules erase their output, and data comes 990 beats after the jump against 768, in the model and the RTL. Over 120 framing jumps in 64-QAM at S = 256 and P = 128 (``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --no-anchor``) 23 came late, and 4 of 60 in 16-QAM. The mixed word of such a window lay 1,631 words above the carrier on average, against 666 words at S = 512 (``--s 512``) and 42 words below it without skew (``--set '{"skew": 0.0}'``).
+     - high
+     - The anchored word. The 64-QAM and 16-QAM runs bring 1 of 120 and 1 of 60 jumps late, and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=300 LANES=8`` and ``FIRST=10300 COUNT=100`` pass every draw. The anchor acted in seven of the first 300 draws, all at S = 512 and P = 128, and changed no recovery time there. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
+     - ``top_directed8/stress_jump_64qam`` (late without the rule in the model and the RTL), ``fsync/jump_anchor`` (fails on the RTL with the anchor held clear), ``test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees``, ``test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word``, ``test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products``, ``dv/model/relock_rate.py``
+   * - AN2
+     - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and no draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM none of the 82 anchored draws with moves of plus or minus 3,000, 5,000 and 8,192 words lay off, because its mixed word lies inside the alias limit.
+     - medium
+     - None beyond the agreement with the mixed word, which rejects every move that puts the old word on another alias than a mixed word inside the limit. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
+     - Not covered (model runs only)
+   * - AN3
+     - A skew of 0.2T, S = 256 and P = 128. The mixed word of the relock window lies 3,435 words above the carrier on average in 64-QAM and 3,861 in 16-QAM, so the anchored word lies one alias off where both words lie beyond the limit. This happened in 1 of 39 anchored 64-QAM draws and 4 of 24 16-QAM draws (``relock_rate.py --set '{"skew": 0.2}'``), without a wrong segment. With every anchored 64-QAM word moved up by one alias (``--alias 1``), 2 of 30 draws left one segment each wrong without erasure. The rule still brings more jumps in time at 0.2T (53 to 22 late of 60 in 64-QAM, 22 to 15 of 40 in 16-QAM).
+     - medium
+     - Open. The cause is the skew error of the unrefined word of a few heads. A coarse sum balanced against skew as it is against imbalance would remove it, and was not designed.
+     - Not covered (model runs only)
+   * - AN4
+     - A first lock at LANES = 8, S = 256 and P = 128 has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). Data came later than three superframes after the first input beat in 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (``relock_rate.py --first-lock``), with second words 2,359 to 2,534 words off in the late 16-QAM and 64-QAM draws. A framing jump inside the first tracked superframe of a lock, whose missed heads leave K clear, is not anchored either (draw 57 of the 64-QAM run of AN1).
+     - medium
+     - Open, listed in the known issues.
+     - Not covered (model runs only)

@@ -202,9 +202,9 @@ which is the word nearest to v whose phase over P symbols is F. rnd adds half an
 Word updates
 ------------
 
-lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, and sets D when K and V are both set and clears it otherwise. Every applied update whose copy holds far products clears D. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. The check of an update reads D and E as they were before that update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, sets D when K and V are both set and clears it otherwise, and sets a flag A when K is set and clears it otherwise (see Anchored word). Every applied update whose copy holds far products clears D and A. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. The check of an update reads D and E as they were before that update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes or when the acquisition is anchored (see Anchored word), else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set, a copy with at least one head exists and ``|A_c - c| < 32768`` (see Step bound), then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
@@ -240,7 +240,7 @@ Some consequences of the gates:
 
 An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time unless its agreement check fails (see Agreement check below). A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT, and its first update also sums the heads of the last acquisition (Carried acquisition window).
 
-A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,468 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
+A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). At P = 128 the window is not refined in any format, and in 16-QAM and 64-QAM it is refined around the tracked word of the old lock where that word agrees (see Anchored word). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,468 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
@@ -333,6 +333,126 @@ The bit-accurate model at LANES = 8 gives the following times from the event to 
 Draw 1021 stays late without the keep, because both its acquisition m and the carried m lie more than 11,000 words off, and it reaches data in time only with the kept word.
 
 Over the 101 draws among draws 1000 to 1299 of the recovery stress at LANES = 8 that carry QPSK (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count C``), 143 first tracking updates after an acquisition carried its window. Their targets lay 3,183 words rms from the 300 MHz offset of the stress (the tone counted as error), and 2 of them beyond 8,192 words, against 5,321 words rms and 15 beyond 8,192 for the same updates without the carried window. No verdict and no recovery time of those draws changed, and the same 17 acquisitions kept the word. The segments erased in steady state went from 1,154 to 1,188 of 27,840, with eight draws changing by -12 to +25 segments, because every later word takes another path. The draws of the other formats are not changed by the rule.
+
+Anchored word
+~~~~~~~~~~~~~
+
+At LANES = 8 with P = 128 no window of one superframe passes the acquisition gate, so a relock acquires the unrefined m of seven or eight heads, or eleven after a hunt. Transmitter skew mixes each head pilot with its neighbours, and because the pilot pattern repeats in every superframe this leaves m with an error that is fixed for a given SEED, S and P. With SEED 0x7FFF, S = 256 and a skew of 0.1T the seven-head m lay 1,631 words above the carrier on average (997 words standard deviation), 3,435 words above it at 0.2T and 42 words below it without skew. At S = 512 the eight-head m lay 666 words above it. These are the windows after a framing jump in the runs of the first table below without the rule. The 64-QAM lanes pull in from about 35 MHz (720 words), so after a framing jump at S = 256 they stayed lost until tracking had moved the word, and data came later than the reacquisition bound of the interface chapter.
+
+An acquisition is anchored when all of the following hold:
+
+- the superframe that ends is 16-QAM or 64-QAM,
+- the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``),
+- A is set and the SEED copy of v3 equals the SEED of the superframe that ends,
+- ``refine(v3)`` equals ``refine(m)``.
+
+An anchored acquisition sets ``c = m`` and ``w = clamp(refine(m))``. It is not checked, it sets V like any update with a refined target, and it clears K like any acquisition that does not keep the word. Its ``foe_pll_correction`` and ``foe_pll_window`` are the refined word less the old word, so the lanes of the first superframe after the lock start from the refined word.
+
+A hit sets A when K is set, so v3 is then a tracked word of the copied SEED. A does not need V, because at P = 128 no tracked word is refined at LANES = 8. Every applied update whose copy holds far products clears A, so only the first acquisition with far products after the hit can be anchored. The acquisition without far products at the start of the first superframe after a hunted lock leaves A set, and the acquisition at its end uses it. A long gap clears K before the hit, and then A stays clear.
+
+The refined word is the carrier word whenever m lies within the alias limit of the carrier (4,096 words at P = 128), whatever its skew error. The tracked word only decides that m lies on the right alias. A framing jump, an insertion or a deletion leaves the carrier where it was, and the tracked word then lies within its own error of it. The tracked windows at P = 128 hold the heads of the same sub-blocks as the acquisition window and carry the same kind of error, so the tracked word often lies in the outer half of its interval, and unlike the vote of v3 in the agreement check the anchor does not test the inner half. An anchored word lies a whole alias (8,192 words at P = 128) off only when m lies beyond the alias limit and v3 lies on the same wrong alias. That needs a skew error of the tracked word beyond the alias limit, or a carrier that moves at a relock with the same SEED (design review KW4). A move is followed exactly as long as v3 stays inside the alias interval of the new carrier, because the anchored word is the refined m of the new window.
+
+In QPSK the seven-head m has about 5,900 words of noise, so m and v3 would often lie on the same wrong alias, and the kept word (Kept word) applies instead. At P = 32 and 64 a 16-QAM or 64-QAM window of seven or more heads passes the acquisition gate, so an anchor there needs a window that lost heads to the step test.
+
+The rule adds the flag A to lds_foe. The word v3, its SEED copy and the refinement of v3 already serve the agreement check, and the comparison of ``refine(v3)`` with ``refine(m)`` is the one the vote of v3 uses. The decision is made in the cycle that selects the target and adds no cycle.
+
+The table gives framing jumps of the recovery stress at LANES = 8 with the format, S and P fixed (``python3 dv/model/relock_rate.py --fmt FMT --s S --count N``, with ``--no-anchor`` for the first figure of the late column and ``--set '{"skew": 0.2}'`` or ``--set '{"skew": 0.0}'`` for the rows with another skew). The jump comes in the fourth superframe, and the impairment set of the stress has a skew of 0.1T. A draw counts as late when its first superframe with data enters 3 S input beats or more after the jump. No run of the table left a segment wrong or a moved slot unerased.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, S, skew
+     - Draws
+     - Late without / with the anchor
+     - Draws anchored
+     - Anchored words beyond the alias limit
+   * - 64-QAM, 256, 0.1T
+     - 120
+     - 23 / 1
+     - 105
+     - 0
+   * - 16-QAM, 256, 0.1T
+     - 60
+     - 4 / 1
+     - 46
+     - 0
+   * - QPSK, 256, 0.1T
+     - 60
+     - 6 / 6
+     - 0
+     - 0
+   * - 64-QAM, 512, 0.1T
+     - 40
+     - 0 / 0
+     - 35
+     - 0
+   * - 16-QAM, 512, 0.1T
+     - 40
+     - 0 / 0
+     - 32
+     - 0
+   * - 64-QAM, 256, no skew
+     - 40
+     - 0 / 0
+     - 36
+     - 0
+   * - 64-QAM, 256, 0.2T
+     - 60
+     - 53 / 22
+     - 39
+     - 1
+   * - 16-QAM, 256, 0.2T
+     - 40
+     - 22 / 15
+     - 24
+     - 4
+
+At 0.1T the anchored words lay 70 words rms and at most 189 words from the carrier in 64-QAM, and 86 and 194 words in 16-QAM. The late 64-QAM draw (draw 57) jumps inside the first tracked superframe after the lock, whose missed heads leave K clear, so no word is anchored. The late 16-QAM draw (draw 23) has an m 5,855 words above the carrier, which refines to the next alias, so the tracked word does not agree. The late QPSK draws are the tail of the Reacquisition at LANES = 8 section. At 0.2T the skew error of m reaches the alias limit. Five of the 63 anchored words then lay one alias above the carrier, and the draws of those words left no wrong segment.
+
+The carrier moves of the next table were made at the jump with the same SEED (``--move WORDS``), 40 draws each at S = 256 and 0.1T. No run left a segment wrong or a moved slot unerased.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Move (words)
+     - 64-QAM late without / with
+     - 64-QAM anchored, beyond the limit
+     - 16-QAM late with
+     - 16-QAM anchored, beyond the limit
+   * - 3,000
+     - 8 / 1
+     - 36, 0
+     - 3
+     - 28, 0
+   * - -3,000
+     - 9 / 5
+     - 18, 0
+     - 3
+     - 18, 1
+   * - 5,000
+     - 5 / 2
+     - 27, 0
+     - 8
+     - 15, 0
+   * - -5,000
+     - 7 / 7
+     - 1, 0
+     - 4
+     - 5, 3
+   * - 8,192
+     - 6 / 6
+     - 0, 0
+     - 4
+     - 2, 0
+   * - -8,192
+     - 10 / 10
+     - 0, 0
+     - 4
+     - 1, 1
+
+An anchored word one alias off starts the lanes exactly one alias from the carrier, which the pilots, P symbols apart, cannot see. With every anchored word moved up by one alias (``--alias 1``, 30 draws of 64-QAM), two draws left one segment each wrong without erasure, and with the move down (``--alias -1``) none did. In 16-QAM at P = 128 the lock detector of the lds_pll chapter is on, and 30 draws with ``--alias 1`` left no wrong segment. These risks are rows AN2 and AN3 of the design review.
+
+A first lock has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). With ``--first-lock`` at S = 256 and 0.1T, data came later than three superframes after the first input beat in 1 of 60 draws in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (design review AN4).
 
 Agreement check
 ~~~~~~~~~~~~~~~
@@ -655,7 +775,7 @@ Over 107 draws of the recovery stress at LANES = 8 in all three formats (the thr
 Verification
 ------------
 
-The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check, the kept word with its clears by a long gap and its rule on missed heads, and the carried acquisition window. Its input gaps are the gaps at lds_foe, counted from the cycle in which each aligned beat leaves lds_fsync. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
+The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check, the kept word with its clears by a long gap and its rule on missed heads, the anchored word and the carried acquisition window. Its input gaps are the gaps at lds_foe, counted from the cycle in which each aligned beat leaves lds_fsync. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
 
 .. list-table::
    :header-rows: 1
@@ -689,11 +809,12 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The step test keeps a head whose product lies exactly on atan(2), a head apart in one polarization only, a head with two products of one polarization apart and a zero head, and leaves out a head whose same product lies beyond atan(2) or is negative in both polarizations. A quarter or half step at head pilot 1, 2 or 3 is seen at 0 Hz and at both limits of the capture range, and a clean head is kept there. On the channel of ``top_directed8/head_step_imp64`` the stepped tracking window holds six heads and its target lies within 1,000 words of the target without the step, while with the head summed it lies more than 8,000 words off.
 - A tracking window whose coarse angle lies 32,768 words from c is dropped and one that lies 32,767 words from it is applied, on both sides, while an acquisition is never dropped. In draw 11405 of the recovery stress (``top_directed8/stress_track_64qam``) the bound keeps c within the alias limit through a superframe with a foreign seed and no segment leaves wrong, while without it c moves more than 16,384 words above the carrier and 18 segments leave wrong.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
+- After the switch of draw 10373 of the recovery stress (the channel of ``top_directed8/stress_jump_64qam``) the seven-head 64-QAM acquisition is anchored. Its word is refine(m) and lies within 512 words of the carrier, while m lies more than 1,500 words off, and data comes within the limit. Without the rule data comes 990 beats after the jump against 768. The same window is not anchored without an anchor, with another SEED or in QPSK, nor with v3 moved by a whole alias or by 5,000 words, and with v3 moved by 2,000 words it is anchored to the same word. After a jump that drops the lock and is hunted again (draw 0 of ``dv/model/relock_rate.py`` in 64-QAM) the acquisition without far products leaves the anchor, and the eleven-head acquisition after it is anchored.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
 - The tracked word of the old lock confirms the word of m for every P from anywhere in the inner half of its interval, and never from the outer half or for A_c. In draw 10985 of the recovery stress it passes the acquisition after the relock with the word that the failed check would have replaced, and the same window fails with another SEED or with that word moved by a whole alias or into the outer half. Without its vote the draw is one superframe late.
 - On the channel of ``top_directed8/alias_retry`` the check after a forced failure, with every vote refused, takes the word of m of its carried window of 15 heads and does not fail, and exactly two superframes carry ``first_after_lock``.
 
-``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. An unforced failure is rare at the SNR of the directed channels (one second word of a lock in 400 draws at 17.17 dB in the table above), and with v3 a relock fails only where m is aliased or the carrier has moved. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it.
+``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. An unforced failure is rare at the SNR of the directed channels (one second word of a lock in 400 draws at 17.17 dB in the table above), and with v3 a relock fails only where m is aliased or the carrier has moved. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it. ``top_directed8/stress_jump_64qam`` (draw 10373) brings data 478 beats after its framing jump with the anchored word, and 990 beats after it, against 768, in the model and the RTL without the rule. In ``dv/unit/fsync`` case ``jump_anchor`` the reference anchors the acquisition after the switch, and the RTL with the anchor held clear fails the case.
 
 In ``dv/unit/fsync`` case ``foreign_track`` sends a foreign seed for one 16-QAM superframe while the framing stays locked, and the reference drops exactly one tracking window there and ends within 1,000 words of the offset (3,541 words off without the bound). The acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. The ``dv/unit/fsync`` cases ``jump_shift0``, ``jump_track_off``, ``jump_gap`` and ``jump_miss`` fail their reference when a word is kept at SHIFT = 0, after a tracked superframe without an update, after a gap of S_MAX cycles, or after a gap followed by a tracking update of a superframe with a missed head. Every switch and lock of ``dv/unit/fsync`` after which a tracked superframe follows runs the carried acquisition window against the reference. ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails without the carried window, ``top_directed8/stress_insert_qpsk`` without both the carried window and the keep, and draw 1021 of the recovery stress without the keep. ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged, that a gap of S_MAX cycles leaves K clear, and that a tracking update of a superframe with a missed head leaves K as it was.
 
