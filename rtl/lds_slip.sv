@@ -28,6 +28,7 @@ module lds_slip
   localparam int unsigned GROUPS = LANES / GROUP;
   localparam int unsigned GROUP_W = $clog2(2 * GROUP + 1);
   localparam int unsigned P_SHIFT_W = 3;
+  localparam int unsigned M_W = 6;
   localparam int unsigned DECIDE_STAGE = WRITE_STAGE - 1;
 
   typedef struct packed {
@@ -36,7 +37,7 @@ module lds_slip
     logic s_half;
     logic narrow;
     logic b16;
-    logic [5:0] m;
+    logic [M_W-1:0] m;
   } frame_t;
 
   // The framing and the pilot positions are decoded from the next-cycle ports, a cycle ahead
@@ -256,19 +257,26 @@ module lds_slip
 
   // A segment misfits when 20 sum 2^k >= 27 ref and sum 2^k >= ref + FIT_FLOOR 2^k P, with
   // 2^k = REF_KEEP S / P, that is when 20 sum reaches the larger of ceil(27 ref / 2^k) and
-  // 20 (ceil(ref / 2^k) + FIT_FLOOR P). The bound follows frame_q by two cycles, which the first
-  // segment close, P symbols into the superframe, never sees.
+  // 20 (ceil(ref / 2^k) + FIT_FLOOR P). Segments 0 and N - 1 sum shorter BPS windows, so their
+  // bound is lowered by floor(bound M / (8 P)). The bounds follow frame_q by up to four cycles, which
+  // the first segment close, P symbols into the superframe, never sees.
   localparam int unsigned SCALED_W = FIT_BOUND_W + REF_SHIFT_MIN + 4;
+  localparam int unsigned EDGE_W = FIT_BOUND_W + M_W;
 
   logic [POLS-1:0][FIT_BOUND_W-1:0] ratio_bound_q;
   logic [POLS-1:0][FIT_BOUND_W-1:0] floor_bound_q;
   logic [POLS-1:0][FIT_BOUND_W-1:0] fit_bound_q;
+  logic [POLS-1:0][EDGE_W-1:0] edge_cut_q;
+  logic [POLS-1:0][FIT_BOUND_W-1:0] edge_bound_q;
+  logic edge_close;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ratio_bound_q <= '0;
       floor_bound_q <= '0;
       fit_bound_q   <= '0;
+      edge_cut_q    <= '0;
+      edge_bound_q  <= '0;
     end else begin
       logic [REF_SHIFT_W-1:0] shift;
       logic [SCALED_W-1:0] round;
@@ -284,12 +292,21 @@ module lds_slip
         floor_bound_q[pol] <= FIT_BOUND_W'(FIT_RATIO_DEN * floor_sum);
         fit_bound_q[pol] <= (ratio_bound_q[pol] > floor_bound_q[pol]) ?
             ratio_bound_q[pol] : floor_bound_q[pol];
+
+        // edge segments
+        edge_cut_q[pol] <= EDGE_W'(fit_bound_q[pol]) * EDGE_W'(frame_q.m);
+        edge_bound_q[pol] <= fit_bound_q[pol] -
+            FIT_BOUND_W'(edge_cut_q[pol] >> (REF_SHIFT_W'(3) + REF_SHIFT_W'(frame_q.p_shift)));
       end
     end
   end
 
+  // segment 0 closes at its pilot P, the last one at symbol S - 1
+  assign edge_close = bps_slip_next_ctl.valid && (bps_slip_next_ctl.last ||
+      (SYM_W + 1)'(bps_slip_next_ctl.j) == (SYM_W + 1)'(1 << frame.p_shift));
+
   assign fit_on = fit_ref_valid_q && !fit_locked_q && frame.fmt == FMT_QAM64 && fit_ref_key_q == frame;
-  assign fit_bound = fit_bound_q;
+  assign fit_bound = edge_close ? edge_bound_q : fit_bound_q;
 
   slip_cmd_t lane_cmd_next;
 

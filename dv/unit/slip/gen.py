@@ -35,7 +35,7 @@ FIT_W = 7
 FIT_MAX = (1 << FIT_W) - 1
 # Misfit range of a lane without misfit events, where no segment reaches its bound. Near 4 the floor decides the
 # bound, and near 42 the ratio does.
-QUIET = {"drift_ratio": (40, 45)}
+QUIET = {"drift_ratio": (40, 45), "drift_edge_ratio": (40, 45)}
 
 
 def lfsr4(state):
@@ -97,21 +97,32 @@ def fit_reference(fits, period, n):
     return reference
 
 
-def misfit_bound(reference, period, n):
-    """Least misfit sum of a segment whose mean is both 27/20 of the mean of the reference and FIT_FLOOR above it:
-    20 sum REF_KEEP n / P >= 27 reference and sum REF_KEEP n / P >= reference + FIT_FLOOR REF_KEEP n."""
+def misfit_bound(reference, period, n, m):
+    """Least misfit sums of an inner segment and of segment 0 or N - 1. An inner segment needs a mean both 27/20 of
+    the mean of the reference and FIT_FLOOR above it: 20 sum REF_KEEP n / P >= 27 reference and
+    sum REF_KEEP n / P >= reference + FIT_FLOOR REF_KEEP n, that is 20 sum >= bound with bound the larger of
+    ceil(27 reference / 2^k) and 20 (ceil(reference / 2^k) + FIT_FLOOR P), 2^k = REF_KEEP n / P. An edge segment
+    needs 20 sum >= bound - floor(bound M / (8 P))."""
     scale = REF_KEEP * n // period
-    ratio = -(-FIT_RATIO[0] * reference // (FIT_RATIO[1] * scale))
-    floor = -(-reference // scale) + FIT_FLOOR * period
-    return max(ratio, floor)
+    bound = max(-(-FIT_RATIO[0] * reference // scale), FIT_RATIO[1] * (-(-reference // scale) + FIT_FLOOR * period))
+    edge = bound - bound * m // (8 * period)
+    return -(-bound // FIT_RATIO[1]), -(-edge // FIT_RATIO[1])
 
 
-def drift_flags(angle, fit, fmt, period, n, narrow, bound):
+def segment_bound(bounds, segment, count):
+    """Least misfit sum of one segment from the pair of misfit_bound, or None without a reference."""
+    if bounds is None:
+        return None
+    return bounds[1] if segment in (0, count - 1) else bounds[0]
+
+
+def drift_flags(angle, fit, fmt, period, n, narrow, bounds):
     """angle[j], fit[j] of one lane and polarization. Per segment, whether its 64-QAM lane walked a bound or more
     from the angle at its opening pilot, up to its closing pilot or the last symbol, or the misfit of its own symbols
-    sums to bound or more. bound is None without a reference."""
+    sums to its bound of misfit_bound or more. bounds is None without a reference."""
     flags = []
     for s in range(n // period):
+        bound = segment_bound(bounds, s, n // period)
         start = s * period
         stop = min(start + period, n - 1)
         walked = False
@@ -123,10 +134,11 @@ def drift_flags(angle, fit, fmt, period, n, narrow, bound):
     return flags
 
 
-def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound, quiet=(3, 6)):
+def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bounds, quiet=(3, 6)):
     """BPS angle relative to the last symbol and misfit of every symbol of one lane and polarization. In 64-QAM the
-    angle jitters within 20 units unless the lane walks, and the misfit stays quiet unless set to the segment bound
-    plus the value of its event. Other formats get noise, which lds_slip must ignore."""
+    angle jitters within 20 units unless the lane walks, and the misfit stays quiet unless set to the bound of its
+    segment plus the value of its event, or with a misfitat event to the inner or edge bound plus its value. Other
+    formats get noise, which lds_slip must ignore."""
     if fmt != 2:
         return rng.integers(0, 512, n), rng.integers(0, FIT_MAX + 1, n)
     mine = [e for e in events if e[1:3] == (lane, pol)]
@@ -137,7 +149,10 @@ def drift_traces(rng, events, lane, pol, fmt, period, n, narrow, bound, quiet=(3
     fit = rng.integers(*quiet, n)
     for _, _, _, segment, value in (e for e in mine if e[0] == "level"):
         fit[segment * period:(segment + 1) * period] = value
-    for _, _, _, segment, delta in (e for e in mine if e[0] == "misfit"):
+    targets = [(e[3], segment_bound(bounds, e[3], n // period), e[4]) for e in mine if e[0] == "misfit"]
+    for _, _, _, segment, (kind, delta) in (e for e in mine if e[0] == "misfitat"):
+        targets.append((segment, None if bounds is None else bounds[1 if kind == "edge" else 0], delta))
+    for segment, bound, delta in targets:
         start = segment * period
         total = (bound if bound is not None else 10 * period) + delta
         share, extra = divmod(total, period)
@@ -428,6 +443,27 @@ def table_plan(fmt, p_sel, s_half):
 
 CASES["drift_ratio"] = CASES["drift"]
 
+# Segments 0 and N - 1 at their own bound, one below it and one below the inner bound, and inner segments at the
+# edge bound. Each window M needs a superframe that sets the reference first.
+EDGE_EVENTS = [("misfit", 0, 0, 0, 0), ("misfitat", 0, 0, 3, ("edge", 0)), ("misfitat", 0, 0, 7, ("inner", -1)),
+               ("misfit", 0, 1, 0, -1), ("misfit", 0, 1, 7, -1), ("misfitat", 0, 1, 1, ("edge", 5)),
+               ("misfitat", 1, 0, 0, ("inner", -1)), ("misfit", 1, 0, 7, 0), ("misfit", 1, 0, 2, -1),
+               ("misfit", 1, 1, 1, 0), ("misfitat", 1, 1, 6, ("edge", 0)), ("misfit", 2, 1, 7, 0),
+               ("misfit", 3, 0, 0, -1), ("misfitat", 3, 1, 7, ("inner", -1))]
+CASES["drift_edge"] = [
+    (2, 1, 0, 0.05, [], 0, 48),
+    (2, 1, 0, 0.05, EDGE_EVENTS, 0, 48),
+    (2, 0, 0, 0.05, [], 1, 48),
+    (2, 0, 0, 0.05, [("misfit", 2, 0, 0, 0), ("misfit", 2, 0, 15, -1), ("misfitat", 2, 0, 8, ("edge", 0)),
+                     ("misfitat", 1, 1, 15, ("inner", -1)), ("misfitat", 3, 1, 0, ("inner", -1))], 1, 48),
+    (2, 2, 1, 0.05, [], 0, 16),
+    (2, 2, 1, 0.05, [("misfit", 0, 0, 0, 0), ("misfit", 0, 1, 1, -1), ("misfitat", 1, 0, 1, ("inner", -1)),
+                     ("misfitat", 2, 1, 0, ("edge", -1))], 0, 16),
+    # a new window drops the reference, so the same events only walk
+    (2, 2, 1, 0.05, [("misfit", 0, 0, 0, 0), ("misfitat", 1, 0, 1, ("inner", -1))], 0, 32),
+]
+CASES["drift_edge_ratio"] = CASES["drift_edge"]
+
 
 def reference_plan():
     """Reference lanes with lost signal or equal sums, and segments at their bound and one below it after them."""
@@ -570,21 +606,21 @@ def pack_fits(values):
 
 
 def pack_in(valid, first, last, j, buf, fmt, p_sel, s_half, seed, lfsrs, pq_word, angle_word=0, end_word=0,
-            fit_word=0, narrow=0):
+            fit_word=0, narrow=0, m=0):
     word = fit_word | end_word << FIT_BITS | angle_word << (FIT_BITS + ANGLE_BITS) | \
         pq_word << (FIT_BITS + 2 * ANGLE_BITS)
     shift = PQ_BITS + 2 * ANGLE_BITS + FIT_BITS
     lfsr_word = 0
     for lane in range(LANES):
         lfsr_word |= (lfsrs[lane] & 0x7FFF) << (15 * lane)
-    for value, width in ((lfsr_word, LFSR_BITS), (seed, 15), (narrow, 1), (s_half, 1), (p_sel, 2), (fmt, 2),
+    for value, width in ((lfsr_word, LFSR_BITS), (seed, 15), (m, 6), (narrow, 1), (s_half, 1), (p_sel, 2), (fmt, 2),
                          (buf, 1), (j, 9), (last, 1), (first, 1), (valid, 1)):
         word |= (int(value) & ((1 << width) - 1)) << shift
         shift += width
     return word
 
 
-IN_BITS = FIT_BITS + 2 * ANGLE_BITS + PQ_BITS + LFSR_BITS + 15 + 1 + 1 + 2 + 2 + 1 + 9 + 3
+IN_BITS = FIT_BITS + 2 * ANGLE_BITS + PQ_BITS + LFSR_BITS + 15 + 6 + 1 + 1 + 2 + 2 + 1 + 9 + 3
 LOCK_BITS = POLS * LANES * 2
 # the PLL writes the lock flag of a segment this many cycles before its closing pilot enters lds_slip, and the flag of
 # the last segment this many cycles before the end write
@@ -677,16 +713,17 @@ def build_case(name, plan, outdir):
     seed = 0x1234
     for fmt, p_sel, s_half, noise, events, *options in plan:
         narrow = options[0] if options else 0
+        m = options[1] if len(options) > 1 else 0
         for _ in range(0 if name == "seam" else int(rng.integers(0, 6))):
             in_lines.append(pack_in(0, 0, 0, 0, 0, 0, 0, 0, 0, [0] * LANES, 0))
         lfsrs = [int(rng.integers(1, 1 << 15)) for _ in range(LANES)]
-        pilot_events = [e for e in events if e[0] not in ("walk", "misfit", "level")]
+        pilot_events = [e for e in events if e[0] not in ("walk", "misfit", "misfitat", "level")]
         n, period, pq = build_superframe(rng, fmt, p_sel, s_half, noise, pilot_events, lfsrs)
         # the misfit reference holds for the next superframe with the same format, framing and BPS settings
-        key = (fmt, p_sel, s_half, narrow)
+        key = (fmt, p_sel, s_half, narrow, m)
         bounds = [None] * POLS
         if reference is not None and reference[0] == key:
-            bounds = [misfit_bound(reference[1][pol], P_OF[p_sel], n) for pol in range(POLS)]
+            bounds = [misfit_bound(reference[1][pol], P_OF[p_sel], n, m) for pol in range(POLS)]
         traces = [[drift_traces(drift_rng, events, lane, pol, fmt, P_OF[p_sel], n, narrow, bounds[pol],
                                 QUIET.get(name, (3, 6)))
                    for pol in range(POLS)] for lane in range(LANES)]
@@ -731,7 +768,7 @@ def build_case(name, plan, outdir):
                                           for pol in range(POLS)])
             fit_word = pack_fits([[traces[lane][pol][1][j] for lane in range(LANES)] for pol in range(POLS)])
             in_lines[start + j] = pack_in(1, j == 0, j == n - 1, j, buf ^ 1, fmt, p_sel, s_half, seed, lfsrs,
-                                          pack_pq_beat(pq, j), angle_word, end_word, fit_word, narrow)
+                                          pack_pq_beat(pq, j), angle_word, end_word, fit_word, narrow, m)
         # lock flags of the PLL lanes, each written into the flag of its segment parity
         lock = lock_rng.random((segs, POLS, LANES)) < LOCK_RATE
         # lanes that do not track, flagged in every segment before the last
