@@ -170,13 +170,27 @@ def fit_reference(fit, p):
     return np.sort(sums, axis=1)[:, drop:group - drop].sum(axis=(1, 2))
 
 
-def drift(angle, fit, s, p, fmt, narrow, reference):
+def misfit_bounds(reference, s, p, m, keep):
+    """Least 20 F_s that drifts an inner segment and segment 0 or N - 1, per polarization. The inner bound is the
+    larger of ceil(27 R / 2^k) and 20 (ceil(R / 2^k) + FIT_FLOOR P) with 2^k = keep S / P, so that the mean misfit of
+    the segment is FIT_RATIO times the mean of the reference and FIT_FLOOR above it. The BPS window of the M/2 symbols
+    next to either end of the sub-block is clipped, so an edge segment sums about 1 - M / (8 P) of the misfit of an
+    inner one, and its bound is the inner one less floor(bound M / (8 P))."""
+    level = np.asarray(reference, dtype=np.int64)
+    scale = keep * s // p
+    ratio = -(-FIT_RATIO[0] * level // scale)
+    floor = FIT_RATIO[1] * (-(-level // scale) + FIT_FLOOR * p)
+    inner = np.maximum(ratio, floor)
+    return inner, inner - inner * m // (8 * p)
+
+
+def drift(angle, fit, s, p, fmt, narrow, m, reference):
     """64-QAM segments (POLS, LANES, N) whose lane turns or misfits inside them. The walk is the distance of the
     BPS angle (POLS, LANES, S) from its value at the opening pilot, over the symbols up to the closing pilot or S - 1.
     The misfit sum adds fit (POLS, LANES, S) over the P symbols of the segment. A segment drifts when its walk reaches
-    WALK_BOUND, or when its mean misfit is at least FIT_RATIO times the mean of reference (POLS,), the fit_reference
-    of the superframe before over its kept segment sums, and at least FIT_FLOOR above it. Without a reference only
-    the walk judges."""
+    WALK_BOUND, or when its misfit sum reaches its bound of misfit_bounds from reference (POLS,), the fit_reference
+    of the superframe before over its kept segment sums, and the BPS window M. Without a reference only the walk
+    judges."""
     angle = np.asarray(angle, dtype=np.int64)
     fit = np.asarray(fit, dtype=np.int64)
     segments = s // p
@@ -185,17 +199,17 @@ def drift(angle, fit, s, p, fmt, narrow, reference):
         return flags
     walk_bound = WALK_BOUND[int(bool(narrow))]
     keep = reference_shape(angle.shape[1])[1]
+    if reference is not None:
+        inner, edge = misfit_bounds(reference, s, p, m, keep)
     for segment in range(segments):
         start = segment * p
         stop = min(start + p + 1, s)
         offset = (angle[..., start:stop] - angle[..., start:start + 1]) % 512
         flags[..., segment] = ((offset >= walk_bound) & (offset <= 512 - walk_bound)).any(axis=-1)
         if reference is not None:
-            # mean against mean: 20 sum (keep S / P) >= 27 reference and sum (keep S / P) >= reference + c keep S
-            total = fit[..., start:start + p].sum(axis=-1) * (keep * s // p)
-            level = np.asarray(reference)[:, None]
-            above = total >= level + FIT_FLOOR * keep * s
-            flags[..., segment] |= (FIT_RATIO[1] * total >= FIT_RATIO[0] * level) & above
+            bound = edge if segment in (0, segments - 1) else inner
+            total = fit[..., start:start + p].sum(axis=-1)
+            flags[..., segment] |= FIT_RATIO[1] * total >= bound[:, None]
     return flags
 
 

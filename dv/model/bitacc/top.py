@@ -46,7 +46,8 @@ class Back:
         reference = self.fit_reference[1] if self.fit_reference and self.fit_reference[0] == key else None
         if frame["first_after_lock"]:
             reference = None
-        drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow, reference)
+        drifted = slip.drift(bps.angle(best, unwrap, cfg), fit, s, cfg.p, cfg.fmt, cfg.bps_narrow, cfg.bps_m,
+                             reference)
         self.fit_reference = (key, slip.fit_reference(fit, cfg.p))
         events = {}
         turn, erase = slip.run(p2, q2, frame["sb_lfsr"], cfg, s, events, drifted)

@@ -395,7 +395,7 @@ def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
     # X: one symbol a bound away across the wrap at 512, Y: one unit short of the bound
     angle[0, 0, 100] = (500 + bound) % 512
     angle[1, 0, 100] = 500 - bound + 1
-    flags = slip.drift(angle, fit, 256, 64, 2, narrow, reference)
+    flags = slip.drift(angle, fit, 256, 64, 2, narrow, 48, reference)
     assert flags[0, 0].tolist() == [False, True, False, False]
     assert not flags[1].any()
 
@@ -403,14 +403,14 @@ def test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound(narrow):
     angle, fit, reference = drift_traces()
     angle[0, 0, 128] = 500 - bound
     angle[1, 0, 255] = 500 + bound
-    flags = slip.drift(angle, fit, 256, 64, 2, narrow, None)
+    flags = slip.drift(angle, fit, 256, 64, 2, narrow, 48, None)
     assert flags[0, 0].tolist() == [False, True, True, False]
     assert flags[1, 0].tolist() == [False, False, False, True]
 
     # a lane that stays turned from a pilot on drifts only the segment before that pilot
     angle, fit, reference = drift_traces()
     angle[0, 0, 64:] = 500 + 2 * bound
-    assert slip.drift(angle, fit, 256, 64, 2, narrow, reference)[0, 0].tolist() == [True, False, False, False]
+    assert slip.drift(angle, fit, 256, 64, 2, narrow, 48, reference)[0, 0].tolist() == [True, False, False, False]
 
 
 @pytest.mark.parametrize("p", [32, 64, 128])
@@ -423,12 +423,35 @@ def test_misfit_drifts_a_segment_from_its_ratio_to_the_reference(p):
     fit[1, 0, p] = 53
     # the last segment sums its own P symbols up to S - 1
     fit[1, 0, 512 - p:] = fit[0, 0, p:2 * p]
-    flags = slip.drift(angle, fit, 512, p, 2, 0, reference)
+    flags = slip.drift(angle, fit, 512, p, 2, 0, 48, reference)
     assert np.flatnonzero(flags[0, 0]).tolist() == [1]
     assert np.flatnonzero(flags[1, 0]).tolist() == [512 // p - 1]
 
     # without a reference only the walk judges
-    assert not slip.drift(angle, fit, 512, p, 2, 0, None).any()
+    assert not slip.drift(angle, fit, 512, p, 2, 0, 48, None).any()
+
+
+@pytest.mark.parametrize("p, m", [(32, 48), (64, 48), (64, 16), (128, 32)])
+def test_edge_segments_drift_from_a_bound_lowered_by_their_clipped_window(p, m):
+    angle, fit, reference = drift_traces(512, p)
+    n = 512 // p
+    # the inner bound is 20 x 54 P for a reference mean of 40, and the edge bound drops floor(bound M / (8 P))
+    inner = 20 * 54 * p
+    edge = inner - inner * m // (8 * p)
+    least = -(-edge // 20)
+    assert least < 54 * p
+
+    # X: segment 0, the last segment and segment 1 at the least edge sum, Y: the same one below it
+    for pol, total in ((0, least), (1, least - 1)):
+        for segment in (0, 1, n - 1):
+            fit[pol, 0, segment * p:(segment + 1) * p] = total // p
+            fit[pol, 0, segment * p:segment * p + total % p] += 1
+    flags = slip.drift(angle, fit, 512, p, 2, 0, m, reference)
+    assert np.flatnonzero(flags[0, 0]).tolist() == [0, n - 1]
+    assert not flags[1].any()
+
+    # the same sums in every segment before the correction
+    assert not slip.drift(angle, fit, 512, p, 2, 0, 0, reference).any()
 
 
 def test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7():
@@ -460,9 +483,9 @@ def test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7():
     assert reference.tolist() == [2048, 2048]
     # the floor decides at this small mean: 2048 / (2 x 256 / 64) + 12 x 64 is 1024, against 345.6 from the ratio
     fit[:, 2, 64:128] = 16
-    assert np.flatnonzero(slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, 2].any(axis=0)).tolist() == [1]
+    assert np.flatnonzero(slip.drift(angle, fit, 256, 64, 2, 0, 48, reference)[:, 2].any(axis=0)).tolist() == [1]
     fit[:, 2, 64] = 15
-    assert not slip.drift(angle, fit, 256, 64, 2, 0, reference).any()
+    assert not slip.drift(angle, fit, 256, 64, 2, 0, 48, reference).any()
 
 
 @pytest.mark.parametrize("lost", [[5], [0, 5], [2, 3, 6]])
@@ -480,9 +503,12 @@ def test_lost_reference_lanes_leave_the_misfit_bound(lost):
     assert (reference[0] > clean[0]) == raised
     assert (reference[1] < clean[1]) == raised
     # a segment at 27/20 of the mean of 40 drifts in the next superframe unless the reference rose
+    # and the edge segments sit at 0.9 of the inner ones, like those of a clipped BPS window of 48
     judged = np.full((2, 8, 512), 40, dtype=np.int64)
+    judged[..., :64] = 36
+    judged[..., -64:] = 36
     judged[:, 6, 128:192] = 54
-    flags = slip.drift(angle, judged, 512, 64, 2, 0, reference)
+    flags = slip.drift(angle, judged, 512, 64, 2, 0, 48, reference)
     assert flags[0, 6].tolist() == [False, False, not raised] + [False] * 5
     assert np.flatnonzero(flags[1].ravel()).tolist() == [6 * 8 + 2]
 
@@ -491,10 +517,10 @@ def test_drift_is_64qam_only_and_erases_with_the_segment_rule():
     angle, fit, reference = drift_traces()
     angle[:, :, 30] = 200
     fit[:, :, 200:] = 127
-    assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 0].all()
-    assert slip.drift(angle, fit, 256, 64, 2, 0, reference)[:, :, 3].all()
-    assert not slip.drift(angle, fit, 256, 64, 1, 0, reference).any()
-    assert not slip.drift(angle, fit, 256, 64, 0, 0, reference).any()
+    assert slip.drift(angle, fit, 256, 64, 2, 0, 48, reference)[:, :, 0].all()
+    assert slip.drift(angle, fit, 256, 64, 2, 0, 48, reference)[:, :, 3].all()
+    assert not slip.drift(angle, fit, 256, 64, 1, 0, 48, reference).any()
+    assert not slip.drift(angle, fit, 256, 64, 0, 0, 48, reference).any()
 
     # clean outcomes: the flags of segments 0 to N - 2 erase without a turn, and that of the last segment is counted
     # here and erased on readout
