@@ -2007,7 +2007,7 @@ A 64-QAM lane whose phase moves inside a segment, beyond the BPS test phases or 
 Review of the drift rule
 ------------------------
 
-These rows come from a review of the drift rule with the bit-accurate model alone, in which stimuli were spliced into the acceptance channel and the reference R, the segment misfits and both parts of the rule were logged. RD1 and RD4 are fixed in the model, the RTL and the slip chapter. RD2 and RD3 are stated in the slip chapter (Drift).
+These rows come from a review of the drift rule with the bit-accurate model alone, in which stimuli were spliced into the acceptance channel and the reference R, the segment misfits and both parts of the rule were logged. RD1, RD2 and RD4 are fixed in the model, the RTL and the slip chapter. RD3 is stated in the slip chapter (Drift).
 
 .. list-table::
    :header-rows: 1
@@ -2026,8 +2026,8 @@ These rows come from a review of the drift rule with the bit-accurate model alon
    * - RD2
      - ``top128_track_64qam`` at LANES = 8, ten superframes. The BPS window is clipped at both ends of the sub-block, and the mean misfit per segment reads 8.26, 9.17, 9.17, 9.04, 9.07, 9.15, 9.18 and 8.29 (5-bit misfit), so segments 0 and 7 face a bound about 10 % higher against their own statistic. The segment of RD1 is a last segment.
      - medium
-     - Specified in the slip chapter. The factor depends on M and the channel and is no constant per edge segment, so no correction was built. The ranked reference of RD1 compares lanes within one segment and leaves this as it was. With ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 10}' --silences '[]'`` (7-bit misfit) the mean misfit per segment of lanes 0 to 7 reads 34.01, 37.82, 37.91, 37.27, 37.63, 38.02, 38.02 and 34.55, and that of the kept sums 33.77, 38.00, 37.75, 36.97, 37.73, 37.81, 38.09 and 34.47, so the edge segments lie at 0.907 and 0.904 of the inner ones.
-     - Not covered (model runs only)
+     - Fixed. Segments 0 and N - 1 drift by their misfit when 20 F_s reaches E = B - floor(B M / (8 P)), B being the bound of the inner segments, because a window that fills to 3/4 on average over the M/2 symbols next to an end scales their misfit by about 1 - M / (8 P) (slip chapter, Drift). On clean traffic the mean misfit of the edge segments lies within 0.015 of that factor at 0.1T and up to 0.057 below it without skew, for M of 16, 32 and 48 and P of 32, 64 and 128 (table and command in the slip chapter). Noise draw 178 of ``top128_track_64qam`` at LANES = 128 left the last segment of sub-block 74 of X in output superframe 1 unerased with more than a quarter of its bits wrong against the inner bound, and the edge bound erases it. The cost table of the slip chapter adds 86 instead of 72 segments at 25.58 dB and 0.1T, and 59 instead of 49 without skew.
+     - ``top_lanes128/track_draw178_64qam`` (fails with the inner bound on every segment in the model and the RTL), ``slip/drift_edge`` and ``slip/drift_edge_ratio`` (fail on the RTL with the inner bound), ``test_edge_segments_drift_from_a_bound_lowered_by_their_clipped_window``
    * - RD3
      - ``top128_track_64qam`` at LANES = 8, 25.58 dB. A commit with ``LOAD_C`` of identity C and both freezes set erased 29 of 128 segments of its superframe through the drift rule, all right, and R rose by 26 %. An input level scaled by 0.9 or 1.1 from a superframe on erased 43 or 77 of its 128 segments, and R of the next superframe rose by 29 % or 44 %.
      - low
@@ -2036,5 +2036,5 @@ These rows come from a review of the drift rule with the bit-accurate model alon
    * - RD4
      - ``top128_track_64qam`` with skew 0 instead of 0.1T. The mean misfit of the reference falls to about a third, the 5-bit misfit moved in steps of about a quarter of its mean, and the rule erased 4.4 % of the segments at LANES = 128 and up to 7 % at LANES = 8, nearly all right. ``lock_detect.py --tight --drift`` with ``"skew": 0.0`` and 62 superframes, seed 11, added 484 segments, every one with under 2 % of its bits wrong.
      - high
-     - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). With the ranked reference of RD1 the same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 49 of 23,040 without skew and 72 with 0.1T. At LANES = 128 without skew, seed 11 adds 11 of 12,288. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
+     - Fixed. The misfit drops three bits and saturates at 127 (lds_bps chapter), and a segment must also lie ``FIT_FLOOR`` = 12 above the reference mean (slip chapter, Drift). With the ranked reference of RD1 the same run adds 5 segments, and the LANES = 8 runs of the cost table at 25.58 dB add 49 of 23,040 without skew and 72 with 0.1T. At LANES = 128 without skew, seed 11 adds 11 of 12,288. These figures precede the edge bound of RD2. The wrong segments of ``step_pull_64qam``, ``step_end_pull_64qam``, draws 28 and 79 and the LP6 segment of seed 401 are still erased.
      - ``slip/drift`` (the floor decides), ``slip/drift_ratio`` (the ratio decides), ``test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, the cost table of the slip chapter

@@ -156,7 +156,7 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - k = LANES - 1 and the tail status of the superframe is a miss;
 - the pilots of sub-block k + 1 or k + 2 of the superframe show a symbol shift in either polarization, or k = LANES - 1 and the pilots of sub-block k show one or the phase part of its end check fails in either polarization (shifted lanes, lds_xpose_out chapter). Pilots show a shift when the head decision fails, or an in-body pilot passes in another turn than the head decision with the guard margin in QPSK or does not pass with the head turn in 16-QAM and 64-QAM. In QPSK a polarization whose lock detector flagged every segment before the last shows no shift. Every slot of the sub-block is erased in both polarizations;
 - the superframe holds at least max(2, LANES/8) heads whose fsync check missed and that the pilots of their own sub-block do not confirm. Every slot of the superframe is erased;
-- lds_slip erased its segment, because one of its pilots failed or, in 64-QAM, passed turned by about 12 degrees or more (a loose pilot), its opening and closing pilots disagree (which includes the segment in which a slip occurred), in 64-QAM the BPS of its lane turned by 64/512 turn or more (32/512 with ``BPS.NARROW``) inside it, or fitted the constellation worse on average than 27/20 of the reference lanes over the superframe before (drift, which also erases the last segment of the sub-block alone), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more, 7/64 turn in 64-QAM (the slip chapter gives the rules and the bounds);
+- lds_slip erased its segment, because one of its pilots failed or, in 64-QAM, passed turned by about 12 degrees or more (a loose pilot), its opening and closing pilots disagree (which includes the segment in which a slip occurred), in 64-QAM the BPS of its lane turned by 64/512 turn or more (32/512 with ``BPS.NARROW``) inside it, or fitted the constellation worse on average than 27/20 of the reference lanes over the superframe before, a bound lowered for the first and last segment of the sub-block, whose BPS window is clipped (drift, which also erases the last segment of the sub-block alone), it is the first segment of a new turn and its opening pilot passed without the guard margin, the last segment carries an unconfirmed turn, the pilots of the sub-block show a symbol shift before it, or the phase of the lane at the end of its sub-block differs from the head phase of the next head by about 1/8 turn or more, 7/64 turn in 64-QAM (the slip chapter gives the rules and the bounds);
 - the PLL lane of sub-block k and the polarization did not track the carrier during the segment, which shows as too many large phase errors in it or, in QPSK, in an earlier segment of the lane or since the start of the first superframe after a lock, in either case not yet followed by two quiet segments in a row, or at P = 32 in the next segment (the lock detector of the lds_pll chapter gives the bounds). A flagged last segment is erased with the slots of a failed end check;
 - in 16-QAM and 64-QAM, the segment is the last of the sub-block and the integrator sample of the lane departed from the median of its lane group in this superframe and in the superframe that the lanes processed before it, departed beyond the far bound, or half the lanes of its group or more departed, by the rules of the lds_pll chapter (Departed lanes). The segment is erased with the slots of a failed end check;
 - the slot lies in a guard segment, which is the segment before an erased segment after which the turn changes, or segment N - 2 after a failed end check;

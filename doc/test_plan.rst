@@ -129,8 +129,8 @@ Features
    * - Loose 64-QAM pilot taken as failed by the segment rule, and the 64-QAM end bounds
      - ``slip`` (``loose_pilot``, ``end_check``), ``xpose_pair`` (end targets 55, 56, 455 and 456 with a random format), ``top_lanes128`` (``track_64qam``, ``stress_depart_64qam``, ``stress_resize_64qam``)
      - ``-``
-   * - 64-QAM drift erases the segment, the last one alone, with and without a misfit reference, with the floor and with the ratio deciding the bound, and reference lanes without signal leave the reference unraised
-     - ``slip/drift``, ``slip/drift_ratio``, ``slip/drift_reference``, ``bps_lane`` (misfit of every case), ``xpose_pair`` (drift bits of the end write), ``top_directed8`` (``step_pull_64qam``, ``step_end_pull_64qam``), ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam`` and ``track_draw28_gap_64qam``), the model tests ``test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, ``test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7``, ``test_lost_reference_lanes_leave_the_misfit_bound``, ``test_drift_is_64qam_only_and_erases_with_the_segment_rule`` and ``test_bps_misfit_rises_beyond_the_outermost_test_phase``
+   * - 64-QAM drift erases the segment, the last one alone, with and without a misfit reference, with the floor and with the ratio deciding the bound, reference lanes without signal leave the reference unraised, and segments 0 and N - 1 face the lowered edge bound
+     - ``slip/drift``, ``slip/drift_ratio``, ``slip/drift_reference``, ``slip/drift_edge``, ``slip/drift_edge_ratio``, ``bps_lane`` (misfit of every case), ``xpose_pair`` (drift bits of the end write), ``top_directed8`` (``step_pull_64qam``, ``step_end_pull_64qam``), ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``, ``track_draw28_gap_64qam`` and ``track_draw178_64qam``), the model tests ``test_walk_from_the_opening_pilot_drifts_a_segment_from_its_bound``, ``test_misfit_drifts_a_segment_from_its_ratio_to_the_reference``, ``test_edge_segments_drift_from_a_bound_lowered_by_their_clipped_window``, ``test_the_reference_keeps_the_middle_segment_sums_of_lanes_0_to_7``, ``test_lost_reference_lanes_leave_the_misfit_bound``, ``test_drift_is_64qam_only_and_erases_with_the_segment_rule`` and ``test_bps_misfit_rises_beyond_the_outermost_test_phase``
      - ``last_segment_drifted`` (``slip`` ``drift``)
    * - Slip after the last in-body pilot (end check)
      - ``slip/end_check``, ``pll_lane`` (end phase difference and sof head phase of every case), ``bps_lane`` (turned phase of every case), ``xpose_pair`` (random end results and head phases, and the count of the last lane in every readout), ``regs`` (SEG_ERASED increment), ``top_modes8`` and ``top_directed8`` (SEG_ERASED against the model after every case without a reset, with two failed end checks of the last lane in ``tail_last`` and ``tail_last_qpsk``), the model tests ``test_slip_after_the_last_pilot_is_erased_to_the_end_of_the_sub_block`` and ``test_no_false_end_check``

@@ -291,11 +291,102 @@ Two statistics are kept for the open segment of every lane and polarization:
 The walk catches a lane that the BPS turns inside the segment. The misfit catches a lane that drifts beyond the test phases, where the angle stays at the outermost test phase and every test phase fits badly. It is judged against the reference R of the polarization, which is formed over the superframe before from the reference lanes 0 to G - 1, with G = 8, or LANES when LANES is below 8. At every segment close the G sums F_s of these lanes are ranked, the G/4 largest and the G/4 smallest are left out, and the H = G/2 sums in the middle are added to R. With G below 4 every sum is kept (H = G). The last segment closes at symbol S - 1 and adds its sums over symbols (N - 1) P to S - 1 like every other segment. A segment drifts when
 
 - its walk reaches W, 64/512 turn (``WALK_QAM64``), or 32/512 turn with ``BPS.NARROW`` set (``WALK_QAM64_NARROW``), whose test phases span half the range, or
-- its mean misfit is at least 27/20 of the mean of the reference and at least ``FIT_FLOOR`` = 12 above it, ``20 F_s 2^k >= 27 R`` and ``F_s 2^k >= R + 12 H S`` with ``2^k = H S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``).
+- its mean misfit is at least 27/20 of the mean of the reference and at least ``FIT_FLOOR`` = 12 above it, ``20 F_s 2^k >= 27 R`` and ``F_s 2^k >= R + 12 H S`` with ``2^k = H S / P`` (``FIT_RATIO_NUM`` and ``FIT_RATIO_DEN``), where segments 0 and N - 1 face the lower bound given below.
 
 The ranking keeps one or two reference lanes that lose their signal or drift in a segment out of R. Such a lane misfits far above the others. The smallest sums are left out as well, so that the kept sums stay centred on the typical lane. Equal sums are ranked by lane number, which does not change R. On clean traffic the kept sums of ``top128_track_64qam`` at LANES = 8 average 0.998 times the mean of all eight from the third superframe after the lock on (``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 10}' --silences '[]'``), so the bounds are nearly those of the mean of the reference lanes.
 
-A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The two conditions are met together when ``20 F_s`` reaches the larger of ``ceil(27 R / 2^k)`` and ``20 (ceil(R / 2^k) + 12 P)``. That bound is formed once per polarization, so each lane compares 20 F_s with it.
+A ratio to the traffic of the superframe before is used because the misfit of a lane that tracks grows with the noise, M and the BPS range, so a bound on its absolute value would hold for one SNR and one set of registers only. R holds for the next superframe only when that has the same format, S, P, M and BPS settings (``BPS.B16``, ``BPS.NARROW``) and is not the first after a lock. Without it only the walk judges. The two conditions are met together when ``20 F_s`` reaches B, the larger of ``ceil(27 R / 2^k)`` and ``20 (ceil(R / 2^k) + 12 P)``. That bound is formed once per polarization, so each lane compares 20 F_s with it.
+
+The BPS window of a symbol closer than M/2 to either end of the sub-block is clipped by the sub-block (Window and decision in the lds_bps chapter), and its window sum, and with it the misfit, shrinks with the share of the window that remains. That share averages 3/4 over the M/2 symbols next to an end, and M/2 never exceeds P, so segments 0 and N - 1 sum about ``1 - M / (8 P)`` of the misfit of an inner segment. They are judged against a bound lowered by the same factor, and drift by their misfit when ``20 F_s`` reaches ``E = B - floor(B M / (8 P))``. E is formed once per polarization beside B. With S = 256 and P = 128 both segments of a sub-block are edge segments. Without the lower bound an edge segment needed a mean misfit of about 1.5 times its own clean mean at M = 48 and P = 64. Noise draw 178 of ``top128_track_64qam`` at LANES = 128 then left the last segment of sub-block 74 of X in output superframe 1 without erasure, with 98 of its 378 counted bits wrong in ``top_lanes128/track_draw178_64qam`` and more than a quarter wrong in the model (``python3 dv/model/lock_detect.py --tight --drift --case top128_track_draw178_64qam --lanes 128``). The lower bound erases it.
+
+The table gives the mean misfit of segment 0 and of segment N - 1 against the mean of the inner segments on clean traffic, over lanes 0 to 7 of both polarizations from the third superframe after the lock on, with ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 62, "p": P, "skew": SKEW, "model": {"pll_kp": 5, "pll_ki": 11, "pll_joint": 1, "bps_m": M, "bps_narrow": 1}}' --silences '[]'`` at 25.58 dB.
+
+.. list-table:: Mean misfit of the edge segments over that of the inner segments, 64-QAM at LANES = 8
+   :header-rows: 1
+   :widths: 8 8 14 14 14 14 14 14
+
+   * - M
+     - P
+     - 1 - M / (8 P)
+     - Segment 0, 0.1T
+     - Segment N - 1, 0.1T
+     - Segment 0, no skew
+     - Segment N - 1, no skew
+     - Inner mean misfit, 0.1T and no skew
+   * - 16
+     - 32
+     - 0.938
+     - 0.942
+     - 0.941
+     - 0.919
+     - 0.932
+     - 11.6, 4.1
+   * - 16
+     - 64
+     - 0.969
+     - 0.962
+     - 0.972
+     - 0.951
+     - 0.966
+     - 11.5, 4.1
+   * - 16
+     - 128
+     - 0.984
+     - 0.978
+     - 0.987
+     - 0.977
+     - 0.984
+     - 11.4, 4.1
+   * - 32
+     - 32
+     - 0.875
+     - 0.872
+     - 0.876
+     - 0.840
+     - 0.853
+     - 24.7, 9.8
+   * - 32
+     - 64
+     - 0.938
+     - 0.927
+     - 0.940
+     - 0.906
+     - 0.929
+     - 24.5, 9.8
+   * - 32
+     - 128
+     - 0.969
+     - 0.960
+     - 0.971
+     - 0.951
+     - 0.962
+     - 24.3, 9.8
+   * - 48
+     - 32
+     - 0.812
+     - 0.804
+     - 0.810
+     - 0.755
+     - 0.777
+     - 38.5, 16.4
+   * - 48
+     - 64
+     - 0.906
+     - 0.892
+     - 0.907
+     - 0.859
+     - 0.894
+     - 38.2, 16.3
+   * - 48
+     - 128
+     - 0.953
+     - 0.941
+     - 0.954
+     - 0.927
+     - 0.942
+     - 37.9, 16.3
+
+At 0.1T the edge segments lie within 0.015 of the factor, so the lower bound puts them on a par with the inner segments. Without skew they lie up to 0.057 below it, segment 0 lower than segment N - 1, and their bound stays somewhat higher against their own mean. There the mean of the reference is below 34, so the floor decides both bounds. A factor fitted to these runs would depend on the skew, while the plain factor lowers the bound of an edge segment by at most 0.005 more than its own mean falls in any row.
 
 The floor decides where the mean misfit of the reference lies below about 34. A segment spans little more than one BPS window, so its mean spreads widely, and the spread falls less than the mean on a clean channel. A ratio alone therefore erases many right segments where the mean is small. Without skew the mean of the acceptance channel falls to less than half its value at 0.1T, and with the ratio alone (``FIT_FLOOR`` set to 0 in the model for the run) the rule added 431 of 7,680 segments at 25.58 dB with seed 11 of the table below, every one with under 2 % of its bits wrong. At 0.1T the ratio decides.
 
@@ -316,53 +407,52 @@ The rule was measured in the bit-accurate model with ``python3 dv/model/lock_det
    * - 25.58
      - 0.1T
      - 1, 0
-     - 72 (0.31 %)
-     - 63 (40)
-     - 58
+     - 86 (0.37 %)
+     - 77 (53)
+     - 71
    * - 24
      - 0.1T
      - 1, 0
-     - 74 (0.32 %)
-     - 53 (32)
-     - 55
+     - 85 (0.37 %)
+     - 64 (40)
+     - 65
    * - 23
      - 0.1T
      - 1, 0
-     - 104 (0.45 %)
-     - 78 (33)
-     - 80
+     - 110 (0.48 %)
+     - 83 (36)
+     - 84
    * - 25.58
      - 0
      - 0, 0
-     - 49 (0.21 %)
-     - 44 (42)
-     - 41
+     - 59 (0.26 %)
+     - 54 (52)
+     - 50
    * - 24
      - 0
      - 0, 0
-     - 50 (0.22 %)
-     - 44 (43)
-     - 42
+     - 56 (0.24 %)
+     - 50 (49)
+     - 48
    * - 23
      - 0
      - 0, 0
-     - 41 (0.18 %)
-     - 38 (34)
-     - 36
+     - 49 (0.21 %)
+     - 46 (42)
+     - 44
 
-The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). At LANES = 128 without skew, ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"skew": 0.0}' --case-seeds 11`` (eight superframes at 25.58 dB) adds 11 of 12,288 segments, all with under 2 % of their bits wrong, and leaves no wrong segment. The rule erases 0.18 % to 0.45 % more segments, most of them partly wrong, and adds 1.1 to 1.5 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
+The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). At LANES = 128 without skew, ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"skew": 0.0}' --case-seeds 11`` (eight superframes at 25.58 dB) adds 13 of 12,288 segments, all with under 2 % of their bits wrong, and leaves no wrong segment. The rule erases 0.21 % to 0.48 % more segments and adds 1.3 to 1.8 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
 
-The rule leaves no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87 and 96 of ``top128_track_64qam`` at LANES = 128 (``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"noise_seed": DRAW}'``), where eight are left without it. Over the nine draws it adds 288 of 110,592 segments (0.26 %), 142 of them with under 2 % of their bits wrong. The wrong segments of draws 28 and 79 are also erased in ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``). The other draws of 1 to 100 and ``top_dir_accept_64qam`` with the reset registers were not run with the present rule.
+The rule leaves no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87, 96, 127 and 178 of ``top128_track_64qam`` at LANES = 128 (``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"noise_seed": DRAW}'``), where eleven are left without it. Over the eleven draws it adds 412 of 135,168 segments (0.30 %), 219 of them with under 2 % of their bits wrong. The wrong segments of draws 28, 79 and 178 are also erased in ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``, ``track_draw178_64qam``). The segment of draw 178 was left without erasure before segments 0 and N - 1 had their own bound. E never exceeds B, so the edge bound erases every segment that the inner bound erased. The other draws and ``top_dir_accept_64qam`` with the reset registers were not run with the present rule.
 
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
 
-The misfit part has three known limits:
+The misfit part has two known limits:
 
 - A loss in one or two of the reference lanes within a segment leaves R nearly unchanged, because their sums rank at an end and are left out, but the middle then moves by one or two ranks. A loss in three or more of them within one segment raises R for the next superframe, and the bound rises with it. Measured with ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences SILENCES`` on the first superframe after the lock, R of X rises by 0.6 % with zeros on symbols 70 to 169 of lane 0 (``top_lanes128/track_draw28_gap_64qam``), by 0.5 % with zeros on symbols 70 to 109 of lane 5, by 0.1 % with a zero sub-block in lane 3, by 4.8 % with zero sub-blocks in lanes 2 and 6, and by 50 % with zero sub-blocks in lanes 1, 4 and 7. The sum of every symbol of lanes 0 to 7 rises by 5.6 %, 2.8 %, 22 %, 47 % and 71 % in the same runs. In none of them does the wrong last segment of lane 74 of X in the next superframe leave without erasure.
-- The BPS window of the symbols closer than M/2 to either end of a sub-block is clipped by the sub-block, so segments 0 and N - 1 sum fewer distances per symbol than the inner segments. On clean traffic their mean misfit is about 0.9 of that of the inner segments (0.907 for all sums and 0.904 for the kept sums of lanes 0 to 7 in the run of ``top128_track_64qam`` above), so their bound lies about 10 % higher against their own statistic. The ranking compares lanes within one segment and does not change this. The factor depends on M and the channel, so no constant correction was added.
 - R holds across a load of C (``LOAD_C``), a change of ``IQ.FREEZE_X`` or ``IQ.FREEZE_Y``, a commit of the PLL gains and a step of the input level, although each of them moves the misfit of every lane. A rise of the misfit at such a change can erase much of the superframe in which it takes effect, all of it right data, and the raised R then weakens the misfit part in the superframe after it. Software that loads C or changes the gains in 64-QAM should expect one superframe with many erased segments.
 
-Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 14-bit misfit sum and the drift flag of the closed segment (25 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference takes the running sums of lanes 0 to G - 1 from the lanes in the cycle of each closing pilot, and those of the last segment in the cycle after symbol S - 1. The G sums of each polarization are registered, compared in pairs in the next cycle (28 comparators at G = 8), the H sums whose rank lies from G/4 to 3G/4 - 1 are marked in the cycle after that, added in the next and accumulated over the superframe in the fifth. R is loaded from the total seven cycles after the last symbol. Two segment closes lie at least 31 cycles apart, so the stages never hold two closes at once. The two bounds of each polarization and their larger are registered in two stages from R and the settings of the superframe, and the switch that enables the misfit is decoded with the lane command. Both hold from the tenth symbol of a superframe on, long before the first segment closes.
+Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 14-bit misfit sum and the drift flag of the closed segment (25 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference takes the running sums of lanes 0 to G - 1 from the lanes in the cycle of each closing pilot, and those of the last segment in the cycle after symbol S - 1. The G sums of each polarization are registered, compared in pairs in the next cycle (28 comparators at G = 8), the H sums whose rank lies from G/4 to 3G/4 - 1 are marked in the cycle after that, added in the next and accumulated over the superframe in the fifth. R is loaded from the total seven cycles after the last symbol. Two segment closes lie at least 31 cycles apart, so the stages never hold two closes at once. The two bounds of each polarization and their larger B are registered in two stages from R and the settings of the superframe, and E in two more, the product B M in the first and the shift and the subtraction in the second. The lane command carries E in the cycles of the closing pilot of segment 0 (symbol P) and of symbol S - 1 and B in every other cycle, so each lane compares with one bound. The switch that enables the misfit is decoded with the lane command. B and the switch hold from the tenth symbol of a superframe on and E from the twelfth, long before the first segment closes.
 
 Guard segments
 ~~~~~~~~~~~~~~
