@@ -443,7 +443,7 @@ The rule was measured in the bit-accurate model with ``python3 dv/model/lock_det
 
 The wrong segment at 25.58 dB and 0.1T is the one of seed 401, superframe 20, Y, lane 0 (LP6 in the design review). At LANES = 128 without skew, ``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"skew": 0.0}' --case-seeds 11`` (eight superframes at 25.58 dB) adds 13 of 12,288 segments, all with under 2 % of their bits wrong, and leaves no wrong segment. The rule erases 0.21 % to 0.48 % more segments and adds 1.3 to 1.8 segments with under 2 % of their bits wrong per 100 sub-blocks. That is far above the 1e-4 per sub-block that the End check section allows for false end checks, which the rule leaves as they were, and well inside the 2 % of segments that the QPSK erasures from noise are allowed. Requiring both statistics at once left the wrong segment of noise draw 28, whose angle walks only 22/512 turn, without erasure.
 
-The rule leaves no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87, 96, 127 and 178 of ``top128_track_64qam`` at LANES = 128 (``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"noise_seed": DRAW}'``), where eleven are left without it. Over the eleven draws it adds 412 of 135,168 segments (0.30 %), 219 of them with under 2 % of their bits wrong. The wrong segments of draws 28, 79 and 178 are also erased in ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``, ``track_draw178_64qam``). The segment of draw 178 was left without erasure before segments 0 and N - 1 had their own bound. E never exceeds B, so the edge bound erases every segment that the inner bound erased. The other draws and ``top_dir_accept_64qam`` with the reset registers were not run with the present rule.
+The rule leaves no wrong segment in the noise draws 1, 6, 7, 28, 61, 77, 79, 87, 96, 127 and 178 of ``top128_track_64qam`` at LANES = 128 (``python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --set '{"noise_seed": DRAW}'``), where eleven are left without it. Over the eleven draws it adds 412 of 135,168 segments (0.30 %), 219 of them with under 2 % of their bits wrong. Draws 2 to 40 other than 6, 7 and 28 leave no wrong segment with or without the rule, and the rule adds 1,396 of their 442,368 segments (0.32 %), 812 of them with under 2 % of their bits wrong. The wrong segments of draws 28, 79 and 178 are also erased in ``top_lanes128`` (``track_draw28_64qam``, ``track_draw79_64qam``, ``track_draw178_64qam``). The segment of draw 178 was left without erasure before segments 0 and N - 1 had their own bound. E never exceeds B, so the edge bound erases every segment that the inner bound erased. The other draws and ``top_dir_accept_64qam`` with the reset registers were not run with the present rule.
 
 A walk that lasts exactly one symbol at a closing pilot sets the flags of both segments next to it, because that symbol is the last of the walk of one segment and the reference of the next.
 
