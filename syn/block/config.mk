@@ -29,8 +29,9 @@ export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
 
 # The bank port flops drive the macro data pins with no logic between, and the macros ask for
 # 50 ps of hold at both corners. Repaired to zero margin on placement parasitics, the routed
-# lds_xpose_out_bank missed hold by 6.1 ps at the fast corner, so these runs repair with 20 ps.
-ifneq ($(filter $(LDS_RUN),lane_xpose_in lane_xpose_out xpose_in xpose_out),)
+# lds_xpose_out_bank missed hold by 6.1 ps and lds_bps_lane by 16.6 ps at the fast corner, so the
+# runs with macros repair with 20 ps.
+ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
