@@ -417,13 +417,17 @@ def tight_rule(args):
     bounds of lds_slip and without them, or with the drift rule and without it (--drift)."""
     switch = "drift_rule" if args.drift else "tight"
     changes = json.loads(args.set) if args.set else {}
-    for seed in args.case_seeds or [None]:
+    draws = [("seed", seed) for seed in args.case_seeds or []]
+    draws += [("noise seed", seed) for seed in args.noise_seeds or []]
+    for kind, seed in draws or [("seed", None)]:
         found = {}
         for enabled in (False, True):
             case, events = directed.load(args.case, args.lanes)
             for key, value in changes.items():
                 setattr(case, key, value)
-            if seed is not None:
+            if kind == "noise seed":
+                case.noise_seed = seed
+            elif seed is not None:
                 case.data_seed, case.noise_seed, case.phase_seed = seed, seed + 1, seed + 2
             received = directed.transmit(case, events)
             cfg = regs.config_from_case(case, directed.S_MAX)
@@ -435,8 +439,11 @@ def tight_rule(args):
             rows = segment_verdicts(case, received, frames, args.lanes, counts=True)
             left = [(index, *map(int, where)) for index, (wrong, erased, _, _) in enumerate(rows)
                     for where in np.argwhere(wrong & ~erased)]
+            # unerased with 1/16 to a quarter of their bits wrong
+            partly = sum(int((~wrong & ~erased & (bits >= 16) & (16 * errors >= bits)).sum())
+                         for wrong, erased, errors, bits in rows)
             found[enabled] = (left, sum(int(row[1].sum()) for row in rows),
-                              sum(row[1].size for row in rows), sum(row[1][..., 0].size for row in rows), rows)
+                              sum(row[1].size for row in rows), sum(row[1][..., 0].size for row in rows), rows, partly)
         # segments that the rule adds, judged on the run without it
         added = [(on[1] & ~row[1], row) for on, row in zip(found[True][4], found[False][4])]
         right = sum(int((new & ~row[0]).sum()) for new, row in added)
@@ -444,11 +451,12 @@ def tight_rule(args):
         clean = sum(int((new & (50 * row[2] < row[3])).sum()) for new, row in added)
         fine = sum(int((new & (16 * row[2] < row[3])).sum()) for new, row in added)
         blocks = sum(int(new.any(axis=-1).sum()) for new, _ in added)
-        print(f"{args.case} LANES={args.lanes} seed {seed if seed is not None else case.data_seed}: "
+        print(f"{args.case} LANES={args.lanes} {kind} {seed if seed is not None else case.data_seed}: "
               f"{found[True][3]} sub-blocks, {found[True][2]} segments; without the rule {len(found[False][0])} wrong "
               f"left {found[False][0]}, {found[False][1]} erased; with it {len(found[True][0])} wrong left "
               f"{found[True][0]}, {found[True][1]} erased, {right} of the added segments right, {fine} under 1/16 "
-              f"and {clean} under 2 % of their bits wrong, in {blocks} sub-blocks", flush=True)
+              f"and {clean} under 2 % of their bits wrong, in {blocks} sub-blocks; unerased with 1/16 to 1/4 of their "
+              f"bits wrong {found[False][5]} without the rule and {found[True][5]} with it", flush=True)
 
 
 def drift_stress(args):
@@ -637,6 +645,8 @@ def main(argv=None):
     parser.add_argument("--departures", action="store_true")
     parser.add_argument("--case")
     parser.add_argument("--case-seeds", type=int, nargs="+")
+    parser.add_argument("--noise-seeds", type=int, nargs="+",
+                        help="with --tight: runs the case once with each noise seed, the other seeds unchanged")
     parser.add_argument("--tight", action="store_true",
                         help="with --case: segments left wrong and erased with and without the loose pilots")
     parser.add_argument("--drift", action="store_true", help="with --tight: with and without the drift rule instead")
