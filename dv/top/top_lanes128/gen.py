@@ -79,6 +79,7 @@ DIRECTED = {
     "track_draw28_64qam": "top128_track_draw28_64qam",
     "track_draw79_64qam": "top128_track_draw79_64qam",
     "track_draw28_gap_64qam": "top128_track_draw28_gap_64qam",
+    "track_draw178_64qam": "top128_track_draw178_64qam",
 }
 
 # the frozen-C run is judged against the adaptive run
