@@ -54,6 +54,12 @@ module lds_foe_update
     return DIFF_W'(wide);
   endfunction
 
+  // phase difference within 3/4 of a half turn, the top three bits neither 011 nor 100
+  function automatic logic within_reach(input logic [PHASE_W-1:0] difference);
+    return !((difference[PHASE_W-2] == difference[PHASE_W-3]) &&
+             (difference[PHASE_W-1] != difference[PHASE_W-2]));
+  endfunction
+
   // angles of the three sums, in parallel
   logic coarse_done;
   logic span_done;
@@ -283,7 +289,10 @@ module lds_foe_update
     // the old tracked word votes for m alone, and only from the inner half of its own interval
     relock4_q <= relock && acquire_q[3] && !word_refined &&
         (current_diff3_q[PHASE_W-1] == current_diff3_q[PHASE_W-2]);
-    anchor4_q <= anchor && acquire_q[3] && (fmt != FMT_QPSK);
+    // m and the old tracked word must both lie within 3/4 of the alias limit of their refined words, so that an
+    // anchored word one alias off needs both skew errors beyond 5/4 of that limit
+    anchor4_q <= anchor && acquire_q[3] && (fmt != FMT_QPSK) && within_reach(mixed_diff3_q) &&
+        within_reach(current_diff3_q);
     retry4_q <= retry;
     mixed_near4_q <= (mixed_gap3_q < DIFF_W'(KEEP_BOUND)) && (mixed_gap3_q > -DIFF_W'(KEEP_BOUND));
     word_tracked4_q <= word_tracked && (fmt == FMT_QPSK);

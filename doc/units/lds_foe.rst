@@ -286,7 +286,7 @@ K is set by every applied tracking update at SHIFT of 1 or more whose agreement 
 - K is set and the copied SEED equals the SEED of the superframe that ends,
 - ``|m - w| < 24576`` (1.2 GHz), with the difference taken on 21 bits.
 
-A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle. It reads K within 37 cycles of the close beat, so a gap that starts at or after the close beat clears K only after the decision.
+A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The bound reads the top three bits of the two phase differences that the refinements of m and v3 already form (neither 011 nor 100), in the stage that registers A. The decision is made in the cycle that selects the target and adds no cycle. It reads K within 37 cycles of the close beat, so a gap that starts at or after the close beat clears K only after the decision.
 
 Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt never meets it, because that hit comes with beat 3B + 12 of the hunted superframe (lds_fsync chapter), before its last close beat at every S and LANES. A hit before the close beat, which includes every lock after a hunt and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
 
@@ -344,70 +344,94 @@ An acquisition is anchored when all of the following hold:
 - the superframe that ends is 16-QAM or 64-QAM,
 - the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``),
 - A is set and the SEED copy of v3 equals the SEED of the superframe that ends,
-- ``refine(v3)`` equals ``refine(m)``.
+- ``refine(v3)`` equals ``refine(m)``,
+- m and v3 both lie within 3/4 of the alias limit of that word, that is, ``wrap(F - (x << log2 P), 20)`` lies in [-3 x 2^17, 3 x 2^17) for x = m and for x = v3 (3,072 words at P = 128).
 
 An anchored acquisition sets ``c = m`` and ``w = clamp(refine(m))``. It is not checked, it sets V like any update with a refined target, and it clears K like any acquisition that does not keep the word. Its ``foe_pll_correction`` and ``foe_pll_window`` are the refined word less the old word, so the lanes of the first superframe after the lock start from the refined word.
 
 A hit sets A when K is set, so v3 is then a tracked word of the copied SEED. A does not need V, because at P = 128 no tracked word is refined at LANES = 8. Every applied update whose copy holds far products clears A, so only the first acquisition with far products after the hit can be anchored. The acquisition without far products at the start of the first superframe after a hunted lock leaves A set, and the acquisition at its end uses it. A long gap clears K before the hit, and then A stays clear.
 
-The refined word is the carrier word whenever m lies within the alias limit of the carrier (4,096 words at P = 128), whatever its skew error. The tracked word only decides that m lies on the right alias. A framing jump, an insertion or a deletion leaves the carrier where it was, and the tracked word then lies within its own error of it. The tracked windows at P = 128 hold the heads of the same sub-blocks as the acquisition window and carry the same kind of error, so the tracked word often lies in the outer half of its interval, and unlike the vote of v3 in the agreement check the anchor does not test the inner half. An anchored word lies a whole alias (8,192 words at P = 128) off only when m lies beyond the alias limit and v3 lies on the same wrong alias. That needs a skew error of the tracked word beyond the alias limit, or a carrier that moves at a relock with the same SEED (design review KW4). A move is followed exactly as long as v3 stays inside the alias interval of the new carrier, because the anchored word is the refined m of the new window.
+The refined word is the carrier word whenever m lies within the alias limit of the carrier (4,096 words at P = 128), whatever its skew error. The tracked word only decides that m lies on the right alias. A framing jump, an insertion or a deletion leaves the carrier where it was, and the tracked word then lies within its own error of it. The tracked windows at P = 128 hold the heads of the same sub-blocks as the acquisition window and carry the same kind of error, so the tracked word often lies in the outer half of its interval, and the anchor does not test the inner half as the vote of v3 in the agreement check does. An anchored word lies a whole alias (8,192 words at P = 128) off when m lies beyond the alias limit and v3 lies on the same wrong alias. Because m and v3 carry errors of the same sign, their agreement says little where m lies near the alias limit, so the anchor also needs both to lie within 3/4 of the limit of the common word. An anchored word one alias off then needs both errors beyond 5/4 of the alias limit (5,120 words at P = 128), or a carrier that moves at a relock with the same SEED (design review KW4). Without this bound a 64-QAM framing jump at a skew of 0.2T was anchored one alias off and left two segments wrong without erasure, where the design without the anchor brought data late (design review AN3). A move is followed exactly as long as v3 stays inside the alias interval of the new carrier, because the anchored word is the refined m of the new window.
 
 In QPSK the seven-head m has about 5,900 words of noise, so m and v3 would often lie on the same wrong alias, and the kept word (Kept word) applies instead. At P = 32 and 64 a 16-QAM or 64-QAM window of seven or more heads passes the acquisition gate, so an anchor there needs a window that lost heads to the step test.
 
 The rule adds the flag A to lds_foe. The word v3, its SEED copy and the refinement of v3 already serve the agreement check, and the comparison of ``refine(v3)`` with ``refine(m)`` is the one the vote of v3 uses. The decision is made in the cycle that selects the target and adds no cycle.
 
-The table gives framing jumps of the recovery stress at LANES = 8 with the format, S and P fixed (``python3 dv/model/relock_rate.py --fmt FMT --s S --count N``, with ``--no-anchor`` for the first figure of the late column and ``--set '{"skew": 0.2}'`` or ``--set '{"skew": 0.0}'`` for the rows with another skew). The jump comes in the fourth superframe, and the impairment set of the stress has a skew of 0.1T. A draw counts as late when its first superframe with data enters 3 S input beats or more after the jump. No run of the table left a segment wrong or a moved slot unerased.
+The table gives framing jumps of the recovery stress at LANES = 8 with the format, S and P fixed, on draws 0 to N - 1 (``python3 dv/model/relock_rate.py --fmt FMT --s S --count N``, with ``--set '{"skew": X}'`` for another skew, ``--no-anchor`` without the anchor and ``--no-reach`` without the bound on m and v3). The jump comes in the fourth superframe, and the impairment set of the stress has a skew of 0.1T. A draw counts as late when its first superframe with data enters 3 S input beats or more after the jump. A segment counts as wrong when more than a quarter of its bits are wrong without erasure. Only the 64-QAM run at 0.2T without the bound left a segment wrong (draw 98, two segments), and no run left a moved slot unerased.
 
 .. list-table::
    :header-rows: 1
 
    * - Format, S, skew
      - Draws
-     - Late without / with the anchor
-     - Draws anchored
-     - Anchored words beyond the alias limit
+     - Late without the anchor
+     - Late without / with the bound
+     - Draws anchored without / with the bound
+     - Anchored words beyond the alias limit without / with the bound
    * - 64-QAM, 256, 0.1T
      - 120
-     - 23 / 1
-     - 105
-     - 0
+     - 23
+     - 1 / 7
+     - 105 / 98
+     - 0 / 0
    * - 16-QAM, 256, 0.1T
-     - 60
-     - 4 / 1
-     - 46
-     - 0
+     - 120
+     - 13
+     - 3 / 9
+     - 90 / 67
+     - 0 / 0
    * - QPSK, 256, 0.1T
      - 60
+     - 6
      - 6 / 6
-     - 0
-     - 0
+     - 0 / 0
+     - 0 / 0
    * - 64-QAM, 512, 0.1T
      - 40
-     - 0 / 0
-     - 35
      - 0
+     - 0 / 0
+     - 35 / 35
+     - 0 / 0
    * - 16-QAM, 512, 0.1T
      - 40
-     - 0 / 0
-     - 32
      - 0
+     - 0 / 0
+     - 32 / 28
+     - 0 / 0
    * - 64-QAM, 256, no skew
      - 40
-     - 0 / 0
-     - 36
      - 0
+     - 0 / 0
+     - 36 / 36
+     - 0 / 0
+   * - 64-QAM, 256, 0.15T
+     - 120
+     - 75
+     - 16 / 43
+     - 96 / 67
+     - 0 / 0
+   * - 16-QAM, 256, 0.15T
+     - 120
+     - 41
+     - 17 / 25
+     - 79 / 53
+     - 4 / 0
    * - 64-QAM, 256, 0.2T
-     - 60
-     - 53 / 22
-     - 39
-     - 1
+     - 120
+     - 105
+     - 48 / 79
+     - 76 / 36
+     - 3 / 0
    * - 16-QAM, 256, 0.2T
-     - 40
-     - 22 / 15
-     - 24
-     - 4
+     - 120
+     - 60
+     - 38 / 45
+     - 66 / 38
+     - 7 / 2
 
-At 0.1T the anchored words lay 70 words rms and at most 189 words from the carrier in 64-QAM, and 86 and 194 words in 16-QAM. The late 64-QAM draw (draw 57) jumps inside the first tracked superframe after the lock, whose missed heads leave K clear, so no word is anchored. The late 16-QAM draw (draw 23) has an m 5,855 words above the carrier, which refines to the next alias, so the tracked word does not agree. The late QPSK draws are the tail of the Reacquisition at LANES = 8 section. At 0.2T the skew error of m reaches the alias limit. Five of the 63 anchored words then lay one alias above the carrier, and the draws of those words left no wrong segment.
+At 0.1T the anchored words lay 71 words rms and at most 189 words from the carrier in 64-QAM, and 90 and 195 words in 16-QAM. Of the seven late 64-QAM draws, draw 57 jumps inside the first tracked superframe after the lock, whose missed heads leave K clear, so no word is anchored. In the six others (23, 34, 40, 51, 69 and 87) m lay 2,125 to 4,036 words above the carrier, and m or v3 lay outside the bound. The nine late 16-QAM draws are draws 23, 79 and 97, whose m lay 4,833 to 6,093 words above the carrier and refined to the next alias, so v3 did not agree, and six draws that the bound left unanchored. The late QPSK draws are the tail of the Reacquisition at LANES = 8 section.
+
+Without the bound, a skew of 0.15T or more puts the skew error of m near the alias limit, and the anchored word then lay one alias above the carrier in the draws counted in the last column. In 64-QAM draw 98 at 0.2T (m 4,360 words above the carrier) the lanes started one alias off and two segments left wrong without erasure, while the same draw without the anchor brought data late with every wrong segment erased. The bound leaves such a word only where both m and v3 lie more than 5,120 words off. With it no anchored 64-QAM word lay off, and the two 16-QAM words that did (draws 13 and 107 at 0.2T) left no wrong segment, because the lock detector of the lds_pll chapter is on in 16-QAM at P = 128. The bound costs late draws, most at 0.15T, where m often lies between 3,072 and 4,096 words above the carrier. A bound on m alone, estimated from the draws with and without the anchor, would have left 6 of 120 draws late at 0.1T and 36 at 0.15T in 64-QAM, and five 16-QAM words one alias off at 0.2T against two. It was not built.
 
 The carrier moves of the next table were made at the jump with the same SEED (``--move WORDS``), 40 draws each at S = 256 and 0.1T. No run left a segment wrong or a moved slot unerased.
 
@@ -809,7 +833,7 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The step test keeps a head whose product lies exactly on atan(2), a head apart in one polarization only, a head with two products of one polarization apart and a zero head, and leaves out a head whose same product lies beyond atan(2) or is negative in both polarizations. A quarter or half step at head pilot 1, 2 or 3 is seen at 0 Hz and at both limits of the capture range, and a clean head is kept there. On the channel of ``top_directed8/head_step_imp64`` the stepped tracking window holds six heads and its target lies within 1,000 words of the target without the step, while with the head summed it lies more than 8,000 words off.
 - A tracking window whose coarse angle lies 32,768 words from c is dropped and one that lies 32,767 words from it is applied, on both sides, while an acquisition is never dropped. In draw 11405 of the recovery stress (``top_directed8/stress_track_64qam``) the bound keeps c within the alias limit through a superframe with a foreign seed and no segment leaves wrong, while without it c moves more than 16,384 words above the carrier and 18 segments leave wrong.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
-- After the switch of draw 10373 of the recovery stress (the channel of ``top_directed8/stress_jump_64qam``) the seven-head 64-QAM acquisition is anchored. Its word is refine(m) and lies within 512 words of the carrier, while m lies more than 1,500 words off, and data comes within the limit. Without the rule data comes 990 beats after the jump against 768. The same window is not anchored without an anchor, with another SEED or in QPSK, nor with v3 moved by a whole alias or by 5,000 words, and with v3 moved by 2,000 words it is anchored to the same word. After a jump that drops the lock and is hunted again (draw 0 of ``dv/model/relock_rate.py`` in 64-QAM) the acquisition without far products leaves the anchor, and the eleven-head acquisition after it is anchored.
+- After the switch of draw 10373 of the recovery stress (the channel of ``top_directed8/stress_jump_64qam``) the seven-head 64-QAM acquisition is anchored. Its word is refine(m) and lies within 512 words of the carrier, while m lies more than 1,500 words off, and data comes within the limit. Without the rule data comes 990 beats after the jump against 768. The same window is not anchored without an anchor, with another SEED or in QPSK, nor with v3 moved by a whole alias or by 5,000 words, and with v3 moved by 2,000 words it is anchored to the same word. With v3 2,900 words from the word of m on either side it is anchored, and with v3 3,300 words from it it is not. After a jump that drops the lock and is hunted again (draw 0 of ``dv/model/relock_rate.py`` in 64-QAM) the acquisition without far products leaves the anchor, and the eleven-head acquisition after it is anchored. Framing jump 98 of that script in 64-QAM at a skew of 0.2T has an m 4,360 words above the carrier and a v3 on the same wrong alias. Without the bound on m and v3 its anchored word lies one alias off and two segments leave wrong without erasure, and with the bound it is not anchored, no segment is wrong and data comes late.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
 - The tracked word of the old lock confirms the word of m for every P from anywhere in the inner half of its interval, and never from the outer half or for A_c. In draw 10985 of the recovery stress it passes the acquisition after the relock with the word that the failed check would have replaced, and the same window fails with another SEED or with that word moved by a whole alias or into the outer half. Without its vote the draw is one superframe late.
 - On the channel of ``top_directed8/alias_retry`` the check after a forced failure, with every vote refused, takes the word of m of its carried window of 15 heads and does not fail, and exactly two superframes carry ``first_after_lock``.

@@ -44,7 +44,8 @@ def measure(run):
     at = times[0] if times else 0
     acquired = [dict(beat=update["index"], heads=update["window"].heads, far=update["window"].far,
                      word_error=round(update["word"] - carrier),
-                     mixed_error=round(update["mixed"] - carrier), anchored=update["anchored"], kept=update["kept"])
+                     mixed_error=round(update["mixed"] - carrier), anchored=update["anchored"], kept=update["kept"],
+                     anchor_gap=update["anchor_gap"])
                 for update in result.foe_updates if update["rule"] == "acquire" and update["index"] * LANES > at]
     if run["events"]:
         recovery = verdict["recoveries"][0]
@@ -77,6 +78,7 @@ def one(arguments):
     seed, options = arguments
     recovery_stress.IMPAIRMENTS.update(options.set)
     foe.anchor_relock = not options.no_anchor
+    foe.anchor_reach = None if options.no_reach else foe.ANCHOR_REACH
     if options.alias and not hasattr(foe.prepare, "shifted"):
         foe.prepare = shifted(foe.prepare, options.alias)
         foe.prepare.shifted = True
@@ -95,6 +97,8 @@ def main(argv=None):
     parser.add_argument("--move", type=int, default=0, help="carrier move at the jump in FOE words")
     parser.add_argument("--first-lock", action="store_true", help="no event, the first lock is measured")
     parser.add_argument("--no-anchor", action="store_true", help="without the anchored acquisition")
+    parser.add_argument("--no-reach", action="store_true",
+                        help="anchored words without the bound on m and the old word around their refined word")
     parser.add_argument("--alias", type=int, default=0, help="anchored words moved by this many aliases")
     parser.add_argument("--set", type=json.loads, default={}, help="impairments of the stress to replace, as JSON")
     options = parser.parse_args(argv)
@@ -104,7 +108,7 @@ def main(argv=None):
         print(json.dumps(row))
     print(f"{options.fmt} S={options.s} P={options.p} move={options.move} set={json.dumps(options.set)} "
           f"{'first lock' if options.first_lock else 'jump'} anchor={'off' if options.no_anchor else 'on'} "
-          f"alias={options.alias}: "
+          f"alias={options.alias}{' reach=off' if options.no_reach else ''}: "
           f"{sum(row['late'] for row in rows)} late of {len(rows)}, "
           f"{sum(row['wrong'] for row in rows)} wrong segments, {sum(row['moved'] for row in rows)} moved slots, "
           f"{sum(any(item['anchored'] for item in row['acquired']) for row in rows)} draws anchored, "

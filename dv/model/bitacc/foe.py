@@ -20,6 +20,10 @@ STEP_BOUND = 1 << 15
 carry_acquisition = True
 # the refined tracked word of an unrefined 16-QAM or 64-QAM acquisition after a relock, off only for measurements
 anchor_relock = True
+# m and the old tracked word anchor only within this phase of their refined word over P symbols, 3/4 of the alias
+# limit, off only for measurements
+ANCHOR_REACH = 3 << 17
+anchor_reach = ANCHOR_REACH
 
 
 def clamp(value):
@@ -128,6 +132,12 @@ def inner(reference, far_angle, p):
     return -QUARTER_TURN <= int(wrap(far_angle - (reference << shift), 20)) < QUARTER_TURN
 
 
+def near(reference, far_angle, p, reach):
+    """The phase of the reference over P symbols lies within reach of the far angle, the quantity that refine rounds."""
+    shift = p.bit_length() - 1
+    return -reach <= int(wrap(far_angle - (reference << shift), 20)) < reach
+
+
 def relock_vote(mixed, relock, far_angle, p):
     """Word of m when the tracked word of the old lock confirms it and still lies in the inner half of its interval.
     A carrier that moved by about a whole alias at the relock leaves that word on the wrong alias, so it never
@@ -203,7 +213,10 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         # tracked word of the old lock refines to the same word, because m there carries the skew error of a few heads
         anchored = anchor_relock and anchor is not None and bool(copy.far) and not ready and \
             tracked_cfg.fmt != 0 and anchor[1] == tracked_cfg.seed and \
-            refine(anchor[0], far_angle, p) == refine(mixed, far_angle, p)
+            refine(anchor[0], far_angle, p) == refine(mixed, far_angle, p) and \
+            (anchor_reach is None or (near(mixed, far_angle, p, anchor_reach) and
+                                      near(anchor[0], far_angle, p, anchor_reach)))
+        anchor_gap = refine(anchor[0], far_angle, p) - anchor[0] if anchor is not None and copy.far else None
         coarse = word if kept else mixed
         age = 0
         checked = ready
@@ -237,6 +250,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked \
             else refine(coarse, far_angle, p)
         relocked = False
+        anchor_gap = None
         retried = checked and chosen is None and retry
         if retried:
             chosen = refine(mixed, far_angle, p)
@@ -248,8 +262,8 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     else:
         return None
     second = clamp(refine(mixed, far_angle, p)) if failed else None
-    return dict(rule=rule, kept=kept, anchored=anchored, coarse=coarse, word=word, ready=ready, age=age,
-                refined=refined, checked=checked, second=second, relocked=relocked and chosen is not None,
+    return dict(rule=rule, kept=kept, anchored=anchored, anchor_gap=anchor_gap, coarse=coarse, word=word, ready=ready,
+                age=age, refined=refined, checked=checked, second=second, relocked=relocked and chosen is not None,
                 retried=retried, disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 

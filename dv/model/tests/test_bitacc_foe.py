@@ -848,6 +848,47 @@ def test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products(
     assert not row["late"] and not row["wrong"] and abs(row["acquired"][1]["word_error"]) < 512
 
 
+def test_anchor_needs_m_and_the_old_word_within_three_quarters_of_the_alias_limit():
+    _, result = stress_run(10373)
+    hits = [index for index, record in enumerate(result.records) if record["valid"] and record["hit"]]
+    update = next(update for update in result.foe_updates if update["anchored"])
+    held = result.records[hits[1]]["freq"]
+    cfg = result.records[update["index"] - 1]["cfg"]
+    arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=held, word_refined=False,
+                     tracked_cfg=cfg)
+    far_angle = update["far_angle"]
+    mixed_word = reference_refine(update["mixed"], far_angle, 128)
+    assert foe.ANCHOR_REACH == 3 << 17
+
+    # old words that refine to the word of m, inside and outside 3/4 of the alias limit of 4,096 words
+    def phase(word):
+        return foe.wrap(far_angle - word * 128, 20)
+
+    for offset in (2900, 3300, -2900, -3300):
+        old = mixed_word + offset
+        assert reference_refine(old, far_angle, 128) == mixed_word
+        inside = -foe.ANCHOR_REACH <= phase(old) < foe.ANCHOR_REACH
+        assert inside == (abs(offset) < 3072)
+        assert foe.prepare(update["window"], anchor=(old, cfg.seed), **arguments)["anchored"] == inside
+
+
+def test_anchor_reach_removes_the_wrong_segments_of_an_aliased_64qam_word(monkeypatch):
+    # framing jump 98 at a skew of 0.2T: m lies 4,360 words above the carrier and the old tracked word on the same
+    # wrong alias, so without the bound the anchored word is one alias off and two segments leave without erasure
+    import recovery_stress
+    import relock_rate
+    monkeypatch.setitem(recovery_stress.IMPAIRMENTS, "skew", 0.2)
+    monkeypatch.setattr(foe, "anchor_reach", None)
+    row = relock_rate.measure(relock_rate.jump_draw(98, "64qam", 256, 128))
+    anchored = [item for item in row["acquired"] if item["anchored"]]
+    assert len(anchored) == 1 and abs(anchored[0]["word_error"] - 8192) < 512 and row["wrong"] == 2
+    # with the bound the word is not anchored, and data comes late instead
+    monkeypatch.setattr(foe, "anchor_reach", foe.ANCHOR_REACH)
+    row = relock_rate.measure(relock_rate.jump_draw(98, "64qam", 256, 128))
+    assert not any(item["anchored"] for item in row["acquired"])
+    assert row["wrong"] == 0 and row["moved"] == 0 and row["late"]
+
+
 def test_step_bound_drops_a_tracking_window_far_from_c():
     records, updates = channel_run(8, 32767, 6, snr_db=17.2)
     tracked = next(update for update in updates if update["rule"] == "track")

@@ -281,6 +281,11 @@ def checked_word(mixed, coarse_angle, word, word_refined, far_angle, p):
     return None
 
 
+def within_reach(reference, far_angle, p):
+    # 3/4 of the alias limit around the refined word
+    return -3 * 2**17 <= signed(far_angle - reference * p, 20) < 3 * 2**17
+
+
 def relock_word(mixed, tracked, far_angle, p):
     # the old tracked word votes for m alone, and only from the inner half of its own interval
     quarter = -2**18 <= signed(far_angle - tracked * p, 20) < 2**18
@@ -392,10 +397,11 @@ class Foe:
             if ready and chosen is None and self.retry:
                 chosen = refine(mixed, far_angle, p)
             # a 16-QAM or 64-QAM acquisition without refinement takes the refined m where the tracked word of the old
-            # lock refines to the same word
+            # lock refines to the same word and both lie within 3/4 of the alias limit of it
             anchored = self.far > 0 and not ready and self.frame_cfg["fmt"] != 0 and self.anchor is not None and \
                 self.anchor[1] == self.frame_cfg["seed"] and \
-                refine(self.anchor[0], far_angle, p) == refine(mixed, far_angle, p)
+                refine(self.anchor[0], far_angle, p) == refine(mixed, far_angle, p) and \
+                within_reach(mixed, far_angle, p) and within_reach(self.anchor[0], far_angle, p)
             if anchored:
                 chosen = refine(mixed, far_angle, p)
             # a QPSK acquisition without refinement keeps the tracked word of the same seed near its m
