@@ -2042,7 +2042,7 @@ These rows come from a review of the drift rule with the bit-accurate model alon
 Anchored word after a relock
 ----------------------------
 
-At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefined mixed word of seven heads, which transmitter skew had moved beyond the pull-in of the lanes, and data came later than three superframes. An unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED now takes the refined mixed word where the tracked word of the old lock refines to the same word (Anchored word in the lds_foe chapter). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. The changed chapters have not been read by a reviewer who had no part in them.
+At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefined mixed word of seven heads, which transmitter skew had moved beyond the pull-in of the lanes, and data came later than three superframes. An unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED now takes the refined mixed word where the tracked word of the old lock refines to the same word and both lie within 3/4 of the alias limit of it (Anchored word in the lds_foe chapter). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The changed chapters have not been read by a reviewer who had no part in them.
 
 .. list-table::
    :header-rows: 1
@@ -2056,7 +2056,7 @@ At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefin
    * - AN1
      - Draw 10373 of the recovery stress at LANES = 8: 64-QAM at 25.5 dB, S = 256, a commit from P = 32 to P = 128, then a framing jump of 1,519 symbols that lds_fsync takes over by a switch. The seven-head mixed word after the switch lies 1,880 words above the 300 MHz offset, the 64-QAM lanes do not pull in, the departure, slip and pilot rules erase their output, and data comes 990 beats after the jump against 768, in the model and the RTL. Over 120 framing jumps in 64-QAM at S = 256 and P = 128 (``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --no-anchor``) 23 came late, and 4 of 60 in 16-QAM. The mixed word of such a window lay 1,631 words above the carrier on average, against 666 words at S = 512 (``--s 512``) and 42 words below it without skew (``--set '{"skew": 0.0}'``).
      - high
-     - The anchored word. The 64-QAM and 16-QAM runs bring 1 of 120 and 1 of 60 jumps late, and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=1000 LANES=8``, run in three parts, passes 998 draws, and the two late ones (10840 and 10860, QPSK at P = 64) are late without the rule as well. The anchor acted in 24 of these draws and changed the recovery time of draw 10373 alone. Over draws 11000 to 11199 it acted in 12 and changed none. Draw 2328 (64-QAM, S = 512, P = 128, a deletion) is anchored too, so ``test_departed_lanes_are_erased_and_restarted`` shows its departure fault with the anchor off. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
+     - The anchored word. With the bound of AN3 the 64-QAM and 16-QAM runs of 120 jumps bring 7 and 9 late (1 and 3 without the bound, 23 and 13 without the rule), and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=1000 LANES=8``, run in three parts before the bound, passes 998 draws, and the two late ones (10840 and 10860, QPSK at P = 64) are late without the rule as well. The anchor acted in 24 of these draws and changed the recovery time of draw 10373 alone. Over draws 11000 to 11199 it acted in 12 and changed none. These stress runs have not been repeated with the bound. Draw 2328 (64-QAM, S = 512, P = 128, a deletion) is anchored too, so ``test_departed_lanes_are_erased_and_restarted`` shows its departure fault with the anchor off. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
      - ``top_directed8/stress_jump_64qam`` (late without the rule in the model and the RTL), ``fsync/jump_anchor`` (fails on the RTL with the anchor held clear), ``test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees``, ``test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word``, ``test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products``, ``dv/model/relock_rate.py``
    * - AN2
      - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and no draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM none of the 82 anchored draws with moves of plus or minus 3,000, 5,000 and 8,192 words lay off, because its mixed word lies inside the alias limit.
@@ -2064,10 +2064,10 @@ At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefin
      - None beyond the agreement with the mixed word, which rejects every move that puts the old word on another alias than a mixed word inside the limit. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
      - Not covered (model runs only)
    * - AN3
-     - A skew of 0.2T, S = 256 and P = 128. The mixed word of the relock window lies 3,435 words above the carrier on average in 64-QAM and 3,861 in 16-QAM, so the anchored word lies one alias off where both words lie beyond the limit. This happened in 1 of 39 anchored 64-QAM draws and 4 of 24 16-QAM draws (``relock_rate.py --set '{"skew": 0.2}'``), without a wrong segment. With every anchored 64-QAM word moved up by one alias (``--alias 1``), 2 of 30 draws left one segment each wrong without erasure. The rule still brings more jumps in time at 0.2T (53 to 22 late of 60 in 64-QAM, 22 to 15 of 40 in 16-QAM).
-     - medium
-     - Open. The cause is the skew error of the unrefined word of a few heads. A coarse sum balanced against skew as it is against imbalance would remove it, and was not designed.
-     - Not covered (model runs only)
+     - A skew of 0.15T to 0.2T, S = 256 and P = 128. The mixed word of the relock window lies 3,435 words above the carrier on average in 64-QAM at 0.2T and 3,861 in 16-QAM, and m and v3 carry errors of the same sign, so both can lie beyond the alias limit and agree on the wrong alias. Without a bound on them the anchored word lay one alias off in 3 of 76 anchored 64-QAM draws and 7 of 66 16-QAM draws at 0.2T, and in 4 of 79 16-QAM draws at 0.15T, of 120 each (``relock_rate.py --set '{"skew": 0.2}' --no-reach``). In 64-QAM draw 98 at 0.2T the lanes started one alias off and two segments left wrong without erasure, where the design without the rule brought data late and left none. That is unflagged wrong output in place of late data.
+     - high
+     - m and v3 must both lie within 3/4 of the alias limit of their common refined word (3,072 words at P = 128), so an anchored word one alias off needs both errors beyond 5,120 words. With the bound no anchored 64-QAM word lay off at 0.1T, 0.15T or 0.2T, two 16-QAM words did at 0.2T (draws 13 and 107, erased by the lock detector), and no run of 120 draws left a segment wrong or a moved slot unerased. The bound costs late draws (7, 43 and 79 of 120 in 64-QAM at 0.1T, 0.15T and 0.2T, against 1, 16 and 48 without it and 23, 75 and 105 without the rule, table of the lds_foe chapter). With every anchored word moved by one alias up or down (``--alias 1`` and ``--alias -1``, 30 draws at 0.2T) no draw left a wrong segment in 16-QAM or 64-QAM, with or without the bound. A coarse sum balanced against skew as it is against imbalance would remove the cause, and was not designed.
+     - ``top_directed8/jump_reach_64qam`` (draw 98, two wrong segments without the bound in the model), ``test_anchor_reach_removes_the_wrong_segments_of_an_aliased_64qam_word``, ``test_anchor_needs_m_and_the_old_word_within_three_quarters_of_the_alias_limit``, ``dv/model/relock_rate.py``
    * - AN4
      - A first lock at LANES = 8, S = 256 and P = 128 has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). Data came later than three superframes after the first input beat in 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (``relock_rate.py --first-lock``), with second words 2,359 to 2,534 words off in the late 16-QAM and 64-QAM draws. A framing jump inside the first tracked superframe of a lock, whose missed heads leave K clear, is not anchored either (draw 57 of the 64-QAM run of AN1).
      - medium

@@ -474,7 +474,7 @@ The carrier moves of the next table were made at the jump with the same SEED (``
      - 4
      - 1, 1
 
-An anchored word one alias off starts the lanes exactly one alias from the carrier, which the pilots, P symbols apart, cannot see. With every anchored word moved up by one alias (``--alias 1``, 30 draws of 64-QAM), two draws left one segment each wrong without erasure, and with the move down (``--alias -1``) none did. In 16-QAM at P = 128 the lock detector of the lds_pll chapter is on, and 30 draws with ``--alias 1`` left no wrong segment. These risks are rows AN2 and AN3 of the design review.
+An anchored word one alias off starts the lanes exactly one alias from the carrier, which the pilots, P symbols apart, cannot see. With every anchored word moved up by one alias (``--alias 1``, 30 draws of 64-QAM at 0.1T), two draws left one segment each wrong without erasure, and with the move down (``--alias -1``) none did. In 16-QAM at P = 128 the lock detector of the lds_pll chapter is on, and 30 draws with ``--alias 1`` left no wrong segment. At 0.2T no draw left a wrong segment with either move, in 64-QAM (19 anchored draws of 30 without the bound and 12 with it) or in 16-QAM (17 anchored draws without the bound and 10 with it). These risks are rows AN2 and AN3 of the design review.
 
 A first lock has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). With ``--first-lock`` at S = 256 and 0.1T, data came later than three superframes after the first input beat in 1 of 60 draws in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (design review AN4).
 
