@@ -2059,9 +2059,9 @@ At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefin
      - The anchored word. With the bound of AN3 the 64-QAM and 16-QAM runs of 120 jumps bring 7 and 9 late (1 and 3 without the bound, 23 and 13 without the rule), and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=1000 LANES=8``, run in three parts before the bound, passes 998 draws, and the two late ones (10840 and 10860, QPSK at P = 64) are late without the rule as well. The anchor acted in 24 of these draws and changed the recovery time of draw 10373 alone. Over draws 11000 to 11199 it acted in 12 and changed none. These stress runs have not been repeated with the bound. Draw 2328 (64-QAM, S = 512, P = 128, a deletion) is anchored too, so ``test_departed_lanes_are_erased_and_restarted`` shows its departure fault with the anchor off. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
      - ``top_directed8/stress_jump_64qam`` (late without the rule in the model and the RTL), ``fsync/jump_anchor`` (fails on the RTL with the anchor held clear), ``test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees``, ``test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word``, ``test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products``, ``dv/model/relock_rate.py``
    * - AN2
-     - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and no draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM none of the 82 anchored draws with moves of plus or minus 3,000, 5,000 and 8,192 words lay off, because its mixed word lies inside the alias limit.
+     - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS --no-reach``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and with the bound of AN3 in none of 7, 2 of 3 and none of 0. No draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM no anchored word lay off with moves of plus or minus 3,000, 5,000 and 8,192 words, 82 anchored draws without the bound and 43 with it, because its mixed word lies inside the alias limit.
      - medium
-     - None beyond the agreement with the mixed word, which rejects every move that puts the old word on another alias than a mixed word inside the limit. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
+     - None beyond the agreement with the mixed word and the bound of AN3. The agreement rejects every move that puts the old word on another alias than a mixed word inside the limit. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
      - Not covered (model runs only)
    * - AN3
      - A skew of 0.15T to 0.2T, S = 256 and P = 128. The mixed word of the relock window lies 3,435 words above the carrier on average in 64-QAM at 0.2T and 3,861 in 16-QAM, and m and v3 carry errors of the same sign, so both can lie beyond the alias limit and agree on the wrong alias. Without a bound on them the anchored word lay one alias off in 3 of 76 anchored 64-QAM draws and 7 of 66 16-QAM draws at 0.2T, and in 4 of 79 16-QAM draws at 0.15T, of 120 each (``relock_rate.py --set '{"skew": 0.2}' --no-reach``). In 64-QAM draw 98 at 0.2T the lanes started one alias off and two segments left wrong without erasure, where the design without the rule brought data late and left none. That is unflagged wrong output in place of late data.

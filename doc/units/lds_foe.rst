@@ -439,42 +439,42 @@ The carrier moves of the next table were made at the jump with the same SEED (``
    :header-rows: 1
 
    * - Move (words)
-     - 64-QAM late without / with
-     - 64-QAM anchored, beyond the limit
-     - 16-QAM late with
-     - 16-QAM anchored, beyond the limit
+     - 64-QAM late without the anchor / without the bound / with it
+     - 64-QAM anchored, beyond the limit, without / with the bound
+     - 16-QAM late without / with the bound
+     - 16-QAM anchored, beyond the limit, without / with the bound
    * - 3,000
-     - 8 / 1
-     - 36, 0
-     - 3
-     - 28, 0
+     - 8 / 1 / 1
+     - 36, 0 / 34, 0
+     - 3 / 3
+     - 28, 0 / 22, 0
    * - -3,000
-     - 9 / 5
-     - 18, 0
-     - 3
-     - 18, 1
+     - 9 / 5 / 9
+     - 18, 0 / 4, 0
+     - 3 / 4
+     - 18, 1 / 7, 0
    * - 5,000
-     - 5 / 2
-     - 27, 0
-     - 8
-     - 15, 0
+     - 5 / 2 / 4
+     - 27, 0 / 5, 0
+     - 8 / 9
+     - 15, 0 / 7, 0
    * - -5,000
-     - 7 / 7
-     - 1, 0
-     - 4
-     - 5, 3
+     - 7 / 7 / 7
+     - 1, 0 / 0, 0
+     - 4 / 4
+     - 5, 3 / 3, 2
    * - 8,192
-     - 6 / 6
-     - 0, 0
-     - 4
-     - 2, 0
+     - 6 / 6 / 6
+     - 0, 0 / 0, 0
+     - 4 / 4
+     - 2, 0 / 0, 0
    * - -8,192
-     - 10 / 10
-     - 0, 0
-     - 4
-     - 1, 1
+     - 10 / 10 / 10
+     - 0, 0 / 0, 0
+     - 4 / 5
+     - 1, 1 / 0, 0
 
-An anchored word one alias off starts the lanes exactly one alias from the carrier, which the pilots, P symbols apart, cannot see. With every anchored word moved up by one alias (``--alias 1``, 30 draws of 64-QAM at 0.1T), two draws left one segment each wrong without erasure, and with the move down (``--alias -1``) none did. In 16-QAM at P = 128 the lock detector of the lds_pll chapter is on, and 30 draws with ``--alias 1`` left no wrong segment. At 0.2T no draw left a wrong segment with either move, in 64-QAM (19 anchored draws of 30 without the bound and 12 with it) or in 16-QAM (17 anchored draws without the bound and 10 with it). These risks are rows AN2 and AN3 of the design review.
+An anchored word one alias off starts the lanes exactly one alias from the carrier, which the pilots, P symbols apart, cannot see. With every anchored word moved up by one alias (``--alias 1``, 30 draws of 64-QAM at 0.1T), two draws left one segment each wrong without erasure, and with the move down (``--alias -1``) none did. In 16-QAM at P = 128 the lock detector of the lds_pll chapter is on, and 30 draws with ``--alias 1`` and 30 with ``--alias -1`` (22 anchored draws each, without the bound) left no wrong segment. At 0.2T no draw left a wrong segment with either move, in 64-QAM (19 anchored draws of 30 without the bound and 12 with it) or in 16-QAM (17 anchored draws without the bound and 10 with it). These risks are rows AN2 and AN3 of the design review.
 
 A first lock has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). With ``--first-lock`` at S = 256 and 0.1T, data came later than three superframes after the first input beat in 1 of 60 draws in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (design review AN4).
 
