@@ -286,7 +286,7 @@ K is set by every applied tracking update at SHIFT of 1 or more whose agreement 
 - K is set and the copied SEED equals the SEED of the superframe that ends,
 - ``|m - w| < 24576`` (1.2 GHz), with the difference taken on 21 bits.
 
-A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The bound reads the top three bits of the two phase differences that the refinements of m and v3 already form (neither 011 nor 100), in the stage that registers A. The decision is made in the cycle that selects the target and adds no cycle. It reads K within 37 cycles of the close beat, so a gap that starts at or after the close beat clears K only after the decision.
+A kept acquisition is an applied update like any other acquisition. It is not checked, and it clears ``out_of_range``, because the unchanged w is not limited again even when it lies at -40960 or 40960. Its ``foe_pll_correction`` and ``foe_pll_window`` are 0, so the lanes of the first superframe after the lock start from the word that de-rotates the next one. The decision is made in the cycle that selects the target and adds no cycle. It reads K within 37 cycles of the close beat, so a gap that starts at or after the close beat clears K only after the decision.
 
 Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt never meets it, because that hit comes with beat 3B + 12 of the hunted superframe (lds_fsync chapter), before its last close beat at every S and LANES. A hit before the close beat, which includes every lock after a hunt and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
 
@@ -351,11 +351,11 @@ An anchored acquisition sets ``c = m`` and ``w = clamp(refine(m))``. It is not c
 
 A hit sets A when K is set, so v3 is then a tracked word of the copied SEED. A does not need V, because at P = 128 no tracked word is refined at LANES = 8. Every applied update whose copy holds far products clears A, so only the first acquisition with far products after the hit can be anchored. The acquisition without far products at the start of the first superframe after a hunted lock leaves A set, and the acquisition at its end uses it. A long gap clears K before the hit, and then A stays clear.
 
-The refined word is the carrier word whenever m lies within the alias limit of the carrier (4,096 words at P = 128), whatever its skew error. The tracked word only decides that m lies on the right alias. A framing jump, an insertion or a deletion leaves the carrier where it was, and the tracked word then lies within its own error of it. The tracked windows at P = 128 hold the heads of the same sub-blocks as the acquisition window and carry the same kind of error, so the tracked word often lies in the outer half of its interval, and the anchor does not test the inner half as the vote of v3 in the agreement check does. An anchored word lies a whole alias (8,192 words at P = 128) off when m lies beyond the alias limit and v3 lies on the same wrong alias. Because m and v3 carry errors of the same sign, their agreement says little where m lies near the alias limit, so the anchor also needs both to lie within 3/4 of the limit of the common word. An anchored word one alias off then needs both errors beyond 5/4 of the alias limit (5,120 words at P = 128), or a carrier that moves at a relock with the same SEED (design review KW4). Without this bound a 64-QAM framing jump at a skew of 0.2T was anchored one alias off and left two segments wrong without erasure, where the design without the anchor brought data late (design review AN3). A move is followed exactly as long as v3 stays inside the alias interval of the new carrier, because the anchored word is the refined m of the new window.
+The refined word is the carrier word whenever m lies within the alias limit of the carrier (4,096 words at P = 128), whatever its skew error. The tracked word only decides that m lies on the right alias. A framing jump, an insertion or a deletion leaves the carrier where it was, and the tracked word then lies within its own error of it. The tracked windows at P = 128 hold the heads of the same sub-blocks as the acquisition window and carry the same kind of error, so the tracked word often lies in the outer half of its interval, and the anchor does not test the inner half as the vote of v3 in the agreement check does. An anchored word lies a whole alias (8,192 words at P = 128) off when m lies beyond the alias limit and v3 lies on the same wrong alias. Because m and v3 carry errors of the same sign, their agreement says little where m lies near the alias limit, so the anchor also needs both to lie within 3/4 of the limit of the common word. An anchored word one alias off then needs both errors beyond 5/4 of the alias limit (5,120 words at P = 128), or a carrier that moves at a relock with the same SEED (design review KW4). A move is followed exactly as long as v3 stays inside the alias interval of the new carrier, because the anchored word is the refined m of the new window.
 
 In QPSK the seven-head m has about 5,900 words of noise, so m and v3 would often lie on the same wrong alias, and the kept word (Kept word) applies instead. At P = 32 and 64 a 16-QAM or 64-QAM window of seven or more heads passes the acquisition gate, so an anchor there needs a window that lost heads to the step test.
 
-The rule adds the flag A to lds_foe. The word v3, its SEED copy and the refinement of v3 already serve the agreement check, and the comparison of ``refine(v3)`` with ``refine(m)`` is the one the vote of v3 uses. The decision is made in the cycle that selects the target and adds no cycle.
+The rule adds the flag A to lds_foe. The word v3, its SEED copy and the refinement of v3 already serve the agreement check, and the comparison of ``refine(v3)`` with ``refine(m)`` is the one the vote of v3 uses. The bound reads the top three bits of the two phase differences that the refinements of m and v3 already form, which must be neither 011 nor 100, and is registered with A in the stage before the decision. The decision is made in the cycle that selects the target and adds no cycle.
 
 The table gives framing jumps of the recovery stress at LANES = 8 with the format, S and P fixed, on draws 0 to N - 1 (``python3 dv/model/relock_rate.py --fmt FMT --s S --count N``, with ``--set '{"skew": X}'`` for another skew, ``--no-anchor`` without the anchor and ``--no-reach`` without the bound on m and v3). The jump comes in the fourth superframe, and the impairment set of the stress has a skew of 0.1T. A draw counts as late when its first superframe with data enters 3 S input beats or more after the jump. A segment counts as wrong when more than a quarter of its bits are wrong without erasure. Only the 64-QAM run at 0.2T without the bound left a segment wrong (draw 98, two segments), and no run left a moved slot unerased.
 
