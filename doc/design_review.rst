@@ -2111,35 +2111,35 @@ The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2
    * - RR1
      - ``top128_track_draw28_64qam`` at LANES = 128 with zeros on symbols 192 to 255 of sub-blocks 2 and 6 of the first superframe after the lock (stream symbols 66,752 and 68,800, 64 each). R of X rises by 1.4 %, from 90,448 to 91,707, and the wrong last segment of lane 74 of X in the next superframe (103 of 378 bits wrong) leaves without erasure. Without the loss its mean misfit lies only 1.9 % above the ratio bound (1.376 times the reference mean against 1.35), and its walk stays below the bound, so any rise of R beyond that lets it through. The same 64 symbols in sub-blocks 1, 4 and 7 raise R by 7.6 %, as zeros, and by 6.7 % as noise of 2 LSB, and the segment leaves with 107 of 378 bits wrong in both runs. The same symbols in sub-block 3 alone raise R by 0.2 %, and the segment is erased. In the runs of the Drift section with whole zero sub-blocks in lanes 2 and 6, or 1, 4 and 7, the misfit part does not flag the segment either (1.300 and 0.925 times the reference mean). It is erased there only because the loss changes the path of the lane, and its walk then reaches the bound.
      - high
-     - Open. A loss in two reference lanes within one segment moves the kept sums by two ranks, which the chapter states, but the margin of the only misfit-only case of RD1 is smaller than that move. Part of the margin is lost to the raised R of the first superframe after a lock (RR3). Neither a wider ranking nor a reference over more than one superframe was tried.
-     - Not covered. ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences '[[66752, 64], [68800, 64]]'`` prints the wrong segment left, ``(0, 0, 74, 7)``, and so does ``--silences '[[66240, 64], [67776, 64], [69312, 64]]'`` for sub-blocks 1, 4 and 7.
+     - Fixed by the lower bound E of segments 0 and N - 1 (RD2, slip chapter, Drift), because the segment is the last of its sub-block. At M = 48 and P = 64 E lies 9.4 % below B, and the segment now leaves erased in every run of this row, by its misfit alone in the runs with zeros. Its 20 F_s lies 12.5 % above E without the loss, 9.3 % above with the zeros in sub-blocks 2 and 6 (R of X 91,707), 9.8 % with noise of 2 LSB there (91,816), 3.3 % with the zeros in sub-blocks 1, 4 and 7 (97,281) and 5.1 % with the noise there (96,591). A loss that raised R of X by about 12.5 % would still let it through. The margins were logged by a wrapper of the model that is not kept in the repository.
+     - ``top_lanes128/track_draw28_64qam`` without the loss. With the loss model runs only: ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences '[[66752, 64], [68800, 64]]'`` and ``--silences '[[66240, 64], [67776, 64], [69312, 64]]'`` print ``0 wrong left []``.
    * - RR2
      - LANES = 4, ``top128_track_64qam`` with ``--set '{"superframes": 6}'``. G is 4 and one sum is dropped at each end, so a zero sub-block in lane 1 of the fourth superframe raises R formed over it by 10.7 % (39,289 to 43,479 in X), and zero sub-blocks in lanes 1 and 2 raise it by 124 % (to 88,240). The Drift section states that a loss in one or two reference lanes leaves R nearly unchanged, which holds at G = 8 only.
      - low
-     - Open. The Drift section should give the limit per G, one lane at G = 4 and none below 4.
-     - Not covered (model runs only)
+     - Fixed in the text. The Drift section gives the limit per G, with the figures of this row.
+     - Model runs only: ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 4 --set '{"superframes": 6}' --silences '[[6656, 512]]'`` and ``--silences '[[6656, 512], [7168, 512]]'``
    * - RR3
      - ``top128_track_64qam`` at LANES = 8 over ten superframes. R formed over the first superframe after the lock is 88,385 and 87,692, against 73,688 to 77,579 from the third on (about 17 % higher), and 79,200 and 78,761 over the second. In ``top128_track_draw28_64qam`` at LANES = 128 it is 90,448 in X against 82,542 over the second superframe. The second superframe after a lock is therefore judged against a bound about 10 % to 17 % above that of steady traffic. The Drift section gives the ratio of the kept sums to the mean only from the third superframe on. No wrong segment was found that this alone lets through, and the segment of RR1 lies in such a superframe.
      - low
-     - Open. The Drift section should state it. Forming no R from the first superframe after a lock would leave the second to the walk alone and lose the segment of RD1.
-     - Not covered (model runs only)
+     - Fixed in the text. The Drift section states it with the figures of this row, and why R is still formed over that superframe.
+     - Model runs only: ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 10}' --silences '[]'``
    * - SE1
      - ``top_dir_head_step_sof_64qam`` with S = 512 and P = 64 (N = 8) and its step a half turn at head pilot 1 of sub-block 0 of the fourth superframe (stream symbol 12,989). The fsync check of that sof head misses, so the tail status of the superframe before is a miss and no end check is held. The pilots of sub-block 0 all pass with one turn and confirm the miss, so nothing erases head pilot 0, which leaves half a turn off. The noise estimate of the superframe is 19,657 in X and 17,668 in Y against 931 and 502 without the step, and 44 % and 36 % of the unerased data LLR bits of the next superframe are zero (none without the step). Noise seeds 100 to 109 all fail alike, and so does S = 256 with P = 32 (18,521 and 18,177). With quarter steps the sof head check misses in 1 (+pi/2) and 5 (-pi/2) of noise seeds 100 to 111 at -1.5 GHz, with estimates of 7,900 to 11,200 and 3 % to 8 % zero LLR bits in the next superframe, and in none at 0 Hz. At N = 2, as in SH2, the miss is not confirmed and sub-block 0 is erased whole.
      - high
-     - Open. The pilots before the step are erased only through the end check of the sub-block before, which after a missed tail status is not held. A trial in the model that erases every head pilot which fails or votes for another turn than the head decision of its lane (lds_slip has both) brings the estimates of SE1 to SE4 to 618 and 712, 934 and 807, 1,052 and 2,079, and 1,296 and 1,409, and at most 1.3 % of the LLR bits of the next superframe are zero. A run without a step is unchanged. Its effect on the QPSK noise estimate at low SNR, where it leaves out head pilots turned by noise, was not measured. Erasing the head pilots before the first pilot of the head-phase sum of lds_pll would serve as well.
-     - Not covered (model runs only)
+     - Fixed by the rule of SH3, which leaves the turned pilot out of the noise estimate. With noise seeds 100 to 109 at S = 512 and P = 64 the estimate of the superframe of the step is 607 to 845 in X and 614 to 754 in Y (618 and 712 with seed 102), at most 0.1 % of the unerased data LLR bits of the next superframe are zero, and no segment fails the segment check. At S = 256 and P = 32 the estimates are 827 to 1,158 and 640 to 1,202, with at most 0.5 % zero. With the quarter steps the sof head check misses in the same 6 of 48 runs, the estimates stay within 502 to 1,041 and at most 0.2 % are zero. Head pilot 0 still leaves turned without the erasure flag in all of these runs, as a pilot slot (interface chapter, Erasure).
+     - ``top_directed8/head_half_sof64`` (noise seed 102), which fails with 10 wrong segments on the RTL of commit bc71828, before the erasure of SH2 and the rule of SH3. ``python3 dv/model/step_probe.py --case dv/tests/cases/top_dir_head_half_sof_64qam.json --zero-counts --noise-seeds 100 101 102 103 104 105 106 107 108 109`` finds no wrong segment, and 8 of the 10 seeds fail with the rule switched off in the model (``demap.leave_out``). S = 256 and the quarter steps are model runs only.
    * - SE2
      - ``top_dir_head_step_sof_64qam`` as it is (S = 256, P = 128, the quarter step of SH2), with a tvalid gap of 420 cycles before input beat 860, which lies in sub-block 0 of the fourth superframe. The third head of that superframe comes more than 2S - S/LANES cycles after the eof beat, so the timer makes the tail status a miss and no end check is held. The sof head check matches, so sub-block 0 is not erased, and head pilot 0 leaves a quarter off. The estimate is 21,141 in X and 24,224 in Y (21,952 and 22,147 with noise seed 100, the figures of SH2 before its fix), and 45 % and 53 % of the unerased data LLR bits of the next superframe are zero. With a gap of 400 cycles the tail status matches and the pilot is erased. Any N fails this way, and the interface chapter allows gaps of any length.
      - high
-     - Open. As for SE1.
-     - Not covered (model runs only)
+     - Fixed by the rule of SH3 (SH4 is this case with a gap of 600 cycles). With gaps of 420, 440 and 600 cycles before input beat 860 and noise seeds 100 to 109, head pilot 0 still leaves a quarter off without the erasure flag, the estimates are 647 to 2,859 in X and 692 to 2,241 in Y (934 and 807 with seed 102), at most 2.4 % of the unerased data LLR bits of the next superframe are zero, and no segment fails the segment check. Seed 107 gives 2,859 in X with a gap of 400 cycles as well, where the pilot is erased, and 1,615 and 3,750 without any step.
+     - ``top_directed8/head_step_gap64``. The gaps and seeds of this row are model runs only.
    * - SE3
      - ``top_dir_head_step_sof_64qam`` with a commit of M (32 to 40) made in the second superframe, so that the third superframe is dropped, and noise seed 100. The end check of the last lane of the second superframe is completed with the sof head of the dropped superframe and held for the fourth, whose sof head carries the step. Head pilot 0 of the fourth superframe leaves a quarter off, its estimate is 21,979 in X and 23,698 in Y, and 46 % and 51 % of the unerased data LLR bits of the fifth superframe are zero. The lds_xpose_out chapter names only the opposite case, pilots erased needlessly after a drop. The interface chapter (Erasure) says that the check is completed with the head of the sub-block that it erases, which a drop makes untrue.
      - medium
-     - Open. As for SE1. The interface chapter should state the drop case.
-     - Not covered (model runs only)
+     - Fixed by the rule of SH3 (SH5 is this case with M going to 16 and noise seed 103), and the interface chapter (Erasure) now states the drop case. With the commit to M = 40 and noise seeds 100 to 109 one superframe is dropped in every run, head pilot 0 of the stepped head leaves a quarter off without the erasure flag in 7 of them, the estimates are 575 to 1,020 in X and 677 to 1,850 in Y, at most 2.3 % of the unerased data LLR bits are zero, and no segment fails the segment check.
+     - ``top_directed8/head_step_drop64``. M = 40 and the seeds of this row are model runs only.
    * - SE4
      - ``top_dir_head_step_sof_64qam`` with its step at head pilot 1 of the sof head of the first superframe after the lock (stream symbol 2,749) and noise seed 102. No end check comes before that head. The superframe is blanked, but lds_demap takes its estimate from it, 21,646 in Y, and 46 % of the unerased data LLR bits of Y in the second superframe after the lock are zero. The first superframe after a reset has no end check before it either, which was not run.
      - medium
-     - Open. As for SE1.
-     - Not covered (model runs only)
+     - Fixed by the rule of SH3 (SH3 is this case with noise seed 106). With quarter and half steps at stream symbol 2,749 and noise seeds 100 to 109 the superframe leaves blanked, the estimates taken from it are 688 to 2,000 in X and 916 to 1,905 in Y (1,296 and 1,409 with seed 102 and a quarter step), at most 1.6 % of the unerased data LLR bits of the second superframe after the lock are zero, and no segment fails the segment check. With a one-cycle reset in the third superframe of the same channel and the step at head pilot 1 of the sof head of the first superframe after the reset (stream symbol 8,893), at most 2.2 % are zero and no segment fails. Seed 108 with a quarter step leaves 69 % and 56 % of the second and third superframes after the lock erased, the estimate of the third is 6,656 in X, and 8.0 % of the unerased data LLR bits of X in the fourth are zero, without a wrong segment. The same channel without the step erases none of them. The cause was not traced.
+     - ``top_directed8/head_step_lock64``. The other seeds and the reset are model runs only.

@@ -162,10 +162,10 @@ A slot is erased when any of these holds for its sub-block k and polarization:
 - the slot lies in a guard segment, which is the segment before an erased segment after which the turn changes, or segment N - 2 after a failed end check;
 - the slot lies in segment s, the turns of its lane and polarization satisfy T_u != T_(u+1) for some u with 0 <= u < s, and k = LANES - 1 or lds_slip erased a segment of sub-block k + 1 by its segment rule, its tail rule or a lock flag of segments 0 to N - 2 in either polarization (turns without a clean next lane, lds_xpose_out chapter). The turn of segment 0 is never compared with an earlier one, and the turn is still applied to the slot;
 - the skew FIR reaches the slot from a change of turn, from its guard segment or from a failed end check (the lds_xpose_out chapter gives the slots);
-- the slot is head pilot 0, 1 or 2 of a sub-block and the end check of the sub-block before it in the stream failed. For sub-block 0 that is the end check of the last sub-block of the superframe read out before, completed with the head of this sub-block, and only when the tail status was not a miss. These pilots lie in the old phase when a step lies inside the head;
+- the slot is head pilot 0, 1 or 2 of a sub-block and the end check of the sub-block before it in the stream failed. For sub-block 0 that is the end check of the last sub-block of the superframe read out before, completed with the next sof head that lds_fsync delivered, and only when the tail status was not a miss. That head is the head of this sub-block unless the input transposer dropped the superframe between them, and after a drop the check says nothing about a step in the head that it erases. These pilots lie in the old phase when a step lies inside the head;
 - the superframe carries ``first_after_lock`` in its header, because it is the first after a lock that the input transposer accepts, or because the FOE word that de-rotates it failed the agreement check of the lds_foe chapter. Every slot of it is erased, pilots included, and its LLRs are zero.
 
-A phase step of a quarter or half turn (a slip) lies in segment s when the first symbol in the new phase, x, satisfies s P < x <= (s + 1) P, so a step at a pilot symbol belongs to the segment before it. For s <= N - 4 the step is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. For s = N - 3 and N - 2 the turn also applies from the next pilot, but the tail rule needs two later pilots to confirm a change, so the output is erased from segment s - 1 to the end of the sub-block. For s = N - 1 the end check erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block. A step at head pilot 1, 2 or 3 lies in segment 0 of its sub-block. The head phase of that sub-block is taken from the pilots in the new phase (lds_pll chapter), so its lane starts in the phase of its data, and the end check of the sub-block before it erases as for a step at pilot 0. That includes the head pilots before the step, which leave in the old phase, in sub-block 0 of a superframe as well. Segment 0 is erased when the head decision fails or disagrees with the pilot at P. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and for a step in the first N - 3 segments the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin. In every format a step is also erased to the end of its sub-block, instead of being corrected from the next pilot, when it lies in the last sub-block of a superframe or the next sub-block has a segment erased by lds_slip (turns without a clean next lane). The share of steps usable from the next pilot is therefore about 0.96 (N - 3)/N (LANES - 1)/LANES in QPSK and (N - 3)/N (LANES - 1)/LANES in 16-QAM and 64-QAM, less the steps whose next sub-block is not clean. The directed phase-step cases place their step in a sub-block whose next sub-block is clean (test plan).
+A phase step of a quarter or half turn (a slip) lies in segment s when the first symbol in the new phase, x, satisfies s P < x <= (s + 1) P, so a step at a pilot symbol belongs to the segment before it. For s <= N - 4 the step is corrected from the next pilot. Segment s and the guard segment s - 1 are erased, the turn applies from the pilot at (s + 1) P, and segment s + 1 leaves without the erasure flag, apart from its first three slots, when that pilot passes with the guard margin of the slip chapter. Otherwise segment s + 1 is erased as well, and the output is unerased from the pilot at (s + 2) P. For s = N - 3 and N - 2 the turn also applies from the next pilot, but the tail rule needs two later pilots to confirm a change, so the output is erased from segment s - 1 to the end of the sub-block. For s = N - 1 the end check erases segments N - 2 and N - 1 and head pilots 0 to 2 of the next sub-block. A step at head pilot 1, 2 or 3 lies in segment 0 of its sub-block. The head phase of that sub-block is taken from the pilots in the new phase (lds_pll chapter), so its lane starts in the phase of its data, and the end check of the sub-block before it erases as for a step at pilot 0. That includes the head pilots before the step, which leave in the old phase, in sub-block 0 of a superframe as well. In sub-block 0 no end check completed with their own head reaches them after a tail status that is a miss or after a dropped superframe. They then leave in the old phase with the pilot flag and without the erasure flag unless the sub-block is erased for another reason, and lds_demap leaves them out of the noise estimate because they are decided in another quadrant (lds_demap chapter). The first superframe after a lock or a reset has no end check before its sof head either. It is erased whole, but its pilots feed the noise estimate, which leaves them out in the same way. Segment 0 is erased when the head decision fails or disagrees with the pilot at P. This is how use case 4 is read: after the pilot that follows the step no slot is in the wrong quarter without the erasure flag, and for a step in the first N - 3 segments the output is usable from that pilot whenever it is not weak. In QPSK at the acceptance SNR about 4.4 % of the pilots are weak, and in 16-QAM and 64-QAM every passing pilot has the guard margin. In every format a step is also erased to the end of its sub-block, instead of being corrected from the next pilot, when it lies in the last sub-block of a superframe or the next sub-block has a segment erased by lds_slip (turns without a clean next lane). The share of steps usable from the next pilot is therefore about 0.96 (N - 3)/N (LANES - 1)/LANES in QPSK and (N - 3)/N (LANES - 1)/LANES in 16-QAM and 64-QAM, less the steps whose next sub-block is not clean. The directed phase-step cases place their step in a sub-block whose next sub-block is clean (test plan).
 
 The first superframe after a lock is erased because its frequency word comes from the few heads seen between the hit and its start (four at LANES = 8) and its PLL integrators start from a correction of that word that is only known at its end. The erasure is applied by lds_demap at its output stage, behind every other unit. The skew equalizer, the IQ estimator, the noise estimate and the lane integrator seeds therefore adapt on the superframe as on any other, the skew equalizer and the noise estimate on the slots that lds_slip and lds_xpose_out leave unerased, and lds_mon counts its EVM, pilot bit errors, LLR clips and slips.
 

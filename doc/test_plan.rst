@@ -169,7 +169,7 @@ Features
      - ``skew/saturate``, ``top_modes8`` (``skew_saturate``, ``skew_saturate_level``, ``skew_saturate_20db``, ``skew_saturate_level_20db``)
      - ``skew_saturated``
    * - Pilots decided in another quadrant left out of the noise estimate, after a step inside the sof head of the first superframe after a lock, after a tail status that is a miss, after a dropped superframe, and at a negated head pilot of a confirmed sub-block
-     - ``demap/turned``, ``top_directed8`` (``head_step_lock64``, ``head_step_gap64``, ``head_step_drop64``, ``head_confirm``, ``head_confirm_qpsk``), ``test_noise_estimate_leaves_out_a_pilot_in_another_quadrant``
+     - ``demap/turned``, ``top_directed8`` (``head_step_lock64``, ``head_step_gap64``, ``head_step_drop64``, ``head_half_sof64``, ``head_confirm``, ``head_confirm_qpsk``), ``test_noise_estimate_leaves_out_a_pilot_in_another_quadrant``
      - ``-``
    * - LLRs of every format, scaling and clipping
      - ``demap`` (``qpsk``, ``qam16``, ``qam64``, ``edge``), ``top_modes8/llr_scale``

@@ -449,7 +449,8 @@ A walk that lasts exactly one symbol at a closing pilot sets the flags of both s
 
 The misfit part has two known limits:
 
-- A loss in one or two of the reference lanes within a segment leaves R nearly unchanged, because their sums rank at an end and are left out, but the middle then moves by one or two ranks. A loss in three or more of them within one segment raises R for the next superframe, and the bound rises with it. Measured with ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences SILENCES`` on the first superframe after the lock, R of X rises by 0.6 % with zeros on symbols 70 to 169 of lane 0 (``top_lanes128/track_draw28_gap_64qam``), by 0.5 % with zeros on symbols 70 to 109 of lane 5, by 0.1 % with a zero sub-block in lane 3, by 4.8 % with zero sub-blocks in lanes 2 and 6, and by 50 % with zero sub-blocks in lanes 1, 4 and 7. The sum of every symbol of lanes 0 to 7 rises by 5.6 %, 2.8 %, 22 %, 47 % and 71 % in the same runs. In none of them does the wrong last segment of lane 74 of X in the next superframe leave without erasure.
+- At G = 8 a loss in one or two of the reference lanes within a segment leaves R nearly unchanged, because their sums rank at an end and are left out, but the middle then moves by one or two ranks. A loss in three or more of them within one segment raises R for the next superframe, and the bound rises with it. Measured with ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences SILENCES`` on the first superframe after the lock, R of X rises by 0.6 % with zeros on symbols 70 to 169 of lane 0 (``top_lanes128/track_draw28_gap_64qam``), by 0.5 % with zeros on symbols 70 to 109 of lane 5, by 0.1 % with a zero sub-block in lane 3, by 4.8 % with zero sub-blocks in lanes 2 and 6, and by 50 % with zero sub-blocks in lanes 1, 4 and 7. The sum of every symbol of lanes 0 to 7 rises by 5.6 %, 2.8 %, 22 %, 47 % and 71 % in the same runs. In none of them does the wrong last segment of lane 74 of X in the next superframe leave without erasure. Nor does it with zeros on symbols 192 to 255 of sub-blocks 2 and 6 (``--silences '[[66752, 64], [68800, 64]]'``, R of X up by 1.4 %) or of sub-blocks 1, 4 and 7 (``--silences '[[66240, 64], [67776, 64], [69312, 64]]'``, up by 7.6 %), where its walk stays below W and only its misfit against E erases it. At G = 4 only one sum is left out at each end, so a loss in one reference lane moves the middle by one rank and a loss in two of them enters R. With ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 4 --set '{"superframes": 6}' --silences SILENCES``, R of X formed over the fourth superframe rises by 10.7 % (39,289 to 43,479) with a zero sub-block in lane 1 (``'[[6656, 512]]'``) and by 124 % (to 88,240) with zero sub-blocks in lanes 1 and 2 (``'[[6656, 512], [7168, 512]]'``). Below G = 4 every sum is kept, and a loss in any reference lane enters R.
+- R formed over the first superframe after a lock lies above that of steady traffic, because the lanes are still settling in it, and it judges the second superframe. With ``python3 dv/model/lock_detect.py --case top128_track_64qam --lanes 8 --set '{"superframes": 10}' --silences '[]'`` it is 88,385 in X and 87,692 in Y, against 79,200 and 78,761 over the second superframe and 73,688 to 77,579 from the third on, which is about 17 % above steady traffic. In ``top128_track_draw28_64qam`` at LANES = 128 it is 90,448 in X against 82,542 over the second superframe (9.6 % above). The second superframe after a lock therefore faces bounds raised by as much. R is still formed over the first superframe, because without it the second would be judged by the walk alone, and the wrong last segment of lane 74 of X in draw 28, which lies in the second superframe, is erased by its misfit and not by its walk.
 - R holds across a load of C (``LOAD_C``), a change of ``IQ.FREEZE_X`` or ``IQ.FREEZE_Y``, a commit of the PLL gains and a step of the input level, although each of them moves the misfit of every lane. A rise of the misfit at such a change can erase much of the superframe in which it takes effect, all of it right data, and the raised R then weakens the misfit part in the superframe after it. Software that loads C or changes the gains in 64-QAM should expect one superframe with many erased segments.
 
 Each lane and polarization holds the 9-bit angle of the opening pilot, a walk flag, a 14-bit misfit sum and the drift flag of the closed segment (25 flops). In every valid cycle the angle is compared with the angle of the opening pilot, and the walk flag and the sum are updated. At a pilot that opens a segment (symbol 0 and every in-body pilot) the flags and the sum of the closed segment are taken into the drift flag, which the side write reads two cycles later, and the angle of the pilot is loaded. The end check cycle judges the last segment with the symbol S - 1. The reference takes the running sums of lanes 0 to G - 1 from the lanes in the cycle of each closing pilot, and those of the last segment in the cycle after symbol S - 1. The G sums of each polarization are registered, compared in pairs in the next cycle (28 comparators at G = 8), the H sums whose rank lies from G/4 to 3G/4 - 1 are marked in the cycle after that, added in the next and accumulated over the superframe in the fifth. R is loaded from the total seven cycles after the last symbol. Two segment closes lie at least 31 cycles apart, so the stages never hold two closes at once. The two bounds of each polarization and their larger B are registered in two stages from R and the settings of the superframe, and E in two more, the product B M in the first and the shift and the subtraction in the second. The lane command carries E in the cycles of the closing pilot of segment 0 (symbol P) and of symbol S - 1 and B in every other cycle, so each lane compares with one bound. The switch that enables the misfit is decoded with the lane command. B and the switch hold from the tenth symbol of a superframe on and E from the twelfth, long before the first segment closes.

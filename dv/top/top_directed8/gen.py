@@ -101,6 +101,7 @@ CASES = {
     "head_step_lock64": "top_dir_head_step_lock_64qam",
     "head_step_drop64": "top_dir_head_step_drop_64qam",
     "head_step_gap64": "top_dir_head_step_gap_64qam",
+    "head_half_sof64": "top_dir_head_half_sof_64qam",
     "zero_return": "top_dir_zero_return_qpsk",
     "noise_return": "top_dir_noise_return_qpsk",
     "step_pull_64qam": "top_dir_step_pull_64qam",
