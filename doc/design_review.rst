@@ -2111,7 +2111,7 @@ The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2
    * - RR1
      - ``top128_track_draw28_64qam`` at LANES = 128 with zeros on symbols 192 to 255 of sub-blocks 2 and 6 of the first superframe after the lock (stream symbols 66,752 and 68,800, 64 each). R of X rises by 1.4 %, from 90,448 to 91,707, and the wrong last segment of lane 74 of X in the next superframe (103 of 378 bits wrong) leaves without erasure. Without the loss its mean misfit lies only 1.9 % above the ratio bound (1.376 times the reference mean against 1.35), and its walk stays below the bound, so any rise of R beyond that lets it through. The same 64 symbols in sub-blocks 1, 4 and 7 raise R by 7.6 %, as zeros, and by 6.7 % as noise of 2 LSB, and the segment leaves with 107 of 378 bits wrong in both runs. The same symbols in sub-block 3 alone raise R by 0.2 %, and the segment is erased. In the runs of the Drift section with whole zero sub-blocks in lanes 2 and 6, or 1, 4 and 7, the misfit part does not flag the segment either (1.300 and 0.925 times the reference mean). It is erased there only because the loss changes the path of the lane, and its walk then reaches the bound.
      - high
-     - Fixed by the lower bound E of segments 0 and N - 1 (RD2, slip chapter, Drift), because the segment is the last of its sub-block. At M = 48 and P = 64 E lies 9.4 % below B, and the segment now leaves erased in every run of this row, by its misfit alone in the runs with zeros. Its 20 F_s lies 12.5 % above E without the loss, 9.3 % above with the zeros in sub-blocks 2 and 6 (R of X 91,707), 9.8 % with noise of 2 LSB there (91,816), 3.3 % with the zeros in sub-blocks 1, 4 and 7 (97,281) and 5.1 % with the noise there (96,591). A loss that raised R of X by about 12.5 % would still let it through. The margins were logged by a wrapper of the model that is not kept in the repository.
+     - Fixed by the lower bound E of segments 0 and N - 1 (RD2, slip chapter, Drift), because the segment is the last of its sub-block. At M = 48 and P = 64 E lies 9.4 % below B, and the segment now leaves erased in every run of this row, by its misfit alone in the runs with zeros. Its 20 F_s lies 12.5 % above E without the loss, 9.3 % above with the zeros in sub-blocks 2 and 6 (R of X 91,707), 9.8 % with noise of 2 LSB there (91,816), 3.3 % with the zeros in sub-blocks 1, 4 and 7 (97,281) and 5.1 % with the noise there (96,591). A loss that raised R of X by about 12.5 % would still let it through. With the whole zero sub-blocks of the Drift section its 20 F_s lies 6.2 % above E in lanes 2 and 6 (R of X 94,830) and 24 % below E in lanes 1, 4 and 7 (136,006), where only its walk erases it, as before the lower bound. The margins were logged by a wrapper of the model that is not kept in the repository.
      - ``top_lanes128/track_draw28_64qam`` without the loss. With the loss model runs only: ``python3 dv/model/lock_detect.py --case top128_track_draw28_64qam --lanes 128 --silences '[[66752, 64], [68800, 64]]'`` and ``--silences '[[66240, 64], [67776, 64], [69312, 64]]'`` print ``0 wrong left []``.
    * - RR2
      - LANES = 4, ``top128_track_64qam`` with ``--set '{"superframes": 6}'``. G is 4 and one sum is dropped at each end, so a zero sub-block in lane 1 of the fourth superframe raises R formed over it by 10.7 % (39,289 to 43,479 in X), and zero sub-blocks in lanes 1 and 2 raise it by 124 % (to 88,240). The Drift section states that a loss in one or two reference lanes leaves R nearly unchanged, which holds at G = 8 only.
