@@ -12,7 +12,7 @@ module lds_gate_check #(
     input  logic [  FLUSH_W-1:0] flushed
 );
 
-  localparam time HALF_PERIOD = 1.25ns;
+  localparam realtime HALF_PERIOD = 1.25ns;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned CHECK_CYCLES = 8;
 
