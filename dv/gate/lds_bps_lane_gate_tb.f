@@ -1,6 +1,5 @@
 +define+LDS_LANES=8
 rtl/lds_pkg.sv
-rtl/lds_bps_pkg.sv
 rtl/lib/asap7/fakeregfile_32x46.sv
 rtl/lib/asap7/fakeregfile_64x64.sv
 rtl/lib/asap7/fakeregfile_128x64.sv
