@@ -764,4 +764,4 @@ The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3``
 
 ``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
 
-``lane_bps`` was not laid out on the present RTL. ``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those runs were made while the checker ran a 2 ns clock and released reset and sampled the outputs at the clock edge, because its half period was held in a ``time`` constant, and they have not been repeated with the 2.5 ns clock and the sampling a quarter period after the edge. The testbench of ``lane_bps`` passes on the routed netlist of ``lds_bps_lane`` from commit bc71828, whose lane RTL is that of the present commit, with the Icarus command of ``syn/run_pnr.sh`` run by hand. Those of ``slip`` and ``xpose_out`` have not run against any netlist.
+``lane_bps`` was not laid out on the present RTL. ``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those runs were made while the checker ran a 2 ns clock and released reset and sampled the outputs at the clock edge, because its half period was held in a ``time`` constant, and they have not been repeated with the 2.5 ns clock and the sampling a quarter period after the edge. The testbench of ``lane_bps`` passes on the routed netlist of ``lds_bps_lane`` from commit bc71828, whose lane RTL is that of the present commit, and on the synthesized netlist of the present commit (``make synth SYN_RUNS=lane_bps NUM_CORES=2``), with the Icarus command of ``syn/run_pnr.sh`` run by hand. Those of ``slip`` and ``xpose_out`` have not run against any netlist.
