@@ -2056,7 +2056,7 @@ At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefin
    * - AN1
      - Draw 10373 of the recovery stress at LANES = 8: 64-QAM at 25.5 dB, S = 256, a commit from P = 32 to P = 128, then a framing jump of 1,519 symbols that lds_fsync takes over by a switch. The seven-head mixed word after the switch lies 1,880 words above the 300 MHz offset, the 64-QAM lanes do not pull in, the departure, slip and pilot rules erase their output, and data comes 990 beats after the jump against 768, in the model and the RTL. Over 120 framing jumps in 64-QAM at S = 256 and P = 128 (``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --no-anchor``) 23 came late, and 4 of 60 in 16-QAM. The mixed word of such a window lay 1,631 words above the carrier on average, against 666 words at S = 512 (``--s 512``) and 42 words below it without skew (``--set '{"skew": 0.0}'``).
      - high
-     - The anchored word. With the bound of AN3 the 64-QAM and 16-QAM runs of 120 jumps bring 7 and 9 late (1 and 3 without the bound, 23 and 13 without the rule), and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=1000 LANES=8``, run in three parts before the bound, passes 998 draws, and the two late ones (10840 and 10860, QPSK at P = 64) are late without the rule as well. The anchor acted in 24 of these draws and changed the recovery time of draw 10373 alone. Over draws 11000 to 11199 it acted in 12 and changed none. These stress runs have not been repeated with the bound. Draw 2328 (64-QAM, S = 512, P = 128, a deletion) is anchored too, so ``test_departed_lanes_are_erased_and_restarted`` shows its departure fault with the anchor off. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
+     - The anchored word. With the bound of AN3 the 64-QAM and 16-QAM runs of 120 jumps bring 7 and 9 late (1 and 3 without the bound, 23 and 13 without the rule), and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=1000 LANES=8``, run in three parts before the bound, passes 998 draws, and the two late ones (10840 and 10860, QPSK at P = 64) are late without the rule as well. The anchor acted in 24 of these draws and changed the recovery time of draw 10373 alone. Over draws 11000 to 11199 it acted in 12 and changed none. With the bound, draws 10000 to 10999 (run in two parts) again pass 998 draws and fail 10840 and 10860 alone, and 25 of them hold an anchored acquisition. Draws 11000 to 11199 have not been repeated with the bound. Draw 2328 (64-QAM, S = 512, P = 128, a deletion) is anchored too, so ``test_departed_lanes_are_erased_and_restarted`` shows its departure fault with the anchor off. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
      - ``top_directed8/stress_jump_64qam`` (late without the rule in the model and the RTL), ``fsync/jump_anchor`` (fails on the RTL with the anchor held clear), ``test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees``, ``test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word``, ``test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products``, ``dv/model/relock_rate.py``
    * - AN2
      - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS --no-reach``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and with the bound of AN3 in none of 7, 2 of 3 and none of 0. No draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM no anchored word lay off with moves of plus or minus 3,000, 5,000 and 8,192 words, 82 anchored draws without the bound and 43 with it, because its mixed word lies inside the alias limit.
