@@ -14,14 +14,14 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
 - Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, lane-word alignment, and a candidate framing that is verified while locked and takes over after a transmitter change. Every head of a hunt candidate must carry an energy floor and a tenth of the energy of the four heads, so a candidate that lies partly in a loss of signal, as zeros or as noise, does not pass.
-- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator. A head with a quarter or half phase step inside it is left out of the estimate.
+- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator. A head with a quarter or half phase step inside it is left out of the estimate. After a 16-QAM or 64-QAM relock whose window is too short to be refined alone, the word is refined where the tracked word of the old lock agrees with it.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
 - 2 x LANES DD-PLL lanes with a five-clock loop, a start from the head pilots after the last quarter step among them (found by a pair test turned back by the FOE word across +/-2 GHz), per-lane integrator seeds from the lane mean and its trend, and an optional joint phase detector. A lock detector and a departure check erase lanes that do not track.
 - Per-polarization LMS estimate of a symmetric C with freeze, load and readback, which holds its off-diagonal terms while a diagonal term saturates.
 - 2 x LANES BPS lanes with 16 or 32 constant shift-add test rotations over +/-pi/4 or +/-pi/8 and a centered window of 16 to 48 symbols.
-- Pilot-based slip correction applied on readout, with segment, guard, lane and superframe erasure, and an end check of each lane's last phase against the next head phase that fails from 1/8 turn (7/64 turn in 64-QAM). A pilot without signal fails. In 64-QAM a segment, the last one included, is erased when the BPS angle of its lane walks from its value at the opening pilot or the BPS misfit of the segment is high against the lanes of the superframe before.
+- Pilot-based slip correction applied on readout, with segment, guard, lane and superframe erasure, and an end check of each lane's last phase against the next head phase that fails from 1/8 turn (7/64 turn in 64-QAM) and also erases the first head pilots of the next sub-block, across a superframe boundary too. A pilot without signal fails. In 64-QAM a segment, the last one included, is erased when the BPS angle of its lane walks from its value at the opening pilot or the BPS misfit of the segment is high against the middle segment misfits of lanes 0 to 7 in the superframe before, with a lower bound for the first and last segment, whose BPS windows are shorter.
 - Two 7-tap baud-rate real FIRs per polarization with sign-error LMS for transmitter skew.
-- Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate, scaling and clipping. The first superframe after a lock leaves erased.
+- Max-log LLRs for QPSK, 16-QAM and 64-QAM with a pilot noise estimate that leaves out pilots decided in another quadrant, scaling and clipping. The first superframe after a lock leaves erased.
 - APB4 register file with shadow and active banks, commit at a superframe boundary, sticky status, level interrupt and counter snapshot. Load requests of C and skew taps are carried past a dropped or abandoned superframe.
 
 The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapath.rst` and each unit in `doc/units/`. The C register header is `sw/lds_regs.h`.
@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit d6123f2, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The commits after it change documents only.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 2b375ad, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The commits after it change documents, the layout configuration, the gate-level checker and the gate testbench of `lds_bps_lane`, none of which CI runs.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -73,19 +73,19 @@ Every figure below names the make target that measured it. Targets are the requi
 | +/-2 GHz offset with the impairment set at LANES = 128 | no wrong slot without erasure, reacquisition within three superframes | 16-QAM and 64-QAM at both signs pass with no wrong segment, first superframe with data 1029 cycles after the start | `make test`, cases `foe_*` |
 | Reset at LANES = 128 in traffic, during hunt and during verify, APB access in the first cycle after reset | every LLR equal to the model, data within three superframes | pass, first superframe with data 1276, 1520 and 1495 input beats after the reference beat, limit below 1536 | `make test`, cases `reset_traffic`, `reset_hunt`, `reset_verify` |
 | Reacquisition at LANES = 128 after a loss of signal of one superframe, delivered as zeros or as Gaussian noise of 10 LSB per component (16-QAM and QPSK, S = 256, P = 128 and 64) | data within three superframes | first superframe with data at beat 1536, 512 beats after the return, in `zero_return`, `noise_return_16qam`, `noise_return_qpsk` and `noise_return_p64_16qam` | `make test`, `dv/top/top_lanes128` |
-| 64-QAM acceptance channel at LANES = 128 (`track_64qam` and the noise draws 28 and 79 of eight superframes) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam` and `track_draw79_64qam`, and the last two each left one wrong segment before the drift rule. Not met in `track_draw28_gap_64qam`, in which a loss of signal in lanes 0 to 7 raises the misfit reference (Known issues) | `make test`, `dv/top/top_lanes128` |
+| 64-QAM acceptance channel at LANES = 128 (`track_64qam`, the noise draws 28, 79 and 178 of eight superframes, and draw 28 with a loss of signal in lane 0) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam`, `track_draw79_64qam`, `track_draw178_64qam` and `track_draw28_gap_64qam`. Draws 28 and 79 each left one wrong segment before the drift rule, the gap case one before the ranked reference, and draw 178 one before the bound of the edge segments. Over noise draws 1 to 40 and the draws that failed without the rule, the model leaves none and the rule erases 0.32 % of the segments (Drift in the slip chapter) | `make test`, `dv/top/top_lanes128`; `python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --noise-seeds N` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 97 of 97 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk` and `noise_return`. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 997 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768, draw 10860 1964.75 against 1536, and draw 10373 (64-QAM, a commit of P and a framing jump, not analysed) 990.375 against 768. LANES = 128 was not run on this model (100 of 100 draws passed on the model of commit cd685c7) | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
+| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 104 of 104 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk`, `noise_return`, the steps in the head of the first sub-block `head_step_sof64`, `head_half_sof64`, `head_step_lock64`, `head_step_gap64` and `head_step_drop64`, and the framing jumps at S = 256 and P = 128 `stress_jump_64qam` (data 478 beats after the jump against 768) and `jump_reach_64qam`. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 998 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. Draw 10373, 990.375 beats late before the anchored FOE word, passes. On earlier models of this round, 200 of 200 draws 11000 to 11199 at LANES = 8 pass (commit 41fd4e1, before the reach bound of the anchored word), and 100 of 100 draws at LANES = 128 (commit bc71828), the latest at 0.996 of the limit | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 24 of 1408 (1.70%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.4% of 4,521 lines, 98.3% of 1,612 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,569 lines, 98.3% of 1,630 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 10 min 50 s from a fresh clone with an empty HOME at commit d6123f2, on 8 cores shared with a layout run of four threads, 732 passed and 2 failed, both listed | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 26 min 19 s from a fresh clone with an empty HOME at commit 2b375ad, on 8 cores shared with a layout run of four threads and two synthesis runs at a load average of about 14, 761 passed and 1 failed, listed | `bash .ci/run` |
 
 ### Synthesis and layout
 
-`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit, except `top_l8`, which was made on commit 78e178d, before the changes of `lds_fsync`, `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_bps`, `lds_bps_lane`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in` and `lds_xpose_out` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
+`make synth` synthesizes each unit, lane and slice alone at LANES = 8, at the ASAP7 slow corner and 2.5 ns, and stops after the floorplan, so no wire parasitics or buffering are in its figures. A unit that holds lanes or slices reads them as abstracts, and its figures include them. Every run of the table passes. Each row was made on the commit named, which holds the RTL that the run reads at the present commit, except `top_l8`, which was made on commit 78e178d, before the changes of `lds_fsync`, `lds_foe`, `lds_iqest`, `lds_pll`, `lds_pll_lane`, `lds_pll_seed`, `lds_bps`, `lds_bps_lane`, `lds_slip`, `lds_slip_lane`, `lds_xpose_in`, `lds_xpose_out` and `lds_demap` that followed it, and was not repeated (`doc/synthesis.rst` gives the commands, run times and memory of each row).
 
 | Run | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 |---|---|---|---|---|---|
@@ -93,23 +93,23 @@ Every figure below names the make target that measured it. Targets are the requi
 | `lane_bps` | 55,393 | 7,397 | 4 | +640.7 | 6e4d5ee |
 | `lane_headphase` | 349 | 54 | 0 | +1718.0 | ec2ba12 |
 | `lane_skew` | 123,876 | 14,950 | 0 | +412.6 | 78e178d |
-| `lane_demap` | 114,840 | 13,687 | 0 | +803.6 | 78e178d |
+| `lane_demap` | 114,840 | 13,687 | 0 | +803.6 | a39e817 |
 | `lane_fsync` | 17,383 | 1,987 | 0 | +421.6 | bedb439 |
-| `lane_slip` | 9,984 | 1,145 | 0 | +887.3 | 6e4d5ee |
+| `lane_slip` | 9,741 | 1,119 | 0 | +803.4 | a39e817 |
 | `lane_xpose_in` | 542 | 2,871 | 4 | +1663.3 | cd685c7 |
 | `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 | cd685c7 |
 | `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
 | `fsync` | 426,860 | 69,795 | 39 | +6.3 | bedb439 |
-| `foe` | 165,447 | 20,987 | 0 | +514.6 | f3ed47a |
+| `foe` | 166,404 | 21,092 | 0 | +523.2 | 3063562 |
 | `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
 | `pll` | 472,359 | 56,143 | 0 | +420.9 | a349adf |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
 | `bps` | 892,198 | 119,267 | 64 | +304.6 | 6e4d5ee |
-| `slip` | 71,655 | 8,478 | 0 | +824.7 | 6e4d5ee |
-| `xpose_out` | 50,552 | 51,221 | 32 | +1328.0 | 85e80b8 |
+| `slip` | 76,216 | 9,049 | 0 | +772.1 | a39e817 |
+| `xpose_out` | 50,620 | 51,228 | 32 | +1328.0 | a39e817 |
 | `skew` | 305,217 | 37,454 | 0 | +412.6 | 78e178d |
-| `demap` | 268,309 | 32,478 | 0 | +802.5 | 78e178d |
+| `demap` | 268,663 | 32,517 | 0 | +803.6 | a39e817 |
 | `mon` | 16,822 | 2,265 | 0 | +954.2 | cd685c7 |
 | `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 | 78e178d |
 
@@ -125,7 +125,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_mon` | pass (before the readback table) | 15,734 | 2,202 | 0 | +312.4 | fdc6170 |
 | `full_xpose_in` | pass | 277,546 | 393,880 | 512 | +1001.2 | 7c06648 |
 | `full_bps` | pass | 13,943,792 | 1,862,027 | 1,024 | +304.6 | 4487dbd |
-| `full_slip` | pass | 937,122 | 111,339 | 0 | +879.6 | fdc6170 |
+| `full_slip` | pass | 1,319,324 | 154,380 | 0 | +803.4 | a39e817 |
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
@@ -146,8 +146,9 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `lane_fsync` | PASS | 6_final | 17437 | 2001.6 | 181.1 / 872.6 | 86.0 / 50.4 | 0 | 0 | pass | 16 | bedb439 |
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
 | `slip` | PASS | 6_final | 51353 | 6246.5 | 681.8 / 1344.6 | 25.7 / 22.8 | 0 | 0 | pass | 111 | cd685c7 |
+| `lane_bps` | FAIL | 6_final | 53097 | 7343.1 | 295.0 / 1146.8 | 44.3 / -16.6 | 0 | 0 | pass (corrected testbench, by hand) | 71 | bc71828 |
 
-`slip` passed on commit cd685c7 at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB, before the QPSK side sum and the 64-QAM drift rule took the unit from 49,974 to 71,655 cells in synthesis. A layout of `slip` on the present RTL (commit 6e4d5ee) was started and has no result here. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` has no layout on the present RTL. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+`slip` passed on commit cd685c7 at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB, before the QPSK side sum and the 64-QAM drift rule took the unit from 49,974 to 71,655 cells in synthesis. Layouts of `slip` and `lane_slip` on the present RTL (commit a39e817) have no result here yet. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` (commit bc71828, whose lane RTL is the present one) routed with no violation and missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the hold repair margin of 20 ps, which `syn/block/config.mk` now also gives `lane_bps`. That run has no result here yet. Its router peaked at about 13.5 GB. The reset check inside that run failed, because Icarus could not read `lds_bps_pkg`. With a testbench that declares the lane command itself and loads every running sum from known values, the routed netlist passes it. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The two rows of commit cd685c7 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS="xpose_in mon"`, each pair of netlists in one build.
 
@@ -163,7 +164,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `bps` (around the RTL of its lanes, with the 5-bit misfit before the present one) | 4c78182 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
-`lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
+The netlists of `foe`, `slip`, `xpose_out` and `demap` of the present RTL (synthesis table above) have not run in `make gate` yet. `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
@@ -173,19 +174,17 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` and `lane_bps` were not laid out on the present RTL, the layout of `slip` on the present RTL did not finish in the time of its run, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above). Every block laid out passes.
-- The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late, and draw 10373 (64-QAM after a commit of P and a framing jump) brings data 990.375 beats after the jump against 768, which was not analysed.
+- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `lane_bps` missed hold at the fast corner by 16.6 ps on the present RTL and its run with the hold repair margin has no result yet, the layouts of `slip` and `lane_slip` on the present RTL have no result yet, `xpose_out` has none, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above).
+- The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late.
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
-- A 64-QAM segment with a sixteenth to a quarter of its bits wrong can still leave without erasure where the walk and misfit of its lane stay inside the drift bounds, as on the channel of `top_directed8/head_step_m1g5_64` at other noise seeds (design review HS4).
-- The 64-QAM drift rule erases 0.17 % to 0.43 % more segments on clean traffic at 23 to 25.58 dB with a skew of 0 or 0.1T, and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs, while either of them erased all (Drift in the slip chapter, design review LP6, PS1, DF1 and RD4).
-- `top_lanes128/track_draw28_gap_64qam` fails, because a loss of signal in lanes 0 to 7 raises the 64-QAM misfit reference of the next superframe, and a wrong segment then leaves without erasure (Drift in the slip chapter, design review RD1).
-- In 64-QAM a C load, a freeze or gain change of C, or a step of the input level can erase much of its superframe by the misfit, and weakens the misfit test in the superframe after it, because the reference comes from the superframe before (design review RD3).
+- A 64-QAM segment with a sixteenth to a quarter of its bits wrong can still leave without erasure where the walk and misfit of its lane stay inside the drift bounds: 7 of 75,013 segments in the clean runs of design review PS1 at LANES = 8, and 179 in 318 noise draws of `track_64qam` at LANES = 128 on the model before the edge bound, most of them in the first superframe judged, whose reference is formed while the lanes still settle and lies 10 % to 17 % high (design review HS4 and RR3).
+- The 64-QAM drift rule erases 0.21 % to 0.48 % more segments on clean traffic at 23 to 25.58 dB with a skew of 0 or 0.1T, and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs, while either of them erased all (Drift in the slip chapter, design review LP6, PS1, DF1 and RD4).
+- In 64-QAM a C load, a freeze or gain change of C, or a step of the input level can erase much of its superframe by the misfit, and weakens the misfit test in the superframe after it, because the reference comes from the superframe before (design review RD3). A loss of signal in three or more of lanes 0 to 7 within one segment, or a superframe in which most of those lanes drift, still raises the reference, so the misfit part is weaker for one superframe and only the walk judges where the rise exceeds the margin of a segment. At LANES = 8 and 23 dB, below the acceptance SNR, this left one last segment with 103 of 378 bits wrong without erasure after five of eight lanes drifted in 70 runs of 62 superframes (seed 3541 of `python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 8 --set '{"superframes": 62, "snr_db": 23.0}' --case-seeds 3541`), and none in 100 runs at 25.58 dB (Drift in the slip chapter, design review RR1).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
 - An aliased FOE word can still start the lanes without erasure where the agreement check cannot see it: a mixed estimate off by more than one and a half alias limits, a second word on its alias, the check right after a failure, a window that spans a framing jump, or a tracking update at SHIFT of 1 or more, which is not checked (Agreement check in the lds_foe chapter, design review AG10 and RF10, residual error cases chapter).
 - A phase step at head pilot 1, 2 or 3 starts its lane in the new phase only when the pilots on either side of the step lie 76 degrees or more apart once the carrier advance is turned out of their product, which noise prevents in about 21% of such steps in QPSK at 10.43 dB and 0.9% to 1.0% in 16-QAM at 17.17 dB from 0 to 2 GHz (none in 64-QAM), and the head phase is then the mean of both phases (`python3 dv/model/head_step.py --offset 0 1 1.5 2 -2`, Head phase in the lds_pll chapter). Such a step also erases the last two segments of the sub-block before it, and at pilot 2 or 3 the two sub-blocks before it whole, because the end check and the foreign flag see it (design review HS3).
-- A quarter step at head pilot 1 of the first sub-block of a superframe in 64-QAM at P = 128 can leave zero LLRs without the erasure flag in segment 0 of lanes of the next superframe (31 of 40 noise seeds in the bit-accurate model on the channel of `top_dir_head_step_imp_64qam` with the step at symbol 6845), with a cause not yet found, while their hard decisions are at most 1.2 % wrong (design review SH2).
 - In 64-QAM at 25.58 dB a skew of 0.15T to 0.2T is not equalized, so most slots are erased and the rest carry a bit error rate of 0.03 to 0.13, in the floating-point model as in the bit-accurate one. No case covers it (design review PS4).
 - The pilot rules leave rare slots wrong or moved without erasure (slips that cancel, pilots turned by noise, a slip after the last pilot hidden by noise, and symbol shifts or foreign seeds that pass every check by chance), and the derived shift residual of 7.6e-7 per shift at N = 4 and LANES = 8 is questioned by open review rows, with none derived at N = 2 (Erasure in the interface chapter, design review RP2, RX4, RX6 and RX7).
 - A loss of signal that covers no pilot position of a lane (a dropout shorter than P between two pilots) leaves that lane's slots without the erasure flag, with zero LLRs for zeros and random hard decisions for low-level noise, because only the pilots judge a segment (design review PS7).
@@ -193,6 +192,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model (3.01 % at 9.8 dB and 1.48 % at 10.43 dB over seeds 11, 101, 201, 301 and 401 of `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`), so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
 - Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated), because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter).
 - At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
+- At LANES = 8 with S = 256 and P = 128 the FOE word of a lock cannot be refined and carries the skew error of its seven to eleven heads, so data comes later than three superframes after 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK, and after 7 of 120 framing jumps in 64-QAM, 9 of 120 in 16-QAM and 6 of 60 in QPSK at 0.1T, and after more of them at 0.15T and 0.2T, where the anchored word does not apply or its reach bound refuses it. The bound keeps an anchored word one alias off out of 64-QAM, where one such word had left two segments wrong without erasure at 0.2T (`jump_reach_64qam`), and 2 of 38 anchored 16-QAM words at 0.2T still lay one alias off and were erased by the lock detector (`python3 dv/model/relock_rate.py`, Anchored word in the lds_foe chapter, design review AN1 to AN4).
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
 - A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter). A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
 - While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturated C in the residual error cases chapter). A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the same chapter).
