@@ -2097,7 +2097,7 @@ At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefin
 Review of the ranked reference and the superframe-edge pilots
 -------------------------------------------------------------
 
-The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2 were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who spliced stimuli into the model and logged R, the segment misfits, the tail status, the held end check and the noise estimate of lds_demap per superframe (wrappers not kept in the repository). The bound ``max(ceil(27 R / 2^k), 20 (ceil(R / 2^k) + 12 P))`` agrees with the two conditions of the model for 600,000 random pairs of R and F_s over LANES of 2 to 128 and every S and P, and R is the same for every order of equal sums. The Drift text was read against ``fit_reference``, ``reference_shape`` and ``drift`` for the scale 2^k, the settings that void R, the first superframe after a lock and the last segment, and the held end check against the model for a reset, a change of P and the two polarizations, and no fault was found there. Gaps of 100 and 400 cycles at the superframe edge were run and keep the erasure of SH2. The cost rows at 25.58 dB with 0.1T and without skew were rerun with the command of the slip chapter and give exactly the figures of its table (72, 63, 40 and 58, and 49, 44, 42 and 41). RR1 to RR3 concern the ranked reference and SE1 to SE4 the sof head pilots.
+The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2 were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who spliced stimuli into the model and logged R, the segment misfits, the tail status, the held end check and the noise estimate of lds_demap per superframe (wrappers not kept in the repository). The bound ``max(ceil(27 R / 2^k), 20 (ceil(R / 2^k) + 12 P))`` agrees with the two conditions of the model for 600,000 random pairs of R and F_s over LANES of 2 to 128 and every S and P, and R is the same for every order of equal sums. The Drift text was read against ``fit_reference``, ``reference_shape`` and ``drift`` for the scale 2^k, the settings that void R, the first superframe after a lock and the last segment, and the held end check against the model for a reset, a change of P and the two polarizations, and no fault was found there. Gaps of 100 and 400 cycles at the superframe edge were run and keep the erasure of SH2. The cost rows at 25.58 dB with 0.1T and without skew were rerun with the command of the slip chapter and gave exactly the figures of its table before the bound of the edge segments (72, 63, 40 and 58, and 49, 44, 42 and 41). RR1 to RR3 concern the ranked reference and SE1 to SE4 the sof head pilots.
 
 .. list-table::
    :header-rows: 1
