@@ -310,9 +310,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Draws 10000 to 10999 at LANES = 8 on the model of commit d6123f2 (hunt balance test, QPSK pilot side sum, 64-QAM drift rule)
      - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
      - 997 of 1,000 draws pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 bring data late as on commit cd685c7, and draw 10373 (64-QAM at 25.5 dB, S = 256, P = 32, a commit of P and a framing jump) brings data 990.375 beats after the jump against 768, which was not analysed. LANES = 128 was not run on this model.
-   * - Draws 10000 to 10099 at LANES = 128 on the model of commit bc71828, draws 11000 to 11199 at LANES = 8 on the model of commit 41fd4e1 (the anchored FOE word without its reach bound), and draws 10000 to 10999 at LANES = 8 on the model with the reach bound
+   * - Draws 10000 to 10099 at LANES = 128 on the models of commits bc71828 and cf025ba, draws 11000 to 11199 at LANES = 8 on the model of commit 41fd4e1 (the anchored FOE word without its reach bound), and draws 10000 to 10999 at LANES = 8 on the model of commit cf025ba (with the reach bound)
      - ``make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2``, ``make stress FIRST=11000 COUNT=200 LANES=8 JOBS=2``, ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
-     - All 100 draws at LANES = 128 pass, the latest at 0.996 of the limit (draw 10034, a framing jump), and all 200 draws 11000 to 11199, the latest at 0.997 of the limit. Of draws 10000 to 10999, 998 pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 are late as before. Draw 10373 passes, because its relock takes the anchored word (``stress_jump_64qam``), and 25 draws hold an anchored word.
+     - All 100 draws at LANES = 128 pass on both models, the latest at 0.996 of the limit (draw 10034, a framing jump), and all 200 draws 11000 to 11199, the latest at 0.997 of the limit. Of draws 10000 to 10999, 998 pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 are late as before. Draw 10373 passes, because its relock takes the anchored word (``stress_jump_64qam``), and 25 draws hold an anchored word.
 
 Phase-step probe
 ----------------

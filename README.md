@@ -76,7 +76,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | 64-QAM acceptance channel at LANES = 128 (`track_64qam`, the noise draws 28, 79 and 178 of eight superframes, and draw 28 with a loss of signal in lane 0) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam`, `track_draw79_64qam`, `track_draw178_64qam` and `track_draw28_gap_64qam`. Draws 28 and 79 each left one wrong segment before the drift rule, the gap case one before the ranked reference, and draw 178 one before the bound of the edge segments. Over noise draws 1 to 40 and the draws that failed without the rule, the model leaves none and the rule erases 0.32 % of the segments (Drift in the slip chapter) | `make test`, `dv/top/top_lanes128`; `python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --noise-seeds N` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
 | Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 104 of 104 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk`, `noise_return`, the steps in the head of the first sub-block `head_step_sof64`, `head_half_sof64`, `head_step_lock64`, `head_step_gap64` and `head_step_drop64`, and the framing jumps at S = 256 and P = 128 `stress_jump_64qam` (data 478 beats after the jump against 768) and `jump_reach_64qam`. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 998 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. Draw 10373, 990.375 beats late before the anchored FOE word, passes. On earlier models of this round, 200 of 200 draws 11000 to 11199 at LANES = 8 pass (commit 41fd4e1, before the reach bound of the anchored word), and 100 of 100 draws at LANES = 128 (commit bc71828), the latest at 0.996 of the limit | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 998 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. Draw 10373, 990.375 beats late before the anchored FOE word, passes. At LANES = 128, 100 of 100 draws (10000 to 10099) pass on the model of the present commit, the latest at 0.996 of the limit. On the model of commit 41fd4e1, before the reach bound of the anchored word, 200 of 200 draws 11000 to 11199 at LANES = 8 pass | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 24 of 1408 (1.70%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,569 lines, 98.3% of 1,630 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
@@ -129,13 +129,13 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. The rows of commit cd685c7 and later read the present RTL of their blocks, except `slip` (`make pnr PNR_RUNS=<runs>` with `NUM_CORES` of 2 or 3, beside other layout runs and tests). The older rows were made on commit 78e178d (the slices on commit 40bf21e) and `iqest` on commit e74e99f, and the module files of those blocks have not changed since (the packages they read changed only in a type, functions and constants that those modules do not use).
+`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. The rows of commit cd685c7 and later read the present RTL of their blocks (`make pnr PNR_RUNS=<runs>` with `NUM_CORES` of 2 to 4, beside other layout runs and tests). The older rows were made on commit 78e178d (the slices on commit 40bf21e) and `iqest` on commit e74e99f, and the module files of those blocks have not changed since (the packages they read changed only in a type, functions and constants that those modules do not use).
 
 | Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `iqest` | PASS | 6_final | 11178 | 1369.8 | 600.4 / 1325.9 | 42.7 / 38.0 | 0 | 0 | pass | 55 | e74e99f |
 | `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 | 78e178d |
-| `lane_slip` | PASS | 6_final | 9819 | 1146.3 | 567.5 / 1316.9 | 35.7 / 36.3 | 0 | 0 | pass | 25 | 6e4d5ee |
+| `lane_slip` | PASS | 6_final | 9636 | 1122.1 | 485.3 / 1258.6 | 52.8 / 37.2 | 0 | 0 | pass | 17 | cf025ba |
 | `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 | 78e178d |
 | `lane_pll` | PASS | 6_final | 21687 | 2591.2 | 282.9 / 1187.5 | 41.5 / 39.8 | 0 | 0 | pass | 44 | a761f5d |
 | `mon` | PASS | 6_final | 16961 | 2353.8 | 630.7 / 1054.5 | 30.3 / 31.9 | 0 | 0 | pass | 27 | 78e178d |
@@ -145,10 +145,10 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `lane_xpose_out` | PASS | 6_final | 1796 | 5805.3 | 1388.2 / 1609.3 | 34.4 / 17.0 | 0 | 0 | pass | 26 | cd685c7 |
 | `lane_fsync` | PASS | 6_final | 17437 | 2001.6 | 181.1 / 872.6 | 86.0 / 50.4 | 0 | 0 | pass | 16 | bedb439 |
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
-| `slip` | PASS | 6_final | 51353 | 6246.5 | 681.8 / 1344.6 | 25.7 / 22.8 | 0 | 0 | pass | 111 | cd685c7 |
+| `slip` | PASS | 6_final | 76532 | 9209.2 | 539.0 / 1284.6 | 47.6 / 18.9 | 0 | 0 | pass | 102 | a39e817 |
 | `lane_bps` | FAIL | 6_final | 53097 | 7343.1 | 295.0 / 1146.8 | 44.3 / -16.6 | 0 | 0 | pass (corrected testbench, by hand) | 71 | bc71828 |
 
-`slip` passed on commit cd685c7 at 60 % in a core three times as tall as wide with thinned rail vias (`syn/block/config.mk`, `syn/pdn.tcl`), with a router peak of 10.0 GB, before the QPSK side sum and the 64-QAM drift rule took the unit from 49,974 to 71,655 cells in synthesis. Layouts of `slip` and `lane_slip` on the present RTL (commit a39e817) have no result here yet. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` (commit bc71828, whose lane RTL is the present one) routed with no violation and missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the hold repair margin of 20 ps, which `syn/block/config.mk` now also gives `lane_bps`. That run has no result here yet. Its router peaked at about 13.5 GB. The reset check inside that run failed, because Icarus could not read `lds_bps_pkg`. With a testbench that declares the lane command itself and loads every running sum from known values, the routed netlist passes it. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+`slip` passes on the present RTL with the settings of its row in Settings of single runs of `doc/synthesis.rst` (60 %, a core three times as tall as wide and the thinned rail vias), with a router peak of 14.2 GB and 65 minutes in the detailed router, where the run on commit cd685c7, before the QPSK side sum and the 64-QAM drift rule, peaked at 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` (commit bc71828, whose lane RTL is the present one) routed with no violation and missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the hold repair margin of 20 ps, which `syn/block/config.mk` now also gives `lane_bps`. That run has no result here yet. Its router peaked at about 13.5 GB. The reset check inside that run failed, because Icarus could not read `lds_bps_pkg`. With a testbench that declares the lane command itself and loads every running sum from known values, the routed netlist passes it. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The two rows of commit cd685c7 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS="xpose_in mon"`, each pair of netlists in one build.
 
@@ -174,7 +174,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `lane_bps` missed hold at the fast corner by 16.6 ps on the present RTL and its run with the hold repair margin has no result yet, the layouts of `slip` and `lane_slip` on the present RTL have no result yet, `xpose_out` has none, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above).
+- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `lane_bps` missed hold at the fast corner by 16.6 ps on the present RTL and its run with the hold repair margin has no result yet, `xpose_out` has none, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above).
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late.
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
