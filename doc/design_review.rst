@@ -2062,7 +2062,7 @@ These rows come from a review of the drift rule with the bit-accurate model alon
 Anchored word after a relock
 ----------------------------
 
-At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefined mixed word of seven heads, which transmitter skew had moved beyond the pull-in of the lanes, and data came later than three superframes. An unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED now takes the refined mixed word where the tracked word of the old lock refines to the same word and both lie within 3/4 of the alias limit of it (Anchored word in the lds_foe chapter). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The Anchored word section with its hardware paragraph, these rows and the rule in ``dv/model/bitacc/foe.py`` were later read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who ran ``dv/model/relock_rate.py`` with carrier moves at 0.15T and 0.2T. That review found RA1 (Review of the anchored word and the edge bound below). It did not read the RTL or run any RTL test.
+At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefined mixed word of seven heads, which transmitter skew had moved beyond the pull-in of the lanes, and data came later than three superframes. An unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED now takes the refined mixed word where the tracked word of the old lock refines to the same word and both lie within 3/4 of the alias limit of it (Anchored word in the lds_foe chapter). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The Anchored word section with its hardware paragraph, these rows and the rule in ``dv/model/bitacc/foe.py`` were later read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who ran ``dv/model/relock_rate.py`` with carrier moves at 0.15T and 0.2T. That review found RA1 (Review of the anchored word and the edge bound below). It did not read the RTL, and it ran the RTL only on ``top_directed8/jump_move_64qam`` and ``top_directed8/jump_reach_64qam``.
 
 .. list-table::
    :header-rows: 1
@@ -2147,7 +2147,7 @@ The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2
 Review of the anchored word and the edge bound
 ----------------------------------------------
 
-The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of the edge segments in the Drift section of the slip chapter (RD2) were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who did not read the RTL or run an RTL test. The conditions of the anchor, the load of A by a hit, its clear by every applied update with far products and the bound of 3/4 of the alias limit agree with ``prepare`` and ``run`` of ``dv/model/bitacc/foe.py``, and the three-bit test of the hardware paragraph selects exactly the interval of ``near``. QPSK, a change of SEED, a hit after a gap of S_MAX cycles, a relock inside the first tracked superframe, two hits before an acquisition with far products and a commit of S or P were followed through the rules and the model code, and they gave no fault beyond AN4. At LANES = 128 every acquisition window with far products holds far more than the 26 heads of the 16-QAM and 64-QAM gate at P = 128, so the rule cannot act there. These cases were read and not run. The 64-QAM row at 0.2T of the first table of the Anchored word section was run again with its command and gave its figures (79 late of 120, 36 anchored, no anchored word beyond the alias limit).
+The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of the edge segments in the Drift section of the slip chapter (RD2) were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who did not read the RTL. The only RTL runs were ``top_directed8/jump_move_64qam``, which RA1 added, and ``top_directed8/jump_reach_64qam``, which passed. The conditions of the anchor, the load of A by a hit, its clear by every applied update with far products and the bound of 3/4 of the alias limit agree with ``prepare`` and ``run`` of ``dv/model/bitacc/foe.py``, and the three-bit test of the hardware paragraph selects exactly the interval of ``near``. QPSK, a change of SEED, a hit after a gap of S_MAX cycles, a relock inside the first tracked superframe, two hits before an acquisition with far products and a commit of S or P were followed through the rules and the model code, and they gave no fault beyond AN4. At LANES = 128 every acquisition window with far products holds far more than the 26 heads of the 16-QAM and 64-QAM gate at P = 128, so the rule cannot act there. These cases were read and not run. The 64-QAM row at 0.2T of the first table of the Anchored word section was run again with its command and gave its figures (79 late of 120, 36 anchored, no anchored word beyond the alias limit).
 
 ``E = B - floor(B M / (8 P))`` agrees with ``misfit_bounds`` of ``dv/model/bitacc/slip.py``. The window of the lds_bps chapter is clipped for M/2 symbols at the start of a sub-block and M/2 - 1 at its end, so the expected share is lower by 1/(4 P) in segment 0 and higher by as much in segment N - 1, which explains part of the difference between the two in the table of the Drift section. The 0.1T columns of that table for M = 48 with P = 32 and for M = 16 with P = 128 were run again with its command and gave its figures. With ``BPS.NARROW`` clear, with ``BPS.B16`` set, and with both, the same two settings put the edge segments within 0.012 of the factor at 0.1T (0.805 to 0.823 against 0.812, and 0.978 to 0.991 against 0.984). The cost row at 25.58 dB and 0.1T was run again with its command and gave 86 added segments, 77 (53) of them with under 1/16 (2 %) of their bits wrong, in 71 sub-blocks, as in the table. In the same setting the edge bound raises the erasures of segments 0 and 7 from 0 and 7 to 6 and 15, against 10.8 on average for an inner segment. The segment counts per position, with the drift rule off, with E and with E = B, were taken by a wrapper of the model that is not kept in the repository. In the first superframe with a reference, which faces the raised R of RR3, neither bound added a segment in the runs of RE2.
 
@@ -2164,7 +2164,7 @@ The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of t
      - 64-QAM, S = 256, P = 128 and a skew of 0.2T, with the carrier moved by -3,000 words (146 MHz) at a framing jump with the same SEED (KW4), draws 0 to 119 of ``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --set '{"skew": 0.2}' --move -3000``. The tracked word of the old lock carries the skew error of its own windows, so after a move against the sign of that error v3 lies about 6,000 words above the new carrier, in the upper alias interval, and an m whose skew error exceeds 5,120 words agrees with it there. 11 draws were anchored, and 7 of their words lay one alias (8,192 words) above the carrier. In draw 108 m lies 5,882 words and v3 6,070 words above the carrier, the anchored word lies 8,188 words off, and two segments leave wrong without erasure. The same draw without the rule (``--no-anchor``) leaves no wrong segment. With a move of -5,000 words 6 of 7 anchored words lay one alias off, and draw 29 left one segment wrong without erasure against none without the rule. With -2,000 words 3 of 11 lay off, without a wrong segment (105 late of 120 against 112 without the rule). In 16-QAM at 0.2T and -3,000 words 6 of 15 anchored words lay off, without a wrong segment, and in 64-QAM at 0.15T and -3,000 words none of 7 did. The moves of the Anchored word section and of AN2 were run at 0.1T only, where m lies 1,631 words above the carrier on average, against 3,435 words at 0.2T. That is unflagged wrong output in place of late data (use case 6).
      - high
      - Open. The rule gains little in these runs (104 late of 120 against 108 without it at -3,000 words, and 106 against 107 at -5,000). The m of the words one alias off lay 5,115 to 7,894 words above the carrier, so neither a bound on m of half the alias limit nor a tighter bound on both would refuse all of them. A coarse sum balanced against skew (AN3) would remove the cause. AN2, the Reacquisition section of the interface chapter, the residuals chapter and the known issue ``use_case_6/unrefined_p128`` name only late data after a carrier move at a relock and 16-QAM words one alias off.
-     - Model runs only: the commands of this row, and ``--first 108 --count 1`` and ``--first 29 --count 1 --move -5000`` with and without ``--no-anchor``. No RTL case.
+     - ``top_directed8/jump_move_64qam`` (draw 108 with the move at -3,000 words), which fails in the model and the RTL alike with segment 0 of lane 7 wrong without erasure in X (279 of 744 bits) and Y (324 of 744), and leaves no wrong segment in the model without the rule. It is listed in ``dv/known_issues.txt``. The other figures of this row are model runs only (the commands of this row, and ``--first 29 --count 1 --move -5000`` with and without ``--no-anchor``).
    * - RE1
      - S = 256 and P = 128 (N = 2), M = 48 with ``BPS.NARROW`` set, 64-QAM at 25.58 dB and 0.1T, ``top128_track_64qam`` at LANES = 8 over 62 superframes with case seeds 11, 101 and 401. Both segments are edge segments, so R is formed from edge sums alone and already carries the clipped window, and E lowers it once more. Where the ratio decides, each segment then drifts by its misfit at 27/20 (1 - M / (8 P)) of its own mean, 1.29 at M = 48, where an inner segment of a longer sub-block faces 1.35 of the reference mean. The drift rule adds 55 of 5,664 segments with E against 50 with E = B, and 4 against 3 without skew. No wrong segment is left with either.
      - low

@@ -71,6 +71,7 @@ CASES = {
     "stress_pull_qpsk": "top_dir_stress_pull_qpsk",
     "stress_jump_64qam": "top_dir_stress_jump_64qam",
     "jump_reach_64qam": "top_dir_jump_reach_64qam",
+    "jump_move_64qam": "top_dir_jump_move_64qam",
     "c_wrap": "top_dir_c_wrap_16qam",
     "verify_hit": "top_dir_verify_hit_qpsk",
     "foe_bound_second": "top_dir_foe_bound_second_qpsk",
