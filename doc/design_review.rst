@@ -2161,7 +2161,7 @@ The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of t
      - Fix
      - Covered by
    * - RA1
-     - 64-QAM, S = 256, P = 128 and a skew of 0.2T, with the carrier moved by -3,000 words (146 MHz) at a framing jump with the same SEED (KW4), draws 0 to 119 of ``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --set '{"skew": 0.2}' --move -3000``. The tracked word of the old lock carries the skew error of its own windows, so after a move against the sign of that error v3 lies about 6,000 words above the new carrier, in the upper alias interval, and an m whose skew error exceeds 5,120 words agrees with it there. 11 draws were anchored, and 7 of their words lay one alias (8,192 words) above the carrier. In draw 108 m lies 5,882 words and v3 6,070 words above the carrier, the anchored word lies 8,188 words off, and two segments leave wrong without erasure. The same draw without the rule (``--no-anchor``) leaves no wrong segment. With a move of -5,000 words 6 of 7 anchored words lay one alias off, and draw 29 left one segment wrong without erasure against none without the rule. With -2,000 words 3 of 11 lay off, without a wrong segment (105 late of 120 against 112 without the rule). In 16-QAM at 0.2T and -3,000 words 6 of 15 anchored words lay off, without a wrong segment, and in 64-QAM at 0.15T and -3,000 words none of 7 did. The moves of the Anchored word section and of AN2 were run at 0.1T only, where m lies 1,631 words above the carrier on average, against 3,435 words at 0.2T. That is unflagged wrong output in place of late data (use case 6).
+     - 64-QAM, S = 256, P = 128 and a skew of 0.2T, with the carrier moved by -3,000 words (146 MHz) at a framing jump with the same SEED (KW4), draws 0 to 119 of ``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --set '{"skew": 0.2}' --move -3000``. The tracked word of the old lock carries the skew error of its own windows, so after a move against the sign of that error v3 lies about 6,000 words above the new carrier, in the upper alias interval, and an m whose skew error exceeds 5,120 words agrees with it there. 11 draws were anchored, and 7 of their words lay one alias (8,192 words) above the carrier. In draw 108 m lies 5,882 words and v3 6,070 words above the carrier, the anchored word lies 8,188 words off, and two segments leave wrong without erasure. The same draw without the rule (``--no-anchor``) leaves no wrong segment, so the rule puts unflagged wrong output in place of late data (use case 6). With a move of -5,000 words 6 of 7 anchored words lay one alias off, and draw 29 left one segment wrong without erasure against none without the rule. With -2,000, -4,000 and -6,000 words 3 of 11, 4 of 5 and 5 of 6 lay off, without a wrong segment. At S = 512 and -3,000 words none of 16 anchored words in 60 draws lay off (``--s 512 --count 60``). In 16-QAM at 0.2T and -3,000 words 6 of 15 anchored words lay off, without a wrong segment, and in 64-QAM at 0.15T and -3,000 words none of 7 did. The moves of the Anchored word section and of AN2 were run at 0.1T only, where m lies 1,631 words above the carrier on average, against 3,435 words at 0.2T.
      - high
      - Open. The rule gains little in these runs (104 late of 120 against 108 without it at -3,000 words, and 106 against 107 at -5,000). The m of the words one alias off lay 5,115 to 7,894 words above the carrier, so neither a bound on m of half the alias limit nor a tighter bound on both would refuse all of them. A coarse sum balanced against skew (AN3) would remove the cause. AN2, the Reacquisition section of the interface chapter, the residuals chapter and the known issue ``use_case_6/unrefined_p128`` name only late data after a carrier move at a relock and 16-QAM words one alias off.
      - ``top_directed8/jump_move_64qam`` (draw 108 with the move at -3,000 words), which fails in the model and the RTL alike with segment 0 of lane 7 wrong without erasure in X (279 of 744 bits) and Y (324 of 744), and leaves no wrong segment in the model without the rule. It is listed in ``dv/known_issues.txt``. The other figures of this row are model runs only (the commands of this row, and ``--first 29 --count 1 --move -5000`` with and without ``--no-anchor``).
