@@ -2171,7 +2171,7 @@ The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of t
      - None. The cost is five segments in 5,664. The Drift section does not state that at N = 2 the reference holds edge segments only.
      - Model runs only, by the wrapper named above.
    * - RE2
-     - S = 512 and P = 32 (N = 16), M = 48, 64-QAM at 25.58 dB and 0.1T, ``top128_track_64qam`` at LANES = 8 over 62 superframes with case seeds 11, 101 and 401. The drift rule erases segment 0 in 36 and segment 15 in 42 of 2,832 sub-blocks with ``BPS.NARROW`` set, and 40 and 43 with it clear, against 25.1 and 22.6 on average for an inner segment, which is 1.4 to 1.9 times as often. With E = B the edge segments were erased 0 to 5 times. Of these 161 added edge segments, 152 have under 2 % of their bits wrong. Their mean misfit lies within 0.01 of the factor with the same settings and the command of the table of the Drift section (0.804 and 0.810, and 0.813 and 0.806), so the surplus comes from the wider spread of a segment sum over clipped windows and not from the factor. The Drift section says that the lower bound puts the edge segments on a par with the inner ones. That holds for their mean and not for their erasure rate, and its cost table covers P = 64 only.
+     - S = 512 and P = 32 (N = 16), M = 48, 64-QAM at 25.58 dB and 0.1T, ``top128_track_64qam`` at LANES = 8 over 62 superframes with case seeds 11, 101 and 401. The drift rule erases segment 0 in 36 and segment 15 in 42 of 2,832 sub-blocks with ``BPS.NARROW`` set, and 40 and 43 with it clear, against 25.1 and 22.6 on average for an inner segment, which is 1.4 to 1.9 times as often. With E = B the edge segments were erased 0 to 5 times. Of these 161 added edge segments, 152 have under 2 % of their bits wrong. Their mean misfit lies within 0.01 of the factor with the same settings and the command of the table of the Drift section (0.804 and 0.810, and 0.813 and 0.806), so the surplus comes from the wider spread of a segment sum over clipped windows and not from the factor. Without skew, where the floor decides, the edge segments were erased less often than the inner ones (25 and 25 against 38.1 on average). With M = 32 and P = 32 at 0.1T segment 15 was erased in 15 of 2,832 sub-blocks against 3.3 for an inner segment, and in 10 with E = B as well. The Drift section says that the lower bound puts the edge segments on a par with the inner ones. That holds for their mean and not for their erasure rate, and its cost table covers P = 64 only. At P = 32 and M = 48 with ``BPS.NARROW`` set the drift rule as a whole adds 430 of 45,312 segments at 0.1T and 583 without skew (0.95 % and 1.29 %), against 0.37 % and 0.26 % at P = 64 in that table, and 382 and 581 of them have under 2 % of their bits wrong.
      - low
      - None. The edge bound adds 73 and 80 segments of 45,312 here (0.16 % and 0.18 %), far inside the 2 % of segments that the QPSK erasures from noise are allowed. The statement of the Drift section should be limited to the mean.
      - Model runs only, by the wrapper named above.
