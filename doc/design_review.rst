@@ -2147,7 +2147,7 @@ The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2
 Review of the anchored word and the edge bound
 ----------------------------------------------
 
-The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of the edge segments in the Drift section of the slip chapter (RD2) were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who did not read the RTL. The only RTL runs were ``top_directed8/jump_move_64qam``, which RA1 added, and ``top_directed8/jump_reach_64qam``, which passed. The conditions of the anchor, the load of A by a hit, its clear by every applied update with far products and the bound of 3/4 of the alias limit agree with ``prepare`` and ``run`` of ``dv/model/bitacc/foe.py``, and the three-bit test of the hardware paragraph selects exactly the interval of ``near``. QPSK, a change of SEED, a hit after a gap of S_MAX cycles, a relock inside the first tracked superframe, two hits before an acquisition with far products and a commit of S or P were followed through the rules and the model code, and they gave no fault beyond AN4. At LANES = 128 every acquisition window with far products holds far more than the 26 heads of the 16-QAM and 64-QAM gate at P = 128, so the rule cannot act there. These cases were read and not run. The 64-QAM row at 0.2T of the first table of the Anchored word section was run again with its command and gave its figures (79 late of 120, 36 anchored, no anchored word beyond the alias limit).
+The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of the edge segments in the Drift section of the slip chapter (RD2) were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who did not read the RTL. The only RTL runs were ``top_directed8/jump_move_64qam``, which RA1 added, and ``top_directed8/jump_reach_64qam``, which passed. The conditions of the anchor, the load of A by a hit, its clear by every applied update with far products and the bound of 3/4 of the alias limit agree with ``prepare`` and ``run`` of ``dv/model/bitacc/foe.py``, and the three-bit test of the hardware paragraph selects exactly the interval of ``near``. QPSK, a change of SEED, a hit after a gap of S_MAX cycles, a relock inside the first tracked superframe, two hits before an acquisition with far products and a commit of S or P were followed through the rules and the model code, and they gave no fault beyond AN4. At LANES = 128 every acquisition window with far products holds far more than the 26 heads of the 16-QAM and 64-QAM gate at P = 128, so the rule cannot act there. These cases were read and not run. Two framing jumps one and two superframes apart, made by a wrapper of ``relock_rate.py`` on draws 0 to 59 of 64-QAM at 0.1T and 0.2T, gave 14 to 51 anchored acquisitions per run, none beyond the alias limit, and no wrong segment or moved slot with or without the rule. The 64-QAM row at 0.2T of the first table of the Anchored word section was run again with its command and gave its figures (79 late of 120, 36 anchored, no anchored word beyond the alias limit).
 
 ``E = B - floor(B M / (8 P))`` agrees with ``misfit_bounds`` of ``dv/model/bitacc/slip.py``. The window of the lds_bps chapter is clipped for M/2 symbols at the start of a sub-block and M/2 - 1 at its end, so the expected share is lower by 1/(4 P) in segment 0 and higher by as much in segment N - 1, which explains part of the difference between the two in the table of the Drift section. The 0.1T columns of that table for M = 48 with P = 32 and for M = 16 with P = 128 were run again with its command and gave its figures. With ``BPS.NARROW`` clear, with ``BPS.B16`` set, and with both, the same two settings put the edge segments within 0.012 of the factor at 0.1T (0.805 to 0.823 against 0.812, and 0.978 to 0.991 against 0.984). The cost row at 25.58 dB and 0.1T was run again with its command and gave 86 added segments, 77 (53) of them with under 1/16 (2 %) of their bits wrong, in 71 sub-blocks, as in the table. In the same setting the edge bound raises the erasures of segments 0 and 7 from 0 and 7 to 6 and 15, against 10.8 on average for an inner segment. The segment counts per position, with the drift rule off, with E and with E = B, were taken by a wrapper of the model that is not kept in the repository. In the first superframe with a reference, which faces the raised R of RR3, neither bound added a segment in the runs of RE2.
 
