@@ -193,6 +193,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated), because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter).
 - At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
 - At LANES = 8 with S = 256 and P = 128 the FOE word of a lock cannot be refined and carries the skew error of its seven to eleven heads, so data comes later than three superframes after 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK, and after 7 of 120 framing jumps in 64-QAM, 9 of 120 in 16-QAM and 6 of 60 in QPSK at 0.1T, and after more of them at 0.15T and 0.2T, where the anchored word does not apply or its reach bound refuses it. The bound keeps an anchored word one alias off out of 64-QAM, where one such word had left two segments wrong without erasure at 0.2T (`jump_reach_64qam`), and 2 of 38 anchored 16-QAM words at 0.2T still lay one alias off and were erased by the lock detector (`python3 dv/model/relock_rate.py`, Anchored word in the lds_foe chapter, design review AN1 to AN4).
+- `top_directed8/jump_move_64qam` fails, because at LANES = 8, S = 256, P = 128 and a skew of 0.2T a carrier move of 3,000 words at a framing jump with the same SEED puts the old tracked word and the mixed word on the same wrong alias, so the anchored word is one alias off and two segments leave wrong without erasure, where the design without the anchored word leaves none (design review RA1).
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
 - A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter). A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
 - While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturated C in the residual error cases chapter). A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the same chapter).
