@@ -155,16 +155,17 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | Netlists | Commit |
 |---|---|
 | `regs` | fdc6170 |
-| `skew`, `demap` (around the RTL of their slices) | 78e178d |
+| `skew` (around the RTL of its slices) | 78e178d |
+| `demap` (around the RTL of its slices) | a39e817 |
 | `iqest` | e74e99f |
 | `fsync` (around the RTL of its lanes) | bedb439 |
 | `foe` | f3ed47a |
 | `pll` with `lane_pll` | a349adf |
-| `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | 6e4d5ee |
+| `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | a39e817 |
 | `bps` (around the RTL of its lanes, with the 5-bit misfit before the present one) | 4c78182 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
-The netlists of `foe`, `slip`, `xpose_out` and `demap` of the present RTL (synthesis table above) have not run in `make gate` yet. `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
+The rows of commit a39e817 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS=demap` on the netlists of the synthesis table (3 min 26 s and 2 min 16 s, largest process 1.9 GB). `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
