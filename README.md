@@ -146,9 +146,9 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `lane_fsync` | PASS | 6_final | 17437 | 2001.6 | 181.1 / 872.6 | 86.0 / 50.4 | 0 | 0 | pass | 16 | bedb439 |
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
 | `slip` | PASS | 6_final | 76532 | 9209.2 | 539.0 / 1284.6 | 47.6 / 18.9 | 0 | 0 | pass | 102 | a39e817 |
-| `lane_bps` | FAIL | 6_final | 53097 | 7343.1 | 295.0 / 1146.8 | 44.3 / -16.6 | 0 | 0 | pass (corrected testbench, by hand) | 71 | bc71828 |
+| `lane_bps` | PASS | 6_final | 53223 | 7352.3 | 283.0 / 1135.9 | 63.4 / 1.6 | 0 | 0 | pass | 60 | cf025ba |
 
-`slip` passes on the present RTL with the settings of its row in Settings of single runs of `doc/synthesis.rst` (60 %, a core three times as tall as wide and the thinned rail vias), with a router peak of 14.2 GB in a routing step of 65 minutes, where the run on commit cd685c7, before the QPSK side sum and the 64-QAM drift rule, peaked at 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` (commit bc71828, whose lane RTL is the present one) routed with no violation and missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the hold repair margin of 20 ps, which `syn/block/config.mk` now also gives `lane_bps`. That run has no result here yet. Its router peaked at 16.5 GB. The reset check inside that run failed, because Icarus could not read `lds_bps_pkg`. With a testbench that declares the lane command itself and loads every running sum from known values, the routed netlist passes it. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+`slip` passes on the present RTL with the settings of its row in Settings of single runs of `doc/synthesis.rst` (60 %, a core three times as tall as wide and the thinned rail vias), with a router peak of 14.2 GB in a routing step of 65 minutes, where the run on commit cd685c7, before the QPSK side sum and the 64-QAM drift rule, peaked at 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` passes with the hold repair margin of 20 ps of the runs with macros (`syn/block/config.mk`), with a router peak of 16.8 GB. On commit bc71828, with the same lane RTL and no margin, it had missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the margin. Its reset check needs a testbench that declares the lane command itself, because Icarus cannot read `lds_bps_pkg`, and that loads every running sum from known values. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
 
@@ -175,7 +175,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `lane_bps` missed hold at the fast corner by 16.6 ps on the present RTL and its run with the hold repair margin has no result yet, `xpose_out` has none, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above).
+- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` has none, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above).
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late.
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
