@@ -173,7 +173,7 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - 13,687
      - 0
      - +803.6
-     - 78e178d
+     - a39e817
    * - ``lane_fsync``
      - 17,383
      - 1,987
@@ -181,11 +181,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +421.6
      - bedb439
    * - ``lane_slip``
-     - 9,984
-     - 1,145
+     - 9,741
+     - 1,119
      - 0
-     - +887.3
-     - 6e4d5ee
+     - +803.4
+     - a39e817
    * - ``lane_xpose_in``
      - 542
      - 2,871
@@ -247,17 +247,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +304.6
      - 6e4d5ee
    * - ``slip``
-     - 71,655
-     - 8,478
+     - 76,216
+     - 9,049
      - 0
-     - +824.7
-     - 6e4d5ee
+     - +772.1
+     - a39e817
    * - ``xpose_out``
-     - 50,552
-     - 51,221
+     - 50,620
+     - 51,228
      - 32
      - +1328.0
-     - 85e80b8 and ef2edff
+     - a39e817
    * - ``skew``
      - 305,217
      - 37,454
@@ -265,11 +265,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +412.6
      - 78e178d
    * - ``demap``
-     - 268,309
-     - 32,478
+     - 268,663
+     - 32,517
      - 0
-     - +802.5
-     - 78e178d
+     - +803.6
+     - a39e817
    * - ``mon``
      - 16,822
      - 2,265
@@ -285,11 +285,67 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
 
 ``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row reads that estimator and the pair test of the head phase in a stage of its own, on commit 32ef22e of the integration branch (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
 
-``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_foe``, ``lds_iqest``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in`` and ``lds_xpose_out`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` hold the balance test of the hunt heads of commit bedb439, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps, the smallest slack of the LANES = 8 runs. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
+``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_fsync``, ``lds_foe``, ``lds_iqest``, ``lds_headphase``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_bps``, ``lds_bps_lane``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in``, ``lds_xpose_out``, ``lds_demap`` and ``lds_top`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` hold the balance test of the hunt heads of commit bedb439, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps, the smallest slack of the LANES = 8 runs. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
 
 The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path ran through 38 levels from a head weight to a window term in ``lds_foe_window``, with 165,343 cells, 21,022 um2 and +541.5 ps. The row now holds commit f3ed47a, which forms the stripped lag-1 products once for the sums and the step test instead of twice. It was synthesized with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`` on commit 702fb5e, whose RTL is that of f3ed47a, beside one layout run at a load average of about 3.5 (539 s for ``foe``, 39 s for ``lane_foe``, largest process 1.11 GB). ``lane_foe`` gave the figures of its earlier runs again (8,351 cells, +1118.4 ps). ``foe`` has 104 cells more than before and its worst path runs through 40 levels from a class sum to a window term in ``lds_foe_window``.
 
-The rows of commit cd685c7 read the present RTL of lds_slip, both transposers and lds_mon. It includes the loose 64-QAM pilots of ``lds_slip_lane`` and the end bounds, which ``lds_slip_lane`` and the check of the last lane in ``lds_xpose_out`` take from one function of ``lds_pkg``, with the 64-QAM bound at 7/64 turn. The runs were made with ``make synth NUM_CORES=2 BUILD=build_syn`` beside four layout runs, at a load average of up to 17 on 8 cores, in three commands. The first, with ``SYN_RUNS="lane_slip slip xpose_out"``, failed ``xpose_out`` because its new build folder held no abstracts of the bank and side table slices. The second took ``SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"`` and the third ``SYN_RUNS="lane_xpose_in xpose_in mon"``. The run time is that of the script (synthesis, floorplan and timing report), and the memory is the peak resident set of the largest step in the flow logs.
+The rows of commit a39e817 read the present RTL of ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_out`` and ``lds_demap``. In lds_slip the 64-QAM misfit reference is formed at every segment close from the middle ranks of the reference lanes, and segments 0 and N - 1 of a sub-block are judged against a bound lowered by their clipped BPS window. ``lds_slip_lane`` passes its running misfit sum to that reference (``lane_ref_fit``) and takes its drift verdict from one function for a segment closed at a pilot and for the last segment. ``lds_xpose_out`` holds the failed end checks of the last lane for head pilots 0 to 2 of the next superframe, and ``lds_demap`` leaves a pilot decided in another quadrant out of the noise estimate. The runs were made with ``make synth SYN_RUNS="lane_slip slip lane_xpose_out lane_xpose_side xpose_out lane_demap demap full_slip" NUM_CORES=2`` (44 min in all), beside two layout runs and, towards the end, a CI run and another synthesis. The run time is that of the script for each run, and the memory is the peak resident set of the largest step in its flow logs. The largest process of the command was the Yosys step of ``slip`` at 1.12 GB (``/usr/bin/time -v``). ``make gate GATE_RUNS="slip xpose_out"`` and ``make gate GATE_RUNS=demap`` pass on seeds 1 and 2 with the netlists of these runs (``dv/gate/top/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 14 42
+
+   * - Run
+     - Run time (s)
+     - Largest process (GB)
+     - Cells of its own
+     - Worst path
+   * - ``lane_slip``
+     - 62
+     - 0.36
+     - 9,741
+     - From ``ctl_lane_cmd`` through 22 levels into the distance stage.
+   * - ``slip``
+     - 410
+     - 1.12
+     - 76,216
+     - From ``bps_slip_pq`` through 26 levels into the distance stage of a lane.
+   * - ``lane_xpose_out``
+     - 23
+     - 0.32
+     - 1,002
+     - From a macro output through 2 levels to ``read_data``.
+   * - ``lane_xpose_side``
+     - 27
+     - 0.32
+     - 823
+     - From ``write_seg`` through 7 levels to a clean flag.
+   * - ``xpose_out``
+     - 87
+     - 0.50
+     - 36,020
+     - From ``slip_xout_ctl`` through 4 levels to the buffer select of a side table slice.
+   * - ``lane_demap``
+     - 521
+     - 0.90
+     - 114,840
+     - From ``slot_err_q`` through 33 levels to an EVM term.
+   * - ``demap``
+     - 183
+     - 0.51
+     - 38,983
+     - In ``lane_demap``. Its own worst path runs from the noise sum (``noise_acc_q``) through 30 levels to the noise estimate, with +873.9 ps.
+   * - ``full_slip``
+     - 955
+     - 0.83
+     - 72,476
+     - In ``lane_slip``. Its own worst path is a data input of a lane abstract, with +816.6 ps (Results at LANES = 128).
+
+``lane_xpose_out``, ``lane_xpose_side`` and ``lane_demap`` gave the figures of their earlier rows again, since their source files did not change, and the rows of the two slices keep commit cd685c7. ``lane_slip`` has 243 cells fewer than on commit 6e4d5ee, with +803.4 ps against +887.3 ps. ``slip`` has 4,561 cells more, with +772.1 ps against +824.7 ps, and ``xpose_out`` has 68 cells more of its own than in the run of commit 85e80b8, with the same slack. ``demap`` has 354 cells more than on commit 78e178d, whose ``lds_demap`` differs only in the pilot leave-out, and the worst slack of the unit moves from its own logic (+802.5 ps) into the slice.
+
+The same three lds_slip runs had been made on commit 9499492, with the ranked reference but before the edge bound (``make synth SYN_RUNS="lane_slip slip full_slip" NUM_CORES=2``, 22 min in all, largest process 1.13 GB). ``lane_slip`` gave the figures above, ``slip`` had 75,740 cells and +810.1 ps, its worst path running from ``bps_slip_pq`` through 22 levels into the distance stage of a lane, and ``full_slip`` had 1,317,647 cells and +803.4 ps. The edge bound therefore adds 476 cells to ``slip``. ``lane_bps`` was synthesized again on a later commit with the lane RTL of commit 6e4d5ee (``make synth SYN_RUNS=lane_bps NUM_CORES=2``, 229 s, largest process 0.57 GB) and gave the figures of its row again, with its worst path from ``ctl_lane_cmd`` through 30 levels to ``best_s6``.
+
+The rows of commit cd685c7 read the present RTL of ``lds_xpose_in``, the bank and side table slices and ``lds_mon``. ``lane_slip``, ``slip`` and ``xpose_out`` were made on that commit as well, with the loose 64-QAM pilots of ``lds_slip_lane`` and the end bounds, which ``lds_slip_lane`` and the check of the last lane in ``lds_xpose_out`` take from one function of ``lds_pkg``, with the 64-QAM bound at 7/64 turn. The runs were made with ``make synth NUM_CORES=2 BUILD=build_syn`` beside four layout runs, at a load average of up to 17 on 8 cores, in three commands. The first, with ``SYN_RUNS="lane_slip slip xpose_out"``, failed ``xpose_out`` because its new build folder held no abstracts of the bank and side table slices. The second took ``SYN_RUNS="lane_xpose_out lane_xpose_side xpose_out"`` and the third ``SYN_RUNS="lane_xpose_in xpose_in mon"``. The run time is that of the script (synthesis, floorplan and timing report), and the memory is the peak resident set of the largest step in the flow logs.
 
 .. list-table::
    :header-rows: 1
@@ -334,7 +390,7 @@ The rows of commit cd685c7 read the present RTL of lds_slip, both transposers an
 
 ``lane_slip`` gave the figures of its run on commit fc18dd7 again, now with its end bound taken from ``lds_pkg``. The source files of both bank slices, the side table slice, ``xpose_in`` and ``mon`` are those of the commits of their earlier rows, and the runs gave the same figures again. ``slip`` has 329 cells fewer and ``xpose_out`` 123 fewer than on the 64-QAM rules of commit fc18dd7, with +926.7 ps against +914.1 ps and +1306.1 ps against +1308.0 ps.
 
-The rows of commits 85e80b8 and ef2edff hold the drift rule of 64-QAM (the walk of the BPS angle and the BPS misfit of each segment against the reference lanes, with the drift flags on the end write to ``lds_xpose_out``) and the two QPSK pilot tests for a lost signal: a pass margin of one LSB on each side, so that a pilot with a zero component fails, and a side sum of at least 32, half the pilot level. ``xpose_out`` was made on commit 85e80b8, whose ``lds_xpose_out`` is that of ef2edff, with ``make synth SYN_RUNS="lane_slip lane_xpose_out lane_xpose_side slip xpose_out" NUM_CORES=2`` (largest process 0.86 GB), and ``lane_xpose_out`` and ``lane_xpose_side`` gave the figures of their rows again. ``lane_slip`` and ``slip`` were made on commit ef2edff with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (largest process 1.04 GB). Both commands ran beside two layout runs.
+Commits 85e80b8 and ef2edff add the drift rule of 64-QAM (the walk of the BPS angle and the BPS misfit of each segment against the reference lanes, with the drift flags on the end write to ``lds_xpose_out``) and the two QPSK pilot tests for a lost signal: a pass margin of one LSB on each side, so that a pilot with a zero component fails, and a side sum of at least 32, half the pilot level. ``xpose_out`` was made on commit 85e80b8, whose ``lds_xpose_out`` is that of ef2edff, with ``make synth SYN_RUNS="lane_slip lane_xpose_out lane_xpose_side slip xpose_out" NUM_CORES=2`` (largest process 0.86 GB), and ``lane_xpose_out`` and ``lane_xpose_side`` gave the figures of their rows again. ``lane_slip`` and ``slip`` were made on commit ef2edff with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (largest process 1.04 GB). Both commands ran beside two layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -359,9 +415,9 @@ The rows of commits 85e80b8 and ef2edff hold the drift rule of 64-QAM (the walk 
 
 ``slip`` has 22,070 cells more than on commit cd685c7. On the way, commit f2269ed (pass margin only) gave 53,155 cells and +937.6 ps, and commit 85e80b8 (pass margin and drift rule) 63,783 cells and +944.4 ps, with ``lane_slip`` at 8,633 cells and +796.7 ps. The margin accounts for 3,181 cells because the margins before it (0, 48 and 64) had their four low bits at zero in every format, so synthesis had removed those bits from the command copies and from the pilot comparisons of every lane. The side sum adds 1,058 cells to ``lane_slip``.
 
-Commit 6e4d5ee widens the BPS misfit to 7 bits with 3 low bits dropped (``FIT_W`` and ``FIT_SHIFT`` of ``lds_pkg``) and adds a floor to the misfit bound of lds_slip, registered in two stages. ``lane_slip``, ``slip``, ``lane_bps`` and ``bps`` were synthesized on it with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (14 min beside a layout and a CI run, largest process 1.05 GB) and ``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2`` (4 min, 0.58 GB), and ``make gate GATE_RUNS="slip xpose_out"`` passes on seeds 1 and 2 with the netlists of that commit. The worst path of ``slip`` runs from ``bps_slip_pq`` through 24 levels into the distance stage of a lane. On commit ef2edff, with the 5-bit misfit, ``slip`` had 72,044 cells and +907.5 ps and ``lane_slip`` 9,691 cells and +893.8 ps, and on commit 4c78182 ``lane_bps`` had 54,951 cells and +626.8 ps.
+Commit 6e4d5ee widens the BPS misfit to 7 bits with 3 low bits dropped (``FIT_W`` and ``FIT_SHIFT`` of ``lds_pkg``) and adds a floor to the misfit bound of lds_slip, registered in two stages. ``lane_slip``, ``slip``, ``lane_bps`` and ``bps`` were synthesized on it with ``make synth SYN_RUNS="lane_slip slip" NUM_CORES=2`` (14 min beside a layout and a CI run, largest process 1.05 GB) and ``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2`` (4 min, 0.58 GB), and ``make gate GATE_RUNS="slip xpose_out"`` passed on seeds 1 and 2 with the netlists of that commit. The worst path of ``slip`` ran from ``bps_slip_pq`` through 24 levels into the distance stage of a lane. On commit ef2edff, with the 5-bit misfit, ``slip`` had 72,044 cells and +907.5 ps and ``lane_slip`` 9,691 cells and +893.8 ps, and on commit 4c78182 ``lane_bps`` had 54,951 cells and +626.8 ps.
 
-The ``lane_bps`` and ``bps`` rows of commit 4c78182 hold the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` has 541 cells more than on commit 78e178d, and its worst path runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path is still the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
+Commit 4c78182 adds the misfit output of the BPS lane, the least window sum of the winning test phase, which travels through the variable delay beside the phase index to the drift rule of lds_slip (``make synth SYN_RUNS="lane_bps bps" NUM_CORES=2``, 204 s and 23 s, largest process 0.58 GB). ``lane_bps`` had 541 cells more than on commit 78e178d, and its worst path ran from ``ctl_lane_cmd`` through 29 levels to ``best_s6``, the least window sum of stage 6. ``bps`` has 5,910 cells of its own, and its worst path was the command copy merged with a pipeline valid flop (Lane commands above), 2 levels to ``pipe_q``.
 
 Results at LANES = 128
 ----------------------
@@ -385,11 +441,11 @@ The full-size runs below were made with the transposer bank ports described abov
      - +1118.4
      - 45
    * - ``lane_slip``
-     - 6,850
-     - 794
+     - 9,741
+     - 1,119
      - 0
-     - +887.0
-     - -
+     - +803.4
+     - 62
    * - ``full_xpose_in``
      - 277,546
      - 393,880
@@ -403,11 +459,11 @@ The full-size runs below were made with the transposer bank ports described abov
      - +304.6
      - 643
    * - ``full_slip``
-     - 821,852
-     - 99,048
+     - 1,319,324
+     - 154,380
      - 0
-     - +845.3
-     - 1,654
+     - +803.4
+     - 955
    * - ``full_foe``
      - 1,181,255
      - 149,188
@@ -415,15 +471,15 @@ The full-size runs below were made with the transposer bank ports described abov
      - +626.0
      - 532
 
-The ``lane_slip``, ``full_bps`` and ``full_slip`` rows were measured with the lane command copies described above, ``lane_slip`` on commit 6d27a61 with the weak-pilot guard of the slip chapter (the ``full_slip`` run read the abstract of the lane before that rule, 5,961 cells and +845.9 ps on commit 4c17473) and the two units on the RTL of commit 4487dbd with ``make synth SYN_RUNS=full_bps`` and ``make synth SYN_RUNS=full_slip``. Those runs shared the machine with other jobs at a load of about 20 on 8 cores, so their run times are longer than those of the other rows. The largest process of ``full_bps`` peaked at 0.63 GB of resident memory and that of ``full_slip`` at 0.85 GB (``/usr/bin/time -v``).
+The ``lane_slip`` and ``full_slip`` rows were made on commit a39e817 in the command of the LANES = 8 rows of that commit (Results at LANES = 8), and ``full_slip`` read the ``lane_slip`` abstract of the same command. Its largest process peaked at 0.83 GB. The unit has 72,476 cells of its own, and its 128 lanes hold the rest. On commit 9499492, before the edge bound, ``full_slip`` had 1,317,647 cells and +803.4 ps (655 s, largest process 0.83 GB). The ``full_bps`` row was measured with the lane command copies described above on the RTL of commit 4487dbd with ``make synth SYN_RUNS=full_bps``, which shared the machine with other jobs at a load of about 20 on 8 cores, so its run time is longer than those of the other rows. Its largest process peaked at 0.63 GB of resident memory (``/usr/bin/time -v``).
 
-Both units pass. The worst path of ``full_bps`` starts at a command copy that synthesis merged with the identical valid flop of a pipeline stage, so that one copy drives its 16 lane inputs and two gates of the control. The ``bps`` run at LANES = 8 ends on the same path. The worst path of ``full_slip`` is a data input of a lane abstract. Without the copies, ``full_bps`` failed by -31138.2 ps and ``full_slip`` by -1379.1 ps, because single nets of the command drove 256 to 260 and 128 lane pins with no buffer.
+Both units pass. The worst path of ``full_bps`` starts at a command copy that synthesis merged with the identical valid flop of a pipeline stage, so that one copy drives its 16 lane inputs and two gates of the control. The ``bps`` run at LANES = 8 ends on the same path. The worst slack of ``full_slip`` lies in ``lane_slip``, and its own worst path runs from ``bps_slip_pq`` straight to a data input of a lane abstract, with +816.6 ps. Without the copies, ``full_bps`` failed by -31138.2 ps and ``full_slip`` by -1379.1 ps, because single nets of the command drove 256 to 260 and 128 lane pins with no buffer.
 
 ``full_foe`` was run on the same RTL with ``make synth SYN_RUNS=full_foe`` after ``make synth SYN_RUNS=lane_foe``, which gave the ``lane_foe`` figures of the table again. Its largest process peaked at 0.98 GB. The worst path runs from a copied window sum to its weighted term in ``lds_foe_window``.
 
 ``full_pll`` failed in synthesis on the RTL of the table (``make synth SYN_RUNS=full_pll`` after ``make synth SYN_RUNS=lane_pll``), because Yosys took the two head phase tables of ``lds_headphase`` (2 x 5,120 bits at LANES = 128) as one memory above ``SYNTH_MEMORY_MAX_BITS`` (6,144 bits). The tables are now held in the 128 instances of ``lds_headphase_lane`` with explicit write enables. ``full_pll`` was run again on commit bb2e681 around the ``lane_pll`` and ``lane_headphase`` abstracts (``make synth SYN_RUNS=full_pll`` with ``NUM_CORES=2``). It now completes and fails timing with a worst setup slack of -7982.5 ps, with 5,969,064 cells and 704,703 um2 in all (217,896 cells and 28,632 um2 of its own), no macros and a run time of 5,517 s beside other jobs. Yosys peaked at 1.65 GB. The worst path runs from the configuration pipeline of ``lds_pll`` to the ``lock_bound`` input of every PLL lane, through one gate that drives 771 pins and one that drives 512 pins with no buffer. The control and configuration inputs of the PLL lanes now come from copies per group of lanes (Lane commands), and ``full_pll`` was not run again with them.
 
-A stream on commit fdc6170, before the slices, the FOE agreement check and the departure check, repeated the lanes that did not change and three units (``make synth SYN_RUNS="lane_foe lane_slip lane_bps full_regs full_mon"`` and then ``SYN_RUNS="full_slip full_bps"``, with ``NUM_CORES=2`` beside other jobs). ``lane_foe`` (8,351 cells, +1118.4 ps), ``lane_slip`` (6,850 cells, +887.0 ps) and ``lane_bps`` (54,410 cells, +473.8 ps) gave the figures of the tables above again. ``full_regs`` passes with 9,133 cells, 1,146 um2 and +1099.5 ps, and ``full_mon`` with 15,734 cells, 2,202 um2 and +312.4 ps, on the lds_mon of that commit, which the readback table of the lds_mon chapter has since replaced. ``full_slip`` passes with 937,122 cells and 111,339 um2 in all and a worst setup slack of +879.6 ps. ``full_bps`` was still running when the machine was shut down and has no figure from that commit.
+A stream on commit fdc6170, before the slices, the FOE agreement check and the departure check, repeated the lanes that did not change and three units (``make synth SYN_RUNS="lane_foe lane_slip lane_bps full_regs full_mon"`` and then ``SYN_RUNS="full_slip full_bps"``, with ``NUM_CORES=2`` beside other jobs). ``lane_foe`` (8,351 cells, +1118.4 ps), ``lane_slip`` (6,850 cells, +887.0 ps) and ``lane_bps`` (54,410 cells, +473.8 ps) gave the figures of their earlier runs again. ``full_regs`` passes with 9,133 cells, 1,146 um2 and +1099.5 ps, and ``full_mon`` with 15,734 cells, 2,202 um2 and +312.4 ps, on the lds_mon of that commit, which the readback table of the lds_mon chapter has since replaced. ``full_slip`` passed with 937,122 cells and 111,339 um2 in all and a worst setup slack of +879.6 ps. ``full_bps`` was still running when the machine was shut down and has no figure from that commit.
 
 With the copies of the lane control and of C per group of 8 lanes (Lane commands above), ``full_pll`` was run again on commit 402ca84 (``make synth SYN_RUNS="lane_pll lane_headphase full_pll"`` with ``NUM_CORES=2``, 4,299 s for ``full_pll`` beside layout runs and tests). It passes with 6,245,550 cells and 739,582 um2 in all (469,550 cells, 32,409 flops and 59,390 um2 of its own), no macros and a worst setup slack of +369.9 ps, which lies in the lanes. Its own worst path has +461.1 ps and 31 levels, from ``xin_pll_ctl`` to a group copy of C in lds_iqest. That commit holds the median of the departure check but not its restart bound, whose population count of each group was not synthesized at any size.
 
@@ -501,6 +557,9 @@ Settings of single runs are keyed by the run name in ``syn/block/config.mk``, ea
    * - ``slip``
      - ``CORE_UTILIZATION = 60``, ``CORE_ASPECT_RATIO = 3``, ``PLACE_DENSITY = 0.72``, ``PDN_TCL = syn/pdn.tcl``
      - At 30% and at 50% the detailed router passed 11.5 GB in its first pass. A square die at 57% or 65% is too small for the 4,107 pins of the unit. A core three times as tall as it is wide has 15% more edge than a square of the same area, which holds the pins at 60%.
+   * - ``lane_bps``, ``lane_xpose_in``, ``lane_xpose_out``, ``xpose_in``, ``xpose_out``
+     - ``HOLD_SLACK_MARGIN = 20``
+     - Flops drive the data pins of the macros with no logic between, and the macros ask for 50 ps of hold at both corners. Repaired to zero margin on placement parasitics, the routed ``lane_xpose_out`` missed hold by 6.1 ps and ``lane_bps`` by 16.6 ps at the fast corner.
 
 The memory of the detailed router grows with the core area, not only with the cell count. The platform grid joins the M1 and M2 rails of each row with V1 cuts at minimum pitch along their whole length, about 100 cuts per um2 of rows, and every work tile of the router takes in the rail shapes and cuts of its region. The first pass of ``lane_fsync`` at 30% (6,400 um2 of core, 663,397 V1 cuts) grew from 0.8 GB to 5.4 GB across the core, and its router peaked at 5.9 GB. At 50% ``slip`` has 10,811 um2 of core and 1,160,746 V1 cuts, and its router held 9.6 GB at 70% of the first pass. ``syn/pdn.tcl`` is the platform grid with one V1 cut every 0.54 um of rail, which the M2 rail, tied to the M5 stripes, makes sufficient for the current of a row. On ``lane_headphase`` placed in a core of 1,980 um2 (``CORE_UTILIZATION=3``), it cut the V1 cuts from about 105 to 4 per um2, and the growth of the router's memory over its first pass from 940 MB to 590 MB (peaks of 1.36 GB and 1.01 GB). The large runs therefore take this grid and a higher utilization with a matching placement density.
 
@@ -581,7 +640,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 or 3, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. Every one of the thirteen blocks passes. The figures of a run that stopped before the final stage are those of the last stage it reached.
+The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 to 4, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. Thirteen of the fourteen blocks pass, and ``lane_bps`` misses hold at the fast corner. The figures of a run that stopped before the final stage are those of the last stage it reached.
 
 .. list-table::
    :header-rows: 1
@@ -626,15 +685,15 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``lane_slip``
      - PASS
      - 6_final
-     - 9,819
-     - 1,146.3
-     - +567.5 / +1316.9
-     - +35.7 / +36.3
+     - 9,636
+     - 1,122.1
+     - +485.3 / +1258.6
+     - +52.8 / +37.2
      - 0
      - 0
      - pass
-     - 25
-     - 6e4d5ee
+     - 17
+     - cf025ba
    * - ``regs``
      - PASS
      - 6_final
@@ -746,22 +805,40 @@ The table gives the last run of each block and the commit of the RTL it read. Th
    * - ``slip``
      - PASS
      - 6_final
-     - 51,353
-     - 6,246.5
-     - +681.8 / +1344.6
-     - +25.7 / +22.8
+     - 76,532
+     - 9,209.2
+     - +539.0 / +1284.6
+     - +47.6 / +18.9
      - 0
      - 0
      - pass
-     - 111
-     - cd685c7
+     - 102
+     - a39e817
+   * - ``lane_bps``
+     - FAIL
+     - 6_final
+     - 53,097
+     - 7,343.1
+     - +295.0 / +1146.8
+     - +44.3 / -16.6
+     - 0
+     - 0
+     - fail in the run, pass by hand
+     - 71
+     - bc71828
 
-The rows of commit cd685c7 were made with ``make pnr PNR_RUNS=slip NUM_CORES=3`` beside ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and those of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 10.0 GB (``slip``), 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``). The ``lane_slip`` row reads commit 6e4d5ee, with the QPSK side sum and the 64-QAM drift rule with the 7-bit misfit (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, 25 min beside synthesis, a layout of ``slip`` and a CI run, largest process 3.8 GB). On commit ef2edff it had passed with +558.0 / +1324.4 ps of setup slack.
+The ``lane_xpose_out`` row was made on commit cd685c7 with ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and the rows of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``).
 
-``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the bank runs (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
+The ``lane_slip`` row reads commit cf025ba, whose ``lds_slip_lane`` is that of commit a39e817 (``make pnr PNR_RUNS=lane_slip NUM_CORES=2``, 17 min beside the layout of ``slip`` and other jobs). Its detailed router left 2,557 violations after the first pass and none after the repair passes, at a peak of 3.6 GB. The worst setup path at the slow corner runs from ``ctl_lane_cmd`` through 22 levels into the distance stage. On commit 6e4d5ee the lane had passed with 9,819 cells and +567.5 / +1316.9 ps of setup slack (25 min, largest process 3.8 GB), and on commit ef2edff with +558.0 / +1324.4 ps.
 
-``slip`` passes with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias): its die holds the 4,107 pins, global routing has no overflow, and the detailed router ended with no violation after 87 minutes at a peak of 10.0 GB. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement. The ``slip`` row reads commit cd685c7, before the QPSK pass margin and side sum and the 64-QAM drift rule, which take the unit from 49,974 to 72,044 cells in synthesis. A layout of ``slip`` on commit ef2edff reached the second repair pass of the detailed router with 2,279 violations at 12.3 GB, and stopped without a result when the process that had started it ended. A layout of ``slip`` on commit 6e4d5ee (``make pnr PNR_RUNS=slip NUM_CORES=4``) was started after it.
+``lane_xpose_out`` passes hold at the fast corner with +17.0 ps, with the hold repair margin of 20 ps of the runs with macros (Settings of single runs). Repaired to zero margin on placement parasitics, it had missed hold by 6.1 ps at the fast corner on commit c46b1f8, from a bank port flop to a data pin of a macro, whose hold time is 50 ps at both corners.
+
+``slip`` passes on commit a39e817 with the settings of its row in Settings of single runs (60%, a core three times as tall as wide and the thinned rail vias). It was run with ``make pnr PNR_RUNS=slip NUM_CORES=4`` beside synthesis, a CI run and other layout runs, and took 102 minutes. The die holds the 4,235 pins of the present unit, and global routing has no overflow. The detailed router left 18,978 violations after its first pass and none after the repair passes. The routing step took 65 minutes, 55 of them in the detailed router, whose peak was 14.2 GB. On commit cd685c7, before the QPSK pass margin and side sum, the 64-QAM drift rule, the ranked reference and the edge bound, which take the unit from 49,974 to 76,216 cells in synthesis, the router had ended with no violation after 87 minutes at a peak of 10.0 GB. The worst setup path at the slow corner runs from ``bps_slip_tag`` through 25 levels into the distance stage of a lane. Earlier runs at 30% and 50% on the dense grid passed 11.5 GB in the first pass of the router, and at 57% and 65% in a square die the flow stopped in pin placement.
+
+Three layouts of ``slip`` on earlier RTL have no result. On commit ef2edff the run reached the second repair pass of the detailed router with 2,279 violations at 12.3 GB, and stopped when the process that had started it ended. On commit bc71828, whose RTL is that of 6e4d5ee (``make pnr PNR_RUNS=slip NUM_CORES=4``), the run was stopped in the first pass of the detailed router, and on commit 9499492 in global routing. Each of these two was stopped to free memory for another layout run, because the RTL of lds_slip had moved on.
+
+``lane_bps`` was laid out on commit bc71828, whose lane RTL is that of the present commit, with ``make pnr PNR_RUNS=lane_bps NUM_CORES=4`` beside other jobs (71 minutes). A first run with ``NUM_CORES=2`` had been stopped in the second pass of the detailed router, with 12,307 violations after the first pass and the router at 12.9 GB, to leave memory for a layout of ``slip``, and was started again with four threads. The detailed router of the second run also left 12,307 violations after its first pass and none after four repair passes, 43 minutes in, at a peak of 16.5 GB. Every net is routed, and the worst setup path at the slow corner runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6`` with +295.0 ps. Hold fails at the fast corner by 16.6 ps, from a flop of the distance stage (``dist_s4``) straight to a data pin of the window macro, whose hold time is 50 ps. This is the failure that ``lane_xpose_out`` had before the hold repair margin of 20 ps, and ``syn/block/config.mk`` now gives ``lane_bps`` that margin as well. The reset check in the run failed because Icarus could not read ``lds_bps_pkg``. The present testbench repeats the lane command field for field, and the routed netlist passes it with the Icarus command of ``syn/run_pnr.sh`` run by hand. A layout of ``lane_bps`` with the margin, on commit cf025ba (``make pnr PNR_RUNS=lane_bps NUM_CORES=4``), has no result yet.
 
 ``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
 
-``lane_bps`` was not laid out on the present RTL. ``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those runs were made while the checker ran a 2 ns clock and released reset and sampled the outputs at the clock edge, because its half period was held in a ``time`` constant, and they have not been repeated with the 2.5 ns clock and the sampling a quarter period after the edge. The testbench of ``lane_bps`` passes on the routed netlist of ``lds_bps_lane`` from commit bc71828, whose lane RTL is that of the present commit, and on the synthesized netlist of the present commit (``make synth SYN_RUNS=lane_bps NUM_CORES=2``), with the Icarus command of ``syn/run_pnr.sh`` run by hand. Those of ``slip`` and ``xpose_out`` have not run against any netlist.
+``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those runs were made while the checker ran a 2 ns clock and released reset and sampled the outputs at the clock edge, because its half period was held in a ``time`` constant, and they have not been repeated with the 2.5 ns clock and the sampling a quarter period after the edge. The reset checks inside the layout runs made before commit aebf1c3 ran with that checker too, which holds for every row of the table but ``lane_slip``. Of those, the routed netlists of ``slip`` and ``lane_bps`` were checked again by hand with the present checker and pass, and the others were not. The testbench of ``lane_bps`` passes on the routed netlist of ``lds_bps_lane`` from commit bc71828, whose lane RTL is that of the present commit, and on the synthesized netlist of the present commit (``make synth SYN_RUNS=lane_bps NUM_CORES=2``), with the Icarus command of ``syn/run_pnr.sh`` run by hand. That of ``xpose_out`` has not run against any netlist.
