@@ -640,7 +640,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 to 4, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. Thirteen of the fourteen blocks pass, and ``lane_bps`` misses hold at the fast corner. The figures of a run that stopped before the final stage are those of the last stage it reached.
+The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 to 4, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. Every one of the fourteen blocks passes. The figures of a run that stopped before the final stage are those of the last stage it reached.
 
 .. list-table::
    :header-rows: 1
@@ -815,17 +815,17 @@ The table gives the last run of each block and the commit of the RTL it read. Th
      - 102
      - a39e817
    * - ``lane_bps``
-     - FAIL
+     - PASS
      - 6_final
-     - 53,097
-     - 7,343.1
-     - +295.0 / +1146.8
-     - +44.3 / -16.6
+     - 53,223
+     - 7,352.3
+     - +283.0 / +1135.9
+     - +63.4 / +1.6
      - 0
      - 0
-     - fail in the run, pass by hand
-     - 71
-     - bc71828
+     - pass
+     - 60
+     - cf025ba
 
 The ``lane_xpose_out`` row was made on commit cd685c7 with ``make pnr PNR_RUNS="lane_slip lane_xpose_out lane_fsync" NUM_CORES=2``, and the rows of commit a761f5d with ``make pnr PNR_RUNS=xpose_in NUM_CORES=2`` and ``make pnr PNR_RUNS=lane_pll NUM_CORES=2``, each beside other layout runs, synthesis and tests. Their router peaks were 4.1 GB (``lane_xpose_out``) and 7.0 GB (``lane_pll``).
 
@@ -837,8 +837,8 @@ The ``lane_slip`` row reads commit cf025ba, whose ``lds_slip_lane`` is that of c
 
 Three layouts of ``slip`` on earlier RTL have no result. On commit ef2edff the run reached the second repair pass of the detailed router with 2,279 violations at 12.3 GB, and stopped when the process that had started it ended. On commit bc71828, whose RTL is that of 6e4d5ee (``make pnr PNR_RUNS=slip NUM_CORES=4``), the run was stopped in the first pass of the detailed router, and on commit 9499492 in global routing. Each of these two was stopped to free memory for another layout run, because the RTL of lds_slip had moved on.
 
-``lane_bps`` was laid out on commit bc71828, whose lane RTL is that of the present commit, with ``make pnr PNR_RUNS=lane_bps NUM_CORES=4`` beside other jobs (71 minutes). A first run with ``NUM_CORES=2`` had been stopped in the second pass of the detailed router, with 12,307 violations after the first pass and the router at 12.9 GB, to leave memory for a layout of ``slip``, and was started again with four threads. The detailed router of the second run also left 12,307 violations after its first pass and none after four repair passes, 43 minutes in, at a peak of 16.5 GB. Every net is routed, and the worst setup path at the slow corner runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6`` with +295.0 ps. Hold fails at the fast corner by 16.6 ps, from a flop of the distance stage (``dist_s4``) straight to a data pin of the window macro, whose hold time is 50 ps. This is the failure that ``lane_xpose_out`` had before the hold repair margin of 20 ps, and ``syn/block/config.mk`` now gives ``lane_bps`` that margin as well. The reset check in the run failed because Icarus could not read ``lds_bps_pkg``. The present testbench repeats the lane command field for field, and the routed netlist passes it with the Icarus command of ``syn/run_pnr.sh`` run by hand. A layout of ``lane_bps`` with the margin, on commit cf025ba (``make pnr PNR_RUNS=lane_bps NUM_CORES=4``), has no result yet.
+``lane_bps`` passes on commit cf025ba, whose lane RTL is that of the present commit, with the hold repair margin of 20 ps (``make pnr PNR_RUNS=lane_bps NUM_CORES=4``, 60 minutes beside other jobs). Its detailed router left 12,448 violations after the first pass and none after six repair passes, 35 minutes in, at a peak of 16.5 GB. The worst setup path at the slow corner runs from ``ctl_lane_cmd`` through 29 levels to ``best_s6`` with +283.0 ps. Hold at the fast corner passes with +1.6 ps on a path from a flop of the distance stage (``dist_s4``) straight to a data pin of the window macro, whose hold time is 50 ps, so routing takes up nearly all of the 20 ps margin that was repaired on placement parasitics. The reset check of the run passes with the present testbench, which repeats the lane command field for field.
 
-``xpose_in`` passes with a halo of 4 um, 45% and the thinned rail vias (Settings of single runs), with a router peak of 11.0 GB and no violation after the repair passes. With a halo of 6 um at 30% it had passed global routing and was stopped in the first pass of the detailed router at 17.8 GB.
+The run before it, on commit bc71828 with the same lane RTL and no margin (``make pnr PNR_RUNS=lane_bps NUM_CORES=4``, 71 minutes), routed every net with no router violation and missed hold by 16.6 ps at the fast corner on the same kind of path into the window macro, as ``lane_xpose_out`` had before the margin. Its reset check failed because Icarus could not read ``lds_bps_pkg``, and its routed netlist passes the present testbench with the Icarus command of ``syn/run_pnr.sh`` run by hand. Its router peaked at 16.5 GB. A first run of that commit with ``NUM_CORES=2`` had been stopped in the second pass of the detailed router, with 12,307 violations after the first pass and the router at 12.9 GB, to leave memory for a layout of ``slip``, and was started again with four threads.
 
-``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those runs were made while the checker ran a 2 ns clock and released reset and sampled the outputs at the clock edge, because its half period was held in a ``time`` constant, and they have not been repeated with the 2.5 ns clock and the sampling a quarter period after the edge. The reset checks inside the layout runs made before commit aebf1c3 ran with that checker too, which holds for every row of the table but ``lane_slip``. Of those, the routed netlists of ``slip`` and ``lane_bps`` were checked again by hand with the present checker and pass, and the others were not. The testbench of ``lane_bps`` passes on the routed netlist of ``lds_bps_lane`` from commit bc71828, whose lane RTL is that of the present commit, and on the synthesized netlist of the present commit (``make synth SYN_RUNS=lane_bps NUM_CORES=2``), with the Icarus command of ``syn/run_pnr.sh`` run by hand. That of ``xpose_out`` has not run against any netlist.
+``xpose_out`` has no routed layout. On commit a761f5d it was stopped in global placement to leave memory for a CI run. On commit f3ed47a it was run with the settings of ``xpose_in`` (``make pnr PNR_RUNS=xpose_out NUM_CORES=2``) beside synthesis, a smaller layout run and tests. It passed placement, clock tree synthesis and global routing with no overflow, with 88,298 instances and 53,463 um2 (44,943 um2 in the 32 bank macros) at 47% utilization and a worst setup slack of +762.7 ps and hold slack of +19.8 ps at the flow's own corner after global routing. The detailed router ended its first pass after 57 minutes with 16,633 violations and 15.8 GB, and the run was stopped 7 minutes into the first repair pass at a peak of 16.2 GB, 102 minutes after its start. It therefore has no figure at the final stage and no reset check, and its router held more memory than that of ``xpose_in`` (11.0 GB) with the same settings. The testbenches of ``dv/gate`` were also run by hand on the synthesized netlists (``1_2_yosys.v`` of the flow) of ``regs``, ``mon``, ``xpose_in``, ``lane_pll``, ``lane_slip``, ``iqest``, ``lane_foe``, ``lane_xpose_out`` and ``lane_fsync``, and all pass, which shows that they run against a netlist and does not replace the check of a routed block. Those runs were made while the checker ran a 2 ns clock and released reset and sampled the outputs at the clock edge, because its half period was held in a ``time`` constant, and they have not been repeated with the 2.5 ns clock and the sampling a quarter period after the edge. The reset checks inside the layout runs made before commit aebf1c3 ran with that checker too, which holds for every row of the table but ``lane_slip`` and ``lane_bps``. Of those, the routed netlist of ``slip`` was checked again by hand with the present checker and passes, and the others were not. The testbench of ``lane_bps`` passes on the routed netlist of ``lds_bps_lane`` from commit bc71828, whose lane RTL is that of the present commit, and on the synthesized netlist of the present commit (``make synth SYN_RUNS=lane_bps NUM_CORES=2``), with the Icarus command of ``syn/run_pnr.sh`` run by hand. That of ``xpose_out`` has not run against any netlist.
