@@ -148,7 +148,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `slip` | PASS | 6_final | 76532 | 9209.2 | 539.0 / 1284.6 | 47.6 / 18.9 | 0 | 0 | pass | 102 | a39e817 |
 | `lane_bps` | PASS | 6_final | 53223 | 7352.3 | 283.0 / 1135.9 | 63.4 / 1.6 | 0 | 0 | pass | 60 | cf025ba |
 
-`slip` passes on the present RTL with the settings of its row in Settings of single runs of `doc/synthesis.rst` (60 %, a core three times as tall as wide and the thinned rail vias), with a router peak of 14.2 GB and 55 minutes in the detailed router, where the run on commit cd685c7, before the QPSK side sum and the 64-QAM drift rule, peaked at 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` passes with the hold repair margin of 20 ps of the runs with macros (`syn/block/config.mk`), with a router peak of 16.5 GB. On commit bc71828, with the same lane RTL and no margin, it had missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the margin. Its reset check needs a testbench that declares the lane command itself, because Icarus cannot read `lds_bps_pkg`, and that loads every running sum from known values. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+`slip` passes on the present RTL with the settings of its row in Settings of single runs of `doc/synthesis.rst` (60 %, a core three times as tall as wide and the thinned rail vias), with a router peak of 14.2 GB and 55 minutes in the detailed router, where the run on commit cd685c7, before the QPSK side sum and the 64-QAM drift rule, peaked at 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` passes with the hold repair margin of 20 ps of the runs with macros (`syn/block/config.mk`), with a router peak of 16.5 GB. Routing used nearly all of that margin, and its fast-corner hold slack is +1.6 ps on the path from `dist_s4` into a window macro. On commit bc71828, with the same lane RTL and no margin, it had missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the margin. Its reset check needs a testbench that declares the lane command itself, because Icarus cannot read `lds_bps_pkg`, and that loads every running sum from known values. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
 
