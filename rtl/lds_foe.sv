@@ -92,7 +92,6 @@ module lds_foe
   logic signed [FREQ_W-1:0] second_next_q;
   logic far_next_q;
   logic relock_q;
-  logic anchor_q;
   logic signed [FREQ_W-1:0] relock_word_q;
   logic [LFSR_W-1:0] relock_seed_q;
   logic retry_q;
@@ -184,7 +183,6 @@ module lds_foe
       second_next_q <= '0;
       far_next_q <= 1'b0;
       relock_q <= 1'b0;
-      anchor_q <= 1'b0;
       relock_word_q <= '0;
       relock_seed_q <= '0;
       retry_q <= 1'b0;
@@ -225,18 +223,14 @@ module lds_foe
         word_refined_q <= refined_next_q || failed_next_q;
       end
 
-      // a refined tracked word of the old lock is the second word of the next acquisition with far products, and
-      // any tracked word of it the anchor of an unrefined one
+      // a refined tracked word of the old lock is the second word of the next acquisition with far products
       if (beat_hit) begin
         relock_q <= word_tracked_q && word_refined_q;
-        // a hit right after a gap of S_MAX cycles comes before K is cleared
-        anchor_q <= word_tracked_q && (idle_q != IDLE_W'(S_MAX));
         relock_word_q <= word_q;
         relock_seed_q <= tracked_seed_q;
         retry_q <= 1'b0;
       end else if (apply) begin
         relock_q <= relock_q && !far_next_q;
-        anchor_q <= anchor_q && !far_next_q;
         retry_q  <= failed_next_q;
       end
 
@@ -707,7 +701,6 @@ module lds_foe
       .word_tracked   (word_tracked_q && (tracked_seed_q == frame_seed_q)),
       .confirm        (word_refined_q ? confirm_q : relock_word_q),
       .relock         (relock_q && (relock_seed_q == frame_seed_q)),
-      .anchor         (anchor_q && (relock_seed_q == frame_seed_q)),
       .retry          (retry_q),
       .coarse_word    (coarse_q),
       .settled        (settled_q),

@@ -16,7 +16,6 @@ module lds_foe_update
     input  logic                      word_tracked,
     input  logic signed [ FREQ_W-1:0] confirm,
     input  logic                      relock,
-    input  logic                      anchor,
     input  logic                      retry,
     input  logic signed [PHASE_W-1:0] coarse_word,
     input  logic                      settled,
@@ -52,12 +51,6 @@ module lds_foe_update
       wide = (wide + ((DIFF_W + 1)'(1) <<< (amount - 1'b1))) >>> amount;
     end
     return DIFF_W'(wide);
-  endfunction
-
-  // phase difference within 3/4 of a half turn, the top three bits neither 011 nor 100
-  function automatic logic within_reach(input logic [PHASE_W-1:0] difference);
-    return !((difference[PHASE_W-2] == difference[PHASE_W-3]) &&
-             (difference[PHASE_W-1] != difference[PHASE_W-2]));
   endfunction
 
   // angles of the three sums, in parallel
@@ -254,7 +247,6 @@ module lds_foe_update
   logic mixed_near4_q;
   logic word_tracked4_q;
   logic relock4_q;
-  logic anchor4_q;
   logic retry4_q;
 
   always_ff @(posedge clk) begin
@@ -289,10 +281,6 @@ module lds_foe_update
     // the old tracked word votes for m alone, and only from the inner half of its own interval
     relock4_q <= relock && acquire_q[3] && !word_refined &&
         (current_diff3_q[PHASE_W-1] == current_diff3_q[PHASE_W-2]);
-    // m and the old tracked word must both lie within 3/4 of the alias limit of their refined words, so that an
-    // anchored word one alias off needs both skew errors beyond 5/4 of that limit
-    anchor4_q <= anchor && acquire_q[3] && (fmt != FMT_QPSK) && within_reach(mixed_diff3_q) &&
-        within_reach(current_diff3_q);
     retry4_q <= retry;
     mixed_near4_q <= (mixed_gap3_q < DIFF_W'(KEEP_BOUND)) && (mixed_gap3_q > -DIFF_W'(KEEP_BOUND));
     word_tracked4_q <= word_tracked && (fmt == FMT_QPSK);
@@ -307,7 +295,6 @@ module lds_foe_update
   logic disagree;
   logic failed;
   logic kept;
-  logic anchored;
   logic signed [DIFF_W-1:0] chosen;
 
   assign checked = gate_q[4] && (acquire_q[4] || shift_q[4] == '0);
@@ -320,9 +307,6 @@ module lds_foe_update
 
   // an unrefined QPSK acquisition keeps the tracked word unless m lies far from it
   assign kept = acquire_q[4] && far_q[4] && !gate_q[4] && word_tracked4_q && mixed_near4_q;
-
-  // an unrefined 16-QAM or 64-QAM acquisition after a relock takes the refined m where the old tracked word agrees
-  assign anchored = acquire_q[4] && far_q[4] && !gate_q[4] && anchor4_q && (current4_q == mixed_word4_q);
 
   always_comb begin
     if (!checked) begin
@@ -343,7 +327,7 @@ module lds_foe_update
     checked_q[5] <= checked;
     disagree_q[5] <= disagree;
     failed_q[5] <= failed;
-    refined_q[5] <= (gate_q[4] && !failed) || anchored;
+    refined_q[5] <= gate_q[4] && !failed;
     kept_q[5] <= kept;
     checked_q[6] <= checked_q[5];
     disagree_q[6] <= disagree_q[5];
@@ -364,8 +348,6 @@ module lds_foe_update
       target = DIFF_W'(word);
     end else if (gate_q[4] && !failed) begin
       target = chosen;
-    end else if (anchored) begin
-      target = mixed_word4_q;
     end else begin
       target = mixed_q[4];
     end

@@ -384,9 +384,8 @@ def one(seed, lanes):
     verdict["foe_words"] = [frame["taps"][0]["freq"] for frame in result.superframes if frame.get("taps")]
     verdict["foe_updates"] = [dict(rule=item["rule"], heads=item["window"].heads, far=item["window"].far,
                                    coarse_angle=item["coarse_angle"], mixed=item["mixed"], far_angle=item["far_angle"],
-                                   coarse=item["coarse"], refined=item["refined"], kept=item["kept"],
-                                   anchored=item.get("anchored", False), word=item["word"], checked=item["checked"],
-                                   disagree=item["disagree"], failed=item["failed"],
+                                   coarse=item["coarse"], refined=item["refined"], kept=item["kept"], word=item["word"],
+                                   checked=item["checked"], disagree=item["disagree"], failed=item["failed"],
                                    relocked=item.get("relocked", False), retried=item.get("retried", False))
                               for item in result.foe_updates]
     verdict["times"] = times

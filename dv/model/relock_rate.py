@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import channel  # noqa: E402
 import recovery_stress  # noqa: E402
-from bitacc import foe, top  # noqa: E402
+from bitacc import top  # noqa: E402
 
 LANES = 8
 
@@ -44,8 +44,7 @@ def measure(run):
     at = times[0] if times else 0
     acquired = [dict(beat=update["index"], heads=update["window"].heads, far=update["window"].far,
                      word_error=round(update["word"] - carrier),
-                     mixed_error=round(update["mixed"] - carrier), anchored=update["anchored"], kept=update["kept"],
-                     anchor_gap=update["anchor_gap"])
+                     mixed_error=round(update["mixed"] - carrier), kept=update["kept"])
                 for update in result.foe_updates if update["rule"] == "acquire" and update["index"] * LANES > at]
     if run["events"]:
         recovery = verdict["recoveries"][0]
@@ -56,32 +55,15 @@ def measure(run):
         starts = [frame["stream_symbol"] / LANES for frame in result.frames if not frame["erase"].all()]
         data_after, limit = (starts[0] if starts else None), 3 * run["s"]
         late = data_after is None or data_after >= limit
-    # words acquired from far products beyond the alias limit of 2^19/P words, and the anchored ones among them
+    # words acquired from far products beyond the alias limit of 2^19/P words
     beyond = [item for item in acquired if item["far"] and abs(item["word_error"]) >= 2**19 // run["p"]]
     return dict(seed=run["seed"], data_after=data_after, limit=limit, late=late, wrong=len(verdict["wrong"]),
-                moved=len(verdict["moved"]), acquired=acquired, beyond=bool(beyond),
-                aliased=any(item["anchored"] for item in beyond))
-
-
-def shifted(prepare, aliases):
-    """prepare with every anchored word moved by a number of aliases (2^20/P words), to see what a wrong one does."""
-    def wrapped(copy, acquire, tracked, tracked_cfg, *arguments, **keywords):
-        update = prepare(copy, acquire, tracked, tracked_cfg, *arguments, **keywords)
-        if update is not None and update["anchored"]:
-            step = aliases * 2**20 // foe.p_of(tracked_cfg)
-            update = dict(update, word=foe.clamp(update["word"] + step), target=foe.clamp(update["target"] + step))
-        return update
-    return wrapped
+                moved=len(verdict["moved"]), acquired=acquired, beyond=bool(beyond))
 
 
 def one(arguments):
     seed, options = arguments
     recovery_stress.IMPAIRMENTS.update(options.set)
-    foe.anchor_relock = not options.no_anchor
-    foe.anchor_reach = None if options.no_reach else foe.ANCHOR_REACH
-    if options.alias and not hasattr(foe.prepare, "shifted"):
-        foe.prepare = shifted(foe.prepare, options.alias)
-        foe.prepare.shifted = True
     return measure(jump_draw(seed, options.fmt, options.s, options.p, move=options.move,
                              first_lock=options.first_lock))
 
@@ -96,10 +78,6 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--move", type=int, default=0, help="carrier move at the jump in FOE words")
     parser.add_argument("--first-lock", action="store_true", help="no event, the first lock is measured")
-    parser.add_argument("--no-anchor", action="store_true", help="without the anchored acquisition")
-    parser.add_argument("--no-reach", action="store_true",
-                        help="anchored words without the bound on m and the old word around their refined word")
-    parser.add_argument("--alias", type=int, default=0, help="anchored words moved by this many aliases")
     parser.add_argument("--set", type=json.loads, default={}, help="impairments of the stress to replace, as JSON")
     options = parser.parse_args(argv)
     with Pool(options.jobs) as pool:
@@ -107,13 +85,10 @@ def main(argv=None):
     for row in rows:
         print(json.dumps(row))
     print(f"{options.fmt} S={options.s} P={options.p} move={options.move} set={json.dumps(options.set)} "
-          f"{'first lock' if options.first_lock else 'jump'} anchor={'off' if options.no_anchor else 'on'} "
-          f"alias={options.alias}{' reach=off' if options.no_reach else ''}: "
+          f"{'first lock' if options.first_lock else 'jump'}: "
           f"{sum(row['late'] for row in rows)} late of {len(rows)}, "
           f"{sum(row['wrong'] for row in rows)} wrong segments, {sum(row['moved'] for row in rows)} moved slots, "
-          f"{sum(any(item['anchored'] for item in row['acquired']) for row in rows)} draws anchored, "
-          f"{sum(row['beyond'] for row in rows)} draws with an acquired word beyond the alias limit, "
-          f"{sum(row['aliased'] for row in rows)} of them anchored")
+          f"{sum(row['beyond'] for row in rows)} draws with an acquired word beyond the alias limit")
 
 
 if __name__ == "__main__":

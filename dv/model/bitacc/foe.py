@@ -18,12 +18,6 @@ KEEP_BOUND = 3 << 13
 STEP_BOUND = 1 << 15
 # the short window carried after the last QPSK acquisition, off only for measurements
 carry_acquisition = True
-# the refined tracked word of an unrefined 16-QAM or 64-QAM acquisition after a relock, off only for measurements
-anchor_relock = True
-# m and the old tracked word anchor only within this phase of their refined word over P symbols, 3/4 of the alias
-# limit, off only for measurements
-ANCHOR_REACH = 3 << 17
-anchor_reach = ANCHOR_REACH
 
 
 def clamp(value):
@@ -132,12 +126,6 @@ def inner(reference, far_angle, p):
     return -QUARTER_TURN <= int(wrap(far_angle - (reference << shift), 20)) < QUARTER_TURN
 
 
-def near(reference, far_angle, p, reach):
-    """The phase of the reference over P symbols lies within reach of the far angle, the quantity that refine rounds."""
-    shift = p.bit_length() - 1
-    return -reach <= int(wrap(far_angle - (reference << shift), 20)) < reach
-
-
 def relock_vote(mixed, relock, far_angle, p):
     """Word of m when the tracked word of the old lock confirms it and still lies in the inner half of its interval.
     A carrier that moved by about a whole alias at the relock leaves that word on the wrong alias, so it never
@@ -186,11 +174,11 @@ def keeps(tracked_word, mixed):
 
 
 def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm=None, last_track=None,
-            relock=None, retry=False, anchor=None):
+            relock=None, retry=False):
     """The update that the next boundary applies from the latest copy, or None when no rule applies. confirm is the
     second word of the agreement check, the current word unless a failed check left its own refined m. last_track is
-    the SEED copy while K is set and None otherwise, relock is the word and SEED copy held by the last hit while K and
-    V were set, anchor the same while K was set, and retry is set when the last applied update failed its check."""
+    the SEED copy while K is set and None otherwise, relock is the word and SEED copy held by the last hit while K was
+    set, and retry is set when the last applied update failed its check."""
     if copy is None or copy.heads == 0:
         return None
     if confirm is None:
@@ -202,21 +190,12 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     # a window with far products always belongs to a superframe that started with sof
     p = p_of(tracked_cfg) if copy.far else None
     kept = False
-    anchored = False
     if acquire:
         rule = "acquire"
         ready = bool(copy.far) and acquire_gate(copy, tracked_cfg.fmt, p)
         # an unrefined QPSK acquisition keeps the tracked word of the same SEED unless m lies far from it
         kept = last_track is not None and bool(copy.far) and not ready and tracked_cfg.fmt == 0 and \
             last_track == tracked_cfg.seed and keeps(word, mixed)
-        # an unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED takes the refined m when the
-        # tracked word of the old lock refines to the same word, because m there carries the skew error of a few heads
-        anchored = anchor_relock and anchor is not None and bool(copy.far) and not ready and \
-            tracked_cfg.fmt != 0 and anchor[1] == tracked_cfg.seed and \
-            refine(anchor[0], far_angle, p) == refine(mixed, far_angle, p) and \
-            (anchor_reach is None or (near(mixed, far_angle, p, anchor_reach) and
-                                      near(anchor[0], far_angle, p, anchor_reach)))
-        anchor_gap = refine(anchor[0], far_angle, p) - anchor[0] if anchor is not None and copy.far else None
         coarse = word if kept else mixed
         age = 0
         checked = ready
@@ -232,9 +211,7 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
             chosen = refine(mixed, far_angle, p)
         disagree = checked and refine(mixed, far_angle, p) != refine(coarse_angle, far_angle, p)
         failed = checked and chosen is None
-        refined = (ready and not failed) or anchored
-        if anchored:
-            chosen = refine(mixed, far_angle, p)
+        refined = ready and not failed
         word = clamp(chosen if refined else coarse)
         target = word
     elif tracked and tracked_cfg.foe_track and abs(wrap(coarse_angle - coarse, 21)) < STEP_BOUND:
@@ -250,7 +227,6 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
         chosen = vote(mixed, coarse_angle, confirm, word_refined, far_angle, p) if checked \
             else refine(coarse, far_angle, p)
         relocked = False
-        anchor_gap = None
         retried = checked and chosen is None and retry
         if retried:
             chosen = refine(mixed, far_angle, p)
@@ -262,9 +238,9 @@ def prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_
     else:
         return None
     second = clamp(refine(mixed, far_angle, p)) if failed else None
-    return dict(rule=rule, kept=kept, anchored=anchored, anchor_gap=anchor_gap, coarse=coarse, word=word, ready=ready,
-                age=age, refined=refined, checked=checked, second=second, relocked=relocked and chosen is not None,
-                retried=retried, disagree=disagree, failed=failed, coarse_angle=coarse_angle,
+    return dict(rule=rule, kept=kept, coarse=coarse, word=word, ready=ready, age=age, refined=refined, checked=checked,
+                second=second, relocked=relocked and chosen is not None, retried=retried,
+                disagree=disagree, failed=failed, coarse_angle=coarse_angle,
                 far_angle=far_angle, span_angle=span_angle, mixed=mixed, target=clamp(target))
 
 
@@ -286,7 +262,6 @@ def run(records, symbols, lanes, s_max):
     missed = False
     last_cycle = None
     relock = None
-    anchor = None
     retry = False
     base = 0
     previous_word = 0
@@ -313,8 +288,6 @@ def run(records, symbols, lanes, s_max):
         if record["hit"]:
             # a refined tracked word of the old lock is held as the second word of the next acquisition
             relock = (word, last_track) if last_track is not None and word_refined else None
-            # the tracked word of the old lock, refined or not, for an unrefined acquisition of the new one
-            anchor = (word, last_track) if last_track is not None else None
             retry = False
             base = 0
             window = Window()
@@ -326,7 +299,7 @@ def run(records, symbols, lanes, s_max):
             word_refined = False
         if record["beat"] == 0:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               copy_track, relock, retry, anchor)
+                               copy_track, relock, retry)
             failed = False
             if prepared is not None:
                 coarse, ready, age, word = (prepared[key] for key in ("coarse", "ready", "age", "word"))
@@ -342,7 +315,6 @@ def run(records, symbols, lanes, s_max):
                 retry = failed
                 if copy.far:
                     relock = None
-                    anchor = None
                 updates.append(dict(index=index, window=copy, **prepared))
             elif tracked:
                 last_track = None
@@ -401,7 +373,7 @@ def run(records, symbols, lanes, s_max):
         # the update of the coming boundary is ready at the eof beat and corrects the superframe that ends
         if record["eof"]:
             prepared = prepare(copy, acquire, tracked, tracked_cfg, coarse, ready, age, word, word_refined, confirm,
-                               copy_track, relock, retry, anchor)
+                               copy_track, relock, retry)
             record["foe_correction"] = prepared["word"] - word if prepared is not None else 0
             record["foe_window"] = prepared["target"] - word if prepared is not None else 0
         record["coarse"] = coarse

@@ -775,118 +775,32 @@ def test_late_qpsk_relocks_of_the_recovery_stress_are_on_time():
         assert any(update["kept"] for update in verdict["foe_updates"])
 
 
-# anchored word after a relock in 16-QAM and 64-QAM
+# unrefined relock in 16-QAM and 64-QAM at P = 128
 
-def jump_run(anchor=True):
-    """Draw 10373 of the recovery stress, the channel of top_directed8/stress_jump_64qam: 64-QAM at S = 256, a commit
-    from P = 32 to P = 128 and a framing jump six superframes later."""
+def test_unrefined_64qam_relock_comes_late_without_wrong_output():
+    # draw 10373, the channel of top_directed8/stress_jump_64qam: after the switch at P = 128 the seven-head m is
+    # not refined and carries the skew error of its pilot pattern, beyond the pull-in of the 64-QAM lanes, so the
+    # lanes are erased until data enters 990 beats after the jump against 768 (known issue)
     import recovery_stress
-    saved = foe.anchor_relock
-    foe.anchor_relock = anchor
-    try:
-        return recovery_stress.one(10373, 8)[1]
-    finally:
-        foe.anchor_relock = saved
+    _, verdict = recovery_stress.one(10373, 8)
+    assert not verdict["wrong"] and not verdict["moved"]
+    jump = next(item for item in verdict["recoveries"] if item["kind"] == "jump")
+    assert jump["limit"] == 768 and 768 <= jump["data_after"] < 1024
+    last = [update for update in verdict["foe_updates"] if update["rule"] == "acquire"][-1]
+    assert last["heads"] == 7 and last["far"] and not last["refined"] and not last["checked"]
+    assert last["word"] == last["mixed"] and abs(last["mixed"] - recovery_stress_offset()) > 1500
 
 
-def test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees():
-    # the seven-head m after the switch carries the skew error of its pilot pattern and lies beyond the pull-in of
-    # the 64-QAM lanes, while the tracked word of the old lock and m refine to the same word
-    verdict = jump_run()
-    assert not verdict["late"] and not verdict["wrong"] and not verdict["moved"]
-    true = recovery_stress_offset()
-    anchored = [update for update in verdict["foe_updates"] if update["anchored"]]
-    assert len(anchored) == 1
-    update = anchored[0]
-    assert update["rule"] == "acquire" and update["refined"] and not update["checked"] and update["heads"] == 7
-    assert update["word"] == foe.clamp(reference_refine(update["mixed"], update["far_angle"], 128))
-    assert abs(update["word"] - true) < 512 and abs(update["mixed"] - true) > 1500
-    # without the rule the lanes start from m, and data comes after 990 beats against 768
-    verdict = jump_run(anchor=False)
-    assert verdict["late"] and not verdict["wrong"]
-    assert not any(update["anchored"] for update in verdict["foe_updates"])
-
-
-def test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word():
-    _, result = stress_run(10373)
-    hits = [index for index, record in enumerate(result.records) if record["valid"] and record["hit"]]
-    update = next(update for update in result.foe_updates if update["anchored"])
-    assert len(hits) == 2 and update["index"] > hits[1]
-    held = result.records[hits[1]]["freq"]
-    cfg = result.records[update["index"] - 1]["cfg"]
-    window = update["window"]
-    arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=held, word_refined=False)
-    mixed_word = reference_refine(update["mixed"], update["far_angle"], 128)
-    result = foe.prepare(window, tracked_cfg=cfg, anchor=(held, cfg.seed), **arguments)
-    assert result["anchored"] and result["refined"] and result["word"] == result["target"] == mixed_word
-    assert result["coarse"] == result["mixed"] and not result["ready"]
-    for fmt in (1, 2):
-        assert foe.prepare(window, tracked_cfg=dataclasses.replace(cfg, fmt=fmt), anchor=(held, cfg.seed),
-                           **arguments)["anchored"]
-    unanchored = [dict(tracked_cfg=cfg), dict(tracked_cfg=cfg, anchor=(held, cfg.seed ^ 1)),
-                  dict(tracked_cfg=dataclasses.replace(cfg, fmt=0), anchor=(held, cfg.seed))]
-    for other in unanchored:
-        result = foe.prepare(window, **other, **arguments)
-        assert not result["anchored"] and not result["refined"] and result["word"] == foe.clamp(result["mixed"])
-    # an old word that the carrier has left by a whole alias, or by more than the alias limit, does not agree
-    for move in (8192, -8192, 16384, 5000, -5000):
-        result = foe.prepare(window, tracked_cfg=cfg, anchor=(held - move, cfg.seed), **arguments)
-        agrees = reference_refine(held - move, update["far_angle"], 128) == mixed_word
-        assert result["anchored"] == agrees and not agrees
-    # a move inside the alias limit is followed, because the word is the refined m of the new window
-    result = foe.prepare(window, tracked_cfg=cfg, anchor=(held - 2000, cfg.seed), **arguments)
-    assert result["anchored"] and result["word"] == mixed_word
-
-
-def test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products():
-    # a framing jump that drops the lock and is hunted again: the acquisition of the hunted heads has no far
-    # products and clears K, and the anchor of the hit still reaches the acquisition of eleven heads after it
-    import relock_rate
-    row = relock_rate.measure(relock_rate.jump_draw(0, "64qam", 256, 128))
-    assert [(item["heads"], item["far"] > 0, item["anchored"]) for item in row["acquired"]] == \
-        [(3, False, False), (11, True, True)]
-    assert not row["late"] and not row["wrong"] and abs(row["acquired"][1]["word_error"]) < 512
-
-
-def test_anchor_needs_m_and_the_old_word_within_three_quarters_of_the_alias_limit():
-    _, result = stress_run(10373)
-    hits = [index for index, record in enumerate(result.records) if record["valid"] and record["hit"]]
-    update = next(update for update in result.foe_updates if update["anchored"])
-    held = result.records[hits[1]]["freq"]
-    cfg = result.records[update["index"] - 1]["cfg"]
-    arguments = dict(acquire=True, tracked=True, coarse=0, ready=False, age=0, word=held, word_refined=False,
-                     tracked_cfg=cfg)
-    far_angle = update["far_angle"]
-    mixed_word = reference_refine(update["mixed"], far_angle, 128)
-    assert foe.ANCHOR_REACH == 3 << 17
-
-    # old words that refine to the word of m, inside and outside 3/4 of the alias limit of 4,096 words
-    def phase(word):
-        return foe.wrap(far_angle - word * 128, 20)
-
-    for offset in (2900, 3300, -2900, -3300):
-        old = mixed_word + offset
-        assert reference_refine(old, far_angle, 128) == mixed_word
-        inside = -foe.ANCHOR_REACH <= phase(old) < foe.ANCHOR_REACH
-        assert inside == (abs(offset) < 3072)
-        assert foe.prepare(update["window"], anchor=(old, cfg.seed), **arguments)["anchored"] == inside
-
-
-def test_anchor_reach_removes_the_wrong_segments_of_an_aliased_64qam_word(monkeypatch):
-    # framing jump 98 at a skew of 0.2T: m lies 4,360 words above the carrier and the old tracked word on the same
-    # wrong alias, so without the bound the anchored word is one alias off and two segments leave without erasure
+@pytest.mark.parametrize("seed, move", [(98, 0), (108, -3000)])
+def test_aliased_64qam_relock_at_02t_leaves_no_wrong_segment(monkeypatch, seed, move):
+    # framing jumps 98 and 108 of relock_rate.py at a skew of 0.2T (top_directed8/jump_reach_64qam and
+    # jump_move_64qam): m lies beyond the alias limit of 4,096 words, and every superframe after the jump is erased
     import recovery_stress
     import relock_rate
     monkeypatch.setitem(recovery_stress.IMPAIRMENTS, "skew", 0.2)
-    monkeypatch.setattr(foe, "anchor_reach", None)
-    row = relock_rate.measure(relock_rate.jump_draw(98, "64qam", 256, 128))
-    anchored = [item for item in row["acquired"] if item["anchored"]]
-    assert len(anchored) == 1 and abs(anchored[0]["word_error"] - 8192) < 512 and row["wrong"] == 2
-    # with the bound the word is not anchored, and data comes late instead
-    monkeypatch.setattr(foe, "anchor_reach", foe.ANCHOR_REACH)
-    row = relock_rate.measure(relock_rate.jump_draw(98, "64qam", 256, 128))
-    assert not any(item["anchored"] for item in row["acquired"])
-    assert row["wrong"] == 0 and row["moved"] == 0 and row["late"]
+    row = relock_rate.measure(relock_rate.jump_draw(seed, "64qam", 256, 128, move=move))
+    assert row["beyond"] and row["acquired"][-1]["far"]
+    assert row["wrong"] == 0 and row["moved"] == 0
 
 
 def test_step_bound_drops_a_tracking_window_far_from_c():

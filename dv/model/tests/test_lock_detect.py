@@ -169,10 +169,8 @@ def test_departed_lanes_are_erased_and_restarted(monkeypatch):
     assert recovery_stress.one(5571, 8)[1]["wrong"]
 
     # the deletion of draw 2328 puts data under head pilots, and with the pair test of the head phase its lanes no
-    # longer reach the wrong segment, so the event is shown with every head summed over its four pilots, and without
-    # the anchored FOE word of the relock, which starts the lanes near the carrier
+    # longer reach the wrong segment, so the event is shown with every head summed over its four pilots
     monkeypatch.setattr(pll, "head_start", lambda x, y, freq: 0)
-    monkeypatch.setattr(foe, "anchor_relock", False)
     assert recovery_stress.one(2328, 8)[1]["wrong"]
 
 

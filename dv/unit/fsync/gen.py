@@ -281,11 +281,6 @@ def checked_word(mixed, coarse_angle, word, word_refined, far_angle, p):
     return None
 
 
-def within_reach(reference, far_angle, p):
-    # 3/4 of the alias limit around the refined word
-    return -3 * 2**17 <= signed(far_angle - reference * p, 20) < 3 * 2**17
-
-
 def relock_word(mixed, tracked, far_angle, p):
     # the old tracked word votes for m alone, and only from the inner half of its own interval
     quarter = -2**18 <= signed(far_angle - tracked * p, 20) < 2**18
@@ -316,11 +311,10 @@ class Foe:
         self.confirm = 0
         self.tracked_seed = None
         self.relock = None
-        self.anchor = None
-        self.anchored = 0
         self.retry = False
         self.missed = False
         self.kept = 0
+        self.far_refined = []
         self.dropped = 0
         self.far_step = False
         self.correction = 0
@@ -396,14 +390,6 @@ class Foe:
                 chosen = relock_word(mixed, self.relock[0], far_angle, p)
             if ready and chosen is None and self.retry:
                 chosen = refine(mixed, far_angle, p)
-            # a 16-QAM or 64-QAM acquisition without refinement takes the refined m where the tracked word of the old
-            # lock refines to the same word and both lie within 3/4 of the alias limit of it
-            anchored = self.far > 0 and not ready and self.frame_cfg["fmt"] != 0 and self.anchor is not None and \
-                self.anchor[1] == self.frame_cfg["seed"] and \
-                refine(self.anchor[0], far_angle, p) == refine(mixed, far_angle, p) and \
-                within_reach(mixed, far_angle, p) and within_reach(self.anchor[0], far_angle, p)
-            if anchored:
-                chosen = refine(mixed, far_angle, p)
             # a QPSK acquisition without refinement keeps the tracked word of the same seed near its m
             kept = self.far > 0 and not ready and self.frame_cfg["fmt"] == 0 and \
                 self.tracked_seed == self.frame_cfg["seed"] and abs(mixed - self.word) < KEEP_BOUND
@@ -411,8 +397,7 @@ class Foe:
                 mixed = self.word
             word, oor = clamp(chosen if chosen is not None else mixed)
             second = clamp(refine(mixed, far_angle, p))[0] if ready else 0
-            failed = ready and chosen is None
-            return True, word, oor, mixed, ready, 0, failed, chosen is not None, second, short, kept, anchored
+            return True, word, oor, mixed, ready, 0, ready and chosen is None, chosen is not None, second, short, kept
         # a tracking window far from c is dropped
         self.far_step = bool(self.tracked and self.track) and abs(signed(coarse_angle - self.coarse, 21)) >= STEP_BOUND
         if self.tracked and self.track and not self.far_step:
@@ -432,7 +417,7 @@ class Foe:
             target = chosen if refined and not failed else mixed
             word, oor = clamp(self.word + rnd(signed(target - self.word, 21), self.shift))
             second = clamp(refine(mixed, far_angle, p))[0] if failed else 0
-            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short, False, False
+            return False, word, oor, coarse, ready, age, failed, refined and not failed, second, short, False
         return None
 
     def step(self, beat, idle=0):
@@ -446,7 +431,6 @@ class Foe:
         # a hit takes the tracked word of the old lock as it was before this beat
         if beat["hit"]:
             relock = (self.word, self.tracked_seed) if self.tracked_seed is not None and self.word_refined else None
-            anchor = (self.word, self.tracked_seed) if self.tracked_seed is not None else None
 
         # correction for the lanes: the change that the next boundary makes with the result at hand
         if beat["eof"]:
@@ -455,8 +439,8 @@ class Foe:
         failed = False
         short = False
         if boundary and self.ready is not None and (self.ready[0] or self.tracked):
-            acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept, \
-                anchored = self.ready
+            acquired, new, oor, self.coarse, self.ready_flag, self.age, failed, refined, second, short, kept = \
+                self.ready
             if not acquired and not failed and self.shift > 0:
                 # a tracked superframe with a missed head leaves K as it was
                 if not self.missed:
@@ -464,14 +448,14 @@ class Foe:
             elif not kept:
                 self.tracked_seed = None
             self.kept += kept
-            self.anchored += anchored
+            if acquired and self.ready_far:
+                self.far_refined.append(refined)
             # a failed check leaves its own refined m as the second word of the next check
             self.word_refined = refined or failed
             self.confirm = second if failed else new
             self.retry = failed
             if self.ready_far:
                 self.relock = None
-                self.anchor = None
             delta = new - self.word
             word = new
             self.oor = oor
@@ -506,7 +490,6 @@ class Foe:
             self.far_step = False
         if beat["hit"]:
             self.relock = relock
-            self.anchor = anchor
             self.retry = False
             self.pending = True
             self.word_refined = False
@@ -1131,22 +1114,21 @@ def main():
         print("FAIL jump_shift0, jump_track_off: a tracked word was kept", kept)
         sys.exit(1)
 
-    # jump_late in 64-QAM, whose seven-head acquisition after the switch is not refined at P = 128 and takes the
-    # refined m where the tracked word of the old lock refines to the same word
-    anchor_cfg = dict(cfg, fmt=2)
+    # jump_late in 64-QAM, whose seven-head acquisition after the switch is not refined at P = 128 and takes m
+    unrefined_cfg = dict(cfg, fmt=2)
     rng_jump = np.random.default_rng(13)
-    sym = np.concatenate([data_only(anchor_cfg, rng_jump, lead)] + [superframe(anchor_cfg, rng_jump) for _ in range(8)],
-                         axis=1)
+    sym = np.concatenate([data_only(unrefined_cfg, rng_jump, lead)] +
+                         [superframe(unrefined_cfg, rng_jump) for _ in range(8)], axis=1)
     moved = cut + sf_symbols
     sym = np.delete(sym, np.s_[moved:moved + 13], axis=1)
     sym = channel(sym, rng_jump, 0.4e9, ESN0_BER3[2] + 3, 2)
     raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
     valid = gaps(rng_jump, raw.shape[1], 0.05)
-    events, foe = write_case(outdir, "jump_anchor", raw, valid, anchor_cfg)
-    print("jump_anchor", events, "anchored words %d, word %d, true %d" % (foe.anchored, foe.word,
-                                                                       round(0.4e9 * WORD_PER_HZ)))
-    if events["switches"] != 1 or foe.anchored != 1:
-        print("FAIL jump_anchor: expected one switch and one anchored acquisition")
+    events, foe = write_case(outdir, "jump_unrefined", raw, valid, unrefined_cfg)
+    print("jump_unrefined", events, "refined acquisitions with far products %s, word %d, true %d"
+          % (foe.far_refined, foe.word, round(0.4e9 * WORD_PER_HZ)))
+    if events["switches"] != 1 or len(foe.far_refined) < 2 or foe.far_refined[-1]:
+        print("FAIL jump_unrefined: expected one switch and an unrefined acquisition with far products after it")
         sys.exit(1)
 
     # jump_late with a gap of S_MAX cycles after the last tracked update, which clears K, and with the gap moved into
