@@ -2062,7 +2062,7 @@ These rows come from a review of the drift rule with the bit-accurate model alon
 Anchored word after a relock
 ----------------------------
 
-At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefined mixed word of seven heads, which transmitter skew had moved beyond the pull-in of the lanes, and data came later than three superframes. An unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED now takes the refined mixed word where the tracked word of the old lock refines to the same word and both lie within 3/4 of the alias limit of it (Anchored word in the lds_foe chapter). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The Anchored word section with its hardware paragraph, these rows and the rule in ``dv/model/bitacc/foe.py`` were later read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who ran ``dv/model/relock_rate.py`` with carrier moves at 0.15T and 0.2T. That review found RA1 (Review of the anchored word and the edge bound below). It did not read the RTL, and it ran the RTL only on ``top_directed8/jump_move_64qam`` and ``top_directed8/jump_reach_64qam``.
+At LANES = 8 with P = 128 a 64-QAM relock acquires its FOE word from the unrefined mixed word of seven heads, which transmitter skew can move beyond the pull-in of the lanes, and data then comes later than three superframes. A rule was built by which an unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED took the refined mixed word where the tracked word of the old lock refined to the same word and both lay within 3/4 of the alias limit of it (the anchored word). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The rule with its hardware paragraph, these rows and the rule in the bit-accurate model were later read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who ran ``dv/model/relock_rate.py`` with carrier moves at 0.15T and 0.2T. That review found RA1 (Review of the anchored word and the edge bound below), and the rule was withdrawn from the RTL, the bit-accurate model and the unit reference, so that the FOE behaves as it did before the rule. The lateness is listed in the known issues and described in the lds_foe chapter (Unrefined word at P = 128). The options ``--no-anchor``, ``--no-reach`` and ``--alias`` of ``relock_rate.py`` named in these rows and in RA1 left the script with the rule.
 
 .. list-table::
    :header-rows: 1
@@ -2074,24 +2074,24 @@ At LANES = 8 with P = 128 a 64-QAM relock acquired its FOE word from the unrefin
      - Fix
      - Covered by
    * - AN1
-     - Draw 10373 of the recovery stress at LANES = 8: 64-QAM at 25.5 dB, S = 256, a commit from P = 32 to P = 128, then a framing jump of 1,519 symbols that lds_fsync takes over by a switch. The seven-head mixed word after the switch lies 1,880 words above the 300 MHz offset, the 64-QAM lanes do not pull in, the departure, slip and pilot rules erase their output, and data comes 990 beats after the jump against 768, in the model and the RTL. Over 120 framing jumps in 64-QAM at S = 256 and P = 128 (``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --no-anchor``) 23 came late, and 4 of 60 in 16-QAM. The mixed word of such a window lay 1,631 words above the carrier on average, against 666 words at S = 512 (``--s 512``) and 42 words below it without skew (``--set '{"skew": 0.0}'``).
+     - Draw 10373 of the recovery stress at LANES = 8: 64-QAM at 25.5 dB, S = 256, a commit from P = 32 to P = 128, then a framing jump of 1,519 symbols that lds_fsync takes over by a switch. The seven-head mixed word after the switch lies 1,880 words above the 300 MHz offset, the 64-QAM lanes do not pull in, the departure, slip and pilot rules erase their output, and data comes 990 beats after the jump against 768, in the model and the RTL. Over 120 framing jumps in 64-QAM at S = 256 and P = 128 (``python3 dv/model/relock_rate.py --fmt 64qam --count 120``) 23 came late, and 4 of 60 in 16-QAM. The mixed word of such a window lay 1,631 words above the carrier on average, against 666 words at S = 512 (``--s 512``) and 42 words below it without skew (``--set '{"skew": 0.0}'``).
      - high
-     - The anchored word. With the bound of AN3 the 64-QAM and 16-QAM runs of 120 jumps bring 7 and 9 late (1 and 3 without the bound, 23 and 13 without the rule), and the draw brings data 478 beats after the jump. ``make stress FIRST=10000 COUNT=1000 LANES=8``, run in three parts before the bound, passes 998 draws, and the two late ones (10840 and 10860, QPSK at P = 64) are late without the rule as well. The anchor acted in 24 of these draws and changed the recovery time of draw 10373 alone. Over draws 11000 to 11199 it acted in 12 and changed none. With the bound, draws 10000 to 10999 (run in two parts) again pass 998 draws and fail 10840 and 10860 alone, and 25 of them hold an anchored acquisition. Draws 11000 to 11199 have not been repeated with the bound. Draw 2328 (64-QAM, S = 512, P = 128, a deletion) is anchored too, so ``test_departed_lanes_are_erased_and_restarted`` shows its departure fault with the anchor off. An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128.
-     - ``top_directed8/stress_jump_64qam`` (late without the rule in the model and the RTL), ``fsync/jump_anchor`` (fails on the RTL with the anchor held clear), ``test_unrefined_relock_in_64qam_takes_the_refined_word_where_the_old_tracked_word_agrees``, ``test_anchor_needs_16qam_or_64qam_the_same_seed_and_an_agreeing_word``, ``test_anchor_is_held_from_the_hit_across_an_acquisition_without_far_products``, ``dv/model/relock_rate.py``
+     - Open. A rule that refined the word around the old tracked word was built and withdrawn, because of RA1. With it and the bound of AN3 the 64-QAM and 16-QAM runs of 120 jumps brought 7 and 9 late (1 and 3 without the bound), and the draw brought data 478 beats after the jump. Without it 23 and 13 of 120 come late on the present model, as before the rule, and the draw brings data 990 beats after the jump (table of the lds_foe chapter, Unrefined word at P = 128). An inner-half test on the tracked word, as in the vote of v3, was weighed and not built, because the skew error of the tracked words at 0.1T (1,631 words on average) lies close to the inner-half bound of 2,048 words at P = 128. A coarse sum balanced against skew (AN3) would remove the cause. Listed in the known issues.
+     - ``top_directed8/stress_jump_64qam`` (late in the model and the RTL, a known issue), ``fsync/jump_unrefined`` (the unrefined word after the switch against the reference), ``test_unrefined_64qam_relock_comes_late_without_wrong_output``, ``dv/model/relock_rate.py``
    * - AN2
      - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS --no-reach``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and with the bound of AN3 in none of 7, 2 of 3 and none of 0. No draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM no anchored word lay off with moves of plus or minus 3,000, 5,000 and 8,192 words, 82 anchored draws without the bound and 43 with it, because its mixed word lies inside the alias limit.
      - medium
-     - None beyond the agreement with the mixed word and the bound of AN3. The agreement rejects every move that puts the old word on another alias than a mixed word inside the limit. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
+     - Withdrawn with the rule (AN1). Without it the acquisition takes the unrefined m, which the move does not put on another alias, and lanes that do not pull in are erased. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
      - Not covered (model runs only)
    * - AN3
      - A skew of 0.15T to 0.2T, S = 256 and P = 128. The mixed word of the relock window lies 3,435 words above the carrier on average in 64-QAM at 0.2T and 3,861 in 16-QAM, and m and v3 carry errors of the same sign, so both can lie beyond the alias limit and agree on the wrong alias. Without a bound on them the anchored word lay one alias off in 3 of 76 anchored 64-QAM draws and 7 of 66 16-QAM draws at 0.2T, and in 4 of 79 16-QAM draws at 0.15T, of 120 each (``relock_rate.py --set '{"skew": 0.2}' --no-reach``). In 64-QAM draw 98 at 0.2T the lanes started one alias off and two segments left wrong without erasure, where the design without the rule brought data late and left none. That is unflagged wrong output in place of late data.
      - high
-     - m and v3 must both lie within 3/4 of the alias limit of their common refined word (3,072 words at P = 128), so an anchored word one alias off needs both errors beyond 5,120 words. With the bound no anchored 64-QAM word lay off at 0.1T, 0.15T or 0.2T, two 16-QAM words did at 0.2T (draws 13 and 107, erased by the lock detector), and no run of 120 draws left a segment wrong or a moved slot unerased. The bound costs late draws (7, 43 and 79 of 120 in 64-QAM at 0.1T, 0.15T and 0.2T, against 1, 16 and 48 without it and 23, 75 and 105 without the rule, table of the lds_foe chapter). With every anchored word moved by one alias up or down (``--alias 1`` and ``--alias -1``, 30 draws at 0.2T) no draw left a wrong segment in 16-QAM or 64-QAM, with or without the bound. A coarse sum balanced against skew as it is against imbalance would remove the cause, and was not designed.
-     - ``top_directed8/jump_reach_64qam`` (draw 98, two wrong segments without the bound in the model), ``test_anchor_reach_removes_the_wrong_segments_of_an_aliased_64qam_word``, ``test_anchor_needs_m_and_the_old_word_within_three_quarters_of_the_alias_limit``, ``dv/model/relock_rate.py``
+     - The bound that m and v3 must both lie within 3/4 of the alias limit of their common refined word (3,072 words at P = 128) was built, and with it no anchored 64-QAM word lay off at 0.1T, 0.15T or 0.2T. It did not hold against a carrier move at the relock (RA1), and it was withdrawn with the rule (AN1). Without the rule no run of the lds_foe chapter leaves a segment wrong or a moved slot unerased, and 75 and 105 of 120 64-QAM jumps come late at 0.15T and 0.2T. A coarse sum balanced against skew as it is against imbalance would remove the cause, and was not designed.
+     - ``top_directed8/jump_reach_64qam`` (draw 98, which left two wrong segments with the rule and without the bound in the model, and leaves none without the rule), ``test_aliased_64qam_relock_at_02t_leaves_no_wrong_segment``, ``dv/model/relock_rate.py``
    * - AN4
      - A first lock at LANES = 8, S = 256 and P = 128 has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). Data came later than three superframes after the first input beat in 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (``relock_rate.py --first-lock``), with second words 2,359 to 2,534 words off in the late 16-QAM and 64-QAM draws. A framing jump inside the first tracked superframe of a lock, whose missed heads leave K clear, is not anchored either (draw 57 of the 64-QAM run of AN1).
      - medium
-     - Open, listed in the known issues.
+     - Open, listed in the known issues. On the model without the rule the same runs again bring 1, 3 and 4 first locks late, and the eleven-head second word of a first lock lay 1,295 words above the carrier on average in 64-QAM (the 1,011 words above are those of the eleven-head words after a jump that was hunted again).
      - Not covered (model runs only)
 
 Review of the ranked reference and the superframe-edge pilots
@@ -2147,7 +2147,7 @@ The ranked misfit reference of RD1 and the erasure of the sof head pilots of SH2
 Review of the anchored word and the edge bound
 ----------------------------------------------
 
-The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of the edge segments in the Drift section of the slip chapter (RD2) were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who did not read the RTL. The only RTL runs were ``top_directed8/jump_move_64qam``, which RA1 added, and ``top_directed8/jump_reach_64qam``, which passed. The conditions of the anchor, the load of A by a hit, its clear by every applied update with far products and the bound of 3/4 of the alias limit agree with ``prepare`` and ``run`` of ``dv/model/bitacc/foe.py``, and the three-bit test of the hardware paragraph selects exactly the interval of ``near``. QPSK, a change of SEED, a hit after a gap of S_MAX cycles, a relock inside the first tracked superframe, two hits before an acquisition with far products and a commit of S or P were followed through the rules and the model code, and they gave no fault beyond AN4. At LANES = 128 every acquisition window with far products holds far more than the 26 heads of the 16-QAM and 64-QAM gate at P = 128, so the rule cannot act there. These cases were read and not run. Two framing jumps one and two superframes apart, made by a wrapper of ``relock_rate.py`` on draws 0 to 59 of 64-QAM at 0.1T and 0.2T, gave 14 to 51 anchored acquisitions per run, none beyond the alias limit, and no wrong segment or moved slot with or without the rule. The 64-QAM row at 0.2T of the first table of the Anchored word section was run again with its command and gave its figures (79 late of 120, 36 anchored, no anchored word beyond the alias limit).
+The anchored word of the lds_foe chapter as it then stood (AN1 to AN4, since withdrawn) and the lower bound E of the edge segments in the Drift section of the slip chapter (RD2) were read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who did not read the RTL. The only RTL runs were ``top_directed8/jump_move_64qam``, which RA1 added, and ``top_directed8/jump_reach_64qam``, which passed. The conditions of the anchor, the load of A by a hit, its clear by every applied update with far products and the bound of 3/4 of the alias limit agree with ``prepare`` and ``run`` of ``dv/model/bitacc/foe.py``, and the three-bit test of the hardware paragraph selects exactly the interval of ``near``. QPSK, a change of SEED, a hit after a gap of S_MAX cycles, a relock inside the first tracked superframe, two hits before an acquisition with far products and a commit of S or P were followed through the rules and the model code, and they gave no fault beyond AN4. At LANES = 128 every acquisition window with far products holds far more than the 26 heads of the 16-QAM and 64-QAM gate at P = 128, so the rule cannot act there. These cases were read and not run. Two framing jumps one and two superframes apart, made by a wrapper of ``relock_rate.py`` on draws 0 to 59 of 64-QAM at 0.1T and 0.2T, gave 14 to 51 anchored acquisitions per run, none beyond the alias limit, and no wrong segment or moved slot with or without the rule. The 64-QAM row at 0.2T of the first table of the Anchored word section, since removed with the rule, was run again with its command and gave its figures (79 late of 120, 36 anchored, no anchored word beyond the alias limit).
 
 ``E = B - floor(B M / (8 P))`` agrees with ``misfit_bounds`` of ``dv/model/bitacc/slip.py``. The window of the lds_bps chapter is clipped for M/2 symbols at the start of a sub-block and M/2 - 1 at its end, so the expected share is lower by 1/(4 P) in segment 0 and higher by as much in segment N - 1, which explains part of the difference between the two in the table of the Drift section. The 0.1T columns of that table for M = 48 with P = 32 and for M = 16 with P = 128 were run again with its command and gave its figures. With ``BPS.NARROW`` clear, with ``BPS.B16`` set, and with both, the same two settings put the edge segments within 0.012 of the factor at 0.1T (0.805 to 0.823 against 0.812, and 0.978 to 0.991 against 0.984). The cost row at 25.58 dB and 0.1T was run again with its command and gave 86 added segments, 77 (53) of them with under 1/16 (2 %) of their bits wrong, in 71 sub-blocks, as in the table. In the same setting the edge bound raises the erasures of segments 0 and 7 from 0 and 7 to 6 and 15, against 10.8 on average for an inner segment. The segment counts per position, with the drift rule off, with E and with E = B, were taken by a wrapper of the model that is not kept in the repository. In the first superframe with a reference, which faces the raised R of RR3, neither bound added a segment in the runs of RE2.
 
@@ -2163,8 +2163,8 @@ The anchored word of the lds_foe chapter (AN1 to AN4) and the lower bound E of t
    * - RA1
      - 64-QAM, S = 256, P = 128 and a skew of 0.2T, with the carrier moved by -3,000 words (146 MHz) at a framing jump with the same SEED (KW4), draws 0 to 119 of ``python3 dv/model/relock_rate.py --fmt 64qam --count 120 --set '{"skew": 0.2}' --move -3000``. The tracked word of the old lock carries the skew error of its own windows, so after a move against the sign of that error v3 lies about 6,000 words above the new carrier, in the upper alias interval, and an m whose skew error exceeds 5,120 words agrees with it there. 11 draws were anchored, and 7 of their words lay one alias (8,192 words) above the carrier. In draw 108 m lies 5,882 words and v3 6,070 words above the carrier, the anchored word lies 8,188 words off, and two segments leave wrong without erasure. The same draw without the rule (``--no-anchor``) leaves no wrong segment, so the rule puts unflagged wrong output in place of late data (use case 6). With a move of -5,000 words 6 of 7 anchored words lay one alias off, and draw 29 left one segment wrong without erasure against none without the rule. With -2,000, -4,000 and -6,000 words 3 of 11, 4 of 5 and 5 of 6 lay off, without a wrong segment. At S = 512 and -3,000 words none of 16 anchored words in 60 draws lay off (``--s 512 --count 60``). In 16-QAM at 0.2T and -3,000 words 6 of 15 anchored words lay off, without a wrong segment, and in 64-QAM at 0.15T and -3,000 words none of 7 did. The moves of the Anchored word section and of AN2 were run at 0.1T only, where m lies 1,631 words above the carrier on average, against 3,435 words at 0.2T.
      - high
-     - Open. The rule gains little in these runs (104 late of 120 against 108 without it at -3,000 words, and 106 against 107 at -5,000). The m of the words one alias off lay 5,115 to 7,894 words above the carrier, so neither a bound on m of half the alias limit nor a tighter bound on both would refuse all of them. A coarse sum balanced against skew (AN3) would remove the cause. AN2, the Reacquisition section of the interface chapter, the residuals chapter and the known issue ``use_case_6/unrefined_p128`` name only late data after a carrier move at a relock and 16-QAM words one alias off.
-     - ``top_directed8/jump_move_64qam`` (draw 108 with the move at -3,000 words), which fails in the model and the RTL alike with segment 0 of lane 7 wrong without erasure in X (279 of 744 bits) and Y (324 of 744), and leaves no wrong segment in the model without the rule. It is listed in ``dv/known_issues.txt``. The other figures of this row are model runs only (the commands of this row, and ``--first 29 --count 1 --move -5000`` with and without ``--no-anchor``).
+     - Fixed by withdrawing the rule (AN1). Before that it gained little in these runs (104 late of 120 against 108 without it at -3,000 words, and 106 against 107 at -5,000). The m of the words one alias off lay 5,115 to 7,894 words above the carrier, so neither a bound on m of half the alias limit nor a tighter bound on both would have refused all of them. Without the rule the same runs bring 108 and 107 of 120 late and leave no segment wrong and no moved slot unerased.
+     - ``top_directed8/jump_move_64qam`` (draw 108 with the move at -3,000 words), which failed in the model and the RTL alike with the rule, with segment 0 of lane 7 wrong without erasure in X (279 of 744 bits) and Y (324 of 744), and passes without it. ``test_aliased_64qam_relock_at_02t_leaves_no_wrong_segment`` runs the same draw in the model. The other figures of this row are model runs only (the commands of this row).
    * - RE1
      - S = 256 and P = 128 (N = 2), M = 48 with ``BPS.NARROW`` set, 64-QAM at 25.58 dB and 0.1T, ``top128_track_64qam`` at LANES = 8 over 62 superframes with case seeds 11, 101 and 401. Both segments are edge segments, so R is formed from edge sums alone and already carries the clipped window, and E lowers it once more. Where the ratio decides, each segment then drifts by its misfit at 27/20 (1 - M / (8 P)) of its own mean, 1.29 at M = 48, where an inner segment of a longer sub-block faces 1.35 of the reference mean. The drift rule adds 55 of 5,664 segments with E against 50 with E = B, and 4 against 3 without skew. No wrong segment is left with either.
      - low

@@ -648,7 +648,7 @@ A reset in mid-traffic loses every superframe in flight without output. Reacquis
 Reacquisition
 -------------
 
-The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal (the first input beat whose symbols all carry the signal), and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. The hunt fails when no candidate of that superframe passes, or when a false hit for a candidate that starts in the (h0 - 3) S / LANES - 3 input beats before it holds verify while the true hit comes. A loss of signal upstream can deliver all-zero input or low-level noise. A candidate with a head in zeros never passes, and one with heads in noise passes only when every head carries a tenth of the head energy, which no false candidate around a return of the signal did in the model runs of the fsync chapter (Hunt). Only false hits on signal therefore count, after a loss delivered as zeros or as noise alike. They come with a probability of about 1.3e-3 per reacquisition at LANES = 128 and S = 256 with P = 128 (fsync chapter, Reacquisition). A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound. The check after a failure never fails, so this costs one superframe and no more. After a relock without a change of SEED, the refined tracked word of the old lock, where there is one, takes part in the check, which then fails only where the mixed estimate of the window is aliased or the carrier has moved. In QPSK, a relock whose hit comes after the close beat of its superframe (lds_foe chapter), as the hit of every switch of lds_fsync does at LANES = 8, keeps the tracked FOE word of the old lock when the SEED has not changed and the mixed word of the relock lies within 24,576 words of it (Kept word in the lds_foe chapter). A lock after a hunt never keeps it, because its hit comes before the last close beat of the hunted superframe, and neither does any other relock whose hit comes before the close beat. A carrier that moves by 0.4 to 1.2 GHz at a relock that keeps the word starts the lanes of the first superframe after the lock from the old word. Its lost lanes restart in the next superframe from the target of a window that also holds the heads of the acquisition (Carried acquisition window in the lds_foe chapter), and data can still come later than the bound when that target lies beyond the pull-in of the lanes or the step bound of the lds_foe chapter drops that window (``top_directed8/insert_move_qpsk`` brings data in time). In 16-QAM and 64-QAM at LANES = 8 with P = 128 the word acquired at the end of the first superframe after a lock is not refined, and transmitter skew leaves it with an error that is fixed for a given SEED, S and P and can lie beyond the pull-in of the 64-QAM lanes. A relock with the same SEED whose hit finds a tracked word of the old lock takes the word refined from its window where that tracked word refines to the same word and both lie within 3/4 of the alias limit of it (Anchored word in the lds_foe chapter). Data can still come later than the bound after a first lock, after a relock whose old lock had no tracked word yet, after a carrier move at the relock, or where the mixed word or the tracked word lies outside that bound. The lds_foe chapter gives the measured rates, which at S = 256 and a skew of 0.1T are 7 in 120 framing jumps in 64-QAM and 9 in 120 in 16-QAM, and 1 in 60 and 3 in 40 first locks, and which are higher at 0.15T and 0.2T. The miss count (Erasure) erases the first superframe with data whole when max(2, LANES/8) or more of its heads miss without confirmation, at about the rate it has on clean traffic (4.2e-4 per superframe in QPSK at the acceptance SNR, LANES = 8 and N of 4 or less, and 1.8e-3 at LANES = 16). Data then follows one superframe later than the bound, and a check of the bound reports a late reacquisition.
+The block has reacquired when a superframe leaves that is not wholly erased. After a reset, a loss of lock or a return of the signal, that superframe starts less than three superframes (3 S input beats) after the later of these input beats: the first beat of restored signal (the first input beat whose symbols all carry the signal), and the beat with which the old lock was dropped (``lock_lost``), or the first beat after the reset. The hunted superframe is not output, the next one is the first after lock and leaves wholly erased, and the one after it carries data. This holds whenever ``(h0 + K - 1) S / LANES + 8 < S``, with h0 = max(4, 3 + ceil(12 LANES / S)), which is true at the reset values of SYNC for both S at LANES = 8 and 128, provided the hunt of the first superframe after that beat succeeds and at most one of its verifying checks misses at K up to 7, and none at K of 8 or more. The hunt fails when no candidate of that superframe passes, or when a false hit for a candidate that starts in the (h0 - 3) S / LANES - 3 input beats before it holds verify while the true hit comes. A loss of signal upstream can deliver all-zero input or low-level noise. A candidate with a head in zeros never passes, and one with heads in noise passes only when every head carries a tenth of the head energy, which no false candidate around a return of the signal did in the model runs of the fsync chapter (Hunt). Only false hits on signal therefore count, after a loss delivered as zeros or as noise alike. They come with a probability of about 1.3e-3 per reacquisition at LANES = 128 and S = 256 with P = 128 (fsync chapter, Reacquisition). A lock needs K consecutive matching heads, or K + 1 after one miss (at K up to 7), and a second miss drops the framing. When one miss carries the verify past the hunted superframe (at LANES = 8), fsync starts the next superframe while it still verifies, and that superframe is the first after lock as usual. When the FOE word acquired at the end of the first superframe after the lock fails the agreement check of the lds_foe chapter, the next superframe is erased as well, and data follows one superframe later than the bound. The check after a failure never fails, so this costs one superframe and no more. After a relock without a change of SEED, the refined tracked word of the old lock, where there is one, takes part in the check, which then fails only where the mixed estimate of the window is aliased or the carrier has moved. In QPSK, a relock whose hit comes after the close beat of its superframe (lds_foe chapter), as the hit of every switch of lds_fsync does at LANES = 8, keeps the tracked FOE word of the old lock when the SEED has not changed and the mixed word of the relock lies within 24,576 words of it (Kept word in the lds_foe chapter). A lock after a hunt never keeps it, because its hit comes before the last close beat of the hunted superframe, and neither does any other relock whose hit comes before the close beat. A carrier that moves by 0.4 to 1.2 GHz at a relock that keeps the word starts the lanes of the first superframe after the lock from the old word. Its lost lanes restart in the next superframe from the target of a window that also holds the heads of the acquisition (Carried acquisition window in the lds_foe chapter), and data can still come later than the bound when that target lies beyond the pull-in of the lanes or the step bound of the lds_foe chapter drops that window (``top_directed8/insert_move_qpsk`` brings data in time). In 16-QAM and 64-QAM at LANES = 8 with P = 128 the word acquired at the end of the first superframe after a lock is not refined, and transmitter skew leaves it with an error that is fixed for a given SEED, S and P and can lie beyond the pull-in of the 64-QAM lanes. Where it does, the lanes stay lost and their output is erased, and data comes later than the bound, after a relock or a first lock alike (Unrefined word at P = 128 in the lds_foe chapter). The measured rates at S = 256 and a skew of 0.1T are 23 in 120 framing jumps in 64-QAM and 13 in 120 in 16-QAM, and 1 in 60 and 3 in 40 first locks, and they are higher at 0.15T and 0.2T. The miss count (Erasure) erases the first superframe with data whole when max(2, LANES/8) or more of its heads miss without confirmation, at about the rate it has on clean traffic (4.2e-4 per superframe in QPSK at the acceptance SNR, LANES = 8 and N of 4 or less, and 1.8e-3 at LANES = 16). Data then follows one superframe later than the bound, and a check of the bound reports a late reacquisition.
 
 The same bound holds from a transmitter change while the old framing is still locked, such as a symbol deletion, a framing jump or a new SEED whose superframes start elsewhere. The change is counted from the first input beat from which the input follows the new framing with the SEED, S and P of the active bank. While locked, fsync keeps hunting and verifies a new framing beside the locked one, and it takes the new framing over as soon as that framing has K consecutive matching heads (K + 1 after one miss) and the old one has an excess of three misses. A new framing with one miss that is still short of its lock at the end of its first superframe is taken over into verify at that point, under the same condition on the old one. As for any reacquisition, the hunt of the first new superframe must succeed and at most one of its checks may miss (none at K of 8 or more). The candidate slot must also be free when the new framing is found. A false candidate holds it at a given beat with a probability of about 5.6e-4 at LANES = 8 and 1.9e-3 at LANES = 128 (fsync chapter). At LANES = 8 at most two of the first seven old heads after the change may match by chance, and at LANES = 128 the chance matches do not matter. Such a takeover pulses ``lock_lost``, and ``lock_gained`` with the lock, and abandons the superframe in progress. The fsync chapter gives the timing and the probabilities.
 

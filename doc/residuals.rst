@@ -46,7 +46,7 @@ The rules of a verify with one miss and of a candidate framing while locked have
 
 At LANES = 8 in QPSK about one second FOE word after a lock in eleven lies more than 8,192 words off (lds_foe chapter, Reacquisition at LANES = 8), and with P = 128 no tracking update is refined, so up to about 6,000 words of skew error stay at a skew of 0.2T. The lanes of such a lock are erased until they pull in or restart.
 
-In 16-QAM and 64-QAM at LANES = 8 with P = 128 the word of a lock is not refined either, and transmitter skew leaves it with an error of about 1,000 to 1,600 words at 0.1T for SEED 0x7FFF and S = 256, beyond the pull-in of the 64-QAM lanes. A relock with the same SEED takes the anchored word of the lds_foe chapter where the tracked word of the old lock agrees, and data then comes in time. A first lock, a relock inside the first tracked superframe of the old lock, a carrier move at the relock and a mixed or tracked word outside 3/4 of the alias limit still bring data late at the rates of the Anchored word section of the lds_foe chapter (1 of 60 first locks and 7 of 120 framing jumps in 64-QAM at S = 256, ``python3 dv/model/relock_rate.py``). At 0.2T a 16-QAM anchored word can lie one alias off (design review AN2 and AN3).
+In 16-QAM and 64-QAM at LANES = 8 with P = 128 the word of a lock is not refined either, and transmitter skew leaves it with an error of about 1,000 to 1,600 words at 0.1T for SEED 0x7FFF and S = 256, beyond the pull-in of the 64-QAM lanes. The lanes of such a lock are erased until tracking has moved the word, and data then comes later than three superframes after 23 of 120 framing jumps and 1 of 60 first locks in 64-QAM at S = 256 (Unrefined word at P = 128 in the lds_foe chapter, ``python3 dv/model/relock_rate.py``).
 
 When the first superframe after a lock is dropped and its flag passes to the next accepted superframe, that superframe starts from the correction at its own end, which is a tracking step rather than the acquisition correction. After any drop the seed also misses the FOE change of the dropped superframe, 43 MHz of seed error in the model with a commit of M after a lock (design review SB2). Both are erased or tracked out in ``top_directed8/drop_first`` and ``top_modes8/m_after_lock``, and neither was measured beyond these cases.
 

@@ -54,8 +54,8 @@ Features
    * - Kept FOE word after a switch, its clear by a long gap and the missed-head rule, and the carried acquisition window (lds_foe chapter)
      - ``fsync`` (``jump_locked``, ``jump_late``, ``jump_shift0``, ``jump_track_off``, ``jump_gap``, ``jump_miss``, ``seed_locked``, and every switch for the carried window), ``top_directed8/stress_insert_qpsk``, ``top_directed8/insert_move_qpsk``, ``test_bitacc_foe.py``
      - ``-``
-   * - Anchored FOE word of an unrefined 16-QAM or 64-QAM relock (lds_foe chapter)
-     - ``fsync/jump_anchor``, ``top_directed8/stress_jump_64qam``, ``top_directed8/jump_reach_64qam`` (the bound on m and the old tracked word), ``top_directed8/jump_move_64qam`` (a carrier move at the relock at 0.2T, a known issue), ``test_bitacc_foe.py``, ``dv/model/relock_rate.py`` (model run outside CI)
+   * - Unrefined FOE word of a 16-QAM or 64-QAM relock at P = 128, late data without wrong output (lds_foe chapter)
+     - ``fsync/jump_unrefined``, ``top_directed8/stress_jump_64qam`` (late, a known issue), ``top_directed8/jump_reach_64qam`` and ``top_directed8/jump_move_64qam`` (a word beyond the alias limit at 0.2T, the second after a carrier move at the relock), ``test_bitacc_foe.py``, ``dv/model/relock_rate.py`` (model run outside CI)
      - ``-``
    * - First superframe after a lock blanked at the demap output
      - ``demap`` (``qam16``, ``edge``), ``top_directed8/relock`` (blanking check), every ``top_directed8`` case against the model

@@ -202,9 +202,9 @@ which is the word nearest to v whose phase over P symbols is F. rnd adds half an
 Word updates
 ------------
 
-lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, sets D when K and V are both set and clears it otherwise, and sets a flag A when K is set and clears it otherwise (see Anchored word). Every applied update whose copy holds far products clears D and A. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. The check of an update reads D and E as they were before that update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
+lds_foe holds the word w (18 bits), which de-rotates and is reported, and the coarse word c (20 bits), which is not limited. It also holds a flag R, set when c is safe as the reference of a refinement, an age count of the tracked updates since the last acquisition, saturated at 2^16, the second word of the agreement check, an 18-bit word v2 with a flag V, and a flag K with a copy of SEED (see Kept word). All reset to 0. V is cleared by every hit and set by every applied update that took a refined target (v2 = w) or failed its check (v2 = clamp(refine(m)) of that update), and cleared by every other applied update. For the check after a relock lds_foe also holds an 18-bit word v3 with a flag D and a copy of SEED, and a flag E. A hit loads v3 with w and the copy with the SEED copy of K, and sets D when K and V are both set and clears it otherwise. Every applied update whose copy holds far products clears D. E is set by every applied update that fails its check and cleared by every other applied update and by every hit. The check of an update reads D and E as they were before that update. A hit makes an acquisition pending. A superframe is tracked when its beat 0 carried sof and no hit or abandon came after it. FOE.TRACK, SHIFT, the format and P of an update come from the header of the superframe that ends at the boundary. A window with far products always belongs to such a superframe, and without far products no refinement is used, so the header of the hunted superframe is never needed. At every boundary beat, with A_c, F, H and J from the latest copy made since the last boundary or hit, one rule applies:
 
-- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes or when the acquisition is anchored (see Anchored word), else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
+- **Acquisition.** If an acquisition is pending and a copy with at least one head exists, R is set when ``J >= 1`` and ``H G >= P^2`` and cleared otherwise, and the age is set to 0. An acquisition that keeps the word (see Kept word) leaves w unchanged and sets ``c = w``. Any other sets ``c = m``, and ``w = clamp(refine(m))`` when R is set and the agreement check passes, else ``w = clamp(m)``. G is 80 for QPSK and 640 for 16-QAM and 64-QAM.
 - **Tracking.** Else, if the superframe that ends was tracked, FOE.TRACK is set, a copy with at least one head exists and ``|A_c - c| < 32768`` (see Step bound), then in this order: ``c = c + rnd(wrap(A_c - c, 21), SHIFT)``, the age is incremented, ``R = R' and (R or age >= 2^(SHIFT+1))`` with ``R'`` true when ``(2^(SHIFT+1) - 1) H G >= P^2``, ``T = refine(c)`` when R is set, ``J >= 1``, ``1024 H >= P^2`` and, with SHIFT = 0, the agreement check passes, else ``T = m``, and ``w = clamp(w + rnd(wrap(T - w, 21), SHIFT))``. All use the new values of c, R and the age.
 - **Otherwise** c, w, R and the age are unchanged.
 
@@ -240,7 +240,7 @@ Some consequences of the gates:
 
 An acquisition stays pending until the boundary that ends a tracked superframe, where it applies for the last time unless its agreement check fails (see Agreement check below). A lock made inside the hunted superframe therefore sets the words twice: at the start of the first superframe after lock from the heads since the hit (four at LANES = 8, S = 512), without far products, and at its end from those heads together with the heads of that superframe (twelve at LANES = 8 and 238 at LANES = 128, S = 512), with the far products of that superframe only (eight and 116). The first superframe after lock is erased at the output, so the first word that reaches unerased output is the second one. Tracking then follows at the rate set by SHIFT, and its first update also sums the heads of the last acquisition (Carried acquisition window).
 
-A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). At P = 128 the window is not refined in any format, and in 16-QAM and 64-QAM it is refined around the tracked word of the old lock where that word agrees (see Anchored word). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,468 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
+A lock made by a switch of lds_fsync (a candidate framing that replaces a held lock) comes at LANES = 8 after the close beat of its superframe. Its hit clears the window, the first superframe after lock keeps the old word, and at its end the acquisition replaces the tracked word by the word of that superframe's heads up to its close beat, seven at S = 256 and eight at S = 512, without a refinement in QPSK, so it is m unless the tracked word is kept (see Kept word). At P = 128 the window is not refined in any format (see Unrefined word at P = 128). In QPSK this m has about sqrt(12 / 7) times the noise of the twelve-head second word. ``dv/unit/fsync`` holds the word of the first superframe with data in case ``jump_locked`` to 8,000 words of the true offset, the pull-in bound of the Reacquisition at LANES = 8 section. That word is the kept tracked word, 4,468 words off, where m would have been 1,370 words off. At LANES = 128 the switch comes early in the superframe and the window is as long as after a verify.
 
 ``clamp(v)`` limits v to -40960 to 40960. ``out_of_range`` is set by an update that limits w and cleared by an update that does not. The new words are the words of the boundary beat itself.
 
@@ -334,149 +334,82 @@ Draw 1021 stays late without the keep, because both its acquisition m and the ca
 
 Over the 101 draws among draws 1000 to 1299 of the recovery stress at LANES = 8 that carry QPSK (``python3 dv/model/recovery_stress.py --check --lanes 8 --first N --count C``), 143 first tracking updates after an acquisition carried its window. Their targets lay 3,183 words rms from the 300 MHz offset of the stress (the tone counted as error), and 2 of them beyond 8,192 words, against 5,321 words rms and 15 beyond 8,192 for the same updates without the carried window. No verdict and no recovery time of those draws changed, and the same 17 acquisitions kept the word. The segments erased in steady state went from 1,154 to 1,188 of 27,840, with eight draws changing by -12 to +25 segments, because every later word takes another path. The draws of the other formats are not changed by the rule.
 
-Anchored word
-~~~~~~~~~~~~~
+Unrefined word at P = 128
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At LANES = 8 with P = 128 no window of one superframe passes the acquisition gate, so a relock acquires the unrefined m of seven or eight heads, or eleven after a hunt. Transmitter skew mixes each head pilot with its neighbours, and because the pilot pattern repeats in every superframe this leaves m with an error that is fixed for a given SEED, S and P. With SEED 0x7FFF, S = 256 and a skew of 0.1T the seven-head m lay 1,631 words above the carrier on average (997 words standard deviation), 3,435 words above it at 0.2T and 42 words below it without skew. At S = 512 the eight-head m lay 666 words above it. These are the windows after a framing jump in the runs of the first table below without the rule. The 64-QAM lanes pull in from about 35 MHz (720 words), so after a framing jump at S = 256 they stayed lost until tracking had moved the word, and data came later than the reacquisition bound of the interface chapter.
+At LANES = 8 with P = 128 no window of one superframe passes the acquisition gate, so a relock acquires the unrefined m of seven heads at S = 256 or eight at S = 512, and a first lock the unrefined second word of eleven heads. Transmitter skew mixes each head pilot with its neighbours, and because the pilot pattern repeats in every superframe this leaves m with an error that is fixed for a given SEED, S and P and is not averaged out by more heads of the same pattern. With SEED 0x7FFF, S = 256 and a skew of 0.1T the seven-head m after a framing jump lay 1,631 words above the carrier on average in 64-QAM (997 words standard deviation) and 1,686 words in 16-QAM, 3,399 words above it in 64-QAM at 0.2T and 42 words below it in 64-QAM without skew. At S = 512 the eight-head m lay 666 words above it, and in 64-QAM at 0.1T the eleven-head second word lay 1,295 words above it on average after a first lock and 1,011 words after a jump that was hunted again. The 64-QAM lanes pull in from about 35 MHz (720 words). Where m lies beyond that, the lanes stay lost, their output is erased by the departure, slip and pilot rules (and by the lock detector in 16-QAM), and data comes only when tracking has moved the word. At S = 256 that is later than the reacquisition bound of the interface chapter in part of the relocks (table below). No wrong segment results, because the lanes that do not pull in are erased. Tracking cannot refine at P = 128 either (see the gates above), so the word approaches the carrier by 2^-SHIFT of the distance per superframe.
 
-An acquisition is anchored when all of the following hold:
-
-- the superframe that ends is 16-QAM or 64-QAM,
-- the copy holds far products and fails the acquisition gate (``J >= 1`` and ``H G < P^2``),
-- A is set and the SEED copy of v3 equals the SEED of the superframe that ends,
-- ``refine(v3)`` equals ``refine(m)``,
-- m and v3 both lie within 3/4 of the alias limit of that word, that is, ``wrap(F - (x << log2 P), 20)`` lies in [-3 x 2^17, 3 x 2^17) for x = m and for x = v3 (3,072 words at P = 128).
-
-An anchored acquisition sets ``c = m`` and ``w = clamp(refine(m))``. It is not checked, it sets V like any update with a refined target, and it clears K like any acquisition that does not keep the word. Its ``foe_pll_correction`` and ``foe_pll_window`` are the refined word less the old word, so the lanes of the first superframe after the lock start from the refined word.
-
-A hit sets A when K is set, so v3 is then a tracked word of the copied SEED. A does not need V, because at P = 128 no tracked word is refined at LANES = 8. Every applied update whose copy holds far products clears A, so only the first acquisition with far products after the hit can be anchored. The acquisition without far products at the start of the first superframe after a hunted lock leaves A set, and the acquisition at its end uses it. A long gap clears K before the hit, and then A stays clear.
-
-The refined word is the carrier word whenever m lies within the alias limit of the carrier (4,096 words at P = 128), whatever its skew error. The tracked word only decides that m lies on the right alias. A framing jump, an insertion or a deletion leaves the carrier where it was, and the tracked word then lies within its own error of it. The tracked windows at P = 128 hold the heads of the same sub-blocks as the acquisition window and carry the same kind of error, so the tracked word often lies in the outer half of its interval, and the anchor does not test the inner half as the vote of v3 in the agreement check does. An anchored word lies a whole alias (8,192 words at P = 128) off when m lies beyond the alias limit and v3 lies on the same wrong alias. Because m and v3 carry errors of the same sign, their agreement says little where m lies near the alias limit, so the anchor also needs both to lie within 3/4 of the limit of the common word. An anchored word one alias off then needs both errors beyond 5/4 of the alias limit (5,120 words at P = 128), or a carrier that moves at a relock with the same SEED (design review KW4). A move is followed exactly as long as v3 stays inside the alias interval of the new carrier, because the anchored word is the refined m of the new window.
-
-In QPSK the seven-head m has about 5,900 words of noise, so m and v3 would often lie on the same wrong alias, and the kept word (Kept word) applies instead. At P = 32 and 64 a 16-QAM or 64-QAM window of seven or more heads passes the acquisition gate, so an anchor there needs a window that lost heads to the step test.
-
-The rule adds the flag A to lds_foe. The word v3, its SEED copy and the refinement of v3 already serve the agreement check, and the comparison of ``refine(v3)`` with ``refine(m)`` is the one the vote of v3 uses. The bound reads the top three bits of the two phase differences that the refinements of m and v3 already form, which must be neither 011 nor 100, and is registered with A in the stage before the decision. The decision is made in the cycle that selects the target and adds no cycle.
-
-The table gives framing jumps of the recovery stress at LANES = 8 with the format, S and P fixed, on draws 0 to N - 1 (``python3 dv/model/relock_rate.py --fmt FMT --s S --count N``, with ``--set '{"skew": X}'`` for another skew, ``--no-anchor`` without the anchor and ``--no-reach`` without the bound on m and v3). The jump comes in the fourth superframe, and the impairment set of the stress has a skew of 0.1T. A draw counts as late when its first superframe with data enters 3 S input beats or more after the jump. A segment counts as wrong when more than a quarter of its bits are wrong without erasure. Only the 64-QAM run at 0.2T without the bound left a segment wrong (draw 98, two segments), and no run left a moved slot unerased.
+The table gives framing jumps and first locks of the recovery stress at LANES = 8 with the format, S and P fixed, on draws 0 to N - 1 (``python3 dv/model/relock_rate.py --fmt FMT --s S --count N``, with ``--set '{"skew": X}'`` for another skew and ``--first-lock`` for a first lock without an event). The jump comes in the fourth superframe, and the impairment set of the stress has a skew of 0.1T. A jump counts as late when its first superframe with data enters 3 S input beats or more after the jump, and a first lock when it enters 3 S input beats or more after the first input beat. A segment counts as wrong when more than a quarter of its bits are wrong without erasure. No run of the table left a segment wrong or a moved slot unerased.
 
 .. list-table::
    :header-rows: 1
 
-   * - Format, S, skew
+   * - Event
+     - Format, S, skew
      - Draws
-     - Late without the anchor
-     - Late without / with the bound
-     - Draws anchored without / with the bound
-     - Anchored words beyond the alias limit without / with the bound
-   * - 64-QAM, 256, 0.1T
+     - Late
+   * - Framing jump
+     - 64-QAM, 256, 0.1T
      - 120
      - 23
-     - 1 / 7
-     - 105 / 98
-     - 0 / 0
-   * - 16-QAM, 256, 0.1T
+   * - Framing jump
+     - 16-QAM, 256, 0.1T
      - 120
      - 13
-     - 3 / 9
-     - 90 / 67
-     - 0 / 0
-   * - QPSK, 256, 0.1T
+   * - Framing jump
+     - QPSK, 256, 0.1T
      - 60
      - 6
-     - 6 / 6
-     - 0 / 0
-     - 0 / 0
-   * - 64-QAM, 512, 0.1T
+   * - Framing jump
+     - 64-QAM, 512, 0.1T
      - 40
      - 0
-     - 0 / 0
-     - 35 / 35
-     - 0 / 0
-   * - 16-QAM, 512, 0.1T
+   * - Framing jump
+     - 16-QAM, 512, 0.1T
      - 40
      - 0
-     - 0 / 0
-     - 32 / 28
-     - 0 / 0
-   * - 64-QAM, 256, no skew
+   * - Framing jump
+     - 64-QAM, 256, no skew
      - 40
      - 0
-     - 0 / 0
-     - 36 / 36
-     - 0 / 0
-   * - 64-QAM, 256, 0.15T
+   * - Framing jump
+     - 64-QAM, 256, 0.15T
      - 120
      - 75
-     - 16 / 43
-     - 96 / 67
-     - 0 / 0
-   * - 16-QAM, 256, 0.15T
+   * - Framing jump
+     - 16-QAM, 256, 0.15T
      - 120
      - 41
-     - 17 / 25
-     - 79 / 53
-     - 4 / 0
-   * - 64-QAM, 256, 0.2T
+   * - Framing jump
+     - 64-QAM, 256, 0.2T
      - 120
      - 105
-     - 48 / 79
-     - 76 / 36
-     - 3 / 0
-   * - 16-QAM, 256, 0.2T
+   * - Framing jump
+     - 16-QAM, 256, 0.2T
      - 120
      - 60
-     - 38 / 45
-     - 66 / 38
-     - 7 / 2
+   * - Framing jump, carrier move of -3,000 words (``--move -3000``)
+     - 64-QAM, 256, 0.2T
+     - 120
+     - 108
+   * - Framing jump, carrier move of -5,000 words (``--move -5000``)
+     - 64-QAM, 256, 0.2T
+     - 120
+     - 107
+   * - First lock
+     - 64-QAM, 256, 0.1T
+     - 60
+     - 1
+   * - First lock
+     - 16-QAM, 256, 0.1T
+     - 40
+     - 3
+   * - First lock
+     - QPSK, 256, 0.1T
+     - 40
+     - 4
 
-At 0.1T the anchored words lay 71 words rms and at most 189 words from the carrier in 64-QAM, and 90 and 195 words in 16-QAM. Of the seven late 64-QAM draws, draw 57 jumps inside the first tracked superframe after the lock, whose missed heads leave K clear, so no word is anchored. In the six others (23, 34, 40, 51, 69 and 87) m lay 2,125 to 4,036 words above the carrier, and m or v3 lay outside the bound. The nine late 16-QAM draws are draws 23, 79 and 97, whose m lay 4,833 to 6,093 words above the carrier and refined to the next alias, so v3 did not agree, and six draws that the bound left unanchored. The late QPSK draws are the tail of the Reacquisition at LANES = 8 section.
-
-Without the bound, a skew of 0.15T or more puts the skew error of m near the alias limit, and the anchored word then lay one alias above the carrier in the draws counted in the last column. In 64-QAM draw 98 at 0.2T (m 4,360 words above the carrier) the lanes started one alias off and two segments left wrong without erasure, while the same draw without the anchor brought data late with every wrong segment erased. The bound leaves such a word only where both m and v3 lie more than 5,120 words off. With it no anchored 64-QAM word lay off, and the two 16-QAM words that did (draws 13 and 107 at 0.2T) left no wrong segment, because the lock detector of the lds_pll chapter is on in 16-QAM at P = 128. The bound costs late draws, most at 0.15T, where m often lies between 3,072 and 4,096 words above the carrier. A bound on m alone, estimated from the draws with and without the anchor, would have left 6 of 120 draws late at 0.1T and 36 at 0.15T in 64-QAM, and five 16-QAM words one alias off at 0.2T against two. It was not built.
-
-The carrier moves of the next table were made at the jump with the same SEED (``--move WORDS``), 40 draws each at S = 256 and 0.1T. No run left a segment wrong or a moved slot unerased.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Move (words)
-     - 64-QAM late without the anchor / without the bound / with it
-     - 64-QAM anchored, beyond the limit, without / with the bound
-     - 16-QAM late without / with the bound
-     - 16-QAM anchored, beyond the limit, without / with the bound
-   * - 3,000
-     - 8 / 1 / 1
-     - 36, 0 / 34, 0
-     - 3 / 3
-     - 28, 0 / 22, 0
-   * - -3,000
-     - 9 / 5 / 9
-     - 18, 0 / 4, 0
-     - 3 / 4
-     - 18, 1 / 7, 0
-   * - 5,000
-     - 5 / 2 / 4
-     - 27, 0 / 5, 0
-     - 8 / 9
-     - 15, 0 / 7, 0
-   * - -5,000
-     - 7 / 7 / 7
-     - 1, 0 / 0, 0
-     - 4 / 4
-     - 5, 3 / 3, 2
-   * - 8,192
-     - 6 / 6 / 6
-     - 0, 0 / 0, 0
-     - 4 / 4
-     - 2, 0 / 0, 0
-   * - -8,192
-     - 10 / 10 / 10
-     - 0, 0 / 0, 0
-     - 4 / 5
-     - 1, 1 / 0, 0
-
-An anchored word one alias off starts the lanes exactly one alias from the carrier, which the pilots, P symbols apart, cannot see. With every anchored word moved up by one alias (``--alias 1``, 30 draws of 64-QAM at 0.1T), two draws left one segment each wrong without erasure, and with the move down (``--alias -1``) none did. In 16-QAM at P = 128 the lock detector of the lds_pll chapter is on, and 30 draws with ``--alias 1`` and 30 with ``--alias -1`` (22 anchored draws each, without the bound) left no wrong segment. At 0.2T no draw left a wrong segment with either move, in 64-QAM (19 anchored draws of 30 without the bound and 12 with it) or in 16-QAM (17 anchored draws without the bound and 10 with it). These risks are rows AN2 and AN3 of the design review.
-
-A first lock has no tracked word, and its second word of eleven heads carries the same kind of skew error (1,011 words on average in 64-QAM at 0.1T). With ``--first-lock`` at S = 256 and 0.1T, data came later than three superframes after the first input beat in 1 of 60 draws in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK (design review AN4).
+In 64-QAM at 0.1T the late jumps acquired words 2,053 to 4,036 words above the carrier, while the jumps in time acquired words at most 2,880 words off, 8 of them more than 2,000 words off. In 16-QAM the late words lay 2,047 to 6,093 words off, and words up to 5,438 words off still came in time. In QPSK the kept word of the Kept word section applies after a jump, and the late QPSK draws are the tail of the Reacquisition at LANES = 8 section. A 64-QAM or 16-QAM relock that takes a refined word there would need a reference other than m, and the tracked word of the old lock carries the same kind of skew error. A rule that refined m around that word was built and withdrawn, because at a skew of 0.2T with a carrier move at a relock with the same SEED both words lay on the alias above the carrier and the refined word started the lanes one alias off, with segments left wrong without erasure (``top_directed8/jump_move_64qam``, design review RA1). A coarse sum balanced against skew as it is against imbalance would remove the cause, and has not been designed. The lateness is listed in the known issues.
 
 Agreement check
 ~~~~~~~~~~~~~~~
@@ -799,7 +732,7 @@ Over 107 draws of the recovery stress at LANES = 8 in all three formats (the thr
 Verification
 ------------
 
-The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check, the kept word with its clears by a long gap and its rule on missed heads, the anchored word and the carried acquisition window. Its input gaps are the gaps at lds_foe, counted from the cycle in which each aligned beat leaves lds_fsync. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
+The unit testbench (``dv/unit/fsync``) runs lds_fsync and lds_foe together at LANES = 8 and compares every output beat, every tap, every header and the final word with a NumPy reference written from this chapter and the lds_fsync chapter. The reference includes the agreement check, the kept word with its clears by a long gap and its rule on missed heads, and the carried acquisition window. Its input gaps are the gaps at lds_foe, counted from the cycle in which each aligned beat leaves lds_fsync. Its cases are listed in the lds_fsync chapter. The edge cases carry 2 GHz of offset and the 140 MHz tone with a period of 65,536 symbols and an amplitude of 6.27 MHz, which gives the steepest frequency slope of the real tone (140 MHz at 35 kHz). Lock is kept over the whole tone period, and the final word must be within 1500 of the true offset.
 
 .. list-table::
    :header-rows: 1
@@ -833,12 +766,12 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 - The step test keeps a head whose product lies exactly on atan(2), a head apart in one polarization only, a head with two products of one polarization apart and a zero head, and leaves out a head whose same product lies beyond atan(2) or is negative in both polarizations. A quarter or half step at head pilot 1, 2 or 3 is seen at 0 Hz and at both limits of the capture range, and a clean head is kept there. On the channel of ``top_directed8/head_step_imp64`` the stepped tracking window holds six heads and its target lies within 1,000 words of the target without the step, while with the head summed it lies more than 8,000 words off.
 - A tracking window whose coarse angle lies 32,768 words from c is dropped and one that lies 32,767 words from it is applied, on both sides, while an acquisition is never dropped. In draw 11405 of the recovery stress (``top_directed8/stress_track_64qam``) the bound keeps c within the alias limit through a superframe with a foreign seed and no segment leaves wrong, while without it c moves more than 16,384 words above the carrier and 18 segments leave wrong.
 - After the switch of draw 10501 of the recovery stress (the channel of ``top_directed8/stress_insert_qpsk``) the acquisition keeps the tracked word, while m of the same window lies more than 8,192 words off. The same window gives m when K is clear, when the copy of SEED differs, and in 16-QAM and 64-QAM. The bound on ``|m - w|`` is exact on both sides at both limits of w, and draws 10501, 1021 and 1079 reacquire within their limits.
-- After the switch of draw 10373 of the recovery stress (the channel of ``top_directed8/stress_jump_64qam``) the seven-head 64-QAM acquisition is anchored. Its word is refine(m) and lies within 512 words of the carrier, while m lies more than 1,500 words off, and data comes within the limit. Without the rule data comes 990 beats after the jump against 768. The same window is not anchored without an anchor, with another SEED or in QPSK, nor with v3 moved by a whole alias or by 5,000 words, and with v3 moved by 2,000 words it is anchored to the same word. With v3 2,900 words from the word of m on either side it is anchored, and with v3 3,300 words from it it is not. After a jump that drops the lock and is hunted again (draw 0 of ``dv/model/relock_rate.py`` in 64-QAM) the acquisition without far products leaves the anchor, and the eleven-head acquisition after it is anchored. Framing jump 98 of that script in 64-QAM at a skew of 0.2T has an m 4,360 words above the carrier and a v3 on the same wrong alias. Without the bound on m and v3 its anchored word lies one alias off and two segments leave wrong without erasure, and with the bound it is not anchored, no segment is wrong and data comes late.
+- After the switch of draw 10373 of the recovery stress (the channel of ``top_directed8/stress_jump_64qam``) the seven-head 64-QAM acquisition is not refined, its word is m, more than 1,500 words above the carrier, no segment leaves wrong and data comes 990 beats after the jump against 768. Framing jumps 98 and 108 of ``dv/model/relock_rate.py`` in 64-QAM at a skew of 0.2T, the second with a carrier move of -3,000 words at the jump, acquire a word beyond the alias limit and leave no segment wrong and no moved slot unerased.
 - The agreement check takes m from the inner half of its interval for every P, fails an outer m that no second word confirms, takes the word of A_c where a refined current word confirms it and not where the current word is unrefined, and passes two words on the same alias. On the channel of ``top_directed8/alias_track`` every checked word is within 1,000 words of the carrier, including the tracked windows whose A_c would have refined to an alias. A failure forced on the fourth checked update (by a copy of the rule in the test) takes m, sets ``first_after_lock`` of the next sof beat, leaves its refined m as the second word, and is followed by an acquisition that keeps the heads of the failed window. On the switch case of the table below no acquisition after a hit is checked with V set.
 - The tracked word of the old lock confirms the word of m for every P from anywhere in the inner half of its interval, and never from the outer half or for A_c. In draw 10985 of the recovery stress it passes the acquisition after the relock with the word that the failed check would have replaced, and the same window fails with another SEED or with that word moved by a whole alias or into the outer half. Without its vote the draw is one superframe late.
 - On the channel of ``top_directed8/alias_retry`` the check after a forced failure, with every vote refused, takes the word of m of its carried window of 15 heads and does not fail, and exactly two superframes carry ``first_after_lock``.
 
-``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. An unforced failure is rare at the SNR of the directed channels (one second word of a lock in 400 draws at 17.17 dB in the table above), and with v3 a relock fails only where m is aliased or the carrier has moved. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it. ``top_directed8/stress_jump_64qam`` (draw 10373) brings data 478 beats after its framing jump with the anchored word, and 990 beats after it, against 768, in the model and the RTL without the rule. In ``dv/unit/fsync`` case ``jump_anchor`` the reference anchors the acquisition after the switch, and the RTL with the anchor held clear fails the case.
+``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. An unforced failure is rare at the SNR of the directed channels (one second word of a lock in 400 draws at 17.17 dB in the table above), and with v3 a relock fails only where m is aliased or the carrier has moved. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it. ``top_directed8/stress_jump_64qam`` (draw 10373) brings data 990 beats after its framing jump, against 768, and is listed in the known issues. In ``dv/unit/fsync`` case ``jump_unrefined`` (64-QAM, P = 128) the acquisition after the switch is not refined and takes m, and the reference checks its word.
 
 In ``dv/unit/fsync`` case ``foreign_track`` sends a foreign seed for one 16-QAM superframe while the framing stays locked, and the reference drops exactly one tracking window there and ends within 1,000 words of the offset (3,541 words off without the bound). The acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. The ``dv/unit/fsync`` cases ``jump_shift0``, ``jump_track_off``, ``jump_gap`` and ``jump_miss`` fail their reference when a word is kept at SHIFT = 0, after a tracked superframe without an update, after a gap of S_MAX cycles, or after a gap followed by a tracking update of a superframe with a missed head. Every switch and lock of ``dv/unit/fsync`` after which a tracked superframe follows runs the carried acquisition window against the reference. ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails without the carried window, ``top_directed8/stress_insert_qpsk`` without both the carried window and the keep, and draw 1021 of the recovery stress without the keep. ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged, that a gap of S_MAX cycles leaves K clear, and that a tracking update of a superframe with a missed head leaves K as it was.
 

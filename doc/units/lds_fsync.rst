@@ -382,9 +382,9 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``jump_track_off``
      - as ``jump_late``, with FOE.TRACK cleared by a commit that reaches a superframe before the one of the switch
      - the tracked superframe without an update clears K, and no word is kept at the switch
-   * - ``jump_anchor``
+   * - ``jump_unrefined``
      - as ``jump_late``, in 64-QAM at 3 dB above its 1e-3 SNR
-     - the unrefined acquisition after the switch is anchored to the refined mixed word (lds_foe chapter)
+     - the acquisition after the switch at P = 128 is not refined and takes m (lds_foe chapter, Unrefined word at P = 128)
    * - ``jump_gap``
      - as ``jump_late``, with a gap of S_MAX cycles ten beats after the deletion
      - the gap clears K, and no word is kept at the switch
