@@ -225,7 +225,8 @@ module lds_foe
 
       // a refined tracked word of the old lock is the second word of the next acquisition with far products
       if (beat_hit) begin
-        relock_q <= word_tracked_q && word_refined_q;
+        // a hit right after a gap of S_MAX cycles comes before K is cleared
+        relock_q <= word_tracked_q && word_refined_q && (idle_q != IDLE_W'(S_MAX));
         relock_word_q <= word_q;
         relock_seed_q <= tracked_seed_q;
         retry_q <= 1'b0;

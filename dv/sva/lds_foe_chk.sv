@@ -14,6 +14,7 @@ module lds_foe_chk
     input logic track_apply,
     input logic frame_missed,
     input logic long_gap,
+    input logic relock,
     input logic signed [FREQ_W-1:0] word_next,
     input logic signed [FREQ_W-1:0] beat_word,
     input logic signed [FREQ_W-1:0] word,
@@ -74,6 +75,9 @@ module lds_foe_chk
   assert property (@(posedge clk) disable iff (!rst_n) long_gap && !beat_valid |=> !word_tracked);
   assert property (@(posedge clk) disable iff (!rst_n)
     track_apply && frame_missed && !long_gap |=> word_tracked == $past(word_tracked));
+
+  // a hit after a long gap finds K clear and holds no relock word
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_hit && long_gap |=> !relock);
 
   // the estimate of a window is ready before the next boundary, a fixed time after its copy
   logic [RESULT_DELAY:1] copy_q;
@@ -143,6 +147,7 @@ bind lds_foe lds_foe_chk u_foe_chk (
     .track_apply        (track_apply),
     .frame_missed       (frame_missed_q),
     .long_gap           (idle_q == IDLE_W'(S_MAX)),
+    .relock             (relock_q),
     .word_next          (word_next_q),
     .beat_word          (beat_word),
     .word               (word_q),

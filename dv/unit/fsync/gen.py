@@ -315,6 +315,7 @@ class Foe:
         self.missed = False
         self.kept = 0
         self.far_refined = []
+        self.relock_hits = 0
         self.dropped = 0
         self.far_step = False
         self.correction = 0
@@ -431,6 +432,7 @@ class Foe:
         # a hit takes the tracked word of the old lock as it was before this beat
         if beat["hit"]:
             relock = (self.word, self.tracked_seed) if self.tracked_seed is not None and self.word_refined else None
+            self.relock_hits += relock is not None
 
         # correction for the lanes: the change that the next boundary makes with the result at hand
         if beat["eof"]:
@@ -1158,6 +1160,44 @@ def main():
         if name == "jump_miss" and not kept_words(clean, valid, cfg):
             print("FAIL jump_miss: the stream without the missed head keeps no word, so the case cannot fail")
             sys.exit(1)
+
+    # jump_late in 16-QAM at P = 64, whose tracked words are refined, with a gap of exactly S_MAX idle cycles at
+    # lds_foe before the hit, which then finds K clear and holds no relock word, and with one idle cycle less
+    gap_cfg = dict(cfg, fmt=1, p_sel=1)
+    rng_jump = np.random.default_rng(13)
+    sym = np.concatenate([data_only(gap_cfg, rng_jump, lead)] + [superframe(gap_cfg, rng_jump) for _ in range(8)],
+                         axis=1)
+    moved = cut + sf_symbols
+    sym = np.delete(sym, np.s_[moved:moved + 13], axis=1)
+    sym = channel(sym, rng_jump, 0.4e9, ESN0_BER3[1] + 3, 1)
+    raw = sym[:, :sym.shape[1] // LANES * LANES].reshape(2, -1, LANES)
+    valid = gaps(rng_jump, raw.shape[1], 0.05)
+    formed, _ = run_model(raw, gap_cfg)
+    hits = [y for y, (rec, _, complete) in enumerate(formed) if complete and rec is not None and rec["hit"]]
+    relock_hits = {}
+    for idle_before in (S_MAX - 1, S_MAX):
+        timed = None
+        for lead_beat in (hits[-1], hits[-1] - 1):
+            at = int(np.flatnonzero(valid)[lead_beat])
+            start = idle_cycles(formed, valid)[hits[-1]]
+            trial = valid[:at] + [0] * max(idle_before - start, 0) + valid[at:]
+            if idle_cycles(formed, trial)[hits[-1]] == idle_before:
+                timed = trial
+                break
+        if timed is None:
+            print("FAIL jump_gap_hit: no gap gives %d idle cycles before the hit" % idle_before)
+            sys.exit(1)
+        name = "jump_gap_hit" if idle_before == S_MAX else "jump_gap_hit_short"
+        events, foe = write_case(outdir, name, raw, timed, gap_cfg)
+        relock_hits[idle_before] = foe.relock_hits
+        print(name, events, "hits with a relock word %d" % foe.relock_hits)
+        if events["switches"] != 1:
+            print("FAIL %s: no switch after the lock" % name)
+            sys.exit(1)
+    if relock_hits[S_MAX] or not relock_hits[S_MAX - 1]:
+        print("FAIL jump_gap_hit: the hit after S_MAX idle cycles holds a relock word, or the one after S_MAX - 1 "
+              "does not, so the case cannot fail", relock_hits)
+        sys.exit(1)
 
     cfg0 = base_cfg(fmt=0, s_half=1, p_sel=2, seed=0x0BAD)
     cfg1 = dict(cfg0, seed=0x5EED)
