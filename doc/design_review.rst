@@ -2062,7 +2062,7 @@ These rows come from a review of the drift rule with the bit-accurate model alon
 Anchored word after a relock
 ----------------------------
 
-At LANES = 8 with P = 128 a 64-QAM relock acquires its FOE word from the unrefined mixed word of seven heads, which transmitter skew can move beyond the pull-in of the lanes, and data then comes later than three superframes. A rule was built by which an unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED took the refined mixed word where the tracked word of the old lock refined to the same word and both lay within 3/4 of the alias limit of it (the anchored word). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The rule with its hardware paragraph, these rows and the rule in the bit-accurate model were later read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who ran ``dv/model/relock_rate.py`` with carrier moves at 0.15T and 0.2T. That review found RA1 (Review of the anchored word and the edge bound below), and the rule was withdrawn from the RTL, the bit-accurate model and the unit reference, so that the FOE behaves as it did before the rule. The lateness is listed in the known issues and described in the lds_foe chapter (Unrefined word at P = 128). The options ``--no-anchor``, ``--no-reach`` and ``--alias`` of ``relock_rate.py`` named in these rows and in RA1 left the script with the rule.
+At LANES = 8 with P = 128 a 64-QAM relock acquires its FOE word from the unrefined mixed word of seven heads, which transmitter skew can move beyond the pull-in of the lanes, and data then comes later than three superframes. A rule was built by which an unrefined 16-QAM or 64-QAM acquisition after a relock with the same SEED took the refined mixed word where the tracked word of the old lock refined to the same word and both lay within 3/4 of the alias limit of it (the anchored word). AN1 is the fault that led to the rule, and AN2 to AN4 record the limits that runs of the bit-accurate model found. AN3 led to the bound. The rule with its hardware paragraph, these rows and the rule in the bit-accurate model were later read by a reviewer who had only the requirements, the specification and the bit-accurate model, and who ran ``dv/model/relock_rate.py`` with carrier moves at 0.15T and 0.2T. That review found RA1 (Review of the anchored word and the edge bound below), and the rule was withdrawn from the RTL, the bit-accurate model and the unit reference, so that the FOE behaves as it did before the rule. The lateness is listed in the known issues and described in the lds_foe chapter (Unrefined word at P = 128). The options ``--no-anchor``, ``--no-reach`` and ``--alias`` of ``relock_rate.py`` named in these rows and in RA1 left the script with the rule. AN5 was found in the withdrawal.
 
 .. list-table::
    :header-rows: 1
@@ -2081,7 +2081,7 @@ At LANES = 8 with P = 128 a 64-QAM relock acquires its FOE word from the unrefin
    * - AN2
      - A carrier that moves at a relock with the same SEED (KW4) in 16-QAM, S = 256 and P = 128. Where the mixed word of the new window also lies beyond the alias limit on the side of the old tracked word, both refine to the same wrong alias and the anchored word lies 8,192 words (400 MHz) off. With moves of -3,000, -5,000 and -8,192 words (``relock_rate.py --fmt 16qam --count 40 --move WORDS --no-reach``) this happened in 1 of 18, 3 of 5 and 1 of 1 anchored draws, and with the bound of AN3 in none of 7, 2 of 3 and none of 0. No draw left a segment wrong, because the lock detector is on in 16-QAM at P = 128. In 64-QAM no anchored word lay off with moves of plus or minus 3,000, 5,000 and 8,192 words, 82 anchored draws without the bound and 43 with it, because its mixed word lies inside the alias limit.
      - medium
-     - Withdrawn with the rule (AN1). Without it the acquisition takes the unrefined m, which the move does not put on another alias, and lanes that do not pull in are erased. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
+     - Withdrawn with the rule (AN1). Without it the acquisition takes the unrefined m, which carries its own error and no alias step, and lanes that do not pull in are erased. A lane that starts one alias off keeps its pilots in place, so the lock detector and the 64-QAM drift rule are what erase it.
      - Not covered (model runs only)
    * - AN3
      - A skew of 0.15T to 0.2T, S = 256 and P = 128. The mixed word of the relock window lies 3,435 words above the carrier on average in 64-QAM at 0.2T and 3,861 in 16-QAM, and m and v3 carry errors of the same sign, so both can lie beyond the alias limit and agree on the wrong alias. Without a bound on them the anchored word lay one alias off in 3 of 76 anchored 64-QAM draws and 7 of 66 16-QAM draws at 0.2T, and in 4 of 79 16-QAM draws at 0.15T, of 120 each (``relock_rate.py --set '{"skew": 0.2}' --no-reach``). In 64-QAM draw 98 at 0.2T the lanes started one alias off and two segments left wrong without erasure, where the design without the rule brought data late and left none. That is unflagged wrong output in place of late data.
@@ -2093,6 +2093,11 @@ At LANES = 8 with P = 128 a 64-QAM relock acquires its FOE word from the unrefin
      - medium
      - Open, listed in the known issues. On the model without the rule the same runs again bring 1, 3 and 4 first locks late, and the eleven-head second word of a first lock lay 1,295 words above the carrier on average in 64-QAM (the 1,011 words above are those of the eleven-head words after a jump that was hunted again).
      - Not covered (model runs only)
+   * - AN5
+     - A hit whose beat reaches lds_foe right after exactly S_MAX idle cycles, with K and V set before the gap (``dv/unit/fsync`` case ``jump_gap_hit``, 16-QAM at P = 64). K is cleared at the end of the cycle in which the idle count reaches S_MAX, so the hit in that cycle saw K set and set D, while the Kept word section of the lds_foe chapter, the bit-accurate model and the unit reference clear K first and hold no relock word. The anchor flag of AN1 had its own test of the idle count, and the same timing in D, which is older than the rule, was found by reading when the flag was withdrawn. ``lds_foe_chk`` fails the case on that RTL. Whether an output of the case differed was not measured, because the assertion stops the run.
+     - low
+     - Fixed. A hit sets D only while the idle count is below S_MAX.
+     - ``fsync/jump_gap_hit`` (the assertion of ``lds_foe_chk`` that a hit after a long gap leaves D clear), ``fsync/jump_gap_hit_short`` (one idle cycle less, where the reference holds the relock word)
 
 Review of the ranked reference and the superframe-edge pilots
 -------------------------------------------------------------

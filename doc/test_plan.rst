@@ -52,7 +52,7 @@ Features
      - ``top_directed8/verify_hit``, ``dv/formal/fsync``, ``lds_fsync_chk``
      - ``-``
    * - Kept FOE word after a switch, its clear by a long gap and the missed-head rule, and the carried acquisition window (lds_foe chapter)
-     - ``fsync`` (``jump_locked``, ``jump_late``, ``jump_shift0``, ``jump_track_off``, ``jump_gap``, ``jump_miss``, ``seed_locked``, and every switch for the carried window), ``top_directed8/stress_insert_qpsk``, ``top_directed8/insert_move_qpsk``, ``test_bitacc_foe.py``
+     - ``fsync`` (``jump_locked``, ``jump_late``, ``jump_shift0``, ``jump_track_off``, ``jump_gap``, ``jump_gap_hit``, ``jump_gap_hit_short``, ``jump_miss``, ``seed_locked``, and every switch for the carried window), ``top_directed8/stress_insert_qpsk``, ``top_directed8/insert_move_qpsk``, ``test_bitacc_foe.py``
      - ``-``
    * - Unrefined FOE word of a 16-QAM or 64-QAM relock at P = 128, late data without wrong output (lds_foe chapter)
      - ``fsync/jump_unrefined``, ``top_directed8/stress_jump_64qam`` (late, a known issue), ``top_directed8/jump_reach_64qam`` and ``top_directed8/jump_move_64qam`` (a word beyond the alias limit at 0.2T, the second after a carrier move at the relock), ``test_bitacc_foe.py``, ``dv/model/relock_rate.py`` (model run outside CI)
@@ -313,6 +313,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Draws 10000 to 10099 at LANES = 128 on the models of commits bc71828 and cf025ba, draws 11000 to 11199 at LANES = 8 on the model of commit 41fd4e1 (the anchored FOE word without its reach bound), and draws 10000 to 10999 at LANES = 8 on the model of commit cf025ba (with the reach bound)
      - ``make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2``, ``make stress FIRST=11000 COUNT=200 LANES=8 JOBS=2``, ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
      - All 100 draws at LANES = 128 pass on both models, the latest at 0.996 of the limit (draw 10034, a framing jump), and all 200 draws 11000 to 11199, the latest at 0.997 of the limit. Of draws 10000 to 10999, 998 pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 are late as before. Draw 10373 passes, because its relock takes the anchored word (``stress_jump_64qam``), and 25 draws hold an anchored word.
+   * - Draws 10000 to 10999 at LANES = 8 on the model after the anchored FOE word was withdrawn
+     - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
+     - 997 of 1,000 draws pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 (857.125 beats after a framing jump against 768) and 10860 (1964.75 beats against 1536) are late as before, and draw 10373 is late again (990.375 beats after its framing jump against 768, ``stress_jump_64qam``, a known issue). LANES = 128 was not run on this model.
 
 Phase-step probe
 ----------------

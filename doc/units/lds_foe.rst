@@ -290,7 +290,7 @@ A kept acquisition is an applied update like any other acquisition. It is not ch
 
 Only a window with far products can keep the word, and an acquisition that does not keep clears K. The rule therefore acts only when the hit comes after the close beat of its superframe and before the boundary, so that no copy is made between the hit and the start of the first superframe after the lock and the first acquisition after the hit is the one at the end of that superframe. At LANES = 8 the hit of every switch of lds_fsync meets this (see the switch above). The hit of a lock after a hunt never meets it, because that hit comes with beat 3B + 12 of the hunted superframe (lds_fsync chapter), before its last close beat at every S and LANES. A hit before the close beat, which includes every lock after a hunt and nearly every switch at LANES = 128, falls in a superframe that is not tracked, so the acquisition at the end of that superframe has no far products and clears K.
 
-The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of S_MAX cycles lasts as long as a superframe of S_MAX beats at full rate, in which the carrier is not tracked, so it clears K like a tracked superframe without an update. A gap between the close beat and the boundary of a tracked superframe clears K before that boundary, and the update at the boundary, whose window ended before the gap, sets it again. lds_fsync sends no valid beat from the drop of a framing to the hit of the next, so that interval counts toward the S_MAX cycles, and where it reaches S_MAX the hit finds K clear and clears D. After an insertion or a deletion early in a superframe the tracked window holds data in place of the later heads, which then miss, and its m can be far off. Such an update moves w by at most 2^-SHIFT of the error of that m, and a word kept after it carries that step, but the update does not make w a tracked word, so K is set only when it was set before. Clearing K there instead would drop the keep after nearly every insertion and deletion, whose tracked superframe holds the missed heads after the event. Over draws 1000 to 1082 of the recovery stress that variant kept no word where the rule above keeps eight, and draw 1021 came late again (843.9 beats against 768). Heads missed by noise (3.9e-3 per head in QPSK at the acceptance SNR under the impairment set, lds_fsync chapter) leave K unchanged in about 3 % of the tracked superframes at LANES = 8.
+The first tracked superframe without an update clears K, so with FOE.TRACK cleared no word is kept after the end of the first superframe that has it cleared. A gap of S_MAX cycles lasts as long as a superframe of S_MAX beats at full rate, in which the carrier is not tracked, so it clears K like a tracked superframe without an update. A gap between the close beat and the boundary of a tracked superframe clears K before that boundary, and the update at the boundary, whose window ended before the gap, sets it again. lds_fsync sends no valid beat from the drop of a framing to the hit of the next, so that interval counts toward the S_MAX cycles, and where it reaches S_MAX the hit finds K clear and clears D. K is cleared at the end of the cycle in which the idle count reaches S_MAX, and a hit in that cycle still sees K set, so the hit also tests the idle count before it sets D. After an insertion or a deletion early in a superframe the tracked window holds data in place of the later heads, which then miss, and its m can be far off. Such an update moves w by at most 2^-SHIFT of the error of that m, and a word kept after it carries that step, but the update does not make w a tracked word, so K is set only when it was set before. Clearing K there instead would drop the keep after nearly every insertion and deletion, whose tracked superframe holds the missed heads after the event. Over draws 1000 to 1082 of the recovery stress that variant kept no word where the rule above keeps eight, and draw 1021 came late again (843.9 beats against 768). Heads missed by noise (3.9e-3 per head in QPSK at the acceptance SNR under the impairment set, lds_fsync chapter) leave K unchanged in about 3 % of the tracked superframes at LANES = 8.
 
 After n tracked updates the tracked word keeps ``(1 - 2^-SHIFT)^n`` of the error of the word acquired at the lock, 60 % after eight updates at SHIFT = 4, plus the noise of about ``2^(SHIFT+1) - 1`` windows. At SHIFT = 0 the tracked word is the word of the last window, whose head count is that of one superframe, and keeping it would gain nothing over m, so a tracking update at SHIFT = 0 clears K.
 
@@ -773,7 +773,7 @@ The estimate rules are checked on the bit-accurate model by ``dv/model/tests/tes
 
 ``top_directed8/alias_track`` holds a tracked coarse angle that lies 8,738 words off at SHIFT = 0. It checks every FOE word from the second of the lock against the alias limit and fails on the design without the check, whose word there lands 16,352 words off. An unforced failure is rare at the SNR of the directed channels (one second word of a lock in 400 draws at 17.17 dB in the table above), and with v3 a relock fails only where m is aliased or the carrier has moved. ``top_directed8/alias_fail`` therefore forces the check of its fourth checked window to fail, in the design from the testbench and in the model alike, and checks that the next superframe leaves blank and every later word lies within the alias limit. ``top_lanes128/foe_fail_16qam`` does the same at LANES = 128 with S = 512. ``top_directed8/alias_retry`` also refuses every vote of the next checked window, which must then pass by E, and ``top_directed8/stress_agree_16qam`` (draw 10985) passes its relock on v3 and brings data one superframe late without it. ``top_directed8/stress_jump_64qam`` (draw 10373) brings data 990 beats after its framing jump, against 768, and is listed in the known issues. In ``dv/unit/fsync`` case ``jump_unrefined`` (64-QAM, P = 128) the acquisition after the switch is not refined and takes m, and the reference checks its word.
 
-In ``dv/unit/fsync`` case ``foreign_track`` sends a foreign seed for one 16-QAM superframe while the framing stays locked, and the reference drops exactly one tracking window there and ends within 1,000 words of the offset (3,541 words off without the bound). The acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. The ``dv/unit/fsync`` cases ``jump_shift0``, ``jump_track_off``, ``jump_gap`` and ``jump_miss`` fail their reference when a word is kept at SHIFT = 0, after a tracked superframe without an update, after a gap of S_MAX cycles, or after a gap followed by a tracking update of a superframe with a missed head. Every switch and lock of ``dv/unit/fsync`` after which a tracked superframe follows runs the carried acquisition window against the reference. ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails without the carried window, ``top_directed8/stress_insert_qpsk`` without both the carried window and the keep, and draw 1021 of the recovery stress without the keep. ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged, that a gap of S_MAX cycles leaves K clear, and that a tracking update of a superframe with a missed head leaves K as it was.
+In ``dv/unit/fsync`` case ``foreign_track`` sends a foreign seed for one 16-QAM superframe while the framing stays locked, and the reference drops exactly one tracking window there and ends within 1,000 words of the offset (3,541 words off without the bound). The acquisitions after the switches of cases ``jump_locked`` and ``jump_locked_miss`` keep the tracked word, and case ``seed_locked`` fails its reference when a tracked word of the old SEED is kept. The ``dv/unit/fsync`` cases ``jump_shift0``, ``jump_track_off``, ``jump_gap`` and ``jump_miss`` fail their reference when a word is kept at SHIFT = 0, after a tracked superframe without an update, after a gap of S_MAX cycles, or after a gap followed by a tracking update of a superframe with a missed head. Every switch and lock of ``dv/unit/fsync`` after which a tracked superframe follows runs the carried acquisition window against the reference. ``top_directed8/insert_move_qpsk`` (a carrier move at the switch) fails without the carried window, ``top_directed8/stress_insert_qpsk`` without both the carried window and the keep, and draw 1021 of the recovery stress without the keep. Case ``jump_gap_hit`` brings the hit right after exactly S_MAX idle cycles with K and V set before the gap, and ``lds_foe_chk`` fails it on a design that sets D from K and V alone. ``lds_foe_chk`` asserts that a kept acquisition leaves the word unchanged, that a gap of S_MAX cycles leaves K clear, that a hit after a gap of S_MAX cycles leaves D clear, and that a tracking update of a superframe with a missed head leaves K as it was.
 
 Every case of ``top_directed8`` runs ``lds_foe_chk`` and compares the word of every update with the model, and three cases aim at the choice of the update. In ``foe_bound_second`` (QPSK, S = 512, P = 128, SHIFT = 0, no noise) the heads of one superframe carry 20,000 words more than the carrier up to its first close beat and 387,000 words more after it, so the first copy lies inside the step bound and the second far outside it, and no rule may apply at its boundary. In ``foe_hit_stale`` (S = 512, P = 64) a deletion makes lds_fsync switch 2 cycles after a close beat of the old framing, and the first close beat of the new framing makes a copy without heads before the first boundary, 57 cycles after the old close beat, where no rule may apply. In ``foe_hit_busy`` (S = 256, P = 32) the switch comes 11 cycles after the old close beat and the first boundary 34 cycles after it. The three cases fail on the design in which only a boundary or a hit cleared the result and a hit did not cancel the update, by a word of the first copy, a word of the old framing and an assertion of ``lds_foe_chk`` at that boundary. ``test_bitacc_foe.py`` checks on the model that the stimuli still make these copies, switches and boundaries.
 

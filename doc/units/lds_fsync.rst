@@ -388,6 +388,12 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``jump_gap``
      - as ``jump_late``, with a gap of S_MAX cycles ten beats after the deletion
      - the gap clears K, and no word is kept at the switch
+   * - ``jump_gap_hit``
+     - as ``jump_late``, in 16-QAM at P = 64 at 3 dB above its 1e-3 SNR, with a gap of exactly S_MAX idle cycles at lds_foe before the beat of the hit
+     - the hit finds K clear and holds no relock word, checked by ``lds_foe_chk`` as well
+   * - ``jump_gap_hit_short``
+     - as ``jump_gap_hit``, with one idle cycle less
+     - the hit finds K and V set and holds the relock word
    * - ``jump_miss``
      - as ``jump_late``, with the gap of ``jump_gap`` 100 beats before the deletion and the head of sub-block 4 of that superframe set to zero
      - the tracking update of a superframe with a missed head leaves K clear, and no word is kept at the switch, while the same stream without the zeroed head keeps it
