@@ -382,12 +382,18 @@ The unit testbench ``dv/unit/fsync`` drives lds_fsync and lds_foe at LANES = 8 f
    * - ``jump_track_off``
      - as ``jump_late``, with FOE.TRACK cleared by a commit that reaches a superframe before the one of the switch
      - the tracked superframe without an update clears K, and no word is kept at the switch
-   * - ``jump_anchor``
+   * - ``jump_unrefined``
      - as ``jump_late``, in 64-QAM at 3 dB above its 1e-3 SNR
-     - the unrefined acquisition after the switch is anchored to the refined mixed word (lds_foe chapter)
+     - the acquisition after the switch at P = 128 is not refined and takes m (lds_foe chapter, Unrefined word at P = 128)
    * - ``jump_gap``
      - as ``jump_late``, with a gap of S_MAX cycles ten beats after the deletion
      - the gap clears K, and no word is kept at the switch
+   * - ``jump_gap_hit``
+     - as ``jump_late``, in 16-QAM at P = 64 at 3 dB above its 1e-3 SNR, with a gap of exactly S_MAX idle cycles at lds_foe before the beat of the hit
+     - the hit finds K clear and holds no relock word, checked by ``lds_foe_chk`` as well
+   * - ``jump_gap_hit_short``
+     - as ``jump_gap_hit``, with one idle cycle less
+     - the hit finds K and V set and holds the relock word
    * - ``jump_miss``
      - as ``jump_late``, with the gap of ``jump_gap`` 100 beats before the deletion and the head of sub-block 4 of that superframe set to zero
      - the tracking update of a superframe with a missed head leaves K clear, and no word is kept at the switch, while the same stream without the zeroed head keeps it
