@@ -14,7 +14,7 @@ Lodestone-CPR is a dual-polarization carrier-recovery and transmitter-impairment
 
 - AXI4-Stream input of 2 x LANES x 20 bits per beat, tvalid only, gaps allowed, no backpressure.
 - Superframe search by pilot correlation at every symbol position, with hunt, verify, lock and loss states, lane-word alignment, and a candidate framing that is verified while locked and takes over after a transmitter change. Every head of a hunt candidate must carry an energy floor and a tenth of the energy of the four heads, so a candidate that lies partly in a loss of signal, as zeros or as noise, does not pass.
-- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator. A head with a quarter or half phase step inside it is left out of the estimate. After a 16-QAM or 64-QAM relock whose window is too short to be refined alone, the word is refined where the tracked word of the old lock agrees with it.
+- Pilot-aided frequency estimate over +/-2 GHz that cancels the transmitter's I/Q image by pilot parity, is refined over a lag of P symbols with a check against aliasing, and tracks slow drift, with an exact LANES-wide de-rotator. A head with a quarter or half phase step inside it is left out of the estimate.
 - Double-buffered transposers through skewed single-port banks, on a fixed schedule that never stalls.
 - 2 x LANES DD-PLL lanes with a five-clock loop, a start from the head pilots after the last quarter step among them (found by a pair test turned back by the FOE word across +/-2 GHz), per-lane integrator seeds from the lane mean and its trend, and an optional joint phase detector. A lock detector and a departure check erase lanes that do not track.
 - Per-polarization LMS estimate of a symmetric C with freeze, load and readback, which holds its off-diagonal terms while a diagonal term saturates.
@@ -75,8 +75,8 @@ Every figure below names the make target that measured it. Targets are the requi
 | Reacquisition at LANES = 128 after a loss of signal of one superframe, delivered as zeros or as Gaussian noise of 10 LSB per component (16-QAM and QPSK, S = 256, P = 128 and 64) | data within three superframes | first superframe with data at beat 1536, 512 beats after the return, in `zero_return`, `noise_return_16qam`, `noise_return_qpsk` and `noise_return_p64_16qam` | `make test`, `dv/top/top_lanes128` |
 | 64-QAM acceptance channel at LANES = 128 (`track_64qam`, the noise draws 28, 79 and 178 of eight superframes, and draw 28 with a loss of signal in lane 0) | no unflagged wrong segment | met in `track_64qam`, `track_draw28_64qam`, `track_draw79_64qam`, `track_draw178_64qam` and `track_draw28_gap_64qam`. Draws 28 and 79 each left one wrong segment before the drift rule, the gap case one before the ranked reference, and draw 178 one before the bound of the edge segments. Over noise draws 1 to 40 and the draws that failed without the rule, the model leaves none and the rule erases 0.32 % of the segments (Drift in the slip chapter) | `make test`, `dv/top/top_lanes128`; `python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 128 --noise-seeds N` |
 | Mode changes under traffic at LANES = 8 (format, P, S, phases, range, M, joint mode, C and skew freeze and load, loads in the commit that drops a superframe, LLR scale, saturation) | every LLR equal to the model, the specified drop count, no unflagged wrong segment, a clean superframe within three | 45 of 45 cases pass, with every checker of `dv/sva` bound | `make test`, `dv/top/top_modes8` |
-| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 104 of 104 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk`, `noise_return`, the steps in the head of the first sub-block `head_step_sof64`, `head_half_sof64`, `head_step_lock64`, `head_step_gap64` and `head_step_drop64`, and the framing jumps at S = 256 and P = 128 `stress_jump_64qam` (data 478 beats after the jump against 768) and `jump_reach_64qam`. The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
-| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 998 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10840 brings data 857.125 beats after a framing jump against 768 and draw 10860 1964.75 against 1536. Draw 10373, 990.375 beats late before the anchored FOE word, passes. At LANES = 128, 100 of 100 draws (10000 to 10099) pass on the model of the present commit, the latest at 0.996 of the limit. On the model of commit 41fd4e1, before the reach bound of the anchored word, 200 of 200 draws 11000 to 11199 at LANES = 8 pass | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
+| Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 104 of 105 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk`, `noise_return`, the steps in the head of the first sub-block `head_step_sof64`, `head_half_sof64`, `head_step_lock64`, `head_step_gap64` and `head_step_drop64`, and the framing jumps at S = 256 and P = 128 `jump_reach_64qam` and `jump_move_64qam` (no wrong segment), while `stress_jump_64qam` fails its reacquisition check (data 990 beats after the jump against 768, Known issues). The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
+| Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 997 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10373 brings data 990.375 beats after a framing jump against 768, draw 10840 857.125 against 768 and draw 10860 1964.75 against 1536. At LANES = 128, 100 of 100 draws (10000 to 10099) pass on the model of commit cf025ba, whose anchored FOE word never acts at LANES = 128, the latest at 0.996 of the limit. On the model of commit bc71828, 200 of 200 draws 11000 to 11199 at LANES = 8 pass | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 24 of 1408 (1.70%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,569 lines, 98.3% of 1,630 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
@@ -101,7 +101,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
 | `fsync` | 426,860 | 69,795 | 39 | +6.3 | bedb439 |
-| `foe` | 166,404 | 21,092 | 0 | +523.2 | 3063562 |
+| `foe` | 165,447 | 20,987 | 0 | +514.6 | f3ed47a |
 | `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
 | `pll` | 472,359 | 56,143 | 0 | +420.9 | a349adf |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
@@ -193,8 +193,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - QPSK noise alone erases more than 2 % of the segments at 9.8 dB on average in the bit-accurate model (3.01 % at 9.8 dB and 1.48 % at 10.43 dB over seeds 11, 101, 201, 301 and 401 of `python3 dv/model/erasure_causes.py --superframes 62 --snr SNR --seed SEED`), so `qpsk_erasure` meets its limit on its own seeds only, and close to 2 % on some seeds at 10.43 dB, because the pilot rules and the erasure of shifted lanes add up (Tail rule in the slip chapter, design review SL5).
 - Reacquisition comes one superframe late when a false hunt hit on signal holds VERIFY (about 1.3e-3 of the reacquisitions at LANES = 128, S = 256 and P = 128, estimated), because a hit is ignored while a verify waits for its first result (Reacquisition in the interface chapter).
 - At LANES = 8 a false candidate can switch into VERIFY and cost a true lock a reacquisition (about once in 17 days at a head-miss rate of 7.1e-3), a true framing that missed once in its verify is replaced by a false hit with a probability of about 1.4e-3, and a third chance match among the old heads delays a takeover after a transmitter change by one superframe (8.8e-4 to 4.2e-3), because one miss is tolerated and the old lock must show an excess of misses (State machine, Reacquisition and False lock in the lds_fsync chapter).
-- At LANES = 8 with S = 256 and P = 128 the FOE word of a lock cannot be refined and carries the skew error of its seven to eleven heads, so data comes later than three superframes after 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK, and after 7 of 120 framing jumps in 64-QAM, 9 of 120 in 16-QAM and 6 of 60 in QPSK at 0.1T, and after more of them at 0.15T and 0.2T, where the anchored word does not apply or its reach bound refuses it. The bound keeps an anchored word one alias off out of 64-QAM, where one such word had left two segments wrong without erasure at 0.2T (`jump_reach_64qam`), and 2 of 38 anchored 16-QAM words at 0.2T still lay one alias off and were erased by the lock detector (`python3 dv/model/relock_rate.py`, Anchored word in the lds_foe chapter, design review AN1 to AN4).
-- `top_directed8/jump_move_64qam` fails, because at LANES = 8, S = 256, P = 128 and a skew of 0.2T a carrier move of 3,000 words at a framing jump with the same SEED puts the old tracked word and the mixed word on the same wrong alias, so the anchored word is one alias off and two segments leave wrong without erasure, where the design without the anchored word leaves none (design review RA1).
+- `top_directed8/stress_jump_64qam` fails, and at LANES = 8 with S = 256 and P = 128 the FOE word of a lock cannot be refined and carries the skew error of its seven to eleven heads, so data comes later than three superframes after 1 of 60 first locks in 64-QAM, 3 of 40 in 16-QAM and 4 of 40 in QPSK, and after 23 of 120 framing jumps in 64-QAM, 13 of 120 in 16-QAM and 6 of 60 in QPSK at 0.1T, and after more at 0.15T and 0.2T (75 and 105 of 120 in 64-QAM), without a wrong segment (`stress_jump_64qam` brings data 990 beats after the jump against 768, `python3 dv/model/relock_rate.py`, Unrefined word at P = 128 in the lds_foe chapter, design review AN1 and AN4). A rule that refined such a word around the tracked word of the old lock was withdrawn, because with a carrier move at the relock it could lock the lanes one alias off and leave segments wrong without erasure (design review RA1).
 - At LANES = 8 in QPSK about one second FOE word after a lock in eleven is more than 8,192 words off, and a carrier that moves by 0.4 to 1.2 GHz at a relock with the same SEED mostly keeps the old word, because a window of seven to eleven heads cannot be refined, so lanes are erased until they pull in or restart and data can come late (Reacquisition at LANES = 8 and Kept word in the lds_foe chapter, design review KW4 and RF8).
 - A dropped first superframe after a lock passes its flag to a superframe that starts from a tracking step rather than the acquisition correction, and every drop leaves the seed without the FOE change of the dropped superframe (Late reacquisition in the residual error cases chapter). A LOAD_C or LOAD_SKEW carried past a drop loads the C or taps of the commit that is active when it lands, so software should wait until C_READ or TAP_READ shows the loaded values before the next commit (Where requests meet in the interface chapter).
 - While a diagonal term of C saturates, its off-diagonal terms are held and an imbalance change is not tracked, and an off-diagonal term that saturates alone is only clipped, which can leave C singular (Saturated C in the residual error cases chapter). A C loaded with a rotation part beyond about 30 degrees would erase last segments without a slip, because the rotation shifts the end-check sum, which was found by reasoning and is not tested (Right data erased in the same chapter).
