@@ -180,7 +180,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
 - A 64-QAM segment with a sixteenth to a quarter of its bits wrong can still leave without erasure where the walk and misfit of its lane stay inside the drift bounds: 7 of 75,013 segments in the clean runs of design review PS1 at LANES = 8, and 179 in 318 noise draws of `track_64qam` at LANES = 128 on the model before the edge bound, most of them in the first superframe judged, whose reference is formed while the lanes still settle and lies 10 % to 17 % high (design review HS4 and RR3).
-- The 64-QAM drift rule erases 0.21 % to 0.48 % more segments on clean traffic at 23 to 25.58 dB with a skew of 0 or 0.1T, and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs, while either of them erased all (Drift in the slip chapter, design review LP6, PS1, DF1 and RD4).
+- The 64-QAM drift rule erases 0.21 % to 0.48 % more segments on clean traffic at 23 to 25.58 dB with a skew of 0 or 0.1T at P = 64, and 0.95 % (0.1T) to 1.29 % (no skew) at P = 32, where the edge segments are erased 1.4 to 1.9 times as often as an inner one at 0.1T (design review RE1 and RE2), and about one segment with under 2 % of its bits wrong per 100 sub-blocks and polarization, because no bound on the walk or the misfit alone, or on both together, erased every wrong segment of the measured runs, while either of them erased all (Drift in the slip chapter, design review LP6, PS1, DF1 and RD4).
 - In 64-QAM a C load, a freeze or gain change of C, or a step of the input level can erase much of its superframe by the misfit, and weakens the misfit test in the superframe after it, because the reference comes from the superframe before (design review RD3). A loss of signal in three or more of lanes 0 to 7 within one segment, or a superframe in which most of those lanes drift, still raises the reference, so the misfit part is weaker for one superframe and only the walk judges where the rise exceeds the margin of a segment. At LANES = 8 and 23 dB, below the acceptance SNR, this left one last segment with 103 of 378 bits wrong without erasure after five of eight lanes drifted in 70 runs of 62 superframes (seed 3541 of `python3 dv/model/lock_detect.py --tight --drift --case top128_track_64qam --lanes 8 --set '{"superframes": 62, "snr_db": 23.0}' --case-seeds 3541`), and none in 100 runs at 25.58 dB (Drift in the slip chapter, design review RR1).
 - After a commit that doubles S the lanes start from their last samples plus one period of trend although more periods have passed, so 64-QAM segments drift and are erased instead of kept (design review LP3).
 - A turning or partly turning QPSK segment leaves without the lock flag when its lane settled on two segments in a row while it turned, or when a settled lane starts to turn below the limit, at a calculated chance that assumes independent segment counts (Held flags in the lds_pll chapter, design review L2-A, HF1 and RP1).
