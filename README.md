@@ -57,7 +57,7 @@ CI runs `bash .ci/run`. It installs NumPy, SciPy and pytest, then runs the model
 
 ## Results
 
-Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 2b375ad, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The commits after it change documents, the layout configuration, the gate-level checker and the gate testbench of `lds_bps_lane`, none of which CI runs.
+Every figure below names the make target that measured it. Targets are the requirements' figures. The product-size figures come from one run of `bash .ci/run` from a fresh clone with an empty HOME at commit 33a3fd7, in which every LLR and flag of every top-level case, at both sizes, equalled the bit-accurate model. The commits after it change documents only.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -78,10 +78,10 @@ Every figure below names the make target that measured it. Targets are the requi
 | Recovery at LANES = 8 (slips, symbol shifts, relocks, cuts, seed changes and framing jumps while locked, commits, resets, +/-2 GHz, low input level, FOE check failures, steps in the head and the channels of seventeen stress draws, among others) | no unflagged wrong segment, data within three superframes | 104 of 105 cases pass, with every checker of `dv/sva` bound and every FOE word compared with the model, among them `step_pull_64qam`, `step_end_pull_64qam`, `silence_qpsk`, `silence_n8_qpsk`, `silence_noise_qpsk`, `noise_return`, the steps in the head of the first sub-block `head_step_sof64`, `head_half_sof64`, `head_step_lock64`, `head_step_gap64` and `head_step_drop64`, and the framing jumps at S = 256 and P = 128 `jump_reach_64qam` and `jump_move_64qam` (no wrong segment), while `stress_jump_64qam` fails its reacquisition check (data 990 beats after the jump against 768, Known issues). The latest data comes 764 beats after an event against 768 (`stress_late_qpsk`) and 1333 beats after a framing jump against 1536 (`doc/residuals.rst`) | `make test`, `dv/top/top_directed8` |
 | Random recovery stress (bit-accurate model, outside CI) | no unflagged wrong segment or moved slot, data within three superframes | not met: on the model of the present commit 997 of 1,000 draws at LANES = 8 (10000 to 10999) pass, and no draw leaves a wrong segment or a moved data slot without erasure. Draw 10373 brings data 990.375 beats after a framing jump against 768, draw 10840 857.125 against 768 and draw 10860 1964.75 against 1536. At LANES = 128, 100 of 100 draws (10000 to 10099) pass on the model of commit cf025ba, whose anchored FOE word never acts at LANES = 128, the latest at 0.996 of the limit. On the model of commit bc71828, 200 of 200 draws 11000 to 11199 at LANES = 8 pass | `make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2`, `make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2` |
 | Segments erased by noise alone in QPSK at LANES = 8, S = 512, P = 64, 9.8 dB with the impairment set | at most 2% (slip chapter) | 24 of 1408 (1.70%), equal to the model. On other seeds the model's mean exceeds 2% at this SNR (Tail rule in the slip chapter) | `make test`, case `qpsk_erasure` |
-| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,569 lines, 98.3% of 1,630 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
+| Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,561 lines, 98.3% of 1,629 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 26 min 19 s from a fresh clone with an empty HOME at commit 2b375ad, on 8 cores shared with a layout run of four threads and two synthesis runs at a load average of about 14, 761 passed and 1 failed, listed | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 13 min 44 s from a fresh clone with an empty HOME at commit 33a3fd7, on 8 cores shared with one synthesis run, 761 passed and 2 failed, both listed. An earlier run at commit 2b375ad took 26 min 19 s beside a layout run of four threads and two synthesis runs at a load average of about 14 | `bash .ci/run` |
 
 ### Synthesis and layout
 
@@ -101,7 +101,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
 | `fsync` | 426,860 | 69,795 | 39 | +6.3 | bedb439 |
-| `foe` | 165,447 | 20,987 | 0 | +514.6 | f3ed47a |
+| `foe` | 165,787 | 21,018 | 0 | +486.3 | 33a3fd7 |
 | `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
 | `pll` | 472,359 | 56,143 | 0 | +420.9 | a349adf |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
