@@ -159,13 +159,13 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `demap` (around the RTL of its slices) | a39e817 |
 | `iqest` | e74e99f |
 | `fsync` (around the RTL of its lanes) | bedb439 |
-| `foe` | f3ed47a |
+| `foe` | 33a3fd7 |
 | `pll` with `lane_pll` | a349adf |
 | `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | a39e817 |
 | `bps` (around the RTL of its lanes, with the 5-bit misfit before the present one) | 4c78182 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
-The rows of commit a39e817 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS=demap` on the netlists of the synthesis table (3 min 26 s and 2 min 16 s, largest process 1.9 GB). `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
+The rows of commits a39e817 and 33a3fd7 were made with `make gate GATE_RUNS="slip xpose_out"`, `make gate GATE_RUNS=demap` and `make gate GATE_RUNS=foe` on the netlists of the synthesis table (3 min 26 s and 2 min 16 s, largest process 1.9 GB). `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
