@@ -310,12 +310,9 @@ A draw is fixed by its number and size, so ``make stress LANES=8 FIRST=N COUNT=1
    * - Draws 10000 to 10999 at LANES = 8 on the model of commit d6123f2 (hunt balance test, QPSK pilot side sum, 64-QAM drift rule)
      - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
      - 997 of 1,000 draws pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 bring data late as on commit cd685c7, and draw 10373 (64-QAM at 25.5 dB, S = 256, P = 32, a commit of P and a framing jump) brings data 990.375 beats after the jump against 768, which was not analysed. LANES = 128 was not run on this model.
-   * - Draws 10000 to 10099 at LANES = 128 on the models of commits bc71828 and cf025ba, draws 11000 to 11199 at LANES = 8 on the model of commit 41fd4e1 (the anchored FOE word without its reach bound), and draws 10000 to 10999 at LANES = 8 on the model of commit cf025ba (with the reach bound)
-     - ``make stress FIRST=10000 COUNT=100 LANES=128 JOBS=2``, ``make stress FIRST=11000 COUNT=200 LANES=8 JOBS=2``, ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
-     - All 100 draws at LANES = 128 pass on both models, the latest at 0.996 of the limit (draw 10034, a framing jump), and all 200 draws 11000 to 11199, the latest at 0.997 of the limit. Of draws 10000 to 10999, 998 pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 are late as before. Draw 10373 passes, because its relock takes the anchored word (``stress_jump_64qam``), and 25 draws hold an anchored word.
-   * - Draws 10000 to 10999 at LANES = 8 on the model after the anchored FOE word was withdrawn
-     - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``
-     - 997 of 1,000 draws pass, and no draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 (857.125 beats after a framing jump against 768) and 10860 (1964.75 beats against 1536) are late as before, and draw 10373 is late again (990.375 beats after its framing jump against 768, ``stress_jump_64qam``, a known issue). LANES = 128 was not run on this model.
+   * - Draws 10000 to 10999 and 11000 to 11199 at LANES = 8 and 10000 to 10099 at LANES = 128 on the model of commit 576cc88 (ranked reference, edge bound, pilot leave-out of the noise estimate, held end check of the last lane, no anchored FOE word)
+     - ``make stress FIRST=10000 COUNT=1000 LANES=8 JOBS=2``, ``make stress FIRST=11000 COUNT=200 LANES=8 JOBS=3``, ``make stress FIRST=10000 COUNT=100 LANES=128 JOBS=3``
+     - At LANES = 8, 997 of 1,000 and 200 of 200 draws pass, and at LANES = 128 all 100, the latest at 0.996 of the limit (draw 10034, a framing jump). No draw leaves a segment wrong or a moved data slot without erasure. Draws 10840 and 10860 are late as before, and draw 10373 brings data 990.375 beats after the jump against 768, because the unrefined seven-head FOE word at P = 128 carries the skew error (``stress_jump_64qam``, Unrefined word at P = 128 in the lds_foe chapter).
 
 Phase-step probe
 ----------------
