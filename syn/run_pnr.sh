@@ -13,23 +13,25 @@ esac
 # yosys-abc hangs with a long TMPDIR
 export TMPDIR=/tmp
 
-# run, top module; every run takes the LANES = 8 build and syn/block/config.mk
+# run, top module, runs placed as macros; every run takes the LANES = 8 build and
+# syn/block/config.mk. a run that another run places is laid out as a block (LDS_MACRO), and its
+# abstract is written after it passes. the table lists every child before its parent.
 table="
-lane_pll        lds_pll_lane
-lane_bps        lds_bps_lane
-lane_foe        lds_foe_lane
-lane_slip       lds_slip_lane
-lane_headphase  lds_headphase_lane
-lane_xpose_in   lds_xpose_in_bank
-lane_xpose_out  lds_xpose_out_bank
-lane_xpose_side lds_xpose_side
-lane_fsync      lds_fsync_lane
-regs            lds_regs
-mon             lds_mon
-iqest           lds_iqest
-xpose_in        lds_xpose_in
-slip            lds_slip
-xpose_out       lds_xpose_out
+lane_pll        lds_pll_lane        -
+lane_bps        lds_bps_lane        -
+lane_foe        lds_foe_lane        -
+lane_slip       lds_slip_lane       -
+lane_headphase  lds_headphase_lane  -
+lane_xpose_in   lds_xpose_in_bank   -
+lane_xpose_out  lds_xpose_out_bank  -
+lane_xpose_side lds_xpose_side      -
+lane_fsync      lds_fsync_lane      -
+regs            lds_regs            -
+mon             lds_mon             -
+iqest           lds_iqest           -
+xpose_in        lds_xpose_in        -
+slip            lds_slip            -
+xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
@@ -59,6 +61,11 @@ status=0
 
 for run in $runs; do
   module=$(echo "$table" | awk -v run="$run" '$1 == run { print $2 }')
+  children=$(echo "$table" | awk -v run="$run" '$1 == run && $3 != "-" { gsub(",", " ", $3); print $3 }')
+  macro=0
+  if echo "$table" | awk -v run="$run" '{ n = split($3, c, ","); for (i = 1; i <= n; i++) if (c[i] == run) found = 1 } END { exit !found }'; then
+    macro=1
+  fi
   if [ -z "$module" ]; then
     echo "FAIL pnr/$run (no such run)"
     status=1
@@ -78,16 +85,48 @@ for run in $runs; do
   fi
   mkdir -p "$work"
   rm -f "$summary" "$work/gate.log"
-  orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
-    NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
-    LDS_ABSTRACTS= LDS_ABSTRACT_DIR="$work")
-
   {
     echo "commit $(git rev-parse --short HEAD)"
     if [ -n "$(git status --porcelain -- rtl syn dv/gate)" ]; then
       echo "tree differs_from_commit"
     fi
   } > "$work/status.txt"
+
+  # routed children, as abstracts at both corners and as netlists for the reset check
+  child_modules=""
+  child_netlists=()
+  missing=""
+  mkdir -p "$work/abstract"
+  for child in $children; do
+    child_module=$(echo "$table" | awk -v run="$child" '$1 == run { print $2 }')
+    child_results=$build/$child/results/asap7/$child/base
+    if [ "$(field "$build/$child/status.txt" result 2> /dev/null)" != PASS ]; then
+      missing="$missing $child"
+      continue
+    fi
+    for file in "$child_module.lef" "${child_module}_WC.lib" "${child_module}_BC.lib" 6_final.v; do
+      if [ ! -s "$child_results/$file" ]; then
+        missing="$missing $child/$file"
+      fi
+    done
+    ln -sf "$child_results/$child_module.lef" "$work/abstract/$child_module.lef"
+    ln -sf "$child_results/${child_module}_WC.lib" "$work/abstract/$child_module.lib"
+    ln -sf "$child_results/${child_module}_BC.lib" "$work/abstract/${child_module}_BC.lib"
+    child_modules="$child_modules $child_module"
+    child_netlists+=("$child_results/6_final.v")
+  done
+  if [ -n "$missing" ]; then
+    echo "result FAIL" >> "$work/status.txt"
+    echo "FAIL pnr/$run (children not passed or without abstract:$missing)"
+    status=1
+    continue
+  fi
+
+  orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
+    NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
+    LDS_ABSTRACTS="$(echo $child_modules)" LDS_ABSTRACT_DIR="$work/abstract" LDS_MACRO=$macro
+    LDS_PARENT=$([ -n "$children" ] && echo 1 || echo 0))
+
 
   start=$(date +%s)
   failures=""
@@ -157,7 +196,7 @@ for run in $runs; do
   else
     # a port of the wrong width would prune or pad the checked outputs, so its warning fails
     cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" "$gate_netlist" \
+    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" "$gate_netlist" "${child_netlists[@]}" \
       "$cells_dir"/asap7sc7p5t_*_RVT_*.v "$cells_dir/empty.v" > "$work/gate.log" 2>&1 &&
       vvp -n "$work/gate.vvp" >> "$work/gate.log" 2>&1 &&
       grep -q "^PASS" "$work/gate.log" && ! grep -q "^FAIL" "$work/gate.log" &&
@@ -167,6 +206,16 @@ for run in $runs; do
       echo "gate_reset fail" >> "$summary"
       failures="$failures gate_reset (see $work/gate.log)"
     fi
+  fi
+
+  # timing models at both corners and the abstract view for the parent
+  if [ -z "$failures" ] && [ "$macro" = 1 ]; then
+    "${orfs[@]}" do-generate_abstract >> "$work/pnr.log" 2>&1
+    for file in "$module.lef" "${module}_WC.lib" "${module}_BC.lib"; do
+      if [ ! -s "$results/$file" ]; then
+        failures="$failures abstract (no $file)"
+      fi
+    done
   fi
 
   if [ -n "$failures" ]; then

@@ -57,3 +57,18 @@ export CORE_ASPECT_RATIO = 3
 export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
+
+# A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
+# so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
+# models at both corners.
+ifeq ($(LDS_MACRO),1)
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(LDS_ROOT)/syn/pdn_block.tcl
+endif
+
+# a parent times each routed child with the model of the same corner
+ifeq ($(LDS_PARENT),1)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(call lds_macro_libs,$(LDS_MACROS)) \
+    $(foreach module,$(LDS_ABSTRACTS),$(LDS_ABSTRACT_DIR)/$(module)_BC.lib)
+export PDN_TCL = $(LDS_ROOT)/syn/pdn_parent.tcl
+endif
