@@ -505,14 +505,8 @@ module lds_foe
   end
 
   // products and their strip and parity class
-  prod_f_t [POLS-1:0][HEAD_PILOTS-2:0] product2_q;
-  logic [POLS-1:0][HEAD_PILOTS-2:0][1:0] strip2_q;
   pair_class_e [POLS-1:0][HEAD_PILOTS-2:0] class2_q;
-  prod_f_t [POLS-1:0] span_product2_q;
-  logic [POLS-1:0][1:0] span_strip2_q;
   pair_class_e [POLS-1:0] span_class2_q;
-  prod_f_t [POLS-1:0] far_product2_q;
-  logic [POLS-1:0][1:0] far_strip2_q;
   logic far2_q;
   logic far3_q;
   fhead_t [POLS-1:0] sum_eq3_q;
@@ -554,7 +548,6 @@ module lds_foe
   always_ff @(posedge clk) begin
     for (int unsigned pol = 0; pol < POLS; pol++) begin
       for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-        strip2_q[pol][n] <= quarter1[pol][n] - quarter1[pol][n+1];
         if (quarter1[pol][n][0] == quarter1[pol][n+1][0]) begin
           class2_q[pol][n] <= CLASS_EQ;
         end else if (quarter1[pol][n+1][0]) begin
@@ -563,7 +556,6 @@ module lds_foe
           class2_q[pol][n] <= CLASS_B;
         end
       end
-      span_strip2_q[pol] <= quarter1[pol][0] - quarter1[pol][HEAD_PILOTS-1];
       if (quarter1[pol][0][0] == quarter1[pol][HEAD_PILOTS-1][0]) begin
         span_class2_q[pol] <= CLASS_EQ;
       end else if (quarter1[pol][HEAD_PILOTS-1][0]) begin
@@ -571,26 +563,47 @@ module lds_foe
       end else begin
         span_class2_q[pol] <= CLASS_B;
       end
-      far_product2_q[pol] <= full_product(far_pilot1[pol], far_first1[pol]);
-      far_strip2_q[pol]   <= far_strip1[pol];
     end
-    for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-      product2_q[0][n] <= full_product(data1_q.x[n+1], data1_q.x[n]);
-      product2_q[1][n] <= full_product(data1_q.y[n+1], data1_q.y[n]);
-    end
-    span_product2_q[0] <= full_product(data1_q.x[HEAD_PILOTS-1], data1_q.x[0]);
-    span_product2_q[1] <= full_product(data1_q.y[HEAD_PILOTS-1], data1_q.y[0]);
   end
 
-  // stripped lag-1 products
+  // stripped lag-1, span and far products
+  // Each product sits in a block of its own, which registers the product and its strip and
+  // turns it on the way out, so that the layout of lds_foe places the multipliers as routed
+  // blocks.
   prod_f_t [POLS-1:0][HEAD_PILOTS-2:0] term2;
+  prod_f_t [POLS-1:0] span_term2;
+  prod_f_t [POLS-1:0] far_term2;
+  pol_iq_t [POLS-1:0] pilots1;
 
-  always_comb begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      for (int unsigned n = 0; n < HEAD_PILOTS - 1; n++) begin
-        term2[pol][n] = turn_full(product2_q[pol][n], strip2_q[pol][n]);
-      end
+  assign pilots1[0] = data1_q.x;
+  assign pilots1[1] = data1_q.y;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_product
+    for (genvar n = 0; n < HEAD_PILOTS - 1; n++) begin : g_lag
+      lds_foe_product u_lag (
+          .clk    (clk),
+          .later  (pilots1[pol][n+1]),
+          .earlier(pilots1[pol][n]),
+          .strip  (quarter1[pol][n] - quarter1[pol][n+1]),
+          .term   (term2[pol][n])
+      );
     end
+
+    lds_foe_product u_span (
+        .clk    (clk),
+        .later  (pilots1[pol][HEAD_PILOTS-1]),
+        .earlier(pilots1[pol][0]),
+        .strip  (quarter1[pol][0] - quarter1[pol][HEAD_PILOTS-1]),
+        .term   (span_term2[pol])
+    );
+
+    lds_foe_product u_far (
+        .clk    (clk),
+        .later  (far_pilot1[pol]),
+        .earlier(far_first1[pol]),
+        .strip  (far_strip1[pol]),
+        .term   (far_term2[pol])
+    );
   end
 
   // pair test, a quarter or half step inside the head
@@ -618,8 +631,6 @@ module lds_foe
       fhead_t sum_b;
       logic [1:0] count_a;
       logic [1:0] count_b;
-      prod_f_t span_term;
-      prod_f_t far_term;
       sum_eq  = '0;
       sum_a   = '0;
       sum_b   = '0;
@@ -643,17 +654,15 @@ module lds_foe
           end
         endcase
       end
-      span_term = turn_full(span_product2_q[pol], span_strip2_q[pol]);
-      far_term  = turn_full(far_product2_q[pol], far_strip2_q[pol]);
-      far_sum.i = far_sum.i + FHEAD_W'(far_term.i);
-      far_sum.q = far_sum.q + FHEAD_W'(far_term.q);
+      far_sum.i = far_sum.i + FHEAD_W'(far_term2[pol].i);
+      far_sum.q = far_sum.q + FHEAD_W'(far_term2[pol].q);
       sum_eq3_q[pol] <= sum_eq;
       sum_a3_q[pol] <= sum_a;
       sum_b3_q[pol] <= sum_b;
       count_a3_q[pol] <= count_a;
       count_b3_q[pol] <= count_b;
-      span3_q[pol].i <= FHEAD_W'(span_term.i);
-      span3_q[pol].q <= FHEAD_W'(span_term.q);
+      span3_q[pol].i <= FHEAD_W'(span_term2[pol].i);
+      span3_q[pol].q <= FHEAD_W'(span_term2[pol].q);
       span_class3_q[pol] <= span_class2_q[pol];
     end
     far_sum3_q <= far_sum;

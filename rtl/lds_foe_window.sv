@@ -11,16 +11,6 @@ module lds_foe_window
 
   localparam int unsigned COMBINE_STAGES = 5;
 
-  typedef struct packed {
-    logic signed [FSUM_W-1:0] q;
-    logic signed [FSUM_W-1:0] i;
-  } window_sum_t;
-
-  typedef struct packed {
-    logic signed [FCOARSE_W-1:0] q;
-    logic signed [FCOARSE_W-1:0] i;
-  } coarse_sum_t;
-
   function automatic window_sum_t widen(input fhead_t value);
     window_sum_t result;
     result.i = FSUM_W'(value.i);
@@ -32,15 +22,6 @@ module lds_foe_window
     window_sum_t result;
     result.i = total.i + FSUM_W'(value.i);
     result.q = total.q + FSUM_W'(value.q);
-    return result;
-  endfunction
-
-  function automatic coarse_sum_t scale(input window_sum_t value,
-                                        input logic [FWEIGHT_W-1:0] weight);
-    coarse_sum_t result;
-    // a signed sum times an unsigned weight fits the sum of both widths, which is FCOARSE_W
-    result.i = value.i * signed'({1'b0, weight});
-    result.q = value.q * signed'({1'b0, weight});
     return result;
   endfunction
 
@@ -152,16 +133,6 @@ module lds_foe_window
   // copy at the close beat, held until the next one
   logic copy;
   logic [COMBINE_STAGES:0] combine_q;
-  window_sum_t [POLS-1:0] copy_eq_q;
-  window_sum_t [POLS-1:0] copy_a_q;
-  window_sum_t [POLS-1:0] copy_b_q;
-  logic [POLS-1:0][FCOUNT_W-1:0] copy_count_a_q;
-  logic [POLS-1:0][FCOUNT_W-1:0] copy_count_b_q;
-  window_sum_t [POLS-1:0] copy_span_eq_q;
-  window_sum_t [POLS-1:0] copy_span_a_q;
-  window_sum_t [POLS-1:0] copy_span_b_q;
-  logic [POLS-1:0][FCOUNT_W-1:0] copy_span_count_a_q;
-  logic [POLS-1:0][FCOUNT_W-1:0] copy_span_count_b_q;
   logic [FHEADS_W-1:0] copy_heads_q;
   logic [FHEADS_W-1:0] copy_far_count_q;
   logic signed [FFAR_W-1:0] copy_far_i_q;
@@ -172,19 +143,11 @@ module lds_foe_window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       combine_q <= '0;
-      copy_count_a_q <= '0;
-      copy_count_b_q <= '0;
-      copy_span_count_a_q <= '0;
-      copy_span_count_b_q <= '0;
       copy_heads_q <= '0;
       copy_far_count_q <= '0;
     end else begin
       combine_q <= cancel ? '0 : {combine_q[COMBINE_STAGES-1:0], copy};
       if (copy) begin
-        copy_count_a_q <= count_a_q;
-        copy_count_b_q <= count_b_q;
-        copy_span_count_a_q <= span_count_a_q;
-        copy_span_count_b_q <= span_count_b_q;
         copy_heads_q <= heads_q;
         copy_far_count_q <= far_count_q;
       end
@@ -193,69 +156,60 @@ module lds_foe_window
 
   always_ff @(posedge clk) begin
     if (copy) begin
-      copy_eq_q <= sum_eq_q;
-      copy_a_q <= sum_a_q;
-      copy_b_q <= sum_b_q;
-      copy_span_eq_q <= span_eq_q;
-      copy_span_a_q <= span_a_q;
-      copy_span_b_q <= span_b_q;
       copy_far_i_q <= far_i_q;
       copy_far_q_q <= far_q_q;
     end
   end
 
-  // weights, the coarse sum first and the span sum second
+  // weighted terms, the coarse sum first and the span sum second
   localparam int unsigned KINDS = 2;
 
   window_sum_t [KINDS-1:0][POLS-1:0][2:0] class_sum;
   logic [KINDS-1:0][POLS-1:0][FCOUNT_W-1:0] class_count_a;
   logic [KINDS-1:0][POLS-1:0][FCOUNT_W-1:0] class_count_b;
+  coarse_sum_t [KINDS-1:0][POLS-1:0][2:0] class_term;
 
   always_comb begin
     for (int unsigned pol = 0; pol < POLS; pol++) begin
-      class_sum[0][pol][0]  = copy_eq_q[pol];
-      class_sum[0][pol][1]  = copy_a_q[pol];
-      class_sum[0][pol][2]  = copy_b_q[pol];
-      class_sum[1][pol][0]  = copy_span_eq_q[pol];
-      class_sum[1][pol][1]  = copy_span_a_q[pol];
-      class_sum[1][pol][2]  = copy_span_b_q[pol];
-      class_count_a[0][pol] = copy_count_a_q[pol];
-      class_count_b[0][pol] = copy_count_b_q[pol];
-      class_count_a[1][pol] = copy_span_count_a_q[pol];
-      class_count_b[1][pol] = copy_span_count_b_q[pol];
+      class_sum[0][pol][0]  = sum_eq_q[pol];
+      class_sum[0][pol][1]  = sum_a_q[pol];
+      class_sum[0][pol][2]  = sum_b_q[pol];
+      class_sum[1][pol][0]  = span_eq_q[pol];
+      class_sum[1][pol][1]  = span_a_q[pol];
+      class_sum[1][pol][2]  = span_b_q[pol];
+      class_count_a[0][pol] = count_a_q[pol];
+      class_count_b[0][pol] = count_b_q[pol];
+      class_count_a[1][pol] = span_count_a_q[pol];
+      class_count_b[1][pol] = span_count_b_q[pol];
     end
   end
 
-  logic [KINDS-1:0][POLS-1:0][2:0][FWEIGHT_W-1:0] weight_q;
-
-  always_ff @(posedge clk) begin
-    for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        weight_q[kind][pol][0] <= FWEIGHT_W'(class_count_a[kind][pol]) +
-            FWEIGHT_W'(class_count_b[kind][pol]) + 1'b1;
-        weight_q[kind][pol][1] <= FWEIGHT_W'(class_count_b[kind][pol]) << 1;
-        weight_q[kind][pol][2] <= FWEIGHT_W'(class_count_a[kind][pol]) << 1;
-      end
+  // The copies, weights and terms of each sum kind and polarization sit in a block of their
+  // own, so that the layout of lds_foe places the multipliers as routed blocks.
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      lds_foe_weight u_weight (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .copy   (copy),
+          .sum    (class_sum[kind][pol]),
+          .count_a(class_count_a[kind][pol]),
+          .count_b(class_count_b[kind][pol]),
+          .term   (class_term[kind][pol])
+      );
     end
   end
 
-  // weighted terms and their sum
-  coarse_sum_t [KINDS-1:0][POLS-1:0][2:0] term_q;
+  // sum of the terms
   coarse_sum_t [KINDS-1:0][2:0] pair_q;
   coarse_sum_t [KINDS-1:0][1:0] half_q;
   coarse_sum_t [KINDS-1:0] total_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned index = 0; index < 3; index++) begin
-          term_q[kind][pol][index] <=
-              scale(class_sum[kind][pol][index], weight_q[kind][pol][index]);
-        end
-      end
-      pair_q[kind][0] <= plus(term_q[kind][0][0], term_q[kind][0][1]);
-      pair_q[kind][1] <= plus(term_q[kind][0][2], term_q[kind][1][0]);
-      pair_q[kind][2] <= plus(term_q[kind][1][1], term_q[kind][1][2]);
+      pair_q[kind][0] <= plus(class_term[kind][0][0], class_term[kind][0][1]);
+      pair_q[kind][1] <= plus(class_term[kind][0][2], class_term[kind][1][0]);
+      pair_q[kind][2] <= plus(class_term[kind][1][1], class_term[kind][1][2]);
       half_q[kind][0] <= plus(pair_q[kind][0], pair_q[kind][1]);
       half_q[kind][1] <= pair_q[kind][2];
       total_q[kind]   <= plus(half_q[kind][0], half_q[kind][1]);

@@ -99,6 +99,17 @@ package lds_fsync_pkg;
     fhead_t far_sum;
   } foe_beat_t;
 
+  // window sums of one class and their weighted terms
+  typedef struct packed {
+    logic signed [FSUM_W-1:0] q;
+    logic signed [FSUM_W-1:0] i;
+  } window_sum_t;
+
+  typedef struct packed {
+    logic signed [FCOARSE_W-1:0] q;
+    logic signed [FCOARSE_W-1:0] i;
+  } coarse_sum_t;
+
   // closed window, weighted
   typedef struct packed {
     logic valid;

@@ -15,6 +15,8 @@ rtl/lds_fsync.sv
 rtl/lds_foe_angle.sv
 rtl/lds_foe_lane.sv
 rtl/lds_foe_nco.sv
+rtl/lds_foe_product.sv
+rtl/lds_foe_weight.sv
 rtl/lds_foe_window.sv
 rtl/lds_foe_update.sv
 rtl/lds_foe.sv
