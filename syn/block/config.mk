@@ -58,6 +58,13 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
+# lds_foe places 16 routed blocks besides its 8 lanes, and their empty rows would make up most of
+# its core. The small arithmetic blocks are placed at 50%, which they route on M2 to M5.
+ifneq ($(filter $(LDS_RUN),foe_product foe_weight foe_update foe_nco),)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.62
+endif
+
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
 # so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
 # models at both corners.
