@@ -65,6 +65,15 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.62
 endif
 
+# The 24 blocks of lds_foe make up most of its area beside about 30,000 cells of its own, so its
+# core is placed at 50%. Its flops drive the data pins of the blocks, whose hold comes from the
+# models of their own runs, and routing after the repair took up to 16.6 ps of hold from the runs
+# with macros, so it repairs with their margin of 20 ps.
+ifeq ($(LDS_RUN),foe)
+export CORE_UTILIZATION = 50
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
 # so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
 # models at both corners.
