@@ -62,7 +62,7 @@ module lds_foe_update_gate_tb;
   lds_gate_check #(
       .NAME        ("foe_update"),
       .CONTROL_W   (1),
-      .FLUSH_W     (7 + FAGE_W + 1),
+      .FLUSH_W     (7 + FAGE_W),
       .FLUSH_CYCLES(8)
   ) u_check (
       .clk(clk),
