@@ -35,8 +35,7 @@ xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
 foe_product     lds_foe_product     -
 foe_weight      lds_foe_weight      -
 foe_update      lds_foe_update      -
-foe_nco         lds_foe_nco         -
-foe             lds_foe             lane_foe,foe_product,foe_weight,foe_update,foe_nco
+foe             lds_foe             lane_foe,foe_product,foe_weight,foe_update
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 

@@ -58,14 +58,14 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
-# lds_foe places 16 routed blocks besides its 8 lanes, and their empty rows would make up most of
+# lds_foe places 15 routed blocks besides its 8 lanes, and their empty rows would make up most of
 # its core. The small arithmetic blocks are placed at 50%, which they route on M2 to M5.
-ifneq ($(filter $(LDS_RUN),foe_product foe_weight foe_update foe_nco),)
+ifneq ($(filter $(LDS_RUN),foe_product foe_weight foe_update),)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.62
 endif
 
-# The 24 blocks of lds_foe make up most of its area beside about 30,000 cells of its own, so its
+# The 23 blocks of lds_foe make up most of its area beside about 32,000 cells of its own, so its
 # core is placed at 50%. Its flops drive the data pins of the blocks, whose hold comes from the
 # models of their own runs, and routing after the repair took up to 16.6 ps of hold from the runs
 # with macros, so it repairs with their margin of 20 ps.

@@ -1,4 +1,0 @@
-+define+LDS_LANES=8
-rtl/lds_pkg.sv
-dv/gate/lds_gate_check.sv
-dv/gate/lds_foe_nco_gate_tb.sv
