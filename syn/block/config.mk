@@ -69,9 +69,13 @@ endif
 # core is placed at 50%. Its flops drive the data pins of the blocks, whose hold comes from the
 # models of their own runs, and routing after the repair took up to 16.6 ps of hold from the runs
 # with macros, so it repairs with their margin of 20 ps.
+# With a halo of 2 um the macro placer left a strip of rows 1.1 um tall between two blocks, which
+# no M6 stripe crosses, and the grid could not join its rails (PDN-0179). A halo of 5 um leaves
+# at least 6 um of rows between blocks, more than the M6 pitch of 5.4 um.
 ifeq ($(LDS_RUN),foe)
 export CORE_UTILIZATION = 50
 export HOLD_SLACK_MARGIN = 20
+export MACRO_PLACE_HALO = 5 5
 endif
 
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
