@@ -58,12 +58,12 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
-# A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
-# so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
+# A block that a parent run places as a macro routes on M2 to M6 and has its power pins on M6,
+# so that the parent can cross it on M7 (syn/pdn_parent.tcl). On M2 to M5 alone, global routing
+# of lds_xpose_out_bank overflowed at the pins of its four macros. Its abstract holds timing
 # models at both corners.
 ifeq ($(LDS_MACRO),1)
-export MAX_ROUTING_LAYER = M5
-export PDN_TCL = $(LDS_ROOT)/syn/pdn_block.tcl
+export MAX_ROUTING_LAYER = M6
 endif
 
 # a parent times each routed child with the model of the same corner
