@@ -21,8 +21,8 @@ add_pdn_connect -grid {top} -layers {M1 M2} -cut_pitch {0.54 0.54}
 add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
 
-# routed blocks end their grid on M6, which holds their power pins. M7 stripes cross the
-# blocks and join those pins and the M6 stripes around them.
+# Routed blocks end their grid on M5 or M6, where their power pins lie. The M6 stripes cross a
+# block with pins on M5, and the M7 stripes cross one with pins on M6.
 add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} -offset {1.0}
 add_pdn_connect -grid {top} -layers {M6 M7}
 
@@ -30,6 +30,7 @@ add_pdn_connect -grid {top} -layers {M6 M7}
 set lds_blocks [split [string trim $::env(LDS_ABSTRACTS)]]
 define_pdn_grid -name {block_grid} -voltage_domains {CORE} -macro -cells $lds_blocks \
   -halo {2.0 2.0 2.0 2.0}
+add_pdn_connect -grid {block_grid} -layers {M5 M6}
 add_pdn_connect -grid {block_grid} -layers {M6 M7}
 
 # macro grids

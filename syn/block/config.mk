@@ -58,12 +58,19 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
-# A block that a parent run places as a macro routes on M2 to M6 and has its power pins on M6,
-# so that the parent can cross it on M7 (syn/pdn_parent.tcl). On M2 to M5 alone, global routing
-# of lds_xpose_out_bank overflowed at the pins of its four macros. Its abstract holds timing
+# A block that a parent run places as a macro routes on M2 to M5 and has its power pins on M5
+# (syn/pdn_block.tcl), so that the parent can cross it on M6 and M7. Its abstract holds timing
 # models at both corners.
 ifeq ($(LDS_MACRO),1)
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(LDS_ROOT)/syn/pdn_block.tcl
+endif
+
+# On M2 to M5 global routing of lds_xpose_out_bank overflowed at the pins of its four macros, so
+# this block routes on M2 to M6 with its power pins on M6, and its parent crosses it on M7.
+ifeq ($(LDS_MACRO)$(LDS_RUN),1lane_xpose_out)
 export MAX_ROUTING_LAYER = M6
+export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
 # a parent times each routed child with the model of the same corner
