@@ -73,6 +73,13 @@ export MAX_ROUTING_LAYER = M6
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
+# The 8 bank and 8 side table blocks take nearly all of the instance area of lds_xpose_out. The
+# macro placer had not placed them after 30 minutes, so they sit on a regular grid
+# (syn/macro_grid.tcl) with channels for their pins and the unit's own logic.
+ifeq ($(LDS_RUN),xpose_out)
+export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/macro_grid.tcl
+endif
+
 # a parent times each routed child with the model of the same corner
 ifeq ($(LDS_PARENT),1)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(call lds_macro_libs,$(LDS_MACROS)) \
