@@ -126,6 +126,14 @@ dict for {module count} $abstracts {
 }
 if { $routed } {
   puts $report "unrouted_nets $unrouted"
+
+  # every shape of each supply, the pins of routed blocks and macros among them, joins the grid
+  foreach net {VDD VSS} {
+    if { [catch { check_power_grid -net $net } connected] } {
+      set connected error
+    }
+    puts $report "power_grid_$net $connected"
+  }
 }
 close $report
 

@@ -173,6 +173,8 @@ for run in $runs; do
       failures="$failures $1 $value"
     elif [ "$2" = zero ] && [ "$value" != 0 ]; then
       failures="$failures $1 $value"
+    elif [ "$2" = one ] && [ "$value" != 1 ]; then
+      failures="$failures $1 $value"
     fi
   }
   if [ "$stage" = 6_final ]; then
@@ -182,6 +184,8 @@ for run in $runs; do
     done
     check unrouted_nets zero
     check route_drc_violations zero
+    check power_grid_VDD one
+    check power_grid_VSS one
   fi
 
   # routed netlist from unknown state through reset in icarus
