@@ -2,7 +2,13 @@
 set_propagated_clock [all_clocks]
 set reference ""
 set earliest ""
+# The clock pin of a routed block is left out, because the flops behind it sit further down its
+# own clock tree, whose latency lies inside the block's timing model.
+set blocks [split [string trim [expr { [info exists ::env(LDS_ABSTRACTS)] ? $::env(LDS_ABSTRACTS) : "" }]]]
 foreach pin [all_registers -clock_pins] {
+  if { [lsearch -exact $blocks [get_property [get_cells -of_objects $pin] ref_name]] >= 0 } {
+    continue
+  }
   set arrival [get_property $pin arrival_min_rise]
   if { [string is double -strict $arrival] && ($earliest == "" || $arrival < $earliest) } {
     set earliest $arrival

@@ -75,9 +75,11 @@ endif
 
 # The 8 bank and 8 side table blocks take nearly all of the instance area of lds_xpose_out. The
 # macro placer had not placed them after 30 minutes, so they sit on a regular grid
-# (syn/macro_grid.tcl) with channels for their pins and the unit's own logic.
+# (syn/macro_grid.tcl). At 45% the channels between them were 10 um wide, and global routing
+# still had overflow after 14 of its extra iterations. 35% widens them to about 27 um.
 ifeq ($(LDS_RUN),xpose_out)
 export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/macro_grid.tcl
+export CORE_UTILIZATION = 35
 endif
 
 # a parent times each routed child with the model of the same corner
