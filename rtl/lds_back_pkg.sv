@@ -1,3 +1,7 @@
+// the layout build lays lds_demap out in slices of one slot, so that each slice fits the router
+`ifndef LDS_DEMAP_SLOTS
+`define LDS_DEMAP_SLOTS 4
+`endif
 package lds_back_pkg;
 
   import lds_pkg::*;
@@ -21,7 +25,7 @@ package lds_back_pkg;
   localparam int unsigned ERR_W = PQ_W + 1;
   localparam int unsigned SQ_W = 2 * ERR_W;
   localparam int unsigned LLR_MAX = 31;
-  localparam int unsigned DEMAP_SLOTS = 4;
+  localparam int unsigned DEMAP_SLOTS = `LDS_DEMAP_SLOTS;
   localparam int unsigned DEMAP_DATA_DELAY = 8;
   localparam int unsigned DEMAP_LLR_STAGES = 5;
 

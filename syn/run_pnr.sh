@@ -26,12 +26,14 @@ lane_xpose_in   lds_xpose_in_bank   -
 lane_xpose_out  lds_xpose_out_bank  -
 lane_xpose_side lds_xpose_side      -
 lane_fsync      lds_fsync_lane      -
+lane_demap      lds_demap_slice     -
 regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
 xpose_in        lds_xpose_in        -
 slip            lds_slip            -
 xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
+demap           lds_demap           lane_demap
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 

@@ -58,6 +58,15 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
+# lds_demap is laid out around slices of one slot (LDS_DEMAP_SLOTS), eight at LANES = 8. A slice
+# of four slots has about 115,000 cells, far more than the detailed router can hold here, and
+# one slot keeps the whole LLR and EVM datapath of a slot. make synth keeps the slices of four.
+ifneq ($(filter $(LDS_RUN),lane_demap demap),)
+ifneq ($(filter 1,$(LDS_MACRO) $(LDS_PARENT)),)
+export VERILOG_DEFINES += -D LDS_DEMAP_SLOTS=1
+endif
+endif
+
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
 # so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
 # models at both corners.
