@@ -4,8 +4,6 @@ module lds_demap_slice_gate_tb;
   import lds_pkg::*;
   import lds_back_pkg::*;
 
-  localparam int SYMBOL_MAX = 128;
-
   logic clk;
   logic rst_n;
   int seed;
@@ -50,33 +48,33 @@ module lds_demap_slice_gate_tb;
     seed = 1;
   end
 
-  // random symbols, flags and scales, with the format stepping through all three
+  // random bits on every input, with the format stepping through all three. Icarus does not
+  // take a variable index into the packed arrays, so each input is filled as a flat vector.
   always @(negedge clk) begin
+    logic [$bits(data)-1:0] data_bits;
+    logic [$bits(scale_m)-1:0] scale_bits;
     case ($unsigned($random(seed)) % 3)
       0: fmt <= FMT_QPSK;
       1: fmt <= FMT_QAM16;
       default: fmt <= FMT_QAM64;
     endcase
-    for (int slot = 0; slot < DEMAP_SLOTS; slot++) begin
-      pilot[slot] <= $random(seed) % 8 == 0;
-      for (int pol = 0; pol < POLS; pol++) begin
-        erase[pol][slot] <= $random(seed) % 8 == 0;
-        data[pol][slot].i <= PQ_W'($random(seed) % SYMBOL_MAX);
-        data[pol][slot].q <= PQ_W'($random(seed) % SYMBOL_MAX);
-      end
+    for (int index = 0; index < $bits(data); index++) begin
+      data_bits[index] = $random(seed);
     end
-    for (int pol = 0; pol < POLS; pol++) begin
-      scale_k[pol] <= SCALE_W'($random(seed));
-      scale_shift[pol] <= SHIFT_W'($unsigned($random(seed)) % 16);
-      for (int sigma = 1; sigma <= SIGMA_MAX; sigma++) begin
-        scale_m[pol][sigma] <= MULT_W'($random(seed));
-      end
+    for (int index = 0; index < $bits(scale_m); index++) begin
+      scale_bits[index] = $random(seed);
     end
+    data <= data_bits;
+    scale_m <= scale_bits;
+    pilot <= $random(seed);
+    erase <= $random(seed);
+    scale_k <= $random(seed);
+    scale_shift <= $random(seed);
   end
 
   lds_gate_check #(
       .NAME        ("lane_demap"),
-      .FLUSH_W     ($bits(llr) + DEMAP_SLOTS + 3 * POLS * DEMAP_SLOTS + $bits(evm_err) + $bits(evm_ref)),
+      .FLUSH_W     ($bits(llr) + $bits(out_pilot) + $bits(out_erase) + $bits(clip) + $bits(evm_err) + $bits(evm_ref)),
       .FLUSH_CYCLES(32)
   ) u_check (
       .clk    (clk),
