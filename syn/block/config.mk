@@ -61,9 +61,14 @@ endif
 # lds_demap is laid out around slices of one slot (LDS_DEMAP_SLOTS), eight at LANES = 8. A slice
 # of four slots has about 115,000 cells, far more than the detailed router can hold here, and
 # one slot keeps the whole LLR and EVM datapath of a slot. make synth keeps the slices of four.
+# The parent places all eight, so each slice is kept compact at 35%. On the four routing layers
+# of a block that is still below the load per layer of lds_slip at 60% on six.
 ifneq ($(filter $(LDS_RUN),lane_demap demap),)
 ifneq ($(filter 1,$(LDS_MACRO) $(LDS_PARENT)),)
 export VERILOG_DEFINES += -D LDS_DEMAP_SLOTS=1
+ifeq ($(LDS_RUN),lane_demap)
+export CORE_UTILIZATION = 35
+endif
 endif
 endif
 
