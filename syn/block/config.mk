@@ -62,12 +62,17 @@ endif
 # of four slots has about 115,000 cells, far more than the detailed router can hold here, and
 # one slot keeps the whole LLR and EVM datapath of a slot. make synth keeps the slices of four.
 # The parent places all eight, so each slice is kept compact at 35%. On the four routing layers
-# of a block that is still below the load per layer of lds_slip at 60% on six.
+# of a block that is still below the load per layer of lds_slip at 60% on six. The router's
+# memory grows with the area of rows, so the parent takes 75%, which leaves about 28,000 um2 of
+# rows around the slices for its own 5,100 um2 of cells.
 ifneq ($(filter $(LDS_RUN),lane_demap demap),)
 ifneq ($(filter 1,$(LDS_MACRO) $(LDS_PARENT)),)
 export VERILOG_DEFINES += -D LDS_DEMAP_SLOTS=1
 ifeq ($(LDS_RUN),lane_demap)
 export CORE_UTILIZATION = 35
+endif
+ifeq ($(LDS_RUN),demap)
+export CORE_UTILIZATION = 75
 endif
 endif
 endif
