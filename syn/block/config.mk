@@ -77,12 +77,28 @@ endif
 endif
 endif
 
-# A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
-# so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
+# A block that a parent run places as a macro routes on M2 to M5 and has its power pins on M5
+# (syn/pdn_block.tcl), so that the parent can cross it on M6 and M7. Its abstract holds timing
 # models at both corners.
 ifeq ($(LDS_MACRO),1)
 export MAX_ROUTING_LAYER = M5
 export PDN_TCL = $(LDS_ROOT)/syn/pdn_block.tcl
+endif
+
+# On M2 to M5 global routing of lds_xpose_out_bank overflowed at the pins of its four macros, so
+# this block routes on M2 to M6 with its power pins on M6, and its parent crosses it on M7.
+ifeq ($(LDS_MACRO)$(LDS_RUN),1lane_xpose_out)
+export MAX_ROUTING_LAYER = M6
+export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
+endif
+
+# The 8 bank and 8 side table blocks take nearly all of the instance area of lds_xpose_out. The
+# macro placer had not placed them after 30 minutes, so they sit on a regular grid
+# (syn/macro_grid.tcl). At 45% the channels between them were 10 um wide, and global routing
+# still had overflow after 14 of its extra iterations. 35% widens them to about 27 um.
+ifeq ($(LDS_RUN),xpose_out)
+export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/macro_grid.tcl
+export CORE_UTILIZATION = 35
 endif
 
 # a parent times each routed child with the model of the same corner
