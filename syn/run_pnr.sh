@@ -26,6 +26,7 @@ lane_xpose_in   lds_xpose_in_bank   -
 lane_xpose_out  lds_xpose_out_bank  -
 lane_xpose_side lds_xpose_side      -
 lane_fsync      lds_fsync_lane      -
+lane_demap      lds_demap_slice     -
 regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
@@ -36,6 +37,7 @@ foe_product     lds_foe_product     -
 foe_weight      lds_foe_weight      -
 foe_update      lds_foe_update      -
 foe             lds_foe             lane_foe,foe_product,foe_weight,foe_update
+demap           lds_demap           lane_demap
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
