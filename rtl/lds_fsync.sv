@@ -22,7 +22,6 @@ module lds_fsync
 );
 
   localparam int unsigned DELAY = 7;
-  localparam int unsigned EPOCH_W = 2;
   localparam int unsigned AGE_W = $clog2(3 * B_MAX + FIRST_BEAT + 2);
   localparam int unsigned FIRST_SB_FULL = 3 + (FIRST_BEAT + B_MAX - 1) / B_MAX;
   localparam int unsigned FIRST_SB_HALF = 3 + (FIRST_BEAT + B_MAX / 2 - 1) / (B_MAX / 2);
@@ -217,9 +216,7 @@ module lds_fsync
       .switch_take        (switch_take)
   );
 
-  lds_fsync_cand #(
-      .TAG_W(EPOCH_W)
-  ) u_cand (
+  lds_fsync_cand u_cand (
       .clk         (clk),
       .rst_n       (rst_n),
       .decide      (decide_q),
@@ -456,9 +453,7 @@ module lds_fsync
     end
   end
 
-  lds_fsync_check #(
-      .TAG_W(EPOCH_W)
-  ) u_check (
+  lds_fsync_check u_check (
       .clk         (clk),
       .rst_n       (rst_n),
       .beat_valid  (1'b1),

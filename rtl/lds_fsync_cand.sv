@@ -1,33 +1,31 @@
 module lds_fsync_cand
   import lds_pkg::*;
   import lds_fsync_pkg::*;
-#(
-    parameter int unsigned TAG_W = 2
-) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                decide,
-    input  logic                advance,
-    input  beat_t               in_data,
-    input  beat_t               prev_data,
-    input  logic                cfg_s_half,
-    input  p_sel_e              cfg_p_sel,
-    input  logic   [LFSR_W-1:0] cfg_seed,
-    input  logic   [       7:0] check_thr,
-    input  logic                cand_held,
-    input  logic                cand_take,
-    input  logic   [ TAG_W-1:0] cand_epoch,
-    input  logic   [LANE_W-1:0] hit_lane,
-    input  logic   [BEAT_W-1:0] hit_beat,
-    input  logic   [LFSR_W-1:0] hit_lfsr,
-    output logic   [LANE_W-1:0] cand_lane,
-    output logic                cand_last,
-    output logic                cand_penult,
-    output logic   [BEAT_W-1:0] cand_beat_n,
-    output logic   [LFSR_W-1:0] cand_lfsr_n,
-    output logic                result_valid,
-    output logic   [ TAG_W-1:0] result_tag,
-    output logic                result_match
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 decide,
+    input  logic                 advance,
+    input  beat_t                in_data,
+    input  beat_t                prev_data,
+    input  logic                 cfg_s_half,
+    input  p_sel_e               cfg_p_sel,
+    input  logic   [ LFSR_W-1:0] cfg_seed,
+    input  logic   [        7:0] check_thr,
+    input  logic                 cand_held,
+    input  logic                 cand_take,
+    input  logic   [EPOCH_W-1:0] cand_epoch,
+    input  logic   [ LANE_W-1:0] hit_lane,
+    input  logic   [ BEAT_W-1:0] hit_beat,
+    input  logic   [ LFSR_W-1:0] hit_lfsr,
+    output logic   [ LANE_W-1:0] cand_lane,
+    output logic                 cand_last,
+    output logic                 cand_penult,
+    output logic   [ BEAT_W-1:0] cand_beat_n,
+    output logic   [ LFSR_W-1:0] cand_lfsr_n,
+    output logic                 result_valid,
+    output logic   [EPOCH_W-1:0] result_tag,
+    output logic                 result_match
 );
 
   // candidate framing, stepped with the decisions like the framing
@@ -82,10 +80,10 @@ module lds_fsync_cand
   // a head decided before its input beat arrives waits for it
   logic head_now;
   logic wait_q;
-  logic [TAG_W-1:0] wait_tag_q;
+  logic [EPOCH_W-1:0] wait_tag_q;
   logic [LFSR_W-1:0] wait_lfsr_q;
   logic complete;
-  logic [TAG_W-1:0] complete_tag;
+  logic [EPOCH_W-1:0] complete_tag;
   logic [LFSR_W-1:0] complete_lfsr;
   iq_t [POLS-1:0][HEAD_PILOTS-1:0] head;
 
@@ -131,7 +129,7 @@ module lds_fsync_cand
   end
 
   logic head_valid_q;
-  logic [TAG_W-1:0] head_tag_q;
+  logic [EPOCH_W-1:0] head_tag_q;
   logic [LFSR_W-1:0] head_lfsr_q;
   iq_t [POLS-1:0][HEAD_PILOTS-1:0] head_q;
 
@@ -152,9 +150,7 @@ module lds_fsync_cand
   end
 
   // the check steps with the input beats, so its result meets the decision eight beats later
-  lds_fsync_check #(
-      .TAG_W(TAG_W)
-  ) u_check (
+  lds_fsync_check u_check (
       .clk         (clk),
       .rst_n       (rst_n),
       .beat_valid  (advance),

@@ -1,20 +1,18 @@
 module lds_fsync_check
   import lds_pkg::*;
   import lds_fsync_pkg::*;
-#(
-    parameter int unsigned TAG_W = 2
-) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               beat_valid,
-    input  logic                               head_valid,
-    input  logic [ TAG_W-1:0]                  head_tag,
-    input  iq_t  [  POLS-1:0][HEAD_PILOTS-1:0] head,
-    input  logic [LFSR_W-1:0]                  head_lfsr,
-    input  logic [       7:0]                  check_thr,
-    output logic                               result_valid,
-    output logic [ TAG_W-1:0]                  result_tag,
-    output logic                               result_match
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                beat_valid,
+    input  logic                                head_valid,
+    input  logic [EPOCH_W-1:0]                  head_tag,
+    input  iq_t  [   POLS-1:0][HEAD_PILOTS-1:0] head,
+    input  logic [ LFSR_W-1:0]                  head_lfsr,
+    input  logic [        7:0]                  check_thr,
+    output logic                                result_valid,
+    output logic [EPOCH_W-1:0]                  result_tag,
+    output logic                                result_match
 );
 
   localparam int unsigned STAGES = 7;
@@ -22,7 +20,7 @@ module lds_fsync_check
 
   // control tags along the pipeline
   logic [STAGES-1:0] valid_q;
-  logic [STAGES-1:0][TAG_W-1:0] tag_q;
+  logic [STAGES-1:0][EPOCH_W-1:0] tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,15 +25,6 @@ module lds_fsync_hunt
   localparam int unsigned PAD = 2;
   localparam int unsigned COPY_LANES = (LANES < 8) ? LANES : 8;
   localparam int unsigned COPIES = LANES / COPY_LANES;
-  localparam int unsigned BODY_SLOTS = (LANES > P_MIN) ? LANES / P_MIN : 1;
-
-  typedef struct packed {
-    sum_t zh;
-    sum_t w;
-    logic [ESUM_W-1:0] e;
-    logic [HEAD_TOTAL_W-1:0] eh;
-    logic [HEAD_ENERGY_W-1:0] weakest;
-  } metric_t;
 
   // pilot patterns
   logic [3:0][POLS-1:0][HEAD_PILOTS-2:0][1:0] head_pattern;
@@ -132,7 +123,7 @@ module lds_fsync_hunt
     end
   end
 
-  metric_t [2:0][LANES-1:0] late_q;
+  hunt_metric_t [2:0][LANES-1:0] late_q;
 
   // window of the previous beat and the symbols one pilot period back
   coarse_iq_t [POLS-1:0][WINDOW-1:0] window;
@@ -190,7 +181,7 @@ module lds_fsync_hunt
   logic [LANES-1:0][ESUM_W-1:0] head_energy;
   sum_t [BODY_MAX-1:0][LANES-1:0] body_sum;
   logic [LANES-1:0][PAIR_ENERGY_W-1:0] lagp_energy_q;
-  metric_t [LANES-1:0] final_metric;
+  hunt_metric_t [LANES-1:0] final_metric;
   logic [LANES-1:0] pass_q;
 
   for (genvar n = 0; n < HEAD_PILOTS - 2; n++) begin : g_edge
@@ -246,70 +237,76 @@ module lds_fsync_hunt
     end
   end
 
-  // candidate chain, stage i holds the candidate that started i beats ago. pilots of sub-block 0
-  // are added up to stage B_MAX, and past it only the heads of sub-blocks 1 to 3.
-  metric_t [B_MAX:0][LANES-1:0] chain_q;
+  // candidate chains, two slices a lane. the hunt picks the in-body terms of each body stage,
+  // which come from other lanes once LANES exceeds P_MIN.
+  hunt_metric_t [LANES-1:0] chain_end;
 
-  for (genvar stage = 0; stage <= B_MAX; stage++) begin : g_stage
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      metric_t previous;
-      metric_t next;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_chain
+    sum_t [BODY_STAGES-1:0][BODY_SLOTS-1:0] term;
+    logic [BODY_STAGES-1:0][BODY_SLOTS-1:0][PAIR_ENERGY_W-1:0] term_energy;
 
-      if (stage == 0) begin : g_start
-        assign previous = '0;
-      end else begin : g_follow
-        assign previous = chain_q[stage-1][lane];
-      end
+    for (genvar stage = 0; stage <= B_MAX; stage++) begin : g_stage
+      if (body_stage(stage)) begin : g_body
+        sum_t [BODY_SLOTS-1:0] stage_term;
+        logic [BODY_SLOTS-1:0][PAIR_ENERGY_W-1:0] stage_energy;
 
-      always_comb begin
-        next = previous;
-
-        // heads of sub-blocks 0 to 3
-        for (int unsigned k = 0; k < 4; k++) begin
-          if ((stage == k * B_MAX && !cfg_s_half) || (stage == k * (B_MAX / 2) && cfg_s_half)) begin
-            next.zh.i = next.zh.i + head_sum[k][lane].i;
-            next.zh.q = next.zh.q + head_sum[k][lane].q;
-            next.e = next.e + head_energy[lane];
-            next.eh = next.eh + HEAD_TOTAL_W'(head_energy[lane]);
-            if (k == 0 || HEAD_ENERGY_W'(head_energy[lane]) < next.weakest) begin
-              next.weakest = HEAD_ENERGY_W'(head_energy[lane]);
-            end
-          end
-        end
-
-        // in-body pilots of sub-block 0. Only one pilot period is active, so the terms of the
-        // three periods share one adder per slot of the beat.
-        for (int unsigned slot = 0; slot < BODY_SLOTS; slot++) begin
-          sum_t term;
-          logic [ESUM_W-1:0] term_energy;
-          term = '0;
-          term_energy = '0;
-          for (int unsigned option = 0; option < 3; option++) begin
-            int unsigned found;
-            found = 0;
-            for (int unsigned j = 1; j < S_MAX / (P_MIN << option); j++) begin
-              if ((lane + j * (P_MIN << option)) / LANES == stage) begin
-                if (found == slot && cfg_p_sel == p_sel_e'(option) &&
-                    (!cfg_s_half || j < S_MAX / 2 / (P_MIN << option))) begin
-                  term = body_sum[j-1][(lane+j*(P_MIN<<option))%LANES];
-                  term_energy = ESUM_W'(lagp_energy_q[(lane+j*(P_MIN<<option))%LANES]);
+        // Only one pilot period is active, so the terms of the three periods share one adder per
+        // slot of the beat.
+        always_comb begin
+          for (int unsigned slot = 0; slot < BODY_SLOTS; slot++) begin
+            stage_term[slot]   = '0;
+            stage_energy[slot] = '0;
+            for (int unsigned option = 0; option < 3; option++) begin
+              int unsigned found;
+              found = 0;
+              for (int unsigned j = 1; j < S_MAX / (P_MIN << option); j++) begin
+                if ((lane + j * (P_MIN << option)) / LANES == stage) begin
+                  if (found == slot && cfg_p_sel == p_sel_e'(option) &&
+                      (!cfg_s_half || j < S_MAX / 2 / (P_MIN << option))) begin
+                    stage_term[slot]   = body_sum[j-1][(lane+j*(P_MIN<<option))%LANES];
+                    stage_energy[slot] = lagp_energy_q[(lane+j*(P_MIN<<option))%LANES];
+                  end
+                  found++;
                 end
-                found++;
               end
             end
           end
-          next.w.i = next.w.i + term.i;
-          next.w.q = next.w.q + term.q;
-          next.e   = next.e + term_energy;
         end
-      end
 
-      always_ff @(posedge clk) begin
-        if (beat_valid) begin
-          chain_q[stage][lane] <= next;
-        end
+        assign term[body_rank(stage)] = stage_term;
+        assign term_energy[body_rank(stage)] = stage_energy;
       end
     end
+
+    hunt_head_t head_end;
+    hunt_body_t body_end;
+
+    lds_fsync_chain_head u_chain_head (
+        .clk        (clk),
+        .beat_valid (beat_valid),
+        .cfg_s_half (cfg_s_half),
+        .head_sum   ({head_sum[2][lane], head_sum[1][lane], head_sum[0][lane]}),
+        .head_energy(HEAD_TOTAL_W'(head_energy[lane])),
+        .chain_out  (head_end)
+    );
+
+    lds_fsync_chain_body u_chain_body (
+        .clk        (clk),
+        .beat_valid (beat_valid),
+        .cfg_s_half (cfg_s_half),
+        .head_energy(head_energy[lane]),
+        .body_term  (term),
+        .body_energy(term_energy),
+        .chain_out  (body_end)
+    );
+
+    assign chain_end[lane] = '{
+            zh: head_end.zh,
+            w: body_end.w,
+            e: body_end.e,
+            eh: head_end.eh,
+            weakest: head_end.weakest
+        };
   end
 
   // later heads, with plain delays between them, so each head is added at the same beat as in a
@@ -322,18 +319,18 @@ module lds_fsync_hunt
     localparam int unsigned GAP = (step == 2) ? B_MAX - 1 : B_MAX / 2 - 1;
     localparam int unsigned HEAD = (step == 1) ? 2 : 3;
 
-    metric_t [LANES-1:0] line_in;
-    metric_t [LANES-1:0] line_out;
-    metric_t [LANES-1:0] next;
+    hunt_metric_t [LANES-1:0] line_in;
+    hunt_metric_t [LANES-1:0] line_out;
+    hunt_metric_t [LANES-1:0] next;
 
     if (step == 0) begin : g_first
-      assign line_in = chain_q[B_MAX];
+      assign line_in = chain_end;
     end else begin : g_follow
       assign line_in = late_q[step-1];
     end
 
     lds_delay_line #(
-        .WIDTH($bits(metric_t) * LANES),
+        .WIDTH($bits(hunt_metric_t) * LANES),
         .DEPTH(GAP)
     ) u_line (
         .clk     (clk),

@@ -31,6 +31,36 @@ package lds_fsync_pkg;
   localparam int unsigned STREAM_BITS = 4 * (HEAD_PILOTS - 1 + S_MAX / P_MIN);
   localparam int unsigned HEAD_BITS = 4 * HEAD_PILOTS;
   localparam int unsigned FIRST_BEAT = 12;
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned BODY_SLOTS = (LANES > P_MIN) ? LANES / P_MIN : 1;
+
+  // stages of the hunt candidate chain that add an in-body pilot of sub-block 0 for some lane and
+  // pilot period. pilot j of period p of lane k is added at stage (k + j p) / LANES.
+  function automatic logic body_stage(input int unsigned stage);
+    for (int unsigned option = 0; option < 3; option++) begin
+      for (int unsigned j = 1; j < S_MAX / (P_MIN << option); j++) begin
+        if (j * (P_MIN << option) + LANES > stage * LANES &&
+            j * (P_MIN << option) < (stage + 1) * LANES) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // place of a stage among the body stages before it
+  function automatic int unsigned body_rank(input int unsigned stage);
+    int unsigned rank;
+    rank = 0;
+    for (int unsigned earlier = 0; earlier < stage; earlier++) begin
+      if (body_stage(earlier)) begin
+        rank++;
+      end
+    end
+    return rank;
+  endfunction
+
+  localparam int unsigned BODY_STAGES = body_rank(B_MAX + 1);
 
   // foe window sums
   localparam int unsigned FPROD_W = 2 * IQ_W + 1;
@@ -65,6 +95,28 @@ package lds_fsync_pkg;
     logic signed [SUM_W-1:0] q;
     logic signed [SUM_W-1:0] i;
   } sum_t;
+
+  // the two halves of a hunt candidate in the chain, the head terms and the in-body terms with
+  // the energy of every term
+  typedef struct packed {
+    sum_t zh;
+    logic [HEAD_TOTAL_W-1:0] eh;
+    logic [HEAD_ENERGY_W-1:0] weakest;
+  } hunt_head_t;
+
+  typedef struct packed {
+    sum_t w;
+    logic [ESUM_W-1:0] e;
+  } hunt_body_t;
+
+  // candidate of the hunt
+  typedef struct packed {
+    sum_t zh;
+    sum_t w;
+    logic [ESUM_W-1:0] e;
+    logic [HEAD_TOTAL_W-1:0] eh;
+    logic [HEAD_ENERGY_W-1:0] weakest;
+  } hunt_metric_t;
 
   typedef struct packed {
     logic signed [FPROD_W-1:0] q;

@@ -26,12 +26,16 @@ lane_xpose_in   lds_xpose_in_bank   -
 lane_xpose_out  lds_xpose_out_bank  -
 lane_xpose_side lds_xpose_side      -
 lane_fsync      lds_fsync_lane      -
+fsync_chain_head lds_fsync_chain_head -
+fsync_chain_body lds_fsync_chain_body -
+fsync_check     lds_fsync_check     -
 regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
 xpose_in        lds_xpose_in        -
 slip            lds_slip            -
 xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
+fsync           lds_fsync           lane_fsync,fsync_chain_head,fsync_chain_body,fsync_check
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 

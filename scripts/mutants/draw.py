@@ -16,7 +16,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "outcome",
 # unit and test folder of every file, units in the order of the unit list
 UNITS = [
     ("regs", "regs", ["rtl/lds_regs.sv"]),
-    ("fsync", "fsync", ["rtl/lds_fsync.sv", "rtl/lds_fsync_hunt.sv", "rtl/lds_fsync_lane.sv",
+    ("fsync", "fsync", ["rtl/lds_fsync.sv", "rtl/lds_fsync_hunt.sv", "rtl/lds_fsync_chain_head.sv",
+                        "rtl/lds_fsync_chain_body.sv", "rtl/lds_fsync_lane.sv",
                         "rtl/lds_fsync_check.sv", "rtl/lds_fsync_state.sv", "rtl/lds_fsync_cand.sv"]),
     ("foe", "fsync", ["rtl/lds_foe.sv", "rtl/lds_foe_angle.sv", "rtl/lds_foe_lane.sv",
                       "rtl/lds_foe_nco.sv", "rtl/lds_foe_window.sv", "rtl/lds_foe_update.sv"]),

@@ -58,6 +58,14 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
+# The candidate chains of the hunt are shift registers of enabled flops with an adder every few
+# stages, and their wires stay short, so they take a denser core to keep the core area, and with
+# it the memory of the detailed router, small.
+ifneq ($(filter $(LDS_RUN),fsync_chain_head fsync_chain_body),)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.65
+endif
+
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
 # so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
 # models at both corners.

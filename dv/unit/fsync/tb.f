@@ -7,6 +7,8 @@ rtl/lib/lds_ram_pkg.sv
 rtl/lib/lds_ram_1r1w.sv
 rtl/lib/lds_delay_line.sv
 rtl/lds_fsync_lane.sv
+rtl/lds_fsync_chain_head.sv
+rtl/lds_fsync_chain_body.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
 rtl/lds_fsync_state.sv
