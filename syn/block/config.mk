@@ -66,6 +66,17 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.65
 endif
 
+# lds_fsync places 8 lane, 16 chain and 2 check blocks and the 39 register-file macros of the
+# hunt delay lines, whose data pins are driven by flops with no logic between, as in the runs
+# with bank macros above. A block counts with its whole footprint in the utilization, so the
+# core takes the settings of the transposer parents.
+ifeq ($(LDS_RUN),fsync)
+export HOLD_SLACK_MARGIN = 20
+export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.45
+endif
+
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
 # so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
 # models at both corners.
