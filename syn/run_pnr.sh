@@ -27,6 +27,9 @@ lane_xpose_out  lds_xpose_out_bank  -
 lane_xpose_side lds_xpose_side      -
 lane_fsync      lds_fsync_lane      -
 lane_demap      lds_demap_slice     -
+fsync_chain_head lds_fsync_chain_head -
+fsync_chain_body lds_fsync_chain_body -
+fsync_check     lds_fsync_check     -
 regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
@@ -38,6 +41,7 @@ foe_weight      lds_foe_weight      -
 foe_update      lds_foe_update      -
 foe             lds_foe             lane_foe,foe_product,foe_weight,foe_update
 demap           lds_demap           lane_demap
+fsync           lds_fsync           lane_fsync,fsync_chain_head,fsync_chain_body,fsync_check
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
