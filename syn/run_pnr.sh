@@ -32,6 +32,9 @@ iqest           lds_iqest           -
 xpose_in        lds_xpose_in        -
 slip            lds_slip            -
 xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
+skew_fir        lds_skew_fir        -
+skew_lms        lds_skew_lms        -
+skew            lds_skew            skew_fir,skew_lms
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 

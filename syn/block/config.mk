@@ -30,8 +30,9 @@ export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
 # The bank port flops drive the macro data pins with no logic between, and the macros ask for
 # 50 ps of hold at both corners. Repaired to zero margin on placement parasitics, the routed
 # lds_xpose_out_bank missed hold by 6.1 ps and lds_bps_lane by 16.6 ps at the fast corner, so the
-# runs with macros repair with 20 ps.
-ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out),)
+# runs with macros repair with 20 ps. The filter blocks of lds_skew ask for up to 87 ps of hold at
+# in_valid and 151 ps at rst_n at the slow corner, behind their own clock and reset trees.
+ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out skew),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
@@ -80,6 +81,15 @@ endif
 ifeq ($(LDS_RUN),xpose_out)
 export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/macro_grid.tcl
 export CORE_UTILIZATION = 35
+endif
+
+# The 8 filter and 4 tap update blocks of lds_skew take about 125,700 um2 against 1,500 um2 of
+# its own cells. The macro placer was still partitioning the flat netlist after 18 minutes, so
+# the blocks are placed by syn/skew_macros.tcl around the own logic. At 60% the channels between
+# the filter columns are 9 um wide for the pins on their edges, and 45% widens them to 23 um.
+ifeq ($(LDS_RUN),skew)
+export CORE_UTILIZATION = 45
+export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/skew_macros.tcl
 endif
 
 # a parent times each routed child with the model of the same corner
