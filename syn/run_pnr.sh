@@ -42,6 +42,9 @@ foe_update      lds_foe_update      -
 foe             lds_foe             lane_foe,foe_product,foe_weight,foe_update
 demap           lds_demap           lane_demap
 fsync           lds_fsync           lane_fsync,fsync_chain_head,fsync_chain_body,fsync_check
+skew_fir        lds_skew_fir        -
+skew_lms        lds_skew_lms        -
+skew            lds_skew            skew_fir,skew_lms
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
