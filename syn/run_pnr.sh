@@ -29,9 +29,11 @@ lane_fsync      lds_fsync_lane      -
 regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
+pll_seed        lds_pll_seed        -
 xpose_in        lds_xpose_in        -
 slip            lds_slip            -
 xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
+pll             lds_pll             lane_pll,iqest,pll_seed
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
