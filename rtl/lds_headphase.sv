@@ -17,20 +17,6 @@ module lds_headphase
 );
 
   localparam int unsigned PILOT_BITS = 2 * POLS * HEAD_PILOTS;
-  localparam int unsigned PAIR_W = HEAD_SUM_W - 1;
-  localparam int unsigned TURN_STEP_W = FREQ_W - HEAD_TURN_SHIFT;
-  localparam int unsigned TURN_W = HEAD_PRODUCT_W + TURN_STEP_W + 1;
-  localparam logic signed [TURN_W-1:0] TURN_GAIN = TURN_W'(HEAD_TURN_GAIN);
-
-  typedef struct packed {
-    logic signed [PAIR_W-1:0] re;
-    logic signed [PAIR_W-1:0] im;
-  } pair_t;
-
-  typedef struct packed {
-    logic signed [HEAD_PRODUCT_W-1:0] re;
-    logic signed [HEAD_PRODUCT_W-1:0] im;
-  } product_t;
 
   typedef struct packed {
     logic write;
@@ -44,7 +30,6 @@ module lds_headphase
     logic write;
     logic table_sel;
     logic [LANE_W-1:0] sub_block;
-    logic signed [TURN_STEP_W-1:0] step;
     logic [HEAD_PILOTS-1:0][PHASE_W-1:0] offset;
   } product_tag_t;
 
@@ -56,46 +41,19 @@ module lds_headphase
   } head_tag_t;
 
   // r a* for one pilot, a given by the sign bits
-  function automatic pair_t strip(input iq_t sample, input logic sign_i, input logic sign_q);
-    logic signed [PAIR_W-1:0] x;
-    logic signed [PAIR_W-1:0] y;
-    pair_t result;
-    x = PAIR_W'(sample.i);
-    y = PAIR_W'(sample.q);
+  function automatic head_pair_t strip(input iq_t sample, input logic sign_i, input logic sign_q);
+    logic signed [HEAD_PAIR_W-1:0] x;
+    logic signed [HEAD_PAIR_W-1:0] y;
+    head_pair_t result;
+    x = HEAD_PAIR_W'(sample.i);
+    y = HEAD_PAIR_W'(sample.q);
     result.re = (sign_i ? x : -x) + (sign_q ? y : -y);
     result.im = (sign_i ? y : -y) - (sign_q ? x : -x);
     return result;
   endfunction
 
-  // current times previous conjugate, which fits HEAD_PRODUCT_W because every stripped pilot lies within 2^IQ_W
-  function automatic product_t pair_product(input pair_t previous, input pair_t current);
-    product_t result;
-    result.re = HEAD_PRODUCT_W'(previous.re) * HEAD_PRODUCT_W'(current.re) +
-        HEAD_PRODUCT_W'(previous.im) * HEAD_PRODUCT_W'(current.im);
-    result.im = HEAD_PRODUCT_W'(previous.re) * HEAD_PRODUCT_W'(current.im) -
-        HEAD_PRODUCT_W'(previous.im) * HEAD_PRODUCT_W'(current.re);
-    return result;
-  endfunction
-
-  // a pilot pair agrees when the phase between the two, less the carrier advance of one symbol, lies within
-  // atan(4), 76 degrees
-  function automatic logic agrees(input product_t product,
-                                  input logic signed [TURN_STEP_W-1:0] step);
-    logic signed [TURN_W-1:0] real_sum;
-    logic signed [TURN_W-1:0] imag_sum;
-    logic signed [TURN_W-1:0] real_part;
-    logic signed [TURN_W-1:0] imag_part;
-    logic signed [TURN_W-1:0] imag_magnitude;
-    real_sum = TURN_GAIN * TURN_W'(product.re) + TURN_W'(step) * TURN_W'(product.im);
-    imag_sum = TURN_GAIN * TURN_W'(product.im) - TURN_W'(step) * TURN_W'(product.re);
-    real_part = real_sum >>> HEAD_PAIR_SHIFT;
-    imag_part = imag_sum >>> HEAD_PAIR_SHIFT;
-    imag_magnitude = imag_part[TURN_W-1] ? -imag_part : imag_part;
-    return real_part > 0 && imag_magnitude < (real_part <<< 2);
-  endfunction
-
-  function automatic pair_t add_pair(input pair_t a, input pair_t b);
-    pair_t result;
+  function automatic head_pair_t add_pair(input head_pair_t a, input head_pair_t b);
+    head_pair_t result;
     result.re = a.re + b.re;
     result.im = a.im + b.im;
     return result;
@@ -107,19 +65,19 @@ module lds_headphase
   logic                                            table_sel_q;
   logic         [     LANE_W-1:0]                  sub_block_q;
   logic                                            counting_q;
-  pair_t        [       POLS-1:0][HEAD_PILOTS-1:0] pilot_next;
+  head_pair_t   [       POLS-1:0][HEAD_PILOTS-1:0] pilot_next;
   logic                                            pilot_valid_q;
   pilot_tag_t                                      pilot_tag_q;
-  pair_t        [       POLS-1:0][HEAD_PILOTS-1:0] pilot_q;
+  head_pair_t   [       POLS-1:0][HEAD_PILOTS-1:0] pilot_q;
   logic         [HEAD_PILOTS-1:0][    PHASE_W-1:0] offset_next;
   logic                                            product_valid_q;
   product_tag_t                                    product_tag_q;
-  product_t     [       POLS-1:0][HEAD_PILOTS-1:1] product_q;
-  pair_t        [       POLS-1:0][HEAD_PILOTS-1:0] product_pilot_q;
+  logic signed  [    HEAD_STEP_W-1:0]              step_next;
+  head_pair_t   [       POLS-1:0][HEAD_PILOTS-1:0] product_pilot_q;
   logic         [       POLS-1:0][HEAD_PILOTS-1:1] agree;
   logic                                            pair_valid_q;
   head_tag_t                                       pair_tag_q;
-  pair_t        [       POLS-1:0][            1:0] pair_q;
+  head_pair_t   [       POLS-1:0][            1:0] pair_q;
   head_tag_t                                       tag_pipe_q      [HEAD_CORDIC_LATENCY];
   logic         [       POLS-1:0]                  angle_valid;
   logic         [       POLS-1:0][    PHASE_W-1:0] angle;
@@ -211,12 +169,8 @@ module lds_headphase
       product_tag_q.write <= pilot_tag_q.write;
       product_tag_q.table_sel <= pilot_tag_q.table_sel;
       product_tag_q.sub_block <= pilot_tag_q.sub_block;
-      product_tag_q.step <= TURN_STEP_W'(pilot_tag_q.freq >>> HEAD_TURN_SHIFT);
       product_tag_q.offset <= offset_next;
       for (int unsigned pol = 0; pol < POLS; pol++) begin
-        for (int unsigned pilot = 1; pilot < HEAD_PILOTS; pilot++) begin
-          product_q[pol][pilot] <= pair_product(pilot_q[pol][pilot-1], pilot_q[pol][pilot]);
-        end
         product_pilot_q[pol][0] <= add_pair(pilot_q[pol][0], pilot_q[pol][1]);
         product_pilot_q[pol][1] <= pilot_q[pol][1];
         product_pilot_q[pol][2] <= add_pair(pilot_q[pol][2], pilot_q[pol][3]);
@@ -225,12 +179,21 @@ module lds_headphase
     end
   end
 
-  // pair test
-  always_comb begin
-    for (int unsigned pol = 0; pol < POLS; pol++) begin
-      for (int unsigned pilot = 1; pilot < HEAD_PILOTS; pilot++) begin
-        agree[pol][pilot] = agrees(product_q[pol][pilot], product_tag_q.step);
-      end
+  // pair products and pair test
+  // Each pair is a block of its own, so that the layout can place the multipliers apart from
+  // the rest of the head phase.
+  assign step_next = HEAD_STEP_W'(pilot_tag_q.freq >>> HEAD_TURN_SHIFT);
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_test
+    for (genvar pilot = 1; pilot < HEAD_PILOTS; pilot++) begin : g_pair
+      lds_headphase_pair u_pair (
+          .clk     (clk),
+          .load    (pilot_valid_q),
+          .previous(pilot_q[pol][pilot-1]),
+          .current (pilot_q[pol][pilot]),
+          .step    (step_next),
+          .agree   (agree[pol][pilot])
+      );
     end
   end
 
@@ -270,11 +233,7 @@ module lds_headphase
     assign sum_x = HEAD_SUM_W'(pair_q[pol][0].re) + HEAD_SUM_W'(pair_q[pol][1].re);
     assign sum_y = HEAD_SUM_W'(pair_q[pol][0].im) + HEAD_SUM_W'(pair_q[pol][1].im);
 
-    lds_cordic #(
-        .IN_W            (HEAD_SUM_W),
-        .ITERATIONS      (HEAD_ITERATIONS),
-        .STAGE_ITERATIONS(HEAD_STAGE_ITERATIONS)
-    ) u_cordic (
+    lds_headphase_angle u_angle (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (pair_valid_q),

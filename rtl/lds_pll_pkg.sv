@@ -31,6 +31,14 @@ package lds_pll_pkg;
   localparam int unsigned HEAD_STAGE_ITERATIONS = 2;
   localparam int unsigned HEAD_CORDIC_LATENCY = 1 + (HEAD_ITERATIONS + HEAD_STAGE_ITERATIONS - 1) /
       HEAD_STAGE_ITERATIONS;
+  localparam int unsigned HEAD_PAIR_W = HEAD_SUM_W - 1;
+  localparam int unsigned HEAD_STEP_W = FREQ_W - HEAD_TURN_SHIFT;
+
+  // stripped pilot, r a*
+  typedef struct packed {
+    logic signed [HEAD_PAIR_W-1:0] re;
+    logic signed [HEAD_PAIR_W-1:0] im;
+  } head_pair_t;
 
   // seed sample point before the end of a superframe
   localparam int unsigned SEED_LEAD = 16;

@@ -30,10 +30,12 @@ regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
 pll_seed        lds_pll_seed        -
+headphase_pair  lds_headphase_pair  -
+headphase_angle lds_headphase_angle -
 xpose_in        lds_xpose_in        -
 slip            lds_slip            -
 xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
-pll             lds_pll             lane_pll,iqest,pll_seed
+pll             lds_pll             lane_pll,iqest,pll_seed,headphase_pair,headphase_angle
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 

@@ -23,7 +23,7 @@ UNITS = [
     ("xpose_in", "xpose_pair", ["rtl/lds_xpose_in.sv", "rtl/lds_xpose_banks.sv",
                                 "rtl/lds_xpose_bank.sv"]),
     ("pll", "pll_lane", ["rtl/lds_pll.sv", "rtl/lds_pll_lane.sv", "rtl/lds_pll_seed.sv",
-                         "rtl/lds_headphase.sv"]),
+                         "rtl/lds_headphase.sv", "rtl/lds_headphase_pair.sv"]),
     ("iqest", "iqest", ["rtl/lds_iqest.sv"]),
     ("bps", "bps_lane", ["rtl/lds_bps.sv", "rtl/lds_bps_lane.sv"]),
     ("slip", "slip", ["rtl/lds_slip.sv", "rtl/lds_slip_lane.sv"]),

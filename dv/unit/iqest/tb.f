@@ -5,6 +5,8 @@ rtl/lib/lds_sincos.sv
 rtl/lds_pll_pkg.sv
 rtl/lib/lds_cordic.sv
 rtl/lds_headphase_lane.sv
+rtl/lds_headphase_pair.sv
+rtl/lds_headphase_angle.sv
 rtl/lds_headphase.sv
 rtl/lds_pll_lane.sv
 rtl/lds_pll_seed.sv

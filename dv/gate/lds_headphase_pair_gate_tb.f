@@ -1,0 +1,5 @@
++define+LDS_LANES=8
+rtl/lds_pkg.sv
+rtl/lds_pll_pkg.sv
+dv/gate/lds_gate_check.sv
+dv/gate/lds_headphase_pair_gate_tb.sv
