@@ -58,6 +58,15 @@ export PLACE_DENSITY = 0.72
 export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
 endif
 
+# lds_pll places its 16 lanes, the seed block, the estimator, the six pilot pairs and the two
+# head angles as routed blocks, which hold about 95% of its instance area. At 30% two thirds of
+# the die would be empty rows, which the detailed router holds in memory, so the parent is packed
+# to 55%. A halo of 4 um leaves a channel of 8 um between two blocks for the pins on their edges.
+ifeq ($(LDS_RUN),pll)
+export CORE_UTILIZATION = 55
+export MACRO_PLACE_HALO = 4 4
+endif
+
 # A block that a parent run places as a macro routes on M2 to M5 and brings its power up on M5,
 # so that the parent can cross it on M6 and M7 (syn/pdn_block.tcl). Its abstract holds timing
 # models at both corners.
