@@ -129,9 +129,9 @@ module lds_headphase
     end
   end
 
-  // pair products and head offsets
-  // The first-order turn and the test would not fit in one 2.5 ns cycle together with the products, so the products
-  // are registered, and the offsets and pilot sums for every first pilot are formed beside them.
+  // head offsets and pilot sums
+  // The first-order turn and the test would not fit in one 2.5 ns cycle together with the products, so the pair
+  // blocks register the products, and the offsets and pilot sums for every first pilot are formed beside the test.
   always_comb begin
     for (int unsigned first = 0; first < HEAD_PILOTS; first++) begin
       logic [PHASE_W-1:0] advance;
@@ -180,19 +180,23 @@ module lds_headphase
   end
 
   // pair products and pair test
-  // Each pair is a block of its own, so that the layout can place the multipliers apart from
-  // the rest of the head phase.
-  assign step_next = HEAD_STEP_W'(pilot_tag_q.freq >>> HEAD_TURN_SHIFT);
+  // Each pair is a block of its own, so that the layout can take its multipliers apart from the
+  // rest of the head phase. The pair forms its product from the pilots of the tap and registers
+  // its test result in the next cycle, so that no deep path leaves the block.
+  assign step_next = HEAD_STEP_W'(foe_pll_tap.freq >>> HEAD_TURN_SHIFT);
 
   for (genvar pol = 0; pol < POLS; pol++) begin : g_test
     for (genvar pilot = 1; pilot < HEAD_PILOTS; pilot++) begin : g_pair
       lds_headphase_pair u_pair (
-          .clk     (clk),
-          .load    (pilot_valid_q),
-          .previous(pilot_q[pol][pilot-1]),
-          .current (pilot_q[pol][pilot]),
-          .step    (step_next),
-          .agree   (agree[pol][pilot])
+          .clk          (clk),
+          .load         (tap_head),
+          .previous     (foe_pll_tap.head[pol][pilot-1]),
+          .current      (foe_pll_tap.head[pol][pilot]),
+          .previous_sign(pilot_bits[4*(pilot-1)+2*pol+2-:2]),
+          .current_sign (pilot_bits[4*pilot+2*pol+2-:2]),
+          .step         (step_next),
+          .test         (pilot_valid_q),
+          .agree        (agree[pol][pilot])
       );
     end
   end
