@@ -33,6 +33,9 @@ fsync_check     lds_fsync_check     -
 regs            lds_regs            -
 mon             lds_mon             -
 iqest           lds_iqest           -
+pll_seed        lds_pll_seed        -
+headphase_pair  lds_headphase_pair  -
+headphase_angle lds_headphase_angle -
 xpose_in        lds_xpose_in        -
 slip            lds_slip            -
 xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
@@ -45,6 +48,7 @@ fsync           lds_fsync           lane_fsync,fsync_chain_head,fsync_chain_body
 skew_fir        lds_skew_fir        -
 skew_lms        lds_skew_lms        -
 skew            lds_skew            skew_fir,skew_lms
+pll             lds_pll             lane_pll,iqest,pll_seed,headphase_pair,headphase_angle
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
