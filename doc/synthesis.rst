@@ -37,7 +37,7 @@ Three more units keep their per-lane state in slices of fixed size, which are sy
 
 Logic that spans the lanes stays in the unit: the head pilot sums and their angle, the tap adaptation, the look-ahead window, the LLR scale, the noise estimate and the sums over the beat. A signal that the unit forms once for all its slices (the head table select, the taps, the FIR issue strobe, the LLR scale and the blanking flag) is passed as its value for the next cycle, and every slice registers its own copy. A unit net therefore drives one flop per slice and never the datapath of a slice, and the slices see the same values in the same cycles as before. The first stage of the demap slice is loaded in every cycle and read only under its valid bit, so that the input valid of the unit drives no data enables.
 
-``lds_fsync`` and both transposers are built around slices whose size does not depend on LANES. ``lds_fsync_lane`` holds the lag products, pattern sums and threshold test of one lane of the hunt. ``lds_xpose_in_bank`` and ``lds_xpose_out_bank`` each hold one bank of both buffers with its port flops and its four macros, and ``lds_xpose_side`` holds the side table row and clean bits of one lane of ``lds_xpose_out``. The runs ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out`` and ``lane_xpose_side`` synthesize them once, and the unit runs at both sizes read them as abstracts. A bank slice carries its macros into its abstract, because the port flops must drive the macro pins with no logic between and this path is then timed inside the slice run. The macros of a bank are counted in the macro total of every run that reads it. The candidate chain of the hunt and the delay lines of the later heads hold S_MAX/LANES stages per lane, the depth of the coarse history also depends on LANES, and the barrel rotators and address logic of the transposers span every lane, so these stay in their units.
+``lds_fsync`` and both transposers are built around slices whose size does not depend on LANES. ``lds_fsync_lane`` holds the lag products, pattern sums and threshold test of one lane of the hunt. ``lds_xpose_in_bank`` and ``lds_xpose_out_bank`` each hold one bank of both buffers with its port flops and its four macros, and ``lds_xpose_side`` holds the side table row and clean bits of one lane of ``lds_xpose_out``. The runs ``lane_fsync``, ``lane_xpose_in``, ``lane_xpose_out`` and ``lane_xpose_side`` synthesize them once, and the unit runs at both sizes read them as abstracts. A bank slice carries its macros into its abstract, because the port flops must drive the macro pins with no logic between and this path is then timed inside the slice run. The macros of a bank are counted in the macro total of every run that reads it. The candidate chain of each hunt lane sits in a head and a body slice (``lds_fsync_chain_head``, ``lds_fsync_chain_body``), which ``make pnr`` lays out as blocks. They and the delay lines of the later heads hold S_MAX/LANES stages per lane, the depth of the coarse history also depends on LANES, and the barrel rotators and address logic of the transposers span every lane, so ``make synth`` keeps these in their units.
 
 .. list-table::
    :header-rows: 1
@@ -487,59 +487,55 @@ With the copies of the lane control and of C per group of 8 lanes (Lane commands
 
 ``full_skew`` and ``full_demap`` read the slice abstracts, so their own logic is the part that spans the lanes. Both were started on commit bb2e681 after ``full_pll`` and were stopped unfinished, so they have no figure. ``full`` needs every unit abstract and was not run.
 
-``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain holds S_MAX/LANES stages per lane, so it cannot go into a slice whose size does not depend on LANES. A further split would put the chain of a fixed group of lanes into a block that is abstracted for each build.
+``full_fsync`` was run around the lane slices with ``make synth SYN_RUNS=full_fsync`` after ``make synth SYN_RUNS=lane_fsync`` on commit 071d9f5 and has no figure. The kernel stopped Yosys for lack of memory after 14 minutes, at 7.3 GB of resident memory, as it began to map the design to gates, while a layout run and other synthesis jobs held most of the 23 GB of the machine. What the unit keeps at LANES = 128 is mostly the candidate chain of 640 stages, the delay lines of the later heads and the coarse history. On that commit the chain added its in-body terms through 3,200 conditional adders for each of the I and Q parts of W and for E, one per term of every pilot period. Commit 3125f0d shares one adder per beat slot between the periods, which leaves 1,920 of each (120 instead of 200 at LANES = 8), and was not synthesized at LANES = 128. The chain of each lane now sits in a head and a body slice, which hold S_MAX/LANES stages and therefore depend on LANES, and these slices were not synthesized at LANES = 128.
 
 ``full_xpose_out`` was started around its bank and side table slices with ``make synth SYN_RUNS=full_xpose_out`` on commit 071d9f5 (the transposer RTL of bc90f35). Yosys passed the checks of the elaborated design, where the flat run had stopped, and was still in technology mapping with ABC after an hour at a load of 20 to 35, with its largest process at 1.4 GB, so the run has no figure here. ``full_xpose_in`` was not run again with its bank slices, so its row is the flat run described above.
 
 Layout
 ------
 
-``make pnr`` takes units of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block, and times the routed block with extracted parasitics at the slow (``WC``) and fast (``BC``) corners with propagated clocks, the reset pins included. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine. A unit is therefore laid out whole when it has below about 40,000 cells, and a larger unit is represented by its lane module. ``PNR_RUNS`` selects runs (for example ``make pnr PNR_RUNS="regs mon"``), and ``PNR_KEEP=1`` continues each named run from the stages it already has. Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``.
+``make pnr`` takes every unit of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block, and times each routed block with extracted parasitics at the slow (``WC``) and fast (``BC``) corners with propagated clocks, the reset pins included. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine, and ``lds_top`` holds no logic of its own besides the wiring between the units. A unit below about 40,000 cells is laid out whole. A larger unit is laid out unit by unit: its lanes, its slices and the parts named below are laid out as blocks of their own, and the run of the unit places them as macros around the rest of its logic and routes over them. ``PNR_RUNS`` selects runs (for example ``make pnr PNR_RUNS="regs mon"``), and ``PNR_KEEP=1`` continues each named run from the stages it already has. Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``.
+
+A block that a parent places routes on M2 to M5 and ends its power grid on M5 (``syn/pdn_block.tcl``), whose stripes are its power pins. ``lds_xpose_out_bank`` routes on M2 to M6 with the usual grid and its pins on M6, because on M2 to M5 global routing overflowed at the pins of its four macros. After a block passes, the run writes its abstract view and a timing model of its ports at each corner (the ORFS target ``do-generate_abstract``). The parent leaves the block's module out of its sources, so that synthesis takes the block from its model, times it with the model of the same corner, and joins it to its grid with its M6 stripes (pins on M5) or M7 stripes (pins on M6) in ``syn/pdn_parent.tcl``. A parent fails at once when a block it places has not passed in the same build folder, so the table of ``syn/run_pnr.sh`` lists every block before its parent.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 20 64
+   :widths: 16 30 54
 
-   * - Run
-     - Module
-     - Scope
-   * - ``lane_pll``
-     - ``lds_pll_lane``
-     - One of the 2 x LANES lanes of lds_pll.
-   * - ``lane_bps``
-     - ``lds_bps_lane``
-     - One of the 2 x LANES lanes of lds_bps. It has about 54,000 cells but no smaller part of the BPS exists.
-   * - ``lane_foe``
-     - ``lds_foe_lane``
-     - The sine lookup and de-rotator of one lane of lds_foe.
-   * - ``lane_slip``
-     - ``lds_slip_lane``
-     - The pilot checks of one lane of lds_slip.
-   * - ``lane_headphase``
-     - ``lds_headphase_lane``
-     - The two head phase tables of one lane of lds_pll.
-   * - ``lane_fsync``
-     - ``lds_fsync_lane``
-     - The lag products, pattern sums and threshold test of one lane of the lds_fsync hunt.
-   * - ``lane_xpose_in``, ``lane_xpose_out``
-     - ``lds_xpose_in_bank``, ``lds_xpose_out_bank``
-     - One bank of both buffers of the transposer, with its port flops and four macros.
-   * - ``lane_xpose_side``
-     - ``lds_xpose_side``
-     - The side table row and clean flags of one lane of lds_xpose_out.
-   * - ``regs``, ``mon``, ``iqest``, ``xpose_in``
-     - the unit
-     - Whole.
-   * - ``slip``, ``xpose_out``
-     - the unit
-     - Whole, a little above 40,000 cells. The 32 bank macros take most of the area of ``xpose_out``.
+   * - Unit
+     - Runs
+     - How
+   * - lds_regs, lds_mon, lds_xpose_in, lds_slip
+     - ``regs``, ``mon``, ``xpose_in``, ``slip``
+     - Whole. ``slip`` holds its 8 lanes and ``xpose_in`` its 8 bank slices with their 32 macros. ``lane_slip`` and ``lane_xpose_in`` lay out the lane and the bank slice alone.
+   * - lds_xpose_out
+     - ``xpose_out`` around ``lane_xpose_out`` and ``lane_xpose_side``
+     - 8 bank slices with their four macros each and 8 side table rows as blocks.
+   * - lds_foe
+     - ``foe`` around ``lane_foe``, ``foe_product``, ``foe_weight`` and ``foe_update``
+     - 8 lanes, the 10 head pilot products of lds_foe (``lds_foe_product``), the 4 weighted sums of lds_foe_window (``lds_foe_weight``) and the update with its angles as blocks. The parent holds the rest of lds_foe and lds_foe_window and the NCO. The products and weighted sums do not grow with LANES, so a reduced size would not shrink them.
+   * - lds_pll
+     - ``pll`` around ``lane_pll``, ``iqest``, ``pll_seed``, ``headphase_pair`` and ``headphase_angle``
+     - 16 lanes, the C estimate, the seeds, the 6 pilot pair tests of lds_headphase (``lds_headphase_pair``) and its 2 angle CORDICs (``lds_headphase_angle``) as blocks. The parent holds the rest of lds_pll and lds_headphase and the 8 head phase table lanes, which ``lane_headphase`` lays out alone.
+   * - lds_bps
+     - ``lane_bps``
+     - One lane, whole. The command copies and valid pipeline of the unit (about 6,000 cells) have no layout (Results).
+   * - lds_skew
+     - ``skew`` around ``skew_fir`` and ``skew_lms``
+     - 8 FIRs (``lds_skew_fir``) and 4 tap updates (``lds_skew_lms``) as blocks. The parent holds the rest of lds_skew and the tap copies of its 2 slices.
+   * - lds_demap
+     - ``demap`` around ``lane_demap``
+     - Slices at a reduced size of one slot (``LDS_DEMAP_SLOTS=1``, set in ``syn/block/config.mk`` for these two layout runs only), 8 of them at LANES = 8. A slice of four slots has about 115,000 cells. Each slot holds the whole LLR, pilot and EVM logic of the product's slot, and only the valid, scale and blank flops of the slice drive one slot instead of four. The product, ``make synth`` and every test keep slices of four.
+   * - lds_fsync
+     - ``fsync`` around ``lane_fsync``, ``fsync_chain_head``, ``fsync_chain_body`` and ``fsync_check``
+     - 8 hunt lanes, the candidate chain of each lane in a head and a body slice (``lds_fsync_chain_head``, ``lds_fsync_chain_body``) and the 2 checks as blocks. The parent holds the rest of the hunt, lds_fsync_cand, lds_fsync_state and lds_fsync with the 39 register file macros of the delay lines.
 
-The logic of lds_fsync, lds_foe, lds_pll, lds_bps, lds_skew and lds_demap outside their lanes has no run. The abstracts of ``make synth`` have no pin shapes, so a parent around them cannot be routed, and routed lane abstracts with timing models at both corners were not built. The slices ``lds_skew_slice`` and ``lds_demap_slice`` have more than 100,000 cells each and have no run either, so the FIRs of lds_skew and the datapath of lds_demap are not laid out.
+Blocks and parents are single modules of the RTL, and the splits above were made for the layout at module boundaries that keep every register and function of the unit. The head and body chains, the pilot products, the weighted sums and the pair tests carry the registers and values of the code they replace, and the tests of their units and the top level give the same results as before.
 
 Constraints
 ~~~~~~~~~~~
 
-The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the flop with the earliest clock arrival and reads the SDC again with every port delay referred to the clock at that flop's clock pin (``-reference_pin``), at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Hold at the inputs is then checked against the earliest neighbour, and setup at the inputs is optimistic by at most the clock skew of the block (about 25 ps in lds_regs at the slow corner), which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
+The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the flop with the earliest clock arrival and reads the SDC again with every port delay referred to the clock at that flop's clock pin (``-reference_pin``), at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Hold at the inputs is then checked against the earliest neighbour, and setup at the inputs is optimistic by at most the clock skew of the block (about 25 ps in lds_regs at the slow corner), which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was. The clock pin of a routed block does not count as a flop, because the flops of the block sit further down its own clock tree, whose latency lies in its timing model. Taken from the pin of a side table block, the reference of ``xpose_out`` at 45% lay at 535 ps, and the repair inserted 12,907 hold buffers. With the reference at its earliest own flop (866 ps at 35%), it inserted 1,524.
 
 Settings of single runs are keyed by the run name in ``syn/block/config.mk``, each with its reason.
 
@@ -568,7 +564,7 @@ The memory of the detailed router grows with the core area, not only with the ce
 Pass criteria
 ~~~~~~~~~~~~~
 
-A run passes when every signal net is routed, the detailed router leaves no violation, no setup or hold slack is negative at either corner, and its routed netlist passes the reset check below. Each run leaves its logs, ``status.txt`` (commit, stage reached, wall time, result) and ``final.txt`` (figures of the last stage reached) in ``build/pnr/<run>/``. The command prints one PASS or FAIL line per run and ``scripts/pnr_table.sh`` writes the table of the runs to ``build/pnr/table_<runs>.md``. A figure that a run did not reach is printed as FAIL.
+A run passes when every signal net is routed, the detailed router leaves no violation, no setup or hold slack is negative at either corner, every shape of VDD and VSS joins its grid (OpenROAD ``check_power_grid``), its routed netlist passes the reset check below, and, for a block that a parent places, its abstract and both timing models are written. The reset check of a parent compiles the routed netlists of its blocks with its own. Each run leaves its logs, ``status.txt`` (commit, stage reached, wall time, result) and ``final.txt`` (figures of the last stage reached) in ``build/pnr/<run>/``. The command prints one PASS or FAIL line per run and ``scripts/pnr_table.sh`` writes the table of the runs to ``build/pnr/table_<runs>.md``. A figure that a run did not reach is printed as FAIL.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~

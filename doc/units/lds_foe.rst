@@ -118,6 +118,8 @@ and it is added to one of three span sums of its polarization, Yeq, Ya or Yb, by
 
 has no angle error from imbalance, and it turns by three symbols of the carrier. The three lag-1 products of a head add up to the span only with equal weights. The balance weights of Zc break that, so Zc also carries the noise of pilots 1 and 2, which Zs does not. In Zp, the pilot errors enter divided by P instead of three, which removes most of the error that transmitter skew leaves in Zc. Zp is not balanced by parity. A far pair of mixed parity turns by the same imbalance error as a Za or Zb product, so the refined word keeps a bias of at most that angle divided by P. Because the pilot pattern repeats in every superframe, the bias is constant for a given SEED, S and P. With 10 % and -8 % gain imbalance it is 163 words or less in the runs of the Estimate error section, and 521 words at P = 64 for a window whose far pairs all fall into one mixed class.
 
+Each full-precision pilot product (the three lag-1 products, the span and the far product of each polarization) is registered with its strip and turned on the way out in its own ``lds_foe_product``, and the copy, weights and weighted terms of each sum kind and polarization sit in an ``lds_foe_weight`` inside lds_foe_window, so that the layout can place them as blocks.
+
 Stepped heads
 ~~~~~~~~~~~~~
 

@@ -330,7 +330,7 @@ Storage
 
 The hunt holds, for each of LANES candidates, a chain of 3 S_MAX/LANES + 1 partial sums of Zh, W and E, one stage per beat. A candidate enters stage 0 with the contributions of its own start beat and collects, at stage i, the terms that fall in beat t0 + i. Stage 3B holds the finished metric. The chain is about 3 S_MAX partial sums of 104 bits, of which 28 hold the sum of the head energies and the energy of the weakest head so far. Past stage B only later heads are added (at stage 3B/2 for S = S_MAX/2, and at 2B and 3B for S = S_MAX), so the stretches between those stages are plain delay lines, which are 1R1W RAM when they are deeper than 16 beats (LANES = 8) and flops otherwise (LANES = 128). The lag-P products need the coarse symbols of the last P_MAX/LANES + 1 beats. The output holds eight aligned beats and one decided beat waiting for its data, and the result queue eight entries of three bits. The candidate adds a framing (lane, beat counter, LFSR state and tag), its count and miss, a second head check with its own seven stages, and a register for the four head symbols of both polarizations, taken from the two latest input beats at the candidate lane.
 
-The work of one lane that does not depend on LANES sits in ``lds_fsync_lane``, of which the hunt has one per lane. It forms the lag-1 product of its slot and the lag-P product of its lane with their energies, registers them with the beat, and derives from them the four head sums, the head energy and the S_MAX/P_MIN - 1 body sums that the chain adds. A head sum also reads the lag-1 products of the next two slots, which come from the two following slices, or for the last two lanes from two products past the last lane that the hunt forms itself. The slice also holds the threshold test of the finished metric of its lane. The test registers the sum of the head energies and the weakest head in its first stage and compares them with the floor and the balance bound in its second, beside the product of HUNT_THR and E, so the balance test adds no stage to the decision. The coarse history, the choice of the symbols one period back, the chain, the delay lines of the later heads and the search for the lowest passing lane depend on LANES and stay in ``lds_fsync_hunt``. The slice adds no register stage, so every candidate is decided in the same beat as with the products in the hunt itself. Only one pilot period is active, so a chain stage adds its in-body terms through LANES/P_MIN shared adders at LANES >= 64 and one below that, and each adder takes the term of the active period.
+The work of one lane that does not depend on LANES sits in ``lds_fsync_lane``, of which the hunt has one per lane. It forms the lag-1 product of its slot and the lag-P product of its lane with their energies, registers them with the beat, and derives from them the four head sums, the head energy and the S_MAX/P_MIN - 1 body sums that the chain adds. A head sum also reads the lag-1 products of the next two slots, which come from the two following slices, or for the last two lanes from two products past the last lane that the hunt forms itself. The slice also holds the threshold test of the finished metric of its lane. The test registers the sum of the head energies and the weakest head in its first stage and compares them with the floor and the balance bound in its second, beside the product of HUNT_THR and E, so the balance test adds no stage to the decision. The coarse history, the choice of the symbols one period back, the in-body terms of the chain, the delay lines of the later heads and the search for the lowest passing lane depend on LANES and stay in ``lds_fsync_hunt``. The chain stages of each lane sit in two slices, ``lds_fsync_chain_head`` for the head sums, their energy and the weakest head, and ``lds_fsync_chain_body`` for W and E, which the hunt feeds with the in-body terms of every stage. The slice adds no register stage, so every candidate is decided in the same beat as with the products in the hunt itself. Only one pilot period is active, so a chain stage adds its in-body terms through LANES/P_MIN shared adders at LANES >= 64 and one below that, and each adder takes the term of the active period.
 
 Verification
 ------------
