@@ -49,7 +49,7 @@ The interface is specified in `doc/interface.rst`, the algorithms in `doc/datapa
 | `make formal` | SymbiYosys proofs |
 | `make accept` | the product-size cases with accept64 and accept_qpsk at 2^20 symbols per polarization |
 | `make synth` | hierarchical synthesis and timing at the ASAP7 slow corner (`SYN_RUNS=full` for LANES = 128) |
-| `make pnr` | the OpenROAD flow, block by block for the lanes and units of the LANES = 8 build below about 40,000 cells, from the same configuration and SDC, with a reset check of each routed netlist from unknown state in Icarus (`PNR_RUNS` selects blocks) |
+| `make pnr` | the OpenROAD flow for every unit of the LANES = 8 build, whole below about 40,000 cells and unit by unit above, from the same configuration and SDC, with a supply check and a reset check of each routed netlist from unknown state in Icarus (`PNR_RUNS` selects runs) |
 | `make gate` | one LANES = 8 top-level case with the synthesized netlist of each unit swapped into the RTL top in turn, against the bit-accurate model (`GATE_RUNS` selects units) |
 | `make stress` | the random recovery stress through the bit-accurate model at LANES = 8 and 128 (`FIRST`, `COUNT`, `LANES`, `JOBS`), outside CI |
 
@@ -81,7 +81,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,561 lines, 98.3% of 1,629 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 13 min 44 s from a fresh clone with an empty HOME at commit 33a3fd7, on 8 cores shared with one synthesis run, 761 passed and 2 failed, both listed. An earlier run at commit 2b375ad took 26 min 19 s beside a layout run of four threads and two synthesis runs at a load average of about 14 | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 13 min 44 s from a fresh clone with an empty HOME at commit 33a3fd7, on 8 cores shared with one synthesis run, 761 passed and 2 failed, both listed. At commit 3b24b69, with the modules split out for the layout, a run from a fresh clone with an empty HOME gave 761 passed and 2 failed (the same two) in 70 min 19 s, beside up to six layout runs and two synthesis runs on the same 8 cores, which is no figure of a quiet machine. An earlier run at commit 2b375ad took 26 min 19 s beside a layout run of four threads and two synthesis runs at a load average of about 14 | `bash .ci/run` |
 
 ### Synthesis and layout
 
@@ -100,10 +100,10 @@ Every figure below names the make target that measured it. Targets are the requi
 | `lane_xpose_out` | 1,002 | 5,734 | 4 | +1663.3 | cd685c7 |
 | `lane_xpose_side` | 823 | 132 | 0 | +1680.1 | cd685c7 |
 | `regs` | 9,165 | 1,143 | 0 | +1074.6 | 78e178d |
-| `fsync` | 426,860 | 69,795 | 39 | +6.3 | bedb439 |
-| `foe` | 165,787 | 21,018 | 0 | +486.3 | 33a3fd7 |
+| `fsync` | 425,391 | 69,611 | 39 | +0.7 | 08ced13 |
+| `foe` | 164,000 | 20,798 | 0 | +491.4 | 3b24b69 |
 | `xpose_in` | 22,047 | 25,460 | 32 | +1104.8 | cd685c7 |
-| `pll` | 472,359 | 56,143 | 0 | +420.9 | a349adf |
+| `pll` | 463,459 | 55,087 | 0 | +208.2 | 3b24b69 |
 | `iqest` | 11,493 | 1,366 | 0 | +874.5 | e74e99f |
 | `bps` | 892,198 | 119,267 | 64 | +304.6 | 6e4d5ee |
 | `slip` | 76,216 | 9,049 | 0 | +772.1 | a39e817 |
@@ -113,7 +113,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | `mon` | 16,822 | 2,265 | 0 | +954.2 | cd685c7 |
 | `top_l8` (lds_top around the lane and slice abstracts) | 2,516,163 | 398,292 | 158 | +288.9 | 78e178d |
 
-The `pll` row holds the pair test of the head phase turned back by the FOE word (`make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2`), and the `foe` row the stepped heads of the FOE window (`make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`).
+The `pll`, `foe` and `fsync` rows read the modules split out for the layout (`lds_headphase_pair` and `lds_headphase_angle`, `lds_foe_product` and `lds_foe_weight`, `lds_fsync_chain_head` and `lds_fsync_chain_body`), made with `make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2`, `SYN_RUNS="lane_foe foe"` and `SYN_RUNS="lane_fsync fsync"`. The worst path of `pll` now runs from the FOE tap input through 41 levels into a pair product of `lds_headphase_pair` (+208.2 ps, against +420.9 ps before the split), and that of `fsync` is still the path from the active configuration into a hunt lane slice (+0.7 ps, against +6.3 ps).
 
 The full-size design (LANES = 128) is synthesized hierarchically (`make synth SYN_RUNS=full`): each lane and slice once, then each unit around their abstracts, then `lds_top` around the unit abstracts. It has no top-level timing figure, which misses the synthesis requirement after two attempts at the full-size clock. The best figures are these, from several commits. `full_pll` passes on commit 402ca84 with the lane control and C copied per group of 8 lanes, before the restart bound of the departure check and the turned pair test. `full_fsync` ran out of memory in technology mapping beside other jobs, `full_xpose_out`, `full_skew` and `full_demap` were stopped unfinished, and `full` was not run (`doc/synthesis.rst`).
 
@@ -129,26 +129,59 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | `full_foe` | pass | 1,181,255 | 149,188 | 0 | +626.0 | 64f20be |
 | `full_pll` | pass | 6,245,550 | 739,582 | 0 | +369.9 | 402ca84 |
 
-`make pnr` lays out each block of the LANES = 8 build below about 40,000 cells through the whole OpenROAD flow, from the same configuration and SDC as synthesis, times the routed block with extracted parasitics at the slow (WC) and fast (BC) corners, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. The rows of commit cd685c7 and later read the present RTL of their blocks (`make pnr PNR_RUNS=<runs>` with `NUM_CORES` of 2 to 4, beside other layout runs and tests). The older rows were made on commit 78e178d (the slices on commit 40bf21e) and `iqest` on commit e74e99f, and the module files of those blocks have not changed since (the packages they read changed only in a type, functions and constants that those modules do not use).
+`make pnr` lays out every unit of the LANES = 8 build through the whole OpenROAD flow, from the same configuration and SDC as synthesis. It times each routed block with extracted parasitics at the slow (WC) and fast (BC) corners, checks that every shape of VDD and VSS joins the grid, and starts the routed netlist from unknown state in Icarus to check that every control output is known after reset. A unit below about 40,000 cells is laid out whole. A larger unit is laid out unit by unit: its lanes, slices and the modules named below are laid out as blocks on M2 to M5 (M2 to M6 for the transposer bank), each with an abstract and timing models at both corners, and the run of the unit places them as macros around the rest of its logic, routes over them and checks their netlists with its own. `lds_top` holds only the wiring between the units.
+
+| Unit | Laid out as |
+|---|---|
+| lds_regs, lds_mon, lds_xpose_in, lds_slip | `regs`, `mon`, `xpose_in` and `slip`, whole, and `lane_slip` and `lane_xpose_in` alone |
+| lds_xpose_out | `xpose_out` around 8 `lane_xpose_out` and 8 `lane_xpose_side` blocks |
+| lds_foe | `foe` around 8 `lane_foe`, 10 `foe_product` (`lds_foe_product`), 4 `foe_weight` (`lds_foe_weight`) and 1 `foe_update` blocks |
+| lds_pll | `pll` around 16 `lane_pll`, `iqest`, `pll_seed`, 6 `headphase_pair` (`lds_headphase_pair`) and 2 `headphase_angle` (`lds_headphase_angle`) blocks, and `lane_headphase` alone |
+| lds_bps | `lane_bps`, one lane whole; the unit's own logic of about 6,000 cells has no layout |
+| lds_skew | `skew` around 8 `skew_fir` (`lds_skew_fir`) and 4 `skew_lms` (`lds_skew_lms`) blocks |
+| lds_demap | `demap` around 8 `lane_demap` blocks, slices at a reduced size of one slot (`LDS_DEMAP_SLOTS=1` for these two runs only), because a slice of four slots has about 115,000 cells. Every slot holds the logic of a product slot, and the product, `make synth` and every test keep four |
+| lds_fsync | `fsync` around 8 `lane_fsync`, 8 `fsync_chain_head` and 8 `fsync_chain_body` (`lds_fsync_chain_head`, `lds_fsync_chain_body`, the candidate chain of each lane) and 2 `fsync_check` blocks |
+
+The modules `lds_foe_product`, `lds_foe_weight`, `lds_headphase_pair`, `lds_headphase_angle`, `lds_fsync_chain_head` and `lds_fsync_chain_body` were split out of their units for the layout at boundaries that keep every register and value, and every test gives the results it gave before (`doc/synthesis.rst`, Layout).
 
 | Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `iqest` | PASS | 6_final | 11178 | 1369.8 | 600.4 / 1325.9 | 42.7 / 38.0 | 0 | 0 | pass | 55 | e74e99f |
-| `lane_foe` | PASS | 6_final | 8109 | 1012.2 | 849.1 / 1438.8 | 40.5 / 36.4 | 0 | 0 | pass | 45 | 78e178d |
-| `lane_slip` | PASS | 6_final | 9636 | 1122.1 | 485.3 / 1258.6 | 52.8 / 37.2 | 0 | 0 | pass | 17 | cf025ba |
 | `regs` | PASS | 6_final | 10085 | 1245.7 | 662.4 / 1206.3 | 39.3 / 31.1 | 0 | 0 | pass | 32 | 78e178d |
-| `lane_pll` | PASS | 6_final | 21687 | 2591.2 | 282.9 / 1187.5 | 41.5 / 39.8 | 0 | 0 | pass | 44 | a761f5d |
 | `mon` | PASS | 6_final | 16961 | 2353.8 | 630.7 / 1054.5 | 30.3 / 31.9 | 0 | 0 | pass | 27 | 78e178d |
+| `lane_slip` | PASS | 6_final | 9636 | 1122.1 | 485.3 / 1258.6 | 52.8 / 37.2 | 0 | 0 | pass | 17 | cf025ba |
 | `lane_headphase` | PASS | 6_final | 431 | 59.5 | 1595.8 / 1792.5 | 26.8 / 37.1 | 0 | 0 | pass | 6 | 40bf21e |
 | `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 | 40bf21e |
-| `lane_xpose_side` | PASS | 6_final | 1067 | 152.2 | 1519.9 / 1760.6 | 102.2 / 51.6 | 0 | 0 | pass | 24 | 40bf21e |
-| `lane_xpose_out` | PASS | 6_final | 1796 | 5805.3 | 1388.2 / 1609.3 | 34.4 / 17.0 | 0 | 0 | pass | 26 | cd685c7 |
-| `lane_fsync` | PASS | 6_final | 17437 | 2001.6 | 181.1 / 872.6 | 86.0 / 50.4 | 0 | 0 | pass | 16 | bedb439 |
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
 | `slip` | PASS | 6_final | 76532 | 9209.2 | 539.0 / 1284.6 | 47.6 / 18.9 | 0 | 0 | pass | 102 | a39e817 |
 | `lane_bps` | PASS | 6_final | 53223 | 7352.3 | 283.0 / 1135.9 | 63.4 / 1.6 | 0 | 0 | pass | 60 | cf025ba |
+| `lane_pll` | PASS | 6_final | 21688 | 2590.5 | 286.7 / 1186.7 | 38.8 / 39.2 | 0 | 0 | pass | 73 | ff4ace8 |
+| `iqest` | PASS | 6_final | 11179 | 1370.3 | 612.6 / 1328.3 | 47.4 / 38.5 | 0 | 0 | pass | 38 | f2436b1 |
+| `pll_seed` | PASS | 6_final | 22453 | 2832.3 | 386.7 / 1178.4 | 52.9 / 38.4 | 0 | 0 | pass | 119 | ff4ace8 |
+| `headphase_pair` | PASS | 6_final | 8065 | 940.2 | 297.2 / 1195.6 | 101.6 / 63.6 | 0 | 0 | pass | 27 | ff4ace8 |
+| `headphase_angle` | PASS | 6_final | 6159 | 756.0 | 969.3 / 1707.3 | 50.9 / 46.9 | 0 | 0 | pass | 25 | ff4ace8 |
+| `lane_foe` | PASS | 6_final | 8109 | 1012.1 | 861.4 / 1458.0 | 41.6 / 36.5 | 0 | 0 | pass | 40 | cee1344 |
+| `foe_product` | PASS | 6_final | 3543 | 419.2 | 426.9 / 1243.1 | 47.8 / 48.4 | 0 | 0 | pass | 11 | d95c42e |
+| `foe_weight` | PASS | 6_final | 8509 | 1044.1 | 1051.8 / 1697.2 | 54.9 / 38.6 | 0 | 0 | pass | 27 | d95c42e |
+| `foe_update` | PASS | 6_final | 13475 | 1752.7 | 592.4 / 1337.8 | 33.1 / 27.8 | 0 | 0 | pass | 59 | d95c42e |
+| `lane_fsync` | PASS | 6_final | 17437 | 2001.2 | 190.4 / 872.6 | 87.6 / 50.1 | 0 | 0 | pass | 68 | 08ced13 |
+| `fsync_chain_head` | PASS | 6_final | 11589 | 2039.0 | 944.9 / 1458.6 | 83.6 / 50.1 | 0 | 0 | pass | 69 | 820cf67 |
+| `fsync_chain_body` | PASS | 6_final | 12644 | 2087.6 | 1020.1 / 1487.1 | 85.8 / 48.7 | 0 | 0 | pass | 74 | 820cf67 |
+| `fsync_check` | PASS | 6_final | 10460 | 1271.5 | 581.2 / 1325.6 | 70.0 / 37.7 | 0 | 0 | pass | 37 | 08ced13 |
+| `lane_xpose_out` | PASS | 6_final | 2094 | 5826.2 | 1333.4 / 1610.3 | 33.3 / 26.6 | 0 | 0 | pass | 55 | 7a06333 |
+| `lane_xpose_side` | PASS | 6_final | 1069 | 152.4 | 1530.1 / 1766.9 | 102.4 / 51.6 | 0 | 0 | pass | 9 | 7a06333 |
+| `lane_demap` | PASS | 6_final | 28219 | 3538.7 | 628.7 / 1608.8 | 26.8 / 30.9 | 0 | 0 | pass | 118 | 1d573c8 |
+| `skew_fir` | PASS | 6_final | 30302 | 3692.1 | 309.4 / 1164.8 | 25.0 / 28.0 | 0 | 0 | pass | 110 | 9612766 |
+| `skew_lms` | PASS | 6_final | 12856 | 1653.7 | 633.0 / 1120.6 | 44.5 / 43.7 | 0 | 0 | pass | 41 | 9612766 |
+| `xpose_out` | FAIL | 5_1_grt (running) | 36,020 | - | - | - | - | - | - | - | b5b4eaa |
+| `foe` | FAIL | 5_2_route (running) | - | - | - | - | - | - | - | - | 2ae5d2d |
+| `pll` | FAIL | 4_cts (stopped) | 21,062 | - | -396.7 / - | - | - | - | - | - | ff4ace8 |
+| `demap` | FAIL | 4_cts (5_1_grt failed) | - | - | +716.4 / +1472.0 | +35.4 / +27.1 | - | - | - | - | 76e626a |
+| `skew` | FAIL | 3_place (4_cts failed) | 13,519 | 1,953.5 | +506.0 / +1138.8 | - | - | - | - | - | 9612766 |
+| `fsync` | FAIL | 3_place (stopped) | 82,432 | - | - | - | - | - | - | - | 08ced13 |
 
-`slip` passes on the present RTL with the settings of its row in Settings of single runs of `doc/synthesis.rst` (60 %, a core three times as tall as wide and the thinned rail vias), with a router peak of 14.2 GB and 55 minutes in the detailed router, where the run on commit cd685c7, before the QPSK side sum and the 64-QAM drift rule, peaked at 10.0 GB. `lane_xpose_out` passes hold at the fast corner with the hold repair margin of 20 ps of the bank runs. `xpose_in` passes with a halo of 4 um, 45 % and the thinned rail vias, with a router peak of 11.0 GB (it had passed 17.8 GB at 30 % with a halo of 6 um). `xpose_out` has no layout. On commit f3ed47a, with the settings of `xpose_in`, it passed placement, clock tree synthesis and global routing without overflow, but its detailed router left 16,633 violations after its first pass at 15.8 GB and grew past 16 GB in the repair passes, where the run was stopped to keep memory for the tests. `lane_bps` passes with the hold repair margin of 20 ps of the runs with macros (`syn/block/config.mk`), with a router peak of 16.5 GB. Routing used nearly all of that margin, and its fast-corner hold slack is +1.6 ps on the path from `dist_s4` into a window macro. On commit bc71828, with the same lane RTL and no margin, it had missed hold by 16.6 ps at the fast corner on a macro data pin, as `lane_xpose_out` did before the margin. Its reset check needs a testbench that declares the lane command itself, because Icarus cannot read `lds_bps_pkg`, and that loads every running sum from known values. Every reset check before commit aebf1c3 ran with a 2 ns clock and sampled on the clock edge, because the checker held its half period in an integer time constant, and the `lane_bps` check ran with the corrected checker. The units above 40,000 cells have no layout of their own logic (the parts of `lds_fsync`, `lds_foe`, `lds_pll`, `lds_bps`, `lds_skew` and `lds_demap` outside their lanes and slices), and `lds_skew_slice` and `lds_demap_slice`, at more than 100,000 cells each, have none either. This misses the layout requirement after two attempts, and the figures above are the best (`doc/synthesis.rst`).
+The first eight rows are flat runs of earlier sessions, whose module files have not changed since their commits (the packages they read changed only in types, functions and constants that those modules do not use). They were not run again after the flow gained the supply check and the blocks of the parents, which do not change a flat run otherwise. Every other row ran on this commit's flow, its block or parent settings and its RTL, and the supply check of each block run was repeated on its routed database with `check_power_grid` where the run predates the check (VDD and VSS joined in every block). `skew_fir` and `skew_lms` were laid out from an earlier commit with the RTL, testbenches and settings of commit 9612766, and the head and body chains from a tree that differed from commit 820cf67 only in the settings and testbench of the `fsync` parent. The wall times are long because up to eight layout runs, tests and synthesis shared the 8 cores, and a memory guard paused the youngest layout tool while memory ran short.
+
+No parent passes yet, so `make pnr` fails. `xpose_out` (around its routed bank and side table blocks, on a grid) was still in global routing with overflow after 26 of 30 extra iterations at 35%, after a run at 45% had been stopped in the same state. The flat `xpose_out` of earlier sessions routes, but in the run reported for commit 2a3d37c it missed hold after detailed routing (WC -46.6 ps, BC -1.5 ps), where a flat run here had met hold with the 20 ps margin after global routing and was stopped before detailed routing to leave memory to the block runs. `foe` met setup and hold after clock tree repair (879 hold buffers) and global routing, and was in its first detailed routing pass when this commit was made. `demap` met setup and hold after clock tree synthesis and its repair (figures of the row), and global routing stopped when detailed placement found no legal site for the cells that the repair added (DPL-0036) at 75%. `pll` missed setup by -396.7 ps after clock tree repair, from the C output of the `iqest` block through 980 ps of buffered wire to the C input of the lanes spread over a die 589 um wide, and was stopped. `skew` stopped in clock tree synthesis, because its hold repair reached the buffer limit of the flow (RSZ-0060) with -490 ps at its header inputs, whose flops lie 500 ps further down the parent's own clock tree than its earliest flop. `fsync` has 82,432 cells of its own around its blocks, which would need about 25 GB in the detailed router, and was not routed. `lane_bps` as a block and its parent `bps` were stopped in global routing for lack of time (an earlier trial of the lane on M2 to M5 passed global routing without overflow), so the own logic of lds_bps (about 6,000 cells) has no layout.
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
 
@@ -175,7 +208,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` does not pass for every block, which misses the layout requirement after two attempts, because `xpose_out` has none, the units above 40,000 cells have no layout of their own logic, and the skew and demap slices have none (Synthesis and layout above).
+- `make pnr` fails, because no parent run passes yet: `xpose_out` has global routing overflow, `pll` misses setup by 396.7 ps on the C path from the estimator to its lanes, `skew` stops at the hold buffer limit with -490 ps at its inputs, `demap` fails detailed placement after clock tree repair, `fsync` has 82,432 cells of its own, beyond the router memory of the machine, `foe` was still routing, and the own logic of lds_bps has no layout (Synthesis and layout above). The flat `xpose_out` missed hold after detailed routing by 46.6 ps at WC in the run of commit 2a3d37c.
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late, and so is draw 10373 (`stress_jump_64qam` below).
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
