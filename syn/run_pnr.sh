@@ -13,23 +13,42 @@ esac
 # yosys-abc hangs with a long TMPDIR
 export TMPDIR=/tmp
 
-# run, top module; every run takes the LANES = 8 build and syn/block/config.mk
+# run, top module, runs placed as macros; every run takes the LANES = 8 build and
+# syn/block/config.mk. a run that another run places is laid out as a block (LDS_MACRO), and its
+# abstract is written after it passes. the table lists every child before its parent.
 table="
-lane_pll        lds_pll_lane
-lane_bps        lds_bps_lane
-lane_foe        lds_foe_lane
-lane_slip       lds_slip_lane
-lane_headphase  lds_headphase_lane
-lane_xpose_in   lds_xpose_in_bank
-lane_xpose_out  lds_xpose_out_bank
-lane_xpose_side lds_xpose_side
-lane_fsync      lds_fsync_lane
-regs            lds_regs
-mon             lds_mon
-iqest           lds_iqest
-xpose_in        lds_xpose_in
-slip            lds_slip
-xpose_out       lds_xpose_out
+lane_pll        lds_pll_lane        -
+lane_bps        lds_bps_lane        -
+lane_foe        lds_foe_lane        -
+lane_slip       lds_slip_lane       -
+lane_headphase  lds_headphase_lane  -
+lane_xpose_in   lds_xpose_in_bank   -
+lane_xpose_out  lds_xpose_out_bank  -
+lane_xpose_side lds_xpose_side      -
+lane_fsync      lds_fsync_lane      -
+lane_demap      lds_demap_slice     -
+fsync_chain_head lds_fsync_chain_head -
+fsync_chain_body lds_fsync_chain_body -
+fsync_check     lds_fsync_check     -
+regs            lds_regs            -
+mon             lds_mon             -
+iqest           lds_iqest           -
+pll_seed        lds_pll_seed        -
+headphase_pair  lds_headphase_pair  -
+headphase_angle lds_headphase_angle -
+xpose_in        lds_xpose_in        -
+slip            lds_slip            -
+xpose_out       lds_xpose_out       lane_xpose_out,lane_xpose_side
+foe_product     lds_foe_product     -
+foe_weight      lds_foe_weight      -
+foe_update      lds_foe_update      -
+foe             lds_foe             lane_foe,foe_product,foe_weight,foe_update
+demap           lds_demap           lane_demap
+fsync           lds_fsync           lane_fsync,fsync_chain_head,fsync_chain_body,fsync_check
+skew_fir        lds_skew_fir        -
+skew_lms        lds_skew_lms        -
+skew            lds_skew            skew_fir,skew_lms
+pll             lds_pll             lane_pll,iqest,pll_seed,headphase_pair,headphase_angle
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
@@ -59,6 +78,11 @@ status=0
 
 for run in $runs; do
   module=$(echo "$table" | awk -v run="$run" '$1 == run { print $2 }')
+  children=$(echo "$table" | awk -v run="$run" '$1 == run && $3 != "-" { gsub(",", " ", $3); print $3 }')
+  macro=0
+  if echo "$table" | awk -v run="$run" '{ n = split($3, c, ","); for (i = 1; i <= n; i++) if (c[i] == run) found = 1 } END { exit !found }'; then
+    macro=1
+  fi
   if [ -z "$module" ]; then
     echo "FAIL pnr/$run (no such run)"
     status=1
@@ -78,16 +102,48 @@ for run in $runs; do
   fi
   mkdir -p "$work"
   rm -f "$summary" "$work/gate.log"
-  orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
-    NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
-    LDS_ABSTRACTS= LDS_ABSTRACT_DIR="$work")
-
   {
     echo "commit $(git rev-parse --short HEAD)"
     if [ -n "$(git status --porcelain -- rtl syn dv/gate)" ]; then
       echo "tree differs_from_commit"
     fi
   } > "$work/status.txt"
+
+  # routed children, as abstracts at both corners and as netlists for the reset check
+  child_modules=""
+  child_netlists=()
+  missing=""
+  mkdir -p "$work/abstract"
+  for child in $children; do
+    child_module=$(echo "$table" | awk -v run="$child" '$1 == run { print $2 }')
+    child_results=$build/$child/results/asap7/$child/base
+    if [ "$(field "$build/$child/status.txt" result 2> /dev/null)" != PASS ]; then
+      missing="$missing $child"
+      continue
+    fi
+    for file in "$child_module.lef" "${child_module}_WC.lib" "${child_module}_BC.lib" 6_final.v; do
+      if [ ! -s "$child_results/$file" ]; then
+        missing="$missing $child/$file"
+      fi
+    done
+    ln -sf "$child_results/$child_module.lef" "$work/abstract/$child_module.lef"
+    ln -sf "$child_results/${child_module}_WC.lib" "$work/abstract/$child_module.lib"
+    ln -sf "$child_results/${child_module}_BC.lib" "$work/abstract/${child_module}_BC.lib"
+    child_modules="$child_modules $child_module"
+    child_netlists+=("$child_results/6_final.v")
+  done
+  if [ -n "$missing" ]; then
+    echo "result FAIL" >> "$work/status.txt"
+    echo "FAIL pnr/$run (children not passed or without abstract:$missing)"
+    status=1
+    continue
+  fi
+
+  orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
+    NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
+    LDS_ABSTRACTS="$(echo $child_modules)" LDS_ABSTRACT_DIR="$work/abstract" LDS_MACRO=$macro
+    LDS_PARENT=$([ -n "$children" ] && echo 1 || echo 0))
+
 
   start=$(date +%s)
   failures=""
@@ -134,6 +190,8 @@ for run in $runs; do
       failures="$failures $1 $value"
     elif [ "$2" = zero ] && [ "$value" != 0 ]; then
       failures="$failures $1 $value"
+    elif [ "$2" = one ] && [ "$value" != 1 ]; then
+      failures="$failures $1 $value"
     fi
   }
   if [ "$stage" = 6_final ]; then
@@ -143,6 +201,8 @@ for run in $runs; do
     done
     check unrouted_nets zero
     check route_drc_violations zero
+    check power_grid_VDD one
+    check power_grid_VSS one
   fi
 
   # routed netlist from unknown state through reset in icarus
@@ -157,7 +217,7 @@ for run in $runs; do
   else
     # a port of the wrong width would prune or pad the checked outputs, so its warning fails
     cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" "$gate_netlist" \
+    if iverilog -g2012 -o "$work/gate.vvp" -c "$gate_list" "$gate_netlist" "${child_netlists[@]}" \
       "$cells_dir"/asap7sc7p5t_*_RVT_*.v "$cells_dir/empty.v" > "$work/gate.log" 2>&1 &&
       vvp -n "$work/gate.vvp" >> "$work/gate.log" 2>&1 &&
       grep -q "^PASS" "$work/gate.log" && ! grep -q "^FAIL" "$work/gate.log" &&
@@ -167,6 +227,16 @@ for run in $runs; do
       echo "gate_reset fail" >> "$summary"
       failures="$failures gate_reset (see $work/gate.log)"
     fi
+  fi
+
+  # timing models at both corners and the abstract view for the parent
+  if [ -z "$failures" ] && [ "$macro" = 1 ]; then
+    "${orfs[@]}" do-generate_abstract >> "$work/pnr.log" 2>&1
+    for file in "$module.lef" "${module}_WC.lib" "${module}_BC.lib"; do
+      if [ ! -s "$results/$file" ]; then
+        failures="$failures abstract (no $file)"
+      fi
+    done
   fi
 
   if [ -n "$failures" ]; then

@@ -7,6 +7,8 @@ rtl/lib/lds_ram_pkg.sv
 rtl/lib/lds_ram_1r1w.sv
 rtl/lib/lds_delay_line.sv
 rtl/lds_fsync_lane.sv
+rtl/lds_fsync_chain_head.sv
+rtl/lds_fsync_chain_body.sv
 rtl/lds_fsync_hunt.sv
 rtl/lds_fsync_check.sv
 rtl/lds_fsync_state.sv
@@ -15,6 +17,8 @@ rtl/lds_fsync.sv
 rtl/lds_foe_angle.sv
 rtl/lds_foe_lane.sv
 rtl/lds_foe_nco.sv
+rtl/lds_foe_product.sv
+rtl/lds_foe_weight.sv
 rtl/lds_foe_window.sv
 rtl/lds_foe_update.sv
 rtl/lds_foe.sv
