@@ -192,8 +192,8 @@ No parent passes yet, so `make pnr` fails. `xpose_out` (around its routed bank a
 | `demap` (around the RTL of its slices) | a39e817 |
 | `iqest` | e74e99f |
 | `fsync` (around the RTL of its lanes) | bedb439 |
-| `foe` | 33a3fd7 |
-| `pll` with `lane_pll` | a349adf |
+| `foe` | 3b24b69 |
+| `pll` with `lane_pll` | 3b24b69 |
 | `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | a39e817 |
 | `bps` (around the RTL of its lanes, with the 5-bit misfit before the present one) | 4c78182 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
