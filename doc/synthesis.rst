@@ -555,7 +555,7 @@ Settings of single runs are keyed by the run name in ``syn/block/config.mk``, ea
    * - ``slip``
      - ``CORE_UTILIZATION = 60``, ``CORE_ASPECT_RATIO = 3``, ``PLACE_DENSITY = 0.72``, ``PDN_TCL = syn/pdn.tcl``
      - At 30% and at 50% the detailed router passed 11.5 GB in its first pass. A square die at 57% or 65% is too small for the 4,107 pins of the unit. A core three times as tall as it is wide has 15% more edge than a square of the same area, which holds the pins at 60%.
-   * - ``lane_bps``, ``lane_xpose_in``, ``lane_xpose_out``, ``xpose_in``, ``xpose_out``
+   * - ``lane_bps``, ``lane_xpose_in``, ``lane_xpose_out``, ``xpose_in``, ``xpose_out``, ``fsync``, ``foe``, ``skew``
      - ``HOLD_SLACK_MARGIN = 20``
      - Flops drive the data pins of the macros with no logic between, and the macros ask for 50 ps of hold at both corners. Repaired to zero margin on placement parasitics, the routed ``lane_xpose_out`` missed hold by 6.1 ps and ``lane_bps`` by 16.6 ps at the fast corner.
 

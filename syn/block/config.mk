@@ -30,9 +30,11 @@ export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
 # The bank port flops drive the macro data pins with no logic between, and the macros ask for
 # 50 ps of hold at both corners. Repaired to zero margin on placement parasitics, the routed
 # lds_xpose_out_bank missed hold by 6.1 ps and lds_bps_lane by 16.6 ps at the fast corner, so the
-# runs with macros repair with 20 ps. The filter blocks of lds_skew ask for up to 87 ps of hold at
-# in_valid and 151 ps at rst_n at the slow corner, behind their own clock and reset trees.
-ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out skew),)
+# runs with macros repair with 20 ps. lds_fsync drives the data pins of its 39 register-file
+# macros the same way, the filter blocks of lds_skew ask for up to 87 ps of hold at in_valid and
+# 151 ps at rst_n at the slow corner behind their own clock and reset trees, and the flops of
+# lds_foe drive the data pins of its blocks, so these parents repair with the same margin.
+ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out fsync foe skew),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
@@ -67,15 +69,12 @@ export PLACE_DENSITY = 0.62
 endif
 
 # The 23 blocks of lds_foe make up most of its area beside about 32,000 cells of its own, so its
-# core is placed at 50%. Its flops drive the data pins of the blocks, whose hold comes from the
-# models of their own runs, and routing after the repair took up to 16.6 ps of hold from the runs
-# with macros, so it repairs with their margin of 20 ps.
+# core is placed at 50%.
 # With a halo of 2 um the macro placer left a strip of rows 1.1 um tall between two blocks, which
 # no M6 stripe crosses, and the grid could not join its rails (PDN-0179). A halo of 5 um leaves
 # at least 6 um of rows between blocks, more than the M6 pitch of 5.4 um.
 ifeq ($(LDS_RUN),foe)
 export CORE_UTILIZATION = 50
-export HOLD_SLACK_MARGIN = 20
 export MACRO_PLACE_HALO = 5 5
 endif
 
@@ -107,11 +106,9 @@ export PLACE_DENSITY = 0.65
 endif
 
 # lds_fsync places 8 lane, 16 chain and 2 check blocks and the 39 register-file macros of the
-# hunt delay lines, whose data pins are driven by flops with no logic between, as in the runs
-# with bank macros above. A block counts with its whole footprint in the utilization, so the
-# core takes the settings of the transposer parents.
+# hunt delay lines. A block counts with its whole footprint in the utilization, so the core takes
+# the settings of the transposer parents.
 ifeq ($(LDS_RUN),fsync)
-export HOLD_SLACK_MARGIN = 20
 export MACRO_PLACE_HALO = 4 4
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.45
