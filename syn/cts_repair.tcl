@@ -1,27 +1,44 @@
+source [file join [file dirname [info script]] clock_arrival.tcl]
+
 # earliest flop of the clock tree
 set_propagated_clock [all_clocks]
+set sinks [lds_clock_sinks]
+set earliest [lds_earliest_flop $sinks]
+
+# The SDC holds one delay for every corner, so the reference is a clock pin and an offset that
+# puts it at the earliest flop at one corner and at most as late at the others. A block whose
+# delay to its earliest flop differs between the corners leaves the smallest gap at the others.
 set reference ""
-set earliest ""
-# The clock pin of a routed block is left out, because the flops behind it sit further down its
-# own clock tree, whose latency lies inside the block's timing model.
-set blocks [split [string trim [expr { [info exists ::env(LDS_ABSTRACTS)] ? $::env(LDS_ABSTRACTS) : "" }]]]
-foreach pin [all_registers -clock_pins] {
-  if { [lsearch -exact $blocks [get_property [get_cells -of_objects $pin] ref_name]] >= 0 } {
-    continue
+foreach sink $sinks {
+  lassign $sink pin times
+  set offset ""
+  foreach corner $::env(CORNERS) {
+    set gap [expr { [dict get $earliest $corner] - [dict get $times $corner arrival] }]
+    if { $offset == "" || $gap < $offset } {
+      set offset $gap
+    }
   }
-  set arrival [get_property $pin arrival_min_rise]
-  if { [string is double -strict $arrival] && ($earliest == "" || $arrival < $earliest) } {
-    set earliest $arrival
+  set residual 0
+  foreach corner $::env(CORNERS) {
+    set residual [expr { max($residual, [dict get $earliest $corner] - \
+      [dict get $times $corner arrival] - $offset) }]
+  }
+  if { $reference == "" || $residual < $best_residual } {
     set reference $pin
+    set best_offset $offset
+    set best_residual $residual
+    set best_times $times
   }
 }
-if { $reference == "" } {
-  error "no clocked register pin to refer the port delays to"
+puts "port delays refer to [get_full_name $reference] plus [format %.1f $best_offset] ps"
+foreach corner $::env(CORNERS) {
+  puts [format "  %s: earliest flop at %.1f ps, reference at %.1f ps" $corner \
+    [dict get $earliest $corner] [expr { [dict get $best_times $corner arrival] + $best_offset }]]
 }
-puts "port delays refer to [get_full_name $reference] at $earliest ps"
 
 # port delays again, from the clock at that pin
 set ::lds_port_reference [get_full_name $reference]
+set ::lds_port_offset $best_offset
 # the flow drops SDC_FILE from the environment of this stage
 read_sdc [file join [file dirname [info script]] constraints.sdc]
 set_propagated_clock [all_clocks]

@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] clock_arrival.tcl]
 load_design $::env(LDS_STAGE).odb $::env(LDS_STAGE).sdc
 
 proc corner_slack { delay corner } {
@@ -126,6 +127,11 @@ dict for {module count} $abstracts {
 }
 if { $routed } {
   puts $report "unrouted_nets $unrouted"
+
+  # the parent of a routed block refers its port delays to this flop
+  dict for {corner flop} [lds_earliest_flop [lds_clock_sinks]] {
+    puts $report "earliest_flop_ps_$corner [format %.1f $flop]"
+  }
 
   # every shape of each supply, the pins of routed blocks and macros among them, joins the grid
   foreach net {VDD VSS} {

@@ -49,6 +49,7 @@ skew_fir        lds_skew_fir        -
 skew_lms        lds_skew_lms        -
 skew            lds_skew            skew_fir,skew_lms
 pll             lds_pll             lane_pll,iqest,pll_seed,headphase_pair,headphase_angle
+bps             lds_bps             lane_bps
 "
 runs=${PNR_RUNS:-$(echo "$table" | awk 'NF { print $1 }' | tr '\n' ' ')}
 
@@ -114,6 +115,8 @@ for run in $runs; do
   child_netlists=()
   missing=""
   mkdir -p "$work/abstract"
+  clock_delays=$work/abstract/clock_delays.txt
+  : > "$clock_delays"
   for child in $children; do
     child_module=$(echo "$table" | awk -v run="$child" '$1 == run { print $2 }')
     child_results=$build/$child/results/asap7/$child/base
@@ -125,6 +128,13 @@ for run in $runs; do
       if [ ! -s "$child_results/$file" ]; then
         missing="$missing $child/$file"
       fi
+    done
+    for corner in WC BC; do
+      delay=$(field "$build/$child/final.txt" "earliest_flop_ps_$corner")
+      if [ -z "$delay" ]; then
+        missing="$missing $child/earliest_flop_ps_$corner"
+      fi
+      echo "$child_module $corner $delay" >> "$clock_delays"
     done
     ln -sf "$child_results/$child_module.lef" "$work/abstract/$child_module.lef"
     ln -sf "$child_results/${child_module}_WC.lib" "$work/abstract/$child_module.lib"
@@ -141,7 +151,8 @@ for run in $runs; do
 
   orfs=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/block/config.mk" WORK_HOME="$work"
     NUM_CORES="${NUM_CORES:-$(nproc)}" LDS_RUN="$run" LDS_MODULE="$module" LDS_LIST=rtl/lds_l8.f
-    LDS_ABSTRACTS="$(echo $child_modules)" LDS_ABSTRACT_DIR="$work/abstract" LDS_MACRO=$macro
+    LDS_ABSTRACTS="$(echo $child_modules)" LDS_ABSTRACT_DIR="$work/abstract"
+    LDS_CLOCK_DELAYS="$clock_delays" LDS_MACRO=$macro
     LDS_PARENT=$([ -n "$children" ] && echo 1 || echo 0))
 
 
@@ -203,6 +214,8 @@ for run in $runs; do
     check route_drc_violations zero
     check power_grid_VDD one
     check power_grid_VSS one
+    check earliest_flop_ps_WC nonnegative
+    check earliest_flop_ps_BC nonnegative
   fi
 
   # routed netlist from unknown state through reset in icarus

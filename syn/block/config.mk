@@ -33,8 +33,9 @@ export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
 # runs with macros repair with 20 ps. lds_fsync drives the data pins of its 39 register-file
 # macros the same way, the filter blocks of lds_skew ask for up to 87 ps of hold at in_valid and
 # 151 ps at rst_n at the slow corner behind their own clock and reset trees, and the flops of
-# lds_foe drive the data pins of its blocks, so these parents repair with the same margin.
-ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out fsync foe skew),)
+# lds_foe and lds_bps drive the data pins of their blocks, so these parents repair with the same
+# margin.
+ifneq ($(filter $(LDS_RUN),lane_bps lane_xpose_in lane_xpose_out xpose_in xpose_out fsync foe skew bps),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
@@ -83,8 +84,9 @@ endif
 # one slot keeps the whole LLR and EVM datapath of a slot. make synth keeps the slices of four.
 # The parent places all eight, so each slice is kept compact at 35%. On the four routing layers
 # of a block that is still below the load per layer of lds_slip at 60% on six. The router's
-# memory grows with the area of rows, so the parent takes 75%, which leaves about 28,000 um2 of
-# rows around the slices for its own 5,100 um2 of cells.
+# memory grows with the area of rows, so the parent is packed densely around the slices for its
+# own 5,100 um2 of cells. At 75% detailed placement found no legal site for the buffers of the
+# repair after global routing, so it takes 65%.
 ifneq ($(filter $(LDS_RUN),lane_demap demap),)
 ifneq ($(filter 1,$(LDS_MACRO) $(LDS_PARENT)),)
 export VERILOG_DEFINES += -D LDS_DEMAP_SLOTS=1
@@ -92,7 +94,7 @@ ifeq ($(LDS_RUN),lane_demap)
 export CORE_UTILIZATION = 35
 endif
 ifeq ($(LDS_RUN),demap)
-export CORE_UTILIZATION = 75
+export CORE_UTILIZATION = 65
 endif
 endif
 endif
@@ -145,6 +147,19 @@ endif
 ifeq ($(LDS_RUN),xpose_out)
 export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/macro_grid.tcl
 export CORE_UTILIZATION = 35
+endif
+
+# lds_bps_lane holds four register-file macros like the transposer bank, so as a block it also
+# routes on M2 to M6. It is packed to 45% to keep the area of rows that the detailed router holds
+# small, and the 16 lanes of lds_bps sit on a grid around about 6,000 cells of its own.
+ifeq ($(LDS_MACRO)$(LDS_RUN),1lane_bps)
+export MAX_ROUTING_LAYER = M6
+export PDN_TCL = $(LDS_ROOT)/syn/pdn.tcl
+export CORE_UTILIZATION = 45
+endif
+ifeq ($(LDS_RUN),bps)
+export MACRO_PLACEMENT_TCL = $(LDS_ROOT)/syn/macro_grid.tcl
+export CORE_UTILIZATION = 55
 endif
 
 # The 8 filter and 4 tap update blocks of lds_skew take about 125,700 um2 against 1,500 um2 of
