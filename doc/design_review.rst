@@ -1880,7 +1880,7 @@ A phase step whose first symbol in the new phase is a head pilot other than pilo
    * - HS2
      - The step of HS1 at a carrier offset of 2 GHz and 25.58 dB. The pair test compared raw head samples, which turn by 14 degrees per symbol at 2 GHz, against a bound centred on zero, so a quarter step against the rotation read as about 76 degrees and was missed in 10 of 24 heads and polarizations at 2 GHz in the model. With noise seed 23 it was missed in both polarizations, and segment 3 of sub-block 1 of Y left 201 of its 762 data bits wrong without erasure. Calculated miss chances without the turn (``python3 dv/model/head_step.py --untuned --offset 1 1.5 2``) are 2e-4 at 1 GHz, 3.8e-2 at 1.5 GHz and 0.51 at 2 GHz in 64-QAM, and 0.12 to 0.50 in 16-QAM over the same offsets.
      - high
-     - The pair product is turned back by the frequency word of the tap to first order before the test (Head phase in the lds_pll chapter), which centres the bound on the carrier advance. The calculated miss chances from 1 to 2 GHz are then close to those at zero offset, 9.2e-3 to 1.0e-2 against 9.0e-3 in 16-QAM at 17.17 dB, and none in 2e7 pairs in 64-QAM at 25.58 dB. The products are registered before the turn and the test, and the sums and offsets for every first pilot are formed beside them, so the head phase still reaches its table 11 cycles after the tap.
+     - The pair product is turned back by the frequency word of the tap to first order before the test (Head phase in the lds_pll chapter), which centres the bound on the carrier advance. The calculated miss chances from 1 to 2 GHz are then close to those at zero offset, 9.2e-3 to 1.0e-2 against 9.0e-3 in 16-QAM at 17.17 dB, and none in 2e7 pairs in 64-QAM at 25.58 dB. The products are registered before the turn and the test, and the sums and offsets for every first pilot are formed beside the test, so the head phase still reaches its table 11 cycles after the tap.
      - ``top_directed8/head_step_2g_64`` and ``head_step_m1g5_64`` (both leave a wrong segment without erasure in the model without the turn), ``pll_lane/head_step_2g_qam64``, ``pll_lane/head_step_m1g5_qam16``, ``test_head_phase_finds_a_quarter_turn_against_the_carrier_advance``
    * - HS3
      - A step at head pilot 2 or 3 in 64-QAM without noise. With the lane started in the new phase, head pilots 0 and 1 vote against pilots 2 and 3, and the in-body pilots disagree with the head turn, so the foreign flag erases sub-blocks k - 1 and k - 2 whole in both polarizations (``head_step3_64``).

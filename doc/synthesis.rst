@@ -211,17 +211,17 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +1074.6
      - 78e178d
    * - ``fsync``
-     - 426,860
-     - 69,795
+     - 425,391
+     - 69,611
      - 39
-     - +6.3
-     - bedb439
+     - +0.7
+     - 08ced13
    * - ``foe``
-     - 165,787
-     - 21,018
+     - 164,000
+     - 20,798
      - 0
-     - +486.3
-     - 33a3fd7
+     - +491.4
+     - 3b24b69
    * - ``xpose_in``
      - 22,047
      - 25,460
@@ -229,11 +229,11 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +1104.8
      - cd685c7
    * - ``pll``
-     - 472,359
-     - 56,143
+     - 463,459
+     - 55,087
      - 0
-     - +420.9
-     - a349adf
+     - +208.2
+     - 3b24b69
    * - ``iqest``
      - 11,493
      - 1,366
@@ -283,13 +283,15 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
      - +288.9
      - 78e178d
 
-``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row reads that estimator and the pair test of the head phase in a stage of its own, on commit 32ef22e of the integration branch (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
+``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row of commit 32ef22e of the integration branch read that estimator and the pair test of the head phase in a stage of its own (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
 
-``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_fsync``, ``lds_foe``, ``lds_iqest``, ``lds_headphase``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_bps``, ``lds_bps_lane``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in``, ``lds_xpose_out``, ``lds_demap`` and ``lds_top`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. ``lane_fsync`` and ``fsync`` hold the balance test of the hunt heads of commit bedb439, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps, the smallest slack of the LANES = 8 runs. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
+``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_fsync``, ``lds_foe``, ``lds_iqest``, ``lds_headphase``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_bps``, ``lds_bps_lane``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in``, ``lds_xpose_out``, ``lds_demap`` and ``lds_top`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. The ``lane_fsync`` and ``fsync`` rows of commit bedb439 hold the balance test of the hunt heads, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
 
 The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path ran through 38 levels from a head weight to a window term in ``lds_foe_window``, with 165,343 cells, 21,022 um2 and +541.5 ps. The row now holds commit f3ed47a, which forms the stripped lag-1 products once for the sums and the step test instead of twice. It was synthesized with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`` on commit 702fb5e, whose RTL is that of f3ed47a, beside one layout run at a load average of about 3.5 (539 s for ``foe``, 39 s for ``lane_foe``, largest process 1.11 GB). ``lane_foe`` gave the figures of its earlier runs again (8,351 cells, +1118.4 ps). ``foe`` has 104 cells more than before and its worst path runs through 40 levels from a class sum to a window term in ``lds_foe_window``.
 
 The ``foe`` row of commit 33a3fd7 holds the relock flag that a hit after exactly S_MAX idle cycles leaves clear (design review AN5), one term more than commit f3ed47a, whose row had 165,447 cells, 20,987 um2 and +514.6 ps. It was made with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=1`` beside a CI run (13 min for both, largest process 1.11 GB), and ``lane_foe`` gave the figures of its row again. The worst path runs through 41 levels from a head weight to a window term in ``lds_foe_window``. The anchored word that two earlier commits of this unit held was withdrawn before this run, and the run on its RTL (commit 3063562, 166,404 cells, +523.2 ps) stands for no present RTL.
+
+The ``fsync`` row of commit 08ced13 and the ``foe`` and ``pll`` rows of commit 3b24b69 read the modules split out for the layout (Layout below), ``lds_fsync_chain_head`` and ``lds_fsync_chain_body``, ``lds_foe_product`` and ``lds_foe_weight``, and ``lds_headphase_pair`` and ``lds_headphase_angle``. They were made with ``make synth SYN_RUNS="lane_fsync fsync"``, ``SYN_RUNS="lane_foe foe"`` and ``SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``. The worst path of ``pll`` runs from the FOE tap input through 41 levels into a pair product of ``lds_headphase_pair``, which forms its product in the cycle of the tap (Head phase in the lds_pll chapter). That of ``fsync`` is still the path from the active configuration into a hunt lane slice, and its +0.7 ps is the smallest slack of the LANES = 8 runs.
 
 The rows of commit a39e817 read the present RTL of ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_out`` and ``lds_demap``. In lds_slip the 64-QAM misfit reference is formed at every segment close from the middle ranks of the reference lanes, and segments 0 and N - 1 of a sub-block are judged against a bound lowered by their clipped BPS window. ``lds_slip_lane`` passes its running misfit sum to that reference (``lane_ref_fit``) and takes its drift verdict from one function for a segment closed at a pilot and for the last segment. ``lds_xpose_out`` holds the failed end checks of the last lane for head pilots 0 to 2 of the next superframe, and ``lds_demap`` leaves a pilot decided in another quadrant out of the noise estimate. The runs were made with ``make synth SYN_RUNS="lane_slip slip lane_xpose_out lane_xpose_side xpose_out lane_demap demap full_slip" NUM_CORES=2`` (44 min in all), beside two layout runs and, towards the end, a CI run and another synthesis. The run time is that of the script for each run, and the memory is the peak resident set of the largest step in its flow logs. The largest process of the command was the Yosys step of ``slip`` at 1.12 GB (``/usr/bin/time -v``). ``make gate GATE_RUNS="slip xpose_out"`` and ``make gate GATE_RUNS=demap`` pass on seeds 1 and 2 with the netlists of these runs (``dv/gate/top/README.rst``).
 
@@ -530,7 +532,7 @@ A block that a parent places routes on M2 to M5 and ends its power grid on M5 (`
      - ``fsync`` around ``lane_fsync``, ``fsync_chain_head``, ``fsync_chain_body`` and ``fsync_check``
      - 8 hunt lanes, the candidate chain of each lane in a head and a body slice (``lds_fsync_chain_head``, ``lds_fsync_chain_body``) and the 2 checks as blocks. The parent holds the rest of the hunt, lds_fsync_cand, lds_fsync_state and lds_fsync with the 39 register file macros of the delay lines.
 
-Blocks and parents are single modules of the RTL, and the splits above were made for the layout at module boundaries that keep every register and function of the unit. The head and body chains, the pilot products, the weighted sums and the pair tests carry the registers and values of the code they replace, and the tests of their units and the top level give the same results as before.
+Blocks and parents are single modules of the RTL, and the splits above were made for the layout at module boundaries that keep every function and latency of the unit. The head and body chains, the pilot products and the weighted sums carry the registers and values of the code they replace. The pair tests keep the values and the latency of the head phase, but form their products a cycle earlier from the raw samples and register their test results (Head phase in the lds_pll chapter). The tests of their units and the top level give the same results as before.
 
 Constraints
 ~~~~~~~~~~~

@@ -344,7 +344,7 @@ The use cases are measured at LANES = 128 by ``dv/top/top_lanes128``, whose READ
 Gate level
 ----------
 
-``make gate`` runs the ``tail_flush`` case of ``dv/top/top_lanes8`` with the synthesized netlists of the LANES = 8 units and lanes in place of their RTL, with the ASAP7 cells taken from their Liberty functions and the SRAM macros from the models in ``dv/gate/top``. The testbench compares every LLR and flag with the bit-accurate model, and each run starts twice from random state. ``GATE_RUNS`` selects the netlists. ``dv/gate/top/README.rst`` describes the flow and lists the netlists that were run and their results. The whole 8-lane netlist has not been run. Six units (``foe``, ``pll``, ``bps``, ``fsync``, ``skew`` and ``demap``) were not synthesized again in the time available, and a build of seven small netlists at once already ran out of memory in verilation.
+``make gate`` runs the ``tail_flush`` case of ``dv/top/top_lanes8`` with the synthesized netlists of the LANES = 8 units and lanes in place of their RTL, with the ASAP7 cells taken from their Liberty functions and the SRAM macros from the models in ``dv/gate/top``. The testbench compares every LLR and flag with the bit-accurate model, and each run starts twice from random state. ``GATE_RUNS`` selects the netlists. ``dv/gate/top/README.rst`` describes the flow and lists the netlists that were run and their results. The whole 8-lane netlist has not been run, and a build of seven small netlists at once already ran out of memory in verilation.
 
 Excluded lines
 --------------

@@ -327,7 +327,7 @@ The two entries of lane k, for both polarizations, are held in its own ``lds_hea
 
 Each of the six pilot pairs of the pair test is formed, registered and tested in its own ``lds_headphase_pair``, and the two angle CORDICs sit in ``lds_headphase_angle``, so that the layout can place them as blocks.
 
-The stripped pilots are registered in the cycle after the tap. The cycle after that registers the three pair products of each polarization, the sums of pilots 0 and 1 and of pilots 2 and 3, and the offset ``phase + (((i0 + 3) freq + 1) >>> 1)`` for each of the four values of i0. In the third cycle the turn and the test of the three pairs give i0, which selects the two partial sums and the offset of each polarization for the third register. The LFSR steps with the strip, the pair products, and the turn with the test are placed in separate stages, because by the adder and multiplier delays of the slow corner no two of them fit one 2.5 ns cycle together. The stages with the turn have not been synthesized. The head of sub-block k is in the table 11 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 4 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 3 cycles of slack at LANES = 128 and S = 256.
+Each ``lds_headphase_pair`` forms its product from the raw samples of the tap. The pilot signs of the LFSR select the raw product turned by 0, 1, 2 or 3 quarter turns, which doubled equals R_i + j I_i of the stripped pilots. The product is registered in the cycle after the tap, beside the stripped pilots. In the second cycle each pair registers its turn and test, beside the sums of pilots 0 and 1 and of pilots 2 and 3, pilots 1 and 3 alone, and the offset ``phase + (((i0 + 3) freq + 1) >>> 1)`` for each of the four values of i0. In the third cycle the registered test results give i0, which selects the two partial sums and the offset of each polarization for the third register. The turn and the test are placed in a cycle of their own, because the path from the tap input into a pair product leaves only +208.2 ps of the 2.5 ns cycle at the slow corner. It is the worst path of the ``pll`` run (Results at LANES = 8 in the synthesis chapter). The head of sub-block k is in the table 11 cycles after its tap, and the lanes read the table in the cycle after ``ctl.first``. The tightest case is sub-block LANES - 1, whose tap leads the tap of the eof beat by at least S/LANES - 1 cycles. With the 6 cycles from the eof beat at ``foe_xin_nat`` to ``ctl.first`` in the input transposer, the budget holds for S/LANES >= 2 when lds_foe takes at least 4 cycles from ``fsync_foe_nat`` to ``foe_xin_nat``. lds_foe takes 7, which leaves 3 cycles of slack at LANES = 128 and S = 256.
 
 End phase
 ---------

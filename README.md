@@ -142,7 +142,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | lds_demap | `demap` around 8 `lane_demap` blocks, slices at a reduced size of one slot (`LDS_DEMAP_SLOTS=1` for these two runs only), because a slice of four slots has about 115,000 cells. Every slot holds the logic of a product slot, and the product, `make synth` and every test keep four |
 | lds_fsync | `fsync` around 8 `lane_fsync`, 8 `fsync_chain_head` and 8 `fsync_chain_body` (`lds_fsync_chain_head`, `lds_fsync_chain_body`, the candidate chain of each lane) and 2 `fsync_check` blocks |
 
-The modules `lds_foe_product`, `lds_foe_weight`, `lds_headphase_pair`, `lds_headphase_angle`, `lds_fsync_chain_head` and `lds_fsync_chain_body` were split out of their units for the layout at boundaries that keep every register and value, and every test gives the results it gave before (`doc/synthesis.rst`, Layout).
+The modules `lds_foe_product`, `lds_foe_weight`, `lds_headphase_pair`, `lds_headphase_angle`, `lds_fsync_chain_head` and `lds_fsync_chain_body` were split out of their units for the layout at boundaries that keep every value and latency, and every test gives the results it gave before (`doc/synthesis.rst`, Layout).
 
 | Run | Result | Stage reached | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted nets | Router violations | Gate reset | Wall time (min) | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -183,7 +183,7 @@ The first eight rows are flat runs of earlier sessions, whose module files have 
 
 No parent passes yet, so `make pnr` fails. `xpose_out` (around its routed bank and side table blocks, on a grid) was still in global routing with overflow after 26 of 30 extra iterations at 35%, after a run at 45% had been stopped in the same state. The flat `xpose_out` of earlier sessions routes, but in the run reported for commit 2a3d37c it missed hold after detailed routing (WC -46.6 ps, BC -1.5 ps), where a flat run here had met hold with the 20 ps margin after global routing and was stopped before detailed routing to leave memory to the block runs. `foe` met setup and hold after clock tree repair (879 hold buffers) and global routing, and was in its first detailed routing pass when this commit was made. `demap` met setup and hold after clock tree synthesis and its repair (figures of the row), and global routing stopped when detailed placement found no legal site for the cells that the repair added (DPL-0036) at 75%. `pll` missed setup by -396.7 ps after clock tree repair, from the C output of the `iqest` block through 980 ps of buffered wire to the C input of the lanes spread over a die 589 um wide, and was stopped. `skew` stopped in clock tree synthesis, because its hold repair reached the buffer limit of the flow (RSZ-0060) with -490 ps at its header inputs, whose flops lie 500 ps further down the parent's own clock tree than its earliest flop. `fsync` has 82,432 cells of its own around its blocks, which would need about 25 GB in the detailed router, and was not routed. `lane_bps` as a block and its parent `bps` were stopped in global routing for lack of time (an earlier trial of the lane on M2 to M5 passed global routing without overflow), so the own logic of lds_bps (about 6,000 cells) has no layout.
 
-`make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`). The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
+`make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`), except the `fsync` and `bps` rows, whose netlists are of earlier RTL, as the rows say. The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
 
 | Netlists | Commit |
 |---|---|
@@ -191,14 +191,14 @@ No parent passes yet, so `make pnr` fails. `xpose_out` (around its routed bank a
 | `skew` (around the RTL of its slices) | 78e178d |
 | `demap` (around the RTL of its slices) | a39e817 |
 | `iqest` | e74e99f |
-| `fsync` (around the RTL of its lanes) | bedb439 |
+| `fsync` (around the RTL of its lanes, before the candidate chain was split into `lds_fsync_chain_head` and `lds_fsync_chain_body`) | bedb439 |
 | `foe` | 3b24b69 |
 | `pll` with `lane_pll` | 3b24b69 |
 | `slip` with `xpose_out` (around the RTL of the bank and side table slices of `xpose_out`) | a39e817 |
 | `bps` (around the RTL of its lanes, with the 5-bit misfit before the present one) | 4c78182 |
 | `xpose_in` (around the RTL of its bank slices) with `mon` | cd685c7 |
 
-The rows of commits a39e817 and 33a3fd7 were made with `make gate GATE_RUNS="slip xpose_out"`, `make gate GATE_RUNS=demap` and `make gate GATE_RUNS=foe` on the netlists of the synthesis table (3 min 26 s and 2 min 16 s, largest process 1.9 GB). `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
+The rows of commit a39e817 were made with `make gate GATE_RUNS="slip xpose_out"` and `make gate GATE_RUNS=demap` (3 min 26 s and 2 min 16 s, largest process 1.9 GB), and those of commit 3b24b69 with `make gate GATE_RUNS=foe` and `make gate GATE_RUNS="pll lane_pll"`. The `fsync` netlist of commit bedb439 was not run again after the chain was split. `lane_bps` was not run, because the verilation of its netlist stopped at a limit of 7 GB, with `bps` as at 9.8 GB alone before. The whole 8-lane netlist did not fit in the memory of this machine as one Verilator build.
 
 ## Known issues
 
