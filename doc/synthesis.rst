@@ -285,7 +285,7 @@ Every LANES = 8 run of ``make synth`` passes. The table gives the figures of eac
 
 ``iqest`` reads the estimator with the 18-bit saturating sum of C of commit e74e99f (``make synth SYN_RUNS=iqest`` with ``NUM_CORES=2``, 325 s, largest process 0.37 GB). Its worst path runs through 22 levels from the lane error input ``pll_iq_j`` to a copy of C. The ``pll`` row of commit 32ef22e of the integration branch read that estimator and the pair test of the head phase in a stage of its own (``make synth SYN_RUNS="lane_pll lane_headphase pll"`` with ``NUM_CORES=2``, 886 s for ``pll``). Its worst path runs through 35 levels from ``xin_pll_ctl`` to the seed offset of ``lds_pll_seed``.
 
-``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_fsync``, ``lds_foe``, ``lds_iqest``, ``lds_headphase``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_bps``, ``lds_bps_lane``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in``, ``lds_xpose_out``, ``lds_demap`` and ``lds_top`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. The ``lane_fsync`` and ``fsync`` rows of commit bedb439 hold the balance test of the hunt heads, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
+``top_l8``, the 8-lane top around the lane and slice abstracts, was made on commit 78e178d, before the changes of ``lds_fsync``, ``lds_foe``, ``lds_iqest``, ``lds_headphase``, ``lds_pll``, ``lds_pll_lane``, ``lds_pll_seed``, ``lds_bps``, ``lds_bps_lane``, ``lds_slip``, ``lds_slip_lane``, ``lds_xpose_in``, ``lds_xpose_out``, ``lds_demap`` and ``lds_top`` that followed it, and its worst path lies in a lane command copy of lds_bps. ``top_l8_units``, the top around the unit abstracts, was last run on commit 1d12c96, before the transposer bank ports, with 2,478,358 cells and +285.6 ps. Neither was repeated on the present RTL. A row whose commit is later than c46b1f8 reads the mend of that commit applied to c46b1f8, alone or together with the other commit named in the row. The runs of ``lane_fsync`` and ``fsync`` on commit bedb439 held the balance test of the hunt heads, in which a candidate also fails when its weakest head carries less than a tenth of the energy of its four heads (``make synth SYN_RUNS="lane_fsync fsync" NUM_CORES=2``, 55 s and 652 s, largest process 1.85 GB). Each candidate of the chain and of the delay lines now carries the energy sum of its heads and its weakest head energy (28 bits) in place of one flag, 104 bits a lane in all, so ``fsync`` has 287,796 cells of its own against 247,161 in the earlier row (commits 894ad0c and 7950632) and 39 macros against 30. The worst path of ``fsync`` still runs from the active configuration (``regs_fsync_cfg_active``) through 22 levels into the back pointer of a hunt lane slice, with +6.3 ps against +21.1 ps. Its end point is an input pin of the lane abstract, so the slack moves with the input setup of the lane. On commit 5f66f85, with a bound of a sixteenth taken by a shift, the same unit logic gave +2.4 ps. The worst path of ``lane_fsync`` runs from the lag product of a following slot (``ahead_lag``) through 21 levels to a head sum. ``foe`` reads the cancellation of the update in flight at a hit of commit fae3382 (``make synth SYN_RUNS=foe``, 2,367 s, largest process 1.10 GB), and its worst path runs from a class sum to a weighted term of ``lds_foe_window``. The largest process of a LANES = 8 run, where it was measured, stayed between 0.32 GB and 1.85 GB.
 
 The ``pll`` row of commit a349adf holds the pair test of the head phase turned back by the frequency word of the tap, whose products, partial sums and offsets for every first pilot are registered in the second stage and turned, tested and selected in the third (``make synth SYN_RUNS="lane_pll lane_headphase pll" NUM_CORES=2``, 831 s for ``pll``, largest process 0.84 GB). ``lane_pll`` and ``lane_headphase`` gave the figures of their rows again. The worst path of ``pll`` runs through 42 levels from a registered pair product to the tag of the chosen first pilot in ``lds_headphase``, with 112,175 cells of its own. The ``foe`` row of commit a761f5d holds the test that leaves a head with a step inside it out of the window (``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2``, 928 s, largest process 0.88 GB). Its worst path ran through 38 levels from a head weight to a window term in ``lds_foe_window``, with 165,343 cells, 21,022 um2 and +541.5 ps. The row now holds commit f3ed47a, which forms the stripped lag-1 products once for the sums and the step test instead of twice. It was synthesized with ``make synth SYN_RUNS="lane_foe foe" NUM_CORES=2`` on commit 702fb5e, whose RTL is that of f3ed47a, beside one layout run at a load average of about 3.5 (539 s for ``foe``, 39 s for ``lane_foe``, largest process 1.11 GB). ``lane_foe`` gave the figures of its earlier runs again (8,351 cells, +1118.4 ps). ``foe`` has 104 cells more than before and its worst path runs through 40 levels from a class sum to a window term in ``lds_foe_window``.
 
@@ -498,7 +498,7 @@ Layout
 
 ``make pnr`` takes every unit of the LANES = 8 build through the whole stock OpenROAD flow, from synthesis to the routed and filled block, and times each routed block with extracted parasitics at the slow (``WC``) and fast (``BC``) corners with propagated clocks, the reset pins included. The 8-lane top is about 2.5 million cells, far more than the flow routes on one machine, and ``lds_top`` holds no logic of its own besides the wiring between the units. A unit below about 40,000 cells is laid out whole. A larger unit is laid out unit by unit: its lanes, its slices and the parts named below are laid out as blocks of their own, and the run of the unit places them as macros around the rest of its logic and routes over them. ``PNR_RUNS`` selects runs (for example ``make pnr PNR_RUNS="regs mon"``), and ``PNR_KEEP=1`` continues each named run from the stages it already has. Every run uses ``syn/block/config.mk`` and ``syn/constraints.sdc``, the same files as ``make synth``.
 
-A block that a parent places routes on M2 to M5 and ends its power grid on M5 (``syn/pdn_block.tcl``), whose stripes are its power pins. ``lds_xpose_out_bank`` routes on M2 to M6 with the usual grid and its pins on M6, because on M2 to M5 global routing overflowed at the pins of its four macros. After a block passes, the run writes its abstract view and a timing model of its ports at each corner (the ORFS target ``do-generate_abstract``). The parent leaves the block's module out of its sources, so that synthesis takes the block from its model, times it with the model of the same corner, and joins it to its grid with its M6 stripes (pins on M5) or M7 stripes (pins on M6) in ``syn/pdn_parent.tcl``. A parent fails at once when a block it places has not passed in the same build folder, so the table of ``syn/run_pnr.sh`` lists every block before its parent.
+A block that a parent places routes on M2 to M5 and ends its power grid on M5 (``syn/pdn_block.tcl``), whose stripes are its power pins. ``lds_xpose_out_bank`` routes on M2 to M6 with the usual grid and its pins on M6, because on M2 to M5 global routing overflowed at the pins of its four macros, and ``lds_bps_lane``, which holds four such macros as well, does the same. After a block passes, the run writes its abstract view and a timing model of its ports at each corner (the ORFS target ``do-generate_abstract``). The parent leaves the block's module out of its sources, so that synthesis takes the block from its model, times it with the model of the same corner, and joins it to its grid with its M6 stripes (pins on M5) or M7 stripes (pins on M6) in ``syn/pdn_parent.tcl``. A parent fails at once when a block it places has not passed in the same build folder, so the table of ``syn/run_pnr.sh`` lists every block before its parent.
 
 .. list-table::
    :header-rows: 1
@@ -520,8 +520,8 @@ A block that a parent places routes on M2 to M5 and ends its power grid on M5 (`
      - ``pll`` around ``lane_pll``, ``iqest``, ``pll_seed``, ``headphase_pair`` and ``headphase_angle``
      - 16 lanes, the C estimate, the seeds, the 6 pilot pair tests of lds_headphase (``lds_headphase_pair``) and its 2 angle CORDICs (``lds_headphase_angle``) as blocks. The parent holds the rest of lds_pll and lds_headphase and the 8 head phase table lanes, which ``lane_headphase`` lays out alone.
    * - lds_bps
-     - ``lane_bps``
-     - One lane, whole. The command copies and valid pipeline of the unit (about 6,000 cells) have no layout (Results).
+     - ``bps`` around ``lane_bps``
+     - 16 lanes with their four register-file macros each as blocks, on a grid. The parent holds the command copies and the valid pipeline of the unit (about 6,000 cells).
    * - lds_skew
      - ``skew`` around ``skew_fir`` and ``skew_lms``
      - 8 FIRs (``lds_skew_fir``) and 4 tap updates (``lds_skew_lms``) as blocks. The parent holds the rest of lds_skew and the tap copies of its 2 slices.
@@ -537,7 +537,7 @@ Blocks and parents are single modules of the RTL, and the splits above were made
 Constraints
 ~~~~~~~~~~~
 
-The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the flop with the earliest clock arrival and reads the SDC again with every port delay referred to the clock at that flop's clock pin (``-reference_pin``), at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Hold at the inputs is then checked against the earliest neighbour, and setup at the inputs is optimistic by at most the clock skew of the block (about 25 ps in lds_regs at the slow corner), which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was. The clock pin of a routed block does not count as a flop, because the flops of the block sit further down its own clock tree, whose latency lies in its timing model. Taken from the pin of a side table block, the reference of ``xpose_out`` at 45% lay at 535 ps, and the repair inserted 12,907 hold buffers. With the reference at its earliest own flop (866 ps at 35%), it inserted 1,524.
+The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the earliest flop of the unit at each corner and reads the SDC again with every port delay referred to the clock at that flop (``-reference_pin`` with an offset). The flops of a routed block sit behind its clock pin on the block's own clock tree, so in a parent each block pin counts with the delay from that pin to the block's earliest flop at the same corner. The block's own run measures this delay on its routed netlist and writes it to its ``final.txt`` (``earliest_flop_ps_WC`` and ``earliest_flop_ps_BC``), and ``syn/run_pnr.sh`` hands it to the parent. The SDC holds one value of each delay for both corners, so the reference is one clock pin with one offset, chosen to lie at the earliest flop at one corner and no later than the earliest flop at the other. Where the earliest flop at both corners is a flop of the unit itself, the reference is that flop at both corners. Where it lies in a block whose delay to its earliest flop differs between the corners, the reference at the other corner lies before the earliest flop by the difference. That makes hold at the inputs and setup at the outputs harder and the other two checks easier by the same amount. The run log prints the earliest flop and the reference at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Setup at the inputs is optimistic by at most the clock skew of the unit (about 25 ps in lds_regs at the slow corner), which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
 
 Settings of single runs are keyed by the run name in ``syn/block/config.mk``, each with its reason.
 
@@ -557,7 +557,7 @@ Settings of single runs are keyed by the run name in ``syn/block/config.mk``, ea
    * - ``slip``
      - ``CORE_UTILIZATION = 60``, ``CORE_ASPECT_RATIO = 3``, ``PLACE_DENSITY = 0.72``, ``PDN_TCL = syn/pdn.tcl``
      - At 30% and at 50% the detailed router passed 11.5 GB in its first pass. A square die at 57% or 65% is too small for the 4,107 pins of the unit. A core three times as tall as it is wide has 15% more edge than a square of the same area, which holds the pins at 60%.
-   * - ``lane_bps``, ``lane_xpose_in``, ``lane_xpose_out``, ``xpose_in``, ``xpose_out``, ``fsync``, ``foe``, ``skew``
+   * - ``lane_bps``, ``lane_xpose_in``, ``lane_xpose_out``, ``xpose_in``, ``xpose_out``, ``fsync``, ``foe``, ``skew``, ``bps``
      - ``HOLD_SLACK_MARGIN = 20``
      - Flops drive the data pins of the macros with no logic between, and the macros ask for 50 ps of hold at both corners. Repaired to zero margin on placement parasitics, the routed ``lane_xpose_out`` missed hold by 6.1 ps and ``lane_bps`` by 16.6 ps at the fast corner.
 
