@@ -537,7 +537,7 @@ Blocks and parents are single modules of the RTL, and the splits above were made
 Constraints
 ~~~~~~~~~~~
 
-The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the earliest flop of the unit at each corner and reads the SDC again with every port delay referred to the clock at that flop (``-reference_pin`` with an offset). The flops of a routed block sit behind its clock pin on the block's own clock tree, so in a parent each block pin counts with the delay from that pin to the block's earliest flop at the same corner. The block's own run measures this delay on its routed netlist and writes it to its ``final.txt`` (``earliest_flop_ps_WC`` and ``earliest_flop_ps_BC``), and ``syn/run_pnr.sh`` hands it to the parent. The SDC holds one value of each delay for both corners, so the reference is one clock pin with one offset, chosen to lie at the earliest flop at one corner and no later than the earliest flop at the other. Where the earliest flop at both corners is a flop of the unit itself, the reference is that flop at both corners. Where it lies in a block whose delay to its earliest flop differs between the corners, the reference at the other corner lies before the earliest flop by the difference. That makes hold at the inputs and setup at the outputs harder and the other two checks easier by the same amount. The run log prints the earliest flop and the reference at each corner. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Setup at the inputs is optimistic by at most the clock skew of the unit (about 25 ps in lds_regs at the slow corner), which the 50 ps setup uncertainty covers. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
+The SDC gives every input and output, the APB ports, ``irq`` and ``rst_n`` included, a maximum delay of 20% and a minimum delay of 2% of the 2.5 ns period, both against ``clk``. The flops of the neighbouring units sit on the same clock tree as the block, so a delay taken from the ideal clock edge would put the launch of every input ahead of the capture flops by the tree latency (100 to 200 ps in lds_regs and lds_mon) and call for a hold buffer on nearly every input bit. After clock tree synthesis, ``syn/cts_repair.tcl`` therefore finds the earliest flop of the unit at each corner and reads the SDC again with every port delay referred to the clock at that flop (``-reference_pin`` with an offset). The flops of a routed block sit behind its clock pin on the block's own clock tree, so in a parent each block pin counts with the delay from that pin to the block's earliest flop at the same corner. The block's own run measures this delay on its routed netlist and writes it to its ``final.txt`` (``earliest_flop_ps_WC`` and ``earliest_flop_ps_BC``), and ``syn/run_pnr.sh`` hands it to the parent. The SDC holds one value of each delay for both corners, so the reference is one clock pin with one offset. Of all clock pins, ``syn/cts_repair.tcl`` takes the one whose offset puts the reference at the earliest flop at one corner and leaves the smallest gap before it at the other, and the run log prints the earliest flop and the reference at each corner. Where the earliest flop lies in a block whose delay to its earliest flop differs between the corners, that gap can reach the difference (68.7 ps for ``lane_xpose_side``, 134.7 ps at the slow corner and 66.0 ps at the fast one). An early reference makes hold at the inputs and setup at the outputs harder and the other two checks easier by the gap. The maximum delays are taken from the late arrival at the reference pin, which lies up to about 10 ps after the early arrival that the offset is measured on. Only pins that launch data count as flops: the write clocks of register-file macros are left out, and a routed block whose model has no clock-to-output arc stops the run. The stock repair of setup and hold then runs on these constraints, and the flow carries them to the routed block. Setup at the inputs is optimistic by the clock skew between the earliest flop and the capturing flop, about 25 ps in lds_regs at the slow corner and within the 50 ps setup uncertainty, and more in a parent, whose blocks have clock trees of their own. Synthesis and the floorplan stage use ideal clocks, so the change leaves every figure of ``make synth`` as it was.
 
 Settings of single runs are keyed by the run name in ``syn/block/config.mk``, each with its reason.
 

@@ -6,7 +6,7 @@ proc lds_clock_arrival { pin corner } {
   if { $failed } {
     error "no arrival at [get_full_name $pin]: $message"
   }
-  if { ![regexp {\(clk \^\) r ([-0-9.]+):} $text -> arrival] } {
+  if { ![regexp {\(clk \^\) r (\S+):} $text -> arrival] || ![string is double -strict $arrival] } {
     error "no rising clock arrival at [get_full_name $pin] at $corner: $text"
   }
   return $arrival
@@ -37,9 +37,12 @@ proc lds_clock_sinks { } {
   }
 
   set sinks {}
+  set clocked [dict create]
   foreach pin [all_registers -clock_pins] {
-    set master [get_property [get_cells -of_objects $pin] ref_name]
+    set cell [get_cells -of_objects $pin]
+    set master [get_property $cell ref_name]
     set block [expr { [lsearch -exact $blocks $master] >= 0 }]
+    dict set clocked [get_full_name $cell] 1
     set times [dict create]
     foreach corner $::env(CORNERS) {
       set delay 0
@@ -56,6 +59,14 @@ proc lds_clock_sinks { } {
   }
   if { [llength $sinks] == 0 } {
     error "no clocked register pin"
+  }
+
+  # a block model without a clock-to-output arc would drop out of the list above unseen
+  foreach cell [get_cells *] {
+    if { [lsearch -exact $blocks [get_property $cell ref_name]] >= 0
+      && ![dict exists $clocked [get_full_name $cell]] } {
+      error "routed block [get_full_name $cell] has no register clock pin"
+    }
   }
   return $sinks
 }

@@ -11,10 +11,10 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # The flops of the neighbouring units sit on the same clock tree as this block, so after clock
 # tree synthesis syn/cts_repair.tcl reads this file again with lds_port_reference set to a clock
-# pin and lds_port_offset to the delay from it to the block's earliest flop, and every port delay
-# is taken from the clock at that flop. A minimum input delay taken from the ideal edge would sit
-# below the tree latency and ask for a hold buffer on every input bit. Setup at the inputs is then
-# optimistic by at most the block's own clock skew, which the setup uncertainty covers.
+# pin and lds_port_offset to the delay from it to the earliest flop of the run, flops inside
+# routed blocks included, and every port delay is taken from that time. A minimum input delay
+# taken from the ideal edge would sit below the tree latency and ask for a hold buffer on every
+# input bit.
 set port_reference {}
 set port_offset 0
 if { [info exists ::lds_port_reference] } {

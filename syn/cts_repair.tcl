@@ -6,8 +6,8 @@ set sinks [lds_clock_sinks]
 set earliest [lds_earliest_flop $sinks]
 
 # The SDC holds one delay for every corner, so the reference is a clock pin and an offset that
-# puts it at the earliest flop at one corner and at most as late at the others. A block whose
-# delay to its earliest flop differs between the corners leaves the smallest gap at the others.
+# puts it at the earliest flop at one corner and no later at the others. Of all clock pins the
+# one that leaves the smallest gap at the other corners is taken.
 set reference ""
 foreach sink $sinks {
   lassign $sink pin times
@@ -36,7 +36,7 @@ foreach corner $::env(CORNERS) {
     [dict get $earliest $corner] [expr { [dict get $best_times $corner arrival] + $best_offset }]]
 }
 
-# port delays again, from the clock at that pin
+# port delays again, from the clock at that pin plus the offset
 set ::lds_port_reference [get_full_name $reference]
 set ::lds_port_offset $best_offset
 # the flow drops SDC_FILE from the environment of this stage

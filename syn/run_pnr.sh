@@ -130,7 +130,7 @@ for run in $runs; do
       fi
     done
     for corner in WC BC; do
-      delay=$(field "$build/$child/final.txt" "earliest_flop_ps_$corner")
+      delay=$(field "$build/$child/final.txt" "earliest_flop_ps_$corner" 2> /dev/null)
       if [ -z "$delay" ]; then
         missing="$missing $child/earliest_flop_ps_$corner"
       fi

@@ -20,8 +20,7 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 
 # Hold repair after clock tree synthesis runs from syn/cts_repair.tcl, which first reads
-# syn/constraints.sdc again with every port delay referred to the clock pin of the block's
-# earliest flop.
+# syn/constraints.sdc again with every port delay referred to the earliest flop of the run.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LDS_ROOT)/syn/cts_repair.tcl
 
