@@ -85,7 +85,9 @@ endif
 # of a block that is still below the load per layer of lds_slip at 60% on six. The router's
 # memory grows with the area of rows, so the parent is packed densely around the slices for its
 # own 5,100 um2 of cells. At 75% detailed placement found no legal site for the buffers of the
-# repair after global routing, so it takes 65%.
+# repair after global routing, and at 65% for 24 of the 2,165 hold buffers of the repair after
+# clock tree synthesis, which gather in the 4 um channels between two slices. A halo of 5 um
+# keeps 10 um of rows between slices.
 ifneq ($(filter $(LDS_RUN),lane_demap demap),)
 ifneq ($(filter 1,$(LDS_MACRO) $(LDS_PARENT)),)
 export VERILOG_DEFINES += -D LDS_DEMAP_SLOTS=1
@@ -94,6 +96,7 @@ export CORE_UTILIZATION = 35
 endif
 ifeq ($(LDS_RUN),demap)
 export CORE_UTILIZATION = 65
+export MACRO_PLACE_HALO = 5 5
 endif
 endif
 endif
