@@ -640,7 +640,7 @@ The groups rest on reading the RTL. Only the blocks laid out here are checked in
 Results
 ~~~~~~~
 
-The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 to 4, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. The flat runs of the table pass. The block runs and parents of the unit-by-unit layout, and the parents that do not pass yet, are listed with their figures in the README (Synthesis and layout). The figures of a run that stopped before the final stage are those of the last stage it reached.
+The table gives the last run of each block and the commit of the RTL it read. The runs were made with ``make pnr PNR_RUNS=<runs>`` and ``NUM_CORES`` of 2 to 4, beside synthesis and tests at a load of 10 to 55 on 8 cores, so the wall times are long. The flat runs of the table pass. ``lane_bps`` is the flat run of commit cf025ba, and ``make pnr`` now lays the lane out as a block of ``bps`` on M2 to M6 instead. The block runs and parents of the unit-by-unit layout, and the parents that do not pass yet, are listed with their figures in the README (Synthesis and layout). The figures of a run that stopped before the final stage are those of the last stage it reached.
 
 .. list-table::
    :header-rows: 1

@@ -137,7 +137,7 @@ The full-size design (LANES = 128) is synthesized hierarchically (`make synth SY
 | lds_xpose_out | `xpose_out` around 8 `lane_xpose_out` and 8 `lane_xpose_side` blocks |
 | lds_foe | `foe` around 8 `lane_foe`, 10 `foe_product` (`lds_foe_product`), 4 `foe_weight` (`lds_foe_weight`) and 1 `foe_update` blocks |
 | lds_pll | `pll` around 16 `lane_pll`, `iqest`, `pll_seed`, 6 `headphase_pair` (`lds_headphase_pair`) and 2 `headphase_angle` (`lds_headphase_angle`) blocks, and `lane_headphase` alone |
-| lds_bps | `lane_bps`, one lane whole; the unit's own logic of about 6,000 cells has no layout |
+| lds_bps | `bps` around 16 `lane_bps` blocks on a grid, each lane with its four register-file macros on M2 to M6 |
 | lds_skew | `skew` around 8 `skew_fir` (`lds_skew_fir`) and 4 `skew_lms` (`lds_skew_lms`) blocks |
 | lds_demap | `demap` around 8 `lane_demap` blocks, slices at a reduced size of one slot (`LDS_DEMAP_SLOTS=1` for these two runs only), because a slice of four slots has about 115,000 cells. Every slot holds the logic of a product slot, and the product, `make synth` and every test keep four |
 | lds_fsync | `fsync` around 8 `lane_fsync`, 8 `fsync_chain_head` and 8 `fsync_chain_body` (`lds_fsync_chain_head`, `lds_fsync_chain_body`, the candidate chain of each lane) and 2 `fsync_check` blocks |
@@ -153,35 +153,47 @@ The modules `lds_foe_product`, `lds_foe_weight`, `lds_headphase_pair`, `lds_head
 | `lane_xpose_in` | PASS | 6_final | 723 | 2889.4 | 1404.7 / 1615.1 | 15.9 / 15.4 | 0 | 0 | pass | 29 | 40bf21e |
 | `xpose_in` | PASS | 6_final | 29715 | 26185.5 | 722.1 / 1124.7 | 63.3 / 17.1 | 0 | 0 | pass | 94 | a761f5d |
 | `slip` | PASS | 6_final | 76532 | 9209.2 | 539.0 / 1284.6 | 47.6 / 18.9 | 0 | 0 | pass | 102 | a39e817 |
-| `lane_bps` | PASS | 6_final | 53223 | 7352.3 | 283.0 / 1135.9 | 63.4 / 1.6 | 0 | 0 | pass | 60 | cf025ba |
-| `lane_pll` | PASS | 6_final | 21688 | 2590.5 | 286.7 / 1186.7 | 38.8 / 39.2 | 0 | 0 | pass | 73 | ff4ace8 |
-| `iqest` | PASS | 6_final | 11179 | 1370.3 | 612.6 / 1328.3 | 47.4 / 38.5 | 0 | 0 | pass | 38 | f2436b1 |
-| `pll_seed` | PASS | 6_final | 22453 | 2832.3 | 386.7 / 1178.4 | 52.9 / 38.4 | 0 | 0 | pass | 119 | ff4ace8 |
-| `headphase_pair` | PASS | 6_final | 8065 | 940.2 | 297.2 / 1195.6 | 101.6 / 63.6 | 0 | 0 | pass | 27 | ff4ace8 |
-| `headphase_angle` | PASS | 6_final | 6159 | 756.0 | 969.3 / 1707.3 | 50.9 / 46.9 | 0 | 0 | pass | 25 | ff4ace8 |
-| `lane_foe` | PASS | 6_final | 8109 | 1012.1 | 861.4 / 1458.0 | 41.6 / 36.5 | 0 | 0 | pass | 40 | cee1344 |
-| `foe_product` | PASS | 6_final | 3543 | 419.2 | 426.9 / 1243.1 | 47.8 / 48.4 | 0 | 0 | pass | 11 | d95c42e |
-| `foe_weight` | PASS | 6_final | 8509 | 1044.1 | 1051.8 / 1697.2 | 54.9 / 38.6 | 0 | 0 | pass | 27 | d95c42e |
-| `foe_update` | PASS | 6_final | 13475 | 1752.7 | 592.4 / 1337.8 | 33.1 / 27.8 | 0 | 0 | pass | 59 | d95c42e |
+| `lane_bps` | PASS | 6_final | 54456 | 7441.0 | 280.9 / 1162.1 | 72.3 / 7.1 | 0 | 0 | pass | 185 | 238e394 |
+| `lane_pll` | PASS | 6_final | 21688 | 2590.5 | 286.7 / 1186.7 | 38.8 / 39.2 | 0 | 0 | pass | 73 | a012370 |
+| `iqest` | PASS | 6_final | 11179 | 1370.3 | 619.7 / 1336.2 | 39.6 / 36.0 | 0 | 0 | pass | 44 | a012370 |
+| `pll_seed` | PASS | 6_final | 22453 | 2832.3 | 386.7 / 1178.4 | 51.9 / 38.4 | 0 | 0 | pass | 102 | 238e394 |
+| `headphase_pair` | PASS | 6_final | 8065 | 940.2 | 297.2 / 1195.6 | 101.6 / 63.6 | 0 | 0 | pass | 28 | 238e394 |
+| `headphase_angle` | PASS | 6_final | 6159 | 756.0 | 969.3 / 1707.3 | 50.9 / 46.9 | 0 | 0 | pass | 50 | 238e394 |
+| `lane_foe` | PASS | 6_final | 8109 | 1012.1 | 861.4 / 1458.0 | 41.6 / 36.5 | 0 | 0 | pass | 34 | a012370 |
+| `foe_product` | PASS | 6_final | 3543 | 419.2 | 427.0 / 1243.1 | 47.7 / 48.4 | 0 | 0 | pass | 14 | 238e394 |
+| `foe_weight` | PASS | 6_final | 8509 | 1044.1 | 1051.8 / 1697.2 | 54.9 / 38.6 | 0 | 0 | pass | 28 | 238e394 |
+| `foe_update` | PASS | 6_final | 13475 | 1752.7 | 592.4 / 1337.8 | 33.1 / 27.8 | 0 | 0 | pass | 83 | 238e394 |
 | `lane_fsync` | PASS | 6_final | 17437 | 2001.2 | 190.4 / 872.6 | 87.6 / 50.1 | 0 | 0 | pass | 68 | 08ced13 |
 | `fsync_chain_head` | PASS | 6_final | 11589 | 2039.0 | 944.9 / 1458.6 | 83.6 / 50.1 | 0 | 0 | pass | 69 | 820cf67 |
 | `fsync_chain_body` | PASS | 6_final | 12644 | 2087.6 | 1020.1 / 1487.1 | 85.8 / 48.7 | 0 | 0 | pass | 74 | 820cf67 |
 | `fsync_check` | PASS | 6_final | 10460 | 1271.5 | 581.2 / 1325.6 | 70.0 / 37.7 | 0 | 0 | pass | 37 | 08ced13 |
-| `lane_xpose_out` | PASS | 6_final | 2094 | 5826.2 | 1333.4 / 1610.3 | 33.3 / 26.6 | 0 | 0 | pass | 55 | 7a06333 |
-| `lane_xpose_side` | PASS | 6_final | 1069 | 152.4 | 1530.1 / 1766.9 | 102.4 / 51.6 | 0 | 0 | pass | 9 | 7a06333 |
-| `lane_demap` | PASS | 6_final | 28219 | 3538.7 | 628.7 / 1608.8 | 26.8 / 30.9 | 0 | 0 | pass | 118 | 1d573c8 |
-| `skew_fir` | PASS | 6_final | 30302 | 3692.1 | 309.4 / 1164.8 | 25.0 / 28.0 | 0 | 0 | pass | 110 | 9612766 |
-| `skew_lms` | PASS | 6_final | 12856 | 1653.7 | 633.0 / 1120.6 | 44.5 / 43.7 | 0 | 0 | pass | 41 | 9612766 |
-| `xpose_out` | FAIL | 5_1_grt (running) | 36,020 | - | - | - | - | - | - | - | b5b4eaa |
-| `foe` | FAIL | 5_2_route (running) | - | - | - | - | - | - | - | - | 2ae5d2d |
-| `pll` | FAIL | 4_cts (stopped) | 21,062 | - | -396.7 / - | - | - | - | - | - | ff4ace8 |
-| `demap` | FAIL | 4_cts (5_1_grt failed) | - | - | +716.4 / +1472.0 | +35.4 / +27.1 | - | - | - | - | 76e626a |
-| `skew` | FAIL | 3_place (4_cts failed) | 13,519 | 1,953.5 | +506.0 / +1138.8 | - | - | - | - | - | 9612766 |
+| `lane_xpose_out` | PASS | 6_final | 2094 | 5826.2 | 1333.4 / 1610.3 | 33.3 / 26.6 | 0 | 0 | pass | 37 | a012370 |
+| `lane_xpose_side` | PASS | 6_final | 1069 | 152.4 | 1530.0 / 1766.8 | 102.4 / 51.6 | 0 | 0 | pass | 5 | a012370 |
+| `lane_demap` | PASS | 6_final | 28219 | 3538.7 | 628.7 / 1608.8 | 11.2 / 15.1 | 0 | 0 | pass | 213 | 238e394 |
+| `skew_fir` | PASS | 6_final | 30302 | 3692.1 | 309.4 / 1164.8 | 25.0 / 28.0 | 0 | 0 | pass | 111 | 238e394 |
+| `skew_lms` | PASS | 6_final | 12856 | 1653.7 | 633.0 / 1120.6 | 44.5 / 43.7 | 0 | 0 | pass | 46 | a012370 |
+| `xpose_out` | FAIL | 5_1_grt (stopped) | - | - | - | - | - | - | - | - | 238e394 |
+| `foe` | FAIL | 5_2_route (stopped) | - | - | - | - | - | - | - | - | 238e394 |
+| `pll` | FAIL | 5_1_grt (stopped) | - | - | -405.4 / - | - | - | - | - | - | 238e394 |
+| `demap` | FAIL | 5_2_route (stopped) | - | - | - | - | - | - | - | - | f75b530 |
+| `skew` | FAIL | 3_place (4_cts failed) | 13519 | 1953.5 | 506.0 / 1138.8 | 86.5 / 40.5 | - | - | no_netlist | 26 | 238e394 |
+| `bps` | FAIL | 4_cts (5_1_grt failed) | 27820 | 2837.1 | 580.8 / 1053.4 | -337.7 / -311.1 | - | - | no_netlist | 39 | 238e394 |
 | `fsync` | FAIL | 3_place (stopped) | 82,432 | - | - | - | - | - | - | - | 08ced13 |
 
-The first eight rows are flat runs of earlier sessions, whose module files have not changed since their commits (the packages they read changed only in types, functions and constants that those modules do not use). They were not run again after the flow gained the supply check and the blocks of the parents, which do not change a flat run otherwise. Every other row ran on this commit's flow, its block or parent settings and its RTL, and the supply check of each block run was repeated on its routed database with `check_power_grid` where the run predates the check (VDD and VSS joined in every block). `skew_fir` and `skew_lms` were laid out from an earlier commit with the RTL, testbenches and settings of commit 9612766, and the head and body chains from a tree that differed from commit 820cf67 only in the settings and testbench of the `fsync` parent. The wall times are long because up to eight layout runs, tests and synthesis shared the 8 cores, and a memory guard paused the youngest layout tool while memory ran short.
+The first seven rows are flat runs of earlier sessions, whose module files have not changed since their commits (the packages they read changed only in types, functions and constants that those modules do not use). They were not run again after the flow gained the supply check and the earliest-flop figure, which do not change a flat run otherwise. The rows of commits a012370, 238e394 and f75b530 ran on those commits with their flow, settings and RTL. The runs that started on a012370 took their later steps from the scripts of 238e394, which add only two checks that fail a run, and passed them. The wall times are long because up to seven layout runs shared the 8 cores and 24 GB, and a memory guard paused the youngest layout tool while memory ran short. The first runs of `lane_bps` and `lane_demap` were ended by the kernel for lack of memory in detailed routing and started again from synthesis with `PNR_KEEP=1`, so their wall times include both. The four `fsync` block rows are of earlier commits and have no earliest-flop figure, so the `fsync` parent needs them run again.
 
-No parent passes yet, so `make pnr` fails. `xpose_out` (around its routed bank and side table blocks, on a grid) was still in global routing with overflow after 26 of 30 extra iterations at 35%, after a run at 45% had been stopped in the same state. The flat `xpose_out` of earlier sessions routes, but in the run reported for commit 2a3d37c it missed hold after detailed routing (WC -46.6 ps, BC -1.5 ps), where a flat run here had met hold with the 20 ps margin after global routing and was stopped before detailed routing to leave memory to the block runs. `foe` met setup and hold after clock tree repair (879 hold buffers) and global routing, and was in its first detailed routing pass when this commit was made. `demap` met setup and hold after clock tree synthesis and its repair (figures of the row), and global routing stopped when detailed placement found no legal site for the cells that the repair added (DPL-0036) at 75%. `pll` missed setup by -396.7 ps after clock tree repair, from the C output of the `iqest` block through 980 ps of buffered wire to the C input of the lanes spread over a die 589 um wide, and was stopped. `skew` stopped in clock tree synthesis, because its hold repair reached the buffer limit of the flow (RSZ-0060) with -490 ps at its header inputs, whose flops lie 500 ps further down the parent's own clock tree than its earliest flop. `fsync` has 82,432 cells of its own around its blocks, which would need about 25 GB in the detailed router, and was not routed. `lane_bps` as a block and its parent `bps` were stopped in global routing for lack of time (an earlier trial of the lane on M2 to M5 passed global routing without overflow), so the own logic of lds_bps (about 6,000 cells) has no layout.
+No parent passes yet, so `make pnr` fails. Each parent run prints the reference of its port delays after clock tree synthesis (Constraints in the synthesis chapter). The table gives them for the runs of this commit, with the hold buffers of the repair after clock tree synthesis and where each run ended. Times are clock arrivals at the slow (WC) and fast (BC) corners.
+
+| Run | Reference | Earliest flop WC / BC (ps) | Reference WC / BC (ps) | Hold buffers | End |
+|---|---|---|---|---|---|
+| `xpose_out` | clock pin of side table block `g_side[2]`, -107.5 ps | 1060.0 / 770.2 | 1057.1 / 770.2 | 1,629 | global routing with overflow, stopped in extra iteration 18 of 30 |
+| `foe` | clock pin of pilot product block `g_product[1].g_lag[2]`, -56.0 ps | 633.6 / 442.6 | 628.2 / 442.6 | 3,025, and 596 after global routing | no setup violation after clock tree synthesis and after global routing, stopped in detailed routing with 4,141 violations at 60% of the second pass (8,279 after the first) |
+| `pll` | clock pin of lane block `g_pol[0].g_lane[1]`, +74.8 ps | 1027.8 / 761.1 | 1023.9 / 761.1 | 2,610 | setup -405.4 ps after the repair, on the C input of the lanes, stopped in global routing with overflow in extra iteration 6 of 30 |
+| `skew` | own flop `in_data_q[305]`, -48.7 ps | 867.7 / 604.1 | 867.7 / 604.1 | 7,190, then the buffer limit (RSZ-0060) | hold -490.4 ps at `hdr_in_q` before the repair, stopped in clock tree synthesis |
+| `demap` | own flop `u_scale.scale_m_q[146]`, -104.0 ps | 494.8 / 344.7 | 494.8 / 319.0 | 1,920 | no setup violation after clock tree synthesis and after global routing (941 hold buffers there, after 3 extra iterations), stopped in detailed routing at 30% of the first pass with 1,528 violations |
+| `bps` | own flop `pipe_q[551]`, -267.0 ps | 1254.2 / 833.0 | 1254.2 / 832.7 | 9,166 | setup -121.7 ps after the repair, at the command input of a lane, and global routing ended with overflow after 30 extra iterations (GRT-0116) |
+
+`xpose_out` ended in the same state as its two runs before, at 45% and at 35%. `pll` misses setup on the same path as before (-396.7 ps in the run of commit ff4ace8), from the C output of the `iqest` block through buffered wire to the C input of lanes spread over the die, which was 589 um wide in that run. `skew` stops as before, because the flops of its header inputs lie about 500 ps further down the parent's own clock tree than its earliest flop, which is its own flop as before, so the reference did not move. `demap` stopped in detailed placement (DPL-0036) after global routing at 75% and after clock tree synthesis at 65% with 2 um halos, where 24 of 2,165 hold buffers found no legal site. With 5 um halos (commit f75b530) it passed clock tree synthesis and global routing. The detailed routers of `foe` and `demap` took 2 threads each beside other runs, and `foe` had been in its detailed router for about 2.5 hours, with pauses by the memory guard, when both were stopped. `bps` places its 16 lanes on a grid in a die of 273,466 um2 at 55%. Its setup miss lies at the command input of a lane (`ctl_lane_cmd`), and where global routing overflowed was not read from its congestion report. The figures of its row and of the `skew` row come from the report step of `make pnr` at the stage reached, which takes no wire parasitics before routing, so they differ from the repair's figures in the log. `fsync` was not run: it has 82,432 cells of its own around its blocks, which would need about 25 GB in the detailed router. The flat `xpose_out` of earlier sessions routes, but in the run reported for commit 2a3d37c it missed hold after detailed routing (WC -46.6 ps, BC -1.5 ps).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`), except the `fsync` and `bps` rows, whose netlists are of earlier RTL, as the rows say. The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
 
@@ -208,7 +220,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` fails, because no parent run passes yet: `xpose_out` has global routing overflow, `pll` misses setup by 396.7 ps on the C path from the estimator to its lanes, `skew` stops at the hold buffer limit with -490 ps at its inputs, `demap` fails detailed placement after clock tree repair, `fsync` has 82,432 cells of its own, beyond the router memory of the machine, `foe` was still routing, and the own logic of lds_bps has no layout (Synthesis and layout above). The flat `xpose_out` missed hold after detailed routing by 46.6 ps at WC in the run of commit 2a3d37c.
+- `make pnr` fails, because no parent run passes yet: `xpose_out` has global routing overflow, `pll` misses setup by 405.4 ps on the C path from the estimator to its lanes, `skew` stops at the hold buffer limit with -490.4 ps at its header inputs, `demap` and `foe` were stopped in detailed routing for lack of time, `bps` misses setup by 121.7 ps after clock tree repair, and `fsync` has 82,432 cells of its own, beyond the router memory of the machine, and its blocks were not run again (Synthesis and layout above). One SDC holds the port delays for both corners, so a parent's reference can lie before the earliest flop at one corner by up to the difference of a block's clock delays between the corners (25.7 ps in `demap`), which makes hold at the inputs and setup at the outputs harder and the other two checks easier by as much (Constraints in the synthesis chapter). The flat `xpose_out` missed hold after detailed routing by 46.6 ps at WC in the run of commit 2a3d37c.
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late, and so is draw 10373 (`stress_jump_64qam` below).
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
