@@ -566,7 +566,7 @@ The memory of the detailed router grows with the core area, not only with the ce
 Pass criteria
 ~~~~~~~~~~~~~
 
-A run passes when every signal net is routed, the detailed router leaves no violation, no setup or hold slack is negative at either corner, every shape of VDD and VSS joins its grid (OpenROAD ``check_power_grid``), its routed netlist passes the reset check below, and, for a block that a parent places, its abstract and both timing models are written. The reset check of a parent compiles the routed netlists of its blocks with its own. Each run leaves its logs, ``status.txt`` (commit, stage reached, wall time, result) and ``final.txt`` (figures of the last stage reached) in ``build/pnr/<run>/``. The command prints one PASS or FAIL line per run and ``scripts/pnr_table.sh`` writes the table of the runs to ``build/pnr/table_<runs>.md``. A figure that a run did not reach is printed as FAIL.
+A run passes when every signal net is routed, the detailed router leaves no violation, no setup or hold slack is negative at either corner, every shape of VDD and VSS joins its grid (OpenROAD ``check_power_grid``), the clock arrival at its earliest flop is known at both corners, its routed netlist passes the reset check below, and, for a block that a parent places, its abstract and both timing models are written. The reset check of a parent compiles the routed netlists of its blocks with its own. Each run leaves its logs, ``status.txt`` (commit, stage reached, wall time, result) and ``final.txt`` (figures of the last stage reached) in ``build/pnr/<run>/``. The command prints one PASS or FAIL line per run and ``scripts/pnr_table.sh`` writes the table of the runs to ``build/pnr/table_<runs>.md``. A figure that a run did not reach is printed as FAIL.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
