@@ -81,7 +81,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,561 lines, 98.3% of 1,629 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 13 min 44 s from a fresh clone with an empty HOME at commit 33a3fd7, on 8 cores shared with one synthesis run, 761 passed and 2 failed, both listed. At commit 3b24b69, with the modules split out for the layout, a run from a fresh clone with an empty HOME gave 761 passed and 2 failed (the same two) in 70 min 19 s, beside up to six layout runs and two synthesis runs on the same 8 cores, which is no figure of a quiet machine. An earlier run at commit 2b375ad took 26 min 19 s beside a layout run of four threads and two synthesis runs at a load average of about 14 | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 17 min 52 s from a fresh clone with an empty HOME at commit 294c0cb, with no other job on the 8 cores, 761 passed and 2 failed, both listed. The commits after it change documents only | `bash .ci/run` |
 
 ### Synthesis and layout
 
