@@ -85,9 +85,9 @@ endif
 # of a block that is still below the load per layer of lds_slip at 60% on six. The router's
 # memory grows with the area of rows, so the parent is packed densely around the slices for its
 # own 5,100 um2 of cells. At 75% detailed placement found no legal site for the buffers of the
-# repair after global routing, and at 65% for 24 of the 2,165 hold buffers of the repair after
-# clock tree synthesis, which gather in the 4 um channels between two slices. A halo of 5 um
-# keeps 10 um of rows between slices.
+# repair after global routing, and at 65% with a halo of 2 um for 24 of the 2,165 hold buffers
+# of the repair after clock tree synthesis. A halo of 5 um keeps at least 10 um of rows between
+# two slices, and with it the parent passed clock tree synthesis and global routing.
 ifneq ($(filter $(LDS_RUN),lane_demap demap),)
 ifneq ($(filter 1,$(LDS_MACRO) $(LDS_PARENT)),)
 export VERILOG_DEFINES += -D LDS_DEMAP_SLOTS=1

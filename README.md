@@ -180,7 +180,7 @@ The modules `lds_foe_product`, `lds_foe_weight`, `lds_headphase_pair`, `lds_head
 | `bps` | FAIL | 4_cts (5_1_grt failed) | 27820 | 2837.1 | 580.8 / 1053.4 | -337.7 / -311.1 | - | - | no_netlist | 39 | 238e394 |
 | `fsync` | FAIL | 3_place (stopped) | 82,432 | - | - | - | - | - | - | - | 08ced13 |
 
-The first seven rows are flat runs of earlier commits, whose module files have not changed since their commits (the packages they read changed only in types, functions and constants that those modules do not use). They were not run again after the flow gained the supply check and the earliest-flop figure, which do not change a flat run otherwise. The rows of commits a012370, 238e394 and f75b530 ran on those commits with their flow, settings and RTL. The runs that started on a012370 took their later steps from the scripts of 238e394, which add only two checks that fail a run, and passed them. The wall times are long because up to seven layout runs shared the 8 cores and 24 GB, and a memory guard paused the youngest layout tool while memory ran short. The first runs of `lane_bps` and `lane_demap` were ended by the kernel for lack of memory in detailed routing and started again from synthesis with `PNR_KEEP=1`, so their wall times include both. The four `fsync` block rows are of earlier commits and have no earliest-flop figure, so the `fsync` parent needs them run again.
+The first seven rows are flat runs made on earlier commits, whose module files have not changed since their commits (the packages they read changed only in types, functions and constants that those modules do not use). They were not run again after the flow gained the supply check and the earliest-flop figure, which do not change a flat run otherwise. The rows of commits a012370, 238e394 and f75b530 ran on those commits with their flow, settings and RTL. The runs that started on a012370 took their later steps from the scripts of 238e394, which add only two checks that fail a run, and passed them. The wall times are long because up to seven layout runs shared the 8 cores and 24 GB, and a memory guard paused the youngest layout tool while memory ran short. The first runs of `lane_bps` and `lane_demap` were ended by the kernel for lack of memory in detailed routing and started again from synthesis with `PNR_KEEP=1`, so their wall times include both. The four `fsync` block rows are of earlier commits and have no earliest-flop figure, so the `fsync` parent needs them run again.
 
 No parent passes yet, so `make pnr` fails. Each parent run prints the reference of its port delays after clock tree synthesis (Constraints in the synthesis chapter). The table gives them for the runs of this commit, with the hold buffers of the repair after clock tree synthesis and where each run ended. Times are clock arrivals at the slow (WC) and fast (BC) corners.
 
@@ -193,7 +193,7 @@ No parent passes yet, so `make pnr` fails. Each parent run prints the reference 
 | `demap` | own flop `u_scale.scale_m_q[146]`, -104.0 ps | 494.8 / 344.7 | 494.8 / 319.0 | 1,920 | no setup violation after clock tree synthesis and after global routing (941 hold buffers there, after 3 extra iterations), stopped in detailed routing at 30% of the first pass with 1,528 violations |
 | `bps` | own flop `pipe_q[551]`, -267.0 ps | 1254.2 / 833.0 | 1254.2 / 832.7 | 9,166 | setup -121.7 ps after the repair, at the command input of a lane, and global routing ended with overflow after 30 extra iterations (GRT-0116) |
 
-`xpose_out` ended in the same state as its two runs before, at 45% and at 35%. `pll` misses setup on the same path as before (-396.7 ps in the run of commit ff4ace8), from the C output of the `iqest` block through buffered wire to the C input of lanes spread over the die, which was 589 um wide in that run. `skew` stops as before, because the flops of its header inputs lie about 500 ps further down the parent's own clock tree than its earliest flop, which is its own flop as before, so the reference did not move. `demap` stopped in detailed placement (DPL-0036) after global routing at 75% and after clock tree synthesis at 65% with 2 um halos, where 24 of 2,165 hold buffers found no legal site. With 5 um halos (commit f75b530) it passed clock tree synthesis and global routing. The detailed routers of `foe` and `demap` took 2 threads each beside other runs, and `foe` had been in its detailed router for about 2.5 hours, with pauses by the memory guard, when both were stopped. `bps` places its 16 lanes on a grid in a die of 273,466 um2 at 55%. Its setup miss lies at the command input of a lane (`ctl_lane_cmd`), and where global routing overflowed was not read from its congestion report. The figures of its row and of the `skew` row come from the report step of `make pnr` at the stage reached, which takes no wire parasitics before routing, so they differ from the repair's figures in the log. `fsync` was not run: it has 82,432 cells of its own around its blocks, which would need about 25 GB in the detailed router. The flat `xpose_out` of earlier commits routes, but in the run reported for commit 2a3d37c it missed hold after detailed routing (WC -46.6 ps, BC -1.5 ps).
+`xpose_out` ended in the same state as its two runs before, at 45% and at 35%. `pll` misses setup on the same path as before (-396.7 ps in the run of commit ff4ace8), from the C output of the `iqest` block through buffered wire to the C input of lanes spread over the die, which was 589 um wide in that run. `skew` stops as before, because the flops of its header inputs lie about 500 ps further down the parent's own clock tree than its earliest flop. That flop is one of its own, so the new rule did not move the reference. `demap` stopped in detailed placement (DPL-0036) after global routing at 75% and after clock tree synthesis at 65% with 2 um halos, where 24 of 2,165 hold buffers found no legal site. With 5 um halos (commit f75b530) it passed clock tree synthesis and global routing. The detailed routers of `foe` and `demap` took 2 threads each beside other runs, and `foe` had been in its detailed router for about 2.5 hours, with pauses by the memory guard, when both were stopped. `bps` places its 16 lanes on a grid in a die of 273,466 um2 at 55%. Its setup miss lies at the command input of a lane (`ctl_lane_cmd`), and where global routing overflowed was not read from its congestion report. The figures of its row and of the `skew` row come from the report step of `make pnr` at the stage reached, which takes no wire parasitics before routing, so they differ from the repair's figures in the log. `fsync` was not run: it has 82,432 cells of its own around its blocks, which would need about 25 GB in the detailed router. The flat `xpose_out` of earlier commits routes, but in the run reported for commit 2a3d37c it missed hold after detailed routing (WC -46.6 ps, BC -1.5 ps).
 
 `make gate` swaps the synthesized netlists of the named units into the RTL top and runs the `tail_flush` case of `top_lanes8` against the bit-accurate model on seeds 1 and 2 (`dv/gate/top/README.rst`). A unit whose lanes or slices are not named keeps their RTL. Every run below passes on both seeds. The rows with a commit after c46b1f8 take the netlist of the synthesis run of the table above on the same commit or mend (`make gate GATE_RUNS=<runs>`), except the `fsync` and `bps` rows, whose netlists are of earlier RTL, as the rows say. The row of commit cd685c7 was made with `make gate GATE_RUNS="xpose_in mon"`, and a pair of netlists is built together.
 
@@ -220,7 +220,7 @@ Failing test cases stay in the suite and are listed, one line each with the reas
 - `use_case_6/foe_check_fail` fails, because a failed FOE agreement check on the word acquired after a lock erases one more superframe, so data comes one superframe beyond the three of use case 6 (Agreement check in the lds_foe chapter, design review AG9 and AG11).
 - `slip_allowance/departure_false_erasures` fails, because the departure check erases right last segments in 2.1e-4 of the 16-QAM and 64-QAM sub-blocks against the 1e-4 allowed for false end checks (13 of the 15 measured in the second to fourth superframe after a lock), and every rule evaluated on the same samples either kept more than 1e-4 or left a wrong segment without erasure (design review DL17).
 - The full-size design has no top-level timing figure, which misses the synthesis requirement, because several full-size unit runs ran out of memory or did not finish, and the rules added since commit 78e178d, whose window-start OR and foreign flags span all 128 lanes, were synthesized at LANES = 8 only (Synthesis and layout above).
-- `make pnr` fails, because no parent run passes yet: `xpose_out` has global routing overflow, `pll` misses setup by 405.4 ps on the C path from the estimator to its lanes, `skew` stops at the hold buffer limit with -490.4 ps at its header inputs, `demap` and `foe` were stopped in detailed routing for lack of time, `bps` misses setup by 121.7 ps after clock tree repair, and `fsync` has 82,432 cells of its own, beyond the router memory of the machine, and its blocks were not run again (Synthesis and layout above). One SDC holds the port delays for both corners, so a parent's reference can lie before the earliest flop at one corner by up to the difference of a block's clock delays between the corners (25.7 ps in `demap`), which makes hold at the inputs and setup at the outputs harder and the other two checks easier by as much (Constraints in the synthesis chapter). The flat `xpose_out` missed hold after detailed routing by 46.6 ps at WC in the run of commit 2a3d37c.
+- `make pnr` fails, because no parent run passes yet: `xpose_out` has global routing overflow, `pll` misses setup by 405.4 ps on the C path from the estimator to its lanes, `skew` stops at the hold buffer limit with -490.4 ps at its header inputs, `demap` and `foe` were stopped in detailed routing for lack of time, `bps` misses setup by 121.7 ps after clock tree repair, and `fsync` has 82,432 cells of its own, beyond the router memory of the machine, and its blocks were not run again (Synthesis and layout above). One SDC holds the port delays for both corners, so a parent's reference can lie before the earliest flop at one corner (by 25.7 ps in `demap`), which makes hold at the inputs and setup at the outputs harder and the other two checks easier by as much (Constraints in the synthesis chapter). The flat `xpose_out` missed hold after detailed routing by 46.6 ps at WC in the run of commit 2a3d37c.
 - The random recovery stress brings data late in six draws at LANES = 8 of the model of commit cd685c7, each of which passes with one rule of the model switched off (`python3 dv/model/stress_rules.py N`): 10840 (an acquisition after a framing jump half an alias off), 10860 and 12935 (lanes erased as shifted lanes while they pull in), 11814 (held QPSK lock flags at N = 2), 11845 and 12329 (the carried QPSK acquisition window). None leaves a wrong segment or a moved slot without erasure (Recovery stress in the residual error cases chapter). On the model of the present commit, draws 10840 and 10860 are still late, and so is draw 10373 (`stress_jump_64qam` below).
 - A 16-QAM lane that does not track, or a 64-QAM lane whose BPS angle and misfit stay inside the drift bounds, can leave its last segment wrong without erasure when lanes of its group are off together or it turns within the superframe of a first departure below 75 MHz, because the departure check judges one sample per superframe against the group median (Erasure in the interface chapter, design review DL6, DL8 and DL18).
 - The departure check runs only at KI of 10 or more, because the samples of lanes in lock spread beyond its bounds below that, so software should keep KI at 10 or more in 16-QAM and 64-QAM (design review DL16).
