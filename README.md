@@ -81,7 +81,7 @@ Every figure below names the make target that measured it. Targets are the requi
 | Line and branch coverage of `rtl/` | 90% each, every cover point | 99.5% of 4,561 lines, 98.3% of 1,629 branches, 44 of 44 cover points, every exclusion row checked against the function or block it names | `make coverage` (in CI) |
 | Mutants | every one killed, at most two waived | 30 of 30 killed | `make mutants` (in CI) |
 | Proofs | pass | transposer pair (bounded, 48 and 38 cycles), sync state machine with the leaky loss count (unbounded), shadow commit (k-induction, depth 10), NCO (6-step induction) | `make formal` |
-| CI time | within half an hour on 8 cores | 17 min 52 s from a fresh clone with an empty HOME at commit 294c0cb, with no other job on the 8 cores, 761 passed and 2 failed, both listed. The commits after it change documents only | `bash .ci/run` |
+| CI time | within half an hour on 8 cores | 17 min 52 s from a fresh clone with an empty HOME at commit 294c0cb, with no other job on the 8 cores, 761 passed and 2 failed, both listed. The commits after it change documents and one comment of the layout settings only | `bash .ci/run` |
 
 ### Synthesis and layout
 
